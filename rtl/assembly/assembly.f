@@ -1,0 +1,1 @@
+rtl/assembly/tnd_cw_assembly.sv

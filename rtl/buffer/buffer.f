@@ -1,0 +1,1 @@
+rtl/buffer/tnd_burst_buffer.sv

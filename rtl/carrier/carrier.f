@@ -1,0 +1,1 @@
+rtl/carrier/tnd_carrier_recovery.sv

@@ -1,0 +1,10 @@
+rtl/common/tnd_pkg.sv
+rtl/common/tnd_sincos_pkg.sv
+rtl/common/tnd_tmr_copy.sv
+rtl/common/tnd_tmr_reg.sv
+rtl/common/tnd_secded_enc.sv
+rtl/common/tnd_secded_dec.sv
+rtl/common/tnd_spram.sv
+rtl/common/tnd_rf2p.sv
+rtl/common/tnd_fifo.sv
+rtl/common/tnd_sincos.sv

@@ -1,0 +1,1 @@
+rtl/control/tnd_control.sv

@@ -1,0 +1,1 @@
+rtl/decoder/tnd_tpc_decoder.sv

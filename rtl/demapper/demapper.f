@@ -1,0 +1,1 @@
+rtl/demapper/tnd_demapper.sv

@@ -1,0 +1,1 @@
+rtl/detector/tnd_burst_detector.sv

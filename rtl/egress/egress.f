@@ -1,0 +1,1 @@
+rtl/egress/tnd_egress.sv

@@ -1,0 +1,1 @@
+rtl/ingress/tnd_ingress.sv

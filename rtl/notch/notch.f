@@ -1,0 +1,1 @@
+rtl/notch/tnd_notch_bank.sv

@@ -1,0 +1,1 @@
+rtl/timing/tnd_timing_recovery.sv

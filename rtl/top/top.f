@@ -1,0 +1,1 @@
+rtl/top/tnd_top.sv
