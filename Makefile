@@ -1,0 +1,65 @@
+SHELL     := /bin/bash
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+JOBS      ?= $(shell nproc)
+SEED      ?= 1
+
+RTL_F     := rtl/tnd.f
+MACRO_F   := rtl/macros/macros_sim.f
+TOP       := tnd_top
+
+# each unit testbench is dv/units/NAME/tb.f with top module tb_NAME
+UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/units/*/tb.f))))
+
+# top-level tests, each a plusarg of the top testbench
+TOP_TESTS := $(shell cat dv/tb/tests.txt 2>/dev/null | grep -v '^\#')
+
+SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique \
+             -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
+             --build-jobs $(JOBS) -CFLAGS -O1 -LDFLAGS -lm
+
+.PHONY: all lint elab test unit top regs model clean
+
+all: lint elab test
+
+lint:
+	@scripts/lint.sh
+
+elab:
+	@scripts/elab.sh
+
+test:
+	@scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%)
+
+# unit testbench build and run
+$(BUILD)/unit-%/Vtb: FORCE
+	@mkdir -p $(BUILD)/unit-$*
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit-$* -o Vtb --top-module tb_$* \
+	  -f dv/units/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 || (tail -30 $(BUILD)/unit-$*/build.log; exit 1)
+
+unit-%: $(BUILD)/unit-%/Vtb
+	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
+
+# top testbench build and run
+$(BUILD)/top/Vtb: FORCE
+	@mkdir -p $(BUILD)/top
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -o Vtb --top-module tb_top \
+	  dv/tb/tb.vlt -f dv/tb/tb.f > $(BUILD)/top/build.log 2>&1 || (tail -30 $(BUILD)/top/build.log; exit 1)
+
+top-build: $(BUILD)/top/Vtb
+
+top-%: top-build
+	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* $(PLUSARGS)
+
+regs:
+	python3 scripts/gen_regs.py
+
+model:
+	$(MAKE) -C dv/model
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
