@@ -416,6 +416,7 @@ package tnd_pkg;
     logic [SLOT_W-1:0]        slot;
     mod_e                     modulation;
     logic [CODE_W-1:0]        code;
+    logic [UW_IDX_W-1:0]      uw;
     burst_status_e            status;
     drop_cause_e              cause;
     logic                     payload;
@@ -436,27 +437,27 @@ package tnd_pkg;
     drop_cause_e   cause;
   } hdr_evt_t;
 
-  // header, four beats, beat 0 first
+  // header, four beats, beat 0 in bits 63:0 goes first
   typedef struct packed {
     // beat 3
-    logic [15:0]              hdr3_rsvd;
-    logic [ESN0_W-1:0]        esn0;
-    logic [GAIN_W-1:0]        gain;
-    logic [1:0]               hdr3_rsvd2;
-    notch_state_t [N_NOTCH-1:0] notch;
-    logic [13:0]              hdr3_rsvd3;
+    logic [31:0]              rsvd3_hi;
+    logic [6:0]               rsvd3_n1;
+    notch_state_t             notch1;
+    logic [6:0]               rsvd3_n0;
+    notch_state_t             notch0;
     // beat 2
+    logic [15:0]              rsvd2;
+    logic [GAIN_W-1:0]        gain;
+    logic [ESN0_W-1:0]        esn0;
     logic signed [FREQ_W-1:0] freq_offset;
     logic signed [TOFF_W-1:0] timing_offset;
-    logic [31:0]              hdr2_rsvd;
     // beat 1
+    logic [31:0]              rsvd1;
     logic [SLOT_W-1:0]        slot;
-    logic [15:0]              hdr1_rsvd;
-    logic [9:0]               payload_bytes_hi;
-    logic [5:0]               payload_bytes_lo;
     // beat 0
     logic [7:0]               magic;
-    logic [3:0]               hdr0_rsvd;
+    logic [11:0]              payload_bytes;
+    logic [2:0]               rsvd0_flags;
     logic                     lost;
     logic                     dbe;
     logic                     sbe;
@@ -464,16 +465,16 @@ package tnd_pkg;
     logic                     step;
     logic                     crc_ok;
     logic [ITER_W-1:0]        iterations;
-    logic [2:0]               hdr0_rsvd2;
     logic [3:0]               cause;
+    logic                     rsvd0_status;
     logic [2:0]               status;
     logic [UW_IDX_W-1:0]      uw;
     logic [CODE_W-1:0]        code;
     logic [MOD_W-1:0]         modulation;
     logic                     bank;
     logic [PLAN_IDX_W-1:0]    plan_idx;
+    logic [2:0]               rsvd0_carrier;
     logic [CARRIER_W-1:0]     carrier;
-    logic [1:0]               hdr0_rsvd3;
   } hdr_t;
 
   localparam logic [7:0] HDR_MAGIC = 8'hA5;
@@ -515,7 +516,6 @@ package tnd_pkg;
   typedef struct packed {
     logic spacing;
     logic disabled;
-    logic lost_header;
   } fe_evt_t;
 
 endpackage

@@ -1,7 +1,8 @@
 module tnd_control
   import tnd_pkg::*;
 #(
-  parameter int N_UNITS = 11
+  parameter int N_PROT = 10,
+  parameter int N_INIT = 8
 ) (
   input  logic                     i_clk,
   input  logic                     i_rst_n,
@@ -42,27 +43,133 @@ module tnd_control
   input  tbus_rsp_t                i_tr_tbus,
 
   // status from the units
-  input  logic [N_UNITS-1:0]       i_init_done,
-  input  prot_evt_t [N_UNITS-1:0]  i_prot,
+  input  logic [N_INIT-1:0]        i_init_done,
+  input  prot_evt_t [N_PROT-1:0]   i_prot,
   input  fe_evt_t                  i_fe_evt,
+  input  logic                     i_lost_header,
   input  hdr_evt_t                 i_hdr_evt,
 
   output logic                     o_irq
 );
 
-  // placeholder until the unit is written
-  assign o_pready = 1'b1;
-  assign o_prdata = '0;
-  assign o_pslverr = 1'b0;
-  assign o_cfg = '0;
-  assign o_tick = i_sf_tick;
-  assign o_slot = i_slot_count;
-  assign o_plan_bank = 1'b0;
-  assign o_code_table = '0;
-  assign o_uw_table = '0;
-  assign o_fe_enable = 1'b0;
-  assign o_ccfg_rdata = '0;
-  assign o_tbus = '0;
-  assign o_irq = 1'b0;
+  logic                    req;
+  logic                    req_write;
+  logic [APB_ADDR_W-1:0]   req_addr;
+  logic [APB_DATA_W-1:0]   req_wdata;
+  logic [APB_DATA_W/8-1:0] req_strb;
+  logic                    table_sel;
+  logic                    done;
+  logic [APB_DATA_W-1:0]   rdata;
+  logic                    err;
+  logic [APB_DATA_W-1:0]   reg_rdata;
+  logic                    reg_err;
+  logic                    tbl_done;
+  logic [APB_DATA_W-1:0]   tbl_rdata;
+  logic                    tbl_err;
+  logic                    commit;
+  logic                    commit_pending;
+  logic                    units_ready;
+  logic                    tables_ready;
+  logic                    apb_tmr_err;
+  logic                    tbl_tmr_err;
+  logic                    tbl_sbe;
+  logic                    tbl_dbe;
+
+  // pprot is accepted and ignored
+  logic unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+  tnd_apb_slave u_apb_slave (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_psel     (i_psel),
+    .i_penable  (i_penable),
+    .i_pwrite   (i_pwrite),
+    .i_paddr    (i_paddr),
+    .i_pwdata   (i_pwdata),
+    .i_pstrb    (i_pstrb),
+    .o_pready   (o_pready),
+    .o_prdata   (o_prdata),
+    .o_pslverr  (o_pslverr),
+    .o_req      (req),
+    .o_req_write(req_write),
+    .o_req_addr (req_addr),
+    .o_req_wdata(req_wdata),
+    .o_req_strb (req_strb),
+    .i_done     (done),
+    .i_rdata    (rdata),
+    .i_err      (err),
+    .o_tmr_err  (apb_tmr_err)
+  );
+
+  // table window from 0x4000
+  assign table_sel = req_addr[14];
+  assign done      = table_sel ? tbl_done : req;
+  assign rdata     = table_sel ? tbl_rdata : reg_rdata;
+  assign err       = table_sel ? tbl_err : reg_err;
+
+  assign units_ready = &i_init_done;
+
+  tnd_ctrl_regs #(
+    .N_PROT(N_PROT)
+  ) u_regs (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_req           (req && !table_sel),
+    .i_req_write     (req_write),
+    .i_req_addr      (req_addr),
+    .i_req_wdata     (req_wdata),
+    .i_req_strb      (req_strb),
+    .o_rdata         (reg_rdata),
+    .o_err           (reg_err),
+    .i_sf_tick       (i_sf_tick),
+    .i_slot_count    (i_slot_count),
+    .o_tick          (o_tick),
+    .o_commit        (commit),
+    .o_commit_pending(commit_pending),
+    .o_slot          (o_slot),
+    .o_bank          (o_plan_bank),
+    .o_cfg           (o_cfg),
+    .i_init_done     (units_ready && tables_ready),
+    .i_prot          (i_prot),
+    .i_ctrl_tmr_err  (apb_tmr_err || tbl_tmr_err),
+    .i_ctrl_sbe      (tbl_sbe),
+    .i_ctrl_dbe      (tbl_dbe),
+    .i_fe_evt        (i_fe_evt),
+    .i_lost_header   (i_lost_header),
+    .i_hdr_evt       (i_hdr_evt),
+    .o_irq           (o_irq)
+  );
+
+  tnd_ctrl_tables u_tables (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_req           (req && table_sel),
+    .i_req_write     (req_write),
+    .i_req_addr      (req_addr),
+    .i_req_wdata     (req_wdata),
+    .i_req_strb      (req_strb),
+    .o_done          (tbl_done),
+    .o_rdata         (tbl_rdata),
+    .o_err           (tbl_err),
+    .i_units_ready   (units_ready),
+    .i_commit_pending(commit_pending),
+    .i_commit        (commit),
+    .i_bank          (o_plan_bank),
+    .o_init_done     (tables_ready),
+    .o_code_table    (o_code_table),
+    .o_uw_table      (o_uw_table),
+    .i_ccfg_re       (i_ccfg_re),
+    .i_ccfg_raddr    (i_ccfg_raddr),
+    .o_ccfg_rdata    (o_ccfg_rdata),
+    .o_tbus          (o_tbus),
+    .i_det_tbus      (i_det_tbus),
+    .i_tr_tbus       (i_tr_tbus),
+    .o_tmr_err       (tbl_tmr_err),
+    .o_sbe           (tbl_sbe),
+    .o_dbe           (tbl_dbe)
+  );
+
+  assign o_fe_enable = units_ready && tables_ready && o_cfg.run;
 
 endmodule

@@ -36,19 +36,30 @@ module tnd_top
   output logic                    o_irq
 );
 
-  localparam int N_UNITS = 11;
+  localparam int N_PROT = 10;
+  localparam int N_INIT = 8;
 
-  localparam int U_CONTROL  = 0;
-  localparam int U_INGRESS  = 1;
-  localparam int U_NOTCH    = 2;
-  localparam int U_DETECTOR = 3;
-  localparam int U_BUFFER   = 4;
-  localparam int U_TIMING   = 5;
-  localparam int U_CARRIER  = 6;
-  localparam int U_DEMAPPER = 7;
-  localparam int U_ASSEMBLY = 8;
-  localparam int U_DECODER  = 9;
-  localparam int U_EGRESS   = 10;
+  // protection event sources
+  localparam int P_INGRESS  = 0;
+  localparam int P_NOTCH    = 1;
+  localparam int P_DETECTOR = 2;
+  localparam int P_BUFFER   = 3;
+  localparam int P_TIMING   = 4;
+  localparam int P_CARRIER  = 5;
+  localparam int P_DEMAPPER = 6;
+  localparam int P_ASSEMBLY = 7;
+  localparam int P_DECODER  = 8;
+  localparam int P_EGRESS   = 9;
+
+  // units that initialize memory after reset
+  localparam int I_INGRESS  = 0;
+  localparam int I_NOTCH    = 1;
+  localparam int I_DETECTOR = 2;
+  localparam int I_BUFFER   = 3;
+  localparam int I_TIMING   = 4;
+  localparam int I_ASSEMBLY = 5;
+  localparam int I_DECODER  = 6;
+  localparam int I_EGRESS   = 7;
 
   cfg_t                           cfg;
   logic                           tick;
@@ -63,10 +74,9 @@ module tnd_top
   tbus_req_t                      tbus;
   tbus_rsp_t                      det_tbus;
   tbus_rsp_t                      tr_tbus;
-  logic [N_UNITS-1:0]             init_done;
-  prot_evt_t [N_UNITS-1:0]        prot;
+  logic [N_INIT-1:0]              init_done;
+  prot_evt_t [N_PROT-1:0]         prot;
   fe_evt_t                        fe_evt;
-  fe_evt_t                        ingress_evt;
   hdr_evt_t                       hdr_evt;
   logic                           lost_header;
 
@@ -144,13 +154,9 @@ module tnd_top
   eg_job_t                        eg_job;
   logic                           eg_job_ready;
 
-  assign fe_evt = '{spacing: ingress_evt.spacing, disabled: ingress_evt.disabled, lost_header: lost_header};
-
-  assign init_done[U_CONTROL] = 1'b1;
-  assign prot[U_CONTROL]      = '0;
-
   tnd_control #(
-    .N_UNITS(N_UNITS)
+    .N_PROT(N_PROT),
+    .N_INIT(N_INIT)
   ) u_control (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -182,6 +188,7 @@ module tnd_top
     .i_init_done (init_done),
     .i_prot      (prot),
     .i_fe_evt    (fe_evt),
+    .i_lost_header(lost_header),
     .i_hdr_evt   (hdr_evt),
     .o_irq       (o_irq)
   );
@@ -206,9 +213,9 @@ module tnd_top
     .o_s7_sample       (s7_sample),
     .o_s7_gain         (s7_gain),
     .o_spacing         (spacing),
-    .o_fe_evt          (ingress_evt),
-    .o_prot            (prot[U_INGRESS]),
-    .o_init_done       (init_done[U_INGRESS])
+    .o_fe_evt          (fe_evt),
+    .o_prot            (prot[P_INGRESS]),
+    .o_init_done       (init_done[I_INGRESS])
   );
 
   tnd_notch_bank u_notch_bank (
@@ -221,8 +228,8 @@ module tnd_top
     .i_s4_capture_open(s4_capture_open),
     .o_s5_notch       (s5_notch),
     .o_s7_state       (s7_notch),
-    .o_prot           (prot[U_NOTCH]),
-    .o_init_done      (init_done[U_NOTCH])
+    .o_prot           (prot[P_NOTCH]),
+    .o_init_done      (init_done[I_NOTCH])
   );
 
   tnd_burst_detector u_burst_detector (
@@ -258,8 +265,8 @@ module tnd_top
     .o_det             (det),
     .i_tbus            (tbus),
     .o_tbus_rsp        (det_tbus),
-    .o_prot            (prot[U_DETECTOR]),
-    .o_init_done       (init_done[U_DETECTOR])
+    .o_prot            (prot[P_DETECTOR]),
+    .o_init_done       (init_done[I_DETECTOR])
   );
 
   tnd_burst_buffer u_burst_buffer (
@@ -304,8 +311,8 @@ module tnd_top
     .o_eg_job       (eg_job),
     .i_eg_job_ready (eg_job_ready),
     .o_lost_header  (lost_header),
-    .o_prot         (prot[U_BUFFER]),
-    .o_init_done    (init_done[U_BUFFER])
+    .o_prot         (prot[P_BUFFER]),
+    .o_init_done    (init_done[I_BUFFER])
   );
 
   tnd_timing_recovery u_timing_recovery (
@@ -328,8 +335,8 @@ module tnd_top
     .o_rsp       (tr_rsp),
     .i_tbus      (tbus),
     .o_tbus_rsp  (tr_tbus),
-    .o_prot      (prot[U_TIMING]),
-    .o_init_done (init_done[U_TIMING])
+    .o_prot      (prot[P_TIMING]),
+    .o_init_done (init_done[I_TIMING])
   );
 
   tnd_carrier_recovery u_carrier_recovery (
@@ -347,11 +354,8 @@ module tnd_top
     .o_rsp       (cr_rsp),
     .o_sym       (dm_sym),
     .i_sym_ready (dm_sym_ready),
-    .o_prot      (prot[U_CARRIER])
+    .o_prot      (prot[P_CARRIER])
   );
-
-  assign init_done[U_CARRIER]  = 1'b1;
-  assign init_done[U_DEMAPPER] = 1'b1;
 
   tnd_demapper u_demapper (
     .i_clk      (i_clk),
@@ -361,7 +365,7 @@ module tnd_top
     .o_sym_ready(dm_sym_ready),
     .o_llr      (llr),
     .i_llr_ready(llr_ready),
-    .o_prot     (prot[U_DEMAPPER])
+    .o_prot     (prot[P_DEMAPPER])
   );
 
   tnd_cw_assembly u_cw_assembly (
@@ -381,8 +385,8 @@ module tnd_top
     .o_rd_data     (llr_rd_data),
     .o_rd_sbe      (llr_rd_sbe),
     .o_rd_dbe      (llr_rd_dbe),
-    .o_prot        (prot[U_ASSEMBLY]),
-    .o_init_done   (init_done[U_ASSEMBLY])
+    .o_prot        (prot[P_ASSEMBLY]),
+    .o_init_done   (init_done[I_ASSEMBLY])
   );
 
   tnd_tpc_decoder u_tpc_decoder (
@@ -407,8 +411,8 @@ module tnd_top
     .o_hd_rd_data  (hd_rd_data),
     .o_hd_rd_dbe   (hd_rd_dbe),
     .i_hd_release  (hd_release),
-    .o_prot        (prot[U_DECODER]),
-    .o_init_done   (init_done[U_DECODER])
+    .o_prot        (prot[P_DECODER]),
+    .o_init_done   (init_done[I_DECODER])
   );
 
   tnd_egress u_egress (
@@ -432,8 +436,8 @@ module tnd_top
     .o_axis_tlast (o_sw_tlast),
     .o_axis_tuser (o_sw_tuser),
     .o_hdr_evt    (hdr_evt),
-    .o_prot       (prot[U_EGRESS]),
-    .o_init_done  (init_done[U_EGRESS])
+    .o_prot       (prot[P_EGRESS]),
+    .o_init_done  (init_done[I_EGRESS])
   );
 
 endmodule
