@@ -13,38 +13,38 @@ module tnd_secded_dec
 
   localparam int HAM_W = CHECK_W - 1;
 
-  function automatic int data_pos(input int d);
-    int pos;
-    int seen;
-    pos  = 0;
-    seen = -1;
-    while (seen < d) begin
+  typedef logic [DATA_W-1:0][HAM_W-1:0] pos_t;
+
+  function automatic pos_t positions();
+    pos_t table_out;
+    int   pos;
+    pos = 2;
+    for (int d = 0; d < DATA_W; d++) begin
       pos++;
-      if ((pos & (pos - 1)) != 0) seen++;
+      if ((pos & (pos - 1)) == 0) pos++;
+      table_out[d] = HAM_W'(pos);
     end
-    return pos;
+    return table_out;
   endfunction
+
+  localparam pos_t POS = positions();
 
   logic [HAM_W-1:0] syndrome;
   logic             parity;
 
-  always_comb begin
-    syndrome = i_check[HAM_W-1:0];
-    for (int d = 0; d < DATA_W; d++) begin
-      for (int c = 0; c < HAM_W; c++) begin
-        if (((data_pos(d) >> c) & 1) != 0) syndrome[c] = syndrome[c] ^ i_data[d];
-      end
+  for (genvar c = 0; c < HAM_W; c++) begin : g_syndrome
+    logic [DATA_W-1:0] mask;
+    for (genvar d = 0; d < DATA_W; d++) begin : g_mask
+      assign mask[d] = POS[d][c];
     end
+    assign syndrome[c] = i_check[c] ^ (^(i_data & mask));
   end
 
   assign parity = (^i_data) ^ (^i_check);
 
   // odd parity means one flip, which the syndrome locates
-  always_comb begin
-    o_data = i_data;
-    for (int d = 0; d < DATA_W; d++) begin
-      if (parity && (int'(syndrome) == data_pos(d))) o_data[d] = ~i_data[d];
-    end
+  for (genvar d = 0; d < DATA_W; d++) begin : g_correct
+    assign o_data[d] = i_data[d] ^ (parity && (syndrome == POS[d]));
   end
 
   assign o_sbe = parity;

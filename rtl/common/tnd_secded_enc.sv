@@ -10,28 +10,31 @@ module tnd_secded_enc
 
   localparam int HAM_W = CHECK_W - 1;
 
+  typedef logic [DATA_W-1:0][HAM_W-1:0] pos_t;
+
   // data bit d sits at the d-th hamming position that is not a power of two
-  function automatic int data_pos(input int d);
-    int pos;
-    int seen;
-    pos  = 0;
-    seen = -1;
-    while (seen < d) begin
+  function automatic pos_t positions();
+    pos_t table_out;
+    int   pos;
+    pos = 2;
+    for (int d = 0; d < DATA_W; d++) begin
       pos++;
-      if ((pos & (pos - 1)) != 0) seen++;
+      if ((pos & (pos - 1)) == 0) pos++;
+      table_out[d] = HAM_W'(pos);
     end
-    return pos;
+    return table_out;
   endfunction
+
+  localparam pos_t POS = positions();
 
   logic [HAM_W-1:0] ham;
 
-  always_comb begin
-    ham = '0;
-    for (int d = 0; d < DATA_W; d++) begin
-      for (int c = 0; c < HAM_W; c++) begin
-        if (((data_pos(d) >> c) & 1) != 0) ham[c] = ham[c] ^ i_data[d];
-      end
+  for (genvar c = 0; c < HAM_W; c++) begin : g_check
+    logic [DATA_W-1:0] mask;
+    for (genvar d = 0; d < DATA_W; d++) begin : g_mask
+      assign mask[d] = POS[d][c];
     end
+    assign ham[c] = ^(i_data & mask);
   end
 
   assign o_check = {(^i_data) ^ (^ham), ham};

@@ -103,7 +103,7 @@ module tnd_control
   );
 
   // table window from 0x4000
-  assign table_sel = req_addr[14];
+  assign table_sel = (req_addr[15:14] == 2'b01);
   assign done      = table_sel ? tbl_done : req;
   assign rdata     = table_sel ? tbl_rdata : reg_rdata;
   assign err       = table_sel ? tbl_err : reg_err;

@@ -116,7 +116,7 @@ module tnd_ctrl_tables
 
   assign bus_rsp = (tbus_r.table_id == TBL_BIAS) ? i_tr_tbus : i_det_tbus;
 
-  // the window decode uses address bits 13:2 only
+  // the window decode uses address bits 13:2 only, bits 15:14 are decoded above
   logic unused_addr;
   assign unused_addr = ^{i_req_addr[APB_ADDR_W-1:14], i_req_addr[1:0]};
 

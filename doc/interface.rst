@@ -1,0 +1,346 @@
+Interface specification
+=======================
+
+Tonatiuh-DEMOD (``tnd_top``) has one clock, one synchronous active-low reset, a
+channelizer input stream, the payload timing unit's tick and slot count, an
+APB4 slave for configuration and status, an AXI4-Stream master towards the
+onboard switch and one interrupt line. This document gives everything that is
+seen at those ports. The fixed-point behaviour of each unit is specified in the
+unit documents under ``doc/units``.
+
+Ports
+-----
+
+All ports are synchronous to ``i_clk`` (480 MHz). Inputs are sampled at the
+rising edge.
+
+=================  =====  ===  =========================================================
+Port               Dir    Bits Description
+=================  =====  ===  =========================================================
+i_clk              in     1    clock
+i_rst_n            in     1    synchronous reset, active low
+i_chan_tvalid      in     1    channelizer beat valid (no ready exists)
+i_chan_tdata       in     32   sample: I in bits 11:0, Q in bits 27:16, two's complement
+i_chan_tuser       in     5    carrier number of the beat
+i_sf_tick          in     1    superframe tick, one cycle wide
+i_slot_count       in     32   slot count, sampled in the cycle of the tick
+i_psel             in     1    APB select
+i_penable          in     1    APB enable
+i_pwrite           in     1    APB write
+i_paddr            in     16   APB byte address
+i_pwdata           in     32   APB write data
+i_pstrb            in     4    APB write strobes
+i_pprot            in     3    APB protection type (accepted and ignored)
+o_pready           out    1    APB ready
+o_prdata           out    32   APB read data
+o_pslverr          out    1    APB error
+o_sw_tvalid        out    1    switch stream valid
+i_sw_tready        in     1    switch stream ready
+o_sw_tdata         out    64   switch stream data
+o_sw_tkeep         out    8    byte enables of the last payload beat (all ones otherwise)
+o_sw_tlast         out    1    last beat of a burst record
+o_sw_tuser         out    2    bit 0 header beat, bit 1 uncorrectable memory error
+o_irq              out    1    interrupt, active high level
+=================  =====  ===  =========================================================
+
+Reset and initialization
+------------------------
+
+While ``i_rst_n`` is low every control register returns to its reset value, the
+switch stream is idle (``o_sw_tvalid`` low), ``o_pready`` is low and channelizer
+beats are ignored. After reset is released the units clear their context RAMs,
+build the free page list and clear the job table. This takes at most 2,048
+cycles. ``STATUS.INIT_DONE`` is set when it has finished.
+
+Until ``STATUS.INIT_DONE`` is set:
+
+* channelizer beats are ignored and not counted,
+* registers answer normally, with no wait state,
+* every access to the table window ends with PSLVERR and has no effect.
+
+Channelizer beats are accepted only when ``STATUS.INIT_DONE`` is set and the
+active ``CTRL.RUN`` bit is one. Reset has no other partial form: the whole block,
+APB included, is in one reset domain.
+
+Channelizer input
+-----------------
+
+Each beat with ``i_chan_tvalid`` high carries one complex sample of carrier
+``i_chan_tuser``. Samples of one carrier arrive at two samples per symbol and
+are matched-filtered (root-raised cosine, roll-off 0.25). Two beats of one
+carrier must be at least eight cycles apart. A beat that follows a beat of the
+same carrier by fewer than eight cycles is dropped, counted in ``CNT_SPACING``
+and flagged in the header of that carrier's open burst (``spacing``). A beat of
+a carrier whose ``enable`` bit is clear in the active carrier configuration is
+dropped and counted in ``CNT_DISABLED``. Carrier rates range from 1.875 to 30
+Msym/s and sum to at most 240 Msym/s.
+
+Timing unit
+-----------
+
+``i_sf_tick`` starts a superframe. ``i_slot_count`` is sampled in the tick
+cycle and reported in the header of every burst whose capture opens in that
+superframe. Each carrier counts its accepted beats from 0 at the first beat
+after the tick. A plan entry's ``start`` is the index of the burst's first UW
+sample in that count. Configuration committed by software takes effect at the
+tick (see `Shadow switching`_).
+
+Switch output
+-------------
+
+Every burst of the active plan produces exactly one record on the switch
+stream: a four-beat header, followed by the payload when the burst decoded
+with a correct CRC. Records of one carrier appear in plan order. Records of
+different carriers interleave in the order in which their captures closed.
+
+The stream follows AXI4-Stream: ``o_sw_tvalid`` never waits for
+``i_sw_tready``, and data, keep, last and user are stable while
+``o_sw_tvalid`` is high and ``i_sw_tready`` is low.
+
+============  =========================================================================
+Beat          Content
+============  =========================================================================
+header 0..3   the header below, ``o_sw_tuser[0]`` = 1, ``o_sw_tkeep`` = 0xFF
+payload       info bits without the CRC, 64 bits a beat, ``o_sw_tuser[0]`` = 0
+============  =========================================================================
+
+A header-only record (CRC failed, not detected, dropped) has ``o_sw_tlast`` on
+header beat 3. A record with payload has ``o_sw_tlast`` on its last payload
+beat, whose ``o_sw_tkeep`` has one bit set per valid byte from bit 0 upwards.
+Payload bits are the decoded info bits in row-major order with the last 32
+bits (the CRC) removed, packed least significant bit first into bytes and bytes
+in ascending order into a beat (byte 0 in bits 7:0). Unused bits of the last
+byte are zero. When a payload beat was read from the payload FIFO with an
+uncorrectable error, ``o_sw_tuser[1]`` is set on it and on every following beat
+of the record up to ``o_sw_tlast``.
+
+Header
+~~~~~~
+
+The header is ``hdr_t`` of ``tnd_pkg``. Reserved bits are zero.
+
+====  =====  ===============  ==============================================================
+Beat  Bits   Field            Meaning
+====  =====  ===============  ==============================================================
+0     4:0    carrier          carrier number
+0     15:8   plan_idx         plan entry index in its bank
+0     16     bank             plan bank of the entry
+0     18:17  modulation       0 QPSK, 1 8PSK, 2 16APSK
+0     21:19  code             code table index
+0     23:22  uw               unique-word index
+0     26:24  status           0 decoded, 1 CRC failed, 2 not detected, 3 dropped
+0     31:28  cause            drop cause (table below), 0 unless dropped
+0     34:32  iterations       full iterations used by the decoder (0 if not decoded)
+0     35     crc_ok           CRC matched
+0     36     step             gain or notch step inside the capture
+0     37     spacing          a beat of this carrier was dropped for spacing during the capture
+0     38     sbe              a single-bit memory error was corrected on this burst's data
+0     39     dbe              a double-bit memory error was seen on this burst's data
+0     40     lost             a drop run saturated; later dropped bursts have no header
+0     55:44  payload_bytes    number of payload bytes that follow (0 for header-only)
+0     63:56  magic            0xA5
+1     31:0   slot             slot count of the superframe in which the capture opened
+2     15:0   timing_offset    signed, unit 2^-12 symbol (doc/units/timing.rst)
+2     31:16  freq_offset      signed, unit 2^-16 cycle per symbol (doc/units/carrier.rst)
+2     39:32  esn0             Es/N0 estimate, unit 0.25 dB (doc/units/carrier.rst)
+2     47:40  gain             AGC gain at the end of the UW
+3     8:0    notch0           notch 1 state at the end of the UW: bit 8 engaged, 7:6 ksel, 5:0 frequency bin
+3     24:16  notch1           notch 2 state, same layout
+====  =====  ===============  ==============================================================
+
+=====  ==================  ==========================================================
+Cause  Name                Meaning
+=====  ==================  ==========================================================
+1      buffer full         no free page when the capture needed one
+2      no job              no free job at the window open
+3      plan overlap        the window overlaps the previous capture of the carrier
+4      plan unsorted       start not above the previous entry's start of the carrier
+5      plan short          plan length below what modulation and code need
+6      control memory      double-bit error in a control memory
+7      carrier disabled    the carrier was disabled during the capture
+8      plan invalid        modulation 3 or a code table entry that cannot be used
+=====  ==================  ==========================================================
+
+Burst format
+------------
+
+A burst is a 64-symbol unique word (UW), data symbols with a 16-symbol pilot
+block after every complete group of 256 data symbols, and at least 16 guard
+symbols before the next burst of the carrier. No pilot block follows a final
+partial group. The number of data symbols follows from modulation and code:
+
+* coded bits = (N - short_rows) x (N - short_cols), with N = 64 for the (64,57)
+  code and 32 for the (32,26) code,
+* n_data = ceil(coded bits / m) with m = 2, 3 and 4 bits a symbol for QPSK,
+  8PSK and 16APSK (padding bits of the last symbol are zero),
+* n_symbols = 64 + n_data + 16 x floor(n_data / 256).
+
+A plan entry whose length is below n_symbols is a plan error. The constellations,
+bit labels, pilot symbols and the channel interleaver are specified in
+``doc/units/carrier.rst``, ``doc/units/demapper.rst`` and
+``doc/units/assembly.rst``. The decoder's code definition is in
+``doc/units/decoder.rst`` and the CRC in ``doc/units/egress.rst``.
+
+APB
+---
+
+The slave follows APB4. Register accesses complete in the first access cycle
+(no wait state). Table accesses insert wait states until the owning unit
+answers, at most 40 cycles. ``i_pprot`` is ignored. Register writes honour
+``i_pstrb`` per byte. A table write with ``i_pstrb`` other than 0xF ends with
+PSLVERR and no effect.
+
+An access ends with PSLVERR, and has no effect, when it:
+
+* addresses no register or table entry,
+* writes a read-only register,
+* reaches the table window before ``STATUS.INIT_DONE``,
+* writes a shadow table (plan, plan index, code, UW, carrier configuration)
+  while ``COMMIT.PENDING`` is set,
+* writes a table with partial strobes,
+* is not answered by the owning unit within 32 cycles.
+
+Read data is zero when PSLVERR is set.
+
+Register map
+------------
+
+Registers are 32 bits wide at byte addresses below 0x1000. Unlisted bits read
+as zero and ignore writes. Registers marked *shadow* are written by software
+and copied to their active copy at the next tick after a commit; reading the
+address returns the shadow value, and the active copy is read at the address
+plus 0x100.
+
+=======  ===============  ======  ==========  ================================================
+Address  Name             Access  Reset       Fields
+=======  ===============  ======  ==========  ================================================
+0x000    ID               RO      0x544E4401  block identifier and version
+0x004    STATUS           RO      0           0 INIT_DONE, 1 COMMIT_PENDING, 2 BANK (active plan and carrier-configuration bank)
+0x008    COMMIT           RW      0           0 PENDING: write 1 to request the switch at the next tick, cleared by hardware at that tick, write 0 has no effect
+0x010    CTRL             shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
+0x014    DETECT           shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
+0x018    NOTCH            shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
+0x01C    LOOP             shadow  0           3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
+0x020    ALPHA_LO         shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
+0x024    ALPHA_HI         shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
+0x028    BETA_LO          shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
+0x02C    BETA_HI          shadow  0           beta of half-iterations 5 to 7, 6 bits each from bit 0
+0x040    IRQ_STATUS       W1C     0           event bits (table below), set by hardware
+0x044    IRQ_ENABLE       RW      0           one enable per IRQ_STATUS bit
+0x080    CNT_DECODED      RO      0           headers with status decoded
+0x084    CNT_CRC_FAIL     RO      0           headers with status CRC failed
+0x088    CNT_NOT_DETECTED RO      0           headers with status not detected
+0x08C    CNT_DROPPED      RO      0           headers with status dropped
+0x090    CNT_CAUSE1       RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC
+0x0B0    CNT_SBE          RO      0           corrected single-bit memory errors, all memories
+0x0B4    CNT_DBE          RO      0           uncorrectable memory errors, all memories
+0x0B8    CNT_TMR          RO      0           cycles with a voter disagreement, summed over units
+0x0BC    CNT_FATAL        RO      0           fatal control-memory errors
+0x0C0    CNT_SPACING      RO      0           beats dropped for spacing
+0x0C4    CNT_DISABLED     RO      0           beats of disabled carriers
+0x0C8    CNT_LOST         RO      0           dropped bursts without a header (saturated drop runs)
+0x0FC    CNT_CLEAR        WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
+0x110    CTRL_ACTIVE      RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
+=======  ===============  ======  ==========  ================================================
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
+``CNT_TMR`` and ``CNT_FATAL`` can step by more than one in a cycle when several
+units report at once. When a clear and an increment meet in one cycle, the
+clear wins and that increment is lost.
+
+=====  ==============  ===============================================
+Bit    Name            Set when
+=====  ==============  ===============================================
+0      DROPPED         a header with status dropped is sent
+1      NOT_DETECTED    a header with status not detected is sent
+2      CRC_FAIL        a header with status CRC failed is sent
+3      SBE             a single-bit memory error is corrected
+4      DBE             an uncorrectable memory error is seen
+5      TMR             a voter disagreement is seen
+6      FATAL           a control memory has an uncorrectable error
+7      SPACING         a beat is dropped for spacing
+8      DISABLED        a beat of a disabled carrier is dropped
+9      LOST            a dropped burst could not get a header
+=====  ==============  ===============================================
+
+``o_irq`` is high one cycle after any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. When a write of one to a status bit meets a new event for that bit,
+the bit stays set.
+
+Tables
+------
+
+Tables are reached through a window at 0x4000 to 0x6FFF. The byte address of
+a table word is ``0x4000 + table x 0x800 + entry x 8 + word x 4``, where word 0
+holds bits 31:0 of the entry and word 1 bits 63:32.
+
+* A write of word 1 is held in the control unit and touches no table.
+* A write of word 0 writes the entry with bits 63:32 from the held word, or
+  zero if none was written since the last word-0 write. The held word is then
+  cleared.
+* A read of word 0 reads the entry, returns bits 31:0 and keeps bits 63:32.
+* A read of word 1 returns the bits kept by the last word-0 read.
+
+=====  ============  =======  ==============  ====================================================
+Table  Name          Entries  Owner           Entry format
+=====  ============  =======  ==============  ====================================================
+0      PLAN          256      burst detector  ``plan_entry_t``: 4:0 carrier, 28:5 start, 40:29 length (symbols), 42:41 modulation, 45:43 code, 47:46 uw
+1      PLAN_INDEX    32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
+2      CODE          8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
+3      UW            8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
+4      BIAS          256      timing          entry {ksel, bin}: signed 16-bit timing bias, unit 2^-12 symbol
+5      CCFG          32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
+=====  ============  =======  ==============  ====================================================
+
+PLAN, PLAN_INDEX, CODE, UW and CCFG are shadow tables. Software writes and
+reads the shadow copy. At the tick that applies a commit the shadow and active
+copies of PLAN, PLAN_INDEX and CCFG swap banks, so the new shadow holds the
+configuration that was active before. CODE and UW are copied from shadow to
+active at that tick. BIAS has one copy and a write takes effect at once.
+
+A plan bank lists each carrier's bursts in order of start. The index gives,
+per carrier, the first entry and the number of entries of that carrier in the
+bank. Entries outside every carrier's range are not used.
+
+Shadow switching
+----------------
+
+Writing 1 to ``COMMIT.PENDING`` requests a switch. At the next tick the active
+copies of the shadow registers and tables are replaced, ``STATUS.BANK`` toggles
+and ``COMMIT.PENDING`` clears, all in the cycle after the tick cycle. A commit
+whose APB access completes in the tick cycle or earlier is applied at that
+tick. One that completes later waits for the next tick.
+
+Captures in flight keep the parameters they copied when their window opened,
+so a switch never changes a burst already in progress. A burst whose capture
+straddles the switch ends normally and gets its header.
+
+Where requests meet
+-------------------
+
+======================================================  ==================================================
+Case                                                    Outcome
+======================================================  ==================================================
+shadow table write while a commit is pending            PSLVERR, no effect
+shadow table read while a commit is pending             returns the shadow copy
+commit request in the tick cycle                        applied at that tick
+commit request after the tick cycle                     applied at the next tick
+shadow register write in the tick that applies a commit the active copy takes the value before the write
+BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
+counter clear and increment in one cycle                clear wins
+IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
+beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
+carrier disabled by a switch during its capture         capture ended, one header with cause 7
+======================================================  ==================================================
+
+Protection
+----------
+
+Every state flip-flop is triplicated with a voter. A single upset is masked
+and repaired in the next cycle and counted in ``CNT_TMR``. Every RAM carries a
+SECDED code. A single-bit error is corrected and counted in ``CNT_SBE``. A
+double-bit error is counted in ``CNT_DBE`` and flagged on the burst whose data
+it hit (header bit ``dbe``). In the payload FIFO it sets ``o_sw_tuser[1]`` from
+that beat to the end of the record. In a control memory (page links, job
+table, plan, contexts, carrier configuration) it also sets ``IRQ_STATUS.FATAL``
+and aborts the affected burst with a dropped header of cause 6.
