@@ -63,3 +63,11 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# synthesis of the full design with the OpenROAD flow, outside CI
+SYN_WORK ?= /tmp/tnd_syn
+synth:
+	@mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
+	python3 scripts/synth_report.py $(SYN_WORK)

@@ -1,0 +1,143 @@
+Architecture
+============
+
+Tonatiuh-DEMOD receives the channelized return link of one user beam, removes
+narrowband interference, demodulates the bursts of the active time plan and
+decodes their turbo product codewords. One clock (``i_clk``, 480 MHz) and one
+synchronous active-low reset serve the whole block, APB included.
+
+Data flow
+---------
+
+::
+
+   channelizer (1 sample a cycle, no ready)
+     -> ingress and AGC -> notch bank -> sequencer        one 8-stage pipeline,
+                                                          contexts in 1R1W RAM
+     -> burst buffer (pages) <-> UW correlator
+     -> burst buffer -> timing recovery (4 lanes) -> symbols back to the buffer
+     -> burst buffer -> carrier recovery -> demapper
+     -> codeword assembly (ping-pong) -> TPC decoder -> egress -> switch
+   control: APB4, TMR registers, shadow switching, tables, counters, interrupt
+
+The front end streams and never stalls. Everything after the burst buffer
+works on jobs, one job a burst, and can stall under switch backpressure. The
+buffer absorbs the difference. When it runs out, a burst is dropped with a
+header rather than a sample being stalled.
+
+Units
+-----
+
+=====================  ================================================================  ===========
+Unit                   Function                                                           Multipliers
+=====================  ================================================================  ===========
+tnd_ingress            AXIS sink, carrier enable, spacing check, input power, AGC         4
+tnd_notch_bank         two cascaded complex one-pole notches a carrier, NLMS zero         20
+tnd_burst_detector     time-plan sequencer, staging ring, UW correlator, coarse frequency 4
+tnd_burst_buffer       sample and symbol pages, allocator, job table, order, port         0
+tnd_timing_recovery    Farrow cubic, Gardner, PI loop, notch-bias compensation, 4 lanes   14
+tnd_carrier_recovery   pilot-aided phase and frequency, decision-directed tracking, Es/N0 10
+tnd_demapper           max-log LLRs for QPSK, 8PSK and 16APSK, noise scaling              8
+tnd_cw_assembly        deinterleaving, shortening, known bits, ping-pong LLR memory       0
+tnd_tpc_decoder        four Chase-Pyndiah SISO engines, extrinsic and hard-decision RAM   0
+tnd_egress             CRC-32, header, payload FIFO with commit and rewind, AXIS master   0
+tnd_control            APB4, registers, shadow switching, tables, counters, interrupt     0
+=====================  ================================================================  ===========
+
+The multiplier column is each unit's budget. Every multiplier with an operand
+wider than 8 bits counts, including constant operands not written as shifts
+and adds. The limit for the block is 64.
+
+Shared definitions are in ``rtl/common``: ``tnd_pkg`` (widths, formats, every
+structure passed between units, the header), ``tnd_tmr_reg``, the SECDED
+encoder and decoder, the RAM wrappers ``tnd_spram`` (one port) and
+``tnd_rf2p`` (one read, one write port), ``tnd_fifo`` and the sine table.
+
+Front-end pipeline
+------------------
+
+Every accepted beat enters one eight-stage pipeline that spans ingress, notch
+bank and sequencer. Each unit keeps its per-carrier context in its own 1R1W
+RAM, read with the stage-1 carrier, corrected in stage 2 and written back in
+stage 8. Because two entries of one carrier are at least eight cycles apart,
+the write lands before the next read of that carrier and no forwarding is
+needed. Values pass between the units at fixed stages: input power in stage 3,
+capture flags in stage 4, the notch output in stage 5 and the 8-bit sample,
+gain and notch state in stage 7. Scrub tokens take idle cycles, read and
+rewrite contexts like a sample and join the spacing history, so a sample that
+follows a token of its carrier writes after it.
+
+The sequencer counts samples per carrier from the superframe tick (lazily, by
+epoch), walks the active plan bank and opens a capture 16 entries before the
+planned start with those entries already held in the carrier's 32-entry
+staging ring. A capture closes after ``2 x length + 32`` entries whatever the
+tick does meanwhile. The sequencer owns the chain of pages of the open capture
+and alone frees it when the capture is aborted.
+
+The unit documents ``doc/units/frontend.rst`` and ``doc/units/detector.rst``
+give the fixed-point detail.
+
+Burst buffer, jobs and order
+----------------------------
+
+The buffer holds 2,560 words of 32 entries (8-bit I and Q) with an 11-bit
+SECDED code a word. It is allocated in pages of two words (1,280 pages) linked
+in a link RAM. Free pages form one linked list, so a page or a whole chain is
+freed in one splice. A 64-entry prefetch FIFO of free pages serves allocation
+without waiting on the link RAM, so 32 aligned captures can each take a page
+on 32 consecutive cycles.
+
+A job lives from window open to header emission. Jobs enter the order queue
+when their capture closes. Timing recovery takes up to four jobs in queue
+order, and carrier recovery and egress take them strictly in queue order.
+Dropped and not-detected jobs keep their place and are skipped by processing,
+so headers come out in order within a carrier. A burst that finds no free job
+joins a drop run behind its carrier's newest job. ``doc/units/buffer.rst``
+gives the rules.
+
+Demodulation and decoding
+-------------------------
+
+The UW correlator reads the first 160 entries of a capture, correlates the
+differential UW over 33 offsets and reports detection, offset and coarse
+frequency. Timing recovery runs four interleaved lanes, one symbol a cycle in
+total, and writes 8-bit symbols back into new pages of the job. Carrier
+recovery processes one burst at a time with two read cursors, so each
+segment's following pilot block is read before its data. The demapper produces
+5-bit LLRs and codeword assembly writes them as 4x4 tiles into the free half of
+the ping-pong memory. The decoder runs row and column half-iterations with four
+SISO engines and hands the hard decisions to egress, which checks the CRC and
+sends the header and payload.
+
+Protection
+----------
+
+Every state flip-flop is a ``tnd_tmr_reg``: three copies kept apart in
+synthesis, a majority vote and a reload of every copy from the vote, so a
+single upset is repaired in the next cycle. Every RAM carries SECDED check
+bits. Single errors are corrected and counted. Double errors are counted and
+flagged on the burst they hit, and in a control memory they abort the affected
+job with a dropped header.
+
+Memory plan
+-----------
+
+=====================  ===========================  =========================================  =========
+Memory                 Organization (with SECDED)   Macros                                     Bits
+=====================  ===========================  =========================================  =========
+buffer data            2,560 x 512                  20 fakeram7_256x256                        1,310,720
+buffer check bits      2,560 x 11                   10 fakeram_512x8                           40,960
+write-combine staging  32 x 523, 1R1W               12 fakeregfile_32x46                       17,664
+page links             1,280 x 16                   6 fakeram_512x8                            24,576
+job table              128 x 192                    3 fakeram7_128x64                          24,576
+carrier contexts       32 x <= 552, 1R1W            12 fakeregfile_32x46                       17,664
+carrier configuration  2 banks x 32 x 46, 1R1W      2 fakeregfile_32x46                        2,944
+time plan              2 banks x 256 x 57           2 fakeram_256x64                           32,768
+LLR ping-pong          2 x 256 x 96                 2 fakeram_256x64 + 2 fakeram7_256x32       49,152
+extrinsic and hard     256 x 128, 1R1W              4 fakeregfile_128x64                       32,768
+payload FIFO           128 x 72                     2 fakeram7_128x64                          16,384
+total                                                                                          1,570,176
+=====================  ===========================  =========================================  =========
+
+Bits are counted as whole macros. The limit is 1,600,000 bits. Arrays of 4,096
+bits or less are built from flip-flops.

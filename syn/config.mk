@@ -1,0 +1,25 @@
+# OpenROAD flow configuration; TND_ROOT is the repository root, set by the Makefile
+export PLATFORM            = asap7
+export DESIGN_NAME         = tnd_top
+export DESIGN_NICKNAME     = tnd_top
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export VERILOG_FILES       = $(shell cd $(TND_ROOT) && grep -hv '^-f' rtl/common/common.f rtl/*/*.f | grep -v '^$$' | sed 's|^|$(TND_ROOT)/|')
+export VERILOG_DEFINES     = -D SYNTHESIS
+export SDC_FILE            = $(TND_ROOT)/syn/constraint.sdc
+
+TND_MACROS = fakeram7_256x256 fakeram_512x8 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 \
+             fakeregfile_32x46 fakeregfile_128x64
+export ADDITIONAL_LEFS     = $(foreach m,$(TND_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(TND_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE      :=
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.5
