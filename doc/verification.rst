@@ -1,0 +1,191 @@
+Verification
+============
+
+The block is verified at the top level by one SystemVerilog testbench under
+Verilator, built from ``dv/tb/tb.f`` with top module ``tb_top``. The
+testbench drives every port of ``tnd_top`` through bus-functional models and
+checks the switch stream with a scoreboard. Stimulus for traffic tests comes
+from a floating-point terminal and channel model in Python
+(``dv/py/terminal.py``). Expected values are taken from
+``doc/interface.rst`` and the unit pages, never from the design. The TPC
+decoder, the notch bank and the burst buffer also have unit testbenches of
+their own (``dv/units``, run by ``make unit-NAME``).
+
+Testbench
+---------
+
+The clock has a 2 ns period in simulation. Every test starts from random
+initial state (``+verilator+rand+reset+2``) with a fixed seed, runs with
+assertions on and ends with exactly one line, ``PASS <test>`` or
+``FAIL <test> <count> errors, first: <message>`` followed by ``$fatal``. A
+cycle watchdog (2,000,000 cycles, ``+watchdog=N``) ends a hung test with FAIL.
+A test is chosen with ``+test=NAME``; ``make top-NAME`` builds
+``build/top/Vtb`` and runs it, and ``make test`` runs every name in
+``dv/tb/tests.txt``.
+
+==================  =============================================================================
+Model               Function
+==================  =============================================================================
+tnd_apb_bfm         APB4 master: write, read, read with compare under a mask, expected PSLVERR,
+                    PSTRB and PPROT (random on request), wait-state count, abort at reset
+tnd_chan_bfm        channelizer master without ready: per-carrier sample queues with a weighted
+                    random scheduler that keeps two beats of one carrier at least eight cycles
+                    apart, noise fill, or replay of an interleaved beat file with tick marks
+tnd_timing_bfm      superframe tick (one cycle) and 32-bit slot count, which moves to the next
+                    superframe's number in the tick cycle; single ticks or a fixed period
+tnd_switch_bfm      AXI4-Stream slave with random ready on a fixed seed; checks that valid is
+                    known, never drops and that data, keep, last and user hold while stalled,
+                    and that valid stays low during reset
+tnd_scoreboard      per-carrier queues of planned bursts; checks order within a carrier, exactly
+                    one header per planned burst, the header fields copied from the plan, reserved
+                    bits, magic, status against cause, iterations and payload length, the
+                    spacing, step, sbe, dbe and lost flags, TKEEP and TLAST framing, the TUSER
+                    header and error bits, and the payload bytes against the transmitted
+                    information bits when the burst decodes
+tnd_inject.cpp      finds the RAM model arrays named ``mem`` at run time (VPI) and flips one bit
+                    of one word; ``dv/tb/tb.vlt`` makes those arrays public in this build only
+==================  =============================================================================
+
+The testbench keeps its own model of every register: the reset value, the
+defined bits, and the effect of RW, shadow, W1C and read-only accesses. Shadow
+registers are copied to their active model at a tick that follows a commit.
+
+Terminal and channel model
+--------------------------
+
+``dv/py/terminal.py`` builds bursts from the format in ``doc/interface.rst``
+and the unit pages: the unique word from the UW table entry, pilot blocks
+after every complete group of 256 data symbols, the extended Hamming product
+code (message first, galois ``BCH`` compatible, with the shortened rows and
+columns), the tile-major channel interleaver, the constellation labels of the
+demapper and the CRC-32 of the egress page. Symbols pass through a raised-cosine
+cascade (root-raised cosine, roll-off 0.25, at two samples per symbol) with a
+fractional timing delay, a frequency offset, a random phase, AWGN after the
+receive filter, and optional CW and chirp interferers. Samples are quantized
+to 12 bits. For each case it writes, under ``build/top/cases/NAME``:
+
+* ``beats.hex``, one line per cycle (tick, valid, carrier, tdata), with noise
+  before a tick and the superframe's samples after it,
+* ``plan.txt``, the code and UW table entries, and the bursts with their plan
+  fields and payload bytes,
+* one sample file per carrier.
+
+Before it writes a case, the model checks its component encoders against
+galois and decodes every QPSK burst it wrote with an ideal receiver (UW phase,
+hard decisions, deinterleaving, CRC). A case that fails this check is not used.
+
+Tests
+-----
+
+===================  ===========================================================================
+Test                 Checks
+===================  ===========================================================================
+reset_values         after reset and INIT_DONE every register reads its reset value, with no wait
+                     state; again after random writes to every writable register, a switch and
+                     a second reset; o_irq and o_sw_tvalid low; init within 2,048 cycles
+apb_errors           PSLVERR with zero read data and no effect for unmapped addresses (register
+                     space and table window) and for writes of read-only registers; register
+                     byte strobes; table writes with partial strobes refused; shadow table
+                     writes refused while COMMIT.PENDING is set, BIAS writes accepted, shadow
+                     reads answered; tables writable again after the tick; random PPROT
+apb_first_cycle      a register read and a register write in the first cycle after reset end
+                     without wait states; the table window answers PSLVERR before INIT_DONE;
+                     a one-cycle reset clears the registers
+shadow_switch        no switch without a commit; COMMIT.PENDING and STATUS; reads whose access
+                     cycle is the tick cycle or the cycle after it return the old CTRL_ACTIVE
+                     and STATUS, later reads the new ones; all eight shadow registers switch; a
+                     commit or shadow write completing in the tick cycle is part of the switch,
+                     one completing a cycle later waits for the next tick
+table_access         every entry of PLAN, PLAN_INDEX, CODE, UW, BIAS and CCFG written and read
+                     back; word-1 hold and word-0 write rules; the bank swap of PLAN,
+                     PLAN_INDEX and CCFG over two switches and the copy of CODE and UW
+reset_mid_traffic    reset asserted during channelizer traffic and an APB transfer; o_pready and
+                     o_sw_tvalid low in reset; a register read in the first cycle after reset;
+                     reset values; beats ignored while RUN is clear; after a restart beats of
+                     disabled carriers are counted and no spacing drop or header appears
+qpsk_burst           one QPSK (64,57)^2 burst at 30 dB Es/N0 on carrier 3 under 60 % switch
+                     ready: one header with the plan's fields and slot, status decoded, payload
+                     equal to the transmitted information bits, CNT_DECODED = 1; the plan goes
+                     live at the beat file's tick, after a superframe with an empty plan that
+                     fills the staging rings
+multi_carrier        carriers 0, 7, 18 and 31 with two QPSK (64,57)^2 bursts each and different
+                     unique words, with captures open on all four carriers at once: the
+                     qpsk_burst checks for all eight bursts and order within each carrier
+mixed_modcod         five bursts on carriers 5 and 12: 8PSK and 16APSK with shortened (64,57) codes,
+                     QPSK with the shortened (32,26) code, timing delays up to 0.4 symbol and
+                     frequency offsets up to 0.001 cycle per symbol; the qpsk_burst checks
+notch_cw             a CW 30 dB above a QPSK burst on carrier 8 with notch 1 enabled: the header
+                     shows notch 1 engaged at the frequency bin of the CW (within one bin); the
+                     same burst on carrier 9 without the CW leaves the notch released; header
+                     fields and order as in qpsk_burst, any status but dropped
+straddle_switch      two noise superframes on carrier 4 with different plans in the two banks;
+                     the second burst of the first plan straddles the switch; exactly one header
+                     for every burst of both plans, in plan order, with the bank and slot of the
+                     superframe in which its capture opened, while the switch holds ready low
+                     through both superframes and then applies random backpressure
+spacing_flag         one beat sent a cycle after another of the same carrier inside the second of
+                     three captures: CNT_SPACING = 1 and the spacing flag set on that burst's
+                     header only
+irq_counters         beats of a disabled carrier counted exactly in CNT_DISABLED, spacing
+                     violations counted exactly in CNT_SPACING; IRQ_STATUS bits, o_irq one cycle
+                     after the enable, W1C clearing it; CNT_CLEAR clears one counter only
+plan_errors          seven plan entries of one carrier over a superframe of noise: plan short,
+                     invalid modulation, overlap and unsorted entries give one dropped header
+                     each with causes 5, 8, 3 and 4 and their counters; the three valid entries
+                     give a header each (CRC failed or not detected), all in plan order
+mem_errors           a single-bit error in the carrier configuration RAM is corrected on a table
+                     read; a double-bit error is counted in CNT_DBE and CNT_FATAL and sets
+                     IRQ_STATUS.DBE and FATAL
+list_memories        every RAM model array named ``mem`` is found and a bit of word 0 can be
+                     flipped and restored
+===================  ===========================================================================
+
+Tests that fail stay in ``dv/tb/tests.txt`` and are listed in
+``dv/known_failures.txt`` with the reason.
+
+============  ===================================================================================
+Unit test     Checks
+============  ===================================================================================
+tpc_decoder   decoded codewords and hard-decision tiles against a model of the decoder page;
+              back-to-back (64,57)^2 codewords at four iterations, random schedules, noise,
+              shortening, early stop, stalls, dbe flags and a reset in mid-codeword
+notch_bank    the front-end pipeline entry by entry against a model, scrub tokens, residual tone
+              2,000 to 2,500 samples after an interferer starts, chirp suppression, and a reset in
+              mid-traffic
+burst_buffer  page bookkeeping, job order and drop runs against a model of the buffer page, with
+              capture, detector, timing and carrier clients
+============  ===================================================================================
+
+Cover points
+------------
+
+The following points are reached by the tests above and are to be counted
+once coverage collection is added:
+
+* APB: access in the first cycle after reset, back-to-back accesses, table wait
+  states, every PSLVERR cause listed in the interface except the 32-cycle
+  timeout, commit in the tick cycle and in the cycle after it;
+* shadow switch with and without a pending commit, and both bank values;
+* reset during an APB access phase and during channelizer traffic;
+* switch backpressure with ready at 60 % and 70 %, and a header-only record and
+  a record with payload.
+
+Not yet tested
+--------------
+
+* The table access timeout (no answer within 32 cycles), the interrupt sources
+  other than DISABLED and SPACING, and a write of one to IRQ_STATUS in the cycle
+  of a new event.
+* Counter saturation and the clear-against-increment case.
+* A carrier disabled by a switch during its capture (cause 7).
+* Notch suppression depth and time, chirp interferers (the terminal model can
+  add them), the accuracy and throughput targets, and offsets beyond those of
+  mixed_modcod.
+* Empty slots among real bursts, buffer-full and no-job drop runs, and a stall
+  of egress until jobs run out (straddle_switch stalls egress with only four
+  bursts in flight).
+* Register upsets, and RAM errors under traffic or in memories other than the
+  carrier configuration, though the injection helper reaches every RAM model.
+* Bit-exact comparison of header fields that depend on the fixed-point model
+  (timing and frequency offsets, Es/N0, gain, notch state, iterations), which
+  needs the C reference model.

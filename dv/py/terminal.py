@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+"""Terminal and channel model for the top-level testbench."""
+
+import argparse
+import os
+
+import numpy as np
+
+from burst import Burst, BurstFormat, check_against_galois
+
+SPS = 2
+ROLLOFF = 0.25
+SPAN = 16
+IN_BITS = 12
+MIN_SPACING = 8
+
+
+def rrc_taps(rolloff=ROLLOFF, sps=SPS, span=SPAN):
+    t = np.arange(-span * sps / 2, span * sps / 2 + 1) / sps
+    taps = np.zeros_like(t)
+    for n, x in enumerate(t):
+        if abs(x) < 1e-12:
+            taps[n] = 1.0 - rolloff + 4 * rolloff / np.pi
+        elif abs(abs(x) - 1 / (4 * rolloff)) < 1e-9:
+            taps[n] = rolloff / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff))
+                                              + (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
+        else:
+            taps[n] = (np.sin(np.pi * x * (1 - rolloff))
+                       + 4 * rolloff * x * np.cos(np.pi * x * (1 + rolloff))) / (
+                           np.pi * x * (1 - (4 * rolloff * x) ** 2))
+    return taps / np.sqrt(np.sum(taps ** 2))
+
+
+def shape(symbols, delay=0.0, rolloff=ROLLOFF):
+    """Matched-filter output at SPS samples a symbol, delayed by a fraction of a symbol.
+
+    The cascade of transmit and receive root-raised-cosine filters is a raised cosine,
+    evaluated directly at the shifted sampling instants.
+    """
+    n_out = (len(symbols) + SPAN) * SPS
+    t = np.arange(n_out) / SPS - SPAN / 2 - delay
+    out = np.zeros(n_out, dtype=complex)
+    for k, a in enumerate(symbols):
+        x = t - k
+        near = np.abs(x) < SPAN / 2
+        out[near] += a * raised_cosine(x[near], rolloff)
+    return out
+
+
+def raised_cosine(x, rolloff):
+    out = np.sinc(x)
+    den = 1 - (2 * rolloff * x) ** 2
+    sing = np.abs(den) < 1e-9
+    out = np.where(sing, np.pi / 4 * np.sinc(1 / (2 * rolloff)),
+                   out * np.cos(np.pi * rolloff * x) / np.where(sing, 1, den))
+    return out
+
+
+def awgn(n, es_n0_db, es, rng):
+    """Noise after the receive filter, at SPS samples a symbol."""
+    n0 = es / 10 ** (es_n0_db / 10)
+    w = (rng.standard_normal(n * SPS + 64) + 1j * rng.standard_normal(n * SPS + 64)) * np.sqrt(n0 / 2)
+    taps = rrc_taps()
+    # unit-energy taps at SPS keep the per-sample noise variance at n0 * SPS / SPS = n0
+    return np.convolve(w, taps, mode="same")[:n * SPS] if n else np.zeros(0, complex)
+
+
+def cw(n, amplitude, freq, phase=0.0):
+    """Tone at freq cycles a sample."""
+    return amplitude * np.exp(1j * (2 * np.pi * freq * np.arange(n) + phase))
+
+
+def chirp(n, amplitude, period, span=0.8):
+    """Sweep over span of the sample rate, once per period samples."""
+    k = np.arange(n) % period
+    f = -span / 2 + span * k / period
+    return amplitude * np.exp(1j * 2 * np.pi * np.cumsum(f))
+
+
+def quantize(x):
+    lim = 2 ** (IN_BITS - 1) - 1
+    i = np.clip(np.round(x.real), -lim - 1, lim).astype(int)
+    q = np.clip(np.round(x.imag), -lim - 1, lim).astype(int)
+    return i, q
+
+
+class Carrier:
+    """One carrier's sample stream for one superframe, counted from the tick."""
+
+    def __init__(self, index, n_samples, rate_weight=1):
+        self.index = index
+        self.samples = np.zeros(n_samples, dtype=complex)
+        self.weight = rate_weight
+        self.bursts = []
+
+    def add_burst(self, burst, start, scale, delay=0.0, freq=0.0, phase=0.0):
+        """Place a burst so its first UW symbol peaks at sample start (plus the delay)."""
+        wave = shape(burst.symbols, delay) * scale
+        n = np.arange(len(wave))
+        wave *= np.exp(1j * (2 * np.pi * freq * n + phase))
+        first = start - SPAN // 2 * SPS
+        lo = max(first, 0)
+        hi = min(first + len(wave), len(self.samples))
+        self.samples[lo:hi] += wave[lo - first:hi - first]
+        self.bursts.append((start, burst))
+
+
+def interleave(carriers, rng, load=0.9, lead=0):
+    """Beat schedule: a random eligible carrier a cycle, same carrier at least 8 cycles apart.
+
+    Returns a list of (carrier, sample index) or None for an idle cycle.
+    """
+    pos = {c.index: 0 for c in carriers}
+    last = {c.index: -MIN_SPACING for c in carriers}
+    sched = []
+    cycle = 0
+    while any(pos[c.index] < len(c.samples) for c in carriers):
+        cand = [c for c in carriers
+                if pos[c.index] < len(c.samples) and cycle - last[c.index] >= MIN_SPACING]
+        if cand and rng.random() < load:
+            w = np.array([c.weight for c in cand], dtype=float)
+            c = cand[rng.choice(len(cand), p=w / w.sum())]
+            sched.append((c.index, pos[c.index]))
+            pos[c.index] += 1
+            last[c.index] = cycle
+        else:
+            sched.append(None)
+        cycle += 1
+    return sched
+
+
+def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8.0, extra=()):
+    """Beat file (tick, valid, carrier, tdata a line), plan and per-carrier sample files."""
+    os.makedirs(out_dir, exist_ok=True)
+
+    # samples before the tick fill the staging ring
+    pre = [Carrier(c.index, pre_samples, c.weight) for c in carriers]
+    for p in pre:
+        p.samples = (rng.standard_normal(pre_samples) + 1j * rng.standard_normal(pre_samples)) * noise_amp
+    with open(os.path.join(out_dir, "beats.hex"), "w") as f:
+        for part, tick_after in ((pre, True), (carriers, False)):
+            sched = interleave(part, rng)
+            iq = {c.index: quantize(c.samples) for c in part}
+            for s in sched:
+                if s is None:
+                    f.write("0 0 00 00000000\n")
+                else:
+                    ci, n = s
+                    i, q = iq[ci][0][n], iq[ci][1][n]
+                    f.write("0 1 %02x %08x\n" % (ci, ((q & 0xFFF) << 16) | (i & 0xFFF)))
+            if tick_after:
+                # quiet cycles around the tick so no entry is in flight when it arrives
+                for _ in range(16):
+                    f.write("0 0 00 00000000\n")
+                f.write("1 0 00 00000000\n")
+                for _ in range(16):
+                    f.write("0 0 00 00000000\n")
+
+    for c in carriers:
+        i, q = quantize(c.samples)
+        with open(os.path.join(out_dir, "carrier%02d.hex" % c.index), "w") as f:
+            for a, b in zip(i, q):
+                f.write("%03x %03x\n" % (a & 0xFFF, b & 0xFFF))
+
+    with open(os.path.join(out_dir, "plan.txt"), "w") as f:
+        for line in list(tables) + list(extra):
+            f.write(line + "\n")
+        for p in plan:
+            f.write("burst %d %d %d %d %d %d %d\n" % (p["carrier"], p["start"], p["length"], p["mod"],
+                                                    p["code"], p["uw"], len(p["payload"])))
+            f.write(" ".join("%02x" % b for b in p["payload"]) + "\n")
+        f.write("end\n")
+
+
+def build_case(name, out_dir, seed, spec):
+    rng = np.random.default_rng(seed)
+    fmt = BurstFormat()
+    carriers = []
+    plan = []
+    for cspec in spec["carriers"]:
+        car = Carrier(cspec["carrier"], cspec["samples"], cspec.get("weight", 1))
+        for b in cspec["bursts"]:
+            burst = Burst(fmt, b["mod"], b["code"], b["uw"], rng)
+            scale = b.get("amplitude", 400.0)
+            car.add_burst(burst, b["start"], scale, b.get("delay", 0.0), b.get("freq", 0.0),
+                          rng.uniform(0, 2 * np.pi))
+            plan.append({"carrier": car.index, "start": b["start"], "length": burst.n_symbols,
+                         "mod": b["mod"], "code": b["code"], "uw": b["uw"],
+                         "payload": burst.payload_bytes()})
+        es = np.mean(np.abs(car.samples) ** 2) if np.any(car.samples) else 1.0
+        if "esn0" in cspec:
+            es = cspec.get("amplitude", 400.0) ** 2
+            car.samples += awgn(len(car.samples) // SPS + 1, cspec["esn0"], es, rng)[:len(car.samples)]
+        if "cw" in cspec:
+            a, f = cspec["cw"]
+            car.samples += cw(len(car.samples), a, f, rng.uniform(0, 2 * np.pi))
+        if "chirp" in cspec:
+            a, period = cspec["chirp"]
+            car.samples += chirp(len(car.samples), a, period)
+        carriers.append(car)
+    plan.sort(key=lambda p: (p["carrier"], p["start"]))
+    case_dir = os.path.join(out_dir, name)
+    extra = []
+    for cspec in spec["carriers"]:
+        if "ccfg" in cspec:
+            # enable, notch enables, contraction selects, mu_shift, agc_target, agc_init_gain
+            en, ksel, mu, target, gain = cspec["ccfg"]
+            word = 1 | (en << 1) | (ksel << 3) | (mu << 7) | (target << 11) | (gain << 19)
+            extra.append("ccfg %d %x" % (cspec["carrier"], word))
+        if "notch" in cspec:
+            engaged, freq = cspec["notch"]
+            extra.append("notch %d %d %d" % (cspec["carrier"], engaged, int(round(freq * 64)) % 64))
+    write_case(case_dir, carriers, plan, fmt.table_lines(), rng, extra=extra)
+    return case_dir, fmt, plan
+
+
+CASES = {
+    # one qpsk (64,57)^2 burst on carrier 3, clean
+    "qpsk_burst": (11, {"carriers": [
+        {"carrier": 3, "samples": 6000, "esn0": 30.0,
+         "bursts": [{"start": 200, "mod": 0, "code": 0, "uw": 0}]}]}),
+    # four carriers at once, two bursts each
+    "multi_carrier": (12, {"carriers": [
+        {"carrier": c, "samples": 11000, "esn0": 30.0, "weight": 1,
+         "bursts": [{"start": 100 + 40 * c, "mod": 0, "code": 0, "uw": c % 4},
+                    {"start": 100 + 40 * c + 5100, "mod": 0, "code": 0, "uw": (c + 1) % 4}]}
+        for c in (0, 7, 18, 31)]}),
+    # a CW 30 dB above the burst on carrier 8 engages notch 1 near its frequency; carrier 9 is clean
+    "notch_cw": (14, {"carriers": [
+        {"carrier": 8, "samples": 9000, "esn0": 20.0, "amplitude": 40.0, "cw": (1265.0, 0.15),
+         "ccfg": (1, 0, 7, 32, 117), "notch": (1, 0.15),
+         "bursts": [{"start": 3000, "mod": 0, "code": 0, "uw": 0, "amplitude": 40.0}]},
+        {"carrier": 9, "samples": 9000, "esn0": 20.0, "amplitude": 40.0,
+         "ccfg": (1, 0, 7, 32, 117), "notch": (0, 0.0),
+         "bursts": [{"start": 3000, "mod": 0, "code": 0, "uw": 1, "amplitude": 40.0}]}]}),
+    # 8PSK and 16APSK, shortened and (32,26) codes, with timing and frequency offsets
+    "mixed_modcod": (13, {"carriers": [
+        {"carrier": 5, "samples": 9000, "esn0": 30.0,
+         "bursts": [{"start": 300, "mod": 1, "code": 2, "uw": 1, "delay": 0.25, "freq": 0.0004},
+                    {"start": 3500, "mod": 2, "code": 0, "uw": 2, "delay": -0.2, "freq": -0.0003},
+                    {"start": 6300, "mod": 0, "code": 4, "uw": 3, "delay": 0.1, "freq": 0.0002}]},
+        {"carrier": 12, "samples": 9000, "esn0": 30.0,
+         "bursts": [{"start": 40, "mod": 2, "code": 7, "uw": 0, "delay": 0.4, "freq": 0.0},
+                    {"start": 4000, "mod": 1, "code": 5, "uw": 1, "delay": 0.0, "freq": 0.0005}]}]}),
+}
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--out", default="build/top/cases")
+    ap.add_argument("cases", nargs="*")
+    args = ap.parse_args()
+    check_against_galois(np.random.default_rng(0))
+    failed = False
+    for name in args.cases or sorted(CASES):
+        seed, spec = CASES[name]
+        case_dir, fmt, plan = build_case(name, args.out, seed, spec)
+        # the written samples must decode with an ideal receiver, or the case is wrong
+        checks = demod_check(case_dir, fmt, plan)
+        # bursts under an interferer need the notch, which the ideal receiver does not have
+        dirty = {c["carrier"] for c in spec["carriers"] if "cw" in c or "chirp" in c}
+        checks = [None if p["carrier"] in dirty else c for p, c in zip(plan, checks)]
+        if any(c is False for c in checks):
+            print("ideal receiver fails on", case_dir, checks)
+            failed = True
+        print("wrote", case_dir)
+    if failed:
+        raise SystemExit(1)
+
+
+
+def demod_check(case_dir, fmt, plan):
+    """Ideal receiver on the written samples: UW phase, hard decisions, deinterleave, CRC."""
+    from burst import CODE_LONG, CODE_SHORT, crc32_bits, interleaver_order, uw_symbols, MOD_BITS
+    results = []
+    for p in plan:
+        path = os.path.join(case_dir, "carrier%02d.hex" % p["carrier"])
+        iq = np.loadtxt(path, converters={0: lambda s: int(s, 16), 1: lambda s: int(s, 16)}, dtype=int)
+        iq = np.where(iq >= 2048, iq - 4096, iq)
+        x = iq[:, 0] + 1j * iq[:, 1]
+        sym = x[p["start"]::SPS][:p["length"]]
+        uw = uw_symbols(fmt.uws[p["uw"]])
+        # phase at the unique word and every pilot block, interpolated linearly between them
+        centres = [31.5]
+        phases = [np.angle(np.sum(sym[:64] * np.conj(uw)))]
+        k = 0
+        while 320 + 272 * k + 16 <= len(sym):
+            blk = sym[320 + 272 * k:336 + 272 * k]
+            centres.append(327.5 + 272 * k)
+            phases.append(np.angle(np.sum(blk * np.conj(uw[:16]))))
+            k += 1
+        phases = np.unwrap(np.array(phases))
+        n = np.arange(len(sym))
+        if len(centres) > 1:
+            ph = np.interp(n, centres, phases)
+            slope = (phases[-1] - phases[-2]) / (centres[-1] - centres[-2])
+            ph = np.where(n > centres[-1], phases[-1] + slope * (n - centres[-1]), ph)
+        else:
+            slope = np.angle(np.sum(sym[32:64] * np.conj(uw[32:])) *
+                             np.conj(np.sum(sym[:32] * np.conj(uw[:32])))) / 32
+            ph = phases[0] + slope * (n - centres[0])
+        sym = sym * np.exp(-1j * ph)
+        data = []
+        for n in range(64, len(sym)):
+            k = (n - 64) % 272
+            if k < 256:
+                data.append(sym[n])
+        data = np.array(data)
+        long_code, sr, sc = fmt.codes[p["code"]]
+        comp = CODE_LONG if long_code else CODE_SHORT
+        if p["mod"] != 0:
+            results.append(None)
+            continue
+        bits = np.stack([(data.real < 0), (data.imag < 0)], axis=-1).astype(np.uint8).reshape(-1)
+        order = interleaver_order(comp.N, sr, sc)
+        m = np.zeros((comp.N, comp.N), dtype=np.uint8)
+        for b, (R, C) in zip(bits, order):
+            m[R, C] = b
+        info = m[sr:comp.K, sc:comp.K].reshape(-1)
+        ok = np.array_equal(crc32_bits(info[:-32]), info[-32:])
+        results.append(ok)
+    return results
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,8 @@
+`verilator_config
+
+// ram model arrays reachable from the testbench for error injection
+public_flat_rw -module "fakeram*" -var "mem"
+public_flat_rw -module "fakeregfile*" -var "mem"
+public_flat_rw -module "tnd_spram" -var "mem"
+public_flat_rw -module "tnd_rf2p" -var "mem"
+

@@ -1,0 +1,250 @@
+module tnd_scoreboard
+  import tnd_pkg::*;
+  import tnd_tb_pkg::*;
+(
+  input logic               i_clk,
+  input logic               i_rst_n,
+  input logic               i_tvalid,
+  input logic               i_tready,
+  input logic [AXO_W-1:0]   i_tdata,
+  input logic [AXO_W/8-1:0] i_tkeep,
+  input logic               i_tlast,
+  input logic [1:0]         i_tuser
+);
+
+  exp_burst    exp_q[N_CARRIERS][$];
+  int unsigned n_errors;
+  int unsigned n_headers;
+  int unsigned n_status[8];
+  int unsigned n_payload_ok;
+  int unsigned n_payload_checked;
+  int unsigned n_err_beats;
+  bit          verbose = 1'b1;
+  bit          expect_err_bit = 1'b0;
+
+  // packet in progress
+  logic [AXO_W-1:0] hbeat[HDR_BEATS];
+  int          hcount;
+  bit          in_payload;
+  byte         rx_payload[$];
+  bit          err_seen;
+  hdr_fields_t cur;
+  exp_burst    cur_exp;
+
+  initial begin
+    n_errors   = 0;
+    n_headers  = 0;
+    hcount     = 0;
+    in_payload = 1'b0;
+    err_seen   = 1'b0;
+    n_payload_ok = 0;
+    n_payload_checked = 0;
+    n_err_beats = 0;
+    foreach (n_status[k]) n_status[k] = 0;
+  end
+
+  function automatic void error(input string msg);
+    n_errors++;
+    $display("ERROR: scoreboard %s", msg);
+  endfunction
+
+  // header beat k is bits [64k+63:64k], layout from the interface specification
+  function automatic hdr_fields_t decode_header(input logic [AXO_W-1:0] b0, input logic [AXO_W-1:0] b1,
+                                                input logic [AXO_W-1:0] b2,
+                                                input logic [AXO_W-1:0] b3);
+    hdr_fields_t h;
+    h.carrier       = b0[4:0];
+    h.plan_idx      = b0[15:8];
+    h.bank          = b0[16];
+    h.modulation    = b0[18:17];
+    h.code          = b0[21:19];
+    h.uw            = b0[23:22];
+    h.status        = b0[26:24];
+    h.cause         = b0[31:28];
+    h.iterations    = b0[34:32];
+    h.crc_ok        = b0[35];
+    h.step          = b0[36];
+    h.spacing       = b0[37];
+    h.sbe           = b0[38];
+    h.dbe           = b0[39];
+    h.lost          = b0[40];
+    h.payload_bytes = {4'h0, b0[55:44]};
+    h.magic         = b0[63:56];
+    h.slot          = b1[31:0];
+    h.timing_offset = b2[15:0];
+    h.freq_offset   = b2[31:16];
+    h.esn0          = b2[39:32];
+    h.gain          = b2[47:40];
+    h.notch         = {b3[24:16], b3[8:0]};
+    h.rsvd_ok       = b0[7:5] == 0 && b0[27] == 0 && b0[43:41] == 0 && b1[63:32] == 0 &&
+                      b2[63:48] == 0 && b3[15:9] == 0 && b3[63:25] == 0;
+    return h;
+  endfunction
+
+  // forget expectations and any open packet, as a reset does
+  task automatic flush();
+    for (int c = 0; c < N_CARRIERS; c++) exp_q[c].delete();
+    hcount     = 0;
+    in_payload = 1'b0;
+    err_seen   = 1'b0;
+  endtask
+
+  task automatic expect_burst(input exp_burst e);
+    exp_q[e.carrier].push_back(e);
+  endtask
+
+  function automatic int outstanding();
+    int n;
+    n = 0;
+    for (int c = 0; c < N_CARRIERS; c++) n += exp_q[c].size();
+    return n;
+  endfunction
+
+  function automatic void check_header(input hdr_fields_t h);
+    exp_burst e;
+    string    id;
+    n_headers++;
+    n_status[h.status]++;
+    id = $sformatf("carrier %0d plan %0d bank %0d slot 0x%08h", h.carrier, h.plan_idx, h.bank, h.slot);
+    if (verbose) begin
+      string fields;
+      string flags;
+      fields = $sformatf("status %0d cause %0d crc_ok %b iter %0d bytes %0d esn0 %0d toff %0d foff %0d",
+                         h.status, h.cause, h.crc_ok, h.iterations, h.payload_bytes, h.esn0,
+                         $signed(h.timing_offset), $signed(h.freq_offset));
+      flags = $sformatf("spacing %b step %b sbe %b dbe %b lost %b notch0 0x%03h gain %0d", h.spacing,
+                        h.step, h.sbe, h.dbe, h.lost, h.notch[8:0], h.gain);
+      $display("  header %s %s %s", id, fields, flags);
+    end
+    if (h.magic !== HDR_MAGIC) error($sformatf("header magic 0x%02h for %s", h.magic, id));
+    if (!h.rsvd_ok) error($sformatf("reserved header bits set for %s", id));
+    if (h.status != ST_DROPPED && h.cause != 0)
+      error($sformatf("cause %0d on a header that is not dropped, %s", h.cause, id));
+    if (h.status != ST_DECODED && h.status != ST_CRC_FAIL && h.iterations != 0)
+      error($sformatf("iterations %0d without decoding, %s", h.iterations, id));
+    cur_exp = null;
+    if (exp_q[h.carrier].size() == 0) begin
+      error($sformatf("header without a planned burst: %s", id));
+      return;
+    end
+    e = exp_q[h.carrier].pop_front();
+    cur_exp = e;
+    if (h.plan_idx != e.plan_idx[7:0] || h.bank != e.bank[0])
+      error($sformatf("order: got %s, expected plan %0d bank %0d next on this carrier", id, e.plan_idx,
+                      e.bank));
+    if (e.check_slot && h.slot !== e.slot)
+      error($sformatf("slot 0x%08h, expected 0x%08h for %s", h.slot, e.slot, id));
+    if (h.modulation != e.modulation[1:0] || h.code != e.code[2:0] || h.uw != e.uw[1:0])
+      error($sformatf("mod/code/uw %0d/%0d/%0d, expected %0d/%0d/%0d for %s", h.modulation, h.code,
+                      h.uw, e.modulation, e.code, e.uw, id));
+    if (h.status > 3 || !e.status_ok[h.status[1:0]])
+      error($sformatf("status %0d not allowed (mask %b) for %s", h.status, e.status_ok, id));
+    if (e.cause >= 0 && h.cause != e.cause[3:0])
+      error($sformatf("cause %0d, expected %0d for %s", h.cause, e.cause, id));
+    if (h.status == ST_DECODED && !h.crc_ok) error($sformatf("decoded without crc_ok for %s", id));
+    if (e.spacing >= 0 && h.spacing != e.spacing[0])
+      error($sformatf("spacing flag %b, expected %0d for %s", h.spacing, e.spacing, id));
+    if (e.step >= 0 && h.step != e.step[0])
+      error($sformatf("step flag %b, expected %0d for %s", h.step, e.step, id));
+    if (e.sbe >= 0 && h.sbe != e.sbe[0])
+      error($sformatf("sbe flag %b, expected %0d for %s", h.sbe, e.sbe, id));
+    if (e.dbe >= 0 && h.dbe != e.dbe[0])
+      error($sformatf("dbe flag %b, expected %0d for %s", h.dbe, e.dbe, id));
+    if (e.notch0_engaged >= 0 && h.notch[8] != e.notch0_engaged[0])
+      error($sformatf("notch 1 engaged %b, expected %0d for %s", h.notch[8], e.notch0_engaged, id));
+    if (e.notch0_bin >= 0 && h.notch[8] &&
+        !(h.notch[5:0] == 6'(e.notch0_bin) || h.notch[5:0] == 6'(e.notch0_bin + 1) ||
+          h.notch[5:0] == 6'(e.notch0_bin - 1)))
+      error($sformatf("notch 1 bin %0d, expected %0d +-1 for %s", h.notch[5:0], e.notch0_bin, id));
+    if (e.lost >= 0 && h.lost != e.lost[0])
+      error($sformatf("lost flag %b, expected %0d for %s", h.lost, e.lost, id));
+    if (h.status != ST_DECODED && h.payload_bytes != 0)
+      error($sformatf("payload length %0d on a header-only status for %s", h.payload_bytes, id));
+  endfunction
+
+  function automatic void check_payload();
+    if (cur_exp == null) return;
+    if (cur.payload_bytes != rx_payload.size())
+      error($sformatf("carrier %0d plan %0d: %0d payload bytes, header says %0d", cur.carrier,
+                      cur.plan_idx, rx_payload.size(), cur.payload_bytes));
+    if (cur_exp.have_payload && cur.status == ST_DECODED) begin
+      n_payload_checked++;
+      if (rx_payload.size() != cur_exp.payload.size()) begin
+        error($sformatf("carrier %0d plan %0d: %0d payload bytes, expected %0d", cur.carrier,
+                        cur.plan_idx, rx_payload.size(), cur_exp.payload.size()));
+      end else begin
+        int bad;
+        bad = -1;
+        foreach (rx_payload[k]) if (bad < 0 && rx_payload[k] !== cur_exp.payload[k]) bad = k;
+        if (bad >= 0)
+          error($sformatf("carrier %0d plan %0d: payload byte %0d is 0x%02h, expected 0x%02h",
+                          cur.carrier, cur.plan_idx, bad, rx_payload[bad], cur_exp.payload[bad]));
+        else n_payload_ok++;
+      end
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hcount     <= 0;
+      in_payload <= 1'b0;
+      err_seen   <= 1'b0;
+    end else if (i_tvalid === 1'b1 && i_tready === 1'b1) begin
+      if (i_tuser[1]) n_err_beats++;
+      if (!in_payload) begin
+        // header beat
+        if (i_tuser[0] !== 1'b1) error($sformatf("beat %0d of a header without tuser[0]", hcount));
+        if (i_tuser[1] !== 1'b0) error("error bit on a header beat");
+        if (i_tkeep !== '1) error($sformatf("header beat tkeep 0x%02h", i_tkeep));
+        hbeat[hcount] = i_tdata;
+        if (hcount == HDR_BEATS - 1) begin
+          cur = decode_header(hbeat[0], hbeat[1], hbeat[2], hbeat[3]);
+          check_header(cur);
+          rx_payload.delete();
+          err_seen = 1'b0;
+          if (i_tlast) begin
+            hcount <= 0;
+            if (cur.payload_bytes != 0)
+              error($sformatf("tlast on the header but %0d payload bytes announced", cur.payload_bytes));
+          end else begin
+            hcount     <= 0;
+            in_payload <= 1'b1;
+            if (cur.payload_bytes == 0) error("payload follows a header announcing none");
+          end
+        end else begin
+          if (i_tlast) begin
+            error($sformatf("tlast on header beat %0d", hcount));
+            hcount <= 0;
+          end else hcount <= hcount + 1;
+        end
+      end else begin
+        // payload beat, bytes in tkeep order from byte 0
+        if (i_tuser[0] !== 1'b0) error("header flag on a payload beat");
+        if (err_seen && !i_tuser[1]) error("error bit not held to tlast");
+        if (i_tuser[1]) err_seen = 1'b1;
+        if (!i_tlast && i_tkeep !== '1) error($sformatf("partial tkeep 0x%02h before tlast", i_tkeep));
+        for (int k = 0; k < AXO_W / 8; k++) begin
+          if (i_tkeep[k]) rx_payload.push_back(i_tdata[8*k+:8]);
+          else if (k < AXO_W / 8 - 1 && i_tkeep[k+1]) error("tkeep not contiguous from byte 0");
+        end
+        if (i_tlast) begin
+          in_payload <= 1'b0;
+          check_payload();
+        end
+      end
+    end
+  end
+
+  // every planned burst has its header and no packet is open
+  task automatic final_check();
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      foreach (exp_q[c][k])
+        error($sformatf("no header for carrier %0d plan %0d bank %0d (%s)", c, exp_q[c][k].plan_idx,
+                        exp_q[c][k].bank, exp_q[c][k].name));
+    end
+    if (in_payload || hcount != 0) error("packet still open at the end");
+    if (!expect_err_bit && n_err_beats != 0)
+      error($sformatf("%0d payload beats with the error bit", n_err_beats));
+  endtask
+
+endmodule

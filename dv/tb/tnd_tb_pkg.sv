@@ -1,0 +1,60 @@
+package tnd_tb_pkg;
+  import tnd_pkg::*;
+
+  // header fields as the switch sees them
+  typedef struct {
+    logic [7:0]  magic;
+    logic        lost;
+    logic        dbe;
+    logic        sbe;
+    logic        spacing;
+    logic        step;
+    logic        crc_ok;
+    logic [2:0]  iterations;
+    logic [3:0]  cause;
+    logic [2:0]  status;
+    logic [1:0]  uw;
+    logic [2:0]  code;
+    logic [1:0]  modulation;
+    logic        bank;
+    logic [7:0]  plan_idx;
+    logic [4:0]  carrier;
+    logic [15:0] payload_bytes;
+    logic [31:0] slot;
+    logic [15:0] timing_offset;
+    logic [15:0] freq_offset;
+    logic [7:0]  esn0;
+    logic [7:0]  gain;
+    logic [17:0] notch;
+    bit          rsvd_ok;
+  } hdr_fields_t;
+
+  // one planned burst and what its header and payload must show
+  class exp_burst;
+    int          carrier;
+    int          bank;
+    int          plan_idx;
+    logic [31:0] slot;
+    int          modulation;
+    int          code;
+    int          uw;
+    bit          check_slot = 1;
+    // allowed outcomes, one bit per burst_status_e value
+    bit [3:0]    status_ok = 4'b1111;
+    int          cause = -1;
+    // header flags expected, -1 for either
+    int          spacing = 0;
+    int          step = 0;
+    int          sbe = 0;
+    int          dbe = 0;
+    int          lost = 0;
+    // notch 1 state at the end of the UW, -1 for either
+    int          notch0_engaged = -1;
+    int          notch0_bin = -1;
+    // payload expected when the burst decodes with a good CRC
+    bit          have_payload;
+    byte         payload[$];
+    string       name;
+  endclass
+
+endpackage
