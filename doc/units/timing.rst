@@ -1,0 +1,309 @@
+Timing recovery
+===============
+
+The timing recovery unit (``tnd_timing_recovery``) turns the matched-filtered
+samples of a detected burst, two a symbol, into one interpolated symbol per
+symbol period. It runs up to four bursts at once in four lanes. The lanes
+share one pipeline and take it in turn, one issue slot a cycle, so the unit
+delivers at most one symbol a cycle and each lane at most one every four
+cycles. Each lane runs a cubic Farrow interpolator, a Gardner timing error
+detector and a proportional-integral loop filter from the first unique-word
+symbol to the end of the burst, writes the symbols into new buffer pages of
+the same job, frees the sample pages behind it and reports the symbol chain
+and the timing offset. The block has no matched filter and does not remove
+the coarse frequency.
+
+Sub-modules:
+
+====================  ==============================================================
+Module                Contents
+====================  ==============================================================
+tnd_tr_pkg            widths and pipeline stage numbers
+tnd_tr_lane_ctrl      one lane: job state, position, loop state, sample words,
+                      page queue, symbol word assembly
+tnd_farrow            one real cubic interpolant, seven register stages
+tnd_gardner           timing error, two register stages
+tnd_bias_table        notch bias table in flops with SECDED, table bus, scrub
+====================  ==============================================================
+
+Ports
+-----
+
+=====================  ===  ===============================================================
+Port                   Dir  Use
+=====================  ===  ===============================================================
+i_cfg                  in   ``tr_kp_shift``, ``tr_ki_shift``, ``scrub_enable``,
+                            ``scrub_interval``
+i_code_table           in   not used
+i_job / o_job_ready    in   job from the order queue, taken when a lane is free
+o_rd / i_rd_ready      out  sample word and link reads, held until accepted
+i_rd                   in   read responses, in request order
+o_wr / i_wr_ready      out  symbol word writes, held until accepted
+o_page_req             out  symbol page request, granted in the same cycle
+i_page_gnt / i_page    in   grant and page number
+o_link_wr              out  pulse: link of a symbol page behind the previous one
+o_page_free            out  pulse: free one sample page (head = tail)
+o_rsp                  out  pulse: job result
+i_tbus / o_tbus_rsp    in   table bus, table ``TBL_BIAS``
+o_prot                 out  TMR disagreement and bias table SECDED pulses
+o_init_done            out  1 from the first cycle after reset
+=====================  ===============================================================
+
+Jobs and lanes
+--------------
+
+``o_job_ready`` is 1 when a lane is idle, no job start is in progress and the
+unit is out of reset. A job is taken on ``i_job.valid`` and ``o_job_ready``
+by the lowest-numbered idle lane. The two cycles after the take read the bias
+table for the job's notch snapshot (below), so ``o_job_ready`` is 0 for those
+two cycles. The lane then runs until the job is reported and becomes idle in
+the cycle after its ``o_rsp`` pulse.
+
+The issue slot is a 2-bit counter that advances every cycle in which the
+pipeline moves. In its slot a running lane issues the next symbol if the
+samples of its window are held. If they are not, the whole pipeline stalls
+for that cycle and the slot stays, except before the lane's first symbol, when
+the slot passes with no symbol. The pipeline also stalls when a symbol that
+completes a word cannot be queued (no symbol page yet, or the four-word write
+queue is full). A stall stops every stage and every lane at once, so the
+results never depend on read latency, grants or backpressure. An idle lane's
+slot passes with no symbol.
+
+======  ==================================================================
+Stage   Work
+======  ==================================================================
+0       issue: window select from the lane's words, position update
+1       Farrow coefficients (4 interpolants)
+2 to 6  Horner steps: product, sum, product, sum, product
+7       final sum, rounding, saturation to 8 bits
+8       symbol to the lane's word, Gardner products
+9       Gardner sum
+10      loop-gain shifts
+11      loop filter update of the lane
+======  ==================================================================
+
+Stage 12 of a symbol is stage 0 of the same lane's symbol three later, which
+fixes the loop delay below.
+
+Sample chain and reads
+----------------------
+
+The capture of a job holds N_e = 2 x n_symbols + 32 entries, entry 0 being
+16 entries before the planned start. Entry s lies in page floor(s / 64) of the
+chain, word floor(s / 32) mod 2 (buffer word address page x 2 + word), bits
+16 x (s mod 32) + 15 down to 16 x (s mod 32), I in the high byte and Q in
+the low byte (the ``entry_t`` packing that the capture writes), both two's
+complement. The chain has N_p = ceil(N_e / 64) pages
+starting at ``head``, linked through the link RAM. Samples with s < 0 or
+s >= N_e are taken as 0, so the content of the final partial word past N_e
+does not matter.
+
+The unit relies on the capture length being 2 x n_symbols + 32 entries, that
+is on a plan length equal to n_symbols. Pages of a longer capture past the
+first N_p are neither read nor freed here. An offset outside -16 to 16 gives
+undefined symbols.
+
+Each lane holds two sample words and a queue of up to three pages (the page of
+its lowest word and the next ones read from the link RAM). It requests words
+in order, at most two ahead of its lowest held word, and reads the link of the
+last queued page while the queue has room and pages remain. A word leaves the
+lane when the window of the next symbol lies above it. When a lane leaves the
+second word of a page, that page is freed with one ``o_page_free`` pulse. At
+the end of a job the lane waits for its word reads to return, then frees the
+remaining pages one at a time, following links as needed, so every one of the
+N_p pages is freed exactly once. Read requests of the four lanes are served
+round robin, words before links within a lane, with at most 12 in flight.
+
+Symbol computation
+------------------
+
+All arithmetic below is two's complement on integers. ``>>`` is an arithmetic
+right shift (floor). sat(x, lo, hi) clamps x to [lo, hi].
+
+Position and window
+~~~~~~~~~~~~~~~~~~~
+
+The strobe position p_k of symbol k is unsigned, in samples with 12 fraction
+bits (26 bits, which never wrap for n_symbols up to 4,095). With n = p_k >> 12 and mu = p_k mod 4096, the window is
+x[n-2] to x[n+2] of the lane's samples.
+
+The start position is p_0 = (16 + offset) x 4096, with ``offset`` from the
+job (-16 to 16), so the first strobe falls on the first UW entry.
+
+Farrow interpolator
+~~~~~~~~~~~~~~~~~~~
+
+The interpolator is the cubic convolution kernel with a = -0.5 (Catmull-Rom)
+in Farrow form. For four real samples (a, b, c, d) around the interval from b
+to c, and mu as above:
+
+=====================================  ============  ==================
+Value                                  Width         Note
+=====================================  ============  ==================
+b3 = -a + 3b - 3c + d                  12 signed     cubic term, x 2
+b2 = 2a - 5b + 4c - d                  12 signed     square term, x 2
+b1 = c - a                             9 signed
+b0 = 2b                                9 signed
+h2 = 16 x b2 + ((b3 x mu) >> 8)        17 signed     product 25 bits
+h1 = 16 x b1 + ((h2 x mu) >> 12)       17 signed     product 30 bits
+y2 = 16 x b0 + ((h1 x mu) >> 12)       17 signed     product 30 bits
+y = sat((y2 + 16) >> 5, -128, 127)     8 signed      round half up
+=====================================  ============  ==================
+
+No intermediate value overflows its width for 8-bit inputs. Four interpolants
+are computed per symbol with the same mu:
+
+* symbol y_k: I and Q of (x[n-1], x[n], x[n+1], x[n+2]),
+* midpoint m_k: I and Q of (x[n-2], x[n-1], x[n], x[n+1]),
+
+so m_k lies one sample (half a symbol) before y_k.
+
+Gardner detector
+~~~~~~~~~~~~~~~~
+
+With y_{k-1} the previous symbol of the same job, after saturation:
+
+  e_k = (y_k.I - y_{k-1}.I) x m_k.I + (y_k.Q - y_{k-1}.Q) x m_k.Q
+
+in 18 signed bits, and e_0 = 0. A positive e_k means the strobe is late.
+
+Loop filter
+~~~~~~~~~~~
+
+The gains are shifts with rounding, r(e, s) = e for s = 0, else
+(e + 2^(s-1)) >> s, with s_p = ``tr_kp_shift`` and s_i = ``tr_ki_shift``
+(0 to 15). The lane keeps an integrator I (13 signed bits, 0 at the start):
+
+  v_k = sat(r(e_k, s_p) + I, -4096, 4096)
+
+  I = sat(I + r(e_k, s_i), -4096, 4095)
+
+v_k uses I before the update with e_k. v_k is in 2^-12 sample.
+
+Loop delay and position update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop output takes effect three symbols later:
+
+  p_{k+1} = p_k + 8192 - v_{k-3}, with v_j = 0 for j < 0
+
+so the step between strobes stays within 1 to 3 samples. A symbol's window
+therefore never moves back, and positions past N_e read zeros.
+
+Symbol output
+-------------
+
+Symbol k is written as an entry (I low byte, Q high byte) to entry k mod 32 of
+word floor(k / 32) mod 2 of page floor(k / 64) of a new chain. A final partial
+word is written with the entries past the last symbol at 0. Words are written
+whole, in order within a job. Note that a symbol entry has I in the low byte, the
+layout carrier recovery reads, while a capture entry has I in the high byte.
+
+A lane takes N_s = ceil(n_symbols / 64) pages with ``o_page_req`` and
+``i_page_gnt`` (round robin among lanes, at most one page beyond the page
+being filled). When a page other than the job's first is granted, the cycle
+after the grant carries the ``o_link_wr`` pulse (previous page, new page). The
+link of the last page is not written. The chain head is the first page
+granted. A job with n_symbols = 0 takes no page and reports head 0.
+
+Timing offset
+-------------
+
+The loop's displacement over the unique word is
+
+  D = - sum over k = 0 .. min(n_symbols, 63) - 1 of v_{k-3}
+
+that is p_63 - p_0 - 63 x 8192 for a burst of at least 64 symbols, in
+2^-12 sample. The reported offset, signed 16 bits in 2^-12 symbol, is
+
+  timing_offset = sat(offset x 2048 + (D >> 1) - B, -32768, 32767)
+
+with the bias B the sum over notches n = 0, 1 with ``snap.notch[n].engaged``
+of the table entry at address 64 x ``ksel`` + ``bin``. A late burst gives a
+positive offset.
+
+Bias table
+----------
+
+The table holds 256 signed 16-bit values in 2^-12 symbol, address
+{ksel, bin}, filled by software from the floating-point model of the Gardner
+S-curve of the notched pulse. Each entry is stored with a 6-bit SECDED code in
+flops and reset to 0.
+
+=========  =======================================================================
+Access     Result
+=========  =======================================================================
+write      address below 256: entry written; ``ack`` one cycle after the request
+read       address below 256: ``rdata[15:0]`` = entry, upper bits 0; ``ack`` with it
+any        address 256 or above: ``ack`` with ``err`` = 1, no effect
+any        other table id: ignored, no ``ack``
+=========  =======================================================================
+
+``i_tbus.valid`` is a one-cycle request, and the next comes after the ack. A
+request in the cycle of a job's bias read is served one cycle later, so the
+ack comes one or two cycles after the request. A job read corrects a single
+error, and a double error sets ``dbe`` in the job's result.
+
+With ``scrub_enable`` = 1 the table is scrubbed one entry at a time, an entry
+every ``scrub_interval`` + 1 cycles at most, in address order. A corrected
+entry is written back in the next cycle, unless the bus writes that entry in
+the read cycle or writes any entry in the write-back cycle. Every single and
+double error found by a job read, a bus read or the scrub is a pulse on
+``o_prot.sbe`` or ``o_prot.dbe``.
+
+Result
+------
+
+``o_rsp`` is sent after the last symbol has passed the loop stage, every
+symbol word has been accepted by the buffer and every sample page has been
+freed.
+
+==============  ==========================================================
+Field           Value
+==============  ==========================================================
+job             the job number
+head            first page of the symbol chain
+timing_offset   as above
+sbe             a sample or link read returned ``sbe``
+dbe             a sample or link read returned ``dbe``, or the bias read
+                found a double error
+==============  ==========================================================
+
+The four lanes share the ``o_rsp``, ``o_page_free`` and ``o_link_wr`` ports.
+Each is a registered pulse. Results of different lanes can come out in any
+order, and the job number tells them apart.
+
+Errors
+------
+
+A link read with ``dbe`` cannot be followed. If the failed read is the link of
+chain page P, the lane treats the chain as ending with that page. N_e becomes
+64 x (P + 1), the later samples read as 0, pages 0 to P are freed as usual and
+the rest of the chain is left to the buffer. The result carries ``dbe``. Word
+and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
+buffer counts its own SECDED events and raises the fatal status for a link.
+``o_prot.fatal`` is always 0.
+
+Reset and protection
+--------------------
+
+Reset clears every lane to idle, the pipeline valid bits, the port registers
+and the bias table. ``o_job_ready`` is 0 during reset, and ``o_init_done`` is
+1 from the first cycle after it. Lane state, position, loop filter, page
+queues, issue slot, arbiter pointer and port registers are ``tnd_tmr_reg``.
+The sample words, symbol words and pipeline data are plain flops. Disagreements
+of all voters are ORed into ``o_prot.tmr_err``.
+
+Resources
+---------
+
+The unit has 14 multipliers wider than 8 x 8: three per interpolant
+(12 x 13, 17 x 13, 17 x 13 bits) and two 9 x 8 in the Gardner detector. The
+constant factors of the Farrow coefficients are shifts and adds. It holds
+4,096 bits of sample words, 2,048 bits of symbol words, 2,104 bits of write
+queue and 5,632 bits of bias table in flops, and no RAM macro.
+
+Synthesized alone with the ASAP7 flow (slow corner, before placement) the unit
+has about 139,000 cells and 17,600 square micrometres, and its worst
+register-to-register path has 0.54 ns of slack at 480 MHz. No placement or
+routing has been run.

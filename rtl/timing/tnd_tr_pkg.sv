@@ -1,0 +1,37 @@
+package tnd_tr_pkg;
+
+  import tnd_pkg::*;
+
+  // symbol position, in samples with a 12-bit fraction
+  localparam int FRAC_W = 12;
+  localparam int SAMPLE_W = 14;
+  localparam int POS_W = SAMPLE_W + FRAC_W;
+  localparam int STEP = 2 << FRAC_W;
+
+  // byte of I in a sample entry, as the capture writes it (entry_t packing)
+  localparam int SAMPLE_I_LSB = ENTRY_W;
+  localparam int SAMPLE_Q_LSB = ENTRY_W - SAMPLE_I_LSB;
+
+  // word and page counts within one job
+  localparam int WIDX_W = SAMPLE_W - 4;
+  localparam int PIDX_W = SAMPLE_W - 5;
+  localparam int OWORD_W = LEN_W - 5;
+
+  // loop filter
+  localparam int ERR_W = 2 * ENTRY_W + 2;
+  localparam int V_MAX = 1 << FRAC_W;
+  localparam int V_W = FRAC_W + 2;
+  localparam int INTEG_W = FRAC_W + 1;
+
+  // timing offset
+  localparam int TOFF_SYMBOLS = UW_LEN - 1;
+  localparam int DRIFT_W = V_W + 7;
+  localparam int BIAS_W = 16;
+  localparam int BIAS_SUM_W = BIAS_W + 1;
+  localparam int BASE_W = BIAS_W + 3;
+
+  // shared pipeline: issue in stage 0, symbol in stage 8, loop update in stage 11
+  localparam int ST_SYMBOL = 8;
+  localparam int ST_LOOP = 11;
+
+endpackage
