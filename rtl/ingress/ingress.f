@@ -1,1 +1,2 @@
+rtl/ingress/tnd_agc.sv
 rtl/ingress/tnd_ingress.sv

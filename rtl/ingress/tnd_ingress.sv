@@ -1,48 +1,475 @@
 module tnd_ingress
   import tnd_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  cfg_t                 i_cfg,
-  input  logic                 i_enable,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input logic i_enable,
 
-  // channelizer stream, no ready
-  input  logic                 i_axis_tvalid,
-  input  logic [31:0]          i_axis_tdata,
-  input  logic [CARRIER_W-1:0] i_axis_tuser,
+    // channelizer stream, no ready
+    input logic                 i_axis_tvalid,
+    input logic [         31:0] i_axis_tdata,
+    input logic [CARRIER_W-1:0] i_axis_tuser,
 
-  // carrier configuration read, data one cycle after the request
-  output logic                 o_ccfg_re,
-  output logic [CARRIER_W-1:0] o_ccfg_raddr,
-  input  carrier_cfg_t         i_ccfg_rdata,
+    // carrier configuration read, data one cycle after the request
+    output logic                         o_ccfg_re,
+    output logic         [CARRIER_W-1:0] o_ccfg_raddr,
+    input  carrier_cfg_t                 i_ccfg_rdata,
 
-  // front-end pipeline
-  output fe_entry_t            o_s1_entry,
-  output carrier_cfg_t         o_s1_ccfg,
-  output logic [15:0]          o_s3_in_power,
-  input  fe_notch_out_t        i_s5_notch,
-  input  logic                 i_s4_capture_open,
-  input  logic                 i_s4_capture_first,
-  output entry_t               o_s7_sample,
-  output logic [GAIN_W-1:0]    o_s7_gain,
+    // front-end pipeline
+    output fe_entry_t                  o_s1_entry,
+    output carrier_cfg_t               o_s1_ccfg,
+    output logic          [      15:0] o_s3_in_power,
+    input  fe_notch_out_t              i_s5_notch,
+    input  logic                       i_s4_capture_open,
+    input  logic                       i_s4_capture_first,
+    output entry_t                     o_s7_sample,
+    output logic          [GAIN_W-1:0] o_s7_gain,
 
-  output carrier_evt_t         o_spacing,
-  output fe_evt_t              o_fe_evt,
-  output prot_evt_t            o_prot,
-  output logic                 o_init_done
+    output carrier_evt_t o_spacing,
+    output fe_evt_t      o_fe_evt,
+    output prot_evt_t    o_prot,
+    output logic         o_init_done
 );
 
-  // placeholder until the unit is written
-  assign o_ccfg_re = '0;
-  assign o_ccfg_raddr = '0;
-  assign o_s1_entry = '0;
-  assign o_s1_ccfg = '0;
-  assign o_s3_in_power = '0;
-  assign o_s7_sample = '0;
-  assign o_s7_gain = '0;
-  assign o_spacing = '0;
-  assign o_fe_evt = '0;
-  assign o_prot = '0;
-  assign o_init_done = '0;
+  localparam int IN_POW_W = 28;
+  localparam int AGC_POW_W = 32;
+  localparam int SETTLE_W = 5;
+  localparam int KEY_W = 16;
+  localparam int IDLE_W = 8;
+  localparam int INIT_W = CARRIER_W + 1;
+  localparam int ST_LAST = FE_ST_WRITE;
+  localparam int HISTORY = MIN_SPACING - 1;
+  localparam int SQUARE_W = 2 * IN_W;
+
+  typedef struct packed {
+    logic [SETTLE_W-1:0]  settle;
+    logic [N_NOTCH-1:0]   eng_last;
+    logic                 step_done;
+    logic                 seeded;
+    logic [GAIN_W-1:0]    gain;
+    logic [AGC_POW_W-1:0] agc_pow;
+    logic [IN_POW_W-1:0]  in_pow;
+  } ctx_t;
+
+  localparam int CTX_W = $bits(ctx_t);
+  localparam int CHECK_W = secded_check_w(CTX_W);
+  localparam int RAM_W = CTX_W + CHECK_W;
+
+  // the input power starts at full scale and decays to the first samples
+  localparam ctx_t CTX_RESET = '{in_pow: '1, default: '0};
+
+  // exponent in bits 15:11, the 11 bits below the leading one in 10:0
+  function automatic logic [KEY_W-1:0] power_key(input logic [IN_POW_W-1:0] v);
+    logic [          4:0] e;
+    logic [IN_POW_W+10:0] norm;
+    e = '0;
+    for (int b = 0; b < IN_POW_W; b++) begin
+      if (v[b]) e = 5'(b);
+    end
+    norm = {11'd0, v} << (6'd11 + 6'(IN_POW_W - 1) - {1'b0, e});
+    norm = norm >> (IN_POW_W - 1);
+    return (v == '0) ? '0 : {e, norm[10:0]};
+  endfunction
+
+  // only the scrub, notch threshold and agc fields are used
+  logic unused_cfg;
+  assign unused_cfg = ^{i_cfg, i_axis_tdata[31:28], i_axis_tdata[15:12]};
+
+  // initialization
+
+  logic [INIT_W-1:0] init_count;
+  logic              init_done;
+  logic [       3:0] tmr_err;
+
+  assign init_done = init_count[INIT_W-1];
+
+  tnd_tmr_reg #(
+      .WIDTH(INIT_W)
+  ) u_init_count_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (!init_done),
+      .i_d    (init_count + INIT_W'(1)),
+      .o_q    (init_count),
+      .o_err  (tmr_err[0])
+  );
+
+  // beats and scrub tokens
+
+  logic                 beat_take;
+  logic                 launch;
+  logic [CARRIER_W-1:0] scrub_ptr;
+  logic [   IDLE_W-1:0] idle_count;
+  logic [   IDLE_W-1:0] idle_count_nxt;
+
+  assign beat_take = i_axis_tvalid && i_enable && init_done;
+  assign launch    = !beat_take && i_enable && init_done && i_cfg.scrub_enable
+                  && (idle_count >= i_cfg.scrub_interval);
+
+  always_comb begin
+    idle_count_nxt = idle_count;
+    if (!i_enable || !i_cfg.scrub_enable || launch) begin
+      idle_count_nxt = '0;
+    end else if (!beat_take && idle_count != '1) begin
+      idle_count_nxt = idle_count + IDLE_W'(1);
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(CARRIER_W)
+  ) u_scrub_ptr_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (launch),
+      .i_d    (scrub_ptr + CARRIER_W'(1)),
+      .o_q    (scrub_ptr),
+      .o_err  (tmr_err[1])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(IDLE_W)
+  ) u_idle_count_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (idle_count_nxt),
+      .o_q    (idle_count),
+      .o_err  (tmr_err[2])
+  );
+
+  assign o_ccfg_re    = beat_take || launch;
+  assign o_ccfg_raddr = beat_take ? i_axis_tuser : scrub_ptr;
+
+  // stage 0: candidate meets its configuration and the history
+
+  logic                        s0_valid_r;
+  logic                        s0_token_r;
+  logic        [CARRIER_W-1:0] s0_carrier_r;
+  logic signed [     IN_W-1:0] s0_i_r;
+  logic signed [     IN_W-1:0] s0_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+    end else begin
+      s0_valid_r <= beat_take || launch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s0_token_r   <= !beat_take;
+    s0_carrier_r <= o_ccfg_raddr;
+    s0_i_r       <= beat_take ? $signed(i_axis_tdata[IN_W-1:0]) : '0;
+    s0_q_r       <= beat_take ? $signed(i_axis_tdata[16+IN_W-1:16]) : '0;
+  end
+
+  logic         [ST_LAST:1] valid_r;
+  fe_entry_t                entry_r     [1:ST_LAST];
+  carrier_cfg_t             s1_ccfg_r;
+
+  logic                     busy_sample;
+  logic                     busy_any;
+  logic                     s0_sample;
+  logic                     s0_enter;
+
+  always_comb begin
+    busy_sample = 1'b0;
+    busy_any    = 1'b0;
+    for (int s = 1; s <= HISTORY; s++) begin
+      if (valid_r[s] && entry_r[s].carrier == s0_carrier_r) begin
+        busy_any = 1'b1;
+        if (!entry_r[s].token) busy_sample = 1'b1;
+      end
+    end
+  end
+
+  assign s0_sample = s0_valid_r && !s0_token_r;
+  assign s0_enter  = s0_sample ? (i_ccfg_rdata.enable && !busy_sample) : (s0_valid_r && !busy_any);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[ST_LAST-1:1], s0_enter};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entry_r[1].valid   <= s0_enter;
+    entry_r[1].token   <= s0_token_r;
+    entry_r[1].carrier <= s0_carrier_r;
+    entry_r[1].i       <= s0_i_r;
+    entry_r[1].q       <= s0_q_r;
+    s1_ccfg_r          <= i_ccfg_rdata;
+    for (int s = 2; s <= ST_LAST; s++) entry_r[s] <= entry_r[s-1];
+  end
+
+  always_comb begin
+    o_s1_entry       = entry_r[1];
+    o_s1_entry.valid = valid_r[1];
+  end
+  assign o_s1_ccfg = s1_ccfg_r;
+
+  // events
+
+  carrier_evt_t spacing_r;
+  fe_evt_t      evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spacing_r <= '0;
+      evt_r     <= '0;
+    end else begin
+      spacing_r.valid   <= s0_sample && i_ccfg_rdata.enable && busy_sample;
+      spacing_r.carrier <= s0_carrier_r;
+      evt_r.spacing     <= s0_sample && i_ccfg_rdata.enable && busy_sample;
+      evt_r.disabled    <= s0_sample && !i_ccfg_rdata.enable;
+    end
+  end
+
+  assign o_spacing = spacing_r;
+  assign o_fe_evt  = evt_r;
+
+  // input power
+
+  logic signed [SQUARE_W-1:0] s1_square_i_r;
+  logic signed [SQUARE_W-1:0] s1_square_q_r;
+  logic        [SQUARE_W-1:0] s2_power_r;
+  logic        [SQUARE_W-1:0] s3_power_r;
+
+  always_ff @(posedge i_clk) begin
+    s1_square_i_r <= s0_i_r * s0_i_r;
+    s1_square_q_r <= s0_q_r * s0_q_r;
+    s2_power_r    <= unsigned'(s1_square_i_r) + unsigned'(s1_square_q_r);
+    s3_power_r    <= s2_power_r;
+  end
+
+  // context ram
+
+  logic [    RAM_W-1:0] ram_rdata;
+  logic [    RAM_W-1:0] ram_wdata;
+  logic                 ram_we;
+  logic [CARRIER_W-1:0] ram_waddr;
+  logic [    CTX_W-1:0] read_data;
+  logic                 read_sbe;
+  logic                 read_dbe;
+  logic [    CTX_W-1:0] write_data;
+  logic [  CHECK_W-1:0] write_check;
+  ctx_t                 ctx_write;
+
+  tnd_rf2p #(
+      .DEPTH(N_CARRIERS),
+      .WIDTH(RAM_W),
+      .MACRO("fakeregfile_32x46")
+  ) u_ctx_ram (
+      .i_clk  (i_clk),
+      .i_re   (valid_r[1]),
+      .i_raddr(entry_r[1].carrier),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(CTX_W)
+  ) u_ctx_dec (
+      .i_data (ram_rdata[CTX_W-1:0]),
+      .i_check(ram_rdata[RAM_W-1:CTX_W]),
+      .o_data (read_data),
+      .o_sbe  (read_sbe),
+      .o_dbe  (read_dbe)
+  );
+
+  assign write_data = init_done ? CTX_W'(ctx_write) : CTX_W'(CTX_RESET);
+
+  tnd_secded_enc #(
+      .DATA_W(CTX_W)
+  ) u_ctx_enc (
+      .i_data (write_data),
+      .o_check(write_check)
+  );
+
+  assign ram_we    = init_done ? valid_r[ST_LAST] : 1'b1;
+  assign ram_waddr = init_done ? entry_r[ST_LAST].carrier : init_count[CARRIER_W-1:0];
+
+  // stage 2: correction and power key
+
+  ctx_t             s2_ctx;
+  ctx_t             s3_ctx_r;
+  logic [KEY_W-1:0] s3_key_r;
+
+  assign s2_ctx = read_dbe ? CTX_RESET : ctx_t'(read_data);
+
+  // a token writes back the check bits of the word it read, so an upset of its
+  // data in flight is caught as a correctable error at the next read
+  logic [CHECK_W-1:0] read_check;
+  logic [CHECK_W-1:0] carried_check[3:ST_LAST];
+  logic               token_write;
+
+  tnd_secded_enc #(
+      .DATA_W(CTX_W)
+  ) u_read_enc (
+      .i_data (CTX_W'(s2_ctx)),
+      .o_check(read_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    carried_check[3] <= read_check;
+    for (int s = 4; s <= ST_LAST; s++) carried_check[s] <= carried_check[s-1];
+  end
+
+  assign token_write = init_done && valid_r[ST_LAST] && entry_r[ST_LAST].token;
+  assign ram_wdata   = {token_write ? carried_check[ST_LAST] : write_check, write_data};
+
+  always_ff @(posedge i_clk) begin
+    s3_ctx_r <= s2_ctx;
+    s3_key_r <= power_key(s2_ctx.in_pow);
+  end
+
+  assign o_s3_in_power = s3_key_r;
+
+  // stage 3 and 4: input power update
+
+  ctx_t                       s4_ctx_r;
+  logic signed [  IN_POW_W:0] s4_diff_r;
+  logic        [IN_POW_W-1:0] s5_in_pow_r;
+  logic        [IN_POW_W-1:0] in_pow_r    [6:ST_LAST];
+  ctx_t                       s5_ctx_r;
+  ctx_t                       ctx_r       [6:ST_LAST];
+  // the average lies between two non-negative values, so its sign bit is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [  IN_POW_W:0] s4_average;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s4_average = $signed({1'b0, s4_ctx_r.in_pow}) + (s4_diff_r >>> 5);
+
+  always_ff @(posedge i_clk) begin
+    s4_ctx_r    <= s3_ctx_r;
+    s4_diff_r   <= $signed({1'b0, IN_POW_W'(s3_power_r) << 4}) - $signed({1'b0, s3_ctx_r.in_pow});
+    s5_ctx_r    <= s4_ctx_r;
+    s5_in_pow_r <= (valid_r[4] && !entry_r[4].token) ? IN_POW_W'(s4_average) : s4_ctx_r.in_pow;
+    in_pow_r[6] <= s5_in_pow_r;
+    ctx_r[6]    <= s5_ctx_r;
+    for (int s = 7; s <= ST_LAST; s++) begin
+      in_pow_r[s] <= in_pow_r[s-1];
+      ctx_r[s]    <= ctx_r[s-1];
+    end
+  end
+
+  // agc
+
+  logic         [AGC_POW_W-1:0] s8_agc_pow;
+  logic         [   GAIN_W-1:0] s8_gain;
+  logic                         s8_seeded;
+  logic                         s8_step_done;
+  logic         [  N_NOTCH-1:0] s8_eng_last;
+  logic         [ SETTLE_W-1:0] s8_settle;
+  carrier_cfg_t                 ccfg_r       [2:3];
+
+  always_ff @(posedge i_clk) begin
+    ccfg_r[2] <= s1_ccfg_r;
+    ccfg_r[3] <= ccfg_r[2];
+  end
+
+  tnd_agc #(
+      .POW_W   (AGC_POW_W),
+      .SETTLE_W(SETTLE_W)
+  ) u_agc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_agc_shift       (i_cfg.agc_shift),
+      .i_pwr_engage      (i_cfg.notch_pwr_engage),
+      .i_s3_sample       (valid_r[3] && !entry_r[3].token),
+      .i_s3_pow          (s3_ctx_r.agc_pow),
+      .i_s3_gain         (s3_ctx_r.gain),
+      .i_s3_seeded       (s3_ctx_r.seeded),
+      .i_s3_step_done    (s3_ctx_r.step_done),
+      .i_s3_eng_last     (s3_ctx_r.eng_last),
+      .i_s3_settle       (s3_ctx_r.settle),
+      .i_s3_target       (ccfg_r[3].agc_target),
+      .i_s3_init_gain    (ccfg_r[3].agc_init_gain),
+      .i_s4_capture_open (i_s4_capture_open),
+      .i_s4_capture_first(i_s4_capture_first),
+      .i_s5_notch        (i_s5_notch),
+      .o_s7_sample       (o_s7_sample),
+      .o_s7_gain         (o_s7_gain),
+      .o_s8_pow          (s8_agc_pow),
+      .o_s8_gain         (s8_gain),
+      .o_s8_seeded       (s8_seeded),
+      .o_s8_step_done    (s8_step_done),
+      .o_s8_eng_last     (s8_eng_last),
+      .o_s8_settle       (s8_settle),
+      .o_ctl_err         (tmr_err[3])
+  );
+
+  // stage 8: write back, tokens rewrite what they read
+
+  always_comb begin
+    ctx_write = ctx_r[ST_LAST];
+    if (!entry_r[ST_LAST].token) begin
+      ctx_write.in_pow    = in_pow_r[ST_LAST];
+      ctx_write.agc_pow   = s8_agc_pow;
+      ctx_write.gain      = s8_gain;
+      ctx_write.seeded    = s8_seeded;
+      ctx_write.step_done = s8_step_done;
+      ctx_write.eng_last  = s8_eng_last;
+      ctx_write.settle    = s8_settle;
+    end
+  end
+
+  // protection events
+
+  prot_evt_t prot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prot_r <= '0;
+    end else begin
+      prot_r.tmr_err <= |tmr_err;
+      prot_r.sbe     <= valid_r[2] && read_sbe;
+      prot_r.dbe     <= valid_r[2] && read_dbe;
+      prot_r.fatal   <= valid_r[2] && read_dbe;
+    end
+  end
+
+  assign o_prot      = prot_r;
+  assign o_init_done = init_done;
+
+`ifndef SYNTHESIS
+  // nothing enters before initialization
+  a_no_entry_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> init_done);
+
+  for (genvar s = 2; s <= ST_LAST; s++) begin : g_history
+    // two samples of a carrier are at least eight entries apart
+    a_spacing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r[1] && !entry_r[1].token && valid_r[s] && !entry_r[s].token)
+        |-> (entry_r[s].carrier != entry_r[1].carrier));
+
+    // a token never follows any entry of its carrier within seven cycles
+    a_token_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r[1] && entry_r[1].token && valid_r[s] && (s <= HISTORY + 1))
+        |-> (entry_r[s].carrier != entry_r[1].carrier));
+
+    a_valid_align :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[s] == $past(valid_r[s-1]));
+  end
+
+  // disabled carriers never enter as samples
+  a_enabled_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r[1] && !entry_r[1].token) |-> o_s1_ccfg.enable);
+
+  a_event_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_fe_evt.spacing && o_fe_evt.disabled));
+
+  a_no_write_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !valid_r[ST_LAST]);
+`endif
 
 endmodule

@@ -1,1 +1,5 @@
+rtl/notch/tnd_notch_pkg.sv
+rtl/notch/tnd_notch_zero.sv
+rtl/notch/tnd_notch_adapt.sv
+rtl/notch/tnd_notch_power.sv
 rtl/notch/tnd_notch_bank.sv

@@ -1,25 +1,690 @@
 module tnd_notch_bank
   import tnd_pkg::*;
+  import tnd_notch_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  cfg_t                       i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
 
-  input  fe_entry_t                  i_s1_entry,
-  input  carrier_cfg_t               i_s1_ccfg,
-  input  logic [15:0]                i_s3_in_power,
-  input  logic                       i_s4_capture_open,
-  output fe_notch_out_t              o_s5_notch,
-  output notch_state_t [N_NOTCH-1:0] o_s7_state,
+    input  fe_entry_t                   i_s1_entry,
+    input  carrier_cfg_t                i_s1_ccfg,
+    input  logic          [       15:0] i_s3_in_power,
+    input  logic                        i_s4_capture_open,
+    output fe_notch_out_t               o_s5_notch,
+    output notch_state_t  [N_NOTCH-1:0] o_s7_state,
 
-  output prot_evt_t                  o_prot,
-  output logic                       o_init_done
+    output prot_evt_t o_prot,
+    output logic      o_init_done
 );
 
-  // placeholder until the unit is written
-  assign o_s5_notch = '0;
-  assign o_s7_state = '0;
-  assign o_prot = '0;
-  assign o_init_done = '0;
+  localparam int ST_LAST = FE_ST_WRITE;
+  localparam int INIT_W = CARRIER_W + 1;
+
+  // only the notch fields of the global configuration are used
+  logic unused_cfg;
+  assign unused_cfg = ^i_cfg;
+
+  // initialization
+
+  logic [INIT_W-1:0] init_count;
+  logic              init_done;
+  logic              init_err;
+
+  assign init_done = init_count[INIT_W-1];
+
+  tnd_tmr_reg #(
+      .WIDTH(INIT_W)
+  ) u_init_count_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (!init_done),
+      .i_d    (init_count + INIT_W'(1)),
+      .o_q    (init_count),
+      .o_err  (init_err)
+  );
+
+  // entry delay line
+
+  logic [ST_LAST:2] valid_r;
+  fe_entry_t    entry_r [2:ST_LAST];
+  carrier_cfg_t ccfg_r  [2:ST_LAST];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 2; s <= ST_LAST; s++) valid_r[s] <= 1'b0;
+    end else begin
+      valid_r[2] <= i_s1_entry.valid;
+      for (int s = 3; s <= ST_LAST; s++) valid_r[s] <= valid_r[s-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entry_r[2] <= i_s1_entry;
+    ccfg_r[2]  <= i_s1_ccfg;
+    for (int s = 3; s <= ST_LAST; s++) begin
+      entry_r[s] <= entry_r[s-1];
+      ccfg_r[s]  <= ccfg_r[s-1];
+    end
+  end
+
+  function automatic logic is_sample(input logic valid, input logic token);
+    return valid && !token;
+  endfunction
+
+  // context ram
+
+  logic [    RAM_W-1:0] ram_rdata;
+  logic [    RAM_W-1:0] ram_wdata;
+  logic                 ram_we;
+  logic [CARRIER_W-1:0] ram_waddr;
+  logic [    CTX_W-1:0] write_data;
+  logic [  CHECK_W-1:0] write_check;
+  logic [    CTX_W-1:0] read_data;
+  logic                 read_sbe;
+  logic                 read_dbe;
+  ctx_t                 ctx_write;
+
+  tnd_rf2p #(
+      .DEPTH(N_CARRIERS),
+      .WIDTH(RAM_W),
+      .MACRO("fakeregfile_32x46")
+  ) u_ctx_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_s1_entry.valid),
+      .i_raddr(i_s1_entry.carrier),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(CTX_W)
+  ) u_ctx_dec (
+      .i_data (ram_rdata[CTX_W-1:0]),
+      .i_check(ram_rdata[RAM_W-1:CTX_W]),
+      .o_data (read_data),
+      .o_sbe  (read_sbe),
+      .o_dbe  (read_dbe)
+  );
+
+  assign write_data = init_done ? CTX_W'(ctx_write) : CTX_W'(CTX_RESET);
+
+  tnd_secded_enc #(
+      .DATA_W(CTX_W)
+  ) u_ctx_enc (
+      .i_data (write_data),
+      .o_check(write_check)
+  );
+
+  assign ram_we    = init_done ? valid_r[ST_LAST] : 1'b1;
+  assign ram_waddr = init_done ? entry_r[ST_LAST].carrier : init_count[CARRIER_W-1:0];
+
+  // stage 2: correction
+
+  ctx_t s2_ctx;
+
+  assign s2_ctx = read_dbe ? CTX_RESET : ctx_t'(read_data);
+
+  // a token writes back the check bits of the word it read, so an upset of its
+  // data in flight is caught as a correctable error at the next read
+  logic [CHECK_W-1:0] read_check;
+  logic [CHECK_W-1:0] carried_check[3:ST_LAST];
+  logic               token_write;
+
+  tnd_secded_enc #(
+      .DATA_W(CTX_W)
+  ) u_read_enc (
+      .i_data (CTX_W'(s2_ctx)),
+      .o_check(read_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    carried_check[3] <= read_check;
+    for (int s = 4; s <= ST_LAST; s++) carried_check[s] <= carried_check[s-1];
+  end
+
+  assign token_write = init_done && valid_r[ST_LAST] && entry_r[ST_LAST].token;
+  assign ram_wdata   = {token_write ? carried_check[ST_LAST] : write_check, write_data};
+
+  // control fields in flight, three copies voted where they are read
+  typedef struct packed {
+    logic                           engage_new;
+    logic [N_NOTCH-1:0]             engaged;
+    logic [N_NOTCH-1:0][HOLD_W-1:0] hold;
+  } ctl_t;
+
+  localparam int CTL_W = $bits(ctl_t);
+
+  function automatic ctl_t vote(input ctl_t a, input ctl_t b, input ctl_t c);
+    return (a & b) | (b & c) | (a & c);
+  endfunction
+
+  ctl_t             ctl_d   [        3] [3:ST_LAST];
+  ctl_t             ctl_q   [        3] [3:ST_LAST];
+  ctl_t             s2_ctl;
+  ctl_t             s6_ctl;
+  ctl_t             ctl_vote[3:ST_LAST];
+  logic [ST_LAST:3] ctl_err;
+
+  // an upset is reported where the copies are read for the last time
+
+  assign s2_ctl.engage_new = s2_ctx.engage_new;
+  assign s2_ctl.engaged    = {s2_ctx.second.engaged, s2_ctx.first.engaged};
+  assign s2_ctl.hold       = {s2_ctx.second.hold, s2_ctx.first.hold};
+
+  for (genvar c = 0; c < 3; c++) begin : g_ctl_copy
+    for (genvar s = 3; s <= ST_LAST; s++) begin : g_ctl_stage
+      if (s == 3) begin : g_first
+        assign ctl_d[c][s] = s2_ctl;
+      end else if (s == 6) begin : g_update
+        assign ctl_d[c][s] = is_sample(valid_r[5], entry_r[5].token) ? s6_ctl : ctl_q[c][s-1];
+      end else begin : g_carry
+        assign ctl_d[c][s] = ctl_q[c][s-1];
+      end
+
+      tnd_tmr_copy #(
+          .WIDTH(CTL_W)
+      ) u_ctl (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_d    (ctl_d[c][s]),
+          .o_q    (ctl_q[c][s])
+      );
+    end
+  end
+
+  for (genvar s = 3; s <= ST_LAST; s++) begin : g_ctl_vote
+    assign ctl_vote[s] = vote(ctl_q[0][s], ctl_q[1][s], ctl_q[2][s]);
+    assign ctl_err[s]  = (ctl_q[0][s] != ctl_q[1][s]) || (ctl_q[1][s] != ctl_q[2][s]);
+  end
+
+  // stage 3: products with the zero, keys, convergence
+
+  logic signed [Z_W-1:0] s5_zc_new[N_NOTCH];
+  logic signed [Z_W-1:0] s5_zs_new[N_NOTCH];
+
+  ctx_t s3_ctx_r;
+  nctx_t s3_notch[N_NOTCH];
+
+  always_ff @(posedge i_clk) begin
+    s3_ctx_r <= s2_ctx;
+  end
+
+  logic                     s3_enable;
+  logic        [ KEY_W-1:0] s3_key_out    [N_NOTCH];
+  logic        [ KEY_W-1:0] s3_key_in     [N_NOTCH];
+  logic signed [PROD_W-1:0] s3_prod       [N_NOTCH] [8];
+  logic        [       2:0] s3_norm       [N_NOTCH];
+  logic        [       4:0] s3_step       [N_NOTCH];
+  logic        [       3:0] s3_pshift     [N_NOTCH];
+  logic                     s3_conv_hi    [N_NOTCH];
+  logic                     s3_conv_lo    [N_NOTCH];
+  logic                     s3_pwr_lo     [N_NOTCH];
+  logic                     s3_pwr_hi     [N_NOTCH];
+  logic signed [ZAVG_W-1:0] s3_zavg_i     [N_NOTCH];
+  logic signed [ZAVG_W-1:0] s3_zavg_q     [N_NOTCH];
+
+  logic        [      15:0] limit_engage;
+  logic        [      15:0] limit_release;
+
+  assign s3_enable     = ccfg_r[3].notch_enable[0];
+  assign limit_engage  = i_cfg.notch_conv_engage * i_cfg.notch_conv_engage;
+  assign limit_release = i_cfg.notch_conv_release * i_cfg.notch_conv_release;
+
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_s3
+    logic signed [   X_W-1:0] ops          [4];
+    logic signed [      32:0] full         [8];
+    logic        [       4:0] exp_in;
+    logic        [       3:0] exp_out_half;
+    logic signed [       7:0] avg_i;
+    logic signed [       7:0] avg_q;
+    logic        [      17:0] conv;
+    logic signed [      15:0] square_i;
+    logic signed [      15:0] square_q;
+    logic signed [      11:0] diff_i;
+    logic signed [      11:0] diff_q;
+    logic        [   KEY_W:0] out_engage;
+    logic        [   KEY_W:0] out_release;
+    logic signed [ZAVG_W-1:0] zq_i;
+    logic signed [ZAVG_W-1:0] zq_q;
+    logic signed [       6:0] step_wide;
+
+    assign s3_notch[n] = unpack_notch(s3_ctx_r, n);
+
+    // the zero written back, computed from the theta read
+    tnd_notch_zero u_zero (
+        .i_clk  (i_clk),
+        .i_theta(s3_notch[n].theta),
+        .o_zc   (s5_zc_new[n]),
+        .o_zs   (s5_zs_new[n])
+    );
+
+    assign ops[0] = s3_notch[n].rp_i;
+    assign ops[1] = s3_notch[n].rp_q;
+    assign ops[2] = s3_notch[n].kx_i;
+    assign ops[3] = s3_notch[n].kx_q;
+
+    // zc rp_i, zs rp_q, zc rp_q, zs rp_i, then the same for kx
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      assign full[4*p]   = s3_notch[n].zc * ops[2*p];
+      assign full[4*p+1] = s3_notch[n].zs * ops[2*p+1];
+      assign full[4*p+2] = s3_notch[n].zc * ops[2*p+1];
+      assign full[4*p+3] = s3_notch[n].zs * ops[2*p];
+    end
+
+    for (genvar p = 0; p < 8; p++) begin : g_floor
+      assign s3_prod[n][p] = PROD_W'(full[p] >>> 14);
+    end
+
+
+    assign s3_key_out[n] = power_key(s3_notch[n].pout);
+    if (n == 0) begin : g_key_first
+      assign s3_key_in[n] = i_s3_in_power;
+    end else begin : g_key_second
+      assign s3_key_in[n] = s3_enable ? s3_key_out[0] : i_s3_in_power;
+    end
+
+    assign exp_in = s3_key_in[n][KEY_W-1-:5];
+    assign exp_out_half = s3_key_out[n][KEY_W-1-:4];
+    assign s3_norm[n] = (exp_in[4:1] > 4'd9) ? 3'(exp_in[4:1] - 4'd9) : 3'd0;
+    assign step_wide = $signed(
+        {3'b000, ccfg_r[3].mu_shift}
+    ) + $signed(
+        {2'b00, exp_in}
+    ) - $signed(
+        {3'b000, s3_norm[n], 1'b0}
+    ) - 7'sd18;
+    assign s3_step[n] = (step_wide < 0) ? 5'd0 : 5'(step_wide);
+    assign s3_pshift[n] = (exp_out_half > 4'd3) ? exp_out_half - 4'd3 : 4'd0;
+
+    // convergence from the averaged zero
+    assign avg_i = (s3_notch[n].zavg_i >>> 1) > 10'sd127 ? 8'sd127 :
+                   (s3_notch[n].zavg_i >>> 1) < -10'sd127 ? -8'sd127 : 8'(s3_notch[n].zavg_i >>> 1);
+    assign avg_q = (s3_notch[n].zavg_q >>> 1) > 10'sd127 ? 8'sd127 :
+                   (s3_notch[n].zavg_q >>> 1) < -10'sd127 ? -8'sd127 : 8'(s3_notch[n].zavg_q >>> 1);
+    assign square_i = avg_i * avg_i;
+    assign square_q = avg_q * avg_q;
+    assign conv = {2'b00, 16'(square_i) + 16'(square_q)} << 2;
+    assign s3_conv_hi[n] = conv > {2'b00, limit_engage};
+    assign s3_conv_lo[n] = conv < {2'b00, limit_release};
+
+    // power ratio against 2^-pwr
+    assign out_engage = {1'b0, s3_key_out[n]} + {2'b00, i_cfg.notch_pwr_engage, 11'd0};
+    assign out_release = {1'b0, s3_key_out[n]} + {2'b00, i_cfg.notch_pwr_release, 11'd0};
+    assign s3_pwr_lo[n] = out_engage < {1'b0, s3_key_in[n]};
+    assign s3_pwr_hi[n] = out_release >= {1'b0, s3_key_in[n]};
+
+    // leaky average of the zero, rounded
+    assign zq_i = ZAVG_W'(s3_notch[n].zc >>> 6);
+    assign zq_q = ZAVG_W'(s3_notch[n].zs >>> 6);
+    assign diff_i = 12'(zq_i) - 12'(s3_notch[n].zavg_i) + 12'sd8;
+    assign diff_q = 12'(zq_q) - 12'(s3_notch[n].zavg_q) + 12'sd8;
+    assign s3_zavg_i[n] = s3_notch[n].zavg_i + ZAVG_W'(diff_i >>> 4);
+    assign s3_zavg_q[n] = s3_notch[n].zavg_q + ZAVG_W'(diff_q >>> 4);
+  end
+
+  // stage 4: filter sums, zero refinement, engage tests
+
+  ctx_t                     s4_ctx_r;
+  logic signed [PROD_W-1:0] s4_prod_r   [N_NOTCH] [8];
+  logic        [       2:0] s4_norm_r   [N_NOTCH];
+  logic        [       4:0] s4_step_r   [N_NOTCH];
+  logic        [       3:0] s4_pshift_r [N_NOTCH];
+  logic                     s4_conv_hi_r[N_NOTCH];
+  logic                     s4_conv_lo_r[N_NOTCH];
+  logic                     s4_pwr_lo_r [N_NOTCH];
+  logic                     s4_pwr_hi_r [N_NOTCH];
+  logic signed [ZAVG_W-1:0] s4_zavg_i_r [N_NOTCH];
+  logic signed [ZAVG_W-1:0] s4_zavg_q_r [N_NOTCH];
+
+  always_ff @(posedge i_clk) begin
+    s4_ctx_r <= s3_ctx_r;
+    for (int n = 0; n < N_NOTCH; n++) begin
+      for (int p = 0; p < 8; p++) s4_prod_r[n][p] <= s3_prod[n][p];
+      s4_norm_r[n]    <= s3_norm[n];
+      s4_step_r[n]    <= s3_step[n];
+      s4_pshift_r[n]  <= s3_pshift[n];
+      s4_conv_hi_r[n] <= s3_conv_hi[n];
+      s4_conv_lo_r[n] <= s3_conv_lo[n];
+      s4_pwr_lo_r[n]  <= s3_pwr_lo[n];
+      s4_pwr_hi_r[n]  <= s3_pwr_hi[n];
+      s4_zavg_i_r[n]  <= s3_zavg_i[n];
+      s4_zavg_q_r[n]  <= s3_zavg_q[n];
+    end
+  end
+
+  nctx_t                     s4_notch       [N_NOTCH];
+  logic        [N_NOTCH-1:0] s4_enable;
+  logic        [N_NOTCH-1:0] s4_engaged;
+  logic signed [  SUM_W-1:0] s4_zr_i        [N_NOTCH];
+  logic signed [  SUM_W-1:0] s4_zr_q        [N_NOTCH];
+  logic signed [  SUM_W-1:0] s4_r_i;
+  logic signed [  SUM_W-1:0] s4_r_q;
+  logic signed [  SUM_W-1:0] s4_first_i;
+  logic signed [  SUM_W-1:0] s4_first_q;
+  logic signed [    X_W-1:0] s4_xf_i        [N_NOTCH];
+  logic signed [    X_W-1:0] s4_xf_q        [N_NOTCH];
+  logic signed [    X_W-1:0] s4_in_i        [N_NOTCH];
+  logic signed [    X_W-1:0] s4_in_q        [N_NOTCH];
+  logic signed [    X_W-1:0] s4_out_i;
+  logic signed [    X_W-1:0] s4_out_q;
+  logic                      s4_cond_engage [N_NOTCH];
+  logic                      s4_cond_release[N_NOTCH];
+
+  assign s4_enable = ccfg_r[4].notch_enable;
+  assign s4_r_i    = SUM_W'(entry_r[4].i) <<< 4;
+  assign s4_r_q    = SUM_W'(entry_r[4].q) <<< 4;
+
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_s4
+    assign s4_notch[n]   = unpack_notch(s4_ctx_r, n);
+    assign s4_engaged[n] = ctl_vote[4].engaged[n] && s4_enable[n];
+    assign s4_zr_i[n]    = SUM_W'(s4_prod_r[n][0]) - SUM_W'(s4_prod_r[n][1]);
+    assign s4_zr_q[n]    = SUM_W'(s4_prod_r[n][2]) + SUM_W'(s4_prod_r[n][3]);
+  end
+
+  // each output is one multi-operand sum, so it maps to a carry-save tree
+  logic signed [SUM_W-1:0] s4_gated[8];
+  logic signed [SUM_W-1:0] s4_second_i;
+  logic signed [SUM_W-1:0] s4_second_q;
+
+  for (genvar p = 0; p < 8; p++) begin : g_gate
+    assign s4_gated[p] = s4_enable[0] ? SUM_W'(s4_prod_r[0][p]) : '0;
+  end
+
+  assign s4_first_i = s4_r_i - SUM_W'(s4_prod_r[0][0]) + SUM_W'(s4_prod_r[0][1])
+                    + SUM_W'(s4_prod_r[0][4]) - SUM_W'(s4_prod_r[0][5]);
+  assign s4_first_q = s4_r_q - SUM_W'(s4_prod_r[0][2]) - SUM_W'(s4_prod_r[0][3])
+                    + SUM_W'(s4_prod_r[0][6]) + SUM_W'(s4_prod_r[0][7]);
+  assign s4_second_i = s4_r_i - s4_gated[0] + s4_gated[1] + s4_gated[4] - s4_gated[5]
+                     - SUM_W'(s4_prod_r[1][0]) + SUM_W'(s4_prod_r[1][1])
+                     + SUM_W'(s4_prod_r[1][4]) - SUM_W'(s4_prod_r[1][5]);
+  assign s4_second_q = s4_r_q - s4_gated[2] - s4_gated[3] + s4_gated[6] + s4_gated[7]
+                     - SUM_W'(s4_prod_r[1][2]) - SUM_W'(s4_prod_r[1][3])
+                     + SUM_W'(s4_prod_r[1][6]) + SUM_W'(s4_prod_r[1][7]);
+  assign s4_xf_i[0] = sat_x(s4_first_i);
+  assign s4_xf_q[0] = sat_x(s4_first_q);
+  assign s4_xf_i[1] = sat_x(s4_second_i);
+  assign s4_xf_q[1] = sat_x(s4_second_q);
+  assign s4_in_i[0] = X_W'(s4_r_i);
+  assign s4_in_q[0] = X_W'(s4_r_q);
+  assign s4_in_i[1] = s4_enable[0] ? s4_xf_i[0] : X_W'(s4_r_i);
+  assign s4_in_q[1] = s4_enable[0] ? s4_xf_q[0] : X_W'(s4_r_q);
+
+  assign s4_out_i = s4_engaged[1] ? s4_xf_i[1] : s4_engaged[0] ? s4_xf_i[0] : X_W'(s4_r_i);
+  assign s4_out_q = s4_engaged[1] ? s4_xf_q[1] : s4_engaged[0] ? s4_xf_q[0] : X_W'(s4_r_q);
+
+  assign s4_cond_engage[0] = s4_conv_hi_r[0] && s4_pwr_lo_r[0];
+  assign s4_cond_engage[1] = s4_conv_hi_r[1] && s4_pwr_lo_r[1] && (s4_engaged[0] || !s4_enable[0]);
+  assign s4_cond_release[0] = s4_conv_lo_r[0] || s4_pwr_hi_r[0];
+  assign s4_cond_release[1] = s4_conv_lo_r[1] || s4_pwr_hi_r[1];
+
+  // stage 5: notch output, gradient and power products, pole state, engage
+
+  nctx_t                       s6_new_r         [N_NOTCH];
+  nctx_t                       s7_new_r         [N_NOTCH];
+  logic          [THETA_W-1:0] s7_theta         [N_NOTCH];
+  logic          [  POW_W-1:0] s7_pout          [N_NOTCH];
+
+  fe_notch_out_t               s5_notch_r;
+  nctx_t                       s5_new_r         [N_NOTCH];
+  logic          [N_NOTCH-1:0] s5_engaged_r;
+  logic signed   [    X_W-1:0] s5_xf_i_r        [N_NOTCH];
+  logic signed   [    X_W-1:0] s5_xf_q_r        [N_NOTCH];
+  logic signed   [    X_W-1:0] s5_in_i_r        [N_NOTCH];
+  logic signed   [    X_W-1:0] s5_in_q_r        [N_NOTCH];
+  logic signed   [  SUM_W-1:0] s5_zr_i_r        [N_NOTCH];
+  logic signed   [  SUM_W-1:0] s5_zr_q_r        [N_NOTCH];
+  logic          [        2:0] s5_norm_r        [N_NOTCH];
+  logic          [        4:0] s5_step_r        [N_NOTCH];
+  logic          [        3:0] s5_pshift_r      [N_NOTCH];
+  logic                        s5_cond_engage_r [N_NOTCH];
+  logic                        s5_cond_release_r[N_NOTCH];
+  logic                        s5_open_r;
+
+  always_ff @(posedge i_clk) begin
+    s5_notch_r <= '0;
+    if (is_sample(valid_r[4], entry_r[4].token)) begin
+      s5_notch_r.i            <= NOTCH_OUT_W'(s4_out_i >>> 3);
+      s5_notch_r.q            <= NOTCH_OUT_W'(s4_out_q >>> 3);
+      s5_notch_r.engaged      <= s4_engaged;
+      s5_notch_r.engage_event <= ctl_vote[4].engage_new && (|s4_engaged);
+    end
+    s5_engaged_r <= s4_engaged;
+    s5_open_r    <= i_s4_capture_open;
+    for (int n = 0; n < N_NOTCH; n++) begin
+      s5_new_r[n] <= s4_notch[n];
+      if (is_sample(valid_r[4], entry_r[4].token)) begin
+        s5_new_r[n].zavg_i <= s4_zavg_i_r[n];
+        s5_new_r[n].zavg_q <= s4_zavg_q_r[n];
+      end
+      s5_xf_i_r[n]         <= s4_xf_i[n];
+      s5_xf_q_r[n]         <= s4_xf_q[n];
+      s5_in_i_r[n]         <= s4_in_i[n];
+      s5_in_q_r[n]         <= s4_in_q[n];
+      s5_zr_i_r[n]         <= s4_zr_i[n];
+      s5_zr_q_r[n]         <= s4_zr_q[n];
+      s5_norm_r[n]         <= s4_norm_r[n];
+      s5_step_r[n]         <= s4_step_r[n];
+      s5_pshift_r[n]       <= s4_pshift_r[n];
+      s5_cond_engage_r[n]  <= s4_cond_engage[n];
+      s5_cond_release_r[n] <= s4_cond_release[n];
+    end
+  end
+
+  assign o_s5_notch = s5_notch_r;
+
+  logic        [N_NOTCH-1:0] s5_enable;
+  logic signed [    X_W-1:0] s5_kx_i        [N_NOTCH];
+  logic signed [    X_W-1:0] s5_kx_q        [N_NOTCH];
+  logic                      s5_engaged_next[N_NOTCH];
+  logic        [ HOLD_W-1:0] s5_hold_next   [N_NOTCH];
+  logic                      s5_went_on     [N_NOTCH];
+  logic        [ HOLD_W-1:0] s5_hold_limit;
+  logic        [ HOLD_W-1:0] s5_count       [N_NOTCH];
+
+  assign s5_enable     = ccfg_r[5].notch_enable;
+  assign s5_hold_limit = (i_cfg.notch_hold == '0) ? HOLD_W'(1) : i_cfg.notch_hold;
+
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_s5
+    logic [1:0] ksel;
+    logic [2:0] pole_shift;
+
+    tnd_notch_adapt u_adapt (
+        .i_clk     (i_clk),
+        .i_s5_in_i (s5_in_i_r[n]),
+        .i_s5_in_q (s5_in_q_r[n]),
+        .i_s5_zr_i (s5_zr_i_r[n]),
+        .i_s5_zr_q (s5_zr_q_r[n]),
+        .i_s5_norm (s5_norm_r[n]),
+        .i_s5_step (s5_step_r[n]),
+        .i_s7_theta(s7_new_r[n].theta),
+        .o_s7_theta(s7_theta[n])
+    );
+
+    tnd_notch_power u_power (
+        .i_clk     (i_clk),
+        .i_s5_xf_i (s5_xf_i_r[n]),
+        .i_s5_xf_q (s5_xf_q_r[n]),
+        .i_s5_shift(s5_pshift_r[n]),
+        .i_s6_pout (s6_new_r[n].pout),
+        .i_s7_pout (s7_new_r[n].pout),
+        .o_s7_pout (s7_pout[n])
+    );
+
+    assign ksel = ccfg_r[5].notch_ksel[2*n+:2];
+    assign pole_shift = 3'(ksel) + 3'd2;
+    assign s5_kx_i[n] = s5_xf_i_r[n] - (s5_xf_i_r[n] >>> pole_shift);
+    assign s5_kx_q[n] = s5_xf_q_r[n] - (s5_xf_q_r[n] >>> pole_shift);
+
+    assign s5_count[n] = (ctl_vote[5].hold[n] == '1) ? ctl_vote[5].hold[n] : ctl_vote[5].hold[n] + HOLD_W'(1);
+  end
+
+  // engage and release, notch 1 first
+  always_comb begin
+    for (int n = 0; n < N_NOTCH; n++) begin
+      s5_engaged_next[n] = 1'b0;
+      s5_hold_next[n]    = '0;
+      s5_went_on[n]      = 1'b0;
+      if (!s5_enable[n]) begin
+        s5_engaged_next[n] = 1'b0;
+      end else if (!ctl_vote[5].engaged[n]) begin
+        if (s5_cond_engage_r[n]) begin
+          if (s5_count[n] >= s5_hold_limit) begin
+            s5_engaged_next[n] = 1'b1;
+            s5_went_on[n]      = 1'b1;
+          end else begin
+            s5_hold_next[n] = s5_count[n];
+          end
+        end
+      end else if (n == 1 && s5_enable[0] && !s5_engaged_next[0]) begin
+        s5_engaged_next[n] = 1'b0;
+      end else if (s5_cond_release_r[n]) begin
+        if (s5_count[n] >= s5_hold_limit && !s5_open_r) begin
+          s5_engaged_next[n] = 1'b0;
+        end else begin
+          s5_engaged_next[n] = 1'b1;
+          s5_hold_next[n]    = s5_count[n];
+        end
+      end else begin
+        s5_engaged_next[n] = 1'b1;
+      end
+    end
+  end
+
+  assign s6_ctl.engage_new = s5_went_on[0] || s5_went_on[1];
+  assign s6_ctl.engaged    = {s5_engaged_next[1], s5_engaged_next[0]};
+  assign s6_ctl.hold       = {s5_hold_next[1], s5_hold_next[0]};
+
+  // stage 6: gradient shift, output power difference, notch state
+
+  logic [N_NOTCH-1:0] s6_engaged_r;
+
+  always_ff @(posedge i_clk) begin
+    s6_engaged_r <= s5_engaged_r;
+    for (int n = 0; n < N_NOTCH; n++) begin
+      s6_new_r[n] <= s5_new_r[n];
+      if (is_sample(valid_r[5], entry_r[5].token)) begin
+        s6_new_r[n].zc   <= s5_zc_new[n];
+        s6_new_r[n].zs   <= s5_zs_new[n];
+        s6_new_r[n].kx_i <= s5_kx_i[n];
+        s6_new_r[n].kx_q <= s5_kx_q[n];
+        s6_new_r[n].rp_i <= (n == 0) ? X_W'(s5_in_i_r[0]) : s5_in_i_r[1];
+        s6_new_r[n].rp_q <= (n == 0) ? X_W'(s5_in_q_r[0]) : s5_in_q_r[1];
+      end
+    end
+  end
+
+  // stage 7: theta and output power
+
+  notch_state_t [N_NOTCH-1:0] s7_state_r;
+
+  always_ff @(posedge i_clk) begin
+    s7_state_r <= '0;
+    for (int n = 0; n < N_NOTCH; n++) begin
+      s7_new_r[n] <= s6_new_r[n];
+      if (is_sample(valid_r[6], entry_r[6].token)) begin
+        s7_state_r[n].engaged <= s6_engaged_r[n];
+        s7_state_r[n].ksel    <= ccfg_r[6].notch_ksel[2*n+:2];
+        s7_state_r[n].bin     <= s6_new_r[n].theta[THETA_W-1-:NOTCH_BIN_W];
+      end
+    end
+  end
+
+  assign o_s7_state = s7_state_r;
+
+
+  // stage 8: write back
+
+  nctx_t s8_new_r[N_NOTCH];
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < N_NOTCH; n++) begin
+      s8_new_r[n] <= s7_new_r[n];
+      if (is_sample(valid_r[7], entry_r[7].token)) begin
+        s8_new_r[n].theta <= s7_theta[n];
+        s8_new_r[n].pout  <= s7_pout[n];
+      end
+    end
+  end
+
+  always_comb begin
+    ctx_write                = pack_ctx(s8_new_r[0], s8_new_r[1], ctl_vote[ST_LAST].engage_new);
+    ctx_write.first.engaged  = ctl_vote[ST_LAST].engaged[0];
+    ctx_write.first.hold     = ctl_vote[ST_LAST].hold[0];
+    ctx_write.second.engaged = ctl_vote[ST_LAST].engaged[1];
+    ctx_write.second.hold    = ctl_vote[ST_LAST].hold[1];
+  end
+
+  // protection events
+
+  prot_evt_t prot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prot_r <= '0;
+    end else begin
+      prot_r.tmr_err <= init_err || ctl_err[5] || ctl_err[ST_LAST];
+      prot_r.sbe     <= valid_r[2] && read_sbe;
+      prot_r.dbe     <= valid_r[2] && read_dbe;
+      prot_r.fatal   <= valid_r[2] && read_dbe;
+    end
+  end
+
+  assign o_prot      = prot_r;
+  assign o_init_done = init_done;
+
+`ifndef SYNTHESIS
+  // entries only after initialization
+  a_no_entry_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s1_entry.valid |-> init_done);
+
+  // a carrier read in stage 1 has no sample of its own in flight
+  for (genvar s = 2; s <= ST_LAST; s++) begin : g_hazard
+    a_no_pending_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_s1_entry.valid && is_sample(
+        valid_r[s], entry_r[s].token
+    )) |-> (entry_r[s].carrier != i_s1_entry.carrier));
+  end
+
+  // delay line keeps its alignment
+  for (genvar s = 3; s <= ST_LAST; s++) begin : g_align
+    a_valid_align :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[s] == $past(valid_r[s-1]));
+  end
+
+  // the zero stays on the unit circle and the pole k z inside it
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_zero
+    logic [33:0] radius_new;
+    logic [33:0] radius_used;
+    logic [45:0] pole;
+    logic [ 5:0] pole_k;
+    assign radius_new = 34'(s5_zc_new[n] * s5_zc_new[n]) + 34'(s5_zs_new[n] * s5_zs_new[n]);
+    assign radius_used = 34'(s3_notch[n].zc * s3_notch[n].zc) + 34'(s3_notch[n].zs * s3_notch[n].zs);
+    assign pole_k = 6'd63 - (6'd63 >> (3'd2 + 3'(ccfg_r[3].notch_ksel[2*n+:2])));
+    assign pole = 46'(radius_used) * 46'(pole_k) * 46'(pole_k);
+    a_zero_on_circle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] |-> (radius_new > 34'd268_000_000) && (radius_new < 34'd268_700_000));
+    a_zero_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[3] |-> (radius_used > 34'd268_000_000) && (radius_used < 34'd268_700_000));
+    a_pole_inside :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[3] |-> (pole < 46'd268_435_456 * 46'd3969));
+  end
+
+  // disabled notches pass and stay unengaged
+  a_disabled_unengaged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[5] |-> ((s5_notch_r.engaged & ~ccfg_r[5].notch_enable) == '0));
+
+  a_token_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r[5] && entry_r[5].token) |-> (s5_notch_r == '0));
+
+  a_no_write_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !valid_r[ST_LAST]);
+`endif
 
 endmodule

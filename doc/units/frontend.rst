@@ -1,0 +1,481 @@
+Front end: ingress, notch bank and AGC
+======================================
+
+The front end is the first part of the eight-stage sample pipeline.
+``tnd_ingress`` takes channelizer beats, checks carrier enable and spacing,
+issues scrub tokens, estimates the input power of each carrier and, at the end
+of the pipeline, scales the notch output to the 8-bit buffer format (AGC).
+``tnd_notch_bank`` runs two cascaded complex one-pole adaptive notches per
+carrier. Both keep their per-carrier state in their own context RAM, read with
+the stage-1 carrier, corrected in stage 2 and written back in stage 8. The
+pipeline takes one entry a cycle and never stalls.
+
+This page is the bit-exact specification of both units. Every operation below
+is on integers. ``floor(a / 2^s)`` is an arithmetic right shift, ``a mod 2^n``
+keeps the low n bits, and ``clamp(v, lo, hi)`` saturates.
+
+Pipeline
+--------
+
+An entry is a sample (``token`` = 0) or a scrub token (``token`` = 1). Both
+have ``valid`` = 1 in ``o_s1_entry``. Stage N is the entry held in stage N in a
+cycle, and every ``o_sN_*`` port is driven from a stage register. In a cycle
+without an entry in its stage, ``o_s5_notch``, ``o_s7_sample`` and
+``o_s7_state`` are 0, and ``o_s3_in_power`` and ``o_s7_gain`` are undefined.
+
+=====  =================================================  =====================================================
+Stage  Ingress                                            Notch bank
+=====  =================================================  =====================================================
+0      candidate held, carrier configuration returned,    -
+       enable and spacing test, squares of I and Q
+1      ``o_s1_entry``, ``o_s1_ccfg``, context read,       context read
+       sum of squares
+2      correction, power key                              correction
+3      ``o_s3_in_power``, power difference, logarithms    products with the zero, sine table of theta, keys,
+       of the AGC estimate and target                     shifts, convergence and power tests
+4      input power update, loop gain, capture flags       filter sums, zero correction products, engage and
+                                                          release conditions, capture flag
+5      gain choice, gain mantissa product, squares of     ``o_s5_notch``, gradient products, output power
+       the notch output                                   squares, pole state, new zero, engage and release
+6      exponent shift, rounding, saturation, AGC power    gradient shift, output power difference
+       difference
+7      ``o_s7_sample``, ``o_s7_gain``, AGC power update   ``o_s7_state``, theta and output power update
+8      encode and write                                   encode and write
+=====  =================================================  =====================================================
+
+Ingress
+-------
+
+Ports
+~~~~~
+
+=====================  ===  ================================================================
+Port                   Dir  Meaning
+=====================  ===  ================================================================
+i_enable               in   beats and tokens are accepted (control: init done and RUN)
+i_axis_tvalid/tdata    in   beat: I = tdata[11:0], Q = tdata[27:16], two's complement
+i_axis_tuser           in   carrier of the beat
+o_ccfg_re/raddr        out  carrier configuration read, data in the next cycle
+i_ccfg_rdata           in   ``carrier_cfg_t`` of the carrier read in the previous cycle
+o_s1_entry             out  stage-1 entry
+o_s1_ccfg              out  carrier configuration of the stage-1 entry (tokens included)
+o_s3_in_power          out  power key of the stage-3 entry's carrier (below)
+i_s4_capture_open      in   the stage-4 entry lies in an open capture
+i_s4_capture_first     in   the stage-4 entry opens a capture
+i_s5_notch             in   notch output of the stage-5 entry
+o_s7_sample            out  8-bit I and Q of the stage-7 entry
+o_s7_gain              out  gain code applied to the stage-7 entry
+o_spacing              out  pulse with carrier: a beat was dropped for spacing
+o_fe_evt               out  pulses: ``spacing``, ``disabled``
+o_prot                 out  pulses: TMR disagreement, corrected and uncorrectable context error;
+                            ``fatal`` with every uncorrectable error
+o_init_done            out  every context row written after reset
+=====================  ===  ================================================================
+
+Accepting beats
+~~~~~~~~~~~~~~~
+
+In a cycle with ``i_axis_tvalid`` = 1, ``i_enable`` = 1 and the unit's own
+initialization done, the beat is taken: ``o_ccfg_re`` = 1 with the beat's
+carrier, and the beat is held as the stage-0 candidate. A beat while
+``i_enable`` = 0 is ignored and not counted. In the next cycle the candidate
+meets its carrier configuration:
+
+* ``enable`` = 0: the beat is dropped and ``o_fe_evt.disabled`` pulses;
+* otherwise, if a sample of the same carrier is in stage 1 to 7, the beat is
+  dropped, ``o_fe_evt.spacing`` pulses and ``o_spacing`` carries the carrier;
+* otherwise the beat enters stage 1 in the following cycle.
+
+Both event pulses come in the cycle in which the beat would have been in
+stage 1. Dropped beats change no context.
+
+Scrub tokens
+~~~~~~~~~~~~
+
+Tokens use cycles without a taken beat, so that the carrier configuration port
+is free and a token carries the real configuration of its carrier (the
+sequencer acts on ``enable`` of tokens). Two TMR registers control them:
+``scrub_ptr`` (5 bits) and ``idle_count`` (8 bits), both 0 at reset. In each
+cycle:
+
+* if ``i_enable`` = 0 or ``cfg.scrub_enable`` = 0, idle_count = 0;
+* else, if a beat is taken, nothing changes;
+* else, if idle_count >= ``cfg.scrub_interval``, a token candidate for
+  carrier scrub_ptr is launched (configuration read with that address),
+  scrub_ptr = scrub_ptr + 1 mod 32 and idle_count = 0;
+* else idle_count = min(idle_count + 1, 255).
+
+In the next cycle the candidate is cancelled if any entry, sample or token, of
+its carrier is in stage 1 to 7; otherwise it enters stage 1. A cancelled
+carrier is not retried before its next turn; it was read and rewritten by an
+entry less than eight cycles earlier. Tokens do not cause samples to be
+dropped: a sample may follow a token of its carrier by fewer than eight
+cycles. It then reads the context before the token writes and writes after
+it. The token changes no field, so nothing is lost. The one exception is a
+token whose read is uncorrectable: it writes the reset row (see Protection),
+and a sample that read the carrier within the following seven cycles still
+writes its own result over it.
+
+A token enters the pipeline with I = Q = 0. It reads, corrects and rewrites
+every context slice and changes no field. Its outputs are
+``o_s5_notch`` = 0, ``o_s7_state`` = 0 and ``o_s7_sample`` = 0, and
+``o_s7_gain`` holds the carrier's applied gain as read (the reset value 0
+after an uncorrectable error). It never counts as a sample
+for the capture flags (the sequencer gives 0 for it).
+
+Input power
+~~~~~~~~~~~
+
+Each sample gives P = I^2 + Q^2 (at most 2^23). The estimate ``in_pow`` (28
+bits, unit 2^-4 LSB^2) starts at 2^28 - 1 after reset and is updated per
+sample as
+
+``in_pow' = in_pow + floor((16 P - in_pow) / 32)``.
+
+``o_s3_in_power`` is KEY(in_pow) of the value read by this entry, that is the
+estimate through the carrier's previous sample. KEY is a 16-bit log-like code
+used wherever powers are compared:
+
+* KEY(0) = 0;
+* for V >= 1, e = floor(log2 V), m = floor(V x 2^(11 - e)) mod 2^11 and
+  KEY(V) = e x 2048 + m (exponent in bits 15:11, mantissa in bits 10:0).
+
+KEY is monotonic, and adding p x 2048 to a key multiplies the value by 2^p.
+
+AGC
+~~~
+
+The AGC scales the notch output x (``i_s5_notch`` I and Q, 14 bits, unit 1/2
+input LSB) by a gain code G. G[7:3] is the exponent E and G[2:0] the mantissa
+F. The 8-bit output of each component is
+
+``y = clamp(floor(x (8 + F) 2^(E - 19) + 1/2), -127, 127)``,
+
+that is, the gain is (1 + F/8) 2^(E - 16) and the result is rounded half up.
+The multiplication by 8 + F is done with shifts and adds.
+
+The loop estimate ``agc_pow`` (32 bits, unit 2^-4 of x^2) tracks the power of
+x. The loop gain of an entry is
+
+``G_loop = clamp(144 + LOG(agc_target) - floor((LOG(agc_pow) + 1) / 2), 0, 255)``
+
+when ``seeded`` = 1 and ``agc_init_gain`` otherwise, where LOG(0) = 0 and, for
+V >= 1 with e = floor(log2 V), LOG(V) = 8 e + (floor(V x 2^(3 - e)) mod 8). With
+this formula the output rms settles near ``agc_target`` LSB.
+
+For a sample with context fields as read, ``open`` and ``first`` from
+``i_s4_capture_open`` and ``i_s4_capture_first``, and ``eng`` and
+``engage_event`` from ``i_s5_notch``, in order:
+
+1. Gain choice:
+
+   * ``first`` = 1 (always together with ``open`` = 1): G = G_loop,
+     step_done' = 0;
+   * else ``open`` = 1, ``engage_event`` = 1 and step_done = 0:
+     G = min(gain + 4 x ``cfg.notch_pwr_engage``, 255), step_done' = 1;
+   * else ``open`` = 1: G = gain;
+   * else G = G_loop.
+
+   gain' = G, and G is output as ``o_s7_gain`` and used for the sample.
+2. Estimate: Px = 16 (x_I^2 + x_Q^2).
+
+   * eng differs from eng_last: agc_pow' = Px, seeded' = 1, settle' = 31;
+   * else, with upd = ``open`` or settle > 0: settle' = max(settle - 1, 0);
+     when upd and seeded = 0, agc_pow' = Px and seeded' = 1; when upd and
+     seeded = 1, agc_pow' = agc_pow + floor((Px - agc_pow) / 2^s) with s = 3
+     while settle > 0 and s = ``cfg.agc_shift`` otherwise; without upd
+     agc_pow is kept.
+
+   eng_last' = eng.
+
+The estimate therefore learns only inside captures and for the 31 samples
+after a notch engages or releases, and holds through gaps. A carrier idle for
+a long time keeps the estimate of its last capture, so the loop never settles
+on idle noise. Until its first capture (or first notch change) a carrier uses
+``agc_init_gain``.
+
+The applied gain is latched at a capture open and changes inside a capture
+only once, at the first entry that shows a newly engaged notch. That step is
+4 x ``notch_pwr_engage`` codes (half an octave per unit of the power
+threshold), which is the least power drop that the engage rule guarantees, so
+the step never raises the output above its level before the engage. The
+sequencer records the step at the same entry, because the notch engaged bits
+change there. The estimate restarts on the notched signal at the engage and
+the next capture opens with the learned gain. Outside captures the applied
+gain follows the loop gain, so the entries held in the staging ring before an
+open carry the same gain as the capture.
+
+Clipping. With ``agc_target`` = 32 the rms is 32 and the peaks of a 16APSK
+burst at 15 dB Es/N0 after root-raised-cosine filtering stay near 2.5 times the
+rms, well inside 127. A burst is stored unclipped when it is at most about
+3 dB stronger than the bursts that trained the estimate (or than
+``agc_init_gain`` assumes).
+
+Context
+~~~~~~~
+
+One row per carrier, 77 data bits and 8 check bits (one SECDED codeword) in
+two ``fakeregfile_32x46`` macros. After reset in_pow is 2^28 - 1 and every
+other field is 0, so the first samples of a carrier see a falling power
+estimate rather than a rising one.
+
+==========  ====  ==============================================================
+Field       Bits  Meaning
+==========  ====  ==============================================================
+in_pow      28    input power estimate (bits 27:0 of the data word)
+agc_pow     32    AGC power estimate (59:28)
+gain        8     applied gain code (67:60)
+seeded      1     agc_pow holds an estimate (68)
+step_done   1     the capture has had its engage step (69)
+eng_last    2     notch engaged bits of the previous sample (71:70)
+settle      5     samples left with the fast estimate (76:72)
+==========  ====  ==============================================================
+
+Notch bank
+----------
+
+Ports
+~~~~~
+
+=================  ===  ================================================================
+Port               Dir  Meaning
+=================  ===  ================================================================
+i_s1_entry         in   stage-1 entry
+i_s1_ccfg          in   its carrier configuration
+i_s3_in_power      in   KEY of the input power estimate of the stage-3 entry
+i_s4_capture_open  in   the stage-4 entry lies in an open capture
+o_s5_notch         out  14-bit output, engaged bits, engage event of the stage-5 entry
+o_s7_state         out  engaged, ksel and frequency bin of both notches for the stage-7 entry
+o_prot             out  as for ingress
+o_init_done        out  every context row written after reset
+=================  ===  ================================================================
+
+Notch 1 is index 0 everywhere: ``notch_enable[0]``, ``notch_ksel[1:0]``,
+``engaged[0]`` and ``o_s7_state[0]``. Notch 2 uses ``notch_enable[1]``,
+``notch_ksel[3:2]``, ``engaged[1]`` and ``o_s7_state[1]``.
+
+Filter
+~~~~~~
+
+Values inside the bank are in units of 2^-4 input LSB. The input is
+r = 16 (I, Q). Each notch n has a zero z = (zc, zs) (unit 2^-14), its previous
+input rp and its pole state kx = k x_f[n-1] held in the context, and the
+contraction k = 1 - 2^-M with M = 2 + ksel:
+
+=====  ========  ===========================
+ksel   M         k
+=====  ========  ===========================
+0      2         0.75
+1      3         0.875
+2      4         0.9375
+3      5         0.96875
+=====  ========  ===========================
+
+With FL(p) = floor(p / 2^14), the complex products are taken term by term:
+
+* zr = (FL(zc rp_I) - FL(zs rp_Q), FL(zc rp_Q) + FL(zs rp_I)),
+* zk = (FL(zc kx_I) - FL(zs kx_Q), FL(zc kx_Q) + FL(zs kx_I)),
+
+and with SAT17(v) = clamp(v, -65536, 65535) and en1, en2 the notch enable bits:
+
+* xf1u = r - zr1 + zk1, xf1 = SAT17(xf1u);
+* in2 = xf1 if en1 = 1, else r (the input of notch 2);
+* xf2 = SAT17((en1 ? xf1u : r) - zr2 + zk2).
+
+This is x_f[n] = r[n] - z r[n-1] + k z x_f[n-1] for each notch. Both notches
+always filter and adapt; engagement only selects the output. The products of
+notch 2 use context values only, so they are computed beside those of notch 1.
+For notch 1 the context holds the raw 12-bit input, and rp = 16 rp_raw.
+
+Output. With eng_n = engaged_n AND en_n (engaged_n from the context, en_n
+from this entry's carrier configuration, so clearing an enable removes the
+notch from the output at once), the output value is v = xf2 when eng_2 = 1,
+else xf1 when eng_1 = 1, else r, and
+``o_s5_notch`` I and Q are floor(v / 8) (14 bits, unit 1/2 LSB, no saturation
+is needed). ``engaged`` = {eng_2, eng_1} and ``engage_event`` = engage_new AND
+(eng_1 OR eng_2), with engage_new from the context.
+
+Zero
+~~~~
+
+The zero is held as a phase theta (24 bits, one turn = 2^24). ZERO(theta) is
+the zero for a phase:
+
+* h = theta[23:12] and d = theta[11:0] - 2048;
+* C and S are ``o_cos`` and ``o_sin`` of ``tnd_sincos`` for phase h (the table
+  value at the bin centre, amplitude 8191);
+* delta = floor(201 d / 4096), the residual angle in units of about 2^-17 rad;
+* C8 = floor(C / 64), S8 = floor(S / 64);
+* zc = 2 C - floor(delta S8 / 1024), zs = 2 S + floor(delta C8 / 1024).
+
+The correction uses two 8 by 8 products and brings the phase error from half a
+table bin (7.7e-4 rad) to about 1e-5 rad. The zero radius is 2 x 8191 / 16384
+within 1e-3, so the zero stays on the unit circle within quantization, and the
+pole k z stays inside it for every M.
+
+Because the table look-up cannot fit before the products, the zero used by an
+entry is the one stored by the carrier's previous sample: each sample writes
+z' = ZERO(theta) of the theta it read. The adaptation is therefore a delayed
+LMS with a delay of one sample. At reset theta = 0 and z = ZERO(0) =
+(16382, -1).
+
+Adaptation
+~~~~~~~~~~
+
+The zero follows the gradient of |in[n] - z in[n-1]|^2, which is
+2 Im(conj(in[n]) z in[n-1]). For notch n with in = r (notch 1) or in2
+(notch 2):
+
+* key_1 = ``i_s3_in_power``; key_2 = KEY(pout_1) when en1 = 1, else
+  ``i_s3_in_power``; e_n = floor(key_n / 2048);
+* sh_n = max(0, floor(e_n / 2) - 9);
+* with SAT14(v) = clamp(v, -8192, 8191): a = SAT14(floor(in / 2^sh_n)) and
+  b = SAT14(floor(zr_n / 2^sh_n)), componentwise;
+* g = a_I b_Q - a_Q b_I;
+* s = max(0, ``mu_shift`` + e_n - 2 sh_n - 18);
+* theta' = (theta - floor(g / 2^s)) mod 2^24.
+
+The normalization is a power of two taken from the leading one of the input
+power, so no divide is needed. For a strong tone the step is about
+(pi/2 .. pi) x 2^-mu_shift rad times the sine of the phase error.
+
+Output power and convergence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each notch keeps ``pout`` (28 bits, unit 2^-4 LSB^2, like ``in_pow``). It
+starts at 2^28 - 1 after reset, not at 0, and is updated as follows:
+
+* eo = floor(KEY(pout) / 2048) and t = max(0, floor(eo / 2) - 3), from the
+  value read;
+* c = clamp(floor(xf_n / 2^t), -128, 127) componentwise;
+* Pn = floor((c_I^2 + c_Q^2) 2^(2t) / 16);
+* pout' = clamp(pout + floor((Pn - pout) / 32), 0, 2^28 - 1).
+
+The convergence measure is a leaky average of the zero itself:
+
+* zq = (floor(zc / 64), floor(zs / 64)) of the zero as read;
+* zavg' = zavg + floor((zq - zavg + 8) / 16) componentwise (10 bits each);
+* Z8 = clamp(floor(zavg / 2), -127, 127) of the value read, and
+  CONV = 4 (Z8_I^2 + Z8_Q^2), which is (256 |average z|)^2.
+
+Engage and release
+~~~~~~~~~~~~~~~~~~
+
+Every test uses the context as read (the state through the previous sample)
+and ``i_s4_capture_open`` of this entry. With
+key_out = KEY(pout_n) and key_n from the adaptation above:
+
+* engage condition: CONV > ``conv_engage``^2 and
+  key_out + 2048 ``pwr_engage`` < key_n, and for notch 2 also
+  (eng_1 = 1 or en1 = 0);
+* release condition: CONV < ``conv_release``^2 or
+  key_out + 2048 ``pwr_release`` >= key_n.
+
+With H = max(``cfg.notch_hold``, 1), per notch in order 1 then 2:
+
+* en_n = 0: engaged' = 0, hold' = 0;
+* engaged = 0: when the engage condition holds, h = min(hold + 1, 255);
+  h >= H gives engaged' = 1 and hold' = 0, otherwise hold' = h. When it does
+  not hold, hold' = 0;
+* engaged = 1, notch 2 with en1 = 1 and engaged_1' = 0: engaged' = 0,
+  hold' = 0 (notch 2 never runs without the notch before it);
+* engaged = 1 otherwise: when the release condition holds,
+  h = min(hold + 1, 255); h >= H and capture open = 0 gives engaged' = 0 and
+  hold' = 0, otherwise hold' = h. When it does not hold, hold' = 0.
+
+engage_new' = 1 when a notch went from 0 to 1 in this update, else 0. Engagement
+takes effect at the carrier's next sample, inside a capture too. A release
+waits while the capture is open and happens at the first sample after it
+closes.
+
+``o_s7_state[n]`` = {eng_n, ksel_n, theta_n[23:18]} with the theta and
+engaged bits used for this entry.
+
+Context
+~~~~~~~
+
+One row per carrier, 353 data bits and 10 check bits (one SECDED codeword) in
+eight ``fakeregfile_32x46`` macros. The fields of notch 1 start at bit 0 in
+the order of the table, then those of notch 2, then ``engage_new``.
+
+==========  =========  =====================================================
+Field       Bits       Meaning and reset value
+==========  =========  =====================================================
+theta       24         zero phase, 0
+zc, zs      16 + 16    zero in use, ZERO(0) = (16382, -1)
+rp          24 / 34    previous input: notch 1 raw 12-bit I then Q, notch 2
+                       17-bit I then Q; 0
+kx          17 + 17    pole state k x_f, I then Q, 0
+zavg        10 + 10    convergence average, I then Q, 0
+pout        28         output power estimate, 2^28 - 1
+engaged     1          0
+hold        8          engage or release count, 0
+engage_new  1          a notch engaged at the last update, 0
+==========  =========  =====================================================
+
+Per sample the new values are theta', z' = ZERO(theta), rp' = the raw input
+(notch 1) or in2 (notch 2), kx' = xf_n - floor(xf_n / 2^M_n), zavg', pout',
+engaged', hold' and engage_new'. Both power estimates start at full scale, so
+that a carrier's first samples cannot pass the power test before the estimates
+have settled.
+
+Protection
+----------
+
+After reset each unit writes its reset row (the reset values in the context
+tables) to all 32 addresses, one a cycle, and then raises ``o_init_done``. Control holds ``i_enable`` low until every
+unit is done; ingress also gates on its own flag.
+
+A corrected single error raises ``o_prot.sbe`` for one cycle (one pulse per
+entry and unit). An uncorrectable error raises ``o_prot.dbe`` and
+``o_prot.fatal``; the entry then uses the reset row of its unit in place of
+the word read and writes it back, so the carrier restarts cleanly. The scrub
+pointer, idle counter and initialization counter are TMR registers.
+
+Context fields travel from stage 2 to stage 8 in pipeline registers. The
+control fields travel in three copies (``tnd_tmr_copy``) that are voted where
+they are read: in the notch bank engaged, hold and engage_new, in the AGC
+gain, seeded, step_done, eng_last and settle. A single upset in one copy is
+masked, and the disagreement raises ``o_prot.tmr_err`` in stage 5 and again in
+stage 8 if the copy is still in flight, so one upset can give two pulses. The
+data fields (theta, zero, filter states, averages and power estimates) are
+single copies. A token writes back the check bits computed from the word it
+read in stage 2 rather than new ones, so an upset of a token's data in flight
+shows as a corrected error at the next read. A sample writes new check bits,
+so an upset of its data fields is written back as valid. The adaptation works
+such an error off: theta re-converges and the estimates decay to the true
+value within about a hundred samples of the carrier.
+
+Resources
+---------
+
+===========================  ============================================================
+Resource                     Count
+===========================  ============================================================
+multipliers (> 8 x 8)        ingress 4 (I^2, Q^2 of the input; x_I^2, x_Q^2 of the notch
+                             output); notch bank 20 (16 for the two complex products of
+                             each notch, 4 for the gradients)
+products of 8 x 8 or less    notch bank 14 (zero correction 4, output power 4,
+                             convergence 4, squared thresholds 2)
+fakeregfile_32x46            ingress 2, notch bank 8
+===========================  ============================================================
+
+Limits
+------
+
+* The stored zero lags theta by one sample, so the loop is a delayed LMS.
+  Steps with ``mu_shift`` below 2 can make it unstable.
+* Estimates with a shift s stall when the difference is below 2^s units, so
+  estimates read a few percent low at small powers. ``agc_shift`` above 8 makes
+  this visible.
+* A steady zero gives a CONV of about (256 - 8)^2 because of the rounding of
+  zavg, so ``conv_engage`` above 245 may never engage.
+* Performance of this arithmetic, measured on the RTL with one carrier every
+  eight cycles: a CW 30 dB above complex noise, at offsets from 0 to 0.4 of the
+  sample rate, engaged within 153 to 651 samples and was 58 to 60 dB down over
+  samples 1,700 to 2,000, with ksel 1, ``mu_shift`` 8, ``pwr_engage`` 3,
+  ``conv_engage`` 200 and ``notch_hold`` 16. A chirp sweeping the band once
+  per 1,000 samples left the output 26 to 27 dB below the chirp power with
+  ksel 0 or 1, ``mu_shift`` 3, ``pwr_engage`` 2 and ``notch_hold`` 8. In a
+  model of this page a clean band-limited carrier never engaged for any ksel
+  with ``mu_shift`` 3 or 8, and ``mu_shift`` 1 diverged.
