@@ -18,9 +18,10 @@ TOP_TESTS := $(shell cat dv/tb/tests.txt 2>/dev/null | grep -v '^\#')
 
 SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
-             --build-jobs $(JOBS) -CFLAGS -O1 -LDFLAGS -lm
+             --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
+             -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab test unit top regs model clean
+.PHONY: all lint elab mults test build-top regs model clean synth
 
 all: lint elab test
 
@@ -29,6 +30,9 @@ lint:
 
 elab:
 	@scripts/elab.sh
+
+mults:
+	@scripts/mults.sh
 
 test:
 	@scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%)
@@ -48,9 +52,9 @@ $(BUILD)/top/Vtb: FORCE
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -o Vtb --top-module tb_top \
 	  dv/tb/tb.vlt -f dv/tb/tb.f > $(BUILD)/top/build.log 2>&1 || (tail -30 $(BUILD)/top/build.log; exit 1)
 
-top-build: $(BUILD)/top/Vtb
+build-top: $(BUILD)/top/Vtb
 
-top-%: top-build
+top-%: build-top
 	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* $(PLUSARGS)
 
 regs:

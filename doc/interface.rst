@@ -14,34 +14,34 @@ Ports
 All ports are synchronous to ``i_clk`` (480 MHz). Inputs are sampled at the
 rising edge.
 
-=================  =====  ===  =========================================================
-Port               Dir    Bits Description
-=================  =====  ===  =========================================================
-i_clk              in     1    clock
-i_rst_n            in     1    synchronous reset, active low
-i_chan_tvalid      in     1    channelizer beat valid (no ready exists)
-i_chan_tdata       in     32   sample: I in bits 11:0, Q in bits 27:16, two's complement
-i_chan_tuser       in     5    carrier number of the beat
-i_sf_tick          in     1    superframe tick, one cycle wide
-i_slot_count       in     32   slot count, sampled in the cycle of the tick
-i_psel             in     1    APB select
-i_penable          in     1    APB enable
-i_pwrite           in     1    APB write
-i_paddr            in     16   APB byte address
-i_pwdata           in     32   APB write data
-i_pstrb            in     4    APB write strobes
-i_pprot            in     3    APB protection type (accepted and ignored)
-o_pready           out    1    APB ready
-o_prdata           out    32   APB read data
-o_pslverr          out    1    APB error
-o_sw_tvalid        out    1    switch stream valid
-i_sw_tready        in     1    switch stream ready
-o_sw_tdata         out    64   switch stream data
-o_sw_tkeep         out    8    byte enables of the last payload beat (all ones otherwise)
-o_sw_tlast         out    1    last beat of a burst record
-o_sw_tuser         out    2    bit 0 header beat, bit 1 uncorrectable memory error
-o_irq              out    1    interrupt, active high level
-=================  =====  ===  =========================================================
+=============  ===  ====  ==========================================================
+Port           Dir  Bits  Description
+=============  ===  ====  ==========================================================
+i_clk          in   1     clock
+i_rst_n        in   1     synchronous reset, active low
+i_chan_tvalid  in   1     channelizer beat valid (no ready exists)
+i_chan_tdata   in   32    sample: I in bits 11:0, Q in bits 27:16, two's complement
+i_chan_tuser   in   5     carrier number of the beat
+i_sf_tick      in   1     superframe tick, one cycle wide
+i_slot_count   in   32    slot count, sampled in the cycle of the tick
+i_psel         in   1     APB select
+i_penable      in   1     APB enable
+i_pwrite       in   1     APB write
+i_paddr        in   16    APB byte address
+i_pwdata       in   32    APB write data
+i_pstrb        in   4     APB write strobes
+i_pprot        in   3     APB protection type (accepted and ignored)
+o_pready       out  1     APB ready
+o_prdata       out  32    APB read data
+o_pslverr      out  1     APB error
+o_sw_tvalid    out  1     switch stream valid
+i_sw_tready    in   1     switch stream ready
+o_sw_tdata     out  64    switch stream data
+o_sw_tkeep     out  8     byte enables of the last payload beat (all ones otherwise)
+o_sw_tlast     out  1     last beat of a burst record
+o_sw_tuser     out  2     bit 0 header beat, bit 1 uncorrectable memory error
+o_irq          out  1     interrupt, active high level
+=============  ===  ====  ==========================================================
 
 Reset and initialization
 ------------------------
@@ -68,9 +68,10 @@ Channelizer input
 Each beat with ``i_chan_tvalid`` high carries one complex sample of carrier
 ``i_chan_tuser``. Samples of one carrier arrive at two samples per symbol and
 are matched-filtered (root-raised cosine, roll-off 0.25). Two beats of one
-carrier must be at least eight cycles apart. A beat that follows a beat of the
-same carrier by fewer than eight cycles is dropped, counted in ``CNT_SPACING``
-and flagged in the header of that carrier's open burst (``spacing``). A beat of
+carrier must be at least eight cycles apart. A beat whose carrier has a sample
+accepted within the previous seven cycles is dropped, counted in
+``CNT_SPACING`` and flagged in the header of that carrier's open burst
+(``spacing``). A beat of
 a carrier whose ``enable`` bit is clear in the active carrier configuration is
 dropped and counted in ``CNT_DISABLED``. Carrier rates range from 1.875 to 30
 Msym/s and sum to at most 240 Msym/s.
@@ -97,12 +98,12 @@ The stream follows AXI4-Stream: ``o_sw_tvalid`` never waits for
 ``i_sw_tready``, and data, keep, last and user are stable while
 ``o_sw_tvalid`` is high and ``i_sw_tready`` is low.
 
-============  =========================================================================
-Beat          Content
-============  =========================================================================
-header 0..3   the header below, ``o_sw_tuser[0]`` = 1, ``o_sw_tkeep`` = 0xFF
-payload       info bits without the CRC, 64 bits a beat, ``o_sw_tuser[0]`` = 0
-============  =========================================================================
+===========  ================================================================
+Beat         Content
+===========  ================================================================
+header 0..3  the header below, ``o_sw_tuser[0]`` = 1, ``o_sw_tkeep`` = 0xFF
+payload      info bits without the CRC, 64 bits a beat, ``o_sw_tuser[0]`` = 0
+===========  ================================================================
 
 A header-only record (CRC failed, not detected, dropped) has ``o_sw_tlast`` on
 header beat 3. A record with payload has ``o_sw_tlast`` on its last payload
@@ -119,47 +120,47 @@ Header
 
 The header is ``hdr_t`` of ``tnd_pkg``. Reserved bits are zero.
 
-====  =====  ===============  ==============================================================
-Beat  Bits   Field            Meaning
-====  =====  ===============  ==============================================================
-0     4:0    carrier          carrier number
-0     15:8   plan_idx         plan entry index in its bank
-0     16     bank             plan bank of the entry
-0     18:17  modulation       0 QPSK, 1 8PSK, 2 16APSK
-0     21:19  code             code table index
-0     23:22  uw               unique-word index
-0     26:24  status           0 decoded, 1 CRC failed, 2 not detected, 3 dropped
-0     31:28  cause            drop cause (table below), 0 unless dropped
-0     34:32  iterations       full iterations used by the decoder (0 if not decoded)
-0     35     crc_ok           CRC matched
-0     36     step             gain or notch step inside the capture
-0     37     spacing          a beat of this carrier was dropped for spacing during the capture
-0     38     sbe              a single-bit memory error was corrected on this burst's data
-0     39     dbe              a double-bit memory error was seen on this burst's data
-0     40     lost             a drop run saturated; later dropped bursts have no header
-0     55:44  payload_bytes    number of payload bytes that follow (0 for header-only)
-0     63:56  magic            0xA5
-1     31:0   slot             slot count of the superframe in which the capture opened
-2     15:0   timing_offset    signed, unit 2^-12 symbol (doc/units/timing.rst)
-2     31:16  freq_offset      signed, unit 2^-16 cycle per symbol (doc/units/carrier.rst)
-2     39:32  esn0             Es/N0 estimate, unit 0.25 dB (doc/units/carrier.rst)
-2     47:40  gain             AGC gain at the end of the UW
-3     8:0    notch0           notch 1 state at the end of the UW: bit 8 engaged, 7:6 ksel, 5:0 frequency bin
-3     24:16  notch1           notch 2 state, same layout
-====  =====  ===============  ==============================================================
+====  =====  =============  ==============================================================================
+Beat  Bits   Field          Meaning
+====  =====  =============  ==============================================================================
+0     4:0    carrier        carrier number
+0     15:8   plan_idx       plan entry index in its bank
+0     16     bank           plan bank of the entry
+0     18:17  modulation     0 QPSK, 1 8PSK, 2 16APSK
+0     21:19  code           code table index
+0     23:22  uw             unique-word index
+0     26:24  status         0 decoded, 1 CRC failed, 2 not detected, 3 dropped
+0     31:28  cause          drop cause (table below), 0 unless dropped
+0     34:32  iterations     full iterations used by the decoder (0 if not decoded)
+0     35     crc_ok         CRC matched
+0     36     step           gain or notch step inside the capture
+0     37     spacing        a beat of this carrier was dropped for spacing during the capture
+0     38     sbe            a single-bit memory error was corrected on this burst's data
+0     39     dbe            a double-bit memory error was seen on this burst's data
+0     40     lost           a drop run saturated; later dropped bursts have no header
+0     55:44  payload_bytes  number of payload bytes that follow (0 for header-only)
+0     63:56  magic          0xA5
+1     31:0   slot           slot count of the superframe in which the capture opened
+2     15:0   timing_offset  signed, unit 2^-12 symbol (doc/units/timing.rst)
+2     31:16  freq_offset    signed, unit 2^-16 cycle per symbol (doc/units/carrier.rst)
+2     39:32  esn0           Es/N0 estimate, unit 0.25 dB (doc/units/carrier.rst)
+2     47:40  gain           AGC gain at the end of the UW
+3     8:0    notch0         notch 1 state at the end of the UW: bit 8 engaged, 7:6 ksel, 5:0 frequency bin
+3     24:16  notch1         notch 2 state, same layout
+====  =====  =============  ==============================================================================
 
-=====  ==================  ==========================================================
-Cause  Name                Meaning
-=====  ==================  ==========================================================
-1      buffer full         no free page when the capture needed one
-2      no job              no free job at the window open
-3      plan overlap        the window overlaps the previous capture of the carrier
-4      plan unsorted       start not above the previous entry's start of the carrier
-5      plan short          plan length below what modulation and code need
-6      control memory      double-bit error in a control memory
-7      carrier disabled    the carrier was disabled during the capture
-8      plan invalid        modulation 3 or a code table entry that cannot be used
-=====  ==================  ==========================================================
+=====  ================  =========================================================
+Cause  Name              Meaning
+=====  ================  =========================================================
+1      buffer full       no free page when the capture needed one
+2      no job            no free job at the window open
+3      plan overlap      the window overlaps the previous capture of the carrier
+4      plan unsorted     start not above the previous entry's start of the carrier
+5      plan short        plan length below what modulation and code need
+6      control memory    double-bit error in a control memory
+7      carrier disabled  the carrier was disabled during the capture
+8      plan invalid      modulation 3 or a code table entry that cannot be used
+=====  ================  =========================================================
 
 Burst format
 ------------
@@ -198,7 +199,8 @@ An access ends with PSLVERR, and has no effect, when it:
 * writes a shadow table (plan, plan index, code, UW, carrier configuration)
   while ``COMMIT.PENDING`` is set,
 * writes a table with partial strobes,
-* is not answered by the owning unit within 32 cycles.
+* is not answered by the owning unit within 32 cycles,
+* reads a table entry with an uncorrectable error (word 0).
 
 Read data is zero when PSLVERR is set.
 
@@ -211,57 +213,57 @@ and copied to their active copy at the next tick after a commit; reading the
 address returns the shadow value, and the active copy is read at the address
 plus 0x100.
 
-=======  ===============  ======  ==========  ================================================
-Address  Name             Access  Reset       Fields
-=======  ===============  ======  ==========  ================================================
-0x000    ID               RO      0x544E4401  block identifier and version
-0x004    STATUS           RO      0           0 INIT_DONE, 1 COMMIT_PENDING, 2 BANK (active plan and carrier-configuration bank)
-0x008    COMMIT           RW      0           0 PENDING: write 1 to request the switch at the next tick, cleared by hardware at that tick, write 0 has no effect
-0x010    CTRL             shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
-0x014    DETECT           shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
-0x018    NOTCH            shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
-0x01C    LOOP             shadow  0           3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
-0x020    ALPHA_LO         shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
-0x024    ALPHA_HI         shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
-0x028    BETA_LO          shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
-0x02C    BETA_HI          shadow  0           beta of half-iterations 5 to 7, 6 bits each from bit 0
-0x040    IRQ_STATUS       W1C     0           event bits (table below), set by hardware
-0x044    IRQ_ENABLE       RW      0           one enable per IRQ_STATUS bit
-0x080    CNT_DECODED      RO      0           headers with status decoded
-0x084    CNT_CRC_FAIL     RO      0           headers with status CRC failed
-0x088    CNT_NOT_DETECTED RO      0           headers with status not detected
-0x08C    CNT_DROPPED      RO      0           headers with status dropped
-0x090    CNT_CAUSE1       RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC
-0x0B0    CNT_SBE          RO      0           corrected single-bit memory errors, all memories
-0x0B4    CNT_DBE          RO      0           uncorrectable memory errors, all memories
-0x0B8    CNT_TMR          RO      0           cycles with a voter disagreement, summed over units
-0x0BC    CNT_FATAL        RO      0           fatal control-memory errors
-0x0C0    CNT_SPACING      RO      0           beats dropped for spacing
-0x0C4    CNT_DISABLED     RO      0           beats of disabled carriers
-0x0C8    CNT_LOST         RO      0           dropped bursts without a header (saturated drop runs)
-0x0FC    CNT_CLEAR        WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
-0x110    CTRL_ACTIVE      RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
-=======  ===============  ======  ==========  ================================================
+=======  ================  ======  ==========  ==================================================================================================================
+Address  Name              Access  Reset       Fields
+=======  ================  ======  ==========  ==================================================================================================================
+0x000    ID                RO      0x544E4401  block identifier and version
+0x004    STATUS            RO      0           0 INIT_DONE, 1 COMMIT_PENDING, 2 BANK (active plan and carrier-configuration bank)
+0x008    COMMIT            RW      0           0 PENDING: write 1 to request the switch at the next tick, cleared by hardware at that tick, write 0 has no effect
+0x010    CTRL              shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
+0x014    DETECT            shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
+0x018    NOTCH             shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
+0x01C    LOOP              shadow  0           3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
+0x020    ALPHA_LO          shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
+0x024    ALPHA_HI          shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
+0x028    BETA_LO           shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
+0x02C    BETA_HI           shadow  0           beta of half-iterations 5 to 7, 6 bits each from bit 0
+0x040    IRQ_STATUS        W1C     0           event bits (table below), set by hardware
+0x044    IRQ_ENABLE        RW      0           one enable per IRQ_STATUS bit
+0x080    CNT_DECODED       RO      0           headers with status decoded
+0x084    CNT_CRC_FAIL      RO      0           headers with status CRC failed
+0x088    CNT_NOT_DETECTED  RO      0           headers with status not detected
+0x08C    CNT_DROPPED       RO      0           headers with status dropped
+0x090    CNT_CAUSE1        RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC
+0x0B0    CNT_SBE           RO      0           corrected single-bit memory errors, all memories
+0x0B4    CNT_DBE           RO      0           uncorrectable memory errors, all memories
+0x0B8    CNT_TMR           RO      0           cycles with a voter disagreement, summed over units
+0x0BC    CNT_FATAL         RO      0           fatal control-memory errors
+0x0C0    CNT_SPACING       RO      0           beats dropped for spacing
+0x0C4    CNT_DISABLED      RO      0           beats of disabled carriers
+0x0C8    CNT_LOST          RO      0           dropped bursts without a header (saturated drop runs)
+0x0FC    CNT_CLEAR         WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
+0x110    CTRL_ACTIVE       RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
+=======  ================  ======  ==========  ==================================================================================================================
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
 ``CNT_TMR`` and ``CNT_FATAL`` can step by more than one in a cycle when several
 units report at once. When a clear and an increment meet in one cycle, the
 clear wins and that increment is lost.
 
-=====  ==============  ===============================================
-Bit    Name            Set when
-=====  ==============  ===============================================
-0      DROPPED         a header with status dropped is sent
-1      NOT_DETECTED    a header with status not detected is sent
-2      CRC_FAIL        a header with status CRC failed is sent
-3      SBE             a single-bit memory error is corrected
-4      DBE             an uncorrectable memory error is seen
-5      TMR             a voter disagreement is seen
-6      FATAL           a control memory has an uncorrectable error
-7      SPACING         a beat is dropped for spacing
-8      DISABLED        a beat of a disabled carrier is dropped
-9      LOST            a dropped burst could not get a header
-=====  ==============  ===============================================
+===  ============  ===========================================
+Bit  Name          Set when
+===  ============  ===========================================
+0    DROPPED       a header with status dropped is sent
+1    NOT_DETECTED  a header with status not detected is sent
+2    CRC_FAIL      a header with status CRC failed is sent
+3    SBE           a single-bit memory error is corrected
+4    DBE           an uncorrectable memory error is seen
+5    TMR           a voter disagreement is seen
+6    FATAL         a control memory has an uncorrectable error
+7    SPACING       a beat is dropped for spacing
+8    DISABLED      a beat of a disabled carrier is dropped
+9    LOST          a dropped burst could not get a header
+===  ============  ===========================================
 
 ``o_irq`` is high one cycle after any bit is set in both IRQ_STATUS and
 IRQ_ENABLE. When a write of one to a status bit meets a new event for that bit,
@@ -280,17 +282,23 @@ holds bits 31:0 of the entry and word 1 bits 63:32.
   cleared.
 * A read of word 0 reads the entry, returns bits 31:0 and keeps bits 63:32.
 * A read of word 1 returns the bits kept by the last word-0 read.
+* A word-0 read of an entry with an uncorrectable error ends with PSLVERR and
+  keeps zero as bits 63:32, so a following word-1 read returns zero without
+  an error. The error is counted like any other.
+* A word-1 write is accepted while ``COMMIT.PENDING`` is set, because it
+  touches no table. A word-0 write refused with PSLVERR leaves the held word
+  as it was.
 
-=====  ============  =======  ==============  ====================================================
-Table  Name          Entries  Owner           Entry format
-=====  ============  =======  ==============  ====================================================
-0      PLAN          256      burst detector  ``plan_entry_t``: 4:0 carrier, 28:5 start, 40:29 length (symbols), 42:41 modulation, 45:43 code, 47:46 uw
-1      PLAN_INDEX    32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
-2      CODE          8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
-3      UW            8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
-4      BIAS          256      timing          entry {ksel, bin}: signed 16-bit timing bias, unit 2^-12 symbol
-5      CCFG          32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
-=====  ============  =======  ==============  ====================================================
+=====  ==========  =======  ==============  =================================================================================================================================================
+Table  Name        Entries  Owner           Entry format
+=====  ==========  =======  ==============  =================================================================================================================================================
+0      PLAN        256      burst detector  ``plan_entry_t``: 4:0 carrier, 28:5 start, 40:29 length (symbols), 42:41 modulation, 45:43 code, 47:46 uw
+1      PLAN_INDEX  32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
+2      CODE        8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
+3      UW          8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
+4      BIAS        256      timing          entry {ksel, bin}: signed 16-bit timing bias, unit 2^-12 symbol
+5      CCFG        32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
+=====  ==========  =======  ==============  =================================================================================================================================================
 
 PLAN, PLAN_INDEX, CODE, UW and CCFG are shadow tables. Software writes and
 reads the shadow copy. At the tick that applies a commit the shadow and active
@@ -307,9 +315,14 @@ Shadow switching
 
 Writing 1 to ``COMMIT.PENDING`` requests a switch. At the next tick the active
 copies of the shadow registers and tables are replaced, ``STATUS.BANK`` toggles
-and ``COMMIT.PENDING`` clears, all in the cycle after the tick cycle. A commit
-whose APB access completes in the tick cycle or earlier is applied at that
-tick. One that completes later waits for the next tick.
+and ``COMMIT.PENDING`` clears. The tick is registered once, so the new values
+are seen from the second cycle after the tick cycle. A register read returns
+the value of its access cycle (the cycle with ``o_pready`` high).
+
+A commit whose APB access completes in the tick cycle or earlier is applied at
+that tick. One that completes later waits for the next tick. The same boundary
+holds for writes to shadow registers: a write that completes in the tick cycle
+or earlier is part of the switch, and a write that completes later is not.
 
 Captures in flight keep the parameters they copied when their window opened,
 so a switch never changes a burst already in progress. A burst whose capture
@@ -323,9 +336,9 @@ Case                                                    Outcome
 ======================================================  ==================================================
 shadow table write while a commit is pending            PSLVERR, no effect
 shadow table read while a commit is pending             returns the shadow copy
-commit request in the tick cycle                        applied at that tick
-commit request after the tick cycle                     applied at the next tick
-shadow register write in the tick that applies a commit the active copy takes the value before the write
+commit request completing in the tick cycle             applied at that tick
+commit request completing after the tick cycle          applied at the next tick
+shadow register write completing in the tick cycle      the written value is part of the switch
 BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
 counter clear and increment in one cycle                clear wins
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set

@@ -21,5 +21,8 @@ export ADDER_MAP_FILE      :=
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# the quarter-wave sine table is a 13,312-bit constant ROM, built from cells
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5

@@ -318,7 +318,7 @@ module tnd_ctrl_tables
         if (bus_rsp.ack) begin
           rsp_err_nxt  = bus_rsp.err;
           rsp_data_nxt = bus_rsp.rdata[31:0];
-          if (!tbus_r.write) hold_rd_nxt = bus_rsp.rdata[63:32];
+          if (!tbus_r.write) hold_rd_nxt = bus_rsp.err ? '0 : bus_rsp.rdata[63:32];
           state_nxt    = ST_DONE;
         end else if (int'(timer_r) == TIMEOUT - 1) begin
           rsp_err_nxt  = 1'b1;

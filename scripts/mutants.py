@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+"""Planted RTL faults: draw lines once, then apply each to a copy and run its test.
+
+draw  adds rows to dv/mutants/table.csv (never rewrites existing rows)
+run   applies the rows of the given units one at a time to a copy of the tree
+"""
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.csv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status", "reason"]
+UNITS = ["control", "ingress", "notch", "detector", "buffer", "timing", "carrier",
+         "demapper", "assembly", "decoder", "egress"]
+CONTROL_WORDS = re.compile(r"\b(state\w*|\w*valid\w*|\w*ready\w*|\w*count\w*|\w*ptr\w*|\w*full\w*|"
+                           r"\w*empty\w*|\w*gnt\w*|\w*req\w*|\w*done\w*|\w*last\w*|\w*first\w*|"
+                           r"\w*enable\w*|\w*pending\w*|\w*busy\w*|\w*ack\w*|if|case)\b")
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("plus-to-minus", r"(?<=\w|\)) \+ (?=\S)", " - "),
+    ("minus-to-plus", r"(?<=\w|\)) - (?=\S)", " + "),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[a-z_(])", ""),
+]
+
+
+def candidate_lines():
+    """Lines of unit RTL that are logic (not declarations, comments or assertions)."""
+    out = []
+    for unit in UNITS:
+        folder = os.path.join("rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".sv"):
+                continue
+            path = os.path.join(folder, name)
+            in_assert = False
+            with open(path, encoding="utf-8") as f:
+                for number, text in enumerate(f, 1):
+                    stripped = text.strip()
+                    if stripped.startswith("`ifndef SYNTHESIS"):
+                        in_assert = True
+                    if stripped.startswith("`endif"):
+                        in_assert = False
+                        continue
+                    if in_assert or not stripped or stripped.startswith("//"):
+                        continue
+                    if re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|"
+                                r"endmodule|end|begin|else\s*$)", stripped):
+                        continue
+                    out.append((unit, path, number, text.rstrip("\n")))
+    return out
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for kind, pattern, replacement in OPERATORS:
+        if kind.startswith(("lt-", "gt-")) and "<=" in code and "assign" not in code:
+            continue
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + replacement + code[match.end():]
+            return kind, new + text[len(code):]
+    return None
+
+
+def default_test(unit):
+    tests = {
+        "control": "top-shadow_switch",
+        "buffer": "unit-burst_buffer",
+        "decoder": "unit-tpc_decoder",
+        "notch": "unit-notch_bank",
+    }
+    return tests.get(unit, "top-qpsk_single")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="", encoding="utf-8") as f:
+        return list(csv.DictReader(f))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="", encoding="utf-8") as f:
+        writer = csv.DictWriter(f, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    lines = [c for c in candidate_lines() if (c[1], str(c[2])) not in taken]
+    listing = "\n".join(f"{i}" for i in range(len(lines)))
+    order = subprocess.run(["shuf"], input=listing, capture_output=True, text=True,
+                           check=True).stdout.split()
+    want_control = count // 2
+    picked_control = picked_data = 0
+    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    for index in order:
+        unit, path, number, text = lines[int(index)]
+        is_control = bool(CONTROL_WORDS.search(text.split("//")[0]))
+        if is_control and picked_control >= want_control:
+            continue
+        if not is_control and picked_data >= count - want_control:
+            continue
+        result = mutate(text)
+        if result is None:
+            continue
+        kind, new = result
+        rows.append({"id": str(next_id), "unit": unit, "kind": ("control " if is_control else "data ") + kind,
+                     "file": path, "line": str(number), "old": text.strip(), "new": new.strip(),
+                     "test": default_test(unit), "status": "", "reason": ""})
+        next_id += 1
+        if is_control:
+            picked_control += 1
+        else:
+            picked_data += 1
+        if picked_control + picked_data == count:
+            break
+    write_table(rows)
+    print(f"table has {len(rows)} rows")
+
+
+def run(units, jobs_dir):
+    rows = read_table()
+    survivors = 0
+    ran = 0
+    for row in rows:
+        if row["unit"] not in units or row["status"] == "waived":
+            continue
+        work = os.path.join(jobs_dir, f"m{row['id']}")
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        for item in ["rtl", "dv", "scripts", "Makefile"]:
+            if os.path.isdir(item):
+                shutil.copytree(item, os.path.join(work, item))
+            else:
+                shutil.copy(item, work)
+        target = os.path.join(work, row["file"])
+        with open(target, encoding="utf-8") as f:
+            text = f.readlines()
+        number = int(row["line"]) - 1
+        if number >= len(text) or text[number].strip() != row["old"]:
+            print(f"mutant {row['id']}: line changed since the draw, not run")
+            survivors += 1
+            continue
+        indent = text[number][:len(text[number]) - len(text[number].lstrip())]
+        text[number] = indent + row["new"] + "\n"
+        with open(target, "w", encoding="utf-8") as f:
+            f.writelines(text)
+        build_target = "build-top" if row["test"].startswith("top-") else \
+            f"build/{row['test']}/Vtb"
+        built = subprocess.run(["make", "--no-print-directory", "-C", work, build_target,
+                                "BUILD=build"], capture_output=True, text=True)
+        if built.returncode != 0:
+            print(f"mutant {row['id']}: does not build, leaves the table")
+            shutil.rmtree(work, ignore_errors=True)
+            continue
+        result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"],
+                                 "BUILD=build"], capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        ran += 1
+        if result.returncode != 0 or re.search(r"^FAIL", log, re.M):
+            print(f"mutant {row['id']}: killed by {row['test']}")
+        else:
+            print(f"mutant {row['id']}: SURVIVED {row['file']}:{row['line']} ({row['kind']})")
+            survivors += 1
+        shutil.rmtree(work, ignore_errors=True)
+    print(f"mutants run {ran}, not killed {survivors}")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_run = sub.add_parser("run")
+    p_run.add_argument("units", nargs="+")
+    p_run.add_argument("--dir", default="build/mutants")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count)
+        return 0
+    return run(args.units, args.dir)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
