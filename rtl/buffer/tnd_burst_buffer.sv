@@ -1,80 +1,282 @@
 module tnd_burst_buffer
   import tnd_pkg::*;
+  import tnd_buffer_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  cfg_t                i_cfg,
-  input  logic                i_tick,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input logic i_tick,
 
-  // capture side
-  input  buf_wr_t             i_fe_wr,
-  input  logic                i_fe_page_req,
-  output logic                o_fe_page_gnt,
-  output logic [PAGE_W-1:0]   o_fe_page,
-  input  link_wr_t            i_fe_link_wr,
-  input  chain_free_t         i_fe_chain_free,
-  input  job_req_t            i_job_req,
-  output job_rsp_t            o_job_rsp,
-  input  job_snap_t           i_job_snap,
-  input  job_close_t          i_job_close,
+    // capture side
+    input  buf_wr_t                  i_fe_wr,
+    input  logic                     i_fe_page_req,
+    output logic                     o_fe_page_gnt,
+    output logic        [PAGE_W-1:0] o_fe_page,
+    input  link_wr_t                 i_fe_link_wr,
+    input  chain_free_t              i_fe_chain_free,
+    input  job_req_t                 i_job_req,
+    output job_rsp_t                 o_job_rsp,
+    input  job_snap_t                i_job_snap,
+    input  job_close_t               i_job_close,
 
-  // detector
-  input  buf_rd_req_t         i_det_rd,
-  output logic                o_det_rd_ready,
-  output buf_rd_rsp_t         o_det_rd,
-  input  det_rsp_t            i_det,
+    // detector
+    input  buf_rd_req_t i_det_rd,
+    output logic        o_det_rd_ready,
+    output buf_rd_rsp_t o_det_rd,
+    input  det_rsp_t    i_det,
 
-  // timing recovery
-  output tr_job_t             o_tr_job,
-  input  logic                i_tr_job_ready,
-  input  buf_rd_req_t         i_tr_rd,
-  output logic                o_tr_rd_ready,
-  output buf_rd_rsp_t         o_tr_rd,
-  input  buf_wr_t             i_tr_wr,
-  output logic                o_tr_wr_ready,
-  input  logic                i_tr_page_req,
-  output logic                o_tr_page_gnt,
-  output logic [PAGE_W-1:0]   o_tr_page,
-  input  link_wr_t            i_tr_link_wr,
-  input  chain_free_t         i_tr_page_free,
-  input  tr_rsp_t             i_tr,
+    // timing recovery
+    output tr_job_t                  o_tr_job,
+    input  logic                     i_tr_job_ready,
+    input  buf_rd_req_t              i_tr_rd,
+    output logic                     o_tr_rd_ready,
+    output buf_rd_rsp_t              o_tr_rd,
+    input  buf_wr_t                  i_tr_wr,
+    output logic                     o_tr_wr_ready,
+    input  logic                     i_tr_page_req,
+    output logic                     o_tr_page_gnt,
+    output logic        [PAGE_W-1:0] o_tr_page,
+    input  link_wr_t                 i_tr_link_wr,
+    input  chain_free_t              i_tr_page_free,
+    input  tr_rsp_t                  i_tr,
 
-  // carrier recovery
-  output cr_job_t             o_cr_job,
-  input  logic                i_cr_job_ready,
-  input  buf_rd_req_t         i_cr_rd,
-  output logic                o_cr_rd_ready,
-  output buf_rd_rsp_t         o_cr_rd,
-  input  chain_free_t         i_cr_page_free,
-  input  cr_rsp_t             i_cr,
+    // carrier recovery
+    output cr_job_t     o_cr_job,
+    input  logic        i_cr_job_ready,
+    input  buf_rd_req_t i_cr_rd,
+    output logic        o_cr_rd_ready,
+    output buf_rd_rsp_t o_cr_rd,
+    input  chain_free_t i_cr_page_free,
+    input  cr_rsp_t     i_cr,
 
-  // egress, headers in order
-  output eg_job_t             o_eg_job,
-  input  logic                i_eg_job_ready,
+    // egress, headers in order
+    output eg_job_t o_eg_job,
+    input  logic    i_eg_job_ready,
 
-  output logic                o_lost_header,
-  output prot_evt_t           o_prot,
-  output logic                o_init_done
+    output logic      o_lost_header,
+    output prot_evt_t o_prot,
+    output logic      o_init_done
 );
 
-  // placeholder until the unit is written
-  assign o_fe_page_gnt = '0;
-  assign o_fe_page = '0;
-  assign o_job_rsp = '0;
-  assign o_det_rd_ready = '0;
-  assign o_det_rd = '0;
-  assign o_tr_job = '0;
-  assign o_tr_rd_ready = '0;
-  assign o_tr_rd = '0;
-  assign o_tr_wr_ready = '0;
-  assign o_tr_page_gnt = '0;
-  assign o_tr_page = '0;
-  assign o_cr_job = '0;
-  assign o_cr_rd_ready = '0;
-  assign o_cr_rd = '0;
-  assign o_eg_job = '0;
-  assign o_lost_header = '0;
-  assign o_prot = '0;
-  assign o_init_done = '0;
+  logic                                        alloc_init_done;
+  logic                                        job_init_done;
+  logic                                        init_done;
+  prot_evt_t                                   port_prot;
+  prot_evt_t                                   alloc_prot;
+  prot_evt_t                                   job_prot;
+  prot_evt_t                                   queue_prot;
+
+  buf_rd_req_t [ N_RD_CLIENTS-1:0]             rd_req;
+  logic        [ N_RD_CLIENTS-1:0]             rd_ready;
+  buf_rd_rsp_t [ N_RD_CLIENTS-1:0]             rd_rsp;
+  logic                                        tr_wr_idle;
+  logic                                        tr_link_idle;
+  logic        [ N_RD_CLIENTS-1:0]             lrd_req;
+  logic        [ N_RD_CLIENTS-1:0][PAGE_W-1:0] lrd_page;
+  logic        [ N_RD_CLIENTS-1:0]             lrd_gnt;
+  logic        [ N_RD_CLIENTS-1:0]             lrd_valid;
+  logic        [       PAGE_W-1:0]             lrd_next;
+  logic                                        lrd_sbe;
+  logic                                        lrd_dbe;
+
+  buf_rd_req_t                                 scrub_rd;
+  buf_wr_t                                     scrub_wb;
+  logic                                        unused_scrub_rd_ready;
+  buf_rd_rsp_t                                 unused_scrub_rsp;
+  logic                                        unused_scrub_wb_ready;
+
+  chain_free_t                                 job_chain_free;
+  logic        [N_ROW_READERS-1:0]             row_req;
+  logic        [N_ROW_READERS-1:0][ JOB_W-1:0] row_job;
+  logic        [N_ROW_READERS-1:0]             row_gnt;
+  logic        [N_ROW_READERS-1:0]             row_valid;
+  job_row_t                                    row;
+  logic                                        row_dbe;
+  logic                                        tr_disp;
+  logic        [        JOB_W-1:0]             tr_disp_job;
+  logic                                        cr_disp;
+  logic        [        JOB_W-1:0]             cr_disp_job;
+  logic                                        release_job;
+  logic        [        JOB_W-1:0]             release_num;
+  logic        [       N_JOBS-1:0]             f_closed;
+  logic        [       N_JOBS-1:0]             f_go;
+  logic        [       N_JOBS-1:0]             f_skip;
+  logic        [       N_JOBS-1:0]             f_tr;
+  logic        [       N_JOBS-1:0]             f_cr;
+  logic        [       N_JOBS-1:0]             f_crd;
+  logic        [       N_JOBS-1:0]             f_ctrl;
+
+  logic                                        unused_inputs;
+
+  // the configuration and the detector's carrier are not needed here
+  assign unused_inputs  = ^{i_cfg, i_det.carrier};
+
+  assign init_done      = alloc_init_done && job_init_done;
+  assign o_init_done    = init_done;
+
+  // buffer word port
+  assign rd_req[CL_DET] = i_det_rd;
+  assign rd_req[CL_TR]  = i_tr_rd;
+  assign rd_req[CL_CR]  = i_cr_rd;
+
+  assign o_det_rd_ready = rd_ready[CL_DET];
+  assign o_tr_rd_ready  = rd_ready[CL_TR];
+  assign o_cr_rd_ready  = rd_ready[CL_CR];
+  assign o_det_rd       = rd_rsp[CL_DET];
+  assign o_tr_rd        = rd_rsp[CL_TR];
+  assign o_cr_rd        = rd_rsp[CL_CR];
+
+  // the scrubber slot has no client yet
+  assign scrub_rd       = '0;
+  assign scrub_wb       = '0;
+
+  tnd_buffer_port u_port (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (init_done),
+      .i_fe_wr         (i_fe_wr),
+      .i_rd            (rd_req),
+      .o_rd_ready      (rd_ready),
+      .o_rd            (rd_rsp),
+      .i_tr_wr         (i_tr_wr),
+      .o_tr_wr_ready   (o_tr_wr_ready),
+      .o_tr_wr_idle    (tr_wr_idle),
+      .o_lrd_req       (lrd_req),
+      .o_lrd_page      (lrd_page),
+      .i_lrd_gnt       (lrd_gnt),
+      .i_lrd_valid     (lrd_valid),
+      .i_lrd_next      (lrd_next),
+      .i_lrd_sbe       (lrd_sbe),
+      .i_lrd_dbe       (lrd_dbe),
+      .i_scrub_rd      (scrub_rd),
+      .o_scrub_rd_ready(unused_scrub_rd_ready),
+      .o_scrub_rd      (unused_scrub_rsp),
+      .i_scrub_wb      (scrub_wb),
+      .o_scrub_wb_ready(unused_scrub_wb_ready),
+      .o_prot          (port_prot)
+  );
+
+  // pages
+  tnd_page_alloc u_page_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fe_page_req   (i_fe_page_req),
+      .o_fe_page_gnt   (o_fe_page_gnt),
+      .o_fe_page       (o_fe_page),
+      .i_tr_page_req   (i_tr_page_req),
+      .o_tr_page_gnt   (o_tr_page_gnt),
+      .o_tr_page       (o_tr_page),
+      .i_fe_link_wr    (i_fe_link_wr),
+      .i_tr_link_wr    (i_tr_link_wr),
+      .i_fe_chain_free (i_fe_chain_free),
+      .i_tr_page_free  (i_tr_page_free),
+      .i_cr_page_free  (i_cr_page_free),
+      .i_job_chain_free(job_chain_free),
+      .i_lrd_req       (lrd_req),
+      .i_lrd_page      (lrd_page),
+      .o_lrd_gnt       (lrd_gnt),
+      .o_lrd_valid     (lrd_valid),
+      .o_lrd_next      (lrd_next),
+      .o_lrd_sbe       (lrd_sbe),
+      .o_lrd_dbe       (lrd_dbe),
+      .o_tr_link_idle  (tr_link_idle),
+      .o_prot          (alloc_prot),
+      .o_init_done     (alloc_init_done)
+  );
+
+  // job table
+  tnd_job_manager u_job_manager (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (alloc_init_done),
+      .i_job_req    (i_job_req),
+      .o_job_rsp    (o_job_rsp),
+      .i_job_snap   (i_job_snap),
+      .i_job_close  (i_job_close),
+      .i_det        (i_det),
+      .i_tr         (i_tr),
+      .i_tr_drained (tr_wr_idle && tr_link_idle),
+      .i_cr         (i_cr),
+      .i_row_req    (row_req),
+      .i_row_job    (row_job),
+      .o_row_gnt    (row_gnt),
+      .o_row_valid  (row_valid),
+      .o_row        (row),
+      .o_row_dbe    (row_dbe),
+      .i_tr_disp    (tr_disp),
+      .i_tr_disp_job(tr_disp_job),
+      .i_cr_disp    (cr_disp),
+      .i_cr_disp_job(cr_disp_job),
+      .i_release    (release_job),
+      .i_release_job(release_num),
+      .o_f_closed   (f_closed),
+      .o_f_go       (f_go),
+      .o_f_skip     (f_skip),
+      .o_f_tr       (f_tr),
+      .o_f_cr       (f_cr),
+      .o_f_crd      (f_crd),
+      .o_f_ctrl     (f_ctrl),
+      .o_chain_free (job_chain_free),
+      .o_prot       (job_prot),
+      .o_init_done  (job_init_done)
+  );
+
+  // order queue, drop runs and dispatch
+  tnd_order_queue u_order_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tick        (i_tick),
+      .i_init_done   (init_done),
+      .i_job_req     (i_job_req),
+      .i_job_rsp     (o_job_rsp),
+      .i_job_close   (i_job_close),
+      .i_tr_done     (i_tr.valid),
+      .i_f_closed    (f_closed),
+      .i_f_go        (f_go),
+      .i_f_skip      (f_skip),
+      .i_f_tr        (f_tr),
+      .i_f_cr        (f_cr),
+      .i_f_crd       (f_crd),
+      .i_f_ctrl      (f_ctrl),
+      .o_row_req     (row_req),
+      .o_row_job     (row_job),
+      .i_row_gnt     (row_gnt),
+      .i_row_valid   (row_valid),
+      .i_row         (row),
+      .i_row_dbe     (row_dbe),
+      .o_tr_job      (o_tr_job),
+      .i_tr_job_ready(i_tr_job_ready),
+      .o_cr_job      (o_cr_job),
+      .i_cr_job_ready(i_cr_job_ready),
+      .o_eg_job      (o_eg_job),
+      .i_eg_job_ready(i_eg_job_ready),
+      .o_tr_disp     (tr_disp),
+      .o_tr_disp_job (tr_disp_job),
+      .o_cr_disp     (cr_disp),
+      .o_cr_disp_job (cr_disp_job),
+      .o_release     (release_job),
+      .o_release_job (release_num),
+      .o_lost_header (o_lost_header),
+      .o_prot        (queue_prot)
+  );
+
+  assign o_prot = port_prot | alloc_prot | job_prot | queue_prot;
+
+`ifndef SYNTHESIS
+  a_init_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |=> o_init_done);
+  a_no_grant_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_init_done |-> !o_fe_page_gnt && !o_tr_page_gnt && !o_job_rsp.gnt);
+  a_no_dispatch_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_init_done |-> !o_tr_job.valid && !o_cr_job.valid && !o_eg_job.valid);
+  a_gnt_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fe_page_gnt && o_tr_page_gnt |-> o_fe_page != o_tr_page);
+  a_lost_on_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lost_header |-> i_job_req.valid && !o_job_rsp.gnt);
+`endif
 
 endmodule

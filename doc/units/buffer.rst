@@ -1,0 +1,424 @@
+Burst buffer
+============
+
+The burst buffer (``tnd_burst_buffer``) stores the samples of every capture and
+the symbols that timing recovery makes from them, hands out and takes back the
+pages that hold them, keeps one job per planned burst and decides the order in
+which timing recovery, carrier recovery and egress see the jobs. Every burst of
+the plan leaves it as exactly one ``eg_job`` (a job, a job dropped at once, or
+one entry of a drop run) unless the drop run records run out (see
+`Drop runs`_), and the ``eg_job`` stream of one carrier follows the order of
+that carrier's job requests.
+
+Sub-modules:
+
+====================  ==================================================================
+Module                Contents
+====================  ==================================================================
+tnd_buffer_pkg        job row, drop run record, node numbering, client numbers
+tnd_buffer_port       data and check RAMs, client queues, port arbitration, scrubber slot
+tnd_page_alloc        link RAM, free list, link write and free queues, refill, init
+tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
+tnd_ecc_fifo          FIFO with SECDED on its entries, for the queues
+tnd_job_manager       job table RAM, free-job FIFO, event queues, row engine, job flags
+tnd_order_queue       order queue, open groups, carrier state, dispatch, headers
+tnd_drop_runs         drop run records, joining, lost headers
+====================  ==================================================================
+
+Memories
+--------
+
+======================  ===================  =====================  ==========
+Memory                  Words x bits         Macros                 Bits
+======================  ===================  =====================  ==========
+buffer data             2,560 x 512          20 fakeram7_256x256    1,310,720
+buffer check bits       2,560 x 11           10 fakeram_512x8       40,960
+page links              1,280 x (11 + 5)     6 fakeram_512x8        24,576
+job table               128 x (183 + 9)      3 fakeram7_128x64      24,576
+======================  ===================  =====================  ==========
+
+Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
+(128 x 11), the order queue links (160 x 13), the drop run records
+(32 x 66), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
+the job table (snapshots and closes 32 deep, results 4 deep). The port's
+request queues hold two entries each and carry no code. Triplicated state includes nine flags for each job (1,152 bits),
+the state of each carrier (32 x 22 bits) and three flags for each run record.
+The unit has no multiplier.
+
+Buffer port
+-----------
+
+The data and check RAMs form one port that does one access a cycle. A buffer
+word holds 32 entries (8-bit I in the low byte, Q in the high byte of each
+16-bit entry), word ``w`` of page ``p`` is at address ``2p + w``.
+
+A capture write (``i_fe_wr``) takes the port in the cycle it arrives and
+reaches the RAM one cycle later. It is never delayed or refused. In a cycle
+without a capture write the port serves one of five clients in round-robin
+order, starting after the client served last:
+
+======  ===================================  ========================================
+Client  Requests                             Queue
+======  ===================================  ========================================
+0       detector word reads                  2 requests (``o_det_rd_ready``)
+1       timing recovery word reads           2 requests (``o_tr_rd_ready``)
+2       carrier recovery word reads          2 requests (``o_cr_rd_ready``)
+3       timing recovery symbol writes        2 words (``o_tr_wr_ready``)
+4       scrubber read or write-back          none (slot reserved, not connected)
+======  ===================================  ========================================
+
+A read request with ``link`` = 1 goes from the same client queue to the link
+RAM instead (see below). A client queue issues its oldest request only, so
+word reads and link reads of one client leave in request order. Both paths
+answer three cycles after the request is issued, so responses of one client
+come back in request order. A read issued in cycle t returns every write
+issued before t. A write waits in its queue until issued, so a symbol word is
+visible to other clients only after it leaves the queue.
+
+Every word read is corrected by SECDED. ``sbe`` and ``dbe`` of the response
+report the result and pulse ``o_prot.sbe`` and ``o_prot.dbe``. A double error
+in a data word is not fatal: the reader flags its burst.
+
+The ready outputs are low until ``o_init_done``. Words are not cleared at
+reset, so a word that was never written may read with an error.
+
+Scrubber write-back
+~~~~~~~~~~~~~~~~~~~
+
+The scrubber slot reads a word, and when it finds a single error writes the
+corrected word back through the same slot. The write-back can wait behind
+capture writes, and meanwhile the page can be allocated and written. For this
+reason the port remembers the address of the outstanding scrub read from the
+cycle it is issued. Any capture or symbol write to that address before the
+write-back is issued cancels the write-back, which is then taken from the
+slot without touching the RAM. A write-back to another address, or one
+without an outstanding scrub read, is dropped the same way. Only one scrub
+read may be outstanding. The slot and the compare exist in
+``tnd_buffer_port``. No scrubber is connected, so the case cannot occur in
+this version. The testbench drives the slot directly to check both outcomes.
+
+Pages
+-----
+
+A page is two words (64 entries). The link RAM holds, for every page, the
+number of the page that follows it in its chain (11 bits and 5 check bits).
+Free pages form one linked list with a head, a tail and an empty flag. Freeing
+a chain (head, tail) appends it to the list with one link write
+(``link[tail of list] = head of chain``), or, when the list is empty, makes it
+the list. The chain's own links are not touched, so a chain of any length is
+freed in one operation.
+
+Allocation
+~~~~~~~~~~
+
+Pages are granted from a 64-entry prefetch FIFO of free pages held in flops
+with SECDED. Grants are combinational in the cycle of the request:
+
+* ``o_fe_page_gnt`` = ``i_fe_page_req`` and the FIFO holds at least one page,
+  ``o_fe_page`` is the oldest page,
+* ``o_tr_page_gnt`` = ``i_tr_page_req`` and the FIFO holds a page not taken by
+  the capture side in the same cycle (at least two pages when both ask),
+  ``o_tr_page`` is the oldest such page.
+
+No grant is made before ``o_init_done``. A requester that is not granted gets
+no page and must not assume one later. The FIFO is refilled from the head of
+the free list in the background, one page every second cycle at most, so 32
+captures can take a page each on 32 consecutive cycles while timing recovery
+takes another 32.
+
+Link RAM operations
+~~~~~~~~~~~~~~~~~~~
+
+The link RAM does one operation a cycle, chosen in this order:
+
+1. initialization write (until the list is built),
+2. a queued link write, capture side and timing side in turn when both wait,
+3. a queued free (capture chain, timing page, carrier page, chain of a job freed
+   by the buffer), in round-robin order,
+4. a refill read when the prefetch FIFO holds fewer than 32 pages,
+5. a client link read (detector, timing, carrier in round-robin order),
+6. a refill read.
+
+Link writes go first, so a refill or client read of a page always sees every
+link write presented before the read was accepted. Link writes and frees are
+pulses held in queues: 32 entries for the capture side's chain frees (one per
+carrier, as when every capture runs out of pages at once) and 8 for the
+others. Each source may present one a cycle. A burst of one a cycle from every
+source at once, longer than a queue, would overflow it (an assertion checks
+this). A page must be freed only
+after every read of it has returned.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset the allocator writes ``link[p] = p + 1`` for every page
+(1,280 cycles), with the list head at page 0 and the tail at page 1,279. It
+then fills the prefetch FIFO. The job manager clears the 128 job table rows and
+fills the free-job FIFO in parallel (128 cycles). ``o_init_done`` rises when
+both have finished, after 1,409 cycles, and stays high until reset. Until
+then no job or page is granted, every ready output is low, and capture
+writes, link writes, frees, snapshots, closes and results are ignored, so an
+access in the first cycle after reset has no effect.
+
+Jobs
+----
+
+A job is granted at the window open: ``o_job_rsp.gnt`` = ``i_job_req.valid``
+and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry,
+in the same cycle. A job is freed when egress accepts its ``eg_job``. The row
+of the job table holds one SECDED codeword of 183 data bits:
+
+================  ====  =========================================================
+Field             Bits  Contents
+================  ====  =========================================================
+status, cause     7     header status and cause so far
+sbe, dbe          2     memory errors reported with the close and the results
+carrier           5     from the request
+bank, plan_idx    9     from the request
+slot              32    from the request
+modulation, code  5     from the request entry
+uw                2     from the request entry
+n_data            12    from the request
+tr_field          16    n_symbols until timing recovery reports, then the timing offset
+snap              26    from ``i_job_snap``
+step, offset      14    from the close
+spacing           1     from the close
+head              11    sample chain head from the close, then the symbol chain head
+tail              11    sample chain tail from the close
+short_field       8     detector offset, then Es/N0
+freq              16    coarse frequency, then the carrier recovery frequency offset
+================  ====  =========================================================
+
+Every field a header or a dispatch needs is copied into the row, so a later
+plan switch or table write never changes a burst in flight.
+
+Row updates
+~~~~~~~~~~~
+
+An allocation writes the row at once and has priority on the job table port.
+Every other update is a read, merge and write of the row, done by one engine
+one at a time (three cycles each). Updates wait in queues: snapshots and
+closes 32 deep, detector, timing and carrier results 4 deep. A carrier sends
+at most one close and one snapshot per capture, and a capture lasts far longer
+than the engine needs for 64 updates, so the 32-entry queues cannot overflow
+even when all 32 carriers close and open in 32 consecutive cycles (the
+allocations then hold the port and the closes wait). The engine takes
+them in this fixed order: detector result, timing result, carrier result,
+snapshot, close, then row reads for dispatch (round-robin among timing,
+carrier and egress). A timing result waits until the timing side's symbol
+write queue and link write queue are empty, so carrier recovery never reads a
+symbol word or link that has not been written.
+
+The job state that dispatch needs is kept in flags, updated when the engine
+applies an event:
+
+==========  ============================================================
+Flag        Set by
+==========  ============================================================
+closed      the close, or a request with ``drop`` = 1
+go          a detector result with detected = 1
+skip        a drop request, an aborted close, a close with a cause, a
+            detector result with detected = 0, a control memory error
+chain       a normal close of a job not yet found not detected, cleared
+            when the job is dispatched to timing recovery
+tr, cr      the timing and carrier results
+crd         the dispatch to carrier recovery
+ctrl        a double error in the job's row
+==========  ============================================================
+
+Closes and results set the header status as follows:
+
+* ``drop`` = 1 at the request: dropped with the request's cause,
+* close with a cause other than none: dropped with that cause,
+* close with aborted = 1 and no cause: not detected,
+* detector result with detected = 0 on a job not dropped: not detected,
+* otherwise decoded (egress decides between decoded and CRC failed).
+
+A detector result is applied only if its carrier equals the job's and the job
+has no detector result yet. Otherwise it is dropped, so a late result for a
+job that has been freed and granted to another carrier changes nothing.
+
+Chains freed by the buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer frees the chain of a capture it aborts and then closes it with
+aborted = 1. The buffer frees the chain (head to tail of the close) when a job
+closes with aborted = 0 and the detector reports detected = 0, whichever of the
+two comes first, and when a job closes with aborted = 0 and a cause. Timing
+recovery frees every sample page of a job it takes, and carrier recovery every
+symbol page.
+
+Order queue
+-----------
+
+The order queue is a linked list of nodes in flops. A node is a job
+(nodes 0 to 127) or a drop run record (nodes 128 to 159). Jobs enter it when
+their capture closes, so the queue is in capture-close order. Within a carrier
+this is plan order.
+
+Each carrier has at most one open job, the one granted at its last window open
+and not yet closed. An entry that must follow that job but is made while it is
+still open (a job dropped at once by a plan error, or a drop run) is linked
+behind it into the carrier's open group. At the close the whole group is
+appended to the queue in one step, the job first. Entries of a carrier with
+no open job are appended to the queue at once. A close and a request in the
+same cycle are taken in that order.
+
+Dispatch
+~~~~~~~~
+
+Three cursors walk the queue:
+
+* Timing recovery: the cursor skips run nodes and jobs with skip set. It waits
+  at a job until it is closed and detected, and until fewer than four jobs are
+  in timing recovery (dispatched and no timing result yet). It then reads the
+  row and offers ``o_tr_job`` (n_symbols, head = sample chain head, offset and
+  coarse frequency from the detector, snapshot). The job is taken when
+  ``i_tr_job_ready`` is high.
+* Carrier recovery: the cursor skips run nodes and skipped jobs and waits at a
+  job until its timing result is applied, then offers ``o_cr_job``
+  (head = symbol chain head from the timing result).
+* Egress takes the head of the queue once both cursors have passed it. A run
+  node is emitted as ``count`` headers. A job is emitted when it is closed and
+  either skipped or, if it went to carrier recovery, has its carrier result.
+
+``o_tr_job``, ``o_cr_job`` and ``o_eg_job`` hold their payload while valid and
+not ready. A job node leaves the queue and its job is freed when egress
+accepts its ``eg_job``.
+
+Headers
+~~~~~~~
+
+==================  =======================================  ==========================
+Field               Job                                      Drop run entry k
+==================  =======================================  ==========================
+job                 job number                               0
+carrier, bank       from the row                             from the record
+plan_idx            from the row                             first + k
+slot                from the row                             from the record
+modulation, code    from the row                             from the record
+uw                  from the row                             from the record
+status, cause       from the row (control error: see below)  dropped, no job
+payload             1 if dispatched to carrier recovery      0
+snap, step          from the row                             0
+spacing             from the row                             0
+timing_offset       after the timing result, else 0          0
+freq_offset, esn0   after the carrier result, else 0         0
+sbe, dbe            from the row                             dbe: record double error
+lost                0                                        see drop runs
+==================  =======================================  ==========================
+
+Drop runs
+---------
+
+A request that gets no job (``o_job_rsp.gnt`` = 0) is recorded by the buffer.
+The requester stores nothing. A drop run record holds carrier, bank, first
+plan index, slot, modulation, code, unique-word index, a 4-bit count and a
+lost bit, which is all its headers need. Its headers therefore stay right when the plan bank is
+switched and rewritten afterwards.
+
+The request joins the carrier's current record when all of these hold:
+
+* the carrier's newest entry is that record (no job was granted to the carrier
+  since, not even one dropped at once),
+* egress has not started the record, and no tick has occurred since the record
+  was made, and the request is not in a tick cycle,
+* bank, slot, modulation, code and unique-word index are equal,
+  plan_idx = first + count, and count is below 15.
+
+Otherwise the request takes a free record (count 1), which becomes the
+carrier's current record and its node goes into the open group or the queue as
+above. The run's headers thus follow the header of the carrier's newest job
+and precede those of its later bursts. Headers of other carriers may come in
+between. With 32 records in use the burst gets no header: ``o_lost_header``
+pulses, and the lost bit is set in the carrier's current record if egress has
+not started it, so the last header of that record carries ``lost`` = 1.
+
+The guarantee of one header per burst therefore holds as long as the bursts
+that find no job form at most 32 runs that egress has not yet started. A run
+ends at every granted job of its carrier, at a tick, at a change of bank,
+modulation, code or unique word, and after 15 bursts. A request with ``drop`` = 1 that gets
+no job is recorded like any other, with cause no job.
+
+Example: egress is stalled and all 128 jobs are in use. Bursts of carrier 3
+at plan entries 40 and 41 of bank 0 (slot S) find no job. The first takes a
+free record (first 40, count 1, slot S). If carrier 3's newest job is still
+open the record joins its group, otherwise it goes to the queue at once. The
+second burst finds that record open and equal, so its count becomes 2. At the
+tick bank 1 becomes active and software rewrites bank 0. Bursts 40 and 41 of
+bank 1 (slot S + 1) find no job: the tick has closed the first record, so they
+take a second record (first 40, count 2, slot S + 1) behind the first. When
+egress resumes it sends carrier 3's earlier jobs, then four dropped headers
+(bank 0 entries 40 and 41 with slot S, then bank 1 entries 40 and 41 with
+slot S + 1), each from its record and none from the plan.
+
+Errors
+------
+
+=======================================  ==========================================================
+Case                                     Action
+=======================================  ==========================================================
+single error (any RAM or flop array)     corrected, ``o_prot.sbe``
+double error in a buffer word            flagged on the response, ``o_prot.dbe``
+double error in a link read by a client  flagged on the response, ``o_prot.dbe`` and ``fatal``
+double error in a refill link read       ``o_prot.dbe`` and ``fatal``, the rest of the free list is lost
+double error at the prefetch FIFO head   entry discarded without a grant, ``dbe`` and ``fatal``, the page is lost
+double error in a job row                ``dbe`` and ``fatal``, the job is skipped and its header has
+                                         cause control memory and dbe = 1, status decoded with payload = 1
+                                         if it already went to carrier recovery, otherwise dropped (also
+                                         for a burst that was not detected)
+double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``, the job is lost and a
+                                         request in that cycle gets no job
+double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
+double error in a queued link write,     entry dropped, ``dbe`` and ``fatal``, a lost free loses its pages,
+free, snapshot, close or result          a lost close or result stops the queue at that job until reset
+double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
+=======================================  ==========================================================
+
+Pages of a job hit by a control memory error whose chain is unknown are not
+returned. The buffer then needs a reset to recover its full page count.
+
+Rules for the clients
+---------------------
+
+* At most one ``i_job_req``, ``i_job_close``, ``i_fe_wr`` and page request
+  pair a cycle. A carrier has at most one open job.
+* ``i_job_snap`` of a job comes before its close. ``i_det`` comes at most once
+  a job, and for a job that closes with aborted = 1 only before that close.
+* A job dropped at once (``drop`` = 1) gets no snapshot, close or result.
+* Timing recovery frees every page of the sample chain, and reports its result
+  after its last symbol write and link write were presented. Carrier recovery
+  frees every page of the symbol chain.
+* A client frees a page only after its reads of that page have returned.
+
+Verification
+------------
+
+``make unit-burst_buffer`` runs ``dv/units/burst_buffer`` with models of the
+sequencer, detector, timing recovery, carrier recovery and egress around the
+unit. The flop arrays start with words that are not codewords, and after
+initialization 4,000 idle cycles must show no ``o_prot`` pulse. It then checks
+that 32 capture and 32 timing page
+requests on 32 consecutive cycles are all granted with distinct pages, that
+every granted page is free in its model, that every read returns the word or
+link last written, that every request gives exactly one ``eg_job`` in order
+within its carrier with the expected fields, and that after draining the free
+list and the prefetch FIFO hold all 1,280 pages once. It runs the example
+above, random traffic with egress stalls, ticks, plan errors inside open
+captures, missed detections and captures that run out of pages, a case that
+uses up all run records, a scrub write-back with and without a capture write
+to its word in between, and a reset in the middle of traffic followed by
+requests in the first cycle after it. During the first random phase the
+testbench flips one or two bits of job rows read for headers and of buffer
+words read by timing recovery, and checks the corrected results, the error
+flags, the control memory headers and the ``o_prot`` pulses. A model of the
+run records decides which bursts must lose their header and which header
+carries ``lost``. Concurrent assertions at the end of each module check the
+handshakes and queues, page ownership (a shadow of the page states) and header
+order (a shadow of the requests of each carrier).
+
+With seed 1 the run covers about 2,700 bursts: about 1,800 decoded, 270 not
+detected, 110 out of pages, 100 without a job, 420 plan errors and 20 whose
+header was lost after all run records were in use, and it passes. Seeds 1 to
+40 pass as well. No formal proof has been run yet. The properties it would
+prove exist as the concurrent assertions above.

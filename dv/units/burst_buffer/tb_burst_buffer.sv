@@ -1,0 +1,1785 @@
+module tb_burst_buffer;
+  import tnd_pkg::*;
+
+  localparam int MAXB = 8192;
+  localparam int N_RANDOM = 1500;
+  localparam int TICK_PERIOD = 6000;
+  localparam int WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // dut ports
+  cfg_t                     cfg;
+  logic                     tick;
+  buf_wr_t                  fe_wr;
+  logic                     fe_page_req;
+  logic                     fe_page_gnt;
+  logic        [PAGE_W-1:0] fe_page;
+  link_wr_t                 fe_link_wr;
+  chain_free_t              fe_chain_free;
+  job_req_t                 job_req;
+  job_rsp_t                 job_rsp;
+  job_snap_t                job_snap;
+  job_close_t               job_close;
+  buf_rd_req_t              det_rd;
+  logic                     det_rd_ready;
+  buf_rd_rsp_t              det_rd_rsp;
+  det_rsp_t                 det;
+  tr_job_t                  tr_job;
+  logic                     tr_job_ready;
+  buf_rd_req_t              tr_rd;
+  logic                     tr_rd_ready;
+  buf_rd_rsp_t              tr_rd_rsp;
+  buf_wr_t                  tr_wr;
+  logic                     tr_wr_ready;
+  logic                     tr_page_req;
+  logic                     tr_page_gnt;
+  logic        [PAGE_W-1:0] tr_page;
+  link_wr_t                 tr_link_wr;
+  chain_free_t              tr_page_free;
+  tr_rsp_t                  tr_rsp;
+  cr_job_t                  cr_job;
+  logic                     cr_job_ready;
+  buf_rd_req_t              cr_rd;
+  logic                     cr_rd_ready;
+  buf_rd_rsp_t              cr_rd_rsp;
+  chain_free_t              cr_page_free;
+  cr_rsp_t                  cr_rsp;
+  eg_job_t                  eg_job;
+  logic                     eg_job_ready;
+  logic                     lost_header;
+  prot_evt_t                prot;
+  logic                     init_done;
+
+  tnd_burst_buffer dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_tick         (tick),
+      .i_fe_wr        (fe_wr),
+      .i_fe_page_req  (fe_page_req),
+      .o_fe_page_gnt  (fe_page_gnt),
+      .o_fe_page      (fe_page),
+      .i_fe_link_wr   (fe_link_wr),
+      .i_fe_chain_free(fe_chain_free),
+      .i_job_req      (job_req),
+      .o_job_rsp      (job_rsp),
+      .i_job_snap     (job_snap),
+      .i_job_close    (job_close),
+      .i_det_rd       (det_rd),
+      .o_det_rd_ready (det_rd_ready),
+      .o_det_rd       (det_rd_rsp),
+      .i_det          (det),
+      .o_tr_job       (tr_job),
+      .i_tr_job_ready (tr_job_ready),
+      .i_tr_rd        (tr_rd),
+      .o_tr_rd_ready  (tr_rd_ready),
+      .o_tr_rd        (tr_rd_rsp),
+      .i_tr_wr        (tr_wr),
+      .o_tr_wr_ready  (tr_wr_ready),
+      .i_tr_page_req  (tr_page_req),
+      .o_tr_page_gnt  (tr_page_gnt),
+      .o_tr_page      (tr_page),
+      .i_tr_link_wr   (tr_link_wr),
+      .i_tr_page_free (tr_page_free),
+      .i_tr           (tr_rsp),
+      .o_cr_job       (cr_job),
+      .i_cr_job_ready (cr_job_ready),
+      .i_cr_rd        (cr_rd),
+      .o_cr_rd_ready  (cr_rd_ready),
+      .o_cr_rd        (cr_rd_rsp),
+      .i_cr_page_free (cr_page_free),
+      .i_cr           (cr_rsp),
+      .o_eg_job       (eg_job),
+      .i_eg_job_ready (eg_job_ready),
+      .o_lost_header  (lost_header),
+      .o_prot         (prot),
+      .o_init_done    (init_done)
+  );
+
+  // model state
+  typedef struct {
+    int carrier;
+    int bank;
+    int plan_idx;
+    int slot;
+    int modulation;
+    int code;
+    int uw;
+    int n_sym;
+    int n_data;
+    int job;
+    int status;
+    int cause;
+    bit payload;
+    bit closed;
+    bit aborted;
+    bit det_sent;
+    int offset;
+    int coarse;
+    int toff;
+    int foff;
+    int esn0;
+    int snap;
+    int step_offset;
+    bit ctrl;
+  } burst_t;
+
+  burst_t bursts   [      MAXB];
+  int     n_bursts;
+  int     exp_q    [N_CARRIERS] [$];
+  // drop run records as the specification describes them
+  localparam int MAXR = 4096;
+  int                burst_rec   [      MAXB];
+  int                c_rec       [N_CARRIERS];
+  int                rec_bank    [      MAXR];
+  int                rec_slot    [      MAXR];
+  int                rec_first   [      MAXR];
+  int                rec_count   [      MAXR];
+  int                rec_mod     [      MAXR];
+  int                rec_code    [      MAXR];
+  int                rec_uw      [      MAXR];
+  bit                rec_open    [      MAXR];
+  bit                rec_sealed  [      MAXR];
+  bit                rec_lost    [      MAXR];
+  int                rec_left    [      MAXR];
+  int                n_recs;
+  int                live_recs;
+
+  int                job_burst   [    N_JOBS];
+  int                job_pages   [    N_JOBS] [$];
+  int                job_sym     [    N_JOBS] [$];
+  int                jobs_in_use;
+  int                page_own    [   N_PAGES];
+  int                link_model  [   N_PAGES];
+  logic [WORD_W-1:0] mem_model   [int];
+
+  int                errors;
+  int                headers;
+  int                cycle;
+  int                slot_count;
+  int                plan_bank;
+  int                tick_timer;
+  int                n_lost;
+  int                n_nojob;
+  int                n_notdet;
+  int                n_bufull;
+  int                n_decoded;
+  int                n_planerr;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, msg);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  function automatic logic [WORD_W-1:0] rand_word();
+    logic [WORD_W-1:0] w;
+    for (int k = 0; k < WORD_W / 32; k++) w[k*32+:32] = $urandom();
+    return w;
+  endfunction
+
+  // stimulus knobs
+  int eg_ready_pct;
+  int tr_ready_pct;
+  int cr_ready_pct;
+  bit traffic_on;
+  bit tr_hold;
+  bit tick_auto;
+  int burst_budget;
+  int directed_carrier;
+  int force_mod = -1;
+  int force_code = -1;
+  int force_uw = -1;
+
+  // capture side
+  typedef enum int {
+    CS_IDLE,
+    CS_REQ,
+    CS_REQ_WAIT,
+    CS_PAGE,
+    CS_PAGE_WAIT,
+    CS_WR0,
+    CS_WR1,
+    CS_SNAP,
+    CS_CLOSE,
+    CS_ABORT
+  } cs_e;
+
+  cs_e c_st[N_CARRIERS];
+  int c_wait[N_CARRIERS];
+  int c_burst[N_CARRIERS];
+  int c_pages_left[N_CARRIERS];
+  int c_page[N_CARRIERS];
+  int c_prev[N_CARRIERS];
+  bit c_snap_done[N_CARRIERS];
+  bit c_abort[N_CARRIERS];
+  int c_abort_cause[N_CARRIERS];
+  int c_plan[N_CARRIERS];
+  bit c_is_ovl[N_CARRIERS];
+  int c_ovl[N_CARRIERS];
+  int c_max_pages;
+
+  // detector side
+  int det_q[$];
+  int det_state;
+  int det_delay;
+  int det_exp[$];
+
+  // timing side
+  int lane_job[N_TR_LANES];
+  int lane_idx[N_TR_LANES];
+  int lane_phase[N_TR_LANES];
+  int lane_out[N_TR_LANES];
+  int tr_exp_lane[$];
+  int tr_exp_val[$];
+  bit tr_exp_link[$];
+  int tr_turn;
+
+  // carrier side
+  int cr_cur;
+  int cr_idx;
+  int cr_phase;
+  int cr_out;
+  int cr_exp_val[$];
+  bit cr_exp_link[$];
+
+  // page bookkeeping
+  task automatic own_page(input int page, input int job);
+    if (page < 0 || page >= N_PAGES) begin
+      fail($sformatf("granted page %0d out of range", page));
+    end else if (page_own[page] != -1) begin
+      fail($sformatf("page %0d granted while owned by job %0d", page, page_own[page]));
+    end else begin
+      page_own[page] = job;
+    end
+  endtask
+
+  task automatic free_model(input int page);
+    page_own[page] = -1;
+  endtask
+
+  function automatic int new_burst(input int c, input bit drop);
+    int b;
+    b                    = n_bursts++;
+    bursts[b]            = '{default: 0};
+    bursts[b].carrier    = c;
+    bursts[b].bank       = plan_bank;
+    bursts[b].plan_idx   = c_plan[c] & 8'hff;
+    bursts[b].slot       = slot_count;
+    bursts[b].modulation = ($urandom_range(0, 99) < 90) ? (c % 3) : $urandom_range(0, 2);
+    bursts[b].code       = ($urandom_range(0, 99) < 90) ? (c % 8) : $urandom_range(0, 7);
+    if (force_mod >= 0) bursts[b].modulation = force_mod;
+    if (force_code >= 0) bursts[b].code = force_code;
+    bursts[b].uw = ($urandom_range(0, 99) < 90) ? (c % 4) : $urandom_range(0, 3);
+    if (force_uw >= 0) bursts[b].uw = force_uw;
+    bursts[b].n_sym       = $urandom_range(100, 2560);
+    bursts[b].n_data      = $urandom_range(64, 2000);
+    bursts[b].job         = -1;
+    bursts[b].status      = drop ? int'(ST_DROPPED) : int'(ST_DECODED);
+    bursts[b].cause       = drop ? int'(CAUSE_PLAN_OVERLAP) : int'(CAUSE_NONE);
+    bursts[b].offset      = $urandom_range(0, 63);
+    bursts[b].coarse      = $urandom_range(0, 65535);
+    bursts[b].toff        = $urandom_range(0, 65535);
+    bursts[b].foff        = $urandom_range(0, 65535);
+    bursts[b].esn0        = $urandom_range(0, 255);
+    bursts[b].snap        = $urandom_range(0, (1 << 26) - 1);
+    bursts[b].step_offset = $urandom_range(0, 8191);
+    c_plan[c]++;
+    return b;
+  endfunction
+
+  function automatic int make_request(input int c, input bit drop);
+    job_req_t r;
+    int b;
+    b = new_burst(c, drop);
+    burst_budget--;
+    exp_q[c].push_back(b);
+    r                  = '0;
+    r.valid            = 1'b1;
+    r.carrier          = CARRIER_W'(c);
+    r.bank             = 1'(bursts[b].bank);
+    r.plan_idx         = PLAN_IDX_W'(bursts[b].plan_idx);
+    r.slot             = SLOT_W'(bursts[b].slot);
+    r.entry.modulation = MOD_W'(bursts[b].modulation);
+    r.entry.code       = CODE_W'(bursts[b].code);
+    r.entry.uw         = UW_IDX_W'(bursts[b].uw);
+    r.entry.carrier    = CARRIER_W'(c);
+    r.n_symbols        = LEN_W'(bursts[b].n_sym);
+    r.n_data           = LEN_W'(bursts[b].n_data);
+    r.drop             = drop;
+    r.cause            = drop ? CAUSE_PLAN_OVERLAP : CAUSE_NONE;
+    job_req <= r;
+    return b;
+  endfunction
+
+  // main loop
+  int fe_start;
+  bit fe_token;
+
+  initial begin
+    cfg              = '0;
+    tick             = 1'b0;
+    fe_wr            = '0;
+    fe_page_req      = 1'b0;
+    fe_link_wr       = '0;
+    fe_chain_free    = '0;
+    job_req          = '0;
+    job_snap         = '0;
+    job_close        = '0;
+    det_rd           = '0;
+    det              = '0;
+    tr_job_ready     = 1'b0;
+    tr_rd            = '0;
+    tr_wr            = '0;
+    tr_page_req      = 1'b0;
+    tr_link_wr       = '0;
+    tr_page_free     = '0;
+    tr_rsp           = '0;
+    cr_job_ready     = 1'b0;
+    cr_rd            = '0;
+    cr_page_free     = '0;
+    cr_rsp           = '0;
+    eg_job_ready     = 1'b0;
+    traffic_on       = 1'b0;
+    tr_hold          = 1'b0;
+    tick_auto        = 1'b0;
+    eg_ready_pct     = 80;
+    tr_ready_pct     = 70;
+    cr_ready_pct     = 70;
+    c_max_pages      = 6;
+    directed_carrier = -1;
+    n_bursts         = 0;
+    errors           = 0;
+    headers          = 0;
+    jobs_in_use      = 0;
+    slot_count       = 100;
+    plan_bank        = 0;
+    tick_timer       = 0;
+    burst_budget     = 0;
+    det_state        = 0;
+    cr_cur           = -1;
+    cr_phase         = 0;
+    cr_out           = 0;
+    tr_turn          = 0;
+    for (int j = 0; j < N_JOBS; j++) job_burst[j] = -1;
+    for (int p = 0; p < N_PAGES; p++) begin
+      page_own[p]   = -1;
+      link_model[p] = -1;
+    end
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      c_st[c]     = CS_IDLE;
+      c_wait[c]   = $urandom_range(0, 200);
+      c_plan[c]   = c * 5;
+      c_is_ovl[c] = 1'b0;
+    end
+    for (int l = 0; l < N_TR_LANES; l++) lane_job[l] = -1;
+  end
+
+  // cycle counter and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "FAIL watchdog expired");
+  end
+
+  // capture-side carriers: one action a cycle, like the sequencer
+  task automatic fe_step();
+    begin
+      // responses to last cycle's requests
+      for (int c = 0; c < N_CARRIERS; c++) begin
+        if (c_st[c] == CS_REQ_WAIT) begin
+          int b;
+          b = c_is_ovl[c] ? c_ovl[c] : c_burst[c];
+          if (job_rsp.gnt !== (jobs_in_use < N_JOBS)) begin
+            fail($sformatf("job grant %0d with %0d jobs in use", job_rsp.gnt, jobs_in_use));
+          end
+          if (job_rsp.gnt) begin
+            int j;
+            j = int'(job_rsp.job);
+            if (job_burst[j] != -1) fail($sformatf("job %0d granted twice", j));
+            job_burst[j] = b;
+            job_pages[j].delete();
+            job_sym[j].delete();
+            jobs_in_use++;
+            bursts[b].job = j;
+            c_rec[c] = -1;
+            if (bursts[b].status == int'(ST_DROPPED)) begin
+              n_planerr++;
+              c_st[c]   = CS_IDLE;
+              c_wait[c] = $urandom_range(300, 3000);
+            end else begin
+              c_st[c]         = CS_PAGE;
+              c_pages_left[c] = $urandom_range(1, c_max_pages);
+              c_prev[c]       = -1;
+              c_snap_done[c]  = 1'b0;
+              c_abort[c]      = 1'b0;
+              det_q.push_back(b);
+            end
+          end else begin
+            int r;
+            bit joins;
+            bit expect_lost;
+            bursts[b].status = int'(ST_DROPPED);
+            bursts[b].cause  = int'(CAUSE_NO_JOB);
+            n_nojob++;
+            r = c_rec[c];
+            joins = (r >= 0) && rec_open[r] && !rec_sealed[r] && rec_bank[r] == bursts[b].bank
+                   && rec_slot[r] == bursts[b].slot && rec_mod[r] == bursts[b].modulation
+                   && rec_code[r] == bursts[b].code && rec_uw[r] == bursts[b].uw && rec_count[r] < 15
+                   && ((rec_first[r] + rec_count[r]) % 256) == bursts[b].plan_idx;
+            expect_lost = 1'b0;
+            if (joins) begin
+              rec_count[r]++;
+              rec_left[r]++;
+              burst_rec[b] = r;
+            end else if (live_recs < 32) begin
+              r             = n_recs++;
+              rec_bank[r]   = bursts[b].bank;
+              rec_slot[r]   = bursts[b].slot;
+              rec_first[r]  = bursts[b].plan_idx;
+              rec_count[r]  = 1;
+              rec_left[r]   = 1;
+              rec_mod[r]    = bursts[b].modulation;
+              rec_code[r]   = bursts[b].code;
+              rec_uw[r]     = bursts[b].uw;
+              rec_open[r]   = 1'b1;
+              rec_sealed[r] = 1'b0;
+              rec_lost[r]   = 1'b0;
+              live_recs++;
+              c_rec[c]     = r;
+              burst_rec[b] = r;
+            end else begin
+              expect_lost = 1'b1;
+              if (r >= 0 && !rec_sealed[r]) rec_lost[r] = 1'b1;
+            end
+            if (lost_header !== expect_lost) begin
+              fail($sformatf(
+                   "carrier %0d plan %0d: lost %0d, expected %0d (%0d records live)",
+                   c,
+                   bursts[b].plan_idx,
+                   lost_header,
+                   expect_lost,
+                   live_recs
+                   ));
+            end
+            if (expect_lost) begin
+              void'(exp_q[c].pop_back());
+              n_lost++;
+            end
+            c_st[c]   = CS_IDLE;
+            c_wait[c] = $urandom_range(300, 3000);
+          end
+          // a plan overlap inside an open capture returns to it
+          if (c_is_ovl[c]) begin
+            c_is_ovl[c] = 1'b0;
+            c_st[c]     = CS_PAGE;
+          end
+        end else if (c_st[c] == CS_PAGE_WAIT) begin
+          int b;
+          int j;
+          b = c_burst[c];
+          j = bursts[b].job;
+          if (fe_page_gnt) begin
+            own_page(int'(fe_page), j);
+            c_page[c] = int'(fe_page);
+            job_pages[j].push_back(int'(fe_page));
+            c_st[c] = CS_WR0;
+          end else begin
+            c_abort[c]       = 1'b1;
+            c_abort_cause[c] = int'(CAUSE_BUF_FULL);
+            c_st[c]          = CS_ABORT;
+          end
+        end
+      end
+
+      // new actions
+      job_req       <= '0;
+      fe_page_req   <= 1'b0;
+      fe_wr         <= '0;
+      fe_link_wr    <= '0;
+      fe_chain_free <= '0;
+      job_snap      <= '0;
+      job_close     <= '0;
+      for (int c = 0; c < N_CARRIERS; c++) begin
+        if (c_st[c] == CS_IDLE && c_wait[c] > 0) c_wait[c]--;
+      end
+      fe_token = 1'b1;
+      fe_start = $urandom_range(0, N_CARRIERS - 1);
+      for (int k = 0; k < N_CARRIERS && fe_token; k++) begin
+        int c;
+        c = (fe_start + k) % N_CARRIERS;
+        if (directed_carrier >= 0) c = (k == 0) ? directed_carrier : -1;
+        if (c < 0) continue;
+        unique case (c_st[c])
+          CS_IDLE: begin
+            if (traffic_on && c_wait[c] == 0 && burst_budget > 0 && directed_carrier < 0) begin
+              c_st[c] = CS_REQ;
+            end
+          end
+          CS_REQ: begin
+            bit drop;
+            drop       = (directed_carrier < 0) && ($urandom_range(0, 99) < 4);
+            c_burst[c] = make_request(c, drop);
+            c_st[c]    = CS_REQ_WAIT;
+            fe_token   = 1'b0;
+          end
+          CS_PAGE: begin
+            if (c_abort[c]) begin
+              c_st[c] = CS_ABORT;
+            end else if (traffic_on && $urandom_range(0, 99) < 3) begin
+              // a plan overlap: the next entry's window opens inside this capture
+              c_ovl[c]    = make_request(c, 1'b1);
+              c_is_ovl[c] = 1'b1;
+              c_st[c]     = CS_REQ_WAIT;
+              fe_token    = 1'b0;
+            end else begin
+              fe_page_req <= 1'b1;
+              c_st[c]  = CS_PAGE_WAIT;
+              fe_token = 1'b0;
+            end
+          end
+          CS_WR0, CS_WR1: begin
+            int b;
+            int j;
+            int addr;
+            buf_wr_t w;
+            b = c_burst[c];
+            j = bursts[b].job;
+            addr = c_page[c] * 2 + ((c_st[c] == CS_WR1) ? 1 : 0);
+            w.valid = 1'b1;
+            w.addr = WORD_ADDR_W'(addr);
+            w.data = rand_word();
+            mem_model[addr] = w.data;
+            fe_wr <= w;
+            if (c_st[c] == CS_WR0) begin
+              if (c_prev[c] >= 0) begin
+                link_wr_t lw;
+                lw.valid = 1'b1;
+                lw.page = PAGE_W'(c_prev[c]);
+                lw.next = PAGE_W'(c_page[c]);
+                link_model[c_prev[c]] = c_page[c];
+                fe_link_wr <= lw;
+              end
+              c_st[c] = CS_WR1;
+            end else begin
+              c_prev[c] = c_page[c];
+              c_pages_left[c]--;
+              if (!c_snap_done[c]) c_st[c] = CS_SNAP;
+              else if (c_abort[c]) c_st[c] = CS_ABORT;
+              else if (c_pages_left[c] == 0) c_st[c] = CS_CLOSE;
+              else c_st[c] = CS_PAGE;
+            end
+            fe_token = 1'b0;
+          end
+          CS_SNAP: begin
+            job_snap_t s;
+            int b;
+            b = c_burst[c];
+            s.valid = 1'b1;
+            s.job = JOB_W'(bursts[b].job);
+            s.snap = fe_snap_t'(bursts[b].snap);
+            job_snap <= s;
+            c_snap_done[c] = 1'b1;
+            if (c_abort[c]) c_st[c] = CS_ABORT;
+            else if (c_pages_left[c] == 0) c_st[c] = CS_CLOSE;
+            else c_st[c] = CS_PAGE;
+            fe_token = 1'b0;
+          end
+          CS_CLOSE: begin
+            job_close_t cl;
+            int b;
+            int j;
+            b = c_burst[c];
+            j = bursts[b].job;
+            if (c_abort[c]) begin
+              c_st[c] = CS_ABORT;
+            end else begin
+              cl             = '0;
+              cl.valid       = 1'b1;
+              cl.job         = JOB_W'(j);
+              cl.head        = PAGE_W'(job_pages[j][0]);
+              cl.tail        = PAGE_W'(job_pages[j][job_pages[j].size()-1]);
+              cl.step        = bursts[b].step_offset[0];
+              cl.step_offset = (LEN_W + 1)'(bursts[b].step_offset);
+              cl.spacing     = bursts[b].step_offset[1];
+              job_close <= cl;
+              bursts[b].closed = 1'b1;
+              c_st[c] = CS_IDLE;
+              c_wait[c] = $urandom_range(300, 3000);
+              fe_token = 1'b0;
+            end
+          end
+          CS_ABORT: begin
+            job_close_t cl;
+            int b;
+            int j;
+            b = c_burst[c];
+            j = bursts[b].job;
+            if (job_pages[j].size() > 0) begin
+              chain_free_t f;
+              f.valid = 1'b1;
+              f.head  = PAGE_W'(job_pages[j][0]);
+              f.tail  = PAGE_W'(job_pages[j][job_pages[j].size()-1]);
+              fe_chain_free <= f;
+              foreach (job_pages[j][i]) free_model(job_pages[j][i]);
+              job_pages[j].delete();
+            end
+            cl         = '0;
+            cl.valid   = 1'b1;
+            cl.job     = JOB_W'(j);
+            cl.aborted = 1'b1;
+            cl.cause   = drop_cause_e'(c_abort_cause[c]);
+            job_close <= cl;
+            bursts[b].closed  = 1'b1;
+            bursts[b].aborted = 1'b1;
+            if (c_abort_cause[c] == int'(CAUSE_BUF_FULL)) begin
+              bursts[b].status = int'(ST_DROPPED);
+              bursts[b].cause  = int'(CAUSE_BUF_FULL);
+              n_bufull++;
+            end
+            c_st[c]   = CS_IDLE;
+            c_wait[c] = $urandom_range(300, 3000);
+            fe_token  = 1'b0;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // superframe tick
+  task automatic tick_step();
+    begin
+      tick <= 1'b0;
+      if (tick_auto) begin
+        tick_timer++;
+        if (tick_timer >= TICK_PERIOD) begin
+          tick_timer = 0;
+          tick <= 1'b1;
+          close_records();
+          slot_count++;
+          plan_bank ^= 1;
+          for (int c = 0; c < N_CARRIERS; c++) c_plan[c] = c * 5;
+        end
+      end
+    end
+  endtask
+
+  // detector: reads the first word of the capture, then reports
+  task automatic det_step();
+    begin
+      det <= '0;
+      if (det_rd.valid && det_rd_ready) det_rd <= '0;
+      if (det_rd_rsp.valid) begin
+        int b;
+        int addr;
+        b = det_exp.pop_front();
+        addr = det_exp.pop_front();
+        if (page_own[addr/2] == bursts[b].job && mem_model.exists(
+                addr
+            ) && det_rd_rsp.data !== mem_model[addr]) begin
+          fail($sformatf("detector read word %0d mismatch", addr));
+        end
+        det_state = 3;
+        det_delay = $urandom_range(0, 40);
+      end
+      unique case (det_state)
+        0: begin
+          if (det_q.size() > 0) begin
+            int b;
+            int j;
+            b = det_q[0];
+            j = bursts[b].job;
+            if (bursts[b].aborted) begin
+              void'(det_q.pop_front());
+            end else if (job_pages[j].size() > 1 || (bursts[b].closed && job_pages[j].size() > 0)) begin
+              buf_rd_req_t r;
+              r.valid = 1'b1;
+              r.link  = 1'b0;
+              r.addr  = WORD_ADDR_W'(job_pages[j][0] * 2);
+              det_rd <= r;
+              det_exp.push_back(b);
+              det_exp.push_back(job_pages[j][0] * 2);
+              det_state = 1;
+            end
+          end
+        end
+        3: begin
+          if (det_delay > 0) begin
+            det_delay--;
+          end else begin
+            int b;
+            int j;
+            det_rsp_t d;
+            b = det_q.pop_front();
+            j = bursts[b].job;
+            det_state = 0;
+            if (!bursts[b].aborted) begin
+              d             = '0;
+              d.valid       = 1'b1;
+              d.job         = JOB_W'(j);
+              d.carrier     = CARRIER_W'(bursts[b].carrier);
+              d.detected    = ($urandom_range(0, 99) < 88);
+              d.offset      = OFFSET_W'(bursts[b].offset);
+              d.coarse_freq = FREQ_W'(bursts[b].coarse);
+              det <= d;
+              bursts[b].det_sent = 1'b1;
+              if (!d.detected) begin
+                n_notdet++;
+                bursts[b].status = int'(ST_NOT_DETECTED);
+                if (bursts[b].closed) begin
+                  foreach (job_pages[j][i]) free_model(job_pages[j][i]);
+                  job_pages[j].delete();
+                end else begin
+                  c_abort[bursts[b].carrier]       = 1'b1;
+                  c_abort_cause[bursts[b].carrier] = int'(CAUSE_NONE);
+                end
+              end
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  endtask
+
+  // timing recovery: four lanes, one action a cycle
+  task automatic tr_step();
+    begin
+      tr_page_req  <= 1'b0;
+      tr_link_wr   <= '0;
+      tr_page_free <= '0;
+      tr_rsp       <= '0;
+      if (tr_rd.valid && tr_rd_ready) tr_rd <= '0;
+      if (tr_wr.valid && tr_wr_ready) tr_wr <= '0;
+
+      // accepted job
+      if (tr_job.valid && tr_job_ready) begin
+        int j;
+        int b;
+        int l;
+        j = int'(tr_job.job);
+        b = job_burst[j];
+        l = -1;
+        for (int k = N_TR_LANES - 1; k >= 0; k--) if (lane_job[k] == -1) l = k;
+        if (l < 0) fail("timing job without a free lane");
+        if (b < 0 || bursts[b].status != int'(ST_DECODED))
+          fail($sformatf("timing job %0d not expected", j));
+        else begin
+          if (int'(tr_job.carrier) != bursts[b].carrier || int'(tr_job.modulation) != bursts[b].modulation
+              || int'(tr_job.code) != bursts[b].code || int'(tr_job.n_symbols) != bursts[b].n_sym
+              || int'(tr_job.head) != job_pages[j][0] || int'(tr_job.offset) != (bursts[b].offset - ((bursts[b].offset >= 32) ? 64 : 0))
+              || int'(tr_job.coarse_freq) != (bursts[b].coarse - ((bursts[b].coarse >= 32768) ? 65536 : 0))
+              || int'(tr_job.snap) != bursts[b].snap) begin
+            fail($sformatf("timing job %0d fields differ", j));
+          end
+          lane_job[l]   = j;
+          lane_idx[l]   = 0;
+          lane_phase[l] = 0;
+          lane_out[l]   = 0;
+        end
+      end
+
+      if (tr_rd_rsp.valid) begin
+        int l;
+        int v;
+        bit lk;
+        l  = tr_exp_lane.pop_front();
+        v  = tr_exp_val.pop_front();
+        lk = tr_exp_link.pop_front();
+        lane_out[l]--;
+        if (lk && int'(tr_rd_rsp.next) != v)
+          fail($sformatf("timing link read %0d != %0d", tr_rd_rsp.next, v));
+        begin
+          int inj;
+          inj = (inj_rsp != 0 && inj_cycle == cycle - 1) ? inj_rsp : 0;
+          if (!lk && inj != 2 && tr_rd_rsp.data !== mem_model[v])
+            fail($sformatf("timing data read word %0d mismatch", v));
+          if (tr_rd_rsp.sbe !== (inj == 1) || tr_rd_rsp.dbe !== (inj == 2))
+            fail($sformatf(
+                 "timing read error flags %0d%0d, injected %0d", tr_rd_rsp.sbe, tr_rd_rsp.dbe, inj
+                 ));
+          if (inj == 1) n_inj_sbe_seen++;
+          if (inj == 2) n_inj_dbe_seen++;
+          if (inj != 0) inj_rsp = 0;
+        end
+      end
+
+      if (tr_page_req && tr_page_gnt) begin
+        int l;
+        int j;
+        l = tr_turn;
+        j = lane_job[l];
+        own_page(int'(tr_page), j);
+        if (job_sym[j].size() > 0) begin
+          link_wr_t lw;
+          lw.valid = 1'b1;
+          lw.page = PAGE_W'(job_sym[j][job_sym[j].size()-1]);
+          lw.next = PAGE_W'(tr_page);
+          link_model[job_sym[j][job_sym[j].size()-1]] = int'(tr_page);
+          tr_link_wr <= lw;
+        end
+        job_sym[j].push_back(int'(tr_page));
+        lane_phase[l] = 5;
+      end else if (tr_page_req) begin
+        lane_phase[tr_turn] = 4;
+      end
+
+      begin
+        bit lane_free;
+        lane_free = 1'b0;
+        for (int k = 0; k < N_TR_LANES; k++) lane_free |= (lane_job[k] == -1);
+        tr_job_ready <= !tr_hold && lane_free && ($urandom_range(0, 99) < tr_ready_pct);
+      end
+
+      // one lane acts
+      if (!tr_page_req && !(tr_rd.valid && !tr_rd_ready) && !(tr_wr.valid && !tr_wr_ready)) begin
+        for (int k = 0; k < N_TR_LANES; k++) begin
+          int l;
+          int j;
+          int n;
+          l = (tr_turn + 1 + k) % N_TR_LANES;
+          j = lane_job[l];
+          if (j < 0) continue;
+          n = job_pages[j].size();
+          tr_turn = l;
+          unique case (lane_phase[l])
+            0: begin
+              buf_rd_req_t r;
+              int p;
+              p = job_pages[j][lane_idx[l]];
+              r.valid = 1'b1;
+              if (lane_idx[l] < n - 1) begin
+                r.link = 1'b1;
+                r.addr = WORD_ADDR_W'(p);
+                tr_exp_val.push_back(job_pages[j][lane_idx[l]+1]);
+                tr_exp_link.push_back(1'b1);
+                if (link_model[p] != job_pages[j][lane_idx[l]+1]) fail("model link broken");
+              end else begin
+                r.link = 1'b0;
+                r.addr = WORD_ADDR_W'(p * 2 + 1);
+                tr_exp_val.push_back(p * 2 + 1);
+                tr_exp_link.push_back(1'b0);
+              end
+              tr_exp_lane.push_back(l);
+              lane_out[l]++;
+              tr_rd <= r;
+              lane_phase[l] = 1;
+            end
+            1: begin
+              buf_rd_req_t r;
+              int p;
+              p = job_pages[j][lane_idx[l]];
+              r.valid = 1'b1;
+              r.link = 1'b0;
+              r.addr = WORD_ADDR_W'(p * 2);
+              tr_exp_val.push_back(p * 2);
+              tr_exp_link.push_back(1'b0);
+              tr_exp_lane.push_back(l);
+              lane_out[l]++;
+              tr_rd <= r;
+              lane_phase[l] = 2;
+            end
+            2: begin
+              if (lane_out[l] == 0) begin
+                chain_free_t f;
+                int p;
+                p = job_pages[j][lane_idx[l]];
+                f.valid = 1'b1;
+                f.head = PAGE_W'(p);
+                f.tail = PAGE_W'(p);
+                tr_page_free <= f;
+                free_model(p);
+                lane_phase[l] = ((lane_idx[l] % 2) == 0) ? 3 : 7;
+              end else begin
+                continue;
+              end
+            end
+            3, 4: begin
+              tr_page_req <= 1'b1;
+            end
+            5, 6: begin
+              buf_wr_t w;
+              int addr;
+              addr = job_sym[j][job_sym[j].size()-1] * 2 + lane_phase[l] - 5;
+              w.valid = 1'b1;
+              w.addr = WORD_ADDR_W'(addr);
+              w.data = rand_word();
+              mem_model[addr] = w.data;
+              tr_wr <= w;
+              lane_phase[l] = (lane_phase[l] == 5) ? 6 : 7;
+            end
+            7: begin
+              lane_idx[l]++;
+              if (lane_idx[l] < n) begin
+                lane_phase[l] = 0;
+              end else begin
+                tr_rsp_t t;
+                int b;
+                b = job_burst[j];
+                job_pages[j].delete();
+                t               = '0;
+                t.valid         = 1'b1;
+                t.job           = JOB_W'(j);
+                t.head          = PAGE_W'(job_sym[j][0]);
+                t.timing_offset = TOFF_W'(bursts[b].toff);
+                tr_rsp <= t;
+                lane_job[l] = -1;
+              end
+            end
+            default: begin
+            end
+          endcase
+          break;
+        end
+      end
+    end
+  endtask
+
+  // carrier recovery: one job at a time
+  task automatic cr_step();
+    begin
+      cr_page_free <= '0;
+      cr_rsp       <= '0;
+      if (cr_rd.valid && cr_rd_ready) cr_rd <= '0;
+      if (cr_job.valid && cr_job_ready) begin
+        int j;
+        int b;
+        j = int'(cr_job.job);
+        b = job_burst[j];
+        if (cr_cur >= 0) fail("carrier job while busy");
+        if (b < 0 || bursts[b].status != int'(ST_DECODED))
+          fail($sformatf("carrier job %0d not expected", j));
+        else if (int'(cr_job.modulation) != bursts[b].modulation || int'(cr_job.code) != bursts[b].code
+                 || int'(cr_job.uw) != bursts[b].uw || int'(cr_job.n_data) != bursts[b].n_data
+                 || int'(cr_job.head) != job_sym[j][0]
+                 || int'(cr_job.coarse_freq) != (bursts[b].coarse - ((bursts[b].coarse >= 32768) ? 65536 : 0))
+                 || int'(cr_job.step) != bursts[b].step_offset[0]
+                 || int'(cr_job.step_offset) != bursts[b].step_offset) begin
+          fail($sformatf("carrier job %0d fields differ", j));
+        end
+        cr_cur   = j;
+        cr_idx   = 0;
+        cr_phase = 0;
+      end
+      if (cr_rd_rsp.valid) begin
+        int v;
+        bit lk;
+        v  = cr_exp_val.pop_front();
+        lk = cr_exp_link.pop_front();
+        cr_out--;
+        if (lk && int'(cr_rd_rsp.next) != v)
+          fail($sformatf("carrier link read %0d != %0d", cr_rd_rsp.next, v));
+        if (!lk && cr_rd_rsp.data !== mem_model[v])
+          fail($sformatf("carrier data read word %0d mismatch", v));
+      end
+      cr_job_ready <= (cr_cur < 0) && ($urandom_range(0, 99) < cr_ready_pct);
+      if (cr_cur >= 0 && !(cr_rd.valid && !cr_rd_ready)) begin
+        int j;
+        int n;
+        int p;
+        buf_rd_req_t r;
+        j = cr_cur;
+        n = job_sym[j].size();
+        p = job_sym[j][cr_idx];
+        unique case (cr_phase)
+          0: begin
+            r.valid = 1'b1;
+            r.link  = (cr_idx < n - 1);
+            r.addr  = r.link ? WORD_ADDR_W'(p) : WORD_ADDR_W'(p * 2);
+            cr_exp_val.push_back(r.link ? job_sym[j][cr_idx+1] : p * 2);
+            cr_exp_link.push_back(r.link);
+            cr_out++;
+            cr_rd <= r;
+            cr_phase = 1;
+          end
+          1: begin
+            r.valid = 1'b1;
+            r.link  = 1'b0;
+            r.addr  = WORD_ADDR_W'(p * 2 + 1);
+            cr_exp_val.push_back(p * 2 + 1);
+            cr_exp_link.push_back(1'b0);
+            cr_out++;
+            cr_rd <= r;
+            cr_phase = 2;
+          end
+          2: begin
+            if (cr_out == 0) begin
+              chain_free_t f;
+              f.valid = 1'b1;
+              f.head  = PAGE_W'(p);
+              f.tail  = PAGE_W'(p);
+              cr_page_free <= f;
+              free_model(p);
+              cr_idx++;
+              cr_phase = 0;
+              if (cr_idx == n) begin
+                cr_rsp_t r2;
+                int b;
+                b = job_burst[j];
+                job_sym[j].delete();
+                r2             = '0;
+                r2.valid       = 1'b1;
+                r2.job         = JOB_W'(j);
+                r2.esn0        = ESN0_W'(bursts[b].esn0);
+                r2.freq_offset = FREQ_W'(bursts[b].foff);
+                cr_rsp <= r2;
+                cr_cur = -1;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // egress: headers checked against the requests of each carrier
+  task automatic eg_step();
+    begin
+      if (eg_job.valid && eg_job_ready) begin
+        int c;
+        int b;
+        c = int'(eg_job.carrier);
+        headers++;
+        if (exp_q[c].size() == 0) begin
+          fail($sformatf("header for carrier %0d not expected", c));
+        end else begin
+          b = exp_q[c].pop_front();
+          if (bursts[b].ctrl) begin
+            // a double error in the row: the header says so, the rest is intact
+            if (eg_job.cause != CAUSE_CTRL_MEM || !eg_job.dbe)
+              fail("control memory error not in the header");
+            bursts[b].cause = int'(CAUSE_CTRL_MEM);
+            if (bursts[b].status != int'(ST_DECODED)) bursts[b].status = int'(ST_DROPPED);
+            n_ctrl_hdr++;
+          end
+          if (int'(eg_job.bank) != bursts[b].bank || int'(eg_job.plan_idx) != bursts[b].plan_idx
+              || int'(eg_job.slot) != bursts[b].slot || int'(eg_job.modulation) != bursts[b].modulation
+              || int'(eg_job.code) != bursts[b].code || int'(eg_job.uw) != bursts[b].uw
+              || int'(eg_job.status) != bursts[b].status
+              || int'(eg_job.cause) != bursts[b].cause
+              || eg_job.payload != (bursts[b].status == int'(ST_DECODED))) begin
+            fail($sformatf(
+                 "header carrier %0d plan %0d/%0d: got plan %0d bank %0d slot %0d status %0d cause %0d payload %0d, expected plan %0d bank %0d slot %0d status %0d cause %0d",
+                 c,
+                 bursts[b].bank,
+                 bursts[b].plan_idx,
+                 eg_job.plan_idx,
+                 eg_job.bank,
+                 eg_job.slot,
+                 eg_job.status,
+                 eg_job.cause,
+                 eg_job.payload,
+                 bursts[b].plan_idx,
+                 bursts[b].bank,
+                 bursts[b].slot,
+                 bursts[b].status,
+                 bursts[b].cause
+                 ));
+          end
+          if (bursts[b].status == int'(ST_DECODED)
+              && (int'(eg_job.timing_offset) != (bursts[b].toff - ((bursts[b].toff >= 32768) ? 65536 : 0))
+                  || int'(eg_job.freq_offset) != (bursts[b].foff - ((bursts[b].foff >= 32768) ? 65536 : 0))
+                  || int'(eg_job.esn0) != bursts[b].esn0 || int'(eg_job.snap) != bursts[b].snap)) begin
+            fail($sformatf("header carrier %0d plan %0d results differ", c, bursts[b].plan_idx));
+          end
+          if (bursts[b].job < 0) begin
+            int r;
+            r = burst_rec[b];
+            rec_left[r]--;
+            if (eg_job.lost !== (rec_lost[r] && rec_left[r] == 0)) begin
+              fail($sformatf(
+                   "carrier %0d plan %0d: lost flag %0d", c, bursts[b].plan_idx, eg_job.lost));
+            end
+            if (rec_left[r] == 0) live_recs--;
+          end else if (eg_job.lost) begin
+            fail("lost flag on a job header");
+          end
+          if (bursts[b].job >= 0) begin
+            if (int'(eg_job.job) != bursts[b].job) fail("header job number differs");
+            if (job_pages[bursts[b].job].size() != 0 || job_sym[bursts[b].job].size() != 0) begin
+              fail($sformatf("job %0d released with pages", bursts[b].job));
+            end
+            job_burst[bursts[b].job] = -1;
+            jobs_in_use--;
+          end
+          if (bursts[b].status == int'(ST_DECODED)) n_decoded++;
+        end
+      end
+      eg_job_ready <= ($urandom_range(0, 99) < eg_ready_pct);
+    end
+  endtask
+
+  // free list walk
+  // link ram contents, recorded from the writes at its port
+  int link_ram[N_PAGES];
+
+  always @(posedge clk) begin
+    if (dut.u_page_alloc.ram_en && dut.u_page_alloc.ram_we) begin
+      link_ram[int'(dut.u_page_alloc.ram_addr)] <= int'(dut.u_page_alloc.ram_wnext);
+    end
+  end
+
+  function automatic int link_word(input int p);
+    return link_ram[p];
+  endfunction
+
+  task automatic check_free_pages();
+    bit seen[N_PAGES];
+    int n;
+    int p;
+    int cnt;
+    int rd;
+    for (int k = 0; k < N_PAGES; k++) seen[k] = 1'b0;
+    n   = 0;
+    cnt = int'(dut.u_page_alloc.pf_count);
+    rd  = int'(dut.u_page_alloc.u_prefetch.rd_ptr_r);
+    for (int k = 0; k < cnt; k++) begin
+      p = int'(dut.u_page_alloc.u_prefetch.mem[(rd+k)%PREFETCH_DEPTH][PAGE_W-1:0]);
+      if (seen[p]) fail($sformatf("page %0d twice in the prefetch", p));
+      seen[p] = 1'b1;
+      n++;
+    end
+    if (!dut.u_page_alloc.fl_empty_r) begin
+      p = int'(dut.u_page_alloc.fl_head_r);
+      for (int k = 0; k < N_PAGES; k++) begin
+        if (seen[p]) begin
+          fail($sformatf("page %0d twice among free pages", p));
+          break;
+        end
+        seen[p] = 1'b1;
+        n++;
+        if (p == int'(dut.u_page_alloc.fl_tail_r)) break;
+        p = link_word(p);
+      end
+    end
+    $display("free pages: %0d (prefetch %0d)", n, cnt);
+    if (n != N_PAGES) fail($sformatf("free page count %0d, expected %0d", n, N_PAGES));
+    for (int k = 0; k < N_PAGES; k++) begin
+      if (page_own[k] != -1)
+        fail($sformatf("model still has page %0d owned by %0d", k, page_own[k]));
+    end
+  endtask
+
+  // drain wait
+  task automatic wait_idle(input int limit);
+    int t;
+    t = 0;
+    while (t < limit) begin
+      bit busy;
+      busy = (jobs_in_use != 0) || (cr_cur >= 0);
+      for (int c = 0; c < N_CARRIERS; c++) busy |= (exp_q[c].size() != 0) || (c_st[c] != CS_IDLE);
+      for (int l = 0; l < N_TR_LANES; l++) busy |= (lane_job[l] >= 0);
+      if (!busy) break;
+      @(posedge clk);
+      t++;
+    end
+    if (t >= limit) begin
+      fail($sformatf("not idle after %0d cycles: %0d jobs in use", limit, jobs_in_use));
+      for (int c = 0; c < N_CARRIERS; c++) begin
+        if (exp_q[c].size() != 0)
+          $display("  carrier %0d: %0d headers pending, state %0d", c, exp_q[c].size(), c_st[c]);
+      end
+    end
+    repeat (400) @(posedge clk);
+  endtask
+
+  // directed: 32 aligned page requests
+  task automatic aligned_pages();
+    int fe_pages[$];
+    int tr_pages[$];
+    directed_pages = 1'b1;
+    @(posedge clk);
+    for (int k = 0; k < 33; k++) begin
+      if (k > 0) begin
+        if (!fe_page_gnt || !tr_page_gnt) fail($sformatf("aligned request %0d not granted", k));
+        else begin
+          own_page(int'(fe_page), 1000);
+          own_page(int'(tr_page), 1001);
+          fe_pages.push_back(int'(fe_page));
+          tr_pages.push_back(int'(tr_page));
+        end
+      end
+      fe_page_req <= (k < 32);
+      tr_page_req <= (k < 32);
+      @(posedge clk);
+    end
+    $display("aligned requests: %0d capture and %0d timing pages granted on consecutive cycles",
+             fe_pages.size(), tr_pages.size());
+    foreach (fe_pages[i]) begin
+      chain_free_t f;
+      f.valid = 1'b1;
+      f.head  = PAGE_W'(fe_pages[i]);
+      f.tail  = PAGE_W'(fe_pages[i]);
+      fe_chain_free <= f;
+      free_model(fe_pages[i]);
+      @(posedge clk);
+      fe_chain_free <= '0;
+      @(posedge clk);
+    end
+    foreach (tr_pages[i]) begin
+      chain_free_t f;
+      f.valid = 1'b1;
+      f.head  = PAGE_W'(tr_pages[i]);
+      f.tail  = PAGE_W'(tr_pages[i]);
+      cr_page_free <= f;
+      free_model(tr_pages[i]);
+      @(posedge clk);
+      cr_page_free <= '0;
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    check_free_pages();
+    directed_pages = 1'b0;
+  endtask
+
+
+  // scrubber slot: a capture write between the scrub read and its write-back
+  // cancels the write-back, without one the write-back lands
+  task automatic det_read_word(input int addr, output logic [WORD_W-1:0] data);
+    buf_rd_req_t r;
+    bit          taken;
+    r       = '0;
+    r.valid = 1'b1;
+    r.addr  = WORD_ADDR_W'(addr);
+    @(negedge clk);
+    det_rd <= r;
+    taken = 1'b0;
+    while (!taken) begin
+      #0;
+      taken = det_rd_ready;
+      @(negedge clk);
+    end
+    det_rd <= '0;
+    while (!det_rd_rsp.valid) @(negedge clk);
+    data = det_rd_rsp.data;
+    @(negedge clk);
+  endtask
+
+  task automatic scrub_case(input int addr, input bit functional_write);
+    logic        [WORD_W-1:0] d1;
+    logic        [WORD_W-1:0] d2;
+    logic        [WORD_W-1:0] got;
+    buf_rd_req_t              sr;
+    buf_wr_t                  wb;
+    buf_wr_t                  w;
+    d1 = rand_word();
+    d2 = rand_word();
+    w.valid = 1'b1;
+    w.addr = WORD_ADDR_W'(addr);
+    w.data = d1;
+    fe_wr <= w;
+    @(posedge clk);
+    fe_wr <= '0;
+    @(negedge clk);
+    sr       = '0;
+    sr.valid = 1'b1;
+    sr.addr  = WORD_ADDR_W'(addr);
+    force dut.scrub_rd = sr;
+    while (1) begin
+      bit taken;
+      #0;
+      taken = dut.u_port.o_scrub_rd_ready;
+      @(negedge clk);
+      if (taken) break;
+    end
+    release dut.scrub_rd;
+    if (functional_write) begin
+      w.data = d2;
+      fe_wr <= w;
+      @(negedge clk);
+      fe_wr <= '0;
+    end
+    wb.valid = 1'b1;
+    wb.addr  = WORD_ADDR_W'(addr);
+    wb.data  = ~d1;
+    force dut.scrub_wb = wb;
+    while (1) begin
+      bit taken;
+      #0;
+      taken = dut.u_port.o_scrub_wb_ready;
+      @(negedge clk);
+      if (taken) break;
+    end
+    release dut.scrub_wb;
+    repeat (4) @(posedge clk);
+    det_read_word(addr, got);
+    if (functional_write && got !== d2)
+      fail("scrub write-back was not cancelled by the capture write");
+    if (!functional_write && got !== ~d1) fail("scrub write-back did not land");
+  endtask
+
+  // directed: drop runs across a tick
+  task automatic issue_request(input int c);
+    directed_carrier = c;
+    c_st[c] = CS_REQ;
+    while (c_st[c] == CS_REQ || c_st[c] == CS_REQ_WAIT) @(posedge clk);
+    directed_carrier = -1;
+  endtask
+
+  task automatic drop_runs();
+    int c3;
+    eg_ready_pct = 0;
+    tr_hold      = 1'b1;
+    c_max_pages  = 1;
+    traffic_on   = 1'b0;
+    repeat (50) @(posedge clk);
+    // fill every job with short captures of carriers other than 3
+    while (jobs_in_use < N_JOBS) begin
+      for (int c = 0; c < N_CARRIERS && jobs_in_use < N_JOBS; c++) begin
+        if (c == 3) continue;
+        if (c_st[c] != CS_IDLE) continue;
+        issue_request(c);
+        while (c_st[c] != CS_IDLE) @(posedge clk);
+        repeat (24) @(posedge clk);
+      end
+    end
+    // carrier 3, plan entries 40 and 41 of bank 0, find no job
+    force_mod = 2;
+    force_code = 5;
+    force_uw = 1;
+    c3 = 3;
+    c_plan[c3] = 40;
+    issue_request(c3);
+    issue_request(c3);
+    // the tick switches to bank 1, whose bank 0 copy is then rewritten
+    @(posedge clk);
+    tick <= 1'b1;
+    close_records();
+    slot_count++;
+    plan_bank = 1;
+    @(posedge clk);
+    tick <= 1'b0;
+    c_plan[c3] = 40;
+    issue_request(c3);
+    issue_request(c3);
+    // a carrier whose newest job is still queued, with a change of code between runs
+    force_code = 1;
+    issue_request(7);
+    force_code = 2;
+    issue_request(7);
+    issue_request(7);
+    force_mod  = -1;
+    force_code = -1;
+    force_uw   = -1;
+    $display("drop runs: carrier 3 headers pending %0d, carrier 7 %0d", exp_q[3].size(),
+             exp_q[7].size());
+    repeat (100) @(posedge clk);
+    if (n_nojob < 7) fail($sformatf("expected seven bursts without a job, saw %0d", n_nojob));
+    eg_ready_pct = 80;
+    tr_hold      = 1'b0;
+    c_max_pages  = 6;
+    wait_idle(200000);
+  endtask
+
+  // directed: run records exhausted
+  task automatic lost_headers();
+    int lost_before;
+    eg_ready_pct = 0;
+    tr_hold      = 1'b1;
+    c_max_pages  = 1;
+    repeat (50) @(posedge clk);
+    while (jobs_in_use < N_JOBS) begin
+      for (int c = 0; c < N_CARRIERS && jobs_in_use < N_JOBS; c++) begin
+        if (c_st[c] != CS_IDLE) continue;
+        issue_request(c);
+        while (c_st[c] != CS_IDLE) @(posedge clk);
+        repeat (24) @(posedge clk);
+      end
+    end
+    // one run record for each carrier, then a new superframe needs a 33rd
+    for (int c = 0; c < N_CARRIERS; c++) issue_request(c);
+    @(posedge clk);
+    tick <= 1'b1;
+    close_records();
+    slot_count++;
+    plan_bank ^= 1;
+    @(posedge clk);
+    tick <= 1'b0;
+    lost_before = n_lost;
+    issue_request(5);
+    issue_request(5);
+    if (n_lost != lost_before + 2)
+      fail($sformatf("expected two lost headers, saw %0d", n_lost - lost_before));
+    repeat (20) @(posedge clk);
+    eg_ready_pct = 80;
+    tr_hold      = 1'b0;
+    c_max_pages  = 6;
+    wait_idle(200000);
+  endtask
+
+  // all models step in one process, in a fixed order
+  bit directed_pages;
+
+  task automatic close_records();
+    for (int r = 0; r < n_recs; r++) rec_open[r] = 1'b0;
+  endtask
+
+  // a run header on the output means egress has started its record
+  task automatic seal_step();
+    if (eg_job.valid && exp_q[eg_job.carrier].size() > 0) begin
+      int b;
+      b = exp_q[eg_job.carrier][0];
+      if (bursts[b].job < 0) rec_sealed[burst_rec[b]] = 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && !directed_pages) begin
+      seal_step();
+      fe_step();
+      det_step();
+      tr_step();
+      cr_step();
+      eg_step();
+      tick_step();
+    end
+  end
+
+  // lost headers and the flag on the run before them
+  int lost_flags;
+  always @(posedge clk) begin
+    if (rst_n && eg_job.valid && eg_job_ready && eg_job.lost) lost_flags++;
+  end
+
+  // memory error injection under traffic: bits of the job table and buffer
+  // outputs are flipped in the cycle they are read
+  bit inject_on;
+  int inj_rsp;
+  int inj_cycle;
+  int n_inj_sbe_seen;
+  int n_inj_dbe_seen;
+  int n_inj_row_sbe;
+  int n_inj_row_dbe;
+  int n_ctrl_hdr;
+  int n_prot_sbe;
+  int n_prot_dbe;
+  int n_prot_fatal;
+  int n_prot_tmr;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      n_prot_sbe += int'(prot.sbe);
+      n_prot_dbe += int'(prot.dbe);
+      n_prot_fatal += int'(prot.fatal);
+      n_prot_tmr += int'(prot.tmr_err);
+      if (prot.fatal && $test$plusargs("showfatal"))
+        $display(
+            "%0d fatal: alloc %0d job %0d queue %0d",
+            cycle,
+            dut.alloc_prot.fatal,
+            dut.job_prot.fatal,
+            dut.queue_prot.fatal
+        );
+    end
+  end
+
+  initial begin
+    logic [WORD_W-1:0] word;
+    logic [tnd_buffer_pkg::JOB_ROW_W-1:0] row;
+    forever begin
+      @(negedge clk);
+      if (inject_on && rst_n && dut.u_job_manager.state_r == 1 && dut.u_job_manager.op_r == 5
+          && dut.u_job_manager.reader_r == 2 && $urandom_range(
+              0, 99
+          ) < 20) begin
+        int j;
+        int b;
+        j   = int'(dut.u_job_manager.job_r);
+        b   = job_burst[j];
+        row = dut.u_job_manager.ram_rdata;
+        if (b >= 0 && $urandom_range(0, 9) == 0 && n_inj_row_dbe < 4) begin
+          // two reserved bits: detected, not corrected, fields intact
+          row[181] = ~row[181];
+          row[179] = ~row[179];
+          bursts[b].ctrl = 1'b1;
+          n_inj_row_dbe++;
+        end else begin
+          // one bit of the slot field: corrected
+          row[130] = ~row[130];
+          n_inj_row_sbe++;
+        end
+        force dut.u_job_manager.ram_rdata = row;
+        @(negedge clk);
+        release dut.u_job_manager.ram_rdata;
+      end else if (inject_on && rst_n && dut.u_port.s2_valid_r && dut.u_port.s2_client_r == 1
+                   && inj_rsp == 0 && $urandom_range(
+              0, 99
+          ) < 10) begin
+        inj_cycle = cycle;
+        word = dut.u_port.ram_rdata;
+        word[$urandom_range(0, WORD_W-1)] ^= 1'b1;
+        inj_rsp = 1;
+        if ($urandom_range(0, 3) == 0) begin
+          word[0] ^= 1'b1;
+          word[WORD_W-1] ^= 1'b1;
+          word[WORD_W-2] ^= 1'b1;
+          inj_rsp = 2;
+        end
+        force dut.u_port.ram_rdata = word;
+        @(negedge clk);
+        release dut.u_port.ram_rdata;
+      end
+    end
+  end
+
+  // reset in mid-traffic
+  task automatic reset_models();
+    fe_wr         <= '0;
+    fe_page_req   <= 1'b0;
+    fe_link_wr    <= '0;
+    fe_chain_free <= '0;
+    job_req       <= '0;
+    job_snap      <= '0;
+    job_close     <= '0;
+    det_rd        <= '0;
+    det           <= '0;
+    tr_job_ready  <= 1'b0;
+    tr_rd         <= '0;
+    tr_wr         <= '0;
+    tr_page_req   <= 1'b0;
+    tr_link_wr    <= '0;
+    tr_page_free  <= '0;
+    tr_rsp        <= '0;
+    cr_job_ready  <= 1'b0;
+    cr_rd         <= '0;
+    cr_page_free  <= '0;
+    cr_rsp        <= '0;
+    tick          <= 1'b0;
+    for (int j = 0; j < N_JOBS; j++) begin
+      job_burst[j] = -1;
+      job_pages[j].delete();
+      job_sym[j].delete();
+    end
+    for (int p = 0; p < N_PAGES; p++) begin
+      page_own[p]   = -1;
+      link_model[p] = -1;
+    end
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      c_st[c]     = CS_IDLE;
+      c_wait[c]   = $urandom_range(0, 200);
+      c_is_ovl[c] = 1'b0;
+      c_rec[c]    = -1;
+      exp_q[c].delete();
+    end
+    for (int l = 0; l < N_TR_LANES; l++) lane_job[l] = -1;
+    tr_exp_lane.delete();
+    tr_exp_val.delete();
+    tr_exp_link.delete();
+    cr_exp_val.delete();
+    cr_exp_link.delete();
+    det_q.delete();
+    det_exp.delete();
+    det_state   = 0;
+    cr_cur      = -1;
+    cr_out      = 0;
+    jobs_in_use = 0;
+    live_recs   = 0;
+    for (int r = 0; r < n_recs; r++) rec_open[r] = 1'b0;
+  endtask
+
+  task automatic reset_in_traffic();
+    int t;
+    tick_auto    = 1'b1;
+    traffic_on   = 1'b1;
+    burst_budget = 100000;
+    eg_ready_pct = 60;
+    repeat (4000) @(posedge clk);
+    directed_pages = 1'b1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    for (int c = 0; c < N_CARRIERS; c++) n_reset_lost += exp_q[c].size();
+    reset_models();
+    repeat (4) @(posedge clk);
+    traffic_on   = 1'b0;
+    burst_budget = 0;
+    // an access in the first cycle after the reset
+    rst_n <= 1'b1;
+    begin
+      job_req_t r;
+      r         = '0;
+      r.valid   = 1'b1;
+      r.carrier = 5'd1;
+      job_req <= r;
+    end
+    fe_page_req <= 1'b1;
+    tr_page_req <= 1'b1;
+
+    @(posedge clk);
+    if (job_rsp.gnt || fe_page_gnt || tr_page_gnt || det_rd_ready || tr_wr_ready) begin
+      fail("a request was accepted in the first cycle after reset");
+    end
+    job_req     <= '0;
+    fe_page_req <= 1'b0;
+    tr_page_req <= 1'b0;
+    t = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      t++;
+      if (t > 2048) begin
+        fail("init not done within 2,048 cycles after a reset in traffic");
+        break;
+      end
+    end
+    $display("reset in traffic: init done after %0d cycles", t);
+    directed_pages = 1'b0;
+    repeat (50) @(posedge clk);
+    if (eg_job.valid) fail("a header left after the reset");
+    traffic_on   = 1'b1;
+    burst_budget = 300;
+    while (burst_budget > 0) @(posedge clk);
+    traffic_on   = 1'b0;
+    eg_ready_pct = 80;
+    wait_idle(400000);
+    tick_auto = 1'b0;
+    check_free_pages();
+  endtask
+
+  // coverage of the deferred entries
+  int n_defer;
+  int n_reset_lost;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_order_queue.req_defer) n_defer++;
+  end
+
+  // sequence
+  initial begin
+    int seed;
+    int t;
+    if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle          = 0;
+    directed_pages = 1'b0;
+    n_lost         = 0;
+    lost_flags     = 0;
+    n_recs         = 0;
+    live_recs      = 0;
+    for (int c = 0; c < N_CARRIERS; c++) c_rec[c] = -1;
+    // flop arrays start with words that are not codewords
+    for (int k = 0; k < tnd_buffer_pkg::N_NODES; k++) begin
+      dut.u_order_queue.next_mem[k] = 13'($urandom());
+    end
+    for (int k = 0; k < tnd_buffer_pkg::N_RUNS; k++) begin
+      dut.u_order_queue.u_drop_runs.rec_mem[k] = 63'({$urandom(), $urandom()});
+    end
+    for (int k = 0; k < PREFETCH_DEPTH; k++) begin
+      dut.u_page_alloc.u_prefetch.mem[k] = 16'($urandom());
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    t = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      t++;
+      if (t > 2048) begin
+        fail("init not done within 2,048 cycles");
+        break;
+      end
+    end
+    $display("init done after %0d cycles", t);
+
+    // idle: no error may be reported without an error
+    repeat (4000) @(posedge clk);
+    if (n_prot_sbe != 0 || n_prot_dbe != 0 || n_prot_fatal != 0 || n_prot_tmr != 0)
+      fail($sformatf(
+           "o_prot pulses while idle: sbe %0d dbe %0d fatal %0d tmr %0d",
+           n_prot_sbe,
+           n_prot_dbe,
+           n_prot_fatal,
+           n_prot_tmr
+           ));
+
+    aligned_pages();
+
+    directed_pages = 1'b1;
+    scrub_case(100, 1'b1);
+    scrub_case(102, 1'b0);
+    directed_pages = 1'b0;
+    $display("scrubber slot: write-back cancelled after a capture write, kept without one");
+
+    drop_runs();
+    check_free_pages();
+
+    // random traffic with egress stalls, ticks and memory errors
+    inject_on    = 1'b1;
+    tick_auto    = 1'b1;
+    traffic_on   = 1'b1;
+    burst_budget = N_RANDOM;
+    while (burst_budget > 0) begin
+      eg_ready_pct = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(30, 100);
+      tr_ready_pct = $urandom_range(20, 100);
+      cr_ready_pct = $urandom_range(20, 100);
+      repeat ($urandom_range(200, 1500)) @(posedge clk);
+    end
+    eg_ready_pct = 80;
+    traffic_on   = 1'b0;
+    inject_on    = 1'b0;
+    wait_idle(400000);
+    tick_auto = 1'b0;
+    check_free_pages();
+    $display("random traffic: %0d bursts without a header", n_lost);
+    $display("injected: %0d single and %0d double errors in job rows, %0d and %0d in timing reads",
+             n_inj_row_sbe, n_inj_row_dbe, n_inj_sbe_seen, n_inj_dbe_seen);
+    $display("o_prot pulses: sbe %0d dbe %0d fatal %0d, control memory headers %0d", n_prot_sbe,
+             n_prot_dbe, n_prot_fatal, n_ctrl_hdr);
+    if (n_inj_row_sbe == 0 || n_inj_row_dbe == 0 || n_inj_sbe_seen == 0 || n_inj_dbe_seen == 0)
+      fail("error injection did not cover every kind");
+    if (n_ctrl_hdr != n_inj_row_dbe) fail("control memory headers differ from the injected errors");
+    if (n_prot_sbe < n_inj_row_sbe + n_inj_sbe_seen) fail("single errors not all reported");
+    if (n_prot_dbe < n_inj_row_dbe + n_inj_dbe_seen) fail("double errors not all reported");
+    if (n_prot_fatal != n_inj_row_dbe) fail("fatal pulses differ from the control memory errors");
+
+    // long captures until pages run out
+    n_lost       = 0;
+    c_max_pages  = 60;
+    tick_auto    = 1'b1;
+    traffic_on   = 1'b1;
+    burst_budget = N_RANDOM / 3;
+    while (burst_budget > 0) begin
+      eg_ready_pct = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(30, 100);
+      tr_ready_pct = $urandom_range(20, 100);
+      cr_ready_pct = $urandom_range(20, 100);
+      repeat ($urandom_range(200, 1500)) @(posedge clk);
+    end
+    eg_ready_pct = 80;
+    traffic_on   = 1'b0;
+    wait_idle(400000);
+    tick_auto   = 1'b0;
+    c_max_pages = 6;
+    check_free_pages();
+    if (n_bufull == 0) fail("no capture ran out of pages");
+    $display("long captures: %0d bursts without a header", n_lost);
+
+    lost_headers();
+    check_free_pages();
+    if (lost_flags == 0) fail("no header carried the lost flag");
+
+    // reset in mid-traffic; headers of bursts before it are not counted
+    begin
+      reset_in_traffic();
+      $display("deferred entries behind an open job: %0d", n_defer);
+      if (n_defer == 0) fail("no entry was deferred behind an open job");
+    end
+
+    $display(
+        "bursts %0d headers %0d: decoded %0d, not detected %0d, buffer full %0d, no job %0d, plan error %0d, lost %0d",
+        n_bursts, headers, n_decoded, n_notdet, n_bufull, n_nojob, n_planerr, n_lost);
+    $display("bursts in flight at the reset: %0d", n_reset_lost);
+    if (headers + n_lost + n_reset_lost != n_bursts)
+      fail($sformatf("%0d headers and %0d lost for %0d bursts", headers, n_lost, n_bursts));
+    if (errors == 0) begin
+      $display("PASS tb_burst_buffer seed %0d", seed);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_burst_buffer: %0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+package tnd_buffer_pkg;
+
+  import tnd_pkg::*;
+
+  // job table row, one SECDED codeword of 183 data bits
+  localparam int JOB_DATA_W = 183;
+  localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
+  localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
+
+  // several fields are reused once their first reader has taken them:
+  // tr_field holds n_symbols until timing recovery, then the timing offset;
+  // short_field holds the detector offset until timing recovery, then Es/N0;
+  // freq holds the coarse frequency until carrier recovery, then its offset;
+  // head holds the sample chain head until timing recovery, then the symbol chain head
+  typedef struct packed {
+    logic [5:0]            rsvd;
+    burst_status_e         status;
+    drop_cause_e           cause;
+    logic                  sbe;
+    logic                  dbe;
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] plan_idx;
+    logic [SLOT_W-1:0]     slot;
+    mod_e                  modulation;
+    logic [CODE_W-1:0]     code;
+    logic [UW_IDX_W-1:0]   uw;
+    logic [LEN_W-1:0]      n_data;
+    logic [TOFF_W-1:0]     tr_field;
+    fe_snap_t              snap;
+    logic                  step;
+    logic [LEN_W:0]        step_offset;
+    logic                  spacing;
+    logic [PAGE_W-1:0]     head;
+    logic [PAGE_W-1:0]     tail;
+    logic [ESN0_W-1:0]     short_field;
+    logic [FREQ_W-1:0]     freq;
+  } job_row_t;
+
+  // order queue nodes: jobs first, then drop run records
+  localparam int N_RUNS = 32;
+  localparam int RUN_W = 5;
+  localparam int N_NODES = N_JOBS + N_RUNS;
+  localparam int NODE_W = 8;
+
+  // drop run record, one carrier, one superframe, one bank, equal modulation, code and uw
+  typedef struct packed {
+    logic                  lost;
+    logic [DROP_RUN_W-1:0] count;
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] first;
+    logic [SLOT_W-1:0]     slot;
+    mod_e                  modulation;
+    logic [CODE_W-1:0]     code;
+    logic [UW_IDX_W-1:0]   uw;
+  } run_rec_t;
+
+  localparam int RUN_REC_W = $bits(run_rec_t);
+  localparam int RUN_CHECK_W = secded_check_w(RUN_REC_W);
+
+  // buffer port clients
+  localparam int N_RD_CLIENTS = 3;
+  localparam int CL_DET = 0;
+  localparam int CL_TR = 1;
+  localparam int CL_CR = 2;
+
+  // row readers of the job table
+  localparam int N_ROW_READERS = 3;
+  localparam int RR_TR = 0;
+  localparam int RR_CR = 1;
+  localparam int RR_EG = 2;
+
+  localparam int PAGE_CHECK_W = secded_check_w(PAGE_W);
+  localparam int LINK_W = PAGE_W + PAGE_CHECK_W;
+  localparam int WORD_CHECK_W = secded_check_w(WORD_W);
+
+endpackage

@@ -1,0 +1,682 @@
+module tnd_job_manager
+  import tnd_pkg::*;
+  import tnd_buffer_pkg::*;
+#(
+    parameter int FE_EVT_DEPTH = 32,
+    parameter int BE_EVT_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // allocation at window open, granted in the same cycle
+    input  job_req_t i_job_req,
+    output job_rsp_t o_job_rsp,
+
+    // row updates
+    input job_snap_t  i_job_snap,
+    input job_close_t i_job_close,
+    input det_rsp_t   i_det,
+    input tr_rsp_t    i_tr,
+    input logic       i_tr_drained,
+    input cr_rsp_t    i_cr,
+
+    // row reads for dispatch and headers
+    input  logic     [N_ROW_READERS-1:0]            i_row_req,
+    input  logic     [N_ROW_READERS-1:0][JOB_W-1:0] i_row_job,
+    output logic     [N_ROW_READERS-1:0]            o_row_gnt,
+    output logic     [N_ROW_READERS-1:0]            o_row_valid,
+    output job_row_t                                o_row,
+    output logic                                    o_row_dbe,
+
+    // dispatch and release of jobs
+    input logic             i_tr_disp,
+    input logic [JOB_W-1:0] i_tr_disp_job,
+    input logic             i_cr_disp,
+    input logic [JOB_W-1:0] i_cr_disp_job,
+    input logic             i_release,
+    input logic [JOB_W-1:0] i_release_job,
+
+    // job state seen by the order queue
+    output logic [N_JOBS-1:0] o_f_closed,
+    output logic [N_JOBS-1:0] o_f_go,
+    output logic [N_JOBS-1:0] o_f_skip,
+    output logic [N_JOBS-1:0] o_f_tr,
+    output logic [N_JOBS-1:0] o_f_cr,
+    output logic [N_JOBS-1:0] o_f_crd,
+    output logic [N_JOBS-1:0] o_f_ctrl,
+
+    output chain_free_t o_chain_free,
+    output prot_evt_t   o_prot,
+    output logic        o_init_done
+);
+
+  localparam int FJ_CHECK_W = secded_check_w(JOB_W);
+  localparam int FJ_W = JOB_W + FJ_CHECK_W;
+  localparam int SNAP_W = $bits(job_snap_t);
+  localparam int CLOSE_W = $bits(job_close_t);
+  localparam int DET_W = $bits(det_rsp_t);
+  localparam int TR_W = $bits(tr_rsp_t);
+  localparam int CR_W = $bits(cr_rsp_t);
+  localparam int N_TMR = 8;
+
+  // per-job flags
+  localparam int FL_CLOSED = 0;  // close applied, or dropped at the request
+  localparam int FL_DET = 1;  // detector result applied
+  localparam int FL_GO = 2;  // unique word detected
+  localparam int FL_SKIP = 3;  // dropped, aborted or not detected
+  localparam int FL_CHAIN = 4;  // sample chain held for the buffer to free
+  localparam int FL_TR = 5;  // timing result applied
+  localparam int FL_CR = 6;  // carrier result applied
+  localparam int FL_CRD = 7;  // handed to carrier recovery
+  localparam int FL_CTRL = 8;  // control memory error
+  localparam int N_FLAGS = 9;
+
+  typedef enum logic [1:0] {
+    E_IDLE,
+    E_MERGE,
+    E_WRITE
+  } eng_state_e;
+
+  typedef enum logic [2:0] {
+    OP_SNAP,
+    OP_CLOSE,
+    OP_DET,
+    OP_TR,
+    OP_CR,
+    OP_READ
+  } eng_op_e;
+
+  logic       [           N_TMR-1:0]             tmr_err;
+
+  // init and free jobs
+  logic       [           JOB_W-1:0]             init_job_r;
+  logic       [           JOB_W-1:0]             init_job_nxt;
+  logic                                          init_done_r;
+  logic                                          init_done_nxt;
+  logic       [      FJ_CHECK_W-1:0]             fj_check;
+  logic       [            FJ_W-1:0]             fj_head;
+  logic       [           JOB_W-1:0]             fj_job;
+  logic                                          fj_sbe;
+  logic                                          fj_dbe;
+  logic                                          fj_empty;
+  logic                                          fj_full;
+  logic                                          fj_push;
+  logic       [           JOB_W-1:0]             fj_push_job;
+  logic                                          fj_pop;
+  logic                                          fj_discard;
+  logic       [$clog2(N_JOBS+1)-1:0]             unused_fj_count;
+
+  // event queues
+  job_snap_t                                     snap_q;
+  job_close_t                                    close_q;
+  det_rsp_t                                      det_q;
+  tr_rsp_t                                       tr_q;
+  cr_rsp_t                                       cr_q;
+  logic       [                 4:0]             evq_empty;
+  logic       [                 4:0]             evq_full;
+  logic       [                 4:0]             evq_pop;
+
+  // a queued event with a double error is dropped, and the fault is fatal
+  logic       [                 4:0]             evq_raw_empty;
+  logic       [                 4:0]             evq_sbe;
+  logic       [                 4:0]             evq_dbe;
+
+  // engine
+  eng_state_e                                    state_r;
+  eng_state_e                                    state_nxt;
+  eng_op_e                                       op_r;
+  eng_op_e                                       op_nxt;
+  logic       [           JOB_W-1:0]             job_r;
+  logic       [           JOB_W-1:0]             job_nxt;
+  logic       [                 1:0]             reader_r;
+  logic       [                 1:0]             reader_nxt;
+  logic       [                 1:0]             rd_turn_r;
+  logic       [                 1:0]             rd_turn_nxt;
+  logic       [                 1:0]             rd_sel;
+  logic                                          rd_any;
+  logic                                          start;
+
+  job_snap_t                                     ev_snap_r;
+  job_close_t                                    ev_close_r;
+  det_rsp_t                                      ev_det_r;
+  tr_rsp_t                                       ev_tr_r;
+  cr_rsp_t                                       ev_cr_r;
+
+  logic                                          alloc;
+  job_row_t                                      alloc_row;
+  logic                                          ram_en;
+  logic                                          ram_we;
+  logic       [           JOB_W-1:0]             ram_addr;
+  logic       [      JOB_DATA_W-1:0]             ram_wdata;
+  logic       [     JOB_CHECK_W-1:0]             ram_wcheck;
+  logic       [       JOB_ROW_W-1:0]             ram_rdata;
+  job_row_t                                      row_dec;
+  logic                                          row_sbe;
+  logic                                          row_dbe;
+  job_row_t                                      merged;
+  job_row_t                                      merged_r;
+
+  // flags
+  logic       [         N_FLAGS-1:0][N_JOBS-1:0] flags_r;
+  logic       [         N_FLAGS-1:0][N_JOBS-1:0] flags_nxt;
+  logic       [         N_FLAGS-1:0]             mflags;
+  logic       [         N_FLAGS-1:0]             mflags_nxt;
+  logic                                          merging;
+  logic                                          free_chain;
+  logic       [          PAGE_W-1:0]             free_head;
+  logic       [          PAGE_W-1:0]             free_tail;
+
+  // free-job fifo, filled during init and on every release
+  assign fj_push     = !init_done_r || i_release;
+  assign fj_push_job = init_done_r ? i_release_job : init_job_r;
+
+  tnd_secded_enc #(
+      .DATA_W(JOB_W)
+  ) u_fj_enc (
+      .i_data (fj_push_job),
+      .o_check(fj_check)
+  );
+
+  tnd_fifo #(
+      .WIDTH(FJ_W),
+      .DEPTH(N_JOBS)
+  ) u_free_jobs (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (fj_push),
+      .i_data   ({fj_check, fj_push_job}),
+      .i_pop    (fj_pop),
+      .o_data   (fj_head),
+      .o_empty  (fj_empty),
+      .o_full   (fj_full),
+      .o_count  (unused_fj_count),
+      .o_tmr_err(tmr_err[0])
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(JOB_W)
+  ) u_fj_dec (
+      .i_data (fj_head[JOB_W-1:0]),
+      .i_check(fj_head[FJ_W-1:JOB_W]),
+      .o_data (fj_job),
+      .o_sbe  (fj_sbe),
+      .o_dbe  (fj_dbe)
+  );
+
+  // requests and events are taken once the whole unit is initialized
+  logic ready;
+  assign ready         = init_done_r && i_enable;
+
+  // a corrupt free-job entry is dropped; that job stays out of use until reset
+  assign fj_discard    = init_done_r && !fj_empty && fj_dbe;
+  assign o_job_rsp.gnt = ready && i_job_req.valid && !fj_empty && !fj_dbe;
+  assign o_job_rsp.job = fj_job;
+  assign alloc         = o_job_rsp.gnt;
+  assign fj_pop        = alloc || fj_discard;
+
+  assign init_job_nxt  = init_done_r ? init_job_r : init_job_r + 1'b1;
+  assign init_done_nxt = init_done_r || (int'(init_job_r) == N_JOBS - 1);
+
+  always_comb begin
+    alloc_row            = '0;
+    alloc_row.status     = i_job_req.drop ? ST_DROPPED : ST_DECODED;
+    alloc_row.cause      = i_job_req.drop ? i_job_req.cause : CAUSE_NONE;
+    alloc_row.carrier    = i_job_req.carrier;
+    alloc_row.bank       = i_job_req.bank;
+    alloc_row.plan_idx   = i_job_req.plan_idx;
+    alloc_row.slot       = i_job_req.slot;
+    alloc_row.modulation = mod_e'(i_job_req.entry.modulation);
+    alloc_row.code       = i_job_req.entry.code;
+    alloc_row.uw         = i_job_req.entry.uw;
+    alloc_row.n_data     = i_job_req.n_data;
+    alloc_row.tr_field   = TOFF_W'(i_job_req.n_symbols);
+  end
+
+  // event queues
+  tnd_ecc_fifo #(
+      .WIDTH(SNAP_W),
+      .DEPTH(FE_EVT_DEPTH)
+  ) u_snap_q (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_job_snap.valid && ready),
+      .i_data   (i_job_snap),
+      .i_pop    (evq_pop[0] || evq_dbe[0]),
+      .o_data   (snap_q),
+      .o_empty  (evq_raw_empty[0]),
+      .o_full   (evq_full[0]),
+      .o_sbe    (evq_sbe[0]),
+      .o_dbe    (evq_dbe[0]),
+      .o_tmr_err(tmr_err[1])
+  );
+
+  tnd_ecc_fifo #(
+      .WIDTH(CLOSE_W),
+      .DEPTH(FE_EVT_DEPTH)
+  ) u_close_q (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_job_close.valid && ready),
+      .i_data   (i_job_close),
+      .i_pop    (evq_pop[1] || evq_dbe[1]),
+      .o_data   (close_q),
+      .o_empty  (evq_raw_empty[1]),
+      .o_full   (evq_full[1]),
+      .o_sbe    (evq_sbe[1]),
+      .o_dbe    (evq_dbe[1]),
+      .o_tmr_err(tmr_err[2])
+  );
+
+  tnd_ecc_fifo #(
+      .WIDTH(DET_W),
+      .DEPTH(BE_EVT_DEPTH)
+  ) u_det_q (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_det.valid && ready),
+      .i_data   (i_det),
+      .i_pop    (evq_pop[2] || evq_dbe[2]),
+      .o_data   (det_q),
+      .o_empty  (evq_raw_empty[2]),
+      .o_full   (evq_full[2]),
+      .o_sbe    (evq_sbe[2]),
+      .o_dbe    (evq_dbe[2]),
+      .o_tmr_err(tmr_err[3])
+  );
+
+  tnd_ecc_fifo #(
+      .WIDTH(TR_W),
+      .DEPTH(BE_EVT_DEPTH)
+  ) u_tr_q (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_tr.valid && ready),
+      .i_data   (i_tr),
+      .i_pop    (evq_pop[3] || evq_dbe[3]),
+      .o_data   (tr_q),
+      .o_empty  (evq_raw_empty[3]),
+      .o_full   (evq_full[3]),
+      .o_sbe    (evq_sbe[3]),
+      .o_dbe    (evq_dbe[3]),
+      .o_tmr_err(tmr_err[4])
+  );
+
+  tnd_ecc_fifo #(
+      .WIDTH(CR_W),
+      .DEPTH(BE_EVT_DEPTH)
+  ) u_cr_q (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_cr.valid && ready),
+      .i_data   (i_cr),
+      .i_pop    (evq_pop[4] || evq_dbe[4]),
+      .o_data   (cr_q),
+      .o_empty  (evq_raw_empty[4]),
+      .o_full   (evq_full[4]),
+      .o_sbe    (evq_sbe[4]),
+      .o_dbe    (evq_dbe[4]),
+      .o_tmr_err(tmr_err[5])
+  );
+
+  assign evq_empty = evq_raw_empty | evq_dbe;
+
+  // one row operation at a time: read, merge, write back
+  // detector results and snapshots go before closes, so a result that the
+  // sequencer acted on is applied before the abort it caused
+  always_comb begin
+    rd_sel = rd_turn_r;
+    rd_any = 1'b0;
+    for (int k = N_ROW_READERS - 1; k >= 0; k--) begin
+      if (i_row_req[reader_index(rd_turn_r, 2'(k))]) begin
+        rd_sel = reader_index(rd_turn_r, 2'(k));
+        rd_any = 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [1:0] reader_index(input logic [1:0] base, input logic [1:0] k);
+    logic [2:0] idx;
+    idx = 3'(base) + 3'(k);
+    if (int'(idx) >= N_ROW_READERS) idx = idx - 3'(N_ROW_READERS);
+    return idx[1:0];
+  endfunction
+
+  always_comb begin
+    state_nxt   = state_r;
+    op_nxt      = op_r;
+    job_nxt     = job_r;
+    reader_nxt  = reader_r;
+    rd_turn_nxt = rd_turn_r;
+    evq_pop     = '0;
+    o_row_gnt   = '0;
+    start       = 1'b0;
+    unique case (state_r)
+      E_IDLE: begin
+        if (init_done_r && !alloc) begin
+          start = 1'b1;
+          if (!evq_empty[2]) begin
+            op_nxt     = OP_DET;
+            job_nxt    = det_q.job;
+            evq_pop[2] = 1'b1;
+          end else if (!evq_empty[3] && i_tr_drained) begin
+            op_nxt     = OP_TR;
+            job_nxt    = tr_q.job;
+            evq_pop[3] = 1'b1;
+          end else if (!evq_empty[4]) begin
+            op_nxt     = OP_CR;
+            job_nxt    = cr_q.job;
+            evq_pop[4] = 1'b1;
+          end else if (!evq_empty[0]) begin
+            op_nxt     = OP_SNAP;
+            job_nxt    = snap_q.job;
+            evq_pop[0] = 1'b1;
+          end else if (!evq_empty[1]) begin
+            op_nxt     = OP_CLOSE;
+            job_nxt    = close_q.job;
+            evq_pop[1] = 1'b1;
+          end else if (rd_any) begin
+            op_nxt            = OP_READ;
+            job_nxt           = i_row_job[rd_sel];
+            reader_nxt        = rd_sel;
+            o_row_gnt[rd_sel] = 1'b1;
+            rd_turn_nxt       = reader_index(rd_sel, 2'd1);
+          end else begin
+            start = 1'b0;
+          end
+          if (start) state_nxt = E_MERGE;
+        end
+      end
+      E_MERGE: begin
+        state_nxt = (op_r == OP_READ) ? E_IDLE : E_WRITE;
+      end
+      E_WRITE: begin
+        if (!alloc) state_nxt = E_IDLE;
+      end
+      default: state_nxt = E_IDLE;
+    endcase
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(2 + 3 + JOB_W + 2 + 2 + JOB_W + 1)
+  ) u_eng_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({state_nxt, op_nxt, job_nxt, reader_nxt, rd_turn_nxt, init_job_nxt, init_done_nxt}),
+      .o_q    ({state_r, op_r, job_r, reader_r, rd_turn_r, init_job_r, init_done_r}),
+      .o_err  (tmr_err[6])
+  );
+
+  // event payload, taken with the pop
+  always_ff @(posedge i_clk) begin
+    if (evq_pop[0]) ev_snap_r <= snap_q;
+    if (evq_pop[1]) ev_close_r <= close_q;
+    if (evq_pop[2]) ev_det_r <= det_q;
+    if (evq_pop[3]) ev_tr_r <= tr_q;
+    if (evq_pop[4]) ev_cr_r <= cr_q;
+  end
+
+  // the job number of an event travels in job_r
+  logic unused_ev;
+  assign unused_ev = ^{ev_snap_r.valid, ev_snap_r.job, ev_close_r.valid, ev_close_r.job,
+                       ev_det_r.valid, ev_det_r.job, ev_tr_r.valid, ev_tr_r.job,
+                       ev_cr_r.valid, ev_cr_r.job};
+
+  // job table port: allocation writes first, then the engine
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = job_r;
+    ram_wdata = merged_r;
+    if (!init_done_r) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = init_job_r;
+      ram_wdata = '0;
+    end else if (alloc) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = o_job_rsp.job;
+      ram_wdata = alloc_row;
+    end else if (start) begin
+      ram_en   = 1'b1;
+      ram_addr = job_nxt;
+    end else if (state_r == E_WRITE) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+    end
+  end
+
+  tnd_secded_enc #(
+      .DATA_W(JOB_DATA_W)
+  ) u_row_enc (
+      .i_data (ram_wdata),
+      .o_check(ram_wcheck)
+  );
+
+  tnd_spram #(
+      .DEPTH(N_JOBS),
+      .WIDTH(JOB_ROW_W),
+      .MACRO("fakeram7_128x64")
+  ) u_job_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en && i_rst_n),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata({ram_wcheck, ram_wdata}),
+      .o_rdata(ram_rdata)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(JOB_DATA_W)
+  ) u_row_dec (
+      .i_data (ram_rdata[JOB_DATA_W-1:0]),
+      .i_check(ram_rdata[JOB_ROW_W-1:JOB_DATA_W]),
+      .o_data (row_dec),
+      .o_sbe  (row_sbe),
+      .o_dbe  (row_dbe)
+  );
+
+  // merge one event into the row and the job's flags
+  assign merging = (state_r == E_MERGE);
+
+  always_comb begin
+    merged = row_dec;
+    mflags = '0;
+    for (int f = 0; f < N_FLAGS; f++) mflags[f] = flags_r[f][job_r];
+    mflags_nxt = mflags;
+    free_chain = 1'b0;
+    free_head  = ev_close_r.head;
+    free_tail  = ev_close_r.tail;
+
+    unique case (op_r)
+      OP_SNAP: begin
+        merged.snap = ev_snap_r.snap;
+      end
+      OP_CLOSE: begin
+        merged.head           = ev_close_r.head;
+        merged.tail           = ev_close_r.tail;
+        merged.spacing        = ev_close_r.spacing;
+        merged.step           = ev_close_r.step;
+        merged.step_offset    = ev_close_r.step_offset;
+        merged.sbe            = row_dec.sbe || ev_close_r.sbe;
+        merged.dbe            = row_dec.dbe || ev_close_r.dbe;
+        mflags_nxt[FL_CLOSED] = 1'b1;
+        if (ev_close_r.aborted || (ev_close_r.cause != CAUSE_NONE)) begin
+          if (ev_close_r.cause != CAUSE_NONE) begin
+            merged.status = ST_DROPPED;
+            merged.cause  = ev_close_r.cause;
+          end else if (row_dec.status != ST_DROPPED) begin
+            merged.status = ST_NOT_DETECTED;
+          end
+          mflags_nxt[FL_SKIP] = 1'b1;
+          free_chain          = !ev_close_r.aborted;
+        end else if ((mflags[FL_DET] && !mflags[FL_GO]) || row_dbe) begin
+          free_chain = 1'b1;
+        end else begin
+          mflags_nxt[FL_CHAIN] = 1'b1;
+        end
+      end
+      OP_DET: begin
+        // a late result for a job freed and granted again is ignored
+        if ((row_dec.carrier == ev_det_r.carrier) && !mflags[FL_DET]) begin
+          merged.short_field = ESN0_W'(ev_det_r.offset);
+          merged.freq        = ev_det_r.coarse_freq;
+          merged.sbe         = row_dec.sbe || ev_det_r.sbe;
+          merged.dbe         = row_dec.dbe || ev_det_r.dbe;
+          mflags_nxt[FL_DET] = 1'b1;
+          mflags_nxt[FL_GO]  = ev_det_r.detected;
+          if (!ev_det_r.detected) begin
+            if (row_dec.status == ST_DECODED) merged.status = ST_NOT_DETECTED;
+            mflags_nxt[FL_SKIP]  = 1'b1;
+            mflags_nxt[FL_CHAIN] = 1'b0;
+            free_chain           = mflags[FL_CHAIN] && !row_dbe;
+            free_head            = row_dec.head;
+            free_tail            = row_dec.tail;
+          end
+        end
+      end
+      OP_TR: begin
+        merged.head       = ev_tr_r.head;
+        merged.tr_field   = ev_tr_r.timing_offset;
+        merged.sbe        = row_dec.sbe || ev_tr_r.sbe;
+        merged.dbe        = row_dec.dbe || ev_tr_r.dbe;
+        mflags_nxt[FL_TR] = 1'b1;
+      end
+      OP_CR: begin
+        merged.short_field = ev_cr_r.esn0;
+        merged.freq        = ev_cr_r.freq_offset;
+        merged.sbe         = row_dec.sbe || ev_cr_r.sbe;
+        merged.dbe         = row_dec.dbe || ev_cr_r.dbe;
+        mflags_nxt[FL_CR]  = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+
+    // a double error in the row aborts the job
+    if (row_dbe) begin
+      mflags_nxt[FL_CTRL]  = 1'b1;
+      mflags_nxt[FL_SKIP]  = 1'b1;
+      mflags_nxt[FL_CHAIN] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (merging) merged_r <= merged;
+  end
+
+  // flag vectors
+  always_comb begin
+    flags_nxt = flags_r;
+    if (i_release) begin
+      for (int f = 0; f < N_FLAGS; f++) flags_nxt[f][i_release_job] = 1'b0;
+    end
+    if (alloc) begin
+      for (int f = 0; f < N_FLAGS; f++) flags_nxt[f][o_job_rsp.job] = 1'b0;
+      flags_nxt[FL_CLOSED][o_job_rsp.job] = i_job_req.drop;
+      flags_nxt[FL_SKIP][o_job_rsp.job]   = i_job_req.drop;
+    end
+    if (merging) begin
+      for (int f = 0; f < N_FLAGS; f++) flags_nxt[f][job_r] = mflags_nxt[f];
+    end
+    if (i_tr_disp) flags_nxt[FL_CHAIN][i_tr_disp_job] = 1'b0;
+    if (i_cr_disp) flags_nxt[FL_CRD][i_cr_disp_job] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_FLAGS * N_JOBS)
+  ) u_flags_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (flags_nxt),
+      .o_q    (flags_r),
+      .o_err  (tmr_err[7])
+  );
+
+  assign o_f_closed = flags_r[FL_CLOSED];
+  assign o_f_go     = flags_r[FL_GO];
+  assign o_f_skip   = flags_r[FL_SKIP];
+  assign o_f_tr     = flags_r[FL_TR];
+  assign o_f_cr     = flags_r[FL_CR];
+  assign o_f_crd    = flags_r[FL_CRD];
+  assign o_f_ctrl   = flags_r[FL_CTRL];
+
+  // row reads
+  always_comb begin
+    o_row_valid = '0;
+    if (merging && (op_r == OP_READ)) o_row_valid[reader_r] = 1'b1;
+  end
+  assign o_row              = row_dec;
+  assign o_row_dbe          = row_dbe;
+
+  assign o_chain_free.valid = merging && free_chain;
+  assign o_chain_free.head  = free_head;
+  assign o_chain_free.tail  = free_tail;
+
+  always_comb begin
+    o_prot         = '0;
+    o_prot.tmr_err = |tmr_err;
+    o_prot.sbe     = (merging && row_sbe) || (alloc && fj_sbe) || (|(evq_pop & evq_sbe));
+    o_prot.dbe     = (merging && row_dbe) || fj_discard || (|evq_dbe);
+    o_prot.fatal   = (merging && row_dbe) || fj_discard || (|evq_dbe);
+  end
+
+  assign o_init_done = init_done_r;
+
+`ifndef SYNTHESIS
+  logic [N_JOBS-1:0] busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      if (alloc) busy_r[o_job_rsp.job] <= 1'b1;
+      if (i_release) busy_r[i_release_job] <= 1'b0;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !busy_r[o_job_rsp.job]);
+  a_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> busy_r[i_release_job]);
+  a_snap_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_snap.valid && ready |-> busy_r[i_job_snap.job]);
+  a_close_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_close.valid && ready |-> busy_r[i_job_close.job]);
+  a_det_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det.valid && ready |-> busy_r[i_det.job]);
+  a_tr_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr.valid && ready |-> busy_r[i_tr.job]);
+  a_cr_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cr.valid && ready |-> busy_r[i_cr.job]);
+  a_merge_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merging |-> busy_r[job_r]);
+  a_gnt_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_rsp.gnt |-> i_job_req.valid);
+  a_fj_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fj_push |-> !fj_full);
+  a_snap_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_snap.valid && ready |-> !evq_full[0]);
+  a_close_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_close.valid && ready |-> !evq_full[1]);
+  a_det_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det.valid && ready |-> !evq_full[2]);
+  a_tr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr.valid && ready |-> !evq_full[3]);
+  a_cr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cr.valid && ready |-> !evq_full[4]);
+  a_no_grant_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ready |-> !o_job_rsp.gnt);
+  a_job_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_done_r |-> int'(unused_fj_count) + $countones(
+      busy_r
+  ) <= N_JOBS);
+`endif
+
+endmodule

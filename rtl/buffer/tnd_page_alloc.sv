@@ -1,0 +1,607 @@
+module tnd_page_alloc
+  import tnd_pkg::*;
+  import tnd_buffer_pkg::*;
+#(
+    parameter int LWR_DEPTH = 8,
+    parameter int FREE_DEPTH = 8,
+    parameter int FE_FREE_DEPTH = N_CARRIERS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // allocation, granted in the cycle of the request
+    input  logic              i_fe_page_req,
+    output logic              o_fe_page_gnt,
+    output logic [PAGE_W-1:0] o_fe_page,
+    input  logic              i_tr_page_req,
+    output logic              o_tr_page_gnt,
+    output logic [PAGE_W-1:0] o_tr_page,
+
+    // queued link writes and frees
+    input link_wr_t    i_fe_link_wr,
+    input link_wr_t    i_tr_link_wr,
+    input chain_free_t i_fe_chain_free,
+    input chain_free_t i_tr_page_free,
+    input chain_free_t i_cr_page_free,
+    input chain_free_t i_job_chain_free,
+
+    // link reads of the buffer clients
+    input  logic [N_RD_CLIENTS-1:0]             i_lrd_req,
+    input  logic [N_RD_CLIENTS-1:0][PAGE_W-1:0] i_lrd_page,
+    output logic [N_RD_CLIENTS-1:0]             o_lrd_gnt,
+    output logic [N_RD_CLIENTS-1:0]             o_lrd_valid,
+    output logic [      PAGE_W-1:0]             o_lrd_next,
+    output logic                                o_lrd_sbe,
+    output logic                                o_lrd_dbe,
+
+    output logic      o_tr_link_idle,
+    output prot_evt_t o_prot,
+    output logic      o_init_done
+);
+
+  localparam int N_FREE = 4;
+  localparam int LWR_W = 2 * PAGE_W;
+  localparam int URGENT = PREFETCH_DEPTH / 2;
+  localparam int PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int N_TMR = 10;
+
+  typedef enum logic [2:0] {
+    OP_NONE,
+    OP_INIT,
+    OP_LWR_FE,
+    OP_LWR_TR,
+    OP_SPLICE,
+    OP_REFILL,
+    OP_CLIENT
+  } link_op_e;
+
+  logic        [              N_TMR-1:0]            tmr_err;
+
+  // initialization
+  logic        [             PAGE_W-1:0]            init_page_r;
+  logic        [             PAGE_W-1:0]            init_page_nxt;
+  logic                                             build_done_r;
+  logic                                             build_done_nxt;
+  logic                                             init_done_r;
+  logic                                             init_done_nxt;
+
+  // free list
+  logic        [             PAGE_W-1:0]            fl_head_r;
+  logic        [             PAGE_W-1:0]            fl_head_nxt;
+  logic        [             PAGE_W-1:0]            fl_tail_r;
+  logic        [             PAGE_W-1:0]            fl_tail_nxt;
+  logic                                             fl_empty_r;
+  logic                                             fl_empty_nxt;
+  logic                                             refill_busy_r;
+  logic                                             refill_busy_nxt;
+
+  // queues
+  logic        [              LWR_W-1:0]            lwr_fe_data;
+  logic        [              LWR_W-1:0]            lwr_tr_data;
+  logic                                             lwr_fe_empty;
+  logic                                             lwr_tr_empty;
+  logic                                             lwr_fe_full;
+  logic                                             lwr_tr_full;
+  logic                                             lwr_fe_pop;
+  logic                                             lwr_tr_pop;
+  logic                                             lwr_turn_r;
+  logic        [$clog2(LWR_DEPTH+1)-1:0]            unused_lwr_fe_count;
+  logic        [$clog2(LWR_DEPTH+1)-1:0]            unused_lwr_tr_count;
+  logic                                             lwr_turn_nxt;
+
+  chain_free_t [             N_FREE-1:0]            free_in;
+  logic        [             N_FREE-1:0][LWR_W-1:0] free_data;
+  logic        [             N_FREE-1:0]            free_empty;
+  logic        [             N_FREE-1:0]            free_full;
+  logic        [             N_FREE-1:0]            free_pop;
+  logic        [                    1:0]            free_turn_r;
+  logic        [                    1:0]            free_turn_nxt;
+  logic        [                    1:0]            free_sel;
+  logic                                             free_any;
+  logic        [             PAGE_W-1:0]            splice_head;
+  logic        [             PAGE_W-1:0]            splice_tail;
+
+  logic        [                    1:0]            client_turn_r;
+  logic        [                    1:0]            client_turn_nxt;
+  logic        [                    1:0]            client_sel;
+  logic                                             client_any;
+
+  // prefetch
+  logic                                             pf_push;
+  logic        [                    1:0]            pf_pop;
+  logic        [             PAGE_W-1:0]            pf_page0;
+  logic        [             PAGE_W-1:0]            pf_page1;
+  logic                                             pf_sbe0;
+  logic                                             pf_dbe0;
+  logic                                             pf_sbe1;
+  logic                                             pf_dbe1;
+  logic        [           PF_CNT_W-1:0]            pf_count;
+  logic                                             pf_discard;
+
+  // link ram
+  link_op_e                                         op;
+  logic                                             ram_en;
+  logic                                             ram_we;
+  logic        [             PAGE_W-1:0]            ram_addr;
+  logic        [             PAGE_W-1:0]            ram_wnext;
+  logic        [       PAGE_CHECK_W-1:0]            ram_wcheck;
+  logic        [             LINK_W-1:0]            ram_rdata;
+  logic        [             PAGE_W-1:0]            rd_next;
+  logic                                             rd_sbe;
+  logic                                             rd_dbe;
+
+  logic                                             lrd_pend_r;
+  logic        [                    1:0]            lrd_client_r;
+  logic        [       N_RD_CLIENTS-1:0]            lrd_valid_r;
+  logic        [             PAGE_W-1:0]            lrd_next_r;
+  logic                                             lrd_sbe_r;
+  logic                                             lrd_dbe_r;
+
+  logic                                             refill_ok;
+  logic                                             refill_urgent;
+
+  // queue heads with a double error are dropped without their operation
+  logic                                             lwr_fe_raw_empty;
+  logic                                             lwr_tr_raw_empty;
+  logic                                             lwr_fe_sbe;
+  logic                                             lwr_fe_dbe;
+  logic                                             lwr_tr_sbe;
+  logic                                             lwr_tr_dbe;
+  logic        [             N_FREE-1:0]            free_raw_empty;
+  logic        [             N_FREE-1:0]            free_sbe;
+  logic        [             N_FREE-1:0]            free_dbe;
+  logic                                             queue_sbe;
+  logic                                             queue_dbe;
+
+  // link write and free queues
+  tnd_ecc_fifo #(
+      .WIDTH(LWR_W),
+      .DEPTH(LWR_DEPTH)
+  ) u_lwr_fe (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_fe_link_wr.valid && init_done_r),
+      .i_data   ({i_fe_link_wr.page, i_fe_link_wr.next}),
+      .i_pop    (lwr_fe_pop),
+      .o_data   (lwr_fe_data),
+      .o_empty  (lwr_fe_raw_empty),
+      .o_full   (lwr_fe_full),
+      .o_sbe    (lwr_fe_sbe),
+      .o_dbe    (lwr_fe_dbe),
+      .o_tmr_err(tmr_err[0])
+  );
+
+  tnd_ecc_fifo #(
+      .WIDTH(LWR_W),
+      .DEPTH(LWR_DEPTH)
+  ) u_lwr_tr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_tr_link_wr.valid && init_done_r),
+      .i_data   ({i_tr_link_wr.page, i_tr_link_wr.next}),
+      .i_pop    (lwr_tr_pop),
+      .o_data   (lwr_tr_data),
+      .o_empty  (lwr_tr_raw_empty),
+      .o_full   (lwr_tr_full),
+      .o_sbe    (lwr_tr_sbe),
+      .o_dbe    (lwr_tr_dbe),
+      .o_tmr_err(tmr_err[1])
+  );
+
+  assign free_in[0] = i_fe_chain_free;
+  assign free_in[1] = i_tr_page_free;
+  assign free_in[2] = i_cr_page_free;
+  assign free_in[3] = i_job_chain_free;
+
+  for (genvar f = 0; f < N_FREE; f++) begin : g_free
+    logic fifo_err;
+    tnd_ecc_fifo #(
+        .WIDTH(LWR_W),
+        .DEPTH((f == 0) ? FE_FREE_DEPTH : FREE_DEPTH)
+    ) u_free (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_push   (free_in[f].valid && init_done_r),
+        .i_data   ({free_in[f].head, free_in[f].tail}),
+        .i_pop    (free_pop[f]),
+        .o_data   (free_data[f]),
+        .o_empty  (free_raw_empty[f]),
+        .o_full   (free_full[f]),
+        .o_sbe    (free_sbe[f]),
+        .o_dbe    (free_dbe[f]),
+        .o_tmr_err(fifo_err)
+    );
+    assign tmr_err[2+f] = fifo_err;
+  end
+
+  assign lwr_fe_empty = lwr_fe_raw_empty || lwr_fe_dbe;
+  assign lwr_tr_empty = lwr_tr_raw_empty || lwr_tr_dbe;
+  assign free_empty = free_raw_empty | free_dbe;
+  assign queue_sbe    = (lwr_fe_pop && lwr_fe_sbe) || (lwr_tr_pop && lwr_tr_sbe) || (|(free_pop & free_sbe));
+  assign queue_dbe = lwr_fe_dbe || lwr_tr_dbe || (|free_dbe);
+
+  // round-robin picks
+  function automatic logic [1:0] client_index(input logic [1:0] turn, input logic [1:0] k);
+    logic [2:0] idx;
+    idx = 3'(turn) + 3'(k);
+    if (int'(idx) >= N_RD_CLIENTS) idx = idx - 3'(N_RD_CLIENTS);
+    return idx[1:0];
+  endfunction
+
+  always_comb begin
+    free_sel = free_turn_r;
+    free_any = 1'b0;
+    for (int k = N_FREE - 1; k >= 0; k--) begin
+      if (!free_empty[2'(free_turn_r+2'(k))]) begin
+        free_sel = 2'(free_turn_r + 2'(k));
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    client_sel = client_turn_r;
+    client_any = 1'b0;
+    for (int k = N_RD_CLIENTS - 1; k >= 0; k--) begin
+      if (i_lrd_req[client_index(client_turn_r, 2'(k))]) begin
+        client_sel = client_index(client_turn_r, 2'(k));
+        client_any = 1'b1;
+      end
+    end
+  end
+
+  assign splice_head = free_data[free_sel][LWR_W-1:PAGE_W];
+  assign splice_tail = free_data[free_sel][PAGE_W-1:0];
+
+  // one link ram operation a cycle; link writes go first so that every
+  // later refill or client read of that page sees them
+  assign refill_ok     = build_done_r && !fl_empty_r && !refill_busy_r
+                         && (int'(pf_count) < PREFETCH_DEPTH);
+  assign refill_urgent = refill_ok && (int'(pf_count) < URGENT);
+
+  always_comb begin
+    if (!build_done_r) begin
+      op = OP_INIT;
+    end else if (!lwr_fe_empty && (lwr_tr_empty || !lwr_turn_r)) begin
+      op = OP_LWR_FE;
+    end else if (!lwr_tr_empty) begin
+      op = OP_LWR_TR;
+    end else if (free_any) begin
+      op = OP_SPLICE;
+    end else if (refill_urgent) begin
+      op = OP_REFILL;
+    end else if (client_any) begin
+      op = OP_CLIENT;
+    end else if (refill_ok) begin
+      op = OP_REFILL;
+    end else begin
+      op = OP_NONE;
+    end
+  end
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wnext = '0;
+    unique case (op)
+      OP_INIT: begin
+        ram_en    = 1'b1;
+        ram_we    = 1'b1;
+        ram_addr  = init_page_r;
+        ram_wnext = init_page_r + 1'b1;
+      end
+      OP_LWR_FE: begin
+        ram_en    = 1'b1;
+        ram_we    = 1'b1;
+        ram_addr  = lwr_fe_data[LWR_W-1:PAGE_W];
+        ram_wnext = lwr_fe_data[PAGE_W-1:0];
+      end
+      OP_LWR_TR: begin
+        ram_en    = 1'b1;
+        ram_we    = 1'b1;
+        ram_addr  = lwr_tr_data[LWR_W-1:PAGE_W];
+        ram_wnext = lwr_tr_data[PAGE_W-1:0];
+      end
+      OP_SPLICE: begin
+        // an empty list takes the chain as it is
+        ram_en    = !fl_empty_r;
+        ram_we    = 1'b1;
+        ram_addr  = fl_tail_r;
+        ram_wnext = splice_head;
+      end
+      OP_REFILL: begin
+        ram_en   = (fl_head_r != fl_tail_r);
+        ram_addr = fl_head_r;
+      end
+      OP_CLIENT: begin
+        ram_en   = 1'b1;
+        ram_addr = i_lrd_page[client_sel];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign lwr_fe_pop = (op == OP_LWR_FE) || lwr_fe_dbe;
+  assign lwr_tr_pop = (op == OP_LWR_TR) || lwr_tr_dbe;
+  always_comb begin
+    free_pop = free_dbe;
+    free_pop[free_sel] = free_pop[free_sel] || (op == OP_SPLICE);
+  end
+  always_comb begin
+    o_lrd_gnt = '0;
+    o_lrd_gnt[client_sel] = (op == OP_CLIENT);
+  end
+
+  assign lwr_turn_nxt = (op == OP_LWR_FE) ? 1'b1 : (op == OP_LWR_TR) ? 1'b0 : lwr_turn_r;
+  assign free_turn_nxt = (op == OP_SPLICE) ? free_sel + 1'b1 : free_turn_r;
+  assign client_turn_nxt = (op == OP_CLIENT) ?
+                           ((int'(client_sel) == N_RD_CLIENTS - 1) ? 2'd0 : client_sel + 1'b1) :
+                           client_turn_r;
+
+  tnd_secded_enc #(
+      .DATA_W(PAGE_W)
+  ) u_enc (
+      .i_data (ram_wnext),
+      .o_check(ram_wcheck)
+  );
+
+  tnd_spram #(
+      .DEPTH(N_PAGES),
+      .WIDTH(LINK_W),
+      .MACRO("fakeram_512x8")
+  ) u_link_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en && i_rst_n),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata({ram_wcheck, ram_wnext}),
+      .o_rdata(ram_rdata)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(PAGE_W)
+  ) u_dec (
+      .i_data (ram_rdata[PAGE_W-1:0]),
+      .i_check(ram_rdata[LINK_W-1:PAGE_W]),
+      .o_data (rd_next),
+      .o_sbe  (rd_sbe),
+      .o_dbe  (rd_dbe)
+  );
+
+  // free list update
+  always_comb begin
+    fl_head_nxt     = fl_head_r;
+    fl_tail_nxt     = fl_tail_r;
+    fl_empty_nxt    = fl_empty_r;
+    refill_busy_nxt = 1'b0;
+
+    if (refill_busy_r) begin
+      if (rd_dbe) fl_empty_nxt = 1'b1;
+      else fl_head_nxt = rd_next;
+    end
+
+    if (op == OP_REFILL) begin
+      if (fl_head_r == fl_tail_r) fl_empty_nxt = 1'b1;
+      else refill_busy_nxt = 1'b1;
+    end
+
+    if (op == OP_SPLICE) begin
+      fl_tail_nxt = splice_tail;
+      if (fl_empty_r || (refill_busy_r && rd_dbe)) begin
+        fl_head_nxt  = splice_head;
+        fl_empty_nxt = 1'b0;
+      end
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(PAGE_W)
+  ) u_fl_head_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (fl_head_nxt),
+      .o_q    (fl_head_r),
+      .o_err  (tmr_err[6])
+  );
+
+  // after the build the list holds every page, 0 first
+  tnd_tmr_reg #(
+      .WIDTH      (PAGE_W),
+      .RESET_VALUE(PAGE_W'(N_PAGES - 1))
+  ) u_fl_tail_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (fl_tail_nxt),
+      .o_q    (fl_tail_r),
+      .o_err  (tmr_err[7])
+  );
+
+  assign init_page_nxt  = (op == OP_INIT) ? init_page_r + 1'b1 : init_page_r;
+  assign build_done_nxt = build_done_r || ((op == OP_INIT) && (int'(init_page_r) == N_PAGES - 1));
+  assign init_done_nxt  = init_done_r || (build_done_r && (int'(pf_count) == PREFETCH_DEPTH));
+
+  tnd_tmr_reg #(
+      .WIDTH(PAGE_W + 9)
+  ) u_ctrl_r (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we(1'b1),
+      .i_d({
+        init_page_nxt,
+        build_done_nxt,
+        init_done_nxt,
+        fl_empty_nxt,
+        refill_busy_nxt,
+        lwr_turn_nxt,
+        free_turn_nxt,
+        client_turn_nxt
+      }),
+      .o_q({
+        init_page_r,
+        build_done_r,
+        init_done_r,
+        fl_empty_r,
+        refill_busy_r,
+        lwr_turn_r,
+        free_turn_r,
+        client_turn_r
+      }),
+      .o_err(tmr_err[8])
+  );
+
+  // prefetch of free pages and same-cycle grants
+  assign pf_push    = (op == OP_REFILL);
+  assign pf_discard = (pf_count != '0) && pf_dbe0;
+
+  always_comb begin
+    o_fe_page_gnt = init_done_r && !pf_discard && i_fe_page_req && (pf_count != '0);
+    o_tr_page_gnt = init_done_r && !pf_discard && i_tr_page_req &&
+                    (i_fe_page_req ? ((int'(pf_count) >= 2) && !pf_dbe1) : (pf_count != '0));
+    o_fe_page = pf_page0;
+    o_tr_page = i_fe_page_req ? pf_page1 : pf_page0;
+    pf_pop = pf_discard ? 2'd1 : 2'(o_fe_page_gnt) + 2'(o_tr_page_gnt);
+  end
+
+  tnd_page_prefetch u_prefetch (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (pf_push),
+      .i_page   (fl_head_r),
+      .i_pop    (pf_pop),
+      .o_page0  (pf_page0),
+      .o_sbe0   (pf_sbe0),
+      .o_dbe0   (pf_dbe0),
+      .o_page1  (pf_page1),
+      .o_sbe1   (pf_sbe1),
+      .o_dbe1   (pf_dbe1),
+      .o_count  (pf_count),
+      .o_tmr_err(tmr_err[9])
+  );
+
+  // client link read responses, two cycles after the grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lrd_pend_r  <= 1'b0;
+      lrd_valid_r <= '0;
+      lrd_sbe_r   <= 1'b0;
+      lrd_dbe_r   <= 1'b0;
+    end else begin
+      lrd_pend_r  <= (op == OP_CLIENT);
+      lrd_valid_r <= '0;
+      if (lrd_pend_r) lrd_valid_r[lrd_client_r] <= 1'b1;
+      lrd_sbe_r <= lrd_pend_r && rd_sbe;
+      lrd_dbe_r <= lrd_pend_r && rd_dbe;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lrd_client_r <= client_sel;
+    lrd_next_r   <= rd_next;
+  end
+
+  assign o_lrd_valid = lrd_valid_r;
+  assign o_lrd_next  = lrd_next_r;
+  assign o_lrd_sbe   = lrd_sbe_r;
+  assign o_lrd_dbe   = lrd_dbe_r;
+
+  assign o_tr_link_idle = lwr_tr_empty;
+  assign o_init_done    = init_done_r;
+
+  // a broken free list or prefetch entry loses pages until reset
+  always_comb begin
+    o_prot = '0;
+    o_prot.tmr_err = |tmr_err;
+    o_prot.sbe     = (refill_busy_r && rd_sbe) || lrd_sbe_r ||
+                     (o_fe_page_gnt && pf_sbe0) || (o_tr_page_gnt && (i_fe_page_req ? pf_sbe1 : pf_sbe0));
+    o_prot.sbe = o_prot.sbe || queue_sbe;
+    o_prot.dbe = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe;
+    o_prot.fatal = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe;
+  end
+
+`ifndef SYNTHESIS
+  a_lwr_fe_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fe_link_wr.valid && init_done_r |-> !lwr_fe_full);
+  a_lwr_tr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_link_wr.valid && init_done_r |-> !lwr_tr_full);
+  for (genvar f = 0; f < N_FREE; f++) begin : g_a_free
+    a_free_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_in[f].valid && init_done_r |-> !free_full[f]);
+  end
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fe_page_gnt || o_tr_page_gnt) |-> init_done_r);
+  a_refill_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_busy_r |-> !fl_empty_r);
+  a_gnt_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lrd_gnt));
+  a_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lrd_gnt & ~i_lrd_req) == '0);
+
+  // page ownership: every page is on the free list, in the prefetch, or owned
+  // by a requester; a page moves only along list -> prefetch -> owned -> list
+  typedef enum logic [1:0] {
+    PS_LIST,
+    PS_PREFETCH,
+    PS_OWNED,
+    PS_LOST
+  } page_state_e;
+
+  page_state_e              page_state [N_PAGES];
+  logic        [PAGE_W-1:0] shadow_next[N_PAGES];
+  logic                     own_err_r;
+
+  function automatic logic release_chain(input logic [PAGE_W-1:0] head,
+                                         input logic [PAGE_W-1:0] tail);
+    logic [PAGE_W-1:0] p;
+    logic              bad;
+    p   = head;
+    bad = 1'b0;
+    for (int n = 0; n < N_PAGES; n++) begin
+      if (page_state[p] != PS_OWNED) bad = 1'b1;
+      page_state[p] = PS_LIST;
+      if (p == tail) return bad;
+      p = shadow_next[p];
+    end
+    return 1'b1;
+  endfunction
+
+  // the model updates in place, so it uses blocking assignments
+  /* verilator lint_off BLKSEQ */
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < N_PAGES; p++) page_state[p] = PS_LIST;
+      own_err_r <= 1'b0;
+    end else begin
+      if (i_fe_link_wr.valid && init_done_r) shadow_next[i_fe_link_wr.page] = i_fe_link_wr.next;
+      if (i_tr_link_wr.valid && init_done_r) shadow_next[i_tr_link_wr.page] = i_tr_link_wr.next;
+      if (pf_push) begin
+        if (page_state[fl_head_r] != PS_LIST) own_err_r <= 1'b1;
+        page_state[fl_head_r] = PS_PREFETCH;
+      end
+      if (o_fe_page_gnt) begin
+        if (page_state[o_fe_page] != PS_PREFETCH) own_err_r <= 1'b1;
+        page_state[o_fe_page] = PS_OWNED;
+      end
+      if (o_tr_page_gnt) begin
+        if (page_state[o_tr_page] != PS_PREFETCH) own_err_r <= 1'b1;
+        page_state[o_tr_page] = PS_OWNED;
+      end
+      if (pf_discard) page_state[pf_page0] = PS_LOST;
+      for (int f = 0; f < N_FREE; f++) begin
+        if (free_in[f].valid && init_done_r && release_chain(free_in[f].head, free_in[f].tail))
+          own_err_r <= 1'b1;
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  a_page_ownership :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_err_r);
+`endif
+
+endmodule

@@ -1,0 +1,123 @@
+module tnd_page_prefetch
+  import tnd_pkg::*;
+  import tnd_buffer_pkg::*;
+#(
+    parameter int DEPTH   = PREFETCH_DEPTH,
+    parameter int PTR_W   = $clog2(DEPTH),
+    parameter int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_push,
+    input  logic [ PAGE_W-1:0] i_page,
+    input  logic [        1:0] i_pop,
+    output logic [ PAGE_W-1:0] o_page0,
+    output logic               o_sbe0,
+    output logic               o_dbe0,
+    output logic [ PAGE_W-1:0] o_page1,
+    output logic               o_sbe1,
+    output logic               o_dbe1,
+    output logic [COUNT_W-1:0] o_count,
+    output logic               o_tmr_err
+);
+
+  logic [LINK_W-1:0] mem[DEPTH];
+  logic [PAGE_CHECK_W-1:0] push_check;
+  logic [PTR_W-1:0] wr_ptr_nxt, wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_nxt, rd_ptr_r;
+  logic [PTR_W-1:0] rd_ptr1;
+  logic [COUNT_W-1:0] count_nxt, count_r;
+  logic [LINK_W-1:0] word0;
+  logic [LINK_W-1:0] word1;
+  logic [       2:0] tmr_err;
+
+  tnd_secded_enc #(
+      .DATA_W(PAGE_W)
+  ) u_enc (
+      .i_data (i_page),
+      .o_check(push_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) mem[wr_ptr_r] <= {push_check, i_page};
+  end
+
+  // pointers wrap at a power of two
+  assign rd_ptr1    = rd_ptr_r + 1'b1;
+  assign wr_ptr_nxt = wr_ptr_r + PTR_W'(i_push);
+  assign rd_ptr_nxt = rd_ptr_r + PTR_W'(i_pop);
+  assign count_nxt  = count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
+
+  tnd_tmr_reg #(
+      .WIDTH(PTR_W)
+  ) u_wr_ptr_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (wr_ptr_nxt),
+      .o_q    (wr_ptr_r),
+      .o_err  (tmr_err[0])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(PTR_W)
+  ) u_rd_ptr_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (rd_ptr_nxt),
+      .o_q    (rd_ptr_r),
+      .o_err  (tmr_err[1])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(COUNT_W)
+  ) u_count_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (count_nxt),
+      .o_q    (count_r),
+      .o_err  (tmr_err[2])
+  );
+
+  assign word0 = mem[rd_ptr_r];
+  assign word1 = mem[rd_ptr1];
+
+  tnd_secded_dec #(
+      .DATA_W(PAGE_W)
+  ) u_dec0 (
+      .i_data (word0[PAGE_W-1:0]),
+      .i_check(word0[LINK_W-1:PAGE_W]),
+      .o_data (o_page0),
+      .o_sbe  (o_sbe0),
+      .o_dbe  (o_dbe0)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(PAGE_W)
+  ) u_dec1 (
+      .i_data (word1[PAGE_W-1:0]),
+      .i_check(word1[LINK_W-1:PAGE_W]),
+      .o_data (o_page1),
+      .o_sbe  (o_sbe1),
+      .o_dbe  (o_dbe1)
+  );
+
+  assign o_count   = count_r;
+  assign o_tmr_err = |tmr_err;
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(count_r) + int'(i_push) - int'(i_pop) <= DEPTH);
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_pop) <= int'(count_r));
+  a_ptr_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      PTR_W'(wr_ptr_r - rd_ptr_r) == PTR_W'(count_r));
+  a_pow2 :
+  assert property (@(posedge i_clk) (1 << PTR_W) == DEPTH);
+`endif
+
+endmodule
