@@ -1,39 +1,471 @@
 module tnd_cw_assembly
   import tnd_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  cfg_t                i_cfg,
-  input  code_entry_t [N_CODES-1:0] i_code_table,
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input cfg_t                      i_cfg,
+    input code_entry_t [N_CODES-1:0] i_code_table,
 
-  input  llr_beat_t           i_llr,
-  output logic                o_llr_ready,
+    input  llr_beat_t i_llr,
+    output logic      o_llr_ready,
 
-  // ping-pong hand-over and release
-  output cw_desc_t            o_cw,
-  input  logic                i_cw_ready,
-  input  logic                i_release,
-  input  logic                i_release_half,
+    // ping-pong hand-over and release
+    output cw_desc_t o_cw,
+    input  logic     i_cw_ready,
+    input  logic     i_release,
+    input  logic     i_release_half,
 
-  // tile reads by the decoder, data two cycles after the request
-  input  logic                i_rd_en,
-  input  logic                i_rd_half,
-  input  logic [TILE_ADDR_W-1:0] i_rd_addr,
-  output logic [TILE_W-1:0]   o_rd_data,
-  output logic                o_rd_sbe,
-  output logic                o_rd_dbe,
+    // tile reads by the decoder, data two cycles after the request
+    input  logic                   i_rd_en,
+    input  logic                   i_rd_half,
+    input  logic [TILE_ADDR_W-1:0] i_rd_addr,
+    output logic [     TILE_W-1:0] o_rd_data,
+    output logic                   o_rd_sbe,
+    output logic                   o_rd_dbe,
 
-  output prot_evt_t           o_prot,
-  output logic                o_init_done
+    output prot_evt_t o_prot,
+    output logic      o_init_done
 );
 
-  // placeholder until the unit is written
-  assign o_llr_ready = '0;
-  assign o_cw = '0;
-  assign o_rd_data = '0;
-  assign o_rd_sbe = '0;
-  assign o_rd_dbe = '0;
-  assign o_prot = '0;
-  assign o_init_done = '0;
+  localparam int CHECK_W = secded_check_w(TILE_W);
+  localparam int TILE_WORD_W = TILE_W + CHECK_W;
+  localparam int LO_W = 64;
+  localparam int HI_W = TILE_WORD_W - LO_W;
+  localparam int BEAT_W = $bits(llr_beat_t) - 1;
+  localparam int RANK_W = 5;
+  localparam int STEP_W = 8;
+  localparam logic [LLR_W-1:0] LLR_ZERO_BIT = LLR_W'(LLR_MAX);
+
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_FILL  = 2'd1,
+    ST_DRAIN = 2'd2,
+    ST_OFFER = 2'd3
+  } state_e;
+
+  typedef struct packed {
+    state_e            state;
+    logic              init_done;
+    logic              fill_half;
+    logic [1:0]        busy;
+    logic [STEP_W-1:0] step;
+    logic [RANK_W-1:0] taken;
+    logic [2:0]        beat_off;
+    logic              erase;
+    logic              last_done;
+    logic [JOB_W-1:0]  job;
+    logic [CODE_W-1:0] code;
+    logic              long_code;
+    logic [5:0]        short_rows;
+    logic [5:0]        short_cols;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [15:0]             mask;
+    logic [15:0][RANK_W-1:0] prefix;
+    logic [RANK_W-1:0]       total;
+  } slots_t;
+
+  slots_t                      slots_first;
+  slots_t                      slots_next;
+  slots_t                      slots_nxt;
+  slots_t                      slots_r;
+  logic                        slots_we;
+  logic                        slots_err;
+
+  ctrl_t                       ctrl_nxt;
+  ctrl_t                       ctrl_r;
+  logic                        ctrl_err;
+
+  // input queue
+  llr_beat_t                   head;
+  logic      [     BEAT_W-1:0] head_bits;
+  logic                        queue_empty;
+  logic                        queue_full;
+  logic                        queue_pop;
+  logic      [            1:0] queue_count;
+  logic                        queue_err;
+
+  // current tile
+  logic      [     TILE_W-1:0] tile_r;
+  logic      [     TILE_W-1:0] tile_nxt;
+  logic      [     STEP_W-1:0] tile_index;
+  logic      [            3:0] tile_row;
+  logic      [            3:0] tile_col;
+  logic      [           15:0] slot_mask;
+  logic      [     RANK_W-1:0] slot_prefix [16];
+  logic      [     RANK_W-1:0] slot_total;
+  logic      [            2:0] avail;
+  logic      [     RANK_W-1:0] room;
+  logic      [     RANK_W-1:0] take;
+  logic                        beat_done;
+  logic                        tile_done;
+  logic                        matrix_done;
+
+  // memory
+  logic                        wr_en;
+  logic                        wr_half;
+  logic      [     TILE_W-1:0] wr_data;
+  logic      [TILE_ADDR_W-1:0] wr_addr;
+  logic      [    CHECK_W-1:0] wr_check;
+  logic      [TILE_WORD_W-1:0] wr_word;
+  logic      [TILE_WORD_W-1:0] rd_word     [ 2];
+  logic                        rd_valid_r1;
+  logic                        rd_valid_r2;
+  logic                        rd_half_r1;
+  logic      [     TILE_W-1:0] rd_data;
+  logic                        rd_sbe;
+  logic                        rd_dbe;
+
+  function automatic logic [STEP_W-1:0] reverse_step(input logic [STEP_W-1:0] step,
+                                                     input logic long_code);
+    logic [STEP_W-1:0] reversed;
+    reversed = '0;
+    if (long_code) begin
+      for (int b = 0; b < 8; b++) reversed[b] = step[7-b];
+    end else begin
+      for (int b = 0; b < 6; b++) reversed[b] = step[5-b];
+    end
+    return reversed;
+  endfunction
+
+  // input queue
+  assign o_llr_ready = !queue_full && i_rst_n;
+
+  tnd_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2)
+  ) u_queue (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_llr.valid && o_llr_ready),
+      .i_data   (i_llr[BEAT_W-1:0]),
+      .i_pop    (queue_pop),
+      .o_data   (head_bits),
+      .o_empty  (queue_empty),
+      .o_full   (queue_full),
+      .o_count  (queue_count),
+      .o_tmr_err(queue_err)
+  );
+
+  assign head = {1'b1, head_bits};
+
+  // tile position in the interleaver order
+  assign tile_index = reverse_step(ctrl_r.step, ctrl_r.long_code);
+  assign tile_row = ctrl_r.long_code ? tile_index[7:4] : {1'b0, tile_index[5:3]};
+  assign tile_col = ctrl_r.long_code ? tile_index[3:0] : {1'b0, tile_index[2:0]};
+
+  // transmitted slots of a tile in diagonal order, one tile ahead
+  function automatic slots_t slot_info(input logic [STEP_W-1:0] step, input logic long_code,
+                                       input logic [5:0] short_rows, input logic [5:0] short_cols);
+    slots_t              info;
+    logic   [STEP_W-1:0] index;
+    logic   [       3:0] row_base;
+    logic   [       3:0] col_base;
+    logic   [       1:0] row;
+    logic   [       1:0] col;
+    logic   [RANK_W-1:0] count;
+    index    = reverse_step(step, long_code);
+    row_base = long_code ? index[7:4] : {1'b0, index[5:3]};
+    col_base = long_code ? index[3:0] : {1'b0, index[2:0]};
+    count    = '0;
+    for (int slot = 0; slot < 16; slot++) begin
+      row               = 2'(slot);
+      col               = 2'((slot >> 2) + slot);
+      info.mask[slot]   = ({row_base, row} >= short_rows) && ({col_base, col} >= short_cols);
+      info.prefix[slot] = count;
+      count             = count + RANK_W'(info.mask[slot]);
+    end
+    info.total = count;
+    return info;
+  endfunction
+
+  always_comb begin
+    code_entry_t first_entry;
+    first_entry = i_code_table[head.code];
+    slots_first =
+        slot_info('0, first_entry.long_code, first_entry.short_rows, first_entry.short_cols);
+    slots_next =
+        slot_info(ctrl_r.step + 1'b1, ctrl_r.long_code, ctrl_r.short_rows, ctrl_r.short_cols);
+  end
+
+  assign slots_we  = ((ctrl_r.state == ST_IDLE) && (ctrl_nxt.state == ST_FILL)) || tile_done;
+  assign slots_nxt = (ctrl_r.state == ST_IDLE) ? slots_first : slots_next;
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(slots_t))
+  ) u_slots_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (slots_we),
+      .i_d    (slots_nxt),
+      .o_q    (slots_r),
+      .o_err  (slots_err)
+  );
+
+  assign slot_mask  = slots_r.mask;
+  assign slot_total = slots_r.total;
+  for (genvar slot = 0; slot < 16; slot++) begin : g_prefix
+    assign slot_prefix[slot] = slots_r.prefix[slot];
+  end
+
+  // how many llrs enter the tile this cycle
+  always_comb begin
+    avail = '0;
+    if (ctrl_r.erase) begin
+      avail = 3'd4;
+    end else if (!queue_empty) begin
+      avail = head.n_bits - ctrl_r.beat_off;
+    end
+    room = slot_total - ctrl_r.taken;
+    take = (RANK_W'(avail) < room) ? RANK_W'(avail) : room;
+  end
+
+  assign tile_done = (ctrl_r.state == ST_FILL) && (ctrl_r.taken + take == slot_total);
+  assign beat_done   = (ctrl_r.state == ST_FILL) && !ctrl_r.erase && !queue_empty
+                    && (RANK_W'(ctrl_r.beat_off) + take == RANK_W'(head.n_bits));
+  assign matrix_done = tile_done && (ctrl_r.step == (ctrl_r.long_code ? 8'd255 : 8'd63));
+
+  // merge llrs into the tile
+  always_comb begin
+    logic [RANK_W-1:0] rank;
+    logic [       1:0] lane;
+    logic [       1:0] row;
+    logic [       1:0] col;
+    tile_nxt = tile_r;
+    for (int slot = 0; slot < 16; slot++) begin
+      row  = 2'(slot);
+      col  = 2'((slot >> 2) + slot);
+      rank = slot_prefix[slot] - ctrl_r.taken;
+      lane = 2'(rank) + ctrl_r.beat_off[1:0];
+      if (slot_mask[slot] && (slot_prefix[slot] >= ctrl_r.taken) && (rank < take)) begin
+        tile_nxt[LLR_W*{row, col}+:LLR_W] = ctrl_r.erase ? '0 : head.llr[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r.state == ST_IDLE || tile_done) begin
+      tile_r <= {TILE_LLRS{LLR_ZERO_BIT}};
+    end else if (ctrl_r.state == ST_FILL) begin
+      tile_r <= tile_nxt;
+    end
+  end
+
+  // control
+  always_comb begin
+    code_entry_t entry;
+    ctrl_nxt           = ctrl_r;
+    ctrl_nxt.init_done = 1'b1;
+    queue_pop          = 1'b0;
+    entry              = i_code_table[head.code];
+
+    case (ctrl_r.state)
+      ST_IDLE: begin
+        if (!queue_empty && !ctrl_r.busy[ctrl_r.fill_half]) begin
+          ctrl_nxt.state      = ST_FILL;
+          ctrl_nxt.step       = '0;
+          ctrl_nxt.taken      = '0;
+          ctrl_nxt.beat_off   = '0;
+          ctrl_nxt.erase      = 1'b0;
+          ctrl_nxt.last_done  = 1'b0;
+          ctrl_nxt.job        = head.job;
+          ctrl_nxt.code       = head.code;
+          ctrl_nxt.long_code  = entry.long_code;
+          ctrl_nxt.short_rows = entry.short_rows;
+          ctrl_nxt.short_cols = entry.short_cols;
+        end
+      end
+
+      ST_FILL: begin
+        if (beat_done) begin
+          queue_pop         = 1'b1;
+          ctrl_nxt.beat_off = '0;
+          if (head.last) begin
+            ctrl_nxt.last_done = 1'b1;
+            ctrl_nxt.erase     = !matrix_done;
+          end
+        end else if (!ctrl_r.erase) begin
+          ctrl_nxt.beat_off = ctrl_r.beat_off + 3'(take);
+        end
+        if (tile_done) begin
+          ctrl_nxt.taken = '0;
+          ctrl_nxt.step  = ctrl_r.step + 1'b1;
+        end else begin
+          ctrl_nxt.taken = ctrl_r.taken + take;
+        end
+        if (matrix_done) begin
+          ctrl_nxt.erase = 1'b0;
+          ctrl_nxt.state = (ctrl_r.last_done || (beat_done && head.last)) ? ST_OFFER : ST_DRAIN;
+        end
+      end
+
+      ST_DRAIN: begin
+        if (!queue_empty) begin
+          queue_pop         = 1'b1;
+          ctrl_nxt.beat_off = '0;
+          if (head.last) ctrl_nxt.state = ST_OFFER;
+        end
+      end
+
+      default: begin
+        if (i_cw_ready && !wr_en) begin
+          ctrl_nxt.busy[ctrl_r.fill_half] = 1'b1;
+          ctrl_nxt.fill_half              = !ctrl_r.fill_half;
+          ctrl_nxt.state                  = ST_IDLE;
+        end
+      end
+    endcase
+
+    if (i_release) ctrl_nxt.busy[i_release_half] = 1'b0;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(ctrl_t))
+  ) u_ctrl_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (ctrl_nxt),
+      .o_q    (ctrl_r),
+      .o_err  (ctrl_err)
+  );
+
+  always_comb begin
+    o_cw       = '0;
+    o_cw.valid = (ctrl_r.state == ST_OFFER) && !wr_en;
+    o_cw.half  = ctrl_r.fill_half;
+    o_cw.job   = ctrl_r.job;
+    o_cw.code  = ctrl_r.code;
+  end
+
+  assign o_init_done = ctrl_r.init_done;
+
+  // tile write, one cycle after the tile completes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_en <= 1'b0;
+    end else begin
+      wr_en <= tile_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tile_done) begin
+      wr_half <= ctrl_r.fill_half;
+      wr_addr <= {tile_row, tile_col};
+      wr_data <= tile_nxt;
+    end
+  end
+
+  tnd_secded_enc #(
+      .DATA_W(TILE_W)
+  ) u_enc (
+      .i_data (wr_data),
+      .o_check(wr_check)
+  );
+
+  assign wr_word = {wr_check, wr_data};
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    logic                   ram_en;
+    logic                   ram_we;
+    logic [TILE_ADDR_W-1:0] ram_addr;
+
+    assign ram_we   = wr_en && (wr_half == 1'(h));
+    assign ram_en   = ram_we || (i_rd_en && (i_rd_half == 1'(h)));
+    assign ram_addr = ram_we ? wr_addr : i_rd_addr;
+
+    tnd_spram #(
+        .DEPTH(256),
+        .WIDTH(LO_W),
+        .MACRO("fakeram_256x64")
+    ) u_ram_lo (
+        .i_clk  (i_clk),
+        .i_en   (ram_en),
+        .i_we   (ram_we),
+        .i_addr (ram_addr),
+        .i_wdata(wr_word[LO_W-1:0]),
+        .o_rdata(rd_word[h][LO_W-1:0])
+    );
+
+    tnd_spram #(
+        .DEPTH(256),
+        .WIDTH(HI_W),
+        .MACRO("fakeram7_256x32")
+    ) u_ram_hi (
+        .i_clk  (i_clk),
+        .i_en   (ram_en),
+        .i_we   (ram_we),
+        .i_addr (ram_addr),
+        .i_wdata(wr_word[TILE_WORD_W-1:LO_W]),
+        .o_rdata(rd_word[h][TILE_WORD_W-1:LO_W])
+    );
+  end
+
+  // read correction, two cycles from request to data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r1 <= 1'b0;
+      rd_valid_r2 <= 1'b0;
+    end else begin
+      rd_valid_r1 <= i_rd_en;
+      rd_valid_r2 <= rd_valid_r1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) rd_half_r1 <= i_rd_half;
+  end
+
+  tnd_secded_dec #(
+      .DATA_W(TILE_W)
+  ) u_dec (
+      .i_data (rd_word[rd_half_r1][TILE_W-1:0]),
+      .i_check(rd_word[rd_half_r1][TILE_WORD_W-1:TILE_W]),
+      .o_data (rd_data),
+      .o_sbe  (rd_sbe),
+      .o_dbe  (rd_dbe)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r1) begin
+      o_rd_data <= rd_data;
+      o_rd_sbe  <= rd_sbe;
+      o_rd_dbe  <= rd_dbe;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_cfg, queue_count, head.valid};
+
+  assign o_prot = '{
+          tmr_err: ctrl_err || queue_err || slots_err,
+          sbe: rd_valid_r2 && o_rd_sbe,
+          dbe: rd_valid_r2 && o_rd_dbe,
+          fatal: 1'b0
+      };
+
+`ifndef SYNTHESIS
+  a_cw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cw.valid && !i_cw_ready |=> o_cw.valid && $stable(
+      o_cw
+  ));
+  a_no_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> !ctrl_r.busy[wr_half]);
+  a_read_not_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_en && i_rd_en |-> i_rd_half != wr_half);
+  a_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release |-> ctrl_r.busy[i_release_half]);
+  a_take_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctrl_r.state == ST_FILL |-> ctrl_r.taken <= slot_total);
+  a_first_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctrl_r.state == ST_IDLE && !queue_empty && !ctrl_r.busy[ctrl_r.fill_half] |-> head.first);
+`endif
 
 endmodule

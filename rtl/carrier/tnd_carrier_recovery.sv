@@ -1,33 +1,710 @@
 module tnd_carrier_recovery
   import tnd_pkg::*;
+  import tnd_cr_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  cfg_t                i_cfg,
-  input  code_entry_t [N_CODES-1:0] i_code_table,
-  input  logic [N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input cfg_t                                    i_cfg,
+    input code_entry_t [N_CODES-1:0]               i_code_table,
+    input logic        [  N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
 
-  input  cr_job_t             i_job,
-  output logic                o_job_ready,
+    input  cr_job_t i_job,
+    output logic    o_job_ready,
 
-  output buf_rd_req_t         o_rd,
-  input  logic                i_rd_ready,
-  input  buf_rd_rsp_t         i_rd,
-  output chain_free_t         o_page_free,
-  output cr_rsp_t             o_rsp,
+    output buf_rd_req_t o_rd,
+    input  logic        i_rd_ready,
+    input  buf_rd_rsp_t i_rd,
+    output chain_free_t o_page_free,
+    output cr_rsp_t     o_rsp,
 
-  output dm_sym_t             o_sym,
-  input  logic                i_sym_ready,
+    output dm_sym_t o_sym,
+    input  logic    i_sym_ready,
 
-  output prot_evt_t           o_prot
+    output prot_evt_t o_prot
 );
 
-  // placeholder until the unit is written
-  assign o_job_ready = '0;
-  assign o_rd = '0;
-  assign o_page_free = '0;
-  assign o_rsp = '0;
-  assign o_sym = '0;
-  assign o_prot = '0;
+  localparam int SYM_OUT_W = $bits(dm_sym_t) - 1;
+  localparam int OUT_DEPTH = 4;
+
+  typedef enum logic [4:0] {
+    M_IDLE    = 5'd0,
+    M_SETUP   = 5'd1,
+    M_ISSUE   = 5'd2,
+    M_BUBBLE  = 5'd3,
+    M_CORD    = 5'd4,
+    M_CWAIT   = 5'd5,
+    M_MC      = 5'd6,
+    M_MC2     = 5'd7,
+    M_SQ      = 5'd8,
+    M_Q       = 5'd9,
+    M_UW_FIN  = 5'd10,
+    M_P_FIN1  = 5'd11,
+    M_P_FIN2  = 5'd12,
+    M_NOISE1  = 5'd13,
+    M_NOISE2  = 5'd14,
+    M_FLUSH   = 5'd15,
+    M_RSP     = 5'd16,
+    M_Q2      = 5'd17,
+    M_P_FIN3  = 5'd18,
+    M_NOISE1B = 5'd19,
+    M_MC1     = 5'd20,
+    M_SQ1     = 5'd21,
+    M_P_FIN4  = 5'd22
+  } main_state_e;
+
+  typedef struct packed {
+    main_state_e               state;
+    logic [JOB_W-1:0]          job;
+    mod_e                      modulation;
+    logic [CODE_W-1:0]         code;
+    logic [UW_IDX_W-1:0]       uw;
+    logic [PHASE_W-1:0]        f0;
+    logic                      step;
+    logic [POS_W-1:0]          step_pos;
+    logic [3:0]                n_pilots;
+    logic [7:0]                remainder;
+    logic [SEG_W-1:0]          seg;
+    logic [8:0]                elem;
+    logic [POS_W-1:0]          pos;
+    logic [ENTRY_IDX_W-1:0]    entry;
+    logic [4:0]                bubbles;
+    logic                      uw_half;
+    logic                      first_pending;
+    logic [PHASE_W-1:0]        ph_acc;
+    logic [PHASE_W-1:0]        ph_back;
+    logic [PHASE_W-1:0]        f_use;
+    logic [PHASE_W-1:0]        phi_a;
+    logic [PHASE_W-1:0]        f_a;
+    logic [PHASE_W-1:0]        phi_b;
+    logic [PHASE_W-1:0]        f_b;
+    logic [PHASE_W-1:0]        psi0;
+    logic [PHASE_W-1:0]        dd_phase;
+    logic [PHASE_W-1:0]        dd_freq;
+    logic signed [CORR_W-1:0]  c_i;
+    logic signed [CORR_W-1:0]  c_q;
+    logic signed [CORR_W-1:0]  c1_i;
+    logic signed [CORR_W-1:0]  c1_q;
+    logic [ENERGY_W-1:0]       energy;
+    logic [ENERGY_W-1:0]       sum_e;
+    logic [ENERGY_W-1:0]       sum_q;
+    logic [ANGLE_W-1:0]        alpha;
+    logic [ANGLE_W-1:0]        alpha1;
+    logic [MAG_W-1:0]          mc;
+    logic [MAG_W-1:0]          mc1;
+    logic signed [2*MUL_W-1:0] product;
+    gain_t                     gain_cur;
+    gain_t                     gain_new;
+    logic                      back_mode;
+    logic                      reref_done;
+    logic signed [LOG_W-1:0]   log_ratio;
+    logic [4:0]                noise_shift;
+    logic [3:0]                noise_mant;
+    logic [ESN0_W-1:0]         esn0;
+  } cr_ctrl_t;
+
+  cr_ctrl_t                    ctrl_nxt;
+  cr_ctrl_t                    ctrl_r;
+  logic                        ctrl_err;
+
+  // reader
+  logic                        reader_start;
+  chain_word_t                 word;
+  logic                        word_valid;
+  logic                        word_pop;
+  logic                        reader_done;
+  logic                        reader_sbe;
+  logic                        reader_dbe;
+  logic                        reader_err;
+
+  // segment under issue
+  seg_e                        kind;
+  logic        [          3:0] block;
+  logic        [          8:0] seg_len;
+  logic                        seg_last;
+  logic                        elem_last;
+
+  // datapath
+  logic                        adv;
+  elem_t                       elem;
+  logic signed [  ENTRY_W-1:0] x_i;
+  logic signed [  ENTRY_W-1:0] x_q;
+  logic        [  PHASE_W-1:0] theta;
+  logic                        ref_valid;
+  elem_t                       ref_elem;
+  logic signed [    ROT_W-1:0] ref_y_i;
+  logic signed [    ROT_W-1:0] ref_y_q;
+  logic        [         16:0] ref_energy;
+  logic                        out_valid;
+  elem_t                       out_elem;
+  logic signed [    SYM_W-1:0] out_i;
+  logic signed [    SYM_W-1:0] out_q;
+  logic                        dd_valid;
+  logic signed [  ANGLE_W-1:0] dd_error;
+
+  // estimator
+  logic                        cordic_start;
+  logic                        cordic_done;
+  logic        [  ANGLE_W-1:0] cordic_angle;
+  logic        [ CORDIC_W-1:0] cordic_magnitude;
+  logic                        cordic_err;
+  logic signed [    MUL_W-1:0] mul_a;
+  logic signed [    MUL_W-1:0] mul_b;
+  logic signed [    MUL_W-1:0] mul_a_r;
+  logic signed [    MUL_W-1:0] mul_b_r;
+  logic signed [  2*MUL_W-1:0] mul_r;
+
+  // output queue
+  dm_sym_t                     sym_in;
+  logic        [SYM_OUT_W-1:0] sym_bits;
+  logic                        sym_empty;
+  logic                        sym_full;
+  logic        [          2:0] sym_count;
+  logic                        sym_err;
+
+  cr_rsp_t                     rsp_nxt;
+  cr_rsp_t                     rsp_r;
+
+  // reader
+  assign reader_start = (ctrl_r.state == M_IDLE) && i_job.valid && o_job_ready;
+
+  tnd_cr_reader u_reader (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (reader_start),
+      .i_head      (i_job.head),
+      .i_n_pilots  (i_job.n_data[11:8]),
+      .i_remainder (i_job.n_data[7:0]),
+      .o_rd        (o_rd),
+      .i_rd_ready  (i_rd_ready),
+      .i_rd        (i_rd),
+      .o_page_free (o_page_free),
+      .o_word      (word),
+      .o_word_valid(word_valid),
+      .i_word_pop  (word_pop),
+      .o_done      (reader_done),
+      .o_sbe       (reader_sbe),
+      .o_dbe       (reader_dbe),
+      .o_tmr_err   (reader_err)
+  );
+
+  assign o_job_ready = (ctrl_r.state == M_IDLE) && i_rst_n;
+
+  // segment under issue
+  assign kind        = seg_kind(ctrl_r.seg, ctrl_r.n_pilots);
+  assign block       = seg_block(ctrl_r.seg);
+  assign seg_len     = seg_length(ctrl_r.seg, ctrl_r.n_pilots, ctrl_r.remainder);
+  assign seg_last    = (ctrl_r.seg + 1'b1 == seg_count(ctrl_r.n_pilots, ctrl_r.remainder));
+  assign elem_last   = (ctrl_r.elem + 1'b1 == seg_len);
+
+  // next slot: a symbol while issuing, a bubble while flushing
+  always_comb begin
+    logic [ENTRY_IDX_W-1:0] entry;
+    logic                   back;
+    entry            = word.first + ctrl_r.entry;
+    back             = ctrl_r.back_mode && (ctrl_r.pos >= ctrl_r.step_pos);
+
+    x_i              = word.data[{entry, 4'd0}+:ENTRY_W];
+    x_q              = word.data[{entry, 4'd8}+:ENTRY_W];
+
+    elem             = '0;
+    elem.kind        = (kind == SEG_DATA) ? EL_DATA : EL_REF;
+    elem.uw_bits     = i_uw_table[ctrl_r.uw][{ctrl_r.elem[5:0], 1'b0}+:2];
+    elem.half_end    = (kind == SEG_UW) && (ctrl_r.elem == 9'd31);
+    elem.first       = (kind == SEG_DATA) && ctrl_r.first_pending;
+    elem.last        = (kind == SEG_DATA) && seg_last && elem_last;
+    elem.gain_mant   = back ? ctrl_r.gain_new.mant : ctrl_r.gain_cur.mant;
+    elem.gain_shift  = back ? ctrl_r.gain_new.shift : ctrl_r.gain_cur.shift;
+    elem.noise_shift = ctrl_r.noise_shift;
+    elem.noise_mant  = ctrl_r.noise_mant;
+
+    if (kind == SEG_DATA) begin
+      theta = (back ? ctrl_r.ph_back : ctrl_r.ph_acc) + ctrl_r.dd_phase;
+    end else begin
+      theta = ctrl_r.ph_acc;
+    end
+
+    adv      = 1'b0;
+    word_pop = 1'b0;
+    if (!sym_full) begin
+      case (ctrl_r.state)
+        M_ISSUE: begin
+          adv      = word_valid;
+          word_pop = word_valid && (entry == word.last);
+        end
+        M_BUBBLE, M_FLUSH: adv = 1'b1;
+        default: adv = 1'b0;
+      endcase
+    end
+    if (ctrl_r.state != M_ISSUE) elem.kind = EL_NONE;
+  end
+
+  tnd_cr_datapath u_datapath (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adv       (adv),
+      .i_elem      (elem),
+      .i_x_i       (x_i),
+      .i_x_q       (x_q),
+      .i_phase     (theta[PHASE_W-1-:12]),
+      .i_modulation(ctrl_r.modulation),
+      .i_threshold (RING_THRESHOLD[i_cfg.ring_ratio]),
+      .o_ref_valid (ref_valid),
+      .o_ref_elem  (ref_elem),
+      .o_ref_y_i   (ref_y_i),
+      .o_ref_y_q   (ref_y_q),
+      .o_ref_energy(ref_energy),
+      .o_out_valid (out_valid),
+      .o_out_elem  (out_elem),
+      .o_out_i     (out_i),
+      .o_out_q     (out_q),
+      .o_dd_valid  (dd_valid),
+      .o_dd_error  (dd_error)
+  );
+
+  // reference estimator
+  assign cordic_start = (ctrl_r.state == M_CORD);
+
+  tnd_cr_cordic u_cordic (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (cordic_start),
+      .i_x        ((ctrl_r.seg == '0) && !ctrl_r.uw_half ? ctrl_r.c1_i : ctrl_r.c_i),
+      .i_y        ((ctrl_r.seg == '0) && !ctrl_r.uw_half ? ctrl_r.c1_q : ctrl_r.c_q),
+      .o_done     (cordic_done),
+      .o_angle    (cordic_angle),
+      .o_magnitude(cordic_magnitude),
+      .o_tmr_err  (cordic_err)
+  );
+
+  // shared multiplier operands
+  always_comb begin
+    case (ctrl_r.state)
+      M_MC: begin
+        mul_a = MUL_W'(signed'({1'b0, cordic_magnitude[MAG_W:0]}));
+        mul_b = MUL_W'(19898);
+      end
+      M_SQ: begin
+        mul_a = MUL_W'(signed'({1'b0, ctrl_r.mc}));
+        mul_b = MUL_W'(signed'({1'b0, ctrl_r.mc}));
+      end
+      default: begin
+        mul_a = MUL_W'(signed'(ctrl_r.alpha));
+        mul_b = (block == '0) ? MUL_W'(3542) : MUL_W'(3855);
+      end
+    endcase
+  end
+
+  // operands and product are registered, so a product is read two states later
+  always_ff @(posedge i_clk) begin
+    mul_a_r <= mul_a;
+    mul_b_r <= mul_b;
+    mul_r   <= mul_a_r * mul_b_r;
+  end
+
+  // control
+  always_comb begin
+    logic signed [  CORR_W-1:0] term_i;
+    logic signed [  CORR_W-1:0] term_q;
+    logic signed [ PHASE_W-1:0] error_wide;
+    logic        [ PHASE_W-1:0] anchor_phi;
+    logic        [ PHASE_W-1:0] anchor_f;
+    logic signed [ ANGLE_W-1:0] half_diff;
+    logic        [ENERGY_W-1:0] q_block;
+    logic        [ENERGY_W-1:0] noise_power;
+    logic        [ENERGY_W-1:0] signal_power;
+    logic signed [   LOG_W-1:0] log_int;
+    logic signed [  LOG_W+10:0] esn0_wide;
+    logic        [         3:0] q_shift;
+    logic        [ PHASE_W-1:0] phi_new;
+    logic                       shift_anchor;
+
+    ctrl_nxt = ctrl_r;
+
+    // slot bookkeeping
+    if (adv && ctrl_r.state == M_ISSUE) begin
+      ctrl_nxt.elem    = ctrl_r.elem + 1'b1;
+      ctrl_nxt.pos     = ctrl_r.pos + 1'b1;
+      ctrl_nxt.entry   = word_pop ? '0 : ctrl_r.entry + 1'b1;
+      ctrl_nxt.ph_acc  = ctrl_r.ph_acc + ctrl_r.f_use;
+      ctrl_nxt.ph_back = ctrl_r.ph_back + ctrl_r.f_use;
+      if (kind == SEG_DATA) ctrl_nxt.first_pending = 1'b0;
+    end
+
+    // reference sums
+    term_i = (ref_elem.uw_bits[0] ? -CORR_W'(ref_y_i) : CORR_W'(ref_y_i))
+           + (ref_elem.uw_bits[1] ? -CORR_W'(ref_y_q) : CORR_W'(ref_y_q));
+    term_q = (ref_elem.uw_bits[0] ? -CORR_W'(ref_y_q) : CORR_W'(ref_y_q))
+           - (ref_elem.uw_bits[1] ? -CORR_W'(ref_y_i) : CORR_W'(ref_y_i));
+    if (adv && ref_valid) begin
+      ctrl_nxt.energy = ctrl_r.energy + ENERGY_W'(ref_energy);
+      if (ref_elem.half_end) begin
+        ctrl_nxt.c1_i = ctrl_r.c_i + term_i;
+        ctrl_nxt.c1_q = ctrl_r.c_q + term_q;
+        ctrl_nxt.c_i  = '0;
+        ctrl_nxt.c_q  = '0;
+      end else begin
+        ctrl_nxt.c_i = ctrl_r.c_i + term_i;
+        ctrl_nxt.c_q = ctrl_r.c_q + term_q;
+      end
+    end
+
+    // decision-directed loop
+    error_wide = PHASE_W'(dd_error) <<< 8;
+    if (adv && dd_valid) begin
+      ctrl_nxt.dd_phase = ctrl_r.dd_phase + ctrl_r.dd_freq
+                        + ((i_cfg.cr_kp_shift != '0) ? PHASE_W'(error_wide >>> i_cfg.cr_kp_shift) : '0);
+      ctrl_nxt.dd_freq  = ctrl_r.dd_freq
+                        + ((i_cfg.cr_ki_shift != '0) ? PHASE_W'(error_wide >>> i_cfg.cr_ki_shift) : '0);
+    end
+
+    // estimator values
+    half_diff = signed'(ctrl_r.alpha - ctrl_r.alpha1);
+    q_shift = (ctrl_r.seg == '0) ? 4'd12 : 4'd11;
+    q_block = ENERGY_W'((mul_r + (40'sd1 <<< (q_shift - 1'b1))) >>> q_shift);
+    noise_power = (ctrl_r.sum_e > ctrl_r.sum_q) ? ctrl_r.sum_e - ctrl_r.sum_q : ENERGY_W'(1);
+    signal_power = (ctrl_r.sum_q != '0) ? ctrl_r.sum_q : ENERGY_W'(1);
+    log_int = ctrl_r.log_ratio >>> 4;
+    esn0_wide    = ((LOG_W+11)'(ctrl_r.log_ratio) <<< 9) + ((LOG_W+11)'(ctrl_r.log_ratio) <<< 8)
+                 + ((LOG_W+11)'(ctrl_r.log_ratio) <<< 1) + (LOG_W+11)'(ctrl_r.log_ratio);
+    esn0_wide = -((esn0_wide + (LOG_W + 11)'(512)) >>> 10);
+    phi_new = ctrl_r.psi0 + times8(ctrl_r.f_a) + (PHASE_W'(ctrl_r.alpha) << 8);
+
+    // anchor after a data segment
+    shift_anchor = (ctrl_r.seg >= SEG_W'(2)) &&
+        (seg_kind(ctrl_r.seg - 1'b1, ctrl_r.n_pilots) == SEG_DATA);
+    anchor_phi = ctrl_r.phi_a;
+    anchor_f = ctrl_r.f_a;
+    if (shift_anchor) begin
+      anchor_phi = ctrl_r.phi_b;
+      anchor_f   = ctrl_r.f_b;
+    end
+
+    case (ctrl_r.state)
+      M_IDLE: begin
+        if (reader_start) begin
+          ctrl_nxt.state         = M_SETUP;
+          ctrl_nxt.job           = i_job.job;
+          ctrl_nxt.modulation    = i_job.modulation;
+          ctrl_nxt.code          = i_job.code;
+          ctrl_nxt.uw            = i_job.uw;
+          ctrl_nxt.f0            = PHASE_W'(i_job.coarse_freq) << 8;
+          ctrl_nxt.step          = i_job.step;
+          ctrl_nxt.step_pos      = POS_W'(i_job.step_offset[LEN_W:1]);
+          ctrl_nxt.n_pilots      = i_job.n_data[11:8];
+          ctrl_nxt.remainder     = i_job.n_data[7:0];
+          ctrl_nxt.seg           = '0;
+          ctrl_nxt.first_pending = 1'b1;
+          ctrl_nxt.dd_phase      = '0;
+          ctrl_nxt.dd_freq       = '0;
+          ctrl_nxt.sum_e         = '0;
+          ctrl_nxt.sum_q         = '0;
+          ctrl_nxt.back_mode     = 1'b0;
+          ctrl_nxt.reref_done    = 1'b0;
+          ctrl_nxt.entry         = '0;
+        end
+      end
+
+      M_SETUP: begin
+        ctrl_nxt.state   = M_ISSUE;
+        ctrl_nxt.elem    = '0;
+        ctrl_nxt.pos     = seg_start(ctrl_r.seg, ctrl_r.n_pilots);
+        ctrl_nxt.c_i     = '0;
+        ctrl_nxt.c_q     = '0;
+        ctrl_nxt.energy  = '0;
+        ctrl_nxt.uw_half = 1'b0;
+        ctrl_nxt.phi_a   = anchor_phi;
+        ctrl_nxt.f_a     = anchor_f;
+        if (shift_anchor) begin
+          ctrl_nxt.back_mode = 1'b0;
+          if (ctrl_r.back_mode) ctrl_nxt.gain_cur = ctrl_r.gain_new;
+        end
+        case (kind)
+          SEG_UW: begin
+            ctrl_nxt.ph_acc = '0;
+            ctrl_nxt.f_use  = ctrl_r.f0;
+          end
+          SEG_PILOT: begin
+            ctrl_nxt.psi0 = anchor_phi + ((block == '0) ? times288(anchor_f) : times264(anchor_f));
+            ctrl_nxt.ph_acc = anchor_phi +
+                ((block == '0) ? times288(anchor_f) : times264(anchor_f));
+            ctrl_nxt.f_use = anchor_f;
+          end
+          default: begin
+            if (block < ctrl_r.n_pilots) begin
+              ctrl_nxt.ph_acc = anchor_phi +
+                  ((block == '0) ? times32(ctrl_r.f_b) : times8(ctrl_r.f_b));
+              ctrl_nxt.f_use = ctrl_r.f_b;
+            end else begin
+              ctrl_nxt.ph_acc = anchor_phi + ((block == '0) ? times32(anchor_f) : times8(anchor_f));
+              ctrl_nxt.f_use = anchor_f;
+            end
+          end
+        endcase
+      end
+
+      M_ISSUE: begin
+        if (adv && elem_last) begin
+          if (kind != SEG_DATA) begin
+            ctrl_nxt.state   = M_BUBBLE;
+            ctrl_nxt.bubbles = 5'(REF_BUBBLES);
+          end else if (seg_last) begin
+            ctrl_nxt.state   = M_FLUSH;
+            ctrl_nxt.bubbles = 5'(END_BUBBLES);
+          end else begin
+            ctrl_nxt.state = M_SETUP;
+            ctrl_nxt.seg   = ctrl_r.seg + 1'b1;
+          end
+        end
+      end
+
+      M_BUBBLE: begin
+        if (adv) begin
+          ctrl_nxt.bubbles = ctrl_r.bubbles - 1'b1;
+          if (ctrl_r.bubbles == 5'd1) ctrl_nxt.state = M_CORD;
+        end
+      end
+
+      M_CORD: begin
+        ctrl_nxt.state = M_CWAIT;
+      end
+
+      M_CWAIT: begin
+        if (cordic_done) begin
+          ctrl_nxt.state = M_MC;
+          ctrl_nxt.alpha = cordic_angle;
+        end
+      end
+
+      M_MC: begin
+        ctrl_nxt.state = M_MC1;
+      end
+
+      M_MC1: begin
+        ctrl_nxt.state = M_MC2;
+      end
+
+      M_MC2: begin
+        ctrl_nxt.state = M_SQ;
+        ctrl_nxt.mc    = MAG_W'((mul_r + 40'sd16384) >>> 15);
+      end
+
+      M_SQ: begin
+        ctrl_nxt.state = M_SQ1;
+      end
+
+      M_SQ1: begin
+        ctrl_nxt.state = M_Q;
+      end
+
+      M_Q: begin
+        ctrl_nxt.state   = M_Q2;
+        ctrl_nxt.product = (2 * MUL_W)'(q_block);
+      end
+
+      M_Q2: begin
+        ctrl_nxt.sum_q = ctrl_r.sum_q + ENERGY_W'(ctrl_r.product);
+        if (kind == SEG_UW && !ctrl_r.uw_half) begin
+          ctrl_nxt.state   = M_CORD;
+          ctrl_nxt.uw_half = 1'b1;
+          ctrl_nxt.alpha1  = ctrl_r.alpha;
+          ctrl_nxt.mc1     = ctrl_r.mc;
+        end else if (kind == SEG_UW) begin
+          ctrl_nxt.state = M_UW_FIN;
+          ctrl_nxt.mc1   = ctrl_r.mc1 + ctrl_r.mc;
+        end else begin
+          ctrl_nxt.state = M_P_FIN1;
+        end
+      end
+
+      M_UW_FIN: begin
+        ctrl_nxt.state = M_NOISE1;
+        ctrl_nxt.f_a = ctrl_r.f0 + PHASE_W'(PHASE_W'(half_diff) <<< 3);
+        ctrl_nxt.phi_a = times32(ctrl_r.f0) + (PHASE_W'(ctrl_r.alpha1) << 8) +
+            PHASE_W'(PHASE_W'(half_diff) <<< 7);
+        ctrl_nxt.gain_cur = gain_of(ctrl_r.mc1, 6);
+        ctrl_nxt.sum_e = ctrl_r.sum_e + ctrl_r.energy;
+      end
+
+      M_P_FIN1: begin
+        ctrl_nxt.state = M_P_FIN2;
+        ctrl_nxt.phi_b = phi_new;
+        ctrl_nxt.sum_e = ctrl_r.sum_e + ctrl_r.energy;
+        if (ctrl_r.step && !ctrl_r.reref_done && (seg_start(
+                ctrl_r.seg, ctrl_r.n_pilots
+            ) >= ctrl_r.step_pos)) begin
+          ctrl_nxt.gain_new   = gain_of(ctrl_r.mc, 4);
+          ctrl_nxt.f_b        = ctrl_r.f_a;
+          ctrl_nxt.back_mode  = 1'b1;
+          ctrl_nxt.reref_done = 1'b1;
+        end
+      end
+
+      M_P_FIN2: begin
+        ctrl_nxt.state   = M_P_FIN3;
+        ctrl_nxt.ph_back = ctrl_r.phi_b - times264(ctrl_r.f_a);
+      end
+
+      M_P_FIN3: begin
+        ctrl_nxt.state   = M_P_FIN4;
+        ctrl_nxt.product = (mul_r + 40'sd2048) >>> 12;
+      end
+
+      M_P_FIN4: begin
+        ctrl_nxt.state = M_NOISE1;
+        if (!ctrl_r.back_mode) ctrl_nxt.f_b = ctrl_r.f_a + PHASE_W'(ctrl_r.product);
+      end
+
+      M_NOISE1: begin
+        ctrl_nxt.state     = M_NOISE1B;
+        ctrl_nxt.energy    = noise_power;
+        ctrl_nxt.log_ratio = signed'(log16(signal_power));
+      end
+
+      M_NOISE1B: begin
+        ctrl_nxt.state     = M_NOISE2;
+        ctrl_nxt.log_ratio = signed'(log16(ctrl_r.energy)) - ctrl_r.log_ratio;
+      end
+
+      M_NOISE2: begin
+        ctrl_nxt.state = M_SETUP;
+        ctrl_nxt.seg   = ctrl_r.seg + 1'b1;
+        if (seg_last) begin
+          // a burst without data ends after its unique word
+          ctrl_nxt.state   = M_FLUSH;
+          ctrl_nxt.bubbles = 5'(END_BUBBLES);
+        end
+        if (log_int < -16) begin
+          ctrl_nxt.noise_shift = '0;
+          ctrl_nxt.noise_mant  = '0;
+        end else if (log_int > 15) begin
+          ctrl_nxt.noise_shift = 5'd31;
+          ctrl_nxt.noise_mant  = 4'd15;
+        end else begin
+          ctrl_nxt.noise_shift = 5'(log_int + 16);
+          ctrl_nxt.noise_mant  = ctrl_r.log_ratio[3:0];
+        end
+        if (esn0_wide > 127) begin
+          ctrl_nxt.esn0 = 8'd127;
+        end else if (esn0_wide < -128) begin
+          ctrl_nxt.esn0 = 8'h80;
+        end else begin
+          ctrl_nxt.esn0 = ESN0_W'(esn0_wide);
+        end
+      end
+
+      M_FLUSH: begin
+        if (adv) begin
+          ctrl_nxt.bubbles = ctrl_r.bubbles - 1'b1;
+          if (ctrl_r.bubbles == 5'd1) ctrl_nxt.state = M_RSP;
+        end
+      end
+
+      M_RSP: begin
+        if (reader_done) ctrl_nxt.state = M_IDLE;
+      end
+
+      default: begin
+        ctrl_nxt.state = M_IDLE;
+      end
+    endcase
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(cr_ctrl_t))
+  ) u_ctrl_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (ctrl_nxt),
+      .o_q    (ctrl_r),
+      .o_err  (ctrl_err)
+  );
+
+  // response pulse
+  always_comb begin
+    logic [PHASE_W-1:0] freq;
+    logic               unused_freq;
+    freq                = ctrl_r.f_use + ctrl_r.dd_freq + PHASE_W'(128);
+    unused_freq         = ^freq[7:0];
+    rsp_nxt             = '0;
+    rsp_nxt.valid       = (ctrl_r.state == M_RSP) && reader_done;
+    rsp_nxt.job         = ctrl_r.job;
+    rsp_nxt.esn0        = ctrl_r.esn0;
+    rsp_nxt.freq_offset = freq[PHASE_W-1:8];
+    rsp_nxt.sbe         = reader_sbe;
+    rsp_nxt.dbe         = reader_dbe;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else begin
+      rsp_r <= rsp_nxt;
+    end
+  end
+
+  assign o_rsp = rsp_r;
+
+  // output queue towards the demapper
+  always_comb begin
+    sym_in             = '0;
+    sym_in.first       = out_elem.first;
+    sym_in.last        = out_elem.last;
+    sym_in.job         = ctrl_r.job;
+    sym_in.modulation  = ctrl_r.modulation;
+    sym_in.code        = ctrl_r.code;
+    sym_in.i           = out_i;
+    sym_in.q           = out_q;
+    sym_in.noise_shift = out_elem.noise_shift;
+    sym_in.noise_mant  = out_elem.noise_mant;
+  end
+
+  tnd_fifo #(
+      .WIDTH(SYM_OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_symbols (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (adv && out_valid),
+      .i_data   (sym_in[SYM_OUT_W-1:0]),
+      .i_pop    (i_sym_ready && !sym_empty),
+      .o_data   (sym_bits),
+      .o_empty  (sym_empty),
+      .o_full   (sym_full),
+      .o_count  (sym_count),
+      .o_tmr_err(sym_err)
+  );
+
+  assign o_sym = {!sym_empty, sym_bits};
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_code_table, i_cfg, sym_count, ref_elem, out_elem, cordic_magnitude, theta[11:0], sym_in.valid};
+
+  assign o_prot = '{
+          tmr_err: ctrl_err || reader_err || cordic_err || sym_err,
+          sbe: 1'b0,
+          dbe: 1'b0,
+          fatal: 1'b0
+      };
+
+`ifndef SYNTHESIS
+  a_job_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job.valid && o_job_ready |-> ctrl_r.state == M_IDLE);
+  a_sym_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sym.valid && !i_sym_ready |=> o_sym.valid && $stable(
+      o_sym
+  ));
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adv && out_valid |-> !sym_full);
+  a_issue_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    adv && ctrl_r.state == M_ISSUE |-> word_valid);
+  a_rsp_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |=> !o_rsp.valid);
+  a_cordic_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_start |-> cordic_done);
+`endif
 
 endmodule

@@ -1,0 +1,307 @@
+Carrier recovery
+================
+
+``tnd_carrier_recovery`` takes one detected and timing-corrected burst at a
+time from the job manager, reads its symbol chain from the burst buffer,
+removes carrier phase and frequency, normalizes the amplitude and hands the
+data symbols to the demapper together with a noise scale. When the burst ends
+it reports the Es/N0 estimate and the carrier frequency estimate. Jobs are
+taken strictly in the order offered on ``i_job``. The unit has no RAM. It uses
+seven multipliers wider than 8 by 8 (four in the derotator, two in the gain
+stage, one shared by the reference estimator).
+
+All arithmetic is two's complement. ``x >>> s`` is an arithmetic right shift
+(floor). ``wrapN(v)`` keeps the low N bits of v and reads them as a signed
+N-bit value. Phases are unsigned 24-bit values in which 2^24 is one turn;
+frequencies are 24-bit values in the same unit per symbol and wrap like phases.
+Angles from the CORDIC are 16-bit values in which 2^16 is one turn.
+
+Burst layout
+------------
+
+A burst in the symbol chain has ``n_data`` data symbols and
+``NP = floor(n_data / 256)`` pilot blocks. Symbol positions n count from the
+first unique-word symbol, which is entry 0 of the chain. Data segments D_k and
+pilot blocks P_k exist for k < NP, and a final segment D_NP exists when
+``n_data`` is not a multiple of 256.
+
+==================  ==============  ===============  =================
+Block               First position  Length           Reference anchor
+==================  ==============  ===============  =================
+unique word         0               64               32
+data segment D_k    64 + 272k       256              none
+pilot block P_k     320 + 272k      16               328 + 272k
+final segment D_NP  64 + 272 NP     n_data - 256 NP  none
+==================  ==============  ===============  =================
+
+Symbol m of the unique word (m = 0..63) is the QPSK point (s_i + j s_q)/sqrt(2)
+with s_i = -1 if bit 2m of the word's table entry is set and +1 otherwise, and
+s_q = -1 if bit 2m+1 is set. The word is ``i_uw_table[job.uw]``. Pilot symbol m
+(m = 0..15) of every pilot block equals unique-word symbol m. The data
+constellations and bit labels are those of the demapper (``demapper.rst``).
+The outer ring of 16APSK has the radius of the unique word and pilots.
+
+A chain entry holds one symbol as 8-bit I (low byte) and Q. Entry n is in page
+number floor(n / 64) of the chain, word floor(n / 32) mod 2 of that page, at
+bits [16e+15:16e] with e = n mod 32. The chain must hold at least
+64 + n_data + 16 NP entries. Pages past the one that holds the last of them
+are not read and are not freed by this unit.
+
+Reading and page release
+------------------------
+
+Two cursors walk the chain. The reference cursor reads the unique word and the
+pilot blocks, the data cursor reads the data segments. Both start at
+``job.head``. When the next word a cursor needs lies on a later page, the
+cursor issues a link read (``link = 1``) and moves to the returned page when
+the response arrives. Reads
+follow the processing order below, so a pilot block is read before the data
+segment that precedes it in the chain. At most four word reads are
+outstanding or buffered.
+
+When a cursor moves off page p and the other cursor is already on a later page
+of the chain, p is freed with one ``o_page_free`` pulse (head = tail = p). The
+move happens on the link response, which arrives after every word of p. When
+all reads of the burst have returned, the pages from the rear cursor's page to
+the front cursor's page are freed with one pulse (head = rear page, tail =
+front page, a single page when both are on it). Every page of the burst is
+thus freed exactly once.
+
+The SECDED flags of every word response are ORed into ``o_rsp.sbe`` and
+``o_rsp.dbe``. The buffer counts its own errors, so they are not pulsed on
+``o_prot``.
+
+Processing order
+----------------
+
+The symbols pass one at a time through a pipeline that advances by one slot
+at a time. A slot carries a symbol or a bubble, and the sequence of slots of a
+burst is fixed:
+
+1. the 64 unique-word symbols, then 4 bubbles, then the unique-word estimate;
+2. for k = 0 .. NP-1: the 16 symbols of P_k, 4 bubbles, the pilot estimate,
+   then the 256 symbols of D_k;
+3. the symbols of D_NP if present;
+4. 20 bubbles, then the response.
+
+The pipeline stalls between slots (waiting for reads, for the estimator, or for
+room towards the demapper) but the order of slots never changes. The
+decision-directed loop is defined on slot numbers: the phase given to the
+symbol in slot q includes the loop updates of every data symbol in slots
+q' <= q - 21 and of no other (DD delay 21 slots).
+
+Each symbol gets a phase theta at the moment its slot enters the pipeline.
+Reference symbols (unique word and pilots) use the predicted phase psi, data
+symbols use the interpolated phase plus the loop phase. Both are accumulated:
+after every symbol of a block, the block's accumulator grows by the block's
+frequency f_use.
+
+Reference estimate
+------------------
+
+Every reference symbol is derotated by its phase (next section) to
+y = (y_i, y_q), and with the known symbol's signs
+
+* C_i += y_i s_i + y_q s_q, C_q += y_q s_i - y_i s_q,
+* E += x_i^2 + x_q^2 (x is the 8-bit input symbol, not derotated).
+
+C and E are cleared at the start of every block. For the unique word, C is
+saved as C1 after symbol 31 and cleared, so C holds C2 (symbols 32..63) at the
+end, and E runs over all 64 symbols. C components need 20 bits.
+
+The angle and magnitude of C come from a vectoring CORDIC. With X = C_i,
+Y = C_q, Z = 0, if X < 0 then X = -X, Y = -Y and Z = 32768. Then for
+i = 0..15, with A = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5,
+3, 1, 1, 0):
+
+* if Y >= 0: X' = X + (Y >>> i), Y' = Y - (X >>> i), Z' = Z + A[i],
+* else: X' = X - (Y >>> i), Y' = Y + (X >>> i), Z' = Z - A[i],
+
+with X and Y 24 bits wide and Z 16 bits, wrapping. The angle is alpha = wrap16(Z)
+and M = X. The CORDIC gain is removed with Mc = (M * 19898 + 16384) >> 15, and
+the block's signal energy is Q = (Mc^2 + 2^(s-1)) >> s with s = 7 + log2(N),
+N = 32 for a unique-word half and 16 for a pilot block.
+
+Phase and frequency
+-------------------
+
+f0 = job.coarse_freq * 256 (24-bit). The symbols of the unique word use
+psi = n * f0 (n = 0..63). From its two halves:
+
+* d = wrap16(alpha2 - alpha1),
+* F_UW = wrap24(f0 + d * 8),
+* Phi_UW = wrap24(32 f0 + alpha1 * 256 + d * 128).
+
+The anchor becomes (Phi_a, F_a) = (Phi_UW, F_UW). Pilot block P_k uses
+psi(first symbol) = Phi_a + G_k F_a with G_0 = 288 and G_k = 264 for k >= 1,
+then steps by F_a. Let psi0 be that first value and alpha the block's angle.
+Then
+
+* Phi_b = wrap24(psi0 + 8 F_a + alpha * 256),
+* F_b = wrap24(F_a + ((alpha * R_k + 2048) >>> 12)) with R_0 = 3542
+  (2^20/296) and R_k = 3855 (2^20/272) for k >= 1.
+
+Data segment D_k (k < NP) starts at theta_i = Phi_a + H_k F_b with H_0 = 32 and
+H_k = 8 for k >= 1, and steps by f_use = F_b, which interpolates linearly
+between the two anchors. After D_k the anchor becomes (Phi_b, F_b). The final
+segment D_NP has no following pilot block and is extrapolated from the last
+anchor: it starts at Phi_a + H_NP F_a and steps by F_a, so it uses the
+pilot-to-pilot frequency of the last interval (the unique-word frequency when
+NP = 0). All products with constants are wrapped to 24 bits.
+
+Gain and notch steps
+--------------------
+
+When ``job.step`` is set the AGC gain or a notch changed at sample offset
+``job.step_offset`` from the planned start, which is symbol position
+n_s = step_offset >> 1. The first pilot block P_k whose first position is
+>= n_s re-references the burst (no re-reference when none exists). For that
+block F_b = F_a (the straddling pair is not used for frequency), and the new
+amplitude comes from the block itself. In the data segment D_k before it,
+symbols at positions n < n_s keep the old anchor, gain and phase, and symbols
+at n >= n_s use Phi_b - 264 F_a + (n - 64 - 272k) F_a, which is extrapolated
+backwards from P_k, with the new gain. From D_k on the new gain stays.
+
+Amplitude and gain
+------------------
+
+The amplitude reference is V = Mc1 + Mc2 with N = 64 after the unique word,
+and V = Mc with N = 16 at a re-referencing pilot block. Let e be the position
+of the leading one of V (e = 0 and V treated as 1 when V = 0) and
+f = ((V << 6) >> e) mod 64. Then g_mant = RG[f] and
+g_shift = min(31, max(1, 7 + e - log2(N))), with RG[f] = round(2^15 sqrt(2) /
+(1 + (f + 0.5)/64)):
+
+.. code-block:: text
+
+   45982 45280 44599 43938 43297 42674 42068 41480 40908 40351 39810 39282
+   38769 38269 37781 37306 36842 36390 35949 35519 35098 34688 34287 33895
+   33512 33138 32772 32413 32063 31720 31384 31056 30734 30419 30110 29807
+   29511 29220 28935 28655 28381 28112 27848 27589 27335 27085 26840 26599
+   26363 26131 25902 25678 25458 25241 25028 24819 24613 24410 24211 24015
+   23822 23632 23445 23261
+
+This scales the unique word to radius 256 at the output.
+
+Derotation and output
+---------------------
+
+Let p = theta >> 12 (12 bits) and (c, s) the cosine and sine of ``tnd_sincos``
+for p. The derotated symbol is
+
+* y_i = (x_i c + x_q s + 512) >>> 10,
+* y_q = (x_q c - x_i s + 512) >>> 10,
+
+and for a data symbol the output is
+o_i = sat511((y_i * g_mant + 2^(g_shift-1)) >>> g_shift), likewise o_q, where
+sat511 limits to -511..511. ``o_sym`` carries o_i and o_q with the job's
+modulation and code and the noise scale that was current when the symbol's
+slot entered the pipeline. ``first`` marks the first and ``last`` the last
+data symbol of the burst.
+
+Decision-directed loop
+----------------------
+
+The output symbol (o_i, o_q) is measured with a 12-iteration vectoring CORDIC
+(the reference CORDIC with i = 0..11 and 14-bit X, Y). From its angle a and
+magnitude m the phase error e (16-bit) is
+
+============  ====================================================================
+Modulation    Error
+============  ====================================================================
+QPSK          wrap14(a - 8192)
+8PSK          wrap13(a)
+16APSK inner  wrap14(a - 8192), when m < T
+16APSK outer  (w >>> 4) + (w >>> 6) with w = wrap16(12 a - 32768), when m >= T
+============  ====================================================================
+
+with T = ((256 + r1) * 843 + 512) >> 10 and r1 the inner radius of the
+demapper. Reserved modulation codes are treated as QPSK. With u = e * 256,
+P = (u >>> kp) when kp = cfg.cr_kp_shift is not 0 (else 0) and
+I = (u >>> ki) when ki = cfg.cr_ki_shift is not 0 (else 0), each data symbol
+updates, in slot order,
+
+* dd_phase = wrap24(dd_phase + dd_freq + P),
+* dd_freq = wrap24(dd_freq + I).
+
+Both start at 0 for every burst, and a data symbol's phase is
+theta = wrap24(theta_i + dd_phase).
+
+The pilot interpolation already removes a constant frequency offset, so the
+loop only tracks phase noise. Because its correction arrives 21 slots late, a
+proportional shift below 6 makes it unstable. In a fixed-point simulation of
+six QPSK bursts (5 dB Es/N0, 0.002 cycle a symbol) the loop off gave 877 bit
+errors in 21,600, kp = 8 gave 881, kp = 5 with ki = 11 gave 971 and kp = 4
+with ki = 9 gave 8,766, so kp of 7 or more with ki = 0, or the loop off, is
+advised.
+
+Noise and Es/N0
+---------------
+
+After each reference estimate the burst totals are updated: SE += E and
+SQ += Q (Q1 + Q2 for the unique word). With Pn = max(SE - SQ, 1) and
+Ps = max(SQ, 1), LOG(v) = 16 e + LT[((v << 5) >> e) mod 32] for the leading
+one e of v, where LT[f] = round(16 log2(1 + (f + 0.5)/32)):
+
+.. code-block:: text
+
+   0 1 2 2 3 4 4 5 5 6 7 7 8 8 9 9 10 10 11 11 11 12 12 13 13 14 14 14 15 15 15 16
+
+L = LOG(Pn) - LOG(Ps) is log2 of the noise-to-signal ratio in sixteenths.
+The noise scale is noise_shift = (L >>> 4) + 16 and noise_mant = L mod 16,
+clamped to (0, 0) below and (31, 15) above, so the normalized noise variance
+is 2^(noise_shift - 16 + noise_mant/16) of the unique word's power.
+The Es/N0 estimate is esn0 = sat8(-((771 L + 512) >>> 10)) in units of 0.25 dB,
+signed, where sat8 limits to -128..127. It is the ratio of the pilot symbol
+power to the noise power per symbol.
+
+Response
+--------
+
+``o_rsp`` is a one-cycle pulse after the last bubble of the burst, once every
+read of the burst has returned, and after the burst's last ``o_page_free``
+pulse.
+
+=============  ===========================================================
+Field          Value
+=============  ===========================================================
+job            ``i_job.job``
+esn0           last esn0, 0.25 dB units, signed
+freq_offset    wrap16((f_use + dd_freq + 128) >>> 8), the burst's carrier
+               frequency (coarse part included), 2^16 = one cycle a symbol,
+               with f_use the step of the last data segment
+sbe, dbe       OR of the word read flags of the burst
+=============  ===========================================================
+
+Ports
+-----
+
+==============  =====  ============================================================
+Port            Dir    Description
+==============  =====  ============================================================
+i_cfg           in     cr_kp_shift, cr_ki_shift, ring_ratio
+i_code_table    in     not used
+i_uw_table      in     unique words, symbol m in bits [2m+1:2m]
+i_job           in     next job, accepted when valid and o_job_ready
+o_job_ready     out    high while idle
+o_rd            out    buffer read request, held until i_rd_ready
+i_rd            in     read responses in request order
+o_page_free     out    page release pulse
+o_rsp           out    result pulse at the end of a burst
+o_sym           out    data symbols, valid/ready with i_sym_ready
+o_prot          out    tmr_err; sbe, dbe and fatal are 0
+==============  =====  ============================================================
+
+A job is accepted only when idle, so bursts never overlap. During reset
+``o_job_ready`` is low and no request is made. A job with ``n_data`` = 0 reads
+and frees the unique word's page, sends no symbol and still gets a response.
+
+Performance
+-----------
+
+A slot enters the pipeline every cycle while words are buffered and the
+four-entry output queue has room. The unique-word estimate takes about 60
+cycles and a pilot estimate about 40, during which no slot enters. In the unit
+smoke bench (random read latency of 2 to 8 cycles, 80 % request acceptance) a
+16APSK burst with the (64,57) code, 1,152 symbols, took 1,388 cycles from
+acceptance to response, and a QPSK burst of 1,976 symbols took 2,349 cycles.
