@@ -120,9 +120,9 @@ Header
 
 The header is ``hdr_t`` of ``tnd_pkg``. Reserved bits are zero.
 
-====  =====  =============  ==============================================================================
+====  =====  =============  =================================================================================
 Beat  Bits   Field          Meaning
-====  =====  =============  ==============================================================================
+====  =====  =============  =================================================================================
 0     4:0    carrier        carrier number
 0     15:8   plan_idx       plan entry index in its bank
 0     16     bank           plan bank of the entry
@@ -142,12 +142,12 @@ Beat  Bits   Field          Meaning
 0     63:56  magic          0xA5
 1     31:0   slot           slot count of the superframe in which the capture opened
 2     15:0   timing_offset  signed, unit 2^-12 symbol (doc/units/timing.rst)
-2     31:16  freq_offset    signed, unit 2^-16 cycle per symbol (doc/units/carrier.rst)
-2     39:32  esn0           Es/N0 estimate, unit 0.25 dB (doc/units/carrier.rst)
+2     31:16  freq_offset    signed, unit 2^-16 cycle per symbol, coarse part included (doc/units/carrier.rst)
+2     39:32  esn0           Es/N0 estimate, signed, unit 0.25 dB (doc/units/carrier.rst)
 2     47:40  gain           AGC gain at the end of the UW
 3     8:0    notch0         notch 1 state at the end of the UW: bit 8 engaged, 7:6 ksel, 5:0 frequency bin
 3     24:16  notch1         notch 2 state, same layout
-====  =====  =============  ==============================================================================
+====  =====  =============  =================================================================================
 
 =====  ================  =========================================================
 Cause  Name              Meaning
@@ -244,6 +244,10 @@ Address  Name              Access  Reset       Fields
 0x0FC    CNT_CLEAR         WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
 0x110    CTRL_ACTIVE       RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
 =======  ================  ======  ==========  ==================================================================================================================
+
+``RING_RATIO`` is the 16APSK outer-to-inner radius ratio in Q2.6, and a value
+below 64 is read as 64. A zero ``CR_KP_SHIFT`` or ``CR_KI_SHIFT`` turns that
+term of the decision-directed loop off.
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
 ``CNT_TMR`` and ``CNT_FATAL`` can step by more than one in a cycle when several
