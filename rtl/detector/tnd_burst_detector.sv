@@ -1,65 +1,150 @@
 module tnd_burst_detector
   import tnd_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  cfg_t                       i_cfg,
-  input  logic                       i_tick,
-  input  logic [SLOT_W-1:0]          i_slot,
-  input  logic                       i_plan_bank,
-  input  code_entry_t [N_CODES-1:0]  i_code_table,
-  input  logic [N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input cfg_t                                    i_cfg,
+    input logic                                    i_tick,
+    input logic        [ SLOT_W-1:0]               i_slot,
+    input logic                                    i_plan_bank,
+    input code_entry_t [N_CODES-1:0]               i_code_table,
+    input logic        [  N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
 
-  // front-end pipeline
-  input  fe_entry_t                  i_s1_entry,
-  input  carrier_cfg_t               i_s1_ccfg,
-  output logic                       o_s4_capture_open,
-  output logic                       o_s4_capture_first,
-  input  entry_t                     i_s7_sample,
-  input  logic [GAIN_W-1:0]          i_s7_gain,
-  input  notch_state_t [N_NOTCH-1:0] i_s7_notch,
-  input  carrier_evt_t               i_spacing,
+    // front-end pipeline
+    input  fe_entry_t                  i_s1_entry,
+    input  carrier_cfg_t               i_s1_ccfg,
+    output logic                       o_s4_capture_open,
+    output logic                       o_s4_capture_first,
+    input  entry_t                     i_s7_sample,
+    input  logic         [ GAIN_W-1:0] i_s7_gain,
+    input  notch_state_t [N_NOTCH-1:0] i_s7_notch,
+    input  carrier_evt_t               i_spacing,
 
-  // burst buffer: capture writes, pages and jobs
-  output buf_wr_t                    o_buf_wr,
-  output logic                       o_page_req,
-  input  logic                       i_page_gnt,
-  input  logic [PAGE_W-1:0]          i_page,
-  output link_wr_t                   o_link_wr,
-  output chain_free_t                o_chain_free,
-  output job_req_t                   o_job_req,
-  input  job_rsp_t                   i_job_rsp,
-  output job_snap_t                  o_job_snap,
-  output job_close_t                 o_job_close,
+    // burst buffer: capture writes, pages and jobs
+    output buf_wr_t                  o_buf_wr,
+    output logic                     o_page_req,
+    input  logic                     i_page_gnt,
+    input  logic        [PAGE_W-1:0] i_page,
+    output link_wr_t                 o_link_wr,
+    output chain_free_t              o_chain_free,
+    output job_req_t                 o_job_req,
+    input  job_rsp_t                 i_job_rsp,
+    output job_snap_t                o_job_snap,
+    output job_close_t               o_job_close,
 
-  // burst buffer: uw window reads and result
-  output buf_rd_req_t                o_rd,
-  input  logic                       i_rd_ready,
-  input  buf_rd_rsp_t                i_rd,
-  output det_rsp_t                   o_det,
+    // burst buffer: uw window reads and result
+    output buf_rd_req_t o_rd,
+    input  logic        i_rd_ready,
+    input  buf_rd_rsp_t i_rd,
+    output det_rsp_t    o_det,
 
-  // plan tables
-  input  tbus_req_t                  i_tbus,
-  output tbus_rsp_t                  o_tbus_rsp,
+    // plan tables
+    input  tbus_req_t i_tbus,
+    output tbus_rsp_t o_tbus_rsp,
 
-  output prot_evt_t                  o_prot,
-  output logic                       o_init_done
+    output prot_evt_t o_prot,
+    output logic      o_init_done
 );
 
-  // placeholder until the unit is written
-  assign o_s4_capture_open = '0;
-  assign o_s4_capture_first = '0;
-  assign o_buf_wr = '0;
-  assign o_page_req = '0;
-  assign o_link_wr = '0;
-  assign o_chain_free = '0;
-  assign o_job_req = '0;
-  assign o_job_snap = '0;
-  assign o_job_close = '0;
-  assign o_rd = '0;
-  assign o_det = '0;
-  assign o_tbus_rsp = '0;
-  assign o_prot = '0;
-  assign o_init_done = '0;
+  plan_entry_t                  plan_entry;
+  logic                         plan_rd_en;
+  logic                         plan_rd_bank;
+  logic        [PLAN_IDX_W-1:0] plan_rd_addr;
+  logic                         plan_sbe;
+  logic                         plan_dbe;
+  logic                         idx_bank;
+  logic        [ CARRIER_W-1:0] idx_carrier;
+  plan_index_t                  idx;
+  det_req_t                     det_req;
+  det_rsp_t                     det;
+  prot_evt_t                    seq_prot;
+  prot_evt_t                    plan_prot;
+  prot_evt_t                    corr_prot;
+
+  tnd_plan_store u_plan_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_plan_bank  (i_plan_bank),
+      .i_rd_en      (plan_rd_en),
+      .i_rd_bank    (plan_rd_bank),
+      .i_rd_addr    (plan_rd_addr),
+      .o_rd_entry   (plan_entry),
+      .o_rd_sbe     (plan_sbe),
+      .o_rd_dbe     (plan_dbe),
+      .i_idx_bank   (idx_bank),
+      .i_idx_carrier(idx_carrier),
+      .o_idx        (idx),
+      .i_tbus       (i_tbus),
+      .o_tbus_rsp   (o_tbus_rsp),
+      .o_prot       (plan_prot)
+  );
+
+  tnd_sequencer u_sequencer (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tick            (i_tick),
+      .i_slot            (i_slot),
+      .i_plan_bank       (i_plan_bank),
+      .i_code_table      (i_code_table),
+      .i_s1_entry        (i_s1_entry),
+      .i_s1_ccfg         (i_s1_ccfg),
+      .o_s4_capture_open (o_s4_capture_open),
+      .o_s4_capture_first(o_s4_capture_first),
+      .i_s7_sample       (i_s7_sample),
+      .i_s7_gain         (i_s7_gain),
+      .i_s7_notch        (i_s7_notch),
+      .i_spacing         (i_spacing),
+      .o_buf_wr          (o_buf_wr),
+      .o_page_req        (o_page_req),
+      .i_page_gnt        (i_page_gnt),
+      .i_page            (i_page),
+      .o_link_wr         (o_link_wr),
+      .o_chain_free      (o_chain_free),
+      .o_job_req         (o_job_req),
+      .i_job_rsp         (i_job_rsp),
+      .o_job_snap        (o_job_snap),
+      .o_job_close       (o_job_close),
+      .o_plan_rd_en      (plan_rd_en),
+      .o_plan_rd_bank    (plan_rd_bank),
+      .o_plan_rd_addr    (plan_rd_addr),
+      .i_plan_entry      (plan_entry),
+      .i_plan_sbe        (plan_sbe),
+      .i_plan_dbe        (plan_dbe),
+      .o_idx_bank        (idx_bank),
+      .o_idx_carrier     (idx_carrier),
+      .i_idx             (idx),
+      .o_det_req         (det_req),
+      .i_det             (det),
+      .o_det             (o_det),
+      .o_prot            (seq_prot),
+      .o_init_done       (o_init_done)
+  );
+
+  tnd_uw_correlator u_uw_correlator (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_uw_threshold(i_cfg.uw_threshold),
+      .i_uw_table    (i_uw_table),
+      .i_req         (det_req),
+      .o_rd          (o_rd),
+      .i_rd_ready    (i_rd_ready),
+      .i_rd          (i_rd),
+      .o_det         (det),
+      .o_prot        (corr_prot)
+  );
+
+
+  assign o_prot.tmr_err = seq_prot.tmr_err || plan_prot.tmr_err || corr_prot.tmr_err;
+  assign o_prot.sbe     = seq_prot.sbe || plan_prot.sbe || corr_prot.sbe;
+  assign o_prot.dbe     = seq_prot.dbe || plan_prot.dbe || corr_prot.dbe;
+  assign o_prot.fatal   = seq_prot.fatal || plan_prot.fatal || corr_prot.fatal;
+
+  cfg_t unused_cfg;
+  assign unused_cfg = i_cfg;
+
+`ifndef SYNTHESIS
+  a_det_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det.valid |-> !$isunknown(o_det.job));
+`endif
 
 endmodule

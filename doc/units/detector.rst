@@ -1,0 +1,486 @@
+Burst detector
+==============
+
+The burst detector (``tnd_burst_detector``) has two parts. The sequencer sits
+in the front-end pipeline, walks the active time plan, keeps every enabled
+carrier's 32-entry staging ring and turns each planned burst into a capture:
+a job, a chain of buffer pages and a stream of 32-entry buffer words. The UW
+correlator reads the first 160 entries of each capture back from the buffer,
+correlates the differential unique word over 33 offsets and reports detection,
+timing offset and coarse frequency.
+
+Sub-modules:
+
+===================  ====================================================================
+Module               Contents
+===================  ====================================================================
+tnd_sequencer        pipeline stages, contexts, plan walk, capture and abort rules
+tnd_plan_store       two plan banks, the per-carrier plan index, table bus access
+tnd_staging_ring     staging RAM, ring insert and word rotation
+tnd_burst_geometry   data and burst symbol counts from modulation and code
+tnd_uw_correlator    request queue, buffer reads, differential correlation, peak search
+tnd_uw_cordic        threshold compare and coarse-frequency angle
+===================  ====================================================================
+
+Ports
+-----
+
+====================  ===  ===================================================================
+Port                  Dir  Use
+====================  ===  ===================================================================
+i_cfg                 in   ``uw_threshold`` is used
+i_tick                in   superframe tick, one cycle
+i_slot                in   slot count, copied into the job at the open
+i_plan_bank           in   active plan bank
+i_code_table          in   burst geometry
+i_uw_table            in   UW symbols, read by the correlator when it starts a request
+i_s1_entry            in   stage-1 entry (sample or scrub token)
+i_s1_ccfg             in   carrier configuration of the stage-1 entry (``enable``)
+o_s4_capture_open     out  the stage-4 entry lies in an open capture of its carrier
+o_s4_capture_first    out  the stage-4 entry opens a capture
+i_s7_sample           in   8-bit sample of the stage-7 entry
+i_s7_gain             in   AGC gain of the stage-7 entry
+i_s7_notch            in   notch state of the stage-7 entry
+i_spacing             in   pulse: a beat of the carrier was dropped for spacing
+o_buf_wr              out  pulse: capture word write, top priority
+o_page_req            out  page request, granted in the same cycle
+o_link_wr             out  pulse: link of a new page behind the previous one
+o_chain_free          out  pulse: free an aborted capture's chain
+o_job_req             out  pulse: job request at a window open or plan error
+o_job_snap            out  pulse: notch and gain snapshot at the end of the UW
+o_job_close           out  pulse: capture closed
+o_rd / i_rd_ready     out  correlator word reads (``link`` = 0 always)
+i_rd                  in   read responses in request order
+o_det                 out  pulse: detection result
+i_tbus / o_tbus_rsp   in   table bus, tables PLAN and PLAN_INDEX
+o_prot                out  TMR disagreement, SECDED and fatal pulses
+o_init_done           out  context RAMs initialized
+====================  ===================================================================
+
+Sequencer
+---------
+
+Pipeline
+~~~~~~~~
+
+The sequencer follows the front-end stages. A visit is one pipeline entry of a
+carrier. A sample visit is an entry with ``token`` = 0 whose carrier
+configuration has ``enable`` = 1. Every other entry (a scrub token, or an entry
+of a disabled carrier) only rewrites the contexts, except for the disabled
+carrier rule below.
+
+=====  =========================================================================
+Stage  Work
+=====  =========================================================================
+1      read context A, latch epoch, bank and slot of the entry, spacing flag
+2      correct A, epoch restart, read the plan entry at pos, read C
+3      correct plan entry and C, due and overlap tests, open or plan error
+4      ``o_s4_capture_*``, code table look-up, coded bits
+5      data symbols
+6      burst symbols and plan checks, staging RAM read
+7      ``o_job_req`` (grant in the same cycle), correct staging word, pending abort
+8      ``o_page_req`` (grant in the same cycle), write A, ring insert and rotation
+9      ``o_buf_wr``, ``o_link_wr``, ``o_chain_free``, ``o_job_snap``, ``o_job_close``,
+       detection request, write C and the staging word
+=====  =========================================================================
+
+Context C and the staging word are read late and written in stage 9. Their
+read-to-write distance stays below eight cycles, so the next visit of the same
+carrier still reads the written value.
+
+Context
+~~~~~~~
+
+Each carrier has three context words. A is held in two ``fakeregfile_32x46``
+macros (84 data bits, 8 check bits), C in flip-flops (46 data bits, 7 check
+bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
+bits, 11 check bits).
+
+=========  =====  ========  =================================================================
+Field      Bits   Word      Meaning
+=========  =====  ========  =================================================================
+counter    24     A         samples of the carrier since the tick (value of this sample)
+epoch      4      A         superframe number of the counter
+pos        9      A         next plan entry of the carrier, relative to its first entry
+start      24     A         start of the fetched entry, or of the last acted entry
+ring_pos   5      A         ring position of this sample
+k          13     A         capture index of this sample (open), or gap since the last capture
+open       1      A         a capture is open
+fetched    1      A         entry ``pos`` has been fetched
+fcause     3      A         0 none, 1 invalid, 2 unsorted, 3 short, 4 control memory
+length     12     C         plan length of the open capture
+uw         2      C         UW index of the open capture
+step_off   13     C         entry offset of the step from start, 0 when no step
+page1      11     C         second page of the chain
+job_ok     1      C         the open capture has a job
+aborted    1      C         the capture stopped storing
+full       1      C         the abort was for want of a page
+spacing    1      C         spacing flag of the capture
+engaged    2      C         notch engaged bits at the open
+sbe, dbe   2      C         staging-word errors seen during the capture
+ring       512    staging   entries, position p in bits 16p+15:16p
+job        7      staging   job of the open capture
+head       11     staging   first page of the chain
+cur        11     staging   last page of the chain
+=========  =====  ========  =================================================================
+
+Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset clears the pipeline, every state machine, the epoch, the pending spacing
+and abort flags, the request queue and the correlator, so no capture, job or
+request survives it. After reset the sequencer writes all 32 addresses of A, C
+and the staging RAM in 32 cycles and then raises ``o_init_done``. The initial
+context has every field 0 except ``k`` = 32 (no capture seen), and the epoch
+register is 0.
+The ring therefore holds zero entries until samples arrive. Entries that reach
+stage 1 before ``o_init_done`` are ignored. The plan index resets to first = 0
+and count = 0 for every carrier in both banks, so software rewrites the plan
+after a reset. The plan banks keep their contents and are not initialized.
+
+Superframe epoch and counter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 4-bit epoch register counts ticks. An entry takes the epoch, ``i_plan_bank``
+and ``i_slot`` present while it is in stage 1. The epoch register increments at
+the end of the tick cycle, so an entry belongs to the new superframe when it
+reaches stage 1 in the cycle after ``i_tick`` or later. Control changes the
+bank and the code table in that same cycle.
+
+At a sample visit whose context epoch differs from the entry's epoch, the
+sequencer first sets counter = 0, pos = 0, fetched = 0 and the context epoch
+to the entry's. The sample's counter value is then ``counter``, and the
+context keeps counter + 1, saturating at 2^24 - 1. Nothing is touched at the
+tick itself. A carrier that sees no sample for 16 ticks aliases the epoch and
+keeps counting from its old value.
+
+Plan banks and table access
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank is a ``fakeram_256x64`` holding ``plan_entry_t`` (48 bits) with 7
+check bits. The plan index (``plan_index_t``, 17 bits, per carrier and bank)
+is held in triplicated registers. The active bank is the entry's bank. The
+table bus reaches the other (shadow) bank, chosen as ``!i_plan_bank`` when the
+request arrives.
+
+==============  =========  ==================================================================
+Table           Address    Access
+==============  =========  ==================================================================
+PLAN            0 to 255   entry of the shadow bank, ``wdata[47:0]``, read data bits 63:48 zero
+PLAN_INDEX      0 to 31    index of a carrier in the shadow bank, ``wdata[16:0]``
+==============  =========  ==================================================================
+
+A request is a one-cycle pulse of ``i_tbus.valid``. The answer is a one-cycle
+``ack`` within 16 cycles (4 in practice), with ``err`` = 1 and no effect for an
+address beyond the table. Other table ids get no answer. A plan RAM access
+waits while the pipeline reads the same bank, which happens only in the few
+cycles after a bank switch. A table read of the plan reports a corrected error
+on ``o_prot.sbe`` and a double error on ``o_prot.dbe`` and ``o_prot.fatal``,
+and returns the corrected data.
+
+The pipeline reads the entry at pos on every sample visit while pos < count.
+Its errors are counted only at the fetch and at the act, the two visits that
+use the entry.
+
+Plan walk
+~~~~~~~~~
+
+Every entry takes two sample visits: a fetch and an act. At a sample visit of
+an enabled carrier, after the epoch rule:
+
+* if fetched = 0 and pos < count, the entry at address ``first + pos`` (mod
+  256) is fetched: fcause is set by the fetch checks, start takes the entry's
+  start and fetched = 1;
+* else if fetched = 1 and the sample's counter >= start, the entry acts: it
+  opens a capture or drops with a plan error, pos increments and fetched = 0;
+* otherwise the walk does nothing.
+
+An entry therefore acts at the first sample with counter >= start after the
+sample that fetched it. Normally the fetch happens long before; the first entry
+of a superframe with start = 0 is fetched by sample 0 and acts at sample 1.
+The lateness of the act is d = counter - start (0 in the normal case). An
+entry whose start is never reached before the next tick never acts and gives
+no header.
+
+Fetch checks, in priority order:
+
+1. control memory (fcause 4): the plan word read has a double error;
+2. invalid (fcause 1): modulation 3, length above 2,560, or a code whose
+   shortening leaves no row or column (short_rows >= N or short_cols >= N);
+3. unsorted (fcause 2): pos > 0 and the entry's start <= the previous entry's
+   start (the context start field);
+4. short (fcause 3): length < n_symbols.
+
+At the act, the drop cause is taken in this order:
+
+1. fcause (invalid 8, unsorted 4, short 5, control memory 6);
+2. a double error in the plan word read at the act (6);
+3. overlap (3): a capture is open at this sample, or the gap g of this sample
+   is at most 16 + d, or d > 15.
+
+The gap g is the number of samples since the last sample of the carrier's
+previous capture (the first sample after it has g = 1), saturating at 32, and
+32 when the carrier has had no capture. This is the rule ``start - 16 <
+previous start + 2 x previous length + 16`` written in samples, so it also
+holds across a tick. Lateness above 15 arises only from a run of plan errors
+whose starts are less than two samples apart.
+
+Burst geometry
+~~~~~~~~~~~~~~
+
+From ``i_code_table[code]``: N = 64 when ``long_code`` is set, else 32;
+rows = N - short_rows, cols = N - short_cols; coded bits b = rows x cols;
+m = 2, 3, 4 for QPSK, 8PSK, 16APSK; n_data = ceil(b / m);
+n_symbols = 64 + n_data + 16 x floor(n_data / 256). The division by 3 is exact
+(it splits b + 2 into 64a + c and uses 21a + floor((a + c) / 3)). The short
+check uses the code table at the fetch, the job request the table at the act;
+both fall in one superframe, in which control keeps the table.
+
+Window open
+~~~~~~~~~~~
+
+An act without a cause opens a capture at this sample. The capture's entries
+are the 2 x length + 32 samples from the sample with counter start - 16 on;
+the sample that opens has capture index k = 16 + d, and the earlier 16 + d
+entries are already in the ring (from the previous superframe when start < 16).
+
+At the open:
+
+* ``o_s4_capture_first`` = 1 for this sample;
+* ``o_job_req``: carrier, bank and slot of the entry, plan_idx = first + pos,
+  the entry, n_symbols, n_data, drop = 0;
+* with a grant, job_ok = 1 and job = ``i_job_rsp.job``, and ``o_page_req`` is
+  raised; a granted page becomes head, cur and the chain; without a page the
+  capture is aborted for want of a page at once (no chain to free);
+* without a job grant job_ok = 0: the buffer records the drop, nothing is
+  stored and no page is asked for, but the capture stays logically open;
+* length, uw, engaged (the stage-7 notch engaged bits of this sample) are
+  recorded; step_off, aborted, full, spacing, sbe and dbe start at 0 (spacing
+  and the error flags then take this visit's events).
+
+A plan error sends ``o_job_req`` with drop = 1, the cause, the entry, bank,
+slot and plan_idx, and n_symbols = n_data = 0. Nothing else happens.
+
+Capture visits
+~~~~~~~~~~~~~~
+
+``o_s4_capture_open`` is 1 for every sample visit that lies in an open
+capture, from the opening sample to the closing sample. Flags are 0 for
+tokens and disabled entries. A capture is storing while job_ok = 1 and
+aborted = 0. At each sample visit in an open capture with index k, in order:
+
+1. a pending not-detected result whose job equals the capture's job aborts a
+   storing capture (chain freed, below);
+2. if storing, k >= 64 and k mod 64 = 0, a page is requested; a grant links it
+   behind cur (``o_link_wr`` page = cur, next = new) and it becomes cur (and
+   page1 when k = 64); no grant aborts the capture for want of a page;
+3. if still storing and k mod 32 = 31 or k is the last index, the word is
+   written to ``page x 2 + (floor(k / 32) mod 2)``, page being cur after step 2;
+4. at k = 144 with job_ok = 1, ``o_job_snap`` sends the job, ``i_s7_notch`` and
+   ``i_s7_gain`` of this sample;
+5. at k = 160 while storing, a detection request (job, carrier, uw, head,
+   page1, cur) is queued;
+6. when step_off = 0, this is not the opening sample and the stage-7 notch
+   engaged bits differ from the recorded ones, step_off = k - 16 (only the
+   first change counts, because the AGC steps once);
+7. a pending spacing flag sets spacing;
+8. at k = 2 x length + 31 the capture closes.
+
+Capture words
+~~~~~~~~~~~~~
+
+The ring position of a sample is ``ring_pos``, which advances by one at every
+sample visit and never restarts. Word entry e (bits 16e+15:16e, I in the upper
+byte, Q in the lower) of the word written at capture index k is ring position
+(ring_pos - (k mod 32) + e) mod 32 after the sample is inserted. For a full
+word that is capture entry 32 x floor(k / 32) + e. In the final partial word
+the entries past the last one hold the ring's older contents, that is capture
+entry 32 x floor(k / 32) + e - 32.
+
+Close
+~~~~~
+
+At the closing sample open = 0 and k = 1 (gap). With job_ok = 1,
+``o_job_close`` carries the job, aborted, cause, head, tail = cur, spacing,
+step = (step_off != 0), step_offset = step_off, and sbe and dbe of the
+staging words read during the capture. The cause is ``CAUSE_BUF_FULL`` for an
+abort for want of a page and ``CAUSE_NONE`` otherwise. An aborted capture owns
+no pages at its close, so its head and tail are sent as 0. Without a job
+nothing is sent.
+
+Aborts
+~~~~~~
+
+An abort stops storing. If the capture holds pages, ``o_chain_free`` sends
+head and cur once, in the visit of the abort. The capture stays logically open
+and closes at its count with aborted = 1, so overlap rules and order are
+unchanged.
+
+Not detected. A correlator result with detected = 0 sets the carrier's pending
+abort to its job (a later result for the carrier replaces it). The next sample
+visit of the carrier whose stage 7 falls in a later cycle consumes it, and
+aborts the capture only when the capture is open, has that job and is
+storing. When the capture has already closed, nothing happens here: its close
+carried aborted = 0 and the buffer frees that chain itself. Tokens leave the
+flag pending, because a sample that follows a token within eight cycles
+writes its context back after the token. How many words a capture wrote
+before the abort depends on the correlator's timing. The outcome does not:
+the job is not detected and its chain is freed exactly once.
+
+No page. See steps 2 and the open above (cause ``CAUSE_BUF_FULL``).
+
+Late results. An abort for want of a page or for a disabled carrier can come
+after the capture's detection request (k above 160) and before its result. The
+sequencer then records the carrier's cancel (the job) and drops that result
+when it arrives: it leaves neither on ``o_det`` nor as a pending abort. So
+``o_det`` never follows an aborted close of its job. The cancel is not set
+when the result has already passed since the capture opened, which the
+sequencer notes per carrier (last passed result, cleared at each open).
+
+Disabled carrier. A visit (token or sample) whose carrier configuration has
+``enable`` = 0 while a capture is open ends the capture at that visit: a
+storing capture frees its chain, and with job_ok = 1 ``o_job_close`` is sent
+with aborted = 1 and cause ``CAUSE_DISABLED`` (``CAUSE_BUF_FULL`` if it had
+already lost a page). open = 0 and k = 1. The counter and ring do not move on
+such visits.
+
+Spacing
+~~~~~~~
+
+``i_spacing`` sets the carrier's pending spacing flag. The next sample visit
+of that carrier that reaches stage 1 in a later cycle takes and clears it, and
+sets the capture's spacing flag if a capture is open at that sample (including
+one that opens there). A flag taken while no capture is open is dropped.
+
+UW correlator
+-------------
+
+Requests and reads
+~~~~~~~~~~~~~~~~~~
+
+Detection requests wait in a 32-entry queue (SECDED, triplicated pointers). A
+request that finds the queue full goes to a 4-entry spill queue instead and is
+answered as not detected (offset 0, coarse_freq 0, no reads) in the next cycle
+in which the correlator sends no result. The correlator takes one request, reads its five words in order (word w of the capture at
+``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the
+160 entries x[0..159] two a cycle as the words arrive. The UW symbols come
+from ``i_uw_table[uw]`` when the request is taken.
+
+Differential products
+~~~~~~~~~~~~~~~~~~~~~
+
+With x[n] = I[n] + jQ[n] (8-bit signed), for n = 2..159:
+
+* yr[n] = I[n] I[n-2] + Q[n] Q[n-2]
+* yi[n] = Q[n] I[n-2] - I[n] Q[n-2]
+
+and the window energy E = sum over n = 0..159 of I[n]^2 + Q[n]^2 (23 bits).
+
+UW differential symbols
+~~~~~~~~~~~~~~~~~~~~~~~
+
+UW symbol m (bits 2m+1:2m, bit 0 I negative, bit 1 Q negative) has phase index
+p = 0 for bits 1:0 = 00, 1 for 01, 2 for 11 and 3 for 10 (quarter turns from
+45 degrees). For m = 1..63, D[m] = (p[m] - p[m-1]) mod 4. The term
+rot(y, D) is y times (-j)^D:
+
+===  ==========
+D    rot(y, D)
+===  ==========
+0    (yr, yi)
+1    (yi, -yr)
+2    (-yr, -yi)
+3    (-yi, yr)
+===  ==========
+
+Correlation
+~~~~~~~~~~~
+
+For each candidate d = 0..32 (UW symbol 0 at entry d):
+
+C[d] = sum over m = 1..63 of rot(y[d + 2m], D[m])
+
+computed exactly in 22-bit signed components (no overflow). The magnitude is
+M = hi + (lo >> 2) + (lo >> 3) with hi and lo the larger and smaller of |Cr|
+and |Ci| (shifts truncate). The peak d* is the smallest d with the largest M.
+
+Threshold
+~~~~~~~~~
+
+detected = 1 when 256 x M[d*] >= ``uw_threshold`` x E. For a clean on-time
+burst whose UW fills the window, M is about 63 and E about 160 times the
+sample power, so the ratio 256 M / E is about 100.
+
+Coarse frequency
+~~~~~~~~~~~~~~~~
+
+The angle of C[d*] comes from a vectoring CORDIC on 25-bit signed X, Y and a
+16-bit Z (2^16 is one cycle per symbol):
+
+1. X = Cr, Y = Ci, Z = 0; if X < 0 then X = -Cr, Y = -Ci, Z = 32768;
+2. for i = 0..13: if Y >= 0 then X, Y, Z = X + (Y >>> i), Y - (X >>> i), Z + A[i],
+   else X, Y, Z = X - (Y >>> i), Y + (X >>> i), Z - A[i], with arithmetic
+   shifts (floor) and Z modulo 2^16;
+3. coarse_freq = Z as a signed 16-bit number.
+
+A[i] = round(2^16 atan(2^-i) / 2 pi) = 8192, 4836, 2555, 1297, 651, 326, 163,
+81, 41, 20, 10, 5, 3, 1.
+
+Result
+~~~~~~
+
+``o_det``: job, carrier, detected, offset = d* - 16, coarse_freq, and sbe and
+dbe ORed over the five read responses. Correlated results leave in request
+order; spilled answers may overtake them. A result with detected = 0 also sets
+the carrier's pending abort. A result of a cancelled job (see Late results)
+is dropped.
+
+Rate
+~~~~
+
+A request takes 80 streaming cycles after its first word arrives, plus about 40
+cycles of peak search and CORDIC that overlap the next request's reads. The
+search reads the accumulators, so the next request's correlation (from its
+17th entry pair on) waits until the search has finished.
+
+Protection
+----------
+
+Every state register (FSMs, counters, pointers, flags, plan index, pending
+flags, correlator accumulators and CORDIC registers) is a ``tnd_tmr_reg``, and
+``o_prot.tmr_err`` is the OR of their disagreement outputs. Contexts A and C,
+the staging word, the plan banks and the request queue carry SECDED codes.
+Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
+Double errors in A, C or the plan (pipeline or table bus reads) also pulse
+``o_prot.fatal``. Errors in the staging word are recorded on the capture
+(``job_close.sbe/dbe``). Read-response errors from the buffer are reported in
+``o_det`` only.
+
+Resources
+---------
+
+===========================  ==================================================
+Resource                     Count
+===========================  ==================================================
+multipliers (> 8 x 8)        1 (uw_threshold x E)
+fakeregfile_32x46            14 (context A: 2, staging: 12)
+fakeram_256x64               2 (plan banks)
+flip-flop arrays             context C 32 x 53, request queue 32 x 54, spill queue 4 x 12
+===========================  ==================================================
+
+Limits
+------
+
+* Plan entries whose start lies beyond the samples of their superframe never
+  act and give no header.
+* The request queue holds 32 requests and the spill queue 4 more. A burst whose
+  request is spilled is reported not detected whatever it held. An assertion
+  checks that the spill queue never overflows.
+* The UW table is read when the correlator starts the request, so a commit
+  that changes the UW between a window open and the detection affects it.
+* A disabled carrier's open capture closes at the carrier's next visit, which
+  for a disabled carrier is a scrub token. With scrubbing off the capture stays
+  open, and its header waits, until the carrier is visited again.
+* A sample that follows a disabling token of its carrier within eight cycles
+  writes back the context it read before the token's close; this needs the
+  carrier to be re-enabled within that time.

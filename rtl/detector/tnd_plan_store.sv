@@ -1,0 +1,280 @@
+module tnd_plan_store
+  import tnd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_plan_bank,
+
+    // pipeline read, corrected entry one cycle later
+    input  logic                         i_rd_en,
+    input  logic                         i_rd_bank,
+    input  logic        [PLAN_IDX_W-1:0] i_rd_addr,
+    output plan_entry_t                  o_rd_entry,
+    output logic                         o_rd_sbe,
+    output logic                         o_rd_dbe,
+
+    // per-carrier index, combinational
+    input  logic                        i_idx_bank,
+    input  logic        [CARRIER_W-1:0] i_idx_carrier,
+    output plan_index_t                 o_idx,
+
+    // table bus
+    input  tbus_req_t i_tbus,
+    output tbus_rsp_t o_tbus_rsp,
+
+    output prot_evt_t o_prot
+);
+
+  localparam int CHECK_W = secded_check_w(PLAN_ENTRY_W);
+  localparam int ROW_W = PLAN_ENTRY_W + CHECK_W;
+  localparam int INDEX_W = $bits(plan_index_t);
+  localparam int N_INDEX = 2 * N_CARRIERS;
+
+  typedef enum logic [2:0] {
+    TB_IDLE,
+    TB_ACCESS,
+    TB_READ,
+    TB_RESP
+  } tb_state_e;
+
+  typedef struct packed {
+    logic                    write;
+    logic                    plan;
+    logic                    bank;
+    logic                    err;
+    logic [PLAN_IDX_W-1:0]   addr;
+    logic [PLAN_ENTRY_W-1:0] wdata;
+  } tb_req_t;
+
+  tb_state_e state_nxt, state_r;
+  logic [2:0] state_q;
+  tb_req_t req_nxt, req_r;
+  tbus_rsp_t rsp_nxt, rsp_r;
+  logic        [             3:0] tmr_err;
+  logic        [     N_INDEX-1:0] idx_err;
+  plan_index_t                    idx_q         [N_INDEX];
+  logic        [     N_INDEX-1:0] idx_we;
+  plan_index_t                    idx_wdata;
+
+  logic        [             1:0] ram_en;
+  logic        [             1:0] ram_we;
+  logic        [  PLAN_IDX_W-1:0] ram_addr      [      2];
+  logic        [       ROW_W-1:0] ram_rdata     [      2];
+  logic        [       ROW_W-1:0] wr_row;
+  logic        [     CHECK_W-1:0] wr_check;
+  logic                           rd_bank_r;
+  logic                           rd_en_r;
+  logic        [       ROW_W-1:0] pipe_row;
+  logic        [       ROW_W-1:0] tb_row;
+  logic        [PLAN_ENTRY_W-1:0] tb_entry;
+  logic                           tb_sbe;
+  logic                           tb_dbe;
+  logic                           pipe_sbe;
+  logic                           pipe_dbe;
+  logic                           tb_access;
+  logic                           tb_read_check;
+  logic                           tb_hit;
+  logic                           tb_plan;
+
+  // table bus request
+  assign tb_plan = (i_tbus.table_id == TBL_PLAN);
+  assign tb_hit = i_tbus.valid && (tb_plan || (i_tbus.table_id == TBL_PLAN_INDEX));
+
+  // the pipeline owns a bank while it reads it
+  assign tb_access = (state_r == TB_ACCESS) && !(i_rd_en && (i_rd_bank == req_r.bank));
+
+  always_comb begin
+    state_nxt     = state_r;
+    req_nxt       = req_r;
+    rsp_nxt       = '0;
+    idx_we        = '0;
+    idx_wdata     = plan_index_t'(req_r.wdata[INDEX_W-1:0]);
+    tb_read_check = 1'b0;
+
+    case (state_r)
+      TB_IDLE: begin
+        if (tb_hit) begin
+          req_nxt.write = i_tbus.write;
+          req_nxt.plan = tb_plan;
+          req_nxt.bank = !i_plan_bank;
+          req_nxt.addr = i_tbus.addr[PLAN_IDX_W-1:0];
+          req_nxt.wdata = i_tbus.wdata[PLAN_ENTRY_W-1:0];
+          req_nxt.err   = tb_plan ? (i_tbus.addr >= TBL_ADDR_W'(PLAN_DEPTH))
+                                  : (i_tbus.addr >= TBL_ADDR_W'(N_CARRIERS));
+          state_nxt = tb_plan ? TB_ACCESS : TB_RESP;
+        end
+      end
+      TB_ACCESS: begin
+        if (req_r.err) begin
+          state_nxt = TB_RESP;
+        end else if (tb_access) begin
+          state_nxt = req_r.write ? TB_RESP : TB_READ;
+        end
+      end
+      TB_READ: begin
+        tb_read_check = 1'b1;
+        req_nxt.wdata = tb_entry;
+        state_nxt     = TB_RESP;
+      end
+      default: begin
+        state_nxt   = TB_IDLE;
+        rsp_nxt.ack = 1'b1;
+        rsp_nxt.err = req_r.err;
+        if (!req_r.err && !req_r.write) begin
+          if (req_r.plan) begin
+            rsp_nxt.rdata = TBL_DATA_W'(req_r.wdata);
+          end else begin
+            rsp_nxt.rdata = TBL_DATA_W'(idx_q[{req_r.bank, req_r.addr[CARRIER_W-1:0]}]);
+          end
+        end
+        if (!req_r.err && req_r.write && !req_r.plan) begin
+          idx_we[{req_r.bank, req_r.addr[CARRIER_W-1:0]}] = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH      ($bits(tb_state_e)),
+      .RESET_VALUE(TB_IDLE)
+  ) u_state_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (state_nxt),
+      .o_q    (state_q),
+      .o_err  (tmr_err[0])
+  );
+
+  assign state_r = tb_state_e'(state_q);
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(tb_req_t))
+  ) u_req_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (req_nxt),
+      .o_q    (req_r),
+      .o_err  (tmr_err[1])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(tbus_rsp_t))
+  ) u_rsp_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (rsp_nxt),
+      .o_q    (rsp_r),
+      .o_err  (tmr_err[2])
+  );
+
+  assign o_tbus_rsp = rsp_r;
+
+  // plan index, bank-major
+  for (genvar n = 0; n < N_INDEX; n++) begin : g_index
+    tnd_tmr_reg #(
+        .WIDTH(INDEX_W)
+    ) u_index_r (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (idx_we[n]),
+        .i_d    (idx_wdata),
+        .o_q    (idx_q[n]),
+        .o_err  (idx_err[n])
+    );
+  end
+
+  assign o_idx      = idx_q[{i_idx_bank, i_idx_carrier}];
+  assign tmr_err[3] = |idx_err;
+
+  // plan banks
+  tnd_secded_enc #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_enc (
+      .i_data (req_r.wdata),
+      .o_check(wr_check)
+  );
+
+  assign wr_row = {wr_check, req_r.wdata};
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic pipe_sel;
+    logic tb_sel;
+    assign pipe_sel    = i_rd_en && (i_rd_bank == 1'(b));
+    assign tb_sel      = tb_access && !req_r.err && (req_r.bank == 1'(b));
+    assign ram_en[b]   = pipe_sel || tb_sel;
+    assign ram_we[b]   = tb_sel && req_r.write;
+    assign ram_addr[b] = pipe_sel ? i_rd_addr : req_r.addr;
+
+    tnd_spram #(
+        .DEPTH(PLAN_DEPTH),
+        .WIDTH(ROW_W),
+        .MACRO("fakeram_256x64")
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[b]),
+        .i_we   (ram_we[b]),
+        .i_addr (ram_addr[b]),
+        .i_wdata(wr_row),
+        .o_rdata(ram_rdata[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_en_r <= 1'b0;
+    end else begin
+      rd_en_r <= i_rd_en;
+    end
+    if (i_rd_en) rd_bank_r <= i_rd_bank;
+  end
+
+  // pipeline read correction
+  assign pipe_row = ram_rdata[rd_bank_r];
+
+  tnd_secded_dec #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_pipe_dec (
+      .i_data (pipe_row[PLAN_ENTRY_W-1:0]),
+      .i_check(pipe_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_data (o_rd_entry),
+      .o_sbe  (pipe_sbe),
+      .o_dbe  (pipe_dbe)
+  );
+
+  assign o_rd_sbe = rd_en_r && pipe_sbe;
+  assign o_rd_dbe = rd_en_r && pipe_dbe;
+
+  // table bus read correction
+  assign tb_row   = ram_rdata[req_r.bank];
+
+  tnd_secded_dec #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_tb_dec (
+      .i_data (tb_row[PLAN_ENTRY_W-1:0]),
+      .i_check(tb_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_data (tb_entry),
+      .o_sbe  (tb_sbe),
+      .o_dbe  (tb_dbe)
+  );
+
+  assign o_prot.tmr_err = |tmr_err;
+  // pipeline read errors are counted by the sequencer, which knows whether the entry is used
+  assign o_prot.sbe     = tb_read_check && tb_sbe;
+  assign o_prot.dbe     = tb_read_check && tb_dbe;
+  assign o_prot.fatal   = tb_read_check && tb_dbe;
+
+`ifndef SYNTHESIS
+  a_ack_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.ack |=> !rsp_r.ack);
+  a_tb_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                 (state_r == TB_ACCESS) |-> ##[0:15] (state_r != TB_ACCESS));
+  a_bank_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                 !(ram_en[0] && ram_we[0] && i_rd_en && !i_rd_bank));
+`endif
+
+endmodule
