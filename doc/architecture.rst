@@ -28,21 +28,21 @@ header rather than a sample being stalled.
 Units
 -----
 
-=====================  ================================================================  ===========
-Unit                   Function                                                           Multipliers
-=====================  ================================================================  ===========
-tnd_ingress            AXIS sink, carrier enable, spacing check, input power, AGC         4
-tnd_notch_bank         two cascaded complex one-pole notches a carrier, NLMS zero         20
-tnd_burst_detector     time-plan sequencer, staging ring, UW correlator, coarse frequency 4
-tnd_burst_buffer       sample and symbol pages, allocator, job table, order, port         0
-tnd_timing_recovery    Farrow cubic, Gardner, PI loop, notch-bias compensation, 4 lanes   14
-tnd_carrier_recovery   pilot-aided phase and frequency, decision-directed tracking, Es/N0 10
-tnd_demapper           max-log LLRs for QPSK, 8PSK and 16APSK, noise scaling              8
-tnd_cw_assembly        deinterleaving, shortening, known bits, ping-pong LLR memory       0
-tnd_tpc_decoder        four Chase-Pyndiah SISO engines, extrinsic and hard-decision RAM   0
-tnd_egress             CRC-32, header, payload FIFO with commit and rewind, AXIS master   0
-tnd_control            APB4, registers, shadow switching, tables, counters, interrupt     0
-=====================  ================================================================  ===========
+====================  ==================================================================  ===========
+Unit                  Function                                                            Multipliers
+====================  ==================================================================  ===========
+tnd_ingress           AXIS sink, carrier enable, spacing check, input power, AGC          4
+tnd_notch_bank        two cascaded complex one-pole notches a carrier, NLMS zero          20
+tnd_burst_detector    time-plan sequencer, staging ring, UW correlator, coarse frequency  4
+tnd_burst_buffer      sample and symbol pages, allocator, job table, order, port          0
+tnd_timing_recovery   Farrow cubic, Gardner, PI loop, notch-bias compensation, 4 lanes    14
+tnd_carrier_recovery  pilot-aided phase and frequency, decision-directed tracking, Es/N0  10
+tnd_demapper          max-log LLRs for QPSK, 8PSK and 16APSK, noise scaling               8
+tnd_cw_assembly       deinterleaving, shortening, known bits, ping-pong LLR memory        0
+tnd_tpc_decoder       four Chase-Pyndiah SISO engines, extrinsic and hard-decision RAM    0
+tnd_egress            CRC-32, header, payload FIFO with commit and rewind, AXIS master    0
+tnd_control           APB4, registers, shadow switching, tables, counters, interrupt      0
+====================  ==================================================================  ===========
 
 The multiplier column is each unit's budget. Every multiplier with an operand
 wider than 8 bits counts, including constant operands not written as shifts
@@ -122,22 +122,22 @@ job with a dropped header.
 Memory plan
 -----------
 
-=====================  ===========================  =========================================  =========
-Memory                 Organization (with SECDED)   Macros                                     Bits
-=====================  ===========================  =========================================  =========
-buffer data            2,560 x 512                  20 fakeram7_256x256                        1,310,720
-buffer check bits      2,560 x 11                   10 fakeram_512x8                           40,960
-write-combine staging  32 x 523, 1R1W               12 fakeregfile_32x46                       17,664
-page links             1,280 x 16                   6 fakeram_512x8                            24,576
-job table              128 x 192                    3 fakeram7_128x64                          24,576
-carrier contexts       32 x <= 552, 1R1W            12 fakeregfile_32x46                       17,664
-carrier configuration  2 banks x 32 x 46, 1R1W      2 fakeregfile_32x46                        2,944
-time plan              2 banks x 256 x 57           2 fakeram_256x64                           32,768
-LLR ping-pong          2 x 256 x 96                 2 fakeram_256x64 + 2 fakeram7_256x32       49,152
-extrinsic and hard     256 x 128, 1R1W              4 fakeregfile_128x64                       32,768
-payload FIFO           128 x 72                     2 fakeram7_128x64                          16,384
-total                                                                                          1,570,176
-=====================  ===========================  =========================================  =========
+=====================  ==============================  ====================================  =========
+Memory                 Organization (with SECDED)      Macros                                Bits
+=====================  ==============================  ====================================  =========
+buffer data            2,560 x 512                     20 fakeram7_256x256                   1,310,720
+buffer check bits      2,560 x 11                      10 fakeram_512x8                      40,960
+write-combine staging  32 x 552, 1R1W (541 data bits)  12 fakeregfile_32x46                  17,664
+page links             1,280 x 16                      6 fakeram_512x8                       24,576
+job table              128 x 192                       3 fakeram7_128x64                     24,576
+carrier contexts       32 x <= 552, 1R1W               12 fakeregfile_32x46                  17,664
+carrier configuration  2 banks x 32 x 46, 1R1W         2 fakeregfile_32x46                   2,944
+time plan              2 banks x 256 x 55              2 fakeram_256x64                      32,768
+LLR ping-pong          2 x 256 x 96                    2 fakeram_256x64 + 2 fakeram7_256x32  49,152
+extrinsic and hard     256 x 128, 1R1W                 4 fakeregfile_128x64                  32,768
+payload FIFO           128 x 72                        2 fakeram7_128x64                     16,384
+total                                                                                        1,570,176
+=====================  ==============================  ====================================  =========
 
 Bits are counted as whole macros. The limit is 1,600,000 bits. Arrays of 4,096
 bits or less are built from flip-flops.

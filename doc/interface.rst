@@ -149,9 +149,9 @@ Beat  Bits   Field          Meaning
 3     24:16  notch1         notch 2 state, same layout
 ====  =====  =============  =================================================================================
 
-=====  ================  =========================================================
+=====  ================  ===========================================================================
 Cause  Name              Meaning
-=====  ================  =========================================================
+=====  ================  ===========================================================================
 1      buffer full       no free page when the capture needed one
 2      no job            no free job at the window open
 3      plan overlap      the window overlaps the previous capture of the carrier
@@ -159,8 +159,8 @@ Cause  Name              Meaning
 5      plan short        plan length below what modulation and code need
 6      control memory    double-bit error in a control memory
 7      carrier disabled  the carrier was disabled during the capture
-8      plan invalid      modulation 3 or a code table entry that cannot be used
-=====  ================  =========================================================
+8      plan invalid      modulation 3, an unusable code table entry, or a length above 2,560 symbols
+=====  ================  ===========================================================================
 
 Burst format
 ------------
