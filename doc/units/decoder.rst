@@ -15,12 +15,12 @@ Component codes
 Two component codes are used, selected by ``long_code`` of the code table entry
 ``i_code_table[i_cw.code]``:
 
-==========  ====  ====  ====  ===========================  ===============
-long_code   N     K     m     generator polynomial g(x)    Hamming length n
-==========  ====  ====  ====  ===========================  ===============
-0           32    26    5     x^5 + x^2 + 1                31
-1           64    57    6     x^6 + x + 1                  63
-==========  ====  ====  ====  ===========================  ===============
+=========  ===  ===  ===  =========================  ================
+long_code  N    K    m    generator polynomial g(x)  Hamming length n
+=========  ===  ===  ===  =========================  ================
+0          32   26   5    x^5 + x^2 + 1              31
+1          64   57   6    x^6 + x + 1                63
+=========  ===  ===  ===  =========================  ================
 
 A component codeword is a vector of N bits c[0] to c[N-1]. Positions 0 to n-1
 (n = N - 1) form a codeword of the cyclic Hamming code BCH(n, K) with generator
@@ -70,16 +70,16 @@ An LLR is positive for bit 0. The hard decision of a value v is 1 when v < 0
 and 0 otherwise (v = 0 decides 0). All quantities are integers in units of one
 LLR step.
 
-=====================  ==========  ===============  ================================================
-Quantity               Width       Range            Meaning
-=====================  ==========  ===============  ================================================
-R                      5, signed   -16 to +15       channel LLR from assembly, used as read
-W                      6, signed   -31 to +31       extrinsic value of the previous half-iteration
-alpha                  6, unsigned 0 to 63          weight a/32 (unsigned Q1.5)
-beta                   6, unsigned 0 to 63          extrinsic magnitude without a competitor, LLR steps
-Rin                    6, signed   -31 to +31       SISO input
-metric M               8, unsigned 0 to 186         sum of at most six magnitudes
-=====================  ==========  ===============  ================================================
+========  ===========  ==========  ===================================================
+Quantity  Width        Range       Meaning
+========  ===========  ==========  ===================================================
+R         5, signed    -16 to +15  channel LLR from assembly, used as read
+W         6, signed    -31 to +31  extrinsic value of the previous half-iteration
+alpha     6, unsigned  0 to 63     weight a/32 (unsigned Q1.5)
+beta      6, unsigned  0 to 63     extrinsic magnitude without a competitor, LLR steps
+Rin       6, signed    -31 to +31  SISO input
+metric M  8, unsigned  0 to 186    sum of at most six magnitudes
+========  ===========  ==========  ===================================================
 
 The configuration is taken from ``i_cfg`` in the cycle the codeword is accepted
 and held for the whole codeword. ``cfg.alpha`` and ``cfg.beta`` hold eight
@@ -103,11 +103,11 @@ SISO input
 For each position of a vector, with a = alpha entry h:
 
 * half-iteration 0: Rin = R,
-* later half-iterations: q = floor((a x |W| + 16) / 32), scaled = q with the
+* later half-iterations: q = floor((a x abs(W) + 16) / 32), scaled = q with the
   sign of W (0 when W = 0), Rin = clamp(R + scaled, -31, +31).
 
 Within a vector, position j is the column index of a row and the row index of a
-column. Y[j] is the hard decision of Rin[j] and A[j] = |Rin[j]| (0 to 31).
+column. Y[j] is the hard decision of Rin[j] and A[j] = abs(Rin[j]) (0 to 31).
 
 Syndrome and least reliable positions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -189,14 +189,14 @@ the tile, for matrix position (4 x tile_row + r, 4 x tile_col + c), is at bits
 The extrinsic and hard-decision RAM has the same addresses, one word a tile, in
 four fakeregfile_128x64 macros (256 x 128, 1R1W):
 
-==========  ========================================================
-Bits        Content
-==========  ========================================================
-95:0        W of tile position q = r x 4 + c at bits 6q+5 to 6q
-111:96      hard decision of tile position q at bit 96 + q
-119:112     SECDED check bits of bits 111:0 (``tnd_secded_enc``)
-127:120     zero
-==========  ========================================================
+=======  ====================================================
+Bits     Content
+=======  ====================================================
+95:0     W of tile position q = r x 4 + c at bits 6q+5 to 6q
+111:96   hard decision of tile position q at bit 96 + q
+119:112  SECDED check bits of bits 111:0 (``tnd_secded_enc``)
+127:120  zero
+=======  ====================================================
 
 Every word is written by every half-iteration before the next one reads it, so
 the RAM needs no clearing.
@@ -278,32 +278,32 @@ passes take 7 x 266 + 256 + 40 = 2,158 cycles from the first read to the last
 write. The figures below were measured in the unit smoke testbench, with
 ``tnd_egress`` reading the decisions and the switch always ready.
 
-==================================================  =======
-Case                                                Cycles
-==================================================  =======
-(64,57)^2, 4 iterations, accepted to ``o_done``     2,159
-(64,57)^2, 4 iterations, ``o_done`` to ``o_done``   2,161
-==================================================  =======
+=================================================  ======
+Case                                               Cycles
+=================================================  ======
+(64,57)^2, 4 iterations, accepted to ``o_done``    2,159
+(64,57)^2, 4 iterations, ``o_done`` to ``o_done``  2,161
+=================================================  ======
 
 Ports
 -----
 
-======================  ===  ==============================================
-Port                    Dir  Meaning
-======================  ===  ==============================================
-i_cfg                   in   max_iter, early_stop, alpha, beta
-i_code_table            in   long_code of the codeword's code
-i_cw, o_cw_ready        in   codeword hand-over (valid/ready)
-o_release, _half        out  LLR half no longer needed, pulse
-o_llr_rd_*              out  tile read of the LLR memory
-i_llr_rd_data, _sbe/dbe in   tile, two cycles after the read
-o_done, i_done_ready    out  job, iterations, dbe (valid/ready)
-i_hd_rd_en, _addr       in   hard-decision tile read by egress
-o_hd_rd_data, _dbe      out  16 decisions, two cycles after the read
-i_hd_release            in   egress has read the codeword, pulse
-o_prot                  out  tmr_err, sbe, dbe pulses
-o_init_done             out  1 once reset has ended, see below
-======================  ===  ==============================================
+=======================  ===  =======================================
+Port                     Dir  Meaning
+=======================  ===  =======================================
+i_cfg                    in   max_iter, early_stop, alpha, beta
+i_code_table             in   long_code of the codeword's code
+i_cw, o_cw_ready         in   codeword hand-over (valid/ready)
+o_release, _half         out  LLR half no longer needed, pulse
+o_llr_rd_*               out  tile read of the LLR memory
+i_llr_rd_data, _sbe/dbe  in   tile, two cycles after the read
+o_done, i_done_ready     out  job, iterations, dbe (valid/ready)
+i_hd_rd_en, _addr        in   hard-decision tile read by egress
+o_hd_rd_data, _dbe       out  16 decisions, two cycles after the read
+i_hd_release             in   egress has read the codeword, pulse
+o_prot                   out  tmr_err, sbe, dbe pulses
+o_init_done              out  1 once reset has ended, see below
+=======================  ===  =======================================
 
 During reset ``o_cw_ready`` is low and ``o_done`` is not valid.
 ``o_init_done`` is 1 from the cycle after the first clock edge at which

@@ -11,51 +11,51 @@ timing offset and coarse frequency.
 
 Sub-modules:
 
-===================  ====================================================================
-Module               Contents
-===================  ====================================================================
-tnd_sequencer        pipeline stages, contexts, plan walk, capture and abort rules
-tnd_plan_store       two plan banks, the per-carrier plan index, table bus access
-tnd_staging_ring     staging RAM, ring insert and word rotation
-tnd_burst_geometry   data and burst symbol counts from modulation and code
-tnd_uw_correlator    request queue, buffer reads, differential correlation, peak search
-tnd_uw_cordic        threshold compare and coarse-frequency angle
-===================  ====================================================================
+==================  ==================================================================
+Module              Contents
+==================  ==================================================================
+tnd_sequencer       pipeline stages, contexts, plan walk, capture and abort rules
+tnd_plan_store      two plan banks, the per-carrier plan index, table bus access
+tnd_staging_ring    staging RAM, ring insert and word rotation
+tnd_burst_geometry  data and burst symbol counts from modulation and code
+tnd_uw_correlator   request queue, buffer reads, differential correlation, peak search
+tnd_uw_cordic       threshold compare and coarse-frequency angle
+==================  ==================================================================
 
 Ports
 -----
 
-====================  ===  ===================================================================
-Port                  Dir  Use
-====================  ===  ===================================================================
-i_cfg                 in   ``uw_threshold`` is used
-i_tick                in   superframe tick, one cycle
-i_slot                in   slot count, copied into the job at the open
-i_plan_bank           in   active plan bank
-i_code_table          in   burst geometry
-i_uw_table            in   UW symbols, read by the correlator when it starts a request
-i_s1_entry            in   stage-1 entry (sample or scrub token)
-i_s1_ccfg             in   carrier configuration of the stage-1 entry (``enable``)
-o_s4_capture_open     out  the stage-4 entry lies in an open capture of its carrier
-o_s4_capture_first    out  the stage-4 entry opens a capture
-i_s7_sample           in   8-bit sample of the stage-7 entry
-i_s7_gain             in   AGC gain of the stage-7 entry
-i_s7_notch            in   notch state of the stage-7 entry
-i_spacing             in   pulse: a beat of the carrier was dropped for spacing
-o_buf_wr              out  pulse: capture word write, top priority
-o_page_req            out  page request, granted in the same cycle
-o_link_wr             out  pulse: link of a new page behind the previous one
-o_chain_free          out  pulse: free an aborted capture's chain
-o_job_req             out  pulse: job request at a window open or plan error
-o_job_snap            out  pulse: notch and gain snapshot at the end of the UW
-o_job_close           out  pulse: capture closed
-o_rd / i_rd_ready     out  correlator word reads (``link`` = 0 always)
-i_rd                  in   read responses in request order
-o_det                 out  pulse: detection result
-i_tbus / o_tbus_rsp   in   table bus, tables PLAN and PLAN_INDEX
-o_prot                out  TMR disagreement, SECDED and fatal pulses
-o_init_done           out  context RAMs initialized
-====================  ===================================================================
+===================  ===  ===========================================================
+Port                 Dir  Use
+===================  ===  ===========================================================
+i_cfg                in   ``uw_threshold`` is used
+i_tick               in   superframe tick, one cycle
+i_slot               in   slot count, copied into the job at the open
+i_plan_bank          in   active plan bank
+i_code_table         in   burst geometry
+i_uw_table           in   UW symbols, read by the correlator when it starts a request
+i_s1_entry           in   stage-1 entry (sample or scrub token)
+i_s1_ccfg            in   carrier configuration of the stage-1 entry (``enable``)
+o_s4_capture_open    out  the stage-4 entry lies in an open capture of its carrier
+o_s4_capture_first   out  the stage-4 entry opens a capture
+i_s7_sample          in   8-bit sample of the stage-7 entry
+i_s7_gain            in   AGC gain of the stage-7 entry
+i_s7_notch           in   notch state of the stage-7 entry
+i_spacing            in   pulse: a beat of the carrier was dropped for spacing
+o_buf_wr             out  pulse: capture word write, top priority
+o_page_req           out  page request, granted in the same cycle
+o_link_wr            out  pulse: link of a new page behind the previous one
+o_chain_free         out  pulse: free an aborted capture's chain
+o_job_req            out  pulse: job request at a window open or plan error
+o_job_snap           out  pulse: notch and gain snapshot at the end of the UW
+o_job_close          out  pulse: capture closed
+o_rd / i_rd_ready    out  correlator word reads (``link`` = 0 always)
+i_rd                 in   read responses in request order
+o_det                out  pulse: detection result
+i_tbus / o_tbus_rsp  in   table bus, tables PLAN and PLAN_INDEX
+o_prot               out  TMR disagreement, SECDED and fatal pulses
+o_init_done          out  context RAMs initialized
+===================  ===  ===========================================================
 
 Sequencer
 ---------
@@ -69,9 +69,9 @@ configuration has ``enable`` = 1. Every other entry (a scrub token, or an entry
 of a disabled carrier) only rewrites the contexts, except for the disabled
 carrier rule below.
 
-=====  =========================================================================
+=====  ===============================================================================
 Stage  Work
-=====  =========================================================================
+=====  ===============================================================================
 1      read context A, latch epoch, bank and slot of the entry, spacing flag
 2      correct A, epoch restart, read the plan entry at pos, read C
 3      correct plan entry and C, due and overlap tests, open or plan error
@@ -82,7 +82,7 @@ Stage  Work
 8      ``o_page_req`` (grant in the same cycle), write A, ring insert and rotation
 9      ``o_buf_wr``, ``o_link_wr``, ``o_chain_free``, ``o_job_snap``, ``o_job_close``,
        detection request, write C and the staging word
-=====  =========================================================================
+=====  ===============================================================================
 
 Context C and the staging word are read late and written in stage 9. Their
 read-to-write distance stays below eight cycles, so the next visit of the same
@@ -96,33 +96,33 @@ macros (84 data bits, 8 check bits), C in flip-flops (46 data bits, 7 check
 bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
 bits, 11 check bits).
 
-=========  =====  ========  =================================================================
-Field      Bits   Word      Meaning
-=========  =====  ========  =================================================================
-counter    24     A         samples of the carrier since the tick (value of this sample)
-epoch      4      A         superframe number of the counter
-pos        9      A         next plan entry of the carrier, relative to its first entry
-start      24     A         start of the fetched entry, or of the last acted entry
-ring_pos   5      A         ring position of this sample
-k          13     A         capture index of this sample (open), or gap since the last capture
-open       1      A         a capture is open
-fetched    1      A         entry ``pos`` has been fetched
-fcause     3      A         0 none, 1 invalid, 2 unsorted, 3 short, 4 control memory
-length     12     C         plan length of the open capture
-uw         2      C         UW index of the open capture
-step_off   13     C         entry offset of the step from start, 0 when no step
-page1      11     C         second page of the chain
-job_ok     1      C         the open capture has a job
-aborted    1      C         the capture stopped storing
-full       1      C         the abort was for want of a page
-spacing    1      C         spacing flag of the capture
-engaged    2      C         notch engaged bits at the open
-sbe, dbe   2      C         staging-word errors seen during the capture
-ring       512    staging   entries, position p in bits 16p+15:16p
-job        7      staging   job of the open capture
-head       11     staging   first page of the chain
-cur        11     staging   last page of the chain
-=========  =====  ========  =================================================================
+========  ====  =======  ==================================================================
+Field     Bits  Word     Meaning
+========  ====  =======  ==================================================================
+counter   24    A        samples of the carrier since the tick (value of this sample)
+epoch     4     A        superframe number of the counter
+pos       9     A        next plan entry of the carrier, relative to its first entry
+start     24    A        start of the fetched entry, or of the last acted entry
+ring_pos  5     A        ring position of this sample
+k         13    A        capture index of this sample (open), or gap since the last capture
+open      1     A        a capture is open
+fetched   1     A        entry ``pos`` has been fetched
+fcause    3     A        0 none, 1 invalid, 2 unsorted, 3 short, 4 control memory
+length    12    C        plan length of the open capture
+uw        2     C        UW index of the open capture
+step_off  13    C        entry offset of the step from start, 0 when no step
+page1     11    C        second page of the chain
+job_ok    1     C        the open capture has a job
+aborted   1     C        the capture stopped storing
+full      1     C        the abort was for want of a page
+spacing   1     C        spacing flag of the capture
+engaged   2     C        notch engaged bits at the open
+sbe, dbe  2     C        staging-word errors seen during the capture
+ring      512   staging  entries, position p in bits 16p+15:16p
+job       7     staging  job of the open capture
+head      11    staging  first page of the chain
+cur       11    staging  last page of the chain
+========  ====  =======  ==================================================================
 
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -163,12 +163,12 @@ is held in triplicated registers. The active bank is the entry's bank. The
 table bus reaches the other (shadow) bank, chosen as ``!i_plan_bank`` when the
 request arrives.
 
-==============  =========  ==================================================================
-Table           Address    Access
-==============  =========  ==================================================================
-PLAN            0 to 255   entry of the shadow bank, ``wdata[47:0]``, read data bits 63:48 zero
-PLAN_INDEX      0 to 31    index of a carrier in the shadow bank, ``wdata[16:0]``
-==============  =========  ==================================================================
+==========  ========  ====================================================================
+Table       Address   Access
+==========  ========  ====================================================================
+PLAN        0 to 255  entry of the shadow bank, ``wdata[47:0]``, read data bits 63:48 zero
+PLAN_INDEX  0 to 31   index of a carrier in the shadow bank, ``wdata[16:0]``
+==========  ========  ====================================================================
 
 A request is a one-cycle pulse of ``i_tbus.valid``. The answer is a one-cycle
 ``ack`` within 16 cycles (4 in practice), with ``err`` = 1 and no effect for an
@@ -401,8 +401,8 @@ For each candidate d = 0..32 (UW symbol 0 at entry d):
 C[d] = sum over m = 1..63 of rot(y[d + 2m], D[m])
 
 computed exactly in 22-bit signed components (no overflow). The magnitude is
-M = hi + (lo >> 2) + (lo >> 3) with hi and lo the larger and smaller of |Cr|
-and |Ci| (shifts truncate). The peak d* is the smallest d with the largest M.
+M = hi + (lo >> 2) + (lo >> 3) with hi and lo the larger and smaller of abs(Cr)
+and abs(Ci) (shifts truncate). The peak d* is the smallest d with the largest M.
 
 Threshold
 ~~~~~~~~~
@@ -459,14 +459,14 @@ Double errors in A, C or the plan (pipeline or table bus reads) also pulse
 Resources
 ---------
 
-===========================  ==================================================
-Resource                     Count
-===========================  ==================================================
-multipliers (> 8 x 8)        1 (uw_threshold x E)
-fakeregfile_32x46            14 (context A: 2, staging: 12)
-fakeram_256x64               2 (plan banks)
-flip-flop arrays             context C 32 x 53, request queue 32 x 54, spill queue 4 x 12
-===========================  ==================================================
+=====================  ============================================================
+Resource               Count
+=====================  ============================================================
+multipliers (> 8 x 8)  1 (uw_threshold x E)
+fakeregfile_32x46      14 (context A: 2, staging: 12)
+fakeram_256x64         2 (plan banks)
+flip-flop arrays       context C 32 x 53, request queue 32 x 54, spill queue 4 x 12
+=====================  ============================================================
 
 Limits
 ------

@@ -322,7 +322,7 @@ LMS with a delay of one sample. At reset theta = 0 and z = ZERO(0) =
 Adaptation
 ~~~~~~~~~~
 
-The zero follows the gradient of |in[n] - z in[n-1]|^2, which is
+The zero follows the gradient of abs(in[n] - z in[n-1])^2, which is
 2 Im(conj(in[n]) z in[n-1]). For notch n with in = r (notch 1) or in2
 (notch 2):
 
@@ -356,7 +356,7 @@ The convergence measure is a leaky average of the zero itself:
 * zq = (floor(zc / 64), floor(zs / 64)) of the zero as read;
 * zavg' = zavg + floor((zq - zavg + 8) / 16) componentwise (10 bits each);
 * Z8 = clamp(floor(zavg / 2), -127, 127) of the value read, and
-  CONV = 4 (Z8_I^2 + Z8_Q^2), which is (256 |average z|)^2.
+  CONV = 4 (Z8_I^2 + Z8_Q^2), which is (256 abs(average z))^2.
 
 Engage and release
 ~~~~~~~~~~~~~~~~~~

@@ -15,39 +15,39 @@ the coarse frequency.
 
 Sub-modules:
 
-====================  ==============================================================
-Module                Contents
-====================  ==============================================================
-tnd_tr_pkg            widths and pipeline stage numbers
-tnd_tr_lane_ctrl      one lane: job state, position, loop state, sample words,
-                      page queue, symbol word assembly
-tnd_farrow            one real cubic interpolant, seven register stages
-tnd_gardner           timing error, two register stages
-tnd_bias_table        notch bias table in flops with SECDED, table bus, scrub
-====================  ==============================================================
+================  ========================================================
+Module            Contents
+================  ========================================================
+tnd_tr_pkg        widths and pipeline stage numbers
+tnd_tr_lane_ctrl  one lane: job state, position, loop state, sample words,
+                  page queue, symbol word assembly
+tnd_farrow        one real cubic interpolant, seven register stages
+tnd_gardner       timing error, two register stages
+tnd_bias_table    notch bias table in flops with SECDED, table bus, scrub
+================  ========================================================
 
 Ports
 -----
 
-=====================  ===  ===============================================================
-Port                   Dir  Use
-=====================  ===  ===============================================================
-i_cfg                  in   ``tr_kp_shift``, ``tr_ki_shift``, ``scrub_enable``,
-                            ``scrub_interval``
-i_code_table           in   not used
-i_job / o_job_ready    in   job from the order queue, taken when a lane is free
-o_rd / i_rd_ready      out  sample word and link reads, held until accepted
-i_rd                   in   read responses, in request order
-o_wr / i_wr_ready      out  symbol word writes, held until accepted
-o_page_req             out  symbol page request, granted in the same cycle
-i_page_gnt / i_page    in   grant and page number
-o_link_wr              out  pulse: link of a symbol page behind the previous one
-o_page_free            out  pulse: free one sample page (head = tail)
-o_rsp                  out  pulse: job result
-i_tbus / o_tbus_rsp    in   table bus, table ``TBL_BIAS``
-o_prot                 out  TMR disagreement and bias table SECDED pulses
-o_init_done            out  1 from the first cycle after reset
-=====================  ===============================================================
+===================  ===  ====================================================
+Port                 Dir  Use
+===================  ===  ====================================================
+i_cfg                in   ``tr_kp_shift``, ``tr_ki_shift``, ``scrub_enable``,
+                          ``scrub_interval``
+i_code_table         in   not used
+i_job / o_job_ready  in   job from the order queue, taken when a lane is free
+o_rd / i_rd_ready    out  sample word and link reads, held until accepted
+i_rd                 in   read responses, in request order
+o_wr / i_wr_ready    out  symbol word writes, held until accepted
+o_page_req           out  symbol page request, granted in the same cycle
+i_page_gnt / i_page  in   grant and page number
+o_link_wr            out  pulse: link of a symbol page behind the previous one
+o_page_free          out  pulse: free one sample page (head = tail)
+o_rsp                out  pulse: job result
+i_tbus / o_tbus_rsp  in   table bus, table ``TBL_BIAS``
+o_prot               out  TMR disagreement and bias table SECDED pulses
+o_init_done          out  1 from the first cycle after reset
+===================  ===  ====================================================
 
 Jobs and lanes
 --------------
@@ -69,9 +69,9 @@ queue is full). A stall stops every stage and every lane at once, so the
 results never depend on read latency, grants or backpressure. An idle lane's
 slot passes with no symbol.
 
-======  ==================================================================
+======  ===========================================================
 Stage   Work
-======  ==================================================================
+======  ===========================================================
 0       issue: window select from the lane's words, position update
 1       Farrow coefficients (4 interpolants)
 2 to 6  Horner steps: product, sum, product, sum, product
@@ -80,7 +80,7 @@ Stage   Work
 9       Gardner sum
 10      loop-gain shifts
 11      loop filter update of the lane
-======  ==================================================================
+======  ===========================================================
 
 Stage 12 of a symbol is stage 0 of the same lane's symbol three later, which
 fixes the loop delay below.
@@ -137,18 +137,18 @@ The interpolator is the cubic convolution kernel with a = -0.5 (Catmull-Rom)
 in Farrow form. For four real samples (a, b, c, d) around the interval from b
 to c, and mu as above:
 
-=====================================  ============  ==================
-Value                                  Width         Note
-=====================================  ============  ==================
-b3 = -a + 3b - 3c + d                  12 signed     cubic term, x 2
-b2 = 2a - 5b + 4c - d                  12 signed     square term, x 2
-b1 = c - a                             9 signed
-b0 = 2b                                9 signed
-h2 = 16 x b2 + ((b3 x mu) >> 8)        17 signed     product 25 bits
-h1 = 16 x b1 + ((h2 x mu) >> 12)       17 signed     product 30 bits
-y2 = 16 x b0 + ((h1 x mu) >> 12)       17 signed     product 30 bits
-y = sat((y2 + 16) >> 5, -128, 127)     8 signed      round half up
-=====================================  ============  ==================
+==================================  =========  ================
+Value                               Width      Note
+==================================  =========  ================
+b3 = -a + 3b - 3c + d               12 signed  cubic term, x 2
+b2 = 2a - 5b + 4c - d               12 signed  square term, x 2
+b1 = c - a                          9 signed
+b0 = 2b                             9 signed
+h2 = 16 x b2 + ((b3 x mu) >> 8)     17 signed  product 25 bits
+h1 = 16 x b1 + ((h2 x mu) >> 12)    17 signed  product 30 bits
+y2 = 16 x b0 + ((h1 x mu) >> 12)    17 signed  product 30 bits
+y = sat((y2 + 16) >> 5, -128, 127)  8 signed   round half up
+==================================  =========  ================
 
 No intermediate value overflows its width for 8-bit inputs. Four interpolants
 are computed per symbol with the same mu:
@@ -230,14 +230,14 @@ The table holds 256 signed 16-bit values in 2^-12 symbol, address
 S-curve of the notched pulse. Each entry is stored with a 6-bit SECDED code in
 flops and reset to 0.
 
-=========  =======================================================================
-Access     Result
-=========  =======================================================================
-write      address below 256: entry written; ``ack`` one cycle after the request
-read       address below 256: ``rdata[15:0]`` = entry, upper bits 0; ``ack`` with it
-any        address 256 or above: ``ack`` with ``err`` = 1, no effect
-any        other table id: ignored, no ``ack``
-=========  =======================================================================
+======  =========================================================================
+Access  Result
+======  =========================================================================
+write   address below 256: entry written; ``ack`` one cycle after the request
+read    address below 256: ``rdata[15:0]`` = entry, upper bits 0; ``ack`` with it
+any     address 256 or above: ``ack`` with ``err`` = 1, no effect
+any     other table id: ignored, no ``ack``
+======  =========================================================================
 
 ``i_tbus.valid`` is a one-cycle request, and the next comes after the ack. A
 request in the cycle of a job's bias read is served one cycle later, so the
@@ -258,16 +258,16 @@ Result
 symbol word has been accepted by the buffer and every sample page has been
 freed.
 
-==============  ==========================================================
-Field           Value
-==============  ==========================================================
-job             the job number
-head            first page of the symbol chain
-timing_offset   as above
-sbe             a sample or link read returned ``sbe``
-dbe             a sample or link read returned ``dbe``, or the bias read
-                found a double error
-==============  ==========================================================
+=============  ========================================================
+Field          Value
+=============  ========================================================
+job            the job number
+head           first page of the symbol chain
+timing_offset  as above
+sbe            a sample or link read returned ``sbe``
+dbe            a sample or link read returned ``dbe``, or the bias read
+               found a double error
+=============  ========================================================
 
 The four lanes share the ``o_rsp``, ``o_page_free`` and ``o_link_wr`` ports.
 Each is a registered pulse. Results of different lanes can come out in any
