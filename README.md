@@ -19,15 +19,35 @@ onboard packet switch.
 ## Features
 
 The list below names what the RTL contains today. `doc/known_issues.rst` lists
-what is missing or failing.
+what is missing, failing or not yet measured.
 
-- Shared package, triplicated register with voter and repair, SECDED encoder
-  and decoder, RAM wrappers over the ASAP7 fakeram macros with simulation
-  models, synchronous FIFO, quarter-wave sine table.
+- Channelizer input of 32 carriers at one sample a cycle with spacing check,
+  carrier enable, input power and scrub tokens, in one eight-stage pipeline
+  whose per-carrier contexts sit in SECDED register files.
+- Two cascaded complex one-pole adaptive notches per carrier with four
+  contraction factors, normalized-LMS zero adaptation, engage and release with
+  hysteresis, and an AGC to the 8-bit buffer format.
+- Time-plan sequencer with two plan banks switched at the superframe tick, a
+  32-entry staging ring per carrier, plan-error drops, and a differential UW
+  correlator over 33 offsets with coarse frequency.
+- Paged burst buffer (1,280 pages of 64 entries) with a prefetching free-page
+  allocator, a 128-entry job table, the order queue that keeps headers in plan
+  order within a carrier, and drop runs.
+- Timing recovery with four interleaved lanes (cubic Farrow, Gardner, PI loop)
+  and notch-bias compensation from a table.
+- Pilot-aided carrier recovery with decision-directed tracking and Es/N0,
+  max-log demapper for QPSK, 8PSK and 16APSK, and tile-major codeword assembly
+  into a ping-pong LLR memory.
+- Chase-Pyndiah decoder for the (32,26) and (64,57) extended Hamming product
+  codes with shortening, four SISO engines, alpha and beta schedules and early
+  stop.
+- Egress with CRC-32, commit and rewind of the payload FIFO, four-beat headers
+  and the uncorrectable-error flag.
 - Control unit: APB4 slave with wait states and PSLVERR, triplicated register
-  file, shadow registers and tables switched at the superframe tick, table
-  window to the units' tables, counters for headers by status and cause, memory
-  errors and voter disagreements, interrupt.
+  file, shadow registers and tables switched at the tick, table window to the
+  units' tables, counters and interrupt.
+- Every state flip-flop is a triplicated register with voter and repair, and
+  every RAM carries SECDED.
 
 ## Layout
 
@@ -60,6 +80,12 @@ ASAP7 outside CI (`FLOW_HOME` must point to the flow).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| SRAM bits | at most 1,600,000 | 1,570,176 planned, not yet synthesized | make synth (not run) |
-| multipliers wider than 8x8 | at most 64 | not yet measured | make synth (not run) |
-| clock | 480 MHz on ASAP7 | not yet measured | make synth (not run) |
+| decoder time, (64,57)^2 at four iterations, back to back | at most 2,200 cycles | 2,162 cycles | make unit-tpc_decoder |
+| CW 30 dB above the signal, suppression at 2,000 samples | at least 30 dB | 59.6 to 70.8 dB on six carriers | make unit-notch_bank |
+| chirp once per 1,000 samples | at least 15 dB down | 22.6 dB | make unit-notch_bank |
+| FER gap fixed to floating point, QPSK (64,57)^2 at 1e-2 | at most 0.3 dB | 0.02 dB (800 frames a point) | make fer |
+| multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
+| SRAM bits | at most 1,600,000 | 1,570,176 planned, not synthesized | make synth (not run) |
+| clock | 480 MHz on ASAP7 | not measured | make synth (not run) |
+| throughput, 200 bursts on 32 carriers | no drop | not measured | none yet |
+| timing bias with the notch engaged | under 1 % of a symbol | not measured | none yet |
