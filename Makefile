@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth
+.PHONY: all lint elab mults test build-top regs model clean synth fer notch-response bias-table mutants
 
 all: lint elab test
 
@@ -75,3 +75,18 @@ synth:
 	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
 	python3 scripts/synth_report.py $(SYN_WORK)
+
+# floating-point models, outside CI
+fer:
+	cd dv/py && python3 tpc_float.py --fixed --frames 800 --ebn0 3.25 3.375 3.5 3.625
+
+notch-response:
+	cd dv/py && python3 notch_float.py
+
+bias-table:
+	cd dv/py && python3 gardner.py
+
+# planted faults of the units whose own tests pass, in CI
+MUTANT_UNITS ?= control buffer decoder notch
+mutants:
+	@python3 scripts/mutants.py run $(MUTANT_UNITS) --jobs $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))

@@ -5,6 +5,7 @@ draw  adds rows to dv/mutants/table.csv (never rewrites existing rows)
 run   applies the rows of the given units one at a time to a copy of the tree
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -136,53 +137,60 @@ def draw(count):
     print(f"table has {len(rows)} rows")
 
 
-def run(units, jobs_dir):
-    rows = read_table()
-    survivors = 0
-    ran = 0
-    for row in rows:
-        if row["unit"] not in units or row["status"] == "waived":
-            continue
-        work = os.path.join(jobs_dir, f"m{row['id']}")
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        for item in ["rtl", "dv", "scripts", "Makefile"]:
-            if os.path.isdir(item):
-                shutil.copytree(item, os.path.join(work, item))
-            else:
-                shutil.copy(item, work)
-        target = os.path.join(work, row["file"])
-        with open(target, encoding="utf-8") as f:
-            text = f.readlines()
-        number = int(row["line"]) - 1
-        if number >= len(text) or text[number].strip() != row["old"]:
-            print(f"mutant {row['id']}: line changed since the draw, not run")
-            survivors += 1
-            continue
-        indent = text[number][:len(text[number]) - len(text[number].lstrip())]
-        text[number] = indent + row["new"] + "\n"
-        with open(target, "w", encoding="utf-8") as f:
-            f.writelines(text)
-        build_target = "build-top" if row["test"].startswith("top-") else \
-            f"build/{row['test']}/Vtb"
-        built = subprocess.run(["make", "--no-print-directory", "-C", work, build_target,
-                                "BUILD=build"], capture_output=True, text=True)
-        if built.returncode != 0:
-            print(f"mutant {row['id']}: does not build, leaves the table")
-            shutil.rmtree(work, ignore_errors=True)
-            continue
-        result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"],
-                                 "BUILD=build"], capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        ran += 1
-        if result.returncode != 0 or re.search(r"^FAIL", log, re.M):
-            print(f"mutant {row['id']}: killed by {row['test']}")
+def run_one(row, jobs_dir):
+    """Applies one row to a copy of the tree and runs its test; returns (killed, message)."""
+    work = os.path.join(jobs_dir, f"m{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ["rtl", "dv", "scripts", "Makefile"]:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
         else:
-            print(f"mutant {row['id']}: SURVIVED {row['file']}:{row['line']} ({row['kind']})")
-            survivors += 1
+            shutil.copy(item, work)
+    target = os.path.join(work, row["file"])
+    with open(target, encoding="utf-8") as f:
+        text = f.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        # the line may have moved; it must still exist exactly once
+        matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None, f"mutant {row['id']}: line gone or ambiguous, not run"
+        number = matches[0]
+    indent = text[number][:len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as f:
+        f.writelines(text)
+    build_target = "build-top" if row["test"].startswith("top-") else f"build/{row['test']}/Vtb"
+    built = subprocess.run(["make", "--no-print-directory", "-C", work, build_target, "BUILD=build",
+                            "JOBS=2"], capture_output=True, text=True)
+    if built.returncode != 0:
         shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants run {ran}, not killed {survivors}")
-    return 1 if survivors else 0
+        return None, f"mutant {row['id']}: does not build"
+    result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"], "BUILD=build",
+                             "JOBS=2"], capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    shutil.rmtree(work, ignore_errors=True)
+    if result.returncode != 0 or re.search(r"^FAIL", log, re.M):
+        return True, f"mutant {row['id']}: killed by {row['test']}"
+    return False, f"mutant {row['id']}: SURVIVED {row['file']}:{row['line']} ({row['kind']})"
+
+
+def run(units, jobs_dir, jobs):
+    rows = [r for r in read_table() if r["unit"] in units and r["status"] != "waived"]
+    killed = survived = unbuilt = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for outcome, message in pool.map(lambda r: run_one(r, jobs_dir), rows):
+            print(message, flush=True)
+            if outcome is True:
+                killed += 1
+            elif outcome is False:
+                survived += 1
+            else:
+                unbuilt += 1
+    waived = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "waived"]
+    print(f"mutants: {killed} killed, {survived} survived, {unbuilt} not run, waived {waived or 'none'}")
+    return 1 if survived else 0
 
 
 def main():
@@ -193,11 +201,12 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("units", nargs="+")
     p_run.add_argument("--dir", default="build/mutants")
+    p_run.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count)
         return 0
-    return run(args.units, args.dir)
+    return run(args.units, args.dir, args.jobs)
 
 
 if __name__ == "__main__":
