@@ -42,8 +42,9 @@ tnd_scoreboard      per-carrier queues of planned bursts; checks order within a 
                     spacing, step, sbe, dbe and lost flags, TKEEP and TLAST framing, the TUSER
                     header and error bits, and the payload bytes against the transmitted
                     information bits when the burst decodes
-tnd_inject.cpp      finds the RAM model arrays named ``mem`` at run time (VPI) and flips one bit
-                    of one word; ``dv/tb/tb.vlt`` makes those arrays public in this build only
+tnd_inject.cpp      finds the RAM model arrays named ``mem`` and the register copies ``q_r`` of
+                    ``tnd_tmr_copy`` at run time (VPI) and flips one bit of a word or of a copy;
+                    ``dv/tb/tb.vlt`` makes those variables public in this build only
 ==================  =============================================================================
 
 The testbench keeps its own model of every register: the reset value, the
@@ -62,7 +63,9 @@ demapper and the CRC-32 of the egress page. Symbols pass through a raised-cosine
 cascade (root-raised cosine, roll-off 0.25, at two samples per symbol) with a
 fractional timing delay, a frequency offset, a random phase, AWGN after the
 receive filter, and optional CW and chirp interferers. Samples are quantized
-to 12 bits. For each case it writes, under ``build/top/cases/NAME``:
+to 12 bits. A plan entry can be left empty (planned, nothing sent), and a
+burst can be sent whole symbols before or after its planned start, with the
+head of an early burst placed in the samples ahead of the tick. For each case it writes, under ``build/top/cases/NAME``:
 
 * ``beats.hex``, one line per cycle (tick, valid, carrier, tdata), with noise
   before a tick and the superframe's samples after it,
@@ -138,6 +141,24 @@ mem_errors           a single-bit error in the carrier configuration RAM is corr
                      IRQ_STATUS.DBE and FATAL
 list_memories        every RAM model array named ``mem`` is found and a bit of word 0 can be
                      flipped and restored
+disable_mid_capture  carriers 6, 9 and 20 in a capture of noise when a switch clears carrier 6's
+                     enable, with scrubbing on (interval 4) and carrier 6 still sending: one
+                     dropped header with cause 7 for carrier 6, headers of the other two
+                     (captures straddling the switch) not dropped, CNT_CAUSE7 = 1,
+                     CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats after the switch
+agc_after_gap        16APSK (64,57)^2 bursts at 15 dB Es/N0 after 6,300 samples of noise on
+                     carrier 10 (gain trained by an earlier QPSK burst) and after 11,000 samples
+                     on carrier 21 (initial gain 91, target 32): the qpsk_burst checks
+empty_slots          19 plan entries on each of carriers 2, 14, 25 and 30, one in four empty:
+                     not-detected headers for the empty entries, the qpsk_burst checks for the
+                     57 real bursts (about three times the buffer's 1,280 pages in total), order
+                     per carrier, CNT_DROPPED = 0 and CNT_CAUSE1 = 0
+early_late_start     QPSK bursts planned at start 0 and 8 on six carriers, sent 8 or 4 symbols
+                     early or late: the qpsk_burst checks and the sign of the header timing
+                     offset (the timing page gives no tolerance on its size)
+tmr_upset            the qpsk_burst case with bit 0 of one copy of a triplicated register in the
+                     UW correlator flipped inside the capture: the qpsk_burst checks, CNT_TMR
+                     = 1 and IRQ_STATUS.TMR set
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in
@@ -168,7 +189,11 @@ once coverage collection is added:
 * shadow switch with and without a pending commit, and both bank values;
 * reset during an APB access phase and during channelizer traffic;
 * switch backpressure with ready at 60 % and 70 %, and a header-only record and
-  a record with payload.
+  a record with payload;
+* a capture closed by a scrub token of a disabled carrier;
+* a burst whose samples start before the tick, and captures at start 0 and 8;
+* a not-detected capture followed by a burst on the same carrier;
+* an upset of one register copy during a capture.
 
 Not yet tested
 --------------
@@ -177,15 +202,18 @@ Not yet tested
   other than DISABLED and SPACING, and a write of one to IRQ_STATUS in the cycle
   of a new event.
 * Counter saturation and the clear-against-increment case.
-* A carrier disabled by a switch during its capture (cause 7).
+* A carrier disabled during its capture without scrubbing, and one that stops
+  sending after the switch.
 * Notch suppression depth and time, chirp interferers (the terminal model can
   add them), the accuracy and throughput targets, and offsets beyond those of
   mixed_modcod.
-* Empty slots among real bursts, buffer-full and no-job drop runs, and a stall
-  of egress until jobs run out (straddle_switch stalls egress with only four
-  bursts in flight).
-* Register upsets, and RAM errors under traffic or in memories other than the
-  carrier configuration, though the injection helper reaches every RAM model.
+* Buffer-full and no-job drop runs, and a stall of egress until jobs run out
+  (straddle_switch stalls egress with only four bursts in flight). The free
+  page count is not visible, so empty_slots checks for leaks only through the
+  absence of buffer-full drops.
+* Upsets in register copies other than the one tmr_upset flips, and RAM errors
+  under traffic or in memories other than the carrier configuration, though
+  the injection helpers reach every RAM model and register copy.
 * Bit-exact comparison of header fields that depend on the fixed-point model
   (timing and frequency offsets, Es/N0, gain, notch state, iterations), which
   needs the C reference model.

@@ -129,14 +129,16 @@ def interleave(carriers, rng, load=0.9, lead=0):
     return sched
 
 
-def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8.0, extra=()):
+def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8.0, extra=(), lead=None):
     """Beat file (tick, valid, carrier, tdata a line), plan and per-carrier sample files."""
     os.makedirs(out_dir, exist_ok=True)
 
-    # samples before the tick fill the staging ring
+    # samples before the tick fill the staging ring; lead holds a carrier's own samples for them
     pre = [Carrier(c.index, pre_samples, c.weight) for c in carriers]
     for p in pre:
         p.samples = (rng.standard_normal(pre_samples) + 1j * rng.standard_normal(pre_samples)) * noise_amp
+        if lead and p.index in lead:
+            p.samples[pre_samples - len(lead[p.index]):] = lead[p.index]
     with open(os.path.join(out_dir, "beats.hex"), "w") as f:
         for part, tick_after in ((pre, True), (carriers, False)):
             sched = interleave(part, rng)
@@ -177,16 +179,24 @@ def build_case(name, out_dir, seed, spec):
     fmt = BurstFormat()
     carriers = []
     plan = []
+    extra_lines = []
+    lead = spec.get("lead", 0)
     for cspec in spec["carriers"]:
-        car = Carrier(cspec["carrier"], cspec["samples"], cspec.get("weight", 1))
+        # lead samples ahead of the tick carry the head of a burst sent early
+        car = Carrier(cspec["carrier"], cspec["samples"] + lead, cspec.get("weight", 1))
         for b in cspec["bursts"]:
             burst = Burst(fmt, b["mod"], b["code"], b["uw"], rng)
             scale = b.get("amplitude", 400.0)
-            car.add_burst(burst, b["start"], scale, b.get("delay", 0.0), b.get("freq", 0.0),
-                          rng.uniform(0, 2 * np.pi))
+            # an empty slot is planned but never sent
+            shift = SPS * b.get("shift", 0)
+            if not b.get("empty", False):
+                car.add_burst(burst, b["start"] + shift + lead, scale, b.get("delay", 0.0),
+                              b.get("freq", 0.0), rng.uniform(0, 2 * np.pi))
             plan.append({"carrier": car.index, "start": b["start"], "length": burst.n_symbols,
-                         "mod": b["mod"], "code": b["code"], "uw": b["uw"],
-                         "payload": burst.payload_bytes()})
+                         "mod": b["mod"], "code": b["code"], "uw": b["uw"], "sent": b["start"] + shift,
+                         "payload": [] if b.get("empty", False) else burst.payload_bytes()})
+            if "shift" in b:
+                extra_lines.append("shift %d %d" % (car.index, b["shift"]))
         es = np.mean(np.abs(car.samples) ** 2) if np.any(car.samples) else 1.0
         if "esn0" in cspec:
             es = cspec.get("amplitude", 400.0) ** 2
@@ -200,7 +210,12 @@ def build_case(name, out_dir, seed, spec):
         carriers.append(car)
     plan.sort(key=lambda p: (p["carrier"], p["start"]))
     case_dir = os.path.join(out_dir, name)
-    extra = []
+    heads = {}
+    if lead:
+        for car in carriers:
+            heads[car.index] = car.samples[:lead].copy()
+            car.samples = car.samples[lead:]
+    extra = extra_lines
     for cspec in spec["carriers"]:
         if "ccfg" in cspec:
             # enable, notch enables, contraction selects, mu_shift, agc_target, agc_init_gain
@@ -210,7 +225,7 @@ def build_case(name, out_dir, seed, spec):
         if "notch" in cspec:
             engaged, freq = cspec["notch"]
             extra.append("notch %d %d %d" % (cspec["carrier"], engaged, int(round(freq * 64)) % 64))
-    write_case(case_dir, carriers, plan, fmt.table_lines(), rng, extra=extra)
+    write_case(case_dir, carriers, plan, fmt.table_lines(), rng, extra=extra, lead=heads)
     return case_dir, fmt, plan
 
 
@@ -242,6 +257,25 @@ CASES = {
         {"carrier": 12, "samples": 9000, "esn0": 30.0,
          "bursts": [{"start": 40, "mod": 2, "code": 7, "uw": 0, "delay": 0.4, "freq": 0.0},
                     {"start": 4000, "mod": 1, "code": 5, "uw": 1, "delay": 0.0, "freq": 0.0005}]}]}),
+    # 16APSK after a long idle stretch: carrier 10 trained by a QPSK burst, carrier 21 on its initial gain
+    "agc_after_gap": (15, {"carriers": [
+        {"carrier": 10, "samples": 14500, "esn0": 15.0, "ccfg": (0, 0, 7, 32, 91),
+         "bursts": [{"start": 200, "mod": 0, "code": 0, "uw": 0},
+                    {"start": 11000, "mod": 2, "code": 0, "uw": 1}]},
+        {"carrier": 21, "samples": 14500, "esn0": 15.0, "ccfg": (0, 0, 7, 32, 91),
+         "bursts": [{"start": 11000, "mod": 2, "code": 0, "uw": 2}]}]}),
+    # nineteen slots on each of four carriers, one in four left empty, three buffers' worth of pages
+    "empty_slots": (16, {"carriers": [
+        {"carrier": c, "samples": 91000, "esn0": 30.0,
+         "bursts": [{"start": 100 + 37 * c + 4700 * k, "mod": 0, "code": 0, "uw": k % 4,
+                     "empty": (k + i) % 4 == 1} for k in range(19)]}
+        for i, c in enumerate((2, 14, 25, 30))]}),
+    # bursts planned at start 0 and 8, sent up to 8 symbols early or late
+    "early_late_start": (17, {"lead": 48, "carriers": [
+        {"carrier": c, "samples": 5200, "esn0": 30.0,
+         "bursts": [{"start": start, "mod": 0, "code": 0, "uw": c % 4, "shift": shift}]}
+        for c, start, shift in ((1, 0, -8), (4, 0, 8), (11, 8, -8), (16, 8, 8), (22, 0, -4),
+                                (27, 8, 4))]}),
 }
 
 
@@ -278,7 +312,10 @@ def demod_check(case_dir, fmt, plan):
         iq = np.loadtxt(path, converters={0: lambda s: int(s, 16), 1: lambda s: int(s, 16)}, dtype=int)
         iq = np.where(iq >= 2048, iq - 4096, iq)
         x = iq[:, 0] + 1j * iq[:, 1]
-        sym = x[p["start"]::SPS][:p["length"]]
+        if not p["payload"] or p["sent"] < 0:
+            results.append(None)
+            continue
+        sym = x[p["sent"]::SPS][:p["length"]]
         uw = uw_symbols(fmt.uws[p["uw"]])
         # phase at the unique word and every pilot block, interpolated linearly between them
         centres = [31.5]

@@ -6,3 +6,6 @@ public_flat_rw -module "fakeregfile*" -var "mem"
 public_flat_rw -module "tnd_spram" -var "mem"
 public_flat_rw -module "tnd_rf2p" -var "mem"
 
+
+// triplicated register copies, for upset injection
+public_flat_rw -module "tnd_tmr_copy" -var "q_r"

@@ -609,6 +609,7 @@
   logic [63:0] plan_ccfg[N_CARRIERS];
   int          plan_notch_engaged[N_CARRIERS];
   int          plan_notch_bin[N_CARRIERS];
+  int          plan_shift[N_CARRIERS];
 
   // read the terminal model's plan file: code and uw tables, then bursts in carrier and start order
   task automatic load_plan(input string file_name, output bit ok);
@@ -629,6 +630,7 @@
       plan_ccfg[k]          = CCFG_ON;
       plan_notch_engaged[k] = -1;
       plan_notch_bin[k]     = -1;
+      plan_shift[k]         = 0;
     end
     fd = $fopen(file_name, "r");
     if (fd == 0) begin
@@ -651,6 +653,9 @@
         void'($sscanf(line, "notch %d %d %d", idx, a, b));
         plan_notch_engaged[idx] = a;
         plan_notch_bin[idx]     = b;
+      end else if (kind == "shift") begin
+        void'($sscanf(line, "shift %d %d", idx, a));
+        plan_shift[idx] = a;
       end else if (kind == "burst") begin
         void'($sscanf(line, "burst %d %d %d %d %d %d %d", p.carrier, p.start, p.length,
                       p.modulation, p.code, p.uw, n_bytes));
@@ -718,6 +723,7 @@
     longint   start;
     exp_burst e;
     logic [SLOT_W-1:0] slot;
+    int       n_sent;
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
@@ -748,6 +754,7 @@
 
     // the beat file carries its own tick, which starts the superframe of every capture
     slot = u_timing.next_slot;
+    n_sent = 0;
     foreach (plan_list[k]) begin
       e = new();
       e.carrier    = plan_list[k].carrier;
@@ -763,6 +770,16 @@
       e.notch0_engaged = plan_notch_engaged[e.carrier];
       e.notch0_bin = plan_notch_bin[e.carrier];
       if (plan_notch_engaged[e.carrier] > 0) e.step = -1;
+      // a slot planned without a payload carries noise only
+      if (plan_list[k].payload.size() == 0) begin
+        e.status_ok    = 4'b0100;
+        e.have_payload = 1'b0;
+      end else begin
+        n_sent++;
+      end
+      // the sign of a shift of four symbols or more must show in the offset
+      if (plan_shift[e.carrier] >= 4) e.timing_sign = 1;
+      if (plan_shift[e.carrier] <= -4) e.timing_sign = -1;
       e.name       = name;
       u_sb.expect_burst(e);
     end
@@ -777,8 +794,12 @@
     while (u_sb.outstanding() > 0 && cycle - start < 600_000) wait_cycles(100);
     wait_cycles(2000);
     u_apb.expect_read(A_CNT_SPACING, 32'h0, '1, 1'b0, "no spacing drop");
-    u_apb.expect_read(A_CNT_DECODED, require_decode ? 32'(plan_list.size()) : 32'h0,
+    u_apb.expect_read(A_CNT_DECODED, require_decode ? 32'(n_sent) : 32'h0,
                       require_decode ? '1 : '0, 1'b0, "decoded count");
+    if (n_sent < plan_list.size()) begin
+      u_apb.expect_read(A_CNT_DROPPED, 32'h0, '1, 1'b0, "no dropped burst");
+      u_apb.expect_read(A_CNT_CAUSE1, 32'h0, '1, 1'b0, "no buffer-full drop");
+    end
     $display("  %0d headers, %0d payloads checked, %0d matched", u_sb.n_headers,
              u_sb.n_payload_checked, u_sb.n_payload_ok);
   endtask
@@ -1160,6 +1181,150 @@
     $display("  %0d headers", u_sb.n_headers);
   endtask
 
+
+  // plan entries of one length on a few carriers into the shadow bank, from plan index base
+  task automatic program_noise_plan(input int carriers[$], input int starts[$], input int base,
+                                    input logic [63:0] ccfg[N_CARRIERS]);
+    logic [63:0] e;
+    int          idx;
+    idx = base;
+    foreach (carriers[c]) begin
+      foreach (starts[k]) begin
+        e = '0;
+        e[4:0]   = 5'(carriers[c]);
+        e[28:5]  = 24'(starts[k]);
+        e[40:29] = 12'd2240;
+        tbl_write(T_PLAN, idx, e);
+        idx++;
+      end
+    end
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, ccfg[c]);
+    end
+    foreach (carriers[c])
+      tbl_write(T_PLAN_INDEX, carriers[c],
+                {47'h0, 9'(starts.size()), 8'(base + c * starts.size())});
+  endtask
+
+  // a switch that clears enable of carrier 6 while its capture is open: one dropped header, cause 7
+  task automatic test_disable_mid_capture();
+    logic [63:0] ccfg[N_CARRIERS];
+    exp_burst    x;
+    logic [SLOT_W-1:0] slot;
+    logic [31:0] data;
+    int          carriers[$];
+    int          starts[$];
+    build_reg_map();
+    model_reset();
+    reg_model[A_STATUS] = 32'h1;
+    reset_and_init();
+
+    tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
+    tbl_write(T_UW, 0, 64'h0123_4567_89AB_CDEF);
+    tbl_write(T_UW, 1, 64'hFEDC_BA98_7654_3210);
+    carriers = '{6, 9, 20};
+    starts   = '{500};
+    for (int c = 0; c < N_CARRIERS; c++) ccfg[c] = 64'h0;
+    foreach (carriers[c]) ccfg[carriers[c]] = CCFG_ON;
+    program_noise_plan(carriers, starts, 0, ccfg);
+    // scrub tokens after four idle cycles
+    reg_write(A_CTRL, CTRL_RUN | (32'h1 << 8) | (32'd4 << 16));
+    tb_loop_settings();
+    slot = u_timing.next_slot;
+    commit_and_tick();
+
+    // the next bank has no entries and carrier 6 disabled
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, (c == 9 || c == 20) ? CCFG_ON : 64'h0);
+    end
+    commit();
+
+    foreach (carriers[c]) begin
+      foreach (starts[k]) begin
+        x = new();
+        x.carrier   = carriers[c];
+        x.bank      = 1;
+        x.plan_idx  = c * starts.size() + k;
+        x.slot      = slot;
+        x.status_ok = 4'b0110;
+        if (carriers[c] == 6) begin
+          x.status_ok = 4'b1000;
+          x.cause     = 7;
+        end
+        x.name = "disable_mid_capture";
+        u_sb.expect_burst(x);
+      end
+    end
+
+    // noise up to sample 2,600, inside the first capture (500 to 4,980), then the switch
+    u_switch.ready_percent = 70;
+    u_chan.flush();
+    for (int c = 0; c < N_CARRIERS; c++) u_chan.weight[c] = 0;
+    foreach (carriers[c]) u_chan.weight[carriers[c]] = 1;
+    u_chan.noise_amp = 200;
+    foreach (carriers[c])
+      for (int n = 0; n < 2600; n++) u_chan.push(carriers[c], u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    wait_cycles(20);
+    u_timing.tick();
+    wait_cycles(20);
+    u_apb.expect_read(A_STATUS, 32'h1, 32'h7, 1'b0, "bank 0 active after the disabling switch");
+
+    // carrier 6 keeps sending after it is disabled; the captures of carriers 9 and 20 straddle the switch
+    foreach (carriers[c])
+      for (int n = 0; n < 8000; n++) u_chan.push(carriers[c], u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    wait_cycles(150_000);
+    u_apb.expect_read(A_CNT_CAUSE1 + 4 * (7 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE7");
+    u_apb.expect_read(A_CNT_DROPPED, 32'd1, '1, 1'b0, "CNT_DROPPED");
+    u_apb.read(A_CNT_DISABLED, data);
+    check(data == 32'd8000, $sformatf("CNT_DISABLED %0d, expected 8000 beats of carrier 6", data));
+    $display("  %0d headers", u_sb.n_headers);
+  endtask
+
+  // one copy of a triplicated register flipped inside the qpsk_burst capture: output unchanged
+  task automatic test_tmr_upset();
+    string       copies[$];
+    string       target;
+    longint      base;
+    logic [31:0] count;
+    logic [31:0] irq_status;
+    int          n;
+    int          width;
+    n = tb_find_memories("q_r");
+    for (int k = 0; k < n; k++) copies.push_back(tb_memory_path(k));
+    check(copies.size() > 0, "no register copy q_r reachable");
+    if (copies.size() == 0) return;
+    // a detector copy if there is one, so the upset lands in a unit busy with the burst
+    target = copies[copies.size() / 2];
+    foreach (copies[k]) if (has_text(copies[k], "det")) target = copies[k];
+    width = tb_vector_bits(target);
+    $display("  %0d register copies, flipping bit 0 of %s (%0d bits)", copies.size(), target, width);
+
+    fork
+      test_traffic("qpsk_burst", 1'b1);
+      begin
+        wait (u_chan.playing === 1'b1);
+        base = u_chan.n_beats[3];
+        // 1,500 samples into the capture that opens at sample 200 after the tick
+        while (u_chan.n_beats[3] < base + 64 + 1700) wait_cycles(1);
+        u_apb.expect_read(A_CNT_TMR, 32'h0, '1, 1'b0, "CNT_TMR before the upset");
+        @(negedge clk);
+        if (tb_flip_vector_bit(target, 0) != 0) error($sformatf("cannot flip %s", target));
+      end
+    join
+    u_apb.read(A_CNT_TMR, count);
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(count == 32'd1, $sformatf("CNT_TMR %0d after one upset, expected 1", count));
+    check(irq_status[IRQ_TMR] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without TMR", irq_status));
+  endtask
+
   // one process per test keeps each generated function small enough to compile quickly
   bit    test_started;
   bit    test_done;
@@ -1167,7 +1332,8 @@
     "reset_values", "apb_errors", "apb_first_cycle", "shadow_switch", "table_access",
     "reset_mid_traffic", "qpsk_burst", "multi_carrier", "mixed_modcod", "notch_cw",
     "irq_counters", "plan_errors", "straddle_switch", "mem_errors", "spacing_flag",
-    "list_memories"
+    "list_memories", "disable_mid_capture", "agc_after_gap", "empty_slots", "early_late_start",
+    "tmr_upset"
   };
 
   initial begin
@@ -1294,6 +1460,46 @@
     wait (test_started);
     if (test_name == "list_memories") begin
       test_list_memories();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "disable_mid_capture") begin
+      test_disable_mid_capture();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "agc_after_gap") begin
+      test_traffic("agc_after_gap", 1'b1);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "empty_slots") begin
+      test_traffic("empty_slots", 1'b1);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "early_late_start") begin
+      test_traffic("early_late_start", 1'b1);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "tmr_upset") begin
+      test_tmr_upset();
       test_done = 1'b1;
     end
   end

@@ -49,6 +49,25 @@ extern "C" int tb_flip_bit(const char* path, int word, int bit_index) {
   return 0;
 }
 
+extern "C" int tb_flip_vector_bit(const char* path, int bit_index) {
+  vpiHandle reg = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
+  if (!reg) return -1;
+  int size = vpi_get(vpiSize, reg);
+  if (bit_index < 0 || bit_index >= size) return -3;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(reg, &value);
+  value.value.vector[bit_index / 32].aval ^= (1u << (bit_index % 32));
+  vpi_put_value(reg, &value, nullptr, vpiNoDelay);
+  return 0;
+}
+
+extern "C" int tb_vector_bits(const char* path) {
+  vpiHandle reg = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
+  if (!reg) return -1;
+  return vpi_get(vpiSize, reg);
+}
+
 extern "C" int tb_word_bits(const char* path, int word) {
   vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
   if (!mem) return -1;

@@ -156,6 +156,10 @@ module tnd_scoreboard
         !(h.notch[5:0] == 6'(e.notch0_bin) || h.notch[5:0] == 6'(e.notch0_bin + 1) ||
           h.notch[5:0] == 6'(e.notch0_bin - 1)))
       error($sformatf("notch 1 bin %0d, expected %0d +-1 for %s", h.notch[5:0], e.notch0_bin, id));
+    if ((e.timing_sign > 0 && $signed(h.timing_offset) <= 0) ||
+        (e.timing_sign < 0 && $signed(h.timing_offset) >= 0))
+      error($sformatf("timing offset %0d, expected sign %0d for %s", $signed(h.timing_offset),
+                      e.timing_sign, id));
     if (e.lost >= 0 && h.lost != e.lost[0])
       error($sformatf("lost flag %b, expected %0d for %s", h.lost, e.lost, id));
     if (h.status != ST_DECODED && h.payload_bytes != 0)

@@ -51,6 +51,8 @@ package tnd_tb_pkg;
     // notch 1 state at the end of the UW, -1 for either
     int          notch0_engaged = -1;
     int          notch0_bin = -1;
+    // sign of the header timing offset, 0 for either
+    int          timing_sign = 0;
     // payload expected when the burst decodes with a good CRC
     bit          have_payload;
     byte         payload[$];
