@@ -245,7 +245,8 @@ The sequencer frees the chain of a capture it aborts and then closes it with
 aborted = 1. The buffer frees the chain (head to tail of the close) when a job
 closes with aborted = 0 and the detector reports detected = 0, whichever of the
 two comes first, and when a job closes with aborted = 0 and a cause. Timing
-recovery frees every sample page of a job it takes, and carrier recovery every
+recovery frees every sample page of a job it takes, including pages past the
+n_symbols it reads when the plan length is larger, and carrier recovery every
 symbol page.
 
 Order queue
@@ -272,8 +273,8 @@ Three cursors walk the queue:
 * Timing recovery: the cursor skips run nodes and jobs with skip set. It waits
   at a job until it is closed and detected, and until fewer than four jobs are
   in timing recovery (dispatched and no timing result yet). It then reads the
-  row and offers ``o_tr_job`` (n_symbols, head = sample chain head, offset and
-  coarse frequency from the detector, snapshot). The job is taken when
+  row and offers ``o_tr_job`` (n_symbols, head and tail of the sample chain,
+  offset and coarse frequency from the detector, snapshot). The job is taken when
   ``i_tr_job_ready`` is high.
 * Carrier recovery: the cursor skips run nodes and skipped jobs and waits at a
   job until its timing result is applied, then offers ``o_cr_job``

@@ -42,7 +42,7 @@ o_wr / i_wr_ready    out  symbol word writes, held until accepted
 o_page_req           out  symbol page request, granted in the same cycle
 i_page_gnt / i_page  in   grant and page number
 o_link_wr            out  pulse: link of a symbol page behind the previous one
-o_page_free          out  pulse: free one sample page (head = tail)
+o_page_free          out  pulse: free a sample page or the end of a sample chain
 o_rsp                out  pulse: job result
 i_tbus / o_tbus_rsp  in   table bus, table ``TBL_BIAS``
 o_prot               out  TMR disagreement and bias table SECDED pulses
@@ -88,7 +88,7 @@ fixes the loop delay below.
 Sample chain and reads
 ----------------------
 
-The capture of a job holds N_e = 2 x n_symbols + 32 entries, entry 0 being
+The unit reads N_e = 2 x n_symbols + 32 entries of the capture, entry 0 being
 16 entries before the planned start. Entry s lies in page floor(s / 64) of the
 chain, word floor(s / 32) mod 2 (buffer word address page x 2 + word), bits
 16 x (s mod 32) + 15 down to 16 x (s mod 32), I in the high byte and Q in
@@ -98,10 +98,11 @@ starting at ``head``, linked through the link RAM. Samples with s < 0 or
 s >= N_e are taken as 0, so the content of the final partial word past N_e
 does not matter.
 
-The unit relies on the capture length being 2 x n_symbols + 32 entries, that
-is on a plan length equal to n_symbols. Pages of a longer capture past the
-first N_p are neither read nor freed here. An offset outside -16 to 16 gives
-undefined symbols.
+The capture itself holds 2 x length + 32 entries, with ``length`` from the
+plan entry, which can exceed n_symbols. Pages of a longer capture past the
+first N_p are not read. The job's ``tail`` names the last page of the capture,
+and the sequencer has linked every page up to it. An offset outside -16 to 16
+gives undefined symbols.
 
 Each lane holds two sample words and a queue of up to three pages (the page of
 its lowest word and the next ones read from the link RAM). It requests words
@@ -110,8 +111,11 @@ last queued page while the queue has room and pages remain. A word leaves the
 lane when the window of the next symbol lies above it. When a lane leaves the
 second word of a page, that page is freed with one ``o_page_free`` pulse. At
 the end of a job the lane waits for its word reads to return, then frees the
-remaining pages one at a time, following links as needed, so every one of the
-N_p pages is freed exactly once. Read requests of the four lanes are served
+remaining pages one at a time, following links as needed. The last of the N_p
+pages is freed as a chain from that page to ``tail``, which takes the unread
+pages of a longer capture with it. When the capture is exactly N_p pages long
+that page is ``tail`` and the free names one page. Every page of the capture
+is thus freed exactly once. Read requests of the four lanes are served
 round robin, words before links within a lane, with at most 12 in flight.
 
 Symbol computation
@@ -278,8 +282,9 @@ Errors
 
 A link read with ``dbe`` cannot be followed. If the failed read is the link of
 chain page P, the lane treats the chain as ending with that page. N_e becomes
-64 x (P + 1), the later samples read as 0, pages 0 to P are freed as usual and
-the rest of the chain is left to the buffer. The result carries ``dbe``. Word
+64 x (P + 1), the later samples read as 0, pages 0 to P are freed one at a
+time (page P on its own, not as a chain to ``tail``) and the rest of the chain
+is left to the buffer. The result carries ``dbe``. Word
 and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
 buffer counts its own SECDED events and raises the fatal status for a link.
 ``o_prot.fatal`` is always 0.

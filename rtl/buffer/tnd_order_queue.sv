@@ -158,7 +158,7 @@ module tnd_order_queue
   assign unused_fields = ^{i_job_req.entry, i_job_req.n_symbols, i_job_req.n_data, i_job_req.cause,
                            i_job_close.aborted, i_job_close.cause, i_job_close.head, i_job_close.tail,
                            i_job_close.spacing, i_job_close.step, i_job_close.step_offset,
-                           i_job_close.sbe, i_job_close.dbe, i_row.rsvd, i_row.tail, req_cs.job};
+                           i_job_close.sbe, i_job_close.dbe, i_row.rsvd, req_cs.job};
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
@@ -448,6 +448,7 @@ module tnd_order_queue
     tr_load.code        = i_row.code;
     tr_load.n_symbols   = i_row.tr_field[LEN_W-1:0];
     tr_load.head        = i_row.head;
+    tr_load.tail        = i_row.tail;
     tr_load.offset      = i_row.short_field[OFFSET_W-1:0];
     tr_load.coarse_freq = i_row.freq;
     tr_load.snap        = i_row.snap;

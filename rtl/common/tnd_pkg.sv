@@ -328,6 +328,7 @@ package tnd_pkg;
     logic [CODE_W-1:0]          code;
     logic [LEN_W-1:0]           n_symbols;
     logic [PAGE_W-1:0]          head;
+    logic [PAGE_W-1:0]          tail;
     logic signed [OFFSET_W-1:0] offset;
     logic signed [FREQ_W-1:0]   coarse_freq;
     fe_snap_t                   snap;

@@ -61,6 +61,7 @@ module tnd_timing_recovery
   logic    [LANES-1:0][     PAGE_W-1:0] lane_page_tail;
   logic    [LANES-1:0]                  lane_free_want;
   logic    [LANES-1:0][     PAGE_W-1:0] lane_free_page;
+  logic    [LANES-1:0][     PAGE_W-1:0] lane_free_tail;
   logic    [LANES-1:0]                  lane_rsp_want;
   tr_rsp_t [LANES-1:0]                  lane_rsp;
   logic    [LANES-1:0]                  lane_tmr_err;
@@ -430,6 +431,7 @@ module tnd_timing_recovery
         .i_page      (i_page),
         .o_free_want (lane_free_want[l]),
         .o_free_page (lane_free_page[l]),
+        .o_free_tail (lane_free_tail[l]),
         .i_free_take (free_take[l]),
         .o_rsp_want  (lane_rsp_want[l]),
         .o_rsp       (lane_rsp[l]),
@@ -545,7 +547,7 @@ module tnd_timing_recovery
     if (|lane_free_want) begin
       port_nxt.page_free.valid = 1'b1;
       port_nxt.page_free.head  = lane_free_page[free_lane];
-      port_nxt.page_free.tail  = lane_free_page[free_lane];
+      port_nxt.page_free.tail  = lane_free_tail[free_lane];
     end
     if (|lane_rsp_want) port_nxt.rsp = lane_rsp[rsp_sel];
   end
@@ -570,25 +572,32 @@ module tnd_timing_recovery
   assign o_init_done    = init_r;
 
 `ifndef SYNTHESIS
-  // sample pages held by the unit, so a free names a held page exactly once
+  // sample pages read by the unit and capture tails of the jobs taken
   logic [N_PAGES-1:0] held_r;
+  logic [N_PAGES-1:0] tail_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
+      tail_r <= '0;
     end else begin
       if (accept) held_r[i_job.head] <= 1'b1;
+      if (accept) tail_r[i_job.tail] <= 1'b1;
       if (i_rd.valid && rsp_is_link && !i_rd.dbe) held_r[i_rd.next] <= 1'b1;
       if (o_page_free.valid) held_r[o_page_free.head] <= 1'b0;
+      if (o_page_free.valid) tail_r[o_page_free.tail] <= 1'b0;
     end
   end
 
+  // a free starts at a page read here, and a longer chain runs to a capture
+  // tail that no single free names
   a_free_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_page_free.valid |-> held_r[o_page_free.head]);
-  a_free_one_page :
+  a_free_chain_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_page_free.valid |-> (o_page_free.head == o_page_free.tail));
+    o_page_free.valid && (o_page_free.head != o_page_free.tail) |-> tail_r[o_page_free.tail]
+        && !held_r[o_page_free.tail]);
   a_link_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd.valid && rsp_is_link && !i_rd.dbe |-> !held_r[i_rd.next]);

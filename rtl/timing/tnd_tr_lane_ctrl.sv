@@ -67,6 +67,7 @@ module tnd_tr_lane_ctrl
     // sample page release
     output logic              o_free_want,
     output logic [PAGE_W-1:0] o_free_page,
+    output logic [PAGE_W-1:0] o_free_tail,
     input  logic              i_free_take,
 
     // result
@@ -109,6 +110,9 @@ module tnd_tr_lane_ctrl
     logic                       link_pend;
     logic                       free_pend;
     logic [PAGE_W-1:0]          free_page;
+    logic [PAGE_W-1:0]          free_tail;
+    logic [PAGE_W-1:0]          link_page;
+    logic [PAGE_W-1:0]          chain_tail;
     logic [OWORD_W-1:0]         out_word;
     logic [PIDX_W-1:0]          alloc_idx;
     logic [1:0][PAGE_W-1:0]     opg;
@@ -269,10 +273,13 @@ module tnd_tr_lane_ctrl
     if (page_cross) lane_nxt.page_base = lane_r.page_base + 1'b1;
 
     // page release, one at a time
+    // the last page read goes out as a chain to the capture tail, because a
+    // plan length above n_symbols leaves further pages behind it
     if (i_free_take) lane_nxt.free_pend = 1'b0;
     if ((page_cross && cross_real) || drain_pop) begin
       lane_nxt.free_pend = 1'b1;
       lane_nxt.free_page = lane_r.pq[0];
+      lane_nxt.free_tail = (lane_r.page_base + 1'b1 == n_pages) ? lane_r.chain_tail : lane_r.pq[0];
       lane_nxt.pq[0]     = lane_r.pq[1];
       lane_nxt.pq[1]     = lane_r.pq[2];
       lane_nxt.pq_n      = lane_r.pq_n - 1'b1;
@@ -286,6 +293,7 @@ module tnd_tr_lane_ctrl
         lane_nxt.wreq = lane_r.wreq + 1'b1;
       end else begin
         lane_nxt.link_pend = 1'b1;
+        lane_nxt.link_page = lane_r.pq[pq_last];
       end
     end
 
@@ -298,7 +306,8 @@ module tnd_tr_lane_ctrl
       lane_nxt.link_pend = 1'b0;
       if (i_rsp_dbe) begin
         // a broken link ends the chain at the pages already known
-        lane_nxt.ent_limit = SAMPLE_W'(lane_r.page_base + PIDX_W'(lane_r.pq_n)) << 6;
+        lane_nxt.ent_limit  = SAMPLE_W'(lane_r.page_base + PIDX_W'(lane_r.pq_n)) << 6;
+        lane_nxt.chain_tail = lane_r.link_page;
       end else begin
         lane_nxt.pq[lane_nxt.pq_n] = i_rsp_next;
         lane_nxt.pq_n = lane_nxt.pq_n + 1'b1;
@@ -351,15 +360,16 @@ module tnd_tr_lane_ctrl
 
     // job start
     if (i_start) begin
-      lane_nxt           = '0;
-      lane_nxt.state     = LANE_START;
-      lane_nxt.job       = i_job.job;
-      lane_nxt.n_symbols = i_job.n_symbols;
-      lane_nxt.ent_limit = (SAMPLE_W'(i_job.n_symbols) << 1) + SAMPLE_W'(2 * WINDOW_HALF);
-      lane_nxt.offset    = i_job.offset;
-      lane_nxt.pos       = POS_W'(start_sample) << FRAC_W;
-      lane_nxt.pq[0]     = i_job.head;
-      lane_nxt.pq_n      = 2'd1;
+      lane_nxt            = '0;
+      lane_nxt.state      = LANE_START;
+      lane_nxt.job        = i_job.job;
+      lane_nxt.n_symbols  = i_job.n_symbols;
+      lane_nxt.ent_limit  = (SAMPLE_W'(i_job.n_symbols) << 1) + SAMPLE_W'(2 * WINDOW_HALF);
+      lane_nxt.offset     = i_job.offset;
+      lane_nxt.pos        = POS_W'(start_sample) << FRAC_W;
+      lane_nxt.pq[0]      = i_job.head;
+      lane_nxt.chain_tail = i_job.tail;
+      lane_nxt.pq_n       = 2'd1;
     end
 
     // issue readiness for the next slot of this lane
@@ -403,6 +413,7 @@ module tnd_tr_lane_ctrl
 
   assign o_free_want = lane_r.free_pend;
   assign o_free_page = lane_r.free_page;
+  assign o_free_tail = lane_r.free_tail;
 
   assign o_rsp_want = (lane_r.state == LANE_REPORT);
   assign o_rsp.valid = 1'b1;

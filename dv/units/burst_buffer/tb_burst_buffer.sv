@@ -773,7 +773,8 @@ module tb_burst_buffer;
         else begin
           if (int'(tr_job.carrier) != bursts[b].carrier || int'(tr_job.modulation) != bursts[b].modulation
               || int'(tr_job.code) != bursts[b].code || int'(tr_job.n_symbols) != bursts[b].n_sym
-              || int'(tr_job.head) != job_pages[j][0] || int'(tr_job.offset) != (bursts[b].offset - ((bursts[b].offset >= 32) ? 64 : 0))
+              || int'(tr_job.head) != job_pages[j][0]
+              || int'(tr_job.tail) != job_pages[j][job_pages[j].size()-1] || int'(tr_job.offset) != (bursts[b].offset - ((bursts[b].offset >= 32) ? 64 : 0))
               || int'(tr_job.coarse_freq) != (bursts[b].coarse - ((bursts[b].coarse >= 32768) ? 65536 : 0))
               || int'(tr_job.snap) != bursts[b].snap) begin
             fail($sformatf("timing job %0d fields differ", j));
