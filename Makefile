@@ -55,7 +55,7 @@ $(BUILD)/top/Vtb: FORCE
 build-top: $(BUILD)/top/Vtb
 
 top-%: build-top
-	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* $(PLUSARGS)
+	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* +root=$(CURDIR) $(PLUSARGS)
 
 regs:
 	python3 scripts/gen_regs.py

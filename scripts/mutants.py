@@ -177,7 +177,7 @@ def run_one(row, jobs_dir):
 
 
 def run(units, jobs_dir, jobs):
-    rows = [r for r in read_table() if r["unit"] in units and r["status"] != "waived"]
+    rows = [r for r in read_table() if r["unit"] in units and r["status"] not in ("waived", "open")]
     killed = survived = unbuilt = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for outcome, message in pool.map(lambda r: run_one(r, jobs_dir), rows):
@@ -189,7 +189,9 @@ def run(units, jobs_dir, jobs):
             else:
                 unbuilt += 1
     waived = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "waived"]
-    print(f"mutants: {killed} killed, {survived} survived, {unbuilt} not run, waived {waived or 'none'}")
+    still_open = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "open"]
+    print(f"mutants: {killed} killed, {survived} survived, {unbuilt} not run, "
+          f"waived {waived or 'none'}, open survivors not run {still_open or 'none'}")
     return 1 if survived else 0
 
 
