@@ -30,8 +30,8 @@ First review
        a closed capture is freed by the buffer.
      - ``make unit-burst_buffer`` (missed detections before and after the
        close, ownership assertion, free-list walk to 1,280 pages after every
-       drain). The top-level empty-slot test is listed in
-       doc/verification.rst.
+       drain). ``make top-empty_slots`` runs 19 empty slots among 57 bursts
+       with no buffer-full drop, but fails for the AGC (D1).
    * - R2
      - A scrub token reads a context one cycle after a sample of the same
        carrier and writes the stale copy back after the sample's write.
@@ -63,9 +63,8 @@ First review
      - high
      - Each carrier's staging word fills continuously as a 32-entry ring, so
        the window's first 16 entries are already held when the capture opens.
-     - ``make top-qpsk_burst`` plans a burst after a superframe that fills
-       the rings. Bursts at start 0 and 8 arriving early and late are listed
-       in doc/verification.rst.
+     - ``make top-early_late_start`` (bursts at start 0 and 8 sent 4 and 8
+       symbols early and late, all decoded, timing offset sign checked).
    * - R6
      - With all jobs in use, dropped bursts of a carrier could be reported
        ahead of an earlier burst still in flight.
@@ -132,8 +131,10 @@ Second review
      - high
      - The AGC estimate learns only inside captures and shortly after a notch
        changes state, holds through gaps, and starts each carrier from its
-       configured initial gain.
-     - See doc/verification.rst.
+       configured initial gain. An empty capture still trains it, which
+       remains open.
+     - ``make top-agc_after_gap`` and ``make top-empty_slots`` both fail
+       today (doc/known_issues.rst).
    * - D2
      - A carrier disabled at a tick during its capture never closes its
        capture, so the burst has no header and its job and pages stay
@@ -142,7 +143,8 @@ Second review
      - The sequencer ends the open capture of a disabled carrier at the next
        scrub token of that carrier, frees the chain and closes the job with
        cause 7. With scrubbing off the header waits (doc/known_issues.rst).
-     - See doc/verification.rst.
+     - ``make top-disable_mid_capture`` (one dropped header with cause 7,
+       other carriers unaffected).
    * - D3
      - A not-detected result arriving after the capture closed aborts the
        carrier's next capture.

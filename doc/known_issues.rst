@@ -22,6 +22,17 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        0.0008 cycle per symbol offset ends with a CRC failure. Its symbols
        already reach carrier recovery at about 7 dB SNR at 30 dB Es/N0, so the
        loss is in the front end or timing recovery. The cause is not found.
+   * - top-empty_slots
+     - A QPSK burst that follows an empty plan entry on its carrier opens with
+       an AGC gain trained on the empty capture's noise (130 instead of 93) and
+       fails its CRC. The AGC learns during every open capture, including
+       captures whose UW is never detected. No page leaks in this test.
+   * - top-agc_after_gap
+     - A 16APSK (64,57)^2 burst at 15 dB Es/N0 stored at the configured
+       initial gain fails its CRC, although it is not clipped. It decodes at a
+       slightly higher gain, so the loss appears to follow the AGC (amplitude
+       normalization, Es/N0 or demapper scaling) and may share the cause of
+       top-mixed_modcod.
 
 Checks not yet in CI
 --------------------
@@ -31,8 +42,12 @@ Checks not yet in CI
   ownership, header completeness, voter masking) are due in CI. Neither is
   built. The ownership and header-order properties exist only as concurrent
   assertions in simulation.
-* The mutant run covers the units listed in ``.ci/run``. The results of the
-  last run are in the table below.
+* ``make mutants`` runs the planted faults of control, burst buffer, decoder
+  and notch bank, whose own tests pass. Rows 11 (notch bank), 22 (decoder) and
+  29 (burst buffer) of ``dv/mutants/table.csv`` survived their tests and are
+  marked open with the reason. They need new tests and are not run in CI until
+  then. The 16 rows of the other units are checked by top-level tests only and
+  have not been run.
 * ``make synth`` has not been run on the full design, so the SRAM bit count,
   the multiplier count of the netlist, the triplicated flip-flop count and the
   timing at 480 MHz are not measured. ``make mults`` counts 52 multipliers
