@@ -35,7 +35,7 @@ mults:
 	@scripts/mults.sh
 
 test:
-	@scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%)
+	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%)
 
 # unit testbench build and run
 $(BUILD)/unit-%/Vtb: FORCE
@@ -44,6 +44,9 @@ $(BUILD)/unit-%/Vtb: FORCE
 	  -f dv/units/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 || (tail -30 $(BUILD)/unit-$*/build.log; exit 1)
 
 unit-%: $(BUILD)/unit-%/Vtb
+	@$(MAKE) --no-print-directory run-unit-$*
+
+run-unit-%:
 	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
 
 # top testbench build and run
@@ -55,6 +58,9 @@ $(BUILD)/top/Vtb: FORCE
 build-top: $(BUILD)/top/Vtb
 
 top-%: build-top
+	@$(MAKE) --no-print-directory run-top-$*
+
+run-top-%:
 	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* +root=$(CURDIR) $(PLUSARGS)
 
 regs:

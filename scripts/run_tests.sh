@@ -1,35 +1,72 @@
 #!/usr/bin/env bash
-# Runs make targets as tests; a test listed in dv/known_failures.txt may fail without failing the run.
+# Builds the testbenches, then runs the tests in parallel. A test listed in
+# dv/known_failures.txt may fail without failing the run.
 set -u
 cd "$(dirname "$0")/.."
+build=${BUILD:-build}
+jobs=${JOBS:-$(nproc)}
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
+logs=$build/logs
+mkdir -p "$logs"
+
+# builds first, one at a time, each using every core
+units=$(printf '%s\n' "$@" | sed -n 's/^unit-//p')
+for u in $units; do
+  if ! make --no-print-directory "$build/unit-$u/Vtb" > "$logs/build-unit-$u.log" 2>&1; then
+    echo "FAIL  build of unit-$u"
+    tail -20 "$logs/build-unit-$u.log" | sed 's/^/    /'
+    exit 1
+  fi
+done
+if printf '%s\n' "$@" | grep -q '^top-'; then
+  if ! make --no-print-directory build-top > "$logs/build-top.log" 2>&1; then
+    echo "FAIL  build of the top testbench"
+    tail -20 "$logs/build-top.log" | sed 's/^/    /'
+    exit 1
+  fi
+fi
+
+# one test: its result line goes to a file of its own
+run_one() {
+  local t=$1
+  local log=$logs/$t.log
+  local start=$(date +%s)
+  local result=fail
+  if make --no-print-directory "run-$t" > "$log" 2>&1 && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
+    result=pass
+  fi
+  echo "$result $(( $(date +%s) - start ))" > "$logs/$t.result"
+}
+export -f run_one
+export logs
+
+rm -f "$logs"/*.result
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+
 passed=0
 failed=0
 expected=0
-mkdir -p build/logs
 for t in "$@"; do
-  log=build/logs/$t.log
-  start=$(date +%s)
-  if make --no-print-directory "$t" > "$log" 2>&1 && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
-    result=pass
+  if [ -f "$logs/$t.result" ]; then
+    read -r result secs < "$logs/$t.result"
   else
     result=fail
+    secs=0
   fi
-  secs=$(( $(date +%s) - start ))
   if grep -qx "$t" <<< "$known"; then
-    if [ $result = fail ]; then
+    if [ "$result" = fail ]; then
       echo "XFAIL $t (${secs}s, known failure)"
       expected=$((expected + 1))
       continue
     fi
     echo "XPASS $t (${secs}s, listed as a known failure but passed)"
   fi
-  if [ $result = pass ]; then
+  if [ "$result" = pass ]; then
     echo "PASS  $t (${secs}s)"
     passed=$((passed + 1))
   else
     echo "FAIL  $t (${secs}s)"
-    tail -20 "$log" | sed 's/^/    /'
+    tail -20 "$logs/$t.log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
 done

@@ -1325,20 +1325,16 @@
     check(irq_status[IRQ_TMR] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without TMR", irq_status));
   endtask
 
-  // one process per test keeps each generated function small enough to compile quickly
-  bit    test_started;
-  bit    test_done;
-  string test_names[$] = '{
-    "reset_values", "apb_errors", "apb_first_cycle", "shadow_switch", "table_access",
-    "reset_mid_traffic", "qpsk_burst", "multi_carrier", "mixed_modcod", "notch_cw",
-    "irq_counters", "plan_errors", "straddle_switch", "mem_errors", "spacing_flag",
-    "list_memories", "disable_mid_capture", "agc_after_gap", "empty_slots", "early_late_start",
-    "tmr_upset"
-  };
+  // one process per test keeps each generated function small enough to compile quickly; a test
+  // file claims its names in its own processes, so no list of names is shared between files
+  bit test_started;
+  bit test_done;
+  bit test_claimed;
 
   initial begin
     wait (test_started);
     if (test_name == "reset_values") begin
+      test_claimed = 1'b1;
       test_reset_values();
       test_done = 1'b1;
     end
@@ -1347,6 +1343,7 @@
   initial begin
     wait (test_started);
     if (test_name == "apb_errors") begin
+      test_claimed = 1'b1;
       test_apb_errors();
       test_done = 1'b1;
     end
@@ -1355,6 +1352,7 @@
   initial begin
     wait (test_started);
     if (test_name == "apb_first_cycle") begin
+      test_claimed = 1'b1;
       test_apb_first_cycle();
       test_done = 1'b1;
     end
@@ -1363,6 +1361,7 @@
   initial begin
     wait (test_started);
     if (test_name == "shadow_switch") begin
+      test_claimed = 1'b1;
       test_shadow_switch();
       test_done = 1'b1;
     end
@@ -1371,6 +1370,7 @@
   initial begin
     wait (test_started);
     if (test_name == "table_access") begin
+      test_claimed = 1'b1;
       test_table_access();
       test_done = 1'b1;
     end
@@ -1379,6 +1379,7 @@
   initial begin
     wait (test_started);
     if (test_name == "reset_mid_traffic") begin
+      test_claimed = 1'b1;
       test_reset_mid_traffic();
       test_done = 1'b1;
     end
@@ -1387,6 +1388,7 @@
   initial begin
     wait (test_started);
     if (test_name == "qpsk_burst") begin
+      test_claimed = 1'b1;
       test_traffic("qpsk_burst", 1'b1);
       test_done = 1'b1;
     end
@@ -1395,6 +1397,7 @@
   initial begin
     wait (test_started);
     if (test_name == "multi_carrier") begin
+      test_claimed = 1'b1;
       test_traffic("multi_carrier", 1'b1);
       test_done = 1'b1;
     end
@@ -1403,6 +1406,7 @@
   initial begin
     wait (test_started);
     if (test_name == "mixed_modcod") begin
+      test_claimed = 1'b1;
       test_traffic("mixed_modcod", 1'b1);
       test_done = 1'b1;
     end
@@ -1411,6 +1415,7 @@
   initial begin
     wait (test_started);
     if (test_name == "notch_cw") begin
+      test_claimed = 1'b1;
       test_traffic("notch_cw", 1'b0);
       test_done = 1'b1;
     end
@@ -1419,6 +1424,7 @@
   initial begin
     wait (test_started);
     if (test_name == "irq_counters") begin
+      test_claimed = 1'b1;
       test_irq_counters();
       test_done = 1'b1;
     end
@@ -1427,6 +1433,7 @@
   initial begin
     wait (test_started);
     if (test_name == "plan_errors") begin
+      test_claimed = 1'b1;
       test_plan_errors();
       test_done = 1'b1;
     end
@@ -1435,6 +1442,7 @@
   initial begin
     wait (test_started);
     if (test_name == "straddle_switch") begin
+      test_claimed = 1'b1;
       test_straddle_switch();
       test_done = 1'b1;
     end
@@ -1443,6 +1451,7 @@
   initial begin
     wait (test_started);
     if (test_name == "mem_errors") begin
+      test_claimed = 1'b1;
       test_mem_errors();
       test_done = 1'b1;
     end
@@ -1451,6 +1460,7 @@
   initial begin
     wait (test_started);
     if (test_name == "spacing_flag") begin
+      test_claimed = 1'b1;
       test_spacing_flag();
       test_done = 1'b1;
     end
@@ -1459,6 +1469,7 @@
   initial begin
     wait (test_started);
     if (test_name == "list_memories") begin
+      test_claimed = 1'b1;
       test_list_memories();
       test_done = 1'b1;
     end
@@ -1467,6 +1478,7 @@
   initial begin
     wait (test_started);
     if (test_name == "disable_mid_capture") begin
+      test_claimed = 1'b1;
       test_disable_mid_capture();
       test_done = 1'b1;
     end
@@ -1475,6 +1487,7 @@
   initial begin
     wait (test_started);
     if (test_name == "agc_after_gap") begin
+      test_claimed = 1'b1;
       test_traffic("agc_after_gap", 1'b1);
       test_done = 1'b1;
     end
@@ -1483,6 +1496,7 @@
   initial begin
     wait (test_started);
     if (test_name == "empty_slots") begin
+      test_claimed = 1'b1;
       test_traffic("empty_slots", 1'b1);
       test_done = 1'b1;
     end
@@ -1491,6 +1505,7 @@
   initial begin
     wait (test_started);
     if (test_name == "early_late_start") begin
+      test_claimed = 1'b1;
       test_traffic("early_late_start", 1'b1);
       test_done = 1'b1;
     end
@@ -1499,6 +1514,7 @@
   initial begin
     wait (test_started);
     if (test_name == "tmr_upset") begin
+      test_claimed = 1'b1;
       test_tmr_upset();
       test_done = 1'b1;
     end

@@ -148,10 +148,6 @@ module tb_top;
       $display("%0t rst %b psel %b en %b wr %b addr %04h pready %b prdata %08h slverr %b tick %b", $time,
                rst_n, psel, penable, pwrite, paddr, pready, prdata, pslverr, sf_tick);
 
-  function automatic bit known_test(input string name);
-    foreach (test_names[k]) if (test_names[k] == name) return 1'b1;
-    return 1'b0;
-  endfunction
 
   function automatic void error(input string msg);
     if (n_errors == 0) first_error = msg;
@@ -201,6 +197,10 @@ module tb_top;
   endfunction
 
   `include "tb_tests.svh"
+  `include "tb_tests_order.svh"
+  `include "tb_tests_protect.svh"
+  `include "tb_tests_perf.svh"
+  `include "tb_tests_signal.svh"
 
   initial begin
     string line;
@@ -211,12 +211,10 @@ module tb_top;
     $display("test %s", test_name);
 
     test_done = 1'b0;
-    if (known_test(test_name)) begin
-      test_started = 1'b1;
-      wait (test_done);
-    end else begin
-      error($sformatf("unknown test %s", test_name));
-    end
+    test_started = 1'b1;
+    #1;
+    if (test_claimed) wait (test_done);
+    else error($sformatf("unknown test %s", test_name));
 
     u_sb.final_check();
     n_errors += u_sb.n_errors + u_apb.n_mismatch + u_apb.n_timeout + u_switch.n_protocol_err +

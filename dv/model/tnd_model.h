@@ -1,0 +1,95 @@
+#ifndef TND_MODEL_H
+#define TND_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define TND_M_CARRIERS 32
+#define TND_M_MAX_ENTRIES (2 * 4095 + 32)
+#define TND_M_MAX_SYMBOLS 4095
+#define TND_M_MAX_BITS (64 * 64)
+#define TND_M_HDR_BEATS 4
+#define TND_M_MAX_PAYLOAD_BEATS 64
+
+/* settings a burst takes with it, copied where the unit pages name the point */
+typedef struct {
+  int uw_threshold;
+  int ring_ratio;
+  int tr_kp_shift, tr_ki_shift;
+  int cr_kp_shift, cr_ki_shift;
+  int max_iter, early_stop;
+  int alpha[8], beta[8];
+  uint64_t uw_bits[2];
+  int long_code, short_rows, short_cols;
+} tnd_m_settings_t;
+
+/* one planned burst as the front end leaves it: plan fields, capture and detector result */
+typedef struct {
+  int carrier, bank, plan_idx;
+  uint32_t slot;
+  int start, length, modulation, code, uw;
+  int n_data, n_symbols;
+
+  int status;
+  int cause;
+  int spacing, step, step_entry;
+  int gain;
+  int notch_state[2];
+
+  int n_entries;
+  int8_t ent_i[TND_M_MAX_ENTRIES];
+  int8_t ent_q[TND_M_MAX_ENTRIES];
+
+  int detected, offset, coarse_freq;
+
+  tnd_m_settings_t set;
+} tnd_m_burst_t;
+
+/* timing and carrier recovery and the demapper: symbols, header figures, llr stream */
+typedef struct {
+  int n_symbols;
+  int8_t sym_i[TND_M_MAX_SYMBOLS];
+  int8_t sym_q[TND_M_MAX_SYMBOLS];
+  int timing_offset;
+  int freq_offset;
+  int esn0;
+  int n_llr;
+  int8_t llr[TND_M_MAX_BITS + 4];
+} tnd_m_demod_t;
+
+/* one switch record: four header beats and the payload beats */
+typedef struct {
+  int carrier;
+  uint64_t hdr[TND_M_HDR_BEATS];
+  int n_beats;
+  uint64_t beat[TND_M_MAX_PAYLOAD_BEATS];
+  uint8_t last_keep;
+} tnd_m_record_t;
+
+/* unit boundaries, callable on their own */
+void tnd_m_demod(const tnd_m_burst_t *burst, const int16_t bias_table[256], tnd_m_demod_t *out);
+void tnd_m_back(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, tnd_m_record_t *rec);
+
+/* DPI: the testbench feeds what it sees at the block's input ports */
+void tnd_model_reset(void);
+void tnd_model_apb_write(int64_t cycle, int addr, int data, int strb);
+void tnd_model_tick(int64_t cycle, int slot);
+void tnd_model_beat(int64_t cycle, int carrier, int tdata);
+
+/* DPI: expected records in plan order per carrier */
+int tnd_model_pending(int carrier);
+int tnd_model_pop(int carrier);
+int64_t tnd_model_hdr(int beat);
+int tnd_model_n_beats(void);
+int64_t tnd_model_beat_data(int beat);
+int tnd_model_last_keep(void);
+int tnd_model_plan_id(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
