@@ -49,11 +49,16 @@ unit-%: $(BUILD)/unit-%/Vtb
 run-unit-%:
 	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
 
-# top testbench build and run
+# top testbench build and run; the C model is linked in, and a newer model library forces a relink
+MODEL_LIB := $(abspath $(BUILD))/model/libtndmodel.a
+
 $(BUILD)/top/Vtb: FORCE
 	@mkdir -p $(BUILD)/top
+	@$(MAKE) --no-print-directory -s -C dv/model BUILD=$(abspath $(BUILD))/model all > $(BUILD)/top/model.log 2>&1 \
+	  || (tail -30 $(BUILD)/top/model.log; exit 1)
+	@if [ $(MODEL_LIB) -nt $@ ]; then rm -f $@; fi
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -o Vtb --top-module tb_top \
-	  dv/tb/tb.vlt -f dv/tb/tb.f > $(BUILD)/top/build.log 2>&1 || (tail -30 $(BUILD)/top/build.log; exit 1)
+	  dv/tb/tb.vlt -f dv/tb/tb.f $(MODEL_LIB) > $(BUILD)/top/build.log 2>&1 || (tail -30 $(BUILD)/top/build.log; exit 1)
 
 build-top: $(BUILD)/top/Vtb
 
@@ -67,7 +72,7 @@ regs:
 	python3 scripts/gen_regs.py
 
 model:
-	$(MAKE) -C dv/model
+	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model all check
 
 clean:
 	rm -rf $(BUILD)

@@ -1,22 +1,53 @@
 CC      ?= gcc
 CFLAGS  ?= -std=c11 -O2 -Wall -Wextra -Werror -fPIC
 BUILD   ?= ../../build/model
-SOURCES := tpc.c notch.c
-OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
+PYTHON  ?= python3
 
-.PHONY: all clean
+# model sources, one line each
+SOURCES := tpc.c
+SOURCES += notch.c
+SOURCES += model_back.c
+SOURCES += model_timing.c
+SOURCES += model_carrier.c
+SOURCES += model_demapper.c
+SOURCES += model_demod.c
+
+# self-check programs, each test_NAME.c with a run-test_NAME rule below
+TESTS := test_back
+TESTS += test_demod
+
+OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
+HEADERS := $(wildcard *.h)
+
+.PHONY: all check clean $(TESTS:%=run-%)
 
 all: $(BUILD)/libtndmodel.a $(BUILD)/libtndmodel.so
 
-$(BUILD)/%.o: %.c %.h
+$(BUILD)/%.o: %.c $(HEADERS)
 	@mkdir -p $(BUILD)
 	$(CC) $(CFLAGS) -c $< -o $@
 
 $(BUILD)/libtndmodel.a: $(OBJECTS)
+	rm -f $@
 	ar rcs $@ $^
 
 $(BUILD)/libtndmodel.so: $(OBJECTS)
 	$(CC) -shared -o $@ $^ -lm
 
+$(BUILD)/test_%: test_%.c $(HEADERS) $(BUILD)/libtndmodel.a
+	$(CC) $(CFLAGS) $< $(BUILD)/libtndmodel.a -lm -o $@
+
+check: $(TESTS:%=run-%)
+
+# back end against codewords from the terminal model's encoder
+run-test_back: $(BUILD)/test_back
+	$(PYTHON) ../py/back_vectors.py $(BUILD)/back_vectors.txt
+	$(BUILD)/test_back $(BUILD)/back_vectors.txt
+
+# timing, carrier and demapper against terminal-model bursts and the Gardner S-curve
+run-test_demod: $(BUILD)/test_demod
+	$(PYTHON) ../py/demod_vectors.py $(BUILD)/demod_vectors.txt
+	$(BUILD)/test_demod $(BUILD)/demod_vectors.txt
+
 clean:
-	rm -f $(OBJECTS) $(BUILD)/libtndmodel.a $(BUILD)/libtndmodel.so
+	rm -f $(OBJECTS) $(BUILD)/libtndmodel.a $(BUILD)/libtndmodel.so $(TESTS:%=$(BUILD)/%)

@@ -73,6 +73,29 @@ typedef struct {
 void tnd_m_demod(const tnd_m_burst_t *burst, const int16_t bias_table[256], tnd_m_demod_t *out);
 void tnd_m_back(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, tnd_m_record_t *rec);
 
+/* back end state of the last tnd_m_back call, for dumps and self-checks */
+typedef struct {
+  int decoded;
+  int n, k, n_coded;
+  int8_t llr[64][64];
+  uint8_t hd[64][64];
+  int iterations;
+  int n_info, n_payload;
+  uint8_t info[57 * 57];
+  uint32_t crc;
+  int crc_ok;
+} tnd_m_back_t;
+
+const tnd_m_back_t *tnd_m_back_last(void);
+
+/* matrix positions (row * 64 + column) in transmission order; returns their number */
+int tnd_m_interleave(int long_code, int short_rows, int short_cols, int16_t *position);
+uint32_t tnd_m_crc32(const uint8_t *bits, int n);
+
+/* per-burst dump at the unit boundaries, written by tnd_m_back once a folder is set */
+void tnd_m_dump(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, const tnd_m_record_t *rec);
+void tnd_model_dump_dir(const char *dir);
+
 /* DPI: the testbench feeds what it sees at the block's input ports */
 void tnd_model_reset(void);
 void tnd_model_apb_write(int64_t cycle, int addr, int data, int strb);
