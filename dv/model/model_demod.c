@@ -1,0 +1,37 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "model_demod.h"
+
+void tnd_m_demod(const tnd_m_burst_t *burst, const int16_t bias_table[256], tnd_m_demod_t *out) {
+  memset(out, 0, sizeof *out);
+  tnd_m_burst_t *clip = malloc(sizeof *clip);
+  tnd_m_csym_t *sym = malloc(TND_M_MAX_SYMBOLS * sizeof *sym);
+  if (!clip || !sym) abort();
+
+  /* keep a malformed plan inside the arrays */
+  *clip = *burst;
+  if (clip->n_symbols < 0) clip->n_symbols = 0;
+  if (clip->n_symbols > TND_M_MAX_SYMBOLS) clip->n_symbols = TND_M_MAX_SYMBOLS;
+  if (clip->n_entries > TND_M_MAX_ENTRIES) clip->n_entries = TND_M_MAX_ENTRIES;
+  if (clip->n_data < 0) clip->n_data = 0;
+  if (clip->n_data > clip->n_symbols) clip->n_data = clip->n_symbols;
+
+  out->n_symbols = clip->n_symbols;
+  tnd_m_timing(clip, bias_table, out->sym_i, out->sym_q, &out->timing_offset);
+
+  tnd_m_carrier_result_t cr;
+  int n = tnd_m_carrier(clip, out->sym_i, out->sym_q, sym, &cr);
+  out->esn0 = cr.esn0;
+  out->freq_offset = cr.freq_offset;
+
+  for (int k = 0; k < n; k++) {
+    int8_t llr[4];
+    int n_bits = tnd_m_demap(clip->modulation, clip->set.ring_ratio, sym[k].i, sym[k].q, sym[k].noise_shift,
+                             sym[k].noise_mant, llr);
+    for (int j = 0; j < n_bits && out->n_llr < TND_M_MAX_BITS + 4; j++) out->llr[out->n_llr++] = llr[j];
+  }
+
+  free(sym);
+  free(clip);
+}

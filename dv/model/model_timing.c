@@ -1,0 +1,109 @@
+#include "model_demod.h"
+
+#define LOOP_DELAY 3
+#define UW_SYMBOLS 64
+
+typedef struct {
+  const tnd_m_burst_t *burst;
+  int n_e;
+} capture_t;
+
+typedef struct {
+  int kp_shift, ki_shift;
+  int64_t integrator;
+} loop_t;
+
+static int sample_i(const capture_t *cap, int64_t s) {
+  if (s < 0 || s >= cap->n_e || s >= cap->burst->n_entries) return 0;
+  return cap->burst->ent_i[s];
+}
+
+static int sample_q(const capture_t *cap, int64_t s) {
+  if (s < 0 || s >= cap->n_e || s >= cap->burst->n_entries) return 0;
+  return cap->burst->ent_q[s];
+}
+
+int tnd_m_farrow(int a, int b, int c, int d, int mu) {
+  int64_t b3 = -a + 3 * b - 3 * c + d;
+  int64_t b2 = 2 * a - 5 * b + 4 * c - d;
+  int64_t b1 = c - a;
+  int64_t b0 = 2 * b;
+
+  int64_t h2 = 16 * b2 + tnd_m_asr(b3 * mu, 8);
+  int64_t h1 = 16 * b1 + tnd_m_asr(h2 * mu, 12);
+  int64_t y2 = 16 * b0 + tnd_m_asr(h1 * mu, 12);
+  return (int)tnd_m_sat(tnd_m_asr(y2 + 16, 5), -128, 127);
+}
+
+int tnd_m_gardner(int yi, int yq, int prev_i, int prev_q, int mid_i, int mid_q) {
+  return (yi - prev_i) * mid_i + (yq - prev_q) * mid_q;
+}
+
+static int64_t gain_round(int64_t e, int shift) {
+  if (shift == 0) return e;
+  return tnd_m_asr(e + ((int64_t)1 << (shift - 1)), shift);
+}
+
+/* v uses the integrator from before this error */
+static int64_t loop_update(loop_t *loop, int64_t e) {
+  int64_t v = tnd_m_sat(gain_round(e, loop->kp_shift) + loop->integrator, -4096, 4096);
+  loop->integrator = tnd_m_sat(loop->integrator + gain_round(e, loop->ki_shift), -4096, 4095);
+  return v;
+}
+
+int tnd_m_timing_bias(const int notch_state[2], const int16_t bias_table[256]) {
+  int bias = 0;
+  for (int n = 0; n < 2; n++) {
+    int state = notch_state[n];
+    if (!((state >> 8) & 1)) continue;
+    int ksel = (state >> 6) & 3;
+    int bin = state & 63;
+    bias += bias_table[64 * ksel + bin];
+  }
+  return bias;
+}
+
+static int report_offset(int offset, int64_t displacement, int bias) {
+  int64_t t = (int64_t)offset * 2048 + tnd_m_asr(displacement, 1) - bias;
+  return (int)tnd_m_sat(t, -32768, 32767);
+}
+
+void tnd_m_timing(const tnd_m_burst_t *burst, const int16_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
+                  int *timing_offset) {
+  capture_t cap = {burst, 2 * burst->n_symbols + 32};
+  loop_t loop = {burst->set.tr_kp_shift, burst->set.tr_ki_shift, 0};
+  int64_t v_hist[LOOP_DELAY] = {0, 0, 0};
+  int64_t p = (int64_t)(16 + burst->offset) * 4096;
+  int64_t displacement = 0;
+  int prev_i = 0, prev_q = 0;
+
+  for (int k = 0; k < burst->n_symbols; k++) {
+    int64_t n = p >> 12;
+    int mu = (int)(p & 4095);
+    int x_i[5], x_q[5];
+    for (int t = 0; t < 5; t++) {
+      x_i[t] = sample_i(&cap, n - 2 + t);
+      x_q[t] = sample_q(&cap, n - 2 + t);
+    }
+
+    int yi = tnd_m_farrow(x_i[1], x_i[2], x_i[3], x_i[4], mu);
+    int yq = tnd_m_farrow(x_q[1], x_q[2], x_q[3], x_q[4], mu);
+    int mi = tnd_m_farrow(x_i[0], x_i[1], x_i[2], x_i[3], mu);
+    int mq = tnd_m_farrow(x_q[0], x_q[1], x_q[2], x_q[3], mu);
+    sym_i[k] = (int8_t)yi;
+    sym_q[k] = (int8_t)yq;
+
+    int e = k == 0 ? 0 : tnd_m_gardner(yi, yq, prev_i, prev_q, mi, mq);
+    prev_i = yi;
+    prev_q = yq;
+    int64_t v = loop_update(&loop, e);
+
+    /* v_{k-3} steers the step to p_{k+1} */
+    int64_t delayed = v_hist[k % LOOP_DELAY];
+    v_hist[k % LOOP_DELAY] = v;
+    if (k < UW_SYMBOLS - 1) displacement -= delayed;
+    p += 8192 - delayed;
+  }
+
+  *timing_offset = report_offset(burst->offset, displacement, tnd_m_timing_bias(burst->notch_state, bias_table));
+}

@@ -1,0 +1,278 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "model_demod.h"
+#include "tnd_model.h"
+
+#define MAX_SCURVE 16
+
+typedef struct {
+  char name[64];
+  int expect_toff, expect_freq;
+  double esn0_db;
+  int n_bits;
+  uint8_t bits[TND_M_MAX_BITS + 4];
+} expect_t;
+
+static int failures;
+
+static void check(int ok, const char *name, const char *what, double seen, double want) {
+  printf("%-20s %-28s seen %10.2f  expected %10.2f  %s\n", name, what, seen, want, ok ? "ok" : "FAIL");
+  if (!ok) failures++;
+}
+
+static int expect_word(FILE *f, const char *word) {
+  char got[64];
+  if (fscanf(f, "%63s", got) != 1 || strcmp(got, word) != 0) {
+    fprintf(stderr, "vector file: expected '%s', got '%s'\n", word, got);
+    exit(2);
+  }
+  return 1;
+}
+
+static int read_burst(FILE *f, tnd_m_burst_t *b, expect_t *x) {
+  unsigned long long lo, hi;
+  memset(b, 0, sizeof *b);
+  if (fscanf(f, "%63s", x->name) != 1) return 0;
+  expect_word(f, "plan");
+  if (fscanf(f, "%d %d %d", &b->modulation, &b->n_data, &b->n_symbols) != 3) return 0;
+  b->length = b->n_symbols;
+  expect_word(f, "det");
+  if (fscanf(f, "%d %d", &b->offset, &b->coarse_freq) != 2) return 0;
+  b->detected = 1;
+  expect_word(f, "set");
+  if (fscanf(f, "%d %d %d %d %d", &b->set.ring_ratio, &b->set.tr_kp_shift, &b->set.tr_ki_shift,
+             &b->set.cr_kp_shift, &b->set.cr_ki_shift) != 5)
+    return 0;
+  expect_word(f, "uw");
+  if (fscanf(f, "%llx %llx", &lo, &hi) != 2) return 0;
+  b->set.uw_bits[0] = lo;
+  b->set.uw_bits[1] = hi;
+  expect_word(f, "step");
+  if (fscanf(f, "%d %d", &b->step, &b->step_entry) != 2) return 0;
+  expect_word(f, "expect");
+  if (fscanf(f, "%d %d %lf", &x->expect_toff, &x->expect_freq, &x->esn0_db) != 3) return 0;
+  expect_word(f, "entries");
+  if (fscanf(f, "%d", &b->n_entries) != 1 || b->n_entries > TND_M_MAX_ENTRIES) return 0;
+  for (int k = 0; k < b->n_entries; k++) {
+    int i, q;
+    if (fscanf(f, "%d %d", &i, &q) != 2) return 0;
+    b->ent_i[k] = (int8_t)i;
+    b->ent_q[k] = (int8_t)q;
+  }
+  expect_word(f, "bits");
+  if (fscanf(f, "%d", &x->n_bits) != 1 || x->n_bits > TND_M_MAX_BITS + 4) return 0;
+  for (int k = 0; k < x->n_bits; k++) {
+    int c;
+    do c = fgetc(f);
+    while (c == ' ' || c == '\n');
+    if (c != '0' && c != '1') return 0;
+    x->bits[k] = (uint8_t)(c - '0');
+  }
+  return 1;
+}
+
+static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
+  static tnd_m_demod_t d;
+  tnd_m_demod(b, bias, &d);
+
+  /* timing within 0.1 symbol, and its sign */
+  int terr = d.timing_offset - x->expect_toff;
+  check(abs(terr) <= 410, x->name, "timing_offset (2^-12 sym)", d.timing_offset, x->expect_toff);
+  if (abs(x->expect_toff) > 410)
+    check((d.timing_offset > 0) == (x->expect_toff > 0), x->name, "timing_offset sign", d.timing_offset,
+          x->expect_toff);
+
+  /* frequency within 2e-4 cycle a symbol */
+  int ferr = d.freq_offset - x->expect_freq;
+  check(abs(ferr) <= 13, x->name, "freq_offset (2^-16 cyc/sym)", d.freq_offset, x->expect_freq);
+
+  /* es/n0 within 2 db up to 20 db, above that the 8-bit capture sets the floor */
+  double esn0_db = d.esn0 / 4.0;
+  double residual = x->expect_toff / 2048.0 - b->offset;
+  if (fabs(residual) > 0.15)
+    printf("%-20s esn0 not checked, %.2f sample from the detector offset: %.2f dB for %.2f dB\n", x->name,
+           residual, esn0_db, x->esn0_db);
+  else if (x->esn0_db <= 20.0)
+    check(fabs(esn0_db - x->esn0_db) <= 2.0, x->name, "esn0 (dB)", esn0_db, x->esn0_db);
+  else
+    check(esn0_db >= 22.0, x->name, "esn0 (dB), floor 22", esn0_db, x->esn0_db);
+
+  check(d.n_llr == x->n_bits, x->name, "llr count", d.n_llr, x->n_bits);
+  int errors = 0, zeros = 0;
+  for (int k = 0; k < x->n_bits && k < d.n_llr; k++) {
+    if (d.llr[k] == 0) zeros++;
+    if ((d.llr[k] < 0) != (x->bits[k] != 0) || d.llr[k] == 0) errors++;
+  }
+  if (x->esn0_db >= 20.0)
+    check(errors == 0, x->name, "hard decision errors", errors, 0);
+  else if (x->esn0_db >= 12.0)
+    check(errors <= 2, x->name, "hard decision errors, max 2", errors, 0);
+  else
+    check(errors <= x->n_bits / 20, x->name, "hard decision errors, max 5%", errors, 0);
+  printf("%-20s llr zeros %d, symbols %d, timing %d, freq %d, esn0 %d\n", x->name, zeros, d.n_symbols,
+         d.timing_offset, d.freq_offset, d.esn0);
+}
+
+/* notch bias: two engaged notches subtract their entries, a released one does not */
+static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
+  static int16_t table[256];
+  static tnd_m_demod_t plain, notched;
+  static tnd_m_burst_t with_notch;
+  memset(table, 0, sizeof table);
+  table[64 * 2 + 5] = 100;
+  table[64 * 1 + 63] = -37;
+  table[64 * 3 + 9] = 1000;
+  with_notch = *b;
+  with_notch.notch_state[0] = 0x100 | (2 << 6) | 5;
+  with_notch.notch_state[1] = 0x100 | (1 << 6) | 63;
+  tnd_m_demod(b, table, &plain);
+  tnd_m_demod(&with_notch, table, &notched);
+  check(notched.timing_offset - plain.timing_offset == -63, x->name, "bias of two engaged notches",
+        notched.timing_offset - plain.timing_offset, -63);
+  with_notch.notch_state[1] = (3 << 6) | 9;
+  tnd_m_demod(&with_notch, table, &notched);
+  check(notched.timing_offset - plain.timing_offset == -100, x->name, "bias, second notch released",
+        notched.timing_offset - plain.timing_offset, -100);
+}
+
+/* mean gardner error at fixed strobe offsets against the floating-point S-curve */
+static void check_scurve(FILE *f) {
+  int n_off, n;
+  double offset[MAX_SCURVE], ref[MAX_SCURVE], mean[MAX_SCURVE];
+  if (fscanf(f, "%d %d", &n_off, &n) != 2 || n_off > MAX_SCURVE) exit(2);
+  for (int k = 0; k < n_off; k++)
+    if (fscanf(f, "%lf %lf", &offset[k], &ref[k]) != 2) exit(2);
+  int *xi = malloc(n * sizeof *xi), *xq = malloc(n * sizeof *xq);
+  for (int k = 0; k < n; k++)
+    if (fscanf(f, "%d %d", &xi[k], &xq[k]) != 2) exit(2);
+
+  double fit_num = 0, fit_den = 0;
+  for (int o = 0; o < n_off; o++) {
+    double sum = 0;
+    int count = 0, prev_i = 0, prev_q = 0;
+    int symbols = (n - 40) / 2;
+    for (int k = 0; k < symbols; k++) {
+      int64_t p = (int64_t)(16 + 2 * k) * 4096 + (int64_t)lround(offset[o] * 2 * 4096);
+      int64_t s = p >> 12;
+      int mu = (int)(p & 4095);
+      if (s < 2 || s + 2 >= n) continue;
+      int yi = tnd_m_farrow(xi[s - 1], xi[s], xi[s + 1], xi[s + 2], mu);
+      int yq = tnd_m_farrow(xq[s - 1], xq[s], xq[s + 1], xq[s + 2], mu);
+      int mi = tnd_m_farrow(xi[s - 2], xi[s - 1], xi[s], xi[s + 1], mu);
+      int mq = tnd_m_farrow(xq[s - 2], xq[s - 1], xq[s], xq[s + 1], mu);
+      if (k >= 20) {
+        sum += tnd_m_gardner(yi, yq, prev_i, prev_q, mi, mq);
+        count++;
+      }
+      prev_i = yi;
+      prev_q = yq;
+    }
+    mean[o] = sum / count;
+    fit_num += mean[o] * ref[o];
+    fit_den += ref[o] * ref[o];
+  }
+
+  /* the cubic interpolant flattens the curve near the sample points, by about a tenth at 0.05 symbol */
+  double gain = fit_num / fit_den;
+  check(gain > 0, "scurve", "scale to the float model", gain, 0);
+  for (int o = 0; o < n_off; o++) {
+    char what[64];
+    snprintf(what, sizeof what, "mean error at %+.2f sym", offset[o]);
+    double want = gain * ref[o];
+    check(fabs(mean[o] - want) <= 0.15 * fabs(want) + 2.0 && (mean[o] > 0) == (offset[o] > 0), "scurve", what,
+          mean[o], want);
+  }
+  free(xi);
+  free(xq);
+}
+
+/* demapper corners that need no channel */
+static void check_demapper(void) {
+  int8_t llr[4];
+  int n = tnd_m_demap(0, 182, -181, 181, 0, 0, llr);
+  check(n == 2 && llr[0] == -15 && llr[1] == 15 && llr[2] == 0 && llr[3] == 0, "demapper", "qpsk point, saturated",
+        llr[0], -15);
+  n = tnd_m_demap(3, 182, 181, -181, 0, 0, llr);
+  check(n == 2 && llr[0] == 15 && llr[1] == -15, "demapper", "reserved code as qpsk", llr[1], -15);
+
+  /* qpsk bit 0: d = 4 x 181 x i, scaled by 2^-(15 + shift) with NT[0] */
+  n = tnd_m_demap(0, 182, 3, 0, 16, 0, llr);
+  int64_t d = 4 * 181 * 3;
+  int want = (int)tnd_m_sat(tnd_m_asr(d * 32768 + ((int64_t)1 << 30), 31), -15, 15);
+  check(llr[0] == want && llr[1] == 0, "demapper", "qpsk small value", llr[0], want);
+
+  int r1 = tnd_m_inner_radius(182);
+  check(r1 == 90, "demapper", "inner radius 256/2.84", r1, 90);
+  int r64 = tnd_m_inner_radius(10);
+  check(r64 == 256, "demapper", "ring ratio below 64", r64, 256);
+
+  /* every 16apsk and 8psk point decodes to its own label */
+  static const int outer[3][2] = {{181, 181}, {247, 66}, {66, 247}};
+  int bad = 0;
+  for (int label = 0; label < 16; label++) {
+    int sel = (label >> 2) & 3;
+    int pi = sel == 3 ? 64 : outer[sel][0], pq = sel == 3 ? 64 : outer[sel][1];
+    tnd_m_demap(2, 182, (label & 1) ? -pi : pi, (label & 2) ? -pq : pq, 10, 0, llr);
+    for (int j = 0; j < 4; j++)
+      if ((llr[j] < 0) != ((label >> j) & 1) || llr[j] == 0) bad++;
+  }
+  check(bad == 0, "demapper", "16apsk labels", bad, 0);
+  bad = 0;
+  for (int k = 0; k < 8; k++) {
+    double a = k * 3.141592653589793 / 4;
+    int label = k ^ (k >> 1);
+    tnd_m_demap(1, 182, (int)lround(256 * cos(a)), (int)lround(256 * sin(a)), 10, 0, llr);
+    for (int j = 0; j < 3; j++)
+      if ((llr[j] < 0) != ((label >> j) & 1) || llr[j] == 0) bad++;
+  }
+  check(bad == 0, "demapper", "8psk labels", bad, 0);
+}
+
+int main(int argc, char **argv) {
+  if (argc != 2) {
+    fprintf(stderr, "usage: %s vectors.txt\n", argv[0]);
+    return 2;
+  }
+  FILE *f = fopen(argv[1], "r");
+  if (!f) {
+    perror(argv[1]);
+    return 2;
+  }
+
+  static int16_t no_bias[256];
+  static tnd_m_burst_t burst;
+  static expect_t expect;
+  int bursts = 0, scurves = 0;
+  char word[64];
+  while (fscanf(f, "%63s", word) == 1) {
+    if (strcmp(word, "burst") == 0) {
+      if (!read_burst(f, &burst, &expect)) {
+        fprintf(stderr, "vector file: bad burst after %d\n", bursts);
+        return 2;
+      }
+      check_burst(&burst, &expect, no_bias);
+      if (bursts == 0) check_bias(&burst, &expect);
+      bursts++;
+    } else if (strcmp(word, "scurve") == 0) {
+      check_scurve(f);
+      scurves++;
+    } else if (strcmp(word, "done") == 0) {
+      break;
+    } else {
+      fprintf(stderr, "vector file: unknown line '%s'\n", word);
+      return 2;
+    }
+  }
+  fclose(f);
+  if (strcmp(word, "done") != 0 || bursts == 0 || scurves == 0) {
+    fprintf(stderr, "vector file incomplete: %d bursts, %d S-curves\n", bursts, scurves);
+    return 2;
+  }
+
+  check_demapper();
+  printf("%d bursts, %d failures\n", bursts, failures);
+  return failures ? 1 : 0;
+}
