@@ -11,6 +11,8 @@ SOURCES += model_timing.c
 SOURCES += model_carrier.c
 SOURCES += model_demapper.c
 SOURCES += model_demod.c
+SOURCES += model_front.c
+SOURCES += model_top.c
 
 # self-check programs, each test_NAME.c with a run-test_NAME rule below
 TESTS := test_back
@@ -38,6 +40,11 @@ $(BUILD)/test_%: test_%.c $(HEADERS) $(BUILD)/libtndmodel.a
 	$(CC) $(CFLAGS) $< $(BUILD)/libtndmodel.a -lm -o $@
 
 check: $(TESTS:%=run-%)
+
+# replay of an input trace or a terminal-model case
+all: $(BUILD)/model_run
+$(BUILD)/model_run: model_run.c $(HEADERS) $(BUILD)/libtndmodel.a
+	$(CC) $(CFLAGS) $< $(BUILD)/libtndmodel.a -lm -o $@
 
 # back end against codewords from the terminal model's encoder
 run-test_back: $(BUILD)/test_back

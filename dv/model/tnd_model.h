@@ -102,6 +102,11 @@ void tnd_model_apb_write(int64_t cycle, int addr, int data, int strb);
 void tnd_model_tick(int64_t cycle, int slot);
 void tnd_model_beat(int64_t cycle, int carrier, int tdata);
 
+/* DPI: reset released in this cycle (tnd_model_reset leaves INIT_DONE timing open), and every event up to
+   this cycle has been given */
+void tnd_model_reset_release(int64_t cycle);
+void tnd_model_advance(int64_t cycle);
+
 /* DPI: expected records in plan order per carrier */
 int tnd_model_pending(int carrier);
 int tnd_model_pop(int carrier);

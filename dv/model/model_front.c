@@ -1,0 +1,442 @@
+#include "model_front.h"
+
+#include <stddef.h>
+#include <string.h>
+
+#define COUNTER_MAX 0xFFFFFF
+#define GAP_MAX 32
+#define MAX_LENGTH 2560
+
+enum { FCAUSE_NONE, FCAUSE_INVALID, FCAUSE_UNSORTED, FCAUSE_SHORT, FCAUSE_CONTROL };
+enum { STATUS_DECODED = 0, STATUS_NOT_DETECTED = 2, STATUS_DROPPED = 3 };
+enum { CAUSE_OVERLAP = 3, CAUSE_UNSORTED = 4, CAUSE_SHORT = 5, CAUSE_CONTROL = 6, CAUSE_DISABLED = 7,
+       CAUSE_INVALID = 8 };
+
+static const int cordic_angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+int64_t tnd_m_floor_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  if (value >= 0) return value >> shift;
+  return -((-value + ((int64_t)1 << shift) - 1) >> shift);
+}
+
+static int64_t clamp64(int64_t value, int64_t low, int64_t high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+static int64_t abs64(int64_t value) { return value < 0 ? -value : value; }
+
+int tnd_m_agc_log(int64_t value) {
+  if (value <= 0) return 0;
+  int e = 63;
+  while (!((value >> e) & 1)) e--;
+  int64_t mantissa = e >= 3 ? value >> (e - 3) : value << (3 - e);
+  return 8 * e + (int)(mantissa & 7);
+}
+
+/* plan entry fields */
+static int entry_start(uint64_t entry) { return (int)((entry >> 5) & 0xFFFFFF); }
+static int entry_length(uint64_t entry) { return (int)((entry >> 29) & 0xFFF); }
+static int entry_modulation(uint64_t entry) { return (int)((entry >> 41) & 3); }
+static int entry_code(uint64_t entry) { return (int)((entry >> 43) & 7); }
+static int entry_uw(uint64_t entry) { return (int)((entry >> 46) & 3); }
+
+int tnd_m_geometry(uint32_t code_entry, int modulation, int *n_data, int *n_symbols) {
+  int short_cols = (int)(code_entry & 63);
+  int short_rows = (int)((code_entry >> 6) & 63);
+  int n = (code_entry >> 12) & 1 ? 64 : 32;
+  *n_data = 0;
+  *n_symbols = 0;
+  if (modulation == 3 || short_rows >= n || short_cols >= n) return 0;
+  int bits = (n - short_rows) * (n - short_cols);
+  int per_symbol = modulation + 2;
+  int data = (bits + per_symbol - 1) / per_symbol;
+  *n_data = data;
+  *n_symbols = 64 + data + 16 * (data / 256);
+  return 1;
+}
+
+static int fetch_check(const tnd_m_view_t *view, uint64_t entry, int pos, int previous_start) {
+  int n_data, n_symbols;
+  int usable = tnd_m_geometry(view->code[entry_code(entry)], entry_modulation(entry), &n_data, &n_symbols);
+  if (!usable || entry_length(entry) > MAX_LENGTH) return FCAUSE_INVALID;
+  if (pos > 0 && entry_start(entry) <= previous_start) return FCAUSE_UNSORTED;
+  if (entry_length(entry) < n_symbols) return FCAUSE_SHORT;
+  return FCAUSE_NONE;
+}
+
+static int act_cause(int fcause) {
+  switch (fcause) {
+    case FCAUSE_INVALID: return CAUSE_INVALID;
+    case FCAUSE_UNSORTED: return CAUSE_UNSORTED;
+    case FCAUSE_SHORT: return CAUSE_SHORT;
+    case FCAUSE_CONTROL: return CAUSE_CONTROL;
+    default: return 0;
+  }
+}
+
+static void copy_uw(tnd_m_settings_t *set, const tnd_m_view_t *view, int uw) {
+  set->uw_threshold = (int)(view->reg[TND_M_DETECT] & 255);
+  set->uw_bits[0] = view->uw[2 * uw];
+  set->uw_bits[1] = view->uw[2 * uw + 1];
+}
+
+static void copy_settings(tnd_m_settings_t *set, const tnd_m_view_t *view, uint32_t code_entry, int uw) {
+  const uint32_t *reg = view->reg;
+  memset(set, 0, sizeof(*set));
+  copy_uw(set, view, uw);
+  set->ring_ratio = (int)((reg[TND_M_DETECT] >> 8) & 255);
+  set->tr_kp_shift = (int)((reg[TND_M_LOOP] >> 4) & 15);
+  set->tr_ki_shift = (int)((reg[TND_M_LOOP] >> 8) & 15);
+  set->cr_kp_shift = (int)((reg[TND_M_LOOP] >> 12) & 15);
+  set->cr_ki_shift = (int)((reg[TND_M_LOOP] >> 16) & 15);
+  set->max_iter = (int)((reg[TND_M_CTRL] >> 4) & 7);
+  set->early_stop = (int)((reg[TND_M_CTRL] >> 1) & 1);
+  for (int h = 0; h < 8; h++) {
+    uint32_t alpha = h < 5 ? reg[TND_M_ALPHA_LO] : reg[TND_M_ALPHA_HI];
+    uint32_t beta = h < 5 ? reg[TND_M_BETA_LO] : reg[TND_M_BETA_HI];
+    int shift = 6 * (h < 5 ? h : h - 5);
+    set->alpha[h] = (int)((alpha >> shift) & 63);
+    set->beta[h] = (int)((beta >> shift) & 63);
+  }
+  set->short_cols = (int)(code_entry & 63);
+  set->short_rows = (int)((code_entry >> 6) & 63);
+  set->long_code = (int)((code_entry >> 12) & 1);
+}
+
+/* fields every record of a plan entry carries */
+static void plan_fields(tnd_m_burst_t *burst, const tnd_m_view_t *view, int carrier, int plan_idx, uint64_t entry) {
+  burst->carrier = carrier;
+  burst->bank = view->bank;
+  burst->plan_idx = plan_idx;
+  burst->slot = view->slot;
+  burst->start = entry_start(entry);
+  burst->length = entry_length(entry);
+  burst->modulation = entry_modulation(entry);
+  burst->code = entry_code(entry);
+  burst->uw = entry_uw(entry);
+}
+
+void tnd_m_front_reset(tnd_m_front_t *front) {
+  memset(front, 0, sizeof(*front));
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    tnd_m_carrier_t *car = &front->carrier[c];
+    tnd_notch_ctx_reset(&car->notch);
+    car->k = GAP_MAX;
+    car->ticket = -1;
+  }
+}
+
+static int agc_scale(int x, int gain) {
+  int exponent = gain >> 3;
+  int64_t product = (int64_t)x * (8 + (gain & 7));
+  int64_t y;
+  if (exponent >= 19)
+    y = product * ((int64_t)1 << (exponent - 19));
+  else
+    y = tnd_m_floor_shift(product + ((int64_t)1 << (18 - exponent)), 19 - exponent);
+  return (int)clamp64(y, -127, 127);
+}
+
+void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw_bits[2], int threshold,
+                     int *detected, int *offset, int *coarse_freq, int64_t *peak, int64_t *energy) {
+  int64_t yr[TND_M_DET_ENTRIES], yi[TND_M_DET_ENTRIES];
+  int64_t window = 0;
+  for (int n = 0; n < TND_M_DET_ENTRIES; n++) window += ent_i[n] * ent_i[n] + ent_q[n] * ent_q[n];
+  for (int n = 2; n < TND_M_DET_ENTRIES; n++) {
+    yr[n] = ent_i[n] * ent_i[n - 2] + ent_q[n] * ent_q[n - 2];
+    yi[n] = ent_q[n] * ent_i[n - 2] - ent_i[n] * ent_q[n - 2];
+  }
+
+  /* differential uw */
+  static const int phase_of_bits[4] = {0, 1, 3, 2};
+  int phase[64], step[64];
+  for (int m = 0; m < 64; m++) phase[m] = phase_of_bits[(uw_bits[m / 32] >> (2 * (m % 32))) & 3];
+  for (int m = 1; m < 64; m++) step[m] = (phase[m] - phase[m - 1]) & 3;
+
+  /* correlation and peak */
+  int64_t best = -1, best_r = 0, best_i = 0;
+  int best_d = 0;
+  for (int d = 0; d < TND_M_OFFSETS; d++) {
+    int64_t cr = 0, ci = 0;
+    for (int m = 1; m < 64; m++) {
+      int n = d + 2 * m;
+      switch (step[m]) {
+        case 0: cr += yr[n]; ci += yi[n]; break;
+        case 1: cr += yi[n]; ci -= yr[n]; break;
+        case 2: cr -= yr[n]; ci -= yi[n]; break;
+        default: cr -= yi[n]; ci += yr[n]; break;
+      }
+    }
+    int64_t a = abs64(cr), b = abs64(ci);
+    int64_t hi = a > b ? a : b, lo = a > b ? b : a;
+    int64_t magnitude = hi + (lo >> 2) + (lo >> 3);
+    if (magnitude > best) {
+      best = magnitude;
+      best_d = d;
+      best_r = cr;
+      best_i = ci;
+    }
+  }
+
+  /* coarse frequency by vectoring */
+  int64_t x = best_r, y = best_i;
+  uint32_t z = 0;
+  if (x < 0) {
+    x = -best_r;
+    y = -best_i;
+    z = 32768;
+  }
+  for (int i = 0; i < 14; i++) {
+    int64_t dx = tnd_m_floor_shift(y, i), dy = tnd_m_floor_shift(x, i);
+    if (y >= 0) {
+      x += dx;
+      y -= dy;
+      z += (uint32_t)cordic_angle[i];
+    } else {
+      x -= dx;
+      y += dy;
+      z -= (uint32_t)cordic_angle[i];
+    }
+    z &= 0xFFFF;
+  }
+
+  *detected = 256 * best >= (int64_t)threshold * window;
+  *offset = best_d - 16;
+  *coarse_freq = z >= 32768 ? (int)z - 65536 : (int)z;
+  if (peak) *peak = best;
+  if (energy) *energy = window;
+}
+
+static void finish_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
+  tnd_m_burst_t *burst = &car->burst;
+  burst->spacing = car->spacing;
+  burst->step = car->step_off != 0;
+  burst->step_entry = car->step_off;
+  tnd_m_sink_finish(sink, car->ticket, burst);
+  car->ticket = -1;
+  car->open = 0;
+  car->det_pending = 0;
+  car->k = 1;
+}
+
+static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
+  tnd_m_burst_t *burst = &car->burst;
+
+  /* the last word is completed with the older ring contents */
+  int entries = 2 * car->length + 32;
+  int rounded = (entries + 31) / 32 * 32;
+  burst->n_entries = entries;
+  for (int n = entries; n < rounded && n < TND_M_MAX_ENTRIES; n++) {
+    burst->ent_i[n] = burst->ent_i[n - 32];
+    burst->ent_q[n] = burst->ent_q[n - 32];
+  }
+
+  tnd_m_uw_detect(burst->ent_i, burst->ent_q, burst->set.uw_bits, burst->set.uw_threshold, &burst->detected,
+                  &burst->offset, &burst->coarse_freq, NULL, NULL);
+  burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;
+  burst->cause = 0;
+  finish_capture(car, sink);
+}
+
+static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_view_t *view, int carrier,
+                         int plan_idx, uint64_t entry) {
+  tnd_m_burst_t *burst = &car->burst;
+  uint32_t code_entry = view->code[entry_code(entry)];
+  burst->step = burst->step_entry = burst->spacing = 0;
+  burst->gain = 0;
+  burst->notch_state[0] = burst->notch_state[1] = 0;
+  burst->detected = burst->offset = burst->coarse_freq = 0;
+  burst->status = STATUS_DECODED;
+  burst->cause = 0;
+  plan_fields(burst, view, carrier, plan_idx, entry);
+  tnd_m_geometry(code_entry, burst->modulation, &burst->n_data, &burst->n_symbols);
+  copy_settings(&burst->set, view, code_entry, burst->uw);
+  burst->n_entries = 0;
+  car->ticket = tnd_m_sink_reserve(sink, carrier);
+  car->open = 1;
+  car->length = burst->length;
+  car->step_off = 0;
+  car->spacing = 0;
+  car->snapped = 0;
+  car->det_pending = 0;
+}
+
+static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int carrier,
+                       int plan_idx, uint64_t entry, int cause) {
+  tnd_m_burst_t *burst = &front->drop;
+  memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
+  memset(&burst->set, 0, sizeof(burst->set));
+  burst->detected = burst->offset = burst->coarse_freq = 0;
+  plan_fields(burst, view, carrier, plan_idx, entry);
+  burst->status = STATUS_DROPPED;
+  burst->cause = cause;
+  front->n_plan_errors++;
+  tnd_m_sink_finish(sink, tnd_m_sink_reserve(sink, carrier), burst);
+}
+
+void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
+                        int carrier, int in_i, int in_q, uint32_t ccfg) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  const uint32_t *reg = view->reg;
+  front->n_samples++;
+
+  /* epoch restart and sample count */
+  if (car->epoch != view->epoch) {
+    car->counter = 0;
+    car->pos = 0;
+    car->fetched = 0;
+    car->epoch = view->epoch;
+  }
+  int counter = car->counter;
+  if (car->counter < COUNTER_MAX) car->counter++;
+  int spacing = car->spacing_pending;
+  car->spacing_pending = 0;
+
+  /* plan walk */
+  uint32_t index = view->plan_index[carrier];
+  int first = (int)(index & 255);
+  int count = (int)((index >> 8) & 511);
+  int opening = 0, lateness = 0;
+  if (!car->fetched && car->pos < count) {
+    uint64_t entry = view->plan[(first + car->pos) & 255];
+    car->fcause = fetch_check(view, entry, car->pos, car->start);
+    car->start = entry_start(entry);
+    car->fetched = 1;
+  } else if (car->fetched && counter >= car->start) {
+    int plan_idx = (first + car->pos) & 255;
+    uint64_t entry = view->plan[plan_idx];
+    lateness = counter - car->start;
+    int cause = act_cause(car->fcause);
+    if (!cause && (car->open || car->k <= 16 + lateness || lateness > 15)) cause = CAUSE_OVERLAP;
+    car->pos++;
+    car->fetched = 0;
+    front->n_acts++;
+    if (cause) {
+      drop_entry(front, sink, view, carrier, plan_idx, entry, cause);
+    } else {
+      open_capture(car, sink, view, carrier, plan_idx, entry);
+      opening = 1;
+      front->n_opens++;
+    }
+  }
+  int capture_open = car->open;
+
+  /* notch bank */
+  tnd_notch_cfg_t notch_cfg;
+  notch_cfg.notch_enable = (int)((ccfg >> 1) & 3);
+  notch_cfg.notch_ksel = (int)((ccfg >> 3) & 15);
+  notch_cfg.mu_shift = (int)((ccfg >> 7) & 15);
+  notch_cfg.conv_engage = (int)(reg[TND_M_NOTCH] & 255);
+  notch_cfg.conv_release = (int)((reg[TND_M_NOTCH] >> 8) & 255);
+  notch_cfg.pwr_engage = (int)((reg[TND_M_NOTCH] >> 16) & 15);
+  notch_cfg.pwr_release = (int)((reg[TND_M_NOTCH] >> 20) & 15);
+  notch_cfg.hold = (int)((reg[TND_M_NOTCH] >> 24) & 255);
+  int key = tnd_fe_in_power(&car->notch, in_i, in_q);
+  tnd_notch_out_t out = tnd_notch_entry(&car->notch, &notch_cfg, 0, in_i, in_q, key, capture_open);
+
+  /* agc gain */
+  int target = (int)((ccfg >> 11) & 255);
+  int init_gain = (int)((ccfg >> 19) & 255);
+  int loop_gain = init_gain;
+  if (car->seeded)
+    loop_gain = (int)clamp64(144 + tnd_m_agc_log(target) - (tnd_m_agc_log(car->agc_pow) + 1) / 2, 0, 255);
+  int gain;
+  if (opening) {
+    gain = loop_gain;
+    car->step_done = 0;
+  } else if (capture_open && out.engage_event && !car->step_done) {
+    gain = car->gain + 4 * notch_cfg.pwr_engage;
+    if (gain > 255) gain = 255;
+    car->step_done = 1;
+  } else if (capture_open) {
+    gain = car->gain;
+  } else {
+    gain = loop_gain;
+  }
+  car->gain = gain;
+  int y_i = agc_scale(out.out_i, gain);
+  int y_q = agc_scale(out.out_q, gain);
+
+  /* agc estimate */
+  int64_t power = 16 * ((int64_t)out.out_i * out.out_i + (int64_t)out.out_q * out.out_q);
+  if (out.engaged != car->eng_last) {
+    car->agc_pow = power;
+    car->seeded = 1;
+    car->settle = 31;
+  } else {
+    int settle = car->settle;
+    int update = capture_open || settle > 0;
+    if (settle > 0) car->settle = settle - 1;
+    if (update && !car->seeded) {
+      car->agc_pow = power;
+      car->seeded = 1;
+    } else if (update) {
+      int shift = settle > 0 ? 3 : (int)(reg[TND_M_LOOP] & 15);
+      car->agc_pow += tnd_m_floor_shift(power - car->agc_pow, shift);
+    }
+  }
+  car->eng_last = out.engaged;
+
+  /* capture */
+  if (capture_open) {
+    tnd_m_burst_t *burst = &car->burst;
+    int k = opening ? 16 + lateness : car->k + 1;
+    if (opening) {
+      for (int j = 0; j < k; j++) {
+        int p = (car->ring_pos - k + j) & (TND_M_RING - 1);
+        burst->ent_i[j] = car->ring_i[p];
+        burst->ent_q[j] = car->ring_q[p];
+      }
+      car->engaged_open = out.engaged;
+    }
+    burst->ent_i[k] = (int8_t)y_i;
+    burst->ent_q[k] = (int8_t)y_q;
+    burst->n_entries = k + 1;
+    if (k == 144) {
+      burst->gain = gain;
+      burst->notch_state[0] = out.state[0];
+      burst->notch_state[1] = out.state[1];
+      car->snapped = 1;
+    }
+    if (k == TND_M_DET_ENTRIES) {
+      copy_uw(&burst->set, view, burst->uw);
+      car->det_pending = 1;
+      car->det_due = cycle + 8;
+    }
+    if (!car->step_off && !opening && out.engaged != car->engaged_open) car->step_off = k - 16;
+    if (spacing) car->spacing = 1;
+    car->k = k;
+    if (k == 2 * car->length + 31) close_capture(car, sink);
+  } else if (car->k < GAP_MAX) {
+    car->k++;
+  }
+
+  /* staging ring */
+  car->ring_i[car->ring_pos] = (int8_t)y_i;
+  car->ring_q[car->ring_pos] = (int8_t)y_q;
+  car->ring_pos = (car->ring_pos + 1) & (TND_M_RING - 1);
+}
+
+void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  (void)cycle;
+  front->n_tokens++;
+  if ((ccfg & 1) || !car->open) return;
+
+  /* a disabled carrier's open capture ends at this visit */
+  tnd_m_burst_t *burst = &car->burst;
+  burst->status = STATUS_DROPPED;
+  burst->cause = CAUSE_DISABLED;
+  front->n_disabled_closes++;
+  finish_capture(car, sink);
+}
+
+void tnd_m_front_spacing(tnd_m_front_t *front, int carrier) { front->carrier[carrier].spacing_pending = 1; }
+
+void tnd_m_front_switch(tnd_m_front_t *front, const tnd_m_view_t *view, int64_t cycle) {
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    tnd_m_carrier_t *car = &front->carrier[c];
+    if (car->open && car->det_pending && car->det_due >= cycle) copy_uw(&car->burst.set, view, car->burst.uw);
+  }
+}

@@ -1,0 +1,81 @@
+#ifndef TND_MODEL_FRONT_H
+#define TND_MODEL_FRONT_H
+
+#include <stdint.h>
+
+#include "notch.h"
+#include "tnd_model.h"
+
+#define TND_M_RING 32
+#define TND_M_DET_ENTRIES 160
+#define TND_M_OFFSETS 33
+
+/* register indices of the shadowed block at 0x010 */
+enum { TND_M_CTRL, TND_M_DETECT, TND_M_NOTCH, TND_M_LOOP, TND_M_ALPHA_LO, TND_M_ALPHA_HI, TND_M_BETA_LO,
+       TND_M_BETA_HI, TND_M_SHADOW_REGS };
+
+/* registers and tables as the pipeline sees them in one cycle */
+typedef struct {
+  int epoch;
+  int bank;
+  uint32_t slot;
+  const uint64_t *plan;
+  const uint32_t *plan_index;
+  const uint32_t *code;
+  const uint64_t *uw;
+  const uint32_t *reg;
+} tnd_m_view_t;
+
+typedef struct {
+  tnd_notch_ctx_t notch;
+
+  /* agc context */
+  int64_t agc_pow;
+  int gain, seeded, step_done, eng_last, settle;
+
+  /* sequencer context */
+  int counter, epoch, pos, start, k, open, fetched, fcause;
+  int ring_pos;
+  int8_t ring_i[TND_M_RING], ring_q[TND_M_RING];
+  int length, step_off, engaged_open, spacing, snapped;
+  int spacing_pending;
+
+  /* open capture */
+  int ticket;
+  int det_pending;
+  int64_t det_due;
+  tnd_m_burst_t burst;
+} tnd_m_carrier_t;
+
+typedef struct {
+  tnd_m_carrier_t carrier[TND_M_CARRIERS];
+  tnd_m_burst_t drop;
+  int64_t n_samples, n_tokens, n_acts, n_opens, n_plan_errors, n_disabled_closes;
+} tnd_m_front_t;
+
+/* record sink, provided by the model top */
+typedef struct tnd_m_sink tnd_m_sink_t;
+int tnd_m_sink_reserve(tnd_m_sink_t *sink, int carrier);
+void tnd_m_sink_finish(tnd_m_sink_t *sink, int ticket, tnd_m_burst_t *burst);
+
+void tnd_m_front_reset(tnd_m_front_t *front);
+
+/* one pipeline entry in its stage-1 cycle; ccfg was read in the cycle the beat or token was taken */
+void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
+                        int carrier, int in_i, int in_q, uint32_t ccfg);
+void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg);
+
+/* a spacing drop reported in its stage-1 cycle */
+void tnd_m_front_spacing(tnd_m_front_t *front, int carrier);
+
+/* a switch made new UW and threshold values visible from this cycle on */
+void tnd_m_front_switch(tnd_m_front_t *front, const tnd_m_view_t *view, int64_t cycle);
+
+/* helpers usable on their own */
+int tnd_m_geometry(uint32_t code_entry, int modulation, int *n_data, int *n_symbols);
+void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw_bits[2], int threshold,
+                     int *detected, int *offset, int *coarse_freq, int64_t *peak, int64_t *energy);
+int tnd_m_agc_log(int64_t value);
+int64_t tnd_m_floor_shift(int64_t value, int shift);
+
+#endif

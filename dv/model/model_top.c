@@ -1,0 +1,522 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "model_front.h"
+#include "model_top.h"
+#include "tnd_model.h"
+
+#define INIT_CYCLES 1409
+#define CYCLE_EVENTS 16
+#define TABLE_BASE 0x4000
+#define TABLE_END 0x7000
+
+static const uint32_t shadow_mask[TND_M_SHADOW_REGS] = {0x00FF0173, 0xFFFF, 0xFFFFFFFF, 0xFFFFF,
+                                                        0x3FFFFFFF, 0x3FFFF, 0x3FFFFFFF, 0x3FFFF};
+static const uint32_t shadow_reset[TND_M_SHADOW_REGS] = {0x40, 0, 0, 0, 0, 0, 0, 0};
+
+enum { EVENT_WRITE, EVENT_TICK, EVENT_BEAT };
+
+typedef struct {
+  int kind;
+  uint32_t addr, data, strb;
+} event_t;
+
+/* entry due in stage 1 */
+typedef struct {
+  int valid, token, carrier, in_i, in_q;
+  uint32_t ccfg;
+} stage_entry_t;
+
+typedef struct {
+  uint32_t reg[TND_M_SHADOW_REGS];
+  uint32_t code[8];
+  uint64_t uw[8];
+} shadowed_t;
+
+typedef struct {
+  tnd_m_item_t *items;
+  int count, head, capacity;
+} queue_t;
+
+struct tnd_m_sink {
+  int64_t release_cycle;
+  int release_known;
+
+  /* registers and tables */
+  shadowed_t shadow, active, next;
+  uint64_t plan[2][256];
+  uint32_t plan_index[2][TND_M_CARRIERS];
+  uint32_t ccfg[2][TND_M_CARRIERS];
+  int16_t bias[256];
+  uint32_t held_word;
+  int bank, commit_pending;
+  int64_t switch_cycle;
+
+  /* superframe */
+  int epoch, next_epoch;
+  uint32_t slot, next_slot;
+  int64_t epoch_cycle;
+
+  /* events of the newest cycle */
+  int64_t open_cycle;
+  int n_events;
+  event_t events[CYCLE_EVENTS];
+
+  /* cycle simulation */
+  int64_t done_cycle, drained;
+  stage_entry_t stage[4];
+  int spacing_pulse[4];
+  int64_t last_sample_take[TND_M_CARRIERS];
+  int64_t last_entry_stage1[TND_M_CARRIERS];
+  int scrub_ptr, idle_count;
+
+  tnd_m_stats_t stats;
+  tnd_m_front_t front;
+  queue_t queue[TND_M_CARRIERS];
+  tnd_m_demod_t demod;
+  tnd_m_item_t current;
+};
+
+static tnd_m_model_t *dpi_model;
+
+/* record queues */
+
+int tnd_m_sink_reserve(tnd_m_sink_t *model, int carrier) {
+  queue_t *q = &model->queue[carrier];
+  if (q->count == q->capacity) {
+    int capacity = q->capacity ? 2 * q->capacity : 64;
+    tnd_m_item_t *items = realloc(q->items, (size_t)capacity * sizeof(*items));
+    if (!items) abort();
+    q->items = items;
+    q->capacity = capacity;
+  }
+  memset(&q->items[q->count], 0, sizeof(q->items[0]));
+  return carrier << 24 | q->count++;
+}
+
+void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
+  tnd_m_item_t *item = &model->queue[ticket >> 24].items[ticket & 0xFFFFFF];
+  item->ready = 1;
+  item->carrier = burst->carrier;
+  item->bank = burst->bank;
+  item->plan_idx = burst->plan_idx;
+  item->slot = burst->slot;
+  item->start = burst->start;
+  item->length = burst->length;
+  item->modulation = burst->modulation;
+  item->code = burst->code;
+  item->uw = burst->uw;
+  item->n_symbols = burst->n_symbols;
+  item->status = burst->status;
+  item->cause = burst->cause;
+  item->spacing = burst->spacing;
+  item->step = burst->step;
+  item->step_entry = burst->step_entry;
+  item->gain = burst->gain;
+  item->notch_state[0] = burst->notch_state[0];
+  item->notch_state[1] = burst->notch_state[1];
+  item->detected = burst->detected;
+  item->offset = burst->offset;
+  item->coarse_freq = burst->coarse_freq;
+#ifndef TND_M_FRONT_ONLY
+  memset(&model->demod, 0, sizeof(model->demod));
+  if (burst->status == 0) tnd_m_demod(burst, model->bias, &model->demod);
+  tnd_m_back(burst, &model->demod, &item->record);
+#else
+  item->record.carrier = burst->carrier;
+#endif
+}
+
+/* reset */
+
+static void reset_model(tnd_m_model_t *model) {
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    free(model->queue[c].items);
+    model->queue[c].items = NULL;
+    model->queue[c].count = model->queue[c].head = model->queue[c].capacity = 0;
+  }
+
+  /* registers reset, tables keep their contents apart from the plan index */
+  memcpy(model->shadow.reg, shadow_reset, sizeof(shadow_reset));
+  memcpy(model->active.reg, shadow_reset, sizeof(shadow_reset));
+  memset(model->plan_index, 0, sizeof(model->plan_index));
+  model->held_word = 0;
+  model->bank = 0;
+  model->commit_pending = 0;
+  model->switch_cycle = -1;
+  model->epoch = model->next_epoch = 0;
+  model->slot = model->next_slot = 0;
+  model->epoch_cycle = -1;
+
+  model->release_cycle = 0;
+  model->release_known = 0;
+  model->open_cycle = INT64_MIN;
+  model->n_events = 0;
+  model->done_cycle = INT64_MIN;
+  model->drained = INT64_MIN;
+  memset(model->stage, 0, sizeof(model->stage));
+  memset(model->spacing_pulse, 0, sizeof(model->spacing_pulse));
+  for (int c = 0; c < TND_M_CARRIERS; c++) model->last_sample_take[c] = model->last_entry_stage1[c] = INT64_MIN / 2;
+  model->scrub_ptr = 0;
+  model->idle_count = 0;
+  memset(&model->stats, 0, sizeof(model->stats));
+  memset(&model->current, 0, sizeof(model->current));
+  tnd_m_front_reset(&model->front);
+}
+
+tnd_m_model_t *tnd_m_model_new(void) {
+  tnd_m_model_t *model = calloc(1, sizeof(*model));
+  if (!model) abort();
+  reset_model(model);
+  return model;
+}
+
+void tnd_m_model_free(tnd_m_model_t *model) {
+  if (!model) return;
+  for (int c = 0; c < TND_M_CARRIERS; c++) free(model->queue[c].items);
+  free(model);
+}
+
+void tnd_m_model_reset(tnd_m_model_t *model, int64_t release_cycle, int known) {
+  reset_model(model);
+  model->release_cycle = release_cycle;
+  model->release_known = known;
+  if (known) model->done_cycle = model->drained = release_cycle - 1;
+}
+
+/* cycle simulation */
+
+static int enabled(const tnd_m_model_t *model, int64_t cycle) {
+  if (model->release_known && cycle < model->release_cycle + INIT_CYCLES + 1) return 0;
+  return model->active.reg[TND_M_CTRL] & 1;
+}
+
+static void make_view(const tnd_m_model_t *model, tnd_m_view_t *view) {
+  view->epoch = model->epoch;
+  view->bank = model->bank;
+  view->slot = model->slot;
+  view->plan = model->plan[model->bank];
+  view->plan_index = model->plan_index[model->bank];
+  view->code = model->active.code;
+  view->uw = model->active.uw;
+  view->reg = model->active.reg;
+}
+
+/* values a tick made visible from the second cycle after it */
+static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
+  if (model->epoch_cycle == cycle) {
+    model->epoch = model->next_epoch;
+    model->slot = model->next_slot;
+    model->epoch_cycle = -1;
+  }
+  if (model->switch_cycle == cycle) {
+    model->active = model->next;
+    model->bank ^= 1;
+    model->switch_cycle = -1;
+    model->stats.switches++;
+    tnd_m_view_t view;
+    make_view(model, &view);
+    tnd_m_front_switch(&model->front, &view, cycle);
+  }
+}
+
+static void run_stage1(tnd_m_model_t *model, int64_t cycle) {
+  stage_entry_t *entry = &model->stage[cycle & 3];
+  if (entry->valid) {
+    if (entry->token) {
+      tnd_m_front_token(&model->front, model, cycle, entry->carrier, entry->ccfg);
+    } else {
+      tnd_m_view_t view;
+      make_view(model, &view);
+      tnd_m_front_sample(&model->front, model, &view, cycle, entry->carrier, entry->in_i, entry->in_q,
+                         entry->ccfg);
+    }
+    entry->valid = 0;
+  }
+  if (model->spacing_pulse[cycle & 3]) {
+    tnd_m_front_spacing(&model->front, model->spacing_pulse[cycle & 3] - 1);
+    model->spacing_pulse[cycle & 3] = 0;
+  }
+}
+
+static int sign12(uint32_t value) { return (int)((value & 0xFFF) ^ 0x800) - 0x800; }
+
+static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) {
+  int carrier = (int)(event->addr & 31);
+  if (!enabled(model, cycle)) {
+    model->stats.ignored++;
+    return 0;
+  }
+  uint32_t ccfg = model->ccfg[model->bank][carrier];
+  model->stats.beats++;
+  if (!(ccfg & 1)) {
+    model->stats.disabled++;
+  } else if (model->last_sample_take[carrier] >= cycle - 7) {
+    model->stats.spacing++;
+    model->spacing_pulse[(cycle + 2) & 3] = carrier + 1;
+  } else {
+    stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
+    entry->valid = 1;
+    entry->token = 0;
+    entry->carrier = carrier;
+    entry->in_i = sign12(event->data);
+    entry->in_q = sign12(event->data >> 16);
+    entry->ccfg = ccfg;
+    model->last_sample_take[carrier] = cycle;
+    model->last_entry_stage1[carrier] = cycle + 2;
+  }
+  return 1;
+}
+
+static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
+  uint32_t ctrl = model->active.reg[TND_M_CTRL];
+  int interval = (int)((ctrl >> 16) & 255);
+  if (!enabled(model, cycle) || !(ctrl & 0x100)) {
+    model->idle_count = 0;
+  } else if (taken) {
+  } else if (model->idle_count >= interval) {
+    int carrier = model->scrub_ptr;
+    model->scrub_ptr = (model->scrub_ptr + 1) & 31;
+    model->idle_count = 0;
+    if (model->last_entry_stage1[carrier] >= cycle - 5) {
+      model->stats.tokens_cancelled++;
+    } else {
+      stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
+      entry->valid = 1;
+      entry->token = 1;
+      entry->carrier = carrier;
+      entry->ccfg = model->ccfg[model->bank][carrier];
+      model->last_entry_stage1[carrier] = cycle + 2;
+    }
+  } else if (model->idle_count < 255) {
+    model->idle_count++;
+  }
+}
+
+static void table_write(tnd_m_model_t *model, uint32_t addr, uint32_t data, uint32_t strb) {
+  uint32_t offset = addr - TABLE_BASE;
+  int table = (int)(offset >> 11);
+  int entry = (int)((offset & 0x7FF) >> 3);
+  if (strb != 0xF) return;
+  if ((offset >> 2) & 1) {
+    model->held_word = data;
+    return;
+  }
+  uint64_t value = (uint64_t)model->held_word << 32 | data;
+  model->held_word = 0;
+  int shadow = model->bank ^ 1;
+  switch (table) {
+    case 0: model->plan[shadow][entry] = value & 0xFFFFFFFFFFFFull; break;
+    case 1: if (entry < 32) model->plan_index[shadow][entry] = (uint32_t)(value & 0x1FFFF); break;
+    case 2: if (entry < 8) model->shadow.code[entry] = (uint32_t)(value & 0x1FFF); break;
+    case 3: if (entry < 8) model->shadow.uw[entry] = value; break;
+    case 4: model->bias[entry] = (int16_t)(uint16_t)(value & 0xFFFF); break;
+    case 5: if (entry < 32) model->ccfg[shadow][entry] = (uint32_t)(value & 0x7FFFFFF); break;
+    default: break;
+  }
+}
+
+static void apb_write(tnd_m_model_t *model, uint32_t addr, uint32_t data, uint32_t strb) {
+  uint32_t bytes = 0;
+  for (int b = 0; b < 4; b++)
+    if ((strb >> b) & 1) bytes |= 0xFFu << (8 * b);
+  addr &= 0xFFFC;
+  model->stats.writes++;
+  if (addr >= TABLE_BASE && addr < TABLE_END) {
+    table_write(model, addr, data, strb);
+  } else if (addr == 0x008) {
+    if ((strb & 1) && (data & 1)) model->commit_pending = 1;
+  } else if (addr >= 0x010 && addr <= 0x02C) {
+    int index = (int)(addr - 0x010) / 4;
+    uint32_t mask = bytes & shadow_mask[index];
+    model->shadow.reg[index] = (model->shadow.reg[index] & ~mask) | (data & mask);
+  }
+}
+
+static void tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot) {
+  model->stats.ticks++;
+  model->next_epoch = (model->epoch_cycle >= 0 ? model->next_epoch : model->epoch) + 1;
+  model->next_epoch &= 15;
+  model->next_slot = slot;
+  model->epoch_cycle = cycle + 2;
+  if (model->commit_pending) {
+    model->commit_pending = 0;
+    model->next = model->shadow;
+    model->switch_cycle = cycle + 2;
+  }
+}
+
+static void step(tnd_m_model_t *model, int64_t cycle, const event_t *events, int n_events) {
+  if (cycle > model->drained) {
+    apply_timed(model, cycle);
+    run_stage1(model, cycle);
+  }
+  int taken = 0, ticked = 0;
+  uint32_t slot = 0;
+  for (int e = 0; e < n_events; e++) {
+    const event_t *event = &events[e];
+    if (event->kind == EVENT_WRITE) apb_write(model, event->addr, event->data, event->strb);
+    if (event->kind == EVENT_BEAT && !taken) taken = take_beat(model, cycle, event);
+    if (event->kind == EVENT_TICK) {
+      ticked = 1;
+      slot = event->data;
+    }
+  }
+  scrub(model, cycle, taken);
+  if (ticked) tick(model, cycle, slot);
+  model->done_cycle = cycle;
+  if (model->drained < cycle) model->drained = cycle;
+}
+
+/* nothing but the scrub counter can change until the next event */
+static int quiet(const tnd_m_model_t *model) {
+  for (int s = 0; s < 4; s++)
+    if (model->stage[s].valid || model->spacing_pulse[s]) return 0;
+  if (model->epoch_cycle >= 0 || model->switch_cycle >= 0) return 0;
+  uint32_t ctrl = model->active.reg[TND_M_CTRL];
+  return !((ctrl & 1) && (ctrl & 0x100)) && model->idle_count == 0;
+}
+
+static void run_through(tnd_m_model_t *model, int64_t target) {
+  if (model->done_cycle == INT64_MIN) model->done_cycle = model->drained = target - 1;
+  while (model->done_cycle < target) {
+    int64_t cycle = model->done_cycle + 1;
+    if (cycle == model->open_cycle) {
+      step(model, cycle, model->events, model->n_events);
+      model->n_events = 0;
+    } else if (quiet(model) && model->drained <= cycle) {
+      int64_t last = model->open_cycle > cycle && model->open_cycle <= target ? model->open_cycle - 1 : target;
+      model->done_cycle = last;
+      model->drained = last;
+    } else {
+      step(model, cycle, NULL, 0);
+    }
+  }
+}
+
+static void push_event(tnd_m_model_t *model, int64_t cycle, int kind, uint32_t addr, uint32_t data, uint32_t strb) {
+  if (cycle <= model->done_cycle) {
+    model->stats.late_events++;
+    cycle = model->done_cycle + 1;
+  }
+  if (cycle < model->open_cycle) {
+    model->stats.late_events++;
+    cycle = model->open_cycle;
+  }
+  if (cycle > model->open_cycle) {
+    if (model->open_cycle != INT64_MIN) run_through(model, model->open_cycle);
+    run_through(model, cycle - 1);
+    model->open_cycle = cycle;
+    model->n_events = 0;
+  }
+  if (model->n_events == CYCLE_EVENTS) {
+    model->stats.late_events++;
+    return;
+  }
+  event_t *event = &model->events[model->n_events++];
+  event->kind = kind;
+  event->addr = addr;
+  event->data = data;
+  event->strb = strb;
+}
+
+void tnd_m_model_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
+  push_event(model, cycle, EVENT_WRITE, addr, data, strb);
+}
+
+void tnd_m_model_tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot) {
+  push_event(model, cycle, EVENT_TICK, 0, slot, 0);
+}
+
+void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t tdata) {
+  push_event(model, cycle, EVENT_BEAT, (uint32_t)carrier, tdata, 0);
+}
+
+void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle) {
+  if (cycle >= model->open_cycle && model->open_cycle != INT64_MIN) {
+    run_through(model, model->open_cycle);
+    model->n_events = 0;
+  }
+  if (model->done_cycle == INT64_MIN || cycle > model->done_cycle) run_through(model, cycle);
+}
+
+/* entries already taken reach stage 1 within two cycles; run them now with what is known */
+void tnd_m_model_sync(tnd_m_model_t *model) {
+  if (model->open_cycle == INT64_MIN) return;
+  run_through(model, model->open_cycle - 1);
+  for (int64_t cycle = model->done_cycle + 1; cycle <= model->done_cycle + 2; cycle++) {
+    if (cycle <= model->drained) continue;
+    apply_timed(model, cycle);
+    run_stage1(model, cycle);
+    model->drained = cycle;
+  }
+}
+
+int tnd_m_model_pending(tnd_m_model_t *model, int carrier) {
+  tnd_m_model_sync(model);
+  const queue_t *q = &model->queue[carrier & 31];
+  int n = 0;
+  while (q->head + n < q->count && q->items[q->head + n].ready) n++;
+  return n;
+}
+
+int tnd_m_model_waiting(const tnd_m_model_t *model, int carrier) {
+  const queue_t *q = &model->queue[carrier & 31];
+  return q->count - q->head;
+}
+
+const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier) {
+  if (!tnd_m_model_pending(model, carrier)) return NULL;
+  queue_t *q = &model->queue[carrier & 31];
+  model->current = q->items[q->head++];
+  return &model->current;
+}
+
+const tnd_m_stats_t *tnd_m_model_stats(tnd_m_model_t *model) {
+  model->stats.samples = model->front.n_samples;
+  model->stats.tokens = model->front.n_tokens;
+  model->stats.opens = model->front.n_opens;
+  model->stats.plan_errors = model->front.n_plan_errors;
+  model->stats.disabled_closes = model->front.n_disabled_closes;
+  return &model->stats;
+}
+
+/* DPI */
+
+static tnd_m_model_t *dpi(void) {
+  if (!dpi_model) dpi_model = tnd_m_model_new();
+  return dpi_model;
+}
+
+void tnd_model_reset(void) { tnd_m_model_reset(dpi(), 0, 0); }
+
+void tnd_model_reset_release(int64_t cycle) { tnd_m_model_reset(dpi(), cycle, 1); }
+
+void tnd_model_apb_write(int64_t cycle, int addr, int data, int strb) {
+  tnd_m_model_write(dpi(), cycle, (uint32_t)addr, (uint32_t)data, (uint32_t)strb);
+}
+
+void tnd_model_tick(int64_t cycle, int slot) { tnd_m_model_tick(dpi(), cycle, (uint32_t)slot); }
+
+void tnd_model_beat(int64_t cycle, int carrier, int tdata) {
+  tnd_m_model_beat(dpi(), cycle, carrier, (uint32_t)tdata);
+}
+
+void tnd_model_advance(int64_t cycle) { tnd_m_model_advance(dpi(), cycle); }
+
+int tnd_model_pending(int carrier) { return tnd_m_model_pending(dpi(), carrier); }
+
+int tnd_model_pop(int carrier) { return tnd_m_model_pop(dpi(), carrier) != NULL; }
+
+int64_t tnd_model_hdr(int beat) { return (int64_t)dpi()->current.record.hdr[beat & 3]; }
+
+int tnd_model_n_beats(void) { return dpi()->current.record.n_beats; }
+
+int64_t tnd_model_beat_data(int beat) {
+  const tnd_m_record_t *record = &dpi()->current.record;
+  return beat >= 0 && beat < record->n_beats ? (int64_t)record->beat[beat] : 0;
+}
+
+int tnd_model_last_keep(void) { return dpi()->current.record.last_keep; }
+
+int tnd_model_plan_id(void) { return dpi()->current.bank << 8 | dpi()->current.plan_idx; }

@@ -1,0 +1,40 @@
+#ifndef TND_MODEL_TOP_H
+#define TND_MODEL_TOP_H
+
+#include <stdint.h>
+
+#include "tnd_model.h"
+
+/* one expected record with the front-end figures it came from */
+typedef struct {
+  int ready;
+  int carrier, bank, plan_idx;
+  uint32_t slot;
+  int start, length, modulation, code, uw, n_symbols;
+  int status, cause, spacing, step, step_entry, gain;
+  int notch_state[2];
+  int detected, offset, coarse_freq;
+  tnd_m_record_t record;
+} tnd_m_item_t;
+
+typedef struct {
+  int64_t writes, ticks, switches, beats, ignored, disabled, spacing, late_events, tokens_cancelled;
+  int64_t samples, tokens, opens, plan_errors, disabled_closes;
+} tnd_m_stats_t;
+
+typedef struct tnd_m_sink tnd_m_model_t;
+
+tnd_m_model_t *tnd_m_model_new(void);
+void tnd_m_model_free(tnd_m_model_t *model);
+void tnd_m_model_reset(tnd_m_model_t *model, int64_t release_cycle, int known);
+void tnd_m_model_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
+void tnd_m_model_tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot);
+void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t tdata);
+void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle);
+void tnd_m_model_sync(tnd_m_model_t *model);
+int tnd_m_model_pending(tnd_m_model_t *model, int carrier);
+int tnd_m_model_waiting(const tnd_m_model_t *model, int carrier);
+const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier);
+const tnd_m_stats_t *tnd_m_model_stats(tnd_m_model_t *model);
+
+#endif
