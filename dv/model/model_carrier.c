@@ -143,13 +143,13 @@ static estimate_t reference_estimate(const reference_t *ref) {
   estimate_t est;
   int64_t m;
   tnd_m_cordic(ref->ci, ref->cq, 16, 24, &est.angle, &m);
-  est.mc = (m * 19898 + 16384) >> 15;
+  est.mc = tnd_m_asr(m * 19898 + 16384, 15);
   return est;
 }
 
 static int64_t signal_energy(int64_t mc, int n) {
   int s = 7 + log2_exact(n);
-  return (mc * mc + ((int64_t)1 << (s - 1))) >> s;
+  return tnd_m_asr(mc * mc + ((int64_t)1 << (s - 1)), s);
 }
 
 static gain_t amplitude_gain(int64_t v, int n) {
@@ -247,10 +247,13 @@ static void data_symbol(carrier_t *c, int n, uint32_t theta_i, gain_t gain) {
   c->slot++;
 }
 
+/* step_offset is a 13-bit unsigned job field, so a step ahead of the planned start lands past every block */
+static int step_symbol(const tnd_m_burst_t *burst) { return (burst->step_entry & 8191) >> 1; }
+
 /* first pilot block at or after the step, -1 when none */
 static int rereference_block(const tnd_m_burst_t *burst, int n_pilots) {
   if (!burst->step) return -1;
-  int n_s = burst->step_entry >> 1;
+  int n_s = step_symbol(burst);
   for (int k = 0; k < n_pilots; k++)
     if (UW_SYMBOLS + GROUP + PERIOD * k >= n_s) return k;
   return -1;
@@ -272,7 +275,7 @@ int tnd_m_carrier(const tnd_m_burst_t *burst, const int8_t *sym_i, const int8_t 
   int n_data = burst->n_data;
   int n_pilots = n_data / GROUP;
   int reref = rereference_block(burst, n_pilots);
-  int n_s = burst->step_entry >> 1;
+  int n_s = step_symbol(burst);
 
   /* unique word */
   uint32_t f0 = tnd_m_phase((int64_t)burst->coarse_freq * 256);

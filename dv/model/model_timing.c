@@ -78,8 +78,8 @@ void tnd_m_timing(const tnd_m_burst_t *burst, const int16_t bias_table[256], int
   int prev_i = 0, prev_q = 0;
 
   for (int k = 0; k < burst->n_symbols; k++) {
-    int64_t n = p >> 12;
-    int mu = (int)(p & 4095);
+    int64_t n = tnd_m_asr(p, 12);
+    int mu = (int)(p - n * 4096);
     int x_i[5], x_q[5];
     for (int t = 0; t < 5; t++) {
       x_i[t] = sample_i(&cap, n - 2 + t);

@@ -52,6 +52,8 @@ static int read_burst(FILE *f, tnd_m_burst_t *b, expect_t *x) {
   b->set.uw_bits[1] = hi;
   expect_word(f, "step");
   if (fscanf(f, "%d %d", &b->step, &b->step_entry) != 2) return 0;
+  expect_word(f, "code");
+  if (fscanf(f, "%d %d %d %d", &b->code, &b->set.long_code, &b->set.short_rows, &b->set.short_cols) != 4) return 0;
   expect_word(f, "expect");
   if (fscanf(f, "%d %d %lf", &x->expect_toff, &x->expect_freq, &x->esn0_db) != 3) return 0;
   expect_word(f, "entries");
@@ -74,13 +76,21 @@ static int read_burst(FILE *f, tnd_m_burst_t *b, expect_t *x) {
   return 1;
 }
 
+/* a zero llr counts as bit 1, the unfavoured choice */
+static int bit_errors(const tnd_m_demod_t *d, const expect_t *x) {
+  int errors = 0;
+  for (int k = 0; k < x->n_bits && k < d->n_llr; k++)
+    if ((d->llr[k] <= 0) != (x->bits[k] != 0)) errors++;
+  return errors + abs(d->n_llr - x->n_bits);
+}
+
 static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
   static tnd_m_demod_t d;
   tnd_m_demod(b, bias, &d);
 
-  /* timing within 0.1 symbol, and its sign */
+  /* timing within 0.1 symbol, 0.2 symbol below 12 db where the loop jitter grows, and its sign */
   int terr = d.timing_offset - x->expect_toff;
-  check(abs(terr) <= 410, x->name, "timing_offset (2^-12 sym)", d.timing_offset, x->expect_toff);
+  check(abs(terr) <= (x->esn0_db >= 12.0 ? 410 : 820), x->name, "timing_offset (2^-12 sym)", d.timing_offset, x->expect_toff);
   if (abs(x->expect_toff) > 410)
     check((d.timing_offset > 0) == (x->expect_toff > 0), x->name, "timing_offset sign", d.timing_offset,
           x->expect_toff);
@@ -101,19 +111,55 @@ static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int16_t
     check(esn0_db >= 22.0, x->name, "esn0 (dB), floor 22", esn0_db, x->esn0_db);
 
   check(d.n_llr == x->n_bits, x->name, "llr count", d.n_llr, x->n_bits);
-  int errors = 0, zeros = 0;
-  for (int k = 0; k < x->n_bits && k < d.n_llr; k++) {
+  int zeros = 0;
+  for (int k = 0; k < x->n_bits && k < d.n_llr; k++)
     if (d.llr[k] == 0) zeros++;
-    if ((d.llr[k] < 0) != (x->bits[k] != 0) || d.llr[k] == 0) errors++;
+  int errors = bit_errors(&d, x);
+  if (x->esn0_db >= 20.0) {
+    check(errors == 0 && zeros == 0, x->name, "hard decision errors", errors + zeros, 0);
+  } else {
+    /* qpsk bound: twice the uncoded bit error rate, plus a few */
+    double ber = 0.5 * erfc(sqrt(pow(10.0, x->esn0_db / 10.0) / 2.0));
+    double limit = 2.0 * ber * x->n_bits + 4.0;
+    check(errors <= limit, x->name, "hard decision errors", errors, limit);
   }
-  if (x->esn0_db >= 20.0)
-    check(errors == 0, x->name, "hard decision errors", errors, 0);
-  else if (x->esn0_db >= 12.0)
-    check(errors <= 2, x->name, "hard decision errors, max 2", errors, 0);
-  else
-    check(errors <= x->n_bits / 20, x->name, "hard decision errors, max 5%", errors, 0);
   printf("%-20s llr zeros %d, symbols %d, timing %d, freq %d, esn0 %d\n", x->name, zeros, d.n_symbols,
          d.timing_offset, d.freq_offset, d.esn0);
+
+  /* the llr stream through the back end decodes with a good crc */
+  static const int alpha[8] = {0, 8, 10, 13, 16, 19, 22, 26};
+  static const int beta[8] = {6, 8, 10, 12, 14, 16, 18, 20};
+  static tnd_m_burst_t decoded;
+  tnd_m_record_t rec;
+  decoded = *b;
+  decoded.set.max_iter = 4;
+  decoded.set.early_stop = 1;
+  memcpy(decoded.set.alpha, alpha, sizeof alpha);
+  memcpy(decoded.set.beta, beta, sizeof beta);
+  tnd_m_back(&decoded, &d, &rec);
+  int crc_ok = tnd_m_back_last()->crc_ok;
+  if (x->esn0_db >= 12.0)
+    check(crc_ok, x->name, "crc after the back end", crc_ok, 1);
+  else
+    printf("%-20s crc after the back end %d (not checked below 12 dB)\n", x->name, crc_ok);
+}
+
+/* decision-directed loop: kp 8 is no worse than the loop off, kp 4 with ki 9 breaks down */
+static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
+  static const int shifts[3][2] = {{0, 0}, {8, 0}, {4, 9}};
+  static tnd_m_burst_t variant;
+  static tnd_m_demod_t d;
+  int errors[3];
+  for (int v = 0; v < 3; v++) {
+    variant = *b;
+    variant.set.cr_kp_shift = shifts[v][0];
+    variant.set.cr_ki_shift = shifts[v][1];
+    tnd_m_demod(&variant, bias, &d);
+    errors[v] = bit_errors(&d, x);
+  }
+  printf("%-20s bit errors: loop off %d, kp 8 %d, kp 4 ki 9 %d\n", x->name, errors[0], errors[1], errors[2]);
+  check(errors[1] <= errors[0] + errors[0] / 10 + 4, x->name, "dd loop kp 8 against off", errors[1], errors[0]);
+  check(errors[2] > 2 * errors[0], x->name, "dd loop kp 4 ki 9 unstable", errors[2], 2 * errors[0]);
 }
 
 /* notch bias: two engaged notches subtract their entries, a released one does not */
@@ -255,6 +301,7 @@ int main(int argc, char **argv) {
       }
       check_burst(&burst, &expect, no_bias);
       if (bursts == 0) check_bias(&burst, &expect);
+      if (strncmp(expect.name, "qpsk_dd", 7) == 0) check_dd_loop(&burst, &expect, no_bias);
       bursts++;
     } else if (strcmp(word, "scurve") == 0) {
       check_scurve(f);

@@ -24,6 +24,7 @@ BURSTS = [
     ("qpsk_esn0_20", 0, 0, 2, 0, 0.05, 0.0001, 0, 20.0, None),
     ("qpsk_esn0_12", 0, 0, 3, 0, -0.05, 0.0001, 0, 12.0, None),
     ("qpsk_esn0_6", 0, 0, 0, 0, 0.0, 0.0, 0, 6.0, None),
+    ("qpsk_dd_5db", 0, 0, 1, 0, 0.0, 0.001, 0, 5.0, None),
 ]
 
 SCURVE_OFFSETS = [-0.4, -0.25, -0.1, -0.05, 0.05, 0.1, 0.25, 0.4]
@@ -79,6 +80,7 @@ def write_burst(f, fmt, spec, rng):
     f.write("set %d %d %d %d %d\n" % (RING_RATIO, 2, 7, 8, 0))
     f.write("uw %016x %016x\n" % (lo, hi))
     f.write("step %d %d\n" % (step_flag, step_entry))
+    f.write("code %d %d %d %d\n" % ((code,) + fmt.codes[code]))
     f.write("expect %d %d %.2f\n" % (int(round(true_offset / SPS * 4096)), freq_symbol, esn0))
     f.write("entries %d\n" % len(i))
     for a, b in zip(i, q):
