@@ -176,7 +176,7 @@ static void noise_update(carrier_t *c, int64_t energy, int64_t signal) {
   int64_t l = log_approx(pn) - log_approx(ps);
 
   int64_t shift = tnd_m_asr(l, 4) + 16;
-  int mant = (int)(l & 15);
+  int mant = (int)(l - tnd_m_asr(l, 4) * 16);
   if (shift < 0) {
     shift = 0;
     mant = 0;
@@ -248,7 +248,7 @@ static void data_symbol(carrier_t *c, int n, uint32_t theta_i, gain_t gain) {
 }
 
 /* step_offset is a 13-bit unsigned job field, so a step ahead of the planned start lands past every block */
-static int step_symbol(const tnd_m_burst_t *burst) { return (burst->step_entry & 8191) >> 1; }
+static int step_symbol(const tnd_m_burst_t *burst) { return (int)(((unsigned)burst->step_entry & 8191u) >> 1); }
 
 /* first pilot block at or after the step, -1 when none */
 static int rereference_block(const tnd_m_burst_t *burst, int n_pilots) {
