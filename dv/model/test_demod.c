@@ -144,6 +144,21 @@ static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int16_t
     printf("%-20s crc after the back end %d (not checked below 12 dB)\n", x->name, crc_ok);
 }
 
+/* a burst cut to its unique word gives figures and no llr */
+static void check_uw_only(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
+  static tnd_m_burst_t cut;
+  static tnd_m_demod_t d, full;
+  cut = *b;
+  cut.n_data = 0;
+  cut.n_symbols = 64;
+  tnd_m_demod(&cut, bias, &d);
+  tnd_m_demod(b, bias, &full);
+  check(d.n_llr == 0 && d.n_symbols == 64, x->name, "uw only: no llr", d.n_llr, 0);
+  check(d.timing_offset == full.timing_offset, x->name, "uw only: same timing offset", d.timing_offset,
+        full.timing_offset);
+  check(abs(d.freq_offset - x->expect_freq) <= 40, x->name, "uw only: uw frequency", d.freq_offset, x->expect_freq);
+}
+
 /* decision-directed loop: kp 8 is no worse than the loop off, kp 4 with ki 9 breaks down */
 static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
   static const int shifts[3][2] = {{0, 0}, {8, 0}, {4, 9}};
@@ -300,7 +315,10 @@ int main(int argc, char **argv) {
         return 2;
       }
       check_burst(&burst, &expect, no_bias);
-      if (bursts == 0) check_bias(&burst, &expect);
+      if (bursts == 0) {
+        check_bias(&burst, &expect);
+        check_uw_only(&burst, &expect, no_bias);
+      }
       if (strncmp(expect.name, "qpsk_dd", 7) == 0) check_dd_loop(&burst, &expect, no_bias);
       bursts++;
     } else if (strcmp(word, "scurve") == 0) {
