@@ -63,7 +63,7 @@ struct tnd_m_sink {
   event_t events[CYCLE_EVENTS];
 
   /* cycle simulation */
-  int64_t done_cycle, drained;
+  int64_t done_cycle;
   stage_entry_t stage[4];
   int spacing_pulse[4];
   int64_t last_sample_take[TND_M_CARRIERS];
@@ -153,7 +153,6 @@ static void reset_model(tnd_m_model_t *model) {
   model->open_cycle = INT64_MIN;
   model->n_events = 0;
   model->done_cycle = INT64_MIN;
-  model->drained = INT64_MIN;
   memset(model->stage, 0, sizeof(model->stage));
   memset(model->spacing_pulse, 0, sizeof(model->spacing_pulse));
   for (int c = 0; c < TND_M_CARRIERS; c++) model->last_sample_take[c] = model->last_entry_stage1[c] = INT64_MIN / 2;
@@ -181,7 +180,7 @@ void tnd_m_model_reset(tnd_m_model_t *model, int64_t release_cycle, int known) {
   reset_model(model);
   model->release_cycle = release_cycle;
   model->release_known = known;
-  if (known) model->done_cycle = model->drained = release_cycle - 1;
+  if (known) model->done_cycle = release_cycle - 1;
 }
 
 /* cycle simulation */
@@ -347,10 +346,8 @@ static void tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot) {
 }
 
 static void step(tnd_m_model_t *model, int64_t cycle, const event_t *events, int n_events) {
-  if (cycle > model->drained) {
-    apply_timed(model, cycle);
-    run_stage1(model, cycle);
-  }
+  apply_timed(model, cycle);
+  run_stage1(model, cycle);
   int taken = 0, ticked = 0;
   uint32_t slot = 0;
   for (int e = 0; e < n_events; e++) {
@@ -365,7 +362,6 @@ static void step(tnd_m_model_t *model, int64_t cycle, const event_t *events, int
   scrub(model, cycle, taken);
   if (ticked) tick(model, cycle, slot);
   model->done_cycle = cycle;
-  if (model->drained < cycle) model->drained = cycle;
 }
 
 /* nothing but the scrub counter can change until the next event */
@@ -378,16 +374,15 @@ static int quiet(const tnd_m_model_t *model) {
 }
 
 static void run_through(tnd_m_model_t *model, int64_t target) {
-  if (model->done_cycle == INT64_MIN) model->done_cycle = model->drained = target - 1;
+  if (model->done_cycle == INT64_MIN) model->done_cycle = target - 1;
   while (model->done_cycle < target) {
     int64_t cycle = model->done_cycle + 1;
     if (cycle == model->open_cycle) {
       step(model, cycle, model->events, model->n_events);
       model->n_events = 0;
-    } else if (quiet(model) && model->drained <= cycle) {
+    } else if (quiet(model)) {
       int64_t last = model->open_cycle > cycle && model->open_cycle <= target ? model->open_cycle - 1 : target;
       model->done_cycle = last;
-      model->drained = last;
     } else {
       step(model, cycle, NULL, 0);
     }
@@ -440,16 +435,10 @@ void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle) {
   if (model->done_cycle == INT64_MIN || cycle > model->done_cycle) run_through(model, cycle);
 }
 
-/* entries already taken reach stage 1 within two cycles; run them now with what is known */
+/* every cycle before the newest event's is complete; entries taken in the last two cycles stay in flight
+   until tnd_m_model_advance, because a tick in those cycles can still change what they see */
 void tnd_m_model_sync(tnd_m_model_t *model) {
-  if (model->open_cycle == INT64_MIN) return;
-  run_through(model, model->open_cycle - 1);
-  for (int64_t cycle = model->done_cycle + 1; cycle <= model->done_cycle + 2; cycle++) {
-    if (cycle <= model->drained) continue;
-    apply_timed(model, cycle);
-    run_stage1(model, cycle);
-    model->drained = cycle;
-  }
+  if (model->open_cycle != INT64_MIN) run_through(model, model->open_cycle - 1);
 }
 
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier) {
