@@ -17,6 +17,7 @@ SOURCES += model_top.c
 # self-check programs, each test_NAME.c with a run-test_NAME rule below
 TESTS := test_back
 TESTS += test_demod
+TESTS += test_front
 
 OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
 HEADERS := $(wildcard *.h)
@@ -55,6 +56,10 @@ run-test_back: $(BUILD)/test_back
 run-test_demod: $(BUILD)/test_demod
 	$(PYTHON) ../py/demod_vectors.py $(BUILD)/demod_vectors.txt
 	$(BUILD)/test_demod $(BUILD)/demod_vectors.txt
+
+# front end and sequencer against hand-derived cases of the front-end and detector pages
+run-test_front: $(BUILD)/test_front
+	$(BUILD)/test_front
 
 clean:
 	rm -f $(OBJECTS) $(BUILD)/libtndmodel.a $(BUILD)/libtndmodel.so $(TESTS:%=$(BUILD)/%)

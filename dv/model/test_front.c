@@ -1,0 +1,330 @@
+#include <inttypes.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "model_top.h"
+
+#define CCFG_ON (1u | 7u << 7 | 32u << 11 | 90u << 19)
+#define SLOT 0x5000u
+#define MAX_ENTRIES 64
+
+enum { NOISE, UW_BURST, SILENT };
+
+typedef struct {
+  tnd_m_model_t *model;
+  int64_t cycle;
+  uint64_t uw[2];
+  uint32_t seed;
+  int kind[TND_M_CARRIERS];
+  int uw_start[TND_M_CARRIERS];
+  int counter[TND_M_CARRIERS];
+  int errors;
+} bench_t;
+
+static void write_reg(bench_t *b, uint32_t addr, uint32_t data) {
+  b->cycle += 3;
+  tnd_m_model_write(b->model, b->cycle, addr, data, 0xF);
+}
+
+static void write_table(bench_t *b, int table, int entry, uint64_t value) {
+  uint32_t addr = 0x4000u + (uint32_t)table * 0x800u + (uint32_t)entry * 8u;
+  write_reg(b, addr + 4, (uint32_t)(value >> 32));
+  write_reg(b, addr, (uint32_t)value);
+}
+
+static uint64_t plan_entry(int carrier, int start, int length, int modulation, int code) {
+  return (uint64_t)carrier | (uint64_t)start << 5 | (uint64_t)length << 29 | (uint64_t)modulation << 41 |
+         (uint64_t)code << 43;
+}
+
+static uint32_t next_random(bench_t *b) {
+  b->seed = b->seed * 1664525u + 1013904223u;
+  return b->seed >> 16;
+}
+
+/* QPSK at two samples a symbol with amplitude 256, the UW where it is placed */
+static uint32_t sample(bench_t *b, int carrier) {
+  int n = b->counter[carrier];
+  int i, q;
+  if (b->kind[carrier] == UW_BURST) {
+    int m = (n - b->uw_start[carrier]) / 2;
+    int bits = (int)(next_random(b) & 3);
+    if (n >= b->uw_start[carrier] && m < 64) bits = (int)((b->uw[m / 32] >> (2 * (m % 32))) & 3);
+    i = bits & 1 ? -256 : 256;
+    q = bits & 2 ? -256 : 256;
+  } else if (b->kind[carrier] == SILENT) {
+    i = q = 0;
+  } else {
+    i = (int)(next_random(b) % 401) - 200;
+    q = (int)(next_random(b) % 401) - 200;
+  }
+  return ((uint32_t)q & 0xFFF) << 16 | ((uint32_t)i & 0xFFF);
+}
+
+/* reset, code 0 = (64,57)^2 and code 1 = (32,26)^2, UW 0, run with the given scrub and threshold */
+static void start(bench_t *b, int threshold, uint32_t scrub) {
+  memset(b->kind, 0, sizeof(b->kind));
+  memset(b->counter, 0, sizeof(b->counter));
+  b->seed = 7;
+  b->uw[0] = 0x0123456789ABCDEFull;
+  b->uw[1] = 0xFEDCBA9876543210ull;
+  b->cycle = 16;
+  tnd_m_model_reset(b->model, b->cycle, 1);
+  b->cycle = 1600;
+  write_table(b, 2, 0, 1u << 12);
+  write_table(b, 2, 1, 0);
+  write_table(b, 3, 0, b->uw[0]);
+  write_table(b, 3, 1, b->uw[1]);
+  write_reg(b, 0x010, 0x43 | scrub);
+  write_reg(b, 0x014, 182u << 8 | (uint32_t)threshold);
+  write_reg(b, 0x018, 64u << 24 | 2 << 20 | 3 << 16 | 200 << 8 | 230);
+  write_reg(b, 0x01C, 11 << 16 | 5 << 12 | 11 << 8 | 6 << 4 | 6);
+}
+
+/* entries of several carriers into the shadow bank, carriers in order */
+static void program(bench_t *b, const uint64_t *entries, int n, uint32_t enable_mask) {
+  int first[TND_M_CARRIERS] = {0}, count[TND_M_CARRIERS] = {0};
+  for (int k = 0; k < n; k++) {
+    int c = (int)(entries[k] & 31);
+    if (!count[c]) first[c] = k;
+    count[c]++;
+    write_table(b, 0, k, entries[k]);
+  }
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    write_table(b, 1, c, (uint64_t)count[c] << 8 | (uint64_t)first[c]);
+    write_table(b, 5, c, (enable_mask >> c) & 1 ? CCFG_ON : 0);
+  }
+}
+
+static void commit_tick(bench_t *b, uint32_t slot) {
+  write_reg(b, 0x008, 1);
+  b->cycle += 3;
+  tnd_m_model_tick(b->model, b->cycle, slot);
+  memset(b->counter, 0, sizeof(b->counter));
+  b->cycle += 8;
+}
+
+/* beats of the listed carriers, each every eight cycles, for a number of rounds */
+static void run(bench_t *b, const int *carriers, int n_carriers, int rounds) {
+  for (int r = 0; r < rounds; r++) {
+    for (int k = 0; k < 8; k++) {
+      b->cycle++;
+      if (k < n_carriers) {
+        int c = carriers[k];
+        tnd_m_model_beat(b->model, b->cycle, c, sample(b, c));
+        b->counter[c]++;
+      }
+    }
+  }
+}
+
+/* let the last entries through the pipeline */
+static void settle(bench_t *b) {
+  b->cycle += 16;
+  tnd_m_model_advance(b->model, b->cycle);
+}
+
+typedef struct {
+  int plan_idx, status, cause, spacing;
+} expect_t;
+
+static void check_carrier(bench_t *b, const char *name, int carrier, const expect_t *expect, int n) {
+  settle(b);
+  int got = tnd_m_model_pending(b->model, carrier);
+  if (got != n) {
+    printf("FAIL %s carrier %d: %d records, expected %d\n", name, carrier, got, n);
+    b->errors++;
+  }
+  for (int k = 0; k < n && k < got; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, carrier);
+    if (item->plan_idx != expect[k].plan_idx || item->status != expect[k].status || item->cause != expect[k].cause ||
+        item->spacing != expect[k].spacing) {
+      printf("FAIL %s carrier %d record %d: plan %d status %d cause %d spacing %d, expected %d %d %d %d\n", name,
+             carrier, k, item->plan_idx, item->status, item->cause, item->spacing, expect[k].plan_idx,
+             expect[k].status, expect[k].cause, expect[k].spacing);
+      b->errors++;
+    }
+  }
+}
+
+static void check_detection(bench_t *b, const char *name, int carrier, int detected, int offset, int gain,
+                            int coarse_freq, int tolerance) {
+  settle(b);
+  if (tnd_m_model_pending(b->model, carrier) != 1) {
+    printf("FAIL %s carrier %d: %d records, expected 1\n", name, carrier, tnd_m_model_pending(b->model, carrier));
+    b->errors++;
+    return;
+  }
+  const tnd_m_item_t *item = tnd_m_model_pop(b->model, carrier);
+  int coarse_ok = !detected || (item->coarse_freq >= coarse_freq - tolerance &&
+                                 item->coarse_freq <= coarse_freq + tolerance);
+  if (item->detected != detected || (detected && item->offset != offset) || item->gain != gain || !coarse_ok) {
+    printf("FAIL %s carrier %d: detected %d offset %d coarse_freq %d gain %d, expected %d %d %d %d\n", name, carrier,
+           item->detected, item->offset, item->coarse_freq, item->gain, detected, offset, coarse_freq, gain);
+    b->errors++;
+  }
+}
+
+/* each plan error once, in plan order behind the open capture, and a spacing drop inside a capture */
+static void test_causes(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(2, 100, 608, 0, 1), plan_entry(2, 100, 608, 0, 1), plan_entry(2, 1340, 608, 0, 1),
+                     plan_entry(2, 3000, 600, 0, 1), plan_entry(2, 3100, 608, 3, 1), plan_entry(2, 3200, 608, 0, 1)};
+  program(b, plan, 6, 1u << 2);
+  commit_tick(b, SLOT);
+  int carriers[] = {2};
+  run(b, carriers, 1, 3300);
+  tnd_m_model_beat(b->model, b->cycle - 4, 2, 0);
+  run(b, carriers, 1, 1200);
+  expect_t expect[] = {{0, 2, 0, 0}, {1, 3, 4, 0}, {2, 3, 3, 0}, {3, 3, 5, 0}, {4, 3, 8, 0}, {5, 2, 0, 1}};
+  check_carrier(b, "causes", 2, expect, 6);
+}
+
+/* a beat seven cycles after its carrier's last sample is dropped and flags the capture, one eight cycles after is taken */
+static void test_spacing_edge(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(12, 100, 608, 0, 1), plan_entry(13, 100, 608, 0, 1)};
+  program(b, plan, 2, 1u << 12 | 1u << 13);
+  commit_tick(b, SLOT);
+  int carriers[] = {12, 13};
+  run(b, carriers, 2, 500);
+  int64_t last = b->cycle;
+  tnd_m_model_beat(b->model, last, 12, 0);
+  tnd_m_model_beat(b->model, last + 2, 13, 0);
+  b->cycle = last + 9;
+  run(b, carriers, 2, 1000);
+  expect_t twelve[] = {{0, 2, 0, 1}};
+  expect_t thirteen[] = {{1, 2, 0, 0}};
+  check_carrier(b, "spacing edge", 12, twelve, 1);
+  check_carrier(b, "spacing edge", 13, thirteen, 1);
+  if (tnd_m_model_stats(b->model)->spacing != 1) {
+    printf("FAIL spacing edge: %" PRId64 " beats dropped for spacing, expected 1\n", tnd_m_model_stats(b->model)->spacing);
+    b->errors++;
+  }
+}
+
+/* the previous capture's last sample is 1,331: a window from 1,332 opens, one from 1,331 overlaps */
+static void test_overlap_edge(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(3, 100, 608, 0, 1), plan_entry(3, 1348, 608, 0, 1), plan_entry(4, 100, 608, 0, 1),
+                     plan_entry(4, 1347, 608, 0, 1)};
+  program(b, plan, 4, 1u << 3 | 1u << 4);
+  commit_tick(b, SLOT);
+  int carriers[] = {3, 4};
+  run(b, carriers, 2, 2700);
+  expect_t three[] = {{0, 2, 0, 0}, {1, 2, 0, 0}};
+  expect_t four[] = {{2, 2, 0, 0}, {3, 3, 3, 0}};
+  check_carrier(b, "overlap edge", 3, three, 2);
+  check_carrier(b, "overlap edge", 4, four, 2);
+}
+
+/* a run of invalid entries one sample apart delays each act by one more sample; a lateness of 16 overlaps */
+static void test_lateness(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[40];
+  int n = 0;
+  for (int j = 0; j < 15; j++) plan[n++] = plan_entry(5, 1000 + j, 608, 3, 1);
+  plan[n++] = plan_entry(5, 1015, 608, 0, 1);
+  for (int j = 0; j < 16; j++) plan[n++] = plan_entry(6, 1000 + j, 608, 3, 1);
+  plan[n++] = plan_entry(6, 1016, 608, 0, 1);
+  program(b, plan, n, 1u << 5 | 1u << 6);
+  commit_tick(b, SLOT);
+  int carriers[] = {5, 6};
+  run(b, carriers, 2, 2400);
+  expect_t five[16], six[17];
+  for (int j = 0; j < 15; j++) five[j] = (expect_t){j, 3, 8, 0};
+  five[15] = (expect_t){15, 2, 0, 0};
+  for (int j = 0; j < 16; j++) six[j] = (expect_t){16 + j, 3, 8, 0};
+  six[16] = (expect_t){32, 3, 3, 0};
+  check_carrier(b, "lateness", 5, five, 16);
+  check_carrier(b, "lateness", 6, six, 17);
+}
+
+/* a clean UW of constant amplitude gives 256 M / E = 256 x 63 / 160, so 100 detects and 101 does not */
+static void test_threshold(bench_t *b, int threshold, int detected) {
+  start(b, threshold, 0);
+  uint64_t plan[] = {plan_entry(7, 2000, 608, 0, 1)};
+  program(b, plan, 1, 1u << 7);
+  commit_tick(b, SLOT);
+  b->kind[7] = UW_BURST;
+  b->uw_start[7] = 2000;
+  int carriers[] = {7};
+  run(b, carriers, 1, 3300);
+  check_detection(b, threshold == 100 ? "threshold 100" : "threshold 101", 7, detected, 0, 90, 0, 2);
+}
+
+/* a window of zeros has M = E = 0, which meets 256 M >= uw_threshold E: detected at the first offset */
+static void test_silent(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(8, 300, 608, 0, 1)};
+  program(b, plan, 1, 1u << 8);
+  commit_tick(b, SLOT);
+  b->kind[8] = SILENT;
+  int carriers[] = {8};
+  run(b, carriers, 1, 1600);
+  /* with C = 0 every CORDIC step takes the Y >= 0 branch, so Z is the sum of the angle table */
+  check_detection(b, "silent", 8, 1, -16, 90, 18181, 0);
+}
+
+/* a beat in the tick cycle is sample 0 of the new superframe, one in the cycle before is the old one's last */
+static void test_tick_edge(bench_t *b, int before) {
+  start(b, 40, 0);
+  program(b, NULL, 0, 1u << 9);
+  commit_tick(b, SLOT);
+  uint64_t plan[] = {plan_entry(9, 40, 608, 0, 1)};
+  program(b, plan, 1, 1u << 9);
+  write_reg(b, 0x008, 1);
+  b->kind[9] = UW_BURST;
+  b->uw_start[9] = 40;
+  int carriers[] = {9};
+  run(b, carriers, 1, 30);
+  b->cycle += 7;
+  if (before) run(b, carriers, 1, 1);
+  int64_t tick_cycle = before ? b->cycle - 6 : b->cycle + 1;
+  tnd_m_model_tick(b->model, tick_cycle, SLOT + 1);
+  memset(b->counter, 0, sizeof(b->counter));
+  run(b, carriers, 1, 1400);
+  check_detection(b, before ? "beat before the tick" : "beat in the tick cycle", 9, 1, 0, 90, 0, 2);
+}
+
+/* a switch that disables the carrier ends its capture at the next scrub token with cause 7 */
+static void test_disable(bench_t *b) {
+  start(b, 40, 1u << 8 | 4u << 16);
+  uint64_t plan[] = {plan_entry(10, 500, 608, 0, 1), plan_entry(11, 500, 608, 0, 1)};
+  program(b, plan, 2, 1u << 10 | 1u << 11);
+  commit_tick(b, SLOT);
+  program(b, NULL, 0, 1u << 11);
+  int carriers[] = {10, 11};
+  run(b, carriers, 2, 900);
+  commit_tick(b, SLOT + 1);
+  run(b, carriers, 2, 1200);
+  expect_t ten[] = {{0, 3, 7, 0}};
+  expect_t eleven[] = {{1, 2, 0, 0}};
+  check_carrier(b, "disable", 10, ten, 1);
+  check_carrier(b, "disable", 11, eleven, 1);
+}
+
+int main(void) {
+  bench_t bench;
+  memset(&bench, 0, sizeof(bench));
+  bench.model = tnd_m_model_new();
+  test_causes(&bench);
+  test_spacing_edge(&bench);
+  test_overlap_edge(&bench);
+  test_lateness(&bench);
+  test_threshold(&bench, 100, 1);
+  test_threshold(&bench, 101, 0);
+  test_silent(&bench);
+  test_tick_edge(&bench, 0);
+  test_tick_edge(&bench, 1);
+  test_disable(&bench);
+  const tnd_m_stats_t *stats = tnd_m_model_stats(bench.model);
+  if (stats->late_events) {
+    printf("FAIL %" PRId64 " events out of cycle order\n", stats->late_events);
+    bench.errors++;
+  }
+  tnd_m_model_free(bench.model);
+  printf("%s test_front: %d errors\n", bench.errors ? "FAIL" : "PASS", bench.errors);
+  return bench.errors ? 1 : 0;
+}
