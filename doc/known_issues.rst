@@ -21,18 +21,25 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
      - The 8PSK burst with the shortened (64,57) code, 0.25 symbol delay and
        0.0008 cycle per symbol offset ends with a CRC failure. Its symbols
        already reach carrier recovery at about 7 dB SNR at 30 dB Es/N0, so the
-       loss is in the front end or timing recovery. The cause is not found.
+       loss is in the front end or timing recovery. The C model predicts the
+       same header, CRC failure included, so the design follows the unit pages
+       here. In the model the timing-recovery output of this burst lies
+       between 1.6 and 13.6 dB SNR along the burst. The cause is not found.
    * - top-empty_slots
      - A QPSK burst that follows an empty plan entry on its carrier opens with
        an AGC gain trained on the empty capture's noise (130 instead of 93) and
        fails its CRC. The AGC learns during every open capture, including
-       captures whose UW is never detected. No page leaks in this test.
+       captures whose UW is never detected. No page leaks in this test. The C
+       model predicts all 76 records the same, so the AGC rule of the
+       front-end page is the cause rather than the design.
    * - top-agc_after_gap
      - A 16APSK (64,57)^2 burst at 15 dB Es/N0 stored at the configured
        initial gain fails its CRC, although it is not clipped. It decodes at a
        slightly higher gain, so the loss appears to follow the AGC (amplitude
        normalization, Es/N0 or demapper scaling) and may share the cause of
-       top-mixed_modcod.
+       top-mixed_modcod. The C model predicts the same header, so the design
+       follows the unit pages. In the model 141 of the 4,096 LLRs have the
+       wrong sign, 76 of them in the last 256 data symbols.
 
 Checks not yet in CI
 --------------------

@@ -41,7 +41,10 @@ tnd_scoreboard      per-carrier queues of planned bursts; checks order within a 
                     bits, magic, status against cause, iterations and payload length, the
                     spacing, step, sbe, dbe and lost flags, TKEEP and TLAST framing, the TUSER
                     header and error bits, and the payload bytes against the transmitted
-                    information bits when the burst decodes
+                    information bits when the burst decodes; compares every record exactly
+                    with the C model where a test enables it
+tnd_model_mon       passive monitor of the block's inputs: feeds the C model through DPI and
+                    writes the input trace
 tnd_inject.cpp      finds the RAM model arrays named ``mem`` and the register copies ``q_r`` of
                     ``tnd_tmr_copy`` at run time (VPI) and flips one bit of a word or of a copy;
                     ``dv/tb/tb.vlt`` makes those variables public in this build only
@@ -76,6 +79,68 @@ head of an early burst placed in the samples ahead of the tick. For each case it
 Before it writes a case, the model checks its component encoders against
 galois and decodes every QPSK burst it wrote with an ideal receiver (UW phase,
 hard decisions, deinterleaving, CRC). A case that fails this check is not used.
+
+C reference model
+-----------------
+
+The C model in ``dv/model`` predicts every switch record bit for bit. It is
+written from ``doc/interface.rst`` and the unit pages alone and is built by
+``dv/model/Makefile`` into ``build/model/libtndmodel.a``, which the top
+testbench links. The front end (ingress, AGC, notch bank, sequencer, UW
+correlator) runs per pipeline entry, and the rest per burst: timing recovery,
+carrier recovery and the demapper give the LLR stream, and the back end
+deinterleaves it into the product-code matrix with the shortened positions at
++15, decodes it with the decoder model of ``dv/model/tpc.c``, checks the
+CRC-32, packs the payload and builds the four header beats.
+
+The passive monitor ``tnd_model_mon`` watches the input ports of ``tnd_top``
+and hands the model every event in cycle order through DPI. Events of one
+cycle are given in the order of the table below, and the model is then run up
+to the end of that cycle. With ``+model_trace=FILE`` the monitor writes the
+same events to a file, one line each, which ``build/model/model_run`` replays
+without the simulator.
+
+=========================  ===================================================================
+Line                       Event
+=========================  ===================================================================
+``r CYCLE``                reset released (the first cycle out of reset)
+``w CYCLE ADDR DATA STRB`` APB write completed without PSLVERR, address, data and strobes in hex
+``t CYCLE SLOT``           superframe tick with the slot count in hex
+``b CYCLE CARRIER TDATA``  channelizer beat, carrier in decimal and ``i_chan_tdata`` in hex
+=========================  ===================================================================
+
+The model queues its expected records per carrier in plan order. When the
+scoreboard has received a whole record of carrier c, it takes the model's next
+record of c and compares every header field, the number of payload beats (and
+with it the TLAST position), every payload beat in full and the TKEEP of the
+last beat. A mismatch names the test, carrier, plan index, bank, slot and
+field with the model's and the design's value. At the end of the test every
+model queue must be empty, and a model record that never appeared is an error.
+The comparison runs in every test that carries traffic: the test_traffic
+cases, straddle_switch, plan_errors, spacing_flag, disable_mid_capture,
+reset_mid_traffic and tmr_upset. The looser checks against the terminal
+model's payload stay, as a check of both against an independent source.
+
+Two things are outside what the model can predict. A dropped header with
+cause 1 (buffer full) or 2 (no job) depends on page and job occupancy under
+switch backpressure, which the model does not follow, so such a header is
+compared on the fields copied from the plan and counted as a resource drop.
+The test_traffic cases require none. The ``sbe``, ``dbe`` and ``lost`` flags
+depend on injected memory errors and are compared only while the scoreboard's
+``model_mem_flags`` switch is set, which a test that injects memory errors
+clears.
+
+``+model_dump=DIR`` writes one file per burst with the values at the unit
+boundaries: plan fields and settings, the stored entries and detector result,
+the symbols, the header figures of timing and carrier recovery, the LLRs in
+transmission order, the assembled matrix, the decoded matrix, the information
+bits with the CRC result, and the header and payload. ``make model`` builds
+the library and runs the self-checks. The back-end self-check decodes
+codewords made by the terminal model's encoder (``dv/py/back_vectors.py``) for
+all eight code entries of the terminal's table (both codes, with shortened
+rows, columns or both), a wrong CRC field, a stream that ends early and
+padding after the last position, and checks status, ``crc_ok``, payload,
+TKEEP and every header field.
 
 Tests
 -----
@@ -214,6 +279,8 @@ Not yet tested
 * Upsets in register copies other than the one tmr_upset flips, and RAM errors
   under traffic or in memories other than the carrier configuration, though
   the injection helpers reach every RAM model and register copy.
-* Bit-exact comparison of header fields that depend on the fixed-point model
-  (timing and frequency offsets, Es/N0, gain, notch state, iterations), which
-  needs the C reference model.
+* The C model does not follow page and job occupancy, so buffer-full and
+  no-job drops are compared on their plan fields only, and it predicts no
+  memory-error flags.
+* ``make model`` runs the C model's self-checks but is not part of
+  ``make test``.

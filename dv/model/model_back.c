@@ -1,5 +1,8 @@
+#define _POSIX_C_SOURCE 200809L
+
 #include <stdio.h>
 #include <string.h>
+#include <sys/stat.h>
 
 #include "tnd_model.h"
 #include "tpc.h"
@@ -160,6 +163,7 @@ const tnd_m_back_t *tnd_m_back_last(void) { return &last; }
 void tnd_model_dump_dir(const char *dir) {
   snprintf(dump_dir, sizeof(dump_dir), "%s", dir ? dir : "");
   dump_count = 0;
+  if (dump_dir[0]) mkdir(dump_dir, 0777);
 }
 
 static void dump_pairs(FILE *f, const char *name, int n, const int8_t *i, const int8_t *q) {

@@ -513,6 +513,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
 
     // carriers 0 to 7 enabled, empty plan, running
@@ -727,6 +728,9 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    // every record against the C model; the buffer is large enough for every case
+    u_sb.model_compare = 1'b1;
+    u_sb.model_max_resource_drops = 0;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};
     cmd = $sformatf("python3 %s/dv/py/terminal.py --out %s %s > %s.log 2>&1", root, case_dir, name,
@@ -894,6 +898,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
 
     // code 0: (64,57)^2, QPSK needs 2,240 symbols
@@ -970,6 +975,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
@@ -1128,6 +1134,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
@@ -1218,6 +1225,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});

@@ -111,6 +111,24 @@ module tb_top;
     .i_tuser (sw_tuser)
   );
 
+  tnd_model_mon u_model_mon (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_chan_tvalid(chan_tvalid),
+    .i_chan_tdata (chan_tdata),
+    .i_chan_tuser (chan_tuser),
+    .i_sf_tick    (sf_tick),
+    .i_slot_count (slot_count),
+    .i_psel       (psel),
+    .i_penable    (penable),
+    .i_pwrite     (pwrite),
+    .i_paddr      (paddr),
+    .i_pwdata     (pwdata),
+    .i_pstrb      (pstrb),
+    .i_pready     (pready),
+    .i_pslverr    (pslverr)
+  );
+
   `include "tb_regs.svh"
 
   string       test_name;

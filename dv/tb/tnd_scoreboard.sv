@@ -12,6 +12,13 @@ module tnd_scoreboard
   input logic [1:0]         i_tuser
 );
 
+  import "DPI-C" function int tnd_model_pending(input int carrier);
+  import "DPI-C" function int tnd_model_pop(input int carrier);
+  import "DPI-C" function longint tnd_model_hdr(input int beat);
+  import "DPI-C" function int tnd_model_n_beats();
+  import "DPI-C" function longint tnd_model_beat_data(input int beat);
+  import "DPI-C" function int tnd_model_last_keep();
+
   exp_burst    exp_q[N_CARRIERS][$];
   int unsigned n_errors;
   int unsigned n_headers;
@@ -30,6 +37,18 @@ module tnd_scoreboard
   bit          err_seen;
   hdr_fields_t cur;
   exp_burst    cur_exp;
+  logic [AXO_W-1:0]   rx_beats[$];
+  logic [AXO_W/8-1:0] rx_last_keep;
+
+  // exact comparison with the C model, record by record
+  bit          model_compare = 1'b0;
+  bit          model_mem_flags = 1'b1;
+  int          model_max_resource_drops = -1;
+  int unsigned n_model_matched;
+  int unsigned n_model_mismatched;
+  int unsigned n_resource_drops;
+  int unsigned n_model_errors;
+  string       test_name;
 
   initial begin
     n_errors   = 0;
@@ -41,6 +60,11 @@ module tnd_scoreboard
     n_payload_checked = 0;
     n_err_beats = 0;
     foreach (n_status[k]) n_status[k] = 0;
+    n_model_matched    = 0;
+    n_model_mismatched = 0;
+    n_resource_drops   = 0;
+    n_model_errors     = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
   end
 
   function automatic void error(input string msg);
@@ -188,6 +212,101 @@ module tnd_scoreboard
     end
   endfunction
 
+  function automatic string model_id(input hdr_fields_t m);
+    return $sformatf("test %s carrier %0d plan %0d bank %0d slot 0x%08h", test_name, m.carrier, m.plan_idx,
+                     m.bank, m.slot);
+  endfunction
+
+  function automatic bit model_field(input string id, input string name, input longint model_value,
+                                     input longint rtl_value);
+    if (model_value == rtl_value) return 1'b0;
+    n_model_errors++;
+    error($sformatf("model mismatch, %s: %s model %0d rtl %0d", id, name, model_value, rtl_value));
+    return 1'b1;
+  endfunction
+
+  // the record just completed against the model's next record of its carrier
+  function automatic void compare_model();
+    logic [AXO_W-1:0] mbeat[HDR_BEATS];
+    hdr_fields_t m;
+    string       id;
+    bit          bad;
+    int          n_beats;
+    int          keep;
+    if (!model_compare) return;
+    if (tnd_model_pending(int'(cur.carrier)) == 0) begin
+      n_model_errors++;
+      n_model_mismatched++;
+      error($sformatf("model mismatch, test %s carrier %0d plan %0d bank %0d slot 0x%08h: rtl record status %0d cause %0d without a model record",
+                      test_name, cur.carrier, cur.plan_idx, cur.bank, cur.slot, cur.status, cur.cause));
+      return;
+    end
+    void'(tnd_model_pop(int'(cur.carrier)));
+    for (int k = 0; k < HDR_BEATS; k++) mbeat[k] = tnd_model_hdr(k);
+    m   = decode_header(mbeat[0], mbeat[1], mbeat[2], mbeat[3]);
+    id  = model_id(m);
+    bad = 1'b0;
+
+    // fields copied from the plan
+    bad |= model_field(id, "carrier", m.carrier, cur.carrier);
+    bad |= model_field(id, "plan_idx", m.plan_idx, cur.plan_idx);
+    bad |= model_field(id, "bank", m.bank, cur.bank);
+    bad |= model_field(id, "modulation", m.modulation, cur.modulation);
+    bad |= model_field(id, "code", m.code, cur.code);
+    bad |= model_field(id, "uw", m.uw, cur.uw);
+    bad |= model_field(id, "slot", m.slot, cur.slot);
+    bad |= model_field(id, "magic", m.magic, cur.magic);
+    bad |= model_field(id, "model reserved bits clear", m.rsvd_ok, 1);
+
+    // buffer full and no job depend on resources the model does not track
+    if (cur.status == ST_DROPPED && (cur.cause == CAUSE_BUF_FULL || cur.cause == CAUSE_NO_JOB)) begin
+      n_resource_drops++;
+      if (bad) n_model_mismatched++;
+      else n_model_matched++;
+      return;
+    end
+
+    bad |= model_field(id, "status", m.status, cur.status);
+    bad |= model_field(id, "cause", m.cause, cur.cause);
+    bad |= model_field(id, "iterations", m.iterations, cur.iterations);
+    bad |= model_field(id, "crc_ok", m.crc_ok, cur.crc_ok);
+    bad |= model_field(id, "step", m.step, cur.step);
+    bad |= model_field(id, "spacing", m.spacing, cur.spacing);
+    if (model_mem_flags) begin
+      bad |= model_field(id, "sbe", m.sbe, cur.sbe);
+      bad |= model_field(id, "dbe", m.dbe, cur.dbe);
+      bad |= model_field(id, "lost", m.lost, cur.lost);
+    end
+    bad |= model_field(id, "payload_bytes", m.payload_bytes, cur.payload_bytes);
+    bad |= model_field(id, "timing_offset", $signed(m.timing_offset), $signed(cur.timing_offset));
+    bad |= model_field(id, "freq_offset", $signed(m.freq_offset), $signed(cur.freq_offset));
+    bad |= model_field(id, "esn0", $signed(m.esn0), $signed(cur.esn0));
+    bad |= model_field(id, "gain", m.gain, cur.gain);
+    bad |= model_field(id, "notch0", m.notch[8:0], cur.notch[8:0]);
+    bad |= model_field(id, "notch1", m.notch[17:9], cur.notch[17:9]);
+
+    // payload beats: count (tlast placement), data, keep of the last beat
+    n_beats = tnd_model_n_beats();
+    if (model_field(id, "payload beats", n_beats, rx_beats.size())) bad = 1'b1;
+    else begin
+      for (int k = 0; k < n_beats; k++) begin
+        logic [AXO_W-1:0] expected;
+        expected = tnd_model_beat_data(k);
+        if (expected !== rx_beats[k]) begin
+          n_model_errors++;
+          error($sformatf("model mismatch, %s: payload beat %0d model 0x%016h rtl 0x%016h", id, k, expected,
+                          rx_beats[k]));
+          bad = 1'b1;
+          break;
+        end
+      end
+      keep = tnd_model_last_keep();
+      if (n_beats > 0) bad |= model_field(id, "last tkeep", keep, rx_last_keep);
+    end
+    if (bad) n_model_mismatched++;
+    else n_model_matched++;
+  endfunction
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       hcount     <= 0;
@@ -206,10 +325,12 @@ module tnd_scoreboard
           check_header(cur);
           rx_payload.delete();
           err_seen = 1'b0;
+          rx_beats.delete();
           if (i_tlast) begin
             hcount <= 0;
             if (cur.payload_bytes != 0)
               error($sformatf("tlast on the header but %0d payload bytes announced", cur.payload_bytes));
+            compare_model();
           end else begin
             hcount     <= 0;
             in_payload <= 1'b1;
@@ -231,9 +352,12 @@ module tnd_scoreboard
           if (i_tkeep[k]) rx_payload.push_back(i_tdata[8*k+:8]);
           else if (k < AXO_W / 8 - 1 && i_tkeep[k+1]) error("tkeep not contiguous from byte 0");
         end
+        rx_beats.push_back(i_tdata);
         if (i_tlast) begin
           in_payload <= 1'b0;
+          rx_last_keep = i_tkeep;
           check_payload();
+          compare_model();
         end
       end
     end
@@ -247,6 +371,24 @@ module tnd_scoreboard
                         exp_q[c][k].bank, exp_q[c][k].name));
     end
     if (in_payload || hcount != 0) error("packet still open at the end");
+    if (model_compare) begin
+      for (int c = 0; c < N_CARRIERS; c++) begin
+        while (tnd_model_pending(c) > 0) begin
+          logic [AXO_W-1:0] mbeat[HDR_BEATS];
+          hdr_fields_t m;
+          void'(tnd_model_pop(c));
+          for (int k = 0; k < HDR_BEATS; k++) mbeat[k] = tnd_model_hdr(k);
+          m = decode_header(mbeat[0], mbeat[1], mbeat[2], mbeat[3]);
+          n_model_errors++;
+          error($sformatf("model record never seen, %s: status %0d cause %0d", model_id(m), m.status, m.cause));
+        end
+      end
+      if (model_max_resource_drops >= 0 && n_resource_drops > model_max_resource_drops)
+        error($sformatf("%0d buffer-full or no-job drops, at most %0d allowed", n_resource_drops,
+                        model_max_resource_drops));
+      $display("  model: %0d records matched, %0d mismatched, %0d resource drops", n_model_matched,
+               n_model_mismatched, n_resource_drops);
+    end
     if (!expect_err_bit && n_err_beats != 0)
       error($sformatf("%0d payload beats with the error bit", n_err_beats));
   endtask

@@ -1,0 +1,98 @@
+module tnd_model_mon
+  import tnd_pkg::*;
+(
+  input logic                    i_clk,
+  input logic                    i_rst_n,
+  input logic                    i_chan_tvalid,
+  input logic [31:0]             i_chan_tdata,
+  input logic [CARRIER_W-1:0]    i_chan_tuser,
+  input logic                    i_sf_tick,
+  input logic [SLOT_W-1:0]       i_slot_count,
+  input logic                    i_psel,
+  input logic                    i_penable,
+  input logic                    i_pwrite,
+  input logic [APB_ADDR_W-1:0]   i_paddr,
+  input logic [APB_DATA_W-1:0]   i_pwdata,
+  input logic [APB_DATA_W/8-1:0] i_pstrb,
+  input logic                    i_pready,
+  input logic                    i_pslverr
+);
+
+  import "DPI-C" function void tnd_model_reset();
+  import "DPI-C" function void tnd_model_reset_release(input longint cycle);
+  import "DPI-C" function void tnd_model_advance(input longint cycle);
+  import "DPI-C" function void tnd_model_apb_write(input longint cycle, input int addr, input int data,
+                                                   input int strb);
+  import "DPI-C" function void tnd_model_tick(input longint cycle, input int slot);
+  import "DPI-C" function void tnd_model_beat(input longint cycle, input int carrier, input int tdata);
+  import "DPI-C" function void tnd_model_dump_dir(input string dir);
+
+  longint      cycle;
+  bit          enable;
+  bit          was_reset;
+  int          trace_fd;
+  string       trace_name;
+  string       dump_name;
+  int unsigned n_beats;
+  int unsigned n_writes;
+  int unsigned n_ticks;
+  int unsigned n_resets;
+
+  initial begin
+    cycle     = 0;
+    enable    = !$test$plusargs("model_off");
+    was_reset = 1'b0;
+    trace_fd  = 0;
+    n_beats   = 0;
+    n_writes  = 0;
+    n_ticks   = 0;
+    n_resets  = 0;
+    if ($value$plusargs("model_trace=%s", trace_name)) begin
+      trace_fd = $fopen(trace_name, "w");
+      if (trace_fd == 0) $display("ERROR: model monitor cannot write %s", trace_name);
+    end
+    if ($value$plusargs("model_dump=%s", dump_name)) tnd_model_dump_dir(dump_name);
+  end
+
+  // events of one cycle go to the model in the order reset release, write, tick, beat, and the
+  // model then runs up to the end of that cycle
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (i_rst_n !== 1'b1) begin
+      if (!was_reset && enable) tnd_model_reset();
+      was_reset <= 1'b1;
+    end else if (enable) begin
+      if (was_reset) begin
+        was_reset <= 1'b0;
+        n_resets++;
+        tnd_model_reset_release(cycle);
+        if (trace_fd != 0) $fdisplay(trace_fd, "r %0d", cycle);
+      end
+      if (i_psel === 1'b1 && i_penable === 1'b1 && i_pwrite === 1'b1 && i_pready === 1'b1 &&
+          i_pslverr === 1'b0) begin
+        n_writes++;
+        tnd_model_apb_write(cycle, int'(i_paddr), int'(i_pwdata), int'(i_pstrb));
+        if (trace_fd != 0) $fdisplay(trace_fd, "w %0d %h %h %h", cycle, i_paddr, i_pwdata, i_pstrb);
+      end
+      if (i_sf_tick === 1'b1) begin
+        n_ticks++;
+        tnd_model_tick(cycle, int'(i_slot_count));
+        if (trace_fd != 0) begin
+          $fdisplay(trace_fd, "t %0d %h", cycle, i_slot_count);
+          $fflush(trace_fd);
+        end
+      end
+      if (i_chan_tvalid === 1'b1) begin
+        n_beats++;
+        tnd_model_beat(cycle, int'(i_chan_tuser), int'(i_chan_tdata));
+        if (trace_fd != 0) $fdisplay(trace_fd, "b %0d %0d %h", cycle, i_chan_tuser, i_chan_tdata);
+      end
+      tnd_model_advance(cycle);
+    end
+  end
+
+  final begin
+    if (trace_fd != 0) $fclose(trace_fd);
+  end
+
+endmodule
