@@ -316,11 +316,12 @@ static int check_case(const case_t *cs, tnd_m_item_t *const items[], const int n
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: model_run [-d] [-f] TRACE\n"
-          "       model_run [-d] [-f] [-w TRACE_OUT] -c CASE_DIR\n"
+          "usage: model_run [-d] [-f] [-D DUMP_DIR] TRACE\n"
+          "       model_run [-d] [-f] [-D DUMP_DIR] [-w TRACE_OUT] -c CASE_DIR\n"
           "  -d  front-end figures under every record\n"
           "  -f  front end only (no demodulation or decoding)\n"
-          "  -c  a terminal-model case run with the traffic tests' settings, checked against its plan\n");
+          "  -c  a terminal-model case run with the traffic tests' settings, checked against its plan\n"
+          "  -D  one file a burst with the back end's intermediate values, in this folder\n");
 }
 
 int main(int argc, char **argv) {
@@ -331,6 +332,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[a], "-f")) front_only = 1;
     else if (!strcmp(argv[a], "-c") && a + 1 < argc) case_dir = argv[++a];
     else if (!strcmp(argv[a], "-w") && a + 1 < argc) trace_out = argv[++a];
+    else if (!strcmp(argv[a], "-D") && a + 1 < argc) tnd_model_dump_dir(argv[++a]);
     else if (argv[a][0] != '-' && !trace) trace = argv[a];
     else {
       usage();
