@@ -160,6 +160,7 @@ Cause  Name              Meaning
 6      control memory    double-bit error in a control memory
 7      carrier disabled  the carrier was disabled during the capture
 8      plan invalid      modulation 3, an unusable code table entry, or a length above 2,560 symbols
+9      not reached       the superframe ended before the sample at the entry's start
 =====  ================  ===========================================================================
 
 Burst format
@@ -233,7 +234,7 @@ Address  Name              Access  Reset       Fields
 0x084    CNT_CRC_FAIL      RO      0           headers with status CRC failed
 0x088    CNT_NOT_DETECTED  RO      0           headers with status not detected
 0x08C    CNT_DROPPED       RO      0           headers with status dropped
-0x090    CNT_CAUSE1        RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC
+0x090    CNT_CAUSE1        RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC (cause 9 has no counter of its own)
 0x0B0    CNT_SBE           RO      0           corrected single-bit memory errors, all memories
 0x0B4    CNT_DBE           RO      0           uncorrectable memory errors, all memories
 0x0B8    CNT_TMR           RO      0           cycles with a voter disagreement, summed over units
@@ -331,6 +332,27 @@ or earlier is part of the switch, and a write that completes later is not.
 Captures in flight keep the parameters they copied when their window opened,
 so a switch never changes a burst already in progress. A burst whose capture
 straddles the switch ends normally and gets its header.
+
+The settings that shape one burst's processing are copied into its job at the
+window open, with the plan entry, and every unit reads the job's copy:
+
+==================================  ============  =====================
+Setting                             Register      Read by
+==================================  ============  =====================
+``TR_KP_SHIFT``, ``TR_KI_SHIFT``    LOOP          timing recovery
+``CR_KP_SHIFT``, ``CR_KI_SHIFT``    LOOP          carrier recovery
+``RING_RATIO``                      DETECT        carrier recovery, demapper
+``MAX_ITER``, ``EARLY_STOP``        CTRL          decoder
+``ALPHA_LO`` to ``BETA_HI``         ALPHA, BETA   decoder
+==================================  ============  =====================
+
+The copy holds the active values of the superframe whose plan bank the window
+opened from (the header's ``bank``), so a burst keeps them however long it
+waits in the buffer and across any number of switches. The notch bias is read
+from the BIAS table once a burst, when the burst starts in timing recovery,
+and the demapper's noise scale is computed once a burst by carrier recovery
+from the burst's own UW and pilots. ``UW_THRESHOLD`` is read when the
+correlator starts the burst's detection.
 
 Where requests meet
 -------------------

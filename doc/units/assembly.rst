@@ -97,6 +97,7 @@ i_llr            in     LLR beats, valid/ready
 o_llr_ready      out    input queue has room
 o_cw             out    full half, valid/ready with i_cw_ready
 i_release        in     pulse, half i_release_half is free again
+i_dec_wr         in     pulse: decoder settings of a job taken by carrier recovery
 i_rd_en          in     tile read
 i_rd_half        in     half of the read
 i_rd_addr        in     tile address of the read
@@ -109,3 +110,14 @@ o_init_done      out    high from the first cycle after reset; no RAM is cleared
 
 During reset ``o_llr_ready`` is low, ``o_cw`` is not valid and both halves are
 free.
+
+Decoder settings
+----------------
+
+The burst's decoder settings (``max_iter``, ``early_stop``, ``alpha``,
+``beta``, 100 bits) are written into a 128-entry settings memory at the
+job's address when carrier recovery takes the job (``i_dec_wr``). The memory
+is read at the job of the codeword being filled, and ``o_cw.dec`` carries the
+entry read. A double error in the entry sets ``o_cw.dbe``, and the settings
+are then used as read. A job is written long before its first codeword is
+filled, because carrier recovery must process the burst first.

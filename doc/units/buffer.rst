@@ -166,7 +166,7 @@ Jobs
 A job is granted at the window open: ``o_job_rsp.gnt`` = ``i_job_req.valid``
 and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry,
 in the same cycle. A job is freed when egress accepts its ``eg_job``. The row
-of the job table holds one SECDED codeword of 183 data bits:
+of the job table holds one SECDED codeword of 307 data bits:
 
 ================  ====  =========================================================
 Field             Bits  Contents
@@ -187,6 +187,7 @@ head              11    sample chain head from the close, then the symbol chain 
 tail              11    sample chain tail from the close
 short_field       8     detector offset, then Es/N0
 freq              16    coarse frequency, then the carrier recovery frequency offset
+cfg               124   burst settings (``burst_cfg_t``) from the request
 ================  ====  =========================================================
 
 Every field a header or a dispatch needs is copied into the row, so a later
@@ -274,11 +275,13 @@ Three cursors walk the queue:
   at a job until it is closed and detected, and until fewer than four jobs are
   in timing recovery (dispatched and no timing result yet). It then reads the
   row and offers ``o_tr_job`` (n_symbols, head and tail of the sample chain,
-  offset and coarse frequency from the detector, snapshot). The job is taken when
+  offset and coarse frequency from the detector, snapshot, ``tr_kp_shift`` and
+  ``tr_ki_shift`` of the row's settings). The job is taken when
   ``i_tr_job_ready`` is high.
 * Carrier recovery: the cursor skips run nodes and skipped jobs and waits at a
   job until its timing result is applied, then offers ``o_cr_job``
-  (head = symbol chain head from the timing result).
+  (head = symbol chain head from the timing result, and every other setting of
+  the row's ``cfg``).
 * Egress takes the head of the queue once both cursors have passed it. A run
   node is emitted as ``count`` headers. A job is emitted when it is closed and
   either skipped or, if it went to carrier recovery, has its carrier result.

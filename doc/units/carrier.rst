@@ -217,8 +217,8 @@ QPSK          wrap14(a - 8192)
 
 with T = ((256 + r1) * 843 + 512) >> 10 and r1 the inner radius of the
 demapper. Reserved modulation codes are treated as QPSK. With u = e * 256,
-P = (u >>> kp) when kp = cfg.cr_kp_shift is not 0 (else 0) and
-I = (u >>> ki) when ki = cfg.cr_ki_shift is not 0 (else 0), each data symbol
+P = (u >>> kp) when kp = cr_kp_shift is not 0 (else 0) and
+I = (u >>> ki) when ki = cr_ki_shift is not 0 (else 0), each data symbol
 updates, in slot order,
 
 * dd_phase = wrap24(dd_phase + dd_freq + P),
@@ -279,10 +279,12 @@ Ports
 ==============  =====  ============================================================
 Port            Dir    Description
 ==============  =====  ============================================================
-i_cfg           in     cr_kp_shift, cr_ki_shift, ring_ratio
+i_cfg           in     not used
 i_code_table    in     not used
 i_uw_table      in     unique words, symbol m in bits [2m+1:2m]
-i_job           in     next job, accepted when valid and o_job_ready
+i_job           in     next job, accepted when valid and o_job_ready; its ``cfg``
+                       gives cr_kp_shift, cr_ki_shift and ring_ratio for the burst,
+                       and ring_ratio is sent with every symbol
 o_job_ready     out    high while idle
 o_rd            out    buffer read request, held until i_rd_ready
 i_rd            in     read responses in request order

@@ -81,8 +81,9 @@ Rin       6, signed    -31 to +31  SISO input
 metric M  8, unsigned  0 to 186    sum of at most six magnitudes
 ========  ===========  ==========  ===================================================
 
-The configuration is taken from ``i_cfg`` in the cycle the codeword is accepted
-and held for the whole codeword. ``cfg.alpha`` and ``cfg.beta`` hold eight
+The configuration is the burst's copy in the codeword descriptor
+(``i_cw.dec``), taken in the cycle the codeword is accepted and held for the
+whole codeword. ``cfg.alpha`` and ``cfg.beta`` hold eight
 entries each, entry h in bits 6h+5 to 6h, for half-iteration h = 0 to 7.
 Entry 0 of alpha is never used, because the first half-iteration has no
 extrinsic input. A beta value above 31 acts as 31.
@@ -291,7 +292,7 @@ Ports
 =======================  ===  =======================================
 Port                     Dir  Meaning
 =======================  ===  =======================================
-i_cfg                    in   max_iter, early_stop, alpha, beta
+i_cfg                    in   not used (settings come with ``i_cw``)
 i_code_table             in   long_code of the codeword's code
 i_cw, o_cw_ready         in   codeword hand-over (valid/ready)
 o_release, _half         out  LLR half no longer needed, pulse

@@ -37,7 +37,8 @@ other quadrants follow by the signs of I and Q.
 Ring ratio
 ----------
 
-``cfg.ring_ratio`` is the outer-to-inner radius ratio gamma in unsigned Q2.6
+``ring_ratio`` of the symbol (``i_sym.ring_ratio``, the burst's copy) is the
+outer-to-inner radius ratio gamma in unsigned Q2.6
 (gamma = ring_ratio / 64). Values below 64 are treated as 64. With
 rr = max(ring_ratio, 64):
 
@@ -77,7 +78,7 @@ Ports
 =============  =====  ============================================================
 Port           Dir    Description
 =============  =====  ============================================================
-i_cfg          in     ring_ratio
+i_cfg          in     not used
 i_sym          in     symbols, valid/ready
 o_sym_ready    out    high when the pipeline can take a symbol
 o_llr          out    one beat per symbol, valid/ready

@@ -28,7 +28,7 @@ Ports
 ===================  ===  ===========================================================
 Port                 Dir  Use
 ===================  ===  ===========================================================
-i_cfg                in   ``uw_threshold`` is used
+i_cfg                in   ``uw_threshold``, and the burst settings copied into the job
 i_tick               in   superframe tick, one cycle
 i_slot               in   slot count, copied into the job at the open
 i_plan_bank          in   active plan bank
@@ -72,13 +72,14 @@ carrier rule below.
 =====  ===============================================================================
 Stage  Work
 =====  ===============================================================================
-1      read context A, latch epoch, bank and slot of the entry, spacing flag
-2      correct A, epoch restart, read the plan entry at pos, read C
+1      read context A, latch restart flag, bank and slot of the entry, spacing flag
+2      correct A, superframe restart and flush, read the plan entry at pos, read C
 3      correct plan entry and C, due and overlap tests, open or plan error
 4      ``o_s4_capture_*``, code table look-up, coded bits
 5      data symbols
 6      burst symbols and plan checks, staging RAM read
-7      ``o_job_req`` (grant in the same cycle), correct staging word, pending abort
+7      ``o_job_req`` (grant in the same cycle) with the burst settings, correct staging
+       word, pending abort
 8      ``o_page_req`` (grant in the same cycle), write A, ring insert and rotation
 9      ``o_buf_wr``, ``o_link_wr``, ``o_chain_free``, ``o_job_snap``, ``o_job_close``,
        detection request, write C and the staging word
@@ -92,7 +93,7 @@ Context
 ~~~~~~~
 
 Each carrier has three context words. A is held in two ``fakeregfile_32x46``
-macros (84 data bits, 8 check bits), C in flip-flops (46 data bits, 7 check
+macros (83 data bits, 8 check bits), C in flip-flops (46 data bits, 7 check
 bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
 bits, 11 check bits).
 
@@ -100,7 +101,9 @@ bits, 11 check bits).
 Field     Bits  Word     Meaning
 ========  ====  =======  ==================================================================
 counter   24    A        samples of the carrier since the tick (value of this sample)
-epoch     4     A        superframe number of the counter
+bank      1     A        plan bank of the walk
+more      1     A        entries of the walk's bank remain (pos < count after the visit)
+flush     1     A        entries of the previous superframe are being dropped
 pos       9     A        next plan entry of the carrier, relative to its first entry
 start     24    A        start of the fetched entry, or of the last acted entry
 ring_pos  5     A        ring position of this sample
@@ -127,32 +130,38 @@ cur       11    staging  last page of the chain
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Reset clears the pipeline, every state machine, the epoch, the pending spacing
-and abort flags, the request queue and the correlator, so no capture, job or
+Reset clears the pipeline, every state machine, the restart flags, the
+previous slot and settings registers, the pending spacing and abort flags, the request queue and the correlator, so no capture, job or
 request survives it. After reset the sequencer writes all 32 addresses of A, C
 and the staging RAM in 32 cycles and then raises ``o_init_done``. The initial
-context has every field 0 except ``k`` = 32 (no capture seen), and the epoch
-register is 0.
+context has every field 0 except ``k`` = 32 (no capture seen).
 The ring therefore holds zero entries until samples arrive. Entries that reach
 stage 1 before ``o_init_done`` are ignored. The plan index resets to first = 0
 and count = 0 for every carrier in both banks, so software rewrites the plan
 after a reset. The plan banks keep their contents and are not initialized.
 
-Superframe epoch and counter
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Superframe restart and counter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A 4-bit epoch register counts ticks. An entry takes the epoch, ``i_plan_bank``
-and ``i_slot`` present while it is in stage 1. The epoch register increments at
-the end of the tick cycle, so an entry belongs to the new superframe when it
-reaches stage 1 in the cycle after ``i_tick`` or later. Control changes the
-bank and the code table in that same cycle.
+Every carrier has a restart flag, held in triplicated registers. All 32 flags
+are set at the end of the ``i_tick`` cycle. An entry takes the restart flag of
+its carrier, ``i_plan_bank`` and ``i_slot`` present while it is in stage 1,
+and a sample visit clears its carrier's flag there, so an entry belongs to the
+new superframe when it reaches stage 1 in the cycle after ``i_tick`` or later.
+Control changes the bank, the active registers and the code table in that same
+cycle. Tokens and disabled entries leave the flag set, and a carrier that sees
+no sample for any number of ticks restarts at its next sample visit.
 
-At a sample visit whose context epoch differs from the entry's epoch, the
-sequencer first sets counter = 0, pos = 0, fetched = 0 and the context epoch
-to the entry's. The sample's counter value is then ``counter``, and the
-context keeps counter + 1, saturating at 2^24 - 1. Nothing is touched at the
-tick itself. A carrier that sees no sample for 16 ticks aliases the epoch and
-keeps counting from its old value.
+At a sample visit that took a set flag, the sequencer first sets counter = 0
+and then either starts the flush (more = 1, below) or sets pos = 0, fetched =
+0 and bank to the entry's bank (more = 0). The sample's counter value is then
+``counter``, and the context keeps counter + 1, saturating at 2^24 - 1.
+Nothing is touched at the tick itself.
+
+The sequencer also keeps, in triplicated registers written at each tick, the
+slot count of the previous superframe (the ``i_slot`` value of the cycle before
+the tick cycle) and the burst settings active before the tick (see Burst
+settings).
 
 Plan banks and table access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -178,7 +187,9 @@ cycles after a bank switch. A table read of the plan reports a corrected error
 on ``o_prot.sbe`` and a double error on ``o_prot.dbe`` and ``o_prot.fatal``,
 and returns the corrected data.
 
-The pipeline reads the entry at pos on every sample visit while pos < count.
+The index and the plan entry are read in the walk's bank, which is the
+context's ``bank`` during a flush and the entry's bank otherwise. The pipeline
+reads the entry at pos on every sample visit while pos < count.
 Its errors are counted only at the fetch and at the act, the two visits that
 use the entry.
 
@@ -186,7 +197,7 @@ Plan walk
 ~~~~~~~~~
 
 Every entry takes two sample visits: a fetch and an act. At a sample visit of
-an enabled carrier, after the epoch rule:
+an enabled carrier, after the restart rule and outside a flush:
 
 * if fetched = 0 and pos < count, the entry at address ``first + pos`` (mod
   256) is fetched: fcause is set by the fetch checks, start takes the entry's
@@ -198,9 +209,37 @@ an enabled carrier, after the epoch rule:
 An entry therefore acts at the first sample with counter >= start after the
 sample that fetched it. Normally the fetch happens long before; the first entry
 of a superframe with start = 0 is fetched by sample 0 and acts at sample 1.
-The lateness of the act is d = counter - start (0 in the normal case). An
-entry whose start is never reached before the next tick never acts and gives
-no header.
+The lateness of the act is d = counter - start (0 in the normal case). After
+the visit, more = 1 when pos < count (pos after the act).
+
+Entries not reached
+~~~~~~~~~~~~~~~~~~~
+
+An entry whose start is not reached before the next tick is dropped with cause
+9 (not reached) at the carrier's first sample visits of a later superframe.
+When the restart finds more = 1, the carrier enters the flush: flush = 1,
+fetched = 0, and bank and pos stay those of the old walk. At every sample
+visit with flush = 1 (the restart visit included):
+
+* if pos < count in the old bank, the entry at ``first + pos`` of the old bank
+  is read and ``o_job_req`` is sent with drop = 1, cause 9, that entry, the
+  old bank, plan_idx = first + pos, the slot of the previous superframe and
+  n_symbols = n_data = 0, and pos increments;
+* when pos (after the increment) is no longer below count, the flush ends:
+  flush = 0, pos = 0, fetched = 0, more = 1 and bank takes the entry's bank.
+
+The walk neither fetches nor acts during a flush, so the new superframe's first
+entry is fetched at the visit after the flush ends. One entry is dropped a
+visit, so n unreached entries delay the new walk by n visits and raise the
+lateness of an early first entry by as much. A capture that is open continues
+through the flush. The dropped headers follow every earlier header of the
+carrier and come before the headers of the new superframe.
+
+The entries are read from the bank that has become the shadow bank. A write
+by software to that carrier's shadow plan or index before the flush has read
+them changes the fields of these headers. A tick that comes during a flush
+does not restart it, so the flush goes on in the old bank, and the entries of
+a superframe in which the carrier had no sample visit get no header.
 
 Fetch checks, in priority order:
 
@@ -248,7 +287,7 @@ At the open:
 
 * ``o_s4_capture_first`` = 1 for this sample;
 * ``o_job_req``: carrier, bank and slot of the entry, plan_idx = first + pos,
-  the entry, n_symbols, n_data, drop = 0;
+  the entry, n_symbols, n_data, the burst settings, drop = 0;
 * with a grant, job_ok = 1 and job = ``i_job_rsp.job``, and ``o_page_req`` is
   raised; a granted page becomes head, cur and the chain; without a page the
   capture is aborted for want of a page at once (no chain to free);
@@ -260,6 +299,18 @@ At the open:
 
 A plan error sends ``o_job_req`` with drop = 1, the cause, the entry, bank,
 slot and plan_idx, and n_symbols = n_data = 0. Nothing else happens.
+
+Burst settings
+~~~~~~~~~~~~~~
+
+The job request of an open carries ``burst_cfg_t``: ``tr_kp_shift``,
+``tr_ki_shift``, ``cr_kp_shift``, ``cr_ki_shift``, ``ring_ratio``,
+``max_iter``, ``early_stop``, ``alpha`` and ``beta``. They are the active
+values of the superframe whose bank the opening sample took in stage 1. In
+stage 7 they are taken from ``i_cfg`` when that bank equals ``i_plan_bank``,
+and otherwise from the settings register written at the last tick, because a
+switch has come between stages 1 and 7 of the sample. Drop requests carry
+zero settings.
 
 Capture visits
 ~~~~~~~~~~~~~~
@@ -471,8 +522,8 @@ flip-flop arrays       context C 32 x 53, request queue 32 x 54, spill queue 4 x
 Limits
 ------
 
-* Plan entries whose start lies beyond the samples of their superframe never
-  act and give no header.
+* Entries of a superframe in which the carrier had no sample visit, and
+  entries left when a tick comes during a flush, get no header.
 * The request queue holds 32 requests and the spill queue 4 more. A burst whose
   request is spilled is reported not detected whatever it held. An assertion
   checks that the spill queue never overflows.
