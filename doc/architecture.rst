@@ -129,14 +129,15 @@ buffer data            2,560 x 512                     20 fakeram7_256x256      
 buffer check bits      2,560 x 11                      10 fakeram_512x8                      40,960
 write-combine staging  32 x 552, 1R1W (541 data bits)  12 fakeregfile_32x46                  17,664
 page links             1,280 x 16                      6 fakeram_512x8                       24,576
-job table              128 x 192                       3 fakeram7_128x64                     24,576
+job table              128 x 216                       4 fakeram7_128x64                     32,768
 carrier contexts       32 x <= 552, 1R1W               12 fakeregfile_32x46                  17,664
 carrier configuration  2 banks x 32 x 46, 1R1W         2 fakeregfile_32x46                   2,944
 time plan              2 banks x 256 x 55              2 fakeram_256x64                      32,768
 LLR ping-pong          2 x 256 x 96                    2 fakeram_256x64 + 2 fakeram7_256x32  49,152
 extrinsic and hard     256 x 128, 1R1W                 4 fakeregfile_128x64                  32,768
 payload FIFO           128 x 72                        2 fakeram7_128x64                     16,384
-total                                                                                        1,570,176
+decoder settings       128 x 108, 1R1W                 2 fakeregfile_128x64                  16,384
+total                                                                                        1,594,752
 =====================  ==============================  ====================================  =========
 
 Bits are counted as whole macros. The limit is 1,600,000 bits. Arrays of 4,096

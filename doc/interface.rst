@@ -346,8 +346,9 @@ Setting                             Register      Read by
 ``ALPHA_LO`` to ``BETA_HI``         ALPHA, BETA   decoder
 ==================================  ============  =====================
 
-The copy holds the active values of the superframe whose plan bank the window
-opened from (the header's ``bank``), so a burst keeps them however long it
+The job table holds the loop shifts and the ring ratio, and assembly holds the
+decoder settings by job. The copy holds the active values of the superframe
+whose plan bank the window opened from (the header's ``bank``), so a burst keeps them however long it
 waits in the buffer and across any number of switches. The notch bias is read
 from the BIAS table once a burst, when the burst starts in timing recovery,
 and the demapper's noise scale is computed once a burst by carrier recovery

@@ -89,10 +89,17 @@ Weaknesses
   fields of the notch bank and AGC travel in three copies.
 * A disabled carrier's open capture ends only when a scrub token visits it.
   With scrubbing off, its header waits until scrubbing is enabled.
-* A plan entry whose start is not reached before the next tick gives no
-  header.
-* The sequencer's epoch is 4 bits, so a carrier that sees no sample for 16
-  ticks counts from a stale value.
+* The plan entries of a superframe in which a carrier has no sample visit
+  (a disabled carrier, or a carrier the channelizer does not serve) get no
+  header, and neither do the entries left when a tick comes during a flush of
+  entries not reached. A carrier disabled for several superframes drops its
+  entries not reached when it is enabled again, with the slot of the
+  superframe before that one.
+* Entries not reached are read from the bank that has become the shadow bank,
+  so a shadow plan write soon after a switch can change their headers.
+* The CODE table is read live by the sequencer's geometry (stages 4 to 6),
+  carrier recovery, assembly and the decoder, so a switch that changes it
+  while a burst is in flight changes that burst's geometry.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
 * Buffer data words are not cleared at init, so a read of a word never written
@@ -108,8 +115,6 @@ Weaknesses
   ``CR_KP_SHIFT`` below 6. The reset value turns it off.
 * A burst more than about 3 dB stronger than the bursts that trained the AGC
   can clip, because the gain steps only at a capture open.
-* ``RING_RATIO`` and the carrier loop shifts are read live, so a switch during
-  a burst changes them mid-burst.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword
   assembly, the decoder engines and egress have no SECDED.
 * Register-to-register timing is estimated per unit only. The decoder has

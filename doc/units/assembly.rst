@@ -97,7 +97,7 @@ i_llr            in     LLR beats, valid/ready
 o_llr_ready      out    input queue has room
 o_cw             out    full half, valid/ready with i_cw_ready
 i_release        in     pulse, half i_release_half is free again
-i_dec_wr         in     pulse: decoder settings of a job taken by carrier recovery
+i_dec_wr         in     pulse: decoder settings of a job granted at its window open
 i_rd_en          in     tile read
 i_rd_half        in     half of the read
 i_rd_addr        in     tile address of the read
@@ -114,10 +114,12 @@ free.
 Decoder settings
 ----------------
 
-The burst's decoder settings (``max_iter``, ``early_stop``, ``alpha``,
-``beta``, 100 bits) are written into a 128-entry settings memory at the
-job's address when carrier recovery takes the job (``i_dec_wr``). The memory
-is read at the job of the codeword being filled, and ``o_cw.dec`` carries the
-entry read. A double error in the entry sets ``o_cw.dbe``, and the settings
-are then used as read. A job is written long before its first codeword is
-filled, because carrier recovery must process the burst first.
+The burst's decoder settings (``dec_cfg_t``: ``max_iter``, ``early_stop``,
+``alpha``, ``beta``, 100 bits) are written into a 128-entry settings memory
+(two ``fakeregfile_128x64``, 8 check bits) at the job's address when the job
+is granted at its window open (``i_dec_wr``, from ``job_req.dec``). The
+memory is read at the job of the codeword being filled, and ``o_cw.dec``
+carries the entry read. A double error in the entry sets ``o_cw.dbe``, and the
+settings are then used as read. A job number is granted again only after
+egress has taken the job, so an entry is never rewritten while its burst is
+decoded.

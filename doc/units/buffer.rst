@@ -34,7 +34,7 @@ Memory                  Words x bits         Macros                 Bits
 buffer data             2,560 x 512          20 fakeram7_256x256    1,310,720
 buffer check bits       2,560 x 11           10 fakeram_512x8       40,960
 page links              1,280 x (11 + 5)     6 fakeram_512x8        24,576
-job table               128 x (183 + 9)      3 fakeram7_128x64      24,576
+job table               128 x (207 + 9)      4 fakeram7_128x64      32,768
 ======================  ===================  =====================  ==========
 
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
@@ -166,7 +166,7 @@ Jobs
 A job is granted at the window open: ``o_job_rsp.gnt`` = ``i_job_req.valid``
 and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry,
 in the same cycle. A job is freed when egress accepts its ``eg_job``. The row
-of the job table holds one SECDED codeword of 307 data bits:
+of the job table holds one SECDED codeword of 207 data bits:
 
 ================  ====  =========================================================
 Field             Bits  Contents
@@ -187,7 +187,7 @@ head              11    sample chain head from the close, then the symbol chain 
 tail              11    sample chain tail from the close
 short_field       8     detector offset, then Es/N0
 freq              16    coarse frequency, then the carrier recovery frequency offset
-cfg               124   burst settings (``burst_cfg_t``) from the request
+cfg               24    loop shifts and ring ratio (``burst_cfg_t``) from the request
 ================  ====  =========================================================
 
 Every field a header or a dispatch needs is copied into the row, so a later
@@ -280,8 +280,7 @@ Three cursors walk the queue:
   ``i_tr_job_ready`` is high.
 * Carrier recovery: the cursor skips run nodes and skipped jobs and waits at a
   job until its timing result is applied, then offers ``o_cr_job``
-  (head = symbol chain head from the timing result, and every other setting of
-  the row's ``cfg``).
+  (head = symbol chain head from the timing result, and the row's ``cfg``).
 * Egress takes the head of the queue once both cursors have passed it. A run
   node is emitted as ``count`` headers. A job is emitted when it is closed and
   either skipped or, if it went to carrier recovery, has its carrier result.

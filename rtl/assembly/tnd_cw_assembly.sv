@@ -15,6 +15,9 @@ module tnd_cw_assembly
     input  logic     i_release,
     input  logic     i_release_half,
 
+    // decoder settings of each job, written at its window open
+    input  dec_wr_t  i_dec_wr,
+
     // tile reads by the decoder, data two cycles after the request
     input  logic                   i_rd_en,
     input  logic                   i_rd_half,
@@ -32,6 +35,8 @@ module tnd_cw_assembly
   localparam int LO_W = 64;
   localparam int HI_W = TILE_WORD_W - LO_W;
   localparam int BEAT_W = $bits(llr_beat_t) - 1;
+  localparam int DEC_W = $bits(dec_cfg_t);
+  localparam int DEC_CHECK_W = secded_check_w(DEC_W);
   localparam int RANK_W = 5;
   localparam int STEP_W = 8;
   localparam logic [LLR_W-1:0] LLR_ZERO_BIT = LLR_W'(LLR_MAX);
@@ -331,12 +336,52 @@ module tnd_cw_assembly
       .o_err  (ctrl_err)
   );
 
+  // settings memory, read at the job being filled
+  logic [DEC_CHECK_W-1:0] dec_wcheck;
+  logic [DEC_W+DEC_CHECK_W-1:0] dec_row;
+  dec_cfg_t dec_rd;
+  logic dec_sbe;
+  logic dec_dbe;
+
+  tnd_secded_enc #(
+      .DATA_W(DEC_W)
+  ) u_dec_enc (
+      .i_data (i_dec_wr.dec),
+      .o_check(dec_wcheck)
+  );
+
+  tnd_rf2p #(
+      .DEPTH(N_JOBS),
+      .WIDTH(DEC_W + DEC_CHECK_W),
+      .MACRO("fakeregfile_128x64")
+  ) u_dec_cfg (
+      .i_clk  (i_clk),
+      .i_re   (ctrl_r.state != ST_IDLE),
+      .i_raddr(ctrl_r.job),
+      .o_rdata(dec_row),
+      .i_we   (i_dec_wr.valid),
+      .i_waddr(i_dec_wr.job),
+      .i_wdata({dec_wcheck, i_dec_wr.dec})
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(DEC_W)
+  ) u_dec_dec (
+      .i_data (dec_row[DEC_W-1:0]),
+      .i_check(dec_row[DEC_W+DEC_CHECK_W-1:DEC_W]),
+      .o_data (dec_rd),
+      .o_sbe  (dec_sbe),
+      .o_dbe  (dec_dbe)
+  );
+
   always_comb begin
     o_cw       = '0;
     o_cw.valid = (ctrl_r.state == ST_OFFER) && !wr_en;
     o_cw.half  = ctrl_r.fill_half;
     o_cw.job   = ctrl_r.job;
     o_cw.code  = ctrl_r.code;
+    o_cw.dbe   = dec_dbe;
+    o_cw.dec   = dec_rd;
   end
 
   assign o_init_done = ctrl_r.init_done;
@@ -441,8 +486,8 @@ module tnd_cw_assembly
 
   assign o_prot = '{
           tmr_err: ctrl_err || queue_err || slots_err,
-          sbe: rd_valid_r2 && o_rd_sbe,
-          dbe: rd_valid_r2 && o_rd_dbe,
+          sbe: (rd_valid_r2 && o_rd_sbe) || (o_cw.valid && i_cw_ready && dec_sbe),
+          dbe: (rd_valid_r2 && o_rd_dbe) || (o_cw.valid && i_cw_ready && dec_dbe),
           fatal: 1'b0
       };
 

@@ -2,8 +2,8 @@ package tnd_buffer_pkg;
 
   import tnd_pkg::*;
 
-  // job table row, one SECDED codeword of 183 data bits
-  localparam int JOB_DATA_W = 183;
+  // job table row, one SECDED codeword of 207 data bits
+  localparam int JOB_DATA_W = 207;
   localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
   localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
 
@@ -35,6 +35,7 @@ package tnd_buffer_pkg;
     logic [PAGE_W-1:0]     tail;
     logic [ESN0_W-1:0]     short_field;
     logic [FREQ_W-1:0]     freq;
+    burst_cfg_t            cfg;
   } job_row_t;
 
   // order queue nodes: jobs first, then drop run records

@@ -54,7 +54,7 @@ module tnd_drop_runs
 
   // the request's other fields go to the job table
   logic                       unused_req;
-  assign unused_req = ^{i_job_req.valid, i_job_req.entry.rsvd, i_job_req.entry.length,
+  assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry.rsvd, i_job_req.entry.length,
                         i_job_req.entry.start, i_job_req.entry.carrier, i_job_req.n_symbols,
                         i_job_req.n_data, i_job_req.drop, i_job_req.cause};
 

@@ -231,6 +231,7 @@ module tnd_job_manager
     alloc_row.uw         = i_job_req.entry.uw;
     alloc_row.n_data     = i_job_req.n_data;
     alloc_row.tr_field   = TOFF_W'(i_job_req.n_symbols);
+    alloc_row.cfg        = i_job_req.cfg;
   end
 
   // event queues
@@ -419,7 +420,8 @@ module tnd_job_manager
 
   // the job number of an event travels in job_r
   logic unused_ev;
-  assign unused_ev = ^{ev_snap_r.valid, ev_snap_r.job, ev_close_r.valid, ev_close_r.job,
+  assign unused_ev = ^{i_job_req.dec,
+                       ev_snap_r.valid, ev_snap_r.job, ev_close_r.valid, ev_close_r.job,
                        ev_det_r.valid, ev_det_r.job, ev_tr_r.valid, ev_tr_r.job,
                        ev_cr_r.valid, ev_cr_r.job};
 

@@ -156,6 +156,7 @@ module tnd_order_queue
   // fields used by the job table, not here
   logic                            unused_fields;
   assign unused_fields = ^{i_job_req.entry, i_job_req.n_symbols, i_job_req.n_data, i_job_req.cause,
+                           i_job_req.cfg, i_job_req.dec,
                            i_job_close.aborted, i_job_close.cause, i_job_close.head, i_job_close.tail,
                            i_job_close.spacing, i_job_close.step, i_job_close.step_offset,
                            i_job_close.sbe, i_job_close.dbe, i_row.rsvd, req_cs.job};
@@ -452,6 +453,8 @@ module tnd_order_queue
     tr_load.offset      = i_row.short_field[OFFSET_W-1:0];
     tr_load.coarse_freq = i_row.freq;
     tr_load.snap        = i_row.snap;
+    tr_load.kp_shift    = i_row.cfg.tr_kp_shift;
+    tr_load.ki_shift    = i_row.cfg.tr_ki_shift;
   end
 
   always_ff @(posedge i_clk) begin
@@ -510,6 +513,7 @@ module tnd_order_queue
     cr_load.coarse_freq = i_row.freq;
     cr_load.step        = i_row.step;
     cr_load.step_offset = i_row.step_offset;
+    cr_load.cfg         = i_row.cfg;
   end
 
   always_ff @(posedge i_clk) begin

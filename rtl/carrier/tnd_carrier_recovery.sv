@@ -100,6 +100,9 @@ module tnd_carrier_recovery
     logic [4:0]                noise_shift;
     logic [3:0]                noise_mant;
     logic [ESN0_W-1:0]         esn0;
+    logic [7:0]                ring_ratio;
+    logic [3:0]                kp_shift;
+    logic [3:0]                ki_shift;
   } cr_ctrl_t;
 
   cr_ctrl_t                    ctrl_nxt;
@@ -247,7 +250,7 @@ module tnd_carrier_recovery
       .i_x_q       (x_q),
       .i_phase     (theta[PHASE_W-1-:12]),
       .i_modulation(ctrl_r.modulation),
-      .i_threshold (RING_THRESHOLD[i_cfg.ring_ratio]),
+      .i_threshold (RING_THRESHOLD[ctrl_r.ring_ratio]),
       .o_ref_valid (ref_valid),
       .o_ref_elem  (ref_elem),
       .o_ref_y_i   (ref_y_i),
@@ -352,9 +355,9 @@ module tnd_carrier_recovery
     error_wide = PHASE_W'(dd_error) <<< 8;
     if (adv && dd_valid) begin
       ctrl_nxt.dd_phase = ctrl_r.dd_phase + ctrl_r.dd_freq
-                        + ((i_cfg.cr_kp_shift != '0) ? PHASE_W'(error_wide >>> i_cfg.cr_kp_shift) : '0);
+                        + ((ctrl_r.kp_shift != '0) ? PHASE_W'(error_wide >>> ctrl_r.kp_shift) : '0);
       ctrl_nxt.dd_freq  = ctrl_r.dd_freq
-                        + ((i_cfg.cr_ki_shift != '0) ? PHASE_W'(error_wide >>> i_cfg.cr_ki_shift) : '0);
+                        + ((ctrl_r.ki_shift != '0) ? PHASE_W'(error_wide >>> ctrl_r.ki_shift) : '0);
     end
 
     // estimator values
@@ -392,6 +395,9 @@ module tnd_carrier_recovery
           ctrl_nxt.step_pos      = POS_W'(i_job.step_offset[LEN_W:1]);
           ctrl_nxt.n_pilots      = i_job.n_data[11:8];
           ctrl_nxt.remainder     = i_job.n_data[7:0];
+          ctrl_nxt.ring_ratio    = i_job.cfg.ring_ratio;
+          ctrl_nxt.kp_shift      = i_job.cfg.cr_kp_shift;
+          ctrl_nxt.ki_shift      = i_job.cfg.cr_ki_shift;
           ctrl_nxt.seg           = '0;
           ctrl_nxt.first_pending = 1'b1;
           ctrl_nxt.dd_phase      = '0;
@@ -657,6 +663,7 @@ module tnd_carrier_recovery
     sym_in.q           = out_q;
     sym_in.noise_shift = out_elem.noise_shift;
     sym_in.noise_mant  = out_elem.noise_mant;
+    sym_in.ring_ratio  = ctrl_r.ring_ratio;
   end
 
   tnd_fifo #(
@@ -678,7 +685,7 @@ module tnd_carrier_recovery
   assign o_sym = {!sym_empty, sym_bits};
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_code_table, i_cfg, sym_count, ref_elem, out_elem, cordic_magnitude, theta[11:0], sym_in.valid};
+  assign unused_inputs = ^{i_code_table, i_cfg, i_job.cfg, sym_count, ref_elem, out_elem, cordic_magnitude, theta[11:0], sym_in.valid};
 
   assign o_prot = '{
           tmr_err: ctrl_err || reader_err || cordic_err || sym_err,

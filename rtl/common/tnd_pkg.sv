@@ -108,7 +108,8 @@ package tnd_pkg;
     CAUSE_PLAN_SHORT  = 4'd5,
     CAUSE_CTRL_MEM    = 4'd6,
     CAUSE_DISABLED    = 4'd7,
-    CAUSE_PLAN_BAD    = 4'd8
+    CAUSE_PLAN_BAD    = 4'd8,
+    CAUSE_NOT_REACHED = 4'd9
   } drop_cause_e;
 
   localparam int N_CAUSES = 9;
@@ -174,6 +175,43 @@ package tnd_pkg;
     logic [7:0]               scrub_interval;
     logic                     scrub_enable;
   } cfg_t;
+
+  // settings copied into a job at its window open
+  typedef struct packed {
+    logic [ITER_W-1:0]              max_iter;
+    logic                           early_stop;
+    logic [N_HALF_ITER*ALPHA_W-1:0] alpha;
+    logic [N_HALF_ITER*BETA_W-1:0]  beta;
+  } dec_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] tr_kp_shift;
+    logic [3:0] tr_ki_shift;
+    logic [3:0] cr_kp_shift;
+    logic [3:0] cr_ki_shift;
+    logic [7:0] ring_ratio;
+  } burst_cfg_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic burst_cfg_t burst_cfg_of(input cfg_t cfg);
+    burst_cfg_t b;
+    b.tr_kp_shift    = cfg.tr_kp_shift;
+    b.tr_ki_shift    = cfg.tr_ki_shift;
+    b.cr_kp_shift    = cfg.cr_kp_shift;
+    b.cr_ki_shift    = cfg.cr_ki_shift;
+    b.ring_ratio     = cfg.ring_ratio;
+    return b;
+  endfunction
+
+  function automatic dec_cfg_t dec_cfg_of(input cfg_t cfg);
+    dec_cfg_t d;
+    d.max_iter   = cfg.max_iter;
+    d.early_stop = cfg.early_stop;
+    d.alpha      = cfg.alpha;
+    d.beta       = cfg.beta;
+    return d;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // front-end pipeline entry, registered by ingress into stage 1
   typedef struct packed {
@@ -267,6 +305,8 @@ package tnd_pkg;
     logic [LEN_W-1:0]      n_data;
     logic                  drop;
     drop_cause_e           cause;
+    burst_cfg_t            cfg;
+    dec_cfg_t              dec;
   } job_req_t;
 
   typedef struct packed {
@@ -332,6 +372,8 @@ package tnd_pkg;
     logic signed [OFFSET_W-1:0] offset;
     logic signed [FREQ_W-1:0]   coarse_freq;
     fe_snap_t                   snap;
+    logic [3:0]                 kp_shift;
+    logic [3:0]                 ki_shift;
   } tr_job_t;
 
   typedef struct packed {
@@ -358,6 +400,7 @@ package tnd_pkg;
     logic signed [FREQ_W-1:0] coarse_freq;
     logic                     step;
     logic [LEN_W:0]           step_offset;
+    burst_cfg_t               cfg;
   } cr_job_t;
 
   typedef struct packed {
@@ -380,6 +423,7 @@ package tnd_pkg;
     logic signed [SYM_W-1:0] q;
     logic [4:0]              noise_shift;
     logic [3:0]              noise_mant;
+    logic [7:0]              ring_ratio;
   } dm_sym_t;
 
   typedef struct packed {
@@ -398,7 +442,14 @@ package tnd_pkg;
     logic [JOB_W-1:0] job;
     logic [CODE_W-1:0] code;
     logic             dbe;
+    dec_cfg_t         dec;
   } cw_desc_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [JOB_W-1:0] job;
+    dec_cfg_t         dec;
+  } dec_wr_t;
 
   typedef struct packed {
     logic                     valid;

@@ -74,7 +74,7 @@ module tnd_tpc_ctrl
   assign accept     = i_cw.valid && o_cw_ready;
 
   always_comb begin
-    iterations = i_cfg.max_iter;
+    iterations = i_cw.dec.max_iter;
     if (iterations == '0) iterations = ITER_W'(1);
     if (iterations > ITER_W'(4)) iterations = ITER_W'(4);
 
@@ -83,10 +83,10 @@ module tnd_tpc_ctrl
     ctx_nxt.half       = i_cw.half;
     ctx_nxt.long_code  = i_code_table[i_cw.code].long_code;
     ctx_nxt.dbe        = i_cw.dbe;
-    ctx_nxt.early_stop = i_cfg.early_stop;
+    ctx_nxt.early_stop = i_cw.dec.early_stop;
     ctx_nxt.last_pass  = PASS_W'({iterations, 1'b0} - 4'd1);
-    ctx_nxt.alpha      = i_cfg.alpha;
-    ctx_nxt.beta       = i_cfg.beta;
+    ctx_nxt.alpha      = i_cw.dec.alpha;
+    ctx_nxt.beta       = i_cw.dec.beta;
   end
 
   // line issue
@@ -246,10 +246,7 @@ module tnd_tpc_ctrl
   assign tmr_err[7:5] = '0;
 
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg.run, i_cfg.uw_threshold, i_cfg.ring_ratio, i_cfg.notch_conv_engage,
-                        i_cfg.notch_conv_release, i_cfg.notch_pwr_engage, i_cfg.notch_pwr_release,
-                        i_cfg.notch_hold, i_cfg.agc_shift, i_cfg.tr_kp_shift, i_cfg.tr_ki_shift,
-                        i_cfg.cr_kp_shift, i_cfg.cr_ki_shift, i_cfg.scrub_interval, i_cfg.scrub_enable};
+  assign unused_cfg = ^{i_cfg};
   assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS

@@ -199,8 +199,8 @@ module tnd_demapper
       s1_meta.modulation  <= i_sym.modulation;
       s1_meta.noise_shift <= i_sym.noise_shift;
       s1_meta.noise_mant  <= i_sym.noise_mant;
-      s1_r1c              <= INNER_COMPONENT[i_cfg.ring_ratio];
-      s1_r1sq             <= INNER_SQUARE[i_cfg.ring_ratio];
+      s1_r1c              <= INNER_COMPONENT[i_sym.ring_ratio];
+      s1_r1sq             <= INNER_SQUARE[i_sym.ring_ratio];
     end
   end
 

@@ -86,6 +86,7 @@ module tnd_burst_detector
       .i_slot            (i_slot),
       .i_plan_bank       (i_plan_bank),
       .i_code_table      (i_code_table),
+      .i_cfg             (i_cfg),
       .i_s1_entry        (i_s1_entry),
       .i_s1_ccfg         (i_s1_ccfg),
       .o_s4_capture_open (o_s4_capture_open),

@@ -7,6 +7,7 @@ module tnd_sequencer
     input logic        [ SLOT_W-1:0] i_slot,
     input logic                      i_plan_bank,
     input code_entry_t [N_CODES-1:0] i_code_table,
+    input cfg_t                      i_cfg,
 
     // front-end pipeline
     input  fe_entry_t                  i_s1_entry,
@@ -50,7 +51,6 @@ module tnd_sequencer
     output logic      o_init_done
 );
 
-  localparam int EPOCH_W = 4;
   localparam int K_W = LEN_W + 1;
   localparam int RING_W = 5;
   localparam int FCAUSE_W = 3;
@@ -68,7 +68,9 @@ module tnd_sequencer
 
   typedef struct packed {
     logic [START_W-1:0]    counter;
-    logic [EPOCH_W-1:0]    epoch;
+    logic                  bank;
+    logic                  more;
+    logic                  flush;
     logic [PLAN_CNT_W-1:0] pos;
     logic [START_W-1:0]    start;
     logic [RING_W-1:0]     ring_pos;
@@ -113,12 +115,15 @@ module tnd_sequencer
     logic sample;
     logic                       disabled;
     logic [CARRIER_W-1:0]       carrier;
-    logic [EPOCH_W-1:0]         epoch;
+    logic                       restart;
     logic                       bank;
     logic [SLOT_W-1:0]          slot;
     logic                       spacing;
     ctx_a_t                     a;
     logic                       has_entry;
+    logic [PLAN_CNT_W-1:0]      count;
+    logic                       flush_drop;
+    logic                       flush_end;
     logic                       fetch;
     logic                       due;
     logic                       overlap;
@@ -164,7 +169,13 @@ module tnd_sequencer
   logic [OFFSET_W+FREQ_W+1:0] unused_det;
   logic                       init_done;
   logic [INIT_W-1:0] init_cnt_nxt, init_cnt_r;
-  logic [EPOCH_W-1:0] epoch_nxt, epoch_r;
+  logic [N_CARRIERS-1:0] restart_nxt, restart_r;
+  logic [SLOT_W-1:0] slot_d_r, slot_prev_r;
+  burst_cfg_t cfg_now;
+  dec_cfg_t dec_now;
+  burst_cfg_t cfg_old_r;
+  dec_cfg_t dec_old_r;
+  logic flush_now;
   logic [N_CARRIERS-1:0] pend_sp_nxt, pend_sp_r;
   pend_abort_t [N_CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
   pend_abort_t [N_CARRIERS-1:0] cancel_nxt, cancel_r;
@@ -173,7 +184,7 @@ module tnd_sequencer
   logic                         det_cancel;
   logic                         det_out;
   logic                         cancel_set;
-  logic     [              5:0] tmr_err;
+  logic     [              8:0] tmr_err;
 
   logic     [A_W+A_CHECK_W-1:0] a_rd_row;
   logic     [    A_CHECK_W-1:0] a_wr_check;
@@ -255,18 +266,59 @@ module tnd_sequencer
 
   assign o_init_done = init_done;
 
-  // superframe epoch, new from the cycle after the tick
-  assign epoch_nxt   = epoch_r + EPOCH_W'(i_tick);
+  // restart flags, set for every carrier at the tick and taken by its next sample
+  always_comb begin
+    restart_nxt = restart_r;
+    if (p1.restart) restart_nxt[p1.carrier] = 1'b0;
+    if (i_tick) restart_nxt = '1;
+  end
 
   tnd_tmr_reg #(
-      .WIDTH(EPOCH_W)
-  ) u_epoch_r (
+      .WIDTH(N_CARRIERS)
+  ) u_restart_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (epoch_nxt),
-      .o_q    (epoch_r),
+      .i_d    (restart_nxt),
+      .o_q    (restart_r),
       .o_err  (tmr_err[1])
+  );
+
+  // slot and burst settings of the superframe before the tick
+  tnd_tmr_reg #(
+      .WIDTH(SLOT_W)
+  ) u_slot_d_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_slot),
+      .o_q    (slot_d_r),
+      .o_err  (tmr_err[6])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(SLOT_W)
+  ) u_slot_prev_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tick),
+      .i_d    (slot_d_r),
+      .o_q    (slot_prev_r),
+      .o_err  (tmr_err[7])
+  );
+
+  assign cfg_now = burst_cfg_of(i_cfg);
+  assign dec_now = dec_cfg_of(i_cfg);
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(burst_cfg_t) + $bits(dec_cfg_t))
+  ) u_cfg_old_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tick),
+      .i_d    ({cfg_now, dec_now}),
+      .o_q    ({cfg_old_r, dec_old_r}),
+      .o_err  (tmr_err[8])
   );
 
   // stage 1
@@ -276,7 +328,7 @@ module tnd_sequencer
     p1.sample   = p1.visit && !i_s1_entry.token && i_s1_ccfg.enable;
     p1.disabled = p1.visit && !i_s1_ccfg.enable;
     p1.carrier  = i_s1_entry.carrier;
-    p1.epoch    = epoch_r;
+    p1.restart  = p1.sample && restart_r[i_s1_entry.carrier];
     p1.bank     = i_plan_bank;
     p1.slot     = i_slot;
     p1.spacing  = p1.sample && pend_sp_r[i_s1_entry.carrier];
@@ -336,30 +388,40 @@ module tnd_sequencer
       .o_check(a_wr_check)
   );
 
-  // stage 2: epoch restart and plan read
-  assign o_idx_bank    = p2.bank;
-  assign o_idx_carrier = p2.carrier;
+  // stage 2: restart, flush of entries not reached, plan read
+  assign flush_now = p2.sample && (a_rd.flush || (p2.restart && a_rd.more));
+
   always_comb begin
-    a_norm = a_rd;
-    if (p2.sample && (a_rd.epoch != p2.epoch)) begin
-      a_norm.counter = '0;
+    a_norm      = a_rd;
+    a_norm.bank = (p2.sample && !flush_now) ? p2.bank : a_rd.bank;
+    if (p2.restart) a_norm.counter = '0;
+    if (p2.restart && !flush_now) begin
       a_norm.pos     = '0;
       a_norm.fetched = 1'b0;
-      a_norm.epoch   = p2.epoch;
+    end
+    if (flush_now) begin
+      a_norm.flush   = 1'b1;
+      a_norm.fetched = 1'b0;
     end
   end
 
+  assign o_idx_bank    = a_norm.bank;
+  assign o_idx_carrier = p2.carrier;
+
   // the entry at pos is read on every sample; stage 3 decides whether it is used
   always_comb begin
-    p2_nxt           = p2;
-    p2_nxt.a         = a_norm;
-    p2_nxt.has_entry = p2.sample && (a_norm.pos < i_idx.count);
-    p2_nxt.fetch     = p2_nxt.has_entry && !a_norm.fetched;
-    p2_nxt.plan_addr = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
+    p2_nxt            = p2;
+    p2_nxt.a          = a_norm;
+    p2_nxt.count      = i_idx.count;
+    p2_nxt.has_entry  = p2.sample && (a_norm.pos < i_idx.count);
+    p2_nxt.fetch      = p2_nxt.has_entry && !a_norm.fetched && !flush_now;
+    p2_nxt.flush_drop = flush_now && p2_nxt.has_entry;
+    p2_nxt.flush_end  = flush_now && ((a_norm.pos + 1'b1) >= i_idx.count);
+    p2_nxt.plan_addr  = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
   end
 
   assign o_plan_rd_en   = p2_nxt.has_entry;
-  assign o_plan_rd_bank = p2.bank;
+  assign o_plan_rd_bank = a_norm.bank;
   assign o_plan_rd_addr = p2_nxt.plan_addr;
 
   // context c: capture parameters and flags, flops
@@ -422,8 +484,9 @@ module tnd_sequencer
         end
       end
     endcase
+    if (p3.flush_drop) p3_nxt.cause = CAUSE_NOT_REACHED;
     p3_nxt.open_now = p3_nxt.due && (p3_nxt.cause == CAUSE_NONE);
-    p3_nxt.plan_err = p3_nxt.due && (p3_nxt.cause != CAUSE_NONE);
+    p3_nxt.plan_err = (p3_nxt.due && (p3_nxt.cause != CAUSE_NONE)) || p3.flush_drop;
     p3_nxt.in_cap = p3.sample && (p3.a.open || p3_nxt.open_now);
     p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(p3_nxt.late);
     p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k);
@@ -451,14 +514,18 @@ module tnd_sequencer
     job_req_nxt           = '0;
     job_req_nxt.valid     = p6.open_now || p6.plan_err;
     job_req_nxt.carrier   = p6.carrier;
-    job_req_nxt.bank      = p6.bank;
+    job_req_nxt.bank      = p6.a.bank;
     job_req_nxt.plan_idx  = p6.plan_addr;
-    job_req_nxt.slot      = p6.slot;
+    job_req_nxt.slot      = p6.flush_drop ? slot_prev_r : p6.slot;
     job_req_nxt.entry     = p6.entry;
     job_req_nxt.n_symbols = p6.plan_err ? '0 : geo_n_symbols;
     job_req_nxt.n_data    = p6.plan_err ? '0 : geo_n_data;
     job_req_nxt.drop      = p6.plan_err;
     job_req_nxt.cause     = p6.cause;
+    if (p6.open_now) begin
+      job_req_nxt.cfg = (p6.bank == i_plan_bank) ? cfg_now : cfg_old_r;
+      job_req_nxt.dec = (p6.bank == i_plan_bank) ? dec_now : dec_old_r;
+    end
   end
 
   // fetch checks in priority order
@@ -598,9 +665,17 @@ module tnd_sequencer
         a_new.fetched = 1'b1;
         a_new.fcause  = p8.fcause;
       end
-      if (p8.due) begin
+      if (p8.due || p8.flush_drop) begin
         a_new.pos     = p8.a.pos + 1'b1;
         a_new.fetched = 1'b0;
+      end
+      a_new.more = (a_new.pos < p8.count);
+      if (p8.flush_end) begin
+        a_new.flush   = 1'b0;
+        a_new.pos     = '0;
+        a_new.fetched = 1'b0;
+        a_new.more    = 1'b1;
+        a_new.bank    = p8.bank;
       end
       if (p8.open_now) begin
         a_new.open = 1'b1;
@@ -774,7 +849,7 @@ module tnd_sequencer
 
   // protection
   assign o_prot.tmr_err = |tmr_err;
-  assign plan_used = p3.fetch || p3_nxt.due;
+  assign plan_used = p3.fetch || p3_nxt.due || p3.flush_drop;
   assign o_prot.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe
                         || (plan_used && i_plan_sbe);
   assign o_prot.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe

@@ -371,10 +371,33 @@ module tnd_timing_recovery
   logic signed [ERR_W-1:0] err_p_r;
   logic signed [ERR_W-1:0] err_i_r;
 
+  // loop shifts of each lane's burst, from its job
+  logic [LANES-1:0][7:0] shift_nxt, shift_r;
+  logic [7:0] err_shift;
+  logic shift_err;
+
+  always_comb begin
+    shift_nxt = shift_r;
+    if (accept) shift_nxt[idle_lane] = {i_job.kp_shift, i_job.ki_shift};
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(LANES * 8)
+  ) u_shift_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (shift_nxt),
+      .o_q    (shift_r),
+      .o_err  (shift_err)
+  );
+
+  assign err_shift = shift_r[st_lane[N_ST-1]];
+
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      err_p_r <= shift_round(error, i_cfg.tr_kp_shift);
-      err_i_r <= shift_round(error, i_cfg.tr_ki_shift);
+      err_p_r <= shift_round(error, err_shift[7:4]);
+      err_i_r <= shift_round(error, err_shift[3:0]);
     end
   end
 
@@ -565,7 +588,7 @@ module tnd_timing_recovery
   assign tmr_err[6]     = tag_err;
   assign tmr_err[7]     = |lane_tmr_err;
 
-  assign o_prot.tmr_err = (|tmr_err) || bias_prot.tmr_err;
+  assign o_prot.tmr_err = (|tmr_err) || bias_prot.tmr_err || shift_err;
   assign o_prot.sbe     = bias_prot.sbe;
   assign o_prot.dbe     = bias_prot.dbe;
   assign o_prot.fatal   = 1'b0;

@@ -133,6 +133,7 @@ module tnd_top
   logic                           llr_ready;
 
   cw_desc_t                       cw;
+  dec_wr_t                        dec_wr;
   logic                           cw_ready;
   logic                           cw_release;
   logic                           cw_release_half;
@@ -368,6 +369,14 @@ module tnd_top
     .o_prot     (prot[P_DEMAPPER])
   );
 
+  // decoder settings of each job granted at a window open
+  always_comb begin
+    dec_wr       = '0;
+    dec_wr.valid = job_req.valid && !job_req.drop && job_rsp.gnt;
+    dec_wr.job   = job_rsp.job;
+    dec_wr.dec   = job_req.dec;
+  end
+
   tnd_cw_assembly u_cw_assembly (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -379,6 +388,7 @@ module tnd_top
     .i_cw_ready    (cw_ready),
     .i_release     (cw_release),
     .i_release_half(cw_release_half),
+    .i_dec_wr      (dec_wr),
     .i_rd_en       (llr_rd_en),
     .i_rd_half     (llr_rd_half),
     .i_rd_addr     (llr_rd_addr),

@@ -292,6 +292,7 @@ module tb_tpc_decoder;
     cfg.beta = 48'({$urandom(), $urandom()});
     cfg.max_iter = 3'($urandom());
     cfg.early_stop = 1'($urandom());
+    cw.dec = dec_cfg_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
 
   // codeword source, as assembly
@@ -317,6 +318,10 @@ module tb_tpc_decoder;
       cw.job = JOB_W'(e.job);
       cw.code = CODE_W'(c.code);
       cw.dbe = c.cw_dbe;
+      cw.dec.max_iter = 3'(c.max_iter);
+      cw.dec.early_stop = c.early_stop;
+      cw.dec.alpha = c.alpha;
+      cw.dec.beta = c.beta;
       while (accept_count <= k) @(negedge clk);
       half_busy[half] = 2;
       cw.valid = 1'b0;

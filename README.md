@@ -85,7 +85,7 @@ ASAP7 outside CI (`FLOW_HOME` must point to the flow).
 | chirp once per 1,000 samples | at least 15 dB down | 22.6 dB | make unit-notch_bank |
 | FER gap fixed to floating point, QPSK (64,57)^2 at 1e-2 | at most 0.3 dB | 0.02 dB (800 frames a point) | make fer |
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
-| SRAM bits | at most 1,600,000 | 1,570,176 planned, not synthesized | make synth (not run) |
+| SRAM bits | at most 1,600,000 | 1,594,752 planned, not synthesized | make synth (not run) |
 | clock | 480 MHz on ASAP7 | not measured | make synth (not run) |
 | throughput, 200 bursts on 32 carriers | no drop | not measured | none yet |
 | timing bias with the notch engaged | under 1 % of a symbol | not measured | none yet |
