@@ -54,9 +54,9 @@ Jobs and lanes
 
 ``o_job_ready`` is 1 when a lane is idle, no job start is in progress and the
 unit is out of reset. A job is taken on ``i_job.valid`` and ``o_job_ready``
-by the lowest-numbered idle lane. The two cycles after the take read the bias
-table for the job's notch snapshot (below), so ``o_job_ready`` is 0 for those
-two cycles. The lane then runs until the job is reported and becomes idle in
+by the lowest-numbered idle lane. The three cycles after the take read the
+bias table for the job's notch snapshot and interpolate it (below), so
+``o_job_ready`` is 0 for those three cycles. The lane then runs until the job is reported and becomes idle in
 the cycle after its ``o_rsp`` pulse.
 
 The issue slot is a 2-bit counter that advances every cycle in which the
@@ -213,26 +213,46 @@ granted. A job with n_symbols = 0 takes no page and reports head 0.
 Timing offset
 -------------
 
-The loop's displacement over the unique word is
+The displacement of strobe k from the nominal grid is
 
-  D = - sum over k = 0 .. min(n_symbols, 63) - 1 of v_{k-3}
+  D_k = p_k - p_0 - 8192 x k
 
-that is p_63 - p_0 - 63 x 8192 for a burst of at least 64 symbols, in
-2^-12 sample. The reported offset, signed 16 bits in 2^-12 symbol, is
+in 2^-12 sample, so D_0 = 0. The offset is the mean displacement over the
+last W = 2^m symbols of the burst, with m = max(floor(log2(n_symbols)) - 1, 0).
+The window thus lies in the second half of the burst, after the loop has
+settled from its start on the detector's offset, and its length is a power of
+two, so the mean is a shift:
 
-  timing_offset = sat(offset x 2048 + (D >> 1) - B, -32768, 32767)
+  A = sum over k = n_symbols - W .. n_symbols - 1 of sat(D_k, -131072, 131071)
 
-with the bias B the sum over notches n = 0, 1 with ``snap.notch[n].engaged``
-of the table entry at address 64 x ``ksel`` + ``bin``. A late burst gives a
-positive offset.
+in 30 signed bits, with A = 0 for n_symbols = 0. The reported offset, signed
+16 bits in 2^-12 symbol, is
+
+  timing_offset = sat(offset x 2048 + (A >> (m + 1)) - B, -32768, 32767)
+
+with the notch bias B below. A late burst gives a positive offset.
 
 Bias table
 ----------
 
 The table holds 256 signed 16-bit values in 2^-12 symbol, address
-{ksel, bin}, filled by software from the floating-point model of the Gardner
-S-curve of the notched pulse. Each entry is stored with a 6-bit SECDED code in
-flops and reset to 0.
+64 x ``ksel`` + ``bin``, filled by software from the floating-point model of
+the Gardner S-curve of the notched pulse. Entry {ksel, bin} is the bias of a
+notch with contraction ``ksel`` at the lower edge of its frequency bin, a zero
+at bin / 64 cycle per sample (theta = bin x 2^18). Each entry is stored with a
+6-bit SECDED code in flops and reset to 0.
+
+The bias of notch n is interpolated between the entry of its bin and the entry
+of the next bin, at the middle of the eighth of the bin that the snapshot's
+fraction f = ``snap.notch_frac[n]`` (theta[17:15], 0 to 7) names. With
+a = 64 x ksel + bin, a' = 64 x ksel + ((bin + 1) mod 64) and T the table,
+
+  b_n = T[a] + (((T[a'] - T[a]) x (2f + 1) + 8) >> 4)
+
+and B is the sum of b_n over the notches with ``snap.notch[n].engaged``
+(17 signed bits). The product by 2f + 1 is made of shifts and adds. The cycle
+after the take reads T[a] and T[a'] of notch 0, the next cycle those of
+notch 1, and the third cycle forms B for the lane.
 
 ======  =========================================================================
 Access  Result
@@ -244,9 +264,10 @@ any     other table id: ignored, no ``ack``
 ======  =========================================================================
 
 ``i_tbus.valid`` is a one-cycle request, and the next comes after the ack. A
-request in the cycle of a job's bias read is served one cycle later, so the
-ack comes one or two cycles after the request. A job read corrects a single
-error, and a double error sets ``dbe`` in the job's result.
+request during the two cycles of a job's bias read is served after them, so
+the ack comes one to three cycles after the request. A job read corrects a
+single error in any of its four entries, and a double error sets ``dbe`` in
+the job's result.
 
 With ``scrub_enable`` = 1 the table is scrubbed one entry at a time, an entry
 every ``scrub_interval`` + 1 cycles at most, in address order. A corrected
