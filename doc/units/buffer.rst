@@ -180,7 +180,7 @@ modulation, code  5     from the request entry
 uw                2     from the request entry
 n_data            12    from the request
 tr_field          16    n_symbols until timing recovery reports, then the timing offset
-snap              26    from ``i_job_snap``
+snap              32    from ``i_job_snap``
 step, offset      14    from the close
 spacing           1     from the close
 head              11    sample chain head from the close, then the symbol chain head

@@ -41,6 +41,7 @@ o_s4_capture_first   out  the stage-4 entry opens a capture
 i_s7_sample          in   8-bit sample of the stage-7 entry
 i_s7_gain            in   AGC gain of the stage-7 entry
 i_s7_notch           in   notch state of the stage-7 entry
+i_s7_notch_frac      in   notch frequency fraction of the stage-7 entry
 i_spacing            in   pulse: a beat of the carrier was dropped for spacing
 o_buf_wr             out  pulse: capture word write, top priority
 o_page_req           out  page request, granted in the same cycle
@@ -276,8 +277,8 @@ aborted = 0. At each sample visit in an open capture with index k, in order:
    page1 when k = 64); no grant aborts the capture for want of a page;
 3. if still storing and k mod 32 = 31 or k is the last index, the word is
    written to ``page x 2 + (floor(k / 32) mod 2)``, page being cur after step 2;
-4. at k = 144 with job_ok = 1, ``o_job_snap`` sends the job, ``i_s7_notch`` and
-   ``i_s7_gain`` of this sample;
+4. at k = 144 with job_ok = 1, ``o_job_snap`` sends the job, ``i_s7_notch``,
+   ``i_s7_notch_frac`` and ``i_s7_gain`` of this sample;
 5. at k = 160 while storing, a detection request (job, carrier, uw, head,
    page1, cur) is queued;
 6. when step_off = 0, this is not the opening sample and the stage-7 notch

@@ -13,7 +13,6 @@ package tnd_buffer_pkg;
   // freq holds the coarse frequency until carrier recovery, then its offset;
   // head holds the sample chain head until timing recovery, then the symbol chain head
   typedef struct packed {
-    logic [5:0]            rsvd;
     burst_status_e         status;
     drop_cause_e           cause;
     logic                  sbe;

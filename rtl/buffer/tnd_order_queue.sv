@@ -158,7 +158,7 @@ module tnd_order_queue
   assign unused_fields = ^{i_job_req.entry, i_job_req.n_symbols, i_job_req.n_data, i_job_req.cause,
                            i_job_close.aborted, i_job_close.cause, i_job_close.head, i_job_close.tail,
                            i_job_close.spacing, i_job_close.step, i_job_close.step_offset,
-                           i_job_close.sbe, i_job_close.dbe, i_row.rsvd, req_cs.job};
+                           i_job_close.sbe, i_job_close.dbe, req_cs.job};
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];

@@ -62,6 +62,7 @@ package tnd_pkg;
   localparam int N_NOTCH      = 2;
   localparam int KSEL_W       = 2;
   localparam int NOTCH_BIN_W  = 6;
+  localparam int NOTCH_FRAC_W = 3;
   localparam int THETA_W      = 24;
   localparam int GAIN_W       = 8;
 
@@ -213,8 +214,9 @@ package tnd_pkg;
   } notch_state_t;
 
   typedef struct packed {
-    notch_state_t [N_NOTCH-1:0] notch;
-    logic [GAIN_W-1:0]          gain;
+    logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
+    notch_state_t [N_NOTCH-1:0]           notch;
+    logic [GAIN_W-1:0]                    gain;
   } fe_snap_t;
 
   typedef struct packed {

@@ -18,6 +18,7 @@ module tnd_burst_detector
     input  entry_t                     i_s7_sample,
     input  logic         [ GAIN_W-1:0] i_s7_gain,
     input  notch_state_t [N_NOTCH-1:0] i_s7_notch,
+    input  logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
     input  carrier_evt_t               i_spacing,
 
     // burst buffer: capture writes, pages and jobs
@@ -93,6 +94,7 @@ module tnd_burst_detector
       .i_s7_sample       (i_s7_sample),
       .i_s7_gain         (i_s7_gain),
       .i_s7_notch        (i_s7_notch),
+      .i_s7_notch_frac   (i_s7_notch_frac),
       .i_spacing         (i_spacing),
       .o_buf_wr          (o_buf_wr),
       .o_page_req        (o_page_req),

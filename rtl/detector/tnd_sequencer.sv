@@ -16,6 +16,7 @@ module tnd_sequencer
     input  entry_t                     i_s7_sample,
     input  logic         [ GAIN_W-1:0] i_s7_gain,
     input  notch_state_t [N_NOTCH-1:0] i_s7_notch,
+    input  logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
     input  carrier_evt_t               i_spacing,
 
     // burst buffer
@@ -147,6 +148,7 @@ module tnd_sequencer
     entry_t                     sample_value;
     logic [GAIN_W-1:0]          gain;
     notch_state_t [N_NOTCH-1:0] notch;
+    logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
   } pipe_t;
 
   typedef struct packed {
@@ -511,6 +513,7 @@ module tnd_sequencer
     p7_nxt.sample_value = i_s7_sample;
     p7_nxt.gain = i_s7_gain;
     p7_nxt.notch = i_s7_notch;
+    p7_nxt.notch_frac = i_s7_notch_frac;
   end
 
   // a result still due for a capture aborted after its request is dropped here, so
@@ -692,6 +695,7 @@ module tnd_sequencer
     out_nxt.job_snap.valid = p8.in_cap && !p8.open_now && p8.c.job_ok && (p8.k == K_W'(SNAP_K));
     out_nxt.job_snap.job = p8.s.job;
     out_nxt.job_snap.snap.notch = p8.notch;
+    out_nxt.job_snap.snap.notch_frac = p8.notch_frac;
     out_nxt.job_snap.snap.gain = p8.gain;
 
     out_nxt.det_req.valid = p8.in_cap && !p8.open_now && storing_now && (p8.k == K_W'(DET_K));

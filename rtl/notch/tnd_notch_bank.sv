@@ -12,6 +12,7 @@ module tnd_notch_bank
     input  logic                        i_s4_capture_open,
     output fe_notch_out_t               o_s5_notch,
     output notch_state_t  [N_NOTCH-1:0] o_s7_state,
+    output logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] o_s7_frac,
 
     output prot_evt_t o_prot,
     output logic      o_init_done
@@ -578,20 +579,24 @@ module tnd_notch_bank
   // stage 7: theta and output power
 
   notch_state_t [N_NOTCH-1:0] s7_state_r;
+  logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] s7_frac_r;
 
   always_ff @(posedge i_clk) begin
     s7_state_r <= '0;
+    s7_frac_r  <= '0;
     for (int n = 0; n < N_NOTCH; n++) begin
       s7_new_r[n] <= s6_new_r[n];
       if (is_sample(valid_r[6], entry_r[6].token)) begin
         s7_state_r[n].engaged <= s6_engaged_r[n];
         s7_state_r[n].ksel    <= ccfg_r[6].notch_ksel[2*n+:2];
         s7_state_r[n].bin     <= s6_new_r[n].theta[THETA_W-1-:NOTCH_BIN_W];
+        s7_frac_r[n]          <= s6_new_r[n].theta[THETA_W-NOTCH_BIN_W-1-:NOTCH_FRAC_W];
       end
     end
   end
 
   assign o_s7_state = s7_state_r;
+  assign o_s7_frac  = s7_frac_r;
 
 
   // stage 8: write back

@@ -89,6 +89,7 @@ module tnd_top
   entry_t                         s7_sample;
   logic [GAIN_W-1:0]              s7_gain;
   notch_state_t [N_NOTCH-1:0]     s7_notch;
+  logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] s7_notch_frac;
   carrier_evt_t                   spacing;
 
   buf_wr_t                        fe_wr;
@@ -228,6 +229,7 @@ module tnd_top
     .i_s4_capture_open(s4_capture_open),
     .o_s5_notch       (s5_notch),
     .o_s7_state       (s7_notch),
+    .o_s7_frac        (s7_notch_frac),
     .o_prot           (prot[P_NOTCH]),
     .o_init_done      (init_done[I_NOTCH])
   );
@@ -248,6 +250,7 @@ module tnd_top
     .i_s7_sample       (s7_sample),
     .i_s7_gain         (s7_gain),
     .i_s7_notch        (s7_notch),
+    .i_s7_notch_frac   (s7_notch_frac),
     .i_spacing         (spacing),
     .o_buf_wr          (fe_wr),
     .o_page_req        (fe_page_req),
