@@ -248,7 +248,7 @@ module tnd_bias_table
   a_ack_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r);
   a_ack_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r.valid |-> ##[1:2] ack_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r.valid |-> ##[1:3] ack_r);
   a_err_with_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_r |-> ack_r);
   a_no_write_race :

@@ -98,6 +98,9 @@ module tnd_tr_lane_ctrl
     logic signed [V_W-1:0]      v;
     logic signed [INTEG_W-1:0]  integ;
     logic signed [DRIFT_W-1:0]  drift;
+    logic signed [ACC_W-1:0]    acc;
+    logic [AVG_SHIFT_W-1:0]     avg_shift;
+    logic [LEN_W-1:0]           win_start;
     entry_t                     prev;
     logic                       sym_ok;
     logic [WIDX_W-1:0]          wbase;
@@ -239,14 +242,30 @@ module tnd_tr_lane_ctrl
   assign out_page_slot = lane_r.out_word[1];
 
   // timing offset
-  logic signed [ DRIFT_W:0] toff_sum;
-  logic signed [TOFF_W-1:0] toff;
+  logic signed [DRIFT_CLAMP_W-1:0] drift_sat;
+  logic signed [           ACC_W:0] toff_sum;
+  logic signed [      TOFF_W-1:0] toff;
+  logic        [       LEN_W-1:0] lead_one;
+  logic        [ AVG_SHIFT_W-1:0] avg_m;
 
   always_comb begin
-    toff_sum = (DRIFT_W + 1)'(lane_r.base) + (DRIFT_W + 1)'(lane_r.drift >>> 1);
-    if (toff_sum > (DRIFT_W + 1)'(2 ** (TOFF_W - 1) - 1)) toff = TOFF_W'(2 ** (TOFF_W - 1) - 1);
-    else if (toff_sum < -(DRIFT_W + 1)'(2 ** (TOFF_W - 1))) toff = TOFF_W'(-(2 ** (TOFF_W - 1)));
+    if (lane_r.drift > DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1) - 1))
+      drift_sat = DRIFT_CLAMP_W'(2 ** (DRIFT_CLAMP_W - 1) - 1);
+    else if (lane_r.drift < -DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1)))
+      drift_sat = DRIFT_CLAMP_W'(-(2 ** (DRIFT_CLAMP_W - 1)));
+    else drift_sat = DRIFT_CLAMP_W'(lane_r.drift);
+
+    toff_sum = (ACC_W + 1)'(lane_r.base) + (ACC_W + 1)'(lane_r.acc >>> lane_r.avg_shift);
+    if (toff_sum > (ACC_W + 1)'(2 ** (TOFF_W - 1) - 1)) toff = TOFF_W'(2 ** (TOFF_W - 1) - 1);
+    else if (toff_sum < -(ACC_W + 1)'(2 ** (TOFF_W - 1))) toff = TOFF_W'(-(2 ** (TOFF_W - 1)));
     else toff = TOFF_W'(toff_sum);
+  end
+
+  // window of the average: the last 2^m symbols, m one below the leading one of n_symbols
+  always_comb begin
+    lead_one = '0;
+    for (int b = 0; b < LEN_W; b++) if (i_job.n_symbols[b]) lead_one = LEN_W'(b);
+    avg_m = (lead_one == '0) ? '0 : AVG_SHIFT_W'(lead_one - 1'b1);
   end
 
   logic signed [OFFSET_W+1:0] start_sample;
@@ -261,7 +280,8 @@ module tnd_tr_lane_ctrl
     if (i_issue) begin
       lane_nxt.pos = lane_r.pos + POS_W'(STEP) - POS_W'(lane_r.v);
       lane_nxt.k   = lane_r.k + 1'b1;
-      if (lane_r.k < LEN_W'(TOFF_SYMBOLS)) lane_nxt.drift = lane_r.drift - DRIFT_W'(lane_r.v);
+      lane_nxt.drift = lane_r.drift - DRIFT_W'(lane_r.v);
+      if (lane_r.k >= lane_r.win_start) lane_nxt.acc = lane_r.acc + ACC_W'(drift_sat);
       if (lane_r.k + 1'b1 == lane_r.n_symbols) lane_nxt.state = LANE_FINISH;
     end
 
@@ -370,6 +390,8 @@ module tnd_tr_lane_ctrl
       lane_nxt.pq[0]      = i_job.head;
       lane_nxt.chain_tail = i_job.tail;
       lane_nxt.pq_n       = 2'd1;
+      lane_nxt.avg_shift  = avg_m + 1'b1;
+      lane_nxt.win_start  = i_job.n_symbols - (LEN_W'(1) << avg_m);
     end
 
     // issue readiness for the next slot of this lane

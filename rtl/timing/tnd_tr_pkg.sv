@@ -23,12 +23,16 @@ package tnd_tr_pkg;
   localparam int V_W = FRAC_W + 2;
   localparam int INTEG_W = FRAC_W + 1;
 
-  // timing offset
-  localparam int TOFF_SYMBOLS = UW_LEN - 1;
-  localparam int DRIFT_W = V_W + 7;
+  // timing offset, averaged over a power-of-two window at the end of the burst
+  localparam int DRIFT_W = POS_W + 1;
+  localparam int DRIFT_CLAMP_W = 18;
+  localparam int ACC_W = 30;
+  localparam int AVG_SHIFT_W = 4;
   localparam int BIAS_W = 16;
   localparam int BIAS_SUM_W = BIAS_W + 1;
   localparam int BASE_W = BIAS_W + 3;
+  localparam int BIAS_DIFF_W = BIAS_W + 1;
+  localparam int BIAS_PROD_W = BIAS_DIFF_W + 4;
 
   // shared pipeline: issue in stage 0, symbol in stage 8, loop update in stage 11
   localparam int ST_SYMBOL = 8;
