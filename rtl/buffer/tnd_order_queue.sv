@@ -159,7 +159,7 @@ module tnd_order_queue
                            i_job_req.cfg, i_job_req.dec,
                            i_job_close.aborted, i_job_close.cause, i_job_close.head, i_job_close.tail,
                            i_job_close.spacing, i_job_close.step, i_job_close.step_offset,
-                           i_job_close.sbe, i_job_close.dbe, i_row.rsvd, req_cs.job};
+                           i_job_close.sbe, i_job_close.dbe, req_cs.job};
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
