@@ -216,10 +216,16 @@ QPSK          wrap14(a - 8192)
 ============  ====================================================================
 
 with T = ((256 + r1) * 843 + 512) >> 10 and r1 the inner radius of the
-demapper. Reserved modulation codes are treated as QPSK. With u = e * 256,
-P = (u >>> kp) when kp = cfg.cr_kp_shift is not 0 (else 0) and
-I = (u >>> ki) when ki = cfg.cr_ki_shift is not 0 (else 0), each data symbol
-updates, in slot order,
+demapper. Reserved modulation codes are treated as QPSK.
+
+Every data symbol carries the loop phase it was derotated with,
+v = dd_phase >> 8 (16 bits) in its slot. When its error arrives, the error is
+moved to the loop's present phase,
+eps = wrap16(e + v - (dd_phase >> 8)), with dd_phase the value before this
+update. With u = eps * 256, kp = cfg.cr_kp_shift, ki = cfg.cr_ki_shift and
+ki_used = max(ki, kp + 1), P = u >>> kp when kp is not 0 (else 0) and
+I = u >>> ki_used when kp is neither 0 nor 15 and ki is not 0 (else 0). Each
+data symbol updates, in slot order,
 
 * dd_phase = wrap24(dd_phase + dd_freq + P),
 * dd_freq = wrap24(dd_freq + I).
@@ -227,13 +233,17 @@ updates, in slot order,
 Both start at 0 for every burst, and a data symbol's phase is
 theta = wrap24(theta_i + dd_phase).
 
-The pilot interpolation already removes a constant frequency offset, so the
-loop only tracks phase noise. Because its correction arrives 21 slots late, a
-proportional shift below 6 makes it unstable. In a fixed-point simulation of
-six QPSK bursts (5 dB Es/N0, 0.002 cycle a symbol) the loop off gave 877 bit
-errors in 21,600, kp = 8 gave 881, kp = 5 with ki = 11 gave 971 and kp = 4
-with ki = 9 gave 8,766, so kp of 7 or more with ki = 0, or the loop off, is
-advised.
+Moving the error to the present phase removes the 21-slot delay from the
+loop, so it behaves as an undelayed second-order loop with gains 2^-kp and
+2^-ki_used. Such a loop is stable when the integral gain is below the
+proportional gain, which ki_used ensures, so every register value gives a
+stable loop. A constant frequency left by the interpolation appears as a phase
+lag of 21 times that frequency in the loop's error until the integral term has
+taken it up. The pilot interpolation already removes a constant frequency
+offset, so the loop mainly tracks phase noise and the residual slope of the
+final segment. The reset values kp = 6 and ki = 12 are meant for every
+modulation. Small shifts widen the loop, which follows faster and lets more
+noise through.
 
 Noise and Es/N0
 ---------------

@@ -63,6 +63,7 @@ o_s3_in_power          out  power key of the stage-3 entry's carrier (below)
 i_s4_capture_open      in   the stage-4 entry lies in an open capture
 i_s4_capture_first     in   the stage-4 entry opens a capture
 i_s5_notch             in   notch output of the stage-5 entry
+i_det                  in   UW correlator report: valid, carrier, detected
 o_s7_sample            out  8-bit I and Q of the stage-7 entry
 o_s7_gain              out  gain code applied to the stage-7 entry
 o_spacing              out  pulse with carrier: a beat was dropped for spacing
@@ -154,45 +155,62 @@ F. The 8-bit output of each component is
 that is, the gain is (1 + F/8) 2^(E - 16) and the result is rounded half up.
 The multiplication by 8 + F is done with shifts and adds.
 
-The loop estimate ``agc_pow`` (32 bits, unit 2^-4 of x^2) tracks the power of
-x. The loop gain of an entry is
+The estimate ``agc_pow`` (32 bits, unit 2^-4 of x^2) tracks the power of x
+inside captures. The loop gain is
 
-``G_loop = clamp(144 + LOG(agc_target) - floor((LOG(agc_pow) + 1) / 2), 0, 255)``
+``G_loop = clamp(144 + LOG(agc_target) - floor((LOG(agc_pow) + 1) / 2), 1, 255)``
 
-when ``seeded`` = 1 and ``agc_init_gain`` otherwise, where LOG(0) = 0 and, for
-V >= 1 with e = floor(log2 V), LOG(V) = 8 e + (floor(V x 2^(3 - e)) mod 8). With
-this formula the output rms settles near ``agc_target`` LSB.
+where LOG(0) = 0 and, for V >= 1 with e = floor(log2 V), LOG(V) = 8 e +
+(floor(V x 2^(3 - e)) mod 8). With this formula the output rms settles near
+``agc_target`` LSB.
+
+The gain a capture opens with is the base gain ``G_base`` = ``base`` when
+``base`` is not 0 and ``agc_init_gain`` otherwise. ``base`` is 0 after reset
+and is set to G_loop only after a capture whose unique word was detected
+(commit, below). G_loop is never 0, so 0 marks a carrier without a detected
+capture.
+
+Each carrier has a detection flag ``det`` (one bit of a 32-bit TMR register,
+0 at reset). A report of the UW correlator with ``detected`` = 1 sets the flag
+of its carrier. In the same cycle a clear from the pipeline for that carrier is
+ignored.
 
 For a sample with context fields as read, ``open`` and ``first`` from
-``i_s4_capture_open`` and ``i_s4_capture_first``, and ``eng`` and
-``engage_event`` from ``i_s5_notch``, in order:
+``i_s4_capture_open`` and ``i_s4_capture_first``, ``det`` of its carrier in
+its stage 5 cycle, and ``eng`` and ``engage_event`` from ``i_s5_notch``, in
+order:
 
 1. Gain choice:
 
-   * ``first`` = 1 (always together with ``open`` = 1): G = G_loop,
+   * ``first`` = 1 (always together with ``open`` = 1): G = G_base,
      step_done' = 0;
    * else ``open`` = 1, ``engage_event`` = 1 and step_done = 0:
      G = min(gain + 4 x ``cfg.notch_pwr_engage``, 255), step_done' = 1;
    * else ``open`` = 1: G = gain;
-   * else G = G_loop.
+   * else G = G_base.
 
    gain' = G, and G is output as ``o_s7_gain`` and used for the sample.
-2. Estimate: Px = 16 (x_I^2 + x_Q^2).
+2. Commit: with ``open`` = 0 and ``det`` = 1, base' = G_loop of agc_pow as
+   read and ``det`` is cleared. With ``first`` = 1, ``det`` is cleared.
+3. Estimate: Px = 16 (x_I^2 + x_Q^2).
 
-   * eng differs from eng_last: agc_pow' = Px, seeded' = 1, settle' = 31;
+   * eng differs from eng_last: agc_pow' = Px, settle' = 31;
    * else, with upd = ``open`` or settle > 0: settle' = max(settle - 1, 0);
-     when upd and seeded = 0, agc_pow' = Px and seeded' = 1; when upd and
-     seeded = 1, agc_pow' = agc_pow + floor((Px - agc_pow) / 2^s) with s = 3
-     while settle > 0 and s = ``cfg.agc_shift`` otherwise; without upd
-     agc_pow is kept.
+     when upd and agc_pow = 0, agc_pow' = Px; when upd and agc_pow is not 0,
+     agc_pow' = agc_pow + floor((Px - agc_pow) / 2^s) with s = 3 while
+     settle > 0 and s = ``cfg.agc_shift`` otherwise; without upd agc_pow is
+     kept.
 
    eng_last' = eng.
 
-The estimate therefore learns only inside captures and for the 31 samples
-after a notch engages or releases, and holds through gaps. A carrier idle for
-a long time keeps the estimate of its last capture, so the loop never settles
-on idle noise. Until its first capture (or first notch change) a carrier uses
-``agc_init_gain``.
+The estimate learns only inside captures and for the 31 samples after a
+notch engages or releases. The gain it gives is taken over only at the first
+sample after a capture whose unique word was detected, so idle noise, an empty
+slot or a missed burst never changes the gain of the next capture. A report
+that arrives after the capture has closed is committed at the carrier's next
+sample outside a capture, because the estimate is held there. A report that
+arrives after the next capture has opened is lost. Until its first detected
+capture a carrier uses ``agc_init_gain``.
 
 The applied gain is latched at a capture open and changes inside a capture
 only once, at the first entry that shows a newly engaged notch. That step is
@@ -200,21 +218,23 @@ only once, at the first entry that shows a newly engaged notch. That step is
 threshold), which is the least power drop that the engage rule guarantees, so
 the step never raises the output above its level before the engage. The
 sequencer records the step at the same entry, because the notch engaged bits
-change there. The estimate restarts on the notched signal at the engage and
-the next capture opens with the learned gain. Outside captures the applied
-gain follows the loop gain, so the entries held in the staging ring before an
-open carry the same gain as the capture.
+change there. Outside captures the applied gain is G_base, so the entries held
+in the staging ring before an open carry the same gain as the capture.
 
-Clipping. With ``agc_target`` = 32 the rms is 32 and the peaks of a 16APSK
-burst at 15 dB Es/N0 after root-raised-cosine filtering stay near 2.5 times the
-rms, well inside 127. A burst is stored unclipped when it is at most about
-3 dB stronger than the bursts that trained the estimate (or than
-``agc_init_gain`` assumes).
+Clipping. The committed estimate includes the 16 samples after the burst, so
+the output rms of the next burst at the same level is about 0.5 dB above
+``agc_target``. The peaks of a 16APSK burst after root-raised-cosine filtering
+stay near 2.5 times the rms. A 16APSK burst is stored unclipped when its rms
+stays below about 50 LSB, that is up to about 3.5 dB above the training burst
+with ``agc_target`` = 32 and about 7 dB with ``agc_target`` = 20. At 20 a
+burst 6 dB weaker than the training burst still has a quantization noise
+about 27 dB below its signal. Where the bursts of one carrier differ by up to
+6 dB, ``agc_target`` must be 20 or less.
 
 Context
 ~~~~~~~
 
-One row per carrier, 77 data bits and 8 check bits (one SECDED codeword) in
+One row per carrier, 84 data bits and 8 check bits (one SECDED codeword) in
 two ``fakeregfile_32x46`` macros. After reset in_pow is 2^28 - 1 and every
 other field is 0, so the first samples of a carrier see a falling power
 estimate rather than a rising one.
@@ -225,10 +245,10 @@ Field       Bits  Meaning
 in_pow      28    input power estimate (bits 27:0 of the data word)
 agc_pow     32    AGC power estimate (59:28)
 gain        8     applied gain code (67:60)
-seeded      1     agc_pow holds an estimate (68)
-step_done   1     the capture has had its engage step (69)
-eng_last    2     notch engaged bits of the previous sample (71:70)
-settle      5     samples left with the fast estimate (76:72)
+base        8     gain of the last detected capture, 0 for none (75:68)
+step_done   1     the capture has had its engage step (76)
+eng_last    2     notch engaged bits of the previous sample (78:77)
+settle      5     samples left with the fast estimate (83:79)
 ==========  ====  ==============================================================
 
 Notch bank
@@ -435,7 +455,7 @@ pointer, idle counter and initialization counter are TMR registers.
 Context fields travel from stage 2 to stage 8 in pipeline registers. The
 control fields travel in three copies (``tnd_tmr_copy``) that are voted where
 they are read: in the notch bank engaged, hold and engage_new, in the AGC
-gain, seeded, step_done, eng_last and settle. A single upset in one copy is
+gain, base, step_done, eng_last and settle. A single upset in one copy is
 masked, and the disagreement raises ``o_prot.tmr_err`` in stage 5 and again in
 stage 8 if the copy is still in flight, so one upset can give two pulses. The
 data fields (theta, zero, filter states, averages and power estimates) are
