@@ -452,19 +452,25 @@ entry and unit). An uncorrectable error raises ``o_prot.dbe`` and
 the word read and writes it back, so the carrier restarts cleanly. The scrub
 pointer, idle counter and initialization counter are TMR registers.
 
-Context fields travel from stage 2 to stage 8 in pipeline registers. The
-control fields travel in three copies (``tnd_tmr_copy``) that are voted where
-they are read: in the notch bank engaged, hold and engage_new, in the AGC
-gain, base, step_done, eng_last and settle. A single upset in one copy is
-masked, and the disagreement raises ``o_prot.tmr_err`` in stage 5 and again in
-stage 8 if the copy is still in flight, so one upset can give two pulses. The
-data fields (theta, zero, filter states, averages and power estimates) are
-single copies. A token writes back the check bits computed from the word it
-read in stage 2 rather than new ones, so an upset of a token's data in flight
-shows as a corrected error at the next read. A sample writes new check bits,
-so an upset of its data fields is written back as valid. The adaptation works
-such an error off: theta re-converges and the estimates decay to the true
-value within about a hundred samples of the carrier.
+Context fields travel from stage 2 to stage 8 in pipeline registers, and
+these registers are state. Every one of them is kept in three copies
+(``tnd_tmr_copy``), and the copies are voted at every stage before use, so the
+next stage and the stage-8 encoder always take the voted value. In ingress the
+stage-3 register holds the whole row and the later stages hold in_pow,
+agc_pow and the AGC control fields (gain, base, step_done, eng_last, settle).
+In the notch bank the control fields engaged, hold and engage_new travel this
+way. A single upset in one copy is masked, and the disagreement lasts exactly
+one cycle, so it raises ``o_prot.tmr_err`` for exactly one cycle.
+
+The notch bank's data fields (theta, zero, filter states, averages and output
+power) and the intermediate results of the arithmetic (products, differences,
+the new values before they are written) are single copies. A token writes back
+the check bits computed from the word it read in stage 2 rather than new ones,
+so an upset of a token's data in flight shows as a corrected error at the next
+read. A sample writes new check bits, so an upset of its data is written back
+as valid. The adaptation works such an error off: theta re-converges and the
+estimates decay to the true value within about a hundred samples of the
+carrier.
 
 Resources
 ---------

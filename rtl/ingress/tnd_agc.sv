@@ -13,7 +13,7 @@ module tnd_agc
     input logic                i_s3_sample,
     input logic [   POW_W-1:0] i_s3_pow,
     input logic [  GAIN_W-1:0] i_s3_gain,
-    input logic                i_s3_seeded,
+    input logic [  GAIN_W-1:0] i_s3_base,
     input logic                i_s3_step_done,
     input logic [ N_NOTCH-1:0] i_s3_eng_last,
     input logic [SETTLE_W-1:0] i_s3_settle,
@@ -23,14 +23,18 @@ module tnd_agc
     input logic          i_s4_capture_open,
     input logic          i_s4_capture_first,
     input fe_notch_out_t i_s5_notch,
+    input logic          i_s5_det,
+    output logic         o_s5_det_clear,
 
     output entry_t              o_s7_sample,
     output logic   [GAIN_W-1:0] o_s7_gain,
 
     // stage 8: context to write
-    output logic [   POW_W-1:0] o_s8_pow,
+    input  logic [   POW_W-1:0] i_s6_pow,
+    input  logic [   POW_W-1:0] i_s7_pow,
+    output logic [   POW_W-1:0] o_s7_pow,
     output logic [  GAIN_W-1:0] o_s8_gain,
-    output logic                o_s8_seeded,
+    output logic [  GAIN_W-1:0] o_s8_base,
     output logic                o_s8_step_done,
     output logic [ N_NOTCH-1:0] o_s8_eng_last,
     output logic [SETTLE_W-1:0] o_s8_settle,
@@ -83,7 +87,7 @@ module tnd_agc
   // control fields in flight, three copies voted where they are read
   typedef struct packed {
     logic [GAIN_W-1:0]   gain;
-    logic                seeded;
+    logic [GAIN_W-1:0]   base;
     logic                step_done;
     logic [N_NOTCH-1:0]  eng_last;
     logic [SETTLE_W-1:0] settle;
@@ -108,7 +112,7 @@ module tnd_agc
 
   assign s3_ctl = '{
           gain: i_s3_gain,
-          seeded: i_s3_seeded,
+          base: i_s3_base,
           step_done: i_s3_step_done,
           eng_last: i_s3_eng_last,
           settle: i_s3_settle
@@ -119,11 +123,11 @@ module tnd_agc
       if (s == ST_FIRST) begin : g_first
         assign ctl_d[c][s] = s3_ctl;
       end else if (s == 6) begin : g_choice
-        assign ctl_d[c][s] = s6_write ? s6_ctl : ctl_q[c][s-1];
+        assign ctl_d[c][s] = s6_write ? s6_ctl : ctl_vote[s-1];
       end else if (s == 7) begin : g_estimate
-        assign ctl_d[c][s] = s7_write ? s7_ctl : ctl_q[c][s-1];
+        assign ctl_d[c][s] = s7_write ? s7_ctl : ctl_vote[s-1];
       end else begin : g_carry
-        assign ctl_d[c][s] = ctl_q[c][s-1];
+        assign ctl_d[c][s] = ctl_vote[s-1];
       end
 
       tnd_tmr_copy #(
@@ -141,21 +145,24 @@ module tnd_agc
     assign ctl_vote[s] = vote(ctl_q[0][s], ctl_q[1][s], ctl_q[2][s]);
   end
 
-  // an upset is reported where the copies are read for the last time
-  assign o_ctl_err = (ctl_q[0][5] != ctl_q[1][5]) || (ctl_q[1][5] != ctl_q[2][5])
-                  || (ctl_q[0][ST_LAST] != ctl_q[1][ST_LAST]) || (ctl_q[1][ST_LAST] != ctl_q[2][ST_LAST]);
+  // every stage is voted, so an upset shows for one cycle only
+  logic [ST_LAST:ST_FIRST] ctl_diff;
+
+  for (genvar s = ST_FIRST; s <= ST_LAST; s++) begin : g_ctl_diff
+    assign ctl_diff[s] = (ctl_q[0][s] != ctl_q[1][s]) || (ctl_q[1][s] != ctl_q[2][s]);
+  end
+
+  assign o_ctl_err = |ctl_diff;
 
   // stage 3: logarithms
 
   logic              s4_sample_r;
-  logic [ POW_W-1:0] s4_pow_r;
   logic [GAIN_W-1:0] s4_init_gain_r;
   logic [ LOG_W-1:0] s4_log_pow_r;
   logic [ LOG_W-1:0] s4_log_target_r;
 
   always_ff @(posedge i_clk) begin
     s4_sample_r     <= i_s3_sample;
-    s4_pow_r        <= i_s3_pow;
     s4_init_gain_r  <= i_s3_init_gain;
     s4_log_pow_r    <= log_code(i_s3_pow);
     s4_log_target_r <= log_code(POW_W'(i_s3_target));
@@ -165,26 +172,27 @@ module tnd_agc
 
   logic signed [10:0] s4_loop_wide;
   logic [GAIN_W-1:0] s4_loop_gain;
+  logic [GAIN_W-1:0] s4_base_gain;
 
   assign s4_loop_wide = 11'sd144 + $signed(
       {3'b000, s4_log_target_r}
   ) - $signed(
       {3'b000, 8'((9'(s4_log_pow_r) + 9'd1) >> 1)}
   );
-  assign s4_loop_gain = !ctl_vote[4].seeded ? s4_init_gain_r :
-                        (s4_loop_wide < 0) ? '0 :
+  assign s4_loop_gain = (s4_loop_wide < 11'sd1) ? GAIN_W'(1) :
                         (s4_loop_wide > 11'sd255) ? '1 : GAIN_W'(s4_loop_wide);
+  assign s4_base_gain = (ctl_vote[4].base != '0) ? ctl_vote[4].base : s4_init_gain_r;
 
   logic              s5_sample_r;
-  logic [ POW_W-1:0] s5_pow_r;
   logic [GAIN_W-1:0] s5_loop_gain_r;
+  logic [GAIN_W-1:0] s5_base_gain_r;
   logic              s5_open_r;
   logic              s5_first_r;
 
   always_ff @(posedge i_clk) begin
     s5_sample_r    <= s4_sample_r;
-    s5_pow_r       <= s4_pow_r;
     s5_loop_gain_r <= s4_loop_gain;
+    s5_base_gain_r <= s4_base_gain;
     s5_open_r      <= i_s4_capture_open;
     s5_first_r     <= i_s4_capture_first;
   end
@@ -202,25 +210,28 @@ module tnd_agc
   assign s5_changed = i_s5_notch.engaged != s5_ctl.eng_last;
   assign s6_write   = s5_sample_r;
 
+  // the gain of a detected capture becomes the base at the carrier's first sample after it
+  assign o_s5_det_clear = s5_sample_r && (s5_first_r || (!s5_open_r && i_s5_det));
+
   always_comb begin
     s6_ctl          = s5_ctl;
     s6_ctl.eng_last = i_s5_notch.engaged;
     if (s5_first_r) begin
-      s6_ctl.gain      = s5_loop_gain_r;
+      s6_ctl.gain      = s5_base_gain_r;
       s6_ctl.step_done = 1'b0;
     end else if (s5_open_r && i_s5_notch.engage_event && !s5_ctl.step_done) begin
       s6_ctl.gain      = s5_stepped[GAIN_W] ? '1 : s5_stepped[GAIN_W-1:0];
       s6_ctl.step_done = 1'b1;
     end else if (!s5_open_r) begin
-      s6_ctl.gain = s5_loop_gain_r;
+      s6_ctl.gain = s5_base_gain_r;
     end
+    if (!s5_open_r && i_s5_det) s6_ctl.base = s5_loop_gain_r;
   end
 
   assign s5_square_i = i_s5_notch.i * i_s5_notch.i;
   assign s5_square_q = i_s5_notch.q * i_s5_notch.q;
 
   logic                       s6_sample_r;
-  logic        [   POW_W-1:0] s6_pow_r;
   logic                       s6_changed_r;
   logic                       s6_open_r;
   logic signed [  PROD_W-1:0] s6_prod_i_r;
@@ -230,7 +241,6 @@ module tnd_agc
 
   always_ff @(posedge i_clk) begin
     s6_sample_r   <= s5_sample_r;
-    s6_pow_r      <= s5_pow_r;
     s6_changed_r  <= s5_sample_r && s5_changed;
     s6_open_r     <= s5_open_r;
     s6_prod_i_r   <= mantissa(i_s5_notch.i, s6_write ? s6_ctl.gain[2:0] : s5_ctl.gain[2:0]);
@@ -253,7 +263,7 @@ module tnd_agc
   ) + $signed(
       {2'd0, s6_square_q_r, 4'd0}
   ) - $signed(
-      {2'b00, s6_pow_r}
+      {2'b00, i_s6_pow}
   );
   assign s6_update = s6_open_r || (s6_vote.settle != '0);
   assign s7_write = s6_sample_r;
@@ -261,17 +271,14 @@ module tnd_agc
   always_comb begin
     s7_ctl = s6_vote;
     if (s6_changed_r) begin
-      s7_ctl.seeded = 1'b1;
       s7_ctl.settle = SETTLE_LEN;
     end else begin
       s7_ctl.settle = (s6_vote.settle != '0) ? s6_vote.settle - SETTLE_W'(1) : '0;
-      if (s6_update) s7_ctl.seeded = 1'b1;
     end
   end
 
   entry_t                   s7_sample_r;
   logic                     s7_sample_flag_r;
-  logic        [ POW_W-1:0] s7_pow_r;
   logic        [ POW_W-1:0] s7_power_r;
   logic signed [DIFF_W-1:0] s7_diff_r;
   logic        [       3:0] s7_shift_r;
@@ -288,7 +295,6 @@ module tnd_agc
       s7_sample_r.q <= scale(s6_prod_q_r, s6_vote.gain[7:3]);
     end
     s7_sample_flag_r <= s6_sample_r;
-    s7_pow_r         <= s6_pow_r;
     s7_power_r       <= s6_power;
     s7_diff_r        <= s6_diff;
     s7_shift_r       <= (s6_vote.settle != '0) ? FAST_SHIFT : i_agc_shift;
@@ -297,7 +303,7 @@ module tnd_agc
       if (s6_changed_r) begin
         s7_mode_r <= MODE_SEED;
       end else if (s6_update) begin
-        s7_mode_r <= s6_vote.seeded ? MODE_AVERAGE : MODE_SEED;
+        s7_mode_r <= (i_s6_pow != '0) ? MODE_AVERAGE : MODE_SEED;
       end
     end
   end
@@ -307,22 +313,20 @@ module tnd_agc
 
   // stage 7: estimate update
 
-  logic        [ POW_W-1:0] s8_pow_r;
   logic signed [DIFF_W-1:0] s7_average;
 
-  assign s7_average = $signed({2'b00, s7_pow_r}) + (s7_diff_r >>> s7_shift_r);
+  assign s7_average = $signed({2'b00, i_s7_pow}) + (s7_diff_r >>> s7_shift_r);
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     case (s7_mode_r)
-      MODE_SEED:    s8_pow_r <= s7_power_r;
-      MODE_AVERAGE: s8_pow_r <= POW_W'(s7_average);
-      default:      s8_pow_r <= s7_pow_r;
+      MODE_SEED:    o_s7_pow = s7_power_r;
+      MODE_AVERAGE: o_s7_pow = POW_W'(s7_average);
+      default:      o_s7_pow = i_s7_pow;
     endcase
   end
 
-  assign o_s8_pow       = s8_pow_r;
   assign o_s8_gain      = ctl_vote[ST_LAST].gain;
-  assign o_s8_seeded    = ctl_vote[ST_LAST].seeded;
+  assign o_s8_base      = ctl_vote[ST_LAST].base;
   assign o_s8_step_done = ctl_vote[ST_LAST].step_done;
   assign o_s8_eng_last  = ctl_vote[ST_LAST].eng_last;
   assign o_s8_settle    = ctl_vote[ST_LAST].settle;

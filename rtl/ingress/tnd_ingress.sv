@@ -25,6 +25,7 @@ module tnd_ingress
     input  logic                       i_s4_capture_first,
     output entry_t                     o_s7_sample,
     output logic          [GAIN_W-1:0] o_s7_gain,
+    input  det_rsp_t                   i_det,
 
     output carrier_evt_t o_spacing,
     output fe_evt_t      o_fe_evt,
@@ -46,7 +47,7 @@ module tnd_ingress
     logic [SETTLE_W-1:0]  settle;
     logic [N_NOTCH-1:0]   eng_last;
     logic                 step_done;
-    logic                 seeded;
+    logic [GAIN_W-1:0]    base;
     logic [GAIN_W-1:0]    gain;
     logic [AGC_POW_W-1:0] agc_pow;
     logic [IN_POW_W-1:0]  in_pow;
@@ -74,13 +75,13 @@ module tnd_ingress
 
   // only the scrub, notch threshold and agc fields are used
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg, i_axis_tdata[31:28], i_axis_tdata[15:12]};
+  assign unused_cfg = ^{i_cfg, i_axis_tdata[31:28], i_axis_tdata[15:12], i_det};
 
   // initialization
 
   logic [INIT_W-1:0] init_count;
   logic              init_done;
-  logic [       3:0] tmr_err;
+  logic [       4:0] tmr_err;
 
   assign init_done = init_count[INIT_W-1];
 
@@ -297,7 +298,7 @@ module tnd_ingress
   // stage 2: correction and power key
 
   ctx_t             s2_ctx;
-  ctx_t             s3_ctx_r;
+  ctx_t             s3_ctx;
   logic [KEY_W-1:0] s3_key_r;
 
   assign s2_ctx = read_dbe ? CTX_RESET : ctx_t'(read_data);
@@ -324,45 +325,86 @@ module tnd_ingress
   assign ram_wdata   = {token_write ? carried_check[ST_LAST] : write_check, write_data};
 
   always_ff @(posedge i_clk) begin
-    s3_ctx_r <= s2_ctx;
     s3_key_r <= power_key(s2_ctx.in_pow);
   end
 
   assign o_s3_in_power = s3_key_r;
 
+  // context in flight, three copies voted at every stage: the whole row in stage 3, the two
+  // estimates after it (the agc keeps its own control fields)
+  typedef struct packed {
+    logic [AGC_POW_W-1:0] agc_pow;
+    logic [IN_POW_W-1:0]  in_pow;
+  } pow_t;
+
+  ctx_t                  ctx3_q   [3];
+  pow_t                  pow_d    [4:ST_LAST];
+  pow_t                  pow_q    [3] [4:ST_LAST];
+  pow_t                  pow_v    [4:ST_LAST];
+  logic [ST_LAST:3]      ctx_diff;
+  logic [AGC_POW_W-1:0]  s7_agc_pow;
+
+  for (genvar c = 0; c < 3; c++) begin : g_ctx_copy
+    tnd_tmr_copy #(
+        .WIDTH(CTX_W)
+    ) u_pipe_ctx (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (s2_ctx),
+        .o_q    (ctx3_q[c])
+    );
+
+    for (genvar s = 4; s <= ST_LAST; s++) begin : g_stage
+      tnd_tmr_copy #(
+          .WIDTH($bits(pow_t))
+      ) u_pipe_pow (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_d    (pow_d[s]),
+          .o_q    (pow_q[c][s])
+      );
+    end
+  end
+
+  assign s3_ctx    = (ctx3_q[0] & ctx3_q[1]) | (ctx3_q[1] & ctx3_q[2]) | (ctx3_q[0] & ctx3_q[2]);
+  assign ctx_diff[3] = (ctx3_q[0] != ctx3_q[1]) || (ctx3_q[1] != ctx3_q[2]);
+
+  for (genvar s = 4; s <= ST_LAST; s++) begin : g_pow_vote
+    assign pow_v[s]    = (pow_q[0][s] & pow_q[1][s]) | (pow_q[1][s] & pow_q[2][s])
+                       | (pow_q[0][s] & pow_q[2][s]);
+    assign ctx_diff[s] = (pow_q[0][s] != pow_q[1][s]) || (pow_q[1][s] != pow_q[2][s]);
+  end
+
   // stage 3 and 4: input power update
 
-  ctx_t                       s4_ctx_r;
   logic signed [  IN_POW_W:0] s4_diff_r;
-  logic        [IN_POW_W-1:0] s5_in_pow_r;
-  logic        [IN_POW_W-1:0] in_pow_r    [6:ST_LAST];
-  ctx_t                       s5_ctx_r;
-  ctx_t                       ctx_r       [6:ST_LAST];
   // the average lies between two non-negative values, so its sign bit is never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [  IN_POW_W:0] s4_average;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s4_average = $signed({1'b0, s4_ctx_r.in_pow}) + (s4_diff_r >>> 5);
+  assign s4_average = $signed({1'b0, pow_v[4].in_pow}) + (s4_diff_r >>> 5);
 
   always_ff @(posedge i_clk) begin
-    s4_ctx_r    <= s3_ctx_r;
-    s4_diff_r   <= $signed({1'b0, IN_POW_W'(s3_power_r) << 4}) - $signed({1'b0, s3_ctx_r.in_pow});
-    s5_ctx_r    <= s4_ctx_r;
-    s5_in_pow_r <= (valid_r[4] && !entry_r[4].token) ? IN_POW_W'(s4_average) : s4_ctx_r.in_pow;
-    in_pow_r[6] <= s5_in_pow_r;
-    ctx_r[6]    <= s5_ctx_r;
-    for (int s = 7; s <= ST_LAST; s++) begin
-      in_pow_r[s] <= in_pow_r[s-1];
-      ctx_r[s]    <= ctx_r[s-1];
-    end
+    s4_diff_r <= $signed({1'b0, IN_POW_W'(s3_power_r) << 4}) - $signed({1'b0, s3_ctx.in_pow});
   end
+
+  assign pow_d[4] = '{agc_pow: s3_ctx.agc_pow, in_pow: s3_ctx.in_pow};
+  assign pow_d[5] = '{
+          agc_pow: pow_v[4].agc_pow,
+          in_pow: (valid_r[4] && !entry_r[4].token) ? IN_POW_W'(s4_average) : pow_v[4].in_pow
+      };
+  assign pow_d[6] = pow_v[5];
+  assign pow_d[7] = pow_v[6];
+  assign pow_d[8] = '{agc_pow: s7_agc_pow, in_pow: pow_v[7].in_pow};
 
   // agc
 
-  logic         [AGC_POW_W-1:0] s8_agc_pow;
   logic         [   GAIN_W-1:0] s8_gain;
-  logic                         s8_seeded;
+  logic         [   GAIN_W-1:0] s8_base;
+  logic         [N_CARRIERS-1:0] det_flag;
+  logic         [N_CARRIERS-1:0] det_flag_nxt;
+  logic                         s5_det_clear;
   logic                         s8_step_done;
   logic         [  N_NOTCH-1:0] s8_eng_last;
   logic         [ SETTLE_W-1:0] s8_settle;
@@ -382,41 +424,60 @@ module tnd_ingress
       .i_agc_shift       (i_cfg.agc_shift),
       .i_pwr_engage      (i_cfg.notch_pwr_engage),
       .i_s3_sample       (valid_r[3] && !entry_r[3].token),
-      .i_s3_pow          (s3_ctx_r.agc_pow),
-      .i_s3_gain         (s3_ctx_r.gain),
-      .i_s3_seeded       (s3_ctx_r.seeded),
-      .i_s3_step_done    (s3_ctx_r.step_done),
-      .i_s3_eng_last     (s3_ctx_r.eng_last),
-      .i_s3_settle       (s3_ctx_r.settle),
+      .i_s3_pow          (s3_ctx.agc_pow),
+      .i_s6_pow          (pow_v[6].agc_pow),
+      .i_s7_pow          (pow_v[7].agc_pow),
+      .o_s7_pow          (s7_agc_pow),
+      .i_s3_gain         (s3_ctx.gain),
+      .i_s3_base         (s3_ctx.base),
+      .i_s3_step_done    (s3_ctx.step_done),
+      .i_s3_eng_last     (s3_ctx.eng_last),
+      .i_s3_settle       (s3_ctx.settle),
       .i_s3_target       (ccfg_r[3].agc_target),
       .i_s3_init_gain    (ccfg_r[3].agc_init_gain),
       .i_s4_capture_open (i_s4_capture_open),
       .i_s4_capture_first(i_s4_capture_first),
       .i_s5_notch        (i_s5_notch),
+      .i_s5_det          (det_flag[entry_r[5].carrier]),
+      .o_s5_det_clear    (s5_det_clear),
       .o_s7_sample       (o_s7_sample),
       .o_s7_gain         (o_s7_gain),
-      .o_s8_pow          (s8_agc_pow),
       .o_s8_gain         (s8_gain),
-      .o_s8_seeded       (s8_seeded),
+      .o_s8_base         (s8_base),
       .o_s8_step_done    (s8_step_done),
       .o_s8_eng_last     (s8_eng_last),
       .o_s8_settle       (s8_settle),
       .o_ctl_err         (tmr_err[3])
   );
 
+  // detection flags, a report wins over a clear of its carrier
+  always_comb begin
+    det_flag_nxt = det_flag;
+    if (s5_det_clear) det_flag_nxt[entry_r[5].carrier] = 1'b0;
+    if (i_det.valid && i_det.detected) det_flag_nxt[i_det.carrier] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_det_flag_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (det_flag_nxt),
+      .o_q    (det_flag),
+      .o_err  (tmr_err[4])
+  );
+
   // stage 8: write back, tokens rewrite what they read
 
   always_comb begin
-    ctx_write = ctx_r[ST_LAST];
-    if (!entry_r[ST_LAST].token) begin
-      ctx_write.in_pow    = in_pow_r[ST_LAST];
-      ctx_write.agc_pow   = s8_agc_pow;
-      ctx_write.gain      = s8_gain;
-      ctx_write.seeded    = s8_seeded;
-      ctx_write.step_done = s8_step_done;
-      ctx_write.eng_last  = s8_eng_last;
-      ctx_write.settle    = s8_settle;
-    end
+    ctx_write.in_pow    = pow_v[ST_LAST].in_pow;
+    ctx_write.agc_pow   = pow_v[ST_LAST].agc_pow;
+    ctx_write.gain      = s8_gain;
+    ctx_write.base      = s8_base;
+    ctx_write.step_done = s8_step_done;
+    ctx_write.eng_last  = s8_eng_last;
+    ctx_write.settle    = s8_settle;
   end
 
   // protection events
@@ -427,7 +488,7 @@ module tnd_ingress
     if (!i_rst_n) begin
       prot_r <= '0;
     end else begin
-      prot_r.tmr_err <= |tmr_err;
+      prot_r.tmr_err <= |{tmr_err, ctx_diff};
       prot_r.sbe     <= valid_r[2] && read_sbe;
       prot_r.dbe     <= valid_r[2] && read_dbe;
       prot_r.fatal   <= valid_r[2] && read_dbe;

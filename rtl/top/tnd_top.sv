@@ -212,6 +212,7 @@ module tnd_top
     .i_s4_capture_first(s4_capture_first),
     .o_s7_sample       (s7_sample),
     .o_s7_gain         (s7_gain),
+    .i_det             (det),
     .o_spacing         (spacing),
     .o_fe_evt          (fe_evt),
     .o_prot            (prot[P_INGRESS]),
