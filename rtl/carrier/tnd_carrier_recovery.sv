@@ -140,6 +140,10 @@ module tnd_carrier_recovery
   logic signed [    SYM_W-1:0] out_q;
   logic                        dd_valid;
   logic signed [  ANGLE_W-1:0] dd_error;
+  logic        [  ANGLE_W-1:0] dd_used;
+  logic        [          3:0] kp_shift;
+  logic        [          3:0] ki_shift;
+  logic        [          3:0] ki_used;
 
   // estimator
   logic                        cordic_start;
@@ -163,6 +167,11 @@ module tnd_carrier_recovery
 
   cr_rsp_t                     rsp_nxt;
   cr_rsp_t                     rsp_r;
+
+  // loop shifts; the integral shift stays above the proportional one to keep the loop stable
+  assign kp_shift = i_cfg.cr_kp_shift;
+  assign ki_shift = i_cfg.cr_ki_shift;
+  assign ki_used  = (ki_shift > kp_shift) ? ki_shift : kp_shift + 4'd1;
 
   // reader
   assign reader_start = (ctrl_r.state == M_IDLE) && i_job.valid && o_job_ready;
@@ -248,6 +257,7 @@ module tnd_carrier_recovery
       .i_phase     (theta[PHASE_W-1-:12]),
       .i_modulation(ctrl_r.modulation),
       .i_threshold (RING_THRESHOLD[i_cfg.ring_ratio]),
+      .i_dd_phase  (ctrl_r.dd_phase[PHASE_W-1-:ANGLE_W]),
       .o_ref_valid (ref_valid),
       .o_ref_elem  (ref_elem),
       .o_ref_y_i   (ref_y_i),
@@ -258,7 +268,8 @@ module tnd_carrier_recovery
       .o_out_i     (out_i),
       .o_out_q     (out_q),
       .o_dd_valid  (dd_valid),
-      .o_dd_error  (dd_error)
+      .o_dd_error  (dd_error),
+      .o_dd_phase  (dd_used)
   );
 
   // reference estimator
@@ -348,13 +359,14 @@ module tnd_carrier_recovery
       end
     end
 
-    // decision-directed loop
-    error_wide = PHASE_W'(dd_error) <<< 8;
+    // decision-directed loop; the error is moved to the loop's present phase, which
+    // takes the 21-slot delay out of the loop
+    error_wide = PHASE_W'(signed'(dd_error + dd_used - ctrl_r.dd_phase[PHASE_W-1-:ANGLE_W])) <<< 8;
     if (adv && dd_valid) begin
       ctrl_nxt.dd_phase = ctrl_r.dd_phase + ctrl_r.dd_freq
-                        + ((i_cfg.cr_kp_shift != '0) ? PHASE_W'(error_wide >>> i_cfg.cr_kp_shift) : '0);
+                        + ((kp_shift != '0) ? PHASE_W'(error_wide >>> kp_shift) : '0);
       ctrl_nxt.dd_freq  = ctrl_r.dd_freq
-                        + ((i_cfg.cr_ki_shift != '0) ? PHASE_W'(error_wide >>> i_cfg.cr_ki_shift) : '0);
+                        + ((kp_shift != '0 && kp_shift != 4'd15 && ki_shift != '0) ? PHASE_W'(error_wide >>> ki_used) : '0);
     end
 
     // estimator values

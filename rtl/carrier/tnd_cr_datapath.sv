@@ -11,6 +11,7 @@ module tnd_cr_datapath
     input logic        [       11:0] i_phase,
     input mod_e                      i_modulation,
     input logic        [       10:0] i_threshold,
+    input logic        [ ANGLE_W-1:0] i_dd_phase,
 
     // reference symbol leaving the derotator
     output logic                    o_ref_valid,
@@ -27,7 +28,8 @@ module tnd_cr_datapath
 
     // data symbol leaving the phase detector
     output logic                      o_dd_valid,
-    output logic signed [ANGLE_W-1:0] o_dd_error
+    output logic signed [ANGLE_W-1:0] o_dd_error,
+    output logic        [ANGLE_W-1:0] o_dd_phase
 );
 
   localparam int TRIG_W = 14;
@@ -67,6 +69,7 @@ module tnd_cr_datapath
   vector_t vec_r[DD_STEPS+1];
   vector_t vec_nxt[DD_STEPS+1];
   logic signed [ANGLE_W-1:0] dd_error_r;
+  logic [ANGLE_W-1:0] dd_phase_r[1:DD_STEPS+8];
 
   function automatic logic signed [SYM_W-1:0] scale_out(input logic signed [GAIN_W_OUT-1:0] value,
                                                         input logic [GAIN_SHIFT_W-1:0] shift);
@@ -83,6 +86,14 @@ module tnd_cr_datapath
     end else if (i_adv) begin
       kind_r[1] <= i_elem.kind;
       for (int s = 2; s <= DD_STEPS + 8; s++) kind_r[s] <= kind_r[s-1];
+    end
+  end
+
+  // loop phase each symbol was derotated with
+  always_ff @(posedge i_clk) begin
+    if (i_adv) begin
+      dd_phase_r[1] <= i_dd_phase;
+      for (int s = 2; s <= DD_STEPS + 8; s++) dd_phase_r[s] <= dd_phase_r[s-1];
     end
   end
 
@@ -214,6 +225,7 @@ module tnd_cr_datapath
 
   assign o_dd_valid = (kind_r[DD_STEPS+8] == EL_DATA);
   assign o_dd_error = dd_error_r;
+  assign o_dd_phase = dd_phase_r[DD_STEPS+8];
 
 `ifndef SYNTHESIS
   a_shift_range :
