@@ -167,7 +167,7 @@ module tnd_notch_bank
   ctl_t             ctl_vote[3:ST_LAST];
   logic [ST_LAST:3] ctl_err;
 
-  // an upset is reported where the copies are read for the last time
+  // every stage is voted, so an upset shows for one cycle only
 
   assign s2_ctl.engage_new = s2_ctx.engage_new;
   assign s2_ctl.engaged    = {s2_ctx.second.engaged, s2_ctx.first.engaged};
@@ -178,9 +178,9 @@ module tnd_notch_bank
       if (s == 3) begin : g_first
         assign ctl_d[c][s] = s2_ctl;
       end else if (s == 6) begin : g_update
-        assign ctl_d[c][s] = is_sample(valid_r[5], entry_r[5].token) ? s6_ctl : ctl_q[c][s-1];
+        assign ctl_d[c][s] = is_sample(valid_r[5], entry_r[5].token) ? s6_ctl : ctl_vote[s-1];
       end else begin : g_carry
-        assign ctl_d[c][s] = ctl_q[c][s-1];
+        assign ctl_d[c][s] = ctl_vote[s-1];
       end
 
       tnd_tmr_copy #(
@@ -207,9 +207,19 @@ module tnd_notch_bank
   ctx_t s3_ctx_r;
   nctx_t s3_notch[N_NOTCH];
 
-  always_ff @(posedge i_clk) begin
-    s3_ctx_r <= s2_ctx;
-  end
+  // context in flight: every record from stage 3 to stage 8 is state, in three voted copies
+  logic [1:0] data_err;
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(ctx_t))
+  ) u_pipe_s3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (s2_ctx),
+      .o_q    (s3_ctx_r),
+      .o_err  (data_err[0])
+  );
 
   logic                     s3_enable;
   logic        [ KEY_W-1:0] s3_key_out    [N_NOTCH];
@@ -338,8 +348,18 @@ module tnd_notch_bank
   logic signed [ZAVG_W-1:0] s4_zavg_i_r [N_NOTCH];
   logic signed [ZAVG_W-1:0] s4_zavg_q_r [N_NOTCH];
 
+  tnd_tmr_reg #(
+      .WIDTH($bits(ctx_t))
+  ) u_pipe_s4 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (s3_ctx_r),
+      .o_q    (s4_ctx_r),
+      .o_err  (data_err[1])
+  );
+
   always_ff @(posedge i_clk) begin
-    s4_ctx_r <= s3_ctx_r;
     for (int n = 0; n < N_NOTCH; n++) begin
       for (int p = 0; p < 8; p++) s4_prod_r[n][p] <= s3_prod[n][p];
       s4_norm_r[n]    <= s3_norm[n];
@@ -421,6 +441,8 @@ module tnd_notch_bank
 
   // stage 5: notch output, gradient and power products, pole state, engage
 
+  nctx_t                       s8_new_r         [N_NOTCH];
+  logic          [        3:0] notch_err        [N_NOTCH];
   nctx_t                       s6_new_r         [N_NOTCH];
   nctx_t                       s7_new_r         [N_NOTCH];
   logic          [THETA_W-1:0] s7_theta         [N_NOTCH];
@@ -453,11 +475,6 @@ module tnd_notch_bank
     s5_engaged_r <= s4_engaged;
     s5_open_r    <= i_s4_capture_open;
     for (int n = 0; n < N_NOTCH; n++) begin
-      s5_new_r[n] <= s4_notch[n];
-      if (is_sample(valid_r[4], entry_r[4].token)) begin
-        s5_new_r[n].zavg_i <= s4_zavg_i_r[n];
-        s5_new_r[n].zavg_q <= s4_zavg_q_r[n];
-      end
       s5_xf_i_r[n]         <= s4_xf_i[n];
       s5_xf_q_r[n]         <= s4_xf_q[n];
       s5_in_i_r[n]         <= s4_in_i[n];
@@ -562,17 +579,81 @@ module tnd_notch_bank
 
   always_ff @(posedge i_clk) begin
     s6_engaged_r <= s5_engaged_r;
+  end
+
+  // new notch fields, written into the records as they are computed
+  nctx_t s5_new_d[N_NOTCH];
+  nctx_t s6_new_d[N_NOTCH];
+  nctx_t s8_new_d[N_NOTCH];
+
+  always_comb begin
     for (int n = 0; n < N_NOTCH; n++) begin
-      s6_new_r[n] <= s5_new_r[n];
+      s5_new_d[n] = s4_notch[n];
+      s6_new_d[n] = s5_new_r[n];
+      s8_new_d[n] = s7_new_r[n];
+      if (is_sample(valid_r[4], entry_r[4].token)) begin
+        s5_new_d[n].zavg_i = s4_zavg_i_r[n];
+        s5_new_d[n].zavg_q = s4_zavg_q_r[n];
+      end
       if (is_sample(valid_r[5], entry_r[5].token)) begin
-        s6_new_r[n].zc   <= s5_zc_new[n];
-        s6_new_r[n].zs   <= s5_zs_new[n];
-        s6_new_r[n].kx_i <= s5_kx_i[n];
-        s6_new_r[n].kx_q <= s5_kx_q[n];
-        s6_new_r[n].rp_i <= (n == 0) ? X_W'(s5_in_i_r[0]) : s5_in_i_r[1];
-        s6_new_r[n].rp_q <= (n == 0) ? X_W'(s5_in_q_r[0]) : s5_in_q_r[1];
+        s6_new_d[n].zc   = s5_zc_new[n];
+        s6_new_d[n].zs   = s5_zs_new[n];
+        s6_new_d[n].kx_i = s5_kx_i[n];
+        s6_new_d[n].kx_q = s5_kx_q[n];
+        s6_new_d[n].rp_i = (n == 0) ? X_W'(s5_in_i_r[0]) : s5_in_i_r[1];
+        s6_new_d[n].rp_q = (n == 0) ? X_W'(s5_in_q_r[0]) : s5_in_q_r[1];
+      end
+      if (is_sample(valid_r[7], entry_r[7].token)) begin
+        s8_new_d[n].theta = s7_theta[n];
+        s8_new_d[n].pout  = s7_pout[n];
       end
     end
+  end
+
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_pipe_notch
+    tnd_tmr_reg #(
+        .WIDTH($bits(nctx_t))
+    ) u_pipe_s5 (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (s5_new_d[n]),
+        .o_q    (s5_new_r[n]),
+        .o_err  (notch_err[n][0])
+    );
+
+    tnd_tmr_reg #(
+        .WIDTH($bits(nctx_t))
+    ) u_pipe_s6 (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (s6_new_d[n]),
+        .o_q    (s6_new_r[n]),
+        .o_err  (notch_err[n][1])
+    );
+
+    tnd_tmr_reg #(
+        .WIDTH($bits(nctx_t))
+    ) u_pipe_s7 (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (s6_new_r[n]),
+        .o_q    (s7_new_r[n]),
+        .o_err  (notch_err[n][2])
+    );
+
+    tnd_tmr_reg #(
+        .WIDTH($bits(nctx_t))
+    ) u_pipe_s8 (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (s8_new_d[n]),
+        .o_q    (s8_new_r[n]),
+        .o_err  (notch_err[n][3])
+    );
   end
 
   // stage 7: theta and output power
@@ -582,7 +663,6 @@ module tnd_notch_bank
   always_ff @(posedge i_clk) begin
     s7_state_r <= '0;
     for (int n = 0; n < N_NOTCH; n++) begin
-      s7_new_r[n] <= s6_new_r[n];
       if (is_sample(valid_r[6], entry_r[6].token)) begin
         s7_state_r[n].engaged <= s6_engaged_r[n];
         s7_state_r[n].ksel    <= ccfg_r[6].notch_ksel[2*n+:2];
@@ -596,17 +676,6 @@ module tnd_notch_bank
 
   // stage 8: write back
 
-  nctx_t s8_new_r[N_NOTCH];
-
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < N_NOTCH; n++) begin
-      s8_new_r[n] <= s7_new_r[n];
-      if (is_sample(valid_r[7], entry_r[7].token)) begin
-        s8_new_r[n].theta <= s7_theta[n];
-        s8_new_r[n].pout  <= s7_pout[n];
-      end
-    end
-  end
 
   always_comb begin
     ctx_write                = pack_ctx(s8_new_r[0], s8_new_r[1], ctl_vote[ST_LAST].engage_new);
@@ -624,7 +693,7 @@ module tnd_notch_bank
     if (!i_rst_n) begin
       prot_r <= '0;
     end else begin
-      prot_r.tmr_err <= init_err || ctl_err[5] || ctl_err[ST_LAST];
+      prot_r.tmr_err <= init_err || (|ctl_err) || (|data_err[1:0]) || (|notch_err[0]) || (|notch_err[1]);
       prot_r.sbe     <= valid_r[2] && read_sbe;
       prot_r.dbe     <= valid_r[2] && read_dbe;
       prot_r.fatal   <= valid_r[2] && read_dbe;
