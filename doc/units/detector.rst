@@ -448,7 +448,11 @@ Protection
 
 Every state register (FSMs, counters, pointers, flags, plan index, pending
 flags, correlator accumulators and CORDIC registers) is a ``tnd_tmr_reg``, and
-``o_prot.tmr_err`` is the OR of their disagreement outputs. Contexts A and C,
+``o_prot.tmr_err`` is the OR of their disagreement outputs. The sequencer's
+stage records from stage 2 to stage 8, which carry the contexts between their
+read and their write (sample counter, capture index, chain pointers and the
+rest), are kept in three copies and voted at every stage, and a disagreement
+also raises ``o_prot.tmr_err``. Contexts A and C,
 the staging word, the plan banks and the request queue carry SECDED codes.
 Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
 Double errors in A, C or the plan (pipeline or table bus reads) also pulse

@@ -742,27 +742,58 @@ module tnd_sequencer
   // control fields of stale entries must not act after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p2        <= '0;
-      p3        <= '0;
-      p4        <= '0;
-      p5        <= '0;
-      p6        <= '0;
-      p7        <= '0;
-      p8        <= '0;
       out_r     <= '0;
       job_req_r <= '0;
     end else begin
-      p2        <= p1;
-      p3        <= p2_nxt;
-      p4        <= p3_nxt;
-      p5        <= p4;
-      p6        <= p5;
-      p7        <= p7_in;
-      p8        <= p7_nxt;
       out_r     <= out_nxt;
       job_req_r <= job_req_nxt;
     end
   end
+
+  // the records carry context state, so they are kept in three copies and voted at every stage
+  localparam int PIPE_W = $bits(pipe_t);
+
+  pipe_t            pipe_d[2:8];
+  pipe_t            pipe_q[3][2:8];
+  pipe_t            pipe_v[2:8];
+  logic  [   8:2]   pipe_diff;
+  logic             pipe_err;
+
+  assign pipe_d[2] = p1;
+  assign pipe_d[3] = p2_nxt;
+  assign pipe_d[4] = p3_nxt;
+  assign pipe_d[5] = p4;
+  assign pipe_d[6] = p5;
+  assign pipe_d[7] = p7_in;
+  assign pipe_d[8] = p7_nxt;
+
+  for (genvar c = 0; c < 3; c++) begin : g_pipe_copy
+    for (genvar s = 2; s <= 8; s++) begin : g_pipe_stage
+      tnd_tmr_copy #(
+          .WIDTH(PIPE_W)
+      ) u_pipe (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_d    (pipe_d[s]),
+          .o_q    (pipe_q[c][s])
+      );
+    end
+  end
+
+  for (genvar s = 2; s <= 8; s++) begin : g_pipe_vote
+    assign pipe_v[s]    = (pipe_q[0][s] & pipe_q[1][s]) | (pipe_q[1][s] & pipe_q[2][s])
+                        | (pipe_q[0][s] & pipe_q[2][s]);
+    assign pipe_diff[s] = (pipe_q[0][s] != pipe_q[1][s]) || (pipe_q[1][s] != pipe_q[2][s]);
+  end
+
+  assign pipe_err = |pipe_diff;
+  assign p2 = pipe_v[2];
+  assign p3 = pipe_v[3];
+  assign p4 = pipe_v[4];
+  assign p5 = pipe_v[5];
+  assign p6 = pipe_v[6];
+  assign p7 = pipe_v[7];
+  assign p8 = pipe_v[8];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -773,7 +804,7 @@ module tnd_sequencer
   end
 
   // protection
-  assign o_prot.tmr_err = |tmr_err;
+  assign o_prot.tmr_err = |tmr_err || pipe_err;
   assign plan_used = p3.fetch || p3_nxt.due;
   assign o_prot.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe
                         || (plan_used && i_plan_sbe);
