@@ -11,28 +11,7 @@ Failing tests
 The runner reads ``dv/known_failures.txt`` so that these tests run in every
 ``make test`` without failing it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - top-mixed_modcod
-     - The 8PSK burst with the shortened (64,57) code, 0.25 symbol delay and
-       0.0008 cycle per symbol offset ends with a CRC failure. Its symbols
-       already reach carrier recovery at about 7 dB SNR at 30 dB Es/N0, so the
-       loss is in the front end or timing recovery. The cause is not found.
-   * - top-empty_slots
-     - A QPSK burst that follows an empty plan entry on its carrier opens with
-       an AGC gain trained on the empty capture's noise (130 instead of 93) and
-       fails its CRC. The AGC learns during every open capture, including
-       captures whose UW is never detected. No page leaks in this test.
-   * - top-agc_after_gap
-     - A 16APSK (64,57)^2 burst at 15 dB Es/N0 stored at the configured
-       initial gain fails its CRC, although it is not clipped. It decodes at a
-       slightly higher gain, so the loss appears to follow the AGC (amplitude
-       normalization, Es/N0 or demapper scaling) and may share the cause of
-       top-mixed_modcod.
+No test fails at present.
 
 Checks not yet in CI
 --------------------
@@ -104,10 +83,26 @@ Weaknesses
   than the 1 % accuracy target allows.
 * The reported timing offset is the loop phase at the end of the UW, so it is
   noisy (0.06 to 0.09 symbol rms at 10 dB Es/N0 in the floating-point model).
-* The decision-directed loop of carrier recovery is unstable for
-  ``CR_KP_SHIFT`` below 6. The reset value turns it off.
-* A burst more than about 3 dB stronger than the bursts that trained the AGC
-  can clip, because the gain steps only at a capture open.
+* With ``agc_target`` 32 a 16APSK burst more than about 3.5 dB stronger than
+  the last detected burst of its carrier clips, because the gain is set only
+  at a capture open. Carriers whose bursts differ by up to 6 dB need
+  ``agc_target`` 20 or less (``top-agc_alternate`` runs at 20).
+* A UW detection report that arrives after the next capture of the carrier
+  has opened is dropped, so that burst does not train the AGC base gain.
+* Timing recovery starts on a whole sample and does not settle within the
+  unique word. An 8PSK burst half a sample off at 30 dB Es/N0 has a unique
+  word near 11 dB SNR, so its reported Es/N0 (10 dB in
+  ``top-mixed_modcod``) and its noise scale are low. The testbench's timing
+  loop shifts (3 and 10) are chosen by hand. No reset value or rule for them
+  is specified.
+* In the front-end pipeline the context records are voted at every stage, but
+  the intermediate results of the arithmetic (products, differences and
+  squares between stages) are single copies, so an upset there can still be
+  written back with valid check bits.
+* The sequencer's stage records are triplicated whole, including fields that
+  are constant in early stages, so stages 2 to 8 hold 21 copies of a record
+  of more than 800 bits (the staging word alone has 512). The flip-flop count
+  after synthesis is not measured.
 * ``RING_RATIO`` and the carrier loop shifts are read live, so a switch during
   a burst changes them mid-burst.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword

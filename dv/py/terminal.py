@@ -270,6 +270,31 @@ CASES = {
          "bursts": [{"start": 100 + 37 * c + 4700 * k, "mod": 0, "code": 0, "uw": k % 4,
                      "empty": (k + i) % 4 == 1} for k in range(19)]}
         for i, c in enumerate((2, 14, 25, 30))]}),
+    # 16APSK bursts on one carrier alternating 6 dB, the weaker at 15 dB Es/N0, agc_target 20
+    "agc_alternate": (18, {"carriers": [
+        {"carrier": 6, "samples": 16200, "esn0": 15.0, "amplitude": 200.0, "ccfg": (0, 0, 7, 20, 93),
+         "bursts": [{"start": 200 + 2600 * k, "mod": 2, "code": 0, "uw": k % 4,
+                     "amplitude": 200.0 if k % 2 == 0 else 400.0} for k in range(6)]}]}),
+    # decision-directed loop at its reset values, QPSK, 8PSK and 16APSK with frequency offsets
+    "dd_loop_reset": (19, {"carriers": [
+        {"carrier": 2, "samples": 10000, "esn0": 14.0,
+         "bursts": [{"start": 200, "mod": 0, "code": 0, "uw": 0, "freq": 0.0004},
+                    {"start": 5000, "mod": 0, "code": 0, "uw": 1, "freq": -0.0005}]},
+        {"carrier": 13, "samples": 10000, "esn0": 14.0,
+         "bursts": [{"start": 200, "mod": 1, "code": 0, "uw": 2, "freq": -0.0003},
+                    {"start": 5000, "mod": 1, "code": 0, "uw": 3, "freq": 0.0005}]},
+        {"carrier": 24, "samples": 10000, "esn0": 17.0,
+         "bursts": [{"start": 200, "mod": 2, "code": 0, "uw": 1, "freq": 0.0002},
+                    {"start": 5000, "mod": 2, "code": 0, "uw": 0, "freq": -0.0004}]}]}),
+    # carrier 3 at the full rate of one sample every eight cycles beside two slower carriers
+    "pipeline_upset": (20, {"carriers": [
+        {"carrier": 3, "samples": 9600, "esn0": 30.0, "weight": 16,
+         "bursts": [{"start": 200, "mod": 0, "code": 0, "uw": 0},
+                    {"start": 4900, "mod": 1, "code": 0, "uw": 1}]},
+        {"carrier": 17, "samples": 3000, "esn0": 30.0,
+         "bursts": [{"start": 300, "mod": 0, "code": 1, "uw": 2}]},
+        {"carrier": 28, "samples": 3000, "esn0": 30.0,
+         "bursts": [{"start": 500, "mod": 0, "code": 1, "uw": 3}]}]}),
     # bursts planned at start 0 and 8, sent up to 8 symbols early or late
     "early_late_start": (17, {"lead": 48, "carriers": [
         {"carrier": c, "samples": 5200, "esn0": 30.0,
