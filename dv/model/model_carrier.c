@@ -36,7 +36,8 @@ typedef struct {
 
 typedef struct {
   int64_t slot;
-  int64_t p, i;
+  int error;
+  uint32_t phase;
 } dd_update_t;
 
 typedef struct {
@@ -206,23 +207,34 @@ int tnd_m_dd_error(int modulation, int ring_ratio, int oi, int oq) {
   return (int)tnd_m_wrap(a - 8192, 14);
 }
 
-/* loop updates land DD_DELAY slots after their symbol */
+/* ki_used = max(ki, kp + 1), and kp 15 leaves no room for an integral term */
+static void dd_gains(const carrier_t *c, int64_t eps, int64_t *p, int64_t *i) {
+  int64_t u = eps * 256;
+  int kp = c->kp_shift, ki = c->ki_shift;
+  int ki_used = ki > kp + 1 ? ki : kp + 1;
+  *p = kp ? tnd_m_asr(u, kp) : 0;
+  *i = kp && kp != 15 && ki ? tnd_m_asr(u, ki_used) : 0;
+}
+
+/* errors arrive DD_DELAY slots after their symbol and are moved to the loop's present phase */
 static void dd_apply(carrier_t *c, int64_t up_to_slot) {
   while (c->pending_count > 0 && c->pending[c->pending_head].slot <= up_to_slot) {
     const dd_update_t *u = &c->pending[c->pending_head];
-    c->dd_phase = tnd_m_phase((int64_t)c->dd_phase + c->dd_freq + u->p);
-    c->dd_freq = tnd_m_phase((int64_t)c->dd_freq + u->i);
+    int64_t eps = tnd_m_wrap((int64_t)u->error + (u->phase >> 8) - (c->dd_phase >> 8), 16);
+    int64_t p, i;
+    dd_gains(c, eps, &p, &i);
+    c->dd_phase = tnd_m_phase((int64_t)c->dd_phase + c->dd_freq + p);
+    c->dd_freq = tnd_m_phase((int64_t)c->dd_freq + i);
     c->pending_head = (c->pending_head + 1) % PENDING_SIZE;
     c->pending_count--;
   }
 }
 
-static void dd_push(carrier_t *c, int error) {
-  int64_t u = (int64_t)error * 256;
+static void dd_push(carrier_t *c, int error, uint32_t phase) {
   dd_update_t *slot = &c->pending[(c->pending_head + c->pending_count) % PENDING_SIZE];
   slot->slot = c->slot;
-  slot->p = c->kp_shift ? tnd_m_asr(u, c->kp_shift) : 0;
-  slot->i = c->ki_shift ? tnd_m_asr(u, c->ki_shift) : 0;
+  slot->error = error;
+  slot->phase = phase;
   c->pending_count++;
 }
 
@@ -243,7 +255,7 @@ static void data_symbol(carrier_t *c, int n, uint32_t theta_i, gain_t gain) {
   o->noise_shift = c->noise_shift;
   o->noise_mant = c->noise_mant;
 
-  dd_push(c, tnd_m_dd_error(c->modulation, c->ring_ratio, oi, oq));
+  dd_push(c, tnd_m_dd_error(c->modulation, c->ring_ratio, oi, oq), c->dd_phase);
   c->slot++;
 }
 

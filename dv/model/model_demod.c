@@ -18,7 +18,7 @@ void tnd_m_demod(const tnd_m_burst_t *burst, const int16_t bias_table[256], tnd_
   if (clip->n_data > clip->n_symbols) clip->n_data = clip->n_symbols;
 
   out->n_symbols = clip->n_symbols;
-  tnd_m_timing(clip, bias_table, out->sym_i, out->sym_q, &out->timing_offset);
+  tnd_m_timing(clip, bias_table, out->sym_i, out->sym_q, &out->timing_offset, NULL);
 
   tnd_m_carrier_result_t cr;
   int n = tnd_m_carrier(clip, out->sym_i, out->sym_q, sym, &cr);

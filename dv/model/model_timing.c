@@ -1,7 +1,6 @@
 #include "model_demod.h"
 
 #define LOOP_DELAY 3
-#define UW_SYMBOLS 64
 
 typedef struct {
   const tnd_m_burst_t *burst;
@@ -51,33 +50,52 @@ static int64_t loop_update(loop_t *loop, int64_t e) {
   return v;
 }
 
-int tnd_m_timing_bias(const int notch_state[2], const int16_t bias_table[256]) {
+/* entry {ksel, bin} holds the bias at the lower edge of the bin */
+static int notch_bias(const int16_t bias_table[256], int ksel, int bin, int frac) {
+  int low = bias_table[64 * ksel + bin];
+  int high = bias_table[64 * ksel + ((bin + 1) & 63)];
+  return low + (int)tnd_m_asr((int64_t)(high - low) * (2 * frac + 1) + 8, 4);
+}
+
+int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int16_t bias_table[256]) {
   int bias = 0;
   for (int n = 0; n < 2; n++) {
     int state = notch_state[n];
     if (!((state >> 8) & 1)) continue;
-    int ksel = (state >> 6) & 3;
-    int bin = state & 63;
-    bias += bias_table[64 * ksel + bin];
+    bias += notch_bias(bias_table, (state >> 6) & 3, state & 63, notch_frac[n] & 7);
   }
   return bias;
 }
 
-static int report_offset(int offset, int64_t displacement, int bias) {
-  int64_t t = (int64_t)offset * 2048 + tnd_m_asr(displacement, 1) - bias;
+/* m of the averaging window, W = 2^m symbols at the end of the burst */
+int tnd_m_timing_window(int n_symbols) {
+  int e = 0;
+  while (n_symbols >> (e + 1)) e++;
+  return e > 1 ? e - 1 : 0;
+}
+
+static int report_offset(int offset, int64_t sum, int m, int bias) {
+  int64_t t = (int64_t)offset * 2048 + tnd_m_asr(sum, m + 1) - bias;
   return (int)tnd_m_sat(t, -32768, 32767);
 }
 
 void tnd_m_timing(const tnd_m_burst_t *burst, const int16_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
-                  int *timing_offset) {
+                  int *timing_offset, int32_t *displacement) {
   capture_t cap = {burst, 2 * burst->n_symbols + 32};
   loop_t loop = {burst->set.tr_kp_shift, burst->set.tr_ki_shift, 0};
   int64_t v_hist[LOOP_DELAY] = {0, 0, 0};
-  int64_t p = (int64_t)(16 + burst->offset) * 4096;
-  int64_t displacement = 0;
+  int64_t p_0 = (int64_t)(16 + burst->offset) * 4096;
+  int64_t p = p_0;
+  int m = tnd_m_timing_window(burst->n_symbols);
+  int first_averaged = burst->n_symbols - (1 << m);
+  int64_t sum = 0;
   int prev_i = 0, prev_q = 0;
 
   for (int k = 0; k < burst->n_symbols; k++) {
+    int64_t d = p - p_0 - 8192 * (int64_t)k;
+    if (displacement) displacement[k] = (int32_t)d;
+    if (k >= first_averaged) sum += tnd_m_sat(d, -131072, 131071);
+
     int64_t n = tnd_m_asr(p, 12);
     int mu = (int)(p - n * 4096);
     int x_i[5], x_q[5];
@@ -101,9 +119,9 @@ void tnd_m_timing(const tnd_m_burst_t *burst, const int16_t bias_table[256], int
     /* v_{k-3} steers the step to p_{k+1} */
     int64_t delayed = v_hist[k % LOOP_DELAY];
     v_hist[k % LOOP_DELAY] = v;
-    if (k < UW_SYMBOLS - 1) displacement -= delayed;
     p += 8192 - delayed;
   }
 
-  *timing_offset = report_offset(burst->offset, displacement, tnd_m_timing_bias(burst->notch_state, bias_table));
+  *timing_offset = report_offset(burst->offset, sum, m,
+                                 tnd_m_timing_bias(burst->notch_state, burst->notch_frac, bias_table));
 }

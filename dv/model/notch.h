@@ -43,6 +43,7 @@ typedef struct {
   int engaged;
   int engage_event;
   int state[TND_NOTCH_COUNT];
+  int frac[TND_NOTCH_COUNT];
   int xf_i[TND_NOTCH_COUNT], xf_q[TND_NOTCH_COUNT];
 } tnd_notch_out_t;
 

@@ -144,40 +144,53 @@ static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int16_t
     printf("%-20s crc after the back end %d (not checked below 12 dB)\n", x->name, crc_ok);
 }
 
-/* a burst cut to its unique word gives figures and no llr */
+/* a burst cut to its unique word gives figures and no llr, and its timing offset is the mean displacement of
+   strobes 32 to 63, which the full burst shares */
 static void check_uw_only(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
   static tnd_m_burst_t cut;
-  static tnd_m_demod_t d, full;
+  static tnd_m_demod_t d;
+  static int8_t sym_i[TND_M_MAX_SYMBOLS], sym_q[TND_M_MAX_SYMBOLS];
+  static int32_t displacement[TND_M_MAX_SYMBOLS];
   cut = *b;
   cut.n_data = 0;
   cut.n_symbols = 64;
   tnd_m_demod(&cut, bias, &d);
-  tnd_m_demod(b, bias, &full);
+  int full_offset;
+  tnd_m_timing(b, bias, sym_i, sym_q, &full_offset, displacement);
+  int64_t sum = 0;
+  for (int k = 32; k < 64; k++) sum += displacement[k];
+  int want = (int)(b->offset * 2048 + floor(sum / 64.0));
   check(d.n_llr == 0 && d.n_symbols == 64, x->name, "uw only: no llr", d.n_llr, 0);
-  check(d.timing_offset == full.timing_offset, x->name, "uw only: same timing offset", d.timing_offset,
-        full.timing_offset);
+  check(d.timing_offset == want, x->name, "uw only: mean of strobes 32 to 63", d.timing_offset, want);
   check(abs(d.freq_offset - x->expect_freq) <= 40, x->name, "uw only: uw frequency", d.freq_offset, x->expect_freq);
 }
 
-/* decision-directed loop: kp 8 is no worse than the loop off, kp 4 with ki 9 breaks down */
+/* decision-directed loop: every setting is stable, ki below kp + 1 is raised to it and kp 15 has no integral term */
 static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
-  static const int shifts[3][2] = {{0, 0}, {8, 0}, {4, 9}};
+  static const int shifts[7][2] = {{0, 0}, {8, 0}, {6, 12}, {4, 9}, {6, 3}, {6, 7}, {15, 1}};
   static tnd_m_burst_t variant;
   static tnd_m_demod_t d;
-  int errors[3];
-  for (int v = 0; v < 3; v++) {
+  int errors[7], freq[7];
+  for (int v = 0; v < 7; v++) {
     variant = *b;
     variant.set.cr_kp_shift = shifts[v][0];
     variant.set.cr_ki_shift = shifts[v][1];
     tnd_m_demod(&variant, bias, &d);
     errors[v] = bit_errors(&d, x);
+    freq[v] = d.freq_offset;
   }
-  printf("%-20s bit errors: loop off %d, kp 8 %d, kp 4 ki 9 %d\n", x->name, errors[0], errors[1], errors[2]);
+  printf("%-20s bit errors: loop off %d, kp 8 %d, kp 6 ki 12 %d, kp 4 ki 9 %d, kp 6 ki 3 %d\n", x->name, errors[0],
+         errors[1], errors[2], errors[3], errors[4]);
   check(errors[1] <= errors[0] + errors[0] / 10 + 4, x->name, "dd loop kp 8 against off", errors[1], errors[0]);
-  check(errors[2] > 2 * errors[0], x->name, "dd loop kp 4 ki 9 unstable", errors[2], 2 * errors[0]);
+  check(errors[2] <= errors[0] + errors[0] / 10 + 4, x->name, "dd loop reset values against off", errors[2],
+        errors[0]);
+  check(errors[3] <= errors[0] + errors[0] / 2, x->name, "dd loop kp 4 ki 9 stable", errors[3], errors[0]);
+  check(errors[4] == errors[5] && freq[4] == freq[5], x->name, "dd loop ki 3 used as kp + 1", errors[4], errors[5]);
+  check(freq[6] == freq[1], x->name, "dd loop kp 15 without integral", freq[6], freq[1]);
 }
 
-/* notch bias: two engaged notches subtract their entries, a released one does not */
+/* notch bias: entries at the bin edges interpolated at the middle of the eighth the fraction names, the next bin of
+   bin 63 is bin 0 of the same ksel, and a released notch adds nothing */
 static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   static int16_t table[256];
   static tnd_m_demod_t plain, notched;
@@ -185,18 +198,27 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   memset(table, 0, sizeof table);
   table[64 * 2 + 5] = 100;
   table[64 * 1 + 63] = -37;
+  table[64 * 1 + 0] = 50;
+  table[64 * 2 + 0] = 999;
   table[64 * 3 + 9] = 1000;
   with_notch = *b;
-  with_notch.notch_state[0] = 0x100 | (2 << 6) | 5;
-  with_notch.notch_state[1] = 0x100 | (1 << 6) | 63;
   tnd_m_demod(b, table, &plain);
+
+  /* 100 + floor((0 - 100) x 15 + 8) / 16) = 6, and -37 + floor((87 x 7 + 8) / 16) = 1 */
+  with_notch.notch_state[0] = 0x100 | (2 << 6) | 5;
+  with_notch.notch_frac[0] = 7;
+  with_notch.notch_state[1] = 0x100 | (1 << 6) | 63;
+  with_notch.notch_frac[1] = 3;
   tnd_m_demod(&with_notch, table, &notched);
-  check(notched.timing_offset - plain.timing_offset == -63, x->name, "bias of two engaged notches",
-        notched.timing_offset - plain.timing_offset, -63);
+  check(notched.timing_offset - plain.timing_offset == -7, x->name, "bias of two engaged notches",
+        notched.timing_offset - plain.timing_offset, -7);
+
+  /* 100 + floor((-100 + 8) / 16) = 94 */
+  with_notch.notch_frac[0] = 0;
   with_notch.notch_state[1] = (3 << 6) | 9;
   tnd_m_demod(&with_notch, table, &notched);
-  check(notched.timing_offset - plain.timing_offset == -100, x->name, "bias, second notch released",
-        notched.timing_offset - plain.timing_offset, -100);
+  check(notched.timing_offset - plain.timing_offset == -94, x->name, "bias, second notch released",
+        notched.timing_offset - plain.timing_offset, -94);
 }
 
 /* mean gardner error at fixed strobe offsets against the floating-point S-curve */

@@ -38,6 +38,7 @@ typedef struct {
   int spacing, step, step_entry;
   int gain;
   int notch_state[2];
+  int notch_frac[2];
 
   int n_entries;
   int8_t ent_i[TND_M_MAX_ENTRIES];
