@@ -10,7 +10,7 @@
 enum { FCAUSE_NONE, FCAUSE_INVALID, FCAUSE_UNSORTED, FCAUSE_SHORT, FCAUSE_CONTROL };
 enum { STATUS_DECODED = 0, STATUS_NOT_DETECTED = 2, STATUS_DROPPED = 3 };
 enum { CAUSE_OVERLAP = 3, CAUSE_UNSORTED = 4, CAUSE_SHORT = 5, CAUSE_CONTROL = 6, CAUSE_DISABLED = 7,
-       CAUSE_INVALID = 8 };
+       CAUSE_INVALID = 8, CAUSE_NOT_REACHED = 9 };
 
 static const int cordic_angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 
@@ -105,11 +105,11 @@ static void copy_settings(tnd_m_settings_t *set, const tnd_m_view_t *view, uint3
 }
 
 /* fields every record of a plan entry carries */
-static void plan_fields(tnd_m_burst_t *burst, const tnd_m_view_t *view, int carrier, int plan_idx, uint64_t entry) {
+static void plan_fields(tnd_m_burst_t *burst, int bank, uint32_t slot, int carrier, int plan_idx, uint64_t entry) {
   burst->carrier = carrier;
-  burst->bank = view->bank;
+  burst->bank = bank;
   burst->plan_idx = plan_idx;
-  burst->slot = view->slot;
+  burst->slot = slot;
   burst->start = entry_start(entry);
   burst->length = entry_length(entry);
   burst->modulation = entry_modulation(entry);
@@ -236,6 +236,9 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
                   &burst->offset, &burst->coarse_freq, NULL, NULL);
   burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;
   burst->cause = 0;
+
+  /* the correlator's report normally arrives before the close, so the next sample commits */
+  if (burst->detected) car->det = 1;
   finish_capture(car, sink);
 }
 
@@ -246,10 +249,11 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   burst->step = burst->step_entry = burst->spacing = 0;
   burst->gain = 0;
   burst->notch_state[0] = burst->notch_state[1] = 0;
+  burst->notch_frac[0] = burst->notch_frac[1] = 0;
   burst->detected = burst->offset = burst->coarse_freq = 0;
   burst->status = STATUS_DECODED;
   burst->cause = 0;
-  plan_fields(burst, view, carrier, plan_idx, entry);
+  plan_fields(burst, view->bank, view->slot, carrier, plan_idx, entry);
   tnd_m_geometry(code_entry, burst->modulation, &burst->n_data, &burst->n_symbols);
   copy_settings(&burst->set, view, code_entry, burst->uw);
   burst->n_entries = 0;
@@ -262,17 +266,50 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   car->det_pending = 0;
 }
 
-static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int carrier,
-                       int plan_idx, uint64_t entry, int cause) {
+static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int bank, uint32_t slot, int carrier, int plan_idx,
+                       uint64_t entry, int cause) {
   tnd_m_burst_t *burst = &front->drop;
   memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
   memset(&burst->set, 0, sizeof(burst->set));
   burst->detected = burst->offset = burst->coarse_freq = 0;
-  plan_fields(burst, view, carrier, plan_idx, entry);
+  plan_fields(burst, bank, slot, carrier, plan_idx, entry);
   burst->status = STATUS_DROPPED;
   burst->cause = cause;
   front->n_plan_errors++;
   tnd_m_sink_finish(sink, tnd_m_sink_reserve(sink, carrier), burst);
+}
+
+/* a set restart flag: entries left in the old walk are dropped first */
+static void restart(tnd_m_carrier_t *car, const tnd_m_view_t *view) {
+  car->counter = 0;
+  car->fetched = 0;
+  if (car->more) {
+    car->flush = 1;
+  } else {
+    car->pos = 0;
+    car->bank = view->bank;
+  }
+}
+
+/* one entry not reached, read from the bank that has become the shadow bank */
+static void flush_visit(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int carrier) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  uint32_t index = view->plan_index[car->bank][carrier];
+  int first = (int)(index & 255);
+  int count = (int)((index >> 8) & 511);
+  if (car->pos < count) {
+    int plan_idx = (first + car->pos) & 255;
+    drop_entry(front, sink, car->bank, view->previous_slot, carrier, plan_idx, view->plan[car->bank][plan_idx],
+               CAUSE_NOT_REACHED);
+    car->pos++;
+  }
+  if (car->pos >= count) {
+    car->flush = 0;
+    car->pos = 0;
+    car->fetched = 0;
+    car->more = 1;
+    car->bank = view->bank;
+  }
 }
 
 void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
@@ -281,44 +318,46 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   const uint32_t *reg = view->reg;
   front->n_samples++;
 
-  /* epoch restart and sample count */
-  if (car->epoch != view->epoch) {
-    car->counter = 0;
-    car->pos = 0;
-    car->fetched = 0;
-    car->epoch = view->epoch;
-  }
+  /* superframe restart and sample count */
+  if (car->restart) restart(car, view);
+  car->restart = 0;
   int counter = car->counter;
   if (car->counter < COUNTER_MAX) car->counter++;
   int spacing = car->spacing_pending;
   car->spacing_pending = 0;
 
   /* plan walk */
-  uint32_t index = view->plan_index[carrier];
-  int first = (int)(index & 255);
-  int count = (int)((index >> 8) & 511);
   int opening = 0, lateness = 0;
-  if (!car->fetched && car->pos < count) {
-    uint64_t entry = view->plan[(first + car->pos) & 255];
-    car->fcause = fetch_check(view, entry, car->pos, car->start);
-    car->start = entry_start(entry);
-    car->fetched = 1;
-  } else if (car->fetched && counter >= car->start) {
-    int plan_idx = (first + car->pos) & 255;
-    uint64_t entry = view->plan[plan_idx];
-    lateness = counter - car->start;
-    int cause = act_cause(car->fcause);
-    if (!cause && (car->open || car->k <= 16 + lateness || lateness > 15)) cause = CAUSE_OVERLAP;
-    car->pos++;
-    car->fetched = 0;
-    front->n_acts++;
-    if (cause) {
-      drop_entry(front, sink, view, carrier, plan_idx, entry, cause);
-    } else {
-      open_capture(car, sink, view, carrier, plan_idx, entry);
-      opening = 1;
-      front->n_opens++;
+  if (car->flush) {
+    flush_visit(front, sink, view, carrier);
+  } else {
+    uint32_t index = view->plan_index[view->bank][carrier];
+    const uint64_t *plan = view->plan[view->bank];
+    int first = (int)(index & 255);
+    int count = (int)((index >> 8) & 511);
+    if (!car->fetched && car->pos < count) {
+      uint64_t entry = plan[(first + car->pos) & 255];
+      car->fcause = fetch_check(view, entry, car->pos, car->start);
+      car->start = entry_start(entry);
+      car->fetched = 1;
+    } else if (car->fetched && counter >= car->start) {
+      int plan_idx = (first + car->pos) & 255;
+      uint64_t entry = plan[plan_idx];
+      lateness = counter - car->start;
+      int cause = act_cause(car->fcause);
+      if (!cause && (car->open || car->k <= 16 + lateness || lateness > 15)) cause = CAUSE_OVERLAP;
+      car->pos++;
+      car->fetched = 0;
+      front->n_acts++;
+      if (cause) {
+        drop_entry(front, sink, view->bank, view->slot, carrier, plan_idx, entry, cause);
+      } else {
+        open_capture(car, sink, view, carrier, plan_idx, entry);
+        opening = 1;
+        front->n_opens++;
+      }
     }
+    car->more = car->pos < count;
   }
   int capture_open = car->open;
 
@@ -338,12 +377,11 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   /* agc gain */
   int target = (int)((ccfg >> 11) & 255);
   int init_gain = (int)((ccfg >> 19) & 255);
-  int loop_gain = init_gain;
-  if (car->seeded)
-    loop_gain = (int)clamp64(144 + tnd_m_agc_log(target) - (tnd_m_agc_log(car->agc_pow) + 1) / 2, 0, 255);
+  int loop_gain = (int)clamp64(144 + tnd_m_agc_log(target) - (tnd_m_agc_log(car->agc_pow) + 1) / 2, 1, 255);
+  int base_gain = car->base ? car->base : init_gain;
   int gain;
   if (opening) {
-    gain = loop_gain;
+    gain = base_gain;
     car->step_done = 0;
   } else if (capture_open && out.engage_event && !car->step_done) {
     gain = car->gain + 4 * notch_cfg.pwr_engage;
@@ -352,25 +390,30 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   } else if (capture_open) {
     gain = car->gain;
   } else {
-    gain = loop_gain;
+    gain = base_gain;
   }
   car->gain = gain;
   int y_i = agc_scale(out.out_i, gain);
   int y_q = agc_scale(out.out_q, gain);
 
+  /* base gain of a detected capture */
+  if (!capture_open && car->det) {
+    car->base = loop_gain;
+    car->det = 0;
+  }
+  if (opening) car->det = 0;
+
   /* agc estimate */
   int64_t power = 16 * ((int64_t)out.out_i * out.out_i + (int64_t)out.out_q * out.out_q);
   if (out.engaged != car->eng_last) {
     car->agc_pow = power;
-    car->seeded = 1;
     car->settle = 31;
   } else {
     int settle = car->settle;
     int update = capture_open || settle > 0;
     if (settle > 0) car->settle = settle - 1;
-    if (update && !car->seeded) {
+    if (update && car->agc_pow == 0) {
       car->agc_pow = power;
-      car->seeded = 1;
     } else if (update) {
       int shift = settle > 0 ? 3 : (int)(reg[TND_M_LOOP] & 15);
       car->agc_pow += tnd_m_floor_shift(power - car->agc_pow, shift);
@@ -397,6 +440,8 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       burst->gain = gain;
       burst->notch_state[0] = out.state[0];
       burst->notch_state[1] = out.state[1];
+      burst->notch_frac[0] = out.frac[0];
+      burst->notch_frac[1] = out.frac[1];
       car->snapped = 1;
     }
     if (k == TND_M_DET_ENTRIES) {
@@ -430,6 +475,10 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   burst->cause = CAUSE_DISABLED;
   front->n_disabled_closes++;
   finish_capture(car, sink);
+}
+
+void tnd_m_front_tick(tnd_m_front_t *front) {
+  for (int c = 0; c < TND_M_CARRIERS; c++) front->carrier[c].restart = 1;
 }
 
 void tnd_m_front_spacing(tnd_m_front_t *front, int carrier) { front->carrier[carrier].spacing_pending = 1; }

@@ -16,11 +16,10 @@ enum { TND_M_CTRL, TND_M_DETECT, TND_M_NOTCH, TND_M_LOOP, TND_M_ALPHA_LO, TND_M_
 
 /* registers and tables as the pipeline sees them in one cycle */
 typedef struct {
-  int epoch;
   int bank;
-  uint32_t slot;
-  const uint64_t *plan;
-  const uint32_t *plan_index;
+  uint32_t slot, previous_slot;
+  const uint64_t *plan[2];
+  const uint32_t *plan_index[2];
   const uint32_t *code;
   const uint64_t *uw;
   const uint32_t *reg;
@@ -29,12 +28,14 @@ typedef struct {
 typedef struct {
   tnd_notch_ctx_t notch;
 
-  /* agc context */
+  /* agc context and detection flag */
   int64_t agc_pow;
-  int gain, seeded, step_done, eng_last, settle;
+  int gain, base, step_done, eng_last, settle;
+  int det;
 
-  /* sequencer context */
-  int counter, epoch, pos, start, k, open, fetched, fcause;
+  /* sequencer context and restart flag */
+  int restart;
+  int counter, bank, more, flush, pos, start, k, open, fetched, fcause;
   int ring_pos;
   int8_t ring_i[TND_M_RING], ring_q[TND_M_RING];
   int length, step_off, engaged_open, spacing, snapped;
@@ -64,6 +65,9 @@ void tnd_m_front_reset(tnd_m_front_t *front);
 void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
                         int carrier, int in_i, int in_q, uint32_t ccfg);
 void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg);
+
+/* a tick: every carrier restarts at its next sample visit */
+void tnd_m_front_tick(tnd_m_front_t *front);
 
 /* a spacing drop reported in its stage-1 cycle */
 void tnd_m_front_spacing(tnd_m_front_t *front, int carrier);

@@ -12,7 +12,7 @@
 
 static const uint32_t shadow_mask[TND_M_SHADOW_REGS] = {0x00FF0173, 0xFFFF, 0xFFFFFFFF, 0xFFFFF,
                                                         0x3FFFFFFF, 0x3FFFF, 0x3FFFFFFF, 0x3FFFF};
-static const uint32_t shadow_reset[TND_M_SHADOW_REGS] = {0x40, 0, 0, 0, 0, 0, 0, 0};
+static const uint32_t shadow_reset[TND_M_SHADOW_REGS] = {0x40, 0, 0, 0x000C6000, 0, 0, 0, 0};
 
 enum { EVENT_WRITE, EVENT_TICK, EVENT_BEAT };
 
@@ -53,9 +53,8 @@ struct tnd_m_sink {
   int64_t switch_cycle;
 
   /* superframe */
-  int epoch, next_epoch;
-  uint32_t slot, next_slot;
-  int64_t epoch_cycle;
+  uint32_t slot, next_slot, previous_slot;
+  int64_t restart_cycle;
 
   /* events of the newest cycle */
   int64_t open_cycle;
@@ -144,9 +143,8 @@ static void reset_model(tnd_m_model_t *model) {
   model->bank = 0;
   model->commit_pending = 0;
   model->switch_cycle = -1;
-  model->epoch = model->next_epoch = 0;
-  model->slot = model->next_slot = 0;
-  model->epoch_cycle = -1;
+  model->slot = model->next_slot = model->previous_slot = 0;
+  model->restart_cycle = -1;
 
   model->release_cycle = 0;
   model->release_known = 0;
@@ -191,11 +189,13 @@ static int enabled(const tnd_m_model_t *model, int64_t cycle) {
 }
 
 static void make_view(const tnd_m_model_t *model, tnd_m_view_t *view) {
-  view->epoch = model->epoch;
   view->bank = model->bank;
   view->slot = model->slot;
-  view->plan = model->plan[model->bank];
-  view->plan_index = model->plan_index[model->bank];
+  view->previous_slot = model->previous_slot;
+  for (int b = 0; b < 2; b++) {
+    view->plan[b] = model->plan[b];
+    view->plan_index[b] = model->plan_index[b];
+  }
   view->code = model->active.code;
   view->uw = model->active.uw;
   view->reg = model->active.reg;
@@ -203,10 +203,11 @@ static void make_view(const tnd_m_model_t *model, tnd_m_view_t *view) {
 
 /* values a tick made visible from the second cycle after it */
 static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
-  if (model->epoch_cycle == cycle) {
-    model->epoch = model->next_epoch;
+  if (model->restart_cycle == cycle) {
+    model->previous_slot = model->slot;
     model->slot = model->next_slot;
-    model->epoch_cycle = -1;
+    model->restart_cycle = -1;
+    tnd_m_front_tick(&model->front);
   }
   if (model->switch_cycle == cycle) {
     model->active = model->next;
@@ -334,10 +335,8 @@ static void apb_write(tnd_m_model_t *model, uint32_t addr, uint32_t data, uint32
 
 static void tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot) {
   model->stats.ticks++;
-  model->next_epoch = (model->epoch_cycle >= 0 ? model->next_epoch : model->epoch) + 1;
-  model->next_epoch &= 15;
   model->next_slot = slot;
-  model->epoch_cycle = cycle + 2;
+  model->restart_cycle = cycle + 2;
   if (model->commit_pending) {
     model->commit_pending = 0;
     model->next = model->shadow;
@@ -368,7 +367,7 @@ static void step(tnd_m_model_t *model, int64_t cycle, const event_t *events, int
 static int quiet(const tnd_m_model_t *model) {
   for (int s = 0; s < 4; s++)
     if (model->stage[s].valid || model->spacing_pulse[s]) return 0;
-  if (model->epoch_cycle >= 0 || model->switch_cycle >= 0) return 0;
+  if (model->restart_cycle >= 0 || model->switch_cycle >= 0) return 0;
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   return !((ctrl & 1) && (ctrl & 0x100)) && model->idle_count == 0;
 }

@@ -305,6 +305,71 @@ static void test_disable(bench_t *b) {
   check_carrier(b, "disable", 11, eleven, 1);
 }
 
+/* two entries past the end of the superframe are dropped with cause 9 at the first visits of the next one, with the
+   old bank and slot, ahead of the new superframe's entry */
+static void test_not_reached(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(14, 100, 608, 0, 1), plan_entry(14, 5000, 608, 0, 1),
+                     plan_entry(14, 6000, 608, 0, 1)};
+  program(b, plan, 3, 1u << 14);
+  commit_tick(b, SLOT);
+  int carriers[] = {14};
+  run(b, carriers, 1, 3000);
+  uint64_t next[] = {plan_entry(14, 1, 608, 0, 1)};
+  program(b, next, 1, 1u << 14);
+  commit_tick(b, SLOT + 1);
+  run(b, carriers, 1, 1500);
+  settle(b);
+
+  static const struct {
+    int plan_idx, status, cause, bank;
+    uint32_t slot;
+  } expect[] = {{0, 2, 0, 1, SLOT}, {1, 3, 9, 1, SLOT}, {2, 3, 9, 1, SLOT}, {0, 2, 0, 0, SLOT + 1}};
+  int got = tnd_m_model_pending(b->model, 14);
+  if (got != 4) {
+    printf("FAIL not reached: %d records, expected 4\n", got);
+    b->errors++;
+  }
+  for (int k = 0; k < 4 && k < got; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 14);
+    if (item->plan_idx != expect[k].plan_idx || item->status != expect[k].status || item->cause != expect[k].cause ||
+        item->bank != expect[k].bank || item->slot != expect[k].slot) {
+      printf("FAIL not reached record %d: plan %d status %d cause %d bank %d slot %x, expected %d %d %d %d %x\n", k,
+             item->plan_idx, item->status, item->cause, item->bank, item->slot, expect[k].plan_idx, expect[k].status,
+             expect[k].cause, expect[k].bank, expect[k].slot);
+      b->errors++;
+    }
+  }
+}
+
+/* constant-modulus samples of 256 leave agc_pow = 16 x 2 x 512^2 = 2^23 from the first capture sample on, so
+   G_loop = 144 + LOG(32) - floor((184 + 1) / 2) = 92; the second capture opens with it only when the first was
+   detected, and with agc_init_gain 90 otherwise */
+static void test_agc_base(bench_t *b, int threshold, int second_gain) {
+  start(b, threshold, 0);
+  uint64_t plan[] = {plan_entry(15, 300, 608, 0, 1), plan_entry(15, 1700, 608, 0, 1)};
+  program(b, plan, 2, 1u << 15);
+  commit_tick(b, SLOT);
+  b->kind[15] = UW_BURST;
+  b->uw_start[15] = 300;
+  int carriers[] = {15};
+  run(b, carriers, 1, 3200);
+  settle(b);
+  int want[2] = {90, second_gain};
+  int got = tnd_m_model_pending(b->model, 15);
+  if (got != 2) {
+    printf("FAIL agc base: %d records, expected 2\n", got);
+    b->errors++;
+  }
+  for (int k = 0; k < 2 && k < got; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 15);
+    if (item->gain != want[k]) {
+      printf("FAIL agc base, threshold %d, capture %d: gain %d, expected %d\n", threshold, k, item->gain, want[k]);
+      b->errors++;
+    }
+  }
+}
+
 int main(void) {
   bench_t bench;
   memset(&bench, 0, sizeof(bench));
@@ -319,6 +384,9 @@ int main(void) {
   test_tick_edge(&bench, 0);
   test_tick_edge(&bench, 1);
   test_disable(&bench);
+  test_not_reached(&bench);
+  test_agc_base(&bench, 40, 92);
+  test_agc_base(&bench, 101, 90);
   const tnd_m_stats_t *stats = tnd_m_model_stats(bench.model);
   if (stats->late_events) {
     printf("FAIL %" PRId64 " events out of cycle order\n", stats->late_events);
