@@ -74,7 +74,9 @@ First review
        run never spans a tick.
      - ``make unit-burst_buffer`` (egress stalled, all 128 jobs used, entries
        40 and 41 of carrier 3 dropped before and after a tick, four headers in
-       order). No top-level stall test yet.
+       order). ``make top-stall_jobs`` (egress stalled for three superframes
+       of 96 bursts on eight carriers, one header per burst in order with its
+       superframe's slot).
    * - R7
      - A codeword whose data length is not a multiple of 256 symbols waits for
        a pilot block that is never sent.
@@ -168,6 +170,8 @@ Second review
      - Each run record holds what the header needs, and several records per
        carrier queue.
      - ``make unit-burst_buffer`` (the review case with the bank rewritten).
+       ``make top-order_random`` (drop runs in stalled superframes with the
+       shadow bank rewritten behind them).
    * - D6
      - A scrub write-back of a buffer word waits behind ingress and
        overwrites new samples written in between.

@@ -176,7 +176,7 @@ def n_symbols_for(mod, N, sr, sc):
 class Burst:
     """One burst: info bits with CRC, product codeword, interleaved and mapped symbols."""
 
-    def __init__(self, fmt, mod, code, uw, rng):
+    def __init__(self, fmt, mod, code, uw, rng, bad_crc=False):
         self.fmt = fmt
         self.mod = mod
         self.code = code
@@ -191,6 +191,8 @@ class Burst:
         n_info = self.rows * self.cols
         self.payload = rng.integers(0, 2, n_info - 32).astype(np.uint8)
         self.info = np.concatenate([self.payload, crc32_bits(self.payload)])
+        if bad_crc:
+            self.info[-1] ^= 1
         self.matrix = self.product_encode()
         self.bits = np.array([self.matrix[R, C] for R, C in interleaver_order(comp.N, sr, sc)],
                              dtype=np.uint8)

@@ -185,7 +185,7 @@ def build_case(name, out_dir, seed, spec):
         # lead samples ahead of the tick carry the head of a burst sent early
         car = Carrier(cspec["carrier"], cspec["samples"] + lead, cspec.get("weight", 1))
         for b in cspec["bursts"]:
-            burst = Burst(fmt, b["mod"], b["code"], b["uw"], rng)
+            burst = Burst(fmt, b["mod"], b["code"], b["uw"], rng, b.get("bad_crc", False))
             scale = b.get("amplitude", 400.0)
             # an empty slot is planned but never sent
             shift = SPS * b.get("shift", 0)
@@ -194,9 +194,12 @@ def build_case(name, out_dir, seed, spec):
                               b.get("freq", 0.0), rng.uniform(0, 2 * np.pi))
             plan.append({"carrier": car.index, "start": b["start"], "length": burst.n_symbols,
                          "mod": b["mod"], "code": b["code"], "uw": b["uw"], "sent": b["start"] + shift,
-                         "payload": [] if b.get("empty", False) else burst.payload_bytes()})
+                         "payload": [] if b.get("empty", False) else burst.payload_bytes(),
+                         "bad_crc": b.get("bad_crc", False)})
             if "shift" in b:
                 extra_lines.append("shift %d %d" % (car.index, b["shift"]))
+            if b.get("bad_crc", False):
+                extra_lines.append("crcfail %d %d" % (car.index, b["start"]))
         es = np.mean(np.abs(car.samples) ** 2) if np.any(car.samples) else 1.0
         if "esn0" in cspec:
             es = cspec.get("amplitude", 400.0) ** 2
@@ -270,6 +273,24 @@ CASES = {
          "bursts": [{"start": 100 + 37 * c + 4700 * k, "mod": 0, "code": 0, "uw": k % 4,
                      "empty": (k + i) % 4 == 1} for k in range(19)]}
         for i, c in enumerate((2, 14, 25, 30))]}),
+    # a burst sent with a wrong CRC between good bursts on two carriers
+    "crc_rewind": (18, {"carriers": [
+        {"carrier": c, "samples": 5600, "esn0": 30.0,
+         "bursts": [{"start": first + 1300 * k, "mod": 0, "code": 1 if k % 2 == 0 else 4, "uw": k % 4,
+                     "bad_crc": k == bad} for k in range(4)]}
+        for c, first, bad in ((6, 200, 1), (13, 300, 2))]}),
+    # a 16APSK and a QPSK burst whose captures straddle a switch to other loop and decoder settings
+    "settings_switch": (19, {"carriers": [
+        {"carrier": 9, "samples": 6000, "esn0": 30.0,
+         "bursts": [{"start": 200, "mod": 0, "code": 0, "uw": 0}]},
+        {"carrier": 24, "samples": 6000, "esn0": 30.0,
+         "bursts": [{"start": 400, "mod": 2, "code": 0, "uw": 1}]}]}),
+    # the same pair with the QPSK burst at 300, no switch
+    "qpsk_beside_16apsk": (19, {"carriers": [
+        {"carrier": 9, "samples": 6000, "esn0": 30.0,
+         "bursts": [{"start": 300, "mod": 0, "code": 0, "uw": 0}]},
+        {"carrier": 24, "samples": 6000, "esn0": 30.0,
+         "bursts": [{"start": 400, "mod": 2, "code": 0, "uw": 1}]}]}),
     # bursts planned at start 0 and 8, sent up to 8 symbols early or late
     "early_late_start": (17, {"lead": 48, "carriers": [
         {"carrier": c, "samples": 5200, "esn0": 30.0,
@@ -294,6 +315,11 @@ def main():
         # bursts under an interferer need the notch, which the ideal receiver does not have
         dirty = {c["carrier"] for c in spec["carriers"] if "cw" in c or "chirp" in c}
         checks = [None if p["carrier"] in dirty else c for p, c in zip(plan, checks)]
+        # a burst sent with a wrong CRC must fail the ideal receiver's check
+        if any(p.get("bad_crc") and c is True for p, c in zip(plan, checks)):
+            print("a wrong CRC passes the ideal receiver on", case_dir)
+            failed = True
+        checks = [None if p.get("bad_crc") else c for p, c in zip(plan, checks)]
         if any(c is False for c in checks):
             print("ideal receiver fails on", case_dir, checks)
             failed = True
