@@ -85,8 +85,9 @@ Weaknesses
   noisy (0.06 to 0.09 symbol rms at 10 dB Es/N0 in the floating-point model).
 * With ``agc_target`` 32 a 16APSK burst more than about 3.5 dB stronger than
   the last detected burst of its carrier clips, because the gain is set only
-  at a capture open. Carriers whose bursts differ by up to 6 dB need
-  ``agc_target`` 20 or less (``top-agc_alternate`` runs at 20).
+  at a capture open. Bursts 6 dB apart at 15 dB Es/N0 still decode at 32
+  (``top-agc_alternate``), and an ``agc_target`` of 20 keeps them unclipped.
+  Larger steps are not tested.
 * A UW detection report that arrives after the next capture of the carrier
   has opened is dropped, so that burst does not train the AGC base gain.
 * Timing recovery starts on a whole sample and does not settle within the

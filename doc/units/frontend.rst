@@ -228,8 +228,10 @@ stay near 2.5 times the rms. A 16APSK burst is stored unclipped when its rms
 stays below about 50 LSB, that is up to about 3.5 dB above the training burst
 with ``agc_target`` = 32 and about 7 dB with ``agc_target`` = 20. At 20 a
 burst 6 dB weaker than the training burst still has a quantization noise
-about 27 dB below its signal. Where the bursts of one carrier differ by up to
-6 dB, ``agc_target`` must be 20 or less.
+about 27 dB below its signal, so 20 is the better target for carriers whose
+bursts differ by up to 6 dB. In the top-level testbench such 16APSK bursts,
+each at 15 dB Es/N0, decoded at both targets, although the stronger ones clip
+at 32.
 
 Context
 ~~~~~~~

@@ -184,6 +184,7 @@ def build_case(name, out_dir, seed, spec):
     for cspec in spec["carriers"]:
         # lead samples ahead of the tick carry the head of a burst sent early
         car = Carrier(cspec["carrier"], cspec["samples"] + lead, cspec.get("weight", 1))
+        extra_noise = []
         for b in cspec["bursts"]:
             burst = Burst(fmt, b["mod"], b["code"], b["uw"], rng)
             scale = b.get("amplitude", 400.0)
@@ -192,6 +193,8 @@ def build_case(name, out_dir, seed, spec):
             if not b.get("empty", False):
                 car.add_burst(burst, b["start"] + shift + lead, scale, b.get("delay", 0.0),
                               b.get("freq", 0.0), rng.uniform(0, 2 * np.pi))
+            if "esn0" in b:
+                extra_noise.append((b["start"] + shift + lead, burst.n_symbols, scale, b["esn0"]))
             plan.append({"carrier": car.index, "start": b["start"], "length": burst.n_symbols,
                          "mod": b["mod"], "code": b["code"], "uw": b["uw"], "sent": b["start"] + shift,
                          "payload": [] if b.get("empty", False) else burst.payload_bytes()})
@@ -201,6 +204,13 @@ def build_case(name, out_dir, seed, spec):
         if "esn0" in cspec:
             es = cspec.get("amplitude", 400.0) ** 2
             car.samples += awgn(len(car.samples) // SPS + 1, cspec["esn0"], es, rng)[:len(car.samples)]
+            # a burst with its own Es/N0 gets the missing noise over its own span
+            for start, n_symbols, scale, esn0 in extra_noise:
+                n0 = scale ** 2 / 10 ** (esn0 / 10) - es / 10 ** (cspec["esn0"] / 10)
+                lo = max(start - SPAN // 2 * SPS, 0)
+                hi = min(start + (n_symbols + SPAN // 2) * SPS, len(car.samples))
+                if n0 > 0 and hi > lo:
+                    car.samples[lo:hi] += awgn((hi - lo) // SPS + 1, 0.0, n0, rng)[:hi - lo]
         if "cw" in cspec:
             a, f = cspec["cw"]
             car.samples += cw(len(car.samples), a, f, rng.uniform(0, 2 * np.pi))
@@ -270,10 +280,10 @@ CASES = {
          "bursts": [{"start": 100 + 37 * c + 4700 * k, "mod": 0, "code": 0, "uw": k % 4,
                      "empty": (k + i) % 4 == 1} for k in range(19)]}
         for i, c in enumerate((2, 14, 25, 30))]}),
-    # 16APSK bursts on one carrier alternating 6 dB, the weaker at 15 dB Es/N0, agc_target 20
+    # 16APSK bursts on one carrier alternating 6 dB, each at 15 dB Es/N0, agc_target 32
     "agc_alternate": (18, {"carriers": [
-        {"carrier": 6, "samples": 16200, "esn0": 15.0, "amplitude": 200.0, "ccfg": (0, 0, 7, 20, 93),
-         "bursts": [{"start": 200 + 2600 * k, "mod": 2, "code": 0, "uw": k % 4,
+        {"carrier": 6, "samples": 16200, "esn0": 15.0, "amplitude": 200.0, "ccfg": (0, 0, 7, 32, 91),
+         "bursts": [{"start": 200 + 2600 * k, "mod": 2, "code": 0, "uw": k % 4, "esn0": 15.0,
                      "amplitude": 200.0 if k % 2 == 0 else 400.0} for k in range(6)]}]}),
     # decision-directed loop at its reset values, QPSK, 8PSK and 16APSK with frequency offsets
     "dd_loop_reset": (19, {"carriers": [
