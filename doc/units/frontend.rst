@@ -460,19 +460,20 @@ these registers are state. Every one of them is kept in three copies
 next stage and the stage-8 encoder always take the voted value. In ingress the
 stage-3 register holds the whole row and the later stages hold in_pow,
 agc_pow and the AGC control fields (gain, base, step_done, eng_last, settle).
-In the notch bank the control fields engaged, hold and engage_new travel this
-way. A single upset in one copy is masked, and the disagreement lasts exactly
-one cycle, so it raises ``o_prot.tmr_err`` for exactly one cycle.
+In the notch bank stages 3 and 4 hold the whole row, stages 5 to 8 hold the
+fields of each notch with the new values written in as they are computed, and
+the control fields engaged, hold and engage_new travel beside them. The AGC
+detection flags are a TMR register. A single upset in one copy is masked, and
+the disagreement lasts exactly one cycle, so it raises ``o_prot.tmr_err`` for
+exactly one cycle.
 
-The notch bank's data fields (theta, zero, filter states, averages and output
-power) and the intermediate results of the arithmetic (products, differences,
-the new values before they are written) are single copies. A token writes back
-the check bits computed from the word it read in stage 2 rather than new ones,
-so an upset of a token's data in flight shows as a corrected error at the next
-read. A sample writes new check bits, so an upset of its data is written back
-as valid. The adaptation works such an error off: theta re-converges and the
-estimates decay to the true value within about a hundred samples of the
-carrier.
+The intermediate results of the arithmetic (products, differences, squares
+and the values inside the adaptation and power steps) are single copies. An
+upset there is written back with valid check bits. The adaptation works such
+an error off: theta re-converges and the estimates decay to the true value
+within about a hundred samples of the carrier. A token writes back the check
+bits computed from the word it read in stage 2 rather than new ones, so an
+upset of those carried check bits shows as a corrected error at the next read.
 
 Resources
 ---------
