@@ -31,7 +31,7 @@ First review
      - ``make unit-burst_buffer`` (missed detections before and after the
        close, ownership assertion, free-list walk to 1,280 pages after every
        drain). ``make top-empty_slots`` runs 19 empty slots among 57 bursts
-       with no buffer-full drop, but fails for the AGC (D1).
+       with no buffer-full drop.
    * - R2
      - A scrub token reads a context one cycle after a sample of the same
        carrier and writes the stale copy back after the sample's write.
@@ -131,10 +131,11 @@ Second review
      - high
      - The AGC estimate learns only inside captures and shortly after a notch
        changes state, holds through gaps, and starts each carrier from its
-       configured initial gain. An empty capture still trains it, which
-       remains open.
-     - ``make top-agc_after_gap`` and ``make top-empty_slots`` both fail
-       today (doc/known_issues.rst).
+       configured initial gain. The gain a capture opens with is taken over
+       only after a capture whose unique word was detected, so an empty
+       capture no longer trains it.
+     - ``make top-agc_after_gap``, ``make top-empty_slots`` and ``make
+       top-agc_alternate``.
    * - D2
      - A carrier disabled at a tick during its capture never closes its
        capture, so the burst has no header and its job and pages stay
@@ -157,10 +158,13 @@ Second review
        unprotected pipeline registers, so an upset there is written back with
        valid check bits.
      - medium
-     - Control fields of the notch bank and AGC travel in three copies and
-       are voted where read. Data fields are still single copies
+     - Every context record between the read and the write, in ingress, the
+       notch bank and the sequencer, is kept in three copies voted at every
+       stage. Intermediate results of the arithmetic are still single copies
        (doc/known_issues.rst).
-     - Not written.
+     - ``make top-pipeline_upset`` (261 single-copy upsets on a carrier at one
+       sample every eight cycles, output identical to a clean run, CNT_TMR
+       equal to the upset count).
    * - D5
      - Dropped bursts recorded as a plan index get wrong headers after the
        plan bank is rewritten, and a second run after a tick has no record.
