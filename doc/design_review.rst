@@ -83,7 +83,7 @@ First review
        extrapolated from the last pilot block, and a plan length below the
        derived length is a plan error.
      - ``make top-mixed_modcod`` (shortened codes and 8PSK; runs under the
-       cycle watchdog, one burst fails its CRC, see doc/known_issues.rst) and
+       cycle watchdog) and
        ``make top-plan_errors`` (plan short).
    * - R8
      - Thirty-two aligned captures need a page on 32 consecutive cycles, more
