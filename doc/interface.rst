@@ -222,7 +222,7 @@ Address  Name              Access  Reset       Fields
 0x010    CTRL              shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
 0x014    DETECT            shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
 0x018    NOTCH             shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
-0x01C    LOOP              shadow  0x000C6000  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
+0x01C    LOOP              shadow  0x000D6000  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
 0x020    ALPHA_LO          shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
 0x024    ALPHA_HI          shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
 0x028    BETA_LO           shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
@@ -248,8 +248,8 @@ Address  Name              Access  Reset       Fields
 ``RING_RATIO`` is the 16APSK outer-to-inner radius ratio in Q2.6, and a value
 below 64 is read as 64. A zero ``CR_KP_SHIFT`` turns the decision-directed
 loop off. A zero ``CR_KI_SHIFT`` turns its integral term off, and the integral
-shift in use is at least ``CR_KP_SHIFT`` + 1 (no integral term when
-``CR_KP_SHIFT`` is 15), so the loop is stable for every value.
+shift in use is at least 2 ``CR_KP_SHIFT`` + 1 (no integral term when that is
+above 15), so the loop is stable for every value.
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
 ``CNT_TMR`` and ``CNT_FATAL`` can step by more than one in a cycle when several

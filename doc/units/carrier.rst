@@ -223,8 +223,8 @@ v = dd_phase >> 8 (16 bits) in its slot. When its error arrives, the error is
 moved to the loop's present phase,
 eps = wrap16(e + v - (dd_phase >> 8)), with dd_phase the value before this
 update. With u = eps * 256, kp = cfg.cr_kp_shift, ki = cfg.cr_ki_shift and
-ki_used = max(ki, kp + 1), P = u >>> kp when kp is not 0 (else 0) and
-I = u >>> ki_used when kp is neither 0 nor 15 and ki is not 0 (else 0). Each
+ki_used = max(ki, 2 kp + 1), P = u >>> kp when kp is not 0 (else 0) and
+I = u >>> ki_used when kp and ki are not 0 and ki_used <= 15 (else 0). Each
 data symbol updates, in slot order,
 
 * dd_phase = wrap24(dd_phase + dd_freq + P),
@@ -236,12 +236,18 @@ theta = wrap24(theta_i + dd_phase).
 Moving the error to the present phase removes the 21-slot delay from the
 loop, so it behaves as an undelayed second-order loop with gains 2^-kp and
 2^-ki_used. Such a loop is stable when the integral gain is below the
-proportional gain, which ki_used ensures, so every register value gives a
-stable loop. A constant frequency left by the interpolation appears as a phase
+proportional gain, and it is damped (damping factor 0.7 or more) when the
+integral gain is at most half the square of the proportional gain, which
+ki_used ensures. In the fixed-point model ``dv/py/dd_loop.py`` (3.6 degrees
+of phase noise a symbol, start 18 degrees off, 3,000 symbols) the rms phase
+error over the last 1,000 symbols stayed at or below 4.5 degrees for every kp
+from 1 to 10 and every ki. For kp of 11 or more the loop had not yet pulled in
+the start offset. Without moving the error, kp of 3 or less, and kp of 7 or
+more with ki = 11, gave about 25 degrees, that is no tracking. A constant frequency left by the interpolation appears as a phase
 lag of 21 times that frequency in the loop's error until the integral term has
 taken it up. The pilot interpolation already removes a constant frequency
 offset, so the loop mainly tracks phase noise and the residual slope of the
-final segment. The reset values kp = 6 and ki = 12 are meant for every
+final segment. The reset values kp = 6 and ki = 13 are meant for every
 modulation. Small shifts widen the loop, which follows faster and lets more
 noise through.
 

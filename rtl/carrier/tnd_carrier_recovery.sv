@@ -143,7 +143,7 @@ module tnd_carrier_recovery
   logic        [  ANGLE_W-1:0] dd_used;
   logic        [          3:0] kp_shift;
   logic        [          3:0] ki_shift;
-  logic        [          3:0] ki_used;
+  logic        [          4:0] ki_used;
 
   // estimator
   logic                        cordic_start;
@@ -168,10 +168,11 @@ module tnd_carrier_recovery
   cr_rsp_t                     rsp_nxt;
   cr_rsp_t                     rsp_r;
 
-  // loop shifts; the integral shift stays above the proportional one to keep the loop stable
+  // loop shifts; the integral gain stays below half the square of the proportional gain, so the
+  // loop is stable and damped for every register value
   assign kp_shift = i_cfg.cr_kp_shift;
   assign ki_shift = i_cfg.cr_ki_shift;
-  assign ki_used  = (ki_shift > kp_shift) ? ki_shift : kp_shift + 4'd1;
+  assign ki_used  = ({1'b0, ki_shift} > {kp_shift, 1'b0}) ? {1'b0, ki_shift} : {kp_shift, 1'b1};
 
   // reader
   assign reader_start = (ctrl_r.state == M_IDLE) && i_job.valid && o_job_ready;
@@ -366,7 +367,7 @@ module tnd_carrier_recovery
       ctrl_nxt.dd_phase = ctrl_r.dd_phase + ctrl_r.dd_freq
                         + ((kp_shift != '0) ? PHASE_W'(error_wide >>> kp_shift) : '0);
       ctrl_nxt.dd_freq  = ctrl_r.dd_freq
-                        + ((kp_shift != '0 && kp_shift != 4'd15 && ki_shift != '0) ? PHASE_W'(error_wide >>> ki_used) : '0);
+                        + ((kp_shift != '0 && ki_used <= 5'd15 && ki_shift != '0) ? PHASE_W'(error_wide >>> ki_used) : '0);
     end
 
     // estimator values
