@@ -159,6 +159,32 @@ early_late_start     QPSK bursts planned at start 0 and 8 on six carriers, sent 
 tmr_upset            the qpsk_burst case with bit 0 of one copy of a triplicated register in the
                      UW correlator flipped inside the capture: the qpsk_burst checks, CNT_TMR
                      = 1 and IRQ_STATUS.TMR set
+throughput           200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carriers at 240 Msym/s
+                     in total (six carriers at 30 Msym/s, two at 7.5, 24 at 1.875, a beat every
+                     cycle), first bursts of all carriers starting in the same cycle, four
+                     iterations with early stop off, timing loop shift 3, 60 % switch ready:
+                     every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
+                     peak jobs in use and the decoder busy fraction
+timing_bias_a        a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 104 QPSK bursts
+                     each at 10 dB Es/N0 with random delays, timing loop shift 3 and the bias
+                     table loaded: the mean of reported minus true timing offset per frequency
+                     under 0.01 symbol, its standard error under a third of that
+timing_bias_b        as timing_bias_a at -0.17 and 0.24 cycle per sample
+timing_bias_c        as timing_bias_a at -0.31 and 0.4 cycle per sample
+notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
+                     engaged in bin 0 (within one bin), every burst decoded
+notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and
+                     half at 8 dB Es/N0: notch released in every header, no engage event at all,
+                     the bursts at 30 dB decoded
+notch_chirp          a chirp 10 dB above the burst, sweeping 80 % of the band once per 1,000
+                     samples and crossing the carrier centre in the middle of each UW, notch
+                     mu_shift 3: notch 1 engaged, every burst decoded
+notch_cw_edge        a CW 30 dB above the burst at +0.4 and -0.4 cycle per sample: notch 1 engaged
+                     at the CW's bin (within one bin), every burst decoded
+notch_cw_switch      eight back-to-back QPSK captures on carrier 13 with a CW 30 dB above the
+                     burst switched on inside the fourth: the first three decoded with the notch
+                     released, the fourth released at its UW, the last two engaged at the CW's
+                     bin and decoded
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in

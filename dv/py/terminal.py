@@ -129,7 +129,32 @@ def interleave(carriers, rng, load=0.9, lead=0):
     return sched
 
 
-def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8.0, extra=(), lead=None):
+def tdm_schedule(carriers, tdm):
+    """Fixed beat pattern: carrier c takes the cycles t with t mod period = phase."""
+    span = max(period for period, _ in tdm.values())
+    owner = [None] * span
+    for c in carriers:
+        period, phase = tdm[c.index]
+        for t in range(phase, span, period):
+            assert owner[t] is None, "tdm phases collide"
+            owner[t] = c.index
+    pos = {c.index: 0 for c in carriers}
+    size = {c.index: len(c.samples) for c in carriers}
+    sched = []
+    cycle = 0
+    while any(pos[k] < size[k] for k in pos):
+        k = owner[cycle % span]
+        if k is not None and k in pos and pos[k] < size[k]:
+            sched.append((k, pos[k]))
+            pos[k] += 1
+        else:
+            sched.append(None)
+        cycle += 1
+    return sched
+
+
+def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8.0, extra=(), lead=None,
+               tdm=None):
     """Beat file (tick, valid, carrier, tdata a line), plan and per-carrier sample files."""
     os.makedirs(out_dir, exist_ok=True)
 
@@ -141,7 +166,7 @@ def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8
             p.samples[pre_samples - len(lead[p.index]):] = lead[p.index]
     with open(os.path.join(out_dir, "beats.hex"), "w") as f:
         for part, tick_after in ((pre, True), (carriers, False)):
-            sched = interleave(part, rng)
+            sched = tdm_schedule(part, tdm) if (tdm and not tick_after) else interleave(part, rng)
             iq = {c.index: quantize(c.samples) for c in part}
             for s in sched:
                 if s is None:
@@ -194,7 +219,8 @@ def build_case(name, out_dir, seed, spec):
                               b.get("freq", 0.0), rng.uniform(0, 2 * np.pi))
             plan.append({"carrier": car.index, "start": b["start"], "length": burst.n_symbols,
                          "mod": b["mod"], "code": b["code"], "uw": b["uw"], "sent": b["start"] + shift,
-                         "payload": [] if b.get("empty", False) else burst.payload_bytes()})
+                         "payload": [] if b.get("empty", False) else burst.payload_bytes(),
+                         "expect": b.get("expect"), "delay": b.get("delay", 0.0) + b.get("shift", 0)})
             if "shift" in b:
                 extra_lines.append("shift %d %d" % (car.index, b["shift"]))
         es = np.mean(np.abs(car.samples) ** 2) if np.any(car.samples) else 1.0
@@ -203,7 +229,9 @@ def build_case(name, out_dir, seed, spec):
             car.samples += awgn(len(car.samples) // SPS + 1, cspec["esn0"], es, rng)[:len(car.samples)]
         if "cw" in cspec:
             a, f = cspec["cw"]
-            car.samples += cw(len(car.samples), a, f, rng.uniform(0, 2 * np.pi))
+            tone = cw(len(car.samples), a, f, rng.uniform(0, 2 * np.pi))
+            tone[:cspec.get("cw_on", 0) + lead] = 0
+            car.samples += tone
         if "chirp" in cspec:
             a, period = cspec["chirp"]
             car.samples += chirp(len(car.samples), a, period)
@@ -225,8 +253,22 @@ def build_case(name, out_dir, seed, spec):
         if "notch" in cspec:
             engaged, freq = cspec["notch"]
             extra.append("notch %d %d %d" % (cspec["carrier"], engaged, int(round(freq * 64)) % 64))
-    write_case(case_dir, carriers, plan, fmt.table_lines(), rng, extra=extra, lead=heads)
+    write_case(case_dir, carriers, plan, fmt.table_lines(), rng, extra=extra, lead=heads, tdm=spec.get("tdm"))
+    if any(p["expect"] for p in plan):
+        write_expect(case_dir, plan)
     return case_dir, fmt, plan
+
+
+def write_expect(case_dir, plan):
+    """Per burst in plan order: notch engaged, bin, status mask, step, true offset in 2^-12 symbol, group.
+
+    -1 leaves a field unchecked; the group names the figure a burst's timing offset counts in."""
+    with open(os.path.join(case_dir, "expect.txt"), "w") as f:
+        for p in plan:
+            e = p["expect"] or {}
+            f.write("%d %d %d %d %d %d\n" % (e.get("engaged", -1), e.get("bin", -1), e.get("status", 15),
+                                             e.get("step", 0), int(round(p["delay"] * 4096)),
+                                             e.get("group", -1)))
 
 
 CASES = {
@@ -279,6 +321,105 @@ CASES = {
 }
 
 
+# notch settings of the interferer cases: notch 1 on, widest contraction, mu_shift 7, agc target 32, gain 117
+NOTCH_CCFG = (1, 0, 7, 32, 117)
+QPSK_SHORT = 530
+
+
+def throughput_spec():
+    """200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, a beat every cycle.
+
+    Six carriers at 30 Msym/s, two at 7.5 and 24 at 1.875; the first burst of every carrier starts
+    in the same cycle."""
+    tdm = {c: (8, c) for c in range(6)}
+    tdm[6] = (32, 6)
+    tdm[7] = (32, 14)
+    slow_phases = [r for r in range(128) if r % 8 == 7 or r % 32 in (22, 30)]
+    for c, r in zip(range(8, 32), slow_phases):
+        tdm[c] = (128, r)
+    together = 16000
+    slot = 2 * 1152 + 64
+    cycles = (together // 8 + 28 * slot + 400) * 8
+    carriers = []
+    for c in range(32):
+        period = tdm[c][0]
+        n = {8: 28 if c < 2 else 27, 32: 6, 128: 1}[period]
+        carriers.append({"carrier": c, "samples": cycles // period, "esn0": 30.0,
+                         "bursts": [{"start": together // period + k * slot, "mod": 2, "code": 0,
+                                     "uw": (c + k) % 4, "expect": {"status": 0b0001}}
+                                    for k in range(n)]})
+    return {"tdm": tdm, "carriers": carriers}
+
+
+def bias_spec(freqs, seed):
+    """CW 30 dB above the burst at each frequency on 13 carriers, eight QPSK bursts each at 10 dB Es/N0."""
+    rng = np.random.default_rng(seed)
+    carriers = []
+    for g, f in enumerate(freqs):
+        for j in range(13):
+            c = 13 * g + j
+            carriers.append({"carrier": c, "samples": 12400, "esn0": 10.0, "amplitude": 40.0,
+                             "cw": (1265.0, f), "ccfg": NOTCH_CCFG,
+                             "bursts": [{"start": 2600 + 1160 * k, "mod": 0, "code": 4, "uw": (c + k) % 4,
+                                         "amplitude": 40.0, "delay": float(rng.uniform(-0.5, 0.5)),
+                                         "expect": {"engaged": 1, "bin": int(round(f * 64)) % 64,
+                                                    "status": 0b0011, "step": -1, "group": g}}
+                                        for k in range(8)]})
+    return {"carriers": carriers}
+
+
+def notch_burst(start, expect, uw=0):
+    return {"start": start, "mod": 0, "code": 4, "uw": uw, "amplitude": 40.0, "expect": expect}
+
+
+CASES.update({
+    "throughput": (21, throughput_spec()),
+    "timing_bias_a": (22, bias_spec((0.0, 0.1), 22)),
+    "timing_bias_b": (23, bias_spec((-0.17, 0.24), 23)),
+    "timing_bias_c": (24, bias_spec((-0.31, 0.4), 24)),
+    # a CW 30 dB above the burst at carrier centre
+    "notch_center": (25, {"carriers": [
+        {"carrier": c, "samples": 7000, "esn0": 20.0, "amplitude": 40.0, "cw": (1265.0, 0.0),
+         "ccfg": NOTCH_CCFG,
+         "bursts": [notch_burst(2600 + 1200 * k, {"engaged": 1, "bin": 0, "status": 0b0001, "step": -1}, k)
+                    for k in range(3)]}
+        for c in (4, 20)]}),
+    # clean carriers with the notch enabled, eight at 30 dB and eight at 8 dB Es/N0
+    "notch_clean": (26, {"carriers": [
+        {"carrier": c, "samples": 9000, "esn0": 30.0 if c < 8 else 8.0, "amplitude": 40.0,
+         "ccfg": NOTCH_CCFG,
+         "bursts": [notch_burst(400 + 1200 * k, {"engaged": 0, "status": 0b0001 if c < 8 else 0b0011},
+                                (c + k) % 4) for k in range(7)]}
+        for c in range(16)]}),
+    # a chirp 10 dB above the burst, sweeping 80 % of the band once per 1,000 samples, through the
+    # carrier centre in the middle of every unique word; mu_shift 3 so the notch can follow it
+    "notch_chirp": (27, {"carriers": [
+        {"carrier": c, "samples": 7000, "esn0": 20.0, "amplitude": 40.0, "chirp": (126.0, 1000),
+         "ccfg": (1, 0, 3, 32, 117),
+         "bursts": [notch_burst(2436 + 2000 * k, {"engaged": 1, "status": 0b0001, "step": -1}, k)
+                    for k in range(2)]}
+        for c in (9, 26)]}),
+    # a CW 30 dB above the burst at 40 % of the sample rate either side of the centre
+    "notch_cw_edge": (28, {"carriers": [
+        {"carrier": c, "samples": 6000, "esn0": 20.0, "amplitude": 40.0, "cw": (1265.0, f),
+         "ccfg": NOTCH_CCFG,
+         "bursts": [notch_burst(2600 + 1200 * k,
+                                {"engaged": 1, "bin": int(round(f * 64)) % 64, "status": 0b0001, "step": -1}, k)
+                    for k in range(2)]}
+        for c, f in ((2, 0.4), (17, -0.4))]}),
+    # a CW switched on in the middle of the fourth of eight back-to-back captures
+    "notch_cw_switch": (29, {"carriers": [
+        {"carrier": 13, "samples": 9400, "esn0": 20.0, "amplitude": 40.0, "cw": (1265.0, 0.15),
+         "cw_on": 200 + 3 * 1100 + 500, "ccfg": NOTCH_CCFG,
+         "bursts": [notch_burst(200 + 1100 * k,
+                                {"engaged": 0, "status": 0b0001} if k < 3 else
+                                {"engaged": 0, "status": 0b0011, "step": -1} if k == 3 else
+                                {"status": 0b0011, "step": -1} if k < 6 else
+                                {"engaged": 1, "bin": int(round(0.15 * 64)), "status": 0b0001, "step": -1},
+                                k % 4) for k in range(8)]}]}),
+})
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--out", default="build/top/cases")
@@ -291,8 +432,10 @@ def main():
         case_dir, fmt, plan = build_case(name, args.out, seed, spec)
         # the written samples must decode with an ideal receiver, or the case is wrong
         checks = demod_check(case_dir, fmt, plan)
-        # bursts under an interferer need the notch, which the ideal receiver does not have
-        dirty = {c["carrier"] for c in spec["carriers"] if "cw" in c or "chirp" in c}
+        # bursts under an interferer need the notch, which the ideal receiver does not have, and
+        # bursts at low Es/N0 need the decoder
+        dirty = {c["carrier"] for c in spec["carriers"]
+                 if "cw" in c or "chirp" in c or c.get("esn0", 30.0) < 15.0}
         checks = [None if p["carrier"] in dirty else c for p, c in zip(plan, checks)]
         if any(c is False for c in checks):
             print("ideal receiver fails on", case_dir, checks)
