@@ -33,6 +33,30 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        slightly higher gain, so the loss appears to follow the AGC (amplitude
        normalization, Es/N0 or demapper scaling) and may share the cause of
        top-mixed_modcod.
+   * - top-timing_bias_a
+     - With a CW 30 dB above the burst at carrier centre (ksel 0) and 10 dB
+       Es/N0, the timing loop slips by one to three symbols on a few of the
+       104 bursts, so the mean error is -0.072 symbol. Without the slips the
+       bursts sit near -0.014 symbol. At 0.1 cycle per sample the mean is
+       -0.0015 symbol, but its standard error (0.0038 symbol) is not under a
+       third of the target.
+   * - top-timing_bias_b
+     - The compensated bias is -0.015 symbol at -0.17 and -0.021 symbol at
+       0.24 cycle per sample (ksel 0). Linear interpolation between the bin
+       edges of the ksel 0 table is off the S-curve theory by up to 0.026
+       symbol near 0.24 cycle per sample, and the loop slips on some bursts
+       there.
+   * - top-timing_bias_c
+     - The means (-0.0047 and -0.0040 symbol at -0.31 and 0.4 cycle per
+       sample) meet the target, but their standard errors (0.0054 and 0.0044
+       symbol) are not under a third of it. More bursts or a quieter estimate
+       are needed before the figure counts.
+   * - top-notch_chirp
+     - A chirp 10 dB above the burst, sweeping 80 % of the band once per
+       1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
+       engages and the UW is found, but the timing offsets reach 5.5
+       symbols. With mu_shift 7 the notch stays released and the UW is not
+       detected.
 
 Checks not yet in CI
 --------------------
@@ -59,15 +83,12 @@ Checks not yet in CI
 Targets not measured
 --------------------
 
-* Throughput: no test runs 200 bursts on 32 carriers at 240 Msym/s with
-  16APSK and the (64,57) square code.
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
-  800 frames a point (about 15 frame errors near 1e-2). The timing-bias target
-  (under 1 % of a symbol at 10 dB over 100 bursts with the notch engaged) is
-  not measured on the RTL.
-* Notch: suppression and chirp depth are measured only by ``make
-  unit-notch_bank`` on the notch bank's own output, not at the top level.
+  800 frames a point (about 15 frame errors near 1e-2).
+* Notch: suppression and chirp depth in decibels are measured only by ``make
+  unit-notch_bank`` on the notch bank's own output. The top-level notch tests
+  check the header notch state and the decode result.
 
 Features not built
 ------------------
@@ -99,11 +120,17 @@ Weaknesses
   can report a memory error.
 * A double-bit error in a page link seen by a reading client is flagged on its
   data but does not abort the job.
-* The bias table holds one value a frequency bin. Near plus or minus 0.25
-  cycle per sample the bias changes inside a bin by up to 0.084 symbol, more
-  than the 1 % accuracy target allows.
-* The reported timing offset is the loop phase at the end of the UW, so it is
-  noisy (0.06 to 0.09 symbol rms at 10 dB Es/N0 in the floating-point model).
+* The bias table is interpolated linearly between bin edges with three
+  fraction bits. ``make bias-table`` finds it off the S-curve theory by up to
+  0.026 symbol for ksel 0 near plus or minus 0.24 cycle per sample (0.0077,
+  0.0029 and 0.0015 symbol for ksel 1 to 3), so ksel 0 cannot meet the 1 %
+  target there. The generator exits with an error for that reason.
+* The averaged timing offset still spreads by 0.03 to 0.05 symbol rms a
+  burst at 10 dB with a notch engaged and timing loop shift 3. With the
+  traffic tests' shift 6 the loop does not settle within a 530-symbol burst
+  (0.1 symbol rms), and 13 of 200 16APSK bursts failed their CRC in the
+  throughput case. Shift 3 costs two of six decodes in the carrier-centre
+  notch case, so no single setting suits both.
 * The decision-directed loop of carrier recovery is unstable for
   ``CR_KP_SHIFT`` below 6. The reset value turns it off.
 * A burst more than about 3 dB stronger than the bursts that trained the AGC
