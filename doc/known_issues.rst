@@ -54,8 +54,9 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
-       engages and the UW is found, but the timing offsets reach 5.5
-       symbols. With mu_shift 7 the notch stays released and the UW is not
+       engages and the UW is found, but the timing offsets reach 2.7
+       symbols and carrier recovery reports a frequency offset of 1,889 on
+       one burst. With mu_shift 7 the notch stays released and the UW is not
        detected.
 
 Checks not yet in CI
