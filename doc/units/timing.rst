@@ -327,9 +327,11 @@ The unit has 14 multipliers wider than 8 x 8: three per interpolant
 (12 x 13, 17 x 13, 17 x 13 bits) and two 9 x 8 in the Gardner detector. The
 constant factors of the Farrow coefficients are shifts and adds. It holds
 4,096 bits of sample words, 2,048 bits of symbol words, 2,104 bits of write
-queue and 5,632 bits of bias table in flops, and no RAM macro.
+queue and 5,632 bits of bias table in flops, and no RAM macro. Each lane's
+triplicated state includes the 27-bit displacement and the 30-bit offset sum.
 
-Synthesized alone with the ASAP7 flow (slow corner, before placement) the unit
-has about 139,000 cells and 17,600 square micrometres, and its worst
-register-to-register path has 0.54 ns of slack at 480 MHz. No placement or
+Synthesized alone with the ASAP7 flow (slow corner, before placement), before
+the offset average and the bias interpolation were added, the unit had about
+139,000 cells and 17,600 square micrometres, and its worst
+register-to-register path had 0.54 ns of slack at 480 MHz. No placement or
 routing has been run.
