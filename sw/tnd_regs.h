@@ -160,6 +160,9 @@
 #define TND_CNT_LOST 0x0C8u
 #define TND_CNT_LOST_RESET 0x0u
 
+#define TND_CNT_SCRUB_PASS 0x0CCu
+#define TND_CNT_SCRUB_PASS_RESET 0x0u
+
 #define TND_CNT_CLEAR 0x0FCu
 #define TND_CNT_CLEAR_RESET 0x0u
 

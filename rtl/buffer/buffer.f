@@ -3,6 +3,7 @@ rtl/buffer/tnd_ecc_fifo.sv
 rtl/buffer/tnd_page_prefetch.sv
 rtl/buffer/tnd_page_alloc.sv
 rtl/buffer/tnd_buffer_port.sv
+rtl/buffer/tnd_buffer_scrub.sv
 rtl/buffer/tnd_job_manager.sv
 rtl/buffer/tnd_drop_runs.sv
 rtl/buffer/tnd_order_queue.sv

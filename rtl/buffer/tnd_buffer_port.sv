@@ -38,6 +38,10 @@ module tnd_buffer_port
     input  buf_wr_t     i_scrub_wb,
     output logic        o_scrub_wb_ready,
 
+    // words below the clear pointer hold codewords
+    output logic [PAGE_W-1:0] o_clear_page,
+    output logic              o_clear_done,
+
     output prot_evt_t o_prot
 );
 
@@ -47,7 +51,7 @@ module tnd_buffer_port
   localparam int DC_SCRUB = 4;
   localparam int REQ_W = 1 + WORD_ADDR_W;
   localparam int WR_W = WORD_ADDR_W + WORD_W;
-  localparam int N_TMR = 6;
+  localparam int N_TMR = 7;
 
   logic [       N_TMR-1:0]                  tmr_err;
 
@@ -88,6 +92,13 @@ module tnd_buffer_port
   logic                                     scrub_cancel_r;
   logic                                     scrub_cancel_nxt;
   logic                                     scrub_wb_drop;
+
+  // clear walk after reset
+  logic [ WORD_ADDR_W-1:0]                  clear_addr_r;
+  logic [ WORD_ADDR_W-1:0]                  clear_addr_nxt;
+  logic                                     clear_done_r;
+  logic                                     clear_done_nxt;
+  logic                                     clear_write;
 
   // ram stage and read return
   logic                                     s1_valid_r;
@@ -188,7 +199,8 @@ module tnd_buffer_port
   endfunction
 
   assign grant_fe     = i_fe_wr.valid && i_enable;
-  assign grant_client = !grant_fe && sel_any;
+  assign clear_write  = !grant_fe && !clear_done_r;
+  assign grant_client = !grant_fe && sel_any && clear_done_r;
   assign scrub_is_wb  = i_scrub_wb.valid;
   assign turn_nxt     = grant_client ? data_index(sel, SEL_W'(1)) : turn_r;
 
@@ -231,6 +243,10 @@ module tnd_buffer_port
         op_addr     = i_scrub_rd.addr;
         op_scrub_rd = 1'b1;
       end
+    end else if (clear_write) begin
+      op_valid = 1'b1;
+      op_we    = 1'b1;
+      op_addr  = clear_addr_r;
     end
   end
 
@@ -278,6 +294,26 @@ module tnd_buffer_port
       .o_q    ({scrub_pend_r, scrub_cancel_r, scrub_addr_r}),
       .o_err  (tmr_err[5])
   );
+
+  // every word gets a zero codeword in cycles that capture writes leave
+  // free; pages ahead of the walk are not granted, so it never meets a
+  // functional write
+  assign clear_addr_nxt = clear_write ? clear_addr_r + 1'b1 : clear_addr_r;
+  assign clear_done_nxt = clear_done_r || (clear_write && (int'(clear_addr_r) == BUF_WORDS - 1));
+
+  tnd_tmr_reg #(
+      .WIDTH(WORD_ADDR_W + 1)
+  ) u_clear_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({clear_done_nxt, clear_addr_nxt}),
+      .o_q    ({clear_done_r, clear_addr_r}),
+      .o_err  (tmr_err[6])
+  );
+
+  assign o_clear_page = clear_addr_r[WORD_ADDR_W-1:1];
+  assign o_clear_done = clear_done_r;
 
   // ram access one cycle after the grant
   always_ff @(posedge i_clk) begin
@@ -412,6 +448,12 @@ module tnd_buffer_port
       i_tr_wr.valid && !o_tr_wr_ready |=> i_tr_wr.valid && $stable(
       i_tr_wr
   ));
+  a_clear_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clear_done_r && i_fe_wr.valid |-> i_fe_wr.addr[WORD_ADDR_W-1:1] < o_clear_page);
+  a_clear_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clear_done_r |-> !i_scrub_rd.valid && !i_scrub_wb.valid);
   a_fe_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fe_wr.valid |-> int'(i_fe_wr.addr) < BUF_WORDS);

@@ -54,12 +54,21 @@ module tnd_burst_buffer
     input  logic    i_eg_job_ready,
 
     output logic      o_lost_header,
+
+    // scrub visits of buffer words and page links
+    input  scrub_req_t i_scrub_word,
+    output logic       o_scrub_word_done,
+    input  scrub_req_t i_scrub_link,
+    output logic       o_scrub_link_done,
+
     output prot_evt_t o_prot,
     output logic      o_init_done
 );
 
   logic                                        alloc_init_done;
   logic                                        job_init_done;
+  logic        [       PAGE_W-1:0]             clear_page;
+  logic                                        clear_done;
   logic                                        init_done;
   prot_evt_t                                   port_prot;
   prot_evt_t                                   alloc_prot;
@@ -81,9 +90,11 @@ module tnd_burst_buffer
 
   buf_rd_req_t                                 scrub_rd;
   buf_wr_t                                     scrub_wb;
-  logic                                        unused_scrub_rd_ready;
-  buf_rd_rsp_t                                 unused_scrub_rsp;
-  logic                                        unused_scrub_wb_ready;
+  logic                                        scrub_rd_ready;
+  buf_rd_rsp_t                                 scrub_rsp;
+  logic                                        scrub_wb_ready;
+  logic                                        scrub_tmr_err;
+  prot_evt_t                                   scrub_prot;
 
   chain_free_t                                 job_chain_free;
   logic        [N_ROW_READERS-1:0]             row_req;
@@ -126,9 +137,20 @@ module tnd_burst_buffer
   assign o_tr_rd        = rd_rsp[CL_TR];
   assign o_cr_rd        = rd_rsp[CL_CR];
 
-  // the scrubber slot has no client yet
-  assign scrub_rd       = '0;
-  assign scrub_wb       = '0;
+  // scrub visit of a buffer word
+  tnd_buffer_scrub u_scrub (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (init_done && clear_done),
+      .i_scrub         (i_scrub_word),
+      .o_scrub_done    (o_scrub_word_done),
+      .o_scrub_rd      (scrub_rd),
+      .i_scrub_rd_ready(scrub_rd_ready),
+      .i_scrub_rd      (scrub_rsp),
+      .o_scrub_wb      (scrub_wb),
+      .i_scrub_wb_ready(scrub_wb_ready),
+      .o_tmr_err       (scrub_tmr_err)
+  );
 
   tnd_buffer_port u_port (
       .i_clk           (i_clk),
@@ -149,10 +171,12 @@ module tnd_burst_buffer
       .i_lrd_sbe       (lrd_sbe),
       .i_lrd_dbe       (lrd_dbe),
       .i_scrub_rd      (scrub_rd),
-      .o_scrub_rd_ready(unused_scrub_rd_ready),
-      .o_scrub_rd      (unused_scrub_rsp),
+      .o_scrub_rd_ready(scrub_rd_ready),
+      .o_scrub_rd      (scrub_rsp),
       .i_scrub_wb      (scrub_wb),
-      .o_scrub_wb_ready(unused_scrub_wb_ready),
+      .o_scrub_wb_ready(scrub_wb_ready),
+      .o_clear_page    (clear_page),
+      .o_clear_done    (clear_done),
       .o_prot          (port_prot)
   );
 
@@ -179,6 +203,10 @@ module tnd_burst_buffer
       .o_lrd_next      (lrd_next),
       .o_lrd_sbe       (lrd_sbe),
       .o_lrd_dbe       (lrd_dbe),
+      .i_clear_page    (clear_page),
+      .i_clear_done    (clear_done),
+      .i_scrub         (i_scrub_link),
+      .o_scrub_done    (o_scrub_link_done),
       .o_tr_link_idle  (tr_link_idle),
       .o_prot          (alloc_prot),
       .o_init_done     (alloc_init_done)
@@ -260,7 +288,12 @@ module tnd_burst_buffer
       .o_prot        (queue_prot)
   );
 
-  assign o_prot = port_prot | alloc_prot | job_prot | queue_prot;
+  always_comb begin
+    scrub_prot         = '0;
+    scrub_prot.tmr_err = scrub_tmr_err;
+  end
+
+  assign o_prot = port_prot | alloc_prot | job_prot | queue_prot | scrub_prot;
 
 `ifndef SYNTHESIS
   a_init_stays :

@@ -34,6 +34,14 @@ module tnd_page_alloc
     output logic                                o_lrd_sbe,
     output logic                                o_lrd_dbe,
 
+    // buffer words are cleared up to this page
+    input logic [PAGE_W-1:0] i_clear_page,
+    input logic              i_clear_done,
+
+    // scrub visit of one link word
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+
     output logic      o_tr_link_idle,
     output prot_evt_t o_prot,
     output logic      o_init_done
@@ -43,16 +51,18 @@ module tnd_page_alloc
   localparam int LWR_W = 2 * PAGE_W;
   localparam int URGENT = PREFETCH_DEPTH / 2;
   localparam int PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int N_TMR = 10;
+  localparam int N_TMR = 11;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OP_NONE,
     OP_INIT,
     OP_LWR_FE,
     OP_LWR_TR,
     OP_SPLICE,
     OP_REFILL,
-    OP_CLIENT
+    OP_CLIENT,
+    OP_SCRUB_RD,
+    OP_SCRUB_WB
   } link_op_e;
 
   logic        [              N_TMR-1:0]            tmr_err;
@@ -106,6 +116,22 @@ module tnd_page_alloc
   logic        [                    1:0]            client_sel;
   logic                                             client_any;
 
+  // scrub read, check and write-back
+  typedef enum logic [1:0] {
+    SCRUB_IDLE,
+    SCRUB_CHECK,
+    SCRUB_FIX
+  } scrub_state_e;
+
+  scrub_state_e                                     scrub_state_r;
+  scrub_state_e                                     scrub_state_nxt;
+  logic        [                    1:0]            scrub_state_q;
+  logic                                             scrub_cancel_r;
+  logic                                             scrub_cancel_nxt;
+  logic        [             PAGE_W-1:0]            scrub_page;
+  logic                                             scrub_hit;
+  logic        [             PAGE_W-1:0]            scrub_next_r;
+
   // prefetch
   logic                                             pf_push;
   logic        [                    1:0]            pf_pop;
@@ -117,6 +143,8 @@ module tnd_page_alloc
   logic                                             pf_dbe1;
   logic        [           PF_CNT_W-1:0]            pf_count;
   logic                                             pf_discard;
+  logic                                             clear_ok0;
+  logic                                             clear_ok1;
 
   // link ram
   link_op_e                                         op;
@@ -270,10 +298,14 @@ module tnd_page_alloc
       op = OP_SPLICE;
     end else if (refill_urgent) begin
       op = OP_REFILL;
+    end else if (scrub_state_r == SCRUB_FIX) begin
+      op = OP_SCRUB_WB;
     end else if (client_any) begin
       op = OP_CLIENT;
     end else if (refill_ok) begin
       op = OP_REFILL;
+    end else if (i_scrub.valid && init_done_r && (scrub_state_r == SCRUB_IDLE) && !refill_busy_r) begin
+      op = OP_SCRUB_RD;
     end else begin
       op = OP_NONE;
     end
@@ -317,6 +349,16 @@ module tnd_page_alloc
       OP_CLIENT: begin
         ram_en   = 1'b1;
         ram_addr = i_lrd_page[client_sel];
+      end
+      OP_SCRUB_RD: begin
+        ram_en   = 1'b1;
+        ram_addr = scrub_page;
+      end
+      OP_SCRUB_WB: begin
+        ram_en    = !scrub_cancel_r && !scrub_hit;
+        ram_we    = 1'b1;
+        ram_addr  = scrub_page;
+        ram_wnext = scrub_next_r;
       end
       default: begin
       end
@@ -369,6 +411,56 @@ module tnd_page_alloc
       .o_sbe  (rd_sbe),
       .o_dbe  (rd_dbe)
   );
+
+  // a link write to the scrubbed page after its read wins over the
+  // write-back, which would restore the old link
+  assign scrub_page = i_scrub.addr[PAGE_W-1:0];
+  assign scrub_hit  = ((op == OP_LWR_FE) && (lwr_fe_data[LWR_W-1:PAGE_W] == scrub_page))
+                      || ((op == OP_LWR_TR) && (lwr_tr_data[LWR_W-1:PAGE_W] == scrub_page))
+                      || ((op == OP_SPLICE) && !fl_empty_r && (fl_tail_r == scrub_page));
+
+  always_comb begin
+    scrub_state_nxt  = scrub_state_r;
+    scrub_cancel_nxt = scrub_cancel_r || scrub_hit;
+    o_scrub_done     = 1'b0;
+    case (scrub_state_r)
+      SCRUB_IDLE: begin
+        scrub_cancel_nxt = 1'b0;
+        if (op == OP_SCRUB_RD) scrub_state_nxt = SCRUB_CHECK;
+      end
+      SCRUB_CHECK: begin
+        if (rd_sbe && !scrub_hit) begin
+          scrub_state_nxt = SCRUB_FIX;
+        end else begin
+          scrub_state_nxt = SCRUB_IDLE;
+          o_scrub_done    = 1'b1;
+        end
+      end
+      default: begin
+        if (op == OP_SCRUB_WB) begin
+          scrub_state_nxt = SCRUB_IDLE;
+          o_scrub_done    = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_state_r == SCRUB_CHECK) scrub_next_r <= rd_next;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(3)
+  ) u_scrub_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({scrub_cancel_nxt, scrub_state_nxt}),
+      .o_q    ({scrub_cancel_r, scrub_state_q}),
+      .o_err  (tmr_err[10])
+  );
+
+  assign scrub_state_r = scrub_state_e'(scrub_state_q);
 
   // free list update
   always_comb begin
@@ -457,10 +549,15 @@ module tnd_page_alloc
   assign pf_push    = (op == OP_REFILL);
   assign pf_discard = (pf_count != '0) && pf_dbe0;
 
+  // a page is granted only once the buffer clear has passed it
+  assign clear_ok0 = i_clear_done || (pf_page0 < i_clear_page);
+  assign clear_ok1 = i_clear_done || (pf_page1 < i_clear_page);
+
   always_comb begin
-    o_fe_page_gnt = init_done_r && !pf_discard && i_fe_page_req && (pf_count != '0);
+    o_fe_page_gnt = init_done_r && !pf_discard && i_fe_page_req && (pf_count != '0) && clear_ok0;
     o_tr_page_gnt = init_done_r && !pf_discard && i_tr_page_req &&
-                    (i_fe_page_req ? ((int'(pf_count) >= 2) && !pf_dbe1) : (pf_count != '0));
+                    (i_fe_page_req ? ((int'(pf_count) >= 2) && !pf_dbe1 && o_fe_page_gnt && clear_ok1)
+                                   : ((pf_count != '0) && clear_ok0));
     o_fe_page = pf_page0;
     o_tr_page = i_fe_page_req ? pf_page1 : pf_page0;
     pf_pop = pf_discard ? 2'd1 : 2'(o_fe_page_gnt) + 2'(o_tr_page_gnt);
@@ -517,9 +614,11 @@ module tnd_page_alloc
     o_prot.tmr_err = |tmr_err;
     o_prot.sbe     = (refill_busy_r && rd_sbe) || lrd_sbe_r ||
                      (o_fe_page_gnt && pf_sbe0) || (o_tr_page_gnt && (i_fe_page_req ? pf_sbe1 : pf_sbe0));
-    o_prot.sbe = o_prot.sbe || queue_sbe;
-    o_prot.dbe = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe;
-    o_prot.fatal = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe;
+    o_prot.sbe = o_prot.sbe || queue_sbe || ((scrub_state_r == SCRUB_CHECK) && rd_sbe);
+    o_prot.dbe = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe
+                 || ((scrub_state_r == SCRUB_CHECK) && rd_dbe);
+    o_prot.fatal = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe
+                   || ((scrub_state_r == SCRUB_CHECK) && rd_dbe);
   end
 
 `ifndef SYNTHESIS

@@ -519,4 +519,16 @@ package tnd_pkg;
     logic disabled;
   } fe_evt_t;
 
+  // scrubber visits, one word of one memory at a time
+  localparam int SCRUB_ADDR_W = 12;
+  localparam int N_SCRUB      = 3;
+  localparam int SC_BUFFER    = 0;
+  localparam int SC_LINK      = 1;
+  localparam int SC_CCFG      = 2;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SCRUB_ADDR_W-1:0] addr;
+  } scrub_req_t;
+
 endpackage

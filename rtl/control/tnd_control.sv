@@ -32,6 +32,10 @@ module tnd_control
   output logic [N_UWS-1:0][2*UW_LEN-1:0] o_uw_table,
   output logic                     o_fe_enable,
 
+  // scrubber visits of the memories held by the units
+  output scrub_req_t [N_SCRUB-1:0] o_scrub,
+  input  logic [N_SCRUB-1:0]       i_scrub_done,
+
   // carrier configuration read by ingress
   input  logic                     i_ccfg_re,
   input  logic [CARRIER_W-1:0]     i_ccfg_raddr,
@@ -74,6 +78,13 @@ module tnd_control
   logic                    tbl_tmr_err;
   logic                    tbl_sbe;
   logic                    tbl_dbe;
+  logic                    tbl_scrub_sbe;
+  logic                    tbl_scrub_dbe;
+  logic                    scrub_tmr_err;
+  logic                    scrub_pass;
+  logic                    tbl_scrub_done;
+  logic [N_SCRUB-1:0]      scrub_done;
+  scrub_req_t [N_SCRUB-1:0] scrub_req;
 
   // pprot is accepted and ignored
   logic unused_pprot;
@@ -132,9 +143,10 @@ module tnd_control
     .o_cfg           (o_cfg),
     .i_init_done     (units_ready && tables_ready),
     .i_prot          (i_prot),
-    .i_ctrl_tmr_err  (apb_tmr_err || tbl_tmr_err),
-    .i_ctrl_sbe      (tbl_sbe),
-    .i_ctrl_dbe      (tbl_dbe),
+    .i_ctrl_tmr_err  (apb_tmr_err || tbl_tmr_err || scrub_tmr_err),
+    .i_ctrl_sbe      (2'(tbl_sbe) + 2'(tbl_scrub_sbe)),
+    .i_ctrl_dbe      (2'(tbl_dbe) + 2'(tbl_scrub_dbe)),
+    .i_scrub_pass    (scrub_pass),
     .i_fe_evt        (i_fe_evt),
     .i_lost_header   (i_lost_header),
     .i_hdr_evt       (i_hdr_evt),
@@ -165,11 +177,34 @@ module tnd_control
     .o_tbus          (o_tbus),
     .i_det_tbus      (i_det_tbus),
     .i_tr_tbus       (i_tr_tbus),
+    .i_scrub         (scrub_req[SC_CCFG]),
+    .o_scrub_done    (tbl_scrub_done),
+    .o_scrub_sbe     (tbl_scrub_sbe),
+    .o_scrub_dbe     (tbl_scrub_dbe),
     .o_tmr_err       (tbl_tmr_err),
     .o_sbe           (tbl_sbe),
     .o_dbe           (tbl_dbe)
   );
 
   assign o_fe_enable = units_ready && tables_ready && o_cfg.run;
+
+  // memory scrubber
+  tnd_scrubber u_scrubber (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_enable  (o_cfg.scrub_enable && units_ready && tables_ready),
+    .i_interval(o_cfg.scrub_interval),
+    .o_req     (scrub_req),
+    .i_done    (scrub_done),
+    .o_pass    (scrub_pass),
+    .o_tmr_err (scrub_tmr_err)
+  );
+
+  always_comb begin
+    o_scrub             = scrub_req;
+    o_scrub[SC_CCFG]    = '0;
+    scrub_done          = i_scrub_done;
+    scrub_done[SC_CCFG] = tbl_scrub_done;
+  end
 
 endmodule

@@ -27,8 +27,9 @@ module tnd_ctrl_regs
   input  logic                    i_init_done,
   input  prot_evt_t [N_PROT-1:0]  i_prot,
   input  logic                    i_ctrl_tmr_err,
-  input  logic                    i_ctrl_sbe,
-  input  logic                    i_ctrl_dbe,
+  input  logic [1:0]              i_ctrl_sbe,
+  input  logic [1:0]              i_ctrl_dbe,
+  input  logic                    i_scrub_pass,
   input  fe_evt_t                 i_fe_evt,
   input  logic                    i_lost_header,
   input  hdr_evt_t                i_hdr_evt,
@@ -49,7 +50,7 @@ module tnd_ctrl_regs
   localparam int A_ACTIVE     = 'h110;
 
   localparam int N_SHADOW = 8;
-  localparam int N_CNT    = 19;
+  localparam int N_CNT    = 20;
   localparam int N_IRQ    = 10;
 
   // writable bits of each shadowed register
@@ -88,6 +89,7 @@ module tnd_ctrl_regs
   localparam int C_SPACING      = 16;
   localparam int C_DISABLED     = 17;
   localparam int C_LOST         = 18;
+  localparam int C_SCRUB_PASS   = 19;
 
   logic [11:0]            offset;
   logic                   wr;
@@ -337,6 +339,7 @@ module tnd_ctrl_regs
     counter_inc[C_SPACING]  = 6'(i_fe_evt.spacing);
     counter_inc[C_DISABLED] = 6'(i_fe_evt.disabled);
     counter_inc[C_LOST]     = 6'(i_lost_header);
+    counter_inc[C_SCRUB_PASS] = 6'(i_scrub_pass);
   end
 
   for (genvar c = 0; c < N_CNT; c++) begin : g_counter

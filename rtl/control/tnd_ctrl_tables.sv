@@ -32,6 +32,12 @@ module tnd_ctrl_tables
   input  tbus_rsp_t                i_det_tbus,
   input  tbus_rsp_t                i_tr_tbus,
 
+  // scrub visit of a carrier configuration word, bank in address bit 5
+  input  scrub_req_t               i_scrub,
+  output logic                     o_scrub_done,
+  output logic                     o_scrub_sbe,
+  output logic                     o_scrub_dbe,
+
   output logic                     o_tmr_err,
   output logic                     o_sbe,
   output logic                     o_dbe
@@ -71,7 +77,7 @@ module tnd_ctrl_tables
   tbus_rsp_t              bus_rsp;
   logic [5:0]             init_count_nxt, init_count_r;
   logic                   init_done;
-  logic [12:0]            tmr_err;
+  logic [13:0]            tmr_err;
 
   assign table_sel = i_req_addr[13:11];
   assign entry     = i_req_addr[10:3];
@@ -194,6 +200,32 @@ module tnd_ctrl_tables
   logic                       apb_sbe, apb_dbe;
   logic                       ccfg_write;
 
+  // scrub visit: read, check, write back
+  typedef enum logic [1:0] {
+    SC_IDLE  = 2'd0,
+    SC_CHECK = 2'd1,
+    SC_FIX   = 2'd2
+  } scrub_state_e;
+
+  scrub_state_e               scrub_state_nxt, scrub_state_r;
+  logic [1:0]                 scrub_state_q;
+  logic                       scrub_cancel_nxt, scrub_cancel_r;
+  logic                       scrub_shared_nxt, scrub_shared_r;
+  logic [1:0]                 scrub_share;
+  logic                       scrub_bank;
+  logic [CARRIER_W-1:0]       scrub_entry;
+  logic [1:0]                 scrub_re;
+  logic                       scrub_free;
+  logic [CCFG_ROW-1:0]        scrub_row;
+  logic [CCFG_W-1:0]          scrub_data;
+  logic                       scrub_sbe, scrub_dbe;
+  logic [CCFG_ROW-1:0]        scrub_fix_row_r;
+  logic                       scrub_fix_r;
+  logic [CCFG_CW-1:0]         scrub_fix_check;
+  logic                       scrub_write;
+
+  assign scrub_state_r = scrub_state_e'(scrub_state_q);
+
   assign ccfg_write  = local_write && (table_sel == 3'(TBL_CCFG));
   assign ccfg_apb_re = (state_r == ST_CCFG);
 
@@ -203,13 +235,24 @@ module tnd_ctrl_tables
   );
 
   // both banks are cleared to valid zero words after reset
-  assign ccfg_waddr = init_done ? entry[CARRIER_W-1:0] : init_count_r[CARRIER_W-1:0];
-  assign ccfg_wdata = init_done ? {ccfg_wcheck, wdata64[CCFG_W-1:0]} : '0;
+  assign ccfg_waddr = !init_done ? init_count_r[CARRIER_W-1:0]
+                    : scrub_write ? scrub_entry : entry[CARRIER_W-1:0];
+  assign ccfg_wdata = !init_done ? '0
+                    : scrub_write ? scrub_fix_row_r : {ccfg_wcheck, wdata64[CCFG_W-1:0]};
 
   for (genvar b = 0; b < 2; b++) begin : g_ccfg
-    assign ccfg_re[b]    = (i_bank == 1'(b)) ? i_ccfg_re : ccfg_apb_re;
-    assign ccfg_raddr[b] = (i_bank == 1'(b)) ? i_ccfg_raddr : entry[CARRIER_W-1:0];
-    assign ccfg_we[b]    = !init_done || (ccfg_write && (i_bank != 1'(b)));
+    logic unit_re;
+    assign unit_re       = (i_bank == 1'(b)) ? i_ccfg_re : ccfg_apb_re;
+    assign scrub_re[b]   = (scrub_state_r == SC_IDLE) && i_scrub.valid && init_done
+                         && (scrub_bank == 1'(b)) && !unit_re;
+    assign scrub_share[b] = (scrub_state_r == SC_IDLE) && i_scrub.valid && init_done
+                          && (scrub_bank == 1'(b)) && (i_bank == 1'(b)) && i_ccfg_re
+                          && (i_ccfg_raddr == scrub_entry);
+    assign ccfg_re[b]    = unit_re || scrub_re[b];
+    assign ccfg_raddr[b] = !unit_re ? scrub_entry
+                         : (i_bank == 1'(b)) ? i_ccfg_raddr : entry[CARRIER_W-1:0];
+    assign ccfg_we[b]    = !init_done || (ccfg_write && (i_bank != 1'(b)))
+                         || (scrub_write && (scrub_bank == 1'(b)));
 
     tnd_rf2p #(
       .DEPTH(N_CARRIERS),
@@ -252,10 +295,74 @@ module tnd_ctrl_tables
 
   assign o_ccfg_rdata = carrier_cfg_t'(ccfg_fe_data);
 
+  // scrub check of the word read in the cycle before
+  assign scrub_bank  = i_scrub.addr[CARRIER_W];
+  assign scrub_entry = i_scrub.addr[CARRIER_W-1:0];
+  assign scrub_row   = ccfg_rdata[scrub_bank];
+  // the active bank is read by the front end in most cycles, so a visit
+  // also takes the result of a front-end read of its word, which that read
+  // has already counted
+  assign scrub_free  = |scrub_re || |scrub_share;
+
+  tnd_secded_dec #(.DATA_W(CCFG_W)) u_ccfg_scrub_dec (
+    .i_data (scrub_row[CCFG_W-1:0]),
+    .i_check(scrub_row[CCFG_ROW-1:CCFG_W]),
+    .o_data (scrub_data),
+    .o_sbe  (scrub_sbe),
+    .o_dbe  (scrub_dbe)
+  );
+
+  tnd_secded_enc #(.DATA_W(CCFG_W)) u_ccfg_scrub_enc (
+    .i_data (scrub_data),
+    .o_check(scrub_fix_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_state_r == SC_CHECK) begin
+      scrub_fix_row_r <= {scrub_fix_check, scrub_data};
+      scrub_fix_r     <= scrub_sbe;
+    end
+  end
+
+  // any table write or bank switch after the scrub read cancels the
+  // write-back, because the word read may no longer be the one stored
+  assign scrub_shared_nxt = (scrub_state_r == SC_IDLE) ? !(|scrub_re) : scrub_shared_r;
+
+  always_comb begin
+    scrub_state_nxt  = scrub_state_r;
+    scrub_cancel_nxt = scrub_cancel_r;
+    case (scrub_state_r)
+      SC_IDLE: begin
+        scrub_cancel_nxt = 1'b0;
+        if (scrub_free) scrub_state_nxt = SC_CHECK;
+      end
+      SC_CHECK: begin
+        scrub_cancel_nxt = ccfg_write || i_commit;
+        scrub_state_nxt  = SC_FIX;
+      end
+      default: scrub_state_nxt = SC_IDLE;
+    endcase
+  end
+
+  assign scrub_write  = (scrub_state_r == SC_FIX) && scrub_fix_r && !scrub_cancel_r
+                      && !ccfg_write && !i_commit;
+  assign o_scrub_done = (scrub_state_r == SC_FIX);
+
+  tnd_tmr_reg #(.WIDTH(4)) u_scrub_state_r (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_we   (1'b1),
+    .i_d    ({scrub_shared_nxt, scrub_cancel_nxt, scrub_state_nxt}),
+    .o_q    ({scrub_shared_r, scrub_cancel_r, scrub_state_q}),
+    .o_err  (tmr_err[13])
+  );
+
   // a reserved field written by software is dropped by the units, so a corrected
   // read of the config is the only place a flip shows
   assign o_sbe = (fe_read_r && fe_sbe) || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
   assign o_dbe = (fe_read_r && fe_dbe) || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
+  assign o_scrub_sbe = (scrub_state_r == SC_CHECK) && scrub_sbe && !scrub_shared_r;
+  assign o_scrub_dbe = (scrub_state_r == SC_CHECK) && scrub_dbe && !scrub_shared_r;
 
   // request sequencing
   always_comb begin
@@ -433,6 +540,8 @@ module tnd_ctrl_tables
                        tbus_r.valid |=> !tbus_r.valid);
   a_no_shadow_write_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        local_write |-> !i_commit_pending);
+  a_scrub_write_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       !(scrub_write && (ccfg_write || !init_done)));
   a_bus_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        (state_r == ST_BUS) |-> int'(timer_r) < TIMEOUT);
 `endif

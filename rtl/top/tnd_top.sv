@@ -154,6 +154,14 @@ module tnd_top
   eg_job_t                        eg_job;
   logic                           eg_job_ready;
 
+  scrub_req_t [N_SCRUB-1:0]       scrub;
+  logic [N_SCRUB-1:0]             scrub_done;
+
+  // the carrier configuration is scrubbed inside control
+  logic unused_scrub_ccfg;
+  assign unused_scrub_ccfg      = ^scrub[SC_CCFG];
+  assign scrub_done[SC_CCFG]    = 1'b0;
+
   tnd_control #(
     .N_PROT(N_PROT),
     .N_INIT(N_INIT)
@@ -185,6 +193,8 @@ module tnd_top
     .o_tbus      (tbus),
     .i_det_tbus  (det_tbus),
     .i_tr_tbus   (tr_tbus),
+    .o_scrub     (scrub),
+    .i_scrub_done(scrub_done),
     .i_init_done (init_done),
     .i_prot      (prot),
     .i_fe_evt    (fe_evt),
@@ -311,6 +321,10 @@ module tnd_top
     .o_eg_job       (eg_job),
     .i_eg_job_ready (eg_job_ready),
     .o_lost_header  (lost_header),
+    .i_scrub_word   (scrub[SC_BUFFER]),
+    .o_scrub_word_done(scrub_done[SC_BUFFER]),
+    .i_scrub_link   (scrub[SC_LINK]),
+    .o_scrub_link_done(scrub_done[SC_LINK]),
     .o_prot         (prot[P_BUFFER]),
     .o_init_done    (init_done[I_BUFFER])
   );

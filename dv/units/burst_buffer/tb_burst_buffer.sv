@@ -96,6 +96,10 @@ module tb_burst_buffer;
       .o_eg_job       (eg_job),
       .i_eg_job_ready (eg_job_ready),
       .o_lost_header  (lost_header),
+      .i_scrub_word   ('0),
+      .o_scrub_word_done(),
+      .i_scrub_link   ('0),
+      .o_scrub_link_done(),
       .o_prot         (prot),
       .o_init_done    (init_done)
   );
@@ -1242,6 +1246,59 @@ module tb_burst_buffer;
   endtask
 
 
+  // a double error in a queued link write drops it with one dbe and one fatal pulse
+  task automatic link_queue_error();
+    int       page;
+    int       dbe0;
+    int       fatal0;
+    link_wr_t l;
+    directed_pages = 1'b1;
+    @(negedge clk);
+    fe_page_req <= 1'b1;
+    @(posedge clk);
+    if (!fe_page_gnt) fail("link queue case: page not granted");
+    page = int'(fe_page);
+    own_page(page, 1002);
+    @(negedge clk);
+    fe_page_req <= 1'b0;
+    repeat (4) @(posedge clk);
+    dbe0   = n_prot_dbe;
+    fatal0 = n_prot_fatal;
+    @(negedge clk);
+    l.valid = 1'b1;
+    l.page  = PAGE_W'(page);
+    l.next  = PAGE_W'(page);
+    fe_link_wr <= l;
+    @(negedge clk);
+    fe_link_wr <= '0;
+    // two bits of every entry, so the one just pushed is hit wherever it sits
+    foreach (dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k]) begin
+      dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][0] = !dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][0];
+      dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][1] = !dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][1];
+    end
+    repeat (4) @(posedge clk);
+    if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
+      fail($sformatf("link queue double error gave %0d dbe and %0d fatal pulses, expected 1 and 1",
+                     n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    n_prot_dbe   = dbe0;
+    n_prot_fatal = fatal0;
+    begin
+      chain_free_t f;
+      f.valid = 1'b1;
+      f.head  = PAGE_W'(page);
+      f.tail  = PAGE_W'(page);
+      @(negedge clk);
+      fe_chain_free <= f;
+      free_model(page);
+      @(negedge clk);
+      fe_chain_free <= '0;
+    end
+    repeat (200) @(posedge clk);
+    check_free_pages();
+    directed_pages = 1'b0;
+    $display("link queue: a double error dropped the queued link write with one dbe and fatal pulse");
+  endtask
+
   // scrubber slot: a capture write between the scrub read and its write-back
   // cancels the write-back, without one the write-back lands
   task automatic det_read_word(input int addr, output logic [WORD_W-1:0] data);
@@ -1698,6 +1755,7 @@ module tb_burst_buffer;
            ));
 
     aligned_pages();
+    link_queue_error();
 
     directed_pages = 1'b1;
     scrub_case(100, 1'b1);
