@@ -714,6 +714,9 @@
     reg_write(A_BETA_HI, {14'b0, 6'd20, 6'd18, 6'd16});
   endtask
 
+  // CTRL bits a test adds to RUN for a traffic case, such as scrubbing
+  logic [31:0] traffic_ctrl_extra = 32'h0;
+
   task automatic test_traffic(input string name, input bit require_decode);
     string    root;
     string    dir;
@@ -746,7 +749,7 @@
     // plan runs before it, so the samples ahead of that tick fill the staging rings
     program_plan();
     for (int c = 0; c < N_CARRIERS; c++) tbl_write(T_PLAN_INDEX, c, 64'h0);
-    reg_write(A_CTRL, CTRL_RUN);
+    reg_write(A_CTRL, CTRL_RUN | traffic_ctrl_extra);
     tb_loop_settings();
     commit_and_tick();
     program_plan();

@@ -1,0 +1,310 @@
+  // protection under traffic: scrubber, upsets and memory errors
+
+  localparam logic [31:0] CTRL_SCRUB_ON = 32'h0000_0100;
+
+  typedef struct {
+    logic [AXO_W-1:0]   data;
+    logic [AXO_W/8-1:0] keep;
+    logic               last;
+    logic [1:0]         user;
+  } stream_beat_t;
+
+  stream_beat_t clean_stream[$];
+
+  function automatic void save_stream(ref stream_beat_t dst[$]);
+    stream_beat_t b;
+    dst.delete();
+    foreach (u_switch.beats[k]) begin
+      b.data = u_switch.beats[k].data;
+      b.keep = u_switch.beats[k].keep;
+      b.last = u_switch.beats[k].last;
+      b.user = u_switch.beats[k].user;
+      dst.push_back(b);
+    end
+  endfunction
+
+  // every beat of the switch stream equal to a stream recorded before
+  function automatic void compare_stream(ref stream_beat_t ref_stream[$], input string what);
+    stream_beat_t got[$];
+    int           n_diff;
+    save_stream(got);
+    check(got.size() == ref_stream.size(),
+          $sformatf("%s: %0d beats, the clean run sent %0d", what, got.size(), ref_stream.size()));
+    n_diff = 0;
+    for (int k = 0; k < got.size() && k < ref_stream.size(); k++) begin
+      if (got[k] !== ref_stream[k]) begin
+        if (n_diff < 4)
+          error($sformatf("%s: beat %0d differs from the clean run (user %b last %b)", what, k,
+                          got[k].user, got[k].last));
+        n_diff++;
+      end
+    end
+    $display("  %s: %0d beats compared, %0d differ", what, got.size(), n_diff);
+  endfunction
+
+  // the ram model array that holds one macro of a wrapper instance
+  function automatic string macro_path(input string ram, input int row, input int col);
+    string tag;
+    tag = $sformatf("%s.g_row[%0d].g_col[%0d]", ram, row, col);
+    foreach (memories[k]) if (has_text(memories[k], tag)) return memories[k];
+    error($sformatf("no ram model for %s", tag));
+    return "";
+  endfunction
+
+  // one bit of a buffer word (data bits 0 to 511), link word or carrier configuration word
+  function automatic void flip_buffer_bit(input int word, input int bit_index);
+    flip_mem_bit(macro_path("u_port.u_data_ram", word / 256, bit_index / 256), word % 256,
+                 bit_index % 256);
+  endfunction
+
+  function automatic void flip_link_bit(input int page, input int bit_index);
+    flip_mem_bit(macro_path("u_link_ram", page / 512, bit_index / 8), page % 512, bit_index % 8);
+  endfunction
+
+  function automatic void flip_ccfg_bit(input int bank, input int carrier, input int bit_index);
+    flip_mem_bit(macro_path($sformatf("g_ccfg[%0d].u_ccfg_ram", bank), 0, 0), carrier, bit_index);
+  endfunction
+
+  task automatic wait_scrub_passes(input int n, input longint limit, output logic [31:0] passes);
+    logic [31:0] first;
+    longint      start;
+    start = cycle;
+    u_apb.read(A_CNT_SCRUB_PASS, first);
+    do begin
+      wait_cycles(500);
+      u_apb.read(A_CNT_SCRUB_PASS, passes);
+    end while (passes < first + 32'(n) && cycle - start < limit);
+    check(passes >= first + 32'(n),
+          $sformatf("%0d scrub passes in %0d cycles, expected %0d", passes - first, limit, n));
+  endtask
+
+  // planted errors in free buffer words, free page links and an unused carrier's configuration
+  // while the multi-carrier case runs with the scrubber at its fastest rate
+  task automatic test_scrub_repair();
+    logic [31:0] passes;
+    logic [31:0] sbe0;
+    logic [31:0] sbe1;
+    logic [31:0] sbe2;
+    logic [31:0] dbe1;
+    logic [31:0] fatal1;
+    logic [31:0] irq_status;
+    logic [31:0] status;
+    int          active;
+    int          n_sbe;
+    traffic_ctrl_extra = CTRL_SCRUB_ON;
+    fork
+      test_traffic("multi_carrier", 1'b1);
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        wait_cycles(3000);
+        wait_scrub_passes(1, 200_000, passes);
+        u_apb.read(A_CNT_SBE, sbe0);
+        u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE before planting");
+
+        // single-bit errors: two buffer words and two links of pages far from the allocation
+        // order, carrier 30 in the shadow bank and carrier 29 in the active bank, which the
+        // front end's scrub tokens read as well
+        u_apb.read(A_STATUS, status);
+        active = int'(status[2]);
+        @(negedge clk);
+        flip_buffer_bit(2500, 17);
+        flip_buffer_bit(2555, 300);
+        flip_link_bit(1260, 5);
+        flip_link_bit(1270, 12);
+        flip_ccfg_bit(1 - active, 30, 2);
+        flip_ccfg_bit(active, 29, 40);
+        n_sbe = 6;
+
+        // one full pass finds every planted word
+        wait_scrub_passes(2, 200_000, passes);
+        u_apb.read(A_CNT_SBE, sbe1);
+        check(sbe1 >= sbe0 + 32'(n_sbe),
+              $sformatf("CNT_SBE rose by %0d after a pass, %0d errors planted", sbe1 - sbe0, n_sbe));
+
+        // a repaired word is not found again
+        wait_scrub_passes(1, 200_000, passes);
+        u_apb.read(A_CNT_SBE, sbe2);
+        check(sbe2 == sbe1, $sformatf("CNT_SBE rose by %0d in the pass after the repair", sbe2 - sbe1));
+        u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE after single-bit errors");
+
+        // double-bit errors: a free buffer word (data) and carrier 30 in the shadow bank (control)
+        @(negedge clk);
+        flip_buffer_bit(2510, 40);
+        flip_buffer_bit(2510, 41);
+        flip_ccfg_bit(1 - active, 30, 3);
+        flip_ccfg_bit(1 - active, 30, 4);
+        wait_scrub_passes(2, 200_000, passes);
+        u_apb.read(A_CNT_DBE, dbe1);
+        u_apb.read(A_CNT_FATAL, fatal1);
+        u_apb.read(A_IRQ_STATUS, irq_status);
+        check(dbe1 >= 2, $sformatf("CNT_DBE %0d after two double-bit errors and a pass", dbe1));
+        check(fatal1 >= 1, $sformatf("CNT_FATAL %0d after a configuration double-bit error", fatal1));
+        check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
+              $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
+        $display("  CNT_SBE %0d -> %0d -> %0d, CNT_DBE %0d, CNT_FATAL %0d, %0d passes", sbe0, sbe1,
+                 sbe2, dbe1, fatal1, passes);
+      end
+    join
+    traffic_ctrl_extra = 32'h0;
+  endtask
+
+  // a few hundred upsets, each in one copy of a random triplicated register at a random bit and
+  // cycle, leave the switch stream of the multi-carrier case unchanged
+  task automatic test_tmr_traffic();
+    string       copies[$];
+    longint      start;
+    longint      span;
+    logic [31:0] tmr_count;
+    int          n;
+    int          n_upsets;
+    int          done_upsets;
+    int unsigned seed;
+    logic [SLOT_W-1:0] slot0;
+    logic [31:0] seen;
+    int          n_odd;
+
+    watchdog_limit = 4_000_000;
+    n = tb_find_memories("q_r");
+    for (int k = 0; k < n; k++) copies.push_back(tb_memory_path(k));
+    check(copies.size() > 0, "no register copy q_r reachable");
+    if (copies.size() == 0) return;
+
+    // clean run; the second run starts from the same slot number, which headers carry
+    slot0 = u_timing.next_slot;
+    start = cycle;
+    test_traffic("multi_carrier", 1'b1);
+    span = cycle - start;
+    save_stream(clean_stream);
+    u_apb.expect_read(A_CNT_TMR, 32'h0, '1, 1'b0, "CNT_TMR after the clean run");
+    $display("  clean run: %0d beats in %0d cycles, %0d register copies", clean_stream.size(), span,
+             copies.size());
+    u_switch.beats.delete();
+    u_timing.next_slot = slot0;
+
+    // the same run with upsets on distinct cycles
+    n_upsets    = 300;
+    done_upsets = 0;
+    n_odd       = 0;
+    seed        = 32'h5eed_0001;
+    void'($urandom(seed));
+    fork
+      test_traffic("multi_carrier", 1'b1);
+      begin
+        longint gap;
+        wait (u_chan.playing === 1'b1);
+        gap = (span * 3 / 4) / n_upsets;
+        for (int u = 0; u < n_upsets; u++) begin
+          string target;
+          int    width;
+          int    bit_index;
+          wait_cycles(1 + longint'($urandom_range(32'(2 * gap - 1))));
+          target    = copies[$urandom_range(copies.size() - 1)];
+          width     = tb_vector_bits(target);
+          bit_index = $urandom_range(width - 1);
+          @(negedge clk);
+          if (tb_flip_vector_bit(target, bit_index) != 0) error($sformatf("cannot flip %s", target));
+          else done_upsets++;
+          // each upset must add exactly one to the voter counter
+          wait_cycles(16);
+          u_apb.read(A_CNT_TMR, seen);
+          if (seen != 32'(done_upsets)) begin
+            if (n_odd < 10)
+              $display("  upset %0d in bit %0d of %s: CNT_TMR %0d", done_upsets, bit_index, target,
+                       seen);
+            n_odd++;
+            done_upsets = int'(seen);
+          end
+        end
+      end
+    join
+    compare_stream(clean_stream, "upset run");
+    u_apb.read(A_CNT_TMR, tmr_count);
+    check(n_odd == 0, $sformatf("%0d of %0d upsets did not add exactly one to CNT_TMR", n_odd,
+                                n_upsets));
+    check(tmr_count == 32'(done_upsets),
+          $sformatf("CNT_TMR %0d, the per-upset readings summed to %0d", tmr_count, done_upsets));
+    $display("  %0d upsets, CNT_TMR %0d", n_upsets, tmr_count);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_repair") begin
+      test_claimed = 1'b1;
+      test_scrub_repair();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "tmr_traffic") begin
+      test_claimed = 1'b1;
+      test_tmr_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  // a capture write to a word between its scrub read and the write-back of a single-bit
+  // correction: the write-back is cancelled and the new word stays
+  task automatic test_scrub_cancel();
+    localparam int WORD = 100;
+    logic [WORD_W-1:0] fresh;
+    logic [WORD_W-1:0] stored;
+    logic [31:0]       sbe0;
+    logic [31:0]       sbe1;
+    logic [31:0]       passes;
+    buf_wr_t           wr;
+    longint            start;
+    build_reg_map();
+    model_reset();
+    reg_model[A_STATUS] = 32'h1;
+    reset_and_init();
+    find_memories();
+    // the clear walk ends about 2,560 cycles after reset
+    wait_cycles(2000);
+
+    for (int k = 0; k < WORD_W / 32; k++) fresh[32*k +: 32] = $urandom();
+    @(negedge clk);
+    flip_buffer_bit(WORD, 77);
+    reg_write(A_CTRL, CTRL_SCRUB_ON);
+    commit_and_tick();
+
+    // the scrub read of the word, then one capture write to it in the next cycle
+    start = cycle;
+    while (!(u_dut.u_burst_buffer.scrub_rd.valid && u_dut.u_burst_buffer.scrub_rd_ready &&
+             int'(u_dut.u_burst_buffer.scrub_rd.addr) == WORD) && cycle - start < 100_000)
+      @(posedge clk);
+    check(cycle - start < 100_000, "the scrubber did not read the planted word");
+    @(negedge clk);
+    wr.valid = 1'b1;
+    wr.addr  = WORD_ADDR_W'(WORD);
+    wr.data  = fresh;
+    force u_dut.fe_wr = wr;
+    @(negedge clk);
+    release u_dut.fe_wr;
+    wait_cycles(20);
+
+    for (int b = 0; b < WORD_W; b++)
+      stored[b] = 1'(tb_get_bit(macro_path("u_port.u_data_ram", WORD / 256, b / 256), WORD % 256,
+                                b % 256));
+    check(stored === fresh, "the scrub write-back overwrote the capture write");
+    u_apb.read(A_CNT_SBE, sbe0);
+    check(sbe0 == 32'd1, $sformatf("CNT_SBE %0d after the scrub read, expected 1", sbe0));
+
+    // the capture write left a valid codeword: a later pass finds nothing
+    wait_scrub_passes(2, 200_000, passes);
+    u_apb.read(A_CNT_SBE, sbe1);
+    check(sbe1 == sbe0, $sformatf("CNT_SBE rose from %0d to %0d in later passes", sbe0, sbe1));
+    u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE");
+    $display("  word %0d kept the capture write, CNT_SBE %0d, %0d passes", WORD, sbe1, passes);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_cancel") begin
+      test_claimed = 1'b1;
+      test_scrub_cancel();
+      test_done = 1'b1;
+    end
+  end

@@ -175,6 +175,8 @@ module tb_top;
   import "DPI-C" context function int tb_flip_bit(input string path, input int word,
                                                   input int bit_index);
   import "DPI-C" context function int tb_word_bits(input string path, input int word);
+  import "DPI-C" context function int tb_get_bit(input string path, input int word,
+                                                 input int bit_index);
   import "DPI-C" context function int tb_flip_vector_bit(input string path, input int bit_index);
   import "DPI-C" context function int tb_vector_bits(input string path);
   import "DPI-C" context function int tb_find_memories(input string name);

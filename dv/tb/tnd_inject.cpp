@@ -49,6 +49,19 @@ extern "C" int tb_flip_bit(const char* path, int word, int bit_index) {
   return 0;
 }
 
+extern "C" int tb_get_bit(const char* path, int word, int bit_index) {
+  vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
+  if (!mem) return -1;
+  vpiHandle entry = vpi_handle_by_index(mem, word);
+  if (!entry) return -2;
+  int size = vpi_get(vpiSize, entry);
+  if (bit_index < 0 || bit_index >= size) return -3;
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(entry, &value);
+  return (value.value.vector[bit_index / 32].aval >> (bit_index % 32)) & 1;
+}
+
 extern "C" int tb_flip_vector_bit(const char* path, int bit_index) {
   vpiHandle reg = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
   if (!reg) return -1;
