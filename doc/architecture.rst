@@ -112,12 +112,48 @@ sends the header and payload.
 Protection
 ----------
 
-Every state flip-flop is a ``tnd_tmr_reg``: three copies kept apart in
+State flip-flops are ``tnd_tmr_reg`` instances: three copies kept apart in
 synthesis, a majority vote and a reload of every copy from the vote, so a
-single upset is repaired in the next cycle. Every RAM carries SECDED check
-bits. Single errors are corrected and counted. Double errors are counted and
-flagged on the burst they hit, and in a control memory they abort the affected
-job with a dropped header.
+single upset is repaired in the next cycle and counted in ``CNT_TMR``. Every
+RAM carries SECDED check bits. Single errors are corrected and counted. Double
+errors are counted and flagged on the burst they hit, and in a control memory
+they abort the affected job with a dropped header.
+
+Not every flip-flop is triplicated. The classes are:
+
+=================================================  ================  ==============================================================
+Flip-flops                                         Protection        Reason
+=================================================  ================  ==============================================================
+FSM states, counters, pointers, flags, FIFO        triplicated       they live across many cycles and steer the other logic, so an
+pointers and counts, configuration registers,                        upset would persist or spread
+loop and accumulator state kept across samples
+or symbols, scrubber state
+RAM contents and flop arrays inside the RAM        SECDED            a code costs far fewer bits than three copies of a memory
+wrappers
+queue entries of ``tnd_ecc_fifo`` (buffer unit     SECDED            as for RAMs, the queue holds many words
+prefetch, free-job, event, link write and free
+queues)
+pipeline registers that carry one sample, LLR,     none              an upset corrupts one data item, as noise would, and is gone
+symbol, beat or word forward, RAM read-data and                      when the item has passed; where a SECDED decoder follows the
+row-select registers, scrub write-back data                          register it catches the error
+queue entries of ``tnd_fifo`` (pointers are        none              flop queues of two to four words are treated as pipeline
+triplicated)                                                         registers; the longer ones are listed as a known issue
+context data fields in flight in the front-end     none              listed as a known issue
+pipeline between the context read and write
+=================================================  ================  ==============================================================
+
+The ``tnd_fifo`` queues with more than four words are the timing recovery tag
+FIFO (16 words), the carrier recovery reader's tag FIFO (8) and the UW
+correlator's queue (32). They carry no code yet. The free-job FIFO of the job
+table is a ``tnd_fifo`` whose words carry their own check bits. Flop queues
+built without ``tnd_fifo`` in codeword assembly, the decoder engines and
+egress are not yet classified word by word.
+
+The scrubber in the control unit walks the buffer words, page links and
+carrier configuration through their owners' ports, so a scrub write-back is
+ordered with the functional writes of each memory (``doc/interface.rst``,
+Scrubber). The buffer is cleared to zero codewords after reset, ahead of page
+allocation.
 
 Memory plan
 -----------

@@ -174,5 +174,7 @@ Second review
      - medium
      - A capture or symbol write to the scrubber's outstanding address cancels
        the write-back.
-     - ``make unit-burst_buffer`` drives the scrub client slot directly. The
-       scrubber itself is not built.
+     - ``make top-scrub_cancel`` forces a capture write to the word in the
+       cycle after the scrubber's read of it, with a single-bit error planted
+       there, and checks that the capture write stays. ``make
+       unit-burst_buffer`` drives the scrub client slot directly.

@@ -241,6 +241,7 @@ Address  Name              Access  Reset       Fields
 0x0C0    CNT_SPACING       RO      0           beats dropped for spacing
 0x0C4    CNT_DISABLED      RO      0           beats of disabled carriers
 0x0C8    CNT_LOST          RO      0           dropped bursts without a header (saturated drop runs)
+0x0CC    CNT_SCRUB_PASS    RO      0           completed scrubber passes over every scrubbed memory
 0x0FC    CNT_CLEAR         WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
 0x110    CTRL_ACTIVE       RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
 =======  ================  ======  ==========  ==================================================================================================================
@@ -361,3 +362,47 @@ it hit (header bit ``dbe``). In the payload FIFO it sets ``o_sw_tuser[1]`` from
 that beat to the end of the record. In a control memory (page links, job
 table, plan, contexts, carrier configuration) it also sets ``IRQ_STATUS.FATAL``
 and aborts the affected burst with a dropped header of cause 6.
+
+Scrubber
+~~~~~~~~
+
+The scrubber in the control unit visits one memory word at a time, in a fixed
+order of memories and from address 0 up in each, and asks the memory's owner
+to check it. The owner reads the word through its own port, writes back the
+corrected word on a single-bit error and reports both kinds of error exactly
+as for a functional read, so they show in ``CNT_SBE``, ``CNT_DBE``,
+``CNT_FATAL`` and ``IRQ_STATUS``. A double-bit error found by the scrubber is
+counted but not repaired, and the burst that later reads the word gets the
+outcome of the table above. ``CNT_SCRUB_PASS`` steps when the last word of the
+last memory has been visited.
+
+Scrubbing runs while ``CTRL.SCRUB_ENABLE`` is set and initialization is done.
+After a visit ends the next one starts ``SCRUB_INTERVAL + 2`` cycles later. A
+visit also waits for its owner's port, which serves functional accesses
+first. Clearing ``SCRUB_ENABLE`` stops the walk after the visit in progress,
+and setting it again continues from the next word.
+
+=====================  =====  ==============================  ============================================================
+Memory                 Words  Cycles a visit (idle port)      Functional write between scrub read and write-back
+=====================  =====  ==============================  ============================================================
+buffer data and check  2,560  ``SCRUB_INTERVAL`` + 6          a capture or symbol write to the word cancels the write-back
+page links             1,280  ``SCRUB_INTERVAL`` + 3          a link write or splice of the link cancels the write-back
+carrier configuration  64     ``SCRUB_INTERVAL`` + 4          any table write or bank switch cancels the write-back
+=====================  =====  ==============================  ============================================================
+
+Carrier configuration words 0 to 31 are bank 0 and words 32 to 63 bank 1,
+whether active or shadow. The front end reads the active bank in most cycles,
+so a visit of an active-bank word also ends on a front-end read of that word.
+It then takes that read's result, which the front end has already counted, and
+a visit waits at most until the scrub tokens reach the carrier. A cancelled write-back leaves the word to the next
+pass. With these memories a pass takes 19,456 cycles at ``SCRUB_INTERVAL`` = 0
+and 1,014,976 cycles (2.11 ms at 480 MHz) at 255, the slowest rate, plus the
+cycles that visits wait for their ports.
+
+The carrier contexts of the front end are scrubbed by scrub tokens (paced by
+the same two fields) and the BIAS table by its own walk in timing recovery.
+Neither is part of a pass. The job table, plan banks, LLR ping-pong memory,
+extrinsic and hard-decision RAM and payload FIFO are not yet scrubbed.
+
+Every buffer word is written with a zero codeword after reset, so a word that
+was never written reads and scrubs without error.

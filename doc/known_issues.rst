@@ -43,10 +43,11 @@ Checks not yet in CI
   built. The ownership and header-order properties exist only as concurrent
   assertions in simulation.
 * ``make mutants`` runs the planted faults of control, burst buffer, decoder
-  and notch bank, whose own tests pass. Rows 11 (notch bank), 22 (decoder) and
-  29 (burst buffer) of ``dv/mutants/table.csv`` survived their tests and are
-  marked open with the reason. They need new tests and are not run in CI until
-  then. The 16 rows of the other units are checked by top-level tests only and
+  and notch bank, whose own tests pass. Rows 11 (notch bank) and 22 (decoder)
+  of ``dv/mutants/table.csv`` survived their tests and are marked open with
+  the reason. They need new tests and are not run in CI until then. Row 29
+  (burst buffer) is killed by the link-queue double-error case of ``make
+  unit-burst_buffer`` and runs in CI again. The 16 rows of the other units are checked by top-level tests only and
   have not been run.
 * ``make synth`` has not been run on the full design, so the SRAM bit count,
   the multiplier count of the netlist, the triplicated flip-flop count and the
@@ -72,10 +73,18 @@ Targets not measured
 Features not built
 ------------------
 
-* The SRAM scrubber. Context RAMs are rewritten by scrub tokens, and the
-  buffer has a tied-off scrub client with the write-back cancel compare, but
-  nothing walks the buffer, link RAM, job table, plan banks, LLR memory,
-  extrinsic RAM, payload FIFO or carrier configuration.
+* The scrubber walks the buffer words, page links and carrier configuration
+  only. The job table, both plan banks, the LLR ping-pong memory, the
+  extrinsic and hard-decision RAM and the payload FIFO have no scrub path yet,
+  so an error there is found only by a functional read. Front-end contexts
+  are rewritten by scrub tokens outside the scrubber's pass.
+* SECDED on the flop queues of more than four words (timing recovery tag
+  FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
+  flop queues of codeword assembly, the decoder engines and egress.
+* Top-level tests not yet written: single-bit and double-bit errors under
+  traffic in every memory with the header flags and TUSER bit checked, the
+  double-bit error mid-decode with egress stalled and the buffer full, and
+  tests that kill planted faults 11 (notch bank) and 22 (decoder).
 * A bit-accurate C reference model of the whole block. Only the decoder and
   notch bank models exist, so top-level tests do not compare timing and
   frequency offsets, Es/N0, gain, notch state or iterations.
@@ -95,8 +104,6 @@ Weaknesses
   ticks counts from a stale value.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
-* Buffer data words are not cleared at init, so a read of a word never written
-  can report a memory error.
 * A double-bit error in a page link seen by a reading client is flagged on its
   data but does not abort the job.
 * The bias table holds one value a frequency bin. Near plus or minus 0.25
@@ -111,7 +118,11 @@ Weaknesses
 * ``RING_RATIO`` and the carrier loop shifts are read live, so a switch during
   a burst changes them mid-burst.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword
-  assembly, the decoder engines and egress have no SECDED.
+  assembly, the decoder engines and egress have no SECDED (see Features not
+  built).
+* A unit reports at most one single-bit and one double-bit error a cycle, so
+  two errors corrected by different memories of one unit in the same cycle
+  count once in ``CNT_SBE`` or ``CNT_DBE``.
 * Register-to-register timing is estimated per unit only. The decoder has
   registers with 500 to 3,000 loads that synthesis left unbuffered.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in

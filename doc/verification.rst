@@ -159,6 +159,24 @@ early_late_start     QPSK bursts planned at start 0 and 8 on six carriers, sent 
 tmr_upset            the qpsk_burst case with bit 0 of one copy of a triplicated register in the
                      UW correlator flipped inside the capture: the qpsk_burst checks, CNT_TMR
                      = 1 and IRQ_STATUS.TMR set
+scrub_repair         the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
+                     errors planted in two free buffer words, two free page links, carrier 30
+                     in the shadow bank and carrier 29 in the active bank are all counted in
+                     CNT_SBE within one pass and not found again in the next pass; then
+                     double-bit errors in a buffer word and a shadow configuration word are
+                     counted in CNT_DBE and CNT_FATAL within one pass; the qpsk_burst checks
+                     for all eight bursts
+scrub_cancel         with no traffic, a single-bit error planted in buffer word 100 and a
+                     capture write to that word forced in the cycle after its scrub read: the
+                     word holds the capture write afterwards, CNT_SBE = 1, and two later passes
+                     find no error
+buffer_dbe           the multi_carrier case with a double-bit error planted in the first symbol
+                     word that carrier recovery requests for the third burst: the third header
+                     sent carries dbe and is not dropped, the other seven are decoded without
+                     dbe, CNT_DBE at least 1 and CNT_FATAL 0
+tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
+                     copy of a random triplicated register at a random bit and cycle: every
+                     switch beat equal to the first run's, CNT_TMR equal to the number of upsets
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in

@@ -16,7 +16,8 @@ Sub-modules:
 Module                Contents
 ====================  ==================================================================
 tnd_buffer_pkg        job row, drop run record, node numbering, client numbers
-tnd_buffer_port       data and check RAMs, client queues, port arbitration, scrubber slot
+tnd_buffer_port       data and check RAMs, client queues, port arbitration, scrubber slot, clear walk
+tnd_buffer_scrub      scrub visit of one buffer word through the scrubber slot
 tnd_page_alloc        link RAM, free list, link write and free queues, refill, init
 tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
 tnd_ecc_fifo          FIFO with SECDED on its entries, for the queues
@@ -64,7 +65,7 @@ Client  Requests                             Queue
 1       timing recovery word reads           2 requests (``o_tr_rd_ready``)
 2       carrier recovery word reads          2 requests (``o_cr_rd_ready``)
 3       timing recovery symbol writes        2 words (``o_tr_wr_ready``)
-4       scrubber read or write-back          none (slot reserved, not connected)
+4       scrubber read or write-back          none (one visit at a time)
 ======  ===================================  ========================================
 
 A read request with ``link`` = 1 goes from the same client queue to the link
@@ -79,8 +80,21 @@ Every word read is corrected by SECDED. ``sbe`` and ``dbe`` of the response
 report the result and pulse ``o_prot.sbe`` and ``o_prot.dbe``. A double error
 in a data word is not fatal: the reader flags its burst.
 
-The ready outputs are low until ``o_init_done``. Words are not cleared at
-reset, so a word that was never written may read with an error.
+The ready outputs are low until ``o_init_done``.
+
+Clear after reset
+~~~~~~~~~~~~~~~~~
+
+After reset the port writes a zero codeword to every word, from address 0 up,
+so that no word is read or scrubbed before it holds a codeword. The walk uses
+every cycle without a capture write and comes ahead of the other clients,
+whose requests wait until it ends. The allocator grants a page only when the
+walk has passed both of its words (page ``p`` is granted while the walk is
+below it only if ``p`` is below the walk's page), so the walk never overwrites
+a functional write. The walk ends about 2,560 cycles after reset, so it runs on
+for about 1,200 cycles after ``o_init_done``. Captures cannot reach a page
+ahead of it in that time, and the grant rule makes sure of it. The scrubber
+starts after the walk.
 
 Scrubber write-back
 ~~~~~~~~~~~~~~~~~~~
@@ -93,9 +107,24 @@ cycle it is issued. Any capture or symbol write to that address before the
 write-back is issued cancels the write-back, which is then taken from the
 slot without touching the RAM. A write-back to another address, or one
 without an outstanding scrub read, is dropped the same way. Only one scrub
-read may be outstanding. The slot and the compare exist in
-``tnd_buffer_port``. No scrubber is connected, so the case cannot occur in
-this version. The testbench drives the slot directly to check both outcomes.
+read may be outstanding.
+
+``tnd_buffer_scrub`` serves a scrubber visit of word ``i_scrub_word.addr``. It
+issues the read, and on a single error issues the write-back of the corrected
+word, then answers ``o_scrub_word_done``. A read without a single error ends
+the visit at once. A double error is counted through ``o_prot.dbe`` and the
+word is left as it is, so a reader later flags its burst.
+
+Link scrub
+~~~~~~~~~~
+
+A scrubber visit of page link ``i_scrub_link.addr`` is the lowest-priority
+link RAM operation. It waits until no refill read is in flight, so its check
+in the next cycle does not meet a refill result. A single error is written
+back with a corrected codeword as an operation above client reads and refills.
+A link write or splice that writes the same link between the scrub read and
+the write-back cancels the write-back. A double error is counted as
+``o_prot.dbe`` and ``o_prot.fatal`` and the link is left as it is.
 
 Pages
 -----
@@ -408,7 +437,8 @@ list and the prefetch FIFO hold all 1,280 pages once. It runs the example
 above, random traffic with egress stalls, ticks, plan errors inside open
 captures, missed detections and captures that run out of pages, a case that
 uses up all run records, a scrub write-back with and without a capture write
-to its word in between, and a reset in the middle of traffic followed by
+to its word in between, a double error in a queued link write (one ``dbe``
+and one ``fatal`` pulse, the write dropped), and a reset in the middle of traffic followed by
 requests in the first cycle after it. During the first random phase the
 testbench flips one or two bits of job rows read for headers and of buffer
 words read by timing recovery, and checks the corrected results, the error

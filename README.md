@@ -46,8 +46,14 @@ what is missing, failing or not yet measured.
 - Control unit: APB4 slave with wait states and PSLVERR, triplicated register
   file, shadow registers and tables switched at the tick, table window to the
   units' tables, counters and interrupt.
-- Every state flip-flop is a triplicated register with voter and repair, and
-  every RAM carries SECDED.
+- State flip-flops (FSM states, counters, pointers, flags, configuration, loop
+  state) are triplicated registers with voter and repair, and every RAM
+  carries SECDED. Pipeline registers that carry one data item, the entries of
+  short flop queues and the context fields in flight in the front end are not
+  triplicated. ``doc/architecture.rst`` (Protection) gives each class and its
+  reason.
+- A scrubber in the control unit walks the buffer words, page links and
+  carrier configuration at a programmed rate and repairs single-bit errors.
 
 ## Layout
 
