@@ -121,26 +121,40 @@ they abort the affected job with a dropped header.
 
 Not every flip-flop is triplicated. The classes are:
 
-=================================================  ================  ==============================================================
-Flip-flops                                         Protection        Reason
-=================================================  ================  ==============================================================
-FSM states, counters, pointers, flags, FIFO        triplicated       they live across many cycles and steer the other logic, so an
-pointers and counts, configuration registers,                        upset would persist or spread
-loop and accumulator state kept across samples
-or symbols, scrubber state
-RAM contents and flop arrays inside the RAM        SECDED            a code costs far fewer bits than three copies of a memory
-wrappers
-queue entries of ``tnd_ecc_fifo`` (buffer unit     SECDED            as for RAMs, the queue holds many words
-prefetch, free-job, event, link write and free
-queues)
-pipeline registers that carry one sample, LLR,     none              an upset corrupts one data item, as noise would, and is gone
-symbol, beat or word forward, RAM read-data and                      when the item has passed; where a SECDED decoder follows the
-row-select registers, scrub write-back data                          register it catches the error
-queue entries of ``tnd_fifo`` (pointers are        none              flop queues of two to four words are treated as pipeline
-triplicated)                                                         registers; the longer ones are listed as a known issue
-context data fields in flight in the front-end     none              listed as a known issue
-pipeline between the context read and write
-=================================================  ================  ==============================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Flip-flops
+     - Protection
+     - Reason
+   * - FSM states, counters, pointers, flags, FIFO pointers and counts,
+       configuration registers, loop and accumulator state kept across
+       samples or symbols, scrubber state
+     - triplicated
+     - They live across many cycles and steer the other logic, so an upset
+       would persist or spread.
+   * - RAM contents and flop arrays inside the RAM wrappers
+     - SECDED
+     - A code costs far fewer bits than three copies of a memory.
+   * - queue entries of ``tnd_ecc_fifo`` (buffer unit prefetch, free-job,
+       event, link write and free queues)
+     - SECDED
+     - As for RAMs, the queue holds many words.
+   * - pipeline registers that carry one sample, LLR, symbol, beat or word
+       forward, RAM read-data and row-select registers, scrub write-back data
+     - none
+     - An upset corrupts one data item, as noise would, and is gone when the
+       item has passed. Where a SECDED decoder follows the register it
+       catches the error.
+   * - queue entries of ``tnd_fifo`` (its pointers are triplicated)
+     - none
+     - Queues of two to four words are treated as pipeline registers. The
+       longer ones are a known issue.
+   * - context data fields in flight in the front-end pipeline between the
+       context read and write
+     - none
+     - A known issue.
 
 The ``tnd_fifo`` queues with more than four words are the timing recovery tag
 FIFO (16 words), the carrier recovery reader's tag FIFO (8) and the UW
