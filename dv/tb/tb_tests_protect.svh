@@ -186,7 +186,7 @@
     n_upsets    = 300;
     done_upsets = 0;
     n_odd       = 0;
-    seed        = 32'h5eed_0001;
+    if (!$value$plusargs("upset_seed=%d", seed)) seed = 32'h5eed_0001;
     void'($urandom(seed));
     fork
       test_traffic("multi_carrier", 1'b1);
@@ -297,6 +297,21 @@
     u_apb.read(A_CNT_SBE, sbe1);
     check(sbe1 == sbe0, $sformatf("CNT_SBE rose from %0d to %0d in later passes", sbe0, sbe1));
     u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE");
+
+    // an idle pass at SCRUB_INTERVAL = 0 takes 19,456 cycles; polling adds a few
+    begin
+      logic [31:0] now;
+      longint      edge_a;
+      longint      edge_b;
+      u_apb.read(A_CNT_SCRUB_PASS, passes);
+      do u_apb.read(A_CNT_SCRUB_PASS, now); while (now == passes);
+      edge_a = cycle;
+      do u_apb.read(A_CNT_SCRUB_PASS, passes); while (passes == now);
+      edge_b = cycle;
+      check(edge_b - edge_a >= 19_456 - 8 && edge_b - edge_a <= 19_456 + 8,
+            $sformatf("idle scrub pass took %0d cycles, expected 19,456", edge_b - edge_a));
+      $display("  idle pass at interval 0: %0d cycles", edge_b - edge_a);
+    end
     $display("  word %0d kept the capture write, CNT_SBE %0d, %0d passes", WORD, sbe1, passes);
   endtask
 
@@ -305,6 +320,80 @@
     if (test_name == "scrub_cancel") begin
       test_claimed = 1'b1;
       test_scrub_cancel();
+      test_done = 1'b1;
+    end
+  end
+
+  // a double-bit error in a symbol word that carrier recovery reads for the third burst of the
+  // multi-carrier case: that burst's header alone carries dbe, CNT_DBE counts it and no control
+  // memory reports a fatal error
+  task automatic test_buffer_dbe();
+    localparam int VICTIM = 2;
+    hdr_fields_t h[$];
+    logic [31:0] dbe;
+    logic [31:0] fatal;
+    int          n_disp;
+    int          word;
+    int          start;
+    fork
+      test_traffic("multi_carrier", 1'b0);
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        // the flag is checked below, header by header
+        for (int c = 0; c < N_CARRIERS; c++)
+          for (int k = 0; k < u_sb.exp_q[c].size(); k++) u_sb.exp_q[c][k].dbe = -1;
+        n_disp = 0;
+        while (n_disp <= VICTIM) begin
+          @(posedge clk);
+          if (u_dut.cr_job.valid === 1'b1 && u_dut.cr_job_ready === 1'b1) n_disp++;
+        end
+        // carrier recovery takes jobs in queue order, as egress sends their headers
+        do @(posedge clk);
+        while (!(u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1 && u_dut.cr_rd.link === 1'b0));
+        word = int'(u_dut.cr_rd.addr);
+        @(negedge clk);
+        flip_buffer_bit(word, 10);
+        flip_buffer_bit(word, 11);
+        $display("  double-bit error in buffer word %0d read for job %0d", word, VICTIM);
+      end
+    join
+
+    // headers in the order sent
+    start = 0;
+    for (int k = 0; k < u_switch.beats.size(); k++) begin
+      if (k == start && k + 3 < u_switch.beats.size())
+        h.push_back(u_sb.decode_header(u_switch.beats[k].data, u_switch.beats[k + 1].data,
+                                       u_switch.beats[k + 2].data, u_switch.beats[k + 3].data));
+      if (u_switch.beats[k].last) start = k + 1;
+    end
+    check(h.size() == 8, $sformatf("%0d headers, expected 8", h.size()));
+    foreach (h[k]) begin
+      if (k == VICTIM) begin
+        check(h[k].dbe === 1'b1, $sformatf("header %0d (carrier %0d plan %0d) without dbe", k,
+                                           h[k].carrier, h[k].plan_idx));
+        check(h[k].status != ST_DROPPED, $sformatf("header %0d dropped", k));
+      end else begin
+        check(h[k].dbe === 1'b0, $sformatf("header %0d (carrier %0d plan %0d) with dbe", k,
+                                           h[k].carrier, h[k].plan_idx));
+        check(h[k].status == ST_DECODED, $sformatf("header %0d status %0d, expected decoded", k,
+                                                   h[k].status));
+      end
+    end
+    u_apb.read(A_CNT_DBE, dbe);
+    u_apb.read(A_CNT_FATAL, fatal);
+    check(dbe >= 1, $sformatf("CNT_DBE %0d after a double-bit error in a read word", dbe));
+    check(fatal == 0, $sformatf("CNT_FATAL %0d after a data memory error", fatal));
+    if (h.size() > VICTIM)
+      $display("  header %0d: carrier %0d plan %0d status %0d dbe %b; CNT_DBE %0d CNT_FATAL %0d", VICTIM,
+               h[VICTIM].carrier, h[VICTIM].plan_idx, h[VICTIM].status, h[VICTIM].dbe, dbe, fatal);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "buffer_dbe") begin
+      test_claimed = 1'b1;
+      test_buffer_dbe();
       test_done = 1'b1;
     end
   end
