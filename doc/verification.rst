@@ -250,6 +250,24 @@ notch_cw_switch      eight back-to-back QPSK captures on carrier 13 with a CW 30
                      burst switched on inside the fourth: the first three decoded with the notch
                      released, the fourth released at its UW, the last two engaged at the CW's
                      bin and decoded
+scrub_repair         the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
+                     errors planted in two free buffer words, two free page links, carrier 30
+                     in the shadow bank and carrier 29 in the active bank are all counted in
+                     CNT_SBE within one pass and not found again in the next pass; then
+                     double-bit errors in a buffer word and a shadow configuration word are
+                     counted in CNT_DBE and CNT_FATAL within one pass; the qpsk_burst checks
+                     for all eight bursts
+scrub_cancel         with no traffic, a single-bit error planted in buffer word 100 and a
+                     capture write to that word forced in the cycle after its scrub read: the
+                     word holds the capture write afterwards, CNT_SBE = 1, and two later passes
+                     find no error
+buffer_dbe           the multi_carrier case with a double-bit error planted in the first symbol
+                     word that carrier recovery requests for the third burst: the third header
+                     sent carries dbe and is not dropped, the other seven are decoded without
+                     dbe, CNT_DBE at least 1 and CNT_FATAL 0
+tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
+                     copy of a random triplicated register at a random bit and cycle: every
+                     switch beat equal to the first run's, CNT_TMR equal to the number of upsets
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in

@@ -176,7 +176,7 @@
     u_apb.random_prot = 1'b1;
     reset_and_init();
 
-    unmapped = '{16'h000C, 16'h0030, 16'h003C, 16'h0048, 16'h007C, 16'h00CC, 16'h00F8,
+    unmapped = '{16'h000C, 16'h0030, 16'h003C, 16'h0048, 16'h007C, 16'h00D0, 16'h00F8,
                  16'h0100, 16'h0104, 16'h0108, 16'h010C, 16'h0130, 16'h0140, 16'h0200,
                  16'h0FFC, 16'h1000, 16'h2000, 16'h3FFC, 16'h4900, 16'h4FF8, 16'h5040,
                  16'h5840, 16'h6900, 16'h6FFC, 16'h7000, 16'h8000, 16'hFFFC};
@@ -725,6 +725,9 @@
     reg_write(A_BETA_HI, {14'b0, 6'd20, 6'd18, 6'd16});
   endtask
 
+  // CTRL bits a test adds to RUN for a traffic case, such as scrubbing
+  logic [31:0] traffic_ctrl_extra = 32'h0;
+
   task automatic test_traffic(input string name, input bit require_decode);
     string    root;
     string    dir;
@@ -760,7 +763,7 @@
     // plan runs before it, so the samples ahead of that tick fill the staging rings
     program_plan();
     for (int c = 0; c < N_CARRIERS; c++) tbl_write(T_PLAN_INDEX, c, 64'h0);
-    reg_write(A_CTRL, CTRL_RUN);
+    reg_write(A_CTRL, CTRL_RUN | traffic_ctrl_extra);
     tb_loop_settings();
     commit_and_tick();
     program_plan();
