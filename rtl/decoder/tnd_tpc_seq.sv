@@ -30,7 +30,7 @@ module tnd_tpc_seq
 
   localparam int OP_DELAY = 3;
 
-  logic [3:0] tmr_err;
+  logic [5:0] tmr_err;
 
   logic [BANK_W-1:0] bank_nxt, bank_q;
   logic ts_active_nxt, ts_active_q;
@@ -42,11 +42,14 @@ module tnd_tpc_seq
   // An early stop clears the live bit of every vector in flight, so the
   // speculative next pass never writes.
   line_tag_t                 ld_tag_q;
+  line_tag_t                 ld_tag_nxt;
   line_tag_t                 ld_tag;
   line_tag_t                 ts_tag_q;
+  line_tag_t                 ts_tag_nxt;
   line_tag_t                 delay_tag_q   [OP_DELAY];
   logic       [OP_DELAY-1:0] delay_start_q;
   line_tag_t                 op_tag_q;
+  line_tag_t                 op_tag_nxt;
   tile_step_t                wr_step_q;
   tile_step_t                wr_step_d_q;
 
@@ -96,22 +99,28 @@ module tnd_tpc_seq
   assign o_op_group    = op_group_nxt;
   assign o_op_beta     = op_tag_q.beta;
 
+  // held tags steer the stages, so they are state
+  always_comb begin
+    ld_tag_nxt = ld_tag_q;
+    if (i_step.valid) ld_tag_nxt = ld_tag;
+    else if (i_kill) ld_tag_nxt.live = 1'b0;
+
+    ts_tag_nxt = ts_tag_q;
+    if (ld_end) ts_tag_nxt = ld_tag;
+    else if (i_kill) ts_tag_nxt.live = 1'b0;
+
+    op_tag_nxt = op_tag_q;
+    if (op_start) op_tag_nxt = delay_tag_q[OP_DELAY-1];
+    if (i_kill) op_tag_nxt.live = 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (i_step.valid) ld_tag_q <= ld_tag;
-    else if (i_kill) ld_tag_q.live <= 1'b0;
-
-    if (ld_end) ts_tag_q <= ld_tag;
-    else if (i_kill) ts_tag_q.live <= 1'b0;
-
     delay_start_q  <= {delay_start_q[OP_DELAY-2:0], ts_end};
     delay_tag_q[0] <= ts_tag_q;
     for (int d = 1; d < OP_DELAY; d++) delay_tag_q[d] <= delay_tag_q[d-1];
     if (i_kill) begin
       for (int d = 0; d < OP_DELAY; d++) delay_tag_q[d].live <= 1'b0;
     end
-
-    if (op_start) op_tag_q <= delay_tag_q[OP_DELAY-1];
-    if (i_kill) op_tag_q.live <= 1'b0;
 
     wr_step_q.valid <= op_active_q;
     wr_step_q.first <= (op_group_q == '0);
@@ -161,8 +170,40 @@ module tnd_tpc_seq
       .o_err  (tmr_err[2])
   );
 
-  assign tmr_err[3] = 1'b0;
-  assign o_tmr_err  = |tmr_err;
+  tnd_tmr_reg #(
+      .WIDTH($bits(line_tag_t))
+  ) u_ld_tag_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (ld_tag_nxt),
+      .o_q    (ld_tag_q),
+      .o_err  (tmr_err[3])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(line_tag_t))
+  ) u_ts_tag_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (ts_tag_nxt),
+      .o_q    (ts_tag_q),
+      .o_err  (tmr_err[4])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(line_tag_t))
+  ) u_op_tag_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (op_tag_nxt),
+      .o_q    (op_tag_q),
+      .o_err  (tmr_err[5])
+  );
+
+  assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS
   // a vector every slot at most, so the stages never overlap
