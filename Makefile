@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth fer notch-response bias-table mutants
+.PHONY: all lint elab mults test build-top regs model clean synth sta fer notch-response bias-table mutants
 
 all: lint elab test
 
@@ -80,6 +80,12 @@ synth:
 	@mkdir -p $(SYN_WORK)
 	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
+	$(MAKE) --no-print-directory sta
+
+# setup timing of the netlist in SYN_WORK and the summary of the run
+sta:
+	cd $(SYN_WORK) && TND_ROOT=$(CURDIR) SYN_WORK=$(SYN_WORK) sta -no_init -exit $(CURDIR)/syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 \
+	  || (tail -20 $(SYN_WORK)/sta.log; exit 1)
 	python3 scripts/synth_report.py $(SYN_WORK)
 
 # floating-point models, outside CI
