@@ -82,7 +82,7 @@ Timing unit
 ``i_sf_tick`` starts a superframe. ``i_slot_count`` is sampled in the tick
 cycle and reported in the header of every burst whose capture opens in that
 superframe. Each carrier counts its accepted beats from 0 at the first beat
-after the tick. A plan entry's ``start`` is the index of the burst's first UW
+taken in or after the tick cycle. A plan entry's ``start`` is the index of the burst's first UW
 sample in that count. Configuration committed by software takes effect at the
 tick (see `Shadow switching`_).
 
@@ -111,14 +111,17 @@ beat, whose ``o_sw_tkeep`` has one bit set per valid byte from bit 0 upwards.
 Payload bits are the decoded info bits in row-major order with the last 32
 bits (the CRC) removed, packed least significant bit first into bytes and bytes
 in ascending order into a beat (byte 0 in bits 7:0). Unused bits of the last
-byte are zero. When a payload beat was read from the payload FIFO with an
+byte and unused bytes of the last beat are zero. When a payload beat was read from the payload FIFO with an
 uncorrectable error, ``o_sw_tuser[1]`` is set on it and on every following beat
 of the record up to ``o_sw_tlast``.
 
 Header
 ~~~~~~
 
-The header is ``hdr_t`` of ``tnd_pkg``. Reserved bits are zero.
+The header is ``hdr_t`` of ``tnd_pkg``. Reserved bits are zero. A record
+without a timing or carrier result (not detected or dropped) carries zero in
+``timing_offset``, ``freq_offset`` and ``esn0``, and a burst dropped before
+the end of its UW carries zero in ``gain``, ``notch0`` and ``notch1``.
 
 ====  =====  =============  =================================================================================
 Beat  Bits   Field          Meaning

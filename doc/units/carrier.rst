@@ -154,7 +154,8 @@ Gain and notch steps
 
 When ``job.step`` is set the AGC gain or a notch changed at sample offset
 ``job.step_offset`` from the planned start, which is symbol position
-n_s = step_offset >> 1. The first pilot block P_k whose first position is
+n_s = step_offset >> 1, with ``step_offset`` read as an unsigned 13-bit value,
+so a step before the planned start never re-references. The first pilot block P_k whose first position is
 >= n_s re-references the burst (no re-reference when none exists). For that
 block F_b = F_a (the straddling pair is not used for frequency), and the new
 amplitude comes from the block itself. In the data segment D_k before it,
@@ -187,7 +188,7 @@ Derotation and output
 ---------------------
 
 Let p = theta >> 12 (12 bits) and (c, s) the cosine and sine of ``tnd_sincos``
-for p. The derotated symbol is
+for p, the quarter-wave table of the front-end page. The derotated symbol is
 
 * y_i = (x_i c + x_q s + 512) >>> 10,
 * y_q = (x_q c - x_i s + 512) >>> 10,
@@ -285,7 +286,8 @@ job            ``i_job.job``
 esn0           last esn0, 0.25 dB units, signed
 freq_offset    wrap16((f_use + dd_freq + 128) >>> 8), the burst's carrier
                frequency (coarse part included), 2^16 = one cycle a symbol,
-               with f_use the step of the last data segment
+               with f_use the step of the last data segment and
+               dd_freq after the update of the last data symbol
 sbe, dbe       OR of the word read flags of the burst
 =============  ===========================================================
 
