@@ -1,6 +1,5 @@
-#include <math.h>
-
 #include "model_demod.h"
+#include "notch.h"
 
 #define UW_SYMBOLS 64
 #define PILOT_SYMBOLS 16
@@ -66,12 +65,7 @@ static int leading_one(int64_t v) {
 
 static int log2_exact(int n) { return leading_one(n); }
 
-void tnd_m_sincos(int phase, int *cos_value, int *sin_value) {
-  const double two_pi = 6.283185307179586;
-  double angle = two_pi * ((phase & 4095) + 0.5) / 4096.0;
-  *cos_value = (int)lround(8191.0 * cos(angle));
-  *sin_value = (int)lround(8191.0 * sin(angle));
-}
+void tnd_m_sincos(int phase, int *cos_value, int *sin_value) { tnd_sincos(phase & 4095, cos_value, sin_value); }
 
 void tnd_m_cordic(int64_t x, int64_t y, int iterations, int width, int *angle, int64_t *magnitude) {
   int64_t z = 0;
@@ -207,13 +201,13 @@ int tnd_m_dd_error(int modulation, int ring_ratio, int oi, int oq) {
   return (int)tnd_m_wrap(a - 8192, 14);
 }
 
-/* ki_used = max(ki, kp + 1), and kp 15 leaves no room for an integral term */
+/* ki_used = max(ki, 2 kp + 1) keeps the loop damped, and above 15 there is no integral term */
 static void dd_gains(const carrier_t *c, int64_t eps, int64_t *p, int64_t *i) {
   int64_t u = eps * 256;
   int kp = c->kp_shift, ki = c->ki_shift;
-  int ki_used = ki > kp + 1 ? ki : kp + 1;
+  int ki_used = ki > 2 * kp + 1 ? ki : 2 * kp + 1;
   *p = kp ? tnd_m_asr(u, kp) : 0;
-  *i = kp && kp != 15 && ki ? tnd_m_asr(u, ki_used) : 0;
+  *i = kp && ki && ki_used <= 15 ? tnd_m_asr(u, ki_used) : 0;
 }
 
 /* errors arrive DD_DELAY slots after their symbol and are moved to the loop's present phase */

@@ -165,13 +165,14 @@ static void check_uw_only(const tnd_m_burst_t *b, const expect_t *x, const int16
   check(abs(d.freq_offset - x->expect_freq) <= 40, x->name, "uw only: uw frequency", d.freq_offset, x->expect_freq);
 }
 
-/* decision-directed loop: every setting is stable, ki below kp + 1 is raised to it and kp 15 has no integral term */
+/* decision-directed loop: every setting is stable, ki below 2 kp + 1 is raised to it, and above 15 there is no
+   integral term */
 static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int16_t *bias) {
-  static const int shifts[7][2] = {{0, 0}, {8, 0}, {6, 12}, {4, 9}, {6, 3}, {6, 7}, {15, 1}};
+  static const int shifts[8][2] = {{0, 0}, {8, 0}, {6, 13}, {4, 9}, {6, 3}, {8, 1}, {7, 1}, {7, 15}};
   static tnd_m_burst_t variant;
   static tnd_m_demod_t d;
-  int errors[7], freq[7];
-  for (int v = 0; v < 7; v++) {
+  int errors[8], freq[8];
+  for (int v = 0; v < 8; v++) {
     variant = *b;
     variant.set.cr_kp_shift = shifts[v][0];
     variant.set.cr_ki_shift = shifts[v][1];
@@ -179,14 +180,16 @@ static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int16
     errors[v] = bit_errors(&d, x);
     freq[v] = d.freq_offset;
   }
-  printf("%-20s bit errors: loop off %d, kp 8 %d, kp 6 ki 12 %d, kp 4 ki 9 %d, kp 6 ki 3 %d\n", x->name, errors[0],
+  printf("%-20s bit errors: loop off %d, kp 8 %d, kp 6 ki 13 %d, kp 4 ki 9 %d, kp 6 ki 3 %d\n", x->name, errors[0],
          errors[1], errors[2], errors[3], errors[4]);
   check(errors[1] <= errors[0] + errors[0] / 10 + 4, x->name, "dd loop kp 8 against off", errors[1], errors[0]);
   check(errors[2] <= errors[0] + errors[0] / 10 + 4, x->name, "dd loop reset values against off", errors[2],
         errors[0]);
   check(errors[3] <= errors[0] + errors[0] / 2, x->name, "dd loop kp 4 ki 9 stable", errors[3], errors[0]);
-  check(errors[4] == errors[5] && freq[4] == freq[5], x->name, "dd loop ki 3 used as kp + 1", errors[4], errors[5]);
-  check(freq[6] == freq[1], x->name, "dd loop kp 15 without integral", freq[6], freq[1]);
+  check(errors[4] == errors[2] && freq[4] == freq[2], x->name, "dd loop kp 6 ki 3 used as 13", errors[4], errors[2]);
+  check(freq[5] == freq[1] && errors[5] == errors[1], x->name, "dd loop kp 8 without integral", freq[5], freq[1]);
+  check(freq[6] == freq[7] && errors[6] == errors[7], x->name, "dd loop kp 7 ki 1 used as 15", freq[6], freq[7]);
+  check(freq[7] != freq[1], x->name, "dd loop kp 7 ki 15 moves dd_freq", freq[7], freq[1]);
 }
 
 /* notch bias: entries at the bin edges interpolated at the middle of the eighth the fraction names, the next bin of
