@@ -33,6 +33,13 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        slightly higher gain, so the loss appears to follow the AGC (amplitude
        normalization, Es/N0 or demapper scaling) and may share the cause of
        top-mixed_modcod.
+   * - top-qpsk_beside_16apsk
+     - A QPSK (64,57)^2 burst at 30 dB Es/N0 planned at start 300 on carrier 9,
+       next to a 16APSK burst on carrier 24, ends with a CRC failure and an
+       Es/N0 estimate of 37 (about 100 is normal). The same pair with the QPSK
+       burst at start 200 decodes, with or without a settings switch during
+       the captures. The design before the burst settings were copied into
+       the job fails it the same way. The cause is not found.
 
 Checks not yet in CI
 --------------------

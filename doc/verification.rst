@@ -159,6 +159,30 @@ early_late_start     QPSK bursts planned at start 0 and 8 on six carriers, sent 
 tmr_upset            the qpsk_burst case with bit 0 of one copy of a triplicated register in the
                      UW correlator flipped inside the capture: the qpsk_burst checks, CNT_TMR
                      = 1 and IRQ_STATUS.TMR set
+not_reached          entries of carriers 3 and 17 past the 2,000 samples of their superframe:
+                     one dropped header each with cause 9, the old bank and the old slot, in
+                     order before the next superframe's headers; a capture straddling the
+                     tick, a window opening before the tick after a flush, and carrier 20 idle
+                     for 16 ticks then opening its next burst; CNT_DROPPED = 3, pages and jobs
+                     all free at the end
+stall_jobs           egress stalled through three superframes of twelve noise bursts on each of
+                     eight carriers, released inside the third: one header per burst in order
+                     with its superframe's slot, bursts without a job counted in CNT_CAUSE2,
+                     CNT_LOST = 0, pages and jobs all free
+crc_rewind           bursts sent with a wrong CRC between good ones on carriers 6 and 13:
+                     header-only CRC-failed records, and the next bursts' payloads intact
+settings_switch      a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose captures straddle a
+                     switch to ring ratio 64, loop shifts 0 and 1, one iteration and zero alpha
+                     and beta: both decode with their payloads
+qpsk_beside_16apsk   the settings_switch pair with the QPSK burst at start 300 and no switch:
+                     the qpsk_burst checks
+order_random         random plans on 32 carriers over 6 superframes (seed by
+                     ``+order_seed``): random rates, enables, empty slots, plan errors, entries
+                     not reached, windows opening before the tick, straddles, repeated plans,
+                     a stalled superframe that empties the job table and a superframe of long
+                     bursts that fills the buffer; every capture detected (UW_THRESHOLD 0);
+                     one header per entry in order with the plan's fields, causes 1 and 2 seen,
+                     no overlap, unsorted, disabled or lost drops, pages and jobs all free
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in
@@ -207,10 +231,9 @@ Not yet tested
 * Notch suppression depth and time, chirp interferers (the terminal model can
   add them), the accuracy and throughput targets, and offsets beyond those of
   mixed_modcod.
-* Buffer-full and no-job drop runs, and a stall of egress until jobs run out
-  (straddle_switch stalls egress with only four bursts in flight). The free
-  page count is not visible, so empty_slots checks for leaks only through the
-  absence of buffer-full drops.
+* The free page count is not visible to software, so empty_slots checks for
+  leaks only through the absence of buffer-full drops. The order tests read
+  the page allocator's ownership model in simulation instead.
 * Upsets in register copies other than the one tmr_upset flips, and RAM errors
   under traffic or in memories other than the carrier configuration, though
   the injection helpers reach every RAM model and register copy.

@@ -171,6 +171,7 @@ of the job table holds one SECDED codeword of 207 data bits:
 ================  ====  =========================================================
 Field             Bits  Contents
 ================  ====  =========================================================
+cfg               24    loop shifts and ring ratio (``burst_cfg_t``) from the request
 status, cause     7     header status and cause so far
 sbe, dbe          2     memory errors reported with the close and the results
 carrier           5     from the request
@@ -187,7 +188,6 @@ head              11    sample chain head from the close, then the symbol chain 
 tail              11    sample chain tail from the close
 short_field       8     detector offset, then Es/N0
 freq              16    coarse frequency, then the carrier recovery frequency offset
-cfg               24    loop shifts and ring ratio (``burst_cfg_t``) from the request
 ================  ====  =========================================================
 
 Every field a header or a dispatch needs is copied into the row, so a later

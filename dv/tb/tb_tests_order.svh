@@ -453,7 +453,7 @@
     bit tail_ok[N_CARRIERS];
     int set[$];
     int kinds[8];
-    kinds = '{RK_MIXED, RK_MIXED, RK_STALL, RK_CALM, RK_MIXED, RK_HEAVY, RK_CALM, RK_MIXED};
+    kinds = '{RK_MIXED, RK_STALL, RK_CALM, RK_HEAVY, RK_CALM, RK_MIXED, RK_MIXED, RK_MIXED};
     for (int c = 0; c < N_CARRIERS; c++) begin
       carry[c] = 0;
       tail_ok[c] = 1'b1;
@@ -500,12 +500,12 @@
         RK_CALM:
           for (int c = 0; c < N_CARRIERS; c++) begin
             rand_en[s][c] = rand_en[s-1][c];
-            rand_n[s][c]  = rand_en[s][c] ? 2000 : 0;
+            rand_n[s][c]  = rand_en[s][c] ? 1200 : 0;
           end
         default:
           for (int c = 0; c < N_CARRIERS; c++) begin
             rand_en[s][c] = rand_range(0, 7) != 0;
-            rand_n[s][c]  = rand_en[s][c] ? 800 * rand_weight[c] : 0;
+            rand_n[s][c]  = rand_en[s][c] ? 600 * rand_weight[c] : 0;
           end
       endcase
     end
@@ -610,8 +610,8 @@
         tail_ok[c] = (carry[c] == 0) && (cap_free <= n - 16);
 
         // entries past the end of the superframe, dropped at the carrier's next samples
-        if (!last && rand_kind[s] == RK_MIXED && rand_en[s+1][c] && rand_kind[s+1] == RK_MIXED &&
-            next_idx < 248 && rand_range(0, 3) == 0) begin
+        if (!last && !repeat_next && rand_kind[s] == RK_MIXED && rand_en[s+1][c] &&
+            rand_kind[s+1] == RK_MIXED && next_idx < 248 && rand_range(0, 3) == 0) begin
           int n_late;
           int start;
           tail_ok[c] = 1'b0;
@@ -665,7 +665,7 @@
     logic [31:0] data;
     logic [31:0] cause_count[10];
     if (!$value$plusargs("order_seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("order_superframes=%d", n_sf)) n_sf = 8;
+    if (!$value$plusargs("order_superframes=%d", n_sf)) n_sf = 6;
     if (n_sf > RS_MAX) n_sf = RS_MAX;
     if (!$test$plusargs("watchdog=")) watchdog_limit = 8_000_000;
     rand_state = seed * 32'h9E37_79B9 + 32'h1234_5677;
@@ -721,7 +721,8 @@
       end
       total = 0;
       for (int c = 0; c < N_CARRIERS; c++) begin
-        u_chan.weight[c] = rand_en[s][c] ? rand_weight[c] : 0;
+        // equal rates in a superframe of long bursts keep all their captures open at once
+        u_chan.weight[c] = !rand_en[s][c] ? 0 : (rand_kind[s] == RK_MIXED ? rand_weight[c] : 1);
         if (rand_en[s][c]) begin
           carriers.push_back(c);
           total += rand_n[s][c];
@@ -749,7 +750,7 @@
       if (s + 1 < n_sf) u_timing.tick();
       wait_cycles(20);
     end
-    order_wait_headers(2_000_000, "order_random");
+    order_wait_headers(600_000, "order_random");
 
     for (int k = 1; k <= 8; k++) u_apb.read(A_CNT_CAUSE1 + 16'(4 * (k - 1)), cause_count[k]);
     u_apb.read(A_CNT_DROPPED, data);

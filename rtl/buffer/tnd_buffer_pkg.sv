@@ -13,6 +13,7 @@ package tnd_buffer_pkg;
   // freq holds the coarse frequency until carrier recovery, then its offset;
   // head holds the sample chain head until timing recovery, then the symbol chain head
   typedef struct packed {
+    burst_cfg_t            cfg;
     logic [5:0]            rsvd;
     burst_status_e         status;
     drop_cause_e           cause;
@@ -35,7 +36,6 @@ package tnd_buffer_pkg;
     logic [PAGE_W-1:0]     tail;
     logic [ESN0_W-1:0]     short_field;
     logic [FREQ_W-1:0]     freq;
-    burst_cfg_t            cfg;
   } job_row_t;
 
   // order queue nodes: jobs first, then drop run records
