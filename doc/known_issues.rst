@@ -126,11 +126,9 @@ Weaknesses
   0.026 symbol for ksel 0 near plus or minus 0.24 cycle per sample (0.0077,
   0.0029 and 0.0015 symbol for ksel 1 to 3), so ksel 0 cannot meet the 1 %
   target there. The generator exits with an error for that reason.
-* In the third cycle after a job is taken, one combinational path in timing
-  recovery holds the difference of two bias entries, the shift-and-add
-  product, the rounding, the sum of both notches and the lane's base
-  subtraction, about seven additions. It has not been synthesized and is
-  likely to miss 480 MHz until it gets pipeline stages.
+* The bias interpolation of timing recovery adds up to four terms and a
+  rounding constant in one cycle (the product by 2f + 1). It has not been
+  synthesized, so its timing at 480 MHz is not known.
 * The averaged timing offset still spreads by 0.03 to 0.05 symbol rms a
   burst at 10 dB with a notch engaged and timing loop shift 3. With the
   traffic tests' shift 6 the loop does not settle within a 530-symbol burst

@@ -54,9 +54,9 @@ Jobs and lanes
 
 ``o_job_ready`` is 1 when a lane is idle, no job start is in progress and the
 unit is out of reset. A job is taken on ``i_job.valid`` and ``o_job_ready``
-by the lowest-numbered idle lane. The three cycles after the take read the
-bias table for the job's notch snapshot and interpolate it (below), so
-``o_job_ready`` is 0 for those three cycles. The lane then runs until the job is reported and becomes idle in
+by the lowest-numbered idle lane. The six cycles after the take read the bias
+table for the job's notch snapshot and interpolate it (below), so
+``o_job_ready`` is 0 for those six cycles. The lane then runs until the job is reported and becomes idle in
 the cycle after its ``o_rsp`` pulse.
 
 The issue slot is a 2-bit counter that advances every cycle in which the
@@ -251,8 +251,9 @@ a = 64 x ksel + bin, a' = 64 x ksel + ((bin + 1) mod 64) and T the table,
 
 and B is the sum of b_n over the notches with ``snap.notch[n].engaged``
 (17 signed bits). The product by 2f + 1 is made of shifts and adds. The cycle
-after the take reads T[a] and T[a'] of notch 0, the next cycle those of
-notch 1, and the third cycle forms B for the lane.
+after the take reads T[a] and T[a'] of notch 0 and the next cycle those of
+notch 1. Difference, product and sum of each notch take a cycle each, and B
+reaches the lane in the sixth cycle after the take.
 
 ======  =========================================================================
 Access  Result

@@ -81,14 +81,18 @@ module tnd_timing_recovery
 
   // control registers
   typedef struct packed {
-    logic                                 s1;
-    logic                                 s2;
-    logic                                 s3;
+    logic [START_CYCLES:1]                s;
     logic [LANE_W-1:0]                    lane;
     notch_state_t [N_NOTCH-1:0]           notch;
     logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
+    logic signed [BIAS_W-1:0]             lo;
+    logic signed [BIAS_DIFF_W-1:0]        diff;
+    logic [NOTCH_FRAC_W-1:0]              frac;
+    logic signed [BIAS_W-1:0]             prod_lo;
+    logic signed [BIAS_PROD_W-1:0]        prod;
     logic signed [BIAS_W-1:0]             bias0;
-    logic                                 dbe0;
+    logic signed [BIAS_SUM_W-1:0]         bias_sum;
+    logic                                 dbe;
   } start_t;
 
   typedef struct packed {
@@ -185,63 +189,67 @@ module tnd_timing_recovery
   logic                                     look_sbe;
   logic                                     look_dbe;
   logic                                     look_notch;
-  logic signed [    BIAS_W-1:0]             bias_interp;
-  logic signed [BIAS_SUM_W-1:0]             bias_sum;
+  logic signed [ BIAS_PROD_W-1:0]           prod;
+  logic signed [      BIAS_W-1:0]           bias_interp;
   prot_evt_t                                bias_prot;
 
-  // entry a plus (2f + 1) / 16 of the step to entry a', by shifts and adds
-  function automatic logic signed [BIAS_W-1:0] interp(input logic signed [BIAS_W-1:0] lo,
-                                                      input logic signed [BIAS_W-1:0] hi,
-                                                      input logic [NOTCH_FRAC_W-1:0] frac);
-    logic signed [BIAS_DIFF_W-1:0] diff;
-    logic signed [BIAS_PROD_W-1:0] prod;
-    diff = BIAS_DIFF_W'(hi) - BIAS_DIFF_W'(lo);
-    prod = BIAS_PROD_W'(diff);
+  // (2f + 1) x diff + 8, by shifts and adds
+  always_comb begin
+    prod = BIAS_PROD_W'(start_r.diff) + BIAS_PROD_W'(8);
     for (int b = 0; b < NOTCH_FRAC_W; b++)
-      if (frac[b]) prod = prod + (BIAS_PROD_W'(diff) <<< (b + 1));
-    return BIAS_W'(BIAS_PROD_W'(lo) + ((prod + BIAS_PROD_W'(8)) >>> 4));
-  endfunction
+      if (start_r.frac[b]) prod = prod + (BIAS_PROD_W'(start_r.diff) <<< (b + 1));
+  end
+
+  assign bias_interp = BIAS_W'(BIAS_PROD_W'(start_r.prod_lo) + (start_r.prod >>> 4));
 
   assign any_idle    = |lane_idle;
   assign idle_lane   = pick(lane_idle, '0);
 
-  assign o_job_ready = i_rst_n && init_r && any_idle && !start_r.s1 && !start_r.s2 && !start_r.s3;
+  assign o_job_ready = i_rst_n && init_r && any_idle && (start_r.s == '0);
   assign accept      = o_job_ready && i_job.valid;
   assign start       = accept ? lane_bit(idle_lane) : '0;
 
   always_comb begin
-    start_nxt    = start_r;
-    start_nxt.s1 = accept;
-    start_nxt.s2 = start_r.s1;
-    start_nxt.s3 = start_r.s2;
+    start_nxt   = start_r;
+    start_nxt.s = {start_r.s[START_CYCLES-1:1], accept};
     if (accept) begin
       start_nxt.lane       = idle_lane;
       start_nxt.notch      = i_job.snap.notch;
       start_nxt.notch_frac = i_job.snap.notch_frac;
+      start_nxt.dbe        = 1'b0;
     end
-    if (start_r.s2) begin
-      start_nxt.bias0 = start_r.notch[0].engaged ? bias_interp : '0;
-      start_nxt.dbe0  = look_dbe;
+
+    // entries of notch 0 arrive in s2, of notch 1 in s3; each notch then takes
+    // a cycle for the product and one for the sum
+    if (start_r.s[2] || start_r.s[3]) begin
+      start_nxt.lo   = signed'(look_data[0]);
+      start_nxt.diff = BIAS_DIFF_W'(signed'(look_data[1])) - BIAS_DIFF_W'(signed'(look_data[0]));
+      start_nxt.frac = start_r.notch_frac[start_r.s[3]];
+      start_nxt.dbe  = start_r.dbe || look_dbe;
     end
+    if (start_r.s[3] || start_r.s[4]) begin
+      start_nxt.prod    = prod;
+      start_nxt.prod_lo = start_r.lo;
+    end
+    if (start_r.s[4]) start_nxt.bias0 = start_r.notch[0].engaged ? bias_interp : '0;
+    if (start_r.s[5])
+      start_nxt.bias_sum = BIAS_SUM_W'(start_r.bias0)
+                         + (start_r.notch[1].engaged ? BIAS_SUM_W'(bias_interp) : BIAS_SUM_W'(0));
   end
 
   // notch 0 in the cycle after the take, notch 1 in the next
-  assign look_notch   = start_r.s2;
+  assign look_notch   = start_r.s[2];
   assign look_addr[0] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin};
   assign look_addr[1] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin + 1'b1};
 
-  // entries of notch 0 in s2, of notch 1 in s3
-  assign bias_interp = interp(look_data[0], look_data[1], start_r.notch_frac[start_r.s3]);
-  assign bias_sum    = BIAS_SUM_W'(start_r.bias0)
-                     + (start_r.notch[1].engaged ? BIAS_SUM_W'(bias_interp) : BIAS_SUM_W'(0));
-  assign bias_valid  = start_r.s3 ? lane_bit(start_r.lane) : '0;
+  assign bias_valid = start_r.s[START_CYCLES] ? lane_bit(start_r.lane) : '0;
 
   tnd_bias_table u_bias_table (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_tbus          (i_tbus),
       .o_tbus_rsp      (o_tbus_rsp),
-      .i_look          (start_r.s1 || start_r.s2),
+      .i_look          (start_r.s[1] || start_r.s[2]),
       .i_look_addr     (look_addr),
       .o_look_data     (look_data),
       .o_look_sbe      (look_sbe),
@@ -416,8 +424,8 @@ module tnd_timing_recovery
         .i_start     (start[l]),
         .i_job       (i_job),
         .i_bias_valid(bias_valid[l]),
-        .i_bias_sum  (bias_sum),
-        .i_bias_dbe  (look_dbe || start_r.dbe0),
+        .i_bias_sum  (start_r.bias_sum),
+        .i_bias_dbe  (start_r.dbe),
         .o_idle      (lane_idle[l]),
         .o_run       (lane_run[l]),
         .o_sym_ok    (lane_sym_ok[l]),

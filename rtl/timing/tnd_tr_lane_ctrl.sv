@@ -362,7 +362,7 @@ module tnd_tr_lane_ctrl
       if (i_loop_last) lane_nxt.tail_done = 1'b1;
     end
 
-    // bias arrives two cycles after the start
+    // bias arrives six cycles after the start
     if (i_bias_valid) begin
       lane_nxt.base  = (BASE_W'(lane_r.offset) <<< 11) - BASE_W'(i_bias_sum);
       lane_nxt.dbe   = lane_r.dbe || i_bias_dbe;

@@ -33,6 +33,7 @@ package tnd_tr_pkg;
   localparam int BASE_W = BIAS_W + 3;
   localparam int BIAS_DIFF_W = BIAS_W + 1;
   localparam int BIAS_PROD_W = BIAS_DIFF_W + 4;
+  localparam int START_CYCLES = 6;
 
   // shared pipeline: issue in stage 0, symbol in stage 8, loop update in stage 11
   localparam int ST_SYMBOL = 8;
