@@ -50,7 +50,10 @@ While ``i_rst_n`` is low every control register returns to its reset value, the
 switch stream is idle (``o_sw_tvalid`` low), ``o_pready`` is low and channelizer
 beats are ignored. After reset is released the units clear their context RAMs,
 build the free page list and clear the job table. This takes at most 2,048
-cycles. ``STATUS.INIT_DONE`` is set when it has finished.
+cycles. ``STATUS.INIT_DONE`` is set when it has finished. The burst buffer goes on
+clearing its data words in cycles that captures leave free for about 1,200
+cycles after that, ahead of page allocation. Capture writes never wait for
+it, and buffer reads wait until it has ended.
 
 Until ``STATUS.INIT_DONE`` is set:
 

@@ -33,6 +33,13 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        slightly higher gain, so the loss appears to follow the AGC (amplitude
        normalization, Es/N0 or demapper scaling) and may share the cause of
        top-mixed_modcod.
+   * - top-tmr_traffic_seed2
+     - Of 300 upsets, three in copies of control fields in stages 4 to 6 of
+       the AGC and notch-bank pipelines add 2 or 0 to ``CNT_TMR`` instead of
+       1. Those copies are compared at two stages (an upset before stage 5 is
+       counted twice) or are replaced by a voted value before the compared
+       stage (counted never). The switch stream is unchanged. ``top-tmr_traffic``
+       draws other registers and passes.
 
 Checks not yet in CI
 --------------------

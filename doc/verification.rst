@@ -176,7 +176,9 @@ buffer_dbe           the multi_carrier case with a double-bit error planted in t
                      dbe, CNT_DBE at least 1 and CNT_FATAL 0
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
-                     switch beat equal to the first run's, CNT_TMR equal to the number of upsets
+                     switch beat equal to the first run's, and each upset adding exactly one to
+                     CNT_TMR (read 16 cycles after it)
+tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in

@@ -151,7 +151,7 @@
 
   // a few hundred upsets, each in one copy of a random triplicated register at a random bit and
   // cycle, leave the switch stream of the multi-carrier case unchanged
-  task automatic test_tmr_traffic();
+  task automatic test_tmr_traffic(input int unsigned default_seed);
     string       copies[$];
     longint      start;
     longint      span;
@@ -186,7 +186,7 @@
     n_upsets    = 300;
     done_upsets = 0;
     n_odd       = 0;
-    if (!$value$plusargs("upset_seed=%d", seed)) seed = 32'h5eed_0001;
+    if (!$value$plusargs("upset_seed=%d", seed)) seed = default_seed;
     void'($urandom(seed));
     fork
       test_traffic("multi_carrier", 1'b1);
@@ -240,7 +240,17 @@
     wait (test_started);
     if (test_name == "tmr_traffic") begin
       test_claimed = 1'b1;
-      test_tmr_traffic();
+      test_tmr_traffic(32'h5eed_0001);
+      test_done = 1'b1;
+    end
+  end
+
+  // another draw of upsets, which hits the front-end pipeline's control copies
+  initial begin
+    wait (test_started);
+    if (test_name == "tmr_traffic_seed2") begin
+      test_claimed = 1'b1;
+      test_tmr_traffic(32'd2);
       test_done = 1'b1;
     end
   end
