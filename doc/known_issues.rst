@@ -89,9 +89,10 @@ Features not built
   FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
   flop queues of codeword assembly, the decoder engines and egress.
 * Top-level tests not yet written: single-bit and double-bit errors under
-  traffic in every memory with the header flags and TUSER bit checked, the
-  double-bit error mid-decode with egress stalled and the buffer full, and
-  tests that kill planted faults 11 (notch bank) and 22 (decoder).
+  traffic in every memory other than the buffer data (``top-buffer_dbe``
+  covers a double-bit error there), the TUSER error bit of affected beats,
+  the double-bit error mid-decode with egress stalled and the buffer full,
+  and tests that kill planted faults 11 (notch bank) and 22 (decoder).
 * A bit-accurate C reference model of the whole block. Only the decoder and
   notch bank models exist, so top-level tests do not compare timing and
   frequency offsets, Es/N0, gain, notch state or iterations.
