@@ -42,6 +42,13 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        symbols and carrier recovery reports a frequency offset of 1,889 on
        one burst. With mu_shift 7 the notch stays released and the UW is not
        detected.
+   * - top-tmr_traffic_seed2
+     - Of 300 upsets, three in copies of control fields in stages 4 to 6 of
+       the AGC and notch-bank pipelines add 2 or 0 to ``CNT_TMR`` instead of
+       1. Those copies are compared at two stages (an upset before stage 5 is
+       counted twice) or are replaced by a voted value before the compared
+       stage (counted never). The switch stream is unchanged. ``top-tmr_traffic``
+       draws other registers and passes.
 
 Checks not yet in CI
 --------------------
@@ -88,9 +95,10 @@ Features not built
   FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
   flop queues of codeword assembly, the decoder engines and egress.
 * Top-level tests not yet written: single-bit and double-bit errors under
-  traffic in every memory with the header flags and TUSER bit checked, the
-  double-bit error mid-decode with egress stalled and the buffer full, and
-  tests that kill planted faults 11 (notch bank) and 22 (decoder).
+  traffic in every memory other than the buffer data (``top-buffer_dbe``
+  covers a double-bit error there), the TUSER error bit of affected beats,
+  the double-bit error mid-decode with egress stalled and the buffer full,
+  and tests that kill planted faults 11 (notch bank) and 22 (decoder).
 * A bit-accurate C reference model of the whole block. Only the decoder and
   notch bank models exist, so top-level tests do not compare timing and
   frequency offsets, Es/N0, gain, notch state or iterations.

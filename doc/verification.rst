@@ -267,7 +267,8 @@ buffer_dbe           the multi_carrier case with a double-bit error planted in t
                      dbe, CNT_DBE at least 1 and CNT_FATAL 0
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
-                     switch beat equal to the first run's, CNT_TMR equal to the number of upsets
+                     switch beat equal to the first run's, and each upset adding exactly one to
+                     CNT_TMR (read 16 cycles after it)
 not_reached          entries of carriers 3 and 17 past the 2,000 samples of their superframe:
                      one dropped header each with cause 9, the old bank and the old slot, in
                      order before the next superframe's headers; a capture straddling the
@@ -292,6 +293,7 @@ order_random         random plans on 32 carriers over 6 superframes (seed by
                      bursts that fills the buffer; every capture detected (UW_THRESHOLD 0);
                      one header per entry in order with the plan's fields, causes 1 and 2 seen,
                      no overlap, unsorted, disabled or lost drops, pages and jobs all free
+tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
 ===================  ===========================================================================
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in
