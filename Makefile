@@ -76,6 +76,8 @@ FORCE:
 
 # synthesis of the full design with the OpenROAD flow, outside CI
 SYN_WORK ?= /tmp/tnd_syn
+# a unit alone: make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES=
+SYN_DESIGN = $(or $(DESIGN_NAME),tnd_top)
 synth:
 	@mkdir -p $(SYN_WORK)
 	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -84,9 +86,9 @@ synth:
 
 # setup timing of the netlist in SYN_WORK and the summary of the run
 sta:
-	cd $(SYN_WORK) && TND_ROOT=$(CURDIR) SYN_WORK=$(SYN_WORK) sta -no_init -exit $(CURDIR)/syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 \
-	  || (tail -20 $(SYN_WORK)/sta.log; exit 1)
-	python3 scripts/synth_report.py $(SYN_WORK)
+	cd $(SYN_WORK) && TND_ROOT=$(CURDIR) SYN_WORK=$(SYN_WORK) DESIGN=$(SYN_DESIGN) \
+	  sta -no_init -exit $(CURDIR)/syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || (tail -20 $(SYN_WORK)/sta.log; exit 1)
+	python3 scripts/synth_report.py $(SYN_WORK) $(SYN_DESIGN)
 
 # floating-point models, outside CI
 fer:

@@ -197,14 +197,15 @@ def read_timing(report_dir):
     period = float(re.search(r"STA_PERIOD_PS\s+([0-9.]+)", text).group(1))
     wns = re.search(r"^wns max\s+(-?[0-9.]+)", text, re.M)
     tns = re.search(r"^tns max\s+(-?[0-9.]+)", text, re.M)
-    if not wns or not tns:
-        raise ReportError("sta_setup.txt has no wns or tns figure")
+    worst = re.search(r"^worst slack max\s+(-?[0-9.]+)", text, re.M)
+    if not wns or not tns or not worst:
+        raise ReportError("sta_setup.txt has no wns, tns or worst slack figure")
     failing = []
     for line in read_text(os.path.join(report_dir, "sta_failing.txt")).splitlines():
         fields = line.split()
         if len(fields) == 3 and re.match(r"^-?[0-9.]+$", fields[2]) and fields[0] != "Startpoint":
             failing.append((fields[0], fields[1], float(fields[2])))
-    return period, float(wns.group(1)), float(tns.group(1)), failing
+    return period, float(worst.group(1)), float(wns.group(1)), float(tns.group(1)), failing
 
 
 # flip-flop classes
@@ -260,7 +261,6 @@ def main():
     copy_width = {}
     reg_width = {}
     unknown = set()
-    owner = {}
 
     def visit(cell_type, path, is_module, copy):
         unit = unit_of(path)
@@ -287,9 +287,10 @@ def main():
                 flops_in[unit] += 1
             else:
                 flops_out[unit].append(path)
-        owner[path] = unit
 
-    walk(modules, TOP, "", None, visit)
+    # a unit synthesized alone is named as in the full design
+    prefix = "" if TOP == "tnd_top" else "u_" + TOP[len("tnd_"):]
+    walk(modules, TOP, prefix, None, visit)
     if unknown:
         raise ReportError(f"cells without a liberty area: {sorted(unknown)[:10]}")
     if not cells:
@@ -300,7 +301,8 @@ def main():
         failures.append("most cells sit in the top module, so the area by unit is not known")
 
     # standard cells by unit
-    units = sorted(set(cells) | set(flops_in) | set(flops_out))
+    units = sorted(unit for unit in set(cells) | set(flops_in) | set(flops_out)
+                   if cells[unit] or flops_in[unit] or flops_out[unit])
     print("Standard cells by unit (slow-corner liberty areas, um^2)")
     print(f"  {'unit':<24}{'cells':>10}{'area':>12}")
     for unit in units:
@@ -386,9 +388,10 @@ def main():
     for line in text.splitlines():
         if "|" in line:
             cell, sources = (field.strip() for field in line.split("|", 1))
-            names = sorted({register_name(name.replace("/", "."))
+            lead = prefix + "." if prefix else ""
+            names = sorted({register_name(lead + name.replace("/", "."))
                             for name in re.findall(r"\{([^}]*)\}|(\S+)", sources) for name in name if name})
-            feeders[cell.replace("/", ".")] = ",".join(names) if names else "nothing"
+            feeders[lead + cell.replace("/", ".")] = ",".join(names) if names else "nothing"
 
     # flip-flops outside the copies, by register and class
     rules = read_classes(os.path.join(root, "syn", "flop_classes.txt"))
@@ -416,13 +419,16 @@ def main():
         failures.append(f"{len(unclassified)} registers outside the copies have no class")
 
     # timing
-    period, wns, tns, failing = read_timing(reports)
+    period, worst_slack, wns, tns, failing = read_timing(reports)
     print(f"\nSetup timing, slow corner, {1e6 / period:.0f} MHz, data pins,"
           " paths from i_rst_n excluded before placement")
-    print(f"  wns {wns:.1f} ps, tns {tns:.1f} ps, failing endpoints {len(failing):,}")
+    print(f"  worst slack {worst_slack:.1f} ps, wns {wns:.1f} ps, tns {tns:.1f} ps,"
+          f" failing endpoints {len(failing):,}")
     worst = defaultdict(lambda: [0, 0.0])
     for start, _, slack in failing:
-        key = (owner.get(start.rsplit("/", 1)[0], "?"), register_name(start.rsplit("/", 1)[0]))
+        start = (prefix + "." if prefix else "") + start.replace("/", ".")
+        start = re.sub(r"\.(CLK|Q|QN)$", "", start)
+        key = (unit_of(start), register_name(start))
         worst[key][0] += 1
         worst[key][1] = min(worst[key][1], slack)
     for (unit, start), (count, slack) in sorted(worst.items(), key=lambda item: item[1][1])[:40]:

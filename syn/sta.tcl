@@ -51,6 +51,7 @@ report_checks -path_delay max -to $ends -group_path_count 40 -endpoint_path_coun
   -fields {fanout capacitance slew} -sort_by_slack -digits 1 >> $out/sta_setup.txt
 report_tns -digits 1 >> $out/sta_setup.txt
 report_wns -digits 1 >> $out/sta_setup.txt
+report_worst_slack -max -digits 1 >> $out/sta_setup.txt
 
 # every failing endpoint with its startpoint
 report_checks -path_delay max -to $ends -slack_max 0 -group_path_count 200000 \

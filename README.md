@@ -75,6 +75,14 @@ make test    # unit and top-level tests
 Tools: Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
 numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
 ASAP7 outside CI (`FLOW_HOME` must point to the flow).
+It keeps the eleven units as modules of their own and maps them with the
+flow's area script of ABC, because the flattened run with the speed script had
+not finished after 50 minutes on a shared machine. `make sta` then times the
+netlist in `SYN_WORK` at the slow corner with OpenSTA, and
+`scripts/synth_report.py` prints cells and area by unit, SRAM bits,
+multipliers, triplicated and other flip-flops, and the failing paths. Before
+placement the reset net has no buffer tree, so paths from `i_rst_n` are left
+out and only setup paths into data pins are reported.
 
 ## Measured results
 
