@@ -76,7 +76,7 @@ FORCE:
 
 # synthesis of the full design with the OpenROAD flow, outside CI
 SYN_WORK ?= /tmp/tnd_syn
-# a unit alone: make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES=
+# a unit alone: make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0
 SYN_DESIGN = $(or $(DESIGN_NAME),tnd_top)
 synth:
 	@mkdir -p $(SYN_WORK)

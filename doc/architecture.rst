@@ -141,3 +141,23 @@ total                                                                           
 
 Bits are counted as whole macros. The limit is 1,600,000 bits. Arrays of 4,096
 bits or less are built from flip-flops.
+
+Area
+----
+
+``make synth`` reports the standard cells of every unit, their area from the
+slow-corner libraries without the macros, and the flip-flops inside and outside
+the triplicated copies. The units are kept as modules of their own for this.
+The full design has not completed synthesis yet, so only the decoder,
+synthesized alone with the same configuration and the speed script of ABC, has
+figures. They are for the decoder before its sequencer's line tags were
+triplicated.
+
+===============  ========  =============  ===============  ==================  ====================
+Unit             Cells     Area (um2)     Flip-flops TMR   Flip-flops other    Macros
+===============  ========  =============  ===============  ==================  ====================
+tnd_tpc_decoder  91,363    11,870.6       1,839            9,857               4 fakeregfile_128x64
+===============  ========  =============  ===============  ==================  ====================
+
+The four SISO engines hold 2,315 to 2,334 flip-flops each, most of them the Rin
+store of three banks and the trackers of the test stage.

@@ -48,10 +48,17 @@ Checks not yet in CI
   marked open with the reason. They need new tests and are not run in CI until
   then. The 16 rows of the other units are checked by top-level tests only and
   have not been run.
-* ``make synth`` has not been run on the full design, so the SRAM bit count,
-  the multiplier count of the netlist, the triplicated flip-flop count and the
-  timing at 480 MHz are not measured. ``make mults`` counts 52 multipliers
-  wider than 8 by 8 in the elaborated design after width reduction (limit 64).
+* ``make synth`` has not finished on the full design. The flattened run with
+  the flow's speed script spent more than 60 minutes in ABC on the top without
+  finishing, and the run that keeps the units as modules with the area script
+  was still in ABC when work stopped. The coarse netlist of the flattened run
+  holds 77 SRAM macros with 1,570,176 bits and 52 multipliers wider than 8 by 8.
+  The standard-cell area by unit, the triplicated flip-flop count and the
+  timing of the full design at 480 MHz are not measured.
+* The flip-flop classes in ``syn/flop_classes.txt`` were written from the
+  register names of the coarse netlist and checked against the gate netlist of
+  the decoder alone. Those of the other units have not been checked against a
+  gate netlist.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -112,7 +119,13 @@ Weaknesses
   a burst changes them mid-burst.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword
   assembly, the decoder engines and egress have no SECDED.
-* Register-to-register timing is estimated per unit only. The decoder has
-  registers with 500 to 3,000 loads that synthesis left unbuffered.
+* Register-to-register timing is measured for the decoder alone (``make synth``
+  with ``DESIGN_NAME=tnd_tpc_decoder``), before placement at the slow corner. Its
+  worst setup slack is +506 ps at 480 MHz and no data net has more than 262
+  loads, because the speed script of ABC buffers the wide fanouts. The other
+  units are timed only by earlier unit runs.
+* Flip-flop queues without SECDED also hold requests and tags: the read-request
+  queues of the buffer port, the UW correlator's spill queue and the tag queues
+  of timing and carrier recovery. An upset there misdirects one request.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

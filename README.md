@@ -93,7 +93,11 @@ out and only setup paths into data pins are reported.
 | chirp once per 1,000 samples | at least 15 dB down | 22.6 dB | make unit-notch_bank |
 | FER gap fixed to floating point, QPSK (64,57)^2 at 1e-2 | at most 0.3 dB | 0.02 dB (800 frames a point) | make fer |
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
-| SRAM bits | at most 1,600,000 | 1,570,176 planned, not synthesized | make synth (not run) |
-| clock | 480 MHz on ASAP7 | not measured | make synth (not run) |
+| multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth (flattened run, did not finish) |
+| SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,570,176 in 77 macros | make synth (flattened run, did not finish) |
+| clock, full design | 480 MHz on ASAP7 | not measured, synthesis did not finish | make synth |
+| clock, decoder alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +506 ps | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| triplicated flip-flops, decoder alone | three times the voted width | 1,839 for 613 voted bits | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| standard-cell area, decoder alone | none | 11,870.6 um2 in 91,363 cells | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | throughput, 200 bursts on 32 carriers | no drop | not measured | none yet |
 | timing bias with the notch engaged | under 1 % of a symbol | not measured | none yet |
