@@ -150,13 +150,12 @@ slow-corner libraries without the macros, and the flip-flops inside and outside
 the triplicated copies. The units are kept as modules of their own for this.
 The full design has not completed synthesis yet, so only the decoder,
 synthesized alone with the same configuration and the speed script of ABC, has
-figures. They are for the decoder before its sequencer's line tags were
-triplicated.
+figures.
 
 ===============  ========  =============  ===============  ==================  ====================
 Unit             Cells     Area (um2)     Flip-flops TMR   Flip-flops other    Macros
 ===============  ========  =============  ===============  ==================  ====================
-tnd_tpc_decoder  91,363    11,870.6       1,839            9,857               4 fakeregfile_128x64
+tnd_tpc_decoder  92,359    12,031.8       2,118            9,806               4 fakeregfile_128x64
 ===============  ========  =============  ===============  ==================  ====================
 
 The four SISO engines hold 2,315 to 2,334 flip-flops each, most of them the Rin

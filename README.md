@@ -96,8 +96,8 @@ out and only setup paths into data pins are reported.
 | multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth (flattened run, did not finish) |
 | SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,570,176 in 77 macros | make synth (flattened run, did not finish) |
 | clock, full design | 480 MHz on ASAP7 | not measured, synthesis did not finish | make synth |
-| clock, decoder alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +506 ps | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| triplicated flip-flops, decoder alone | three times the voted width | 1,839 for 613 voted bits | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| standard-cell area, decoder alone | none | 11,870.6 um2 in 91,363 cells | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| clock, decoder alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +586 ps | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| triplicated flip-flops, decoder alone | three times the voted width | 2,118 for 706 voted bits | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| standard-cell area, decoder alone | none | 12,031.8 um2 in 92,359 cells | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | throughput, 200 bursts on 32 carriers | no drop | not measured | none yet |
 | timing bias with the notch engaged | under 1 % of a symbol | not measured | none yet |
