@@ -57,8 +57,8 @@ Checks not yet in CI
   timing of the full design at 480 MHz are not measured.
 * The flip-flop classes in ``syn/flop_classes.txt`` were written from the
   register names of the coarse netlist and checked against the gate netlist of
-  the decoder alone, where every flip-flop outside a copy has its class. Those
-  of the other units have not been checked against a gate netlist.
+  the decoder and egress alone, where every flip-flop outside a copy has its
+  class. Those of the other units have not been checked against a gate netlist.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -119,11 +119,12 @@ Weaknesses
   a burst changes them mid-burst.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword
   assembly, the decoder engines and egress have no SECDED.
-* Register-to-register timing is measured for the decoder alone (``make synth``
-  with ``DESIGN_NAME=tnd_tpc_decoder``), before placement at the slow corner. Its
-  worst setup slack is +586 ps at 480 MHz and no data net has more than 262
-  loads, because the speed script of ABC buffers the wide fanouts. The other
-  units are timed only by earlier unit runs.
+* Register-to-register timing is measured for the decoder and egress alone
+  (``make synth`` with ``DESIGN_NAME`` set to the unit), before placement at the
+  slow corner. The worst setup slack at 480 MHz is +586 ps in the decoder and
+  +499 ps in egress. No data net of the decoder has more than 262 loads,
+  because the speed script of ABC buffers the wide fanouts. The other units are
+  timed only by earlier unit runs.
 * Flip-flop queues without SECDED also hold requests and tags: the read-request
   queues of the buffer port, the UW correlator's spill queue and the tag queues
   of timing and carrier recovery. An upset there misdirects one request.
