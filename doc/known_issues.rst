@@ -58,7 +58,9 @@ Checks not yet in CI
 * The flip-flop classes in ``syn/flop_classes.txt`` were written from the
   register names of the coarse netlist and checked against the gate netlist of
   the decoder and egress alone, where every flip-flop outside a copy has its
-  class. Those of the other units have not been checked against a gate netlist.
+  class. Those of the other units have not been checked against a gate netlist,
+  and some of them still match whole sub-blocks (carrier recovery datapath,
+  Gardner detector, burst geometry, notch stages) rather than single registers.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
