@@ -92,6 +92,7 @@
     int          active;
     int          n_sbe;
     traffic_ctrl_extra = CTRL_SCRUB_ON;
+    u_sb.model_mem_flags = 1'b0;
     fork
       test_traffic("multi_carrier", 1'b1);
       begin
@@ -345,6 +346,7 @@
     int          n_disp;
     int          word;
     int          start;
+    u_sb.model_mem_flags = 1'b0;
     fork
       test_traffic("multi_carrier", 1'b0);
       begin

@@ -226,7 +226,8 @@ module tb_top;
     string line;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
-    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "cases";
+    // each test writes its own case folder, so tests that share a case can run side by side
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = {"cases/", test_name};
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     $display("test %s", test_name);
 

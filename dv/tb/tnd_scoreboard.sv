@@ -44,6 +44,7 @@ module tnd_scoreboard
   bit          model_compare = 1'b0;
   bit          model_mem_flags = 1'b1;
   int          model_max_resource_drops = -1;
+  int unsigned n_dbe_records = 0;
   int unsigned n_model_matched;
   int unsigned n_model_mismatched;
   int unsigned n_resource_drops;
@@ -266,6 +267,15 @@ module tnd_scoreboard
       return;
     end
 
+    // data read with an uncorrectable error shapes every figure after it, so such a record is
+    // held to its plan fields only in the tests that plant memory errors
+    if (!model_mem_flags && cur.dbe) begin
+      n_dbe_records++;
+      if (bad) n_model_mismatched++;
+      else n_model_matched++;
+      return;
+    end
+
     bad |= model_field(id, "status", m.status, cur.status);
     bad |= model_field(id, "cause", m.cause, cur.cause);
     bad |= model_field(id, "iterations", m.iterations, cur.iterations);
@@ -386,8 +396,8 @@ module tnd_scoreboard
       if (model_max_resource_drops >= 0 && n_resource_drops > model_max_resource_drops)
         error($sformatf("%0d buffer-full or no-job drops, at most %0d allowed", n_resource_drops,
                         model_max_resource_drops));
-      $display("  model: %0d records matched, %0d mismatched, %0d resource drops", n_model_matched,
-               n_model_mismatched, n_resource_drops);
+      $display("  model: %0d records matched, %0d mismatched, %0d resource drops, %0d with dbe", n_model_matched,
+               n_model_mismatched, n_resource_drops, n_dbe_records);
     end
     if (!expect_err_bit && n_err_beats != 0)
       error($sformatf("%0d payload beats with the error bit", n_err_beats));
