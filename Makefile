@@ -34,8 +34,11 @@ elab:
 mults:
 	@scripts/mults.sh
 
+# the C model's self-checks run after the simulations and fail the run on their own
 test:
-	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%)
+	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%); status=$$?; \
+	  if $(MAKE) --no-print-directory model > $(BUILD)/logs/model.log 2>&1; then echo "PASS  model self-checks"; \
+	  else echo "FAIL  model self-checks, see $(BUILD)/logs/model.log"; status=1; fi; exit $$status
 
 # unit testbench build and run
 $(BUILD)/unit-%/Vtb: FORCE

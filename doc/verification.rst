@@ -100,14 +100,14 @@ to the end of that cycle. With ``+model_trace=FILE`` the monitor writes the
 same events to a file, one line each, which ``build/model/model_run`` replays
 without the simulator.
 
-=========================  ===================================================================
-Line                       Event
-=========================  ===================================================================
-``r CYCLE``                reset released (the first cycle out of reset)
-``w CYCLE ADDR DATA STRB`` APB write completed without PSLVERR, address, data and strobes in hex
-``t CYCLE SLOT``           superframe tick with the slot count in hex
-``b CYCLE CARRIER TDATA``  channelizer beat, carrier in decimal and ``i_chan_tdata`` in hex
-=========================  ===================================================================
+==========================  ===================================================================
+Line                        Event
+==========================  ===================================================================
+``r CYCLE``                 reset released (the first cycle out of reset)
+``w CYCLE ADDR DATA STRB``  APB write completed without PSLVERR, address, data and strobes in hex
+``t CYCLE SLOT``            superframe tick with the slot count in hex
+``b CYCLE CARRIER TDATA``   channelizer beat, carrier in decimal and ``i_chan_tdata`` in hex
+==========================  ===================================================================
 
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
@@ -135,7 +135,8 @@ boundaries: plan fields and settings, the stored entries and detector result,
 the symbols, the header figures of timing and carrier recovery, the LLRs in
 transmission order, the assembled matrix, the decoded matrix, the information
 bits with the CRC result, and the header and payload. ``make model`` builds
-the library and runs the self-checks. The back-end self-check decodes
+the library and runs the self-checks, and ``make test`` runs them after the
+simulations. The back-end self-check decodes
 codewords made by the terminal model's encoder (``dv/py/back_vectors.py``) for
 all eight code entries of the terminal's table (both codes, with shortened
 rows, columns or both), a wrong CRC field, a stream that ends early and
@@ -282,5 +283,3 @@ Not yet tested
 * The C model does not follow page and job occupancy, so buffer-full and
   no-job drops are compared on their plan fields only, and it predicts no
   memory-error flags.
-* ``make model`` runs the C model's self-checks but is not part of
-  ``make test``.
