@@ -134,7 +134,7 @@ module tnd_scoreboard
       string fields;
       string flags;
       fields = $sformatf("status %0d cause %0d crc_ok %b iter %0d bytes %0d esn0 %0d toff %0d foff %0d",
-                         h.status, h.cause, h.crc_ok, h.iterations, h.payload_bytes, h.esn0,
+                         h.status, h.cause, h.crc_ok, h.iterations, h.payload_bytes, $signed(h.esn0),
                          $signed(h.timing_offset), $signed(h.freq_offset));
       flags = $sformatf("spacing %b step %b sbe %b dbe %b lost %b notch0 0x%03h gain %0d", h.spacing,
                         h.step, h.sbe, h.dbe, h.lost, h.notch[8:0], h.gain);
