@@ -41,6 +41,14 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        the captures. The design before the burst settings were copied into
        the job fails it the same way. The cause is not found.
 
+``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
+(seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
+plans hold entries not reached next to captures straddling a tick. It gives
+eight overlap drops (cause 3) in superframes whose plans have no overlap, no
+header for two entries of carrier 27 in superframe 0 and one in superframe 6,
+and ends with 44 pages owned and 3 jobs not free. Neither the test's plan
+generator nor the sequencer's flush has been cleared as the cause.
+
 Checks not yet in CI
 --------------------
 

@@ -176,7 +176,7 @@ settings_switch      a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose capture
                      and beta: both decode with their payloads
 qpsk_beside_16apsk   the settings_switch pair with the QPSK burst at start 300 and no switch:
                      the qpsk_burst checks
-order_random         random plans on 32 carriers over 6 superframes (seed by
+order_random         random plans on 32 carriers over 7 superframes (seed by
                      ``+order_seed``): random rates, enables, empty slots, plan errors, entries
                      not reached, windows opening before the tick, straddles, repeated plans,
                      a stalled superframe that empties the job table and a superframe of long

@@ -176,7 +176,8 @@ Loop filter
 
 The gains are shifts with rounding, r(e, s) = e for s = 0, else
 (e + 2^(s-1)) >> s, with s_p = ``tr_kp_shift`` and s_i = ``tr_ki_shift``
-(0 to 15) of the job (``i_job.cfg``), which the lane keeps for the burst. The lane keeps an integrator I (13 signed bits, 0 at the start):
+(0 to 15) of the job (``i_job.kp_shift``, ``i_job.ki_shift``), which the lane keeps
+for the burst. The lane keeps an integrator I (13 signed bits, 0 at the start):
 
   v_k = sat(r(e_k, s_p) + I, -4096, 4096)
 

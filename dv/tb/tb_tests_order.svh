@@ -453,7 +453,7 @@
     bit tail_ok[N_CARRIERS];
     int set[$];
     int kinds[8];
-    kinds = '{RK_MIXED, RK_STALL, RK_CALM, RK_HEAVY, RK_CALM, RK_MIXED, RK_MIXED, RK_MIXED};
+    kinds = '{RK_MIXED, RK_MIXED, RK_STALL, RK_CALM, RK_HEAVY, RK_CALM, RK_MIXED, RK_MIXED};
     for (int c = 0; c < N_CARRIERS; c++) begin
       carry[c] = 0;
       tail_ok[c] = 1'b1;
@@ -665,7 +665,7 @@
     logic [31:0] data;
     logic [31:0] cause_count[10];
     if (!$value$plusargs("order_seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("order_superframes=%d", n_sf)) n_sf = 6;
+    if (!$value$plusargs("order_superframes=%d", n_sf)) n_sf = 7;
     if (n_sf > RS_MAX) n_sf = RS_MAX;
     if (!$test$plusargs("watchdog=")) watchdog_limit = 8_000_000;
     rand_state = seed * 32'h9E37_79B9 + 32'h1234_5677;
