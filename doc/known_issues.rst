@@ -50,6 +50,14 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        stage (counted never). The switch stream is unchanged. ``top-tmr_traffic``
        draws other registers and passes.
 
+``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
+(seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
+plans hold entries not reached next to captures straddling a tick. It gives
+eight overlap drops (cause 3) in superframes whose plans have no overlap, no
+header for two entries of carrier 27 in superframe 0 and one in superframe 6,
+and ends with 44 pages owned and 3 jobs not free. Neither the test's plan
+generator nor the sequencer's flush has been cleared as the cause.
+
 Checks not yet in CI
 --------------------
 
