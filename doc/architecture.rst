@@ -148,15 +148,16 @@ Area
 ``make synth`` reports the standard cells of every unit, their area from the
 slow-corner libraries without the macros, and the flip-flops inside and outside
 the triplicated copies. The units are kept as modules of their own for this.
-The full design has not completed synthesis yet, so only the decoder and
-egress, each synthesized alone with the same configuration and the speed script
-of ABC, have figures.
+The full design has not completed synthesis yet, so only the decoder, egress
+and the notch bank, each synthesized alone with the same configuration and the
+speed script of ABC, have figures.
 
 ===============  ========  =============  ===============  ==================  ====================
 Unit             Cells     Area (um2)     Flip-flops TMR   Flip-flops other    Macros
 ===============  ========  =============  ===============  ==================  ====================
 tnd_tpc_decoder  92,359    12,031.8       2,118            9,806               4 fakeregfile_128x64
 tnd_egress       12,486    1,723.5        561              1,318               2 fakeram7_128x64
+tnd_notch_bank   61,969    7,879.1        360              3,308               8 fakeregfile_32x46
 ===============  ========  =============  ===============  ==================  ====================
 
 The four SISO engines hold 2,315 to 2,334 flip-flops each, most of them the Rin

@@ -57,8 +57,9 @@ Checks not yet in CI
   timing of the full design at 480 MHz are not measured.
 * The flip-flop classes in ``syn/flop_classes.txt`` were written from the
   register names of the coarse netlist and checked against the gate netlist of
-  the decoder and egress alone, where every flip-flop outside a copy has its
-  class. Those of the other units have not been checked against a gate netlist,
+  the decoder, egress and the notch bank alone. In the notch bank six
+  flip-flops lost their names in synthesis (fed by ``ccfg_r``, ``entry_r`` and
+  ``s4_prod_r``) and have no class yet, so its report fails. Those of the other units have not been checked against a gate netlist,
   and some of them still match whole sub-blocks (carrier recovery datapath,
   Gardner detector, burst geometry, notch stages) rather than single registers.
 * ``make pnr`` does not exist yet.
@@ -121,10 +122,10 @@ Weaknesses
   a burst changes them mid-burst.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword
   assembly, the decoder engines and egress have no SECDED.
-* Register-to-register timing is measured for the decoder and egress alone
-  (``make synth`` with ``DESIGN_NAME`` set to the unit), before placement at the
-  slow corner. The worst setup slack at 480 MHz is +586 ps in the decoder and
-  +499 ps in egress. No data net of the decoder has more than 262 loads,
+* Register-to-register timing is measured for the decoder, egress and the
+  notch bank alone (``make synth`` with ``DESIGN_NAME`` set to the unit), before
+  placement at the slow corner. The worst setup slack at 480 MHz is +586 ps in
+  the decoder, +499 ps in egress and +259 ps in the notch bank. No data net of the decoder has more than 262 loads,
   because the speed script of ABC buffers the wide fanouts. The other units are
   timed only by earlier unit runs.
 * Flip-flop queues without SECDED also hold requests and tags: the read-request

@@ -20,7 +20,8 @@ MULT_LIMIT = 64
 MACRO_SHAPE = re.compile(r"^fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")
 COPY_MODULE = "tnd_tmr_copy"
 REG_MODULE = "tnd_tmr_reg"
-COPY_TAIL = re.compile(r"^(.*)[./]g_copy\[(\d)\][./]u_copy$")
+# copies are told apart by the index of a generate scope named like g_copy
+COPY_INDEX = re.compile(r"^(.*\bg_\w*copy)\[(\d)\](.*)$")
 CLASSES = ("data pipeline", "flop memory behind SECDED", "RAM model")
 
 
@@ -343,11 +344,11 @@ def main():
     # triplicated registers
     groups = defaultdict(dict)
     for path, count in copy_flops.items():
-        match = COPY_TAIL.match(path)
+        match = COPY_INDEX.match(path)
         if not match:
-            failures.append(f"copy outside a tnd_tmr_reg: {path}")
+            failures.append(f"copy without a copy index: {path}")
             continue
-        groups[match.group(1)][int(match.group(2))] = (count, copy_width[path])
+        groups[match.group(1) + "[*]" + match.group(3)][int(match.group(2))] = (count, copy_width[path])
     voted = 0
     bad = []
     for reg, copies in sorted(groups.items()):

@@ -101,5 +101,7 @@ out and only setup paths into data pins are reported.
 | standard-cell area, decoder alone | none | 12,031.8 um2 in 92,359 cells | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | clock, egress alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +499 ps | make synth DESIGN_NAME=tnd_egress DESIGN_NICKNAME=tnd_egress SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | standard-cell area, egress alone | none | 1,723.5 um2 in 12,486 cells | make synth DESIGN_NAME=tnd_egress DESIGN_NICKNAME=tnd_egress SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| clock, notch bank alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +259 ps | make synth DESIGN_NAME=tnd_notch_bank DESIGN_NICKNAME=tnd_notch_bank SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| standard-cell area, notch bank alone | none | 7,879.1 um2 in 61,969 cells | make synth DESIGN_NAME=tnd_notch_bank DESIGN_NICKNAME=tnd_notch_bank SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | throughput, 200 bursts on 32 carriers | no drop | not measured | none yet |
 | timing bias with the notch engaged | under 1 % of a symbol | not measured | none yet |
