@@ -151,8 +151,13 @@ Not every flip-flop is triplicated. The classes are:
      - none
      - Queues of two to four words are treated as pipeline registers. The
        longer ones are a known issue.
-   * - context data fields in flight in the front-end pipeline between the
-       context read and write
+   * - carrier context records in flight in the front-end pipeline, from
+       the corrected read to the encoder of the write
+     - triplicated, voted at every stage
+     - A 30 Msym/s carrier's live state is almost always in flight, so an
+       upset there would be written back with valid check bits.
+   * - intermediate arithmetic results between front-end stages (products,
+       differences, squares)
      - none
      - A known issue.
 

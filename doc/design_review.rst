@@ -39,7 +39,9 @@ First review
      - Tokens are issued only for a carrier with no entry in stages 1 to 7,
        and a sample that follows a token of its carrier writes after it.
      - ``make unit-notch_bank`` (1,383 tokens, 1,047 samples close behind a
-       token, bit-exact). No top-level scrubber test yet.
+       token, bit-exact). ``make top-scrub_repair`` runs the scrubber at its
+       fastest rate under traffic with every record compared with the C
+       model, but on carriers slower than 30 Msym/s.
    * - R3
      - Freezing notch engagement and gain inside captures freezes them
        forever when captures run back to back.
@@ -48,8 +50,9 @@ First review
        close. The gain steps at the open and once at an engagement, the job
        records the step and the header flags it.
      - ``make unit-notch_bank`` (interferer switched on inside a capture,
-       release deferred to the close). No top-level run of back-to-back
-       captures yet.
+       release deferred to the close). ``make top-notch_cw_switch`` (eight
+       back-to-back captures with a CW switched on inside the fourth, the
+       later bursts engaged and decoded).
    * - R4
      - A capture that ends after a tick never closes because the restarted
        sample counter never reaches its end.

@@ -42,13 +42,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        symbols and carrier recovery reports a frequency offset of 1,889 on
        one burst. With mu_shift 7 the notch stays released and the UW is not
        detected.
-   * - top-tmr_traffic_seed2
-     - Of 300 upsets, three in copies of control fields in stages 4 to 6 of
-       the AGC and notch-bank pipelines add 2 or 0 to ``CNT_TMR`` instead of
-       1. Those copies are compared at two stages (an upset before stage 5 is
-       counted twice) or are replaced by a voted value before the compared
-       stage (counted never). The switch stream is unchanged. ``top-tmr_traffic``
-       draws other registers and passes.
 
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
 (seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
@@ -71,8 +64,8 @@ Checks not yet in CI
   of ``dv/mutants/table.csv`` survived their tests and are marked open with
   the reason. They need new tests and are not run in CI until then. Row 29
   (burst buffer) is killed by the link-queue double-error case of ``make
-  unit-burst_buffer`` and runs in CI again. The 16 rows of the other units are checked by top-level tests only and
-  have not been run.
+  unit-burst_buffer`` and runs in CI again. The 16 rows of the other units are
+  checked by top-level tests only and have not been run.
 * ``make synth`` has not finished on the full design. The flattened run with
   the flow's speed script spent more than 60 minutes in ABC on the top without
   finishing, and the run that keeps the units as modules with the area script
@@ -84,9 +77,10 @@ Checks not yet in CI
   register names of the coarse netlist and checked against the gate netlist of
   the decoder, egress and the notch bank alone. In the notch bank six
   flip-flops lost their names in synthesis (fed by ``ccfg_r``, ``entry_r`` and
-  ``s4_prod_r``) and have no class yet, so its report fails. Those of the other units have not been checked against a gate netlist,
-  and some of them still match whole sub-blocks (carrier recovery datapath,
-  Gardner detector, burst geometry, notch stages) rather than single registers.
+  ``s4_prod_r``) and have no class yet, so its report fails. Those of the
+  other units have not been checked against a gate netlist, and some of them
+  still match whole sub-blocks (carrier recovery datapath, Gardner detector,
+  burst geometry, notch stages) rather than single registers.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -117,17 +111,10 @@ Features not built
   covers a double-bit error there), the TUSER error bit of affected beats,
   the double-bit error mid-decode with egress stalled and the buffer full,
   and tests that kill planted faults 11 (notch bank) and 22 (decoder).
-* A bit-accurate C reference model of the whole block. Only the decoder and
-  notch bank models exist, so top-level tests do not compare timing and
-  frequency offsets, Es/N0, gain, notch state or iterations.
 
 Weaknesses
 ----------
 
-* Context data fields in flight between the stage-1 read and the stage-8 write
-  (notch theta, power estimates, filter states, sample counters) are single
-  copies, so an upset there is written back with valid check bits. Control
-  fields of the notch bank and AGC travel in three copies.
 * A disabled carrier's open capture ends only when a scrub token visits it.
   With scrubbing off, its header waits until scrubbing is enabled.
 * The plan entries of a superframe in which a carrier has no sample visit
@@ -190,11 +177,26 @@ Weaknesses
   notch bank alone (``make synth`` with ``DESIGN_NAME`` set to the unit),
   before placement at the slow corner. The worst setup slack at 480 MHz is
   +586 ps in the decoder, +499 ps in egress and +259 ps in the notch bank. No
-  data net of the decoder has more than 262 loads,
-  because the speed script of ABC buffers the wide fanouts. The other units are
-  timed only by earlier unit runs.
+  data net of the decoder has more than 262 loads, because the speed script
+  of ABC buffers the wide fanouts. The other units are timed only by earlier
+  unit runs.
 * Flip-flop queues without SECDED also hold requests and tags: the read-request
   queues of the buffer port, the UW correlator's spill queue and the tag queues
   of timing and carrier recovery. An upset there misdirects one request.
+* The timing loop shifts reset to 0, which is the largest gain, so timing
+  recovery at the reset value of ``LOOP`` loses lock within a burst. Every
+  traffic test sets the shifts. No reset value or rule is specified for them.
+* A window of zero samples gives a correlation and an energy of zero, which
+  passes the detection threshold, so a silent window is reported as detected
+  at offset -16 and goes on to decoding. The detector page does not require a
+  non-zero energy.
+* The Es/N0 estimate and the noise scale include the unique word while the
+  timing loop is still pulling in. A 30 dB burst whose detector offset is 0.2
+  to 0.5 sample from the truth reports 14 to 22 dB in the C model.
+* ``UW_THRESHOLD`` and the UW symbols are read when the correlator starts a
+  burst, and the BIAS table when the burst starts in timing recovery, so a
+  switch or a BIAS write while a burst waits for those units changes it. The
+  C model takes them when the capture closes, and no test writes them while a
+  burst is in flight.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

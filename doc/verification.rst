@@ -68,7 +68,9 @@ fractional timing delay, a frequency offset, a random phase, AWGN after the
 receive filter, and optional CW and chirp interferers. Samples are quantized
 to 12 bits. A plan entry can be left empty (planned, nothing sent), and a
 burst can be sent whole symbols before or after its planned start, with the
-head of an early burst placed in the samples ahead of the tick. For each case it writes, under ``build/top/cases/TEST/NAME`` (one folder a test, so tests that share a case can run at once):
+head of an early burst placed in the samples ahead of the tick. For each case
+it writes, under ``build/top/cases/TEST/NAME`` (one folder a test, so tests
+that share a case can run at once):
 
 * ``beats.hex``, one line per cycle (tick, valid, carrier, tdata), with noise
   before a tick and the superframe's samples after it,

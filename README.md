@@ -48,10 +48,10 @@ what is missing, failing or not yet measured.
   units' tables, counters and interrupt.
 - State flip-flops (FSM states, counters, pointers, flags, configuration, loop
   state) are triplicated registers with voter and repair, and every RAM
-  carries SECDED. Pipeline registers that carry one data item, the entries of
-  short flop queues and the context fields in flight in the front end are not
-  triplicated. ``doc/architecture.rst`` (Protection) gives each class and its
-  reason.
+  carries SECDED. The carrier context records in flight through the front-end
+  pipeline are triplicated and voted at every stage. Pipeline registers that
+  carry one data item and the entries of short flop queues are not.
+  ``doc/architecture.rst`` (Protection) gives each class and its reason.
 - A scrubber in the control unit walks the buffer words, page links and
   carrier configuration at a programmed rate and repairs single-bit errors.
 
@@ -75,8 +75,12 @@ packages (numpy, scipy, galois) and runs:
 ```
 make lint    # Verilator -Wall and slang on tnd_top
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test    # unit and top-level tests
+make test    # unit and top-level tests, then the C model's self-checks
 ```
+
+Top-level traffic tests compare every header field and payload beat with a
+bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
+beats, ticks and register writes seen at the block's ports.
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
 numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
