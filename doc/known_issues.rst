@@ -198,5 +198,9 @@ Weaknesses
   switch or a BIAS write while a burst waits for those units changes it. The
   C model takes them when the capture closes, and no test writes them while a
   burst is in flight.
+* ``top-stall_jobs`` and ``top-order_random`` are not compared with the C
+  model. The model does not follow job occupancy, and it lets a capture that
+  found no job train the AGC base gain, although such a capture sends no
+  detection report. A replay of both traces matched every other record.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

@@ -118,10 +118,15 @@ with it the TLAST position), every payload beat in full and the TKEEP of the
 last beat. A mismatch names the test, carrier, plan index, bank, slot and
 field with the model's and the design's value. At the end of the test every
 model queue must be empty, and a model record that never appeared is an error.
-The comparison runs in every test that carries traffic: the test_traffic
+The comparison runs in the tests that carry traffic: the test_traffic
 cases, straddle_switch, plan_errors, spacing_flag, disable_mid_capture,
-reset_mid_traffic and tmr_upset. The looser checks against the terminal
-model's payload stay, as a check of both against an independent source.
+reset_mid_traffic, tmr_upset, the protection tests built on test_traffic,
+not_reached, the order_traffic cases (crc_rewind, settings_switch,
+qpsk_beside_16apsk) and the perf_traffic cases (throughput, the timing-bias
+and notch tests). stall_jobs and order_random check the plan fields and the
+order only, because most of their headers are no-job drops and the model does
+not follow job occupancy. The looser checks against the terminal model's
+payload stay, as a check of both against an independent source.
 
 Two things are outside what the model can predict. A dropped header with
 cause 1 (buffer full) or 2 (no job) depends on page and job occupancy under
@@ -130,7 +135,8 @@ compared on the fields copied from the plan and counted as a resource drop.
 The test_traffic cases require none. The ``sbe``, ``dbe`` and ``lost`` flags
 depend on injected memory errors and are compared only while the scoreboard's
 ``model_mem_flags`` switch is set, which a test that injects memory errors
-clears.
+clears. With the switch clear, a record that carries ``dbe`` is compared on
+its plan fields only, because the corrupt data shapes every figure after it.
 
 ``+model_dump=DIR`` writes one file per burst with the values at the unit
 boundaries: plan fields and settings, the stored entries and detector result,

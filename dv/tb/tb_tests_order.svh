@@ -103,6 +103,8 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.model_max_resource_drops = 0;
     reset_and_init();
     order_tables();
     for (int c = 0; c < N_CARRIERS; c++) ccfg[c] = 64'h0;
@@ -277,6 +279,8 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.model_max_resource_drops = 0;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};
     cmd = $sformatf("python3 %s/dv/py/terminal.py --out %s %s > %s.log 2>&1", root, case_dir, name,
