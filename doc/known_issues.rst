@@ -201,6 +201,8 @@ Weaknesses
 * ``top-stall_jobs`` and ``top-order_random`` are not compared with the C
   model. The model does not follow job occupancy, and it lets a capture that
   found no job train the AGC base gain, although such a capture sends no
-  detection report. A replay of both traces matched every other record.
+  detection report. Replays of both traces differed from the design only in
+  no-job drops and in the gain and figures of the captures that follow one on
+  the same carrier.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.
