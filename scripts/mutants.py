@@ -161,9 +161,12 @@ def run_one(row, jobs_dir):
     text[number] = indent + row["new"] + "\n"
     with open(target, "w", encoding="utf-8") as f:
         f.writelines(text)
-    build_target = "build-top" if row["test"].startswith("top-") else f"build/{row['test']}/Vtb"
+    top = row["test"].startswith("top-")
+    build_target = "build-top" if top else f"build/{row['test']}/Vtb"
+    # a top-level build is the long pole, so it gets more compile jobs
+    build_jobs = "JOBS=4" if top else "JOBS=2"
     built = subprocess.run(["make", "--no-print-directory", "-C", work, build_target, "BUILD=build",
-                            "JOBS=2"], capture_output=True, text=True)
+                            build_jobs], capture_output=True, text=True)
     if built.returncode != 0:
         shutil.rmtree(work, ignore_errors=True)
         return None, f"mutant {row['id']}: does not build"
@@ -178,6 +181,7 @@ def run_one(row, jobs_dir):
 
 def run(units, jobs_dir, jobs):
     rows = [r for r in read_table() if r["unit"] in units and r["status"] not in ("waived", "open")]
+    rows.sort(key=lambda r: not r["test"].startswith("top-"))
     killed = survived = unbuilt = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for outcome, message in pool.map(lambda r: run_one(r, jobs_dir), rows):
