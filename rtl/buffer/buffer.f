@@ -1,5 +1,4 @@
 rtl/buffer/tnd_buffer_pkg.sv
-rtl/buffer/tnd_ecc_fifo.sv
 rtl/buffer/tnd_page_prefetch.sv
 rtl/buffer/tnd_page_alloc.sv
 rtl/buffer/tnd_buffer_port.sv
