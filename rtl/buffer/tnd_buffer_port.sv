@@ -51,7 +51,7 @@ module tnd_buffer_port
   localparam int DC_SCRUB = 4;
   localparam int REQ_W = 1 + WORD_ADDR_W;
   localparam int WR_W = WORD_ADDR_W + WORD_W;
-  localparam int N_TMR = 7;
+  localparam int N_TMR = 8;
 
   logic [       N_TMR-1:0]                  tmr_err;
 
@@ -62,11 +62,19 @@ module tnd_buffer_port
   logic [N_RD_CLIENTS-1:0]                  rq_pop;
   logic [N_RD_CLIENTS-1:0]                  rq_link;
   logic [N_RD_CLIENTS-1:0][WORD_ADDR_W-1:0] rq_addr;
+  logic [N_RD_CLIENTS-1:0]                  rq_sbe;
+  logic [N_RD_CLIENTS-1:0]                  rq_dbe;
 
   logic [        WR_W-1:0]                  wq_data;
   logic                                     wq_empty;
   logic                                     wq_full;
   logic                                     wq_pop;
+  logic                                     wq_data_sbe;
+  logic                                     wq_data_dbe;
+  logic                                     wq_addr_sbe;
+  logic                                     wq_addr_dbe;
+  logic                                     wq_addr_empty;
+  logic                                     wq_addr_full;
 
   // arbitration
   logic [      N_DATA-1:0]                  want;
@@ -83,6 +91,8 @@ module tnd_buffer_port
   logic [ WORD_ADDR_W-1:0]                  op_addr;
   logic [      WORD_W-1:0]                  op_wdata;
   logic                                     op_scrub_rd;
+  logic                                     op_poison;
+  logic                                     op_bad_req;
 
   // scrub write-back cancel
   logic                                     scrub_pend_r;
@@ -107,6 +117,9 @@ module tnd_buffer_port
   logic [      WORD_W-1:0]                  s1_wdata_r;
   logic [       SEL_W-1:0]                  s1_client_r;
   logic [WORD_CHECK_W-1:0]                  s1_check;
+  logic                                     s1_poison_r;
+  logic                                     s1_bad_req_r;
+  logic                                     s2_bad_req_r;
   logic                                     s2_valid_r;
   logic [       SEL_W-1:0]                  s2_client_r;
   logic [      WORD_W-1:0]                  ram_rdata;
@@ -123,10 +136,14 @@ module tnd_buffer_port
   logic [      PAGE_W-1:0]                  rsp_next_r;
   logic                                     prot_sbe_r;
   logic                                     prot_dbe_r;
+  logic                                     queue_sbe_r;
+  logic                                     queue_dbe_r;
+  logic                                     queue_fatal_r;
 
+  // a request with a double-bit error takes the word path and is answered
+  // with dbe, so the client sees an uncorrectable read of its own request
   for (genvar c = 0; c < N_RD_CLIENTS; c++) begin : g_rq
-    logic [$clog2(RD_DEPTH+1)-1:0] unused_count;
-    tnd_fifo #(
+    tnd_ecc_fifo #(
         .WIDTH(REQ_W),
         .DEPTH(RD_DEPTH)
     ) u_rq (
@@ -138,35 +155,55 @@ module tnd_buffer_port
         .o_data   (rq_data[c]),
         .o_empty  (rq_empty[c]),
         .o_full   (rq_full[c]),
-        .o_count  (unused_count),
+        .o_sbe    (rq_sbe[c]),
+        .o_dbe    (rq_dbe[c]),
         .o_tmr_err(tmr_err[c])
     );
-    assign rq_link[c]    = rq_data[c][REQ_W-1];
-    assign rq_addr[c]    = rq_data[c][WORD_ADDR_W-1:0];
+    assign rq_link[c]    = rq_data[c][REQ_W-1] && !rq_dbe[c];
+    assign rq_addr[c]    = rq_dbe[c] ? '0 : rq_data[c][WORD_ADDR_W-1:0];
     assign o_rd_ready[c] = i_enable && !rq_full[c];
     assign o_lrd_req[c]  = !rq_empty[c] && rq_link[c];
     assign o_lrd_page[c] = rq_addr[c][PAGE_W-1:0];
   end
 
-  logic [$clog2(WR_DEPTH+1)-1:0] unused_wq_count;
-  logic                          unused_scrub_link;
+  logic unused_scrub_link;
 
   assign unused_scrub_link = i_scrub_rd.link;
 
-  tnd_fifo #(
-      .WIDTH(WR_W),
+  // symbol writes: address and data carry codes of their own, so a data
+  // error is written on as an uncorrectable word at the right address
+  tnd_ecc_fifo #(
+      .WIDTH(WORD_W),
       .DEPTH(WR_DEPTH)
   ) u_wq (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (i_tr_wr.valid && o_tr_wr_ready),
-      .i_data   ({i_tr_wr.addr, i_tr_wr.data}),
+      .i_data   (i_tr_wr.data),
       .i_pop    (wq_pop),
-      .o_data   (wq_data),
+      .o_data   (wq_data[WORD_W-1:0]),
       .o_empty  (wq_empty),
       .o_full   (wq_full),
-      .o_count  (unused_wq_count),
+      .o_sbe    (wq_data_sbe),
+      .o_dbe    (wq_data_dbe),
       .o_tmr_err(tmr_err[3])
+  );
+
+  tnd_ecc_fifo #(
+      .WIDTH(WORD_ADDR_W),
+      .DEPTH(WR_DEPTH)
+  ) u_wq_addr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_tr_wr.valid && o_tr_wr_ready),
+      .i_data   (i_tr_wr.addr),
+      .i_pop    (wq_pop),
+      .o_data   (wq_data[WR_W-1:WORD_W]),
+      .o_empty  (wq_addr_empty),
+      .o_full   (wq_addr_full),
+      .o_sbe    (wq_addr_sbe),
+      .o_dbe    (wq_addr_dbe),
+      .o_tmr_err(tmr_err[7])
   );
 
   assign o_tr_wr_ready = i_enable && !wq_full;
@@ -221,6 +258,8 @@ module tnd_buffer_port
     op_addr     = '0;
     op_wdata    = '0;
     op_scrub_rd = 1'b0;
+    op_poison   = 1'b0;
+    op_bad_req  = 1'b0;
     if (grant_fe) begin
       op_valid = 1'b1;
       op_we    = 1'b1;
@@ -229,11 +268,15 @@ module tnd_buffer_port
     end else if (grant_client) begin
       op_valid = 1'b1;
       if (int'(sel) < N_RD_CLIENTS) begin
-        op_addr = rq_addr[sel[1:0]];
+        op_addr    = rq_addr[sel[1:0]];
+        op_bad_req = rq_dbe[sel[1:0]];
       end else if (int'(sel) == DC_TRWR) begin
-        op_we    = 1'b1;
-        op_addr  = wq_data[WR_W-1:WORD_W];
-        op_wdata = wq_data[WORD_W-1:0];
+        // a write whose address is uncorrectable is dropped
+        op_valid  = !wq_addr_dbe;
+        op_we     = 1'b1;
+        op_addr   = wq_data[WR_W-1:WORD_W];
+        op_wdata  = wq_data[WORD_W-1:0];
+        op_poison = wq_data_dbe;
       end else if (scrub_is_wb) begin
         op_valid = !scrub_wb_drop;
         op_we    = 1'b1;
@@ -327,11 +370,14 @@ module tnd_buffer_port
   end
 
   always_ff @(posedge i_clk) begin
-    s1_we_r     <= op_we;
-    s1_addr_r   <= op_addr;
-    s1_wdata_r  <= op_wdata;
-    s1_client_r <= grant_fe ? SEL_W'(DC_TRWR) : sel;
-    s2_client_r <= s1_client_r;
+    s1_we_r      <= op_we;
+    s1_addr_r    <= op_addr;
+    s1_wdata_r   <= op_wdata;
+    s1_poison_r  <= op_poison;
+    s1_bad_req_r <= op_bad_req;
+    s2_bad_req_r <= s1_bad_req_r;
+    s1_client_r  <= grant_fe ? SEL_W'(DC_TRWR) : sel;
+    s2_client_r  <= s1_client_r;
   end
 
   tnd_secded_enc #(
@@ -354,6 +400,7 @@ module tnd_buffer_port
       .o_rdata(ram_rdata)
   );
 
+  // two hamming check bits inverted mark a poisoned word
   tnd_spram #(
       .DEPTH(BUF_WORDS),
       .WIDTH(WORD_CHECK_W),
@@ -363,7 +410,7 @@ module tnd_buffer_port
       .i_en   (s1_valid_r && i_rst_n),
       .i_we   (s1_we_r),
       .i_addr (s1_addr_r),
-      .i_wdata(s1_check),
+      .i_wdata(s1_check ^ WORD_CHECK_W'({s1_poison_r, s1_poison_r})),
       .o_rdata(ram_rcheck)
   );
 
@@ -384,6 +431,9 @@ module tnd_buffer_port
       scrub_rsp_valid_r <= 1'b0;
       prot_sbe_r        <= 1'b0;
       prot_dbe_r        <= 1'b0;
+      queue_sbe_r       <= 1'b0;
+      queue_dbe_r       <= 1'b0;
+      queue_fatal_r     <= 1'b0;
     end else begin
       for (int c = 0; c < N_RD_CLIENTS; c++) begin
         rsp_valid_r[c] <= i_lrd_valid[c] || (s2_valid_r && (int'(s2_client_r) == c));
@@ -391,6 +441,9 @@ module tnd_buffer_port
       scrub_rsp_valid_r <= s2_valid_r && (int'(s2_client_r) == DC_SCRUB);
       prot_sbe_r        <= s2_valid_r && dec_sbe;
       prot_dbe_r        <= s2_valid_r && dec_dbe;
+      queue_sbe_r       <= (|(rq_pop & rq_sbe)) || (wq_pop && (wq_data_sbe || wq_addr_sbe));
+      queue_dbe_r       <= (|(rq_pop & rq_dbe)) || (wq_pop && (wq_data_dbe || wq_addr_dbe));
+      queue_fatal_r     <= wq_pop && wq_addr_dbe;
     end
   end
 
@@ -399,7 +452,7 @@ module tnd_buffer_port
     rsp_next_r <= i_lrd_next;
     for (int c = 0; c < N_RD_CLIENTS; c++) begin
       rsp_sbe_r[c] <= i_lrd_valid[c] ? i_lrd_sbe : dec_sbe;
-      rsp_dbe_r[c] <= i_lrd_valid[c] ? i_lrd_dbe : dec_dbe;
+      rsp_dbe_r[c] <= i_lrd_valid[c] ? i_lrd_dbe : (dec_dbe || s2_bad_req_r);
     end
   end
 
@@ -418,12 +471,13 @@ module tnd_buffer_port
     o_scrub_rd.dbe   = scrub_rsp_valid_r && prot_dbe_r;
   end
 
-  // data errors are flagged to the reader, not fatal
+  // data and request errors are flagged to the reader; a lost write address is fatal
   always_comb begin
     o_prot         = '0;
     o_prot.tmr_err = |tmr_err;
-    o_prot.sbe     = prot_sbe_r;
-    o_prot.dbe     = prot_dbe_r;
+    o_prot.sbe     = prot_sbe_r || queue_sbe_r;
+    o_prot.dbe     = prot_dbe_r || queue_dbe_r;
+    o_prot.fatal   = queue_fatal_r;
   end
 
 `ifndef SYNTHESIS
@@ -448,6 +502,11 @@ module tnd_buffer_port
       i_tr_wr.valid && !o_tr_wr_ready |=> i_tr_wr.valid && $stable(
       i_tr_wr
   ));
+  a_wq_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wq_empty == wq_addr_empty) && (wq_full == wq_addr_full));
+  a_wq_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_pop |-> !wq_empty);
   a_clear_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !clear_done_r && i_fe_wr.valid |-> i_fe_wr.addr[WORD_ADDR_W-1:1] < o_clear_page);
