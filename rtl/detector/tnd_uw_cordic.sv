@@ -22,6 +22,7 @@ module tnd_uw_cordic
     input  logic                        i_spill_valid,
     input  logic        [    JOB_W-1:0] i_spill_job,
     input  logic        [CARRIER_W-1:0] i_spill_carrier,
+    input  logic                        i_spill_dbe,
     output logic                        o_spill_taken,
     output det_rsp_t                    o_det,
     output logic                        o_tmr_err
@@ -127,6 +128,7 @@ module tnd_uw_cordic
       det_nxt.valid   = 1'b1;
       det_nxt.job     = i_spill_job;
       det_nxt.carrier = i_spill_carrier;
+      det_nxt.dbe     = i_spill_dbe;
     end
   end
 

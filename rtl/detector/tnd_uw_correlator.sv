@@ -30,8 +30,6 @@ module tnd_uw_correlator
   localparam int N_WIN = N_OFFSETS + 1;
   localparam int D_W = $clog2(N_OFFSETS + 1);
   localparam int REQ_W = JOB_W + CARRIER_W + UW_IDX_W + 3 * PAGE_W;
-  localparam int REQ_CHK_W = secded_check_w(REQ_W);
-  localparam int Q_W = REQ_W + REQ_CHK_W;
   localparam int SPILL_W = JOB_W + CARRIER_W;
   localparam int SPILL_DEPTH = 4;
 
@@ -121,23 +119,23 @@ module tnd_uw_correlator
   logic [N_OFFSETS-1:0] acc_err;
 
   // request queue
-  logic [REQ_CHK_W-1:0] q_check;
-  logic [      Q_W-1:0] q_out;
   logic                 q_empty;
   logic                 q_full;
   logic                 q_pop;
   logic                 q_tmr_err;
-  logic [  CARRIER_W:0] unused_q_count;
   logic [  SPILL_W-1:0] spill_out;
   logic                 spill_empty;
   logic                 spill_full;
   logic                 spill_taken;
   logic                 spill_tmr_err;
-  logic [          2:0] unused_spill_count;
+  logic                 spill_sbe;
+  logic                 spill_dbe;
   logic [   PAGE_W-1:0] unused_rd_next;
   req_t                 q_req;
   logic                 q_sbe;
   logic                 q_dbe;
+  logic                 queue_sbe_r;
+  logic                 queue_dbe_r;
 
   // front
   front_state_e state_nxt, state_r;
@@ -183,44 +181,29 @@ module tnd_uw_correlator
   /* verilator lint_on UNUSEDSIGNAL */
   logic    back_start;
 
-  // queue, data protected by secded
-  tnd_secded_enc #(
-      .DATA_W(REQ_W)
-  ) u_q_enc (
-      .i_data ({i_req.job, i_req.carrier, i_req.uw, i_req.page}),
-      .o_check(q_check)
-  );
-
-  tnd_fifo #(
-      .WIDTH(Q_W),
+  // a request with a double-bit error is carried out as read and its answer
+  // flagged; the error is fatal since the job number itself may be wrong
+  tnd_ecc_fifo #(
+      .WIDTH(REQ_W),
       .DEPTH(N_CARRIERS)
   ) u_queue (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (i_req.valid && !q_full),
-      .i_data   ({q_check, i_req.job, i_req.carrier, i_req.uw, i_req.page}),
+      .i_data   ({i_req.job, i_req.carrier, i_req.uw, i_req.page}),
       .i_pop    (q_pop),
-      .o_data   (q_out),
+      .o_data   (q_req),
       .o_empty  (q_empty),
       .o_full   (q_full),
-      .o_count  (unused_q_count),
+      .o_sbe    (q_sbe),
+      .o_dbe    (q_dbe),
       .o_tmr_err(q_tmr_err)
-  );
-
-  tnd_secded_dec #(
-      .DATA_W(REQ_W)
-  ) u_q_dec (
-      .i_data (q_out[REQ_W-1:0]),
-      .i_check(q_out[Q_W-1:REQ_W]),
-      .o_data (q_req),
-      .o_sbe  (q_sbe),
-      .o_dbe  (q_dbe)
   );
 
   assign unused_rd_next = i_rd.next;
 
   // requests beyond the queue wait here for a not-detected answer
-  tnd_fifo #(
+  tnd_ecc_fifo #(
       .WIDTH(SPILL_W),
       .DEPTH(SPILL_DEPTH)
   ) u_spill (
@@ -232,7 +215,8 @@ module tnd_uw_correlator
       .o_data   (spill_out),
       .o_empty  (spill_empty),
       .o_full   (spill_full),
-      .o_count  (unused_spill_count),
+      .o_sbe    (spill_sbe),
+      .o_dbe    (spill_dbe),
       .o_tmr_err(spill_tmr_err)
   );
 
@@ -269,7 +253,7 @@ module tnd_uw_correlator
       front_nxt.uw_bits = i_uw_table[q_req.uw];
       front_nxt.page    = q_req.page;
       front_nxt.sbe     = 1'b0;
-      front_nxt.dbe     = 1'b0;
+      front_nxt.dbe     = q_dbe;
       issue_nxt         = '0;
       rsp_nxt           = '0;
       pair_nxt          = '0;
@@ -669,6 +653,7 @@ module tnd_uw_correlator
       .i_spill_valid  (!spill_empty),
       .i_spill_job    (spill_out[CARRIER_W+:JOB_W]),
       .i_spill_carrier(spill_out[CARRIER_W-1:0]),
+      .i_spill_dbe    (spill_dbe),
       .o_spill_taken  (spill_taken),
       .o_det          (o_det),
       .o_tmr_err      (tmr_err[12])
@@ -676,10 +661,20 @@ module tnd_uw_correlator
 
   assign tmr_err[13]    = q_tmr_err || spill_tmr_err;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_sbe_r <= 1'b0;
+      queue_dbe_r <= 1'b0;
+    end else begin
+      queue_sbe_r <= (q_pop && q_sbe) || (spill_taken && spill_sbe);
+      queue_dbe_r <= (q_pop && q_dbe) || (spill_taken && spill_dbe);
+    end
+  end
+
   assign o_prot.tmr_err = |tmr_err;
-  assign o_prot.sbe     = !q_empty && q_pop && q_sbe;
-  assign o_prot.dbe     = !q_empty && q_pop && q_dbe;
-  assign o_prot.fatal   = 1'b0;
+  assign o_prot.sbe     = queue_sbe_r;
+  assign o_prot.dbe     = queue_dbe_r;
+  assign o_prot.fatal   = queue_dbe_r;
 
 `ifndef SYNTHESIS
   a_spill_room :
