@@ -438,6 +438,7 @@ module tnd_timing_recovery
   end
 
   logic rsp_slot;
+  logic rsp_dbe;
 
   // lanes
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -482,7 +483,7 @@ module tnd_timing_recovery
         .i_rsp_data  (i_rd.data),
         .i_rsp_next  (i_rd.next),
         .i_rsp_sbe   (i_rd.sbe),
-        .i_rsp_dbe   (i_rd.dbe),
+        .i_rsp_dbe   (rsp_dbe),
         .o_page_want (lane_page_want[l]),
         .o_page_first(lane_page_first[l]),
         .o_page_tail (lane_page_tail[l]),
@@ -541,9 +542,12 @@ module tnd_timing_recovery
   logic              tag_empty;
   logic              tag_full;
   logic              tag_err;
-  logic [       4:0] tag_count;
+  logic              tag_sbe;
+  logic              tag_dbe;
   logic [LANE_W-1:0] rsp_lane;
   logic              rsp_is_link;
+  logic              tag_sbe_r;
+  logic              tag_dbe_r;
 
   assign rd_lane = pick(lane_rd_want, rr_r);
   assign rd_load = (!rd_r.valid || i_rd_ready) && (|lane_rd_want) && !tag_full;
@@ -561,7 +565,7 @@ module tnd_timing_recovery
 
   assign o_rd = rd_r;
 
-  tnd_fifo #(
+  tnd_ecc_fifo #(
       .WIDTH(TAG_W),
       .DEPTH(16)
   ) u_tag_queue (
@@ -573,11 +577,25 @@ module tnd_timing_recovery
       .o_data   (tag_out),
       .o_empty  (tag_empty),
       .o_full   (tag_full),
-      .o_count  (tag_count),
+      .o_sbe    (tag_sbe),
+      .o_dbe    (tag_dbe),
       .o_tmr_err(tag_err)
   );
 
+  // a tag with a double-bit error is followed as read, the lane flags its
+  // burst, and the error is fatal since the word may have reached another lane
   assign {rsp_lane, rsp_is_link, rsp_slot} = tag_out;
+  assign rsp_dbe = i_rd.dbe || tag_dbe;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_sbe_r <= 1'b0;
+      tag_dbe_r <= 1'b0;
+    end else begin
+      tag_sbe_r <= i_rd.valid && tag_sbe;
+      tag_dbe_r <= i_rd.valid && tag_dbe;
+    end
+  end
   assign rsp_word = (i_rd.valid && !rsp_is_link) ? lane_bit(rsp_lane) : '0;
   assign rsp_link = (i_rd.valid && rsp_is_link) ? lane_bit(rsp_lane) : '0;
 
@@ -617,7 +635,7 @@ module tnd_timing_recovery
 
   // the counts and the lookup sbe (already in the table's own events) are not needed
   logic unused_ok;
-  assign unused_ok      = ^{wq_count, tag_count, look_sbe, bias_prot.fatal};
+  assign unused_ok      = ^{wq_count, look_sbe, bias_prot.fatal};
 
   // protection
   assign tmr_err[5]     = wq_err;
@@ -625,9 +643,9 @@ module tnd_timing_recovery
   assign tmr_err[7]     = |lane_tmr_err;
 
   assign o_prot.tmr_err = (|tmr_err) || bias_prot.tmr_err || shift_err;
-  assign o_prot.sbe     = bias_prot.sbe;
-  assign o_prot.dbe     = bias_prot.dbe;
-  assign o_prot.fatal   = 1'b0;
+  assign o_prot.sbe     = bias_prot.sbe || tag_sbe_r;
+  assign o_prot.dbe     = bias_prot.dbe || tag_dbe_r;
+  assign o_prot.fatal   = tag_dbe_r;
   assign o_init_done    = init_r;
 
 `ifndef SYNTHESIS
@@ -642,7 +660,7 @@ module tnd_timing_recovery
     end else begin
       if (accept) held_r[i_job.head] <= 1'b1;
       if (accept) tail_r[i_job.tail] <= 1'b1;
-      if (i_rd.valid && rsp_is_link && !i_rd.dbe) held_r[i_rd.next] <= 1'b1;
+      if (i_rd.valid && rsp_is_link && !rsp_dbe) held_r[i_rd.next] <= 1'b1;
       if (o_page_free.valid) held_r[o_page_free.head] <= 1'b0;
       if (o_page_free.valid) tail_r[o_page_free.tail] <= 1'b0;
     end
@@ -659,7 +677,7 @@ module tnd_timing_recovery
         && !held_r[o_page_free.tail]);
   a_link_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd.valid && rsp_is_link && !i_rd.dbe |-> !held_r[i_rd.next]);
+    i_rd.valid && rsp_is_link && !rsp_dbe |-> !held_r[i_rd.next]);
   a_head_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !held_r[i_job.head]);
 
