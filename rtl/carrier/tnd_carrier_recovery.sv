@@ -117,6 +117,17 @@ module tnd_carrier_recovery
   logic                        reader_done;
   logic                        reader_sbe;
   logic                        reader_dbe;
+  logic                        tag_sbe;
+  logic                        tag_dbe;
+  logic                        tag_dbe_r;
+  logic                        sym_pop;
+  logic                        sym_sbe;
+  logic                        sym_dbe;
+  logic                        sym_dbe_nxt;
+  logic                        sym_dbe_r;
+  logic                        sym_dbe_err;
+  logic                        queue_sbe_r;
+  logic                        queue_dbe_r;
   logic                        reader_err;
 
   // segment under issue
@@ -165,7 +176,6 @@ module tnd_carrier_recovery
   logic        [SYM_OUT_W-1:0] sym_bits;
   logic                        sym_empty;
   logic                        sym_full;
-  logic        [          2:0] sym_count;
   logic                        sym_err;
 
   cr_rsp_t                     rsp_nxt;
@@ -197,6 +207,8 @@ module tnd_carrier_recovery
       .o_done      (reader_done),
       .o_sbe       (reader_sbe),
       .o_dbe       (reader_dbe),
+      .o_tag_sbe   (tag_sbe),
+      .o_tag_dbe   (tag_dbe),
       .o_tmr_err   (reader_err)
   );
 
@@ -619,7 +631,7 @@ module tnd_carrier_recovery
       end
 
       M_RSP: begin
-        if (reader_done) ctrl_nxt.state = M_IDLE;
+        if (reader_done && sym_empty) ctrl_nxt.state = M_IDLE;
       end
 
       default: begin
@@ -646,12 +658,12 @@ module tnd_carrier_recovery
     freq                = ctrl_r.f_use + ctrl_r.dd_freq + PHASE_W'(128);
     unused_freq         = ^freq[7:0];
     rsp_nxt             = '0;
-    rsp_nxt.valid       = (ctrl_r.state == M_RSP) && reader_done;
+    rsp_nxt.valid       = (ctrl_r.state == M_RSP) && reader_done && sym_empty;
     rsp_nxt.job         = ctrl_r.job;
     rsp_nxt.esn0        = ctrl_r.esn0;
     rsp_nxt.freq_offset = freq[PHASE_W-1:8];
     rsp_nxt.sbe         = reader_sbe;
-    rsp_nxt.dbe         = reader_dbe;
+    rsp_nxt.dbe         = reader_dbe || sym_dbe_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -679,7 +691,7 @@ module tnd_carrier_recovery
     sym_in.ring_ratio  = ctrl_r.ring_ratio;
   end
 
-  tnd_fifo #(
+  tnd_ecc_fifo #(
       .WIDTH(SYM_OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_symbols (
@@ -687,24 +699,56 @@ module tnd_carrier_recovery
       .i_rst_n  (i_rst_n),
       .i_push   (adv && out_valid),
       .i_data   (sym_in[SYM_OUT_W-1:0]),
-      .i_pop    (i_sym_ready && !sym_empty),
+      .i_pop    (sym_pop),
       .o_data   (sym_bits),
       .o_empty  (sym_empty),
       .o_full   (sym_full),
-      .o_count  (sym_count),
+      .o_sbe    (sym_sbe),
+      .o_dbe    (sym_dbe),
       .o_tmr_err(sym_err)
   );
 
-  assign o_sym = {!sym_empty, sym_bits};
+  assign sym_pop = i_sym_ready && !sym_empty;
+  assign o_sym   = {!sym_empty, sym_bits};
+
+  // a symbol that leaves with a double-bit error flags its burst, whose
+  // response waits until the queue has drained
+  always_comb begin
+    sym_dbe_nxt = sym_dbe_r || (sym_pop && sym_dbe);
+    if (rsp_nxt.valid) sym_dbe_nxt = 1'b0;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_sym_dbe_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (sym_dbe_nxt),
+      .o_q    (sym_dbe_r),
+      .o_err  (sym_dbe_err)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_sbe_r <= 1'b0;
+      queue_dbe_r <= 1'b0;
+      tag_dbe_r   <= 1'b0;
+    end else begin
+      queue_sbe_r <= tag_sbe || (sym_pop && sym_sbe);
+      queue_dbe_r <= tag_dbe || (sym_pop && sym_dbe);
+      tag_dbe_r   <= tag_dbe;
+    end
+  end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_code_table, i_cfg, i_job.cfg, sym_count, ref_elem, out_elem, cordic_magnitude, theta[11:0], sym_in.valid};
+  assign unused_inputs = ^{i_code_table, i_cfg, i_job.cfg, ref_elem, out_elem, cordic_magnitude, theta[11:0], sym_in.valid};
 
   assign o_prot = '{
-          tmr_err: ctrl_err || reader_err || cordic_err || sym_err,
-          sbe: 1'b0,
-          dbe: 1'b0,
-          fatal: 1'b0
+          tmr_err: ctrl_err || reader_err || cordic_err || sym_err || sym_dbe_err,
+          sbe: queue_sbe_r,
+          dbe: queue_dbe_r,
+          fatal: tag_dbe_r
       };
 
 `ifndef SYNTHESIS

@@ -22,6 +22,8 @@ module tnd_cr_reader
     output logic o_done,
     output logic o_sbe,
     output logic o_dbe,
+    output logic o_tag_sbe,
+    output logic o_tag_dbe,
     output logic o_tmr_err
 );
 
@@ -81,7 +83,8 @@ module tnd_cr_reader
   logic                    tag_push;
   logic                    tag_empty;
   logic                    tag_full;
-  logic        [      3:0] tag_count;
+  logic                    tag_sbe;
+  logic                    tag_dbe;
   logic                    tag_err;
 
   chain_word_t             word_in;
@@ -122,7 +125,7 @@ module tnd_cr_reader
 
   assign tag_push = o_rd.valid && i_rd_ready;
 
-  tnd_fifo #(
+  tnd_ecc_fifo #(
       .WIDTH($bits(tag_t)),
       .DEPTH(TAG_DEPTH)
   ) u_tags (
@@ -134,9 +137,13 @@ module tnd_cr_reader
       .o_data   (tag_out),
       .o_empty  (tag_empty),
       .o_full   (tag_full),
-      .o_count  (tag_count),
+      .o_sbe    (tag_sbe),
+      .o_dbe    (tag_dbe),
       .o_tmr_err(tag_err)
   );
+
+  assign o_tag_sbe = i_rd.valid && tag_sbe;
+  assign o_tag_dbe = i_rd.valid && tag_dbe;
 
   // returned words wait for the issue stage
   assign word_in.first = tag_out.first;
@@ -244,6 +251,8 @@ module tnd_cr_reader
         ctrl_nxt.sbe = ctrl_r.sbe || i_rd.sbe;
         ctrl_nxt.dbe = ctrl_r.dbe || i_rd.dbe;
       end
+      // the tag is followed as read and the burst is flagged
+      if (tag_dbe) ctrl_nxt.dbe = 1'b1;
     end
   end
 
@@ -274,7 +283,7 @@ module tnd_cr_reader
   assign o_tmr_err   = ctrl_err || tag_err || word_err;
 
   logic unused_counts;
-  assign unused_counts = ^{tag_count, word_count, word_full};
+  assign unused_counts = ^{word_count, word_full};
 
 `ifndef SYNTHESIS
   a_rd_hold :
