@@ -9,3 +9,6 @@ public_flat_rw -module "tnd_rf2p" -var "mem"
 
 // triplicated register copies, for upset injection
 public_flat_rw -module "tnd_tmr_copy" -var "q_r"
+
+// flop queue entries, for error injection in the queues
+public_flat_rw -module "tnd_fifo" -var "mem"

@@ -1,0 +1,318 @@
+  // errors in the flop queues under traffic
+
+  localparam int Q_TR_TAG = 0;
+  localparam int Q_CR_TAG = 1;
+  localparam int Q_CR_SYM = 2;
+  localparam int Q_UW_REQ = 3;
+  localparam int Q_RD_DET = 4;
+  localparam int Q_RD_TR = 5;
+  localparam int Q_RD_CR = 6;
+  localparam int Q_WR_DATA = 7;
+  localparam int Q_WR_ADDR = 8;
+  localparam int N_QUEUES = 9;
+
+  // the entry array of each queue as the injector names it
+  function automatic string queue_array(input int q);
+    case (q)
+      Q_TR_TAG:  return "u_timing_recovery.u_tag_queue.u_fifo.mem";
+      Q_CR_TAG:  return "u_reader.u_tags.u_fifo.mem";
+      Q_CR_SYM:  return "u_carrier_recovery.u_symbols.u_fifo.mem";
+      Q_UW_REQ:  return "u_uw_correlator.u_queue.u_fifo.mem";
+      Q_RD_DET:  return "g_rq[0].u_rq.u_fifo.mem";
+      Q_RD_TR:   return "g_rq[1].u_rq.u_fifo.mem";
+      Q_RD_CR:   return "g_rq[2].u_rq.u_fifo.mem";
+      Q_WR_DATA: return "u_port.u_wq.u_fifo.mem";
+      default:   return "u_port.u_wq_addr.u_fifo.mem";
+    endcase
+  endfunction
+
+  // words held and the index of the head word
+  function automatic void queue_state(input int q, output int count, output int head);
+    case (q)
+      Q_TR_TAG: begin
+        count = int'(u_dut.u_timing_recovery.u_tag_queue.u_fifo.count_r);
+        head  = int'(u_dut.u_timing_recovery.u_tag_queue.u_fifo.rd_ptr_r);
+      end
+      Q_CR_TAG: begin
+        count = int'(u_dut.u_carrier_recovery.u_reader.u_tags.u_fifo.count_r);
+        head  = int'(u_dut.u_carrier_recovery.u_reader.u_tags.u_fifo.rd_ptr_r);
+      end
+      Q_CR_SYM: begin
+        count = int'(u_dut.u_carrier_recovery.u_symbols.u_fifo.count_r);
+        head  = int'(u_dut.u_carrier_recovery.u_symbols.u_fifo.rd_ptr_r);
+      end
+      Q_UW_REQ: begin
+        count = int'(u_dut.u_burst_detector.u_uw_correlator.u_queue.u_fifo.count_r);
+        head  = int'(u_dut.u_burst_detector.u_uw_correlator.u_queue.u_fifo.rd_ptr_r);
+      end
+      Q_RD_DET: begin
+        count = int'(u_dut.u_burst_buffer.u_port.g_rq[0].u_rq.u_fifo.count_r);
+        head  = int'(u_dut.u_burst_buffer.u_port.g_rq[0].u_rq.u_fifo.rd_ptr_r);
+      end
+      Q_RD_TR: begin
+        count = int'(u_dut.u_burst_buffer.u_port.g_rq[1].u_rq.u_fifo.count_r);
+        head  = int'(u_dut.u_burst_buffer.u_port.g_rq[1].u_rq.u_fifo.rd_ptr_r);
+      end
+      Q_RD_CR: begin
+        count = int'(u_dut.u_burst_buffer.u_port.g_rq[2].u_rq.u_fifo.count_r);
+        head  = int'(u_dut.u_burst_buffer.u_port.g_rq[2].u_rq.u_fifo.rd_ptr_r);
+      end
+      Q_WR_DATA: begin
+        count = int'(u_dut.u_burst_buffer.u_port.u_wq.u_fifo.count_r);
+        head  = int'(u_dut.u_burst_buffer.u_port.u_wq.u_fifo.rd_ptr_r);
+      end
+      default: begin
+        count = int'(u_dut.u_burst_buffer.u_port.u_wq_addr.u_fifo.count_r);
+        head  = int'(u_dut.u_burst_buffer.u_port.u_wq_addr.u_fifo.rd_ptr_r);
+      end
+    endcase
+  endfunction
+
+  function automatic string queue_path(input int q);
+    foreach (memories[k]) if (has_text(memories[k], queue_array(q))) return memories[k];
+    error($sformatf("no queue array %s", queue_array(q)));
+    return "";
+  endfunction
+
+  // data bits of a word of total bits: the check bits sit above them
+  function automatic int queue_data_bits(input int total);
+    for (int w = 1; w < total; w++) if (w + secded_check_w(w) == total) return w;
+    return -1;
+  endfunction
+
+  // burst 1000 + 100 x carrier + k is the k-th of its carrier, counted as timing recovery
+  // takes them (plan order)
+  int queue_lane_burst[N_TR_LANES];
+  int queue_job_burst[int];
+  int queue_taken[N_CARRIERS];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      foreach (queue_taken[c]) queue_taken[c] = 0;
+    end else if (u_dut.tr_job.valid === 1'b1 && u_dut.tr_job_ready === 1'b1) begin
+      int id;
+      id = 1000 + int'(u_dut.tr_job.carrier) * 100 + queue_taken[int'(u_dut.tr_job.carrier)];
+      queue_taken[int'(u_dut.tr_job.carrier)]++;
+      queue_lane_burst[int'(u_dut.u_timing_recovery.idle_lane)] = id;
+      queue_job_burst[int'(u_dut.tr_job.job)] = id;
+    end
+  end
+
+  // waits for the queue to hold a word and returns its head, or -1 after the limit
+  task automatic wait_queue_word(input int q, input longint limit, output int head);
+    int     count;
+    longint start;
+    start = cycle;
+    head  = -1;
+    forever begin
+      @(negedge clk);
+      queue_state(q, count, head);
+      if (count > 0) return;
+      if (cycle - start >= limit) begin
+        head = -1;
+        return;
+      end
+    end
+  endtask
+
+  // waits until the word at head has been read
+  task automatic wait_queue_pop(input int q, input int head);
+    int     count;
+    int     now;
+    longint start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      queue_state(q, count, now);
+    end while ((now == head) && (count > 0) && (cycle - start < 200_000));
+    check(cycle - start < 200_000, $sformatf("queue %0d kept its head word", q));
+  endtask
+
+  // single-bit errors planted in the head words of the queues of one unit, one at a time
+  // so that no two of them are reported in the same cycle
+  task automatic plant_queue_sbe(input int first, input int last, input int per_queue,
+                                 ref int planted[N_QUEUES]);
+    for (int q = first; q <= last; q++) begin
+      string path;
+      int    bits;
+      int    head;
+      path = queue_path(q);
+      if (path == "") continue;
+      bits = tb_word_bits(path, 0);
+      for (int n = 0; n < per_queue; n++) begin
+        wait_queue_word(q, 400_000, head);
+        if (head < 0) break;
+        flip_mem_bit(path, head, (7 * n + 3 * q + 1) % bits);
+        planted[q]++;
+        wait_queue_pop(q, head);
+      end
+    end
+  endtask
+
+  // two single-bit errors in every queue of this list during the multi-carrier case: every
+  // record matches the C model and CNT_SBE counts each planted error once
+  task automatic test_queue_sbe();
+    int          planted[N_QUEUES];
+    int          total;
+    logic [31:0] sbe;
+    foreach (planted[q]) planted[q] = 0;
+    fork
+      test_traffic("multi_carrier", 1'b1);
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        fork
+          plant_queue_sbe(Q_TR_TAG, Q_TR_TAG, 2, planted);
+          plant_queue_sbe(Q_CR_TAG, Q_CR_SYM, 2, planted);
+          plant_queue_sbe(Q_UW_REQ, Q_UW_REQ, 2, planted);
+          plant_queue_sbe(Q_RD_DET, Q_WR_ADDR, 2, planted);
+        join
+      end
+    join
+    total = 0;
+    foreach (planted[q]) begin
+      $display("  %s: %0d single-bit errors planted", queue_array(q), planted[q]);
+      check(planted[q] == 2, $sformatf("%s held data %0d times, expected 2", queue_array(q),
+                                       planted[q]));
+      total += planted[q];
+    end
+    u_apb.read(A_CNT_SBE, sbe);
+    check(sbe == 32'(total), $sformatf("CNT_SBE %0d, %0d errors planted and read", sbe, total));
+    u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE after single-bit errors");
+    u_apb.expect_read(A_CNT_FATAL, 32'h0, '1, 1'b0, "CNT_FATAL after single-bit errors");
+    $display("  CNT_SBE %0d for %0d planted errors", sbe, total);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "queue_sbe") begin
+      test_claimed = 1'b1;
+      test_queue_sbe();
+      test_done = 1'b1;
+    end
+  end
+
+  // two check bits of a head word flipped: the decoder reports a double-bit error and the
+  // word's data bits stay as written
+  function automatic void plant_queue_dbe(input int q, input int head);
+    string path;
+    int    data_bits;
+    path      = queue_path(q);
+    data_bits = queue_data_bits(tb_word_bits(path, 0));
+    flip_mem_bit(path, head, data_bits);
+    flip_mem_bit(path, head, data_bits + 1);
+  endfunction
+
+  // one double-bit error in each queue class during the multi-carrier case, each on a burst of
+  // its own: a timing recovery tag (tag class, fatal), a carrier recovery symbol (data class)
+  // and a word read request of carrier recovery (request class); the three bursts alone carry
+  // dbe, the others match the C model
+  task automatic test_queue_dbe();
+    int          victim[3];
+    int          head;
+    int          job;
+    int          seen[int];
+    hdr_fields_t h[$];
+    int          start;
+    logic [31:0] dbe;
+    logic [31:0] fatal;
+    logic [31:0] sbe;
+    logic [31:0] irq_status;
+    int          n_flagged;
+    foreach (victim[k]) victim[k] = -1;
+    u_sb.model_mem_flags = 1'b0;
+    fork
+      test_traffic("multi_carrier", 1'b0);
+      begin
+        string path;
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        for (int c = 0; c < N_CARRIERS; c++)
+          for (int k = 0; k < u_sb.exp_q[c].size(); k++) u_sb.exp_q[c][k].dbe = -1;
+
+        // tag class: the lane named by the head tag
+        path = queue_path(Q_TR_TAG);
+        wait_queue_word(Q_TR_TAG, 400_000, head);
+        if (head >= 0) begin
+          int lane;
+          lane = tb_get_bit(path, head, 3) * 2 + tb_get_bit(path, head, 2);
+          victim[0] = queue_lane_burst[lane];
+          plant_queue_dbe(Q_TR_TAG, head);
+          wait_queue_pop(Q_TR_TAG, head);
+        end
+
+        // data class: a symbol of the burst in carrier recovery, which holds one burst
+        do begin
+          wait_queue_word(Q_CR_SYM, 400_000, head);
+          if (head < 0) break;
+          job = int'(u_dut.u_carrier_recovery.ctrl_r.job);
+        end while (queue_job_burst[job] == victim[0]);
+        if (head >= 0) begin
+          victim[1] = queue_job_burst[job];
+          plant_queue_dbe(Q_CR_SYM, head);
+          wait_queue_pop(Q_CR_SYM, head);
+        end
+
+        // request class: a word request of carrier recovery for another burst
+        path = queue_path(Q_RD_CR);
+        do begin
+          wait_queue_word(Q_RD_CR, 400_000, head);
+          if (head < 0) break;
+          job = int'(u_dut.u_carrier_recovery.ctrl_r.job);
+        end while (queue_job_burst[job] == victim[0] || queue_job_burst[job] == victim[1]
+                   || tb_get_bit(path, head, WORD_ADDR_W) != 0);
+        if (head >= 0) begin
+          victim[2] = queue_job_burst[job];
+          plant_queue_dbe(Q_RD_CR, head);
+          wait_queue_pop(Q_RD_CR, head);
+        end
+        $display("  double-bit errors on bursts %0d (tag), %0d (symbol), %0d (request)", victim[0],
+                 victim[1], victim[2]);
+      end
+    join
+    foreach (victim[k]) check(victim[k] >= 0, $sformatf("queue class %0d held no word", k));
+
+    // headers in the order sent, each named like the victims
+    start = 0;
+    for (int k = 0; k < u_switch.beats.size(); k++) begin
+      if (k == start && k + 3 < u_switch.beats.size())
+        h.push_back(u_sb.decode_header(u_switch.beats[k].data, u_switch.beats[k + 1].data,
+                                       u_switch.beats[k + 2].data, u_switch.beats[k + 3].data));
+      if (u_switch.beats[k].last) start = k + 1;
+    end
+    check(h.size() == 8, $sformatf("%0d headers, expected 8", h.size()));
+    n_flagged = 0;
+    foreach (h[k]) begin
+      int id;
+      bit hit;
+      id = 1000 + int'(h[k].carrier) * 100;
+      if (seen.exists(int'(h[k].carrier))) id += seen[int'(h[k].carrier)];
+      seen[int'(h[k].carrier)] = id % 100 + 1;
+      hit = (id == victim[0]) || (id == victim[1]) || (id == victim[2]);
+      check(h[k].dbe === hit, $sformatf("burst %0d: dbe %b, planted on it %b", id, h[k].dbe, hit));
+      check(h[k].status != ST_DROPPED, $sformatf("burst %0d dropped", id));
+      if (!hit)
+        check(h[k].status == ST_DECODED, $sformatf("burst %0d status %0d, expected decoded", id,
+                                                   h[k].status));
+      if (h[k].dbe === 1'b1) n_flagged++;
+    end
+    u_apb.read(A_CNT_DBE, dbe);
+    u_apb.read(A_CNT_FATAL, fatal);
+    u_apb.read(A_CNT_SBE, sbe);
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(dbe == 32'd3, $sformatf("CNT_DBE %0d after three double-bit errors", dbe));
+    check(fatal == 32'd1, $sformatf("CNT_FATAL %0d after one tag error", fatal));
+    check(sbe == 32'd0, $sformatf("CNT_SBE %0d", sbe));
+    check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
+          $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
+    $display("  %0d headers with dbe, CNT_DBE %0d, CNT_FATAL %0d", n_flagged, dbe, fatal);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "queue_dbe") begin
+      test_claimed = 1'b1;
+      test_queue_dbe();
+      test_done = 1'b1;
+    end
+  end
