@@ -51,7 +51,8 @@ and adds. The limit for the block is 64.
 Shared definitions are in ``rtl/common``: ``tnd_pkg`` (widths, formats, every
 structure passed between units, the header), ``tnd_tmr_reg``, the SECDED
 encoder and decoder, the RAM wrappers ``tnd_spram`` (one port) and
-``tnd_rf2p`` (one read, one write port), ``tnd_fifo`` and the sine table.
+``tnd_rf2p`` (one read, one write port), ``tnd_fifo``, its SECDED form
+``tnd_ecc_fifo`` and the sine table.
 
 Front-end pipeline
 ------------------
@@ -137,20 +138,23 @@ Not every flip-flop is triplicated. The classes are:
    * - RAM contents and flop arrays inside the RAM wrappers
      - SECDED
      - A code costs far fewer bits than three copies of a memory.
-   * - queue entries of ``tnd_ecc_fifo`` (buffer unit prefetch, free-job,
-       event, link write and free queues)
+   * - queue entries of ``tnd_ecc_fifo``: data queues of more than four
+       words, and request and tag queues of any depth (table below)
      - SECDED
-     - As for RAMs, the queue holds many words.
+     - As for RAMs, a long queue holds many words. An upset in a request or
+       tag would send a read, a write or a response to the wrong place, which
+       noise never does.
    * - pipeline registers that carry one sample, LLR, symbol, beat or word
        forward, RAM read-data and row-select registers, scrub write-back data
      - none
      - An upset corrupts one data item, as noise would, and is gone when the
        item has passed. Where a SECDED decoder follows the register it
        catches the error.
-   * - queue entries of ``tnd_fifo`` (its pointers are triplicated)
+   * - entries of data queues of two to four words (``tnd_fifo``, whose
+       pointers are triplicated, and the egress line buffer)
      - none
-     - Queues of two to four words are treated as pipeline registers. The
-       longer ones are a known issue.
+     - They are treated as pipeline registers. An upset corrupts one data
+       item of one burst.
    * - carrier context records in flight in the front-end pipeline, from
        the corrected read to the encoder of the write
      - triplicated, voted at every stage
@@ -161,12 +165,45 @@ Not every flip-flop is triplicated. The classes are:
      - none
      - A known issue.
 
-The ``tnd_fifo`` queues with more than four words are the timing recovery tag
-FIFO (16 words), the carrier recovery reader's tag FIFO (8) and the UW
-correlator's queue (32). They carry no code yet. The free-job FIFO of the job
-table is a ``tnd_fifo`` whose words carry their own check bits. Flop queues
-built without ``tnd_fifo`` in codeword assembly, the decoder engines and
-egress are not yet classified word by word.
+The flop queues outside the buffer unit's own control queues are listed
+below. Widths are data bits, and check bits follow where the queue is
+protected. The free-job FIFO of the job table is a ``tnd_fifo`` whose words
+carry their own check bits.
+
+===================  ===============================  =====  ==============  ==========
+Unit                 Queue                            Words  Bits            Protection
+===================  ===============================  =====  ==============  ==========
+burst detector       UW correlator requests           32     47 + 7          SECDED
+burst detector       UW correlator spill requests     4      12 + 6          SECDED
+burst buffer         read requests, one a client      3 x 2  13 + 6          SECDED
+burst buffer         symbol write address             2      12 + 6          SECDED
+burst buffer         symbol write data                2      512 + 11        SECDED
+timing recovery      read tags                        16     4 + 4           SECDED
+timing recovery      symbol words to the buffer       4      526             none
+carrier recovery     read tags                        8      12 + 6          SECDED
+carrier recovery     returned words                   4      chain word      none
+carrier recovery     symbols to the demapper          4      51 + 7          SECDED
+codeword assembly    LLR beats                        2      35              none
+decoder engine       Rin store (three lines)          3      64 x 6          none
+decoder sequencer    line tag delay                   3      line tag        none
+egress               hard-decision line buffer        2      4 x 64          none
+egress               payload read-ahead               4      65              none
+===================  ===============================  =====  ==============  ==========
+
+Every queue on the list with more than four words, and every request or tag
+queue, is a ``tnd_ecc_fifo``. The symbol write queue of the buffer port keeps
+the address and the data under codes of their own, so a data word with a
+double-bit error is still written to its own address, with two check bits
+inverted, and its reader sees the error. The carrier recovery symbol queue
+holds four words, but its words reach the decoder with no code after them,
+so it is protected as well. The sequencer's line tag delay is a shift
+register of three stages that moves every cycle and is treated as pipeline
+registers.
+
+The Rin store of each decoder engine holds three lines of up to 64 values, so
+it has three entries but 1,152 bits an engine. It carries no code yet. The
+outcome of an error in each protected queue is in ``doc/interface.rst``
+(Protection).
 
 The scrubber in the control unit walks the buffer words, page links and
 carrier configuration through their owners' ports, so a scrub write-back is

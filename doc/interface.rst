@@ -394,6 +394,37 @@ that beat to the end of the record. In a control memory (page links, job
 table, plan, contexts, carrier configuration) it also sets ``IRQ_STATUS.FATAL``
 and aborts the affected burst with a dropped header of cause 6.
 
+Flop queues of more than four words, and request and tag queues of any
+depth, carry SECDED as well. A single-bit error is corrected when the word
+leaves the queue and is counted in ``CNT_SBE``. It sets no header flag. A
+double-bit error is counted in ``CNT_DBE`` and has the outcome below. A
+request or tag word with a double-bit error cannot be traced to its burst
+with certainty, so where the unit goes on with the word as stored, the
+error is also fatal.
+
+===========================  ============================================================================  =====
+Queue                        Outcome of a double-bit error                                                 Fatal
+===========================  ============================================================================  =====
+carrier recovery symbols     the burst's header carries ``dbe``                                            no
+buffer symbol write data     the word is written with an uncorrectable code, and the burst that reads it    no
+                             carries ``dbe``
+buffer read request          the client gets an uncorrectable response in place of the word or link it     no
+                             asked for, and its burst carries ``dbe``
+buffer symbol write address  the write is dropped                                                          yes
+timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and      yes
+                             that lane's burst carries ``dbe``
+carrier recovery read tag    the burst in carrier recovery carries ``dbe``                                 yes
+UW correlator request        the request is carried out as stored and its detection result carries         yes
+                             ``dbe``
+UW correlator spill request  the not-detected answer goes to the stored job and carries ``dbe``            yes
+===========================  ============================================================================  =====
+
+A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
+
+After a fatal queue error the bursts in flight may be corrupt, and a tag or
+request that lost its burst can leave a unit waiting. Software should reset
+the block.
+
 Scrubber
 ~~~~~~~~
 

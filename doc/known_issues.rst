@@ -103,12 +103,14 @@ Features not built
   extrinsic and hard-decision RAM and the payload FIFO have no scrub path yet,
   so an error there is found only by a functional read. Front-end contexts
   are rewritten by scrub tokens outside the scrubber's pass.
-* SECDED on the flop queues of more than four words (timing recovery tag
-  FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
-  flop queues of codeword assembly, the decoder engines and egress.
+* The Rin store of each decoder engine (three lines of up to 64 values,
+  1,152 bits) carries no code. By entry count it falls under the rule for
+  queues of at most four words, but it holds far more bits than any such
+  queue.
 * Top-level tests not yet written: single-bit and double-bit errors under
   traffic in every memory other than the buffer data (``top-buffer_dbe``
-  covers a double-bit error there), the TUSER error bit of affected beats,
+  covers a double-bit error there) and the flop queues (``top-queue_sbe``,
+  ``top-queue_dbe``), the TUSER error bit of affected beats,
   the double-bit error mid-decode with egress stalled and the buffer full,
   and tests that kill planted faults 11 (notch bank) and 22 (decoder).
 
@@ -167,12 +169,13 @@ Weaknesses
   (0.1 symbol rms), and 13 of 200 16APSK bursts failed their CRC in the
   throughput case. Shift 3 costs two of six decodes in the carrier-centre
   notch case, so no single setting suits both.
-* Data flip-flop queues in timing recovery, carrier recovery, codeword
-  assembly, the decoder engines and egress have no SECDED (see Features not
-  built).
+* Data queues of at most four words have no code (``doc/architecture.rst``,
+  Protection). The symbol word queue of timing recovery (four words) also
+  holds each word's buffer address, so an upset there writes the word to
+  the wrong place.
 * A unit reports at most one single-bit and one double-bit error a cycle, so
-  two errors corrected by different memories of one unit in the same cycle
-  count once in ``CNT_SBE`` or ``CNT_DBE``.
+  two errors corrected by different memories or queues of one unit in the
+  same cycle count once in ``CNT_SBE`` or ``CNT_DBE``.
 * Register-to-register timing is measured for the decoder, egress and the
   notch bank alone (``make synth`` with ``DESIGN_NAME`` set to the unit),
   before placement at the slow corner. The worst setup slack at 480 MHz is
@@ -180,9 +183,18 @@ Weaknesses
   data net of the decoder has more than 262 loads, because the speed script
   of ABC buffers the wide fanouts. The other units are timed only by earlier
   unit runs.
-* Flip-flop queues without SECDED also hold requests and tags: the read-request
-  queues of the buffer port, the UW correlator's spill queue and the tag queues
-  of timing and carrier recovery. An upset there misdirects one request.
+* A double-bit error in a read tag of timing or carrier recovery, a UW
+  correlator request or a symbol write address is fatal, and the unit goes
+  on with the word as stored. If the error changed the lane, the link bit or
+  the job, a unit can stall or return pages it does not own until the block
+  is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
+  right and only the reporting is tested.
+* A double-bit error in a queued buffer read request is answered through the
+  word path. If the request was a link read, carrier recovery takes the
+  stale next-page field of that response as its next page, as it does for a
+  link read with a double-bit error in the link RAM.
+* The UW correlator's spill queue fills only when 32 requests wait, which no
+  test reaches, so its errors are not tested.
 * The timing loop shifts reset to 0, which is the largest gain, so timing
   recovery at the reset value of ``LOOP`` loses lock within a burst. Every
   traffic test sets the shifts. No reset value or rule is specified for them.

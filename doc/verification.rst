@@ -45,9 +45,10 @@ tnd_scoreboard      per-carrier queues of planned bursts; checks order within a 
                     with the C model where a test enables it
 tnd_model_mon       passive monitor of the block's inputs: feeds the C model through DPI and
                     writes the input trace
-tnd_inject.cpp      finds the RAM model arrays named ``mem`` and the register copies ``q_r`` of
-                    ``tnd_tmr_copy`` at run time (VPI) and flips one bit of a word or of a copy;
-                    ``dv/tb/tb.vlt`` makes those variables public in this build only
+tnd_inject.cpp      finds the RAM model arrays and ``tnd_fifo`` entry arrays named ``mem`` and the
+                    register copies ``q_r`` of ``tnd_tmr_copy`` at run time (VPI) and flips one
+                    bit of a word or of a copy; ``dv/tb/tb.vlt`` makes those variables public in
+                    this build only
 ==================  =============================================================================
 
 The testbench keeps its own model of every register: the reset value, the
@@ -274,6 +275,18 @@ buffer_dbe           the multi_carrier case with a double-bit error planted in t
                      word that carrier recovery requests for the third burst: the third header
                      sent carries dbe and is not dropped, the other seven are decoded without
                      dbe, CNT_DBE at least 1 and CNT_FATAL 0
+queue_sbe            the multi_carrier case with two single-bit errors planted, one at a time, in
+                     the head word of each SECDED queue but the UW spill queue while it holds
+                     data (timing and carrier recovery tags, carrier recovery symbols, UW
+                     requests, the three read-request queues, symbol write data and address):
+                     every record equal to the C model with no sbe or dbe flag, CNT_SBE equal
+                     to the 18 planted errors, CNT_DBE and CNT_FATAL 0
+queue_dbe            the multi_carrier case with two check bits flipped in a head word of the
+                     timing recovery tag queue, of the carrier recovery symbol queue and of
+                     carrier recovery's read-request queue, each on a burst of its own: those
+                     three headers alone carry dbe and none is dropped, the other five match
+                     the C model, CNT_DBE = 3, CNT_FATAL = 1 (the tag), IRQ_STATUS.DBE and
+                     FATAL set
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
                      switch beat equal to the first run's, and each upset adding exactly one to
