@@ -23,8 +23,15 @@ module tnd_siso
     input  logic [ GROUP_W-1:0]            i_op_group,
     input  logic [  BETA_W-1:0]            i_op_beta,
     output logic [TILE_DIM-1:0][EXT_W-1:0] o_ext,
-    output logic [TILE_DIM-1:0]            o_hd
+    output logic [TILE_DIM-1:0]            o_hd,
+    output logic                           o_sbe,
+    output logic                           o_dbe
 );
+
+  localparam int GROUPS = VEC_MAX / TILE_DIM;
+  localparam int GROUP_DATA_W = TILE_DIM * RIN_W;
+  localparam int GROUP_CHECK_W = secded_check_w(GROUP_DATA_W);
+  localparam int GROUP_ROW_W = GROUP_DATA_W + GROUP_CHECK_W;
 
   typedef struct packed {
     logic [MAG_W-1:0] mag;
@@ -57,10 +64,19 @@ module tnd_siso
     logic [4:0]             corr_count;
   } track_t;
 
-  // rin store, one bank per vector in flight
+  // rin store, one bank per vector in flight and one codeword a group of four
   // Three banks are enough: the output stage reads a position before the vector
   // three slots later loads the same position into the same bank.
-  logic signed [   RIN_W-1:0]            bank_q         [N_BANKS][VEC_MAX];
+  logic        [GROUP_ROW_W-1:0]         mem            [N_BANKS * GROUPS];
+  logic        [GROUP_CHECK_W-1:0]       ld_check;
+  logic        [   POS_W-1:0]            p1_last_pos;
+  logic        [GROUP_ROW_W-1:0]         rd_row         [3];
+  logic        [GROUP_DATA_W-1:0]        rd_data        [3];
+  logic        [           2:0]          rd_sbe;
+  logic        [           2:0]          rd_dbe;
+  logic                                  op_valid_q;
+  logic                                  oa_sbe_q;
+  logic                                  oa_dbe_q;
 
   // load stage
   lrp_t        [   N_LRP-1:0]            ld_lrp_q;
@@ -202,9 +218,7 @@ module tnd_siso
       ld_lrp_q <= ld_lrp_nxt;
       ld_syn_q <= ld_syn_nxt;
       ld_par_q <= ld_par_nxt;
-      for (int k = 0; k < TILE_DIM; k++) begin
-        bank_q[i_ld_bank][{i_ld_group, 2'(k)}] <= i_ld_rin[k];
-      end
+      mem[int'(i_ld_bank)*GROUPS+int'(i_ld_group)] <= {ld_check, i_ld_rin};
     end
     if (i_ld_valid && i_ld_last) begin
       ts_lrp_q  <= ld_lrp_nxt;
@@ -269,12 +283,43 @@ module tnd_siso
     return value[RIN_W-1] ? MAG_W'(-value) : MAG_W'(value);
   endfunction
 
-  // position first, bank last, so the bank select drives a few muxes only
-  function automatic logic signed [RIN_W-1:0] bank_read(input logic [BANK_W-1:0] bank, input logic [POS_W-1:0] pos);
-    logic signed [RIN_W-1:0] value[N_BANKS];
-    for (int b = 0; b < N_BANKS; b++) value[b] = bank_q[b][pos];
-    return (bank == BANK_W'(2)) ? value[2] : (bank == BANK_W'(1)) ? value[1] : value[0];
+  // group first, bank last, so the bank select drives a few muxes only
+  function automatic logic [GROUP_ROW_W-1:0] group_row(input logic [BANK_W-1:0] bank, input logic [GROUP_W-1:0] group);
+    logic [GROUP_ROW_W-1:0] row[N_BANKS];
+    for (int b = 0; b < N_BANKS; b++) row[b] = mem[b*GROUPS+int'(group)];
+    return (bank == BANK_W'(2)) ? row[2] : (bank == BANK_W'(1)) ? row[1] : row[0];
   endfunction
+
+  function automatic logic signed [RIN_W-1:0] group_value(input logic [GROUP_DATA_W-1:0] data, input logic [1:0] k);
+    return data[k*RIN_W+:RIN_W];
+  endfunction
+
+  tnd_secded_enc #(
+      .DATA_W(GROUP_DATA_W)
+  ) u_rin_enc (
+      .i_data (i_ld_rin),
+      .o_check(ld_check)
+  );
+
+  // reads: correction position, parity position, output group
+  // Only the output read reports errors, since it reads every group of a
+  // vector exactly once.
+  assign p1_last_pos = last_pos(p1_long_q);
+  assign rd_row[0]   = group_row(p1_bank_q, p1_pos_q[POS_W-1:2]);
+  assign rd_row[1]   = group_row(p1_bank_q, p1_last_pos[POS_W-1:2]);
+  assign rd_row[2]   = group_row(op_bank_q, op_group_q);
+
+  for (genvar r = 0; r < 3; r++) begin : g_rd
+    tnd_secded_dec #(
+        .DATA_W(GROUP_DATA_W)
+    ) u_rin_dec (
+        .i_data (rd_row[r][GROUP_DATA_W-1:0]),
+        .i_check(rd_row[r][GROUP_ROW_W-1:GROUP_DATA_W]),
+        .o_data (rd_data[r]),
+        .o_sbe  (rd_sbe[r]),
+        .o_dbe  (rd_dbe[r])
+    );
+  end
 
   // magnitudes at the correction position and at the parity position, one
   // cycle ahead of the sum because the bank select fans out to every entry
@@ -289,8 +334,8 @@ module tnd_siso
     pb_lrp_q   <= p1_lrp_q;
     pb_long_q  <= p1_long_q;
     pb_bank_q  <= p1_bank_q;
-    pb_mag_e_q <= rin_mag(bank_read(p1_bank_q, p1_pos_q));
-    pb_mag_l_q <= rin_mag(bank_read(p1_bank_q, last_pos(p1_long_q)));
+    pb_mag_e_q <= rin_mag(group_value(rd_data[0], p1_pos_q[1:0]));
+    pb_mag_l_q <= rin_mag(group_value(rd_data[1], p1_last_pos[1:0]));
   end
 
   always_ff @(posedge i_clk) begin
@@ -409,6 +454,22 @@ module tnd_siso
     op_group_q <= i_op_group;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_q <= 1'b0;
+      oa_sbe_q   <= 1'b0;
+      oa_dbe_q   <= 1'b0;
+      o_sbe      <= 1'b0;
+      o_dbe      <= 1'b0;
+    end else begin
+      op_valid_q <= i_op_valid;
+      oa_sbe_q   <= op_valid_q && rd_sbe[2];
+      oa_dbe_q   <= op_valid_q && rd_dbe[2];
+      o_sbe      <= oa_sbe_q;
+      o_dbe      <= oa_dbe_q;
+    end
+  end
+
   // first cycle: position, decision and competitor metric
   // The group part of each position compare is shared by the four lanes.
   always_comb begin
@@ -432,7 +493,7 @@ module tnd_siso
       best_t                   corr_comp;
 
       pos   = {op_group_q, 2'(k)};
-      value = bank_read(op_bank_q, pos);
+      value = group_value(rd_data[2], 2'(k));
       for (int i = 0; i < N_LRP; i++) is_lrp[i] = lrp_group_hit[i] && (op_lrp_q[i].pos[1:0] == 2'(k));
       is_last  = (pos == last_pos(op_long_q));
       is_corr  = best_group_hit && (op_track_q.best_pos[1:0] == 2'(k));
@@ -482,7 +543,7 @@ module tnd_siso
   end
 
   logic unused_siso;
-  assign unused_siso = i_op_valid ^ (^op_track_q.corr_count);
+  assign unused_siso = (^op_track_q.corr_count) ^ (^rd_sbe[1:0]) ^ (^rd_dbe[1:0]);
 
 `ifndef SYNTHESIS
   a_lrp_distinct :

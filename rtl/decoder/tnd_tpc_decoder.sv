@@ -71,6 +71,9 @@ module tnd_tpc_decoder
   tile_step_t                                             wr_step;
   logic        [  N_ENGINES-1:0][TILE_DIM-1:0][EXT_W-1:0] eng_ext;
   logic        [  N_ENGINES-1:0][TILE_DIM-1:0]            eng_hd;
+  logic        [  N_ENGINES-1:0]                          eng_sbe;
+  logic        [  N_ENGINES-1:0]                          eng_dbe;
+  tile_step_t                                             stop_step;
 
   logic        [  XW_DATA_W-1:0]                          wr_data;
   logic        [ XW_CHECK_W-1:0]                          wr_check;
@@ -149,8 +152,8 @@ module tnd_tpc_decoder
       o_prot <= '0;
     end else begin
       o_prot.tmr_err <= |tmr_err;
-      o_prot.sbe     <= xw_rd_s1 && xw_sbe;
-      o_prot.dbe     <= xw_rd_s1 && xw_dbe;
+      o_prot.sbe     <= (xw_rd_s1 && xw_sbe) || (|eng_sbe);
+      o_prot.dbe     <= (xw_rd_s1 && xw_dbe) || (|eng_dbe);
       o_prot.fatal   <= 1'b0;
     end
   end
@@ -255,7 +258,9 @@ module tnd_tpc_decoder
         .i_op_group  (op_group),
         .i_op_beta   (op_beta),
         .o_ext       (eng_ext[e]),
-        .o_hd        (eng_hd[e])
+        .o_hd        (eng_hd[e]),
+        .o_sbe       (eng_sbe[e]),
+        .o_dbe       (eng_dbe[e])
     );
   end
 
@@ -284,12 +289,17 @@ module tnd_tpc_decoder
       .o_check(wr_check)
   );
 
-  // early stop and result
+  // early stop and result; a rin store error comes out with the step it hit
+
+  always_comb begin
+    stop_step         = wr_step;
+    stop_step.tag.dbe = wr_step.tag.dbe || (|eng_dbe);
+  end
 
   tnd_tpc_stop u_stop (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_wr_step   (wr_step),
+      .i_wr_step   (stop_step),
       .i_wr_hd     (wr_hd),
       .o_done      (o_done),
       .i_done_ready(i_done_ready),
