@@ -179,19 +179,21 @@ burst buffer         read requests, one a client      3 x 2  13 + 6          SEC
 burst buffer         symbol write address             2      12 + 6          SECDED
 burst buffer         symbol write data                2      512 + 11        SECDED
 timing recovery      read tags                        16     4 + 4           SECDED
-timing recovery      symbol words to the buffer       4      526             none
+timing recovery      symbol words to the buffer       4      512             none
+timing recovery      lane and address of those words  4      14 + 6          SECDED
 carrier recovery     read tags                        8      12 + 6          SECDED
-carrier recovery     returned words                   4      chain word      none
+carrier recovery     returned words                   4      522             none
 carrier recovery     symbols to the demapper          4      51 + 7          SECDED
 codeword assembly    LLR beats                        2      35              none
-decoder engine       Rin store (three lines)          3      64 x 6          none
-decoder sequencer    line tag delay                   3      line tag        none
+decoder engine       Rin store, three lines of 16     48     24 + 6          SECDED
+decoder sequencer    line tag delay                   3      31              none
 egress               hard-decision line buffer        2      4 x 64          none
 egress               payload read-ahead               4      65              none
 ===================  ===============================  =====  ==============  ==========
 
 Every queue on the list with more than four words, and every request or tag
-queue, is a ``tnd_ecc_fifo``. The symbol write queue of the buffer port keeps
+queue, carries SECDED, and all of them but the Rin store are
+``tnd_ecc_fifo`` instances. The symbol write queue of the buffer port keeps
 the address and the data under codes of their own, so a data word with a
 double-bit error is still written to its own address, with two check bits
 inverted, and its reader sees the error. The carrier recovery symbol queue
@@ -201,7 +203,10 @@ register of three stages that moves every cycle and is treated as pipeline
 registers.
 
 The Rin store of each decoder engine holds three lines of up to 64 values, so
-it has three entries but 1,152 bits an engine. It carries no code yet. The
+it has three entries but 1,152 bits an engine, and it is protected as well.
+Each group of four values is one word with 6 check bits. The test stage
+corrects the two values it reads without reporting, and the output stage,
+which reads every group of a line exactly once, corrects and reports. The
 outcome of an error in each protected queue is in ``doc/interface.rst``
 (Protection).
 

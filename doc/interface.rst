@@ -402,22 +402,25 @@ request or tag word with a double-bit error cannot be traced to its burst
 with certainty, so where the unit goes on with the word as stored, the
 error is also fatal.
 
-===========================  ============================================================================  =====
-Queue                        Outcome of a double-bit error                                                 Fatal
-===========================  ============================================================================  =====
-carrier recovery symbols     the burst's header carries ``dbe``                                            no
-buffer symbol write data     the word is written with an uncorrectable code, and the burst that reads it    no
-                             carries ``dbe``
-buffer read request          the client gets an uncorrectable response in place of the word or link it     no
+===========================  =========================================================================  =====
+Queue                        Outcome of a double-bit error                                              Fatal
+===========================  =========================================================================  =====
+carrier recovery symbols     the burst's header carries ``dbe``                                         no
+decoder Rin store            the codeword's header carries ``dbe``                                      no
+buffer symbol write data     the word is written with an uncorrectable code, and the burst that reads   no
+                             it carries ``dbe``
+buffer read request          the client gets an uncorrectable response in place of the word or link it  no
                              asked for, and its burst carries ``dbe``
-buffer symbol write address  the write is dropped                                                          yes
-timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and      yes
+buffer symbol write address  the write is dropped                                                       yes
+timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and   yes
                              that lane's burst carries ``dbe``
-carrier recovery read tag    the burst in carrier recovery carries ``dbe``                                 yes
-UW correlator request        the request is carried out as stored and its detection result carries         yes
+timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
+                             stored lane
+carrier recovery read tag    the burst in carrier recovery carries ``dbe``                              yes
+UW correlator request        the request is carried out as stored and its detection result carries      yes
                              ``dbe``
-UW correlator spill request  the not-detected answer goes to the stored job and carries ``dbe``            yes
-===========================  ============================================================================  =====
+UW correlator spill request  the not-detected answer goes to the stored job and carries ``dbe``         yes
+===========================  =========================================================================  =====
 
 A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
 

@@ -103,10 +103,6 @@ Features not built
   extrinsic and hard-decision RAM and the payload FIFO have no scrub path yet,
   so an error there is found only by a functional read. Front-end contexts
   are rewritten by scrub tokens outside the scrubber's pass.
-* The Rin store of each decoder engine (three lines of up to 64 values,
-  1,152 bits) carries no code. By entry count it falls under the rule for
-  queues of at most four words, but it holds far more bits than any such
-  queue.
 * Top-level tests not yet written: single-bit and double-bit errors under
   traffic in every memory other than the buffer data (``top-buffer_dbe``
   covers a double-bit error there) and the flop queues (``top-queue_sbe``,
@@ -170,9 +166,7 @@ Weaknesses
   throughput case. Shift 3 costs two of six decodes in the carrier-centre
   notch case, so no single setting suits both.
 * Data queues of at most four words have no code (``doc/architecture.rst``,
-  Protection). The symbol word queue of timing recovery (four words) also
-  holds each word's buffer address, so an upset there writes the word to
-  the wrong place.
+  Protection), so an upset there corrupts one data item without a flag.
 * A unit reports at most one single-bit and one double-bit error a cycle, so
   two errors corrected by different memories or queues of one unit in the
   same cycle count once in ``CNT_SBE`` or ``CNT_DBE``.
@@ -183,9 +177,10 @@ Weaknesses
   data net of the decoder has more than 262 loads, because the speed script
   of ABC buffers the wide fanouts. The other units are timed only by earlier
   unit runs.
-* A double-bit error in a read tag of timing or carrier recovery, a UW
-  correlator request or a symbol write address is fatal, and the unit goes
-  on with the word as stored. If the error changed the lane, the link bit or
+* A double-bit error in a read tag of timing or carrier recovery, the lane
+  and address of a timing recovery symbol word, a UW correlator request or a
+  buffer symbol write address is fatal, and the unit goes on with the word
+  as stored or drops it. If the error changed the lane, the link bit or
   the job, a unit can stall or return pages it does not own until the block
   is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
   right and only the reporting is tested.

@@ -277,16 +277,18 @@ buffer_dbe           the multi_carrier case with a double-bit error planted in t
                      dbe, CNT_DBE at least 1 and CNT_FATAL 0
 queue_sbe            the multi_carrier case with two single-bit errors planted, one at a time, in
                      the head word of each SECDED queue but the UW spill queue while it holds
-                     data (timing and carrier recovery tags, carrier recovery symbols, UW
-                     requests, the three read-request queues, symbol write data and address):
-                     every record equal to the C model with no sbe or dbe flag, CNT_SBE equal
-                     to the 18 planted errors, CNT_DBE and CNT_FATAL 0
+                     data (timing and carrier recovery tags, timing recovery symbol word lane
+                     and address, carrier recovery symbols, UW requests, the three read-request
+                     queues, buffer symbol write data and address), and one in the rin store
+                     of each of engines 0 and 1 right after a load: every record equal to the
+                     C model with no sbe or dbe flag, CNT_SBE equal to the 22 planted errors,
+                     CNT_DBE and CNT_FATAL 0
 queue_dbe            the multi_carrier case with two check bits flipped in a head word of the
                      timing recovery tag queue, of the carrier recovery symbol queue and of
-                     carrier recovery's read-request queue, each on a burst of its own: those
-                     three headers alone carry dbe and none is dropped, the other five match
-                     the C model, CNT_DBE = 3, CNT_FATAL = 1 (the tag), IRQ_STATUS.DBE and
-                     FATAL set
+                     carrier recovery's read-request queue, and in a rin store group of
+                     engine 1 after its load, each on a burst of its own: those four headers
+                     alone carry dbe and none is dropped, the other four match the C model,
+                     CNT_DBE = 4, CNT_FATAL = 1 (the tag), IRQ_STATUS.DBE and FATAL set
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
                      switch beat equal to the first run's, and each upset adding exactly one to

@@ -12,3 +12,4 @@ public_flat_rw -module "tnd_tmr_copy" -var "q_r"
 
 // flop queue entries, for error injection in the queues
 public_flat_rw -module "tnd_fifo" -var "mem"
+public_flat_rw -module "tnd_siso" -var "mem"

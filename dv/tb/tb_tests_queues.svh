@@ -1,20 +1,22 @@
   // errors in the flop queues under traffic
 
   localparam int Q_TR_TAG = 0;
-  localparam int Q_CR_TAG = 1;
-  localparam int Q_CR_SYM = 2;
-  localparam int Q_UW_REQ = 3;
-  localparam int Q_RD_DET = 4;
-  localparam int Q_RD_TR = 5;
-  localparam int Q_RD_CR = 6;
-  localparam int Q_WR_DATA = 7;
-  localparam int Q_WR_ADDR = 8;
-  localparam int N_QUEUES = 9;
+  localparam int Q_TR_DEST = 1;
+  localparam int Q_CR_TAG = 2;
+  localparam int Q_CR_SYM = 3;
+  localparam int Q_UW_REQ = 4;
+  localparam int Q_RD_DET = 5;
+  localparam int Q_RD_TR = 6;
+  localparam int Q_RD_CR = 7;
+  localparam int Q_WR_DATA = 8;
+  localparam int Q_WR_ADDR = 9;
+  localparam int N_QUEUES = 10;
 
   // the entry array of each queue as the injector names it
   function automatic string queue_array(input int q);
     case (q)
       Q_TR_TAG:  return "u_timing_recovery.u_tag_queue.u_fifo.mem";
+      Q_TR_DEST: return "u_timing_recovery.u_word_dest.u_fifo.mem";
       Q_CR_TAG:  return "u_reader.u_tags.u_fifo.mem";
       Q_CR_SYM:  return "u_carrier_recovery.u_symbols.u_fifo.mem";
       Q_UW_REQ:  return "u_uw_correlator.u_queue.u_fifo.mem";
@@ -32,6 +34,10 @@
       Q_TR_TAG: begin
         count = int'(u_dut.u_timing_recovery.u_tag_queue.u_fifo.count_r);
         head  = int'(u_dut.u_timing_recovery.u_tag_queue.u_fifo.rd_ptr_r);
+      end
+      Q_TR_DEST: begin
+        count = int'(u_dut.u_timing_recovery.u_word_dest.u_fifo.count_r);
+        head  = int'(u_dut.u_timing_recovery.u_word_dest.u_fifo.rd_ptr_r);
       end
       Q_CR_TAG: begin
         count = int'(u_dut.u_carrier_recovery.u_reader.u_tags.u_fifo.count_r);
@@ -98,6 +104,29 @@
     end
   end
 
+  // the rin store group of a decoder engine that the next load of the given group writes,
+  // returned right after the write so that the engine's output stage reads a planted error
+  // once; returns the array index and the job
+  task automatic wait_rin_load(input int engine, input int group, input longint limit,
+                               output string path, output int index, output int job);
+    longint start;
+    path  = "";
+    index = -1;
+    job   = -1;
+    foreach (memories[k])
+      if (has_text(memories[k], $sformatf("g_engine[%0d].u_siso.mem", engine))) path = memories[k];
+    check(path != "", $sformatf("no rin store array of engine %0d", engine));
+    if (path == "") return;
+    start = cycle;
+    do @(negedge clk);
+    while (!(u_dut.u_tpc_decoder.ld_valid === 1'b1 && int'(u_dut.u_tpc_decoder.ld_group) == group)
+           && cycle - start < limit);
+    if (u_dut.u_tpc_decoder.ld_valid !== 1'b1) return;
+    index = int'(u_dut.u_tpc_decoder.ld_bank) * 16 + int'(u_dut.u_tpc_decoder.ld_group);
+    job   = int'(u_dut.u_tpc_decoder.u_seq.ld_tag.job);
+    @(negedge clk);
+  endtask
+
   // waits for the queue to hold a word and returns its head, or -1 after the limit
   task automatic wait_queue_word(input int q, input longint limit, output int head);
     int     count;
@@ -149,27 +178,44 @@
     end
   endtask
 
-  // two single-bit errors in every queue of this list during the multi-carrier case: every
-  // record matches the C model and CNT_SBE counts each planted error once
+  // two single-bit errors in every queue of this list and in the rin store of two decoder
+  // engines during the multi-carrier case: every record matches the C model and CNT_SBE counts
+  // each planted error once
   task automatic test_queue_sbe();
     int          planted[N_QUEUES];
+    int          rin_planted;
     int          total;
     logic [31:0] sbe;
     foreach (planted[q]) planted[q] = 0;
+    rin_planted = 0;
     fork
       test_traffic("multi_carrier", 1'b1);
       begin
         wait (u_chan.playing === 1'b1);
         find_memories();
         fork
-          plant_queue_sbe(Q_TR_TAG, Q_TR_TAG, 2, planted);
+          plant_queue_sbe(Q_TR_TAG, Q_TR_DEST, 2, planted);
           plant_queue_sbe(Q_CR_TAG, Q_CR_SYM, 2, planted);
           plant_queue_sbe(Q_UW_REQ, Q_UW_REQ, 2, planted);
           plant_queue_sbe(Q_RD_DET, Q_WR_ADDR, 2, planted);
+          for (int n = 0; n < 2; n++) begin
+            string path;
+            int    index;
+            int    job;
+            wait_cycles(3000);
+            wait_rin_load(n, 7 * n, 400_000, path, index, job);
+            if (index >= 0) begin
+              flip_mem_bit(path, index, 5 + 11 * n);
+              rin_planted++;
+            end
+          end
         join
       end
     join
-    total = 0;
+    check(rin_planted == 2, $sformatf("%0d errors planted in the rin stores, expected 2",
+                                      rin_planted));
+    total = rin_planted;
+    $display("  rin stores: %0d single-bit errors planted", rin_planted);
     foreach (planted[q]) begin
       $display("  %s: %0d single-bit errors planted", queue_array(q), planted[q]);
       check(planted[q] == 2, $sformatf("%s held data %0d times, expected 2", queue_array(q),
@@ -204,11 +250,11 @@
   endfunction
 
   // one double-bit error in each queue class during the multi-carrier case, each on a burst of
-  // its own: a timing recovery tag (tag class, fatal), a carrier recovery symbol (data class)
-  // and a word read request of carrier recovery (request class); the three bursts alone carry
-  // dbe, the others match the C model
+  // its own: a timing recovery tag (tag class, fatal), a carrier recovery symbol and a decoder
+  // rin store group (data class) and a word read request of carrier recovery (request class);
+  // the four bursts alone carry dbe, the others match the C model
   task automatic test_queue_dbe();
-    int          victim[3];
+    int          victim[4];
     int          head;
     int          job;
     int          seen[int];
@@ -266,8 +312,25 @@
           plant_queue_dbe(Q_RD_CR, head);
           wait_queue_pop(Q_RD_CR, head);
         end
-        $display("  double-bit errors on bursts %0d (tag), %0d (symbol), %0d (request)", victim[0],
-                 victim[1], victim[2]);
+
+        // data class: a rin store group of engine 1 loaded for a fourth burst
+        begin
+          int index;
+          int data_bits;
+          do begin
+            wait_rin_load(1, 5, 400_000, path, index, job);
+            if (index < 0) break;
+          end while (queue_job_burst[job] == victim[0] || queue_job_burst[job] == victim[1]
+                     || queue_job_burst[job] == victim[2]);
+          if (index >= 0) begin
+            victim[3] = queue_job_burst[job];
+            data_bits = queue_data_bits(tb_word_bits(path, 0));
+            flip_mem_bit(path, index, data_bits);
+            flip_mem_bit(path, index, data_bits + 1);
+          end
+        end
+        $display("  double-bit errors on bursts %0d (tag), %0d (symbol), %0d (request), %0d (rin store)",
+                 victim[0], victim[1], victim[2], victim[3]);
       end
     join
     foreach (victim[k]) check(victim[k] >= 0, $sformatf("queue class %0d held no word", k));
@@ -288,7 +351,7 @@
       id = 1000 + int'(h[k].carrier) * 100;
       if (seen.exists(int'(h[k].carrier))) id += seen[int'(h[k].carrier)];
       seen[int'(h[k].carrier)] = id % 100 + 1;
-      hit = (id == victim[0]) || (id == victim[1]) || (id == victim[2]);
+      hit = (id == victim[0]) || (id == victim[1]) || (id == victim[2]) || (id == victim[3]);
       check(h[k].dbe === hit, $sformatf("burst %0d: dbe %b, planted on it %b", id, h[k].dbe, hit));
       check(h[k].status != ST_DROPPED, $sformatf("burst %0d dropped", id));
       if (!hit)
@@ -300,7 +363,7 @@
     u_apb.read(A_CNT_FATAL, fatal);
     u_apb.read(A_CNT_SBE, sbe);
     u_apb.read(A_IRQ_STATUS, irq_status);
-    check(dbe == 32'd3, $sformatf("CNT_DBE %0d after three double-bit errors", dbe));
+    check(dbe == 32'd4, $sformatf("CNT_DBE %0d after four double-bit errors", dbe));
     check(fatal == 32'd1, $sformatf("CNT_FATAL %0d after one tag error", fatal));
     check(sbe == 32'd0, $sformatf("CNT_SBE %0d", sbe));
     check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,

@@ -74,7 +74,6 @@ module tnd_siso
   logic        [GROUP_DATA_W-1:0]        rd_data        [3];
   logic        [           2:0]          rd_sbe;
   logic        [           2:0]          rd_dbe;
-  logic                                  op_valid_q;
   logic                                  oa_sbe_q;
   logic                                  oa_dbe_q;
 
@@ -454,19 +453,19 @@ module tnd_siso
     op_group_q <= i_op_group;
   end
 
+  // the group count runs a cycle ahead of the valid, so the copy above and
+  // the valid input describe the same group
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_valid_q <= 1'b0;
-      oa_sbe_q   <= 1'b0;
-      oa_dbe_q   <= 1'b0;
-      o_sbe      <= 1'b0;
-      o_dbe      <= 1'b0;
+      oa_sbe_q <= 1'b0;
+      oa_dbe_q <= 1'b0;
+      o_sbe    <= 1'b0;
+      o_dbe    <= 1'b0;
     end else begin
-      op_valid_q <= i_op_valid;
-      oa_sbe_q   <= op_valid_q && rd_sbe[2];
-      oa_dbe_q   <= op_valid_q && rd_dbe[2];
-      o_sbe      <= oa_sbe_q;
-      o_dbe      <= oa_dbe_q;
+      oa_sbe_q <= i_op_valid && rd_sbe[2];
+      oa_dbe_q <= i_op_valid && rd_dbe[2];
+      o_sbe    <= oa_sbe_q;
+      o_dbe    <= oa_dbe_q;
     end
   end
 

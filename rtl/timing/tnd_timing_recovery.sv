@@ -37,7 +37,7 @@ module tnd_timing_recovery
   localparam int LANE_W = $clog2(LANES);
   localparam int N_ST = ST_LOOP;
   localparam int TAG_W = LANE_W + 2;
-  localparam int WQ_W = LANE_W + WORD_ADDR_W + WORD_W;
+  localparam int DEST_W = LANE_W + WORD_ADDR_W;
 
   // per-lane signals
   logic    [LANES-1:0]                  lane_idle;
@@ -500,40 +500,60 @@ module tnd_timing_recovery
     );
   end
 
-  // symbol word queue to the buffer
-  logic [  WQ_W-1:0] wq_in;
-  logic [  WQ_W-1:0] wq_out;
+  // symbol word queue to the buffer; the lane and address carry a code of
+  // their own, the symbols none
+  logic [DEST_W-1:0] wq_dest;
+  logic [WORD_W-1:0] wq_word;
   logic [LANE_W-1:0] wq_lane;
   logic              wq_pop;
   logic              wq_err;
+  logic              wq_dest_err;
+  logic              wq_dest_empty;
+  logic              wq_dest_full;
+  logic              wq_dest_sbe;
+  logic              wq_dest_dbe;
   logic [       2:0] wq_count;
 
-  assign wq_in = {
-    st_lane[ST_SYMBOL], lane_push_addr[st_lane[ST_SYMBOL]], lane_push_data[st_lane[ST_SYMBOL]]
-  };
   assign wq_pop = !wq_empty && i_wr_ready;
 
   tnd_fifo #(
-      .WIDTH(WQ_W),
+      .WIDTH(WORD_W),
       .DEPTH(4)
   ) u_word_queue (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (adv && out_complete),
-      .i_data   (wq_in),
+      .i_data   (lane_push_data[st_lane[ST_SYMBOL]]),
       .i_pop    (wq_pop),
-      .o_data   (wq_out),
+      .o_data   (wq_word),
       .o_empty  (wq_empty),
       .o_full   (wq_full),
       .o_count  (wq_count),
       .o_tmr_err(wq_err)
   );
 
-  assign wq_lane    = wq_out[WQ_W-1-:LANE_W];
+  tnd_ecc_fifo #(
+      .WIDTH(DEST_W),
+      .DEPTH(4)
+  ) u_word_dest (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (adv && out_complete),
+      .i_data   ({st_lane[ST_SYMBOL], lane_push_addr[st_lane[ST_SYMBOL]]}),
+      .i_pop    (wq_pop),
+      .o_data   (wq_dest),
+      .o_empty  (wq_dest_empty),
+      .o_full   (wq_dest_full),
+      .o_sbe    (wq_dest_sbe),
+      .o_dbe    (wq_dest_dbe),
+      .o_tmr_err(wq_dest_err)
+  );
+
+  assign wq_lane    = wq_dest[DEST_W-1-:LANE_W];
   assign word_done  = wq_pop ? lane_bit(wq_lane) : '0;
   assign o_wr.valid = !wq_empty;
-  assign o_wr.addr  = wq_out[WORD_W+:WORD_ADDR_W];
-  assign o_wr.data  = wq_out[WORD_W-1:0];
+  assign o_wr.addr  = wq_dest[WORD_ADDR_W-1:0];
+  assign o_wr.data  = wq_word;
 
   // sample and link reads, tagged in request order
   logic              rd_load;
@@ -546,8 +566,8 @@ module tnd_timing_recovery
   logic              tag_dbe;
   logic [LANE_W-1:0] rsp_lane;
   logic              rsp_is_link;
-  logic              tag_sbe_r;
-  logic              tag_dbe_r;
+  logic              queue_sbe_r;
+  logic              queue_dbe_r;
 
   assign rd_lane = pick(lane_rd_want, rr_r);
   assign rd_load = (!rd_r.valid || i_rd_ready) && (|lane_rd_want) && !tag_full;
@@ -583,17 +603,18 @@ module tnd_timing_recovery
   );
 
   // a tag with a double-bit error is followed as read, the lane flags its
-  // burst, and the error is fatal since the word may have reached another lane
+  // burst, and the error is fatal since the word may have reached another
+  // lane; a symbol word's lane and address are treated the same way
   assign {rsp_lane, rsp_is_link, rsp_slot} = tag_out;
   assign rsp_dbe = i_rd.dbe || tag_dbe;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_sbe_r <= 1'b0;
-      tag_dbe_r <= 1'b0;
+      queue_sbe_r <= 1'b0;
+      queue_dbe_r <= 1'b0;
     end else begin
-      tag_sbe_r <= i_rd.valid && tag_sbe;
-      tag_dbe_r <= i_rd.valid && tag_dbe;
+      queue_sbe_r <= (i_rd.valid && tag_sbe) || (wq_pop && wq_dest_sbe);
+      queue_dbe_r <= (i_rd.valid && tag_dbe) || (wq_pop && wq_dest_dbe);
     end
   end
   assign rsp_word = (i_rd.valid && !rsp_is_link) ? lane_bit(rsp_lane) : '0;
@@ -638,14 +659,14 @@ module tnd_timing_recovery
   assign unused_ok      = ^{wq_count, look_sbe, bias_prot.fatal};
 
   // protection
-  assign tmr_err[5]     = wq_err;
+  assign tmr_err[5]     = wq_err || wq_dest_err;
   assign tmr_err[6]     = tag_err;
   assign tmr_err[7]     = |lane_tmr_err;
 
   assign o_prot.tmr_err = (|tmr_err) || bias_prot.tmr_err || shift_err;
-  assign o_prot.sbe     = bias_prot.sbe || tag_sbe_r;
-  assign o_prot.dbe     = bias_prot.dbe || tag_dbe_r;
-  assign o_prot.fatal   = tag_dbe_r;
+  assign o_prot.sbe     = bias_prot.sbe || queue_sbe_r;
+  assign o_prot.dbe     = bias_prot.dbe || queue_dbe_r;
+  assign o_prot.fatal   = queue_dbe_r;
   assign o_init_done    = init_r;
 
 `ifndef SYNTHESIS
@@ -708,6 +729,9 @@ module tnd_timing_recovery
   ));
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd.valid |-> !tag_empty);
+  a_word_dest_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wq_dest_empty == wq_empty) && (wq_dest_full == wq_full));
   a_accept_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> lane_idle[idle_lane]);
   a_gnt_req :

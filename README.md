@@ -49,8 +49,9 @@ what is missing, failing or not yet measured.
 - State flip-flops (FSM states, counters, pointers, flags, configuration, loop
   state) are triplicated registers with voter and repair, and every RAM
   carries SECDED. The carrier context records in flight through the front-end
-  pipeline are triplicated and voted at every stage. Pipeline registers that
-  carry one data item and the entries of short flop queues are not.
+  pipeline are triplicated and voted at every stage. Flop queues of more than
+  four words and every request or tag queue carry SECDED. Pipeline registers
+  that carry one data item and the entries of short data queues are not.
   ``doc/architecture.rst`` (Protection) gives each class and its reason.
 - A scrubber in the control unit walks the buffer words, page links and
   carrier configuration at a programmed rate and repairs single-bit errors.
