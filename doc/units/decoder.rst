@@ -302,14 +302,21 @@ o_done, i_done_ready     out  job, iterations, dbe (valid/ready)
 i_hd_rd_en, _addr        in   hard-decision tile read by egress
 o_hd_rd_data, _dbe       out  16 decisions, two cycles after the read
 i_hd_release             in   egress has read the codeword, pulse
+i_scrub, o_scrub_done    in   scrubber visit of one RAM word
+o_scrub_evt              out  sbe, dbe pulses of the scrub check
 o_prot                   out  tmr_err, sbe, dbe pulses
-o_init_done              out  1 once reset has ended, see below
+o_init_done              out  1 once the RAM is cleared, see below
 =======================  ===  =======================================
 
-During reset ``o_cw_ready`` is low and ``o_done`` is not valid.
-``o_init_done`` is 1 from the cycle after the first clock edge at which
-``i_rst_n`` is sampled 1, and ``o_cw_ready`` rises in the same cycle, so the
-earliest accepted codeword is taken at the second clock edge with ``i_rst_n``
-high. The RAM is not
-cleared, because the first pass of a codeword writes every word before any
-pass reads it.
+During reset ``o_cw_ready`` is low and ``o_done`` is not valid. After reset
+every word of the extrinsic and hard-decision RAM is written with a zero
+codeword, one a cycle from the first clock edge at which ``i_rst_n`` is sampled
+1, so the scrubber never finds an error in a word no codeword has reached.
+``o_cw_ready`` rises after the 256th edge and the earliest accepted codeword is
+taken at the 257th. ``o_init_done`` follows one cycle later.
+
+A scrubber visit reads its word in a cycle in which neither the passes nor
+egress read the RAM, and writes back a corrected single error in a cycle
+without a tile write. A tile write of the visited word after the scrub read
+cancels the write-back. Scrub errors are reported on ``o_scrub_evt``, apart
+from the functional reads' ``o_prot``.

@@ -127,6 +127,14 @@ going at one beat a cycle. A write has priority over a read in the same cycle.
 A corrected single error is counted on ``o_prot.sbe``, a double error on
 ``o_prot.dbe`` and on the beat as described above.
 
+A scrubber visit checks its word only if the word holds a beat written and
+not yet read, from the read pointer up to the write pointer, so words never
+written since reset are never read. A visit of any other word ends at once.
+The scrub read and the write-back of a corrected single error take cycles in
+which the FIFO neither writes nor reads, and a beat write of the visited word
+after the scrub read cancels the write-back. Scrub errors are reported on
+``o_scrub_evt``.
+
 Ports
 -----
 
@@ -142,6 +150,8 @@ o_hd_release           out  last read of the codeword has arrived, pulse
 o_axis_*               out  switch stream, 64 bits, tkeep, tlast, tuser[1:0]
 i_axis_tready          in   switch ready
 o_hdr_evt              out  status and cause per header, pulse
+i_scrub, o_scrub_done  in   scrubber visit of one payload FIFO word
+o_scrub_evt            out  sbe and dbe pulses of the scrub check
 o_prot                 out  tmr_err, sbe and dbe pulses
 o_init_done            out  1 once reset has ended, see below
 =====================  ===  ==================================================

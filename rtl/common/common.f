@@ -7,4 +7,5 @@ rtl/common/tnd_secded_dec.sv
 rtl/common/tnd_spram.sv
 rtl/common/tnd_rf2p.sv
 rtl/common/tnd_fifo.sv
+rtl/common/tnd_scrub_visit.sv
 rtl/common/tnd_sincos.sv

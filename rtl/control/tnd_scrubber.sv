@@ -14,7 +14,9 @@ module tnd_scrubber
   output logic                      o_tmr_err
 );
 
-  localparam int TARGET_W = $clog2(N_SCRUB);
+  localparam int TARGET_W      = $clog2(N_SCRUB);
+  localparam int XW_WORDS      = 2 ** TILE_ADDR_W;
+  localparam int PAYLOAD_WORDS = 128;
 
   logic [TARGET_W-1:0]     target_r;
   logic [TARGET_W-1:0]     target_nxt;
@@ -34,9 +36,13 @@ module tnd_scrubber
   // last word of each memory
   always_comb begin
     case (int'(target_r))
-      SC_BUFFER: last_addr = SCRUB_ADDR_W'(BUF_WORDS - 1);
-      SC_LINK:   last_addr = SCRUB_ADDR_W'(N_PAGES - 1);
-      default:   last_addr = SCRUB_ADDR_W'(2 * N_CARRIERS - 1);
+      SC_BUFFER:  last_addr = SCRUB_ADDR_W'(BUF_WORDS - 1);
+      SC_LINK:    last_addr = SCRUB_ADDR_W'(N_PAGES - 1);
+      SC_CCFG:    last_addr = SCRUB_ADDR_W'(2 * N_CARRIERS - 1);
+      SC_JOB:     last_addr = SCRUB_ADDR_W'(N_JOBS - 1);
+      SC_PLAN:    last_addr = SCRUB_ADDR_W'(2 * PLAN_DEPTH - 1);
+      SC_XW:      last_addr = SCRUB_ADDR_W'(XW_WORDS - 1);
+      default:    last_addr = SCRUB_ADDR_W'(PAYLOAD_WORDS - 1);
     endcase
   end
 

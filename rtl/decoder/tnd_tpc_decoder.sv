@@ -27,13 +27,18 @@ module tnd_tpc_decoder
     output logic                        o_hd_rd_dbe,
     input  logic                        i_hd_release,
 
+    // scrub visit of one extrinsic and hard-decision word
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output prot_evt_t  o_scrub_evt,
+
     output prot_evt_t o_prot,
     output logic      o_init_done
 );
 
   import tnd_tpc_pkg::*;
 
-  logic        [            3:0]                          tmr_err;
+  logic        [            4:0]                          tmr_err;
 
   tile_step_t                                             step_s0;
   tile_step_t                                             step_s1;
@@ -73,20 +78,41 @@ module tnd_tpc_decoder
   logic        [  N_ENGINES-1:0][TILE_DIM-1:0]            eng_hd;
 
   logic        [  XW_DATA_W-1:0]                          wr_data;
-  logic        [ XW_CHECK_W-1:0]                          wr_check;
   logic        [  TILE_LLRS-1:0]                          wr_hd;
   logic                                                   xw_we;
   logic        [TILE_ADDR_W-1:0]                          xw_waddr;
 
-  // line issue and hand-over
+  logic        [TILE_ADDR_W-1:0]                          clear_addr_r;
+  logic        [TILE_ADDR_W-1:0]                          clear_addr_nxt;
+  logic                                                   clear_done_r;
+  logic                                                   clear_done_nxt;
+  logic                                                   scrub_rd;
+  logic                                                   scrub_wb;
+  logic        [TILE_ADDR_W-1:0]                          scrub_addr;
+  logic        [  XW_DATA_W-1:0]                          scrub_data;
+  logic                                                   ram_we;
+  logic        [TILE_ADDR_W-1:0]                          ram_waddr;
+  logic        [  XW_DATA_W-1:0]                          ram_wdata;
+  logic        [ XW_CHECK_W-1:0]                          ram_wcheck;
+
+  // line issue and hand-over, from the end of the clear
+  cw_desc_t cw_in;
+  logic     ctrl_cw_ready;
+
+  always_comb begin
+    cw_in       = i_cw;
+    cw_in.valid = i_cw.valid && clear_done_r;
+  end
+
+  assign o_cw_ready = ctrl_cw_ready && clear_done_r;
 
   tnd_tpc_ctrl u_ctrl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
       .i_code_table  (i_code_table),
-      .i_cw          (i_cw),
-      .o_cw_ready    (o_cw_ready),
+      .i_cw          (cw_in),
+      .o_cw_ready    (ctrl_cw_ready),
       .o_release     (o_release),
       .o_release_half(o_release_half),
       .o_step        (step_s0),
@@ -105,8 +131,28 @@ module tnd_tpc_decoder
 
   // extrinsic and hard-decision RAM, read by the passes and by egress
 
-  assign xw_re    = dec_rd_en || i_hd_rd_en;
-  assign xw_raddr = dec_rd_en ? rd_addr : i_hd_rd_addr;
+  assign xw_re    = dec_rd_en || i_hd_rd_en || scrub_rd;
+  assign xw_raddr = dec_rd_en ? rd_addr : i_hd_rd_en ? i_hd_rd_addr : scrub_addr;
+
+  // every word is written with a zero codeword after reset, so a scrub read of a
+  // word no codeword has reached yet finds no error
+  assign clear_addr_nxt = clear_done_r ? clear_addr_r : clear_addr_r + 1'b1;
+  assign clear_done_nxt = clear_done_r || (clear_addr_r == '1);
+
+  tnd_tmr_reg #(
+      .WIDTH(TILE_ADDR_W + 1)
+  ) u_clear_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({clear_addr_nxt, clear_done_nxt}),
+      .o_q    ({clear_addr_r, clear_done_r}),
+      .o_err  (tmr_err[4])
+  );
+
+  assign ram_we    = !clear_done_r || xw_we || scrub_wb;
+  assign ram_waddr = !clear_done_r ? clear_addr_r : xw_we ? xw_waddr : scrub_addr;
+  assign ram_wdata = !clear_done_r ? '0 : xw_we ? wr_data : scrub_data;
 
   tnd_rf2p #(
       .DEPTH(256),
@@ -117,9 +163,9 @@ module tnd_tpc_decoder
       .i_re   (xw_re),
       .i_raddr(xw_raddr),
       .o_rdata(xw_rdata),
-      .i_we   (xw_we),
-      .i_waddr(xw_waddr),
-      .i_wdata({{(XW_W - XW_DATA_W - XW_CHECK_W){1'b0}}, wr_check, wr_data})
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata({{(XW_W - XW_DATA_W - XW_CHECK_W){1'b0}}, ram_wcheck, ram_wdata})
   );
 
   tnd_secded_dec #(
@@ -136,7 +182,7 @@ module tnd_tpc_decoder
   assign unused_xw_pad = ^xw_rdata[XW_W-1:XW_DATA_W+XW_CHECK_W];
 
   always_ff @(posedge i_clk) begin
-    xw_rd_s1  <= xw_re;
+    xw_rd_s1  <= dec_rd_en || i_hd_rd_en;
     xw_s2     <= xw_fix;
     xw_dbe_s2 <= xw_rd_s1 && xw_dbe;
   end
@@ -280,8 +326,36 @@ module tnd_tpc_decoder
   tnd_secded_enc #(
       .DATA_W(XW_DATA_W)
   ) u_xw_enc (
-      .i_data (wr_data),
-      .o_check(wr_check)
+      .i_data (ram_wdata),
+      .o_check(ram_wcheck)
+  );
+
+  // scrub visit in the cycles both ports leave free; a tile write to the word
+  // after the scrub read cancels the write-back, and a visit gives up after 64
+  // busy cycles so a long decode does not hold the scrubber's walk
+  tnd_scrub_visit #(
+      .DATA_W    (XW_DATA_W),
+      .ADDR_W    (TILE_ADDR_W),
+      .CONTROL   (1'b0),
+      .WAIT_LIMIT(64)
+  ) u_scrub (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enable (clear_done_r),
+      .i_req    (i_scrub),
+      .i_skip   (1'b0),
+      .o_done   (o_scrub_done),
+      .o_addr   (scrub_addr),
+      .i_rd_free(!dec_rd_en && !i_hd_rd_en),
+      .o_rd     (scrub_rd),
+      .i_sbe    (xw_sbe),
+      .i_dbe    (xw_dbe),
+      .i_fix    (xw_fix),
+      .i_wb_free(clear_done_r && !xw_we),
+      .o_wb     (scrub_wb),
+      .o_wb_data(scrub_data),
+      .i_hit    (xw_we && (xw_waddr == scrub_addr)),
+      .o_evt    (o_scrub_evt)
   );
 
   // early stop and result
@@ -303,13 +377,15 @@ module tnd_tpc_decoder
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (1'b1),
+      .i_d    (clear_done_r),
       .o_q    (o_init_done),
       .o_err  (tmr_err[3])
   );
 
 `ifndef SYNTHESIS
   // egress reads only while the passes leave the port free
+  a_no_write_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !xw_we);
   a_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_rd_en && i_hd_rd_en));
   a_write_once :

@@ -43,6 +43,11 @@ module tnd_burst_detector
     input  tbus_req_t i_tbus,
     output tbus_rsp_t o_tbus_rsp,
 
+    // scrub visits of the plan banks
+    input  scrub_req_t i_scrub_plan,
+    output logic       o_scrub_plan_done,
+    output prot_evt_t  o_scrub_evt,
+
     output prot_evt_t o_prot,
     output logic      o_init_done
 );
@@ -61,6 +66,8 @@ module tnd_burst_detector
   prot_evt_t                    seq_prot;
   prot_evt_t                    plan_prot;
   prot_evt_t                    corr_prot;
+  logic                         plan_init_done;
+  logic                         seq_init_done;
 
   tnd_plan_store u_plan_store (
       .i_clk        (i_clk),
@@ -77,7 +84,11 @@ module tnd_burst_detector
       .o_idx        (idx),
       .i_tbus       (i_tbus),
       .o_tbus_rsp   (o_tbus_rsp),
-      .o_prot       (plan_prot)
+      .i_scrub      (i_scrub_plan),
+      .o_scrub_done (o_scrub_plan_done),
+      .o_scrub_evt  (o_scrub_evt),
+      .o_prot       (plan_prot),
+      .o_init_done  (plan_init_done)
   );
 
   tnd_sequencer u_sequencer (
@@ -120,7 +131,7 @@ module tnd_burst_detector
       .i_det             (det),
       .o_det             (o_det),
       .o_prot            (seq_prot),
-      .o_init_done       (o_init_done)
+      .o_init_done       (seq_init_done)
   );
 
   tnd_uw_correlator u_uw_correlator (
@@ -136,6 +147,8 @@ module tnd_burst_detector
       .o_prot        (corr_prot)
   );
 
+
+  assign o_init_done = seq_init_done && plan_init_done;
 
   assign o_prot.tmr_err = seq_prot.tmr_err || plan_prot.tmr_err || corr_prot.tmr_err;
   assign o_prot.sbe     = seq_prot.sbe || plan_prot.sbe || corr_prot.sbe;

@@ -22,13 +22,22 @@ module tnd_plan_store
     input  tbus_req_t i_tbus,
     output tbus_rsp_t o_tbus_rsp,
 
-    output prot_evt_t o_prot
+    // scrub visit of one entry, bank 0 then bank 1
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output prot_evt_t  o_scrub_evt,
+
+    output prot_evt_t o_prot,
+    output logic      o_init_done
 );
 
   localparam int CHECK_W = secded_check_w(PLAN_ENTRY_W);
   localparam int ROW_W = PLAN_ENTRY_W + CHECK_W;
   localparam int INDEX_W = $bits(plan_index_t);
   localparam int N_INDEX = 2 * N_CARRIERS;
+  // the pipeline reads the active bank on most sample visits, so a scrub visit gives up
+  // rather than hold the scrubber's walk
+  localparam int SCRUB_WAIT = 64;
 
   typedef enum logic [2:0] {
     TB_IDLE,
@@ -50,7 +59,7 @@ module tnd_plan_store
   logic [2:0] state_q;
   tb_req_t req_nxt, req_r;
   tbus_rsp_t rsp_nxt, rsp_r;
-  logic        [             3:0] tmr_err;
+  logic        [             4:0] tmr_err;
   logic        [     N_INDEX-1:0] idx_err;
   plan_index_t                    idx_q         [N_INDEX];
   logic        [     N_INDEX-1:0] idx_we;
@@ -76,12 +85,30 @@ module tnd_plan_store
   logic                           tb_hit;
   logic                           tb_plan;
 
+  logic        [  PLAN_IDX_W-1:0] clear_addr_r;
+  logic        [  PLAN_IDX_W-1:0] clear_addr_nxt;
+  logic                           clear_done_r;
+  logic                           clear_done_nxt;
+  logic        [PLAN_ENTRY_W-1:0] enc_data;
+
+  logic        [PLAN_IDX_W:0]     scrub_word;
+  logic                           scrub_bank;
+  logic        [             1:0] scrub_free;
+  logic                           scrub_rd;
+  logic                           scrub_wb;
+  logic                           scrub_hit;
+  logic        [PLAN_ENTRY_W-1:0] scrub_data;
+  logic        [PLAN_ENTRY_W-1:0] scrub_fix;
+  logic                           scrub_sbe;
+  logic                           scrub_dbe;
+  logic        [       ROW_W-1:0] scrub_row;
+
   // table bus request
   assign tb_plan = (i_tbus.table_id == TBL_PLAN);
   assign tb_hit = i_tbus.valid && (tb_plan || (i_tbus.table_id == TBL_PLAN_INDEX));
 
   // the pipeline owns a bank while it reads it
-  assign tb_access = (state_r == TB_ACCESS) && !(i_rd_en && (i_rd_bank == req_r.bank));
+  assign tb_access = (state_r == TB_ACCESS) && clear_done_r && !(i_rd_en && (i_rd_bank == req_r.bank));
 
   always_comb begin
     state_nxt     = state_r;
@@ -189,24 +216,47 @@ module tnd_plan_store
   assign o_idx      = idx_q[{i_idx_bank, i_idx_carrier}];
   assign tmr_err[3] = |idx_err;
 
+  // both banks are written with zero codewords after reset
+  assign clear_addr_nxt = clear_done_r ? clear_addr_r : clear_addr_r + 1'b1;
+  assign clear_done_nxt = clear_done_r || (int'(clear_addr_r) == PLAN_DEPTH - 1);
+
+  tnd_tmr_reg #(
+      .WIDTH(PLAN_IDX_W + 1)
+  ) u_clear_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({clear_addr_nxt, clear_done_nxt}),
+      .o_q    ({clear_addr_r, clear_done_r}),
+      .o_err  (tmr_err[4])
+  );
+
+  assign o_init_done = clear_done_r;
+
   // plan banks
+  assign enc_data = scrub_wb ? scrub_data : req_r.wdata;
+
   tnd_secded_enc #(
       .DATA_W(PLAN_ENTRY_W)
   ) u_enc (
-      .i_data (req_r.wdata),
+      .i_data (enc_data),
       .o_check(wr_check)
   );
 
-  assign wr_row = {wr_check, req_r.wdata};
+  assign wr_row = clear_done_r ? {wr_check, enc_data} : '0;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic pipe_sel;
     logic tb_sel;
-    assign pipe_sel    = i_rd_en && (i_rd_bank == 1'(b));
-    assign tb_sel      = tb_access && !req_r.err && (req_r.bank == 1'(b));
-    assign ram_en[b]   = pipe_sel || tb_sel;
-    assign ram_we[b]   = tb_sel && req_r.write;
-    assign ram_addr[b] = pipe_sel ? i_rd_addr : req_r.addr;
+    logic scrub_sel;
+    assign pipe_sel      = i_rd_en && (i_rd_bank == 1'(b));
+    assign tb_sel        = tb_access && !req_r.err && (req_r.bank == 1'(b));
+    assign scrub_free[b] = clear_done_r && !pipe_sel && !tb_sel;
+    assign scrub_sel     = (scrub_rd || scrub_wb) && (scrub_bank == 1'(b));
+    assign ram_en[b]     = pipe_sel || tb_sel || scrub_sel || !clear_done_r;
+    assign ram_we[b]     = (tb_sel && req_r.write) || (scrub_sel && scrub_wb) || !clear_done_r;
+    assign ram_addr[b]   = !clear_done_r ? clear_addr_r : pipe_sel ? i_rd_addr : tb_sel ? req_r.addr
+                                                                                       : scrub_word[PLAN_IDX_W-1:0];
 
     tnd_spram #(
         .DEPTH(PLAN_DEPTH),
@@ -260,6 +310,47 @@ module tnd_plan_store
       .o_dbe  (tb_dbe)
   );
 
+  // scrub visit; a table write to the entry after the scrub read cancels the write-back
+  assign scrub_bank = scrub_word[PLAN_IDX_W];
+  assign scrub_row  = ram_rdata[scrub_bank];
+  assign scrub_hit  = tb_access && !req_r.err && req_r.write && req_r.plan
+                      && ({req_r.bank, req_r.addr} == scrub_word);
+
+  tnd_secded_dec #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_scrub_dec (
+      .i_data (scrub_row[PLAN_ENTRY_W-1:0]),
+      .i_check(scrub_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_data (scrub_fix),
+      .o_sbe  (scrub_sbe),
+      .o_dbe  (scrub_dbe)
+  );
+
+  tnd_scrub_visit #(
+      .DATA_W    (PLAN_ENTRY_W),
+      .ADDR_W    (PLAN_IDX_W + 1),
+      .CONTROL   (1'b1),
+      .WAIT_LIMIT(SCRUB_WAIT)
+  ) u_scrub (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enable (clear_done_r),
+      .i_req    (i_scrub),
+      .i_skip   (1'b0),
+      .o_done   (o_scrub_done),
+      .o_addr   (scrub_word),
+      .i_rd_free(scrub_free[scrub_bank]),
+      .o_rd     (scrub_rd),
+      .i_sbe    (scrub_sbe),
+      .i_dbe    (scrub_dbe),
+      .i_fix    (scrub_fix),
+      .i_wb_free(scrub_free[scrub_bank] && !tb_access),
+      .o_wb     (scrub_wb),
+      .o_wb_data(scrub_data),
+      .i_hit    (scrub_hit),
+      .o_evt    (o_scrub_evt)
+  );
+
   assign o_prot.tmr_err = |tmr_err;
   // pipeline read errors are counted by the sequencer, which knows whether the entry is used
   assign o_prot.sbe     = tb_read_check && tb_sbe;
@@ -272,6 +363,8 @@ module tnd_plan_store
   a_tb_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                  (state_r == TB_ACCESS) |-> ##[0:15] (state_r != TB_ACCESS));
+  a_no_read_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !i_rd_en);
   a_bank_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                  !(ram_en[0] && ram_we[0] && i_rd_en && !i_rd_bank));

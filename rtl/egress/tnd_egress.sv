@@ -28,6 +28,12 @@ module tnd_egress
     output logic [        1:0] o_axis_tuser,
 
     output hdr_evt_t  o_hdr_evt,
+
+    // scrub visits of the payload fifo
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output prot_evt_t  o_scrub_evt,
+
     output prot_evt_t o_prot,
     output logic      o_init_done
 );
@@ -92,6 +98,9 @@ module tnd_egress
       .o_rd_data (rd_data),
       .o_rd_dbe  (rd_dbe),
       .i_rd_pop  (rd_pop),
+      .i_scrub   (i_scrub),
+      .o_scrub_done(o_scrub_done),
+      .o_scrub_evt(o_scrub_evt),
       .o_sbe     (fifo_sbe),
       .o_dbe     (fifo_dbe),
       .o_tmr_err (tmr_err[1])

@@ -20,6 +20,11 @@ module tnd_payload_fifo
     output logic             o_rd_dbe,
     input  logic             i_rd_pop,
 
+    // scrub visit of one word
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output prot_evt_t  o_scrub_evt,
+
     output logic o_sbe,
     output logic o_dbe,
     output logic o_tmr_err
@@ -55,20 +60,30 @@ module tnd_payload_fifo
   logic [AHEAD_W-1:0] ahead_count;
   logic               ahead_err;
 
+  logic               scrub_rd;
+  logic               scrub_wb;
+  logic [ ADDR_W-1:0] scrub_addr;
+  logic [  AXO_W-1:0] scrub_data;
+  logic               scrub_live;
+  logic               scrub_free;
+  logic [ ADDR_W-1:0] scrub_dist;
+  logic [  AXO_W-1:0] enc_data;
+
   // one port: writes first, reads fill the look-ahead buffer
 
   assign read = !i_wr_valid && (rd_q != commit_q)
              && (int'(ahead_count) + int'(pending_q) < AHEAD);
 
-  assign ram_en    = i_wr_valid || read;
-  assign ram_we    = i_wr_valid;
-  assign ram_addr  = i_wr_valid ? wr_q[ADDR_W-1:0] : rd_q[ADDR_W-1:0];
-  assign ram_wdata = {wr_check, i_wr_data};
+  assign ram_en    = i_wr_valid || read || scrub_rd || scrub_wb;
+  assign ram_we    = i_wr_valid || scrub_wb;
+  assign ram_addr  = i_wr_valid ? wr_q[ADDR_W-1:0] : read ? rd_q[ADDR_W-1:0] : scrub_addr;
+  assign enc_data  = i_wr_valid ? i_wr_data : scrub_data;
+  assign ram_wdata = {wr_check, enc_data};
 
   tnd_secded_enc #(
       .DATA_W(AXO_W)
   ) u_enc (
-      .i_data (i_wr_data),
+      .i_data (enc_data),
       .o_check(wr_check)
   );
 
@@ -93,6 +108,36 @@ module tnd_payload_fifo
       .o_data (rd_fix),
       .o_sbe  (rd_sbe),
       .o_dbe  (rd_dbe)
+  );
+
+  // scrub visit: only words holding a beat not yet read are checked, so the words
+  // never written since reset are skipped; a write of the word cancels the write-back
+  assign scrub_free = !i_wr_valid && !read;
+  assign scrub_dist = scrub_addr - rd_q[ADDR_W-1:0];
+  assign scrub_live = PTR_W'(scrub_dist) < (wr_q - rd_q);
+
+  tnd_scrub_visit #(
+      .DATA_W (AXO_W),
+      .ADDR_W (ADDR_W),
+      .CONTROL(1'b0)
+  ) u_scrub (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enable (1'b1),
+      .i_req    (i_scrub),
+      .i_skip   (!scrub_live),
+      .o_done   (o_scrub_done),
+      .o_addr   (scrub_addr),
+      .i_rd_free(scrub_free),
+      .o_rd     (scrub_rd),
+      .i_sbe    (rd_sbe),
+      .i_dbe    (rd_dbe),
+      .i_fix    (rd_fix),
+      .i_wb_free(scrub_free),
+      .o_wb     (scrub_wb),
+      .o_wb_data(scrub_data),
+      .i_hit    (i_wr_valid && (wr_q[ADDR_W-1:0] == scrub_addr)),
+      .o_evt    (o_scrub_evt)
   );
 
   assign ahead_push = pending_q;

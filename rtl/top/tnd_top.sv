@@ -36,7 +36,7 @@ module tnd_top
   output logic                    o_irq
 );
 
-  localparam int N_PROT = 10;
+  localparam int N_PROT = 11;
   localparam int N_INIT = 8;
 
   // protection event sources
@@ -50,6 +50,7 @@ module tnd_top
   localparam int P_ASSEMBLY = 7;
   localparam int P_DECODER  = 8;
   localparam int P_EGRESS   = 9;
+  localparam int P_SCRUB    = 10;
 
   // units that initialize memory after reset
   localparam int I_INGRESS  = 0;
@@ -158,11 +159,18 @@ module tnd_top
 
   scrub_req_t [N_SCRUB-1:0]       scrub;
   logic [N_SCRUB-1:0]             scrub_done;
+  prot_evt_t                      scrub_job_evt;
+  prot_evt_t                      scrub_plan_evt;
+  prot_evt_t                      scrub_xw_evt;
+  prot_evt_t                      scrub_payload_evt;
 
   // the carrier configuration is scrubbed inside control
   logic unused_scrub_ccfg;
   assign unused_scrub_ccfg      = ^scrub[SC_CCFG];
   assign scrub_done[SC_CCFG]    = 1'b0;
+
+  // one scrub visit at a time, so these never report in the same cycle
+  assign prot[P_SCRUB] = scrub_job_evt | scrub_plan_evt | scrub_xw_evt | scrub_payload_evt;
 
   tnd_control #(
     .N_PROT(N_PROT),
@@ -280,6 +288,9 @@ module tnd_top
     .o_det             (det),
     .i_tbus            (tbus),
     .o_tbus_rsp        (det_tbus),
+    .i_scrub_plan      (scrub[SC_PLAN]),
+    .o_scrub_plan_done (scrub_done[SC_PLAN]),
+    .o_scrub_evt       (scrub_plan_evt),
     .o_prot            (prot[P_DETECTOR]),
     .o_init_done       (init_done[I_DETECTOR])
   );
@@ -330,6 +341,9 @@ module tnd_top
     .o_scrub_word_done(scrub_done[SC_BUFFER]),
     .i_scrub_link   (scrub[SC_LINK]),
     .o_scrub_link_done(scrub_done[SC_LINK]),
+    .i_scrub_job    (scrub[SC_JOB]),
+    .o_scrub_job_done(scrub_done[SC_JOB]),
+    .o_scrub_evt    (scrub_job_evt),
     .o_prot         (prot[P_BUFFER]),
     .o_init_done    (init_done[I_BUFFER])
   );
@@ -439,6 +453,9 @@ module tnd_top
     .o_hd_rd_data  (hd_rd_data),
     .o_hd_rd_dbe   (hd_rd_dbe),
     .i_hd_release  (hd_release),
+    .i_scrub       (scrub[SC_XW]),
+    .o_scrub_done  (scrub_done[SC_XW]),
+    .o_scrub_evt   (scrub_xw_evt),
     .o_prot        (prot[P_DECODER]),
     .o_init_done   (init_done[I_DECODER])
   );
@@ -464,6 +481,9 @@ module tnd_top
     .o_axis_tlast (o_sw_tlast),
     .o_axis_tuser (o_sw_tuser),
     .o_hdr_evt    (hdr_evt),
+    .i_scrub      (scrub[SC_PAYLOAD]),
+    .o_scrub_done (scrub_done[SC_PAYLOAD]),
+    .o_scrub_evt  (scrub_payload_evt),
     .o_prot       (prot[P_EGRESS]),
     .o_init_done  (init_done[I_EGRESS])
   );

@@ -7,6 +7,7 @@ module tb_tpc_decoder;
   localparam int N_RANDOM = 64;
   localparam int WATCHDOG_CYCLES = 1_000_000;
   localparam int CYCLE_LIMIT = 2200;
+  localparam int CLEAR_CYCLES = 256;
 
   import "DPI-C" function void tnd_tpc_dpi_set_llr(input int row, input int col, input int value);
   import "DPI-C" function int tnd_tpc_dpi_decode(input int long_code, input int max_iter, input int early_stop,
@@ -39,6 +40,9 @@ module tb_tpc_decoder;
   logic                      hd_release;
   prot_evt_t                 prot;
   logic                      init_done;
+  scrub_req_t                scrub = '0;
+  logic                      scrub_done;
+  prot_evt_t                 scrub_evt;
 
   tnd_tpc_decoder u_dut (
     .i_clk         (clk),
@@ -62,6 +66,9 @@ module tb_tpc_decoder;
     .o_hd_rd_data  (hd_rd_data),
     .o_hd_rd_dbe   (hd_rd_dbe),
     .i_hd_release  (hd_release),
+    .i_scrub       (scrub),
+    .o_scrub_done  (scrub_done),
+    .o_scrub_evt   (scrub_evt),
     .o_prot        (prot),
     .o_init_done   (init_done)
   );
@@ -128,6 +135,81 @@ module tb_tpc_decoder;
   int entry_values[N_HALF_ITER][64];
 
   int max_errors = 1;
+
+  // one scrub pass over the idle RAM with a single-bit error in word 10 and a double-bit error
+  // in word 20: one correction written back, one error counted and left
+  import "DPI-C" context function int tb_flip_bit(input string path, input int word, input int bit_index);
+  import "DPI-C" context function int tb_get_bit(input string path, input int word, input int bit_index);
+  import "DPI-C" context function int tb_find_memories(input string name);
+  import "DPI-C" context function string tb_memory_path(input int index);
+
+  string xw_path;
+
+  function automatic logic [63:0] xw_word(input int word);
+    logic [63:0] w;
+    for (int b = 0; b < 64; b++) w[b] = 1'(tb_get_bit(xw_path, word, b));
+    return w;
+  endfunction
+
+  task automatic xw_flip(input int word, input int bit_index);
+    if (tb_flip_bit(xw_path, word, bit_index) != 0) fail($sformatf("cannot flip bit %0d of word %0d", bit_index, word));
+  endtask
+
+  task automatic scrub_pass();
+    logic [63:0] word10;
+    logic [63:0] word20;
+    int          n_sbe;
+    int          n_dbe;
+    int          n_fatal;
+    int          n_done;
+    xw_path = "";
+    for (int k = 0; k < tb_find_memories("mem"); k++) begin
+      string p;
+      p = tb_memory_path(k);
+      for (int c = 0; c + 30 <= p.len(); c++)
+        if (p.substr(c, c + 29) == "u_xw_ram.g_row[0].g_col[0].g_m") xw_path = p;
+    end
+    if (xw_path == "") begin
+      fail("no ram model array for the extrinsic RAM");
+      return;
+    end
+    @(negedge clk);
+    word10 = xw_word(10);
+    word20 = xw_word(20);
+    xw_flip(10, 3);
+    xw_flip(20, 5);
+    xw_flip(20, 6);
+    n_sbe   = 0;
+    n_dbe   = 0;
+    n_fatal = 0;
+    n_done  = 0;
+    for (int a = 0; a < 256; a++) begin
+      int waited;
+      scrub.valid = 1'b1;
+      scrub.addr  = SCRUB_ADDR_W'(a);
+      waited      = 0;
+      do begin
+        @(posedge clk);
+        n_sbe   += int'(scrub_evt.sbe);
+        n_dbe   += int'(scrub_evt.dbe);
+        n_fatal += int'(scrub_evt.fatal);
+        waited++;
+      end while (scrub_done !== 1'b1 && waited < 20);
+      n_done += int'(scrub_done === 1'b1);
+      @(negedge clk);
+      scrub = '0;
+    end
+    if (n_done != 256) fail($sformatf("%0d of 256 scrub visits ended", n_done));
+    if (n_sbe != 1 || n_dbe != 1)
+      fail($sformatf("scrub pass reported %0d single-bit and %0d double-bit errors, planted one each", n_sbe,
+                     n_dbe));
+    if (n_fatal != 0) fail("the extrinsic RAM reported a fatal error");
+    if (xw_word(10) !== word10)
+      fail("word 10 not repaired by the scrub write-back");
+    if (xw_word(20) !== (word20 ^ 64'h60))
+      fail("word 20 with a double-bit error was written back");
+    $display("scrub pass: %0d single-bit and %0d double-bit errors found, word 10 repaired", n_sbe, n_dbe);
+  endtask
 
   task automatic fail(input string text);
     $display("FAIL %s (cycle %0d)", text, cycle);
@@ -198,7 +280,8 @@ module tb_tpc_decoder;
       first_ready <= cw_ready;
       first_init_done <= init_done;
     end
-    if (rst_n && cycle == 1 && init_done !== 1'b1) fail("o_init_done low in the cycle after the first edge out of reset");
+    if (rst_n && cycle == CLEAR_CYCLES && init_done !== 1'b0) fail("o_init_done high before the clear has ended");
+    if (rst_n && cycle == CLEAR_CYCLES + 1 && init_done !== 1'b1) fail("o_init_done low after the clear");
     if (rst_n && cw.valid && cw_ready) begin
       accepted.push_back(pending.pop_front());
       inflight.push_back(int'(cw.half));
@@ -448,9 +531,10 @@ module tb_tpc_decoder;
     hd_release = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
+    scrub = '0;
     rst_n = 1'b1;
-    @(negedge clk);
-    if (!init_done) fail("o_init_done low in the first cycle after reset");
+    repeat (CLEAR_CYCLES + 1) @(negedge clk);
+    if (!init_done) fail("o_init_done low after the clear");
 
     fork
       source();
@@ -505,12 +589,13 @@ module tb_tpc_decoder;
       sink();
     join
     $display("o_cw_ready %b, o_init_done %b in the first cycle after reset", first_ready, first_init_done);
-    // the first edge with reset released counts as cycle 0, and the earliest acceptance is at the second edge
+    // the first edge with reset released counts as cycle 0, and the earliest acceptance follows the clear
     if (first_ready !== 1'b0 || first_init_done !== 1'b0)
       fail("o_cw_ready or o_init_done high before the first clock edge with reset released");
-    if (accept_cycle[accept_cycle.size()-3] != 1)
-      fail($sformatf("codeword offered at reset release accepted in cycle %0d, not the first",
+    if (accept_cycle[accept_cycle.size()-3] != CLEAR_CYCLES)
+      fail($sformatf("codeword offered at reset release accepted in cycle %0d, not the first after the clear",
                      accept_cycle[accept_cycle.size()-3]));
+    scrub_pass();
     if (release_count != cases.size()) fail($sformatf("%0d releases for %0d codewords", release_count, cases.size()));
     total_codewords += cases.size();
     total_checks += checks;
