@@ -126,6 +126,17 @@ A link write or splice that writes the same link between the scrub read and
 the write-back cancels the write-back. A double error is counted as
 ``o_prot.dbe`` and ``o_prot.fatal`` and the link is left as it is.
 
+Job row scrub
+~~~~~~~~~~~~~
+
+A scrubber visit of job table row ``i_scrub_job.addr`` reads the row in a
+cycle without a grant, an engine read or an engine write, and checks it in the
+next cycle. A single error is written back in the next such cycle. A grant of
+the job or an engine write of the row after the scrub read cancels the
+write-back, because the engine writes a row it has read and corrected itself.
+Both kinds of error are reported on ``o_scrub_evt`` (a double error also as
+fatal) and the row is left to the engine's next read of it.
+
 Pages
 -----
 
@@ -393,6 +404,9 @@ Case                                     Action
 single error (any RAM or flop array)     corrected, ``o_prot.sbe``
 double error in a buffer word            flagged on the response, ``o_prot.dbe``
 double error in a link read by a client  flagged on the response, ``o_prot.dbe`` and ``fatal``
+timing result with ``ctrl`` set          the job is skipped by carrier recovery, its symbol chain is freed
+                                         at the merge and its header is dropped with cause control memory
+                                         and dbe = 1
 double error in a refill link read       ``o_prot.dbe`` and ``fatal``, the rest of the free list is lost
 double error at the prefetch FIFO head   entry discarded without a grant, ``dbe`` and ``fatal``, the page is lost
 double error in a job row                ``dbe`` and ``fatal``, the job is skipped and its header has

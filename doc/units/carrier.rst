@@ -71,6 +71,13 @@ The SECDED flags of every word response are ORed into ``o_rsp.sbe`` and
 ``o_rsp.dbe``. The buffer counts its own errors, so they are not pulsed on
 ``o_prot``.
 
+A link response with ``dbe`` cannot be followed. The cursor stays on its page
+(later reads of that cursor return the same page's words), ``o_rsp.dbe`` is
+set, and no further page of the burst is freed, neither on a cursor move nor
+at the end. Freeing a page reached through a broken link could free a page
+another burst owns, so the burst's remaining pages stay out of use until
+reset instead.
+
 Processing order
 ----------------
 

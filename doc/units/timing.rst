@@ -299,10 +299,12 @@ Field          Value
 =============  ========================================================
 job            the job number
 head           first page of the symbol chain
+tail           last page of the symbol chain
 timing_offset  as above
 sbe            a sample or link read returned ``sbe``
 dbe            a sample or link read returned ``dbe``, or the bias read
                found a double error
+ctrl           a link read returned ``dbe`` (the buffer aborts the burst)
 =============  ========================================================
 
 The four lanes share the ``o_rsp``, ``o_page_free`` and ``o_link_wr`` ports.
@@ -316,7 +318,8 @@ A link read with ``dbe`` cannot be followed. If the failed read is the link of
 chain page P, the lane treats the chain as ending with that page. N_e becomes
 64 x (P + 1), the later samples read as 0, pages 0 to P are freed one at a
 time (page P on its own, not as a chain to ``tail``) and the rest of the chain
-is left to the buffer. The result carries ``dbe``. Word
+is left to the buffer. The result carries ``dbe`` and ``ctrl``, and the buffer
+drops the burst and frees its symbol chain from ``head`` to ``tail``. Word
 and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
 buffer counts its own SECDED events and raises the fatal status for a link.
 ``o_prot.fatal`` is always 0.

@@ -60,6 +60,9 @@ module tnd_burst_buffer
     output logic       o_scrub_word_done,
     input  scrub_req_t i_scrub_link,
     output logic       o_scrub_link_done,
+    input  scrub_req_t i_scrub_job,
+    output logic       o_scrub_job_done,
+    output prot_evt_t  o_scrub_evt,
 
     output prot_evt_t o_prot,
     output logic      o_init_done
@@ -245,6 +248,9 @@ module tnd_burst_buffer
       .o_f_crd      (f_crd),
       .o_f_ctrl     (f_ctrl),
       .o_chain_free (job_chain_free),
+      .i_scrub      (i_scrub_job),
+      .o_scrub_done (o_scrub_job_done),
+      .o_scrub_evt  (o_scrub_evt),
       .o_prot       (job_prot),
       .o_init_done  (job_init_done)
   );

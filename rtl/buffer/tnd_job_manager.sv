@@ -47,6 +47,12 @@ module tnd_job_manager
     output logic [N_JOBS-1:0] o_f_ctrl,
 
     output chain_free_t o_chain_free,
+
+    // scrub visit of one row
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output prot_evt_t  o_scrub_evt,
+
     output prot_evt_t   o_prot,
     output logic        o_init_done
 );
@@ -166,6 +172,13 @@ module tnd_job_manager
   logic                                          free_chain;
   logic       [          PAGE_W-1:0]             free_head;
   logic       [          PAGE_W-1:0]             free_tail;
+
+  // scrub visit
+  logic                                          scrub_rd;
+  logic                                          scrub_wb;
+  logic       [           JOB_W-1:0]             scrub_job;
+  job_row_t                                      scrub_data;
+  logic                                          scrub_hit;
 
   // free-job fifo, filled during init and on every release
   assign fj_push     = !init_done_r || i_release;
@@ -447,8 +460,45 @@ module tnd_job_manager
     end else if (state_r == E_WRITE) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
+    end else if (scrub_rd) begin
+      ram_en   = 1'b1;
+      ram_addr = scrub_job;
+    end else if (scrub_wb) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = scrub_job;
+      ram_wdata = scrub_data;
     end
   end
+
+  // scrub reads and write-backs take the cycles the port is idle; an allocation or
+  // engine write of the row after the scrub read cancels the write-back
+  assign scrub_hit = (alloc && (o_job_rsp.job == scrub_job))
+                     || ((state_r == E_WRITE) && (job_r == scrub_job));
+
+  tnd_scrub_visit #(
+      .DATA_W (JOB_DATA_W),
+      .ADDR_W (JOB_W),
+      .CONTROL(1'b1)
+  ) u_scrub (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enable (init_done_r),
+      .i_req    (i_scrub),
+      .i_skip   (1'b0),
+      .o_done   (o_scrub_done),
+      .o_addr   (scrub_job),
+      .i_rd_free(init_done_r && !alloc && !start && (state_r != E_WRITE)),
+      .o_rd     (scrub_rd),
+      .i_sbe    (row_sbe),
+      .i_dbe    (row_dbe),
+      .i_fix    (row_dec),
+      .i_wb_free(init_done_r && !alloc && !start && (state_r != E_WRITE)),
+      .o_wb     (scrub_wb),
+      .o_wb_data(scrub_data),
+      .i_hit    (scrub_hit),
+      .o_evt    (o_scrub_evt)
+  );
 
   tnd_secded_enc #(
       .DATA_W(JOB_DATA_W)
@@ -545,6 +595,16 @@ module tnd_job_manager
         merged.sbe        = row_dec.sbe || ev_tr_r.sbe;
         merged.dbe        = row_dec.dbe || ev_tr_r.dbe;
         mflags_nxt[FL_TR] = 1'b1;
+        // a broken sample link aborts the burst, which gives its symbol chain back here
+        // because carrier recovery will skip it
+        if (ev_tr_r.ctrl) begin
+          mflags_nxt[FL_TR]   = 1'b0;
+          mflags_nxt[FL_CTRL] = 1'b1;
+          mflags_nxt[FL_SKIP] = 1'b1;
+          free_chain          = !row_dbe && (row_dec.tr_field[LEN_W-1:0] != '0);
+          free_head           = ev_tr_r.head;
+          free_tail           = ev_tr_r.tail;
+        end
       end
       OP_CR: begin
         merged.short_field = ev_cr_r.esn0;

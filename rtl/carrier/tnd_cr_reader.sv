@@ -54,6 +54,7 @@ module tnd_cr_reader
     logic [2:0]            credits;
     logic                  sbe;
     logic                  dbe;
+    logic                  link_dbe;
   } rd_ctrl_t;
 
   typedef struct packed {
@@ -185,6 +186,7 @@ module tnd_cr_reader
           ctrl_nxt.data_cursor = '{page: i_head, index: '0};
           ctrl_nxt.sbe         = 1'b0;
           ctrl_nxt.dbe         = 1'b0;
+          ctrl_nxt.link_dbe    = 1'b0;
         end
       end
 
@@ -209,7 +211,7 @@ module tnd_cr_reader
 
       RD_FREE: begin
         // the rear cursor's page up to the front cursor's page, as one chain
-        free_nxt.valid = 1'b1;
+        free_nxt.valid = !ctrl_r.link_dbe;
         if (ctrl_r.ref_cursor.index < ctrl_r.data_cursor.index) begin
           free_nxt.head = ctrl_r.ref_cursor.page;
           free_nxt.tail = ctrl_r.data_cursor.page;
@@ -225,15 +227,19 @@ module tnd_cr_reader
     endcase
 
     // responses: a link moves its cursor and may free the page it leaves
+    // a broken link leaves the cursor on its page and stops every later release of the
+    // burst, so the pages past it stay owned rather than a wrong page being freed
     if (i_rd.valid) begin
       if (tag_out.link) begin
-        if (other_index > moved.index) begin
+        if ((other_index > moved.index) && !ctrl_r.link_dbe && !i_rd.dbe) begin
           free_nxt.valid = 1'b1;
           free_nxt.head  = moved.page;
           free_nxt.tail  = moved.page;
         end
-        moved.page  = i_rd.next;
+        if (!i_rd.dbe) moved.page = i_rd.next;
         moved.index = moved.index + 1'b1;
+        ctrl_nxt.dbe      = ctrl_r.dbe || i_rd.dbe;
+        ctrl_nxt.link_dbe = ctrl_r.link_dbe || i_rd.dbe;
         if (tag_out.data_cursor) begin
           ctrl_nxt.data_cursor = moved;
         end else begin

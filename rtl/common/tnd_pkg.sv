@@ -378,13 +378,16 @@ package tnd_pkg;
     logic [3:0]                 ki_shift;
   } tr_job_t;
 
+  // ctrl: a page link read for the burst had an uncorrectable error
   typedef struct packed {
     logic                     valid;
     logic [JOB_W-1:0]         job;
     logic [PAGE_W-1:0]        head;
+    logic [PAGE_W-1:0]        tail;
     logic signed [TOFF_W-1:0] timing_offset;
     logic                     sbe;
     logic                     dbe;
+    logic                     ctrl;
   } tr_rsp_t;
 
   // carrier recovery, demapper and codeword assembly
@@ -574,10 +577,14 @@ package tnd_pkg;
 
   // scrubber visits, one word of one memory at a time
   localparam int SCRUB_ADDR_W = 12;
-  localparam int N_SCRUB      = 3;
+  localparam int N_SCRUB      = 7;
   localparam int SC_BUFFER    = 0;
   localparam int SC_LINK      = 1;
   localparam int SC_CCFG      = 2;
+  localparam int SC_JOB       = 3;
+  localparam int SC_PLAN      = 4;
+  localparam int SC_XW        = 5;
+  localparam int SC_PAYLOAD   = 6;
 
   typedef struct packed {
     logic                    valid;

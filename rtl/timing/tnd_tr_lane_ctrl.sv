@@ -126,6 +126,7 @@ module tnd_tr_lane_ctrl
     logic                       tail_done;
     logic                       sbe;
     logic                       dbe;
+    logic                       link_dbe;
   } lane_t;
 
   lane_t lane_nxt, lane_r;
@@ -328,6 +329,7 @@ module tnd_tr_lane_ctrl
         // a broken link ends the chain at the pages already known
         lane_nxt.ent_limit  = SAMPLE_W'(lane_r.page_base + PIDX_W'(lane_r.pq_n)) << 6;
         lane_nxt.chain_tail = lane_r.link_page;
+        lane_nxt.link_dbe   = 1'b1;
       end else begin
         lane_nxt.pq[lane_nxt.pq_n] = i_rsp_next;
         lane_nxt.pq_n = lane_nxt.pq_n + 1'b1;
@@ -441,6 +443,8 @@ module tnd_tr_lane_ctrl
   assign o_rsp.valid = 1'b1;
   assign o_rsp.job = lane_r.job;
   assign o_rsp.head = lane_r.out_head;
+  assign o_rsp.tail = lane_r.out_tail;
+  assign o_rsp.ctrl = lane_r.link_dbe;
   assign o_rsp.timing_offset = toff;
   assign o_rsp.sbe = lane_r.sbe;
   assign o_rsp.dbe = lane_r.dbe;

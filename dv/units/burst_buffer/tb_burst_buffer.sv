@@ -100,6 +100,9 @@ module tb_burst_buffer;
       .o_scrub_word_done(),
       .i_scrub_link   ('0),
       .o_scrub_link_done(),
+      .i_scrub_job    ('0),
+      .o_scrub_job_done(),
+      .o_scrub_evt    (),
       .o_prot         (prot),
       .o_init_done    (init_done)
   );
@@ -932,7 +935,18 @@ module tb_burst_buffer;
                 t.valid         = 1'b1;
                 t.job           = JOB_W'(j);
                 t.head          = PAGE_W'(job_sym[j][0]);
+                t.tail          = PAGE_W'(job_sym[j][job_sym[j].size()-1]);
                 t.timing_offset = TOFF_W'(bursts[b].toff);
+                if (inject_on && n_inj_link < 4 && $urandom_range(0, 19) == 0) begin
+                  // a broken sample link seen by the lane: the burst is dropped with cause 6
+                  // and the buffer gives its symbol chain back
+                  t.ctrl           = 1'b1;
+                  bursts[b].ctrl   = 1'b1;
+                  bursts[b].status = int'(ST_DROPPED);
+                  foreach (job_sym[j][k]) free_model(job_sym[j][k]);
+                  job_sym[j].delete();
+                  n_inj_link++;
+                end
                 tr_rsp <= t;
                 lane_job[l] = -1;
               end
@@ -1516,6 +1530,7 @@ module tb_burst_buffer;
   int n_inj_dbe_seen;
   int n_inj_row_sbe;
   int n_inj_row_dbe;
+  int n_inj_link;
   int n_ctrl_hdr;
   int n_prot_sbe;
   int n_prot_dbe;
@@ -1786,11 +1801,14 @@ module tb_burst_buffer;
     $display("random traffic: %0d bursts without a header", n_lost);
     $display("injected: %0d single and %0d double errors in job rows, %0d and %0d in timing reads",
              n_inj_row_sbe, n_inj_row_dbe, n_inj_sbe_seen, n_inj_dbe_seen);
+    $display("injected: %0d timing results with a broken page link", n_inj_link);
     $display("o_prot pulses: sbe %0d dbe %0d fatal %0d, control memory headers %0d", n_prot_sbe,
              n_prot_dbe, n_prot_fatal, n_ctrl_hdr);
-    if (n_inj_row_sbe == 0 || n_inj_row_dbe == 0 || n_inj_sbe_seen == 0 || n_inj_dbe_seen == 0)
+    if (n_inj_row_sbe == 0 || n_inj_row_dbe == 0 || n_inj_sbe_seen == 0 || n_inj_dbe_seen == 0
+        || n_inj_link == 0)
       fail("error injection did not cover every kind");
-    if (n_ctrl_hdr != n_inj_row_dbe) fail("control memory headers differ from the injected errors");
+    if (n_ctrl_hdr != n_inj_row_dbe + n_inj_link)
+      fail("control memory headers differ from the injected errors");
     if (n_prot_sbe < n_inj_row_sbe + n_inj_sbe_seen) fail("single errors not all reported");
     if (n_prot_dbe < n_inj_row_dbe + n_inj_dbe_seen) fail("double errors not all reported");
     if (n_prot_fatal != n_inj_row_dbe) fail("fatal pulses differ from the control memory errors");
