@@ -168,11 +168,22 @@ table is a ``tnd_fifo`` whose words carry their own check bits. Flop queues
 built without ``tnd_fifo`` in codeword assembly, the decoder engines and
 egress are not yet classified word by word.
 
-The scrubber in the control unit walks the buffer words, page links and
-carrier configuration through their owners' ports, so a scrub write-back is
+The scrubber in the control unit walks the buffer words, page links, carrier
+configuration, job table, both plan banks, the extrinsic and hard-decision RAM
+and the payload FIFO through their owners' ports, so a scrub write-back is
 ordered with the functional writes of each memory (``doc/interface.rst``,
-Scrubber). The buffer is cleared to zero codewords after reset, ahead of page
-allocation.
+Scrubber). The job table, plan banks, extrinsic RAM and payload FIFO use one
+visit module (``tnd_scrub_visit``), which reads in a free port cycle, checks
+in the next and writes back a corrected word unless a functional write of
+that word came first. The buffer is cleared to zero codewords after reset, ahead of page
+allocation, and the plan banks and the extrinsic RAM are cleared during
+initialization. The payload FIFO checks only the words that hold beats. The
+LLR ping-pong memory is not scrubbed.
+
+A double-bit error in a page link read by timing recovery aborts its burst.
+The lane ends the sample chain at the broken page, and the job manager marks
+the job as a control-memory failure, frees its symbol chain and skips it in
+carrier recovery, so egress sends one dropped header of cause 6.
 
 Memory plan
 -----------

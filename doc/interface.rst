@@ -49,7 +49,8 @@ Reset and initialization
 While ``i_rst_n`` is low every control register returns to its reset value, the
 switch stream is idle (``o_sw_tvalid`` low), ``o_pready`` is low and channelizer
 beats are ignored. After reset is released the units clear their context RAMs,
-build the free page list and clear the job table. This takes at most 2,048
+build the free page list and clear the job table, the plan banks and the
+decoder's extrinsic RAM. This takes at most 2,048
 cycles. ``STATUS.INIT_DONE`` is set when it has finished. The burst buffer goes on
 clearing its data words in cycles that captures leave free for about 1,200
 cycles after that, ahead of page allocation. Capture writes never wait for
@@ -394,6 +395,15 @@ that beat to the end of the record. In a control memory (page links, job
 table, plan, contexts, carrier configuration) it also sets ``IRQ_STATUS.FATAL``
 and aborts the affected burst with a dropped header of cause 6.
 
+A double-bit error in a page link read by timing recovery ends the sample
+chain at that page. The burst is aborted with one dropped header of cause 6
+and its symbol pages are freed. The pages behind the broken link cannot be
+found and stay out of use until reset. A double-bit error in a link read by
+carrier recovery comes after the burst has been handed on to decoding, so it
+is flagged on the burst (header bit ``dbe``) and counted as fatal, and the
+burst keeps its status. Carrier recovery then frees none of the burst's
+remaining symbol pages, which stay out of use until reset.
+
 Scrubber
 ~~~~~~~~
 
@@ -413,27 +423,51 @@ visit also waits for its owner's port, which serves functional accesses
 first. Clearing ``SCRUB_ENABLE`` stops the walk after the visit in progress,
 and setting it again continues from the next word.
 
-=====================  =====  ==============================  ============================================================
-Memory                 Words  Cycles a visit (idle port)      Functional write between scrub read and write-back
-=====================  =====  ==============================  ============================================================
-buffer data and check  2,560  ``SCRUB_INTERVAL`` + 6          a capture or symbol write to the word cancels the write-back
-page links             1,280  ``SCRUB_INTERVAL`` + 3          a link write or splice of the link cancels the write-back
-carrier configuration  64     ``SCRUB_INTERVAL`` + 4          any table write or bank switch cancels the write-back
-=====================  =====  ==============================  ============================================================
+=====================  =====  =======================================  =================================================================
+Memory                 Words  Cycles a visit (idle port)               Functional write between scrub read and write-back
+=====================  =====  =======================================  =================================================================
+buffer data and check  2,560  ``SCRUB_INTERVAL`` + 6                   a capture or symbol write to the word cancels the write-back
+page links             1,280  ``SCRUB_INTERVAL`` + 3                   a link write or splice of the link cancels the write-back
+carrier configuration  64     ``SCRUB_INTERVAL`` + 4                   any table write or bank switch cancels the write-back
+job table              128    ``SCRUB_INTERVAL`` + 3                   a job grant or event write of the row cancels the write-back
+plan banks             512    ``SCRUB_INTERVAL`` + 3                   a PLAN table write of the entry cancels the write-back
+extrinsic and hard     256    ``SCRUB_INTERVAL`` + 3                   a decoder tile write of the word cancels the write-back
+payload FIFO           128    ``SCRUB_INTERVAL`` + 3, + 2 if skipped   an egress beat write of the word cancels the write-back
+=====================  =====  =======================================  =================================================================
 
-Carrier configuration words 0 to 31 are bank 0 and words 32 to 63 bank 1,
-whether active or shadow. The front end reads the active bank in most cycles,
-so a visit of an active-bank word also ends on a front-end read of that word.
-It then takes that read's result, which the front end has already counted, and
-a visit waits at most until the scrub tokens reach the carrier. A cancelled write-back leaves the word to the next
-pass. With these memories a pass takes 19,456 cycles at ``SCRUB_INTERVAL`` = 0
-and 1,014,976 cycles (2.11 ms at 480 MHz) at 255, the slowest rate, plus the
-cycles that visits wait for their ports.
+Memories are visited in the order of the table. Carrier configuration words 0
+to 31 are bank 0 and words 32 to 63 bank 1, and plan words 0 to 255 are bank 0
+and words 256 to 511 bank 1, whether active or shadow. The front end reads the
+active configuration bank in most cycles, so a visit of an active-bank word
+also ends on a front-end read of that word. It then takes that read's result,
+which the front end has already counted, and a visit waits at most until the
+scrub tokens reach the carrier. A cancelled write-back leaves the word to the
+next pass.
+
+A pass takes 22,400 cycles at ``SCRUB_INTERVAL`` = 0 with the payload FIFO
+empty and at most 1,279,168 cycles (2.66 ms at 480 MHz) at 255, the slowest
+rate, plus the cycles that visits wait for their ports. The pipeline reads the
+active plan bank and the decoder passes read the extrinsic RAM in most cycles
+under load, so a visit of one of those words that has not found its port free
+within 64 cycles ends without a check and the word waits for the next pass.
+
+The job table and the plan banks are control memories, so a double-bit error
+found there by the scrubber also counts in ``CNT_FATAL`` and sets
+``IRQ_STATUS.FATAL``. The extrinsic and hard-decision RAM and the payload FIFO
+are data memories and a double-bit error there counts in ``CNT_DBE`` only,
+until a burst reads the word.
+
+Never-written words raise no error:
+
+* Every buffer word is written with a zero codeword after reset.
+* The job table and both plan banks are written with zero codewords during
+  initialization.
+* The extrinsic and hard-decision RAM is written with zero codewords in the
+  256 cycles after reset, and the decoder takes its first codeword after that.
+* The payload FIFO checks only the words that hold a beat written and not yet
+  read (from the read pointer up to the write pointer). A visit of any other
+  word ends without a read, so those words are neither checked nor repaired.
 
 The carrier contexts of the front end are scrubbed by scrub tokens (paced by
 the same two fields) and the BIAS table by its own walk in timing recovery.
-Neither is part of a pass. The job table, plan banks, LLR ping-pong memory,
-extrinsic and hard-decision RAM and payload FIFO are not yet scrubbed.
-
-Every buffer word is written with a zero codeword after reset, so a word that
-was never written reads and scrubs without error.
+Neither is part of a pass. The LLR ping-pong memory is not scrubbed.

@@ -98,11 +98,11 @@ Targets not measured
 Features not built
 ------------------
 
-* The scrubber walks the buffer words, page links and carrier configuration
-  only. The job table, both plan banks, the LLR ping-pong memory, the
-  extrinsic and hard-decision RAM and the payload FIFO have no scrub path yet,
-  so an error there is found only by a functional read. Front-end contexts
-  are rewritten by scrub tokens outside the scrubber's pass.
+* The LLR ping-pong memory of codeword assembly has no scrub path, so an
+  error there is found only by the decoder's read. It is not cleared after
+  reset either, so a scrub path needs a clear or a per-word valid rule first.
+  Front-end contexts are rewritten by scrub tokens outside the scrubber's
+  pass.
 * SECDED on the flop queues of more than four words (timing recovery tag
   FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
   flop queues of codeword assembly, the decoder engines and egress.
@@ -130,8 +130,27 @@ Weaknesses
   while a burst is in flight changes that burst's geometry.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
-* A double-bit error in a page link seen by a reading client is flagged on its
-  data but does not abort the job.
+* A double-bit error in a page link aborts the burst only when timing
+  recovery reads it. The pages behind the broken link stay owned until reset,
+  because the chain past it cannot be followed without a search
+  (``top-link_abort`` counts them). A link read by carrier recovery comes
+  after the burst has gone on to decoding, so the burst is flagged dbe and
+  the error counted as fatal but its header keeps status decoded, and carrier
+  recovery frees none of its remaining symbol pages. No top-level test plants
+  an error in a symbol-chain link.
+* A scrub visit of an active plan bank word or of an extrinsic RAM word gives
+  up after 64 cycles without a free port. Under heavy traffic (a beat every
+  cycle, or a decoder that is never idle) those words can go unchecked for
+  many passes, and no test measures how often.
+* The payload FIFO scrub checks only words that hold a beat not yet read. A
+  word is live for a few hundred cycles under normal egress, far less than a
+  pass, so in practice the scrubber repairs payload words only while egress
+  is stalled.
+* The scrub tests plant their errors in words the multi-carrier case does
+  not write (free jobs, plan entries past the plan, the extrinsic RAM after
+  the last codeword, payload words held by a stalled switch). A double-bit
+  error found by the scrubber in a word a burst later reads is covered only
+  for the buffer data (``top-buffer_dbe`` by its functional read).
 * With ``agc_target`` 32 a 16APSK burst more than about 3.5 dB stronger than
   the last detected burst of its carrier clips, because the gain is set only
   at a capture open. Bursts 6 dB apart at 15 dB Es/N0 still decode at 32
@@ -172,7 +191,11 @@ Weaknesses
   built).
 * A unit reports at most one single-bit and one double-bit error a cycle, so
   two errors corrected by different memories of one unit in the same cycle
-  count once in ``CNT_SBE`` or ``CNT_DBE``.
+  count once in ``CNT_SBE`` or ``CNT_DBE``. The scrub checks of the job table,
+  plan banks, extrinsic RAM and payload FIFO report on a line of their own
+  and are not merged with functional reads, but the buffer word and page
+  link scrubs still share the burst buffer's line. Making every unit report
+  counts needs a change to ``prot_evt_t`` and every unit.
 * Register-to-register timing is measured for the decoder, egress and the
   notch bank alone (``make synth`` with ``DESIGN_NAME`` set to the unit),
   before placement at the slow corner. The worst setup slack at 480 MHz is

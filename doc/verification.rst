@@ -266,10 +266,33 @@ scrub_repair         the multi_carrier case with the scrubber at SCRUB_INTERVAL 
                      double-bit errors in a buffer word and a shadow configuration word are
                      counted in CNT_DBE and CNT_FATAL within one pass; the qpsk_burst checks
                      for all eight bursts
+scrub_job            the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
+                     errors planted in the rows of free jobs 100 and 127 are repaired (raw
+                     words equal to the originals) and CNT_SBE rises by exactly 2 within one
+                     pass and not in the next; a double-bit error in row 110 raises CNT_DBE
+                     and CNT_FATAL and sets IRQ_STATUS.DBE and FATAL; the qpsk_burst checks
+                     and the C model comparison for all eight bursts
+scrub_plan           as scrub_job with entries 200 of bank 0 and 255 of bank 1 (single) and
+                     entry 230 of bank 1 (double), past the case's plan
+scrub_xw             as scrub_job with words 255 and 250 (single) and 245 (double) of the
+                     extrinsic and hard-decision RAM, planted after the last codeword; the
+                     double error raises CNT_DBE and not CNT_FATAL
+scrub_payload        as scrub_xw with three payload FIFO words holding beats not yet sent,
+                     planted while the switch is stalled for four passes, the double error in
+                     the check bits: the two single errors repaired, and after the stall the
+                     stream carries the error bit (tuser[1]) on the damaged beat's record with
+                     the payload still equal to the model's
+link_abort           the multi_carrier case with a double-bit error planted in the link of the
+                     first page of the first burst taken by timing recovery: that burst alone
+                     ends in a dropped header with cause 6 and dbe, the other seven decode and
+                     match the C model, CNT_DROPPED = CNT_CAUSE6 = 1, CNT_FATAL at least 1 and
+                     IRQ_STATUS.FATAL set, every job free, and exactly the pages behind the
+                     broken link (counted by the testbench from the capture's link writes)
+                     still owned at the end
 scrub_cancel         with no traffic, a single-bit error planted in buffer word 100 and a
                      capture write to that word forced in the cycle after its scrub read: the
-                     word holds the capture write afterwards, CNT_SBE = 1, and two later passes
-                     find no error
+                     word holds the capture write afterwards, CNT_SBE = 1, two later passes
+                     find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 22,400 cycles
 buffer_dbe           the multi_carrier case with a double-bit error planted in the first symbol
                      word that carrier recovery requests for the third burst: the third header
                      sent carries dbe and is not dropped, the other seven are decoded without
@@ -313,12 +336,16 @@ Unit test     Checks
 ============  ===================================================================================
 tpc_decoder   decoded codewords and hard-decision tiles against a model of the decoder page;
               back-to-back (64,57)^2 codewords at four iterations, random schedules, noise,
-              shortening, early stop, stalls, dbe flags and a reset in mid-codeword
+              shortening, early stop, stalls, dbe flags, a reset in mid-codeword, the 256-cycle
+              clear before the first codeword, and one scrub pass over the idle RAM that repairs
+              a planted single-bit error and counts and leaves a double-bit error
 notch_bank    the front-end pipeline entry by entry against a model, scrub tokens, residual tone
               2,000 to 2,500 samples after an interferer starts, chirp suppression, and a reset in
               mid-traffic
 burst_buffer  page bookkeeping, job order and drop runs against a model of the buffer page, with
-              capture, detector, timing and carrier clients
+              capture, detector, timing and carrier clients; in random traffic up to four timing
+              results report a broken page link, and each such burst gets a dropped header with
+              cause 6, is not handed to carrier recovery and has its symbol pages freed
 ============  ===================================================================================
 
 Cover points

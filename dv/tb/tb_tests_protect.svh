@@ -309,7 +309,7 @@
     check(sbe1 == sbe0, $sformatf("CNT_SBE rose from %0d to %0d in later passes", sbe0, sbe1));
     u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE");
 
-    // an idle pass at SCRUB_INTERVAL = 0 takes 19,456 cycles; polling adds a few
+    // an idle pass at SCRUB_INTERVAL = 0 with the payload fifo empty takes 22,400 cycles
     begin
       logic [31:0] now;
       longint      edge_a;
@@ -319,8 +319,8 @@
       edge_a = cycle;
       do u_apb.read(A_CNT_SCRUB_PASS, passes); while (passes == now);
       edge_b = cycle;
-      check(edge_b - edge_a >= 19_456 - 8 && edge_b - edge_a <= 19_456 + 8,
-            $sformatf("idle scrub pass took %0d cycles, expected 19,456", edge_b - edge_a));
+      check(edge_b - edge_a >= 22_400 - 8 && edge_b - edge_a <= 22_400 + 8,
+            $sformatf("idle scrub pass took %0d cycles, expected 22,400", edge_b - edge_a));
       $display("  idle pass at interval 0: %0d cycles", edge_b - edge_a);
     end
     $display("  word %0d kept the capture write, CNT_SBE %0d, %0d passes", WORD, sbe1, passes);
@@ -406,6 +406,312 @@
     if (test_name == "buffer_dbe") begin
       test_claimed = 1'b1;
       test_buffer_dbe();
+      test_done = 1'b1;
+    end
+  end
+
+  // scrub paths of the job table, plan banks, extrinsic and hard-decision RAM and payload FIFO
+
+  typedef struct {
+    string ram;
+    int    depth;
+    int    width;
+    int    word_w;
+    bit    control;
+  } scrub_ram_t;
+
+  bit traffic_over;
+
+  function automatic scrub_ram_t scrub_ram(input string which, input int bank);
+    scrub_ram_t r;
+    r.depth = 128;
+    r.width = 64;
+    case (which)
+      "job": begin
+        r.ram = "u_job_manager.u_job_ram";
+        r.word_w = $bits(tnd_buffer_pkg::job_row_t) + tnd_buffer_pkg::JOB_CHECK_W;
+        r.control = 1'b1;
+      end
+      "plan": begin
+        r.ram = $sformatf("u_plan_store.g_bank[%0d].u_ram", bank);
+        r.depth = 256;
+        r.word_w = PLAN_ENTRY_W + secded_check_w(PLAN_ENTRY_W);
+        r.control = 1'b1;
+      end
+      "xw": begin
+        r.ram = "u_tpc_decoder.u_xw_ram";
+        r.word_w = tnd_tpc_pkg::XW_DATA_W + tnd_tpc_pkg::XW_CHECK_W;
+        r.control = 1'b0;
+      end
+      default: begin
+        r.ram = "u_egress.u_fifo.u_ram";
+        r.word_w = AXO_W + secded_check_w(AXO_W);
+        r.control = 1'b0;
+      end
+    endcase
+    return r;
+  endfunction
+
+  function automatic void scrub_flip(input scrub_ram_t r, input int word, input int bit_index);
+    flip_mem_bit(macro_path(r.ram, word / r.depth, bit_index / r.width), word % r.depth,
+                 bit_index % r.width);
+  endfunction
+
+  function automatic logic [255:0] scrub_word(input scrub_ram_t r, input int word);
+    logic [255:0] w;
+    w = '0;
+    for (int b = 0; b < r.word_w; b++)
+      w[b] = 1'(tb_get_bit(macro_path(r.ram, word / r.depth, b / r.width), word % r.depth, b % r.width));
+    return w;
+  endfunction
+
+  // single-bit errors in two words and a double-bit error in a third while the multi-carrier case
+  // runs with the scrubber at its fastest rate: both single errors are repaired and counted within
+  // one pass, the double error is counted (and fatal in a control memory), and the switch stream
+  // matches the C model
+  task automatic test_scrub_memory(input string which);
+    scrub_ram_t   r[2];
+    int           sbe_word[2];
+    int           sbe_bank[2];
+    int           sbe_bit[2];
+    int           dbe_word;
+    int           dbe_bank;
+    int           dbe_bit;
+    logic [255:0] orig_word[2];
+    logic [31:0]  passes;
+    logic [31:0]  sbe0;
+    logic [31:0]  sbe1;
+    logic [31:0]  sbe2;
+    logic [31:0]  dbe0;
+    logic [31:0]  dbe1;
+    logic [31:0]  fatal0;
+    logic [31:0]  fatal1;
+    logic [31:0]  irq_status;
+    traffic_ctrl_extra = CTRL_SCRUB_ON;
+    u_sb.model_mem_flags = 1'b0;
+    r[0] = scrub_ram(which, 0);
+    r[1] = scrub_ram(which, 1);
+
+    // words no burst of this case writes: free jobs and plan entries past the case's plan; every
+    // codeword of the case rewrites the whole extrinsic RAM, so its errors go in after the last one
+    sbe_bank = '{0, 1};
+    dbe_bank = 1;
+    case (which)
+      "job": begin
+        sbe_word = '{100, 127};
+        dbe_word = 110;
+      end
+      "plan": begin
+        sbe_word = '{200, 255};
+        dbe_word = 230;
+      end
+      default: begin
+        sbe_bank = '{0, 0};
+        dbe_bank = 0;
+        sbe_word = '{255, 250};
+        dbe_word = 245;
+      end
+    endcase
+    sbe_bit = '{3, r[0].word_w - 1};
+    dbe_bit = 7;
+
+    traffic_over = 1'b0;
+    fork
+      begin
+        test_traffic("multi_carrier", 1'b1);
+        traffic_over = 1'b1;
+      end
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        if (which == "xw") wait (traffic_over);
+
+        // the payload fifo checks only words holding beats not yet sent, so its errors go into
+        // such words while the switch is stalled for four passes
+        if (which == "payload") begin
+          int live;
+          do begin
+            @(posedge clk);
+            live = int'(u_dut.u_egress.u_fifo.wr_q - u_dut.u_egress.u_fifo.rd_q);
+          end while (live < 8);
+          u_switch.stall = 1'b1;
+          wait_cycles(20);
+          sbe_word = '{int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd1),
+                       int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd2)};
+          dbe_word = int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd3);
+          // the double error goes in the check bits, so the beat's data stay right and only the
+          // error bit of the stream marks it
+          dbe_bit = AXO_W + 1;
+        end else begin
+          wait_cycles(3000);
+          wait_scrub_passes(1, 400_000, passes);
+        end
+        u_apb.read(A_CNT_SBE, sbe0);
+        u_apb.read(A_CNT_DBE, dbe0);
+        u_apb.read(A_CNT_FATAL, fatal0);
+
+        @(negedge clk);
+        for (int k = 0; k < 2; k++) begin
+          orig_word[k] = scrub_word(r[sbe_bank[k]], sbe_word[k]);
+          scrub_flip(r[sbe_bank[k]], sbe_word[k], sbe_bit[k]);
+        end
+        wait_scrub_passes(2, 400_000, passes);
+        u_apb.read(A_CNT_SBE, sbe1);
+        check(sbe1 == sbe0 + 32'd2,
+              $sformatf("%s: CNT_SBE rose by %0d in a pass, two errors planted", which, sbe1 - sbe0));
+        for (int k = 0; k < 2; k++)
+          check(scrub_word(r[sbe_bank[k]], sbe_word[k]) === orig_word[k],
+                $sformatf("%s: word %0d of bank %0d not repaired", which, sbe_word[k], sbe_bank[k]));
+
+        // a repaired word is not found again; then the double error
+        @(negedge clk);
+        scrub_flip(r[dbe_bank], dbe_word, dbe_bit);
+        scrub_flip(r[dbe_bank], dbe_word, dbe_bit + 1);
+        wait_scrub_passes(2, 400_000, passes);
+        if (which == "payload") u_switch.stall = 1'b0;
+        u_apb.read(A_CNT_SBE, sbe2);
+        u_apb.read(A_CNT_DBE, dbe1);
+        u_apb.read(A_CNT_FATAL, fatal1);
+        u_apb.read(A_IRQ_STATUS, irq_status);
+        check(sbe2 == sbe1, $sformatf("%s: CNT_SBE rose by %0d after the repair", which, sbe2 - sbe1));
+        check(dbe1 >= dbe0 + 32'd1, $sformatf("%s: CNT_DBE rose by %0d after a double error", which,
+                                               dbe1 - dbe0));
+        check(irq_status[IRQ_DBE] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%03h without DBE", which, irq_status));
+        if (r[0].control) begin
+          check(fatal1 >= fatal0 + 32'd1, $sformatf("%s: CNT_FATAL %0d after a control memory double error",
+                                                     which, fatal1));
+          check(irq_status[IRQ_FATAL] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%03h without FATAL", which,
+                                                          irq_status));
+        end else begin
+          check(fatal1 == 0, $sformatf("%s: CNT_FATAL %0d after a data memory double error", which, fatal1));
+        end
+        $display("  %s: words %0d and %0d repaired, CNT_SBE %0d -> %0d -> %0d, CNT_DBE %0d -> %0d, CNT_FATAL %0d",
+                 which, sbe_word[0], sbe_word[1], sbe0, sbe1, sbe2, dbe0, dbe1, fatal1);
+      end
+    join
+    if (which == "payload")
+      check(u_sb.n_err_beats > 0, "payload: no beat of the stream carried the error bit");
+    traffic_ctrl_extra = 32'h0;
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_job") begin
+      test_claimed = 1'b1;
+      test_scrub_memory("job");
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_plan") begin
+      test_claimed = 1'b1;
+      test_scrub_memory("plan");
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_xw") begin
+      test_claimed = 1'b1;
+      test_scrub_memory("xw");
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_payload") begin
+      test_claimed = 1'b1;
+      test_scrub_memory("payload");
+      test_done = 1'b1;
+    end
+  end
+
+  // a double-bit error in the first page link that timing recovery reads for the first burst it
+  // takes: that burst alone ends in one dropped header with cause 6, the other seven decode, the
+  // error is fatal, every job is free at the end and only the pages past the broken link stay
+  // owned (the chain beyond it cannot be followed)
+  int tb_link[N_PAGES];
+
+  always @(posedge clk) begin
+    if (u_dut.fe_link_wr.valid === 1'b1) tb_link[int'(u_dut.fe_link_wr.page)] = int'(u_dut.fe_link_wr.next);
+  end
+
+  task automatic test_link_abort();
+    int          victim;
+    int          head;
+    int          tail;
+    int          carrier;
+    int          leak;
+    int          owned;
+    int          lost;
+    logic [31:0] fatal;
+    logic [31:0] dropped;
+    logic [31:0] cause6;
+    logic [31:0] irq_status;
+    exp_burst    e;
+    u_sb.model_mem_flags = 1'b0;
+    leak = 0;
+    fork
+      test_traffic("multi_carrier", 1'b1);
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        do @(posedge clk);
+        while (!(u_dut.tr_job.valid === 1'b1 && u_dut.tr_job_ready === 1'b1));
+        victim  = int'(u_dut.tr_job.job);
+        head    = int'(u_dut.tr_job.head);
+        tail    = int'(u_dut.tr_job.tail);
+        carrier = int'(u_dut.tr_job.carrier);
+        @(negedge clk);
+        flip_link_bit(head, 1);
+        flip_link_bit(head, 2);
+        for (int p = tb_link[head]; leak < N_PAGES; p = tb_link[p]) begin
+          leak++;
+          if (p == tail) break;
+        end
+        // the victim is the oldest burst of its carrier still without a header
+        e = u_sb.exp_q[carrier][0];
+        e.status_ok = 4'b1000;
+        e.cause     = int'(CAUSE_CTRL_MEM);
+        e.dbe       = 1;
+        $display("  double-bit error in the link of page %0d, head of job %0d (carrier %0d plan %0d), %0d pages behind it",
+                 head, victim, carrier, e.plan_idx, leak);
+      end
+    join
+    wait_cycles(2000);
+
+    u_apb.read(A_CNT_FATAL, fatal);
+    u_apb.read(A_CNT_DROPPED, dropped);
+    u_apb.read(A_CNT_CAUSE1 + 16'(4 * (int'(CAUSE_CTRL_MEM) - 1)), cause6);
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(dropped == 1 && cause6 == 1, $sformatf("CNT_DROPPED %0d and CNT_CAUSE6 %0d, expected 1 and 1",
+                                                 dropped, cause6));
+    check(fatal >= 1, $sformatf("CNT_FATAL %0d after a page link double error", fatal));
+    check(irq_status[IRQ_FATAL] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without FATAL", irq_status));
+    owned = 0;
+    lost  = 0;
+    for (int p = 0; p < N_PAGES; p++) begin
+      if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 2) owned++;
+      if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 3) lost++;
+    end
+    check(owned == leak && lost == 0, $sformatf("%0d pages owned and %0d lost at the end, expected %0d and 0",
+                                                owned, lost, leak));
+    check(int'(u_dut.u_burst_buffer.u_job_manager.unused_fj_count) == N_JOBS,
+          $sformatf("%0d free jobs at the end, expected %0d",
+                    u_dut.u_burst_buffer.u_job_manager.unused_fj_count, N_JOBS));
+    $display("  CNT_DROPPED %0d, CNT_CAUSE6 %0d, CNT_FATAL %0d, %0d pages owned at the end", dropped, cause6,
+             fatal, owned);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "link_abort") begin
+      test_claimed = 1'b1;
+      test_link_abort();
       test_done = 1'b1;
     end
   end
