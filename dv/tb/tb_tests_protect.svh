@@ -536,9 +536,10 @@
           end while (live < 8);
           u_switch.stall = 1'b1;
           wait_cycles(20);
-          sbe_word = '{int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd1),
-                       int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd2)};
-          dbe_word = int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd3);
+          // the look-ahead buffer can still take four beats once the record is committed
+          sbe_word = '{int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd5),
+                       int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd6)};
+          dbe_word = int'(u_dut.u_egress.u_fifo.rd_q[6:0] + 7'd7);
           // the double error goes in the check bits, so the beat's data stay right and only the
           // error bit of the stream marks it
           dbe_bit = AXO_W + 1;
@@ -652,11 +653,16 @@
     logic [31:0] dropped;
     logic [31:0] cause6;
     logic [31:0] irq_status;
+    logic [31:0] decoded;
+    int          n_others;
     exp_burst    e;
     u_sb.model_mem_flags = 1'b0;
     leak = 0;
+    n_others = 0;
+    // the traffic helper's own decode count would include the victim, so the other bursts are
+    // held to decoded here instead
     fork
-      test_traffic("multi_carrier", 1'b1);
+      test_traffic("multi_carrier", 1'b0);
       begin
         wait (u_chan.playing === 1'b1);
         find_memories();
@@ -673,7 +679,14 @@
           leak++;
           if (p == tail) break;
         end
-        // the victim is the oldest burst of its carrier still without a header
+        // no header has been sent yet, and the victim is the first burst of its carrier
+        for (int c = 0; c < N_CARRIERS; c++) begin
+          foreach (u_sb.exp_q[c][k]) begin
+            u_sb.exp_q[c][k].status_ok = 4'b0001;
+            n_others++;
+          end
+        end
+        n_others--;
         e = u_sb.exp_q[carrier][0];
         e.status_ok = 4'b1000;
         e.cause     = int'(CAUSE_CTRL_MEM);
@@ -688,6 +701,8 @@
     u_apb.read(A_CNT_DROPPED, dropped);
     u_apb.read(A_CNT_CAUSE1 + 16'(4 * (int'(CAUSE_CTRL_MEM) - 1)), cause6);
     u_apb.read(A_IRQ_STATUS, irq_status);
+    u_apb.read(A_CNT_DECODED, decoded);
+    check(decoded == 32'(n_others), $sformatf("CNT_DECODED %0d, expected %0d", decoded, n_others));
     check(dropped == 1 && cause6 == 1, $sformatf("CNT_DROPPED %0d and CNT_CAUSE6 %0d, expected 1 and 1",
                                                  dropped, cause6));
     check(fatal >= 1, $sformatf("CNT_FATAL %0d after a page link double error", fatal));

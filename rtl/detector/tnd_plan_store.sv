@@ -255,8 +255,10 @@ module tnd_plan_store
     assign scrub_sel     = (scrub_rd || scrub_wb) && (scrub_bank == 1'(b));
     assign ram_en[b]     = pipe_sel || tb_sel || scrub_sel || !clear_done_r;
     assign ram_we[b]     = (tb_sel && req_r.write) || (scrub_sel && scrub_wb) || !clear_done_r;
-    assign ram_addr[b]   = !clear_done_r ? clear_addr_r : pipe_sel ? i_rd_addr : tb_sel ? req_r.addr
-                                                                                       : scrub_word[PLAN_IDX_W-1:0];
+    assign ram_addr[b]   = !clear_done_r ? clear_addr_r
+                         : pipe_sel      ? i_rd_addr
+                         : tb_sel        ? req_r.addr
+                         :                 scrub_word[PLAN_IDX_W-1:0];
 
     tnd_spram #(
         .DEPTH(PLAN_DEPTH),
