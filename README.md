@@ -52,8 +52,9 @@ what is missing, failing or not yet measured.
   pipeline are triplicated and voted at every stage. Pipeline registers that
   carry one data item and the entries of short flop queues are not.
   ``doc/architecture.rst`` (Protection) gives each class and its reason.
-- A scrubber in the control unit walks the buffer words, page links and
-  carrier configuration at a programmed rate and repairs single-bit errors.
+- A scrubber in the control unit walks the buffer words, page links, carrier
+  configuration, job table, plan banks, extrinsic and hard-decision RAM and
+  payload FIFO at a programmed rate and repairs single-bit errors.
 
 ## Layout
 
