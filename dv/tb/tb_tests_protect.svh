@@ -489,6 +489,7 @@
     logic [31:0]  irq_status;
     traffic_ctrl_extra = CTRL_SCRUB_ON;
     u_sb.model_mem_flags = 1'b0;
+    u_sb.expect_err_bit  = (which == "payload");
     r[0] = scrub_ram(which, 0);
     r[1] = scrub_ram(which, 1);
 
