@@ -146,11 +146,15 @@ Second review
        capture, so the burst has no header and its job and pages stay
        allocated.
      - high
-     - The sequencer ends the open capture of a disabled carrier at the next
-       scrub token of that carrier, frees the chain and closes the job with
-       cause 7. With scrubbing off the header waits (doc/known_issues.rst).
+     - The sequencer ends the open capture of a disabled carrier at the
+       carrier's next token, frees the chain and closes the job with cause 7.
+       The front end sends every carrier one token after each tick, so the
+       capture ends right after the switch with scrubbing on or off.
      - ``make top-disable_mid_capture`` (one dropped header with cause 7,
-       other carriers unaffected).
+       other carriers unaffected, scrubbing on). ``make
+       top-order_random_seed_2`` (captures that outlast the next superframe
+       end with cause 7 when a switch disables their carrier, scrubbing off,
+       pages and jobs all free).
    * - D3
      - A not-detected result arriving after the capture closed aborts the
        carrier's next capture.

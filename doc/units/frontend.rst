@@ -53,6 +53,7 @@ Ports
 Port                   Dir  Meaning
 =====================  ===  ================================================================
 i_enable               in   beats and tokens are accepted (control: init done and RUN)
+i_tick                 in   registered superframe tick, starts the sweep of tokens
 i_axis_tvalid/tdata    in   beat: I = tdata[11:0], Q = tdata[27:16], two's complement
 i_axis_tuser           in   carrier of the beat
 o_ccfg_re/raddr        out  carrier configuration read, data in the next cycle
@@ -116,6 +117,18 @@ it. The token changes no field, so nothing is lost. The one exception is a
 token whose read is uncorrectable: it writes the reset row (see Protection),
 and a sample that read the carrier within the following seven cycles still
 writes its own result over it.
+
+After every tick the unit also sends one token to each carrier, whether
+scrubbing is enabled or not, so that a carrier disabled by the switch closes
+its open capture. Two TMR registers hold the sweep: ``sweep_ptr`` (5 bits) and
+``sweep_left`` (6 bits), both 0 at reset and set to 0 and 32 by ``i_tick``
+(the registered tick, one cycle before the switched configuration is read).
+In a cycle without a taken beat, with ``i_enable`` = 1 and sweep_left > 0, a
+sweep token for carrier sweep_ptr is launched unless an entry of that carrier
+is in stage 0 to 6 (it would be cancelled in the next cycle). The sweep then
+waits for the carrier instead of skipping it, and sweep_ptr and sweep_left step
+only when a token is launched. A sweep token takes the place of a scrub token
+in its cycle, and idle_count then counts on as in any cycle without a beat.
 
 A token enters the pipeline with I = Q = 0. It reads, corrects and rewrites
 every context slice and changes no field. Its outputs are

@@ -68,6 +68,7 @@ struct tnd_m_sink {
   int64_t last_sample_take[TND_M_CARRIERS];
   int64_t last_entry_stage1[TND_M_CARRIERS];
   int scrub_ptr, idle_count;
+  int sweep_ptr, sweep_left;
 
   tnd_m_stats_t stats;
   tnd_m_front_t front;
@@ -156,6 +157,7 @@ static void reset_model(tnd_m_model_t *model) {
   for (int c = 0; c < TND_M_CARRIERS; c++) model->last_sample_take[c] = model->last_entry_stage1[c] = INT64_MIN / 2;
   model->scrub_ptr = 0;
   model->idle_count = 0;
+  model->sweep_ptr = model->sweep_left = 0;
   memset(&model->stats, 0, sizeof(model->stats));
   memset(&model->current, 0, sizeof(model->current));
   tnd_m_front_reset(&model->front);
@@ -207,6 +209,8 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
     model->previous_slot = model->slot;
     model->slot = model->next_slot;
     model->restart_cycle = -1;
+    model->sweep_ptr = 0;
+    model->sweep_left = TND_M_CARRIERS;
     tnd_m_front_tick(&model->front);
   }
   if (model->switch_cycle == cycle) {
@@ -268,12 +272,34 @@ static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) 
   return 1;
 }
 
+static void launch_token(tnd_m_model_t *model, int64_t cycle, int carrier) {
+  stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
+  entry->valid = 1;
+  entry->token = 1;
+  entry->carrier = carrier;
+  entry->ccfg = model->ccfg[model->bank][carrier];
+  model->last_entry_stage1[carrier] = cycle + 2;
+}
+
 static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   int interval = (int)((ctrl >> 16) & 255);
+
+  /* one token a carrier after each tick, waiting while the carrier has an entry in the history */
+  int sweep = 0;
+  if (!taken && model->sweep_left > 0 && enabled(model, cycle) &&
+      model->last_entry_stage1[model->sweep_ptr] < cycle - 5) {
+    sweep = 1;
+    launch_token(model, cycle, model->sweep_ptr);
+    model->sweep_ptr = (model->sweep_ptr + 1) & 31;
+    model->sweep_left--;
+  }
+
   if (!enabled(model, cycle) || !(ctrl & 0x100)) {
     model->idle_count = 0;
   } else if (taken) {
+  } else if (sweep) {
+    if (model->idle_count < 255) model->idle_count++;
   } else if (model->idle_count >= interval) {
     int carrier = model->scrub_ptr;
     model->scrub_ptr = (model->scrub_ptr + 1) & 31;
@@ -281,12 +307,7 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
     if (model->last_entry_stage1[carrier] >= cycle - 5) {
       model->stats.tokens_cancelled++;
     } else {
-      stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
-      entry->valid = 1;
-      entry->token = 1;
-      entry->carrier = carrier;
-      entry->ccfg = model->ccfg[model->bank][carrier];
-      model->last_entry_stage1[carrier] = cycle + 2;
+      launch_token(model, cycle, carrier);
     }
   } else if (model->idle_count < 255) {
     model->idle_count++;
@@ -368,6 +389,7 @@ static int quiet(const tnd_m_model_t *model) {
   for (int s = 0; s < 4; s++)
     if (model->stage[s].valid || model->spacing_pulse[s]) return 0;
   if (model->restart_cycle >= 0 || model->switch_cycle >= 0) return 0;
+  if (model->sweep_left > 0 && (model->active.reg[TND_M_CTRL] & 1)) return 0;
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   return !((ctrl & 1) && (ctrl & 0x100)) && model->idle_count == 0;
 }

@@ -5,6 +5,7 @@ module tnd_ingress
     input logic i_rst_n,
     input cfg_t i_cfg,
     input logic i_enable,
+    input logic i_tick,
 
     // channelizer stream, no ready
     input logic                 i_axis_tvalid,
@@ -81,7 +82,7 @@ module tnd_ingress
 
   logic [INIT_W-1:0] init_count;
   logic              init_done;
-  logic [       4:0] tmr_err;
+  logic [       6:0] tmr_err;
 
   assign init_done = init_count[INIT_W-1];
 
@@ -103,10 +104,55 @@ module tnd_ingress
   logic [CARRIER_W-1:0] scrub_ptr;
   logic [   IDLE_W-1:0] idle_count;
   logic [   IDLE_W-1:0] idle_count_nxt;
+  logic                 sweep_go;
+  logic                 sweep_busy;
+  logic [CARRIER_W-1:0] sweep_ptr;
+  logic [  CARRIER_W:0] sweep_left;
+
+  // every carrier gets one token after each tick, so a carrier disabled by the switch
+  // closes its capture without waiting for the scrub walk
+  logic                        s0_valid_r;
+  logic                        s0_token_r;
+  logic        [CARRIER_W-1:0] s0_carrier_r;
+  logic signed [     IN_W-1:0] s0_i_r;
+  logic signed [     IN_W-1:0] s0_q_r;
+  logic                        s0_enter;
+  logic        [  ST_LAST:1]   valid_r;
+  fe_entry_t                   entry_r      [1:ST_LAST];
+
+  always_comb begin
+    sweep_busy = s0_enter && (s0_carrier_r == sweep_ptr);
+    for (int s = 1; s < HISTORY; s++) begin
+      if (valid_r[s] && (entry_r[s].carrier == sweep_ptr)) sweep_busy = 1'b1;
+    end
+  end
 
   assign beat_take = i_axis_tvalid && i_enable && init_done;
-  assign launch    = !beat_take && i_enable && init_done && i_cfg.scrub_enable
+  assign sweep_go  = !beat_take && i_enable && init_done && (sweep_left != '0) && !sweep_busy;
+  assign launch    = !beat_take && !sweep_go && i_enable && init_done && i_cfg.scrub_enable
                   && (idle_count >= i_cfg.scrub_interval);
+
+  tnd_tmr_reg #(
+      .WIDTH(CARRIER_W)
+  ) u_sweep_ptr_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tick || sweep_go),
+      .i_d    (i_tick ? '0 : sweep_ptr + CARRIER_W'(1)),
+      .o_q    (sweep_ptr),
+      .o_err  (tmr_err[5])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(CARRIER_W + 1)
+  ) u_sweep_left_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tick || sweep_go),
+      .i_d    (i_tick ? (CARRIER_W + 1)'(N_CARRIERS) : sweep_left - 1'b1),
+      .o_q    (sweep_left),
+      .o_err  (tmr_err[6])
+  );
 
   always_comb begin
     idle_count_nxt = idle_count;
@@ -139,22 +185,16 @@ module tnd_ingress
       .o_err  (tmr_err[2])
   );
 
-  assign o_ccfg_re    = beat_take || launch;
-  assign o_ccfg_raddr = beat_take ? i_axis_tuser : scrub_ptr;
+  assign o_ccfg_re    = beat_take || sweep_go || launch;
+  assign o_ccfg_raddr = beat_take ? i_axis_tuser : (sweep_go ? sweep_ptr : scrub_ptr);
 
   // stage 0: candidate meets its configuration and the history
-
-  logic                        s0_valid_r;
-  logic                        s0_token_r;
-  logic        [CARRIER_W-1:0] s0_carrier_r;
-  logic signed [     IN_W-1:0] s0_i_r;
-  logic signed [     IN_W-1:0] s0_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
     end else begin
-      s0_valid_r <= beat_take || launch;
+      s0_valid_r <= beat_take || sweep_go || launch;
     end
   end
 
@@ -165,14 +205,11 @@ module tnd_ingress
     s0_q_r       <= beat_take ? $signed(i_axis_tdata[16+IN_W-1:16]) : '0;
   end
 
-  logic         [ST_LAST:1] valid_r;
-  fe_entry_t                entry_r     [1:ST_LAST];
   carrier_cfg_t             s1_ccfg_r;
 
   logic                     busy_sample;
   logic                     busy_any;
   logic                     s0_sample;
-  logic                     s0_enter;
 
   always_comb begin
     busy_sample = 1'b0;
