@@ -10,8 +10,10 @@ releases it when done. The unit has no multiplier.
 Code geometry
 -------------
 
-The code table entry ``i_code_table[code]`` of the burst gives the component
-code and the shortening.
+The code entry copied into the job at its window open (``dec.code_entry`` of
+``i_dec_wr``) gives the component code and the shortening. It is read from the
+settings memory at the job of the queue head in the first idle cycle, so a
+codeword starts one cycle after its first beat reaches the head.
 
 ============  ===============================  ==============================
 Quantity      long_code = 1                    long_code = 0
@@ -92,12 +94,11 @@ Ports
 ===============  =====  ==========================================================
 Port             Dir    Description
 ===============  =====  ==========================================================
-i_code_table     in     code geometry
 i_llr            in     LLR beats, valid/ready
 o_llr_ready      out    input queue has room
 o_cw             out    full half, valid/ready with i_cw_ready
 i_release        in     pulse, half i_release_half is free again
-i_dec_wr         in     pulse: decoder settings of a job granted at its window open
+i_dec_wr         in     pulse: decoder settings and code entry of a job granted at its window open
 i_rd_en          in     tile read
 i_rd_half        in     half of the read
 i_rd_addr        in     tile address of the read

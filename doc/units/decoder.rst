@@ -12,8 +12,8 @@ alone, and then the schedule, the hand-over and the ports.
 Component codes
 ---------------
 
-Two component codes are used, selected by ``long_code`` of the code table entry
-``i_code_table[i_cw.code]``:
+Two component codes are used, selected by ``long_code`` of the code entry that
+the codeword carries (``i_cw.dec.code_entry``, copied at the window open):
 
 =========  ===  ===  ===  =========================  ================
 long_code  N    K    m    generator polynomial g(x)  Hamming length n
@@ -293,7 +293,6 @@ Ports
 Port                     Dir  Meaning
 =======================  ===  =======================================
 i_cfg                    in   not used (settings come with ``i_cw``)
-i_code_table             in   long_code of the codeword's code
 i_cw, o_cw_ready         in   codeword hand-over (valid/ready)
 o_release, _half         out  LLR half no longer needed, pulse
 o_llr_rd_*               out  tile read of the LLR memory

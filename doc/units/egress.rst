@@ -17,7 +17,8 @@ decoder's hard decisions are read while earlier payload is still leaving.
 Information bits
 ----------------
 
-For code entry ``i_code_table[eg_job.code]`` with K = 57 (``long_code`` = 1)
+For the code entry that the job carries (``eg_job.code_entry``, copied at the
+window open) with K = 57 (``long_code`` = 1)
 or 26, sr = short_rows and sc = short_cols, the information block is rows sr to
 K-1 by columns sc to K-1 of the decoded matrix (see the decoder page). Its
 B = (K - sr) x (K - sc) bits are taken row by row, each row from column sc
@@ -133,7 +134,6 @@ Ports
 =====================  ===  ==================================================
 Port                   Dir  Meaning
 =====================  ===  ==================================================
-i_code_table           in   K, short_rows and short_cols of the job's code
 i_job, o_job_ready     in   descriptors in job order (valid/ready)
 i_done, o_done_ready   in   decoder results in job order (valid/ready)
 o_hd_rd_en, _addr      out  hard-decision tile read

@@ -4,7 +4,6 @@ module tnd_cw_assembly
     input logic                      i_clk,
     input logic                      i_rst_n,
     input cfg_t                      i_cfg,
-    input code_entry_t [N_CODES-1:0] i_code_table,
 
     input  llr_beat_t i_llr,
     output logic      o_llr_ready,
@@ -58,6 +57,7 @@ module tnd_cw_assembly
     logic [2:0]        beat_off;
     logic              erase;
     logic              last_done;
+    logic              head_read;
     logic [JOB_W-1:0]  job;
     logic [CODE_W-1:0] code;
     logic              long_code;
@@ -77,6 +77,12 @@ module tnd_cw_assembly
   slots_t                      slots_r;
   logic                        slots_we;
   logic                        slots_err;
+
+  logic [DEC_CHECK_W-1:0] dec_wcheck;
+  logic [DEC_W+DEC_CHECK_W-1:0] dec_row;
+  dec_cfg_t dec_rd;
+  logic dec_sbe;
+  logic dec_dbe;
 
   ctrl_t                       ctrl_nxt;
   ctrl_t                       ctrl_r;
@@ -187,7 +193,7 @@ module tnd_cw_assembly
 
   always_comb begin
     code_entry_t first_entry;
-    first_entry = i_code_table[head.code];
+    first_entry = dec_rd.code_entry;
     slots_first =
         slot_info('0, first_entry.long_code, first_entry.short_rows, first_entry.short_cols);
     slots_next =
@@ -263,11 +269,14 @@ module tnd_cw_assembly
     ctrl_nxt           = ctrl_r;
     ctrl_nxt.init_done = 1'b1;
     queue_pop          = 1'b0;
-    entry              = i_code_table[head.code];
+    entry              = dec_rd.code_entry;
+
+    // the settings of the head's job are read in the first idle cycle and used in the next
+    ctrl_nxt.head_read = (ctrl_r.state == ST_IDLE) && !queue_empty;
 
     case (ctrl_r.state)
       ST_IDLE: begin
-        if (!queue_empty && !ctrl_r.busy[ctrl_r.fill_half]) begin
+        if (!queue_empty && ctrl_r.head_read && !ctrl_r.busy[ctrl_r.fill_half]) begin
           ctrl_nxt.state      = ST_FILL;
           ctrl_nxt.step       = '0;
           ctrl_nxt.taken      = '0;
@@ -336,12 +345,7 @@ module tnd_cw_assembly
       .o_err  (ctrl_err)
   );
 
-  // settings memory, read at the job being filled
-  logic [DEC_CHECK_W-1:0] dec_wcheck;
-  logic [DEC_W+DEC_CHECK_W-1:0] dec_row;
-  dec_cfg_t dec_rd;
-  logic dec_sbe;
-  logic dec_dbe;
+  // settings memory, read at the head's job while idle and at the job being filled after
 
   tnd_secded_enc #(
       .DATA_W(DEC_W)
@@ -356,8 +360,8 @@ module tnd_cw_assembly
       .MACRO("fakeregfile_128x64")
   ) u_dec_cfg (
       .i_clk  (i_clk),
-      .i_re   (ctrl_r.state != ST_IDLE),
-      .i_raddr(ctrl_r.job),
+      .i_re   ((ctrl_r.state != ST_IDLE) || !queue_empty),
+      .i_raddr((ctrl_r.state == ST_IDLE) ? head.job : ctrl_r.job),
       .o_rdata(dec_row),
       .i_we   (i_dec_wr.valid),
       .i_waddr(i_dec_wr.job),

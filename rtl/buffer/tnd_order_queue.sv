@@ -595,6 +595,7 @@ module tnd_order_queue
     eg_load.slot          = i_row.slot;
     eg_load.modulation    = i_row.modulation;
     eg_load.code          = i_row.code;
+    eg_load.code_entry    = i_row.cfg.code_entry;
     eg_load.uw            = i_row.uw;
     eg_load.status        = i_row.status;
     eg_load.cause         = i_row.cause;

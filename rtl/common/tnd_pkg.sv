@@ -179,6 +179,7 @@ package tnd_pkg;
 
   // settings copied into a job at its window open
   typedef struct packed {
+    code_entry_t                    code_entry;
     logic [ITER_W-1:0]              max_iter;
     logic                           early_stop;
     logic [N_HALF_ITER*ALPHA_W-1:0] alpha;
@@ -186,6 +187,7 @@ package tnd_pkg;
   } dec_cfg_t;
 
   typedef struct packed {
+    code_entry_t code_entry;
     logic [3:0] tr_kp_shift;
     logic [3:0] tr_ki_shift;
     logic [3:0] cr_kp_shift;
@@ -196,6 +198,7 @@ package tnd_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic burst_cfg_t burst_cfg_of(input cfg_t cfg);
     burst_cfg_t b;
+    b.code_entry     = '0;
     b.tr_kp_shift    = cfg.tr_kp_shift;
     b.tr_ki_shift    = cfg.tr_ki_shift;
     b.cr_kp_shift    = cfg.cr_kp_shift;
@@ -206,6 +209,7 @@ package tnd_pkg;
 
   function automatic dec_cfg_t dec_cfg_of(input cfg_t cfg);
     dec_cfg_t d;
+    d.code_entry = '0;
     d.max_iter   = cfg.max_iter;
     d.early_stop = cfg.early_stop;
     d.alpha      = cfg.alpha;
@@ -470,6 +474,7 @@ package tnd_pkg;
     logic [SLOT_W-1:0]        slot;
     mod_e                     modulation;
     logic [CODE_W-1:0]        code;
+    code_entry_t              code_entry;
     logic [UW_IDX_W-1:0]      uw;
     burst_status_e            status;
     drop_cause_e              cause;

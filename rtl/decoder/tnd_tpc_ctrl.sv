@@ -5,7 +5,6 @@ module tnd_tpc_ctrl
     input logic                      i_clk,
     input logic                      i_rst_n,
     input cfg_t                      i_cfg,
-    input code_entry_t [N_CODES-1:0] i_code_table,
 
     input  cw_desc_t i_cw,
     output logic     o_cw_ready,
@@ -81,7 +80,7 @@ module tnd_tpc_ctrl
     ctx_nxt            = ctx_q;
     ctx_nxt.job        = i_cw.job;
     ctx_nxt.half       = i_cw.half;
-    ctx_nxt.long_code  = i_code_table[i_cw.code].long_code;
+    ctx_nxt.long_code  = i_cw.dec.code_entry.long_code;
     ctx_nxt.dbe        = i_cw.dbe;
     ctx_nxt.early_stop = i_cw.dec.early_stop;
     ctx_nxt.last_pass  = PASS_W'({iterations, 1'b0} - 4'd1);
@@ -246,7 +245,7 @@ module tnd_tpc_ctrl
   assign tmr_err[7:5] = '0;
 
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg};
+  assign unused_cfg = ^{i_cfg, i_cw.code, i_cw.dec.code_entry.short_rows, i_cw.dec.code_entry.short_cols};
   assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS

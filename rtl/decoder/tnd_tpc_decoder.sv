@@ -4,7 +4,6 @@ module tnd_tpc_decoder
     input logic                      i_clk,
     input logic                      i_rst_n,
     input cfg_t                      i_cfg,
-    input code_entry_t [N_CODES-1:0] i_code_table,
 
     // codeword from assembly
     input  cw_desc_t                   i_cw,
@@ -84,7 +83,6 @@ module tnd_tpc_decoder
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
-      .i_code_table  (i_code_table),
       .i_cw          (i_cw),
       .o_cw_ready    (o_cw_ready),
       .o_release     (o_release),

@@ -177,6 +177,9 @@ module tnd_sequencer
   dec_cfg_t dec_now;
   burst_cfg_t cfg_old_r;
   dec_cfg_t dec_old_r;
+  code_entry_t [N_CODES-1:0] code_old_r;
+  code_entry_t [N_CODES-1:0] code_geo;
+  code_entry_t code_job;
   logic flush_now;
   logic [N_CARRIERS-1:0] pend_sp_nxt, pend_sp_r;
   pend_abort_t [N_CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
@@ -186,7 +189,7 @@ module tnd_sequencer
   logic                         det_cancel;
   logic                         det_out;
   logic                         cancel_set;
-  logic     [              8:0] tmr_err;
+  logic     [              9:0] tmr_err;
 
   logic     [A_W+A_CHECK_W-1:0] a_rd_row;
   logic     [    A_CHECK_W-1:0] a_wr_check;
@@ -321,6 +324,17 @@ module tnd_sequencer
       .i_d    ({cfg_now, dec_now}),
       .o_q    ({cfg_old_r, dec_old_r}),
       .o_err  (tmr_err[8])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(code_entry_t) * N_CODES)
+  ) u_code_old_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_tick),
+      .i_d    (i_code_table),
+      .o_q    (code_old_r),
+      .o_err  (tmr_err[9])
   );
 
   // stage 1
@@ -501,16 +515,21 @@ module tnd_sequencer
   assign o_s4_capture_open  = p4.in_cap;
   assign o_s4_capture_first = p4.open_now;
 
-  // stages 4 to 6: burst geometry
+  // stages 4 to 6: burst geometry, from the code table active when the sample entered
+  assign code_geo = (p4.bank == i_plan_bank) ? i_code_table : code_old_r;
+
   tnd_burst_geometry u_geometry (
       .i_clk       (i_clk),
-      .i_code_table(i_code_table),
+      .i_code_table(code_geo),
       .i_modulation(p4.entry.modulation),
       .i_code      (p4.entry.code),
       .o_bad_code  (geo_bad_code),
       .o_n_data    (geo_n_data),
       .o_n_symbols (geo_n_symbols)
   );
+
+  assign code_job = (p6.bank == i_plan_bank) ? i_code_table[p6.entry.code]
+                                              : code_old_r[p6.entry.code];
 
   always_comb begin
     job_req_nxt           = '0;
@@ -527,6 +546,8 @@ module tnd_sequencer
     if (p6.open_now) begin
       job_req_nxt.cfg = (p6.bank == i_plan_bank) ? cfg_now : cfg_old_r;
       job_req_nxt.dec = (p6.bank == i_plan_bank) ? dec_now : dec_old_r;
+      job_req_nxt.cfg.code_entry = code_job;
+      job_req_nxt.dec.code_entry = code_job;
     end
   end
 

@@ -4,7 +4,6 @@ module tnd_eg_front
 (
     input logic                      i_clk,
     input logic                      i_rst_n,
-    input code_entry_t [N_CODES-1:0] i_code_table,
     input logic                      i_run,
 
     input  eg_job_t   i_job,
@@ -133,7 +132,7 @@ module tnd_eg_front
 
   always_comb begin
     code_entry_t entry;
-    entry               = i_code_table[i_job.code];
+    entry               = i_job.code_entry;
     job_geom            = '0;
     job_geom.k          = entry.long_code ? COL_W'(57) : COL_W'(26);
     job_geom.short_rows = entry.short_rows;

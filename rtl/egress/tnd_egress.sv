@@ -4,7 +4,6 @@ module tnd_egress
     input logic                      i_clk,
     input logic                      i_rst_n,
     input cfg_t                      i_cfg,
-    input code_entry_t [N_CODES-1:0] i_code_table,
 
     // header descriptors in job order
     input  eg_job_t i_job,
@@ -56,7 +55,6 @@ module tnd_egress
   tnd_eg_front u_front (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_code_table(i_code_table),
       .i_run       (o_init_done),
       .i_job       (i_job),
       .o_job_ready (o_job_ready),

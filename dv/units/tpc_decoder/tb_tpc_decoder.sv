@@ -44,7 +44,6 @@ module tb_tpc_decoder;
     .i_clk         (clk),
     .i_rst_n       (rst_n),
     .i_cfg         (cfg),
-    .i_code_table  (code_table),
     .i_cw          (cw),
     .o_cw_ready    (cw_ready),
     .o_release     (release_pulse),
@@ -322,6 +321,7 @@ module tb_tpc_decoder;
       cw.dec.early_stop = c.early_stop;
       cw.dec.alpha = c.alpha;
       cw.dec.beta = c.beta;
+      cw.dec.code_entry = code_table[c.code];
       while (accept_count <= k) @(negedge clk);
       half_busy[half] = 2;
       cw.valid = 1'b0;
@@ -408,7 +408,7 @@ module tb_tpc_decoder;
     end
     $readmemh(path, vectors);
 
-    // code table: even entries long, odd entries short, shortening fields the decoder ignores
+    // code entries carried with the codeword: even long, odd short, shortening fields the decoder ignores
     for (int i = 0; i < N_CODES; i++) begin
       code_table[i].long_code = 1'(i % 2 == 0);
       code_table[i].short_rows = 6'($urandom());
