@@ -28,11 +28,11 @@ Ports
 ===================  ===  ===========================================================
 Port                 Dir  Use
 ===================  ===  ===========================================================
-i_cfg                in   ``uw_threshold``, and the burst settings copied into the job
+i_cfg                in   ``uw_threshold`` (taken with each request), and the burst settings copied into the job
 i_tick               in   superframe tick, one cycle
 i_slot               in   slot count, copied into the job at the open
 i_plan_bank          in   active plan bank
-i_code_table         in   burst geometry
+i_code_table         in   burst geometry and the code entry copied into the job
 i_uw_table           in   UW symbols, read by the correlator when it starts a request
 i_s1_entry           in   stage-1 entry (sample or scrub token)
 i_s1_ccfg            in   carrier configuration of the stage-1 entry (``enable``)
@@ -272,9 +272,12 @@ From ``i_code_table[code]``: N = 64 when ``long_code`` is set, else 32;
 rows = N - short_rows, cols = N - short_cols; coded bits b = rows x cols;
 m = 2, 3, 4 for QPSK, 8PSK, 16APSK; n_data = ceil(b / m);
 n_symbols = 64 + n_data + 16 x floor(n_data / 256). The division by 3 is exact
-(it splits b + 2 into 64a + c and uses 21a + floor((a + c) / 3)). The short
-check uses the code table at the fetch, the job request the table at the act;
-both fall in one superframe, in which control keeps the table.
+(it splits b + 2 into 64a + c and uses 21a + floor((a + c) / 3)). Stage 4 takes
+the table that was active when the sample entered stage 1: ``i_code_table``
+while ``i_plan_bank`` still equals the sample's bank, else the copy registered
+at the last tick. The job request copies the code entry chosen the same way
+into ``cfg.code_entry`` and ``dec.code_entry``, so the short check, the
+capture length and every later reader of the burst use one code entry.
 
 Window open
 ~~~~~~~~~~~
@@ -416,7 +419,8 @@ answered as not detected (offset 0, coarse_freq 0, no reads) in the next cycle
 in which the correlator sends no result. The correlator takes one request, reads its five words in order (word w of the capture at
 ``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the
 160 entries x[0..159] two a cycle as the words arrive. The UW symbols come
-from ``i_uw_table[uw]`` when the request is taken.
+from ``i_uw_table[uw]`` and the threshold from ``uw_threshold`` when the
+request is taken, and both are kept with the request to its result.
 
 Differential products
 ~~~~~~~~~~~~~~~~~~~~~
@@ -459,7 +463,8 @@ and abs(Ci) (shifts truncate). The peak d* is the smallest d with the largest M.
 Threshold
 ~~~~~~~~~
 
-detected = 1 when 256 x M[d*] >= ``uw_threshold`` x E. For a clean on-time
+detected = 1 when E is not zero and 256 x M[d*] >= ``uw_threshold`` x E. A
+window of zero samples is never detected, whatever the threshold. For a clean on-time
 burst whose UW fills the window, M is about 63 and E about 160 times the
 sample power, so the ratio 256 M / E is about 100.
 
@@ -532,11 +537,13 @@ Limits
 * The request queue holds 32 requests and the spill queue 4 more. A burst whose
   request is spilled is reported not detected whatever it held. An assertion
   checks that the spill queue never overflows.
-* The UW table is read when the correlator starts the request, so a commit
-  that changes the UW between a window open and the detection affects it.
+* The UW table and ``uw_threshold`` are read when the correlator takes the
+  request, so a switch between the window open and that point applies to the
+  burst.
 * A disabled carrier's open capture closes at the carrier's next visit, which
-  for a disabled carrier is a scrub token. With scrubbing off the capture stays
-  open, and its header waits, until the carrier is visited again.
+  for a disabled carrier is a token. The front end sends every carrier one
+  token after each tick, so the capture closes right after the switch that
+  disabled it, with scrubbing on or off.
 * A sample that follows a disabling token of its carrier within eight cycles
   writes back the context it read before the token's close; this needs the
   carrier to be re-enabled within that time.

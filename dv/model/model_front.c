@@ -201,7 +201,7 @@ void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw
     z &= 0xFFFF;
   }
 
-  *detected = 256 * best >= (int64_t)threshold * window;
+  *detected = window > 0 && 256 * best >= (int64_t)threshold * window;
   *offset = best_d - 16;
   *coarse_freq = z >= 32768 ? (int)z - 65536 : (int)z;
   if (peak) *peak = best;

@@ -254,7 +254,7 @@ static void test_threshold(bench_t *b, int threshold, int detected) {
   check_detection(b, threshold == 100 ? "threshold 100" : "threshold 101", 7, detected, 0, 90, 0, 2);
 }
 
-/* a window of zeros has M = E = 0, which meets 256 M >= uw_threshold E: detected at the first offset */
+/* a window of zeros has M = E = 0, which would meet 256 M >= uw_threshold E, and is rejected for its zero energy */
 static void test_silent(bench_t *b) {
   start(b, 40, 0);
   uint64_t plan[] = {plan_entry(8, 300, 608, 0, 1)};
@@ -263,8 +263,7 @@ static void test_silent(bench_t *b) {
   b->kind[8] = SILENT;
   int carriers[] = {8};
   run(b, carriers, 1, 1600);
-  /* with C = 0 every CORDIC step takes the Y >= 0 branch, so Z is the sum of the angle table */
-  check_detection(b, "silent", 8, 1, -16, 90, 18181, 0);
+  check_detection(b, "silent", 8, 0, -16, 90, 18181, 0);
 }
 
 /* a beat in the tick cycle is sample 0 of the new superframe, one in the cycle before is the old one's last */

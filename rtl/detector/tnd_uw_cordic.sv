@@ -62,6 +62,7 @@ module tnd_uw_cordic
     logic [CARRIER_W-1:0]     carrier;
     logic                     sbe;
     logic                     dbe;
+    logic                     silent;
   } state_t;
 
   state_t state_nxt, state_r;
@@ -97,6 +98,7 @@ module tnd_uw_cordic
       state_nxt.carrier = i_carrier;
       state_nxt.sbe     = i_sbe;
       state_nxt.dbe     = i_dbe;
+      state_nxt.silent  = (i_energy == '0);
     end else if (state_r.busy) begin
       if (!state_r.y[XY_W-1]) begin
         state_nxt.x = state_r.x + y_shift;
@@ -113,7 +115,8 @@ module tnd_uw_cordic
         det_nxt.valid       = 1'b1;
         det_nxt.job         = state_r.job;
         det_nxt.carrier     = state_r.carrier;
-        det_nxt.detected    = (level >= limit_r);
+        // a window of zero samples meets any threshold, so it is rejected on its own
+        det_nxt.detected    = (level >= limit_r) && !state_r.silent;
         det_nxt.offset      = OFFSET_W'(state_r.d) - OFFSET_W'(WINDOW_HALF);
         det_nxt.coarse_freq = state_nxt.z;
         det_nxt.sbe         = state_r.sbe;

@@ -46,6 +46,7 @@ module tnd_uw_correlator
     logic [JOB_W-1:0]       job;
     logic [CARRIER_W-1:0]   carrier;
     logic [2*UW_LEN-1:0]    uw_bits;
+    logic [7:0]             threshold;
     logic [2:0][PAGE_W-1:0] page;
     logic                   sbe;
     logic                   dbe;
@@ -56,6 +57,7 @@ module tnd_uw_correlator
     logic [CARRIER_W-1:0] carrier;
     logic                 sbe;
     logic                 dbe;
+    logic [7:0]           threshold;
     logic [ENERGY_W-1:0]  energy;
   } meta_t;
 
@@ -266,7 +268,8 @@ module tnd_uw_correlator
       state_nxt         = F_RUN;
       front_nxt.job     = q_req.job;
       front_nxt.carrier = q_req.carrier;
-      front_nxt.uw_bits = i_uw_table[q_req.uw];
+      front_nxt.uw_bits   = i_uw_table[q_req.uw];
+      front_nxt.threshold = i_uw_threshold;
       front_nxt.page    = q_req.page;
       front_nxt.sbe     = 1'b0;
       front_nxt.dbe     = 1'b0;
@@ -526,6 +529,7 @@ module tnd_uw_correlator
       meta_nxt.carrier = front_r.carrier;
       meta_nxt.sbe     = front_nxt.sbe;
       meta_nxt.dbe     = front_nxt.dbe;
+      meta_nxt.threshold = front_r.threshold;
     end
     if (pc_r.valid && pc_r.last) begin
       srch_run_nxt    = 1'b1;
@@ -656,7 +660,7 @@ module tnd_uw_correlator
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (back_start),
-      .i_uw_threshold (i_uw_threshold),
+      .i_uw_threshold (meta_r.threshold),
       .i_job          (meta_r.job),
       .i_carrier      (meta_r.carrier),
       .i_sbe          (meta_r.sbe),
