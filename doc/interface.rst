@@ -169,6 +169,17 @@ Cause  Name              Meaning
 9      not reached       the superframe ended before the sample at the entry's start
 =====  ================  ===========================================================================
 
+Entries not reached are dropped at the carrier's first samples after the
+tick, one entry a sample and in plan order, before the carrier walks the new
+plan. Their headers are built from the bank that was active in their
+superframe, which a switch at that tick has made the shadow bank. Software
+must not write that bank until every such carrier has taken as many samples
+as it has entries not reached, because a write before then can change their
+headers. Two cases break the one-header rule of the switch output: the
+entries of a superframe in which the carrier takes no sample, and the entries
+still left when the next tick comes while a carrier is dropping them, get no
+header.
+
 Burst format
 ------------
 
@@ -340,29 +351,56 @@ or earlier is part of the switch, and a write that completes later is not.
 
 Captures in flight keep the parameters they copied when their window opened,
 so a switch never changes a burst already in progress. A burst whose capture
-straddles the switch ends normally and gets its header.
+straddles the switch ends normally and gets its header. After every tick the
+front end visits each carrier once, in carrier order and in cycles without a
+beat, whether scrubbing is enabled or not. A capture whose carrier the switch
+disables ends at that visit with one header of cause 7, so its pages and job
+are freed within 40 cycles without a beat after the tick.
 
 The settings that shape one burst's processing are copied into its job at the
 window open, with the plan entry, and every unit reads the job's copy:
 
-==================================  ============  =====================
+==================================  ============  =====================================
 Setting                             Register      Read by
-==================================  ============  =====================
+==================================  ============  =====================================
 ``TR_KP_SHIFT``, ``TR_KI_SHIFT``    LOOP          timing recovery
 ``CR_KP_SHIFT``, ``CR_KI_SHIFT``    LOOP          carrier recovery
 ``RING_RATIO``                      DETECT        carrier recovery, demapper
 ``MAX_ITER``, ``EARLY_STOP``        CTRL          decoder
 ``ALPHA_LO`` to ``BETA_HI``         ALPHA, BETA   decoder
-==================================  ============  =====================
+CODE entry of the burst's ``code``  CODE table    assembly, decoder, egress
+==================================  ============  =====================================
 
-The job table holds the loop shifts and the ring ratio, and assembly holds the
-decoder settings by job. The copy holds the active values of the superframe
-whose plan bank the window opened from (the header's ``bank``), so a burst keeps them however long it
-waits in the buffer and across any number of switches. The notch bias is read
-from the BIAS table once a burst, when the burst starts in timing recovery,
-and the demapper's noise scale is computed once a burst by carrier recovery
-from the burst's own UW and pilots. ``UW_THRESHOLD`` is read when the
-correlator starts the burst's detection.
+The job table holds the loop shifts, the ring ratio and the code entry, and
+assembly holds the decoder settings and the code entry by job. The copy holds
+the active values of the superframe whose plan bank the window opened from
+(the header's ``bank``), so a burst keeps them however long it waits in the
+buffer and across any number of switches. The sequencer checks an entry
+against the code table active in the superframe of its walk, so the plan
+checks (causes 5 and 8), ``n_symbols`` and the capture length agree with the
+code entry that the burst carries.
+
+Three settings are read once a burst at a later point, and the demapper's
+noise scale is computed once a burst by carrier recovery from the burst's own
+UW and pilots:
+
+=============================  ===========  =====================================================
+Setting                        Copy         Read when
+=============================  ===========  =====================================================
+``UW_THRESHOLD``               active       the UW correlator starts the burst's search
+UW symbols of the burst's uw   active       the UW correlator starts the burst's search
+BIAS entries of the notch      single copy  timing recovery starts the burst
+=============================  ===========  =====================================================
+
+The sequencer requests the detection when the capture holds its first 160
+entries (``DET_ENTRIES``). An idle correlator starts the search 8 cycles
+later, and a busy one when it has answered the requests ahead. A switch that
+takes effect before the request applies to the burst, one that takes effect
+after the search has started does not, and one in between may or may not.
+Timing recovery starts a burst after its capture has closed. A BIAS write
+that completes before the capture closes applies to the burst, one that
+completes after the burst's header has been sent does not, and one in between
+may or may not.
 
 Where requests meet
 -------------------
@@ -376,6 +414,7 @@ commit request completing in the tick cycle             applied at that tick
 commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
 BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
+switch between a detection request and its search      the burst sees the old or the new UW and threshold
 counter clear and increment in one cycle                clear wins
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged

@@ -43,14 +43,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        one burst. With mu_shift 7 the notch stays released and the UW is not
        detected.
 
-``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
-(seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
-plans hold entries not reached next to captures straddling a tick. It gives
-eight overlap drops (cause 3) in superframes whose plans have no overlap, no
-header for two entries of carrier 27 in superframe 0 and one in superframe 6,
-and ends with 44 pages owned and 3 jobs not free. Neither the test's plan
-generator nor the sequencer's flush has been cleared as the cause.
-
 Checks not yet in CI
 --------------------
 
@@ -115,19 +107,16 @@ Features not built
 Weaknesses
 ----------
 
-* A disabled carrier's open capture ends only when a scrub token visits it.
-  With scrubbing off, its header waits until scrubbing is enabled.
 * The plan entries of a superframe in which a carrier has no sample visit
   (a disabled carrier, or a carrier the channelizer does not serve) get no
   header, and neither do the entries left when a tick comes during a flush of
   entries not reached. A carrier disabled for several superframes drops its
   entries not reached when it is enabled again, with the slot of the
-  superframe before that one.
-* Entries not reached are read from the bank that has become the shadow bank,
-  so a shadow plan write soon after a switch can change their headers.
-* The CODE table is read live by the sequencer's geometry (stages 4 to 6),
-  carrier recovery, assembly and the decoder, so a switch that changes it
-  while a burst is in flight changes that burst's geometry.
+  superframe before that one. Every carrier now gets a token after each tick,
+  but a token drops no entry, so these headers are still missing.
+* Entries not reached are read from the bank that has become the shadow bank.
+  The specification asks software to leave that bank alone until those
+  entries are dropped. Nothing enforces it, and no test writes the bank early.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
 * A double-bit error in a page link seen by a reading client is flagged on its
@@ -186,18 +175,19 @@ Weaknesses
 * The timing loop shifts reset to 0, which is the largest gain, so timing
   recovery at the reset value of ``LOOP`` loses lock within a burst. Every
   traffic test sets the shifts. No reset value or rule is specified for them.
-* A window of zero samples gives a correlation and an energy of zero, which
-  passes the detection threshold, so a silent window is reported as detected
-  at offset -16 and goes on to decoding. The detector page does not require a
-  non-zero energy.
 * The Es/N0 estimate and the noise scale include the unique word while the
   timing loop is still pulling in. A 30 dB burst whose detector offset is 0.2
   to 0.5 sample from the truth reports 14 to 22 dB in the C model.
-* ``UW_THRESHOLD`` and the UW symbols are read when the correlator starts a
-  burst, and the BIAS table when the burst starts in timing recovery, so a
-  switch or a BIAS write while a burst waits for those units changes it. The
-  C model takes them when the capture closes, and no test writes them while a
-  burst is in flight.
+* ``UW_THRESHOLD`` and the UW symbols are read when the correlator takes the
+  burst's request. The C model takes them 8 cycles after the request, which is
+  that point only while the correlator is idle, so the model can differ for a
+  switch that lands while a request waits in the correlator queue.
+  ``top-uw_switch`` keeps its switch clear of that window.
+* The BIAS table is read when timing recovery starts a burst and by the C
+  model when the capture closes. A BIAS write between the two may give the
+  design and the model different values, which the specification allows. No
+  test writes BIAS while a burst is in flight, because the traffic tests run
+  with the notches released and the bias is then not used.
 * ``top-stall_jobs`` and ``top-order_random`` are not compared with the C
   model. The model does not follow job occupancy, and it lets a capture that
   found no job train the AGC base gain, although such a capture sends no

@@ -121,9 +121,10 @@ model queue must be empty, and a model record that never appeared is an error.
 The comparison runs in the tests that carry traffic: the test_traffic
 cases, straddle_switch, plan_errors, spacing_flag, disable_mid_capture,
 reset_mid_traffic, tmr_upset, the protection tests built on test_traffic,
-not_reached, the order_traffic cases (crc_rewind, settings_switch,
-qpsk_beside_16apsk) and the perf_traffic cases (throughput, the timing-bias
-and notch tests). stall_jobs and order_random check the plan fields and the
+not_reached, silent_window, the order_traffic cases (crc_rewind,
+settings_switch, code_switch, uw_switch, qpsk_beside_16apsk) and the
+perf_traffic cases (throughput, the timing-bias
+and notch tests). stall_jobs and the order_random runs check the plan fields and the
 order only, because most of their headers are no-job drops and the model does
 not follow job occupancy. The looser checks against the terminal model's
 payload stay, as a check of both against an independent source.
@@ -293,15 +294,28 @@ crc_rewind           bursts sent with a wrong CRC between good ones on carriers 
 settings_switch      a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose captures straddle a
                      switch to ring ratio 64, loop shifts 0 and 1, one iteration and zero alpha
                      and beta: both decode with their payloads
+code_switch          eight bursts of codes 1, 4 and 6 in all three modulations on four carriers,
+                     all waiting behind a stalled switch when a switch gives those codes
+                     other geometry: no header before the switch, every burst decoded with its
+                     payload by the code of its own window, CNT_DECODED = 8
+uw_switch            four bursts 40 samples apart, one a carrier, all open when a switch to new
+                     symbols for uw 2 and 3 and UW_THRESHOLD 150 comes 64 cycles after the
+                     second detection request: the model's status for each burst, at least
+                     one decoded and at least one not detected
+silent_window        a capture of zero samples beside one of noise, UW_THRESHOLD 0: the
+                     silent one not detected, the noise one detected, CNT_NOT_DETECTED = 1
 qpsk_beside_16apsk   the settings_switch pair with the QPSK burst at start 300 and no switch:
                      the qpsk_burst checks
-order_random         random plans on 32 carriers over 7 superframes (seed by
+order_random         random plans on 32 carriers over 7 superframes (seed 1, another by
                      ``+order_seed``): random rates, enables, empty slots, plan errors, entries
-                     not reached, windows opening before the tick, straddles, repeated plans,
-                     a stalled superframe that empties the job table and a superframe of long
-                     bursts that fills the buffer; every capture detected (UW_THRESHOLD 0);
-                     one header per entry in order with the plan's fields, causes 1 and 2 seen,
-                     no overlap, unsorted, disabled or lost drops, pages and jobs all free
+                     not reached, windows opening before the tick, straddles, captures that
+                     outlast the next superframe and end with cause 7 when a switch disables
+                     their carrier (scrubbing off), repeated plans, a stalled superframe that
+                     empties the job table and a superframe of long bursts that fills the
+                     buffer; every capture detected (UW_THRESHOLD 0); one header per entry in
+                     order with the plan's fields, causes 1 and 2 seen, cause 7 only for those
+                     captures, no overlap, unsorted or lost drops, pages and jobs all free
+order_random_seed_N  order_random with seed N (2 and 3 in ``make test``)
 tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
 ===================  ===========================================================================
 

@@ -368,6 +368,18 @@ CASES = {
          "bursts": [{"start": 300, "mod": 0, "code": 0, "uw": 0}]},
         {"carrier": 24, "samples": 6000, "esn0": 30.0,
          "bursts": [{"start": 400, "mod": 2, "code": 0, "uw": 1}]}]}),
+    # short codes in every modulation, all in flight when the code table is switched
+    "code_switch": (30, {"carriers": [
+        {"carrier": c, "samples": 5600, "esn0": 30.0,
+         "bursts": [{"start": first, "mod": m0, "code": k0, "uw": c % 4},
+                    {"start": first + 2400, "mod": m1, "code": k1, "uw": (c + 1) % 4}]}
+        for c, first, m0, k0, m1, k1 in ((3, 200, 0, 1, 1, 4), (12, 300, 2, 6, 0, 4),
+                                         (21, 250, 1, 1, 2, 4), (30, 350, 0, 6, 1, 1))]}),
+    # staggered bursts, one a carrier, all open when a switch falls between their detection requests
+    "uw_switch": (31, {"carriers": [
+        {"carrier": c, "samples": 2400, "esn0": 30.0,
+         "bursts": [{"start": 200 + 40 * k, "mod": 0, "code": 4, "uw": k}]}
+        for k, c in enumerate((5, 14, 23, 28))]}),
     # bursts planned at start 0 and 8, sent up to 8 symbols early or late
     "early_late_start": (17, {"lead": 48, "carriers": [
         {"carrier": c, "samples": 5200, "esn0": 30.0,

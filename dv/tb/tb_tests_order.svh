@@ -192,6 +192,53 @@
     $display("  %0d headers", u_sb.n_headers);
   endtask
 
+  // a capture of zero samples beside one of noise, both at threshold 0: only the noise is detected
+  task automatic test_silent_window();
+    logic [63:0] e;
+    logic [SLOT_W-1:0] slot;
+    build_reg_map();
+    model_reset();
+    reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.model_max_resource_drops = 0;
+    reset_and_init();
+    order_tables();
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, (c == 7 || c == 8) ? CCFG_ON : 64'h0);
+    end
+    e = order_entry(7, 300, 192, 0, 1, 0);
+    tbl_write(T_PLAN, 0, e);
+    tbl_write(T_PLAN, 1, order_entry(8, 300, 192, 0, 1, 1));
+    tbl_write(T_PLAN_INDEX, 7, {47'h0, 9'd1, 8'd0});
+    tbl_write(T_PLAN_INDEX, 8, {47'h0, 9'd1, 8'd1});
+    reg_write(A_CTRL, CTRL_RUN);
+    reg_write(A_DETECT, {16'h0, 8'd64, 8'd0});
+    tb_loop_settings();
+    slot = u_timing.next_slot;
+    commit_and_tick();
+    u_sb.expect_burst(order_expect(7, 1, 0, slot, e, 4'b0100, -1, "silent"));
+    u_sb.expect_burst(order_expect(8, 1, 1, slot, order_entry(8, 300, 192, 0, 1, 1), 4'b0011, -1, "noise"));
+
+    u_switch.ready_percent = 80;
+    u_chan.noise_amp = 200;
+    u_chan.flush();
+    for (int c = 0; c < N_CARRIERS; c++) u_chan.weight[c] = 0;
+    u_chan.weight[7] = 1;
+    u_chan.weight[8] = 1;
+    for (int n = 0; n < 1200; n++) begin
+      u_chan.push(7, 0, 0);
+      u_chan.push(8, u_chan.noise(), u_chan.noise());
+    end
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    order_wait_headers(200_000, "silent_window");
+    u_apb.expect_read(A_CNT_NOTDET, 32'd1, '1, 1'b0, "one capture not detected");
+    order_check_free("silent_window");
+    $display("  %0d headers", u_sb.n_headers);
+  endtask
+
   // egress stalled until the jobs run out, across a tick, then released
   task automatic test_stall_jobs();
     logic [63:0] e;
@@ -258,9 +305,16 @@
     $display("  %0d headers", u_sb.n_headers);
   endtask
 
-  // terminal-model traffic with bursts sent with a wrong CRC, and optionally a switch to other
-  // loop, ring ratio and decoder settings while the captures are open
-  task automatic order_traffic(input string name, input bit settings_switch);
+  localparam int OT_PLAIN = 0;
+  localparam int OT_SETTINGS = 1;
+  localparam int OT_CODE = 2;
+  localparam int OT_UW = 3;
+
+  // terminal-model traffic with bursts sent with a wrong CRC, and optionally a switch while bursts
+  // are in flight: loop, ring ratio and decoder settings with the captures open, the code table
+  // with every burst waiting behind a stalled switch, or the UW table and threshold between
+  // detection requests
+  task automatic order_traffic(input string name, input int mode);
     string    root;
     string    dir;
     string    cmd;
@@ -276,6 +330,12 @@
     int       n_decoded;
     int       n_crc;
     bit       bad[int];
+    bit       settings_switch;
+    logic [31:0] data;
+    int       n_det_seen;
+    int       n_not_detected;
+    logic [31:0] detect;
+    settings_switch = (mode == OT_SETTINGS);
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
@@ -331,7 +391,7 @@
         e.have_payload = 1'b0;
         n_crc++;
       end else begin
-        e.status_ok    = 4'b0001;
+        e.status_ok    = (mode == OT_UW) ? 4'b0101 : 4'b0001;
         e.have_payload = 1'b1;
         e.payload      = plan_list[k].payload;
         n_decoded++;
@@ -361,17 +421,64 @@
       join_none
     end
 
+    // new symbols for uw 2 and 3 and a threshold of 150, switched between the second and third
+    // detection requests; an idle correlator starts a search within a few cycles of its request
+    if (mode == OT_UW) begin
+      u_apb.read(A_DETECT, detect);
+      fork
+        begin
+          int n_ticks;
+          n_ticks = u_timing.n_ticks;
+          while (u_timing.n_ticks == n_ticks) wait_cycles(1);
+          wait_cycles(50);
+          for (int u = 4; u < 8; u++) tbl_write(T_UW, u, {32'h0F0F_3C3C ^ 32'(u), 32'h5A5A_A5A5 ^ 32'(u)});
+          reg_write(A_DETECT, {detect[31:8], 8'd150});
+          commit();
+          n_det_seen = 0;
+          while (n_det_seen < 2) begin
+            @(posedge clk);
+            if (u_dut.u_burst_detector.u_sequencer.o_det_req.valid) n_det_seen++;
+          end
+          wait_cycles(64);
+          u_timing.tick();
+        end
+      join_none
+    end
+
     u_switch.ready_percent = 60;
+    if (mode == OT_CODE) u_switch.stall = 1'b1;
     u_chan.play_file({dir, "/beats.hex"}, n_lines);
     check(n_lines > 0, "empty beat file");
+
+    // other geometry for codes 1, 4 and 6 while every burst waits behind the stalled switch
+    if (mode == OT_CODE) begin
+      wait_cycles(2000);
+      check(u_sb.n_headers == 0, $sformatf("%0d headers before the code switch", u_sb.n_headers));
+      tbl_write(T_CODE, 1, {51'h0, 1'b1, 6'd0, 6'd0});
+      tbl_write(T_CODE, 4, {51'h0, 1'b0, 6'd6, 6'd6});
+      tbl_write(T_CODE, 6, {51'h0, 1'b0, 6'd0, 6'd4});
+      commit();
+      u_timing.tick();
+      wait_cycles(200);
+      u_switch.stall = 1'b0;
+    end
     order_wait_headers(600_000, name);
+    if (mode == OT_UW) begin
+      u_apb.read(A_CNT_NOTDET, data);
+      n_not_detected = int'(data);
+      u_apb.read(A_CNT_DECODED, data);
+      check(n_not_detected > 0 && data > 0,
+            $sformatf("%0d not detected and %0d decoded across the UW switch", n_not_detected, data));
+    end
     if (settings_switch && !$test$plusargs("order_no_switch")) begin
       u_apb.expect_read(A_STATUS, 32'h5, 32'h7, 1'b0, "bank 1 active after the settings switch");
       u_apb.expect_read(A_CTRL_ACTIVE_ADDR, CTRL_RUN & ~32'h70 | (32'd1 << 4), '1, 1'b0,
                         "one iteration active after the switch");
     end
-    u_apb.expect_read(A_CNT_DECODED, 32'(n_decoded), '1, 1'b0, "decoded count");
-    u_apb.expect_read(A_CNT_CRC, 32'(n_crc), '1, 1'b0, "CRC failed count");
+    if (mode != OT_UW) begin
+      u_apb.expect_read(A_CNT_DECODED, 32'(n_decoded), '1, 1'b0, "decoded count");
+      u_apb.expect_read(A_CNT_CRC, 32'(n_crc), '1, 1'b0, "CRC failed count");
+    end
     order_check_free(name);
     $display("  %0d headers, %0d payloads checked, %0d matched", u_sb.n_headers,
              u_sb.n_payload_checked, u_sb.n_payload_ok);
@@ -382,6 +489,15 @@
     if (test_name == "not_reached") begin
       test_claimed = 1'b1;
       test_not_reached();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "silent_window") begin
+      test_claimed = 1'b1;
+      test_silent_window();
       test_done = 1'b1;
     end
   end
@@ -399,7 +515,7 @@
     wait (test_started);
     if (test_name == "crc_rewind") begin
       test_claimed = 1'b1;
-      order_traffic("crc_rewind", 1'b0);
+      order_traffic("crc_rewind", OT_PLAIN);
       test_done = 1'b1;
     end
   end
@@ -408,7 +524,25 @@
     wait (test_started);
     if (test_name == "settings_switch") begin
       test_claimed = 1'b1;
-      order_traffic("settings_switch", 1'b1);
+      order_traffic("settings_switch", OT_SETTINGS);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "code_switch") begin
+      test_claimed = 1'b1;
+      order_traffic("code_switch", OT_CODE);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "uw_switch") begin
+      test_claimed = 1'b1;
+      order_traffic("uw_switch", OT_UW);
       test_done = 1'b1;
     end
   end
@@ -423,6 +557,7 @@
   localparam int RC_SHORT = 1;
   localparam int RC_INVALID = 2;
   localparam int RC_UNREACHED = 3;
+  localparam int RC_DISABLED = 4;
 
   typedef struct {
     int          carrier;
@@ -451,9 +586,13 @@
     return lo + int'(rand_next() % 32'(hi - lo + 1));
   endfunction
 
-  // plans of every superframe; carry and flush follow each carrier from one superframe to the next
+  // plans of every superframe; carry and flush follow each carrier from one superframe to the next.
+  // a capture may outlast the next superframe, and it ends with cause 7 when a switch disables its carrier
   function automatic void rand_generate(input int n_sf);
     int carry[N_CARRIERS];
+    int carry_sf[N_CARRIERS];
+    int carry_k[N_CARRIERS];
+    int cont;
     bit tail_ok[N_CARRIERS];
     int set[$];
     int kinds[8];
@@ -523,8 +662,17 @@
       rand_bank[s] = (s == 0) ? 1 : (rand_commit[s] ? 1 - rand_bank[s-1] : rand_bank[s-1]);
       last = (s == n_sf - 1);
       repeat_next = !last && !rand_commit[s+1];
+
+      // captures still open from earlier superframes
+      for (int c = 0; c < N_CARRIERS; c++) begin
+        if (carry[c] > 0 && !rand_en[s][c]) begin
+          rand_plan[carry_sf[c]][carry_k[c]].cls = RC_DISABLED;
+          carry[c] = 0;
+        end
+      end
       if (!rand_commit[s]) begin
         rand_plan[s] = rand_plan[s-1];
+        for (int c = 0; c < N_CARRIERS; c++) carry[c] = (carry[c] > rand_n[s][c]) ? carry[c] - rand_n[s][c] : 0;
         continue;
       end
       next_idx = 0;
@@ -554,6 +702,7 @@
         end
         if (rand_kind[s] == RK_HEAVY) mod0 = 0;
         max_count = (rand_kind[s] == RK_STALL) ? 13 : (rand_kind[s] == RK_HEAVY ? 1 : 7);
+        cont = (carry[c] > n) ? carry[c] - n : 0;
         if (carry[c] > 0) pos = carry[c] + rand_range(64, 200);
         else if (rand_kind[s] == RK_HEAVY) pos = rand_range(40, 150);
         else if (tail_ok[c] && !repeat_next && rand_kind[s] == RK_MIXED && rand_range(0, 3) == 0)
@@ -600,6 +749,10 @@
           r.e        = order_entry(c, start, len, mod, code, uw);
           r.cls      = cls;
           r.plan_idx = next_idx;
+          if (carry[c] > 0) begin
+            carry_sf[c] = s;
+            carry_k[c]  = rand_plan[s].size();
+          end
           rand_plan[s].push_back(r);
           next_idx++;
           count++;
@@ -611,6 +764,7 @@
           end
           if (carry[c] > 0) break;
         end
+        if (cont > 0) carry[c] = cont;
         tail_ok[c] = (carry[c] == 0) && (cap_free <= n - 16);
 
         // entries past the end of the superframe, dropped at the carrier's next samples
@@ -660,15 +814,16 @@
     end
   endtask
 
-  task automatic test_order_random();
+  task automatic test_order_random(input int unsigned default_seed);
     int          n_sf;
     int unsigned seed;
-    int          n_expect[4];
+    int          n_expect[5];
+    int          n_disabled_sure;
     int          since_busy;
     logic [SLOT_W-1:0] slot;
     logic [31:0] data;
     logic [31:0] cause_count[10];
-    if (!$value$plusargs("order_seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("order_seed=%d", seed)) seed = default_seed;
     if (!$value$plusargs("order_superframes=%d", n_sf)) n_sf = 7;
     if (n_sf > RS_MAX) n_sf = RS_MAX;
     if (!$test$plusargs("watchdog=")) watchdog_limit = 8_000_000;
@@ -676,6 +831,7 @@
     $display("  seed %0d, %0d superframes", seed, n_sf);
     rand_generate(n_sf);
     foreach (n_expect[k]) n_expect[k] = 0;
+    n_disabled_sure = 0;
 
     build_reg_map();
     model_reset();
@@ -713,6 +869,13 @@
           RC_INVALID: begin
             ok = 4'b1000;
             if (since_busy >= 2) cause = 8;
+          end
+          RC_DISABLED: begin
+            ok = 4'b1000;
+            if (since_busy >= 2) begin
+              cause = 7;
+              n_disabled_sure++;
+            end
           end
           default: begin
             ok = 4'b1000;
@@ -760,14 +923,17 @@
     u_apb.read(A_CNT_DROPPED, data);
     cause_count[9] = data;
     for (int k = 1; k <= 8; k++) cause_count[9] -= cause_count[k];
-    $display("  entries: %0d normal, %0d short, %0d invalid, %0d not reached", n_expect[0], n_expect[1],
-             n_expect[2], n_expect[3]);
+    $display("  entries: %0d normal, %0d short, %0d invalid, %0d not reached, %0d disabled", n_expect[0],
+             n_expect[1], n_expect[2], n_expect[3], n_expect[4]);
     $display("  dropped by cause 1 to 9: %0d %0d %0d %0d %0d %0d %0d %0d %0d", cause_count[1],
              cause_count[2], cause_count[3], cause_count[4], cause_count[5], cause_count[6],
              cause_count[7], cause_count[8], cause_count[9]);
     check(cause_count[3] == 0, "overlap drops in a plan built without overlaps");
     check(cause_count[4] == 0, "unsorted drops in a sorted plan");
-    check(cause_count[6] == 0 && cause_count[7] == 0, "control-memory or disabled drops");
+    check(cause_count[6] == 0, "control-memory drops");
+    check(cause_count[7] <= n_expect[RC_DISABLED] && cause_count[7] >= n_disabled_sure,
+          $sformatf("%0d disabled drops for %0d captures ended by a switch", cause_count[7],
+                    n_expect[RC_DISABLED]));
     check(cause_count[1] > 0, "no burst found the buffer full");
     check(cause_count[2] > 0, "no burst found the job table empty");
     u_apb.read(A_CNT_LOST, data);
@@ -780,7 +946,19 @@
     wait (test_started);
     if (test_name == "order_random") begin
       test_claimed = 1'b1;
-      test_order_random();
+      test_order_random(1);
+      test_done = 1'b1;
+    end
+  end
+
+  // further seeds, each its own test
+  initial begin
+    int unsigned seed;
+    wait (test_started);
+    if (test_name.len() > 18 && test_name.substr(0, 17) == "order_random_seed_") begin
+      seed = test_name.substr(18, test_name.len() - 1).atoi();
+      test_claimed = 1'b1;
+      test_order_random(seed);
       test_done = 1'b1;
     end
   end
@@ -789,7 +967,7 @@
     wait (test_started);
     if (test_name == "qpsk_beside_16apsk") begin
       test_claimed = 1'b1;
-      order_traffic("qpsk_beside_16apsk", 1'b0);
+      order_traffic("qpsk_beside_16apsk", OT_PLAIN);
       test_done = 1'b1;
     end
   end
