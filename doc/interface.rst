@@ -349,8 +349,8 @@ that tick. One that completes later waits for the next tick. The same boundary
 holds for writes to shadow registers: a write that completes in the tick cycle
 or earlier is part of the switch, and a write that completes later is not.
 
-Captures in flight keep the parameters they copied when their window opened,
-so a switch never changes a burst already in progress. A burst whose capture
+Captures in flight keep the settings they copied when their window opened,
+so a switch never changes those for a burst already in progress. A burst whose capture
 straddles the switch ends normally and gets its header. After every tick the
 front end visits each carrier once, in carrier order and in cycles without a
 beat, whether scrubbing is enabled or not. A capture whose carrier the switch
@@ -387,16 +387,17 @@ UW and pilots:
 =============================  ===========  =====================================================
 Setting                        Copy         Read when
 =============================  ===========  =====================================================
-``UW_THRESHOLD``               active       the UW correlator starts the burst's search
-UW symbols of the burst's uw   active       the UW correlator starts the burst's search
+``UW_THRESHOLD``               active       the UW correlator takes the burst's request
+UW symbols of the burst's uw   active       the UW correlator takes the burst's request
 BIAS entries of the notch      single copy  timing recovery starts the burst
 =============================  ===========  =====================================================
 
-The sequencer requests the detection when the capture holds its first 160
-entries (``DET_ENTRIES``). An idle correlator starts the search 8 cycles
-later, and a busy one when it has answered the requests ahead. A switch that
-takes effect before the request applies to the burst, one that takes effect
-after the search has started does not, and one in between may or may not.
+The sequencer issues the detection request 8 cycles after the sample that
+brings capture entry 160 (``DET_ENTRIES``) enters its pipeline. An idle
+correlator takes the request in the next cycle, and a busy one when it has
+answered the requests ahead. A switch whose new values are seen by that cycle
+applies to the burst, and one seen later does not.
+
 Timing recovery starts a burst after its capture has closed. A BIAS write
 that completes before the capture closes applies to the burst, one that
 completes after the burst's header has been sent does not, and one in between
@@ -414,7 +415,7 @@ commit request completing in the tick cycle             applied at that tick
 commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
 BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
-switch between a detection request and its search      the burst sees the old or the new UW and threshold
+switch while a detection request waits its turn        the values of the cycle the correlator takes it
 counter clear and increment in one cycle                clear wins
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged

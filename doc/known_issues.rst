@@ -179,17 +179,16 @@ Weaknesses
   timing loop is still pulling in. A 30 dB burst whose detector offset is 0.2
   to 0.5 sample from the truth reports 14 to 22 dB in the C model.
 * ``UW_THRESHOLD`` and the UW symbols are read when the correlator takes the
-  burst's request. The C model takes them 8 cycles after the request, which is
-  that point only while the correlator is idle, so the model can differ for a
-  switch that lands while a request waits in the correlator queue.
-  ``top-uw_switch`` keeps its switch clear of that window.
+  burst's request. The C model takes them when an idle correlator would, one
+  cycle after the request, so the model can differ for a switch that lands
+  while a request waits in the correlator queue. ``top-uw_switch`` keeps its
+  switch clear of that window.
 * The BIAS table is read when timing recovery starts a burst and by the C
   model when the capture closes. A BIAS write between the two may give the
-  design and the model different values, which the specification allows. No
-  test writes BIAS while a burst is in flight, because the traffic tests run
-  with the notches released and the bias is then not used.
-* ``top-stall_jobs`` and ``top-order_random`` are not compared with the C
-  model. The model does not follow job occupancy, and it lets a capture that
+  design and the model different values, which the specification allows.
+  ``top-bias_write`` writes BIAS only before the captures close.
+* ``top-stall_jobs`` and the ``top-order_random`` runs (seeds 1, 2 and 3 in
+  ``make test``) are not compared with the C model. The model does not follow job occupancy, and it lets a capture that
   found no job train the AGC base gain, although such a capture sends no
   detection report. Replays of both traces differed from the design only in
   no-job drops and in the gain and figures of the captures that follow one on

@@ -122,7 +122,7 @@ The comparison runs in the tests that carry traffic: the test_traffic
 cases, straddle_switch, plan_errors, spacing_flag, disable_mid_capture,
 reset_mid_traffic, tmr_upset, the protection tests built on test_traffic,
 not_reached, silent_window, the order_traffic cases (crc_rewind,
-settings_switch, code_switch, uw_switch, qpsk_beside_16apsk) and the
+settings_switch, code_switch, uw_switch, bias_write, qpsk_beside_16apsk) and the
 perf_traffic cases (throughput, the timing-bias
 and notch tests). stall_jobs and the order_random runs check the plan fields and the
 order only, because most of their headers are no-job drops and the model does
@@ -304,6 +304,10 @@ uw_switch            four bursts 40 samples apart, one a carrier, all open when 
                      one decoded and at least one not detected
 silent_window        a capture of zero samples beside one of noise, UW_THRESHOLD 0: the
                      silent one not detected, the noise one detected, CNT_NOT_DETECTED = 1
+bias_write           the notch_cw case with a bias of 400 written to every ksel 0 bin after the
+                     first window opens and before any capture closes: the carrier 8 burst's
+                     notch engaged at the planned bin, both bursts decoded, and the timing
+                     offsets equal to the model's, which takes the new table
 qpsk_beside_16apsk   the settings_switch pair with the QPSK burst at start 300 and no switch:
                      the qpsk_burst checks
 order_random         random plans on 32 carriers over 7 superframes (seed 1, another by

@@ -447,7 +447,8 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     if (k == TND_M_DET_ENTRIES) {
       copy_uw(&burst->set, view, burst->uw);
       car->det_pending = 1;
-      car->det_due = cycle + 8;
+      /* the request leaves the sequencer 8 cycles after stage 1, and an idle correlator takes it one later */
+      car->det_due = cycle + 9;
     }
     if (!car->step_off && !opening && out.engaged != car->engaged_open) car->step_off = k - 16;
     if (spacing) car->spacing = 1;

@@ -213,8 +213,8 @@
     tbl_write(T_PLAN_INDEX, 7, {47'h0, 9'd1, 8'd0});
     tbl_write(T_PLAN_INDEX, 8, {47'h0, 9'd1, 8'd1});
     reg_write(A_CTRL, CTRL_RUN);
-    reg_write(A_DETECT, {16'h0, 8'd64, 8'd0});
     tb_loop_settings();
+    reg_write(A_DETECT, {16'h0, 8'd64, 8'd0});
     slot = u_timing.next_slot;
     commit_and_tick();
     u_sb.expect_burst(order_expect(7, 1, 0, slot, e, 4'b0100, -1, "silent"));
@@ -309,11 +309,12 @@
   localparam int OT_SETTINGS = 1;
   localparam int OT_CODE = 2;
   localparam int OT_UW = 3;
+  localparam int OT_BIAS = 4;
 
   // terminal-model traffic with bursts sent with a wrong CRC, and optionally a switch while bursts
   // are in flight: loop, ring ratio and decoder settings with the captures open, the code table
   // with every burst waiting behind a stalled switch, or the UW table and threshold between
-  // detection requests
+  // detection requests, or the BIAS table with the captures open
   task automatic order_traffic(input string name, input int mode);
     string    root;
     string    dir;
@@ -334,6 +335,7 @@
     logic [31:0] data;
     int       n_det_seen;
     int       n_not_detected;
+    int       n_closed;
     logic [31:0] detect;
     settings_switch = (mode == OT_SETTINGS);
     build_reg_map();
@@ -386,6 +388,10 @@
       e.code       = plan_list[k].code;
       e.uw         = plan_list[k].uw;
       e.name       = name;
+      if (mode == OT_BIAS) begin
+        e.notch0_engaged = plan_notch_engaged[e.carrier];
+        e.notch0_bin     = plan_notch_bin[e.carrier];
+      end
       if (bad.exists(e.carrier * 65536 + plan_list[k].start)) begin
         e.status_ok    = 4'b0010;
         e.have_payload = 1'b0;
@@ -437,10 +443,38 @@
           n_det_seen = 0;
           while (n_det_seen < 2) begin
             @(posedge clk);
-            if (u_dut.u_burst_detector.u_sequencer.o_det_req.valid) n_det_seen++;
+            if (u_dut.u_burst_detector.u_sequencer.o_det_req.valid) begin
+              n_det_seen++;
+              // the model takes the UW and threshold one cycle after the request
+              @(posedge clk);
+              check(u_dut.u_burst_detector.u_uw_correlator.q_pop,
+                    "the idle correlator did not take the request in the next cycle");
+            end
           end
           wait_cycles(64);
           u_timing.tick();
+        end
+      join_none
+    end
+
+    // bias of 400 (0.1 symbol) for every bin of ksel 0, written once the first window has opened
+    // and long before the first capture closes
+    if (mode == OT_BIAS) begin
+      fork
+        begin
+          int n_ticks;
+          n_ticks = u_timing.n_ticks;
+          while (u_timing.n_ticks == n_ticks) wait_cycles(1);
+          do @(posedge clk); while (!u_dut.u_burst_detector.o_job_req.valid);
+          n_closed = 0;
+          fork
+            forever begin
+              @(posedge clk);
+              if (u_dut.u_burst_detector.u_sequencer.o_job_close.valid) n_closed++;
+            end
+          join_none
+          for (int b = 0; b < 64; b++) tbl_write(T_BIAS, b, 64'd400);
+          check(n_closed == 0, $sformatf("%0d captures closed before the BIAS writes completed", n_closed));
         end
       join_none
     end
@@ -534,6 +568,15 @@
     if (test_name == "code_switch") begin
       test_claimed = 1'b1;
       order_traffic("code_switch", OT_CODE);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "bias_write") begin
+      test_claimed = 1'b1;
+      order_traffic("notch_cw", OT_BIAS);
       test_done = 1'b1;
     end
   end
