@@ -350,8 +350,8 @@ holds for writes to shadow registers: a write that completes in the tick cycle
 or earlier is part of the switch, and a write that completes later is not.
 
 Captures in flight keep the settings they copied when their window opened,
-so a switch never changes those for a burst already in progress. A burst whose capture
-straddles the switch ends normally and gets its header. After every tick the
+so a switch never changes those for a burst already in progress. A burst whose
+capture straddles the switch ends normally and gets its header. After every tick the
 front end visits each carrier once, in carrier order and in cycles without a
 beat, whether scrubbing is enabled or not. A capture whose carrier the switch
 disables ends at that visit with one header of cause 7, so its pages and job

@@ -112,8 +112,8 @@ Weaknesses
   header, and neither do the entries left when a tick comes during a flush of
   entries not reached. A carrier disabled for several superframes drops its
   entries not reached when it is enabled again, with the slot of the
-  superframe before that one. Every carrier now gets a token after each tick,
-  but a token drops no entry, so these headers are still missing.
+  superframe before that one. The token that every carrier gets after each
+  tick drops no entry, so it does not produce these headers.
 * Entries not reached are read from the bank that has become the shadow bank.
   The specification asks software to leave that bank alone until those
   entries are dropped. Nothing enforces it, and no test writes the bank early.
@@ -188,10 +188,10 @@ Weaknesses
   design and the model different values, which the specification allows.
   ``top-bias_write`` writes BIAS only before the captures close.
 * ``top-stall_jobs`` and the ``top-order_random`` runs (seeds 1, 2 and 3 in
-  ``make test``) are not compared with the C model. The model does not follow job occupancy, and it lets a capture that
-  found no job train the AGC base gain, although such a capture sends no
-  detection report. Replays of both traces differed from the design only in
-  no-job drops and in the gain and figures of the captures that follow one on
-  the same carrier.
+  ``make test``) are not compared with the C model. The model does not follow
+  job occupancy, and it lets a capture that found no job train the AGC base
+  gain, although such a capture sends no detection report. Replays of both
+  traces differed from the design only in no-job drops and in the gain and
+  figures of the captures that follow one on the same carrier.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

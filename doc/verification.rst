@@ -319,7 +319,8 @@ order_random         random plans on 32 carriers over 7 superframes (seed 1, ano
                      buffer; every capture detected (UW_THRESHOLD 0); one header per entry in
                      order with the plan's fields, causes 1 and 2 seen, cause 7 only for those
                      captures, no overlap, unsorted or lost drops, pages and jobs all free
-order_random_seed_N  order_random with seed N (2 and 3 in ``make test``)
+order_random_seed_N  order_random with seed N; 2 and 3 run in ``make test``, and seeds 4 to 8
+                     passed when run alone
 tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
 ===================  ===========================================================================
 
