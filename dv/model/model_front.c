@@ -201,7 +201,7 @@ void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw
     z &= 0xFFFF;
   }
 
-  *detected = 256 * best >= (int64_t)threshold * window;
+  *detected = window > 0 && 256 * best >= (int64_t)threshold * window;
   *offset = best_d - 16;
   *coarse_freq = z >= 32768 ? (int)z - 65536 : (int)z;
   if (peak) *peak = best;
@@ -447,7 +447,8 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     if (k == TND_M_DET_ENTRIES) {
       copy_uw(&burst->set, view, burst->uw);
       car->det_pending = 1;
-      car->det_due = cycle + 8;
+      /* the request leaves the sequencer 8 cycles after stage 1, and an idle correlator takes it one later */
+      car->det_due = cycle + 9;
     }
     if (!car->step_off && !opening && out.engaged != car->engaged_open) car->step_off = k - 16;
     if (spacing) car->spacing = 1;
