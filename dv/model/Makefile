@@ -12,6 +12,8 @@ SOURCES += model_carrier.c
 SOURCES += model_demapper.c
 SOURCES += model_demod.c
 SOURCES += model_front.c
+SOURCES += model_jobs.c
+SOURCES += model_probe.c
 SOURCES += model_top.c
 
 # self-check programs, each test_NAME.c with a run-test_NAME rule below

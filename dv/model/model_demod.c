@@ -25,8 +25,13 @@ void tnd_m_demod(const tnd_m_burst_t *burst, const int16_t bias_table[256], tnd_
   out->esn0 = cr.esn0;
   out->freq_offset = cr.freq_offset;
 
+  out->n_csym = n;
   for (int k = 0; k < n; k++) {
     int8_t llr[4];
+    out->csym_i[k] = (int16_t)sym[k].i;
+    out->csym_q[k] = (int16_t)sym[k].q;
+    out->csym_shift[k] = (uint8_t)sym[k].noise_shift;
+    out->csym_mant[k] = (uint8_t)sym[k].noise_mant;
     int n_bits = tnd_m_demap(clip->modulation, clip->set.ring_ratio, sym[k].i, sym[k].q, sym[k].noise_shift,
                              sym[k].noise_mant, llr);
     for (int j = 0; j < n_bits && out->n_llr < TND_M_MAX_BITS + 4; j++) out->llr[out->n_llr++] = llr[j];

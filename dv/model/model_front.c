@@ -1,4 +1,5 @@
 #include "model_front.h"
+#include "model_jobs.h"
 
 #include <stddef.h>
 #include <string.h>
@@ -9,7 +10,7 @@
 
 enum { FCAUSE_NONE, FCAUSE_INVALID, FCAUSE_UNSORTED, FCAUSE_SHORT, FCAUSE_CONTROL };
 enum { STATUS_DECODED = 0, STATUS_NOT_DETECTED = 2, STATUS_DROPPED = 3 };
-enum { CAUSE_OVERLAP = 3, CAUSE_UNSORTED = 4, CAUSE_SHORT = 5, CAUSE_CONTROL = 6, CAUSE_DISABLED = 7,
+enum { CAUSE_BUF_FULL = 1, CAUSE_NO_JOB = 2, CAUSE_OVERLAP = 3, CAUSE_UNSORTED = 4, CAUSE_SHORT = 5, CAUSE_CONTROL = 6, CAUSE_DISABLED = 7,
        CAUSE_INVALID = 8, CAUSE_NOT_REACHED = 9 };
 
 static const int cordic_angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -124,6 +125,8 @@ void tnd_m_front_reset(tnd_m_front_t *front) {
     tnd_notch_ctx_reset(&car->notch);
     car->k = GAP_MAX;
     car->ticket = -1;
+    car->job_ok = 1;
+    car->job = car->newest_job = -1;
   }
 }
 
@@ -201,7 +204,7 @@ void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw
     z &= 0xFFFF;
   }
 
-  *detected = 256 * best >= (int64_t)threshold * window;
+  *detected = window > 0 && 256 * best >= (int64_t)threshold * window;
   *offset = best_d - 16;
   *coarse_freq = z >= 32768 ? (int)z - 65536 : (int)z;
   if (peak) *peak = best;
@@ -220,7 +223,19 @@ static void finish_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
   car->k = 1;
 }
 
-static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
+/* a capture without a job stored nothing and sent no snapshot or close, so its header is the drop run's */
+static void no_job_fields(tnd_m_carrier_t *car) {
+  tnd_m_burst_t *burst = &car->burst;
+  burst->status = STATUS_DROPPED;
+  burst->cause = CAUSE_NO_JOB;
+  burst->gain = 0;
+  burst->notch_state[0] = burst->notch_state[1] = 0;
+  burst->detected = burst->offset = burst->coarse_freq = 0;
+  car->spacing = 0;
+  car->step_off = 0;
+}
+
+static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycle) {
   tnd_m_burst_t *burst = &car->burst;
 
   /* the last word is completed with the older ring contents */
@@ -232,18 +247,30 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
     burst->ent_q[n] = burst->ent_q[n - 32];
   }
 
+  if (!car->job_ok) {
+    no_job_fields(car);
+    finish_capture(car, sink);
+    return;
+  }
+  if (tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE) == CAUSE_BUF_FULL) {
+    burst->status = STATUS_DROPPED;
+    burst->cause = CAUSE_BUF_FULL;
+    finish_capture(car, sink);
+    return;
+  }
+
   tnd_m_uw_detect(burst->ent_i, burst->ent_q, burst->set.uw_bits, burst->set.uw_threshold, &burst->detected,
                   &burst->offset, &burst->coarse_freq, NULL, NULL);
   burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;
   burst->cause = 0;
 
-  /* the correlator's report normally arrives before the close, so the next sample commits */
-  if (burst->detected) car->det = 1;
+  /* alone, the model lets the correlator report before the close, so the next sample commits */
+  if (burst->detected && !tnd_m_sink_follows(sink)) car->det = 1;
   finish_capture(car, sink);
 }
 
-static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_view_t *view, int carrier,
-                         int plan_idx, uint64_t entry) {
+static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
+                         int carrier, int plan_idx, uint64_t entry) {
   tnd_m_burst_t *burst = &car->burst;
   uint32_t code_entry = view->code[entry_code(entry)];
   burst->step = burst->step_entry = burst->spacing = 0;
@@ -257,6 +284,8 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   tnd_m_geometry(code_entry, burst->modulation, &burst->n_data, &burst->n_symbols);
   copy_settings(&burst->set, view, code_entry, burst->uw);
   burst->n_entries = 0;
+  car->job_ok = tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 0, view->bank, plan_idx, &car->job);
+  burst->job = car->job;
   car->ticket = tnd_m_sink_reserve(sink, carrier);
   car->open = 1;
   car->length = burst->length;
@@ -266,15 +295,20 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   car->det_pending = 0;
 }
 
-static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int bank, uint32_t slot, int carrier, int plan_idx,
-                       uint64_t entry, int cause) {
+static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int bank, uint32_t slot, int carrier,
+                       int plan_idx, uint64_t entry, int cause) {
+  int job;
   tnd_m_burst_t *burst = &front->drop;
   memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
   memset(&burst->set, 0, sizeof(burst->set));
   burst->detected = burst->offset = burst->coarse_freq = 0;
   plan_fields(burst, bank, slot, carrier, plan_idx, entry);
   burst->status = STATUS_DROPPED;
-  burst->cause = cause;
+  burst->job = -1;
+
+  /* a drop that finds no job joins a drop run, whose headers say no job */
+  burst->cause = tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 1, bank, plan_idx, &job) ? cause
+                                                                                                  : CAUSE_NO_JOB;
   front->n_plan_errors++;
   tnd_m_sink_finish(sink, tnd_m_sink_reserve(sink, carrier), burst);
 }
@@ -292,15 +326,16 @@ static void restart(tnd_m_carrier_t *car, const tnd_m_view_t *view) {
 }
 
 /* one entry not reached, read from the bank that has become the shadow bank */
-static void flush_visit(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int carrier) {
+static void flush_visit(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
+                        int carrier) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
   uint32_t index = view->plan_index[car->bank][carrier];
   int first = (int)(index & 255);
   int count = (int)((index >> 8) & 511);
   if (car->pos < count) {
     int plan_idx = (first + car->pos) & 255;
-    drop_entry(front, sink, car->bank, view->previous_slot, carrier, plan_idx, view->plan[car->bank][plan_idx],
-               CAUSE_NOT_REACHED);
+    drop_entry(front, sink, cycle, car->bank, view->previous_slot, carrier, plan_idx,
+               view->plan[car->bank][plan_idx], CAUSE_NOT_REACHED);
     car->pos++;
   }
   if (car->pos >= count) {
@@ -329,7 +364,7 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   /* plan walk */
   int opening = 0, lateness = 0;
   if (car->flush) {
-    flush_visit(front, sink, view, carrier);
+    flush_visit(front, sink, view, cycle, carrier);
   } else {
     uint32_t index = view->plan_index[view->bank][carrier];
     const uint64_t *plan = view->plan[view->bank];
@@ -350,9 +385,9 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       car->fetched = 0;
       front->n_acts++;
       if (cause) {
-        drop_entry(front, sink, view->bank, view->slot, carrier, plan_idx, entry, cause);
+        drop_entry(front, sink, cycle, view->bank, view->slot, carrier, plan_idx, entry, cause);
       } else {
-        open_capture(car, sink, view, carrier, plan_idx, entry);
+        open_capture(car, sink, view, cycle, carrier, plan_idx, entry);
         opening = 1;
         front->n_opens++;
       }
@@ -396,12 +431,18 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   int y_i = agc_scale(out.out_i, gain);
   int y_q = agc_scale(out.out_q, gain);
 
-  /* base gain of a detected capture */
+  /* base gain of a detected capture; a report is taken while its job is the carrier's newest, and one that
+     arrives in this sample's stage-5 cycle wins over the clear */
+  int follow = tnd_m_sink_follows(sink);
+  int64_t agc_cycle = cycle + TND_M_AGC_STAGE;
+  if (follow && tnd_m_sink_reports(sink, carrier, agc_cycle, car->newest_job)) car->det = 1;
+  if (opening) car->newest_job = car->job_ok ? car->job : -1;
   if (!capture_open && car->det) {
     car->base = loop_gain;
     car->det = 0;
   }
   if (opening) car->det = 0;
+  if (follow && tnd_m_sink_reports(sink, carrier, agc_cycle + 1, car->newest_job)) car->det = 1;
 
   /* agc estimate */
   int64_t power = 16 * ((int64_t)out.out_i * out.out_i + (int64_t)out.out_q * out.out_q);
@@ -436,7 +477,7 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     burst->ent_i[k] = (int8_t)y_i;
     burst->ent_q[k] = (int8_t)y_q;
     burst->n_entries = k + 1;
-    if (k == 144) {
+    if (k == 144 && car->job_ok) {
       burst->gain = gain;
       burst->notch_state[0] = out.state[0];
       burst->notch_state[1] = out.state[1];
@@ -452,7 +493,7 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     if (!car->step_off && !opening && out.engaged != car->engaged_open) car->step_off = k - 16;
     if (spacing) car->spacing = 1;
     car->k = k;
-    if (k == 2 * car->length + 31) close_capture(car, sink);
+    if (k == 2 * car->length + 31) close_capture(car, sink, cycle);
   } else if (car->k < GAP_MAX) {
     car->k++;
   }
@@ -465,7 +506,6 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
 
 void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
-  (void)cycle;
   front->n_tokens++;
   if ((ccfg & 1) || !car->open) return;
 
@@ -473,6 +513,10 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   tnd_m_burst_t *burst = &car->burst;
   burst->status = STATUS_DROPPED;
   burst->cause = CAUSE_DISABLED;
+  if (!car->job_ok)
+    no_job_fields(car);
+  else if (tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE) == CAUSE_BUF_FULL)
+    burst->cause = CAUSE_BUF_FULL;
   front->n_disabled_closes++;
   finish_capture(car, sink);
 }

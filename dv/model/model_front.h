@@ -41,7 +41,8 @@ typedef struct {
   int length, step_off, engaged_open, spacing, snapped;
   int spacing_pending;
 
-  /* open capture */
+  /* open capture and the job the design granted it */
+  int job_ok, job, newest_job;
   int ticket;
   int det_pending;
   int64_t det_due;
@@ -58,6 +59,13 @@ typedef struct {
 typedef struct tnd_m_sink tnd_m_sink_t;
 int tnd_m_sink_reserve(tnd_m_sink_t *sink, int carrier);
 void tnd_m_sink_finish(tnd_m_sink_t *sink, int ticket, tnd_m_burst_t *burst);
+
+/* facts seen at the unit boundary, provided by the model top; without them every request is granted, no
+   capture runs out of pages and a detected capture reports before its close */
+int tnd_m_sink_follows(const tnd_m_sink_t *sink);
+int tnd_m_sink_job(tnd_m_sink_t *sink, int carrier, int64_t cycle, int drop, int bank, int plan_idx, int *job);
+int tnd_m_sink_close_cause(tnd_m_sink_t *sink, int job, int64_t cycle);
+int tnd_m_sink_reports(tnd_m_sink_t *sink, int carrier, int64_t before, int job);
 
 void tnd_m_front_reset(tnd_m_front_t *front);
 

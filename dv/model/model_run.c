@@ -212,6 +212,22 @@ static int feed_trace(tnd_m_model_t *model, const char *path) {
       tnd_m_model_write(model, cycle, a, b, c);
     } else if (kind == 't' && n == 3) {
       tnd_m_model_tick(model, cycle, a);
+    } else if (kind == 'f') {
+      tnd_m_model_facts(model)->follow = 1;
+    } else if (kind == 'j') {
+      int carrier, bank, plan_idx, drop, gnt, job;
+      unsigned slot;
+      if (sscanf(line, " j %*d %d %d %d %x %d %d %d", &carrier, &bank, &plan_idx, &slot, &drop, &gnt, &job) != 7)
+        goto bad;
+      tnd_m_facts_job(tnd_m_model_facts(model), cycle, carrier, bank, plan_idx, drop, gnt, job);
+    } else if (kind == 'c') {
+      int job, aborted, cause;
+      if (sscanf(line, " c %*d %d %d %d", &job, &aborted, &cause) != 3) goto bad;
+      tnd_m_facts_close(tnd_m_model_facts(model), cycle, job, aborted, cause);
+    } else if (kind == 'd') {
+      int carrier, job, detected;
+      if (sscanf(line, " d %*d %d %d %d", &carrier, &job, &detected) != 3) goto bad;
+      tnd_m_facts_report(tnd_m_model_facts(model), cycle, carrier, job, detected);
     } else if (kind == 'b' && n == 4) {
       /* carrier is decimal in the trace */
       unsigned carrier;
@@ -220,7 +236,7 @@ static int feed_trace(tnd_m_model_t *model, const char *path) {
     } else {
       goto bad;
     }
-    last = cycle;
+    if (cycle > last) last = cycle;
   }
   fclose(f);
   tnd_m_model_advance(model, last + 100);
@@ -394,6 +410,13 @@ int main(int argc, char **argv) {
   for (int c = 0; c < TND_M_CARRIERS; c++) free(items[c]);
   free(cs);
   int late = st->late_events != 0;
+  const tnd_m_facts_t *facts = tnd_m_model_facts(model);
+  if (facts->follow) {
+    printf("boundary: %" PRId64 " grants, %" PRId64 " refusals, %" PRId64 " closes, %" PRId64
+           " reports, %d mismatches\n", facts->grants, facts->refusals, facts->closes, facts->reports, facts->errors);
+    for (int k = 0; k < facts->errors && k < 8; k++) printf("  %s\n", facts->message[k]);
+  }
+  late |= facts->errors != 0;
   tnd_m_model_free(model);
   return errors || late ? 1 : 0;
 }

@@ -2,11 +2,16 @@
 #include <string.h>
 
 #include "model_front.h"
+#include "model_jobs.h"
+#include "model_probe.h"
 #include "model_top.h"
 #include "tnd_model.h"
 
 #define INIT_CYCLES 1409
-#define CYCLE_EVENTS 16
+
+/* the model runs this many cycles behind its newest input, because the design's job grant, close and
+   detection report of a sample are seen up to eight cycles after the sample's stage 1 */
+#define LAG 16
 #define TABLE_BASE 0x4000
 #define TABLE_END 0x7000
 
@@ -17,6 +22,7 @@ static const uint32_t shadow_reset[TND_M_SHADOW_REGS] = {0x40, 0, 0, 0x000D6000,
 enum { EVENT_WRITE, EVENT_TICK, EVENT_BEAT };
 
 typedef struct {
+  int64_t cycle;
   int kind;
   uint32_t addr, data, strb;
 } event_t;
@@ -56,10 +62,10 @@ struct tnd_m_sink {
   uint32_t slot, next_slot, previous_slot;
   int64_t restart_cycle;
 
-  /* events of the newest cycle */
-  int64_t open_cycle;
-  int n_events;
-  event_t events[CYCLE_EVENTS];
+  /* inputs not yet run, in cycle order */
+  event_t *fifo;
+  int fifo_head, fifo_count, fifo_capacity;
+  int64_t newest_cycle, horizon;
 
   /* cycle simulation */
   int64_t done_cycle;
@@ -70,6 +76,7 @@ struct tnd_m_sink {
   int scrub_ptr, idle_count;
 
   tnd_m_stats_t stats;
+  tnd_m_facts_t facts;
   tnd_m_front_t front;
   queue_t queue[TND_M_CARRIERS];
   tnd_m_demod_t demod;
@@ -121,6 +128,7 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   memset(&model->demod, 0, sizeof(model->demod));
   if (burst->status == 0) tnd_m_demod(burst, model->bias, &model->demod);
   tnd_m_back(burst, &model->demod, &item->record);
+  tnd_m_probe_expect(burst, &model->demod, tnd_m_back_last());
 #else
   item->record.carrier = burst->carrier;
 #endif
@@ -148,9 +156,10 @@ static void reset_model(tnd_m_model_t *model) {
 
   model->release_cycle = 0;
   model->release_known = 0;
-  model->open_cycle = INT64_MIN;
-  model->n_events = 0;
+  model->fifo_head = model->fifo_count = 0;
+  model->newest_cycle = model->horizon = INT64_MIN;
   model->done_cycle = INT64_MIN;
+  tnd_m_facts_reset(&model->facts);
   memset(model->stage, 0, sizeof(model->stage));
   memset(model->spacing_pulse, 0, sizeof(model->spacing_pulse));
   for (int c = 0; c < TND_M_CARRIERS; c++) model->last_sample_take[c] = model->last_entry_stage1[c] = INT64_MIN / 2;
@@ -171,6 +180,7 @@ tnd_m_model_t *tnd_m_model_new(void) {
 void tnd_m_model_free(tnd_m_model_t *model) {
   if (!model) return;
   for (int c = 0; c < TND_M_CARRIERS; c++) free(model->queue[c].items);
+  free(model->fifo);
   free(model);
 }
 
@@ -344,13 +354,14 @@ static void tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot) {
   }
 }
 
-static void step(tnd_m_model_t *model, int64_t cycle, const event_t *events, int n_events) {
+static void step(tnd_m_model_t *model, int64_t cycle) {
   apply_timed(model, cycle);
   run_stage1(model, cycle);
   int taken = 0, ticked = 0;
   uint32_t slot = 0;
-  for (int e = 0; e < n_events; e++) {
-    const event_t *event = &events[e];
+  for (; model->fifo_count > 0 && model->fifo[model->fifo_head].cycle == cycle;
+       model->fifo_head = (model->fifo_head + 1) % model->fifo_capacity, model->fifo_count--) {
+    const event_t *event = &model->fifo[model->fifo_head];
     if (event->kind == EVENT_WRITE) apb_write(model, event->addr, event->data, event->strb);
     if (event->kind == EVENT_BEAT && !taken) taken = take_beat(model, cycle, event);
     if (event->kind == EVENT_TICK) {
@@ -376,16 +387,17 @@ static void run_through(tnd_m_model_t *model, int64_t target) {
   if (model->done_cycle == INT64_MIN) model->done_cycle = target - 1;
   while (model->done_cycle < target) {
     int64_t cycle = model->done_cycle + 1;
-    if (cycle == model->open_cycle) {
-      step(model, cycle, model->events, model->n_events);
-      model->n_events = 0;
-    } else if (quiet(model)) {
-      int64_t last = model->open_cycle > cycle && model->open_cycle <= target ? model->open_cycle - 1 : target;
-      model->done_cycle = last;
-    } else {
-      step(model, cycle, NULL, 0);
-    }
+    int64_t next = model->fifo_count ? model->fifo[model->fifo_head].cycle : INT64_MAX;
+    if (next > cycle && quiet(model))
+      model->done_cycle = next - 1 < target ? next - 1 : target;
+    else
+      step(model, cycle);
   }
+}
+
+/* every input up to the horizon has been given, so the model may run up to LAG cycles before it */
+static void catch_up(tnd_m_model_t *model) {
+  if (model->horizon != INT64_MIN) run_through(model, model->horizon - LAG);
 }
 
 static void push_event(tnd_m_model_t *model, int64_t cycle, int kind, uint32_t addr, uint32_t data, uint32_t strb) {
@@ -393,25 +405,29 @@ static void push_event(tnd_m_model_t *model, int64_t cycle, int kind, uint32_t a
     model->stats.late_events++;
     cycle = model->done_cycle + 1;
   }
-  if (cycle < model->open_cycle) {
+  if (cycle < model->newest_cycle) {
     model->stats.late_events++;
-    cycle = model->open_cycle;
+    cycle = model->newest_cycle;
   }
-  if (cycle > model->open_cycle) {
-    if (model->open_cycle != INT64_MIN) run_through(model, model->open_cycle);
-    run_through(model, cycle - 1);
-    model->open_cycle = cycle;
-    model->n_events = 0;
+  if (model->fifo_count == model->fifo_capacity) {
+    int capacity = model->fifo_capacity ? 2 * model->fifo_capacity : 1024;
+    event_t *fifo = malloc((size_t)capacity * sizeof(*fifo));
+    if (!fifo) abort();
+    for (int k = 0; k < model->fifo_count; k++) fifo[k] = model->fifo[(model->fifo_head + k) % model->fifo_capacity];
+    free(model->fifo);
+    model->fifo = fifo;
+    model->fifo_head = 0;
+    model->fifo_capacity = capacity;
   }
-  if (model->n_events == CYCLE_EVENTS) {
-    model->stats.late_events++;
-    return;
-  }
-  event_t *event = &model->events[model->n_events++];
+  event_t *event = &model->fifo[(model->fifo_head + model->fifo_count++) % model->fifo_capacity];
+  event->cycle = cycle;
   event->kind = kind;
   event->addr = addr;
   event->data = data;
   event->strb = strb;
+  model->newest_cycle = cycle;
+  if (cycle - 1 > model->horizon) model->horizon = cycle - 1;
+  catch_up(model);
 }
 
 void tnd_m_model_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
@@ -427,17 +443,29 @@ void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t
 }
 
 void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle) {
-  if (cycle >= model->open_cycle && model->open_cycle != INT64_MIN) {
-    run_through(model, model->open_cycle);
-    model->n_events = 0;
-  }
-  if (model->done_cycle == INT64_MIN || cycle > model->done_cycle) run_through(model, cycle);
+  if (cycle > model->horizon) model->horizon = cycle;
+  catch_up(model);
 }
 
-/* every cycle before the newest event's is complete; entries taken in the last two cycles stay in flight
-   until tnd_m_model_advance, because a tick in those cycles can still change what they see */
-void tnd_m_model_sync(tnd_m_model_t *model) {
-  if (model->open_cycle != INT64_MIN) run_through(model, model->open_cycle - 1);
+void tnd_m_model_sync(tnd_m_model_t *model) { catch_up(model); }
+
+tnd_m_facts_t *tnd_m_model_facts(tnd_m_model_t *model) { return &model->facts; }
+
+/* boundary facts for the front end */
+
+int tnd_m_sink_follows(const tnd_m_sink_t *model) { return model->facts.follow; }
+
+int tnd_m_sink_job(tnd_m_sink_t *model, int carrier, int64_t cycle, int drop, int bank, int plan_idx, int *job) {
+  return tnd_m_facts_take_job(&model->facts, carrier, cycle, drop, bank, plan_idx, job);
+}
+
+int tnd_m_sink_close_cause(tnd_m_sink_t *model, int job, int64_t cycle) {
+  int aborted;
+  return tnd_m_facts_close_cause(&model->facts, job, cycle, &aborted);
+}
+
+int tnd_m_sink_reports(tnd_m_sink_t *model, int carrier, int64_t before, int job) {
+  return model->facts.follow ? tnd_m_facts_reports(&model->facts, carrier, before, job) : 0;
 }
 
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier) {
@@ -476,9 +504,40 @@ static tnd_m_model_t *dpi(void) {
   return dpi_model;
 }
 
-void tnd_model_reset(void) { tnd_m_model_reset(dpi(), 0, 0); }
+void tnd_model_reset(void) {
+  tnd_m_model_reset(dpi(), 0, 0);
+  tnd_m_probe_reset();
+}
 
-void tnd_model_reset_release(int64_t cycle) { tnd_m_model_reset(dpi(), cycle, 1); }
+void tnd_model_reset_release(int64_t cycle) {
+  tnd_m_model_reset(dpi(), cycle, 1);
+  tnd_m_probe_reset();
+}
+
+void tnd_model_follow(int on) { dpi()->facts.follow = on; }
+
+void tnd_model_job(int64_t cycle, int carrier, int bank, int plan_idx, int slot, int drop, int gnt, int job) {
+  tnd_m_facts_job(&dpi()->facts, cycle, carrier, bank, plan_idx, drop, gnt, job);
+  if (gnt && !drop) tnd_m_probe_grant(job, carrier, bank, plan_idx, (uint32_t)slot);
+}
+
+void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause) {
+  tnd_m_facts_close(&dpi()->facts, cycle, job, aborted, cause);
+  tnd_m_probe_close(job, aborted);
+}
+
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected) {
+  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected);
+  tnd_m_probe_report(job, detected);
+}
+
+int tnd_model_boundary_errors(void) { return dpi()->facts.errors; }
+
+const char *tnd_model_boundary_message(void) {
+  tnd_m_facts_t *facts = &dpi()->facts;
+  if (facts->reported >= facts->errors || facts->reported >= 8) return "";
+  return facts->message[facts->reported++];
+}
 
 void tnd_model_apb_write(int64_t cycle, int addr, int data, int strb) {
   tnd_m_model_write(dpi(), cycle, (uint32_t)addr, (uint32_t)data, (uint32_t)strb);

@@ -3,6 +3,7 @@
 
 #include <stdint.h>
 
+#include "model_jobs.h"
 #include "tnd_model.h"
 
 /* one expected record with the front-end figures it came from */
@@ -36,5 +37,6 @@ int tnd_m_model_pending(tnd_m_model_t *model, int carrier);
 int tnd_m_model_waiting(const tnd_m_model_t *model, int carrier);
 const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier);
 const tnd_m_stats_t *tnd_m_model_stats(tnd_m_model_t *model);
+tnd_m_facts_t *tnd_m_model_facts(tnd_m_model_t *model);
 
 #endif

@@ -11,8 +11,18 @@
 
 enum { NOISE, UW_BURST, SILENT };
 
+/* a fact of the unit boundary, given to the model in its cycle */
+typedef struct {
+  int64_t cycle;
+  int kind, carrier, plan_idx, gnt, job, detected, cause;
+} fact_t;
+
+enum { FACT_JOB, FACT_CLOSE, FACT_REPORT };
+
 typedef struct {
   tnd_m_model_t *model;
+  fact_t fact[16];
+  int n_facts, next_fact;
   int64_t cycle;
   uint64_t uw[2];
   uint32_t seed;
@@ -105,11 +115,22 @@ static void commit_tick(bench_t *b, uint32_t slot) {
   b->cycle += 8;
 }
 
+static void give_facts(bench_t *b) {
+  tnd_m_facts_t *facts = tnd_m_model_facts(b->model);
+  for (; b->next_fact < b->n_facts && b->fact[b->next_fact].cycle <= b->cycle; b->next_fact++) {
+    const fact_t *f = &b->fact[b->next_fact];
+    if (f->kind == FACT_JOB) tnd_m_facts_job(facts, f->cycle, f->carrier, 1, f->plan_idx, 0, f->gnt, f->job);
+    if (f->kind == FACT_CLOSE) tnd_m_facts_close(facts, f->cycle, f->job, f->cause != 0, f->cause);
+    if (f->kind == FACT_REPORT) tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected);
+  }
+}
+
 /* beats of the listed carriers, each every eight cycles, for a number of rounds */
 static void run(bench_t *b, const int *carriers, int n_carriers, int rounds) {
   for (int r = 0; r < rounds; r++) {
     for (int k = 0; k < 8; k++) {
       b->cycle++;
+      give_facts(b);
       if (k < n_carriers) {
         int c = carriers[k];
         tnd_m_model_beat(b->model, b->cycle, c, sample(b, c));
@@ -119,9 +140,9 @@ static void run(bench_t *b, const int *carriers, int n_carriers, int rounds) {
   }
 }
 
-/* let the last entries through the pipeline */
+/* let the last entries through the pipeline and the model's lag behind its inputs */
 static void settle(bench_t *b) {
-  b->cycle += 16;
+  b->cycle += 48;
   tnd_m_model_advance(b->model, b->cycle);
 }
 
@@ -254,17 +275,16 @@ static void test_threshold(bench_t *b, int threshold, int detected) {
   check_detection(b, threshold == 100 ? "threshold 100" : "threshold 101", 7, detected, 0, 90, 0, 2);
 }
 
-/* a window of zeros has M = E = 0, which meets 256 M >= uw_threshold E: detected at the first offset */
-static void test_silent(bench_t *b) {
-  start(b, 40, 0);
+/* a window of zeros has M = E = 0, and a window without energy is not detected whatever the threshold */
+static void test_silent(bench_t *b, int threshold) {
+  start(b, threshold, 0);
   uint64_t plan[] = {plan_entry(8, 300, 608, 0, 1)};
   program(b, plan, 1, 1u << 8);
   commit_tick(b, SLOT);
   b->kind[8] = SILENT;
   int carriers[] = {8};
   run(b, carriers, 1, 1600);
-  /* with C = 0 every CORDIC step takes the Y >= 0 branch, so Z is the sum of the angle table */
-  check_detection(b, "silent", 8, 1, -16, 90, 18181, 0);
+  check_detection(b, threshold ? "silent" : "silent at threshold 0", 8, 0, 0, 90, 0, 0);
 }
 
 /* a beat in the tick cycle is sample 0 of the new superframe, one in the cycle before is the old one's last */
@@ -370,6 +390,71 @@ static void test_agc_base(bench_t *b, int threshold, int second_gain) {
   }
 }
 
+/* the design's job grants, closes and detection reports decide the no-job and buffer-full drops and which
+   captures train the base gain; facts are placed by sample index, a sample's beat being 8 n + 1 cycles after
+   the start of the run, its stage 1 two cycles later */
+static int64_t stage1_of(int64_t run_start, int sample) { return run_start + 8 * sample + 3; }
+
+static void follow_case(bench_t *b, const char *name, int gnt_a, int cause_a, int report_sample, int report_late,
+                        int status_a, int gain_b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(15, 300, 608, 0, 1), plan_entry(15, 1700, 608, 0, 1)};
+  program(b, plan, 2, 1u << 15);
+  commit_tick(b, SLOT);
+  tnd_m_facts_t *facts = tnd_m_model_facts(b->model);
+  facts->follow = 1;
+  int64_t t0 = b->cycle;
+  fact_t list[] = {
+      {stage1_of(t0, 300) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 0, gnt_a, 5, 0, 0},
+      {stage1_of(t0, 1531) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 0, 1, 5, 0, cause_a},
+      {stage1_of(t0, report_sample) + (report_late ? TND_M_AGC_STAGE + report_late - 1 : 0), FACT_REPORT, 15, 0, 1,
+       5, 1, 0},
+      {stage1_of(t0, 1700) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 1, 1, 6, 0, 0},
+      {stage1_of(t0, 2931) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 1, 1, 6, 0, 0},
+  };
+  int n = (int)(sizeof(list) / sizeof(list[0]));
+  b->n_facts = b->next_fact = 0;
+  for (int k = 0; k < n; k++) {
+    if (list[k].kind == FACT_CLOSE && list[k].job == 5 && !gnt_a) continue;
+    if (list[k].kind == FACT_REPORT && report_sample < 0) continue;
+    b->fact[b->n_facts++] = list[k];
+  }
+  for (int k = 1; k < b->n_facts; k++)
+    for (int j = k; j > 0 && b->fact[j].cycle < b->fact[j - 1].cycle; j--) {
+      fact_t t = b->fact[j];
+      b->fact[j] = b->fact[j - 1];
+      b->fact[j - 1] = t;
+    }
+  b->kind[15] = UW_BURST;
+  b->uw_start[15] = 300;
+  int carriers[] = {15};
+  run(b, carriers, 1, 3200);
+  settle(b);
+
+  int got = tnd_m_model_pending(b->model, 15);
+  const int want_status[2] = {status_a, 2};
+  const int want_cause[2] = {status_a == 3 ? (gnt_a ? cause_a : 2) : 0, 0};
+  const int want_gain[2] = {gnt_a ? 90 : 0, gain_b};
+  if (got != 2) {
+    printf("FAIL %s: %d records, expected 2\n", name, got);
+    b->errors++;
+  }
+  for (int k = 0; k < 2 && k < got; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 15);
+    if (item->status != want_status[k] || item->cause != want_cause[k] || item->gain != want_gain[k]) {
+      printf("FAIL %s capture %d: status %d cause %d gain %d, expected %d %d %d\n", name, k, item->status,
+             item->cause, item->gain, want_status[k], want_cause[k], want_gain[k]);
+      b->errors++;
+    }
+  }
+  if (facts->errors) {
+    printf("FAIL %s: %d boundary mismatches, first: %s\n", name, facts->errors, facts->message[0]);
+    b->errors++;
+  }
+  facts->follow = 0;
+  b->n_facts = b->next_fact = 0;
+}
+
 int main(void) {
   bench_t bench;
   memset(&bench, 0, sizeof(bench));
@@ -380,13 +465,21 @@ int main(void) {
   test_lateness(&bench);
   test_threshold(&bench, 100, 1);
   test_threshold(&bench, 101, 0);
-  test_silent(&bench);
+  test_silent(&bench, 40);
+  test_silent(&bench, 0);
   test_tick_edge(&bench, 0);
   test_tick_edge(&bench, 1);
   test_disable(&bench);
   test_not_reached(&bench);
   test_agc_base(&bench, 40, 92);
   test_agc_base(&bench, 101, 90);
+  follow_case(&bench, "report long before the next open", 1, 0, 800, 0, 0, 92);
+  follow_case(&bench, "report in the agc cycle of the second sample before the open", 1, 0, 1698, 1, 0, 92);
+  follow_case(&bench, "report in the agc cycle of the sample before the open", 1, 0, 1699, 1, 0, 90);
+  follow_case(&bench, "report after the next open", 1, 0, 1700, 2, 0, 90);
+  follow_case(&bench, "no report", 1, 0, -1, 0, 0, 90);
+  follow_case(&bench, "no job", 0, 0, -1, 0, 3, 90);
+  follow_case(&bench, "buffer full", 1, 1, -1, 0, 3, 90);
   const tnd_m_stats_t *stats = tnd_m_model_stats(bench.model);
   if (stats->late_events) {
     printf("FAIL %" PRId64 " events out of cycle order\n", stats->late_events);

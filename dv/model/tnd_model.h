@@ -46,6 +46,9 @@ typedef struct {
 
   int detected, offset, coarse_freq;
 
+  /* job granted at the open, -1 when the model predicts alone or none was granted */
+  int job;
+
   tnd_m_settings_t set;
 } tnd_m_burst_t;
 
@@ -57,6 +60,11 @@ typedef struct {
   int timing_offset;
   int freq_offset;
   int esn0;
+  int n_csym;
+  int16_t csym_i[TND_M_MAX_SYMBOLS];
+  int16_t csym_q[TND_M_MAX_SYMBOLS];
+  uint8_t csym_shift[TND_M_MAX_SYMBOLS];
+  uint8_t csym_mant[TND_M_MAX_SYMBOLS];
   int n_llr;
   int8_t llr[TND_M_MAX_BITS + 4];
 } tnd_m_demod_t;
@@ -107,6 +115,28 @@ void tnd_model_beat(int64_t cycle, int carrier, int tdata);
    this cycle has been given */
 void tnd_model_reset_release(int64_t cycle);
 void tnd_model_advance(int64_t cycle);
+
+/* DPI: what the sequencer and the buffer agreed at the unit boundary, given in the cycle it is seen; once
+   tnd_model_follow is called the model takes job grants, buffer-full aborts and detection reports from these */
+void tnd_model_follow(int on);
+void tnd_model_job(int64_t cycle, int carrier, int bank, int plan_idx, int slot, int drop, int gnt, int job);
+void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected);
+int tnd_model_boundary_errors(void);
+const char *tnd_model_boundary_message(void);
+
+/* DPI: values seen at the unit boundaries, compared with the model's values of the same burst */
+void tnd_unit_enable(int on);
+void tnd_unit_word(int carrier, const uint32_t *data);
+void tnd_unit_symbol(int job, int i, int q, int noise_shift, int noise_mant, int last);
+void tnd_unit_llr(int job, int n_bits, int llrs, int last);
+void tnd_unit_done(int job);
+void tnd_unit_tile(int addr, int bits);
+void tnd_unit_release(void);
+int tnd_unit_errors(void);
+int tnd_unit_bursts(void);
+int tnd_unit_compared(int unit);
+const char *tnd_unit_message(void);
 
 /* DPI: expected records in plan order per carrier */
 int tnd_model_pending(int carrier);

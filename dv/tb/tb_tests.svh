@@ -741,9 +741,12 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
-    // every record against the C model; the buffer is large enough for every case
+    // every record and the values at the unit boundaries against the C model; the buffer is large
+    // enough for every case, and a planted memory error changes the data after it, so a test that
+    // plants one compares records only
     u_sb.model_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
+    if (u_sb.model_mem_flags) u_sb.unit_compare = 1'b1;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};
     cmd = $sformatf("python3 %s/dv/py/terminal.py --out %s %s > %s.log 2>&1", root, case_dir, name,

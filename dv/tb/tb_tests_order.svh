@@ -202,6 +202,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
     order_tables();
 
@@ -680,6 +681,7 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
     reset_and_init();
     order_tables();
     reg_write(A_CTRL, CTRL_RUN & ~32'h70 | (32'd1 << 4));

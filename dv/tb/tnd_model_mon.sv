@@ -26,9 +26,18 @@ module tnd_model_mon
   import "DPI-C" function void tnd_model_tick(input longint cycle, input int slot);
   import "DPI-C" function void tnd_model_beat(input longint cycle, input int carrier, input int tdata);
   import "DPI-C" function void tnd_model_dump_dir(input string dir);
+  import "DPI-C" function void tnd_model_follow(input int on);
+  import "DPI-C" function void tnd_model_job(input longint cycle, input int carrier, input int bank,
+                                             input int plan_idx, input int slot, input int drop, input int gnt,
+                                             input int job);
+  import "DPI-C" function void tnd_model_job_close(input longint cycle, input int job, input int aborted,
+                                                   input int cause);
+  import "DPI-C" function void tnd_model_det(input longint cycle, input int carrier, input int job,
+                                             input int detected);
 
   longint      cycle;
   bit          enable;
+  bit          follow;
   bit          was_reset;
   int          trace_fd;
   string       trace_name;
@@ -41,6 +50,7 @@ module tnd_model_mon
   initial begin
     cycle     = 0;
     enable    = !$test$plusargs("model_off");
+    follow    = enable && !$test$plusargs("model_alone");
     was_reset = 1'b0;
     trace_fd  = 0;
     n_beats   = 0;
@@ -52,6 +62,10 @@ module tnd_model_mon
       if (trace_fd == 0) $display("ERROR: model monitor cannot write %s", trace_name);
     end
     if ($value$plusargs("model_dump=%s", dump_name)) tnd_model_dump_dir(dump_name);
+    if (follow) begin
+      tnd_model_follow(1);
+      if (trace_fd != 0) $fdisplay(trace_fd, "f 0");
+    end
   end
 
   // events of one cycle go to the model in the order reset release, write, tick, beat, and the
@@ -87,9 +101,40 @@ module tnd_model_mon
         tnd_model_beat(cycle, int'(i_chan_tuser), int'(i_chan_tdata));
         if (trace_fd != 0) $fdisplay(trace_fd, "b %0d %0d %h", cycle, i_chan_tuser, i_chan_tdata);
       end
+      if (follow) follow_boundary();
       tnd_model_advance(cycle);
     end
   end
+
+  // job grants, closes and detection reports between the sequencer and the buffer, which depend on
+  // decoder timing and switch backpressure that a transaction-level model does not predict
+  task automatic follow_boundary();
+    job_req_t   request;
+    job_rsp_t   response;
+    job_close_t close;
+    det_rsp_t   report;
+    request  = tb_top.u_dut.job_req;
+    response = tb_top.u_dut.job_rsp;
+    close    = tb_top.u_dut.job_close;
+    report   = tb_top.u_dut.det;
+    if (request.valid === 1'b1) begin
+      tnd_model_job(cycle, int'(request.carrier), int'(request.bank), int'(request.plan_idx),
+                    int'(request.slot), int'(request.drop), int'(response.gnt), int'(response.job));
+      if (trace_fd != 0)
+        $fdisplay(trace_fd, "j %0d %0d %0d %0d %h %0d %0d %0d", cycle, request.carrier, request.bank,
+                  request.plan_idx, request.slot, request.drop, response.gnt, response.job);
+    end
+    if (close.valid === 1'b1) begin
+      tnd_model_job_close(cycle, int'(close.job), int'(close.aborted), int'(close.cause));
+      if (trace_fd != 0)
+        $fdisplay(trace_fd, "c %0d %0d %0d %0d", cycle, close.job, close.aborted, close.cause);
+    end
+    if (report.valid === 1'b1) begin
+      tnd_model_det(cycle, int'(report.carrier), int'(report.job), int'(report.detected));
+      if (trace_fd != 0)
+        $fdisplay(trace_fd, "d %0d %0d %0d %0d", cycle, report.carrier, report.job, report.detected);
+    end
+  endtask
 
   final begin
     if (trace_fd != 0) $fclose(trace_fd);

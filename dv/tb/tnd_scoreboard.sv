@@ -18,6 +18,20 @@ module tnd_scoreboard
   import "DPI-C" function int tnd_model_n_beats();
   import "DPI-C" function longint tnd_model_beat_data(input int beat);
   import "DPI-C" function int tnd_model_last_keep();
+  import "DPI-C" function int tnd_model_boundary_errors();
+  import "DPI-C" function string tnd_model_boundary_message();
+  import "DPI-C" function void tnd_unit_enable(input int on);
+  import "DPI-C" function void tnd_unit_word(input int carrier, input bit [WORD_W-1:0] data);
+  import "DPI-C" function void tnd_unit_symbol(input int job, input int i, input int q, input int noise_shift,
+                                               input int noise_mant, input int last);
+  import "DPI-C" function void tnd_unit_llr(input int job, input int n_bits, input int llrs, input int last);
+  import "DPI-C" function void tnd_unit_done(input int job);
+  import "DPI-C" function void tnd_unit_tile(input int addr, input int bits);
+  import "DPI-C" function void tnd_unit_release();
+  import "DPI-C" function int tnd_unit_errors();
+  import "DPI-C" function int tnd_unit_bursts();
+  import "DPI-C" function int tnd_unit_compared(input int unit);
+  import "DPI-C" function string tnd_unit_message();
 
   exp_burst    exp_q[N_CARRIERS][$];
   int unsigned n_errors;
@@ -51,6 +65,11 @@ module tnd_scoreboard
   int unsigned n_model_errors;
   string       test_name;
 
+  // values at the unit boundaries against the model's values of the same burst
+  bit          unit_compare = 1'b0;
+  bit          unit_running = 1'b0;
+  int unsigned n_unit_reported = 0;
+
   initial begin
     n_errors   = 0;
     n_headers  = 0;
@@ -66,6 +85,7 @@ module tnd_scoreboard
     n_resource_drops   = 0;
     n_model_errors     = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
+    if ($test$plusargs("unit_compare")) unit_compare = 1'b1;
   end
 
   function automatic void error(input string msg);
@@ -259,13 +279,8 @@ module tnd_scoreboard
     bad |= model_field(id, "magic", m.magic, cur.magic);
     bad |= model_field(id, "model reserved bits clear", m.rsvd_ok, 1);
 
-    // buffer full and no job depend on resources the model does not track
-    if (cur.status == ST_DROPPED && (cur.cause == CAUSE_BUF_FULL || cur.cause == CAUSE_NO_JOB)) begin
-      n_resource_drops++;
-      if (bad) n_model_mismatched++;
-      else n_model_matched++;
-      return;
-    end
+    // buffer full and no job come from the design's grants, which the model follows
+    if (cur.status == ST_DROPPED && (cur.cause == CAUSE_BUF_FULL || cur.cause == CAUSE_NO_JOB)) n_resource_drops++;
 
     // data read with an uncorrectable error shapes every figure after it, so such a record is
     // held to its plan fields only in the tests that plant memory errors
@@ -373,6 +388,63 @@ module tnd_scoreboard
     end
   end
 
+  // stage-1 entries, so a capture word written in stage 9 is known by its carrier
+  localparam int WORD_STAGE = 8;
+  localparam int TILE_DELAY = 2;
+  logic [CARRIER_W:0]  s1_pipe[WORD_STAGE];
+  logic                tile_pipe_en[TILE_DELAY];
+  logic [TILE_ADDR_W-1:0] tile_pipe_addr[TILE_DELAY];
+
+  always @(posedge i_clk) begin
+    fe_entry_t   entry;
+    buf_wr_t     word;
+    dm_sym_t     symbol;
+    llr_beat_t   beat;
+    dec_done_t   done;
+    string       message;
+    if (unit_compare && !unit_running) begin
+      tnd_unit_enable(1);
+      unit_running = 1'b1;
+    end
+    entry  = tb_top.u_dut.s1_entry;
+    word   = tb_top.u_dut.fe_wr;
+    symbol = tb_top.u_dut.dm_sym;
+    beat   = tb_top.u_dut.llr;
+    done   = tb_top.u_dut.dec_done;
+    if (i_rst_n !== 1'b1 || !unit_running) begin
+      foreach (s1_pipe[k]) s1_pipe[k] <= '0;
+      foreach (tile_pipe_en[k]) tile_pipe_en[k] <= 1'b0;
+    end else begin
+      if (word.valid === 1'b1) begin
+        if (s1_pipe[WORD_STAGE-1][CARRIER_W]) tnd_unit_word(int'(s1_pipe[WORD_STAGE-1][CARRIER_W-1:0]), word.data);
+        else error($sformatf("unit probe: buffer word to 0x%03h without a sample in stage 1 eight cycles before",
+                             word.addr));
+      end
+      if (symbol.valid === 1'b1 && tb_top.u_dut.dm_sym_ready === 1'b1)
+        tnd_unit_symbol(int'(symbol.job), int'(symbol.i), int'(symbol.q), int'(symbol.noise_shift),
+                        int'(symbol.noise_mant), int'(symbol.last));
+      if (beat.valid === 1'b1 && tb_top.u_dut.llr_ready === 1'b1)
+        tnd_unit_llr(int'(beat.job), int'(beat.n_bits), int'(beat.llr), int'(beat.last));
+      if (done.valid === 1'b1 && tb_top.u_dut.dec_done_ready === 1'b1) tnd_unit_done(int'(done.job));
+      if (tile_pipe_en[TILE_DELAY-1])
+        tnd_unit_tile(int'(tile_pipe_addr[TILE_DELAY-1]), int'(tb_top.u_dut.hd_rd_data));
+      if (tb_top.u_dut.hd_release === 1'b1) tnd_unit_release();
+
+      s1_pipe[0] <= {entry.valid === 1'b1 && entry.token === 1'b0, entry.carrier};
+      for (int k = 1; k < WORD_STAGE; k++) s1_pipe[k] <= s1_pipe[k-1];
+      tile_pipe_en[0]   <= tb_top.u_dut.hd_rd_en === 1'b1;
+      tile_pipe_addr[0] <= tb_top.u_dut.hd_rd_addr;
+      for (int k = 1; k < TILE_DELAY; k++) begin
+        tile_pipe_en[k]   <= tile_pipe_en[k-1];
+        tile_pipe_addr[k] <= tile_pipe_addr[k-1];
+      end
+    end
+    for (message = tnd_unit_message(); message != ""; message = tnd_unit_message()) begin
+      n_unit_reported++;
+      error($sformatf("test %s: %s", test_name, message));
+    end
+  end
+
   // every planned burst has its header and no packet is open
   task automatic final_check();
     for (int c = 0; c < N_CARRIERS; c++) begin
@@ -398,6 +470,20 @@ module tnd_scoreboard
                         model_max_resource_drops));
       $display("  model: %0d records matched, %0d mismatched, %0d resource drops, %0d with dbe", n_model_matched,
                n_model_mismatched, n_resource_drops, n_dbe_records);
+      if (tnd_model_boundary_errors() != 0) begin
+        string message;
+        error($sformatf("%0d job requests, closes or reports of the design differ from the model's",
+                        tnd_model_boundary_errors()));
+        for (message = tnd_model_boundary_message(); message != ""; message = tnd_model_boundary_message())
+          $display("  boundary: %s", message);
+      end
+    end
+    if (unit_running) begin
+      if (tnd_unit_errors() > n_unit_reported)
+        error($sformatf("%0d further unit mismatches", tnd_unit_errors() - n_unit_reported));
+      $display("  units: %0d bursts followed, %0d entries, %0d symbols, %0d llrs, %0d decisions compared, %0d mismatches",
+               tnd_unit_bursts(), tnd_unit_compared(0), tnd_unit_compared(1), tnd_unit_compared(2),
+               tnd_unit_compared(3), tnd_unit_errors());
     end
     if (!expect_err_bit && n_err_beats != 0)
       error($sformatf("%0d payload beats with the error bit", n_err_beats));
