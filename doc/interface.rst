@@ -189,6 +189,50 @@ bit labels, pilot symbols and the channel interleaver are specified in
 ``doc/units/assembly.rst``. The decoder's code definition is in
 ``doc/units/decoder.rst`` and the CRC in ``doc/units/egress.rst``.
 
+Captures and detection
+----------------------
+
+A capture is detected when its window energy E is not zero and
+256 M >= ``UW_THRESHOLD`` x E, with the correlation peak M and the energy E of
+the 160 entries defined in ``doc/units/detector.rst``. A window whose entries
+are all zero is therefore not detected, whatever the threshold.
+
+The AGC base gain of a carrier is trained only by a capture whose detection
+report says detected. The report sets the carrier's detection flag, and the
+gain is committed at the carrier's first sample outside a capture whose AGC
+stage (stage 5) comes after the report. If the carrier's next capture opens
+first, the report is discarded and the base gain is kept. A capture that got
+no job, or that was aborted for want of a page before its report, sends no
+report and trains nothing.
+
+A capture that finds no free job at its window open stores nothing and ends
+with a dropped header of cause 2. The header carries the plan fields and slot,
+and zero in every figure, flag and notch field. A plan error or an entry not
+reached that finds no free job is reported with cause 2 in place of its own
+cause. A capture aborted for want of a page ends with cause 1, and its header
+keeps the gain and notch states of the end of the UW and its step and spacing
+flags.
+
+Entries not reached
+~~~~~~~~~~~~~~~~~~~
+
+Each carrier keeps a flag ``more`` that tells whether entries of its plan walk
+remain. Every sample visit of the enabled carrier outside a flush sets it to
+pos < count after the visit's fetch or act, with count from the plan index of
+the bank walked in that visit. Scrub tokens and visits of a disabled carrier
+leave it unchanged. A flush sets it to 1 when it ends, so the next visit
+recomputes it, and a tick that comes before that visit starts a flush of the
+new bank from its first entry.
+
+At the carrier's first sample visit after a tick, ``more`` = 1 starts the
+flush, which drops one entry a visit with cause 9 from pos on. The header of
+such an entry takes its fields when the flush visit reads the entry: the bank
+of the walk, the plan fields of that bank's entry as it holds them then, and
+the slot count of the superframe that ended at the last tick before the visit.
+A carrier without a sample visit for several superframes therefore reports its
+entries not reached with the slot of the latest superframe that ended, not of
+the superframe they were planned in.
+
 APB
 ---
 
