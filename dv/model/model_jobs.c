@@ -121,3 +121,20 @@ int tnd_m_facts_reports(tnd_m_facts_t *facts, int carrier, int64_t before, int j
   }
   return set;
 }
+
+void tnd_m_facts_finish(tnd_m_facts_t *facts, int64_t before) {
+  if (!facts->follow) return;
+  for (int c = 0; c < TND_M_CARRIERS; c++)
+    while (facts->request_count[c] > 0 && facts->request[c][facts->request_head[c]].cycle < before) {
+      tnd_m_job_fact_t *fact = &facts->request[c][facts->request_head[c]];
+      mismatch(facts, "carrier %d: design job request for plan %d bank %d in cycle %" PRId64 " has no model request",
+               c, fact->plan_idx, fact->bank, fact->cycle);
+      facts->request_head[c] = (facts->request_head[c] + 1) % TND_M_JOB_FACTS;
+      facts->request_count[c]--;
+    }
+  for (int j = 0; j < TND_M_JOBS; j++)
+    if (facts->close[j].valid && facts->close[j].cycle < before) {
+      mismatch(facts, "job %d: design close in cycle %" PRId64 " has no model close", j, facts->close[j].cycle);
+      facts->close[j].valid = 0;
+    }
+}

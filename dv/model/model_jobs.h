@@ -62,4 +62,7 @@ int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *a
    set the detection flag, that is it was detected and belongs to the carrier's newest job */
 int tnd_m_facts_reports(tnd_m_facts_t *facts, int carrier, int64_t before, int job);
 
+/* requests and closes of the design older than the given cycle that the model never paired */
+void tnd_m_facts_finish(tnd_m_facts_t *facts, int64_t before);
+
 #endif

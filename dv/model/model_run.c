@@ -240,6 +240,7 @@ static int feed_trace(tnd_m_model_t *model, const char *path) {
   }
   fclose(f);
   tnd_m_model_advance(model, last + 100);
+  tnd_m_facts_finish(tnd_m_model_facts(model), last - 64);
   return 1;
 bad:
   fprintf(stderr, "model_run: %s line %ld cannot be parsed: %s", path, number, line);

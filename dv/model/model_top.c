@@ -533,6 +533,18 @@ void tnd_model_det(int64_t cycle, int carrier, int job, int detected) {
 
 int tnd_model_boundary_errors(void) { return dpi()->facts.errors; }
 
+void tnd_model_boundary_finish(void) {
+  tnd_m_model_t *model = dpi();
+  catch_up(model);
+  if (model->done_cycle != INT64_MIN) tnd_m_facts_finish(&model->facts, model->done_cycle - 2 * LAG);
+}
+
+int tnd_model_open_captures(void) {
+  int n = 0;
+  for (int c = 0; c < TND_M_CARRIERS; c++) n += tnd_m_model_waiting(dpi(), c) - tnd_m_model_pending(dpi(), c);
+  return n;
+}
+
 const char *tnd_model_boundary_message(void) {
   tnd_m_facts_t *facts = &dpi()->facts;
   if (facts->reported >= facts->errors || facts->reported >= 8) return "";

@@ -390,6 +390,46 @@ static void test_agc_base(bench_t *b, int threshold, int second_gain) {
   }
 }
 
+/* a tick before the first visit after a flush has ended starts a flush of the new bank from its first entry,
+   with the slot of the superframe that ended at that tick */
+static void test_flush_then_tick(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(14, 100, 608, 0, 1), plan_entry(14, 5000, 608, 0, 1)};
+  program(b, plan, 2, 1u << 14);
+  commit_tick(b, SLOT);
+  int carriers[] = {14};
+  run(b, carriers, 1, 3000);
+  uint64_t next[] = {plan_entry(14, 2, 608, 0, 1)};
+  program(b, next, 1, 1u << 14);
+  commit_tick(b, SLOT + 1);
+  run(b, carriers, 1, 1);
+  b->cycle += 8;
+  tnd_m_model_tick(b->model, b->cycle, SLOT + 2);
+  b->cycle += 8;
+  run(b, carriers, 1, 1400);
+  settle(b);
+
+  static const struct {
+    int plan_idx, status, cause, bank;
+    uint32_t slot;
+  } expect[] = {{0, 2, 0, 1, SLOT}, {1, 3, 9, 1, SLOT}, {0, 3, 9, 0, SLOT + 1}, {0, 2, 0, 0, SLOT + 2}};
+  int got = tnd_m_model_pending(b->model, 14);
+  if (got != 4) {
+    printf("FAIL flush then tick: %d records, expected 4\n", got);
+    b->errors++;
+  }
+  for (int k = 0; k < 4 && k < got; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 14);
+    if (item->plan_idx != expect[k].plan_idx || item->status != expect[k].status || item->cause != expect[k].cause ||
+        item->bank != expect[k].bank || item->slot != expect[k].slot) {
+      printf("FAIL flush then tick record %d: plan %d status %d cause %d bank %d slot %x, expected %d %d %d %d %x\n",
+             k, item->plan_idx, item->status, item->cause, item->bank, item->slot, expect[k].plan_idx,
+             expect[k].status, expect[k].cause, expect[k].bank, expect[k].slot);
+      b->errors++;
+    }
+  }
+}
+
 /* the design's job grants, closes and detection reports decide the no-job and buffer-full drops and which
    captures train the base gain; facts are placed by sample index, a sample's beat being 8 n + 1 cycles after
    the start of the run, its stage 1 two cycles later */
@@ -471,6 +511,7 @@ int main(void) {
   test_tick_edge(&bench, 1);
   test_disable(&bench);
   test_not_reached(&bench);
+  test_flush_then_tick(&bench);
   test_agc_base(&bench, 40, 92);
   test_agc_base(&bench, 101, 90);
   follow_case(&bench, "report long before the next open", 1, 0, 800, 0, 0, 92);

@@ -123,6 +123,8 @@ void tnd_model_job(int64_t cycle, int carrier, int bank, int plan_idx, int slot,
 void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause);
 void tnd_model_det(int64_t cycle, int carrier, int job, int detected);
 int tnd_model_boundary_errors(void);
+void tnd_model_boundary_finish(void);
+int tnd_model_open_captures(void);
 const char *tnd_model_boundary_message(void);
 
 /* DPI: values seen at the unit boundaries, compared with the model's values of the same burst */

@@ -514,6 +514,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     // carriers 0 to 7 enabled, empty plan, running
@@ -915,6 +916,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     // code 0: (64,57)^2, QPSK needs 2,240 symbols
@@ -992,6 +994,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
@@ -1151,6 +1154,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
@@ -1242,6 +1246,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});

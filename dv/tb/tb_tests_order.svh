@@ -104,6 +104,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
     reset_and_init();
     order_tables();
@@ -203,6 +204,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
     order_tables();
 
@@ -281,6 +283,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};
@@ -682,6 +685,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
     order_tables();
     reg_write(A_CTRL, CTRL_RUN & ~32'h70 | (32'd1 << 4));

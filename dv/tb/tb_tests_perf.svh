@@ -162,6 +162,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};

@@ -19,6 +19,8 @@ module tnd_scoreboard
   import "DPI-C" function longint tnd_model_beat_data(input int beat);
   import "DPI-C" function int tnd_model_last_keep();
   import "DPI-C" function int tnd_model_boundary_errors();
+  import "DPI-C" function void tnd_model_boundary_finish();
+  import "DPI-C" function int tnd_model_open_captures();
   import "DPI-C" function string tnd_model_boundary_message();
   import "DPI-C" function void tnd_unit_enable(input int on);
   import "DPI-C" function void tnd_unit_word(input int carrier, input bit [WORD_W-1:0] data);
@@ -454,6 +456,9 @@ module tnd_scoreboard
     end
     if (in_payload || hcount != 0) error("packet still open at the end");
     if (model_compare) begin
+      tnd_model_boundary_finish();
+      if (tnd_model_open_captures() != 0)
+        $display("  model: %0d captures still open at the end", tnd_model_open_captures());
       for (int c = 0; c < N_CARRIERS; c++) begin
         while (tnd_model_pending(c) > 0) begin
           logic [AXO_W-1:0] mbeat[HDR_BEATS];
