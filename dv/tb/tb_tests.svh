@@ -514,6 +514,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     // carriers 0 to 7 enabled, empty plan, running
@@ -741,9 +742,12 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
-    // every record against the C model; the buffer is large enough for every case
+    // every record and the values at the unit boundaries against the C model; the buffer is large
+    // enough for every case, and a planted memory error changes the data after it, so a test that
+    // plants one compares records only
     u_sb.model_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
+    if (u_sb.model_mem_flags) u_sb.unit_compare = 1'b1;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};
     cmd = $sformatf("python3 %s/dv/py/terminal.py --out %s %s > %s.log 2>&1", root, case_dir, name,
@@ -912,6 +916,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     // code 0: (64,57)^2, QPSK needs 2,240 symbols
@@ -989,6 +994,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
@@ -1148,6 +1154,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});
@@ -1239,6 +1246,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, {51'h0, 1'b1, 6'd0, 6'd0});

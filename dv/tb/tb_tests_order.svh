@@ -104,6 +104,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
     reset_and_init();
     order_tables();
@@ -249,6 +250,8 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
     order_tables();
 
@@ -342,6 +345,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     dir = {case_dir, "/", name};
@@ -879,6 +883,8 @@
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.unit_compare = 1'b1;
     reset_and_init();
     order_tables();
     reg_write(A_CTRL, CTRL_RUN & ~32'h70 | (32'd1 << 4));
