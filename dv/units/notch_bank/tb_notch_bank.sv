@@ -555,6 +555,28 @@ module tb_notch_bank;
     for (int k = 0; k < 3000; k++) step(1);
     repeat (10) step(0);
 
+    // engage threshold just under the convergence measure of a settled zero, so the rounding of
+    // the zero average decides whether and when a notch engages
+    cfg.notch_conv_engage = 8'd250;
+    cfg.notch_conv_release = 8'd160;
+    scenario[0] = cw("cw +0.125 near the engage threshold", 1, 1, 7, 0.125, 0);
+    scenario[1] = cw("cw -0.125 near the engage threshold", 1, 1, 7, -0.125, 0);
+    scenario[2] = cw("cw +0.19 near the engage threshold", 1, 0, 8, 0.19, 0);
+    scenario[3] = cw("cw -0.31 near the engage threshold", 1, 2, 7, -0.31, 0);
+    scenario[4] = cw("cw +0.06 near the engage threshold", 3, 5, 7, 0.06, 0);
+    scenario[5] = cw("cw +0.40 near the engage threshold", 1, 1, 7, 0.40, 0);
+    carrier_mask = 32'h3f;
+    clear_state();
+    reset_and_init();
+    for (int c = 0; c < 6; c++) while (samples[c] < 3000) step(1);
+    repeat (10) step(0);
+    for (int c = 0; c < 6; c++)
+      $display("threshold case carrier %0d %s: convergence %0d against %0d, engaged from sample %0d", c,
+               scenario[c].name, tnd_notch_dpi_field(c, 0, 6),
+               int'(cfg.notch_conv_engage) * int'(cfg.notch_conv_engage), first_engaged[c]);
+    if (first_engaged[0] < 0 || first_engaged[1] < 0)
+      fail("no notch engaged in the threshold case, so it does not reach the threshold");
+
     if (errors != 0) $fatal(1, $sformatf("%0d mismatches", errors));
     if (close_after_token == 0) fail("no sample followed a token of its carrier within eight cycles");
     $display("PASS tb_notch_bank: %0d checks, %0d tokens, %0d samples close behind a token", checks, tokens,

@@ -514,6 +514,43 @@ module tb_tpc_decoder;
     if (release_count != cases.size()) fail($sformatf("%0d releases for %0d codewords", release_count, cases.size()));
     total_codewords += cases.size();
     total_checks += checks;
+    // back-to-back codewords that mostly stop early, with egress at full rate, so the lines
+    // dropped at a stop are in flight while the next codeword starts
+    begin
+      automatic int early_before = n_early;
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      cw = '0;
+      accepted.delete();
+      pending.delete();
+      inflight.delete();
+      half_busy = '{0, 0};
+      cases.delete();
+      for (int k = 0; k < 48; k++) begin
+        automatic case_t c = make_case((5 * k) % N_VECTORS, 4, 1'b1, k % 4 == 3 ? 1.6 : 3.0);
+        if (k % 5 == 4) c.max_iter = 2;
+        if (k % 6 == 1) c.max_iter = 1;
+        // egress holds o_done, pauses between tile rows or releases late
+        if (k >= 16 && k % 3 == 0) c.ready_delay = int'($urandom_range(3000, 300));
+        if (k >= 16 && k % 3 == 1) c.row_gap = int'($urandom_range(400, 40));
+        if (k >= 16 && k % 3 == 2) c.release_delay = int'($urandom_range(2000, 200));
+        cases.push_back(c);
+      end
+      rst_n = 1'b1;
+      fork
+        source();
+        sink();
+      join
+      if (release_count != cases.size())
+        fail($sformatf("%0d releases for %0d codewords", release_count, cases.size()));
+      $display("early stop back to back: %0d of %0d codewords stopped early in the model", n_early - early_before,
+               cases.size());
+      if (n_early - early_before < cases.size() / 2)
+        fail($sformatf("only %0d early stops in the back-to-back case", n_early - early_before));
+      total_codewords += cases.size();
+      total_checks += checks;
+    end
+
     for (int h = 0; h < N_HALF_ITER; h++) begin
       automatic int distinct = 0;
       for (int v = 0; v < 64; v++) distinct += int'(entry_values[h][v] != 0);
