@@ -43,6 +43,31 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        one burst. With mu_shift 7 the notch stays released and the UW is not
        detected.
 
+   * - top-sbe_llr, top-sbe_extrinsic
+     - Single-bit errors in the LLR memory and in the extrinsic and
+       hard-decision RAM are corrected and counted in CNT_SBE, but no
+       header carries ``sbe``, although the interface sets it for a
+       corrected error on the burst's data. The decoder's result carries
+       ``dbe`` only.
+   * - top-dbe_plan0, top-dbe_plan1
+     - A double-bit error in the plan entry of a carrier's last burst gives
+       the dropped header with cause 6 that the error table asks for, but
+       with ``dbe`` clear. The interface flags every double-bit error on the
+       burst it hit and, in a control memory, also drops that burst.
+   * - top-dbe_ccfg
+     - A double-bit error in the active configuration word of carrier 0,
+       planted halfway through its last capture, is counted at every sample
+       (CNT_DBE and CNT_FATAL 3,560) but the capture is not aborted. The
+       burst decodes and no header has cause 6.
+   * - top-dbe_link
+     - A double-bit error in a page link written during the last captures
+       is flagged with ``dbe`` on a burst that ends CRC failed rather than
+       dropped with cause 6, and 47 pages are still owned at the end.
+   * - top-dbe_job
+     - A double-bit error in a job-table row gives one dropped header with
+       cause 6 and ``dbe``, but 35 pages are still owned at the end, so the
+       aborted job's chain is not freed.
+
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
 (seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
 plans hold entries not reached next to captures straddling a tick. It gives
@@ -60,12 +85,18 @@ Checks not yet in CI
   built. The ownership and header-order properties exist only as concurrent
   assertions in simulation.
 * ``make mutants`` runs the planted faults of control, burst buffer, decoder
-  and notch bank, whose own tests pass. Rows 11 (notch bank) and 22 (decoder)
-  of ``dv/mutants/table.csv`` survived their tests and are marked open with
-  the reason. They need new tests and are not run in CI until then. Row 29
-  (burst buffer) is killed by the link-queue double-error case of ``make
-  unit-burst_buffer`` and runs in CI again. The 16 rows of the other units are
-  checked by top-level tests only and have not been run.
+  and notch bank, whose own tests pass. Row 11 (notch bank) is killed by the
+  engage-threshold case of ``make unit-notch_bank`` and row 29 (burst buffer)
+  by the link-queue double-error case of ``make unit-burst_buffer``, so both
+  run in CI. Row 22 (decoder, early-stop write enable) is still open and not
+  run in CI. It survived every decoder case tried: back-to-back codewords that
+  stop early after one to three half-iterations, o_done held for up to 3,000
+  cycles, pauses of up to 400 cycles between the tile rows that egress reads,
+  late releases and one-iteration schedules. Its write differs only for a step
+  whose valid and live bits disagree, which the decoder's ports cannot
+  produce on demand, and whether such a step can reach the check is a matter
+  of the engines' tag pipeline, which these tests do not see. The 16 rows of
+  the other units are checked by top-level tests only and have not been run.
 * ``make synth`` has not finished on the full design. The flattened run with
   the flow's speed script spent more than 60 minutes in ABC on the top without
   finishing, and the run that keeps the units as modules with the area script
@@ -106,11 +137,8 @@ Features not built
 * SECDED on the flop queues of more than four words (timing recovery tag
   FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
   flop queues of codeword assembly, the decoder engines and egress.
-* Top-level tests not yet written: single-bit and double-bit errors under
-  traffic in every memory other than the buffer data (``top-buffer_dbe``
-  covers a double-bit error there), the TUSER error bit of affected beats,
-  the double-bit error mid-decode with egress stalled and the buffer full,
-  and tests that kill planted faults 11 (notch bank) and 22 (decoder).
+* The decoder settings memory of codeword assembly has no error test under
+  traffic.
 
 Weaknesses
 ----------

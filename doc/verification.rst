@@ -303,7 +303,44 @@ order_random         random plans on 32 carriers over 7 superframes (seed by
                      one header per entry in order with the plan's fields, causes 1 and 2 seen,
                      no overlap, unsorted, disabled or lost drops, pages and jobs all free
 tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
+sbe_MEMORY           the multi_carrier case with single-bit errors planted one at a time in
+                     words of one memory just after the design wrote them, at a random bit of
+                     the codeword and a random cycle (plan entries of each carrier's last burst
+                     and the active configuration words of the traffic carriers are planted at
+                     the tick); each error followed until CNT_SBE moves or the word is written
+                     over, and four must be read; every record equal to the C model's except
+                     the sbe flag, CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
+                     CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
+                     check bits, staging word, LLR and extrinsic RAM) one to four headers with
+                     sbe; pages and jobs all free
+dbe_MEMORY           the multi_carrier case with one double-bit error in a live word of one
+                     memory (retried when the word is written over unread). Data memories:
+                     exactly one header with dbe, no drop, CNT_FATAL 0. Payload FIFO (two check
+                     bits, so the data is intact): the TUSER error bit on exactly one record up
+                     to its TLAST, CNT_FATAL 0. Control memories (page links, job table, plan
+                     banks, carrier configuration, ingress, notch and sequencer contexts), hit
+                     in the last burst of a random carrier: exactly one dropped header, with
+                     cause 6 and, where the word names its burst, that burst's plan index,
+                     CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL set. Every other record
+                     equal to the C model's, CNT_DBE at least 1, pages and jobs all free
+dbe_stall_full       the first 46,000 samples of each carrier of empty_slots with the switch
+                     holding ready low until 40,000 samples after the tick, so the buffer fills;
+                     a double-bit error then planted in a word of the extrinsic and decision
+                     RAM that the decoder writes (else a decision word egress will read) and
+                     the switch released 2,000 cycles later: exactly one header with dbe, at
+                     least one buffer-full drop and CNT_CAUSE1 equal to their count, no other
+                     drop cause, CNT_FATAL 0, the other records equal to the C model's (drops
+                     on their plan fields), pages and jobs all free
+tmr_units            tmr_traffic with the upsets dealt to the units in turn, 30 for each unit
+                     that holds triplicated registers: every switch beat equal to the clean
+                     run's, each upset adding exactly one to CNT_TMR, pages and jobs all free
 ===================  ===========================================================================
+
+The memory of an sbe_ or dbe_ test is one of buffer_data, buffer_check, link,
+job, plan0, plan1, llr, extrinsic, payload, ccfg, ingress_ctx, notch_ctx,
+seq_ctx and staging. The tests find the RAM model arrays by instance name and
+flip bits only inside the codeword of each macro column (for example 216 of the
+256 job-table bits).
 
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in
 ``dv/known_failures.txt`` with the reason.
@@ -313,10 +350,15 @@ Unit test     Checks
 ============  ===================================================================================
 tpc_decoder   decoded codewords and hard-decision tiles against a model of the decoder page;
               back-to-back (64,57)^2 codewords at four iterations, random schedules, noise,
-              shortening, early stop, stalls, dbe flags and a reset in mid-codeword
+              shortening, early stop, stalls, dbe flags and a reset in mid-codeword; then 48
+              codewords at high SNR, most of them stopping early, back to back with egress
+              at full rate, and some held at o_done, paused between tile rows or released
+              late
 notch_bank    the front-end pipeline entry by entry against a model, scrub tokens, residual tone
-              2,000 to 2,500 samples after an interferer starts, chirp suppression, and a reset in
-              mid-traffic
+              2,000 to 2,500 samples after an interferer starts, chirp suppression, a reset in
+              mid-traffic, and six tones with CONV_ENGAGE 250, just under the convergence
+              measure of a settled zero, so the rounding of the zero average decides the
+              engage sample
 burst_buffer  page bookkeeping, job order and drop runs against a model of the buffer page, with
               capture, detector, timing and carrier clients
 ============  ===================================================================================
@@ -354,9 +396,12 @@ Not yet tested
 * The free page count is not visible to software, so empty_slots checks for
   leaks only through the absence of buffer-full drops. The order tests read
   the page allocator's ownership model in simulation instead.
-* Upsets in register copies other than the one tmr_upset flips, and RAM errors
-  under traffic or in memories other than the carrier configuration, though
-  the injection helpers reach every RAM model and register copy.
+* The decoder settings memory of codeword assembly has no error test under
+  traffic.
+* The sbe_ tests credit an error as read when CNT_SBE moves while it is
+  followed. In memories that are read more than once (job table, LLR
+  memory) an earlier error read again can move the counter, so a single
+  error that is never read can go unnoticed.
 * The C model does not follow page and job occupancy, so buffer-full and
   no-job drops are compared on their plan fields only, and it predicts no
   memory-error flags.

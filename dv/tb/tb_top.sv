@@ -221,6 +221,7 @@ module tb_top;
   `include "tb_tests_protect.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_signal.svh"
+  `include "tb_tests_faults.svh"
 
   initial begin
     string line;

@@ -1,4 +1,6 @@
+#include <cstdint>
 #include <cstring>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -99,4 +101,67 @@ extern "C" int tb_find_memories(const char* name) {
 extern "C" const char* tb_memory_path(int index) {
   if (index < 0 || index >= static_cast<int>(found.size())) return "";
   return found[index].c_str();
+}
+
+// snapshots of whole arrays, to find the words the design has just written
+namespace {
+
+struct snapshot {
+  std::vector<vpiHandle> entries;
+  std::vector<std::vector<uint32_t>> words;
+};
+
+std::map<std::string, snapshot> snapshots;
+
+std::vector<uint32_t> read_entry(vpiHandle entry, int size) {
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(entry, &value);
+  std::vector<uint32_t> out((size + 31) / 32);
+  for (size_t k = 0; k < out.size(); k++) out[k] = value.value.vector[k].aval;
+  return out;
+}
+
+}  // namespace
+
+extern "C" int tb_snap_memory(const char* path, int depth) {
+  vpiHandle mem = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
+  if (!mem) return -1;
+  snapshot& snap = snapshots[path];
+  snap.entries.clear();
+  snap.words.clear();
+  for (int w = 0; w < depth; w++) {
+    vpiHandle entry = vpi_handle_by_index(mem, w);
+    if (!entry) return -2;
+    snap.entries.push_back(entry);
+    snap.words.push_back(read_entry(entry, vpi_get(vpiSize, entry)));
+  }
+  return 0;
+}
+
+// one word written since the last call, picked at random among those that changed, or -1
+extern "C" int tb_changed_word(const char* path, int pick) {
+  auto it = snapshots.find(path);
+  if (it == snapshots.end()) return -2;
+  snapshot& snap = it->second;
+  std::vector<int> changed;
+  for (size_t w = 0; w < snap.entries.size(); w++) {
+    std::vector<uint32_t> now = read_entry(snap.entries[w], vpi_get(vpiSize, snap.entries[w]));
+    if (now != snap.words[w]) {
+      changed.push_back(static_cast<int>(w));
+      snap.words[w] = now;
+    }
+  }
+  if (changed.empty()) return -1;
+  return changed[static_cast<unsigned>(pick) % changed.size()];
+}
+
+// 1 when one word differs from its snapshot, which is left as it was
+extern "C" int tb_word_changed(const char* path, int word) {
+  auto it = snapshots.find(path);
+  if (it == snapshots.end()) return -2;
+  snapshot& snap = it->second;
+  if (word < 0 || word >= static_cast<int>(snap.entries.size())) return -3;
+  vpiHandle entry = snap.entries[word];
+  return read_entry(entry, vpi_get(vpiSize, entry)) != snap.words[word] ? 1 : 0;
 }
