@@ -222,6 +222,7 @@ module tb_top;
   `include "tb_tests_perf.svh"
   `include "tb_tests_signal.svh"
   `include "tb_tests_queues.svh"
+  `include "tb_tests_faults.svh"
 
   initial begin
     string line;
