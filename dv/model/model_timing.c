@@ -50,11 +50,24 @@ static int64_t loop_update(loop_t *loop, int64_t e) {
   return v;
 }
 
-/* entry {ksel, bin} holds the bias at the lower edge of the bin */
+/* entry {ksel, bin} holds B + 2048 C: B (11 bits) is the bias at the lower edge of the bin and C (5 bits) the
+   curvature over the bin, weighted by t (1 - t) at t = (2f + 1) / 16 */
+static int entry_bias(int entry) {
+  int b = entry & 0x7FF;
+  return b >= 1024 ? b - 2048 : b;
+}
+
+static int entry_curvature(int entry) {
+  int c = (((entry & 0xFFFF) >> 11) + ((entry >> 10) & 1)) & 31;
+  return c >= 16 ? c - 32 : c;
+}
+
 static int notch_bias(const int16_t bias_table[256], int ksel, int bin, int frac) {
-  int low = bias_table[64 * ksel + bin];
-  int high = bias_table[64 * ksel + ((bin + 1) & 63)];
-  return low + (int)tnd_m_asr((int64_t)(high - low) * (2 * frac + 1) + 8, 4);
+  int entry = bias_table[64 * ksel + bin];
+  int low = entry_bias(entry);
+  int high = entry_bias(bias_table[64 * ksel + ((bin + 1) & 63)]);
+  int weight = (2 * frac + 1) * (15 - 2 * frac);
+  return low + (int)tnd_m_asr((int64_t)(high - low) * (2 * frac + 1) + 2 * entry_curvature(entry) * weight + 8, 4);
 }
 
 int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int16_t bias_table[256]) {

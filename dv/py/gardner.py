@@ -47,71 +47,126 @@ def s_curve(offsets, notch=None):
     return np.real(np.exp(2j * np.pi * np.array([-1, 0, 1]) * tau) @ terms)
 
 
-def bias(notch, span=0.25, points=20001):
+_clean_slope = []
+
+
+def clean_slope():
+    if not _clean_slope:
+        _clean_slope.append(np.sign(s_curve([0.01])[0]))
+    return _clean_slope[0]
+
+
+def bias(notch, span=0.25, points=2001):
     """Timing offset (symbols) where the S-curve crosses zero with the clean curve's slope."""
+    terms = s_curve_terms(notch)
+    harmonics = 2j * np.pi * np.array([-1, 0, 1])
+
+    def curve_at(tau):
+        return np.real(np.exp(np.asarray(tau, dtype=float)[..., None] * harmonics) @ terms) * slope
+
     offsets = np.linspace(-span, span, points)
-    slope = np.sign(s_curve([0.01])[0])
-    curve = s_curve(offsets, notch) * slope
+    slope = clean_slope()
+    curve = curve_at(offsets)
     crossing = np.nonzero((curve[:-1] < 0) & (curve[1:] >= 0))[0]
     if len(crossing) == 0:
         return np.nan
     i = crossing[np.argmin(np.abs(offsets[crossing]))]
-    return offsets[i] - curve[i] * (offsets[i + 1] - offsets[i]) / (curve[i + 1] - curve[i])
+    lo, hi = offsets[i], offsets[i + 1]
+    # secant steps on the bracketed crossing
+    for _ in range(4):
+        c_lo, c_hi = curve_at(np.array([lo, hi]))
+        if c_hi <= c_lo:
+            break
+        mid = lo - c_lo * (hi - lo) / (c_hi - c_lo)
+        if curve_at(np.array([mid]))[0] < 0:
+            lo = mid
+        else:
+            hi = mid
+    c_lo, c_hi = curve_at(np.array([lo, hi]))
+    return lo if c_hi <= c_lo else lo - c_lo * (hi - lo) / (c_hi - c_lo)
 
 
 FRAC_BITS = 3
+EIGHTHS = 1 << FRAC_BITS
+BIAS_BITS = 11
+CURVATURE_MAX = 15
 
 
-def edge_frequency(b):
-    """Lower edge of notch frequency bin b (theta = b x 2^18) in cycles per sample, in [-0.5, 0.5)."""
-    f = b / N_BINS
+def notch_frequency(b, frac):
+    """Zero of a notch frac eighths into bin b, in cycles per sample, in [-0.5, 0.5)."""
+    f = (b + frac / EIGHTHS) / N_BINS
     return f - 1.0 if f >= 0.5 else f
 
 
-def bias_table():
-    table = np.zeros((len(CONTRACTION_SHIFTS), N_BINS))
-    for ksel in range(len(CONTRACTION_SHIFTS)):
-        for b in range(N_BINS):
-            table[ksel, b] = bias(lambda x: frequency_response(ksel, edge_frequency(b), x))
-    return table
+def theory(ksel, fracs, notch=frequency_response):
+    """Bias of the notched pulse at the given fractions of every bin (fractions in eighths)."""
+    return np.array([[bias(lambda x, f=notch_frequency(b, frac): notch(ksel, f, x)) for frac in fracs]
+                     for b in range(N_BINS)])
 
 
-def interpolated(codes, ksel, b, frac):
-    """Bias in 2^-12 symbol as timing recovery forms it from the table codes."""
-    lo = int(codes[ksel, b])
-    hi = int(codes[ksel, (b + 1) % N_BINS])
-    return lo + (((hi - lo) * (2 * frac + 1) + 8) >> 4)
+def weight(frac):
+    """t (1 - t) x 256 at t = (2 frac + 1) / 16, the middle of the eighth."""
+    return (2 * frac + 1) * (15 - 2 * frac)
 
 
-def check_table(codes, limit):
-    """Interpolated table against the S-curve of the freqz notch at the middle of every eighth of a bin."""
-    worst_all = 0.0
-    for ksel in range(len(CONTRACTION_SHIFTS)):
-        worst, at = 0.0, 0.0
-        for b in range(N_BINS):
-            for frac in range(1 << FRAC_BITS):
-                f = (b + (frac + 0.5) / (1 << FRAC_BITS)) / N_BINS
-                f = f - 1.0 if f >= 0.5 else f
-                theory = bias(lambda x: response(ksel, f, x))
-                err = abs(interpolated(codes, ksel, b, frac) / 4096 - theory)
-                if err > worst:
-                    worst, at = err, f
-        worst_all = max(worst_all, worst)
-        print(f"ksel {ksel}: interpolated table against freqz theory, largest error {worst:.5f} symbol "
-              f"at {at:+.4f} cycle per sample")
-    return worst_all <= limit
+def interpolated(low, high, curvature, frac):
+    """Bias in 2^-12 symbol as timing recovery forms it from two entries' fields."""
+    return low + (((high - low) * (2 * frac + 1) + 2 * curvature * weight(frac) + 8) >> 4)
 
 
-def table_codes(table):
-    return np.clip(np.round(np.nan_to_num(table) * 4096), -32768, 32767).astype(int)
+def fit_row(edges, mids):
+    """Edge biases and the curvature of every bin of one ksel, in 2^-12 and 2^-7 symbol.
+
+    The curvature is the least-squares fit to the residual of the linear interpolation at the middles of
+    the eighths, then the best of its integer neighbours against the largest error."""
+    low = np.round(edges * 4096).astype(int)
+    curvature = np.zeros(N_BINS, dtype=int)
+    fracs = np.arange(EIGHTHS)
+    w = weight(fracs) / 8.0
+    for b in range(N_BINS):
+        high = low[(b + 1) % N_BINS]
+        linear = np.array([interpolated(low[b], high, 0, f) for f in fracs])
+        c = np.sum((mids[b] * 4096 - linear) * w) / np.sum(w * w)
+        candidates = range(int(np.floor(c)) - 1, int(np.ceil(c)) + 2)
+        errors = [np.max(np.abs(np.array([interpolated(low[b], high, k, f) for f in fracs]) - mids[b] * 4096))
+                  if abs(k) <= CURVATURE_MAX else np.inf for k in candidates]
+        curvature[b] = candidates[int(np.argmin(errors))]
+    return low, curvature
 
 
-def write_table(table, path):
-    """256 signed 16-bit entries in 2^-12 symbol, address 64 x ksel + bin, one hex word a line."""
-    codes = table_codes(table)
-    lines = ["// written by dv/py/gardner.py: notch bias at the bin's lower edge, 2^-12 symbol, "
-             "address 64 x ksel + bin"]
-    lines += [f"{int(v) & 0xffff:04x}" for v in codes.reshape(-1)]
+def encode(low, curvature):
+    """Entry = B + 2048 C in 16 bits, so a plain bias below 1024 reads with C = 0."""
+    if np.any(np.abs(low) >= 1 << (BIAS_BITS - 1)):
+        raise SystemExit("a bias does not fit in 11 bits")
+    return (low + 2048 * curvature) & 0xFFFF
+
+
+def decode(entry):
+    low = entry & 0x7FF
+    low = np.where(low >= 1024, low - 2048, low)
+    curvature = ((entry >> 11) + ((entry >> 10) & 1)) & 31
+    return low, np.where(curvature >= 16, curvature - 32, curvature)
+
+
+def check_row(entries, mids, ends):
+    """Largest error of the interpolated entries against theory at the middles of the eighths, and at
+    their ends, which the fraction cannot tell from the middle."""
+    low, curvature = decode(entries)
+    worst_mid, at, worst_end = 0.0, 0.0, 0.0
+    for b in range(N_BINS):
+        for f in range(EIGHTHS):
+            value = interpolated(int(low[b]), int(low[(b + 1) % N_BINS]), int(curvature[b]), f) / 4096
+            err = abs(value - mids[b, f])
+            if err > worst_mid:
+                worst_mid, at = err, notch_frequency(b, f + 0.5)
+            worst_end = max(worst_end, abs(value - ends[b, f]), abs(value - ends[b, f + 1]))
+    return worst_mid, at, worst_end
+
+
+def write_table(entries, path):
+    """256 entries, address 64 x ksel + bin, one hex word a line."""
+    lines = ["// generated by dv/py/gardner.py (make bias-table), entry 64 x ksel + bin = edge + 2048 x curve"]
+    lines += [f"{int(v):04x}" for v in entries.reshape(-1)]
     Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -119,17 +174,28 @@ if __name__ == "__main__":
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=str(Path(__file__).resolve().parents[1] / "tests/cases/bias_table.hex"))
     parser.add_argument("--limit", type=float, default=0.01,
-                        help="largest interpolation error against theory, symbols")
+                        help="largest interpolation error against theory at the middle of an eighth, symbols")
     args = parser.parse_args()
     clean = s_curve(np.linspace(-0.5, 0.5, 11))
     print("clean S-curve at -0.5..0.5 symbol:", np.round(clean, 4))
-    table = bias_table()
-    for ksel, row in enumerate(table):
-        print(f"ksel {ksel}: bias {np.nanmin(row):+.4f} .. {np.nanmax(row):+.4f} symbol, "
-              f"edges 0 and 32 {row[0]:+.4f} {row[32]:+.4f}")
-    if np.isnan(table).any():
-        raise SystemExit("no zero crossing for some entries")
-    write_table(table, args.out)
+    rows = []
+    ok = True
+    for ksel in range(len(CONTRACTION_SHIFTS)):
+        # closed-form notch at the bin edges and the middles of the eighths for the table
+        points = theory(ksel, np.concatenate(([0.0], np.arange(EIGHTHS) + 0.5)))
+        if np.isnan(points).any():
+            raise SystemExit("no zero crossing for some entries")
+        low, curvature = fit_row(points[:, 0], points[:, 1:])
+        rows.append(encode(low, curvature))
+        # freqz notch at the ends and middles of the eighths for the check
+        check = theory(ksel, np.arange(2 * EIGHTHS) / 2, response)
+        ends = np.concatenate((check[:, 0::2], np.roll(check[:, :1], -1, axis=0)), axis=1)
+        worst_mid, at, worst_end = check_row(rows[-1], check[:, 1::2], ends)
+        ok &= worst_mid <= args.limit
+        print(f"ksel {ksel}: bias {points[:, 0].min():+.4f} .. {points[:, 0].max():+.4f} symbol, curvature "
+              f"{curvature.min()} .. {curvature.max()}; interpolated against freqz theory, largest error "
+              f"{worst_mid:.5f} symbol at {at:+.4f} cycle per sample, {worst_end:.5f} at the ends of the eighths")
+    write_table(np.array(rows), args.out)
     print(f"written {args.out}")
-    if not check_table(table_codes(table), args.limit):
+    if not ok:
         raise SystemExit(f"interpolated table off theory by more than {args.limit} symbol")

@@ -85,11 +85,13 @@ module tnd_timing_recovery
     logic [LANE_W-1:0]                    lane;
     notch_state_t [N_NOTCH-1:0]           notch;
     logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
-    logic signed [BIAS_W-1:0]             lo;
+    logic signed [EDGE_W-1:0]             lo;
     logic signed [BIAS_DIFF_W-1:0]        diff;
+    logic signed [CURVE_W-1:0]            curve;
     logic [NOTCH_FRAC_W-1:0]              frac;
-    logic signed [BIAS_W-1:0]             prod_lo;
+    logic signed [EDGE_W-1:0]             prod_lo;
     logic signed [BIAS_PROD_W-1:0]        prod;
+    logic signed [CURVE_PROD_W-1:0]       curve_prod;
     logic signed [BIAS_W-1:0]             bias0;
     logic signed [BIAS_SUM_W-1:0]         bias_sum;
     logic                                 dbe;
@@ -190,8 +192,16 @@ module tnd_timing_recovery
   logic                                     look_dbe;
   logic                                     look_notch;
   logic signed [ BIAS_PROD_W-1:0]           prod;
-  logic signed [      BIAS_W-1:0]           bias_interp;
+  logic signed [ BIAS_ACC_W-1:0]            bias_acc;
+  logic signed [      EDGE_W-1:0]           edge_lo;
+  logic signed [      EDGE_W-1:0]           edge_hi;
+  logic signed [     CURVE_W-1:0]           curve;
   prot_evt_t                                bias_prot;
+
+  // an entry is edge + 2048 x curve, so the curve field carries the edge's sign borrow
+  assign edge_lo = signed'(look_data[0][EDGE_W-1:0]);
+  assign edge_hi = signed'(look_data[1][EDGE_W-1:0]);
+  assign curve   = signed'(look_data[0][BIAS_W-1:EDGE_W] + CURVE_W'(look_data[0][EDGE_W-1]));
 
   // (2f + 1) x diff + 8, by shifts and adds
   always_comb begin
@@ -200,7 +210,24 @@ module tnd_timing_recovery
       if (start_r.frac[b]) prod = prod + (BIAS_PROD_W'(start_r.diff) <<< (b + 1));
   end
 
-  assign bias_interp = BIAS_W'(BIAS_PROD_W'(start_r.prod_lo) + (start_r.prod >>> 4));
+  // 2 x curve x (2f + 1)(15 - 2f), by shifts and adds; the weight is symmetric in f
+  function automatic logic signed [CURVE_PROD_W-1:0] curve_weight(
+      input logic signed [CURVE_W-1:0] value, input logic [NOTCH_FRAC_W-1:0] frac);
+    logic signed [CURVE_PROD_W-1:0] c;
+    c = CURVE_PROD_W'(value);
+    unique case (frac[2] ? ~frac[1:0] : frac[1:0])
+      2'd0:    return (c <<< 5) - (c <<< 1);
+      2'd1:    return (c <<< 6) + (c <<< 4) - (c <<< 1);
+      2'd2:    return (c <<< 7) - (c <<< 4) - (c <<< 1);
+      default: return (c <<< 7) - (c <<< 1);
+    endcase
+  endfunction
+
+  // 16 x (bias so far + edge) + products, one sum ahead of the shift so it maps to a
+  // carry-save tree; bias so far is 0 for notch 0
+  assign bias_acc = ((start_r.s[5] ? BIAS_ACC_W'(start_r.bias0) : BIAS_ACC_W'(0)) <<< 4)
+                  + (BIAS_ACC_W'(start_r.prod_lo) <<< 4) + BIAS_ACC_W'(start_r.prod)
+                  + BIAS_ACC_W'(start_r.curve_prod);
 
   assign any_idle    = |lane_idle;
   assign idle_lane   = pick(lane_idle, '0);
@@ -220,21 +247,27 @@ module tnd_timing_recovery
     end
 
     // entries of notch 0 arrive in s2, of notch 1 in s3; each notch then takes
-    // a cycle for the product and one for the sum
+    // a cycle for the products and one for the sum
     if (start_r.s[2] || start_r.s[3]) begin
-      start_nxt.lo   = signed'(look_data[0]);
-      start_nxt.diff = BIAS_DIFF_W'(signed'(look_data[1])) - BIAS_DIFF_W'(signed'(look_data[0]));
-      start_nxt.frac = start_r.notch_frac[start_r.s[3]];
-      start_nxt.dbe  = start_r.dbe || look_dbe;
+      start_nxt.lo    = edge_lo;
+      start_nxt.diff  = BIAS_DIFF_W'(edge_hi) - BIAS_DIFF_W'(edge_lo);
+      start_nxt.curve = curve;
+      start_nxt.frac  = start_r.notch_frac[start_r.s[3]];
+      start_nxt.dbe   = start_r.dbe || look_dbe;
     end
+    // a released notch contributes zero terms
     if (start_r.s[3] || start_r.s[4]) begin
-      start_nxt.prod    = prod;
-      start_nxt.prod_lo = start_r.lo;
+      start_nxt.prod       = '0;
+      start_nxt.curve_prod = '0;
+      start_nxt.prod_lo    = '0;
+      if (start_r.notch[start_r.s[4]].engaged) begin
+        start_nxt.prod       = prod;
+        start_nxt.curve_prod = curve_weight(start_r.curve, start_r.frac);
+        start_nxt.prod_lo    = start_r.lo;
+      end
     end
-    if (start_r.s[4]) start_nxt.bias0 = start_r.notch[0].engaged ? bias_interp : '0;
-    if (start_r.s[5])
-      start_nxt.bias_sum = BIAS_SUM_W'(start_r.bias0)
-                         + (start_r.notch[1].engaged ? BIAS_SUM_W'(bias_interp) : BIAS_SUM_W'(0));
+    if (start_r.s[4]) start_nxt.bias0 = BIAS_W'(bias_acc >>> 4);
+    if (start_r.s[5]) start_nxt.bias_sum = BIAS_SUM_W'(bias_acc >>> 4);
   end
 
   // notch 0 in the cycle after the take, notch 1 in the next

@@ -31,9 +31,15 @@ package tnd_tr_pkg;
   localparam int BIAS_W = 16;
   localparam int BIAS_SUM_W = BIAS_W + 1;
   localparam int BASE_W = BIAS_W + 3;
-  localparam int BIAS_DIFF_W = BIAS_W + 1;
-  localparam int BIAS_PROD_W = BIAS_DIFF_W + 4;
   localparam int START_CYCLES = 6;
+
+  // bias table entry: edge bias in the low bits, bin curvature above
+  localparam int EDGE_W = 11;
+  localparam int CURVE_W = BIAS_W - EDGE_W;
+  localparam int BIAS_DIFF_W = EDGE_W + 1;
+  localparam int BIAS_PROD_W = BIAS_DIFF_W + 5;
+  localparam int CURVE_PROD_W = CURVE_W + 7;
+  localparam int BIAS_ACC_W = BIAS_SUM_W + 4;
 
   // shared pipeline: issue in stage 0, symbol in stage 8, loop update in stage 11
   localparam int ST_SYMBOL = 8;
