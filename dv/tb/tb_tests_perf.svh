@@ -141,11 +141,11 @@
   endtask
 
   // one case of the terminal model through the block, every burst checked against its expectation
-  // ctrl sets the decoder's iterations and early stop; +tr_kp= and +tr_ki= override the timing
-  // loop shifts
+  // ctrl sets the decoder's iterations and early stop; the timing loop shifts default to their
+  // reset values (3 and 13), and +tr_kp= and +tr_ki= override them
   task automatic perf_traffic(input string name, input int ready_percent, input longint limit,
                               input bit load_bias, input logic [31:0] ctrl = CTRL_RUN,
-                              input int kp = 6);
+                              input int kp = 3);
     string    root;
     string    dir;
     string    cmd;
@@ -188,7 +188,7 @@
     tb_loop_settings();
 
     tr_kp = kp;
-    tr_ki = 11;
+    tr_ki = 13;
     void'($value$plusargs("tr_kp=%d", tr_kp));
     void'($value$plusargs("tr_ki=%d", tr_ki));
     reg_write(A_LOOP, {12'h0, 4'd11, 4'd5, 4'(tr_ki), 4'(tr_kp), 4'd6});
@@ -267,8 +267,7 @@
     int  n;
     int  idx;
     target = 0.01;
-    // a timing loop that settles within the first half of a 530-symbol burst
-    perf_traffic(name, 100, 600_000, 1'b1, CTRL_RUN, 3);
+    perf_traffic(name, 100, 600_000, 1'b1);
     for (int g = 0; g < 2; g++) begin
       sum = 0.0;
       sum2 = 0.0;
