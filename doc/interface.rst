@@ -229,7 +229,7 @@ Address  Name              Access  Reset       Fields
 0x010    CTRL              shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
 0x014    DETECT            shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
 0x018    NOTCH             shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
-0x01C    LOOP              shadow  0x000D6000  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
+0x01C    LOOP              shadow  0x000D6D30  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
 0x020    ALPHA_LO          shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
 0x024    ALPHA_HI          shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
 0x028    BETA_LO           shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
@@ -258,6 +258,13 @@ below 64 is read as 64. A zero ``CR_KP_SHIFT`` turns the decision-directed
 loop off. A zero ``CR_KI_SHIFT`` turns its integral term off, and the integral
 shift in use is at least 2 ``CR_KP_SHIFT`` + 1 (no integral term when that is
 above 15), so the loop is stable for every value.
+
+``TR_KP_SHIFT`` and ``TR_KI_SHIFT`` reset to 3 and 13. At an ``agc_target`` of
+32 these hold QPSK, 8PSK and 16APSK bursts in lock and pull in the detector's
+half-sample offset well before the second half of a burst, where the timing
+offset is averaged (doc/units/timing.rst). With ``TR_KI_SHIFT`` 11 the loop
+is underdamped and the averaged offset spreads further. Zero in either field
+is the largest gain, not an off setting.
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
 ``CNT_TMR`` and ``CNT_FATAL`` can step by more than one in a cycle when several
@@ -310,7 +317,7 @@ Table  Name        Entries  Owner           Entry format
 1      PLAN_INDEX  32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
 2      CODE        8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
 3      UW          8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
-4      BIAS        256      timing          entry {ksel, bin}: signed 16-bit timing bias at the lower edge of the bin, unit 2^-12 symbol
+4      BIAS        256      timing          entry {ksel, bin}: bias E at the lower edge of the bin (2^-12 symbol) + 2048 x curvature C over the bin (2^-7 symbol), 16 bits
 5      CCFG        32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
 =====  ==========  =======  ==============  =================================================================================================================================================
 
@@ -381,6 +388,24 @@ IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
 carrier disabled by a switch during its capture         capture ended, one header with cause 7
 ======================================================  ==================================================
+
+Limits
+------
+
+The notches are one-pole filters whose zero follows an interferer. A chirp
+that sweeps the zero through a carrier's band while a burst is received is
+outside what they can serve. As the zero passes a frequency, the notch turns
+the phase of the signal there by up to a quarter turn either way, within
+about 50 samples for ``ksel`` 0 at a sweep of 80 % of the band per 1,000
+samples. The unique word, the pilots and the timing bias then see a channel
+that changes within the burst, and such a burst is not expected to decode.
+
+The Gardner detector of timing recovery takes its error from the two edges of
+the signal band (+-0.25 cycle per sample). A ``ksel`` 0 notch within 0.02
+cycle per sample of an edge removes much of it, and the amplitude of the
+detector's S-curve falls below half of the clean one, to a fifth at the edge.
+The notch-bias compensation is not expected to hold the timing offset within
+1 % of a symbol there.
 
 Protection
 ----------

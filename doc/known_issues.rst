@@ -17,31 +17,34 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
 
    * - Test
      - Reason
-   * - top-timing_bias_a
-     - With a CW 30 dB above the burst at carrier centre (ksel 0) and 10 dB
-       Es/N0, the timing loop slips by one to three symbols on a few of the
-       104 bursts, so the mean error is -0.072 symbol. Without the slips the
-       bursts sit near -0.014 symbol. At 0.1 cycle per sample the mean is
-       -0.0015 symbol, but its standard error (0.0038 symbol) is not under a
-       third of the target.
    * - top-timing_bias_b
-     - The compensated bias is -0.015 symbol at -0.17 and -0.021 symbol at
-       0.24 cycle per sample (ksel 0). Linear interpolation between the bin
-       edges of the ksel 0 table is off the S-curve theory by up to 0.026
-       symbol near 0.24 cycle per sample, and the loop slips on some bursts
-       there.
-   * - top-timing_bias_c
-     - The means (-0.0047 and -0.0040 symbol at -0.31 and 0.4 cycle per
-       sample) meet the target, but their standard errors (0.0054 and 0.0044
-       symbol) are not under a third of it. More bursts or a quieter estimate
-       are needed before the figure counts.
+     - With the notch at 0.24 cycle per sample (ksel 0), next to the band
+       edge at 0.25, the mean error is +0.084 symbol with a standard error
+       of 0.011, and the loop slips on some bursts. The -0.17 cycle per
+       sample half meets the target. Near +-0.25 cycle per sample the notch
+       removes much of one edge of the band, and the Gardner S-curve, which
+       is made only of the two edges, falls to 29 % of its clean amplitude
+       (S-curve of the notched pulse in ``dv/py/gardner.py``). The loop then
+       pulls in slowly, its error spreads by 0.12 symbol rms a burst, and
+       the bias it settles at is not the S-curve theory's. Timing loop
+       shifts from 1 to 5, integral shifts 11 to 15 and a gear shift after 64
+       to 200 symbols were tried in the C model only, and none brought the
+       spread of this group under 0.10 symbol. See Limits in
+       ``doc/interface.rst``.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
-       engages and the UW is found, but the timing offsets reach 2.7
-       symbols and carrier recovery reports a frequency offset of 1,889 on
-       one burst. With mu_shift 7 the notch stays released and the UW is not
-       detected.
+       engages and follows the chirp, and the UW is found, but the notch
+       zero sweeps through the carrier band during the burst. As it passes
+       a frequency the one-pole notch turns the phase there by up to a
+       quarter turn either way within about 50 samples (ksel 0), so the
+       unique word, the pilots and the Gardner bias see a channel that
+       changes within the burst. The four headers report Es/N0 from -5.5 to
+       +1.25 dB against 20 dB sent, and one a frequency offset of 1,872.
+       This is a limit of the specified notch (see Limits in
+       ``doc/interface.rst``). Contractions ksel 1 to 3 and mu_shift 4 and 5
+       were tried in the C model only, and each lost the UW or decoded no
+       burst.
 
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
 (seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
@@ -142,9 +145,9 @@ Weaknesses
 * Timing recovery starts on a whole sample and does not settle within the
   unique word. An 8PSK burst half a sample off at 30 dB Es/N0 has a unique
   word near 11 dB SNR, so its reported Es/N0 (10 dB in
-  ``top-mixed_modcod``) and its noise scale are low. The testbench's timing
-  loop shifts (3 and 10) are chosen by hand. No reset value or rule for them
-  is specified.
+  ``top-mixed_modcod``) and its noise scale are low. The timing loop shifts
+  reset to 3 and 13, which every traffic test uses. No rule ties them to
+  ``agc_target``.
 * In the front-end pipeline the context records are voted at every stage, but
   the intermediate results of the arithmetic (products, differences and
   squares between stages) are single copies, so an upset there can still be
@@ -153,20 +156,23 @@ Weaknesses
   are constant in early stages, so stages 2 to 8 hold 21 copies of a record
   of more than 800 bits (the staging word alone has 512). The flip-flop count
   after synthesis is not measured.
-* The bias table is interpolated linearly between bin edges with three
-  fraction bits. ``make bias-table`` finds it off the S-curve theory by up to
-  0.026 symbol for ksel 0 near plus or minus 0.24 cycle per sample (0.0077,
-  0.0029 and 0.0015 symbol for ksel 1 to 3), so ksel 0 cannot meet the 1 %
-  target there. The generator exits with an error for that reason.
-* The bias interpolation of timing recovery adds up to four terms and a
-  rounding constant in one cycle (the product by 2f + 1). It has not been
-  synthesized, so its timing at 480 MHz is not known.
-* The averaged timing offset still spreads by 0.03 to 0.05 symbol rms a
-  burst at 10 dB with a notch engaged and timing loop shift 3. With the
-  traffic tests' shift 6 the loop does not settle within a 530-symbol burst
-  (0.1 symbol rms), and 13 of 200 16APSK bursts failed their CRC in the
-  throughput case. Shift 3 costs two of six decodes in the carrier-centre
-  notch case, so no single setting suits both.
+* The notch fraction in the burst's snapshot has three bits, so the bias is
+  interpolated at the middle of an eighth of a bin. ``make bias-table`` finds
+  the interpolated table within 0.0013 symbol of the S-curve theory at those
+  middles, but at the ends of an eighth the theory moves away by up to 0.014
+  symbol for ksel 0 next to +-0.25 cycle per sample (0.0064, 0.0027 and
+  0.0022 symbol for ksel 1 to 3).
+* The bias interpolation of timing recovery forms the product by 2f + 1 (up
+  to four terms and a rounding constant) and the curvature term in one cycle,
+  and adds them to the edge bias and the first notch's bias in the next
+  cycle as one sum of four terms. It has not been synthesized, so its timing
+  at 480 MHz is not known.
+* At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
+  values, the averaged timing offset spreads by 0.021 to 0.031 symbol rms a
+  burst (``make top-timing_bias_a`` to ``_c``, without the 0.24 cycle per
+  sample group). The window is the last 2^m symbols, 256 of a 530-symbol
+  burst. Averaging over the whole burst after pull-in would need a
+  reciprocal for a count that is not a power of two and was not built.
 * Data flip-flop queues in timing recovery, carrier recovery, codeword
   assembly, the decoder engines and egress have no SECDED (see Features not
   built).
@@ -183,9 +189,6 @@ Weaknesses
 * Flip-flop queues without SECDED also hold requests and tags: the read-request
   queues of the buffer port, the UW correlator's spill queue and the tag queues
   of timing and carrier recovery. An upset there misdirects one request.
-* The timing loop shifts reset to 0, which is the largest gain, so timing
-  recovery at the reset value of ``LOOP`` loses lock within a burst. Every
-  traffic test sets the shifts. No reset value or rule is specified for them.
 * A window of zero samples gives a correlation and an energy of zero, which
   passes the detection threshold, so a silent window is reported as detected
   at offset -16 and goes on to decoding. The detector page does not require a

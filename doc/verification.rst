@@ -236,13 +236,14 @@ tmr_upset            the qpsk_burst case with bit 0 of one copy of a triplicated
 throughput           200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carriers at 240 Msym/s
                      in total (six carriers at 30 Msym/s, two at 7.5, 24 at 1.875, a beat every
                      cycle), first bursts of all carriers starting in the same cycle, four
-                     iterations with early stop off, timing loop shift 3, 60 % switch ready:
+                     iterations with early stop off, timing loop shifts 3 and 13, 60 % switch ready:
                      every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
                      peak jobs in use and the decoder busy fraction
 timing_bias_a        a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 104 QPSK bursts
-                     each at 10 dB Es/N0 with random delays, timing loop shift 3 and the bias
-                     table loaded: the mean of reported minus true timing offset per frequency
-                     under 0.01 symbol, its standard error under a third of that
+                     each at 10 dB Es/N0 with random delays, timing loop shifts at their reset
+                     values and the bias table loaded: the mean of reported minus true timing
+                     offset per frequency under 0.01 symbol, its standard error under a third
+                     of that
 timing_bias_b        as timing_bias_a at -0.17 and 0.24 cycle per sample
 timing_bias_c        as timing_bias_a at -0.31 and 0.4 cycle per sample
 notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1

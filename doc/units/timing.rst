@@ -194,6 +194,14 @@ of a 16APSK burst at 15 dB Es/N0 wander by a quarter symbol, while 3 and 10
 settled within about 200 symbols and held the strobe within 0.08 sample rms.
 Neither setting settles within the unique word.
 
+The shifts reset to 3 and 13. With the integral term 2^-8 of the
+proportional one (3 and 11) the loop is underdamped and still rings from the
+pull-in inside the averaging window below. Under a notch at 10 dB Es/N0 the
+averaged offset of a QPSK burst then spread by 0.03 to 0.05 symbol rms, and
+by 0.021 to 0.031 symbol with 3 and 13 (``make top-timing_bias_a``, ``_b``
+and ``_c``, leaving out the notch next to the band edge, see Limits in
+``doc/interface.rst``).
+
 Loop delay and position update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -245,25 +253,44 @@ with the notch bias B below. A late burst gives a positive offset.
 Bias table
 ----------
 
-The table holds 256 signed 16-bit values in 2^-12 symbol, address
-64 x ``ksel`` + ``bin``, filled by software from the floating-point model of
-the Gardner S-curve of the notched pulse. Entry {ksel, bin} is the bias of a
-notch with contraction ``ksel`` at the lower edge of its frequency bin, a zero
-at bin / 64 cycle per sample (theta = bin x 2^18). Each entry is stored with a
-6-bit SECDED code in flops and reset to 0.
+The table holds 256 entries of 16 bits, address 64 x ``ksel`` + ``bin``,
+filled by software from the floating-point model of the Gardner S-curve of the
+notched pulse (``make bias-table`` writes ``dv/tests/cases/bias_table.hex``).
+Entry {ksel, bin} describes a notch with contraction ``ksel`` whose zero lies
+in frequency bin ``bin`` (bin / 64 to (bin + 1) / 64 cycle per sample, theta =
+bin x 2^18 at the lower edge). It holds T = E + 2048 x C modulo 2^16, where
 
-The bias of notch n is interpolated between the entry of its bin and the entry
-of the next bin, at the middle of the eighth of the bin that the snapshot's
-fraction f = ``snap.notch_frac[n]`` (theta[17:15], 0 to 7) names. With
-a = 64 x ksel + bin, a' = 64 x ksel + ((bin + 1) mod 64) and T the table,
+* E = T[10:0], signed, is the bias at the lower edge of the bin in 2^-12
+  symbol (-1,024 to 1,023);
+* C = (T[15:11] + T[10]) mod 32, read as a signed 5-bit value, is the
+  curvature of the bias over the bin in 2^-7 symbol.
 
-  b_n = T[a] + (((T[a'] - T[a]) x (2f + 1) + 8) >> 4)
+An entry below 1,024 in magnitude written as a plain signed 16-bit value thus
+reads with C = 0. Each entry is stored with a 6-bit SECDED code in flops and
+reset to 0.
 
-and B is the sum of b_n over the notches with ``snap.notch[n].engaged``
-(17 signed bits). The product by 2f + 1 is made of shifts and adds. The cycle
-after the take reads T[a] and T[a'] of notch 0 and the next cycle those of
-notch 1. Difference, product and sum of each notch take a cycle each, and B
-reaches the lane in the sixth cycle after the take.
+The bias of notch n is interpolated over its bin at the middle of the eighth
+that the snapshot's fraction f = ``snap.notch_frac[n]`` (theta[17:15], 0 to 7)
+names, t = (2f + 1) / 16. With a = 64 x ksel + bin and a' = 64 x ksel +
+((bin + 1) mod 64), E and C of T[a] and E' of T[a'],
+
+  b_n = E + (((E' - E) x (2f + 1) + 2 x C x w(f) + 8) >> 4)
+
+with w(f) = (2f + 1)(15 - 2f), which is 256 t (1 - t) (15, 39, 55, 63, 63,
+55, 39 and 15 for f = 0 to 7). B is the sum of b_n over the notches with
+``snap.notch[n].engaged`` (17 signed bits). Both products are made of shifts
+and adds. The cycle after the take reads T[a] and T[a'] of notch 0 and the
+next cycle those of notch 1. For each notch one cycle forms E' - E and C, the
+next the two products, and the next the sum, so B reaches the lane in the
+sixth cycle after the take.
+
+The quadratic term is needed near the band edges. For ``ksel`` 0 the bias
+runs from -0.134 to +0.134 symbol within two bins on either side of +-0.25
+cycle per sample, where linear interpolation between the edges was off the
+S-curve by up to 0.026 symbol. The fraction has three bits, so a notch
+anywhere within an eighth gets the value of its middle. Within the steepest
+eighths (``ksel`` 0 next to +-0.25 cycle per sample) the S-curve bias moves by
+up to 0.014 symbol from that value.
 
 ======  =========================================================================
 Access  Result
