@@ -60,12 +60,12 @@ def bias(notch, span=0.25, points=2001):
     """Timing offset (symbols) where the S-curve crosses zero with the clean curve's slope."""
     terms = s_curve_terms(notch)
     harmonics = 2j * np.pi * np.array([-1, 0, 1])
+    slope = clean_slope()
 
     def curve_at(tau):
         return np.real(np.exp(np.asarray(tau, dtype=float)[..., None] * harmonics) @ terms) * slope
 
     offsets = np.linspace(-span, span, points)
-    slope = clean_slope()
     curve = curve_at(offsets)
     crossing = np.nonzero((curve[:-1] < 0) & (curve[1:] >= 0))[0]
     if len(crossing) == 0:
