@@ -285,9 +285,9 @@ next the two products, and the next the sum, so B reaches the lane in the
 sixth cycle after the take.
 
 The quadratic term is needed near the band edges. For ``ksel`` 0 the bias
-runs from -0.134 to +0.134 symbol within two bins on either side of +-0.25
-cycle per sample, where linear interpolation between the edges was off the
-S-curve by up to 0.026 symbol. The fraction has three bits, so a notch
+swings from -0.134 to +0.134 symbol across the four bins around +-0.25 cycle
+per sample, where linear interpolation between the edges was off the S-curve
+by up to 0.026 symbol. The fraction has three bits, so a notch
 anywhere within an eighth gets the value of its middle. Within the steepest
 eighths (``ksel`` 0 next to +-0.25 cycle per sample) the S-curve bias moves by
 up to 0.014 symbol from that value.
