@@ -91,12 +91,28 @@ module tnd_ctrl_regs
   localparam int C_LOST         = 18;
   localparam int C_SCRUB_PASS   = 19;
 
+  // read sources, one select bit each
+  localparam int R_ID         = 0;
+  localparam int R_STATUS     = 1;
+  localparam int R_COMMIT     = 2;
+  localparam int R_IRQ_STATUS = 3;
+  localparam int R_IRQ_ENABLE = 4;
+  localparam int R_SHADOW     = 5;
+  localparam int R_ACTIVE     = R_SHADOW + N_SHADOW;
+  localparam int R_COUNTER    = R_ACTIVE + N_SHADOW;
+  localparam int N_READ       = R_COUNTER + N_CNT;
+
   logic [11:0]            offset;
   logic                   wr;
   logic [31:0]            byte_mask;
   logic [N_SHADOW-1:0]    shadow_hit;
   logic [N_SHADOW-1:0]    active_hit;
   logic [N_CNT-1:0]       counter_hit;
+  logic [N_READ-1:0]      read_hit;
+  logic [N_READ-1:0]      read_sel_r;
+  logic [31:0]            read_word [N_READ];
+  logic                   read_bad, read_bad_r;
+  logic                   read_only, read_only_r;
   logic [31:0]            shadow_r [N_SHADOW];
   logic [31:0]            shadow_nxt [N_SHADOW];
   logic [31:0]            active_r [N_SHADOW];
@@ -135,44 +151,60 @@ module tnd_ctrl_regs
     assign counter_hit[c] = (offset == 12'(A_COUNTER + 4 * c));
   end
 
-  // read data and errors
+  // read select and errors
+  always_comb begin
+    read_hit               = '0;
+    read_hit[R_ID]         = (offset == 12'(A_ID));
+    read_hit[R_STATUS]     = (offset == 12'(A_STATUS));
+    read_hit[R_COMMIT]     = (offset == 12'(A_COMMIT));
+    read_hit[R_IRQ_STATUS] = (offset == 12'(A_IRQ_STATUS));
+    read_hit[R_IRQ_ENABLE] = (offset == 12'(A_IRQ_ENABLE));
+    for (int r = 0; r < N_SHADOW; r++) begin
+      read_hit[R_SHADOW + r] = shadow_hit[r];
+      read_hit[R_ACTIVE + r] = active_hit[r];
+    end
+    for (int c = 0; c < N_CNT; c++) begin
+      read_hit[R_COUNTER + c] = counter_hit[c];
+    end
+    if (i_req_addr[APB_ADDR_W-1:12] != '0) read_hit = '0;
+  end
+
+  assign read_only = read_hit[R_ID] || read_hit[R_STATUS] || (|active_hit) || (|counter_hit);
+  assign read_bad  = !(|read_hit) && !((i_req_addr[APB_ADDR_W-1:12] == '0) &&
+                                       (offset == 12'(A_CNT_CLEAR)));
+
+  // The address is decoded in the setup phase and the data is selected in the
+  // access phase. APB holds PADDR over both, and the decode on the read path
+  // from PADDR to PRDATA would not fit in the third of the period left by the
+  // port delays.
+  always_ff @(posedge i_clk) begin
+    read_sel_r  <= read_hit;
+    read_bad_r  <= read_bad;
+    read_only_r <= read_only;
+  end
+
+  // read data of the access cycle
+  assign read_word[R_ID]         = ID_VALUE;
+  assign read_word[R_STATUS]     = {29'd0, bank_r, pending_r, i_init_done};
+  assign read_word[R_COMMIT]     = {31'd0, pending_r};
+  assign read_word[R_IRQ_STATUS] = 32'(irq_status_r);
+  assign read_word[R_IRQ_ENABLE] = 32'(irq_enable_r);
+  for (genvar r = 0; r < N_SHADOW; r++) begin : g_read_shadow
+    assign read_word[R_SHADOW + r] = shadow_r[r];
+    assign read_word[R_ACTIVE + r] = active_r[r];
+  end
+  for (genvar c = 0; c < N_CNT; c++) begin : g_read_counter
+    assign read_word[R_COUNTER + c] = counter_r[c];
+  end
+
   always_comb begin
     o_rdata = '0;
-    o_err   = 1'b0;
-    if (i_req_addr[APB_ADDR_W-1:12] != '0) begin
-      o_err = 1'b1;
-    end else if (offset == 12'(A_ID)) begin
-      o_rdata = ID_VALUE;
-      o_err   = i_req_write;
-    end else if (offset == 12'(A_STATUS)) begin
-      o_rdata = {29'd0, bank_r, pending_r, i_init_done};
-      o_err   = i_req_write;
-    end else if (offset == 12'(A_COMMIT)) begin
-      o_rdata = {31'd0, pending_r};
-    end else if (|shadow_hit) begin
-      for (int r = 0; r < N_SHADOW; r++) begin
-        if (shadow_hit[r]) o_rdata = shadow_r[r];
-      end
-    end else if (|active_hit) begin
-      for (int r = 0; r < N_SHADOW; r++) begin
-        if (active_hit[r]) o_rdata = active_r[r];
-      end
-      o_err = i_req_write;
-    end else if (offset == 12'(A_IRQ_STATUS)) begin
-      o_rdata = 32'(irq_status_r);
-    end else if (offset == 12'(A_IRQ_ENABLE)) begin
-      o_rdata = 32'(irq_enable_r);
-    end else if (|counter_hit) begin
-      for (int c = 0; c < N_CNT; c++) begin
-        if (counter_hit[c]) o_rdata = counter_r[c];
-      end
-      o_err = i_req_write;
-    end else if (offset == 12'(A_CNT_CLEAR)) begin
-      o_rdata = '0;
-    end else begin
-      o_err = 1'b1;
+    for (int s = 0; s < N_READ; s++) begin
+      o_rdata |= read_word[s] & {32{read_sel_r[s]}};
     end
   end
+
+  assign o_err = read_bad_r || (i_req_write && read_only_r);
 
   // tick, commit and bank
   tnd_tmr_reg #(.WIDTH(1)) u_tick_r (
@@ -394,6 +426,8 @@ module tnd_ctrl_regs
   assign o_irq            = irq_r;
 
 `ifndef SYNTHESIS
+  a_addr_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                 i_req |-> $stable(i_req_addr));
   logic [31:0] shadow_ctrl;
   logic [31:0] active_ctrl;
   assign shadow_ctrl = shadow_r[0];
