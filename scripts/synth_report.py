@@ -77,10 +77,13 @@ def strip_name(name):
 def read_netlist(path):
     modules = {}
     ports = {}
+    outputs = {}
     current = None
+    inst = None
     module_re = re.compile(r"^module\s+(\S+)\s*\(")
     port_re = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+)\s*;")
     inst_re = re.compile(r"^  (\S+)\s+(\S+)\s*\($")
+    q_re = re.compile(r"^\s+\.Q\((.*)\)$")
     for line in read_text(path).splitlines():
         match = module_re.match(line)
         if match:
@@ -100,10 +103,15 @@ def read_netlist(path):
             continue
         match = inst_re.match(line)
         if match and match.group(1) not in ("assign", "wire", "reg"):
-            modules[current].append((strip_name(match.group(1)), strip_name(match.group(2))))
+            inst = strip_name(match.group(2))
+            modules[current].append((strip_name(match.group(1)), inst))
+            continue
+        match = q_re.match(line)
+        if match and inst is not None:
+            outputs[(current, inst)] = strip_name(match.group(1).strip()).replace(" ", "")
     if TOP not in modules:
         raise ReportError(f"module {TOP} not found in {path}")
-    return modules, ports
+    return modules, ports, outputs
 
 
 def base_module(name):
@@ -125,10 +133,10 @@ def walk(modules, module, path, copy, visit):
         inst_path = f"{path}.{inst}" if path else inst
         if cell_type in modules:
             child_copy = inst_path if base_module(cell_type) == COPY_MODULE else copy
-            visit(cell_type, inst_path + ".", True, child_copy)
+            visit(cell_type, inst_path + ".", True, child_copy, None)
             walk(modules, cell_type, inst_path, child_copy, visit)
         else:
-            visit(cell_type, inst_path, False, copy)
+            visit(cell_type, inst_path, False, copy, (module, inst))
 
 
 # multipliers in the coarse netlist
@@ -203,9 +211,14 @@ def read_timing(report_dir):
         raise ReportError("sta_setup.txt has no wns, tns or worst slack figure")
     failing = []
     for line in read_text(os.path.join(report_dir, "sta_failing.txt")).splitlines():
-        fields = line.split()
-        if len(fields) == 3 and re.match(r"^-?[0-9.]+$", fields[2]) and fields[0] != "Startpoint":
-            failing.append((fields[0], fields[1], float(fields[2])))
+        # ports carry "(input)" or "(output)" after their name
+        fields = re.sub(r"\s\((input|output)\)", "", line).split()
+        if not fields or fields[0] == "Startpoint" or set(line.strip()) <= {"-"} \
+                or line.strip() == "No paths found.":
+            continue
+        if len(fields) != 3 or not re.match(r"^-?[0-9.]+$", fields[2]):
+            raise ReportError(f"sta_failing.txt: unparsed line '{line}'")
+        failing.append((fields[0], fields[1], float(fields[2])))
     return period, float(worst.group(1)), float(wns.group(1)), float(tns.group(1)), failing
 
 
@@ -251,7 +264,7 @@ def main():
     libs = sorted(glob.glob(os.path.join(flow, "platforms/asap7/lib/NLDM/*RVT_SS_nldm_*.lib*")))
     libs += sorted(glob.glob(os.path.join(flow, "platforms/asap7/lib/NLDM/fake*.lib")))
     area, sequential = read_liberty(libs)
-    modules, ports = read_netlist(os.path.join(results, "1_2_yosys.v"))
+    modules, ports, outputs = read_netlist(os.path.join(results, "1_2_yosys.v"))
 
     cells = defaultdict(int)
     cell_area = defaultdict(float)
@@ -263,7 +276,9 @@ def main():
     reg_width = {}
     unknown = set()
 
-    def visit(cell_type, path, is_module, copy):
+    driven = {}
+
+    def visit(cell_type, path, is_module, copy, key):
         unit = unit_of(path)
         if is_module:
             path = path[:-1]
@@ -288,6 +303,9 @@ def main():
                 flops_in[unit] += 1
             else:
                 flops_out[unit].append(path)
+                net = outputs.get(key, "")
+                if re.match(r"^_\d+_$", path.split(".")[-1]) and not re.match(r"^_\d+_", net):
+                    driven[path] = re.sub(r"\[\d+\]$", "", net)
 
     # a unit synthesized alone is named as in the full design
     prefix = "" if TOP == "tnd_top" else "u_" + TOP[len("tnd_"):]
@@ -324,8 +342,10 @@ def main():
         where = ", ".join(f"{unit} {n}" for unit, n in sorted(by_type[cell_type].items()))
         print(f"  {cell_type:<20}{count:>4} x {depth * width:>6,} = {bits:>9,} bits  ({where})")
     print(f"  SRAM bits {total_bits:,} (limit {SRAM_LIMIT:,})")
-    if not macros:
+    if not macros and TOP == "tnd_top":
         failures.append("no SRAM macro found in the netlist")
+    if not macros:
+        print("  no macros in this netlist")
     if total_bits > SRAM_LIMIT:
         failures.append(f"SRAM bits {total_bits:,} over the limit")
 
@@ -333,7 +353,8 @@ def main():
     mults = count_multipliers(os.path.join(results, "mem.json"))
     by_file = defaultdict(int)
     for _, _, src in mults:
-        by_file[os.path.relpath(src, root) if src.startswith("/") else src] += 1
+        # source paths are written relative to the work folder
+        by_file[os.path.relpath(os.path.join(work, src), root)] += 1
     print("\nMultipliers wider than 8x8 in the synthesis run (coarse netlist mem.json)")
     for src in sorted(by_file):
         print(f"  {by_file[src]:>3}  {src}")
@@ -402,7 +423,10 @@ def main():
         registers = defaultdict(int)
         for path in flops_out[unit]:
             name = register_name(path)
-            if name.endswith("<unnamed>"):
+            if name.endswith("<unnamed>") and path in driven:
+                # named by the net it drives when the flow dropped the register name
+                name = name.replace("<unnamed>", f"<unnamed driving {driven[path]}>")
+            elif name.endswith("<unnamed>"):
                 if path not in feeders:
                     raise ReportError(f"unnamed flip-flop {path} missing from sta_unnamed.txt")
                 name = name.replace("<unnamed>", f"<unnamed after {feeders[path]}>")
