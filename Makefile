@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth sta fer notch-response bias-table mutants
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants
 
 all: lint elab test
 
@@ -91,6 +91,26 @@ synth:
 	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
 	$(MAKE) --no-print-directory sta
+
+# The full design from the units synthesized alone, each in SYN_UNIT_WORK<unit>
+# (make synth-unit-<unit>), and the top level with every unit a black box
+# (make synth-glue). Paths between units are timed on the joined netlist.
+SYN_UNITS = control ingress notch_bank burst_detector burst_buffer timing_recovery \
+            carrier_recovery demapper cw_assembly tpc_decoder egress
+SYN_UNIT_WORK ?= /tmp/tnd_syn_
+synth-unit-%:
+	$(MAKE) --no-print-directory synth SYN_WORK=$(SYN_UNIT_WORK)$* DESIGN_NAME=tnd_$* \
+	  DESIGN_NICKNAME=tnd_$* SYNTH_KEEP_MODULES= ABC_AREA=0
+
+synth-glue:
+	@mkdir -p $(SYN_UNIT_WORK)glue
+	cd $(SYN_UNIT_WORK)glue && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_UNIT_WORK)glue NUM_CORES=$(JOBS) SYNTH_KEEP_MODULES= ABC_AREA=0 \
+	  SYNTH_BLACKBOXES="$(SYN_UNITS:%=tnd_%)" $(SYN_UNIT_WORK)glue/results/asap7/tnd_top/base/1_2_yosys.v
+
+synth-assemble:
+	python3 scripts/synth_assemble.py $(SYN_WORK) $(SYN_UNIT_WORK)glue $(SYN_UNITS:%=$(SYN_UNIT_WORK)%)
+	$(MAKE) --no-print-directory sta DESIGN_NAME=
 
 # setup timing of the netlist in SYN_WORK and the summary of the run
 sta:
