@@ -190,6 +190,11 @@ Weaknesses
   link read with a double-bit error in the link RAM.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   test reaches, so its errors are not tested.
+* The queue decoders sit in paths that have not been synthesized since they
+  were added: a 512-bit decoder between the buffer port's symbol write queue
+  and the RAM stage register, and a 24-bit decoder between the Rin store and
+  the test-stage magnitude registers of each decoder engine. Their timing at
+  480 MHz is not known, and the decoder's +586 ps slack predates them.
 * The timing loop shifts reset to 0, which is the largest gain, so timing
   recovery at the reset value of ``LOOP`` loses lock within a burst. Every
   traffic test sets the shifts. No reset value or rule is specified for them.

@@ -372,6 +372,9 @@ Not yet tested
 * Upsets in register copies other than the one tmr_upset flips, and RAM errors
   under traffic or in memories other than the carrier configuration, though
   the injection helpers reach every RAM model and register copy.
+* Errors in the UW correlator's spill queue, which fills only when 32
+  detection requests wait, and double-bit errors in the data bits of a tag
+  or request (queue_dbe flips check bits, so the stored data stay right).
 * The C model does not follow page and job occupancy, so buffer-full and
   no-job drops are compared on their plan fields only, and it predicts no
   memory-error flags.
