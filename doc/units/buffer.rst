@@ -20,7 +20,6 @@ tnd_buffer_port       data and check RAMs, client queues, port arbitration, scru
 tnd_buffer_scrub      scrub visit of one buffer word through the scrubber slot
 tnd_page_alloc        link RAM, free list, link write and free queues, refill, init
 tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
-tnd_ecc_fifo          FIFO with SECDED on its entries, for the queues
 tnd_job_manager       job table RAM, free-job FIFO, event queues, row engine, job flags
 tnd_order_queue       order queue, open groups, carrier state, dispatch, headers
 tnd_drop_runs         drop run records, joining, lost headers
@@ -41,8 +40,14 @@ job table               128 x (207 + 9)      4 fakeram7_128x64      32,768
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
 (128 x 11), the order queue links (160 x 13), the drop run records
 (32 x 66), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
-the job table (snapshots and closes 32 deep, results 4 deep). The port's
-request queues hold two entries each and carry no code. Triplicated state includes nine flags for each job (1,152 bits),
+the job table (snapshots and closes 32 deep, results 4 deep), and the
+port's queues: the read requests of each client (2 x 13) and the symbol
+writes, whose address (2 x 12) and data (2 x 512) carry codes of their own.
+A request with a double-bit error takes the word path and is answered with
+``dbe``. A symbol word with a double-bit error is written with two check bits
+inverted, so its reader sees ``dbe``, and one whose address has a double-bit
+error is dropped and reported as fatal. The queues are ``tnd_ecc_fifo``
+instances (``rtl/common``). Triplicated state includes nine flags for each job (1,152 bits),
 the state of each carrier (32 x 22 bits) and three flags for each run record.
 The unit has no multiplier.
 

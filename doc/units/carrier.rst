@@ -71,6 +71,14 @@ The SECDED flags of every word response are ORed into ``o_rsp.sbe`` and
 ``o_rsp.dbe``. The buffer counts its own errors, so they are not pulsed on
 ``o_prot``.
 
+The read tags (8 x 12) and the symbols towards the demapper (4 x 51) are
+held in ``tnd_ecc_fifo`` queues, whose single-bit errors are corrected and
+pulsed on ``o_prot.sbe``. A tag with a double-bit error is followed as
+stored, sets ``o_rsp.dbe`` and pulses ``o_prot.dbe`` and ``o_prot.fatal``. A
+symbol that leaves with a double-bit error sets ``o_rsp.dbe`` and pulses
+``o_prot.dbe``. ``o_rsp`` waits until the symbol queue has drained, so it
+carries the flags of every symbol of its burst.
+
 Processing order
 ----------------
 

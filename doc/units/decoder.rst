@@ -220,6 +220,12 @@ flip, and a table of the best metric per correction position. The output stage
 forms D, Mc and W for four positions a cycle. The four engines run in lockstep,
 so their outputs form one tile a cycle, which is written with its SECDED bits.
 
+Each engine keeps Rin of three vectors in flops, one word of four values
+and 6 SECDED check bits a group. The test stage corrects the two values it
+reads. The output stage reads every group of a vector once, corrects it and
+reports a single-bit error on ``o_prot.sbe``. A double-bit error there is
+pulsed on ``o_prot.dbe`` and sets ``dbe`` in the codeword's result.
+
 The read of a tile and the write of its result are 24 + N/4 cycles apart (40
 for N = 64). A pass's reads begin 26 cycles after the previous pass began its
 last line (N = 64: 266 cycles a pass), which is the earliest point at which the

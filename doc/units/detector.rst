@@ -411,9 +411,12 @@ Requests and reads
 ~~~~~~~~~~~~~~~~~~
 
 Detection requests wait in a 32-entry queue (SECDED, triplicated pointers). A
-request that finds the queue full goes to a 4-entry spill queue instead and is
+request that finds the queue full goes to a 4-entry spill queue (SECDED as
+well) instead and is
 answered as not detected (offset 0, coarse_freq 0, no reads) in the next cycle
-in which the correlator sends no result. The correlator takes one request, reads its five words in order (word w of the capture at
+in which the correlator sends no result. A request of either queue with a double-bit error
+is served as stored, its result carries ``dbe``, and the error is pulsed on
+``o_prot.dbe`` and ``o_prot.fatal``. The correlator takes one request, reads its five words in order (word w of the capture at
 ``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the
 160 entries x[0..159] two a cycle as the words arrive. The UW symbols come
 from ``i_uw_table[uw]`` when the request is taken.
@@ -521,7 +524,7 @@ Resource               Count
 multipliers (> 8 x 8)  1 (uw_threshold x E)
 fakeregfile_32x46      14 (context A: 2, staging: 12)
 fakeram_256x64         2 (plan banks)
-flip-flop arrays       context C 32 x 53, request queue 32 x 54, spill queue 4 x 12
+flip-flop arrays       context C 32 x 53, request queue 32 x 54, spill queue 4 x 18
 =====================  ============================================================
 
 Limits

@@ -45,7 +45,7 @@ o_link_wr            out  pulse: link of a symbol page behind the previous one
 o_page_free          out  pulse: free a sample page or the end of a sample chain
 o_rsp                out  pulse: job result
 i_tbus / o_tbus_rsp  in   table bus, table ``TBL_BIAS``
-o_prot               out  TMR disagreement and bias table SECDED pulses
+o_prot               out  TMR disagreement, bias table and queue SECDED pulses, fatal
 o_init_done          out  1 from the first cycle after reset
 ===================  ===  ====================================================
 
@@ -319,7 +319,14 @@ time (page P on its own, not as a chain to ``tail``) and the rest of the chain
 is left to the buffer. The result carries ``dbe``. Word
 and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
 buffer counts its own SECDED events and raises the fatal status for a link.
-``o_prot.fatal`` is always 0.
+
+The read tags (16 x 4) and the lane and address of each symbol word
+(4 x 14) are held in ``tnd_ecc_fifo`` queues. A single-bit error is
+corrected and pulsed on ``o_prot.sbe``. A tag with a double-bit error is
+followed as stored and its response reaches the lane with ``dbe`` set. A
+symbol word whose lane and address have a double-bit error is written as
+stored. Both pulse ``o_prot.dbe`` and ``o_prot.fatal``, because the word may
+have reached the wrong lane or address.
 
 Reset and protection
 --------------------
