@@ -412,11 +412,11 @@ Requests and reads
 
 Detection requests wait in a 32-entry queue (SECDED, triplicated pointers). A
 request that finds the queue full goes to a 4-entry spill queue (SECDED as
-well) instead and is
-answered as not detected (offset 0, coarse_freq 0, no reads) in the next cycle
-in which the correlator sends no result. A request of either queue with a double-bit error
-is served as stored, its result carries ``dbe``, and the error is pulsed on
-``o_prot.dbe`` and ``o_prot.fatal``. The correlator takes one request, reads its five words in order (word w of the capture at
+well) instead and is answered as not detected (offset 0, coarse_freq 0, no
+reads) in the next cycle in which the correlator sends no result. A request
+of either queue with a double-bit error is served as stored, its result
+carries ``dbe``, and the error is pulsed on ``o_prot.dbe`` and
+``o_prot.fatal``. The correlator takes one request, reads its five words in order (word w of the capture at
 ``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the
 160 entries x[0..159] two a cycle as the words arrive. The UW symbols come
 from ``i_uw_table[uw]`` when the request is taken.
