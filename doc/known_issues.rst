@@ -235,6 +235,11 @@ Weaknesses
   link read with a double-bit error in the link RAM.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   test reaches, so its errors are not tested.
+* The queue decoders sit in paths that have not been synthesized since they
+  were added: a 512-bit decoder between the buffer port's symbol write queue
+  and the RAM stage register, and a 24-bit decoder between the Rin store and
+  the test-stage magnitude registers of each decoder engine. Their timing at
+  480 MHz is not known, and the decoder's +586 ps slack predates them.
 * The Es/N0 estimate and the noise scale include the unique word while the
   timing loop is still pulling in. A 30 dB burst whose detector offset is 0.2
   to 0.5 sample from the truth reports 14 to 22 dB in the C model.

@@ -464,6 +464,9 @@ Not yet tested
   followed. In memories that are read more than once (job table, LLR
   memory) an earlier error read again can move the counter, so a single
   error that is never read can go unnoticed.
+* Errors in the UW correlator's spill queue, which fills only when 32
+  detection requests wait, and double-bit errors in the data bits of a tag
+  or request (queue_dbe flips check bits, so the stored data stay right).
 * The C model does not follow page and job occupancy, so buffer-full and
   no-job drops are compared on their plan fields only, and it predicts no
   memory-error flags.

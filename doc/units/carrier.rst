@@ -78,6 +78,14 @@ at the end. Freeing a page reached through a broken link could free a page
 another burst owns, so the burst's remaining pages stay out of use until
 reset instead.
 
+The read tags (8 x 12) and the symbols towards the demapper (4 x 51) are
+held in ``tnd_ecc_fifo`` queues, whose single-bit errors are corrected and
+pulsed on ``o_prot.sbe``. A tag with a double-bit error is followed as
+stored, sets ``o_rsp.dbe`` and pulses ``o_prot.dbe`` and ``o_prot.fatal``. A
+symbol that leaves with a double-bit error sets ``o_rsp.dbe`` and pulses
+``o_prot.dbe``. ``o_rsp`` waits until the symbol queue has drained, so it
+carries the flags of every symbol of its burst.
+
 Processing order
 ----------------
 
