@@ -446,7 +446,8 @@ next pass.
 
 A pass takes 22,400 cycles at ``SCRUB_INTERVAL`` = 0 with the payload FIFO
 empty and at most 1,279,168 cycles (2.66 ms at 480 MHz) at 255, the slowest
-rate, plus the cycles that visits wait for their ports. The pipeline reads the
+rate, plus the cycles that visits wait for their ports (``make
+top-scrub_cancel`` checks the first figure to within 8 cycles). The pipeline reads the
 active plan bank and the decoder passes read the extrinsic RAM in most cycles
 under load, so a visit of one of those words that has not found its port free
 within 64 cycles ends without a check and the word waits for the next pass.

@@ -54,6 +54,9 @@ o_rd / i_rd_ready    out  correlator word reads (``link`` = 0 always)
 i_rd                 in   read responses in request order
 o_det                out  pulse: detection result
 i_tbus / o_tbus_rsp  in   table bus, tables PLAN and PLAN_INDEX
+i_scrub_plan         in   scrubber visit of one plan word (bank 0 then bank 1)
+o_scrub_plan_done    out  pulse: visit ended
+o_scrub_evt          out  sbe, dbe and fatal pulses of the scrub check
 o_prot               out  TMR disagreement, SECDED and fatal pulses
 o_init_done          out  context RAMs initialized
 ===================  ===  ===========================================================
@@ -139,7 +142,9 @@ context has every field 0 except ``k`` = 32 (no capture seen).
 The ring therefore holds zero entries until samples arrive. Entries that reach
 stage 1 before ``o_init_done`` are ignored. The plan index resets to first = 0
 and count = 0 for every carrier in both banks, so software rewrites the plan
-after a reset. The plan banks keep their contents and are not initialized.
+after a reset. The plan store writes every entry of both plan banks with a
+zero codeword in the 256 cycles after reset, and ``o_init_done`` waits for
+that as well.
 
 Superframe restart and counter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -187,6 +192,13 @@ waits while the pipeline reads the same bank, which happens only in the few
 cycles after a bank switch. A table read of the plan reports a corrected error
 on ``o_prot.sbe`` and a double error on ``o_prot.dbe`` and ``o_prot.fatal``,
 and returns the corrected data.
+
+A scrubber visit of plan word w (bank w / 256, entry w mod 256) reads the
+entry in a cycle in which neither the pipeline nor the table bus uses that
+bank and checks it in the next cycle. A single error is written back in a
+later such cycle without a table access, unless a PLAN write of the same
+entry came first. A visit that finds no free cycle within 64 cycles ends
+without a check. Errors go out on ``o_scrub_evt``, a double error as fatal.
 
 The index and the plan entry are read in the walk's bank, which is the
 context's ``bank`` during a flush and the entry's bank otherwise. The pipeline
