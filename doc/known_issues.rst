@@ -64,8 +64,11 @@ Checks not yet in CI
   of ``dv/mutants/table.csv`` survived their tests and are marked open with
   the reason. They need new tests and are not run in CI until then. Row 29
   (burst buffer) is killed by the link-queue double-error case of ``make
-  unit-burst_buffer`` and runs in CI again. The 16 rows of the other units are
-  checked by top-level tests only and have not been run.
+  unit-burst_buffer`` and runs in CI again. With the scrub paths and the link
+  abort in place, the six burst buffer rows (8, 20, 23, 27, 29 and 30) were
+  run again (``scripts/mutants.py run buffer``) and every one was killed by
+  ``make unit-burst_buffer``. The 16 rows of the other units are checked by
+  top-level tests only and have not been run.
 * ``make synth`` has not finished on the full design. The flattened run with
   the flow's speed script spent more than 60 minutes in ABC on the top without
   finishing, and the run that keeps the units as modules with the area script
