@@ -65,9 +65,10 @@ Checks not yet in CI
   the reason. They need new tests and are not run in CI until then. Row 29
   (burst buffer) is killed by the link-queue double-error case of ``make
   unit-burst_buffer`` and runs in CI again. With the scrub paths and the link
-  abort in place, the six burst buffer rows (8, 20, 23, 27, 29 and 30) were
-  run again (``scripts/mutants.py run buffer``) and every one was killed by
-  ``make unit-burst_buffer``. The 16 rows of the other units are checked by
+  abort in place, the six burst buffer rows (8, 20, 23, 27, 29 and 30) and
+  control row 6 were run again (``scripts/mutants.py run buffer`` and ``run
+  control``) and every one was killed, the buffer rows by ``make
+  unit-burst_buffer`` and row 6 by ``make top-apb_errors``. The 16 rows of the other units are checked by
   top-level tests only and have not been run.
 * ``make synth`` has not finished on the full design. The flattened run with
   the flow's speed script spent more than 60 minutes in ABC on the top without
