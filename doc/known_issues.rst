@@ -90,8 +90,13 @@ Checks not yet in CI
   late releases and one-iteration schedules. Its write differs only for a step
   whose valid and live bits disagree, which the decoder's ports cannot
   produce on demand, and whether such a step can reach the check is a matter
-  of the engines' tag pipeline, which these tests do not see. The 16 rows of
-  the other units are checked by top-level tests only and have not been run.
+  of the engines' tag pipeline, which these tests do not see.
+  With the scrub paths and the link abort in place, the six burst buffer rows
+  (8, 20, 23, 27, 29 and 30) and control row 6 were run again (``scripts/mutants.py
+  run buffer`` and ``run control``) and every one was killed, the buffer rows
+  by ``make unit-burst_buffer`` and row 6 by ``make top-apb_errors``. The 16
+  rows of the other units are checked by top-level tests only and have not
+  been run.
 * ``make synth`` has not finished on the full design. The flattened run with
   the flow's speed script spent more than 60 minutes in ABC on the top without
   finishing, and the run that keeps the units as modules with the area script
