@@ -44,12 +44,20 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        detected.
 
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
-(seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
-plans hold entries not reached next to captures straddling a tick. It gives
-eight overlap drops (cause 3) in superframes whose plans have no overlap, no
-header for two entries of carrier 27 in superframe 0 and one in superframe 6,
-and ends with 44 pages owned and 3 jobs not free. Neither the test's plan
-generator nor the sequencer's flush has been cleared as the cause.
+(seed 1 runs in ``make test``) pass. The C model, which now follows the job
+grants, predicts every one of the design's 403 headers of seed 2, including
+the eight overlap drops (cause 3), and it too has carrier 27's capture of
+bank 1 entry 69 still open at the end. That entry (start 855, length 1,513
+symbols, 3,058 entries) opens 361 samples before the end of superframe 0,
+but the plan generator gives carrier 27 only 1,200 samples in each of
+superframes 1 and 6 and none in between, so the capture never closes. Its
+chain holds the 44 pages, and its job and the two drops queued behind it
+(entry 70 not reached, and entry 43 of superframe 6, which acts while the
+capture is open) hold the 3 jobs and the missing headers. The generator
+lets a straddling capture carry more samples into the next superframe than
+that superframe gives the carrier. The test's checks of no overlap drop and
+of all pages free at the end do not hold for such a plan, so the fault is in
+the test, not in the sequencer.
 
 Checks not yet in CI
 --------------------
@@ -137,8 +145,6 @@ Weaknesses
   at a capture open. Bursts 6 dB apart at 15 dB Es/N0 still decode at 32
   (``top-agc_alternate``), and an ``agc_target`` of 20 keeps them unclipped.
   Larger steps are not tested.
-* A UW detection report that arrives after the next capture of the carrier
-  has opened is dropped, so that burst does not train the AGC base gain.
 * Timing recovery starts on a whole sample and does not settle within the
   unique word. An 8PSK burst half a sample off at 30 dB Es/N0 has a unique
   word near 11 dB SNR, so its reported Es/N0 (10 dB in
@@ -186,10 +192,11 @@ Weaknesses
 * The timing loop shifts reset to 0, which is the largest gain, so timing
   recovery at the reset value of ``LOOP`` loses lock within a burst. Every
   traffic test sets the shifts. No reset value or rule is specified for them.
-* A window of zero samples gives a correlation and an energy of zero, which
-  passes the detection threshold, so a silent window is reported as detected
-  at offset -16 and goes on to decoding. The detector page does not require a
-  non-zero energy.
+* ``doc/interface.rst`` (Captures and detection) now requires a non-zero
+  window energy for detection, and the C model follows it, but the detector
+  page still reads 256 M >= ``UW_THRESHOLD`` x E alone. No top-level test
+  sends a silent window, so the design's behaviour there is not checked. The
+  model's self-check covers it at thresholds 0 and 40.
 * The Es/N0 estimate and the noise scale include the unique word while the
   timing loop is still pulling in. A 30 dB burst whose detector offset is 0.2
   to 0.5 sample from the truth reports 14 to 22 dB in the C model.
@@ -198,11 +205,18 @@ Weaknesses
   switch or a BIAS write while a burst waits for those units changes it. The
   C model takes them when the capture closes, and no test writes them while a
   burst is in flight.
-* ``top-stall_jobs`` and ``top-order_random`` are not compared with the C
-  model. The model does not follow job occupancy, and it lets a capture that
-  found no job train the AGC base gain, although such a capture sends no
-  detection report. Replays of both traces differed from the design only in
-  no-job drops and in the gain and figures of the captures that follow one on
-  the same carrier.
+* The C model takes job grants, buffer-full aborts and detection reports from
+  the detector's ports in ``tnd_top`` rather than predicting them, because
+  they depend on decoder timing and switch backpressure. It checks that every
+  job request and close pairs with one of its own in carrier, plan index,
+  bank and cycle, but a detection report is not paired, and whether a job
+  should have been free, or a page, is checked only by the buffer's unit test
+  and the order tests' end-of-run ownership check.
+* A dropped burst that gets no header because the drop runs are saturated
+  (``CNT_LOST``) is not modelled, so the model would expect a header for it.
+  Every test that compares with the model requires ``CNT_LOST`` = 0.
+* The unit-boundary comparison is off in the tests that plant memory errors
+  (scrub_repair, buffer_dbe), because the corrupt data changes the values
+  after it. Those tests compare records only.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

@@ -43,8 +43,9 @@ tnd_scoreboard      per-carrier queues of planned bursts; checks order within a 
                     header and error bits, and the payload bytes against the transmitted
                     information bits when the burst decodes; compares every record exactly
                     with the C model where a test enables it
-tnd_model_mon       passive monitor of the block's inputs: feeds the C model through DPI and
-                    writes the input trace
+tnd_model_mon       passive monitor of the block's inputs and of the job requests, grants,
+                    closes and detection reports between detector and buffer: feeds the C
+                    model through DPI and writes the input trace
 tnd_inject.cpp      finds the RAM model arrays named ``mem`` and the register copies ``q_r`` of
                     ``tnd_tmr_copy`` at run time (VPI) and flips one bit of a word or of a copy;
                     ``dv/tb/tb.vlt`` makes those variables public in this build only
@@ -102,14 +103,37 @@ to the end of that cycle. With ``+model_trace=FILE`` the monitor writes the
 same events to a file, one line each, which ``build/model/model_run`` replays
 without the simulator.
 
-==========================  ===================================================================
-Line                        Event
-==========================  ===================================================================
-``r CYCLE``                 reset released (the first cycle out of reset)
-``w CYCLE ADDR DATA STRB``  APB write completed without PSLVERR, address, data and strobes in hex
-``t CYCLE SLOT``            superframe tick with the slot count in hex
-``b CYCLE CARRIER TDATA``   channelizer beat, carrier in decimal and ``i_chan_tdata`` in hex
-==========================  ===================================================================
+==============================  =====================================================================
+Line                            Event
+==============================  =====================================================================
+``r CYCLE``                     reset released (the first cycle out of reset)
+``w CYCLE ADDR DATA STRB``      APB write completed without PSLVERR, address, data and strobes in hex
+``t CYCLE SLOT``                superframe tick with the slot count in hex
+``b CYCLE CARRIER TDATA``       channelizer beat, carrier in decimal and ``i_chan_tdata`` in hex
+``f 0``                         the model follows the facts below (absent with ``+model_alone``)
+``j CYCLE C B P SLOT D G J``    job request of carrier C, bank B, plan index P, slot in hex, drop D,
+                                grant G and job J
+``c CYCLE J A CAUSE``           capture close of job J with aborted flag A and cause
+``d CYCLE C J DET``             detection report of carrier C and job J with detected flag DET
+==============================  =====================================================================
+
+Whether a window open gets a job, and whether a capture runs out of pages,
+depends on decoder timing and switch backpressure, which a transaction-level
+model does not predict. The monitor therefore takes these facts where the
+detector hands them to the buffer (``job_req``, ``job_rsp``, ``job_close`` and
+``det`` in ``tnd_top``) and gives them to the model in the cycle they are seen.
+The model runs 16 cycles behind its newest input, so a sample's request (stage
+7), close (stage 9) and AGC read of the detection flag (stage 5) are known when
+it runs that sample. At each of its own job requests it takes the design's
+request of that carrier and checks that carrier, bank, plan index, drop flag
+and cycle agree. A refused open becomes a header of cause 2, a refused plan
+error or entry not reached takes cause 2 in place of its own, and a close with
+cause 1 becomes a header of cause 1. The detection flag of the AGC is set by
+the design's reports under the rule of ``doc/interface.rst`` (Captures and
+detection), so the timing of a report decides which capture trains the base
+gain. A request or close that does not pair with the model's is an error of
+the test, also when it is left over at the end. The model still computes detection, offset, coarse
+frequency and every later figure itself.
 
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
@@ -118,25 +142,53 @@ with it the TLAST position), every payload beat in full and the TKEEP of the
 last beat. A mismatch names the test, carrier, plan index, bank, slot and
 field with the model's and the design's value. At the end of the test every
 model queue must be empty, and a model record that never appeared is an error.
-The comparison runs in the tests that carry traffic: the test_traffic
+The comparison runs in every test that carries traffic: the test_traffic
 cases, straddle_switch, plan_errors, spacing_flag, disable_mid_capture,
 reset_mid_traffic, tmr_upset, the protection tests built on test_traffic,
-not_reached, the order_traffic cases (crc_rewind, settings_switch,
-qpsk_beside_16apsk) and the perf_traffic cases (throughput, the timing-bias
-and notch tests). stall_jobs and order_random check the plan fields and the
-order only, because most of their headers are no-job drops and the model does
-not follow job occupancy. The looser checks against the terminal model's
-payload stay, as a check of both against an independent source.
+not_reached, stall_jobs, order_random, the order_traffic cases (crc_rewind,
+settings_switch, qpsk_beside_16apsk) and the perf_traffic cases (throughput,
+the timing-bias and notch tests). The tests without it (reset_values,
+apb_errors, apb_first_cycle, shadow_switch, table_access, irq_counters,
+mem_errors, list_memories, scrub_cancel) send no planned burst. The looser
+checks against the terminal model's payload stay, as a check of both against
+an independent source.
 
-Two things are outside what the model can predict. A dropped header with
-cause 1 (buffer full) or 2 (no job) depends on page and job occupancy under
-switch backpressure, which the model does not follow, so such a header is
-compared on the fields copied from the plan and counted as a resource drop.
-The test_traffic cases require none. The ``sbe``, ``dbe`` and ``lost`` flags
-depend on injected memory errors and are compared only while the scoreboard's
-``model_mem_flags`` switch is set, which a test that injects memory errors
-clears. With the switch clear, a record that carries ``dbe`` is compared on
+Dropped headers of cause 1 (buffer full) and 2 (no job) are compared in full
+and counted as resource drops. The test_traffic cases require none. The
+``sbe``, ``dbe`` and ``lost`` flags depend on injected memory errors and are
+compared only while the scoreboard's ``model_mem_flags`` switch is set, which
+a test that injects memory errors clears. With the switch clear, a record that carries ``dbe`` is compared on
 its plan fields only, because the corrupt data shapes every figure after it.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+With the scoreboard's ``unit_compare`` switch, the scoreboard also probes
+four unit boundaries in ``tnd_top`` and hands each value to the model
+library, which compares it with the model's value of the same burst. Every
+test that compares records with the model sets the switch, except those that
+plant memory errors (scrub_repair, buffer_dbe), whose corrupt data shapes the
+values after it. ``+unit_compare`` sets it in any test.
+
+=========================  =====================================  ==========================================
+Boundary                   Signals                                Compared with
+=========================  =====================================  ==========================================
+stored samples             ``fe_wr`` (detector to buffer), the    the capture entries, word n holding
+                           carrier from ``s1_entry`` 8 cycles     entries 32n to 32n + 31, I in the upper
+                           before                                 byte
+carrier recovery symbols   ``dm_sym`` with ``dm_sym_ready``       data symbols, noise shift and mantissa
+demapper LLRs              ``llr`` with ``llr_ready``             the LLR stream in transmission order
+decoder decisions          ``hd_rd_data`` two cycles after        the decoded matrix, tile bit 4r + c at
+                           ``hd_rd_en``, job from ``dec_done``    (4 tile_row + r, 4 tile_col + c)
+=========================  =====================================  ==========================================
+
+A burst is known by the job granted at its open, and its words by the
+carrier's newest granted capture. The first difference of a burst is reported
+with the unit, carrier, plan index, bank, slot, job and element index, and the
+burst is not compared further. A stream of the design for which the model
+expects nothing (a job not detected by the model, for example) is an error
+too. The comparison is not run on bursts that got no job, and a trace replay
+has no unit values.
 
 ``+model_dump=DIR`` writes one file per burst with the values at the unit
 boundaries: plan fields and settings, the stored entries and detector result,
@@ -149,7 +201,16 @@ codewords made by the terminal model's encoder (``dv/py/back_vectors.py``) for
 all eight code entries of the terminal's table (both codes, with shortened
 rows, columns or both), a wrong CRC field, a stream that ends early and
 padding after the last position, and checks status, ``crc_ok``, payload,
-TKEEP and every header field.
+TKEEP and every header field. The front-end self-check (``test_front``) runs
+hand-derived cases of the front-end and detector pages: plan errors, spacing,
+overlap and lateness edges, the detection threshold, a silent window at
+thresholds 40 and 0 (not detected), the tick edge, a disabled carrier, entries
+not reached and a tick that follows the end of a flush, and the base gain. It
+also gives the model job grants, closes and detection reports by hand: a
+report long before the next open and one in the AGC cycle of the second
+sample before it train the base gain, one in the AGC cycle of the sample just
+before the open or after the open does not, and a refused job and a
+buffer-full close give headers of cause 2 and 1.
 
 Tests
 -----
@@ -287,7 +348,7 @@ not_reached          entries of carriers 3 and 17 past the 2,000 samples of thei
 stall_jobs           egress stalled through three superframes of twelve noise bursts on each of
                      eight carriers, released inside the third: one header per burst in order
                      with its superframe's slot, bursts without a job counted in CNT_CAUSE2,
-                     CNT_LOST = 0, pages and jobs all free
+                     CNT_LOST = 0, pages and jobs all free; every record against the C model
 crc_rewind           bursts sent with a wrong CRC between good ones on carriers 6 and 13:
                      header-only CRC-failed records, and the next bursts' payloads intact
 settings_switch      a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose captures straddle a
@@ -301,7 +362,8 @@ order_random         random plans on 32 carriers over 7 superframes (seed by
                      a stalled superframe that empties the job table and a superframe of long
                      bursts that fills the buffer; every capture detected (UW_THRESHOLD 0);
                      one header per entry in order with the plan's fields, causes 1 and 2 seen,
-                     no overlap, unsorted, disabled or lost drops, pages and jobs all free
+                     no overlap, unsorted, disabled or lost drops, pages and jobs all free;
+                     every record against the C model
 tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
 ===================  ===========================================================================
 
@@ -357,6 +419,7 @@ Not yet tested
 * Upsets in register copies other than the one tmr_upset flips, and RAM errors
   under traffic or in memories other than the carrier configuration, though
   the injection helpers reach every RAM model and register copy.
-* The C model does not follow page and job occupancy, so buffer-full and
-  no-job drops are compared on their plan fields only, and it predicts no
-  memory-error flags.
+* The C model takes job grants, buffer-full aborts and detection reports from
+  the design's detector ports rather than predicting them, so these are
+  checked for consistency with the plan and the model's own requests only. It
+  predicts no memory-error flags.

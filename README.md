@@ -80,7 +80,10 @@ make test    # unit and top-level tests, then the C model's self-checks
 
 Top-level traffic tests compare every header field and payload beat with a
 bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
-beats, ticks and register writes seen at the block's ports.
+beats, ticks and register writes seen at the block's ports and with the job
+grants, closes and detection reports seen at the detector's ports. The main
+traffic tests also compare stored samples, carrier recovery symbols, LLRs and
+decoder decisions burst by burst with the model.
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
 numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
