@@ -10,8 +10,9 @@
 #define INIT_CYCLES 1409
 
 /* the model runs this many cycles behind its newest input, because the design's job grant, close and
-   detection report of a sample are seen up to eight cycles after the sample's stage 1 */
-#define LAG 16
+   detection report of a sample are seen up to eight cycles after the sample's stage 1; it must not run
+   further behind, because the header of a plan error can leave egress 11 cycles after that stage 1 */
+#define LAG 8
 #define TABLE_BASE 0x4000
 #define TABLE_END 0x7000
 
