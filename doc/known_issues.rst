@@ -44,7 +44,8 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        detected.
 
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
-(seed 1 runs in ``make test``) pass. The C model, which now follows the job
+(seed 1 runs in ``make test``) pass, both with every record and unit value
+compared with the C model. The C model, which now follows the job
 grants, predicts every one of the design's 403 headers of seed 2, including
 the eight overlap drops (cause 3), and it too has carrier 27's capture of
 bank 1 entry 69 still open at the end. That entry (start 855, length 1,513

@@ -122,9 +122,11 @@ depends on decoder timing and switch backpressure, which a transaction-level
 model does not predict. The monitor therefore takes these facts where the
 detector hands them to the buffer (``job_req``, ``job_rsp``, ``job_close`` and
 ``det`` in ``tnd_top``) and gives them to the model in the cycle they are seen.
-The model runs 16 cycles behind its newest input, so a sample's request (stage
+The model runs 8 cycles behind its newest input, so a sample's request (stage
 7), close (stage 9) and AGC read of the detection flag (stage 5) are known when
-it runs that sample. At each of its own job requests it takes the design's
+it runs that sample. It may not lag further, because the header of a plan
+error can leave egress 11 cycles after the sample's stage 1 (with a lag of 16,
+``order_random`` seed 3 saw such a header before the model had made it). At each of its own job requests it takes the design's
 request of that carrier and checks that carrier, bank, plan index, drop flag
 and cycle agree. A refused open becomes a header of cause 2, a refused plan
 error or entry not reached takes cause 2 in place of its own, and a close with
