@@ -541,8 +541,11 @@ void tnd_model_boundary_finish(void) {
 }
 
 int tnd_model_open_captures(void) {
+  tnd_m_model_t *model = dpi();
   int n = 0;
-  for (int c = 0; c < TND_M_CARRIERS; c++) n += tnd_m_model_waiting(dpi(), c) - tnd_m_model_pending(dpi(), c);
+  tnd_m_model_sync(model);
+  for (int c = 0; c < TND_M_CARRIERS; c++)
+    for (int k = model->queue[c].head; k < model->queue[c].count; k++) n += !model->queue[c].items[k].ready;
   return n;
 }
 
