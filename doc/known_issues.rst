@@ -45,8 +45,8 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
 
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
 (seed 1 runs in ``make test``) pass, both with every record and unit value
-compared with the C model. The C model, which now follows the job
-grants, predicts every one of the design's 403 headers of seed 2, including
+compared with the C model. The C model, which follows the job grants,
+predicts every one of the design's 403 headers of seed 2, including
 the eight overlap drops (cause 3), and it too has carrier 27's capture of
 bank 1 entry 69 still open at the end. That entry (start 855, length 1,513
 symbols, 3,058 entries) opens 361 samples before the end of superframe 0,
@@ -193,7 +193,7 @@ Weaknesses
 * The timing loop shifts reset to 0, which is the largest gain, so timing
   recovery at the reset value of ``LOOP`` loses lock within a burst. Every
   traffic test sets the shifts. No reset value or rule is specified for them.
-* ``doc/interface.rst`` (Captures and detection) now requires a non-zero
+* ``doc/interface.rst`` (Captures and detection) requires a non-zero
   window energy for detection, and the C model follows it, but the detector
   page still reads 256 M >= ``UW_THRESHOLD`` x E alone. No top-level test
   sends a silent window, so the design's behaviour there is not checked. The
@@ -215,7 +215,8 @@ Weaknesses
   and the order tests' end-of-run ownership check.
 * A dropped burst that gets no header because the drop runs are saturated
   (``CNT_LOST``) is not modelled, so the model would expect a header for it.
-  Every test that compares with the model requires ``CNT_LOST`` = 0.
+  The tests that fill the job table (stall_jobs, order_random) require
+  ``CNT_LOST`` = 0.
 * The unit-boundary comparison is off in the tests that plant memory errors
   (scrub_repair, buffer_dbe), because the corrupt data changes the values
   after it. Those tests compare records only.
