@@ -178,8 +178,6 @@ Weaknesses
   at a capture open. Bursts 6 dB apart at 15 dB Es/N0 still decode at 32
   (``top-agc_alternate``), and an ``agc_target`` of 20 keeps them unclipped.
   Larger steps are not tested.
-* A UW detection report that arrives after the next capture of the carrier
-  has opened is dropped, so that burst does not train the AGC base gain.
 * Timing recovery starts on a whole sample and does not settle within the
   unique word. An 8PSK burst half a sample off at 30 dB Es/N0 has a unique
   word near 11 dB SNR, so its reported Es/N0 (10 dB in
@@ -257,11 +255,19 @@ Weaknesses
   model when the capture closes. A BIAS write between the two may give the
   design and the model different values, which the specification allows.
   ``top-bias_write`` writes BIAS only before the captures close.
-* ``top-stall_jobs`` and the ``top-order_random`` runs (seeds 1, 2 and 3 in
-  ``make test``) are not compared with the C model. The model does not follow
-  job occupancy, and it lets a capture that found no job train the AGC base
-  gain, although such a capture sends no detection report. Replays of both
-  traces differed from the design only in no-job drops and in the gain and
-  figures of the captures that follow one on the same carrier.
+* The C model takes job grants, buffer-full aborts and detection reports from
+  the detector's ports in ``tnd_top`` rather than predicting them, because
+  they depend on decoder timing and switch backpressure. It checks that every
+  job request and close pairs with one of its own in carrier, plan index,
+  bank and cycle, but a detection report is not paired, and whether a job
+  should have been free, or a page, is checked only by the buffer's unit test
+  and the order tests' end-of-run ownership check.
+* A dropped burst that gets no header because the drop runs are saturated
+  (``CNT_LOST``) is not modelled, so the model would expect a header for it.
+  The tests that fill the job table (stall_jobs, order_random) require
+  ``CNT_LOST`` = 0.
+* The unit-boundary comparison is off in the tests that plant memory errors
+  (scrub_repair, buffer_dbe), because the corrupt data changes the values
+  after it. Those tests compare records only.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

@@ -10,8 +10,9 @@
 #define INIT_CYCLES 1409
 
 /* the model runs this many cycles behind its newest input, because the design's job grant, close and
-   detection report of a sample are seen up to eight cycles after the sample's stage 1 */
-#define LAG 16
+   detection report of a sample are seen up to eight cycles after the sample's stage 1; it must not run
+   further behind, because the header of a plan error can leave egress 11 cycles after that stage 1 */
+#define LAG 8
 #define TABLE_BASE 0x4000
 #define TABLE_END 0x7000
 
@@ -562,8 +563,11 @@ void tnd_model_boundary_finish(void) {
 }
 
 int tnd_model_open_captures(void) {
+  tnd_m_model_t *model = dpi();
   int n = 0;
-  for (int c = 0; c < TND_M_CARRIERS; c++) n += tnd_m_model_waiting(dpi(), c) - tnd_m_model_pending(dpi(), c);
+  tnd_m_model_sync(model);
+  for (int c = 0; c < TND_M_CARRIERS; c++)
+    for (int k = model->queue[c].head; k < model->queue[c].count; k++) n += !model->queue[c].items[k].ready;
   return n;
 }
 
