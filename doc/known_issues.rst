@@ -63,10 +63,32 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
      - A double-bit error in a page link written during the last captures
        is flagged with ``dbe`` on a burst that ends CRC failed rather than
        dropped with cause 6, and 47 pages are still owned at the end.
+   * - top-dbe_ingress_ctx, top-dbe_notch_ctx, top-dbe_seq_ctx
+     - A double-bit error in the ingress, notch or sequencer context row of
+       carrier 0, planted halfway through its last capture, is counted once
+       in CNT_DBE and CNT_FATAL, but no header is dropped with cause 6 and
+       none carries ``dbe``. After the ingress error the burst ends CRC
+       failed (timing offset 705 against 6 in the C model), after the other
+       two it decodes. The front-end and detector pages restart the carrier
+       from the reset row, while the interface lists the contexts as control
+       memories whose error aborts the burst.
+   * - top-sbe_staging
+     - Single-bit errors in the sequencer's staging word are corrected and
+       counted, but no header carries ``sbe``. The detector page records
+       them on the capture.
+   * - top-sbe_link
+     - A fault of the test. The first error, in a link written at cycle
+       6,745, is read and counted, but the second went into a link that was
+       not read in the next 60,000 cycles, most likely a free-list link that
+       is read only when the allocator reaches it. The traffic ends before a
+       second error can be read. The test must plant its errors in links of
+       open chains.
    * - top-dbe_job
-     - A double-bit error in a job-table row gives one dropped header with
-       cause 6 and ``dbe``, but 35 pages are still owned at the end, so the
-       aborted job's chain is not freed.
+     - A double-bit error in job-table row 4 at cycle 91,575 gives carrier 0
+       plan 1 a header with cause 6 and ``dbe`` but status decoded and its
+       payload, so nothing is dropped. In an earlier build of the test, whose
+       error hit row 5 at cycle 84,943, the burst was dropped with cause 6
+       but 35 pages were still owned at the end.
 
 ``make top-order_random PLUSARGS=+order_seed=2`` fails, while seeds 1 and 3
 (seed 1 runs in ``make test``) pass. Seed 2 is the only one of the three whose
@@ -112,6 +134,11 @@ Checks not yet in CI
   other units have not been checked against a gate netlist, and some of them
   still match whole sub-blocks (carrier recovery datapath, Gardner detector,
   burst geometry, notch stages) rather than single registers.
+* The decoder settings memory of codeword assembly has no error test under
+  traffic. The sbe_ tests count an error as read when CNT_SBE moves while it
+  is followed, so in the job table and the LLR memory, whose words are read
+  more than once, an error that is never read can be hidden by an earlier one
+  read again.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -137,8 +164,6 @@ Features not built
 * SECDED on the flop queues of more than four words (timing recovery tag
   FIFO, carrier recovery reader tag FIFO, UW correlator queue) and on the
   flop queues of codeword assembly, the decoder engines and egress.
-* The decoder settings memory of codeword assembly has no error test under
-  traffic.
 
 Weaknesses
 ----------

@@ -323,17 +323,20 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      cause 6 and, where the word names its burst, that burst's plan index,
                      CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL set. Every other record
                      equal to the C model's, CNT_DBE at least 1, pages and jobs all free
-dbe_stall_full       the first 46,000 samples of each carrier of empty_slots with the switch
-                     holding ready low until 40,000 samples after the tick, so the buffer fills;
+dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
+                     holding ready low until 62,000 samples after the tick
+                     (``+stall_samples``), so the buffer fills;
                      a double-bit error then planted in a word of the extrinsic and decision
                      RAM that the decoder writes (else a decision word egress will read) and
                      the switch released 2,000 cycles later: exactly one header with dbe, at
                      least one buffer-full drop and CNT_CAUSE1 equal to their count, no other
                      drop cause, CNT_FATAL 0, the other records equal to the C model's (drops
                      on their plan fields), pages and jobs all free
-tmr_units            tmr_traffic with the upsets dealt to the units in turn, 30 for each unit
-                     that holds triplicated registers: every switch beat equal to the clean
-                     run's, each upset adding exactly one to CNT_TMR, pages and jobs all free
+tmr_units            tmr_traffic with the upsets dealt to the eleven units in turn, 30 each:
+                     every switch beat equal to the clean run's, each upset adding exactly one
+                     to CNT_TMR, pages and jobs all free. tmr_traffic draws from all 1,176
+                     register copies, of which the demapper holds 3, so a run of 300 misses
+                     the demapper about half the time
 ===================  ===========================================================================
 
 The memory of an sbe_ or dbe_ test is one of buffer_data, buffer_check, link,

@@ -715,6 +715,7 @@
   // their headers, every other burst matches the model, and every page and job comes back
   task automatic test_dbe_stall_full();
     hdr_fields_t h[$];
+    int          stall_samples;
     int          err_records;
     int          n_dbe_headers;
     int          n_full;
@@ -725,7 +726,9 @@
     watchdog_limit = 3_000_000;
     if (!$value$plusargs("fault_seed=%d", seed)) seed = 32'h57a1_0001;
     void'($urandom(seed));
-    fault_samples = 46_000;
+    fault_samples = 70_000;
+    stall_samples = 62_000;
+    void'($value$plusargs("stall_samples=%d", stall_samples));
     fault_planted = 0;
     fault_counted = 0;
     fault_lost    = 0;
@@ -743,11 +746,11 @@
         fault_select("extrinsic");
         fault_allow(1'b1, 1'b1);
 
-        // pages go back once carrier recovery has read a burst, so only the bursts that wait
-        // behind the stalled decoder hold theirs: about 20 detected bursts and four open
-        // captures after 8.5 slots ask for 1,500 pages, more than the buffer holds
+        // a burst that waits behind the stalled decoder holds only its 35 symbol pages, so
+        // about 35 detected bursts and the open captures after 13 slots ask for more than
+        // the 1,280 pages of the buffer; 8.5 slots were not enough
         first = plan_list[0].carrier;
-        while (u_chan.n_beats[first] < fault_tick_beats[first] + 40_000) wait_cycles(50);
+        while (u_chan.n_beats[first] < fault_tick_beats[first] + stall_samples) wait_cycles(50);
 
         // a word the decoder writes while egress is held, else a decision word egress will read
         for (int n = 0; n < 4 && fault_counted == 0; n++) begin
