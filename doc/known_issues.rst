@@ -83,14 +83,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        is read only when the allocator reaches it. The traffic ends before a
        second error can be read. The test must plant its errors in links of
        open chains.
-   * - top-dbe_stall_full
-     - A fault of the test. With the switch stalled until 40,000 samples
-       after the tick (8.5 slots of empty_slots), no burst was dropped for a
-       full buffer, so the corner case was not reached. The double-bit error
-       itself, planted in a held decision word, gave exactly one header with
-       ``dbe``, and the other 35 records matched the C model with every page
-       and job free. The stall now lasts 62,000 samples, a run that has not
-       completed yet.
    * - top-dbe_job
      - A double-bit error in job-table row 4 at cycle 91,575 gives carrier 0
        plan 1 a header with cause 6 and ``dbe`` but status decoded and its

@@ -327,8 +327,9 @@ dbe_stall_full       the first 70,000 samples of each carrier of empty_slots wit
                      holding ready low until 62,000 samples after the tick
                      (``+stall_samples``), so the buffer fills;
                      a double-bit error then planted in a word of the extrinsic and decision
-                     RAM that the decoder writes (else a decision word egress will read) and
-                     the switch released 2,000 cycles later: exactly one header with dbe, at
+                     RAM that the decoder writes, else (as in the default run, where the
+                     decoder waits on egress) a decision word of the held codeword, and the
+                     switch released 2,000 cycles later: exactly one header with dbe, at
                      least one buffer-full drop and CNT_CAUSE1 equal to their count, no other
                      drop cause, CNT_FATAL 0, the other records equal to the C model's (drops
                      on their plan fields), pages and jobs all free
