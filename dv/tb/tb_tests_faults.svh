@@ -746,9 +746,8 @@
         fault_select("extrinsic");
         fault_allow(1'b1, 1'b1);
 
-        // a burst that waits behind the stalled decoder holds only its 35 symbol pages, so
-        // about 35 detected bursts and the open captures after 13 slots ask for more than
-        // the 1,280 pages of the buffer; 8.5 slots were not enough
+        // a burst that waits behind the stalled decoder can hold just its symbol pages, so the
+        // stall lasts 13 slots to have more than 1,280 pages asked for
         first = plan_list[0].carrier;
         while (u_chan.n_beats[first] < fault_tick_beats[first] + stall_samples) wait_cycles(50);
 
