@@ -198,23 +198,71 @@ total                                                                           
 Bits are counted as whole macros. The limit is 1,600,000 bits. Arrays of 4,096
 bits or less are built from flip-flops.
 
-Area
-----
+Synthesis
+---------
 
-``make synth`` reports the standard cells of every unit, their area from the
-slow-corner libraries without the macros, and the flip-flops inside and outside
-the triplicated copies. The units are kept as modules of their own for this.
-The full design has not completed synthesis yet, so only the decoder, egress
-and the notch bank, each synthesized alone with the same configuration and the
-speed script of ABC, have figures.
+``make synth`` runs the synthesis step of the OpenROAD flow on ASAP7 with the
+slang front end, and ``make sta`` times the netlist with OpenSTA at the slow
+corner (``syn/sta.tcl``). ``scripts/synth_report.py`` then prints the standard
+cells and their area by unit, the SRAM macros and their bits, the multipliers
+wider than 8 by 8 in the coarse netlist of the run, the flip-flops inside and
+outside the triplicated copies, and the failing setup paths. The report fails
+on a missing file or section, an unparsed line, a copy that does not hold the
+width of its register, a flip-flop outside the copies that matches no line of
+``syn/flop_classes.txt``, or a setup violation.
 
-===============  ========  =============  ===============  ==================  ====================
-Unit             Cells     Area (um2)     Flip-flops TMR   Flip-flops other    Macros
-===============  ========  =============  ===============  ==================  ====================
-tnd_tpc_decoder  92,359    12,031.8       2,118            9,806               4 fakeregfile_128x64
-tnd_egress       12,486    1,723.5        561              1,318               2 fakeram7_128x64
-tnd_notch_bank   61,969    7,879.1        360              3,308               8 fakeregfile_32x46
-===============  ========  =============  ===============  ==================  ====================
+Each copy of a triplicated register is a ``tnd_tmr_copy`` instance, which
+carries the ``keep_hierarchy`` attribute, and its register carries ``keep``.
+The copies stay modules of their own through synthesis, so they are never
+merged and share no logic. The report counts the flip-flops of every copy in
+the gate netlist and compares them with the width of the register.
 
-The four SISO engines hold 2,315 to 2,334 flip-flops each, most of them the Rin
-store of three banks and the trackers of the test stage.
+A unit alone is synthesized flat with the speed script of ABC (``make
+synth-unit-<unit>``, for example ``make synth-unit-control``). ``make
+synth-glue`` synthesizes the top level with every unit a black box, and ``make
+synth-assemble`` joins it with the eleven unit netlists into one netlist of
+``tnd_top``, so the paths between units are timed on real gates. The
+assembler checks every port width of a unit against the top level, because
+the units are built with their default parameters. The whole design in one
+run (``make synth``) has not completed on the shared machine
+(``doc/known_issues.rst``).
+
+Before placement the reset net has no buffer tree, so paths from ``i_rst_n``
+are left out and only setup paths into data pins are timed: register and
+macro inputs other than the clock, and outputs. A unit synthesized alone sees
+the block's port delays of a third of the period at its own ports, so a path
+between two units is checked only on the assembled netlist.
+
+Register reads answer in their access cycle with no wait state. The register
+file decodes the read address in the setup phase of the transfer, which APB
+holds over both phases, and selects the data in the access phase. With the
+decode on the path from ``i_paddr`` to ``o_prdata`` the control unit missed
+480 MHz by 190 ps between the port delays.
+
+The table gives each unit synthesized alone (``make synth-unit-<unit>``, RTL
+of commit b200085) with the standard-cell area of the slow-corner libraries
+without the macros, the flip-flops inside the triplicated copies (TMR) and
+outside them (other), and the worst setup slack at 480 MHz before placement.
+
+====================  ============  ===========  ========  ========  =========  ========================================================
+Unit                  Cells         Area (um2)   TMR       Other     Slack      Macros
+====================  ============  ===========  ========  ========  =========  ========================================================
+tnd_control           46,363        6,894.1      7,986     138       +151.4     2 fakeregfile_32x46
+tnd_ingress           16,310        2,350.5      1,665     591       +93.2      2 fakeregfile_32x46
+tnd_notch_bank        not finished
+tnd_burst_detector    235,060       34,957.9     31,152    9,227     +173.1     2 fakeram_256x64, 14 fakeregfile_32x46
+tnd_burst_buffer      not finished
+tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2     none
+tnd_carrier_recovery  55,957        7,471.7      2,622     3,785     +271.7     none
+tnd_demapper          23,345        2,805.3      21        1,139     +389.9     none
+tnd_cw_assembly       6,898         974.3        456       323       +516.7     2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
+tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9     4 fakeregfile_128x64
+tnd_egress            12,591        1,733.0      561       1,318     +500.8     2 fakeram7_128x64
+====================  ============  ===========  ========  ========  =========  ========================================================
+
+The notch bank and burst buffer were still in ABC when the figures were taken, so their rows are empty.
+
+The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each outside
+the copies, most of them the Rin store of three banks and the trackers of the
+test stage.
+

@@ -66,21 +66,22 @@ Checks not yet in CI
   (burst buffer) is killed by the link-queue double-error case of ``make
   unit-burst_buffer`` and runs in CI again. The 16 rows of the other units are
   checked by top-level tests only and have not been run.
-* ``make synth`` has not finished on the full design. The flattened run with
-  the flow's speed script spent more than 60 minutes in ABC on the top without
-  finishing, and the run that keeps the units as modules with the area script
-  was still in ABC when work stopped. The coarse netlist of the flattened run
-  holds 77 SRAM macros with 1,570,176 bits and 52 multipliers wider than 8 by 8.
-  The standard-cell area by unit, the triplicated flip-flop count and the
-  timing of the full design at 480 MHz are not measured.
-* The flip-flop classes in ``syn/flop_classes.txt`` were written from the
-  register names of the coarse netlist and checked against the gate netlist of
-  the decoder, egress and the notch bank alone. In the notch bank six
-  flip-flops lost their names in synthesis (fed by ``ccfg_r``, ``entry_r`` and
-  ``s4_prod_r``) and have no class yet, so its report fails. Those of the
-  other units have not been checked against a gate netlist, and some of them
-  still match whole sub-blocks (carrier recovery datapath, Gardner detector,
-  burst geometry, notch stages) rather than single registers.
+* ``make synth`` has not completed the whole design in one run. With the units
+  kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
+  SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
+  technology mapping after 53 minutes on the shared machine, and the kernel's
+  out-of-memory killer stopped ABC 17 minutes into its first module (the burst
+  buffer, 101,679 nodes) when the machine ran out of memory. Its coarse
+  netlist holds 80 SRAM macros with 1,594,752 bits and 52 multipliers wider
+  than 8 by 8. The area, flip-flops and timing of the whole design are known
+  only as the sum of the units synthesized alone, and the paths between units
+  are not timed.
+* The flip-flop classes in ``syn/flop_classes.txt`` are checked against the
+  gate netlists of control, ingress, burst detector, timing recovery, carrier
+  recovery, demapper, codeword assembly, decoder and egress synthesized alone
+  (``make synth-unit-<unit>``). Flip-flops whose register name was lost in
+  synthesis are named by the net they drive. Those of the notch bank and burst
+  buffer are not checked against a gate netlist of the current RTL.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -151,16 +152,19 @@ Weaknesses
   written back with valid check bits.
 * The sequencer's stage records are triplicated whole, including fields that
   are constant in early stages, so stages 2 to 8 hold 21 copies of a record
-  of more than 800 bits (the staging word alone has 512). The flip-flop count
-  after synthesis is not measured.
+  of more than 800 bits (the staging word alone has 512). Synthesized alone
+  (``make synth-unit-burst_detector``), the sequencer holds 21,537 flip-flops
+  in triplicated copies and 3,249 outside them.
 * The bias table is interpolated linearly between bin edges with three
   fraction bits. ``make bias-table`` finds it off the S-curve theory by up to
   0.026 symbol for ksel 0 near plus or minus 0.24 cycle per sample (0.0077,
   0.0029 and 0.0015 symbol for ksel 1 to 3), so ksel 0 cannot meet the 1 %
   target there. The generator exits with an error for that reason.
 * The bias interpolation of timing recovery adds up to four terms and a
-  rounding constant in one cycle (the product by 2f + 1). It has not been
-  synthesized, so its timing at 480 MHz is not known.
+  rounding constant in one cycle (the product by 2f + 1). Timing recovery
+  synthesized alone meets 480 MHz before placement with a worst setup slack
+  of +509 ps (``make synth-unit-timing_recovery``), but the margin after
+  placement is not known.
 * The averaged timing offset still spreads by 0.03 to 0.05 symbol rms a
   burst at 10 dB with a notch engaged and timing loop shift 3. With the
   traffic tests' shift 6 the loop does not settle within a 530-symbol burst
@@ -173,13 +177,13 @@ Weaknesses
 * A unit reports at most one single-bit and one double-bit error a cycle, so
   two errors corrected by different memories of one unit in the same cycle
   count once in ``CNT_SBE`` or ``CNT_DBE``.
-* Register-to-register timing is measured for the decoder, egress and the
-  notch bank alone (``make synth`` with ``DESIGN_NAME`` set to the unit),
-  before placement at the slow corner. The worst setup slack at 480 MHz is
-  +586 ps in the decoder, +499 ps in egress and +259 ps in the notch bank. No
-  data net of the decoder has more than 262 loads, because the speed script
-  of ABC buffers the wide fanouts. The other units are timed only by earlier
-  unit runs.
+* Setup timing at 480 MHz is measured only before placement, at the slow
+  corner and without the reset net, whose buffer tree does not exist yet.
+  Hold, the reset net and the clock tree are not timed. The nine units
+  synthesized alone to the end meet 480 MHz (``make synth-unit-<unit>``), the
+  smallest worst slack being +93.2 ps in ingress. A unit alone sees the
+  block's port delays at its own ports, so a path between two units is checked
+  only on the assembled netlist (``make synth-assemble``).
 * Flip-flop queues without SECDED also hold requests and tags: the read-request
   queues of the buffer port, the UW correlator's spill queue and the tag queues
   of timing and carrier recovery. An upset there misdirects one request.

@@ -86,8 +86,10 @@ Tools: Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
 numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
 ASAP7 outside CI (`FLOW_HOME` must point to the flow).
 It keeps the eleven units as modules of their own and maps them with the
-flow's area script of ABC, because the flattened run with the speed script had
-not finished after 50 minutes on a shared machine. `make sta` then times the
+flow's area script of ABC. The whole design has not completed in one run on a
+shared machine, so every unit is also synthesized alone (`make
+synth-unit-UNIT`), and `make synth-assemble` joins the unit netlists with the
+top level (`make synth-glue`) for timing and the report. `make sta` then times the
 netlist in `SYN_WORK` at the slow corner with OpenSTA, and
 `scripts/synth_report.py` prints cells and area by unit, SRAM bits,
 multipliers, triplicated and other flip-flops, and the failing paths. Before
@@ -103,7 +105,7 @@ out and only setup paths into data pins are reported.
 | chirp once per 1,000 samples | at least 15 dB down | 22.6 dB | make unit-notch_bank |
 | FER gap fixed to floating point, QPSK (64,57)^2 at 1e-2 | at most 0.3 dB | 0.02 dB (800 frames a point) | make fer |
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
-| SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits, not synthesized | none |
+| SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
 | timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency | under 1 % of a symbol | -7.2 % (cycle slips) at 0, -0.15 % at 0.1, -1.5 % at -0.17, -2.1 % at 0.24, -0.47 % at -0.31, -0.40 % at 0.4 cycle per sample; standard error 0.38 % to 4.5 % | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
 | interpolated bias table against the S-curve of the notched pulse | under 1 % of a symbol | 2.6 % (ksel 0), 0.77 % (ksel 1), 0.29 % (ksel 2), 0.15 % (ksel 3) | make bias-table |
@@ -111,13 +113,9 @@ out and only setup paths into data pins are reported.
 | clean carriers with the notch enabled, 112 bursts at 30 and 8 dB Es/N0 | no engagement | no engagement | make top-notch_clean |
 | chirp crossing the UW window, top level | burst decoded | CRC failed on all four bursts | make top-notch_chirp |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
-| multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth (flattened run, did not finish) |
-| SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,570,176 in 77 macros, before the job row grew | make synth (flattened run, did not finish) |
-| clock, full design | 480 MHz on ASAP7 | not measured, synthesis did not finish | make synth |
-| clock, decoder alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +586 ps | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| triplicated flip-flops, decoder alone | three times the voted width | 2,118 for 706 voted bits | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| standard-cell area, decoder alone | none | 12,031.8 um2 in 92,359 cells | make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| clock, egress alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +499 ps | make synth DESIGN_NAME=tnd_egress DESIGN_NICKNAME=tnd_egress SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| standard-cell area, egress alone | none | 1,723.5 um2 in 12,486 cells | make synth DESIGN_NAME=tnd_egress DESIGN_NICKNAME=tnd_egress SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| clock, notch bank alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +259 ps | make synth DESIGN_NAME=tnd_notch_bank DESIGN_NICKNAME=tnd_notch_bank SYNTH_KEEP_MODULES= ABC_AREA=0 |
-| standard-cell area, notch bank alone | none | 7,879.1 um2 in 61,969 cells | make synth DESIGN_NAME=tnd_notch_bank DESIGN_NICKNAME=tnd_notch_bank SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
+| SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
+| clock, full design | 480 MHz on ASAP7 | not measured, the whole design has not completed synthesis | make synth, make synth-assemble |
+| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in the nine units run to the end, smallest worst slack +93.2 ps (ingress); notch bank and burst buffer not finished | make synth-unit-UNIT for the eleven units, commit b200085 |
+| triplicated flip-flops, each unit alone | three times the voted width | met in the nine units run to the end, 52,410 for 17,470 voted bits | make synth-unit-UNIT for the eleven units, commit b200085 |
+| standard-cell area, eleven units alone | none | 90,685.2 um2 in 651,436 cells for nine units; notch bank and burst buffer not finished | make synth-unit-UNIT for the eleven units, commit b200085 |
