@@ -249,7 +249,7 @@ Unit                  Cells         Area (um2)   TMR       Other     Slack      
 ====================  ============  ===========  ========  ========  =========  ========================================================
 tnd_control           46,363        6,894.1      7,986     138       +151.4     2 fakeregfile_32x46
 tnd_ingress           16,310        2,350.5      1,665     591       +93.2      2 fakeregfile_32x46
-tnd_notch_bank        not finished
+tnd_notch_bank        87,164        11,863.1     6,822     1,310     +191.6     8 fakeregfile_32x46
 tnd_burst_detector    235,060       34,957.9     31,152    9,227     +173.1     2 fakeram_256x64, 14 fakeregfile_32x46
 tnd_burst_buffer      not finished
 tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2     none
@@ -260,7 +260,7 @@ tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9     
 tnd_egress            12,591        1,733.0      561       1,318     +500.8     2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  =========  ========================================================
 
-The notch bank and burst buffer were still in ABC when the figures were taken, so their rows are empty.
+The burst buffer was still in ABC when the figures were taken, so its rows are empty.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each outside
 the copies, most of them the Rin store of three banks and the trackers of the

@@ -77,11 +77,11 @@ Checks not yet in CI
   only as the sum of the units synthesized alone, and the paths between units
   are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` are checked against the
-  gate netlists of control, ingress, burst detector, timing recovery, carrier
-  recovery, demapper, codeword assembly, decoder and egress synthesized alone
-  (``make synth-unit-<unit>``). Flip-flops whose register name was lost in
-  synthesis are named by the net they drive. Those of the notch bank and burst
-  buffer are not checked against a gate netlist of the current RTL.
+  gate netlists of control, ingress, notch bank, burst detector, timing
+  recovery, carrier recovery, demapper, codeword assembly, decoder and egress
+  synthesized alone (``make synth-unit-<unit>``). Flip-flops whose register
+  name was lost in synthesis are named by the net they drive. Those of the
+  burst buffer are not checked against a gate netlist of the current RTL.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -179,7 +179,7 @@ Weaknesses
   count once in ``CNT_SBE`` or ``CNT_DBE``.
 * Setup timing at 480 MHz is measured only before placement, at the slow
   corner and without the reset net, whose buffer tree does not exist yet.
-  Hold, the reset net and the clock tree are not timed. The nine units
+  Hold, the reset net and the clock tree are not timed. The ten units
   synthesized alone to the end meet 480 MHz (``make synth-unit-<unit>``), the
   smallest worst slack being +93.2 ps in ingress. A unit alone sees the
   block's port delays at its own ports, so a path between two units is checked
