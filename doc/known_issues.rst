@@ -74,8 +74,8 @@ Checks not yet in CI
   buffer, 101,679 nodes) when the machine ran out of memory. Its coarse
   netlist holds 80 SRAM macros with 1,594,752 bits and 52 multipliers wider
   than 8 by 8. The area, flip-flops and timing of the whole design are known
-  only as the sum of the units synthesized alone, and the paths between units
-  are not timed.
+  only as the sum of the units synthesized alone. ``make synth-assemble`` has
+  not been run to the end, so the paths between units are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` are checked against the
   gate netlists of control, ingress, notch bank, burst detector, timing
   recovery, carrier recovery, demapper, codeword assembly, decoder and egress
