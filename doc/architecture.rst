@@ -251,7 +251,7 @@ tnd_control           46,363        6,894.1      7,986     138       +151.4     
 tnd_ingress           16,310        2,350.5      1,665     591       +93.2       2 fakeregfile_32x46
 tnd_notch_bank        87,164        11,863.1     6,822     1,310     +191.6      8 fakeregfile_32x46
 tnd_burst_detector    235,060       34,957.9     31,152    9,227     +173.1      2 fakeram_256x64, 14 fakeregfile_32x46
-tnd_burst_buffer      not finished
+tnd_burst_buffer      155,130       21,193.9     6,834     16,106    -875.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
 tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2      none
 tnd_carrier_recovery  55,957        7,471.7      2,622     3,785     +271.7      none
 tnd_demapper          23,345        2,805.3      21        1,139     +389.9      none
@@ -259,9 +259,6 @@ tnd_cw_assembly       6,898         974.3        456       323       +516.7     
 tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9      4 fakeregfile_128x64
 tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  ==========  ========================================================
-
-The burst buffer was still in ABC when the figures were taken, so its row is
-empty.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers

@@ -77,11 +77,11 @@ Checks not yet in CI
   only as the sum of the units synthesized alone. ``make synth-assemble`` has
   not been run to the end, so the paths between units are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` are checked against the
-  gate netlists of control, ingress, notch bank, burst detector, timing
-  recovery, carrier recovery, demapper, codeword assembly, decoder and egress
-  synthesized alone (``make synth-unit-<unit>``). Flip-flops whose register
-  name was lost in synthesis are named by the net they drive. Those of the
-  burst buffer are not checked against a gate netlist of the current RTL.
+  gate netlists of control, ingress, notch bank, burst detector, burst buffer,
+  timing recovery, carrier recovery, demapper, codeword assembly, decoder and
+  egress synthesized alone (``make synth-unit-<unit>``). Flip-flops whose
+  register name was lost in synthesis are named by the net they drive. Every
+  unit is checked.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
@@ -179,11 +179,17 @@ Weaknesses
   count once in ``CNT_SBE`` or ``CNT_DBE``.
 * Setup timing at 480 MHz is measured only before placement, at the slow
   corner and without the reset net, whose buffer tree does not exist yet.
-  Hold, the reset net and the clock tree are not timed. The ten units
-  synthesized alone to the end meet 480 MHz (``make synth-unit-<unit>``), the
-  smallest worst slack being +93.2 ps in ingress. A unit alone sees the
-  block's port delays at its own ports, so a path between two units is checked
-  only on the assembled netlist (``make synth-assemble``).
+  Hold, the reset net and the clock tree are not timed. The burst buffer
+  synthesized alone fails 480 MHz (``make synth-unit-burst_buffer``): 5,904
+  endpoints in the order queue and job table miss by up to 875.5 ps from
+  ``i_job_req``, which arrives from the burst detector with the port delay of
+  a third of the period, and the read pointers of the prefetch queue, the
+  order queue, a free-page queue and the free-job queue miss by 136.4, 106.8,
+  26.8 and 16.6 ps. These paths were found at the end of the run and no fix
+  has been tried. The other ten units meet 480 MHz alone, the smallest worst
+  slack being +93.2 ps in ingress. A unit alone sees the block's port delays
+  at its own ports, so a path between two units is checked only on the
+  assembled netlist (``make synth-assemble``).
 * Flip-flop queues without SECDED also hold requests and tags: the read-request
   queues of the buffer port, the UW correlator's spill queue and the tag queues
   of timing and carrier recovery. An upset there misdirects one request.

@@ -211,8 +211,8 @@ def read_timing(report_dir):
         raise ReportError("sta_setup.txt has no wns, tns or worst slack figure")
     failing = []
     for line in read_text(os.path.join(report_dir, "sta_failing.txt")).splitlines():
-        # ports carry "(input)" or "(output)" after their name
-        fields = re.sub(r"\s\((input|output)\)", "", line).split()
+        # ports carry "(input)" or "(output)" and flip-flops their cell after the name
+        fields = re.sub(r"\s\([^)]*\)", "", line).split()
         if not fields or fields[0] == "Startpoint" or set(line.strip()) <= {"-"} \
                 or line.strip() == "No paths found.":
             continue

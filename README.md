@@ -116,6 +116,6 @@ out and only setup paths into data pins are reported.
 | multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
 | SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
 | clock, full design | 480 MHz on ASAP7 | not measured, the whole design has not completed synthesis | make synth, make synth-assemble |
-| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in the ten units run to the end, smallest worst slack +93.2 ps (ingress); burst buffer not finished | make synth-unit-UNIT for the eleven units, commit b200085 |
-| triplicated flip-flops, each unit alone | three times the voted width | met in the ten units run to the end, 59,232 for 19,744 voted bits | make synth-unit-UNIT for the eleven units, commit b200085 |
-| standard-cell area, eleven units alone | none | 102,548.3 um2 in 738,600 cells for ten units; burst buffer not finished | make synth-unit-UNIT for the eleven units, commit b200085 |
+| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +93.2 ps (ingress); burst buffer fails by 875.5 ps from i_job_req and by up to 136.4 ps between its own registers | make synth-unit-UNIT for the eleven units, commit b200085 |
+| triplicated flip-flops, each unit alone | three times the voted width | met in all eleven units, 66,066 flip-flops for 22,022 voted bits | make synth-unit-UNIT for the eleven units, commit b200085 |
+| standard-cell area, eleven units alone | none | 123,742.2 um2 in 893,730 cells | make synth-unit-UNIT for the eleven units, commit b200085 |
