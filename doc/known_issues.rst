@@ -181,7 +181,7 @@ Weaknesses
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed. The burst buffer
   synthesized alone fails 480 MHz (``make synth-unit-burst_buffer``): 5,904
-  endpoints in the order queue and job table miss by up to 875.5 ps from
+  endpoints, all but four in the order queue, miss by up to 875.5 ps from
   ``i_job_req``, which arrives from the burst detector with the port delay of
   a third of the period, and the read pointers of the prefetch queue, the
   order queue, a free-page queue and the free-job queue miss by 136.4, 106.8,
