@@ -119,21 +119,22 @@ Checks not yet in CI
   by ``make unit-burst_buffer`` and row 6 by ``make top-apb_errors``. The 16
   rows of the other units are checked by top-level tests only and have not
   been run.
-* ``make synth`` has not finished on the full design. The flattened run with
-  the flow's speed script spent more than 60 minutes in ABC on the top without
-  finishing, and the run that keeps the units as modules with the area script
-  was still in ABC when work stopped. The coarse netlist of the flattened run
-  holds 77 SRAM macros with 1,570,176 bits and 52 multipliers wider than 8 by 8.
-  The standard-cell area by unit, the triplicated flip-flop count and the
-  timing of the full design at 480 MHz are not measured.
-* The flip-flop classes in ``syn/flop_classes.txt`` were written from the
-  register names of the coarse netlist and checked against the gate netlist of
-  the decoder, egress and the notch bank alone. In the notch bank six
-  flip-flops lost their names in synthesis (fed by ``ccfg_r``, ``entry_r`` and
-  ``s4_prod_r``) and have no class yet, so its report fails. Those of the
-  other units have not been checked against a gate netlist, and some of them
-  still match whole sub-blocks (carrier recovery datapath, Gardner detector,
-  burst geometry, notch stages) rather than single registers.
+* ``make synth`` has not completed the whole design in one run. With the units
+  kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
+  SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
+  technology mapping after 53 minutes on the shared machine, and the kernel's
+  out-of-memory killer stopped ABC 17 minutes into its first module (the burst
+  buffer, 101,679 nodes) when the machine ran out of memory. Its coarse
+  netlist holds 80 SRAM macros with 1,594,752 bits and 52 multipliers wider
+  than 8 by 8. The area, flip-flops and timing of the whole design are known
+  only as the sum of the units synthesized alone. ``make synth-assemble`` has
+  not been run to the end, so the paths between units are not timed.
+* The flip-flop classes in ``syn/flop_classes.txt`` are checked against the
+  gate netlists of control, ingress, notch bank, burst detector, burst buffer,
+  timing recovery, carrier recovery, demapper, codeword assembly, decoder and
+  egress synthesized alone (``make synth-unit-<unit>``). Flip-flops whose
+  register name was lost in synthesis are named by the net they drive. Every
+  unit is checked.
 * The decoder settings memory of codeword assembly has no error test under
   traffic. The sbe_ tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
@@ -217,8 +218,9 @@ Weaknesses
   written back with valid check bits.
 * The sequencer's stage records are triplicated whole, including fields that
   are constant in early stages, so stages 2 to 8 hold 21 copies of a record
-  of more than 800 bits (the staging word alone has 512). The flip-flop count
-  after synthesis is not measured.
+  of more than 800 bits (the staging word alone has 512). Synthesized alone
+  (``make synth-unit-burst_detector``), the sequencer holds 21,537 flip-flops
+  in triplicated copies and 3,249 outside them.
 * The notch fraction in the burst's snapshot has three bits, so the bias is
   interpolated at the middle of an eighth of a bin. ``make bias-table`` finds
   the interpolated table within 0.0013 symbol of the S-curve theory at those
@@ -228,8 +230,9 @@ Weaknesses
 * The bias interpolation of timing recovery forms the product by 2f + 1 (up
   to four terms and a rounding constant) and the curvature term in one cycle,
   and adds them to the edge bias and the first notch's bias in the next
-  cycle as one sum of four terms. It has not been synthesized, so its timing
-  at 480 MHz is not known.
+  cycle as one sum of four terms. It has not been synthesized. The earlier linear form met 480 MHz
+  in timing recovery synthesized alone (+509 ps, ``make
+  synth-unit-timing_recovery``).
 * At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
   values, the averaged timing offset spreads by 0.021 to 0.031 symbol rms a
   burst (``make top-timing_bias_a`` to ``_c``, without the 0.24 cycle per
@@ -245,13 +248,19 @@ Weaknesses
   and are not merged with functional reads, but the buffer word and page
   link scrubs still share the burst buffer's line. Making every unit report
   counts needs a change to ``prot_evt_t`` and every unit.
-* Register-to-register timing is measured for the decoder, egress and the
-  notch bank alone (``make synth`` with ``DESIGN_NAME`` set to the unit),
-  before placement at the slow corner. The worst setup slack at 480 MHz is
-  +586 ps in the decoder, +499 ps in egress and +259 ps in the notch bank. No
-  data net of the decoder has more than 262 loads, because the speed script
-  of ABC buffers the wide fanouts. The other units are timed only by earlier
-  unit runs.
+* Setup timing at 480 MHz is measured only before placement, at the slow
+  corner and without the reset net, whose buffer tree does not exist yet.
+  Hold, the reset net and the clock tree are not timed. The burst buffer
+  synthesized alone fails 480 MHz (``make synth-unit-burst_buffer``): 5,904
+  endpoints, all but four in the order queue, miss by up to 875.5 ps from
+  ``i_job_req``, which arrives from the burst detector with the port delay of
+  a third of the period, and the read pointers of the prefetch queue, the
+  order queue, a free-page queue and the free-job queue miss by 136.4, 106.8,
+  26.8 and 16.6 ps. These paths were found at the end of the run and no fix
+  has been tried. The other ten units meet 480 MHz alone, the smallest worst
+  slack being +93.2 ps in ingress. A unit alone sees the block's port delays
+  at its own ports, so a path between two units is checked only on the
+  assembled netlist (``make synth-assemble``).
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word
