@@ -40,6 +40,10 @@ run_one() {
 export -f run_one
 export logs
 
+# tests that share a stimulus case generate it once per run and copy it
+export TND_CASE_CACHE=$(cd "$build" && pwd)/case_cache
+rm -rf "$TND_CASE_CACHE"
+
 rm -f "$logs"/*.result
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 

@@ -2,7 +2,11 @@
 """Terminal and channel model for the top-level testbench."""
 
 import argparse
+import glob
+import hashlib
 import os
+import shutil
+import tempfile
 
 import numpy as np
 
@@ -493,9 +497,11 @@ def main():
     ap.add_argument("--out", default="build/top/cases")
     ap.add_argument("cases", nargs="*")
     args = ap.parse_args()
-    check_against_galois(np.random.default_rng(0))
     failed = False
-    for name in args.cases or sorted(CASES):
+    names = [name for name in args.cases or sorted(CASES) if not copy_cached(name, args.out)]
+    if names:
+        check_against_galois(np.random.default_rng(0))
+    for name in names:
         seed, spec = CASES[name]
         case_dir, fmt, plan = build_case(name, args.out, seed, spec)
         # the written samples must decode with an ideal receiver, or the case is wrong
@@ -514,8 +520,47 @@ def main():
             print("ideal receiver fails on", case_dir, checks)
             failed = True
         print("wrote", case_dir)
+        if not failed:
+            store_cached(name, case_dir)
     if failed:
         raise SystemExit(1)
+
+
+def cache_folder(name):
+    """Folder of a case in TND_CASE_CACHE, named by the case and the generator's source."""
+    root = os.environ.get("TND_CASE_CACHE")
+    if not root:
+        return None
+    here = os.path.dirname(os.path.abspath(__file__))
+    digest = hashlib.sha256(name.encode())
+    for source in sorted(glob.glob(os.path.join(here, "*.py"))):
+        with open(source, "rb") as f:
+            digest.update(f.read())
+    return os.path.join(root, "%s-%s" % (name, digest.hexdigest()[:16]))
+
+
+def copy_cached(name, out_dir):
+    # tests that share a case run side by side, so the first one writes it and the others copy it
+    folder = cache_folder(name)
+    if folder is None or not os.path.isdir(folder):
+        return False
+    shutil.copytree(folder, os.path.join(out_dir, name), dirs_exist_ok=True)
+    print("wrote", os.path.join(out_dir, name), "from", folder)
+    return True
+
+
+def store_cached(name, case_dir):
+    folder = cache_folder(name)
+    if folder is None or os.path.isdir(folder):
+        return
+    os.makedirs(os.path.dirname(folder), exist_ok=True)
+    staging = tempfile.mkdtemp(dir=os.path.dirname(folder))
+    shutil.copytree(case_dir, staging, dirs_exist_ok=True)
+    try:
+        os.rename(staging, folder)
+    except OSError:
+        # another test stored the same case first
+        shutil.rmtree(staging, ignore_errors=True)
 
 
 
