@@ -464,6 +464,7 @@ package tnd_pkg;
     logic                     valid;
     logic [JOB_W-1:0]         job;
     logic [ITER_W-1:0]        iterations;
+    logic                     sbe;
     logic                     dbe;
   } dec_done_t;
 

@@ -23,6 +23,7 @@ module tnd_tpc_decoder
     input  logic                        i_hd_rd_en,
     input  logic      [TILE_ADDR_W-1:0] i_hd_rd_addr,
     output logic      [  TILE_LLRS-1:0] o_hd_rd_data,
+    output logic                        o_hd_rd_sbe,
     output logic                        o_hd_rd_dbe,
     input  logic                        i_hd_release,
 
@@ -57,6 +58,7 @@ module tnd_tpc_decoder
   logic                                                   xw_sbe;
   logic                                                   xw_dbe;
   logic        [  XW_DATA_W-1:0]                          xw_s2;
+  logic                                                   xw_sbe_s2;
   logic                                                   xw_dbe_s2;
 
   logic signed [  N_ENGINES-1:0][TILE_DIM-1:0][RIN_W-1:0] rin_s3;
@@ -185,10 +187,12 @@ module tnd_tpc_decoder
   always_ff @(posedge i_clk) begin
     xw_rd_s1  <= dec_rd_en || i_hd_rd_en;
     xw_s2     <= xw_fix;
+    xw_sbe_s2 <= xw_rd_s1 && xw_sbe;
     xw_dbe_s2 <= xw_rd_s1 && xw_dbe;
   end
 
   assign o_hd_rd_data = xw_s2[XW_EXT_W+:TILE_LLRS];
+  assign o_hd_rd_sbe  = xw_sbe_s2;
   assign o_hd_rd_dbe  = xw_dbe_s2;
 
   always_ff @(posedge i_clk) begin
@@ -251,6 +255,7 @@ module tnd_tpc_decoder
       step_s2    <= step_s1;
       use_ext_s2 <= use_ext_s1;
       step_s3    <= step_s2;
+      step_s3.tag.sbe <= step_s2.tag.sbe || i_llr_rd_sbe || (use_ext_s2 && xw_sbe_s2);
       step_s3.tag.dbe <= step_s2.tag.dbe || i_llr_rd_dbe || (use_ext_s2 && xw_dbe_s2);
       if (kill) begin
         step_s1.tag.live <= 1'b0;
@@ -259,9 +264,6 @@ module tnd_tpc_decoder
       end
     end
   end
-
-  logic unused_llr_sbe;
-  assign unused_llr_sbe = i_llr_rd_sbe;
 
   // engines
 

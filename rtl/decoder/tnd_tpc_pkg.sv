@@ -94,6 +94,7 @@ package tnd_tpc_pkg;
     logic [GROUP_W-1:0] line;
     logic [ALPHA_W-1:0] alpha;
     logic [BETA_W-1:0]  beta;
+    logic               sbe;
     logic               dbe;
   } line_tag_t;
 

@@ -71,6 +71,7 @@ module tnd_tpc_seq
 
   always_comb begin
     ld_tag = i_step.first ? i_step.tag : ld_tag_q;
+    ld_tag.sbe = ld_tag.sbe || i_step.tag.sbe;
     ld_tag.dbe = ld_tag.dbe || i_step.tag.dbe;
     if (i_kill) ld_tag.live = 1'b0;
   end

@@ -21,6 +21,7 @@ module tnd_tpc_stop
   logic [3:0] tmr_err;
 
   logic [VEC_MAX-1:0][ACC_W-1:0] acc_nxt, acc_q;
+  logic sbe_nxt, sbe_q;
   logic dbe_nxt, dbe_q;
   dec_done_t done_nxt, done_q;
   logic kill_nxt, kill_q;
@@ -66,8 +67,12 @@ module tnd_tpc_stop
   assign finish   = write && pass_last && (i_wr_step.tag.final_pass || (i_wr_step.tag.early_stop && all_zero));
 
   always_comb begin
+    sbe_nxt = sbe_q;
     dbe_nxt = dbe_q;
-    if (write) dbe_nxt = (pass_first && (i_wr_step.tag.pass == '0) ? 1'b0 : dbe_q) || i_wr_step.tag.dbe;
+    if (write) begin
+      sbe_nxt = (pass_first && (i_wr_step.tag.pass == '0) ? 1'b0 : sbe_q) || i_wr_step.tag.sbe;
+      dbe_nxt = (pass_first && (i_wr_step.tag.pass == '0) ? 1'b0 : dbe_q) || i_wr_step.tag.dbe;
+    end
 
     done_nxt = done_q;
     if (i_done_ready) done_nxt.valid = 1'b0;
@@ -75,6 +80,7 @@ module tnd_tpc_stop
       done_nxt.valid      = 1'b1;
       done_nxt.job        = i_wr_step.tag.job;
       done_nxt.iterations = ITER_W'(i_wr_step.tag.pass[PASS_W-1:1]) + ITER_W'(1);
+      done_nxt.sbe        = sbe_nxt;
       done_nxt.dbe        = dbe_nxt;
     end
 
@@ -98,13 +104,13 @@ module tnd_tpc_stop
   );
 
   tnd_tmr_reg #(
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_dbe_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (dbe_nxt),
-      .o_q    (dbe_q),
+      .i_d    ({sbe_nxt, dbe_nxt}),
+      .o_q    ({sbe_q, dbe_q}),
       .o_err  (tmr_err[1])
   );
 

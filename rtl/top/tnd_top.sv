@@ -151,6 +151,7 @@ module tnd_top
   logic                           hd_rd_en;
   logic [TILE_ADDR_W-1:0]         hd_rd_addr;
   logic [TILE_LLRS-1:0]           hd_rd_data;
+  logic                           hd_rd_sbe;
   logic                           hd_rd_dbe;
   logic                           hd_release;
 
@@ -450,6 +451,7 @@ module tnd_top
     .i_hd_rd_en    (hd_rd_en),
     .i_hd_rd_addr  (hd_rd_addr),
     .o_hd_rd_data  (hd_rd_data),
+    .o_hd_rd_sbe   (hd_rd_sbe),
     .o_hd_rd_dbe   (hd_rd_dbe),
     .i_hd_release  (hd_release),
     .i_scrub       (scrub[SC_XW]),
@@ -470,6 +472,7 @@ module tnd_top
     .o_hd_rd_en   (hd_rd_en),
     .o_hd_rd_addr (hd_rd_addr),
     .i_hd_rd_data (hd_rd_data),
+    .i_hd_rd_sbe  (hd_rd_sbe),
     .i_hd_rd_dbe  (hd_rd_dbe),
     .o_hd_release (hd_release),
     .o_axis_tvalid(o_sw_tvalid),
