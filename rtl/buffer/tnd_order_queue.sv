@@ -609,7 +609,7 @@ module tnd_order_queue
     eg_load.sbe           = i_row.sbe;
     eg_load.dbe           = i_row.dbe;
     if (i_f_ctrl[eg_job_num] || i_row_dbe) begin
-      eg_load.status = i_f_crd[eg_job_num] ? ST_DECODED : ST_DROPPED;
+      eg_load.status = ST_DROPPED;
       eg_load.cause  = CAUSE_CTRL_MEM;
       eg_load.dbe    = 1'b1;
     end

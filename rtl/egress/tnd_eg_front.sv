@@ -15,6 +15,7 @@ module tnd_eg_front
     output logic                   o_hd_rd_en,
     output logic [TILE_ADDR_W-1:0] o_hd_rd_addr,
     input  logic [  TILE_LLRS-1:0] i_hd_rd_data,
+    input  logic                   i_hd_rd_sbe,
     input  logic                   i_hd_rd_dbe,
     output logic                   o_hd_release,
 
@@ -62,6 +63,7 @@ module tnd_eg_front
   front_state_e state_nxt, state_q;
   logic [2:0] state_raw;
   geom_t geom_nxt, geom_q;
+  logic done_sbe_nxt, done_sbe_q;
   logic done_dbe_nxt, done_dbe_q;
   logic [ITER_W-1:0] iter_nxt, iter_q;
 
@@ -84,6 +86,7 @@ module tnd_eg_front
   logic [BITS_W-1:0] word_pos_nxt, word_pos_q;
   logic [1:0] beat_words_nxt, beat_words_q;
   logic [CRC_W-1:0] crc_nxt, crc_q;
+  logic hd_sbe_nxt, hd_sbe_q;
   logic hd_dbe_nxt, hd_dbe_q;
 
   // data path
@@ -127,6 +130,8 @@ module tnd_eg_front
   logic    [      CRC_W-1:0]                               crc_word;
   logic    [      CRC_W-1:0]                               crc_bit;
   logic                                                    crc_ok;
+  logic                                                    job_drop;
+  logic                                                    keep;
 
   // job geometry: info rows and columns short..K-1
 
@@ -171,9 +176,14 @@ module tnd_eg_front
 
   assign crc_ok = (crc_q == CRC_RESIDUE);
 
+  // a burst dropped after it was handed to decoding is read out and rewound
+  assign job_drop = (rec_q.job.status == ST_DROPPED);
+  assign keep     = crc_ok && !job_drop;
+
   always_comb begin
     state_nxt    = state_q;
     geom_nxt     = geom_q;
+    done_sbe_nxt = done_sbe_q;
     done_dbe_nxt = done_dbe_q;
     iter_nxt     = iter_q;
     o_commit     = 1'b0;
@@ -183,6 +193,7 @@ module tnd_eg_front
       F_IDLE: begin
         if (take_job) begin
           geom_nxt     = job_geom;
+          done_sbe_nxt = 1'b0;
           done_dbe_nxt = 1'b0;
           iter_nxt     = '0;
           state_nxt    = i_job.payload ? F_DONE : F_RECORD;
@@ -191,6 +202,7 @@ module tnd_eg_front
       F_DONE: begin
         geom_nxt = job_sized;
         if (take_done) begin
+          done_sbe_nxt = i_done.sbe;
           done_dbe_nxt = i_done.dbe;
           iter_nxt     = i_done.iterations;
           state_nxt    = F_SPACE;
@@ -206,8 +218,8 @@ module tnd_eg_front
         if (pk_cnt_q == '0) state_nxt = F_CHECK;
       end
       F_CHECK: begin
-        o_commit  = crc_ok;
-        o_rewind  = !crc_ok;
+        o_commit  = keep;
+        o_rewind  = !keep;
         state_nxt = F_RECORD;
       end
       F_RECORD: begin
@@ -225,12 +237,13 @@ module tnd_eg_front
       rec_q.dbe    <= i_job.dbe;
     end
     if (state_q == F_CHECK) begin
-      rec_q.status        <= crc_ok ? ST_DECODED : ST_CRC_FAIL;
-      rec_q.crc_ok        <= crc_ok;
-      rec_q.iterations    <= iter_q;
+      rec_q.status        <= job_drop ? ST_DROPPED : crc_ok ? ST_DECODED : ST_CRC_FAIL;
+      rec_q.crc_ok        <= keep;
+      rec_q.iterations    <= job_drop ? '0 : iter_q;
+      rec_q.job.sbe       <= rec_q.job.sbe || done_sbe_q || hd_sbe_q;
       rec_q.dbe           <= rec_q.job.dbe || done_dbe_q || hd_dbe_q;
-      rec_q.payload_bytes <= crc_ok ? geom_q.payload_bytes : '0;
-      rec_q.beats         <= crc_ok ? geom_q.beats : '0;
+      rec_q.payload_bytes <= keep ? geom_q.payload_bytes : '0;
+      rec_q.beats         <= keep ? geom_q.beats : '0;
     end
   end
 
@@ -454,9 +467,15 @@ module tnd_eg_front
   end
 
   always_comb begin
+    hd_sbe_nxt = hd_sbe_q;
     hd_dbe_nxt = hd_dbe_q;
-    if ((state_q == F_SPACE) && (i_free >= {1'b0, geom_q.beats})) hd_dbe_nxt = 1'b0;
-    else if (land_valid_q[1] && i_hd_rd_dbe) hd_dbe_nxt = 1'b1;
+    if ((state_q == F_SPACE) && (i_free >= {1'b0, geom_q.beats})) begin
+      hd_sbe_nxt = 1'b0;
+      hd_dbe_nxt = 1'b0;
+    end else if (land_valid_q[1]) begin
+      hd_sbe_nxt = hd_sbe_q || i_hd_rd_sbe;
+      hd_dbe_nxt = hd_dbe_q || i_hd_rd_dbe;
+    end
   end
 
   // state
@@ -473,13 +492,13 @@ module tnd_eg_front
   );
 
   tnd_tmr_reg #(
-      .WIDTH($bits(geom_t) + 1 + ITER_W)
+      .WIDTH($bits(geom_t) + 2 + ITER_W)
   ) u_job_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({geom_nxt, done_dbe_nxt, iter_nxt}),
-      .o_q    ({geom_q, done_dbe_q, iter_q}),
+      .i_d    ({geom_nxt, done_sbe_nxt, done_dbe_nxt, iter_nxt}),
+      .o_q    ({geom_q, done_sbe_q, done_dbe_q, iter_q}),
       .o_err  (tmr_err[1])
   );
 
@@ -517,13 +536,13 @@ module tnd_eg_front
   );
 
   tnd_tmr_reg #(
-      .WIDTH(CRC_W + 1)
+      .WIDTH(CRC_W + 2)
   ) u_crc_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({crc_nxt, hd_dbe_nxt}),
-      .o_q    ({crc_q, hd_dbe_q}),
+      .i_d    ({crc_nxt, hd_sbe_nxt, hd_dbe_nxt}),
+      .o_q    ({crc_q, hd_sbe_q, hd_dbe_q}),
       .o_err  (tmr_err[5])
   );
 

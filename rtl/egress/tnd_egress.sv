@@ -15,6 +15,7 @@ module tnd_egress
     output logic                        o_hd_rd_en,
     output logic      [TILE_ADDR_W-1:0] o_hd_rd_addr,
     input  logic      [  TILE_LLRS-1:0] i_hd_rd_data,
+    input  logic                        i_hd_rd_sbe,
     input  logic                        i_hd_rd_dbe,
     output logic                        o_hd_release,
 
@@ -69,6 +70,7 @@ module tnd_egress
       .o_hd_rd_en  (o_hd_rd_en),
       .o_hd_rd_addr(o_hd_rd_addr),
       .i_hd_rd_data(i_hd_rd_data),
+      .i_hd_rd_sbe (i_hd_rd_sbe),
       .i_hd_rd_dbe (i_hd_rd_dbe),
       .o_hd_release(o_hd_release),
       .o_wr_valid  (wr_valid),
