@@ -235,6 +235,8 @@ module tnd_job_manager
     alloc_row            = '0;
     alloc_row.status     = i_job_req.drop ? ST_DROPPED : ST_DECODED;
     alloc_row.cause      = i_job_req.drop ? i_job_req.cause : CAUSE_NONE;
+    // a request dropped for cause 6 lost its plan entry to a double-bit error
+    alloc_row.dbe        = i_job_req.drop && (i_job_req.cause == CAUSE_CTRL_MEM);
     alloc_row.carrier    = i_job_req.carrier;
     alloc_row.bank       = i_job_req.bank;
     alloc_row.plan_idx   = i_job_req.plan_idx;
@@ -564,7 +566,9 @@ module tnd_job_manager
           end
           mflags_nxt[FL_SKIP] = 1'b1;
           free_chain          = !ev_close_r.aborted;
-        end else if ((mflags[FL_DET] && !mflags[FL_GO]) || row_dbe) begin
+        end else if (mflags[FL_SKIP] || row_dbe) begin
+          // not detected, or aborted by an earlier error in the row; the event's
+          // head and tail are good even when the row is not
           free_chain = 1'b1;
         end else begin
           mflags_nxt[FL_CHAIN] = 1'b1;
@@ -604,6 +608,11 @@ module tnd_job_manager
           free_chain          = !row_dbe && (row_dec.tr_field[LEN_W-1:0] != '0);
           free_head           = ev_tr_r.head;
           free_tail           = ev_tr_r.tail;
+        end else if (row_dbe) begin
+          // the row's error aborts the burst, and carrier recovery will skip it
+          free_chain = 1'b1;
+          free_head  = ev_tr_r.head;
+          free_tail  = ev_tr_r.tail;
         end
       end
       OP_CR: begin
