@@ -40,6 +40,7 @@ module tnd_control
   input  logic                     i_ccfg_re,
   input  logic [CARRIER_W-1:0]     i_ccfg_raddr,
   output carrier_cfg_t             o_ccfg_rdata,
+  output logic                     o_ccfg_dbe,
 
   // table access bus
   output tbus_req_t                o_tbus,
@@ -174,6 +175,7 @@ module tnd_control
     .i_ccfg_re       (i_ccfg_re),
     .i_ccfg_raddr    (i_ccfg_raddr),
     .o_ccfg_rdata    (o_ccfg_rdata),
+    .o_ccfg_dbe      (o_ccfg_dbe),
     .o_tbus          (o_tbus),
     .i_det_tbus      (i_det_tbus),
     .i_tr_tbus       (i_tr_tbus),

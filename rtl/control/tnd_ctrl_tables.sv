@@ -26,6 +26,7 @@ module tnd_ctrl_tables
   input  logic                     i_ccfg_re,
   input  logic [CARRIER_W-1:0]     i_ccfg_raddr,
   output carrier_cfg_t             o_ccfg_rdata,
+  output logic                     o_ccfg_dbe,
 
   // tables held by the units
   output tbus_req_t                o_tbus,
@@ -197,6 +198,14 @@ module tnd_ctrl_tables
   logic [CCFG_W-1:0]          ccfg_fe_data;
   logic [CCFG_W-1:0]          ccfg_apb_data;
   logic                       fe_sbe, fe_dbe, fe_read_r;
+  logic [CARRIER_W-1:0]       fe_addr_r;
+  logic                       fe_new_dbe;
+  logic                       fix_match;
+  logic                       fix_write;
+  logic                       fix_pending_nxt, fix_pending_r;
+  logic                       fix_wrote_nxt, fix_wrote_r;
+  logic                       fix_bank_nxt, fix_bank_r;
+  logic [CARRIER_W-1:0]       fix_entry_nxt, fix_entry_r;
   logic                       apb_sbe, apb_dbe;
   logic                       ccfg_write;
 
@@ -236,8 +245,9 @@ module tnd_ctrl_tables
 
   // both banks are cleared to valid zero words after reset
   assign ccfg_waddr = !init_done ? init_count_r[CARRIER_W-1:0]
-                    : scrub_write ? scrub_entry : entry[CARRIER_W-1:0];
-  assign ccfg_wdata = !init_done ? '0
+                    : scrub_write ? scrub_entry
+                    : fix_write ? fix_entry_r : entry[CARRIER_W-1:0];
+  assign ccfg_wdata = (!init_done || fix_write) ? '0
                     : scrub_write ? scrub_fix_row_r : {ccfg_wcheck, wdata64[CCFG_W-1:0]};
 
   for (genvar b = 0; b < 2; b++) begin : g_ccfg
@@ -252,7 +262,8 @@ module tnd_ctrl_tables
     assign ccfg_raddr[b] = !unit_re ? scrub_entry
                          : (i_bank == 1'(b)) ? i_ccfg_raddr : entry[CARRIER_W-1:0];
     assign ccfg_we[b]    = !init_done || (ccfg_write && (i_bank != 1'(b)))
-                         || (scrub_write && (scrub_bank == 1'(b)));
+                         || (scrub_write && (scrub_bank == 1'(b)))
+                         || (fix_write && (fix_bank_r == 1'(b)));
 
     tnd_rf2p #(
       .DEPTH(N_CARRIERS),
@@ -272,6 +283,7 @@ module tnd_ctrl_tables
   always_ff @(posedge i_clk) begin
     read_bank_r    <= i_bank;
     fe_read_r      <= i_ccfg_re && init_done;
+    fe_addr_r      <= i_ccfg_raddr;
     if (state_r == ST_CCFG2) ccfg_apb_row_r <= ccfg_rdata[!read_bank_r];
   end
 
@@ -294,6 +306,35 @@ module tnd_ctrl_tables
   );
 
   assign o_ccfg_rdata = carrier_cfg_t'(ccfg_fe_data);
+  assign o_ccfg_dbe   = fe_read_r && fe_dbe;
+
+  // an active word read with a double-bit error is rewritten as a zero word, which
+  // disables the carrier, so the error is counted once; reads of the word before
+  // the rewrite has landed are not counted again
+  assign fix_match  = (fix_pending_r || fix_wrote_r) && (fix_bank_r == read_bank_r) && (fix_entry_r == fe_addr_r);
+  assign fe_new_dbe = fe_read_r && fe_dbe && !fix_match;
+  assign fix_write  = fix_pending_r && init_done && !ccfg_write && !scrub_write && !i_commit;
+
+  always_comb begin
+    fix_pending_nxt = fix_pending_r && !fix_write && !i_commit;
+    fix_wrote_nxt   = fix_write;
+    fix_bank_nxt    = fix_bank_r;
+    fix_entry_nxt   = fix_entry_r;
+    if (fe_new_dbe && !fix_pending_r && !i_commit) begin
+      fix_pending_nxt = 1'b1;
+      fix_bank_nxt    = read_bank_r;
+      fix_entry_nxt   = fe_addr_r;
+    end
+  end
+
+  tnd_tmr_reg #(.WIDTH(3 + CARRIER_W)) u_fix_r (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_we   (1'b1),
+    .i_d    ({fix_pending_nxt, fix_wrote_nxt, fix_bank_nxt, fix_entry_nxt}),
+    .o_q    ({fix_pending_r, fix_wrote_r, fix_bank_r, fix_entry_r}),
+    .o_err  (tmr_err[12])
+  );
 
   // scrub check of the word read in the cycle before
   assign scrub_bank  = i_scrub.addr[CARRIER_W];
@@ -337,7 +378,7 @@ module tnd_ctrl_tables
         if (scrub_free) scrub_state_nxt = SC_CHECK;
       end
       SC_CHECK: begin
-        scrub_cancel_nxt = ccfg_write || i_commit;
+        scrub_cancel_nxt = ccfg_write || i_commit || fix_write;
         scrub_state_nxt  = SC_FIX;
       end
       default: scrub_state_nxt = SC_IDLE;
@@ -360,7 +401,7 @@ module tnd_ctrl_tables
   // a reserved field written by software is dropped by the units, so a corrected
   // read of the config is the only place a flip shows
   assign o_sbe = (fe_read_r && fe_sbe) || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
-  assign o_dbe = (fe_read_r && fe_dbe) || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
+  assign o_dbe = fe_new_dbe || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
   assign o_scrub_sbe = (scrub_state_r == SC_CHECK) && scrub_sbe && !scrub_shared_r;
   assign o_scrub_dbe = (scrub_state_r == SC_CHECK) && scrub_dbe && !scrub_shared_r;
 
@@ -528,8 +569,6 @@ module tnd_ctrl_tables
     .o_q    (init_count_r),
     .o_err  (tmr_err[11])
   );
-
-  assign tmr_err[12] = 1'b0;
 
   assign o_tbus      = tbus_r;
   assign o_init_done = init_done;

@@ -13,6 +13,7 @@ module tnd_burst_detector
     // front-end pipeline
     input  fe_entry_t                  i_s1_entry,
     input  carrier_cfg_t               i_s1_ccfg,
+    input  logic                       i_s1_ccfg_dbe,
     output logic                       o_s4_capture_open,
     output logic                       o_s4_capture_first,
     input  entry_t                     i_s7_sample,
@@ -101,6 +102,7 @@ module tnd_burst_detector
       .i_cfg             (i_cfg),
       .i_s1_entry        (i_s1_entry),
       .i_s1_ccfg         (i_s1_ccfg),
+      .i_s1_ccfg_dbe     (i_s1_ccfg_dbe),
       .o_s4_capture_open (o_s4_capture_open),
       .o_s4_capture_first(o_s4_capture_first),
       .i_s7_sample       (i_s7_sample),

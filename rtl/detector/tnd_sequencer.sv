@@ -12,6 +12,7 @@ module tnd_sequencer
     // front-end pipeline
     input  fe_entry_t                  i_s1_entry,
     input  carrier_cfg_t               i_s1_ccfg,
+    input  logic                       i_s1_ccfg_dbe,
     output logic                       o_s4_capture_open,
     output logic                       o_s4_capture_first,
     input  entry_t                     i_s7_sample,
@@ -115,6 +116,7 @@ module tnd_sequencer
     logic                       visit;
     logic sample;
     logic                       disabled;
+    logic                       ccfg_dbe;
     logic [CARRIER_W-1:0]       carrier;
     logic                       restart;
     logic                       bank;
@@ -343,6 +345,7 @@ module tnd_sequencer
     p1.visit    = i_s1_entry.valid && init_done;
     p1.sample   = p1.visit && !i_s1_entry.token && i_s1_ccfg.enable;
     p1.disabled = p1.visit && !i_s1_ccfg.enable;
+    p1.ccfg_dbe = p1.visit && i_s1_ccfg_dbe;
     p1.carrier  = i_s1_entry.carrier;
     p1.restart  = p1.sample && restart_r[i_s1_entry.carrier];
     p1.bank     = i_plan_bank;
@@ -805,7 +808,8 @@ module tnd_sequencer
     out_nxt.job_close.valid = (p8.closing || p8.dis_close) && p8.c.job_ok;
     out_nxt.job_close.job = p8.s.job;
     out_nxt.job_close.aborted = c_new.aborted || p8.dis_close;
-    out_nxt.job_close.cause       = c_new.full ? CAUSE_BUF_FULL
+    out_nxt.job_close.cause       = (p8.dis_close && p8.ccfg_dbe) ? CAUSE_CTRL_MEM
+                                  : c_new.full ? CAUSE_BUF_FULL
                                   : p8.dis_close ? CAUSE_DISABLED : CAUSE_NONE;
     out_nxt.job_close.head = out_nxt.job_close.aborted ? '0 : p8.s.head;
     out_nxt.job_close.tail = out_nxt.job_close.aborted ? '0 : word_page;
@@ -813,7 +817,7 @@ module tnd_sequencer
     out_nxt.job_close.step = (c_new.step_off != '0);
     out_nxt.job_close.step_offset = c_new.step_off;
     out_nxt.job_close.sbe = c_new.sbe;
-    out_nxt.job_close.dbe = c_new.dbe;
+    out_nxt.job_close.dbe = c_new.dbe || (p8.dis_close && p8.ccfg_dbe);
   end
 
   // stage 9: outputs, context c and staging writes

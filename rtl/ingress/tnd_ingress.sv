@@ -16,10 +16,12 @@ module tnd_ingress
     output logic                         o_ccfg_re,
     output logic         [CARRIER_W-1:0] o_ccfg_raddr,
     input  carrier_cfg_t                 i_ccfg_rdata,
+    input  logic                         i_ccfg_dbe,
 
     // front-end pipeline
     output fe_entry_t                  o_s1_entry,
     output carrier_cfg_t               o_s1_ccfg,
+    output logic                       o_s1_ccfg_dbe,
     output logic          [      15:0] o_s3_in_power,
     input  fe_notch_out_t              i_s5_notch,
     input  logic                       i_s4_capture_open,
@@ -82,7 +84,7 @@ module tnd_ingress
 
   logic [INIT_W-1:0] init_count;
   logic              init_done;
-  logic [       6:0] tmr_err;
+  logic [       7:0] tmr_err;
 
   assign init_done = init_count[INIT_W-1];
 
@@ -206,10 +208,14 @@ module tnd_ingress
   end
 
   carrier_cfg_t             s1_ccfg_r;
+  logic                     s1_ccfg_dbe_r;
 
   logic                     busy_sample;
   logic                     busy_any;
   logic                     s0_sample;
+  logic                     s0_lost;
+  logic     [N_CARRIERS-1:0] lost_nxt;
+  logic     [N_CARRIERS-1:0] lost_r;
 
   always_comb begin
     busy_sample = 1'b0;
@@ -222,8 +228,28 @@ module tnd_ingress
     end
   end
 
-  assign s0_sample = s0_valid_r && !s0_token_r;
+  // a configuration read with a double-bit error turns the entry into a token with a
+  // zero configuration, which closes the carrier's capture; a carrier whose token
+  // cannot enter yet keeps the error for its next entry
+  assign s0_lost   = s0_valid_r && (i_ccfg_dbe || lost_r[s0_carrier_r]);
+  assign s0_sample = s0_valid_r && !s0_token_r && !s0_lost;
   assign s0_enter  = s0_sample ? (i_ccfg_rdata.enable && !busy_sample) : (s0_valid_r && !busy_any);
+
+  always_comb begin
+    lost_nxt = lost_r;
+    if (s0_lost) lost_nxt[s0_carrier_r] = !s0_enter;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_lost_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (lost_nxt),
+      .o_q    (lost_r),
+      .o_err  (tmr_err[7])
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,11 +261,12 @@ module tnd_ingress
 
   always_ff @(posedge i_clk) begin
     entry_r[1].valid   <= s0_enter;
-    entry_r[1].token   <= s0_token_r;
+    entry_r[1].token   <= s0_token_r || s0_lost;
     entry_r[1].carrier <= s0_carrier_r;
     entry_r[1].i       <= s0_i_r;
     entry_r[1].q       <= s0_q_r;
-    s1_ccfg_r          <= i_ccfg_rdata;
+    s1_ccfg_r          <= s0_lost ? '0 : i_ccfg_rdata;
+    s1_ccfg_dbe_r      <= s0_lost;
     for (int s = 2; s <= ST_LAST; s++) entry_r[s] <= entry_r[s-1];
   end
 
@@ -247,7 +274,8 @@ module tnd_ingress
     o_s1_entry       = entry_r[1];
     o_s1_entry.valid = valid_r[1];
   end
-  assign o_s1_ccfg = s1_ccfg_r;
+  assign o_s1_ccfg     = s1_ccfg_r;
+  assign o_s1_ccfg_dbe = s1_ccfg_dbe_r;
 
   // events
 

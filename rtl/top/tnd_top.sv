@@ -72,6 +72,7 @@ module tnd_top
   logic                           ccfg_re;
   logic [CARRIER_W-1:0]           ccfg_raddr;
   carrier_cfg_t                   ccfg_rdata;
+  logic                           ccfg_dbe;
   tbus_req_t                      tbus;
   tbus_rsp_t                      det_tbus;
   tbus_rsp_t                      tr_tbus;
@@ -83,6 +84,7 @@ module tnd_top
 
   fe_entry_t                      s1_entry;
   carrier_cfg_t                   s1_ccfg;
+  logic                           s1_ccfg_dbe;
   logic [15:0]                    s3_in_power;
   fe_notch_out_t                  s5_notch;
   logic                           s4_capture_open;
@@ -201,6 +203,7 @@ module tnd_top
     .i_ccfg_re   (ccfg_re),
     .i_ccfg_raddr(ccfg_raddr),
     .o_ccfg_rdata(ccfg_rdata),
+    .o_ccfg_dbe  (ccfg_dbe),
     .o_tbus      (tbus),
     .i_det_tbus  (det_tbus),
     .i_tr_tbus   (tr_tbus),
@@ -226,8 +229,10 @@ module tnd_top
     .o_ccfg_re         (ccfg_re),
     .o_ccfg_raddr      (ccfg_raddr),
     .i_ccfg_rdata      (ccfg_rdata),
+    .i_ccfg_dbe        (ccfg_dbe),
     .o_s1_entry        (s1_entry),
     .o_s1_ccfg         (s1_ccfg),
+    .o_s1_ccfg_dbe     (s1_ccfg_dbe),
     .o_s3_in_power     (s3_in_power),
     .i_s5_notch        (s5_notch),
     .i_s4_capture_open (s4_capture_open),
@@ -267,6 +272,7 @@ module tnd_top
     .i_uw_table        (uw_table),
     .i_s1_entry        (s1_entry),
     .i_s1_ccfg         (s1_ccfg),
+    .i_s1_ccfg_dbe     (s1_ccfg_dbe),
     .o_s4_capture_open (s4_capture_open),
     .o_s4_capture_first(s4_capture_first),
     .i_s7_sample       (s7_sample),
