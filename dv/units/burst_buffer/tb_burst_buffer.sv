@@ -1065,18 +1065,21 @@ module tb_burst_buffer;
       if (eg_job.valid && eg_job_ready) begin
         int c;
         int b;
+        bit with_payload;
         c = int'(eg_job.carrier);
         headers++;
         if (exp_q[c].size() == 0) begin
           fail($sformatf("header for carrier %0d not expected", c));
         end else begin
           b = exp_q[c].pop_front();
+          with_payload = bursts[b].status == int'(ST_DECODED);
           if (bursts[b].ctrl) begin
-            // a double error in the row: the header says so, the rest is intact
+            // a double error in the row drops the burst; one already handed to decoding
+            // keeps its payload flag, so egress takes the codeword and discards it
             if (eg_job.cause != CAUSE_CTRL_MEM || !eg_job.dbe)
               fail("control memory error not in the header");
-            bursts[b].cause = int'(CAUSE_CTRL_MEM);
-            if (bursts[b].status != int'(ST_DECODED)) bursts[b].status = int'(ST_DROPPED);
+            bursts[b].cause  = int'(CAUSE_CTRL_MEM);
+            bursts[b].status = int'(ST_DROPPED);
             n_ctrl_hdr++;
           end
           if (int'(eg_job.bank) != bursts[b].bank || int'(eg_job.plan_idx) != bursts[b].plan_idx
@@ -1084,7 +1087,7 @@ module tb_burst_buffer;
               || int'(eg_job.code) != bursts[b].code || int'(eg_job.uw) != bursts[b].uw
               || int'(eg_job.status) != bursts[b].status
               || int'(eg_job.cause) != bursts[b].cause
-              || eg_job.payload != (bursts[b].status == int'(ST_DECODED))) begin
+              || eg_job.payload != with_payload) begin
             fail($sformatf(
                  "header carrier %0d plan %0d/%0d: got plan %0d bank %0d slot %0d status %0d cause %0d payload %0d, expected plan %0d bank %0d slot %0d status %0d cause %0d",
                  c,
