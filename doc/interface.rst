@@ -546,6 +546,26 @@ is flagged on the burst (header bit ``dbe``) and counted as fatal, and the
 burst keeps its status. Carrier recovery then frees none of the burst's
 remaining symbol pages, which stay out of use until reset.
 
+A double-bit error in an active carrier configuration word is found when the
+front end reads the word for a beat or a token of that carrier. The beat is
+dropped and the carrier's open capture is closed as if the carrier were
+disabled, with one dropped header of cause 6 and ``dbe`` set. The word is
+then rewritten as a zero word, so the carrier reads as disabled, its later
+beats count in ``CNT_DISABLED`` and the error counts once in ``CNT_DBE`` and
+``CNT_FATAL``. Software restores the carrier by writing its configuration to
+the shadow bank and committing. A bank switch before the rewrite has landed
+cancels it, and the broken word is found again when its bank is next active.
+
+A double-bit error in a job-table row drops the burst with one header of
+cause 6 and ``dbe`` set, also when the burst is already being decoded. Egress
+then reads the decoded codeword and discards it, so the header has no
+payload. The error also hides the page chain that the row holds. Where an
+event brings the chain's head and tail, the chain is still freed: a
+capture's close frees the sample chain, and timing recovery's result frees
+the symbol chain. An error found in between, by a detection result that
+comes after the close or by the dispatch read of timing or carrier recovery,
+leaves the chain unknown, and its pages stay out of use until reset.
+
 Scrubber
 ~~~~~~~~
 

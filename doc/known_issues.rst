@@ -46,30 +46,32 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 
-   * - top-sbe_llr, top-sbe_extrinsic
-     - Single-bit errors in the LLR memory and in the extrinsic and
-       hard-decision RAM are corrected and counted in CNT_SBE, but no
-       header carries ``sbe``, although the interface sets it for a
-       corrected error on the burst's data. The decoder's result carries
-       ``dbe`` only.
    * - top-dbe_plan0, top-dbe_plan1
      - A double-bit error in the plan entry of a carrier's last burst gives
-       the dropped header with cause 6 that the error table asks for, but
-       with ``dbe`` clear. The interface flags every double-bit error on the
-       burst it hit and, in a control memory, also drops that burst.
+       one dropped header with cause 6 and ``dbe``, as the interface asks.
+       The test still fails because its scoreboard holds the victim's
+       record and job request to the C model, which knows nothing of the
+       error. The model expects the burst decoded and its request in cycle
+       45,796, and the design drops the entry in cycle 63,619, when the
+       damaged entry comes due. The test, not the design, has to change.
    * - top-dbe_ccfg
      - A double-bit error in the active configuration word of carrier 0,
-       planted halfway through its last capture, is counted at every sample
-       (CNT_DBE and CNT_FATAL 3,560) but the capture is not aborted. The
-       burst decodes and no header has cause 6.
+       planted halfway through its last capture, ends the capture with one
+       dropped header of cause 6 and ``dbe``, and counts once (CNT_DBE and
+       CNT_FATAL 1). The scoreboard again compares the victim with the C
+       model, which expects the burst decoded and its close in cycle 82,569
+       rather than 64,143.
    * - top-dbe_link
      - A double-bit error in a page link written during the last captures
-       is flagged with ``dbe`` on a burst that ends CRC failed rather than
-       dropped with cause 6, and 47 pages are still owned at the end.
-   * - top-dbe_job
-     - A double-bit error in a job-table row gives one dropped header with
-       cause 6 and ``dbe``, but 35 pages are still owned at the end, so the
-       aborted job's chain is not freed.
+       is read by timing recovery and drops that burst with cause 6 and
+       ``dbe``. The 47 pages behind the broken link stay owned, which the
+       interface documents (Protection), but the test's end check wants
+       every page free. The check has to allow the pages behind the link.
+   * - top-dbe_seq_ctx
+     - A double-bit error in context a of the sequencer, planted halfway
+       through a carrier's last capture, is counted, but the capture is not
+       aborted and no header has cause 6. The test failed in the same way
+       before the fixes to the other memories.
 
 Checks not yet in CI
 --------------------
@@ -155,6 +157,16 @@ Weaknesses
   the error counted as fatal but its header keeps status decoded, and carrier
   recovery frees none of its remaining symbol pages. No top-level test plants
   an error in a symbol-chain link.
+* A double-bit error in a job-table row found between the capture's close
+  and timing recovery's result (a late detection result, or the dispatch
+  read of timing or carrier recovery) leaves the row's chain unknown, and
+  its pages stay owned until reset. ``top-dbe_job`` plants one error at a
+  random time and does not aim at this window.
+* A double-bit error in an active carrier configuration word is repaired by
+  rewriting the word as zero, which disables the carrier until software
+  writes it again. A bank switch in the few cycles before the rewrite lands
+  cancels it, and the broken word is then counted again when its bank is
+  next active. No test commits while the rewrite is pending.
 * A scrub visit of an active plan bank word or of an extrinsic RAM word gives
   up after 64 cycles without a free port. Under heavy traffic (a beat every
   cycle, or a decoder that is never idle) those words can go unchecked for
