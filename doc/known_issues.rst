@@ -72,6 +72,16 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        through a carrier's last capture, is counted, but the capture is not
        aborted and no header has cause 6. The test failed in the same way
        before the fixes to the other memories.
+   * - top-dbe_ingress_ctx
+     - A double-bit error in the ingress context of a carrier, planted
+       halfway through its last capture, is counted, but the burst ends CRC
+       failed rather than dropped with cause 6. It failed in the same way
+       before the fixes to the other memories.
+   * - top-dbe_stall_full
+     - With the switch stalled the buffer never fills in the test's
+       traffic, so no header has cause 1 and CNT_CAUSE1 stays 0. The test's
+       premise is not met. It failed in the same way before the fixes to
+       the other memories.
 
 Checks not yet in CI
 --------------------
