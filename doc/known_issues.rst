@@ -82,6 +82,19 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        traffic, so no header has cause 1 and CNT_CAUSE1 stays 0. The test's
        premise is not met. It failed in the same way before the fixes to
        the other memories.
+   * - top-dbe_notch_ctx
+     - A double-bit error in the notch context of a carrier, planted halfway
+       through its last capture, is counted, but the capture is not aborted
+       and no header has cause 6. It failed in the same way before the fixes
+       to the other memories.
+   * - top-sbe_link
+     - Of four single-bit errors planted in page links, two were planted and
+       one was read before the traffic ended, and the test wants four read.
+       It failed in the same way before the fixes to the other memories.
+   * - top-sbe_staging
+     - Single-bit errors in the staging ring of the sequencer are corrected
+       and counted, but no header carries ``sbe``. It failed in the same way
+       before the fixes to the other memories.
 
 Checks not yet in CI
 --------------------
