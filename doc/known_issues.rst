@@ -46,39 +46,43 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 
-   * - top-sbe_llr, top-sbe_extrinsic
-     - Single-bit errors in the LLR memory and in the extrinsic and
-       hard-decision RAM are corrected and counted in CNT_SBE, but no
-       header carries ``sbe``, although the interface sets it for a
-       corrected error on the burst's data. The decoder's result carries
-       ``dbe`` only.
    * - top-dbe_plan0, top-dbe_plan1
      - A double-bit error in the plan entry of a carrier's last burst gives
-       the dropped header with cause 6 that the error table asks for, but
-       with ``dbe`` clear. The interface flags every double-bit error on the
-       burst it hit and, in a control memory, also drops that burst.
+       one dropped header with cause 6 and ``dbe``, as the interface asks.
+       The test still fails because its scoreboard holds the victim's
+       record and job request to the C model, which knows nothing of the
+       error. The model expects the burst decoded and its request in cycle
+       45,796, and the design drops the entry in cycle 63,619, when the
+       damaged entry comes due. The test, not the design, has to change.
    * - top-dbe_ccfg
      - A double-bit error in the active configuration word of carrier 0,
-       planted halfway through its last capture, is counted at every sample
-       (CNT_DBE and CNT_FATAL 3,560) but the capture is not aborted. The
-       burst decodes and no header has cause 6.
+       planted halfway through its last capture, ends the capture with one
+       dropped header of cause 6 and ``dbe``, and counts once (CNT_DBE and
+       CNT_FATAL 1). The scoreboard again compares the victim with the C
+       model, which expects the burst decoded and its close in cycle 82,569
+       rather than 64,143.
    * - top-dbe_link
      - A double-bit error in a page link written during the last captures
-       is flagged with ``dbe`` on a burst that ends CRC failed rather than
-       dropped with cause 6, and 47 pages are still owned at the end.
-   * - top-dbe_ingress_ctx, top-dbe_notch_ctx, top-dbe_seq_ctx
-     - A double-bit error in the ingress, notch or sequencer context row of
-       carrier 0, planted halfway through its last capture, is counted once
-       in CNT_DBE and CNT_FATAL, but no header is dropped with cause 6 and
-       none carries ``dbe``. After the ingress error the burst ends CRC
-       failed (timing offset 705 against 6 in the C model), after the other
-       two it decodes. The front-end and detector pages restart the carrier
-       from the reset row, while the interface lists the contexts as control
-       memories whose error aborts the burst.
+       is read by timing recovery and drops that burst with cause 6 and
+       ``dbe``. The 47 pages behind the broken link stay owned, which the
+       interface documents (Protection), but the test's end check wants
+       every page free. The check has to allow the pages behind the link.
+   * - top-dbe_seq_ctx
+     - A double-bit error in context a of the sequencer, planted halfway
+       through a carrier's last capture, is counted, but the capture is not
+       aborted and no header has cause 6.
+   * - top-dbe_ingress_ctx
+     - A double-bit error in the ingress context of a carrier, planted
+       halfway through its last capture, is counted, but the burst ends CRC
+       failed rather than dropped with cause 6.
+   * - top-dbe_notch_ctx
+     - A double-bit error in the notch context of a carrier, planted halfway
+       through its last capture, is counted, but the capture is not aborted
+       and no header has cause 6. It failed in the same way before the fixes
+       to the other memories.
    * - top-sbe_staging
-     - Single-bit errors in the sequencer's staging word are corrected and
-       counted, but no header carries ``sbe``. The detector page records
-       them on the capture.
+     - Single-bit errors in the staging ring of the sequencer are corrected
+       and counted, but no header carries ``sbe``.
    * - top-sbe_link
      - A fault of the test. The first error, in a link written at cycle
        6,745, is read and counted, but the second went into a link that was
@@ -86,12 +90,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        is read only when the allocator reaches it. The traffic ends before a
        second error can be read. The test must plant its errors in links of
        open chains.
-   * - top-dbe_job
-     - A double-bit error in job-table row 4 at cycle 91,575 gives carrier 0
-       plan 1 a header with cause 6 and ``dbe`` but status decoded and its
-       payload, so nothing is dropped. In an earlier build of the test, whose
-       error hit row 5 at cycle 84,943, the burst was dropped with cause 6
-       but 35 pages were still owned at the end.
 
 Checks not yet in CI
 --------------------
@@ -188,6 +186,16 @@ Weaknesses
   the error counted as fatal but its header keeps status decoded, and carrier
   recovery frees none of its remaining symbol pages. No top-level test plants
   an error in a symbol-chain link.
+* A double-bit error in a job-table row found between the capture's close
+  and timing recovery's result (a late detection result, or the dispatch
+  read of timing or carrier recovery) leaves the row's chain unknown, and
+  its pages stay owned until reset. ``top-dbe_job`` plants one error at a
+  random time and does not aim at this window.
+* A double-bit error in an active carrier configuration word is repaired by
+  rewriting the word as zero, which disables the carrier until software
+  writes it again. A bank switch in the few cycles before the rewrite lands
+  cancels it, and the broken word is then counted again when its bank is
+  next active. No test commits while the rewrite is pending.
 * A scrub visit of an active plan bank word or of an extrinsic RAM word gives
   up after 64 cycles without a free port. Under heavy traffic (a beat every
   cycle, or a decoder that is never idle) those words can go unchecked for
