@@ -78,8 +78,7 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
    * - top-dbe_notch_ctx
      - A double-bit error in the notch context of a carrier, planted halfway
        through its last capture, is counted, but the capture is not aborted
-       and no header has cause 6. It failed in the same way before the fixes
-       to the other memories.
+       and no header has cause 6.
    * - top-sbe_staging
      - Single-bit errors in the staging ring of the sequencer are corrected
        and counted, but no header carries ``sbe``.
