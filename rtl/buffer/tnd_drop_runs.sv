@@ -47,6 +47,10 @@ module tnd_drop_runs
   logic                       cur_sbe;
   logic                       cur_dbe;
   logic                       eg_sbe;
+  logic                       eg_dbe;
+  run_rec_t                   seal_rec;
+  logic     [      REC_W-1:0] eg_word_r;
+  logic                       eg_copy_sbe;
   logic                       live;
   logic                       join_run;
   logic                       free_any;
@@ -57,6 +61,10 @@ module tnd_drop_runs
   assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry.rsvd, i_job_req.entry.length,
                         i_job_req.entry.start, i_job_req.entry.carrier, i_job_req.n_symbols,
                         i_job_req.n_data, i_job_req.drop, i_job_req.cause};
+
+  // the seal needs only the check, the single-bit fix is counted there
+  logic                       unused_eg;
+  assign unused_eg = ^{seal_rec, eg_copy_sbe};
 
   // records in flops with secded
   tnd_secded_enc #(
@@ -83,13 +91,32 @@ module tnd_drop_runs
       .o_dbe  (cur_dbe)
   );
 
+  // seal check
+  tnd_secded_dec #(
+      .DATA_W(RUN_REC_W)
+  ) u_seal_dec (
+      .i_data (eg_word[RUN_REC_W-1:0]),
+      .i_check(eg_word[REC_W-1:RUN_REC_W]),
+      .o_data (seal_rec),
+      .o_sbe  (eg_sbe),
+      .o_dbe  (eg_dbe)
+  );
+
+  // egress copy
+  // the record at the egress run is registered with this cycle's write
+  // forwarded. egress reads it only while its run stays at the queue head,
+  // where the copy equals the record, and the run headers start at a flop.
+  always_ff @(posedge i_clk) begin
+    eg_word_r <= (wr_en && (wr_addr == i_eg_run)) ? {wr_check, wr_data} : eg_word;
+  end
+
   tnd_secded_dec #(
       .DATA_W(RUN_REC_W)
   ) u_eg_dec (
-      .i_data (eg_word[RUN_REC_W-1:0]),
-      .i_check(eg_word[REC_W-1:RUN_REC_W]),
+      .i_data (eg_word_r[RUN_REC_W-1:0]),
+      .i_check(eg_word_r[REC_W-1:RUN_REC_W]),
       .o_data (o_eg_rec),
-      .o_sbe  (eg_sbe),
+      .o_sbe  (eg_copy_sbe),
       .o_dbe  (o_eg_dbe)
   );
 
@@ -182,7 +209,7 @@ module tnd_drop_runs
     o_prot         = '0;
     o_prot.tmr_err = tmr_err;
     o_prot.sbe     = (i_drop && i_cur_valid && cur_sbe) || (i_seal && eg_sbe);
-    o_prot.dbe     = (i_drop && i_cur_valid && cur_dbe) || (i_seal && o_eg_dbe);
+    o_prot.dbe     = (i_drop && i_cur_valid && cur_dbe) || (i_seal && eg_dbe);
     o_prot.fatal   = o_prot.dbe;
   end
 
@@ -199,6 +226,9 @@ module tnd_drop_runs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> busy_r[i_eg_run] && !live_r[i_eg_run]);
   a_open_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_r & ~live_r) == '0);
+  a_eg_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_eg_run == $past(i_eg_run)) |-> (eg_word_r == eg_word));
   a_live_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~busy_r) == '0);
 `endif

@@ -53,7 +53,7 @@ module tnd_order_queue
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
   localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
   localparam int TR_OUT_W = 3;
-  localparam int N_TMR = 4;
+  localparam int N_TMR = 5;
 
   typedef enum logic [1:0] {
     D_IDLE,
@@ -108,7 +108,15 @@ module tnd_order_queue
   carrier_state_t [N_CARRIERS-1:0] cs_r;
   carrier_state_t [N_CARRIERS-1:0] cs_nxt;
 
-  // requests and closes
+  // requests and closes, one cycle after the ports
+  job_req_t                        job_req_r;
+  job_rsp_t                        job_rsp_r;
+  job_close_t                      job_close_r;
+  logic                            req_valid_r;
+  logic                            gnt_r;
+  logic                            close_valid_r;
+  logic                            lost_r;
+  logic                            tick_r;
   logic                            req;
   logic                            close_hit;
   logic           [ CARRIER_W-1:0] close_carrier;
@@ -155,11 +163,12 @@ module tnd_order_queue
 
   // fields used by the job table, not here
   logic                            unused_fields;
-  assign unused_fields = ^{i_job_req.entry, i_job_req.n_symbols, i_job_req.n_data, i_job_req.cause,
-                           i_job_req.cfg, i_job_req.dec,
-                           i_job_close.aborted, i_job_close.cause, i_job_close.head, i_job_close.tail,
-                           i_job_close.spacing, i_job_close.step, i_job_close.step_offset,
-                           i_job_close.sbe, i_job_close.dbe, req_cs.job};
+  assign unused_fields = ^{job_req_r.entry, job_req_r.n_symbols, job_req_r.n_data, job_req_r.cause,
+                           job_req_r.cfg, job_req_r.dec,
+                           job_close_r.aborted, job_close_r.cause, job_close_r.head, job_close_r.tail,
+                           job_close_r.spacing, job_close_r.step, job_close_r.step_offset,
+                           job_close_r.sbe, job_close_r.dbe, req_cs.job,
+                           job_req_r.valid, job_rsp_r.gnt, job_close_r.valid};
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
@@ -209,12 +218,37 @@ module tnd_order_queue
   assign nr_addr[2] = q_head_r;
 
 
+  // input stage
+  // the request, its grant and the close are taken a cycle late so the queue
+  // logic starts at a flop. the grant stays combinational in the job manager.
+  // the close and the tick are delayed with the request to keep their order.
+  always_ff @(posedge i_clk) begin
+    job_req_r   <= i_job_req;
+    job_rsp_r   <= i_job_rsp;
+    job_close_r <= i_job_close;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(5)
+  ) u_in_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({i_job_req.valid && i_init_done,
+                i_job_rsp.gnt,
+                i_job_close.valid && i_init_done,
+                i_tick,
+                lost}),
+      .o_q    ({req_valid_r, gnt_r, close_valid_r, tick_r, lost_r}),
+      .o_err  (tmr_err[4])
+  );
+
   // capture close: the carrier whose open job closes
   always_comb begin
     close_hit     = 1'b0;
     close_carrier = '0;
     for (int c = 0; c < N_CARRIERS; c++) begin
-      if (i_job_close.valid && i_init_done && cs_r[c].open && (cs_r[c].job == i_job_close.job)) begin
+      if (close_valid_r && cs_r[c].open && (cs_r[c].job == job_close_r.job)) begin
         close_hit     = 1'b1;
         close_carrier = CARRIER_W'(c);
       end
@@ -222,8 +256,8 @@ module tnd_order_queue
   end
 
   // window open: a job, a job dropped at once, or a drop run entry
-  assign req         = i_job_req.valid && i_init_done;
-  assign req_carrier = i_job_req.carrier;
+  assign req         = req_valid_r;
+  assign req_carrier = job_req_r.carrier;
   assign req_cs      = cs_r[req_carrier];
   assign req_open    = req_cs.open && !(close_hit && (close_carrier == req_carrier));
 
@@ -231,9 +265,9 @@ module tnd_order_queue
   tnd_drop_runs u_drop_runs (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_tick     (i_tick),
-      .i_drop     (req && !i_job_rsp.gnt),
-      .i_job_req  (i_job_req),
+      .i_tick     (tick_r),
+      .i_drop     (req && !gnt_r),
+      .i_job_req  (job_req_r),
       .i_cur_valid(req_cs.run_valid),
       .i_cur_run  (req_cs.run),
       .o_new      (run_new),
@@ -251,9 +285,9 @@ module tnd_order_queue
     req_node     = '0;
     req_has_node = 1'b0;
     if (req) begin
-      if (i_job_rsp.gnt) begin
-        req_node     = NODE_W'(i_job_rsp.job);
-        req_has_node = i_job_req.drop;
+      if (gnt_r) begin
+        req_node     = NODE_W'(job_rsp_r.job);
+        req_has_node = job_req_r.drop;
       end else if (run_new) begin
         req_node     = run_node(run_new_idx);
         req_has_node = 1'b1;
@@ -265,7 +299,7 @@ module tnd_order_queue
   assign seg1      = close_hit;
   assign seg2      = req_has_node && !req_open;
   assign append    = seg1 || seg2;
-  assign app_first = seg1 ? NODE_W'(i_job_close.job) : req_node;
+  assign app_first = seg1 ? NODE_W'(job_close_r.job) : req_node;
   assign app_last  = seg2 ? req_node : cs_r[close_carrier].grp_tail;
 
   // carrier state
@@ -273,12 +307,12 @@ module tnd_order_queue
     cs_nxt = cs_r;
     if (close_hit) cs_nxt[close_carrier].open = 1'b0;
     if (req) begin
-      if (i_job_rsp.gnt && !i_job_req.drop) begin
+      if (gnt_r && !job_req_r.drop) begin
         cs_nxt[req_carrier].open      = 1'b1;
-        cs_nxt[req_carrier].job       = i_job_rsp.job;
-        cs_nxt[req_carrier].grp_tail  = NODE_W'(i_job_rsp.job);
+        cs_nxt[req_carrier].job       = job_rsp_r.job;
+        cs_nxt[req_carrier].grp_tail  = NODE_W'(job_rsp_r.job);
         cs_nxt[req_carrier].run_valid = 1'b0;
-      end else if (i_job_rsp.gnt) begin
+      end else if (gnt_r) begin
         cs_nxt[req_carrier].run_valid = 1'b0;
       end else if (run_new) begin
         cs_nxt[req_carrier].run_valid = 1'b1;
@@ -644,7 +678,7 @@ module tnd_order_queue
     end
   end
 
-  assign o_lost_header = lost;
+  assign o_lost_header = lost_r;
 
   always_comb begin
     o_prot         = '0;
@@ -677,9 +711,9 @@ module tnd_order_queue
       i_tr_done |-> (tr_out_r != '0) || o_tr_disp);
   a_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req && i_job_rsp.gnt && !i_job_req.drop |-> !req_open);
+      req && gnt_r && !job_req_r.drop |-> !req_open);
   a_close_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_close.valid |-> close_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_valid_r |-> close_hit);
   a_tr_not_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop |-> !(tr_valid_r && (tr_node_r == q_head_r)) && !(cr_valid_r && (cr_node_r == q_head_r)));
@@ -720,7 +754,7 @@ module tnd_order_queue
         end
       end
       if (req && !lost) begin
-        pend_q[req_carrier].push_back({i_job_req.bank, i_job_req.plan_idx, i_job_req.slot});
+        pend_q[req_carrier].push_back({job_req_r.bank, job_req_r.plan_idx, job_req_r.slot});
       end
     end
   end

@@ -25,7 +25,6 @@ module tnd_page_prefetch
   logic [PAGE_CHECK_W-1:0] push_check;
   logic [PTR_W-1:0] wr_ptr_nxt, wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_nxt, rd_ptr_r;
-  logic [PTR_W-1:0] rd_ptr1;
   logic [COUNT_W-1:0] count_nxt, count_r;
   logic [LINK_W-1:0] word0;
   logic [LINK_W-1:0] word1;
@@ -43,7 +42,6 @@ module tnd_page_prefetch
   end
 
   // pointers wrap at a power of two
-  assign rd_ptr1    = rd_ptr_r + 1'b1;
   assign wr_ptr_nxt = wr_ptr_r + PTR_W'(i_push);
   assign rd_ptr_nxt = rd_ptr_r + PTR_W'(i_pop);
   assign count_nxt  = count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
@@ -81,8 +79,32 @@ module tnd_page_prefetch
       .o_err  (tmr_err[2])
   );
 
-  assign word0 = mem[rd_ptr_r];
-  assign word1 = mem[rd_ptr1];
+  // head words, read a cycle ahead
+  // the two words at the read pointer are registered so the grants start at a
+  // flop rather than a 64-way read. the next pointer is known only late in the
+  // cycle, so the words at the next four positions are read from the current
+  // pointer and the pop count selects among them. a word pushed this cycle is
+  // forwarded.
+  logic [LINK_W-1:0] push_word;
+  logic [LINK_W-1:0] ahead[4];
+  logic [LINK_W-1:0] word0_r;
+  logic [LINK_W-1:0] word1_r;
+
+  assign push_word = {push_check, i_page};
+
+  for (genvar k = 0; k < 4; k++) begin : g_ahead
+    logic [PTR_W-1:0] ptr;
+    assign ptr      = rd_ptr_r + PTR_W'(k);
+    assign ahead[k] = (i_push && (wr_ptr_r == ptr)) ? push_word : mem[ptr];
+  end
+
+  always_ff @(posedge i_clk) begin
+    word0_r <= ahead[i_pop];
+    word1_r <= ahead[i_pop+1];
+  end
+
+  assign word0 = word0_r;
+  assign word1 = word1_r;
 
   tnd_secded_dec #(
       .DATA_W(PAGE_W)
@@ -116,6 +138,9 @@ module tnd_page_prefetch
   a_ptr_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PTR_W'(wr_ptr_r - rd_ptr_r) == PTR_W'(count_r));
+  a_head_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (word0_r == mem[rd_ptr_r]) && (word1_r == mem[PTR_W'(rd_ptr_r + 1'b1)]));
   a_pow2 :
   assert property (@(posedge i_clk) (1 << PTR_W) == DEPTH);
 `endif

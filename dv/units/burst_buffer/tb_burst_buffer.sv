@@ -392,9 +392,21 @@ module tb_burst_buffer;
     if (cycle > WATCHDOG) $fatal(1, "FAIL watchdog expired");
   end
 
+  bit lost_due [2];
+  int lost_plan[2];
+
   // capture-side carriers: one action a cycle, like the sequencer
   task automatic fe_step();
     begin
+      // the lost flag is registered twice after the request
+      if (lost_header !== lost_due[1]) begin
+        fail($sformatf("plan %0d: lost %0d, expected %0d (%0d records live)",
+                       lost_plan[1], lost_header, lost_due[1], live_recs));
+      end
+      lost_due[1]  = lost_due[0];
+      lost_plan[1] = lost_plan[0];
+      lost_due[0]  = 1'b0;
+
       // responses to last cycle's requests
       for (int c = 0; c < N_CARRIERS; c++) begin
         if (c_st[c] == CS_REQ_WAIT) begin
@@ -462,16 +474,8 @@ module tb_burst_buffer;
               expect_lost = 1'b1;
               if (r >= 0 && !rec_sealed[r]) rec_lost[r] = 1'b1;
             end
-            if (lost_header !== expect_lost) begin
-              fail($sformatf(
-                   "carrier %0d plan %0d: lost %0d, expected %0d (%0d records live)",
-                   c,
-                   bursts[b].plan_idx,
-                   lost_header,
-                   expect_lost,
-                   live_recs
-                   ));
-            end
+            lost_due[0]   = expect_lost;
+            lost_plan[0]  = bursts[b].plan_idx;
             if (expect_lost) begin
               void'(exp_q[c].pop_back());
               n_lost++;
