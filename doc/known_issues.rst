@@ -222,6 +222,18 @@ Weaknesses
   data net of the decoder has more than 262 loads, because the speed script
   of ABC buffers the wide fanouts. The other units are timed only by earlier
   unit runs.
+* The burst buffer alone (``make synth-unit-burst_buffer``, slow corner,
+  before placement) missed 480 MHz before its request path was registered.
+  5,904 endpoints failed. The worst paths were -875.5 ps from ``i_job_req``
+  through the grant into the order queue and ``o_lost_header``, -136.4 ps from
+  the prefetch read pointer to ``o_tr_page_gnt``, -106.8 ps from the order
+  queue head through the run record to ``o_eg_job``, -26.8 ps from a free-page
+  queue read pointer to ``o_scrub_link_done`` and -16.6 ps from the free-job
+  queue read pointer to ``o_job_rsp``. The order queue now takes the request
+  a cycle late, and the prefetch heads and the run record for egress are
+  registered. The last two paths run through ``tnd_fifo`` in
+  ``rtl/common`` and are unchanged. The slack of the changed unit has not been
+  measured, because its synthesis run had not finished.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word

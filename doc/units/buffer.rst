@@ -40,7 +40,7 @@ job table               128 x (207 + 9)      4 fakeram7_128x64      32,768
 
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
 (128 x 11), the order queue links (160 x 13), the drop run records
-(32 x 66), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
+(32 x 66, with a registered copy of the record at the queue head for egress), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
 the job table (snapshots and closes 32 deep, results 4 deep). The port's
 request queues hold two entries each and carry no code. Triplicated state includes nine flags for each job (1,152 bits),
 the state of each carrier (32 x 22 bits) and three flags for each run record.
@@ -165,6 +165,10 @@ no page and must not assume one later. The FIFO is refilled from the head of
 the free list in the background, one page every second cycle at most, so 32
 captures can take a page each on 32 consecutive cycles while timing recovery
 takes another 32.
+
+The two oldest entries are held in registers that are loaded from the four
+entries at the read pointer, so the grants do not wait for a 64-way read. A
+page pushed in the same cycle is forwarded into them.
 
 Link RAM operations
 ~~~~~~~~~~~~~~~~~~~
@@ -306,6 +310,12 @@ appended to the queue in one step, the job first. Entries of a carrier with
 no open job are appended to the queue at once. A close and a request in the
 same cycle are taken in that order.
 
+The order queue takes the request, its grant, the close and the tick one cycle
+after they reach the unit, so the list and carrier state start from flops at
+480 MHz. The grant itself stays combinational in the job manager, and
+``o_lost_header`` is registered once more, so it pulses two cycles after the
+request it belongs to.
+
 Dispatch
 ~~~~~~~~
 
@@ -374,7 +384,7 @@ carrier's current record and its node goes into the open group or the queue as
 above. The run's headers thus follow the header of the carrier's newest job
 and precede those of its later bursts. Headers of other carriers may come in
 between. With 32 records in use the burst gets no header: ``o_lost_header``
-pulses, and the lost bit is set in the carrier's current record if egress has
+pulses two cycles after the request, and the lost bit is set in the carrier's current record if egress has
 not started it, so the last header of that record carries ``lost`` = 1.
 
 The guarantee of one header per burst therefore holds as long as the bursts
