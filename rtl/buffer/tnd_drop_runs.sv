@@ -27,7 +27,7 @@ module tnd_drop_runs
 
   localparam int REC_W = RUN_REC_W + RUN_CHECK_W;
 
-  logic     [      REC_W-1:0] rec_mem    [N_RUNS];
+  logic     [      REC_W-1:0] rec_mem     [N_RUNS];
   logic     [     N_RUNS-1:0] busy_r;
   logic     [     N_RUNS-1:0] busy_nxt;
   logic     [     N_RUNS-1:0] open_r;
@@ -63,7 +63,7 @@ module tnd_drop_runs
                         i_job_req.n_data, i_job_req.drop, i_job_req.cause};
 
   // the seal needs only the check, the single-bit fix is counted there
-  logic                       unused_eg;
+  logic unused_eg;
   assign unused_eg = ^{seal_rec, eg_copy_sbe};
 
   // records in flops with secded
@@ -227,8 +227,9 @@ module tnd_drop_runs
   a_open_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_r & ~live_r) == '0);
   a_eg_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_eg_run == $past(i_eg_run)) |-> (eg_word_r == eg_word));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_eg_run == $past(
+      i_eg_run
+  )) |-> (eg_word_r == eg_word));
   a_live_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~busy_r) == '0);
 `endif

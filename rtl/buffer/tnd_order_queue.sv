@@ -231,16 +231,18 @@ module tnd_order_queue
   tnd_tmr_reg #(
       .WIDTH(5)
   ) u_in_r (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({i_job_req.valid && i_init_done,
-                i_job_rsp.gnt,
-                i_job_close.valid && i_init_done,
-                i_tick,
-                lost}),
-      .o_q    ({req_valid_r, gnt_r, close_valid_r, tick_r, lost_r}),
-      .o_err  (tmr_err[4])
+      .i_we(1'b1),
+      .i_d({
+        i_job_req.valid && i_init_done,
+        i_job_rsp.gnt,
+        i_job_close.valid && i_init_done,
+        i_tick,
+        lost
+      }),
+      .o_q({req_valid_r, gnt_r, close_valid_r, tick_r, lost_r}),
+      .o_err(tmr_err[4])
   );
 
   // capture close: the carrier whose open job closes
