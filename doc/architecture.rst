@@ -257,17 +257,19 @@ Area
 ``make synth`` reports the standard cells of every unit, their area from the
 slow-corner libraries without the macros, and the flip-flops inside and outside
 the triplicated copies. The units are kept as modules of their own for this.
-The full design has not completed synthesis yet, so only the decoder, egress
-and the notch bank, each synthesized alone with the same configuration and the
-speed script of ABC, have figures.
+The full design has not completed synthesis yet, so only the decoder, egress,
+the notch bank and the burst buffer, each synthesized alone with the same
+configuration and the speed script of ABC, have figures. The burst buffer row
+is from ``make synth-unit-burst_buffer`` on commit f2c2614.
 
-===============  ========  =============  ===============  ==================  ====================
-Unit             Cells     Area (um2)     Flip-flops TMR   Flip-flops other    Macros
-===============  ========  =============  ===============  ==================  ====================
-tnd_tpc_decoder  92,359    12,031.8       2,118            9,806               4 fakeregfile_128x64
-tnd_egress       12,486    1,723.5        561              1,318               2 fakeram7_128x64
-tnd_notch_bank   61,969    7,879.1        360              3,308               8 fakeregfile_32x46
-===============  ========  =============  ===============  ==================  ====================
+================  ========  =============  ===============  ==================  ====================
+Unit              Cells     Area (um2)     Flip-flops TMR   Flip-flops other    Macros
+================  ========  =============  ===============  ==================  ====================
+tnd_tpc_decoder   92,359    12,031.8       2,118            9,806               4 fakeregfile_128x64
+tnd_egress        12,486    1,723.5        561              1,318               2 fakeram7_128x64
+tnd_notch_bank    61,969    7,879.1        360              3,308               8 fakeregfile_32x46
+tnd_burst_buffer  167,032   22,655.7       6,894            16,664              20 fakeram7_256x256, 16 fakeram_512x8, 4 fakeram7_128x64
+================  ========  =============  ===============  ==================  ====================
 
 The four SISO engines hold 2,315 to 2,334 flip-flops each, most of them the Rin
 store of three banks and the trackers of the test stage.

@@ -223,17 +223,30 @@ Weaknesses
   of ABC buffers the wide fanouts. The other units are timed only by earlier
   unit runs.
 * The burst buffer alone (``make synth-unit-burst_buffer``, slow corner,
-  before placement) missed 480 MHz before its request path was registered.
-  5,904 endpoints failed. The worst paths were -875.5 ps from ``i_job_req``
-  through the grant into the order queue and ``o_lost_header``, -136.4 ps from
-  the prefetch read pointer to ``o_tr_page_gnt``, -106.8 ps from the order
-  queue head through the run record to ``o_eg_job``, -26.8 ps from a free-page
-  queue read pointer to ``o_scrub_link_done`` and -16.6 ps from the free-job
-  queue read pointer to ``o_job_rsp``. The order queue now takes the request
-  a cycle late, and the prefetch heads and the run record for egress are
-  registered. The last two paths run through ``tnd_fifo`` in
-  ``rtl/common`` and are unchanged. The slack of the changed unit has not been
-  measured, because its synthesis run had not finished.
+  before placement) misses 480 MHz. Before its request path was registered,
+  5,904 endpoints failed, the worst by -875.5 ps from ``i_job_req`` through
+  the grant into the order queue and ``o_lost_header``, then -136.4 ps from
+  the prefetch read pointer to ``o_tr_page_gnt`` and -106.8 ps from the order
+  queue head through the run record to ``o_eg_job``. The order queue now takes
+  the request a cycle late, and the prefetch heads and the run record for
+  egress are registered. On commit f2c2614 the same target leaves 5,175
+  failing endpoints:
+
+  * 5,170 from the registered request carrier through the carrier state and
+    drop run match into the order queue links and carrier state, worst
+    -186.8 ps,
+  * 3 from the order queue head through the drop run seal check to
+    ``o_prot``, worst -215.1 ps,
+  * 2 from the free-job queue read pointer (``tnd_fifo``) into the job RAM
+    write data, worst -99.8 ps.
+
+  The grant paths of the prefetch FIFO, ``o_eg_job`` and ``o_lost_header`` no
+  longer fail. The paths to ``o_job_rsp`` and ``o_scrub_link_done`` were not
+  changed and do not fail in this run. The request path needs the carrier
+  state and the run match split over two cycles, and the seal check needs a
+  registered event. Neither is done. The report step of the run stops at a
+  line of the failing list it cannot parse, after the area and flip-flop
+  summary.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word

@@ -123,3 +123,5 @@ out and only setup paths into data pins are reported.
 | standard-cell area, egress alone | none | 1,723.5 um2 in 12,486 cells | make synth DESIGN_NAME=tnd_egress DESIGN_NICKNAME=tnd_egress SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | clock, notch bank alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +259 ps | make synth DESIGN_NAME=tnd_notch_bank DESIGN_NICKNAME=tnd_notch_bank SYNTH_KEEP_MODULES= ABC_AREA=0 |
 | standard-cell area, notch bank alone | none | 7,879.1 um2 in 61,969 cells | make synth DESIGN_NAME=tnd_notch_bank DESIGN_NICKNAME=tnd_notch_bank SYNTH_KEEP_MODULES= ABC_AREA=0 |
+| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | not met, worst setup slack -215.1 ps, 5,175 failing endpoints (commit f2c2614) | make synth-unit-burst_buffer |
+| standard-cell area, burst buffer alone | none | 22,655.7 um2 in 167,032 cells (commit f2c2614) | make synth-unit-burst_buffer |
