@@ -235,8 +235,8 @@ Weaknesses
   * 5,170 from the registered request carrier through the carrier state and
     drop run match into the order queue links and carrier state, worst
     -186.8 ps,
-  * 3 from the order queue head through the drop run seal check to
-    ``o_prot``, worst -215.1 ps,
+  * 3 from the order queue head through the link read and its SECDED check
+    to ``o_prot``, worst -215.1 ps,
   * 2 from the free-job queue read pointer (``tnd_fifo``) into the job RAM
     write data, worst -99.8 ps.
 
@@ -246,9 +246,8 @@ Weaknesses
   state and the run match split over two cycles, which is not done. The
   order queue's protection events have since been registered for the
   ``o_prot`` paths, and the slack after that change is not measured. The
-  report step of the run stops at a
-  line of the failing list it cannot parse, after the area and flip-flop
-  summary.
+  report step of the run stops at a line of the failing list it cannot parse,
+  after the area and flip-flop summary.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word
