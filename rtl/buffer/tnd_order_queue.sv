@@ -53,7 +53,7 @@ module tnd_order_queue
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
   localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
   localparam int TR_OUT_W = 3;
-  localparam int N_TMR = 6;
+  localparam int N_TMR = 5;
 
   typedef enum logic [1:0] {
     D_IDLE,
@@ -129,7 +129,6 @@ module tnd_order_queue
   logic                            run_new;
   logic           [     RUN_W-1:0] run_new_idx;
   prot_evt_t                       runs_prot;
-  prot_evt_t                       prot_nxt;
   logic                            lost;
 
   logic                            seg1;
@@ -683,27 +682,13 @@ module tnd_order_queue
 
   assign o_lost_header = lost_r;
 
-  // protection events
-  // reported a cycle late, because the link read at the queue head is too deep
-  // to reach the unit's port in the same cycle
   always_comb begin
-    prot_nxt         = '0;
-    prot_nxt.tmr_err = |tmr_err;
-    prot_nxt.sbe     = (|(nr_sbe & nr_use)) || runs_prot.sbe;
-    prot_nxt.dbe     = (|(nr_dbe & nr_use)) || runs_prot.dbe;
-    prot_nxt.fatal   = (|(nr_dbe & nr_use)) || runs_prot.fatal;
+    o_prot         = '0;
+    o_prot.tmr_err = |tmr_err;
+    o_prot.sbe     = (|(nr_sbe & nr_use)) || runs_prot.sbe;
+    o_prot.dbe     = (|(nr_dbe & nr_use)) || runs_prot.dbe;
+    o_prot.fatal   = (|(nr_dbe & nr_use)) || runs_prot.fatal;
   end
-
-  tnd_tmr_reg #(
-      .WIDTH($bits(prot_evt_t))
-  ) u_prot_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    (prot_nxt),
-      .o_q    (o_prot),
-      .o_err  (tmr_err[5])
-  );
 
 `ifndef SYNTHESIS
   a_tr_hold :
