@@ -243,9 +243,8 @@ Weaknesses
   The grant paths of the prefetch FIFO, ``o_eg_job`` and ``o_lost_header`` no
   longer fail. The paths to ``o_job_rsp`` and ``o_scrub_link_done`` were not
   changed and do not fail in this run. The request path needs the carrier
-  state and the run match split over two cycles, which is not done. The
-  order queue's protection events have since been registered for the
-  ``o_prot`` paths, and the slack after that change is not measured. The
+  state and the run match split over two cycles, and the ``o_prot`` paths
+  need the order queue's protection events registered. Neither is done. The
   report step of the run stops at a line of the failing list it cannot parse,
   after the area and flip-flop summary.
 * A double-bit error in a read tag of timing or carrier recovery, the lane

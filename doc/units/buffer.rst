@@ -314,8 +314,7 @@ The order queue takes the request, its grant, the close and the tick one cycle
 after they reach the unit, so the list and carrier state start from flops at
 480 MHz. The grant itself stays combinational in the job manager, and
 ``o_lost_header`` is registered once more, so it pulses two cycles after the
-request it belongs to. The order queue's protection events (link and run
-record errors, voter disagreements) also reach ``o_prot`` a cycle late.
+request it belongs to.
 
 Dispatch
 ~~~~~~~~
