@@ -257,17 +257,36 @@ Weaknesses
   counts needs a change to ``prot_evt_t`` and every unit.
 * Setup timing at 480 MHz is measured only before placement, at the slow
   corner and without the reset net, whose buffer tree does not exist yet.
-  Hold, the reset net and the clock tree are not timed. The burst buffer
-  synthesized alone fails 480 MHz (``make synth-unit-burst_buffer``): 5,904
-  endpoints, all but four in the order queue, miss by up to 875.5 ps from
-  ``i_job_req``, which arrives from the burst detector with the port delay of
-  a third of the period, and the read pointers of the prefetch queue, the
-  order queue, a free-page queue and the free-job queue miss by 136.4, 106.8,
-  26.8 and 16.6 ps. These paths were found at the end of the run and no fix
-  has been tried. The other ten units meet 480 MHz alone, the smallest worst
-  slack being +93.2 ps in ingress. A unit alone sees the block's port delays
-  at its own ports, so a path between two units is checked only on the
-  assembled netlist (``make synth-assemble``).
+  Hold, the reset net and the clock tree are not timed.
+  The other ten units meet 480 MHz alone, the smallest worst slack being
+  +93.2 ps in ingress. A unit alone sees the block's port delays at its own
+  ports, so a path between two units is checked only on the assembled netlist
+  (``make synth-assemble``).
+* The burst buffer alone (``make synth-unit-burst_buffer``, slow corner,
+  before placement) misses 480 MHz. Before its request path was registered,
+  5,904 endpoints failed, the worst by -875.5 ps from ``i_job_req`` through
+  the grant into the order queue and ``o_lost_header``, then -136.4 ps from
+  the prefetch read pointer to ``o_tr_page_gnt`` and -106.8 ps from the order
+  queue head through the run record to ``o_eg_job``. The order queue now takes
+  the request a cycle late, and the prefetch heads and the run record for
+  egress are registered. On commit f2c2614 the same target leaves 5,175
+  failing endpoints:
+
+  * 5,170 from the registered request carrier through the carrier state and
+    drop run match into the order queue links and carrier state, worst
+    -186.8 ps,
+  * 3 from the order queue head through the link read and its SECDED check
+    to ``o_prot``, worst -215.1 ps,
+  * 2 from the free-job queue read pointer (``tnd_fifo``) into the job RAM
+    write data, worst -99.8 ps.
+
+  The grant paths of the prefetch FIFO, ``o_eg_job`` and ``o_lost_header`` no
+  longer fail. The paths to ``o_job_rsp`` and ``o_scrub_link_done`` were not
+  changed and do not fail in this run. The request path needs the carrier
+  state and the run match split over two cycles, and the ``o_prot`` paths
+  need the order queue's protection events registered. Neither is done. The
+  report step of the run stops at a line of the failing list it cannot parse,
+  after the area and flip-flop summary.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word
