@@ -13,6 +13,7 @@ module tnd_sequencer
     input  fe_entry_t                  i_s1_entry,
     input  carrier_cfg_t               i_s1_ccfg,
     input  logic                       i_s1_ccfg_dbe,
+    input  logic                       i_s3_ctx_dbe,
     output logic                       o_s4_capture_open,
     output logic                       o_s4_capture_first,
     input  entry_t                     i_s7_sample,
@@ -94,6 +95,7 @@ module tnd_sequencer
     logic [N_NOTCH-1:0]  engaged;
     logic                sbe;
     logic                dbe;
+    logic                live;
   } ctx_c_t;
 
   typedef struct packed {
@@ -111,12 +113,19 @@ module tnd_sequencer
 
   localparam ctx_a_t A_INIT = '{k: K_W'(GAP_MAX), default: '0};
 
+  // a lost context walks no entry until the next tick
+  localparam ctx_a_t A_LOST = '{k: K_W'(GAP_MAX), pos: '1, default: '0};
+
   // one entry's state down the pipeline; fields fill in stage by stage
   typedef struct packed {
     logic                       visit;
     logic sample;
     logic                       disabled;
-    logic                       ccfg_dbe;
+    logic                       ctrl_dbe;
+    logic                       a_lost;
+    logic                       ctx_dbe;
+    logic                       ctx_abort;
+    logic                       held;
     logic [CARRIER_W-1:0]       carrier;
     logic                       restart;
     logic                       bank;
@@ -191,11 +200,15 @@ module tnd_sequencer
   logic                         det_cancel;
   logic                         det_out;
   logic                         cancel_set;
-  logic     [              9:0] tmr_err;
+  logic     [             10:0] tmr_err;
+  logic                         ctx_dbe_now;
+  logic                         held_now;
+  logic     [ N_CARRIERS-1:0]   pend_dbe_nxt, pend_dbe_r;
 
   logic     [A_W+A_CHECK_W-1:0] a_rd_row;
   logic     [    A_CHECK_W-1:0] a_wr_check;
   ctx_a_t                       a_rd;
+  ctx_a_t                       a_base;
   ctx_a_t                       a_norm;
   ctx_a_t                       a_new;
   ctx_a_t                       a_wr;
@@ -345,7 +358,7 @@ module tnd_sequencer
     p1.visit    = i_s1_entry.valid && init_done;
     p1.sample   = p1.visit && !i_s1_entry.token && i_s1_ccfg.enable;
     p1.disabled = p1.visit && !i_s1_ccfg.enable;
-    p1.ccfg_dbe = p1.visit && i_s1_ccfg_dbe;
+    p1.ctrl_dbe = p1.visit && i_s1_ccfg_dbe;
     p1.carrier  = i_s1_entry.carrier;
     p1.restart  = p1.sample && restart_r[i_s1_entry.carrier];
     p1.bank     = i_plan_bank;
@@ -408,11 +421,12 @@ module tnd_sequencer
   );
 
   // stage 2: restart, flush of entries not reached, plan read
-  assign flush_now = p2.sample && (a_rd.flush || (p2.restart && a_rd.more));
+  assign a_base    = (p2.visit && a_dbe) ? A_LOST : a_rd;
+  assign flush_now = p2.sample && (a_base.flush || (p2.restart && a_base.more));
 
   always_comb begin
-    a_norm      = a_rd;
-    a_norm.bank = (p2.sample && !flush_now) ? p2.bank : a_rd.bank;
+    a_norm      = a_base;
+    a_norm.bank = (p2.sample && !flush_now) ? p2.bank : a_base.bank;
     if (p2.restart) a_norm.counter = '0;
     if (p2.restart && !flush_now) begin
       a_norm.pos     = '0;
@@ -431,6 +445,7 @@ module tnd_sequencer
   always_comb begin
     p2_nxt            = p2;
     p2_nxt.a          = a_norm;
+    p2_nxt.a_lost     = p2.visit && a_dbe;
     p2_nxt.count      = i_idx.count;
     p2_nxt.has_entry  = p2.sample && (a_norm.pos < i_idx.count);
     p2_nxt.fetch      = p2_nxt.has_entry && !a_norm.fetched && !flush_now;
@@ -480,8 +495,35 @@ module tnd_sequencer
 
   assign lateness = p3.a.counter - p3.a.start;
 
+  // a context double-bit error aborts the open capture at the carrier's next sample, because
+  // the write of a token is lost when a sample follows it closely; context c tells whether a
+  // capture is open once context a is lost
+  assign ctx_dbe_now = p3.a_lost || (p3.visit && i_s3_ctx_dbe);
+  assign held_now    = p3.a.open || c_rd.live;
+
+  always_comb begin
+    pend_dbe_nxt = pend_dbe_r;
+    if (p3.sample) pend_dbe_nxt[p3.carrier] = 1'b0;
+    else if (ctx_dbe_now && !p3.disabled && held_now) pend_dbe_nxt[p3.carrier] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_pend_dbe_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (pend_dbe_nxt),
+      .o_q    (pend_dbe_r),
+      .o_err  (tmr_err[10])
+  );
+
   always_comb begin
     p3_nxt = p3;
+    p3_nxt.ctx_dbe = p3.sample && (ctx_dbe_now || pend_dbe_r[p3.carrier]);
+    p3_nxt.ctx_abort = p3_nxt.ctx_dbe && held_now;
+    p3_nxt.held = held_now;
+    p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && ctx_dbe_now);
     p3_nxt.due = p3.sample && p3.a.fetched && (p3.a.counter >= p3.a.start);
     p3_nxt.late = lateness[RING_W-1:0];
     p3_nxt.overlap  = p3.a.open || (lateness > START_W'(LATE_MAX))
@@ -496,7 +538,7 @@ module tnd_sequencer
       FC_SHORT:    p3_nxt.cause = CAUSE_PLAN_SHORT;
       FC_CTRL:     p3_nxt.cause = CAUSE_CTRL_MEM;
       default: begin
-        if (i_plan_dbe) begin
+        if (i_plan_dbe || p3_nxt.ctx_dbe) begin
           p3_nxt.cause = CAUSE_CTRL_MEM;
         end else if (p3_nxt.overlap) begin
           p3_nxt.cause = CAUSE_PLAN_OVERLAP;
@@ -506,10 +548,10 @@ module tnd_sequencer
     if (p3.flush_drop) p3_nxt.cause = CAUSE_NOT_REACHED;
     p3_nxt.open_now = p3_nxt.due && (p3_nxt.cause == CAUSE_NONE);
     p3_nxt.plan_err = (p3_nxt.due && (p3_nxt.cause != CAUSE_NONE)) || p3.flush_drop;
-    p3_nxt.in_cap = p3.sample && (p3.a.open || p3_nxt.open_now);
+    p3_nxt.in_cap = p3.sample && ((p3.a.open && !p3_nxt.ctx_abort) || p3_nxt.open_now);
     p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(p3_nxt.late);
-    p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k);
-    p3_nxt.dis_close = p3.disabled && p3.a.open;
+    p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k) && !p3_nxt.ctx_abort;
+    p3_nxt.dis_close = p3.disabled && held_now;
     p3_nxt.invalid   = (i_plan_entry.modulation == MOD_W'(MOD_RSVD))
                      || (i_plan_entry.length > LEN_W'(MAX_BURST));
     p3_nxt.unsorted = (p3.a.pos != '0) && (i_plan_entry.start <= p3.a.start);
@@ -594,11 +636,11 @@ module tnd_sequencer
     p7_nxt.s_dbe = s_dbe;
     p7_nxt.job_gnt = p7.open_now && i_job_rsp.gnt;
     p7_nxt.job = i_job_rsp.job;
-    p7_nxt.abort_nd     = p7.sample && p7.a.open && p7.c.job_ok && !p7.c.aborted
+    p7_nxt.abort_nd     = p7.sample && p7.a.open && !p7.ctx_abort && p7.c.job_ok && !p7.c.aborted
                         && pend_ab_r[p7.carrier].valid
                         && (pend_ab_r[p7.carrier].job == p7_nxt.s.job);
     p7_nxt.need_page    = p7_nxt.job_gnt
-                        || (p7.sample && p7.a.open && p7.c.job_ok && !p7.c.aborted
+                        || (p7.sample && p7.a.open && !p7.ctx_abort && p7.c.job_ok && !p7.c.aborted
                             && !p7_nxt.abort_nd && (p7.k >= K_W'(PAGE_ENTRIES))
                             && (p7.k[5:0] == '0));
     p7_nxt.sample_value = i_s7_sample;
@@ -714,7 +756,7 @@ module tnd_sequencer
         a_new.k = (p8.a.k >= K_W'(GAP_MAX)) ? K_W'(GAP_MAX) : p8.a.k + 1'b1;
       end
     end
-    if (p8.dis_close) begin
+    if (p8.dis_close || p8.ctx_abort) begin
       a_new.open = 1'b0;
       a_new.k    = K_W'(1);
     end
@@ -725,14 +767,15 @@ module tnd_sequencer
   assign a_wr = init_done ? a_new : A_INIT;
 
   // capture actions of this visit, registered into stage 9
-  assign storing_mid = p8.a.open && p8.c.job_ok && !p8.c.aborted && !p8.abort_nd;
+  assign storing_mid = p8.held && p8.c.job_ok && !p8.c.aborted && !p8.abort_nd;
   assign page_fail_mid = p8.need_page && !i_page_gnt && !p8.open_now;
 
-  // abort of a capture whose detection request is out and not yet answered
-  assign det_out = (p8.k > K_W'(DET_K))
+  // abort of a capture whose detection request is out and not yet answered; with context a
+  // lost the request is taken to be out
+  assign det_out = (p8.a_lost || (p8.k > K_W'(DET_K)))
                  && !(seen_r[p8.carrier].valid && (seen_r[p8.carrier].job == p8.s.job))
                  && !(det.valid && (det.carrier == p8.carrier) && (det.job == p8.s.job));
-  assign cancel_set = det_out && (page_fail_mid || (p8.dis_close && storing_mid));
+  assign cancel_set = det_out && (page_fail_mid || ((p8.dis_close || p8.ctx_abort) && storing_mid));
   assign storing_now = p8.open_now ? page_gnt : (storing_mid && !page_fail_mid);
   assign word_page = page_gnt ? i_page : p8.s.cur;
   assign engaged_now = {p8.notch[1].engaged, p8.notch[0].engaged};
@@ -761,6 +804,7 @@ module tnd_sequencer
       c_new.sbe     = p8.c.sbe || p8.s_sbe;
       c_new.dbe     = p8.c.dbe || p8.s_dbe;
     end
+    c_new.live = (p8.a_lost && !p8.ctx_abort && !p8.dis_close) ? p8.c.live : a_new.open;
   end
 
   always_comb begin
@@ -787,7 +831,8 @@ module tnd_sequencer
     out_nxt.link_wr.page = p8.s.cur;
     out_nxt.link_wr.next = i_page;
 
-    out_nxt.chain_free.valid = p8.abort_nd || page_fail_mid || (p8.dis_close && storing_mid);
+    out_nxt.chain_free.valid = p8.abort_nd || page_fail_mid
+                             || ((p8.dis_close || p8.ctx_abort) && storing_mid);
     out_nxt.chain_free.head = p8.s.head;
     out_nxt.chain_free.tail = p8.s.cur;
 
@@ -805,10 +850,10 @@ module tnd_sequencer
     out_nxt.det_req.page[1] = p8.c.page1;
     out_nxt.det_req.page[2] = p8.s.cur;
 
-    out_nxt.job_close.valid = (p8.closing || p8.dis_close) && p8.c.job_ok;
+    out_nxt.job_close.valid = (p8.closing || p8.dis_close || p8.ctx_abort) && p8.c.job_ok;
     out_nxt.job_close.job = p8.s.job;
-    out_nxt.job_close.aborted = c_new.aborted || p8.dis_close;
-    out_nxt.job_close.cause       = (p8.dis_close && p8.ccfg_dbe) ? CAUSE_CTRL_MEM
+    out_nxt.job_close.aborted = c_new.aborted || p8.dis_close || p8.ctx_abort;
+    out_nxt.job_close.cause       = ((p8.dis_close && p8.ctrl_dbe) || p8.ctx_abort) ? CAUSE_CTRL_MEM
                                   : c_new.full ? CAUSE_BUF_FULL
                                   : p8.dis_close ? CAUSE_DISABLED : CAUSE_NONE;
     out_nxt.job_close.head = out_nxt.job_close.aborted ? '0 : p8.s.head;
@@ -817,7 +862,7 @@ module tnd_sequencer
     out_nxt.job_close.step = (c_new.step_off != '0);
     out_nxt.job_close.step_offset = c_new.step_off;
     out_nxt.job_close.sbe = c_new.sbe;
-    out_nxt.job_close.dbe = c_new.dbe || (p8.dis_close && p8.ccfg_dbe);
+    out_nxt.job_close.dbe = c_new.dbe || (p8.dis_close && p8.ctrl_dbe) || p8.ctx_abort;
   end
 
   // stage 9: outputs, context c and staging writes

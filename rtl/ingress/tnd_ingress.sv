@@ -23,6 +23,7 @@ module tnd_ingress
     output carrier_cfg_t               o_s1_ccfg,
     output logic                       o_s1_ccfg_dbe,
     output logic          [      15:0] o_s3_in_power,
+    output logic                       o_s3_ctx_dbe,
     input  fe_notch_out_t              i_s5_notch,
     input  logic                       i_s4_capture_open,
     input  logic                       i_s4_capture_first,
@@ -548,19 +549,24 @@ module tnd_ingress
   // protection events
 
   prot_evt_t prot_r;
+  logic      s3_ctx_dbe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prot_r <= '0;
+      prot_r       <= '0;
+      s3_ctx_dbe_r <= 1'b0;
     end else begin
       prot_r.tmr_err <= |{tmr_err, ctx_diff};
       prot_r.sbe     <= valid_r[2] && read_sbe;
       prot_r.dbe     <= valid_r[2] && read_dbe;
       prot_r.fatal   <= valid_r[2] && read_dbe;
+      s3_ctx_dbe_r   <= valid_r[2] && read_dbe;
     end
   end
 
-  assign o_prot      = prot_r;
+  // the sequencer aborts the carrier's open capture on this flag
+  assign o_s3_ctx_dbe = s3_ctx_dbe_r;
+  assign o_prot       = prot_r;
   assign o_init_done = init_done;
 
 `ifndef SYNTHESIS

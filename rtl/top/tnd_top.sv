@@ -86,6 +86,8 @@ module tnd_top
   carrier_cfg_t                   s1_ccfg;
   logic                           s1_ccfg_dbe;
   logic [15:0]                    s3_in_power;
+  logic                           s3_ingress_dbe;
+  logic                           s3_notch_dbe;
   fe_notch_out_t                  s5_notch;
   logic                           s4_capture_open;
   logic                           s4_capture_first;
@@ -234,6 +236,7 @@ module tnd_top
     .o_s1_ccfg         (s1_ccfg),
     .o_s1_ccfg_dbe     (s1_ccfg_dbe),
     .o_s3_in_power     (s3_in_power),
+    .o_s3_ctx_dbe      (s3_ingress_dbe),
     .i_s5_notch        (s5_notch),
     .i_s4_capture_open (s4_capture_open),
     .i_s4_capture_first(s4_capture_first),
@@ -254,6 +257,7 @@ module tnd_top
     .i_s1_ccfg        (s1_ccfg),
     .i_s3_in_power    (s3_in_power),
     .i_s4_capture_open(s4_capture_open),
+    .o_s3_ctx_dbe     (s3_notch_dbe),
     .o_s5_notch       (s5_notch),
     .o_s7_state       (s7_notch),
     .o_s7_frac        (s7_notch_frac),
@@ -273,6 +277,8 @@ module tnd_top
     .i_s1_entry        (s1_entry),
     .i_s1_ccfg         (s1_ccfg),
     .i_s1_ccfg_dbe     (s1_ccfg_dbe),
+    .i_s3_ingress_dbe  (s3_ingress_dbe),
+    .i_s3_notch_dbe    (s3_notch_dbe),
     .o_s4_capture_open (s4_capture_open),
     .o_s4_capture_first(s4_capture_first),
     .i_s7_sample       (s7_sample),
