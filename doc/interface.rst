@@ -556,6 +556,21 @@ beats count in ``CNT_DISABLED`` and the error counts once in ``CNT_DBE`` and
 the shadow bank and committing. A bank switch before the rewrite has landed
 cancels it, and the broken word is found again when its bank is next active.
 
+A double-bit error in a front-end carrier context (the ingress context, the
+notch context and context A of the sequencer) is found when a beat or token of
+the carrier reads it. The context restarts from its reset row, and the error
+counts once in ``CNT_DBE`` and ``CNT_FATAL``. The carrier's next sample closes
+its open capture with one dropped header of cause 6 and ``dbe`` set, and the
+capture's pages and job are freed. If that sample would open a capture
+instead, its plan entry is dropped with cause 6 and ``dbe``. A lost context A
+also loses the carrier's place in the plan, so the carrier takes no further
+entry until the next tick, and its entries left in that superframe get no
+header.
+
+A single-bit error corrected in the staging word of a carrier whose capture is
+open sets ``sbe`` in that burst's header. A corrected error in a context, or
+in a staging word read while no capture is open, sets no header flag.
+
 A double-bit error in a job-table row drops the burst with one header of
 cause 6 and ``dbe`` set, also when the burst is already being decoded. Egress
 then reads the decoded codeword and discards it, so the header has no

@@ -67,18 +67,14 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        ``dbe``. The 47 pages behind the broken link stay owned, which the
        interface documents (Protection), but the test's end check wants
        every page free. The check has to allow the pages behind the link.
-   * - top-dbe_seq_ctx
-     - A double-bit error in context a of the sequencer, planted halfway
-       through a carrier's last capture, is counted, but the capture is not
-       aborted and no header has cause 6.
-   * - top-dbe_ingress_ctx
-     - A double-bit error in the ingress context of a carrier, planted
-       halfway through its last capture, is counted, but the burst ends CRC
-       failed rather than dropped with cause 6.
-   * - top-dbe_notch_ctx
-     - A double-bit error in the notch context of a carrier, planted halfway
-       through its last capture, is counted, but the capture is not aborted
-       and no header has cause 6.
+   * - top-dbe_seq_ctx, top-dbe_ingress_ctx, top-dbe_notch_ctx
+     - A double-bit error in context A of the sequencer, the ingress context
+       or the notch context of carrier 0, planted halfway through its last
+       capture in cycle 64,135, ends the capture with one dropped header of
+       cause 6 and ``dbe`` and counts once (CNT_DBE and CNT_FATAL 1). As in
+       top-dbe_ccfg, the scoreboard compares the victim with the C model,
+       which expects the burst decoded and its close in cycle 82,569 rather
+       than 64,143. The test, not the design, has to change.
    * - top-sbe_staging
      - Single-bit errors in the staging ring of the sequencer are corrected
        and counted, but no header carries ``sbe``.
@@ -195,6 +191,19 @@ Weaknesses
   writes it again. A bank switch in the few cycles before the rewrite lands
   cancels it, and the broken word is then counted again when its bank is
   next active. No test commits while the rewrite is pending.
+* A double-bit error in context A of the sequencer loses the carrier's place
+  in the plan, so its entries left in that superframe get no header. The
+  open capture is aborted with its detection result taken as still due. A
+  capture aborted before its detection request went out therefore leaves a
+  cancel pending for its job, which drops the result of a later capture of
+  the carrier that gets the same job. No test aims at that window.
+* A token that finds a context double-bit error while its carrier's capture
+  is open leaves the abort pending for the carrier's next sample. If the
+  carrier is disabled first, the disabled visit closes the capture with
+  cause 7 rather than 6, and the flag stays pending until the carrier's first
+  sample after it is enabled again, which drops a due entry with cause 6. A
+  disabled visit should clear the flag and take its cause. No test covers
+  this case.
 * A scrub visit of an active plan bank word or of an extrinsic RAM word gives
   up after 64 cycles without a free port. Under heavy traffic (a beat every
   cycle, or a decoder that is never idle) those words can go unchecked for

@@ -36,6 +36,8 @@ i_code_table         in   burst geometry and the code entry copied into the job
 i_uw_table           in   UW symbols, read by the correlator when it starts a request
 i_s1_entry           in   stage-1 entry (sample or scrub token)
 i_s1_ccfg            in   carrier configuration of the stage-1 entry (``enable``)
+i_s3_ingress_dbe     in   the stage-3 entry read its ingress context with a double-bit error
+i_s3_notch_dbe       in   the stage-3 entry read its notch context with a double-bit error
 o_s4_capture_open    out  the stage-4 entry lies in an open capture of its carrier
 o_s4_capture_first   out  the stage-4 entry opens a capture
 i_s7_sample          in   8-bit sample of the stage-7 entry
@@ -97,7 +99,7 @@ Context
 ~~~~~~~
 
 Each carrier has three context words. A is held in two ``fakeregfile_32x46``
-macros (83 data bits, 8 check bits), C in flip-flops (46 data bits, 7 check
+macros (83 data bits, 8 check bits), C in flip-flops (47 data bits, 7 check
 bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
 bits, 11 check bits).
 
@@ -125,6 +127,7 @@ full      1     C        the abort was for want of a page
 spacing   1     C        spacing flag of the capture
 engaged   2     C        notch engaged bits at the open
 sbe, dbe  2     C        staging-word errors seen during the capture
+live      1     C        copy of open after the visit, kept when context A is lost
 ring      512   staging  entries, position p in bits 16p+15:16p
 job       7     staging  job of the open capture
 head      11    staging  first page of the chain
@@ -395,6 +398,22 @@ before the abort depends on the correlator's timing. The outcome does not:
 the job is not detected and its chain is freed exactly once.
 
 No page. See steps 2 and the open above (cause ``CAUSE_BUF_FULL``).
+
+Context error. A double-bit error in context A, or one reported on
+``i_s3_ingress_dbe`` or ``i_s3_notch_dbe`` for the stage-3 entry, ends the
+carrier's open capture at once. Context A read with the error is replaced in
+stage 2 by the lost row: the reset row with pos at its maximum, so the walk
+takes no entry until the restart at the next tick. Whether a capture is open
+is then taken from live in context C. The sample that finds the error, or the
+carrier's next sample when a token finds it (a pending flag in triplicated
+registers), acts in stage 8 as follows: open = 0, k = 1, the chain is freed
+as for a disabled carrier (with the same cancel of a detection result still
+due, which is assumed due when context A is lost), and with job_ok = 1
+``o_job_close`` carries aborted = 1, cause ``CAUSE_CTRL_MEM`` and dbe = 1. The
+sample stores nothing. When no capture is open and the sample is due, its
+entry is dropped with cause ``CAUSE_CTRL_MEM`` as a plan error. A disabled
+visit that finds the error closes the capture as a disabled carrier does, but
+with cause ``CAUSE_CTRL_MEM`` and dbe = 1.
 
 Late results. An abort for want of a page or for a disabled carrier can come
 after the capture's detection request (k above 160) and before its result. The

@@ -61,6 +61,7 @@ i_ccfg_rdata           in   ``carrier_cfg_t`` of the carrier read in the previou
 o_s1_entry             out  stage-1 entry
 o_s1_ccfg              out  carrier configuration of the stage-1 entry (tokens included)
 o_s3_in_power          out  power key of the stage-3 entry's carrier (below)
+o_s3_ctx_dbe           out  the stage-3 entry read its context with a double-bit error
 i_s4_capture_open      in   the stage-4 entry lies in an open capture
 i_s4_capture_first     in   the stage-4 entry opens a capture
 i_s5_notch             in   notch output of the stage-5 entry
@@ -466,7 +467,9 @@ unit is done; ingress also gates on its own flag.
 A corrected single error raises ``o_prot.sbe`` for one cycle (one pulse per
 entry and unit). An uncorrectable error raises ``o_prot.dbe`` and
 ``o_prot.fatal``; the entry then uses the reset row of its unit in place of
-the word read and writes it back, so the carrier restarts cleanly. The scrub
+the word read and writes it back, so the carrier restarts cleanly. The same
+error is raised on ``o_s3_ctx_dbe`` in stage 3 of the entry, and the sequencer
+aborts the carrier's open capture on it (see the detector's aborts). The scrub
 pointer, idle counter and initialization counter are TMR registers.
 
 Context fields travel from stage 2 to stage 8 in pipeline registers, and
