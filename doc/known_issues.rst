@@ -76,8 +76,13 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        which expects the burst decoded and its close in cycle 82,569 rather
        than 64,143. The test, not the design, has to change.
    * - top-sbe_staging
-     - Single-bit errors in the staging ring of the sequencer are corrected
-       and counted, but no header carries ``sbe``.
+     - A fault of the test. With the default seed the four errors (cycles
+       5,199 to 8,336) all hit staging words of carriers 18 and 31 before
+       their first captures open, so by the rule in the interface no header
+       carries ``sbe``. With ``+fault_seed=7`` two of the errors hit carrier
+       0 during its first capture, that burst's header carries ``sbe`` and
+       the test passes. The test must plant its errors in words of carriers
+       whose capture is open.
    * - top-sbe_link
      - A fault of the test. The first error, in a link written at cycle
        6,745, is read and counted, but the second went into a link that was
