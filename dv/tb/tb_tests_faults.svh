@@ -31,6 +31,65 @@
   longint       fault_tick_beats[N_CARRIERS];
   int           fault_samples = 0;
 
+  // sample chain links as the front end writes them, and the chain a broken link cuts
+  int           fault_link_next[N_PAGES];
+  longint       fault_link_at[N_PAGES];
+  int           fault_broken_page = -1;
+  int           fault_behind = -1;
+  int           fault_cut_carrier = -1;
+
+  initial foreach (fault_link_at[p]) fault_link_at[p] = -1;
+
+  always @(posedge clk) begin
+    if (u_dut.fe_link_wr.valid === 1'b1) begin
+      fault_link_next[int'(u_dut.fe_link_wr.page)] = int'(u_dut.fe_link_wr.next);
+      fault_link_at[int'(u_dut.fe_link_wr.page)]   = cycle;
+    end
+
+    // walk the chain timing recovery takes, as written, for the broken page
+    if (fault_broken_page >= 0 && fault_behind < 0 && u_dut.tr_job.valid === 1'b1 &&
+        u_dut.tr_job_ready === 1'b1) begin
+      int p;
+      int n;
+      bit found;
+      p     = int'(u_dut.tr_job.head);
+      found = 1'b0;
+      n     = 0;
+      for (int k = 0; k < N_PAGES && p != int'(u_dut.tr_job.tail); k++) begin
+        if (found) n++;
+        if (p == fault_broken_page) found = 1'b1;
+        p = fault_link_next[p];
+      end
+      if (found) begin
+        fault_behind      = n + 1;
+        fault_cut_carrier = int'(u_dut.tr_job.carrier);
+      end
+    end
+  end
+
+  // page of a word of the link ram, 512 words a row
+  function automatic int fault_link_page(input int array, input int word);
+    int row;
+    row = 0;
+    for (int r = 0; r < 4; r++) if (has_text(fault_arrays[array].path, $sformatf("g_row[%0d]", r))) row = r;
+    return 512 * row + word;
+  endfunction
+
+  // a link the front end has just written: the page has a successor in an open capture, so
+  // timing recovery reads the link when it walks the chain
+  task automatic fault_pick_sample_link(input longint limit, output int array, output int word);
+    longint start;
+    start = cycle;
+    do begin
+      int page;
+      fault_pick(limit, -1, array, word);
+      if (word < 0) return;
+      page = fault_link_page(array, word);
+      if (fault_link_at[page] >= 0 && cycle - fault_link_at[page] <= 80) return;
+      word = -1;
+    end while (cycle - start < limit);
+  endtask
+
   // arrays whose path holds every part, each with the codeword bits of its column
   function automatic void fault_add(input string parts[$], input int col_bits[$]);
     foreach (memories[k]) begin
@@ -380,8 +439,7 @@
     u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE after single-bit errors");
     u_apb.expect_read(A_CNT_FATAL, 32'h0, '1, 1'b0, "CNT_FATAL after single-bit errors");
     u_apb.expect_read(A_CNT_DROPPED, 32'h0, '1, 1'b0, "CNT_DROPPED after single-bit errors");
-    // a link appended to the free list is read only when the allocator gets that far, which
-    // may be after the traffic, so fewer than all may be read; two at least must be
+    // a word written late in the traffic may be read after it, so two reads suffice
     check(fault_counted >= 2 && (fault_counted == n_wanted || fault_fixed_words == 1'b0),
           $sformatf("%0d of %0d single-bit errors were read (%0d planted, %0d not read)",
                     fault_counted, n_wanted, fault_planted, fault_lost));
@@ -405,7 +463,8 @@
       logic [31:0] count0;
       wait_cycles(1 + $urandom_range(3000));
       u_apb.read(A_CNT_SBE, count0);
-      fault_pick(40_000, -1, array, word);
+      if (fault_memory == "link") fault_pick_sample_link(40_000, array, word);
+      else fault_pick(40_000, -1, array, word);
       if (word < 0) continue;
       fault_flip(array, word, 1, 0, fault_arrays[array].bits - 1);
       fault_planted++;
@@ -455,8 +514,14 @@
     int          victim;
     int          want;
     bit          check_victim;
+    bit          skip_victim;
+    longint      beats_at_flip;
+    int          owned;
+    int          lost;
     logic [31:0] dbe;
     logic [31:0] fatal;
+    logic [31:0] disabled;
+    logic [31:0] disabled0;
     logic [31:0] irq_status;
     int unsigned seed;
     watchdog_limit = 3_000_000;
@@ -469,6 +534,11 @@
     victim        = -1;
     want          = -1;
     check_victim  = 1'b0;
+    skip_victim   = 1'b0;
+    beats_at_flip = -1;
+    fault_broken_page = -1;
+    fault_behind      = -1;
+    fault_cut_carrier = -1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
@@ -499,6 +569,14 @@
             want         = plan_list[victim].carrier;
             check_victim = 1'b1;
           end
+          // the model knows no planted error, so it would decode a burst whose plan entry or
+          // configuration word is broken; the test holds that one burst itself
+          if (mem == "plan0" || mem == "plan1" || mem == "ccfg") begin
+            skip_victim       = 1'b1;
+            u_sb.skip_carrier = plan_list[victim].carrier;
+            u_sb.skip_plan    = plan_list[victim].plan_idx;
+            u_sb.skip_bank    = fault_bank;
+          end
           if (mem != "plan0" && mem != "plan1") fault_wait_mid_capture(victim);
           $display("  victim: carrier %0d plan %0d%s", plan_list[victim].carrier, victim,
                    check_victim ? "" : " (timing only, the word is any word just written)");
@@ -512,9 +590,13 @@
           bit          counted;
           logic [31:0] count0;
           u_apb.read(A_CNT_DBE, count0);
-          fault_pick(60_000, want, array, word);
+          u_apb.read(A_CNT_DISABLED, disabled0);
+          if (mem == "link") fault_pick_sample_link(60_000, array, word);
+          else fault_pick(60_000, want, array, word);
           if (word < 0) continue;
           fault_flip(array, word, 2, 0, fault_arrays[array].bits - 1);
+          if (mem == "ccfg") beats_at_flip = u_chan.n_beats[plan_list[victim].carrier];
+          if (mem == "link") fault_broken_page = fault_link_page(array, word);
           fault_planted++;
           fault_await(A_CNT_DBE, count0, array, word, 150_000, counted);
           if (counted) fault_counted++;
@@ -523,7 +605,28 @@
         fault_injecting = 1'b0;
       end
     join
-    order_check_free(mem);
+
+    // pages behind a broken sample link cannot be found and stay owned until reset
+    if (mem == "link") begin
+      owned = 0;
+      lost  = 0;
+      for (int p = 0; p < N_PAGES; p++) begin
+        if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 2) owned++;
+        if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 3) lost++;
+      end
+      check(fault_behind > 0, $sformatf("page %0d with the broken link is in no chain timing recovery took",
+                                        fault_broken_page));
+      check(owned == fault_behind && lost == 0,
+            $sformatf("link: %0d pages owned and %0d lost at the end, expected %0d behind the link of page %0d and 0",
+                      owned, lost, fault_behind, fault_broken_page));
+      check(int'(u_dut.u_burst_buffer.u_job_manager.unused_fj_count) == N_JOBS,
+            $sformatf("link: %0d free jobs at the end, expected %0d",
+                      u_dut.u_burst_buffer.u_job_manager.unused_fj_count, N_JOBS));
+      $display("  link of page %0d broken in a chain of carrier %0d, %0d pages behind it, %0d owned at the end",
+               fault_broken_page, fault_cut_carrier, fault_behind, owned);
+    end else begin
+      order_check_free(mem);
+    end
 
     fault_headers(h, err_records);
     n_dbe_headers = 0;
@@ -537,8 +640,13 @@
         check(h[k].dbe === 1'b1, $sformatf("carrier %0d plan %0d dropped for a double-bit error without dbe",
                                            h[k].carrier, h[k].plan_idx));
         if (check_victim)
-          check(h[k].plan_idx == victim, $sformatf("plan %0d dropped, the error hit plan %0d", h[k].plan_idx,
-                                                   victim));
+          check(h[k].carrier == plan_list[victim].carrier && h[k].plan_idx == plan_list[victim].plan_idx,
+                $sformatf("carrier %0d plan %0d dropped, the error hit carrier %0d plan %0d", h[k].carrier,
+                          h[k].plan_idx, plan_list[victim].carrier, plan_list[victim].plan_idx));
+        if (mem == "link")
+          check(int'(h[k].carrier) == fault_cut_carrier,
+                $sformatf("carrier %0d plan %0d dropped, the broken chain is of carrier %0d", h[k].carrier,
+                          h[k].plan_idx, fault_cut_carrier));
       end
     end
     u_apb.read(A_CNT_DBE, dbe);
@@ -555,6 +663,25 @@
         check(n_dropped == 1, $sformatf("%0d dropped headers, expected exactly one", n_dropped));
         u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), 32'd1, '1, 1'b0, "CNT_CAUSE6");
         check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
+        if (skip_victim)
+          check(u_sb.n_skipped_records == 1, $sformatf("%0d records of carrier %0d plan %0d, expected one",
+                                                       u_sb.n_skipped_records, u_sb.skip_carrier,
+                                                       u_sb.skip_plan));
+
+        // the broken word is rewritten as zero, so the carrier is disabled from then on and the
+        // victim, its last planned burst, has no entry after it; the beat that finds the error
+        // is dropped without a count, and a token may find it first
+        if (mem == "ccfg") begin
+          longint after;
+          after = u_chan.n_beats[plan_list[victim].carrier] - beats_at_flip;
+          u_apb.read(A_CNT_DISABLED, disabled);
+          check(dbe == 1 && fatal == 1, $sformatf("CNT_DBE %0d CNT_FATAL %0d, expected 1 and 1", dbe, fatal));
+          check(disabled0 == 0 && beats_at_flip >= 0 && after >= 1 &&
+                (longint'(disabled) == after || longint'(disabled) == after - 1),
+                $sformatf("CNT_DISABLED %0d before the error and %0d after %0d beats of the broken carrier",
+                          disabled0, disabled, after));
+          $display("  CNT_DISABLED %0d after %0d beats of carrier %0d", disabled, after, plan_list[victim].carrier);
+        end
       end
       FM_DATA: begin
         check(fatal == 0, $sformatf("CNT_FATAL %0d after a data memory error", fatal));

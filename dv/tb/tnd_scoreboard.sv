@@ -67,6 +67,16 @@ module tnd_scoreboard
   int unsigned n_model_errors;
   string       test_name;
 
+  // a record the model cannot predict, such as the victim of a planted memory error; the test
+  // holds it to the specification itself
+  int          skip_carrier = -1;
+  int          skip_plan = -1;
+  int          skip_bank = -1;
+  int          skip_job = -1;
+  int unsigned n_skipped_records = 0;
+  int unsigned n_skipped_model = 0;
+  int unsigned n_skipped_boundary = 0;
+
   // values at the unit boundaries against the model's values of the same burst
   bit          unit_compare = 1'b0;
   bit          unit_running = 1'b0;
@@ -248,6 +258,32 @@ module tnd_scoreboard
     return 1'b1;
   endfunction
 
+  function automatic bit is_skipped(input hdr_fields_t h);
+    return int'(h.carrier) == skip_carrier && int'(h.plan_idx) == skip_plan && int'(h.bank) == skip_bank;
+  endfunction
+
+  function automatic bit has_text_at(input string text, input string part, input bit at_start);
+    for (int k = 0; k + part.len() <= text.len(); k++) begin
+      if (text.substr(k, k + part.len() - 1) == part) return 1'b1;
+      if (at_start) return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  // boundary messages of the skipped burst: its job request by carrier and plan, its close by
+  // the job it was granted, at most one close message each way
+  function automatic bit is_skipped_boundary(input string message, inout int n_closes);
+    if (skip_carrier < 0) return 1'b0;
+    if (has_text_at(message, $sformatf("carrier %0d: ", skip_carrier), 1'b1) &&
+        has_text_at(message, $sformatf("plan %0d bank %0d ", skip_plan, skip_bank), 1'b0))
+      return 1'b1;
+    if (skip_job >= 0 && n_closes < 2 && has_text_at(message, $sformatf("job %0d: ", skip_job), 1'b1)) begin
+      n_closes++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // the record just completed against the model's next record of its carrier
   function automatic void compare_model();
     logic [AXO_W-1:0] mbeat[HDR_BEATS];
@@ -257,6 +293,10 @@ module tnd_scoreboard
     int          n_beats;
     int          keep;
     if (!model_compare) return;
+    if (is_skipped(cur)) begin
+      n_skipped_records++;
+      return;
+    end
     if (tnd_model_pending(int'(cur.carrier)) == 0) begin
       n_model_errors++;
       n_model_mismatched++;
@@ -390,6 +430,18 @@ module tnd_scoreboard
     end
   end
 
+  // job granted to the skipped burst
+  always @(posedge i_clk) begin
+    job_req_t request;
+    job_rsp_t response;
+    request  = tb_top.u_dut.job_req;
+    response = tb_top.u_dut.job_rsp;
+    if (skip_carrier >= 0 && request.valid === 1'b1 && response.gnt === 1'b1 && request.drop === 1'b0 &&
+        int'(request.carrier) == skip_carrier && int'(request.plan_idx) == skip_plan &&
+        int'(request.bank) == skip_bank)
+      skip_job <= int'(response.job);
+  end
+
   // stage-1 entries, so a capture word written in stage 9 is known by its carrier
   localparam int WORD_STAGE = 8;
   localparam int TILE_DELAY = 2;
@@ -466,6 +518,10 @@ module tnd_scoreboard
           void'(tnd_model_pop(c));
           for (int k = 0; k < HDR_BEATS; k++) mbeat[k] = tnd_model_hdr(k);
           m = decode_header(mbeat[0], mbeat[1], mbeat[2], mbeat[3]);
+          if (is_skipped(m) && n_skipped_model == 0) begin
+            n_skipped_model++;
+            continue;
+          end
           n_model_errors++;
           error($sformatf("model record never seen, %s: status %0d cause %0d", model_id(m), m.status, m.cause));
         end
@@ -477,11 +533,26 @@ module tnd_scoreboard
                n_model_mismatched, n_resource_drops, n_dbe_records);
       if (tnd_model_boundary_errors() != 0) begin
         string message;
-        error($sformatf("%0d job requests, closes or reports of the design differ from the model's",
-                        tnd_model_boundary_errors()));
+        string messages[$];
+        int    n_closes;
+        int    n_left;
+        n_closes = 0;
+        n_left   = tnd_model_boundary_errors();
         for (message = tnd_model_boundary_message(); message != ""; message = tnd_model_boundary_message())
-          $display("  boundary: %s", message);
+          messages.push_back(message);
+        foreach (messages[k])
+          if (is_skipped_boundary(messages[k], n_closes)) begin
+            n_skipped_boundary++;
+            n_left--;
+            messages[k] = {messages[k], " (skipped burst)"};
+          end
+        if (n_left > 0)
+          error($sformatf("%0d job requests, closes or reports of the design differ from the model's", n_left));
+        foreach (messages[k]) $display("  boundary: %s", messages[k]);
       end
+      if (skip_carrier >= 0)
+        $display("  model: carrier %0d plan %0d bank %0d skipped, %0d records, %0d model records, %0d boundary messages",
+                 skip_carrier, skip_plan, skip_bank, n_skipped_records, n_skipped_model, n_skipped_boundary);
     end
     if (unit_running) begin
       if (tnd_unit_errors() > n_unit_reported)
