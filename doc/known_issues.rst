@@ -46,27 +46,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 
-   * - top-dbe_plan0, top-dbe_plan1
-     - A double-bit error in the plan entry of a carrier's last burst gives
-       one dropped header with cause 6 and ``dbe``, as the interface asks.
-       The test still fails because its scoreboard holds the victim's
-       record and job request to the C model, which knows nothing of the
-       error. The model expects the burst decoded and its request in cycle
-       45,796, and the design drops the entry in cycle 63,619, when the
-       damaged entry comes due. The test, not the design, has to change.
-   * - top-dbe_ccfg
-     - A double-bit error in the active configuration word of carrier 0,
-       planted halfway through its last capture, ends the capture with one
-       dropped header of cause 6 and ``dbe``, and counts once (CNT_DBE and
-       CNT_FATAL 1). The scoreboard again compares the victim with the C
-       model, which expects the burst decoded and its close in cycle 82,569
-       rather than 64,143.
-   * - top-dbe_link
-     - A double-bit error in a page link written during the last captures
-       is read by timing recovery and drops that burst with cause 6 and
-       ``dbe``. The 47 pages behind the broken link stay owned, which the
-       interface documents (Protection), but the test's end check wants
-       every page free. The check has to allow the pages behind the link.
    * - top-dbe_seq_ctx
      - A double-bit error in context a of the sequencer, planted halfway
        through a carrier's last capture, is counted, but the capture is not
@@ -83,13 +62,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
    * - top-sbe_staging
      - Single-bit errors in the staging ring of the sequencer are corrected
        and counted, but no header carries ``sbe``.
-   * - top-sbe_link
-     - A fault of the test. The first error, in a link written at cycle
-       6,745, is read and counted, but the second went into a link that was
-       not read in the next 60,000 cycles, most likely a free-list link that
-       is read only when the allocator reaches it. The traffic ends before a
-       second error can be read. The test must plant its errors in links of
-       open chains.
 
 Checks not yet in CI
 --------------------
@@ -185,7 +157,13 @@ Weaknesses
   after the burst has gone on to decoding, so the burst is flagged dbe and
   the error counted as fatal but its header keeps status decoded, and carrier
   recovery frees none of its remaining symbol pages. No top-level test plants
-  an error in a symbol-chain link.
+  an error in a symbol-chain link: ``top-sbe_link`` and ``top-dbe_link`` plant
+  only in links the front end has just written into an open sample chain.
+* The C model predicts no memory error. In ``top-dbe_plan0``,
+  ``top-dbe_plan1`` and ``top-dbe_ccfg`` the hit burst is therefore held
+  only to the specification (one dropped header of cause 6 with ``dbe`` and
+  its plan index), and its job request and close are left out of the
+  comparison with the model's.
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and

@@ -429,8 +429,10 @@ sbe_MEMORY           the multi_carrier case with single-bit errors planted one a
                      words of one memory just after the design wrote them, at a random bit of
                      the codeword and a random cycle (plan entries of each carrier's last burst
                      and the active configuration words of the traffic carriers are planted at
-                     the tick); each error followed until CNT_SBE moves or the word is written
-                     over, and four must be read; every record equal to the C model's except
+                     the tick, and page links only in links the front end has just written
+                     into an open sample chain); each error followed until CNT_SBE moves or
+                     the word is written over, and four must be read of the words planted at
+                     the tick, two at least of the others; every record equal to the C model's except
                      the sbe flag, CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
                      CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
                      check bits, staging word, LLR and extrinsic RAM) one to four headers with
@@ -442,9 +444,18 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      to its TLAST, CNT_FATAL 0. Control memories (page links, job table, plan
                      banks, carrier configuration, ingress, notch and sequencer contexts), hit
                      in the last burst of a random carrier: exactly one dropped header, with
-                     cause 6 and, where the word names its burst, that burst's plan index,
-                     CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL set. Every other record
-                     equal to the C model's, CNT_DBE at least 1, pages and jobs all free
+                     cause 6 and ``dbe`` and, where the word names its burst, that burst's
+                     carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
+                     set. Every other record equal to the C model's, CNT_DBE at least 1, pages
+                     and jobs all free. The C model knows no planted error, so for plan banks
+                     and carrier configuration the hit burst is left out of the comparison,
+                     its job request and close out of the model's pairing, and exactly one
+                     such record must arrive. Carrier configuration: CNT_DBE and CNT_FATAL
+                     exactly 1, and CNT_DISABLED equal to the hit carrier's beats after the
+                     error, or one less where a beat finds it. Page links: the error goes into
+                     a link the front end has just written into an open sample chain, the drop
+                     is of that chain's carrier, and exactly the pages behind the link in the
+                     chain as written stay owned
 dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
                      holding ready low until 62,000 samples after the tick
                      (``+stall_samples``), so the buffer fills;
