@@ -579,7 +579,7 @@
           end
           if (mem != "plan0" && mem != "plan1") fault_wait_mid_capture(victim);
           $display("  victim: carrier %0d plan %0d%s", plan_list[victim].carrier, victim,
-                   check_victim ? "" : " (timing only, the word is any word just written)");
+                   check_victim ? "" : " (timing only, the word is one just written)");
         end else begin
           wait_cycles(20_000 + $urandom_range(20_000));
         end
@@ -596,7 +596,10 @@
           if (word < 0) continue;
           fault_flip(array, word, 2, 0, fault_arrays[array].bits - 1);
           if (mem == "ccfg") beats_at_flip = u_chan.n_beats[plan_list[victim].carrier];
-          if (mem == "link") fault_broken_page = fault_link_page(array, word);
+          if (mem == "link") begin
+            fault_broken_page = fault_link_page(array, word);
+            fault_behind      = -1;
+          end
           fault_planted++;
           fault_await(A_CNT_DBE, count0, array, word, 150_000, counted);
           if (counted) fault_counted++;
