@@ -430,13 +430,13 @@ module tnd_scoreboard
     end
   end
 
-  // job granted to the skipped burst
+  // job granted to the skipped burst, also on a drop request, whose header takes a job too
   always @(posedge i_clk) begin
     job_req_t request;
     job_rsp_t response;
     request  = tb_top.u_dut.job_req;
     response = tb_top.u_dut.job_rsp;
-    if (skip_carrier >= 0 && request.valid === 1'b1 && response.gnt === 1'b1 && request.drop === 1'b0 &&
+    if (skip_carrier >= 0 && request.valid === 1'b1 && response.gnt === 1'b1 &&
         int'(request.carrier) == skip_carrier && int'(request.plan_idx) == skip_plan &&
         int'(request.bank) == skip_bank)
       skip_job <= int'(response.job);
