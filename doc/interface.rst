@@ -483,14 +483,17 @@ outside what they can serve. As the zero passes a frequency, the notch turns
 the phase of the signal there by up to a quarter turn either way, within
 about 50 samples for ``ksel`` 0 at a sweep of 80 % of the band per 1,000
 samples. The unique word, the pilots and the timing bias then see a channel
-that changes within the burst, and such a burst is not expected to decode.
+that changes within the burst, and such a burst does not decode
+(``top-notch_chirp``). The requirement that it decode is not met, and the miss
+is listed in ``doc/known_issues.rst``.
 
 The Gardner detector of timing recovery takes its error from the two edges of
 the signal band (+-0.25 cycle per sample). A ``ksel`` 0 notch within 0.02
 cycle per sample of an edge removes much of it, and the amplitude of the
 detector's S-curve falls below half of the clean one, to a fifth at the edge.
-The notch-bias compensation is not expected to hold the timing offset within
-1 % of a symbol there.
+The notch-bias compensation does not hold the timing offset within 1 % of a
+symbol there (``top-timing_bias_b`` at 0.24 cycle per sample). The target
+still applies, and the miss is listed in ``doc/known_issues.rst``.
 
 Protection
 ----------

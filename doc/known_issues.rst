@@ -41,8 +41,8 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        unique word, the pilots and the Gardner bias see a channel that
        changes within the burst. The four headers report Es/N0 from -5.5 to
        +1.25 dB against 20 dB sent, and one a frequency offset of 1,872.
-       This is a limit of the specified notch (see Limits in
-       ``doc/interface.rst``). Contractions ksel 1 to 3 and mu_shift 4 and 5
+       The cause is described under Limits in
+       ``doc/interface.rst``. Contractions ksel 1 to 3 and mu_shift 4 and 5
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 

@@ -112,12 +112,12 @@ out and only setup paths into data pins are reported.
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
 | SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
-| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.22 % at 0, -0.01 % at 0.1, -0.17 % at -0.17, -0.06 % at -0.31, -0.57 % at 0.4 cycle per sample (standard error 0.20 % to 0.30 %); +8.4 % at 0.24, next to the band edge (standard error 1.1 %, a documented limit) | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
+| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.22 % at 0, -0.01 % at 0.1, -0.17 % at -0.17, -0.06 % at -0.31, -0.57 % at 0.4 cycle per sample (standard error 0.20 % to 0.30 %); +8.4 % at 0.24, next to the band edge (standard error 1.1 %), missed, see doc/known_issues.rst | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
 | interpolated bias table against the S-curve of the notched pulse, middle of each eighth of a bin | under 1 % of a symbol | 0.13 % (ksel 0), 0.11 % (ksel 1), 0.10 % (ksel 2 and 3); at the ends of an eighth up to 1.4 % (ksel 0) | make bias-table |
 | timing loop at its reset shifts (3 and 13), QPSK, 8PSK and 16APSK at 14 to 30 dB Es/N0 | in lock, bursts decoded | every burst decoded and every header equal to the C model | make top-mixed_modcod, top-dd_loop_reset, top-agc_alternate, top-throughput |
 | CW 30 dB above the signal at carrier centre and at 40 % from it, top level | notch engaged, burst decoded | passed | make top-notch_center, top-notch_cw_edge |
 | clean carriers with the notch enabled, 112 bursts at 30 and 8 dB Es/N0 | no engagement | no engagement | make top-notch_clean |
-| chirp crossing the UW window, top level | burst decoded | CRC failed on all four bursts, a documented limit of the notch | make top-notch_chirp |
+| chirp crossing the UW window, top level | burst decoded | CRC failed on all four bursts, missed, see doc/known_issues.rst | make top-notch_chirp |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
 | SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
