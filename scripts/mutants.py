@@ -170,8 +170,9 @@ def run_one(row, jobs_dir):
     if built.returncode != 0:
         shutil.rmtree(work, ignore_errors=True)
         return None, f"mutant {row['id']}: does not build"
-    result = subprocess.run(["make", "--no-print-directory", "-C", work, row["test"], "BUILD=build",
-                             "JOBS=2"], capture_output=True, text=True)
+    # the build above is the mutant's only one; the run target does not build again
+    result = subprocess.run(["make", "--no-print-directory", "-C", work, "run-" + row["test"], "BUILD=build"],
+                            capture_output=True, text=True)
     log = result.stdout + result.stderr
     shutil.rmtree(work, ignore_errors=True)
     if result.returncode != 0 or re.search(r"^FAIL", log, re.M):
