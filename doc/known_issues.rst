@@ -110,6 +110,12 @@ Checks not yet in CI
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
   read again.
+* ``.ci/run`` on a clean clone took 35.5 minutes on this machine, above the
+  ten-minute aim: about 16 minutes of build and ``make test`` (the longest
+  runs are empty_slots, throughput and the timing-bias tests, 2 to 3 minutes
+  each) and most of the rest in ``make mutants``, whose top-level row built
+  the top testbench twice. The planted-fault runner now builds each copy
+  once.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
