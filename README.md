@@ -78,6 +78,7 @@ packages (numpy, scipy, galois) and runs:
 make lint    # Verilator -Wall and slang on tnd_top
 make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test    # unit and top-level tests, then the C model's self-checks
+make mutants # planted faults of the units whose own tests pass, beside make test
 ```
 
 Top-level traffic tests compare every header field and payload beat with a
