@@ -25,6 +25,11 @@ module tnd_cw_assembly
     output logic                   o_rd_sbe,
     output logic                   o_rd_dbe,
 
+    // scrub visit of one tile word, half in the top address bit
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output prot_evt_t  o_scrub_evt,
+
     output prot_evt_t o_prot,
     output logic      o_init_done
 );
@@ -38,6 +43,7 @@ module tnd_cw_assembly
   localparam int DEC_CHECK_W = secded_check_w(DEC_W);
   localparam int RANK_W = 5;
   localparam int STEP_W = 8;
+  localparam int SCRUB_W = TILE_ADDR_W + 1;
   localparam logic [LLR_W-1:0] LLR_ZERO_BIT = LLR_W'(LLR_MAX);
 
   typedef enum logic [1:0] {
@@ -127,6 +133,25 @@ module tnd_cw_assembly
   logic      [     TILE_W-1:0] rd_data;
   logic                        rd_sbe;
   logic                        rd_dbe;
+  logic      [     TILE_W-1:0] enc_data;
+
+  // clear after reset and scrub
+  logic      [TILE_ADDR_W-1:0] clear_addr_r;
+  logic      [TILE_ADDR_W-1:0] clear_addr_nxt;
+  logic                        clear_done_r;
+  logic                        clear_done_nxt;
+  logic                        clear_err;
+  logic      [    SCRUB_W-1:0] scrub_addr;
+  logic                        scrub_half;
+  logic                        scrub_rd;
+  logic                        scrub_wb;
+  logic                        scrub_rd_free;
+  logic                        scrub_wb_free;
+  logic                        scrub_hit;
+  logic      [     TILE_W-1:0] scrub_fix;
+  logic      [     TILE_W-1:0] scrub_data;
+  logic                        scrub_sbe;
+  logic                        scrub_dbe;
 
   function automatic logic [STEP_W-1:0] reverse_step(input logic [STEP_W-1:0] step,
                                                      input logic long_code);
@@ -267,7 +292,7 @@ module tnd_cw_assembly
   always_comb begin
     code_entry_t entry;
     ctrl_nxt           = ctrl_r;
-    ctrl_nxt.init_done = 1'b1;
+    ctrl_nxt.init_done = clear_done_r;
     queue_pop          = 1'b0;
     entry              = dec_rd.code_entry;
 
@@ -276,7 +301,7 @@ module tnd_cw_assembly
 
     case (ctrl_r.state)
       ST_IDLE: begin
-        if (!queue_empty && ctrl_r.head_read && !ctrl_r.busy[ctrl_r.fill_half]) begin
+        if (ctrl_r.init_done && !queue_empty && ctrl_r.head_read && !ctrl_r.busy[ctrl_r.fill_half]) begin
           ctrl_nxt.state      = ST_FILL;
           ctrl_nxt.step       = '0;
           ctrl_nxt.taken      = '0;
@@ -407,23 +432,58 @@ module tnd_cw_assembly
     end
   end
 
+  // every word is written with a zero codeword after reset, so a scrub read of a
+  // word no codeword has reached yet finds no error
+  assign clear_addr_nxt = clear_done_r ? clear_addr_r : clear_addr_r + 1'b1;
+  assign clear_done_nxt = clear_done_r || (clear_addr_r == '1);
+
+  tnd_tmr_reg #(
+      .WIDTH(TILE_ADDR_W + 1)
+  ) u_clear_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({clear_addr_nxt, clear_done_nxt}),
+      .o_q    ({clear_addr_r, clear_done_r}),
+      .o_err  (clear_err)
+  );
+
+  // one encoder for tile writes, the clear and scrub write-backs, which never share a cycle
+  always_comb begin
+    if (!clear_done_r) enc_data = '0;
+    else if (wr_en) enc_data = wr_data;
+    else enc_data = scrub_data;
+  end
+
   tnd_secded_enc #(
       .DATA_W(TILE_W)
   ) u_enc (
-      .i_data (wr_data),
+      .i_data (enc_data),
       .o_check(wr_check)
   );
 
-  assign wr_word = {wr_check, wr_data};
+  assign wr_word = {wr_check, enc_data};
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     logic                   ram_en;
     logic                   ram_we;
+    logic                   tile_we;
+    logic                   tile_rd;
+    logic                   scrub_on;
     logic [TILE_ADDR_W-1:0] ram_addr;
 
-    assign ram_we   = wr_en && (wr_half == 1'(h));
-    assign ram_en   = ram_we || (i_rd_en && (i_rd_half == 1'(h)));
-    assign ram_addr = ram_we ? wr_addr : i_rd_addr;
+    assign tile_we  = wr_en && (wr_half == 1'(h));
+    assign tile_rd  = i_rd_en && (i_rd_half == 1'(h));
+    assign scrub_on = (scrub_half == 1'(h)) && (scrub_rd || scrub_wb);
+    assign ram_we   = !clear_done_r || tile_we || (scrub_wb && (scrub_half == 1'(h)));
+    assign ram_en   = ram_we || tile_rd || scrub_on;
+
+    always_comb begin
+      if (!clear_done_r) ram_addr = clear_addr_r;
+      else if (tile_we) ram_addr = wr_addr;
+      else if (tile_rd) ram_addr = i_rd_addr;
+      else ram_addr = scrub_addr[TILE_ADDR_W-1:0];
+    end
 
     tnd_spram #(
         .DEPTH(256),
@@ -485,14 +545,57 @@ module tnd_cw_assembly
     end
   end
 
+  // scrub visit in the cycles the tile writes and decoder reads leave the half free
+  assign scrub_half    = scrub_addr[TILE_ADDR_W];
+  assign scrub_rd_free = !(wr_en && (wr_half == scrub_half)) && !(i_rd_en && (i_rd_half == scrub_half));
+  assign scrub_wb_free = !wr_en && !(i_rd_en && (i_rd_half == scrub_half));
+  assign scrub_hit     = wr_en && (wr_half == scrub_half) && (wr_addr == scrub_addr[TILE_ADDR_W-1:0]);
+
+  tnd_secded_dec #(
+      .DATA_W(TILE_W)
+  ) u_scrub_dec (
+      .i_data (rd_word[scrub_half][TILE_W-1:0]),
+      .i_check(rd_word[scrub_half][TILE_WORD_W-1:TILE_W]),
+      .o_data (scrub_fix),
+      .o_sbe  (scrub_sbe),
+      .o_dbe  (scrub_dbe)
+  );
+
+  // a tile write to the word after the scrub read cancels the write-back, and a visit
+  // gives up after 64 busy cycles so a long decode does not hold the walk
+  tnd_scrub_visit #(
+      .DATA_W    (TILE_W),
+      .ADDR_W    (SCRUB_W),
+      .CONTROL   (1'b0),
+      .WAIT_LIMIT(64)
+  ) u_scrub (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enable (clear_done_r),
+      .i_req    (i_scrub),
+      .i_skip   (1'b0),
+      .o_done   (o_scrub_done),
+      .o_addr   (scrub_addr),
+      .i_rd_free(scrub_rd_free),
+      .o_rd     (scrub_rd),
+      .i_sbe    (scrub_sbe),
+      .i_dbe    (scrub_dbe),
+      .i_fix    (scrub_fix),
+      .i_wb_free(scrub_wb_free),
+      .o_wb     (scrub_wb),
+      .o_wb_data(scrub_data),
+      .i_hit    (scrub_hit),
+      .o_evt    (o_scrub_evt)
+  );
+
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, queue_count, head.valid};
 
   assign o_prot = '{
-          tmr_err: ctrl_err || queue_err || slots_err,
+          tmr_err: ctrl_err || queue_err || slots_err || clear_err,
           sbe: (rd_valid_r2 && o_rd_sbe) || (o_cw.valid && i_cw_ready && dec_sbe),
           dbe: (rd_valid_r2 && o_rd_dbe) || (o_cw.valid && i_cw_ready && dec_dbe),
-          fatal: 1'b0
+          fatal: o_cw.valid && i_cw_ready && dec_dbe
       };
 
 `ifndef SYNTHESIS
@@ -509,6 +612,11 @@ module tnd_cw_assembly
   a_release_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_release |-> ctrl_r.busy[i_release_half]);
+  a_clear_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !wr_en && !i_rd_en);
+  a_scrub_wb_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scrub_wb |-> !wr_en && !(i_rd_en && (i_rd_half == scrub_half)));
   a_take_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctrl_r.state == ST_FILL |-> ctrl_r.taken <= slot_total);

@@ -583,7 +583,7 @@ package tnd_pkg;
 
   // scrubber visits, one word of one memory at a time
   localparam int SCRUB_ADDR_W = 12;
-  localparam int N_SCRUB      = 7;
+  localparam int N_SCRUB      = 8;
   localparam int SC_BUFFER    = 0;
   localparam int SC_LINK      = 1;
   localparam int SC_CCFG      = 2;
@@ -591,6 +591,7 @@ package tnd_pkg;
   localparam int SC_PLAN      = 4;
   localparam int SC_XW        = 5;
   localparam int SC_PAYLOAD   = 6;
+  localparam int SC_LLR       = 7;
 
   typedef struct packed {
     logic                    valid;

@@ -17,6 +17,7 @@ module tnd_scrubber
   localparam int TARGET_W      = $clog2(N_SCRUB);
   localparam int XW_WORDS      = 2 ** TILE_ADDR_W;
   localparam int PAYLOAD_WORDS = 128;
+  localparam int LLR_WORDS     = 2 * 2 ** TILE_ADDR_W;
 
   logic [TARGET_W-1:0]     target_r;
   logic [TARGET_W-1:0]     target_nxt;
@@ -42,7 +43,8 @@ module tnd_scrubber
       SC_JOB:     last_addr = SCRUB_ADDR_W'(N_JOBS - 1);
       SC_PLAN:    last_addr = SCRUB_ADDR_W'(2 * PLAN_DEPTH - 1);
       SC_XW:      last_addr = SCRUB_ADDR_W'(XW_WORDS - 1);
-      default:    last_addr = SCRUB_ADDR_W'(PAYLOAD_WORDS - 1);
+      SC_PAYLOAD: last_addr = SCRUB_ADDR_W'(PAYLOAD_WORDS - 1);
+      default:    last_addr = SCRUB_ADDR_W'(LLR_WORDS - 1);
     endcase
   end
 

@@ -168,6 +168,7 @@ module tnd_top
   prot_evt_t                      scrub_plan_evt;
   prot_evt_t                      scrub_xw_evt;
   prot_evt_t                      scrub_payload_evt;
+  prot_evt_t                      scrub_llr_evt;
 
   // the carrier configuration is scrubbed inside control
   logic unused_scrub_ccfg;
@@ -175,7 +176,7 @@ module tnd_top
   assign scrub_done[SC_CCFG]    = 1'b0;
 
   // one scrub visit at a time, so these never report in the same cycle
-  assign prot[P_SCRUB] = scrub_job_evt | scrub_plan_evt | scrub_xw_evt | scrub_payload_evt;
+  assign prot[P_SCRUB] = scrub_job_evt | scrub_plan_evt | scrub_xw_evt | scrub_payload_evt | scrub_llr_evt;
 
   tnd_control #(
     .N_PROT(N_PROT),
@@ -440,6 +441,9 @@ module tnd_top
     .o_rd_data     (llr_rd_data),
     .o_rd_sbe      (llr_rd_sbe),
     .o_rd_dbe      (llr_rd_dbe),
+    .i_scrub       (scrub[SC_LLR]),
+    .o_scrub_done  (scrub_done[SC_LLR]),
+    .o_scrub_evt   (scrub_llr_evt),
     .o_prot        (prot[P_ASSEMBLY]),
     .o_init_done   (init_done[I_ASSEMBLY])
   );
