@@ -140,6 +140,7 @@
         fault_add('{"u_cw_assembly", "u_ram_lo"}, '{64});
         fault_add('{"u_cw_assembly", "u_ram_hi"}, '{24});
       end
+      "cwset": fault_add('{"u_cw_assembly", "u_dec_cfg"}, '{64, 57});
       "extrinsic": begin
         fault_kind = FM_DATA;
         fault_add('{"u_tpc_decoder", "u_xw_ram"}, '{64, 56});
@@ -719,6 +720,145 @@
         test_fault_dbe(fault_mems[k]);
         test_done = 1'b1;
       end
+    end
+  end
+
+  // decoder settings rows of codeword assembly, by job, as granted at each window open
+  int cwset_carrier[N_JOBS];
+  int cwset_plan[N_JOBS];
+  int cwset_grants[$];
+
+  always @(posedge clk) begin
+    if (u_dut.dec_wr.valid === 1'b1) begin
+      cwset_carrier[int'(u_dut.dec_wr.job)] = int'(u_dut.job_req.carrier);
+      cwset_plan[int'(u_dut.dec_wr.job)]    = int'(u_dut.job_req.plan_idx);
+      cwset_grants.push_back(int'(u_dut.dec_wr.job));
+    end
+  end
+
+  // errors in the settings rows of the first four jobs, planted right after their grants; a row
+  // is read when its codeword leaves assembly, long after, and never rewritten before its burst ends
+  task automatic test_fault_cwset(input int n_bits);
+    hdr_fields_t h[$];
+    int          err_records;
+    int          n_flag;
+    int          n_dropped;
+    int          n_rows;
+    int          victim;
+    int          victim_carrier;
+    int          victim_plan;
+    logic [31:0] sbe0;
+    logic [31:0] dbe0;
+    logic [31:0] now;
+    logic [31:0] sbe;
+    logic [31:0] dbe;
+    logic [31:0] fatal;
+    logic [31:0] irq_status;
+    longint      start;
+    int unsigned seed;
+    watchdog_limit = 3_000_000;
+    if (!$value$plusargs("fault_seed=%d", seed)) seed = 32'hc5e7_0001;
+    void'($urandom(seed));
+    n_rows = n_bits == 1 ? 4 : 1;
+    victim = -1;
+    victim_carrier = -1;
+    victim_plan    = -1;
+    cwset_grants.delete();
+    fork
+      fault_traffic("multi_carrier", 0, 1'b0);
+      begin
+        fault_note_tick();
+        fault_select("cwset");
+        while (cwset_grants.size() < 4) @(posedge clk);
+        u_apb.read(A_CNT_SBE, sbe0);
+        u_apb.read(A_CNT_DBE, dbe0);
+        @(negedge clk);
+        for (int k = 0; k < n_rows; k++) begin
+          int job;
+          int a;
+          job = cwset_grants[n_rows == 1 ? $urandom_range(3) : k];
+          a   = $urandom_range(fault_arrays.size() - 1);
+
+          // +cwset_long aims the double error at long_code (row bit 112, bit 48 of the second
+          // column) and the bit below it
+          if (n_bits == 2 && $test$plusargs("cwset_long")) begin
+            foreach (fault_arrays[c])
+              if (fault_arrays[c].bits == 57) begin
+                flip_mem_bit(fault_arrays[c].path, job, 48);
+                flip_mem_bit(fault_arrays[c].path, job, 47);
+                $display("  long_code and short_rows[5] flipped in row %0d at cycle %0d", job, cycle);
+              end
+          end else begin
+            fault_flip(a, job, n_bits, 0, fault_arrays[a].bits - 1);
+          end
+          if (n_bits == 2) victim = job;
+        end
+        fault_planted = n_rows;
+
+        // the hit burst may fail to decode with settings as read; the others must not change
+        if (victim >= 0) begin
+          victim_carrier = cwset_carrier[victim];
+          victim_plan    = cwset_plan[victim];
+          foreach (u_sb.exp_q[victim_carrier][k])
+            if (u_sb.exp_q[victim_carrier][k].plan_idx == victim_plan) begin
+              u_sb.exp_q[victim_carrier][k].dbe       = -1;
+              u_sb.exp_q[victim_carrier][k].status_ok = u_sb.exp_q[victim_carrier][k].status_ok | 4'b0110;
+            end
+          $display("  victim: job %0d, carrier %0d plan %0d", victim, victim_carrier, victim_plan);
+        end
+        start = cycle;
+        do begin
+          wait_cycles(500);
+          u_apb.read(n_bits == 1 ? A_CNT_SBE : A_CNT_DBE, now);
+        end while (now < (n_bits == 1 ? sbe0 : dbe0) + 32'(n_rows) && cycle - start < 400_000);
+        fault_injecting = 1'b0;
+      end
+    join
+    order_check_free("cwset");
+
+    fault_headers(h, err_records);
+    n_flag    = 0;
+    n_dropped = 0;
+    foreach (h[k]) begin
+      if (h[k].status == ST_DROPPED) n_dropped++;
+      if (h[k].dbe) begin
+        n_flag++;
+        check(int'(h[k].carrier) == victim_carrier && int'(h[k].plan_idx) == victim_plan,
+              $sformatf("carrier %0d plan %0d carries dbe, the error hit carrier %0d plan %0d", h[k].carrier,
+                        h[k].plan_idx, victim_carrier, victim_plan));
+      end
+    end
+    u_apb.read(A_CNT_SBE, sbe);
+    u_apb.read(A_CNT_DBE, dbe);
+    u_apb.read(A_CNT_FATAL, fatal);
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(n_dropped == 0, $sformatf("%0d dropped headers after a settings error", n_dropped));
+    check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
+    if (n_bits == 1) begin
+      // each row is read at hand-over once, so each error counts once
+      check(sbe == sbe0 + 32'(n_rows), $sformatf("CNT_SBE %0d -> %0d after %0d single-bit errors", sbe0, sbe,
+                                                 n_rows));
+      check(irq_status[IRQ_SBE] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without SBE", irq_status));
+      check(dbe == 0 && fatal == 0, $sformatf("CNT_DBE %0d CNT_FATAL %0d after single-bit errors", dbe, fatal));
+      check(n_flag == 0, $sformatf("%0d headers with dbe after single-bit errors", n_flag));
+    end else begin
+      check(dbe == dbe0 + 32'd1 && fatal == 32'd1,
+            $sformatf("CNT_DBE %0d -> %0d, CNT_FATAL %0d after a settings double-bit error, expected +1 and 1",
+                      dbe0, dbe, fatal));
+      check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
+            $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
+      check(n_flag == 1, $sformatf("%0d headers with dbe, expected one", n_flag));
+    end
+    $display("  cwset: %0d rows hit with %0d-bit errors; CNT_SBE %0d CNT_DBE %0d CNT_FATAL %0d, %0d dbe headers",
+             n_rows, n_bits, sbe, dbe, fatal, n_flag);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "sbe_cwset" || test_name == "dbe_cwset") begin
+      test_claimed = 1'b1;
+      test_fault_cwset(test_name == "sbe_cwset" ? 1 : 2);
+      test_done = 1'b1;
     end
   end
 
