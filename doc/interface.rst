@@ -49,8 +49,8 @@ Reset and initialization
 While ``i_rst_n`` is low every control register returns to its reset value, the
 switch stream is idle (``o_sw_tvalid`` low), ``o_pready`` is low and channelizer
 beats are ignored. After reset is released the units clear their context RAMs,
-build the free page list and clear the job table, the plan banks and the
-decoder's extrinsic RAM. This takes at most 2,048
+build the free page list and clear the job table, the plan banks, the
+decoder's extrinsic RAM and the LLR memory. This takes at most 2,048
 cycles. ``STATUS.INIT_DONE`` is set when it has finished. The burst buffer goes on
 clearing its data words in cycles that captures leave free for about 1,200
 cycles after that, ahead of page allocation. Capture writes never wait for
@@ -584,6 +584,18 @@ the symbol chain. An error found in between, by a detection result that
 comes after the close or by the dispatch read of timing or carrier recovery,
 leaves the chain unknown, and its pages stay out of use until reset.
 
+The decoder settings memory of codeword assembly holds the decoder settings
+and code entry that a job copied at its window open (see Shadow switching).
+It is a control memory of the job. A row is read when the job's codeword
+starts filling and again when the codeword is handed to the decoder, and its
+errors are counted at the hand-over. A single-bit error is corrected at every
+read and sets no header flag. A double-bit error is found after the burst has
+been demodulated, so the burst is not dropped. The codeword is decoded with
+the settings as read, its header carries ``dbe``, and the error counts in
+``CNT_DBE`` and ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``. A broken code
+entry can give assembly and the decoder another geometry than the one egress
+takes from the job table, so the header may report a failed decode.
+
 Scrubber
 ~~~~~~~~
 
@@ -613,30 +625,35 @@ job table              128    ``SCRUB_INTERVAL`` + 3                   a job gra
 plan banks             512    ``SCRUB_INTERVAL`` + 3                   a PLAN table write of the entry cancels the write-back
 extrinsic and hard     256    ``SCRUB_INTERVAL`` + 3                   a decoder tile write of the word cancels the write-back
 payload FIFO           128    ``SCRUB_INTERVAL`` + 3, + 2 if skipped   an egress beat write of the word cancels the write-back
+LLR ping-pong memory   512    ``SCRUB_INTERVAL`` + 3                   a tile write of the word cancels the write-back
 =====================  =====  =======================================  =================================================================
 
 Memories are visited in the order of the table. Carrier configuration words 0
 to 31 are bank 0 and words 32 to 63 bank 1, and plan words 0 to 255 are bank 0
-and words 256 to 511 bank 1, whether active or shadow. The front end reads the
+and words 256 to 511 bank 1, whether active or shadow. LLR words 0 to 255 are
+half 0 and words 256 to 511 half 1, at the tile address, whether filling,
+decoding or free. The front end reads the
 active configuration bank in most cycles, so a visit of an active-bank word
 also ends on a front-end read of that word. It then takes that read's result,
 which the front end has already counted, and a visit waits at most until the
 scrub tokens reach the carrier. A cancelled write-back leaves the word to the
 next pass.
 
-A pass takes 22,400 cycles at ``SCRUB_INTERVAL`` = 0 with the payload FIFO
-empty and at most 1,279,168 cycles (2.66 ms at 480 MHz) at 255, the slowest
+A pass takes 23,936 cycles at ``SCRUB_INTERVAL`` = 0 with the payload FIFO
+empty and at most 1,411,264 cycles (2.94 ms at 480 MHz) at 255, the slowest
 rate, plus the cycles that visits wait for their ports (``make
-top-scrub_cancel`` checks the first figure to within 8 cycles). The pipeline reads the
-active plan bank and the decoder passes read the extrinsic RAM in most cycles
-under load, so a visit of one of those words that has not found its port free
-within 64 cycles ends without a check and the word waits for the next pass.
+top-scrub_cancel`` checks the first figure to within 8 cycles). Under load the
+pipeline reads the active plan bank in most cycles, and the decoder passes
+read the extrinsic RAM and the LLR half they decode. A visit of one of those
+words that has not found its port free within 64 cycles therefore ends
+without a check, and the word waits for the next pass. An LLR write-back also
+waits for a cycle without a tile write to either half.
 
 The job table and the plan banks are control memories, so a double-bit error
 found there by the scrubber also counts in ``CNT_FATAL`` and sets
-``IRQ_STATUS.FATAL``. The extrinsic and hard-decision RAM and the payload FIFO
-are data memories and a double-bit error there counts in ``CNT_DBE`` only,
-until a burst reads the word.
+``IRQ_STATUS.FATAL``. The extrinsic and hard-decision RAM, the payload FIFO and
+the LLR memory are data memories, and a double-bit error there counts in
+``CNT_DBE`` only, until a burst reads the word.
 
 Never-written words raise no error:
 
@@ -645,10 +662,13 @@ Never-written words raise no error:
   initialization.
 * The extrinsic and hard-decision RAM is written with zero codewords in the
   256 cycles after reset, and the decoder takes its first codeword after that.
+* Both halves of the LLR memory are written with zero codewords in the 256
+  cycles after reset, and assembly starts its first codeword after that.
 * The payload FIFO checks only the words that hold a beat written and not yet
   read (from the read pointer up to the write pointer). A visit of any other
   word ends without a read, so those words are neither checked nor repaired.
 
 The carrier contexts of the front end are scrubbed by scrub tokens (paced by
 the same two fields) and the BIAS table by its own walk in timing recovery.
-Neither is part of a pass. The LLR ping-pong memory is not scrubbed.
+Neither is part of a pass. The decoder settings memory of codeword assembly
+is not scrubbed.

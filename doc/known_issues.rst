@@ -104,9 +104,11 @@ Checks not yet in CI
   timing recovery, carrier recovery, demapper, codeword assembly, decoder and
   egress synthesized alone (``make synth-unit-<unit>``). Flip-flops whose
   register name was lost in synthesis are named by the net they drive. Every
-  unit is checked.
-* The decoder settings memory of codeword assembly has no error test under
-  traffic. The sbe_ tests count an error as read when CNT_SBE moves while it
+  unit is checked. Codeword assembly has not been synthesized again since its
+  scrub visit was added, so the class of the visit's write-back register
+  (``u_cw_assembly.u_scrub.fix_r``) and the timing of the scrub read path are
+  not checked.
+* The sbe_ tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
   read again.
@@ -133,13 +135,11 @@ Targets not measured
 Features not built
 ------------------
 
-* The LLR ping-pong memory of codeword assembly has no scrub path, so an
-  error there is found only by the decoder's read. It is not cleared after
-  reset either, so a scrub path needs a clear or a per-word valid rule first.
-  Front-end contexts are rewritten by scrub tokens outside the scrubber's
+* Front-end contexts are rewritten by scrub tokens outside the scrubber's
   pass.
-* The decoder settings memory of codeword assembly has no error test under
-  traffic.
+* The decoder settings memory of codeword assembly is neither cleared nor
+  scrubbed. A row is read only after its job's grant has written it, so an
+  error there is found when the codeword is handed to the decoder.
 
 Weaknesses
 ----------
@@ -193,17 +193,27 @@ Weaknesses
   sample after it is enabled again, which drops a due entry with cause 6. A
   disabled visit should clear the flag and take its cause. No test covers
   this case.
-* A scrub visit of an active plan bank word or of an extrinsic RAM word gives
-  up after 64 cycles without a free port. Under heavy traffic (a beat every
-  cycle, or a decoder that is never idle) those words can go unchecked for
-  many passes, and no test measures how often.
+* A scrub visit of an active plan bank word, an extrinsic RAM word or a word
+  of the LLR half being decoded gives up after 64 cycles without a free port.
+  Under heavy traffic (a beat every cycle, or a decoder that is never idle)
+  those words can go unchecked for many passes, and no test measures how
+  often.
+* A double-bit error in a decoder settings row lets the codeword be decoded
+  with the settings as read. A flipped ``long_code`` bit gives assembly and
+  the decoder a geometry other than the one egress takes from the job table.
+  ``top-dbe_cwset`` flips two random bits of one row. With ``+cwset_long`` it
+  flips ``long_code`` and ``short_rows[5]`` of a (64,57) row instead, and the
+  burst ended with status 1, no payload and ``dbe``, without a stall and with
+  the other seven records equal to the C model's. That run is not in CI, and
+  no other geometry change (a short code read as long) has been run.
 * The payload FIFO scrub checks only words that hold a beat not yet read. A
   word is live for a few hundred cycles under normal egress, far less than a
   pass, so in practice the scrubber repairs payload words only while egress
   is stalled.
 * The scrub tests plant their errors in words the multi-carrier case does
   not write (free jobs, plan entries past the plan, the extrinsic RAM after
-  the last codeword, payload words held by a stalled switch). A double-bit
+  the last codeword, payload words held by a stalled switch, the LLR memory
+  after the last codeword's release). A double-bit
   error found by the scrubber in a word a burst later reads is covered only
   for the buffer data (``top-buffer_dbe`` by its functional read).
 * With ``agc_target`` 32 a 16APSK burst more than about 3.5 dB stronger than

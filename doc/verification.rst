@@ -348,6 +348,10 @@ scrub_payload        as scrub_xw with three payload FIFO words holding beats not
                      the check bits: the two single errors repaired, and after the stall the
                      stream carries the error bit (tuser[1]) on the damaged beat's record with
                      the payload still equal to the model's
+scrub_llr            as scrub_job with words 200 of half 0 and 17 of half 1 (single) and 99 of
+                     half 1 (double) of the LLR memory, planted once the last codeword has been
+                     released; the double error raises CNT_DBE and not CNT_FATAL, and no tile
+                     write reaches a planted word before the checks end
 link_abort           the multi_carrier case with a double-bit error planted in the link of the
                      first page of the first burst taken by timing recovery: that burst alone
                      ends in a dropped header with cause 6 and dbe, the other seven decode and
@@ -358,7 +362,7 @@ link_abort           the multi_carrier case with a double-bit error planted in t
 scrub_cancel         with no traffic, a single-bit error planted in buffer word 100 and a
                      capture write to that word forced in the cycle after its scrub read: the
                      word holds the capture write afterwards, CNT_SBE = 1, two later passes
-                     find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 22,400 cycles
+                     find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 23,936 cycles
 buffer_dbe           the multi_carrier case with a double-bit error planted in the first symbol
                      word that carrier recovery requests for the third burst: the third header
                      sent carries dbe and is not dropped, the other seven are decoded without
@@ -456,6 +460,15 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      a link the front end has just written into an open sample chain, the drop
                      is of that chain's carrier, and exactly the pages behind the link in the
                      chain as written stay owned
+sbe_cwset            the multi_carrier case with a single-bit error planted in the decoder
+                     settings row of each of the first four jobs just after its grant: CNT_SBE
+                     rises by exactly 4 (each row counted once, at its hand-over), CNT_DBE and
+                     CNT_FATAL 0, no header with dbe, no drop, no TUSER error bit, every record
+                     equal to the C model's, pages and jobs all free
+dbe_cwset            as sbe_cwset with a double-bit error in the row of one of the first four
+                     jobs: CNT_DBE rises by exactly 1, CNT_FATAL 1, IRQ_STATUS.DBE and FATAL
+                     set, exactly one header with dbe and it is that job's burst (which may
+                     fail to decode), no drop, every other record equal to the C model's
 dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
                      holding ready low until 62,000 samples after the tick
                      (``+stall_samples``), so the buffer fills;

@@ -59,8 +59,14 @@ bits and 8 SECDED check bits (``tnd_secded_enc`` of the 80 data bits) at bits
 87:80. LLR index r*4 + c of the tile (row r, column c inside the tile) is at
 data bits [5 idx + 4 : 5 idx]. The tile at tile row tr and tile column tc has
 address tr * 16 + tc in both codes, so a 32 x 32 matrix uses the addresses
-with tr, tc < 8 and leaves the rest unwritten. Each half is one fakeram_256x64
+with tr, tc < 8 and leaves the rest as it was. Each half is one fakeram_256x64
 (bits 63:0) and one fakeram7_256x32 (bits 87:64).
+
+After reset both halves are written with zero codewords, one address a cycle
+in both halves at once, so every word holds a valid codeword before the
+first tile write. The clear takes 256 cycles, and ``o_init_done`` rises in
+the cycle after it ends. Assembly starts no codeword before that, and the
+decoder reads nothing before a codeword is handed over.
 
 Operation
 ---------
@@ -70,9 +76,8 @@ the first beat of the burst, writes every tile of the matrix in interleaver
 order (a tile that holds no transmitted position is written all +15), and
 then drops beats up to and including the one with ``last``. A completed tile
 is written to the memory in the following cycle, and ``o_cw`` (half, job,
-code, dbe = 0) is offered from the cycle after the last write until
-``i_cw_ready``. The half becomes busy
-with the transfer and free again with ``i_release`` and ``i_release_half``.
+code, settings and their ``dbe``) is offered from the cycle after the last
+write until ``i_cw_ready``. The half becomes busy with the transfer and free again with ``i_release`` and ``i_release_half``.
 Filling starts in half 0 after reset and alternates. Up to four LLRs enter a
 tile each cycle and at most one tile is written a cycle, so a beat that
 crosses a tile boundary takes two cycles. A beat is taken into a two-entry
@@ -87,6 +92,23 @@ with ``o_rd_sbe`` and ``o_rd_dbe`` in the same cycle and a pulse on
 ``o_prot.sbe`` or ``o_prot.dbe``. The decoder reads only a half that has been
 handed over and not yet released, and assembly writes only a free half, so
 reads and writes never meet in one macro.
+
+Scrub visits
+------------
+
+The scrubber's request on ``i_scrub`` names one word, with the half in
+address bit 8 and the tile address in bits 7:0. The visit (``tnd_scrub_visit``)
+reads the word in a cycle in which neither a tile write nor a decoder read
+uses that half, and checks it in the next cycle with a SECDED decoder of its
+own, so the decoder's read path is not shared. A single-bit error is counted
+and the corrected word is written back in a later cycle with no tile write
+to either half and no decoder read of that half, because the write-back uses
+the tile write's encoder. A tile write of the visited word after the scrub
+read cancels the write-back, and the newer tile stays. A visit that has not
+found the port free within 64 cycles ends without a check. Both kinds of
+error are reported on ``o_scrub_evt``, never as fatal. The error bits reach
+only the visit's state and data registers, and the write-back is driven from
+those registers in a later cycle.
 
 Ports
 -----
@@ -105,8 +127,11 @@ i_rd_addr        in     tile address of the read
 o_rd_data        out    tile, two cycles after the read
 o_rd_sbe         out    corrected single error in that tile
 o_rd_dbe         out    uncorrectable error in that tile
-o_prot           out    tmr_err, sbe and dbe pulses; fatal 0
-o_init_done      out    high from the first cycle after reset; no RAM is cleared
+i_scrub          in     scrub visit request, held until o_scrub_done
+o_scrub_done     out    pulse, the visit has ended
+o_scrub_evt      out    sbe and dbe pulses of the visit, tmr_err of its state
+o_prot           out    tmr_err, sbe and dbe pulses; fatal with a settings double error
+o_init_done      out    high from the cycle after the clear, 257 cycles after reset
 ===============  =====  ==========================================================
 
 During reset ``o_llr_ready`` is low, ``o_cw`` is not valid and both halves are
@@ -115,12 +140,16 @@ free.
 Decoder settings
 ----------------
 
-The burst's decoder settings (``dec_cfg_t``: ``max_iter``, ``early_stop``,
-``alpha``, ``beta``, 100 bits) are written into a 128-entry settings memory
-(two ``fakeregfile_128x64``, 8 check bits) at the job's address when the job
-is granted at its window open (``i_dec_wr``, from ``job_req.dec``). The
-memory is read at the job of the codeword being filled, and ``o_cw.dec``
-carries the entry read. A double error in the entry sets ``o_cw.dbe``, and the
-settings are then used as read. A job number is granted again only after
-egress has taken the job, so an entry is never rewritten while its burst is
-decoded.
+The burst's decoder settings (``dec_cfg_t``: code entry, ``max_iter``,
+``early_stop``, ``alpha``, ``beta``, 113 bits) are written into a 128-entry
+settings memory (two ``fakeregfile_128x64``, 8 check bits) at the job's
+address when the job is granted at its window open (``i_dec_wr``, from
+``job_req.dec``). The memory is read at the job of the queue head while idle
+and at the job being filled after that, and ``o_cw.dec`` carries the entry
+read. Errors are reported once, in the cycle the codeword is handed over. A
+single error is corrected and pulses ``o_prot.sbe``. A double error sets
+``o_cw.dbe`` and pulses ``o_prot.dbe`` and ``o_prot.fatal``, and the settings
+are then used as read. The memory is not cleared or scrubbed, because a row is
+read only after its job's grant has written it. A job number is granted
+again only after egress has taken the job, so an entry is never rewritten
+while its burst is decoded.

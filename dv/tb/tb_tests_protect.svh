@@ -309,7 +309,9 @@
     check(sbe1 == sbe0, $sformatf("CNT_SBE rose from %0d to %0d in later passes", sbe0, sbe1));
     u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE");
 
-    // an idle pass at SCRUB_INTERVAL = 0 with the payload fifo empty takes 22,400 cycles
+    // an idle pass at SCRUB_INTERVAL = 0 with the payload fifo empty takes 23,936 cycles:
+    // 2,560 buffer words at 6 cycles, 64 configuration words at 4, 2,688 words at 3 and 128
+    // skipped payload words at 2
     begin
       logic [31:0] now;
       longint      edge_a;
@@ -319,8 +321,8 @@
       edge_a = cycle;
       do u_apb.read(A_CNT_SCRUB_PASS, passes); while (passes == now);
       edge_b = cycle;
-      check(edge_b - edge_a >= 22_400 - 8 && edge_b - edge_a <= 22_400 + 8,
-            $sformatf("idle scrub pass took %0d cycles, expected 22,400", edge_b - edge_a));
+      check(edge_b - edge_a >= 23_936 - 8 && edge_b - edge_a <= 23_936 + 8,
+            $sformatf("idle scrub pass took %0d cycles, expected 23,936", edge_b - edge_a));
       $display("  idle pass at interval 0: %0d cycles", edge_b - edge_a);
     end
     $display("  word %0d kept the capture write, CNT_SBE %0d, %0d passes", WORD, sbe1, passes);
@@ -410,7 +412,8 @@
     end
   end
 
-  // scrub paths of the job table, plan banks, extrinsic and hard-decision RAM and payload FIFO
+  // scrub paths of the job table, plan banks, extrinsic and hard-decision RAM, payload FIFO and
+  // LLR memory
 
   typedef struct {
     string ram;
@@ -418,14 +421,33 @@
     int    width;
     int    word_w;
     bit    control;
+    int    split;
   } scrub_ram_t;
 
   bit traffic_over;
+
+  // tile writes of assembly to the llr words a test has planted errors in
+  int llr_watch[$];
+  int llr_overwrites;
+
+  always @(posedge clk) begin
+    if (u_dut.u_cw_assembly.wr_en === 1'b1)
+      foreach (llr_watch[k])
+        if (llr_watch[k] == 256 * int'(u_dut.u_cw_assembly.wr_half) + int'(u_dut.u_cw_assembly.wr_addr))
+          llr_overwrites++;
+  end
+
+  int llr_releases;
+
+  always @(posedge clk) begin
+    if (u_dut.cw_release === 1'b1) llr_releases++;
+  end
 
   function automatic scrub_ram_t scrub_ram(input string which, input int bank);
     scrub_ram_t r;
     r.depth = 128;
     r.width = 64;
+    r.split = 0;
     case (which)
       "job": begin
         r.ram = "u_job_manager.u_job_ram";
@@ -443,6 +465,13 @@
         r.word_w = tnd_tpc_pkg::XW_DATA_W + tnd_tpc_pkg::XW_CHECK_W;
         r.control = 1'b0;
       end
+      "llr": begin
+        r.ram = $sformatf("u_cw_assembly.g_half[%0d]", bank);
+        r.depth = 256;
+        r.word_w = TILE_W + secded_check_w(TILE_W);
+        r.control = 1'b0;
+        r.split = 64;
+      end
       default: begin
         r.ram = "u_egress.u_fifo.u_ram";
         r.word_w = AXO_W + secded_check_w(AXO_W);
@@ -452,16 +481,23 @@
     return r;
   endfunction
 
+  // a word split over a low and a high macro (the llr memory) has no row or column layout
   function automatic void scrub_flip(input scrub_ram_t r, input int word, input int bit_index);
-    flip_mem_bit(macro_path(r.ram, word / r.depth, bit_index / r.width), word % r.depth,
-                 bit_index % r.width);
+    if (r.split > 0 && bit_index < r.split) flip_mem_bit(macro_path({r.ram, ".u_ram_lo"}, 0, 0), word, bit_index);
+    else if (r.split > 0) flip_mem_bit(macro_path({r.ram, ".u_ram_hi"}, 0, 0), word, bit_index - r.split);
+    else
+      flip_mem_bit(macro_path(r.ram, word / r.depth, bit_index / r.width), word % r.depth,
+                   bit_index % r.width);
   endfunction
 
   function automatic logic [255:0] scrub_word(input scrub_ram_t r, input int word);
     logic [255:0] w;
     w = '0;
-    for (int b = 0; b < r.word_w; b++)
-      w[b] = 1'(tb_get_bit(macro_path(r.ram, word / r.depth, b / r.width), word % r.depth, b % r.width));
+    for (int b = 0; b < r.word_w; b++) begin
+      if (r.split > 0 && b < r.split) w[b] = 1'(tb_get_bit(macro_path({r.ram, ".u_ram_lo"}, 0, 0), word, b));
+      else if (r.split > 0) w[b] = 1'(tb_get_bit(macro_path({r.ram, ".u_ram_hi"}, 0, 0), word, b - r.split));
+      else w[b] = 1'(tb_get_bit(macro_path(r.ram, word / r.depth, b / r.width), word % r.depth, b % r.width));
+    end
     return w;
   endfunction
 
@@ -506,6 +542,10 @@
         sbe_word = '{200, 255};
         dbe_word = 230;
       end
+      "llr": begin
+        sbe_word = '{200, 17};
+        dbe_word = 99;
+      end
       default: begin
         sbe_bank = '{0, 0};
         dbe_bank = 0;
@@ -527,6 +567,17 @@
         find_memories();
         if (which == "xw") wait (traffic_over);
 
+        // every codeword of the case writes all 256 words of its half and the decoder reads
+        // them, so the errors go in once the last of the eight codewords has been released,
+        // while egress still sends; the test counts any tile write to a planted word
+        if (which == "llr") begin
+          llr_watch.delete();
+          llr_overwrites = 0;
+          while (llr_releases < 8) @(posedge clk);
+          llr_watch = '{256 * sbe_bank[0] + sbe_word[0], 256 * sbe_bank[1] + sbe_word[1],
+                        256 * dbe_bank + dbe_word};
+        end
+
         // the payload fifo checks only words holding beats not yet sent, so its errors go into
         // such words while the switch is stalled for four passes
         if (which == "payload") begin
@@ -544,7 +595,7 @@
           // the double error goes in the check bits, so the beat's data stay right and only the
           // error bit of the stream marks it
           dbe_bit = AXO_W + 1;
-        end else begin
+        end else if (which != "llr") begin
           wait_cycles(3000);
           wait_scrub_passes(1, 400_000, passes);
         end
@@ -589,10 +640,16 @@
         end
         $display("  %s: words %0d and %0d repaired, CNT_SBE %0d -> %0d -> %0d, CNT_DBE %0d -> %0d, CNT_FATAL %0d",
                  which, sbe_word[0], sbe_word[1], sbe0, sbe1, sbe2, dbe0, dbe1, fatal1);
+        if (which == "llr") begin
+          check(llr_overwrites == 0,
+                $sformatf("llr: %0d tile writes to a planted word before the checks", llr_overwrites));
+          llr_watch.delete();
+        end
       end
     join
     if (which == "payload")
       check(u_sb.n_err_beats > 0, "payload: no beat of the stream carried the error bit");
+
     traffic_ctrl_extra = 32'h0;
   endtask
 
@@ -628,6 +685,15 @@
     if (test_name == "scrub_payload") begin
       test_claimed = 1'b1;
       test_scrub_memory("payload");
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "scrub_llr") begin
+      test_claimed = 1'b1;
+      test_scrub_memory("llr");
       test_done = 1'b1;
     end
   end

@@ -54,8 +54,9 @@ what is missing, failing or not yet measured.
   that carry one data item and the entries of short data queues are not.
   ``doc/architecture.rst`` (Protection) gives each class and its reason.
 - A scrubber in the control unit walks the buffer words, page links, carrier
-  configuration, job table, plan banks, extrinsic and hard-decision RAM and
-  payload FIFO at a programmed rate and repairs single-bit errors.
+  configuration, job table, plan banks, extrinsic and hard-decision RAM,
+  payload FIFO and LLR ping-pong memory at a programmed rate and repairs
+  single-bit errors.
 
 ## Layout
 
