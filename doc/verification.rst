@@ -468,7 +468,8 @@ sbe_cwset            the multi_carrier case with a single-bit error planted in t
 dbe_cwset            as sbe_cwset with a double-bit error in the row of one of the first four
                      jobs: CNT_DBE rises by exactly 1, CNT_FATAL 1, IRQ_STATUS.DBE and FATAL
                      set, exactly one header with dbe and it is that job's burst (which may
-                     fail to decode), no drop, every other record equal to the C model's
+                     fail to decode), no drop, every other record equal to the C model's;
+                     ``+cwset_long`` flips long_code and short_rows[5] instead (not in CI)
 dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
                      holding ready low until 62,000 samples after the tick
                      (``+stall_samples``), so the buffer fills;

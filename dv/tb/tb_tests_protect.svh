@@ -568,8 +568,8 @@
         if (which == "xw") wait (traffic_over);
 
         // every codeword of the case writes all 256 words of its half and the decoder reads
-        // them, so the errors go in once the last of the eight codewords has been released,
-        // while egress still sends; the test counts any tile write to a planted word
+        // them, so the errors go in once the last of the eight codewords has been released;
+        // the test counts any tile write to a planted word
         if (which == "llr") begin
           llr_watch.delete();
           llr_overwrites = 0;
