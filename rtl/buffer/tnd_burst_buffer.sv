@@ -315,7 +315,7 @@ module tnd_burst_buffer
       o_fe_page_gnt && o_tr_page_gnt |-> o_fe_page != o_tr_page);
   a_lost_on_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost_header |-> $past(
-      i_job_req.valid && !o_job_rsp.gnt, 2
+      i_job_req.valid && !o_job_rsp.gnt, 3
   ));
 `endif
 

@@ -6,6 +6,10 @@ module tnd_drop_runs
     input logic i_rst_n,
     input logic i_tick,
 
+    // the record of the next request, read a cycle ahead
+    input logic [RUN_W-1:0] i_look_addr,
+    input logic [RUN_W-1:0] i_look_run,
+
     // a request that got no job
     input  logic                 i_drop,
     input  job_req_t             i_job_req,
@@ -41,7 +45,8 @@ module tnd_drop_runs
   run_rec_t                   wr_data;
   logic     [RUN_CHECK_W-1:0] wr_check;
 
-  logic     [      REC_W-1:0] cur_word;
+  logic     [      REC_W-1:0] look_word;
+  logic     [      REC_W-1:0] cur_word_r;
   logic     [      REC_W-1:0] eg_word;
   run_rec_t                   cur_rec;
   logic                       cur_sbe;
@@ -78,14 +83,23 @@ module tnd_drop_runs
     if (wr_en) rec_mem[wr_addr] <= {wr_check, wr_data};
   end
 
-  assign cur_word = rec_mem[i_cur_run];
-  assign eg_word  = rec_mem[i_eg_run];
+  assign look_word = rec_mem[i_look_addr];
+  assign eg_word   = rec_mem[i_eg_run];
+
+  // record of the next request
+  // read at the carrier's run before this cycle's request updates it. the
+  // request's write is forwarded when it lands on the run the next request
+  // will use, which covers a new run of the same carrier and a record reused
+  // by another carrier.
+  always_ff @(posedge i_clk) begin
+    cur_word_r <= (wr_en && (wr_addr == i_look_run)) ? {wr_check, wr_data} : look_word;
+  end
 
   tnd_secded_dec #(
       .DATA_W(RUN_REC_W)
   ) u_cur_dec (
-      .i_data (cur_word[RUN_REC_W-1:0]),
-      .i_check(cur_word[REC_W-1:RUN_REC_W]),
+      .i_data (cur_word_r[RUN_REC_W-1:0]),
+      .i_check(cur_word_r[REC_W-1:RUN_REC_W]),
       .o_data (cur_rec),
       .o_sbe  (cur_sbe),
       .o_dbe  (cur_dbe)
@@ -232,6 +246,9 @@ module tnd_drop_runs
   )) |-> (eg_word_r == eg_word));
   a_live_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~busy_r) == '0);
+  a_cur_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drop && i_cur_valid |-> (cur_word_r == rec_mem[i_cur_run]));
 `endif
 
 endmodule

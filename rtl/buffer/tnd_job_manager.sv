@@ -192,8 +192,9 @@ module tnd_job_manager
   );
 
   tnd_fifo #(
-      .WIDTH(FJ_W),
-      .DEPTH(N_JOBS)
+      .WIDTH  (FJ_W),
+      .DEPTH  (N_JOBS),
+      .OUT_REG(1'b1)
   ) u_free_jobs (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),

@@ -53,7 +53,7 @@ module tnd_order_queue
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
   localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
   localparam int TR_OUT_W = 3;
-  localparam int N_TMR = 5;
+  localparam int N_TMR = 7;
 
   typedef enum logic [1:0] {
     D_IDLE,
@@ -108,7 +108,7 @@ module tnd_order_queue
   carrier_state_t [N_CARRIERS-1:0] cs_r;
   carrier_state_t [N_CARRIERS-1:0] cs_nxt;
 
-  // requests and closes, one cycle after the ports
+  // requests and closes, one and two cycles after the ports
   job_req_t                        job_req_r;
   job_rsp_t                        job_rsp_r;
   job_close_t                      job_close_r;
@@ -117,6 +117,17 @@ module tnd_order_queue
   logic                            close_valid_r;
   logic                            lost_r;
   logic                            tick_r;
+  job_req_t                        s2_req_r;
+  job_rsp_t                        s2_rsp_r;
+  job_close_t                      s2_close_r;
+  logic                            s2_req_valid_r;
+  logic                            s2_gnt_r;
+  logic                            s2_close_valid_r;
+  logic                            s2_tick_r;
+  carrier_state_t                  s2_cs_r;
+  logic           [ CARRIER_W-1:0] look_carrier;
+  carrier_state_t                  look_cs;
+  carrier_state_t                  req_cs_upd;
   logic                            req;
   logic                            close_hit;
   logic           [ CARRIER_W-1:0] close_carrier;
@@ -129,6 +140,7 @@ module tnd_order_queue
   logic                            run_new;
   logic           [     RUN_W-1:0] run_new_idx;
   prot_evt_t                       runs_prot;
+  prot_evt_t                       prot_nxt;
   logic                            lost;
 
   logic                            seg1;
@@ -163,12 +175,12 @@ module tnd_order_queue
 
   // fields used by the job table, not here
   logic                            unused_fields;
-  assign unused_fields = ^{job_req_r.entry, job_req_r.n_symbols, job_req_r.n_data, job_req_r.cause,
-                           job_req_r.cfg, job_req_r.dec,
-                           job_close_r.aborted, job_close_r.cause, job_close_r.head, job_close_r.tail,
-                           job_close_r.spacing, job_close_r.step, job_close_r.step_offset,
-                           job_close_r.sbe, job_close_r.dbe, req_cs.job,
-                           job_req_r.valid, job_rsp_r.gnt, job_close_r.valid};
+  assign unused_fields = ^{s2_req_r.entry, s2_req_r.n_symbols, s2_req_r.n_data, s2_req_r.cause,
+                           s2_req_r.cfg, s2_req_r.dec,
+                           s2_close_r.aborted, s2_close_r.cause, s2_close_r.head, s2_close_r.tail,
+                           s2_close_r.spacing, s2_close_r.step, s2_close_r.step_offset,
+                           s2_close_r.sbe, s2_close_r.dbe, req_cs.job,
+                           s2_req_r.valid, s2_rsp_r.gnt, s2_close_r.valid};
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
@@ -245,12 +257,42 @@ module tnd_order_queue
       .o_err(tmr_err[4])
   );
 
+  // lookup stage
+  // the carrier state and run record of a request are read a cycle before
+  // they are used. the request, close and tick move on together, so the order
+  // at the ports is kept. the request ahead of this one may change the same
+  // carrier in this cycle, so its new state is forwarded.
+  assign look_carrier = job_req_r.carrier;
+
+  always_comb begin
+    look_cs = cs_r[look_carrier];
+    if (close_hit && (close_carrier == look_carrier)) look_cs.open = 1'b0;
+    if (req && (req_carrier == look_carrier)) look_cs = req_cs_upd;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_req_r   <= job_req_r;
+    s2_rsp_r   <= job_rsp_r;
+    s2_close_r <= job_close_r;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(4 + CSTATE_W)
+  ) u_s2_r (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we(1'b1),
+      .i_d({req_valid_r, gnt_r, close_valid_r, tick_r, look_cs}),
+      .o_q({s2_req_valid_r, s2_gnt_r, s2_close_valid_r, s2_tick_r, s2_cs_r}),
+      .o_err(tmr_err[5])
+  );
+
   // capture close: the carrier whose open job closes
   always_comb begin
     close_hit     = 1'b0;
     close_carrier = '0;
     for (int c = 0; c < N_CARRIERS; c++) begin
-      if (close_valid_r && cs_r[c].open && (cs_r[c].job == job_close_r.job)) begin
+      if (s2_close_valid_r && cs_r[c].open && (cs_r[c].job == s2_close_r.job)) begin
         close_hit     = 1'b1;
         close_carrier = CARRIER_W'(c);
       end
@@ -258,18 +300,20 @@ module tnd_order_queue
   end
 
   // window open: a job, a job dropped at once, or a drop run entry
-  assign req         = req_valid_r;
-  assign req_carrier = job_req_r.carrier;
-  assign req_cs      = cs_r[req_carrier];
+  assign req         = s2_req_valid_r;
+  assign req_carrier = s2_req_r.carrier;
+  assign req_cs      = s2_cs_r;
   assign req_open    = req_cs.open && !(close_hit && (close_carrier == req_carrier));
 
   // drop run records
   tnd_drop_runs u_drop_runs (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_tick     (tick_r),
-      .i_drop     (req && !gnt_r),
-      .i_job_req  (job_req_r),
+      .i_tick     (s2_tick_r),
+      .i_look_addr(cs_r[look_carrier].run),
+      .i_look_run (look_cs.run),
+      .i_drop     (req && !s2_gnt_r),
+      .i_job_req  (s2_req_r),
       .i_cur_valid(req_cs.run_valid),
       .i_cur_run  (req_cs.run),
       .o_new      (run_new),
@@ -287,9 +331,9 @@ module tnd_order_queue
     req_node     = '0;
     req_has_node = 1'b0;
     if (req) begin
-      if (gnt_r) begin
-        req_node     = NODE_W'(job_rsp_r.job);
-        req_has_node = job_req_r.drop;
+      if (s2_gnt_r) begin
+        req_node     = NODE_W'(s2_rsp_r.job);
+        req_has_node = s2_req_r.drop;
       end else if (run_new) begin
         req_node     = run_node(run_new_idx);
         req_has_node = 1'b1;
@@ -301,27 +345,31 @@ module tnd_order_queue
   assign seg1      = close_hit;
   assign seg2      = req_has_node && !req_open;
   assign append    = seg1 || seg2;
-  assign app_first = seg1 ? NODE_W'(job_close_r.job) : req_node;
+  assign app_first = seg1 ? NODE_W'(s2_close_r.job) : req_node;
   assign app_last  = seg2 ? req_node : cs_r[close_carrier].grp_tail;
 
   // carrier state
   always_comb begin
+    req_cs_upd = req_cs;
+    if (close_hit && (close_carrier == req_carrier)) req_cs_upd.open = 1'b0;
+    if (s2_gnt_r && !s2_req_r.drop) begin
+      req_cs_upd.open      = 1'b1;
+      req_cs_upd.job       = s2_rsp_r.job;
+      req_cs_upd.grp_tail  = NODE_W'(s2_rsp_r.job);
+      req_cs_upd.run_valid = 1'b0;
+    end else if (s2_gnt_r) begin
+      req_cs_upd.run_valid = 1'b0;
+    end else if (run_new) begin
+      req_cs_upd.run_valid = 1'b1;
+      req_cs_upd.run       = run_new_idx;
+    end
+    if (req_defer) req_cs_upd.grp_tail = req_node;
+  end
+
+  always_comb begin
     cs_nxt = cs_r;
     if (close_hit) cs_nxt[close_carrier].open = 1'b0;
-    if (req) begin
-      if (gnt_r && !job_req_r.drop) begin
-        cs_nxt[req_carrier].open      = 1'b1;
-        cs_nxt[req_carrier].job       = job_rsp_r.job;
-        cs_nxt[req_carrier].grp_tail  = NODE_W'(job_rsp_r.job);
-        cs_nxt[req_carrier].run_valid = 1'b0;
-      end else if (gnt_r) begin
-        cs_nxt[req_carrier].run_valid = 1'b0;
-      end else if (run_new) begin
-        cs_nxt[req_carrier].run_valid = 1'b1;
-        cs_nxt[req_carrier].run       = run_new_idx;
-      end
-      if (req_defer) cs_nxt[req_carrier].grp_tail = req_node;
-    end
+    if (req) cs_nxt[req_carrier] = req_cs_upd;
   end
 
   for (genvar c = 0; c < N_CARRIERS; c++) begin : g_cs
@@ -682,13 +730,27 @@ module tnd_order_queue
 
   assign o_lost_header = lost_r;
 
+  // protection events
+  // registered, because the link read at the queue head is too deep to reach
+  // the unit's port in the same cycle
   always_comb begin
-    o_prot         = '0;
-    o_prot.tmr_err = |tmr_err;
-    o_prot.sbe     = (|(nr_sbe & nr_use)) || runs_prot.sbe;
-    o_prot.dbe     = (|(nr_dbe & nr_use)) || runs_prot.dbe;
-    o_prot.fatal   = (|(nr_dbe & nr_use)) || runs_prot.fatal;
+    prot_nxt         = '0;
+    prot_nxt.tmr_err = |tmr_err;
+    prot_nxt.sbe     = (|(nr_sbe & nr_use)) || runs_prot.sbe;
+    prot_nxt.dbe     = (|(nr_dbe & nr_use)) || runs_prot.dbe;
+    prot_nxt.fatal   = (|(nr_dbe & nr_use)) || runs_prot.fatal;
   end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(prot_evt_t))
+  ) u_prot_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (prot_nxt),
+      .o_q    (o_prot),
+      .o_err  (tmr_err[6])
+  );
 
 `ifndef SYNTHESIS
   a_tr_hold :
@@ -713,9 +775,11 @@ module tnd_order_queue
       i_tr_done |-> (tr_out_r != '0) || o_tr_disp);
   a_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req && gnt_r && !job_req_r.drop |-> !req_open);
+      req && s2_gnt_r && !s2_req_r.drop |-> !req_open);
   a_close_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_valid_r |-> close_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_close_valid_r |-> close_hit);
+  a_look_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req |-> (req_cs == cs_r[req_carrier]));
   a_tr_not_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop |-> !(tr_valid_r && (tr_node_r == q_head_r)) && !(cr_valid_r && (cr_node_r == q_head_r)));
@@ -756,7 +820,7 @@ module tnd_order_queue
         end
       end
       if (req && !lost) begin
-        pend_q[req_carrier].push_back({job_req_r.bank, job_req_r.plan_idx, job_req_r.slot});
+        pend_q[req_carrier].push_back({s2_req_r.bank, s2_req_r.plan_idx, s2_req_r.slot});
       end
     end
   end

@@ -1,6 +1,7 @@
 module tnd_fifo #(
   parameter int WIDTH   = 32,
   parameter int DEPTH   = 4,
+  parameter bit OUT_REG = 1'b0,
   parameter int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   parameter int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -48,7 +49,33 @@ module tnd_fifo #(
     if (push) mem[wr_ptr_r] <= i_data;
   end
 
-  assign o_data    = mem[rd_ptr_r];
+  // a registered head keeps the entry read out of the array off the reader's path
+  if (OUT_REG) begin : g_head_r
+    logic [WIDTH-1:0] head_r;
+    logic [WIDTH-1:0] head_nxt;
+    logic [PTR_W-1:0] rd_ptr_inc;
+
+    assign rd_ptr_inc = ptr_inc(rd_ptr_r);
+
+    always_comb begin
+      if (pop) head_nxt = (push && (wr_ptr_r == rd_ptr_inc)) ? i_data : mem[rd_ptr_inc];
+      else     head_nxt = (push && (wr_ptr_r == rd_ptr_r)) ? i_data : head_r;
+    end
+
+    always_ff @(posedge i_clk) begin
+      head_r <= head_nxt;
+    end
+
+    assign o_data = head_r;
+
+`ifndef SYNTHESIS
+    a_head_copy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_empty |-> (head_r == mem[rd_ptr_r]));
+`endif
+  end else begin : g_head
+    assign o_data = mem[rd_ptr_r];
+  end
+
   assign o_empty   = (count_r == '0);
   assign o_full    = (int'(count_r) == DEPTH);
   assign o_count   = count_r;

@@ -229,6 +229,8 @@ module tb_burst_buffer;
   bit c_is_ovl[N_CARRIERS];
   int c_ovl[N_CARRIERS];
   int c_max_pages;
+  int c_next_reqs[N_CARRIERS];
+  int next_codes[$];
 
   // detector side
   int det_q[$];
@@ -392,17 +394,19 @@ module tb_burst_buffer;
     if (cycle > WATCHDOG) $fatal(1, "FAIL watchdog expired");
   end
 
-  bit lost_due [2];
-  int lost_plan[2];
+  bit lost_due [3];
+  int lost_plan[3];
 
   // capture-side carriers: one action a cycle, like the sequencer
   task automatic fe_step();
     begin
-      // the lost flag is registered twice after the request
-      if (lost_header !== lost_due[1]) begin
+      // the lost flag comes three cycles after the request
+      if (lost_header !== lost_due[2]) begin
         fail($sformatf("plan %0d: lost %0d, expected %0d (%0d records live)",
-                       lost_plan[1], lost_header, lost_due[1], live_recs));
+                       lost_plan[2], lost_header, lost_due[2], live_recs));
       end
+      lost_due[2]  = lost_due[1];
+      lost_plan[2] = lost_plan[1];
       lost_due[1]  = lost_due[0];
       lost_plan[1] = lost_plan[0];
       lost_due[0]  = 1'b0;
@@ -488,6 +492,12 @@ module tb_burst_buffer;
             c_is_ovl[c] = 1'b0;
             c_st[c]     = CS_PAGE;
           end
+          // the next request of a directed burst follows in the next cycle
+          if (c_st[c] == CS_IDLE && c_next_reqs[c] > 0) begin
+            c_next_reqs[c]--;
+            c_st[c]   = CS_REQ;
+            c_wait[c] = 0;
+          end
         end else if (c_st[c] == CS_PAGE_WAIT) begin
           int b;
           int j;
@@ -533,6 +543,7 @@ module tb_burst_buffer;
           CS_REQ: begin
             bit drop;
             drop       = (directed_carrier < 0) && ($urandom_range(0, 99) < 4);
+            if (next_codes.size() > 0) force_code = next_codes.pop_front();
             c_burst[c] = make_request(c, drop);
             c_st[c]    = CS_REQ_WAIT;
             fe_token   = 1'b0;
@@ -1458,6 +1469,69 @@ module tb_burst_buffer;
     wait_idle(200000);
   endtask
 
+  // directed: requests of one carrier in consecutive cycles, each finding no job
+  task automatic back_to_back_runs();
+    int c9;
+    int busy_before;
+    int live_before;
+    eg_ready_pct = 0;
+    tr_hold      = 1'b1;
+    c_max_pages  = 1;
+    repeat (50) @(posedge clk);
+    while (jobs_in_use < N_JOBS) begin
+      for (int c = 0; c < N_CARRIERS && jobs_in_use < N_JOBS; c++) begin
+        if (c == 9) continue;
+        if (c_st[c] != CS_IDLE) continue;
+        issue_request(c);
+        while (c_st[c] != CS_IDLE) @(posedge clk);
+        repeat (24) @(posedge clk);
+      end
+    end
+    force_mod  = 1;
+    force_uw   = 2;
+    c9         = 9;
+    c_plan[c9] = 100;
+
+    // three equal requests make one record
+    busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
+    live_before = live_recs;
+    next_codes  = '{3, 3, 3};
+    c_next_reqs[c9] = 2;
+    issue_request(c9);
+    while (c_next_reqs[c9] > 0 || c_st[c9] != CS_IDLE) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (live_recs - live_before != 1)
+      fail($sformatf("model: %0d records for three equal requests", live_recs - live_before));
+    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before != live_recs - live_before)
+      fail($sformatf("back-to-back equal requests: %0d records in use, expected %0d",
+                     $countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before,
+                     live_recs - live_before));
+
+    // a change of code starts a record, the request after it joins that one
+    busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
+    live_before = live_recs;
+    next_codes  = '{4, 5, 5, 4};
+    c_next_reqs[c9] = 3;
+    issue_request(c9);
+    while (c_next_reqs[c9] > 0 || c_st[c9] != CS_IDLE) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (live_recs - live_before != 3)
+      fail($sformatf("model: %0d records for codes 4, 5, 5, 4", live_recs - live_before));
+    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before != live_recs - live_before)
+      fail($sformatf("back-to-back requests with a code change: %0d records in use, expected %0d",
+                     $countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before,
+                     live_recs - live_before));
+    force_mod  = -1;
+    force_code = -1;
+    force_uw   = -1;
+    $display("back-to-back requests: carrier 9 headers pending %0d", exp_q[9].size());
+    repeat (20) @(posedge clk);
+    eg_ready_pct = 80;
+    tr_hold      = 1'b0;
+    c_max_pages  = 6;
+    wait_idle(200000);
+  endtask
+
   // directed: run records exhausted
   task automatic lost_headers();
     int lost_before;
@@ -1786,6 +1860,8 @@ module tb_burst_buffer;
     $display("scrubber slot: write-back cancelled after a capture write, kept without one");
 
     drop_runs();
+    check_free_pages();
+    back_to_back_runs();
     check_free_pages();
 
     // random traffic with egress stalls, ticks and memory errors
