@@ -23,6 +23,9 @@ REG_MODULE = "tnd_tmr_reg"
 # copies are told apart by the index of a generate scope named like g_copy
 COPY_INDEX = re.compile(r"^(.*\bg_\w*copy)\[(\d)\](.*)$")
 CLASSES = ("data pipeline", "flop memory behind SECDED", "RAM model")
+# a failing path: startpoint and endpoint, each with the cell or port direction
+# in parentheses when the tool prints one, then the slack
+FAILING_LINE = re.compile(r"(\S+)(?:\s+\([^()\s]+\))?\s+(\S+)(?:\s+\([^()\s]+\))?\s+(-?[0-9]+(?:\.[0-9]+)?)")
 
 
 class ReportError(Exception):
@@ -210,15 +213,23 @@ def read_timing(report_dir):
     if not wns or not tns or not worst:
         raise ReportError("sta_setup.txt has no wns, tns or worst slack figure")
     failing = []
-    for line in read_text(os.path.join(report_dir, "sta_failing.txt")).splitlines():
-        # ports carry "(input)" or "(output)" and flip-flops their cell after the name
-        fields = re.sub(r"\s\([^)]*\)", "", line).split()
-        if not fields or fields[0] == "Startpoint" or set(line.strip()) <= {"-"} \
-                or line.strip() == "No paths found.":
+    header = False
+    for number, line in enumerate(read_text(os.path.join(report_dir, "sta_failing.txt")).splitlines(), 1):
+        text = line.strip()
+        if not text or set(text) <= {"-"} or text == "No paths found.":
             continue
-        if len(fields) != 3 or not re.match(r"^-?[0-9.]+$", fields[2]):
-            raise ReportError(f"sta_failing.txt: unparsed line '{line}'")
-        failing.append((fields[0], fields[1], float(fields[2])))
+        if re.fullmatch(r"Startpoint\s+Endpoint\s+Slack", text):
+            header = True
+            continue
+        match = FAILING_LINE.fullmatch(text)
+        if not match:
+            raise ReportError(f"sta_failing.txt:{number}: unparsed line '{line}'")
+        failing.append((match.group(1), match.group(2), float(match.group(3))))
+    if failing and not header:
+        raise ReportError("sta_failing.txt has paths but no Startpoint Endpoint Slack header")
+    if (float(worst.group(1)) < 0) != bool(failing):
+        raise ReportError(f"sta_failing.txt lists {len(failing)} paths for a worst slack of"
+                          f" {worst.group(1)} ps")
     return period, float(worst.group(1)), float(wns.group(1)), float(tns.group(1)), failing
 
 
@@ -260,6 +271,9 @@ def main():
         raise ReportError("FLOW_HOME is not set")
     results = os.path.join(work, "results", "asap7", TOP, "base")
     reports = os.path.join(work, "reports", "asap7", TOP, "base")
+
+    # the timing reports are read first, so an unparsed line stops the run at once
+    period, worst_slack, wns, tns, failing = read_timing(reports)
 
     libs = sorted(glob.glob(os.path.join(flow, "platforms/asap7/lib/NLDM/*RVT_SS_nldm_*.lib*")))
     libs += sorted(glob.glob(os.path.join(flow, "platforms/asap7/lib/NLDM/fake*.lib")))
@@ -444,7 +458,6 @@ def main():
         failures.append(f"{len(unclassified)} registers outside the copies have no class")
 
     # timing
-    period, worst_slack, wns, tns, failing = read_timing(reports)
     print(f"\nSetup timing, slow corner, {1e6 / period:.0f} MHz, data pins,"
           " paths from i_rst_n excluded before placement")
     print(f"  worst slack {worst_slack:.1f} ps, wns {wns:.1f} ps, tns {tns:.1f} ps,"
