@@ -499,7 +499,9 @@ notch_bank    the front-end pipeline entry by entry against a model, scrub token
               measure of a settled zero, so the rounding of the zero average decides the
               engage sample
 burst_buffer  page bookkeeping, job order and drop runs against a model of the buffer page, with
-              capture, detector, timing and carrier clients; in random traffic up to four timing
+              capture, detector, timing and carrier clients; drop runs of one carrier requested
+              in consecutive cycles, with the records in use compared with the model's count;
+              in random traffic up to four timing
               results report a broken page link, and each such burst gets a dropped header with
               cause 6, is not handed to carrier recovery and has its symbol pages freed
 ============  ===================================================================================

@@ -38,8 +38,10 @@ job table               128 x (207 + 9)      4 fakeram7_128x64      32,768
 ======================  ===================  =====================  ==========
 
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
-(128 x 11), the order queue links (160 x 13), the drop run records
-(32 x 66, with a registered copy of the record at the queue head for egress), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
+(128 x 11, its oldest entry held in a register of its own), the order queue
+links (160 x 13), the drop run records (32 x 66, with registered copies of
+the record at the queue head for egress and of the record the next request
+reads), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
 the job table (snapshots and closes 32 deep, results 4 deep), and the
 port's queues: the read requests of each client (2 x 13) and the symbol
 writes, whose address (2 x 12) and data (2 x 512) carry codes of their own.
@@ -316,10 +318,19 @@ no open job are appended to the queue at once. A close and a request in the
 same cycle are taken in that order.
 
 The order queue takes the request, its grant, the close and the tick one cycle
-after they reach the unit, so the list and carrier state start from flops at
-480 MHz. The grant itself stays combinational in the job manager, and
-``o_lost_header`` is registered once more, so it pulses two cycles after the
-request it belongs to.
+after they reach the unit. In that cycle it reads the state of the request's
+carrier and the carrier's current run record into registers, and in the next
+cycle it applies the close, the request and the tick to the list, the carrier
+state and the records, so each of the two steps starts from flops at 480 MHz.
+Requests, closes and ticks keep the order in which they reached the unit. A
+request of a carrier that follows another request of the same carrier by one
+cycle would read the state before that request has updated it, so the
+updated carrier state and a run record written in that cycle are forwarded to
+its registers. The grant itself stays combinational in the job manager, and
+``o_lost_header`` is registered once more, so it pulses three cycles after the
+request it belongs to. The order queue's protection events (link and run
+record errors, voter disagreements) reach ``o_prot`` one cycle after the read
+or vote that found them.
 
 Dispatch
 ~~~~~~~~
@@ -389,7 +400,7 @@ carrier's current record and its node goes into the open group or the queue as
 above. The run's headers thus follow the header of the carrier's newest job
 and precede those of its later bursts. Headers of other carriers may come in
 between. With 32 records in use the burst gets no header: ``o_lost_header``
-pulses two cycles after the request, and the lost bit is set in the carrier's current record if egress has
+pulses three cycles after the request, and the lost bit is set in the carrier's current record if egress has
 not started it, so the last header of that record carries ``lost`` = 1.
 
 The guarantee of one header per burst therefore holds as long as the bursts
