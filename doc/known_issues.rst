@@ -261,30 +261,28 @@ Weaknesses
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
 * The burst buffer alone (``make synth-unit-burst_buffer``, slow corner,
-  before placement) misses 480 MHz. Before its request path was registered,
-  5,904 endpoints failed, the worst by -875.5 ps from ``i_job_req`` through
-  the grant into the order queue and ``o_lost_header``, then -136.4 ps from
-  the prefetch read pointer to ``o_tr_page_gnt`` and -106.8 ps from the order
-  queue head through the run record to ``o_eg_job``. The order queue now takes
-  the request a cycle late, and the prefetch heads and the run record for
-  egress are registered. On commit f2c2614 the same target leaves 5,175
-  failing endpoints:
-
-  * 5,170 from the registered request carrier through the carrier state and
-    drop run match into the order queue links and carrier state, worst
-    -186.8 ps,
-  * 3 from the order queue head through the link read and its SECDED check
-    to ``o_prot``, worst -215.1 ps,
-  * 2 from the free-job queue read pointer (``tnd_fifo``) into the job RAM
-    write data, worst -99.8 ps.
-
-  The grant paths of the prefetch FIFO, ``o_eg_job`` and ``o_lost_header`` no
-  longer fail. The paths to ``o_job_rsp`` and ``o_scrub_link_done`` were not
-  changed and do not fail in this run. The request path needs the carrier
-  state and the run match split over two cycles, and the ``o_prot`` paths
-  need the order queue's protection events registered. Neither is done. The
-  report step of the run stops at a line of the failing list it cannot parse,
-  after the area and flip-flop summary.
+  before placement) misses 480 MHz at one endpoint. Before its request path
+  was registered, 5,904 endpoints failed, the worst by -875.5 ps from
+  ``i_job_req``. On commit f2c2614, with the request taken a cycle late, 5,175
+  endpoints failed, the worst by -215.1 ps from the order queue head through
+  the link check to ``o_prot`` and by -186.8 ps from the request carrier
+  through the carrier state and run match into the queue links. The order
+  queue now reads the carrier state and run record in one cycle and updates
+  the queue in the next, the protection events of the order queue and of the
+  job manager are registered before ``o_prot``, and the free-job FIFO keeps
+  its oldest entry in a register. On commit bdbcf9e one endpoint failed, by
+  -114.0 ps from ``i_job_req`` through the job grant and the job manager's
+  single-error report to ``o_prot``. After the job manager's events were
+  registered, commit f1159a6 leaves one failing endpoint, by -158.8 ps from
+  the read pointer of a free-page queue of the allocator through its SECDED
+  check to ``o_prot`` (``sbe``). The report gives one path an endpoint, so
+  this path may have failed on bdbcf9e as well, hidden behind the worse one.
+  Every path from a register to a register or RAM input has at least
+  +184.6 ps of slack, and the closest outputs after ``o_prot`` are ``o_scrub_job_done``
+  (+20.9 ps) and ``o_scrub_link_done`` (+36.9 ps). The remaining miss is a
+  path from a register through logic to ``o_prot``, which carries the
+  block's 687.4 ps output delay. Registering the allocator's events, or all
+  of ``o_prot`` at the unit's port, would remove it and is not done.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word

@@ -328,9 +328,9 @@ cycle would read the state before that request has updated it, so the
 updated carrier state and a run record written in that cycle are forwarded to
 its registers. The grant itself stays combinational in the job manager, and
 ``o_lost_header`` is registered once more, so it pulses three cycles after the
-request it belongs to. The order queue's protection events (link and run
-record errors, voter disagreements) reach ``o_prot`` one cycle after the read
-or vote that found them.
+request it belongs to. The protection events of the order queue (link and
+run record errors, voter disagreements) and of the job manager reach
+``o_prot`` one cycle after the read or vote that found them.
 
 Dispatch
 ~~~~~~~~
