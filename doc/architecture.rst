@@ -211,16 +211,16 @@ outcome of an error in each protected queue is in ``doc/interface.rst``
 (Protection).
 
 The scrubber in the control unit walks the buffer words, page links, carrier
-configuration, job table, both plan banks, the extrinsic and hard-decision RAM
-and the payload FIFO through their owners' ports, so a scrub write-back is
-ordered with the functional writes of each memory (``doc/interface.rst``,
-Scrubber). The job table, plan banks, extrinsic RAM and payload FIFO use one
-visit module (``tnd_scrub_visit``), which reads in a free port cycle, checks
-in the next and writes back a corrected word unless a functional write of
-that word came first. The buffer is cleared to zero codewords after reset, ahead of page
-allocation, and the plan banks and the extrinsic RAM are cleared during
-initialization. The payload FIFO checks only the words that hold beats. The
-LLR ping-pong memory is not scrubbed.
+configuration, job table, both plan banks, the extrinsic and hard-decision RAM,
+the payload FIFO and the LLR ping-pong memory through their owners' ports, so
+a scrub write-back is ordered with the functional writes of each memory
+(``doc/interface.rst``, Scrubber). The job table, plan banks, extrinsic RAM,
+payload FIFO and LLR memory use one visit module (``tnd_scrub_visit``), which
+reads in a free port cycle, checks in the next and writes back a corrected
+word unless a functional write of that word came first. The buffer is cleared
+to zero codewords after reset, ahead of page allocation, and the plan banks,
+the extrinsic RAM and the LLR memory are cleared during initialization. The
+payload FIFO checks only the words that hold beats.
 
 A double-bit error in a page link read by timing recovery aborts its burst.
 The lane ends the sample chain at the broken page, and the job manager marks
