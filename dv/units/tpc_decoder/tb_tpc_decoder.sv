@@ -98,6 +98,7 @@ module tb_tpc_decoder;
     int          n;
     int          half;
     int          iterations;
+    int          half_iterations;
     bit          dbe;
     logic [63:0] hd[64];
   } expect_t;
@@ -123,6 +124,8 @@ module tb_tpc_decoder;
   int half_dbe_read[2] = '{-1, -1};
   int half_reads[2] = '{0, 0};
   int last_read[2] = '{0, 0};
+  int half_tiles[2] = '{0, 0};
+  int half_passes[2] = '{0, 0};
   int total_codewords = 0;
   int total_checks = 0;
   logic first_ready;
@@ -130,6 +133,7 @@ module tb_tpc_decoder;
   int n_raw_errors;
   int n_corrected;
   int n_early;
+  int n_first_half;
   int entry_used[N_HALF_ITER];
   int entry_values[N_HALF_ITER][64];
 
@@ -292,6 +296,12 @@ module tb_tpc_decoder;
       else if (int'(release_half) != inflight[0])
         fail($sformatf("release of half %0d, expected half %0d", release_half, inflight[0]));
       else void'(inflight.pop_front());
+      // a codeword is read once in each half-iteration the model runs, and a stop may leave
+      // part of the next one in flight, never all of it
+      if (half_reads[release_half] < half_passes[release_half] * half_tiles[release_half]
+          || half_reads[release_half] >= (half_passes[release_half] + 1) * half_tiles[release_half])
+        fail($sformatf("half %0d read %0d times for %0d half-iterations of %0d tiles", release_half,
+                       half_reads[release_half], half_passes[release_half], half_tiles[release_half]));
       if (cycle - last_read[release_half] < 2)
         fail($sformatf("release of half %0d %0d cycles after its last read, before the data returned",
                        release_half, cycle - last_read[release_half]));
@@ -347,6 +357,7 @@ module tb_tpc_decoder;
     e.half = half;
     e.iterations = tnd_tpc_dpi_decode(c.long_code, c.max_iter, int'(c.early_stop), longint'(c.alpha),
                                       longint'(c.beta));
+    e.half_iterations = tnd_tpc_dpi_half_iterations();
     e.dbe = c.cw_dbe || c.dbe_read >= 0;
     for (int h = 0; h < tnd_tpc_dpi_half_iterations(); h++) begin
       entry_used[h]++;
@@ -366,6 +377,7 @@ module tb_tpc_decoder;
       for (int r = 0; r < 64; r++) if (e.hd[r] != vectors[base+r]) sent = 1'b0;
       n_corrected += int'(raw_error && sent);
       n_early += int'(c.early_stop && e.iterations < (c.max_iter == 0 ? 1 : (c.max_iter > 4 ? 4 : c.max_iter)));
+      n_first_half += int'(e.half_iterations == 1);
     end
   endtask
 
@@ -389,6 +401,8 @@ module tb_tpc_decoder;
       half_busy[half] = 1;
       half_n[half] = c.n;
       half_reads[half] = 0;
+      half_tiles[half] = (c.n / 4) * (c.n / 4);
+      half_passes[half] = e.half_iterations;
       half_dbe_read[half] = c.dbe_read;
       pending.push_back(e);
       cfg.max_iter = 3'(c.max_iter);
@@ -480,6 +494,7 @@ module tb_tpc_decoder;
     n_raw_errors = 0;
     n_corrected = 0;
     n_early = 0;
+    n_first_half = 0;
     for (int h = 0; h < N_HALF_ITER; h++) begin
       entry_used[h] = 0;
       for (int v = 0; v < 64; v++) entry_values[h][v] = 0;
@@ -632,6 +647,40 @@ module tb_tpc_decoder;
                cases.size());
       if (n_early - early_before < cases.size() / 2)
         fail($sformatf("only %0d early stops in the back-to-back case", n_early - early_before));
+      total_codewords += cases.size();
+      total_checks += checks;
+    end
+
+    // unshortened (64,57)^2 codewords that stop after the first half-iteration, egress pausing
+    // an odd number of cycles after every tile row it reads, so the next codeword's first pass
+    // waits on egress and its lines leave the engines with gaps between them
+    begin
+      automatic int first_half_before = n_first_half;
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      cw = '0;
+      accepted.delete();
+      pending.delete();
+      inflight.delete();
+      half_busy = '{0, 0};
+      cases.delete();
+      for (int k = 0; k < 12; k++) begin
+        automatic case_t c = make_case(8 * (k % 5), 4, 1'b1, 3.0);
+        c.row_gap = 2 * int'($urandom_range(100, 20)) + 1;
+        cases.push_back(c);
+      end
+      rst_n = 1'b1;
+      fork
+        source();
+        sink();
+      join
+      if (release_count != cases.size())
+        fail($sformatf("%0d releases for %0d codewords", release_count, cases.size()));
+      $display("early stop behind a pausing egress: %0d of %0d codewords stopped after one half-iteration",
+               n_first_half - first_half_before, cases.size());
+      if (n_first_half - first_half_before < cases.size() / 2)
+        fail($sformatf("only %0d stops after one half-iteration behind a pausing egress",
+                       n_first_half - first_half_before));
       total_codewords += cases.size();
       total_checks += checks;
     end
