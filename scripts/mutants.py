@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Planted RTL faults: draw lines once, then apply each to a copy and run its test.
 
-draw  adds rows to dv/mutants/table.csv (never rewrites existing rows)
-run   applies the rows of the given units one at a time to a copy of the tree
+draw   adds rows to dv/mutants/table.csv (never rewrites existing rows)
+run    applies the rows of the given units one at a time to a copy of the tree
+check  applies every row to a copy of its file and reports, without building
 """
 import argparse
 import concurrent.futures
@@ -13,6 +14,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 TABLE = "dv/mutants/table.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status", "reason"]
@@ -97,7 +99,7 @@ def read_table():
 def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="", encoding="utf-8") as f:
-        writer = csv.DictWriter(f, fieldnames=FIELDS)
+        writer = csv.DictWriter(f, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -137,6 +139,24 @@ def draw(count):
     print(f"table has {len(rows)} rows")
 
 
+def apply_row(row, target):
+    """Plants one row in target, a copy of its file; returns an error message or None."""
+    with open(target, encoding="utf-8") as f:
+        text = f.readlines()
+    # the row is applied at its recorded line only, because the same text can
+    # sit on several lines and a search could plant the fault in the wrong one
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        return f"mutant {row['id']}: {row['file']}:{row['line']} does not hold the old text, not run"
+    if row["new"] == row["old"]:
+        return f"mutant {row['id']}: new text equals old text, not run"
+    indent = text[number][:len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as f:
+        f.writelines(text)
+    return None
+
+
 def run_one(row, jobs_dir):
     """Applies one row to a copy of the tree and runs its test; returns (killed, message)."""
     work = os.path.join(jobs_dir, f"m{row['id']}")
@@ -147,20 +167,10 @@ def run_one(row, jobs_dir):
             shutil.copytree(item, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
         else:
             shutil.copy(item, work)
-    target = os.path.join(work, row["file"])
-    with open(target, encoding="utf-8") as f:
-        text = f.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(text) or text[number].strip() != row["old"]:
-        # the line may have moved; it must still exist exactly once
-        matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return None, f"mutant {row['id']}: line gone or ambiguous, not run"
-        number = matches[0]
-    indent = text[number][:len(text[number]) - len(text[number].lstrip())]
-    text[number] = indent + row["new"] + "\n"
-    with open(target, "w", encoding="utf-8") as f:
-        f.writelines(text)
+    refused = apply_row(row, os.path.join(work, row["file"]))
+    if refused:
+        shutil.rmtree(work, ignore_errors=True)
+        return None, refused
     top = row["test"].startswith("top-")
     build_target = "build-top" if top else f"build/{row['test']}/Vtb"
     # a top-level build is the long pole, so it gets more compile jobs
@@ -180,8 +190,38 @@ def run_one(row, jobs_dir):
     return False, f"mutant {row['id']}: SURVIVED {row['file']}:{row['line']} ({row['kind']})"
 
 
+def check(units):
+    """Applies every row of the given units to a scratch copy of its file, with no build."""
+    rows = [r for r in read_table() if r["unit"] in units and r["status"] != "left"]
+    refused = 0
+    with tempfile.TemporaryDirectory() as scratch:
+        for row in rows:
+            copy = os.path.join(scratch, f"m{row['id']}.sv")
+            if not os.path.exists(row["file"]):
+                message = f"mutant {row['id']}: {row['file']} is missing, not run"
+            else:
+                shutil.copy(row["file"], copy)
+                message = apply_row(row, copy)
+            if message is None:
+                with open(row["file"], encoding="utf-8") as f:
+                    before = f.readlines()
+                with open(copy, encoding="utf-8") as f:
+                    after = f.readlines()
+                changed = [i + 1 for i in range(len(before)) if before[i] != after[i]]
+                if len(before) != len(after) or changed != [int(row["line"])]:
+                    message = f"mutant {row['id']}: copy differs on lines {changed}, expected {row['line']}"
+            if message is None:
+                print(f"mutant {row['id']}: applies at {row['file']}:{row['line']}")
+            else:
+                print(message)
+                refused += 1
+    left = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "left"]
+    print(f"mutants: {len(rows) - refused} of {len(rows)} rows apply, left the table {left or 'none'}")
+    return 1 if refused else 0
+
+
 def run(units, jobs_dir, jobs):
-    rows = [r for r in read_table() if r["unit"] in units and r["status"] not in ("waived", "open")]
+    rows = [r for r in read_table() if r["unit"] in units and r["status"] not in ("waived", "open", "left")]
     rows.sort(key=lambda r: not r["test"].startswith("top-"))
     killed = survived = unbuilt = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -209,10 +249,14 @@ def main():
     p_run.add_argument("units", nargs="+")
     p_run.add_argument("--dir", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=4)
+    p_check = sub.add_parser("check")
+    p_check.add_argument("units", nargs="*", default=UNITS)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count)
         return 0
+    if args.command == "check":
+        return check(args.units)
     return run(args.units, args.dir, args.jobs)
 
 
