@@ -86,7 +86,18 @@ def default_test(unit):
         "decoder": "unit-tpc_decoder",
         "notch": "unit-notch_bank",
     }
-    return tests.get(unit, "top-qpsk_single")
+    return tests.get(unit, "top-qpsk_burst")
+
+
+def test_exists(test):
+    """A row's test is a unit testbench or a line of dv/tb/tests.txt."""
+    if test.startswith("unit-"):
+        return os.path.exists(os.path.join("dv", "units", test[len("unit-"):], "tb.f"))
+    if test.startswith("top-"):
+        with open(os.path.join("dv", "tb", "tests.txt"), encoding="utf-8") as f:
+            names = [line.strip() for line in f if line.strip() and not line.startswith("#")]
+        return test[len("top-"):] in names
+    return False
 
 
 def read_table():
@@ -167,7 +178,11 @@ def run_one(row, jobs_dir):
             shutil.copytree(item, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
         else:
             shutil.copy(item, work)
-    refused = apply_row(row, os.path.join(work, row["file"]))
+    # an unknown test fails at once, which must not count as a kill
+    if not test_exists(row["test"]):
+        refused = f"mutant {row['id']}: no test named {row['test']}, not run"
+    else:
+        refused = apply_row(row, os.path.join(work, row["file"]))
     if refused:
         shutil.rmtree(work, ignore_errors=True)
         return None, refused
@@ -199,6 +214,8 @@ def check(units):
             copy = os.path.join(scratch, f"m{row['id']}.sv")
             if not os.path.exists(row["file"]):
                 message = f"mutant {row['id']}: {row['file']} is missing, not run"
+            elif not test_exists(row["test"]):
+                message = f"mutant {row['id']}: no test named {row['test']}, not run"
             else:
                 shutil.copy(row["file"], copy)
                 message = apply_row(row, copy)
