@@ -492,7 +492,11 @@ tpc_decoder   decoded codewords and hard-decision tiles against a model of the d
               a planted single-bit error and counts and leaves a double-bit error; then 48
               codewords at high SNR, most of them stopping early, back to back with egress
               at full rate, and some held at o_done, paused between tile rows or released
-              late
+              late; then 12 unshortened (64,57)^2 codewords at high SNR behind an egress
+              that pauses an odd number of cycles after every tile row, so each first
+              pass waits on egress between its lines. For every codeword the LLR tile
+              reads must number at least h and fewer than h + 1 times the tiles of the
+              matrix, h being the model's half-iterations
 notch_bank    the front-end pipeline entry by entry against a model, scrub tokens, residual tone
               2,000 to 2,500 samples after an interferer starts, chirp suppression, a reset in
               mid-traffic, and six tones with CONV_ENGAGE 250, just under the convergence
@@ -503,6 +507,17 @@ burst_buffer  page bookkeeping, job order and drop runs against a model of the b
               results report a broken page link, and each such burst gets a dropped header with
               cause 6, is not handed to carrier recovery and has its symbol pages freed
 ============  ===================================================================================
+
+Planted faults
+--------------
+
+One-line faults are planted in copies of the RTL to show that the tests catch
+them. ``dv/mutants/table.csv`` holds each fault as file, line, old text, new
+text and the test that should fail, and ``dv/mutants/README.rst`` gives the
+rules and the meaning of the status column. ``make mutants`` runs the rows of
+the units in ``MUTANT_UNITS`` (control, burst buffer, decoder and notch bank)
+in CI, and ``python3 scripts/mutants.py check`` applies every row without
+building.
 
 Cover points
 ------------
