@@ -73,22 +73,29 @@ Checks not yet in CI
   assertions in simulation.
 * ``make mutants`` runs the planted faults of control, burst buffer, decoder
   and notch bank, whose own tests pass. Row 11 (notch bank) is killed by the
-  engage-threshold case of ``make unit-notch_bank`` and row 29 (burst buffer)
-  by the link-queue double-error case of ``make unit-burst_buffer``, so both
-  run in CI. Row 22 (decoder, early-stop write enable) is still open and not
-  run in CI. It survived every decoder case tried: back-to-back codewords that
-  stop early after one to three half-iterations, o_done held for up to 3,000
-  cycles, pauses of up to 400 cycles between the tile rows that egress reads,
-  late releases and one-iteration schedules. Its write differs only for a step
-  whose valid and live bits disagree, which the decoder's ports cannot
-  produce on demand, and whether such a step can reach the check is a matter
-  of the engines' tag pipeline, which these tests do not see.
+  engage-threshold case of ``make unit-notch_bank``, row 29 (burst buffer)
+  by the link-queue double-error case of ``make unit-burst_buffer`` and row
+  22 (decoder, early-stop write enable) by the LLR read count of ``make
+  unit-tpc_decoder``, so all three run in CI. Row 22 reaches a live tag with
+  no valid step in every gap between lines and after a codeword that ends at
+  its final pass, because the output stage keeps the last line's tag. Its
+  fault then adds stale decisions to the syndromes, or clears them in a gap
+  after line 0 of a (64,57)^2 pass, and misses an early stop. The extra
+  half-iteration belongs to the same iteration, so the iteration count stays
+  right, and in these cases the decisions did too. Only the number of LLR
+  reads showed the fault.
   With the scrub paths and the link abort in place, the six burst buffer rows
   (8, 20, 23, 27, 29 and 30) and control row 6 were run again (``scripts/mutants.py
   run buffer`` and ``run control``) and every one was killed, the buffer rows
   by ``make unit-burst_buffer`` and row 6 by ``make top-apb_errors``. The 16
   rows of the other units are checked by top-level tests only and have not
   been run.
+* Row 13 left the planted-fault table because its line is gone, and row 31
+  (burst detector, fatal flag) was drawn in its place. Row 31 names
+  ``top-dbe_plan0`` and has not been run. Row 14 (burst detector) does not
+  apply today: its statement now also holds ``p8.ctx_abort``, so the old text
+  is on no line, and the row has to be updated or leave the table.
+  ``python3 scripts/mutants.py check`` applies 29 of the 30 rows.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
@@ -115,7 +122,17 @@ Checks not yet in CI
   runs are empty_slots, throughput and the timing-bias tests, 2 to 3 minutes
   each) and most of the rest in ``make mutants``, whose top-level row built
   the top testbench twice. The planted-fault runner now builds each copy
-  once.
+  once. ``python3 scripts/mutants.py run control buffer decoder notch --jobs
+  2``, run niced on this machine at a load of 15 to 20, took 29.3 minutes
+  (41 minutes of processor time). The one top-level row (6,
+  ``top-apb_errors``) builds the whole top testbench in its copy and took all
+  of that time, and the 13 unit rows ended earlier on the second worker.
+  The unit rows cannot share a build. A one-line fault changes the layout of
+  the generated model class, which every generated C++ file includes (for
+  row 22, 10 of the 69 files generated for the decoder testbench differ,
+  that header among them), so no object of another build can be reused. One
+  build for all rows of a unit would need a run-time fault select in the
+  copy, which changes what each row runs.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
