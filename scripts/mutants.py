@@ -237,8 +237,10 @@ def check(units):
     return 1 if refused else 0
 
 
-def run(units, jobs_dir, jobs):
+def run(units, jobs_dir, jobs, ids=None):
     rows = [r for r in read_table() if r["unit"] in units and r["status"] not in ("waived", "open", "left")]
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
     rows.sort(key=lambda r: not r["test"].startswith("top-"))
     killed = survived = unbuilt = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -266,6 +268,7 @@ def main():
     p_run.add_argument("units", nargs="+")
     p_run.add_argument("--dir", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--rows", nargs="+", help="only these row ids of the named units")
     p_check = sub.add_parser("check")
     p_check.add_argument("units", nargs="*", default=UNITS)
     args = parser.parse_args()
@@ -274,7 +277,7 @@ def main():
         return 0
     if args.command == "check":
         return check(args.units)
-    return run(args.units, args.dir, args.jobs)
+    return run(args.units, args.dir, args.jobs, args.rows)
 
 
 if __name__ == "__main__":
