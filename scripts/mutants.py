@@ -201,7 +201,9 @@ def run_one(row, jobs_dir):
     log = result.stdout + result.stderr
     shutil.rmtree(work, ignore_errors=True)
     if result.returncode != 0 or re.search(r"^FAIL", log, re.M):
-        return True, f"mutant {row['id']}: killed by {row['test']}"
+        first = re.search(r"^FAIL.*$", log, re.M)
+        reason = first.group(0) if first else f"exit status {result.returncode}"
+        return True, f"mutant {row['id']}: killed by {row['test']} ({reason})"
     return False, f"mutant {row['id']}: SURVIVED {row['file']}:{row['line']} ({row['kind']})"
 
 
