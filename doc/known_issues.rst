@@ -84,18 +84,18 @@ Checks not yet in CI
   half-iteration belongs to the same iteration, so the iteration count stays
   right, and in these cases the decisions did too. Only the number of LLR
   reads showed the fault.
-  With the scrub paths and the link abort in place, the six burst buffer rows
-  (8, 20, 23, 27, 29 and 30) and control row 6 were run again (``scripts/mutants.py
-  run buffer`` and ``run control``) and every one was killed, the buffer rows
-  by ``make unit-burst_buffer`` and row 6 by ``make top-apb_errors``. The 16
-  rows of the other units are checked by top-level tests only and have not
-  been run.
+  ``python3 scripts/mutants.py run control buffer decoder notch`` runs the
+  14 rows of ``make mutants``, and every one was killed by its test. The 16
+  rows of the other units are checked by top-level tests only, and of them
+  only row 31 has been run.
 * Row 13 left the planted-fault table because its line is gone, and row 31
-  (burst detector, fatal flag) was drawn in its place. Row 31 names
-  ``top-dbe_plan0`` and has not been run. Row 14 (burst detector) does not
-  apply today: its statement now also holds ``p8.ctx_abort``, so the old text
-  is on no line, and the row has to be updated or leave the table.
-  ``python3 scripts/mutants.py check`` applies 29 of the 30 rows.
+  (burst detector, fatal flag) was drawn in its place. Row 31 is killed by
+  ``make top-dbe_plan0`` (CNT_FATAL stays 0), which passes without it, but
+  the burst detector's rows are not in ``MUTANT_UNITS``, so it does not run
+  in CI. Row 14 (burst detector) does not apply today. Its statement now also
+  holds ``p8.ctx_abort``, so the old text is on no line, and the row has to be
+  updated or leave the table. ``python3 scripts/mutants.py check`` applies 29
+  of the 30 rows.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
