@@ -258,7 +258,8 @@ def run(units, jobs_dir, jobs, ids=None):
     still_open = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "open"]
     print(f"mutants: {killed} killed, {survived} survived, {unbuilt} not run, "
           f"waived {waived or 'none'}, open survivors not run {still_open or 'none'}")
-    return 1 if survived else 0
+    # a row that cannot be applied, built or run is a failed check, as is an open survivor
+    return 1 if survived or unbuilt or still_open else 0
 
 
 def main():
