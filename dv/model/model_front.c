@@ -66,6 +66,11 @@ static int fetch_check(const tnd_m_view_t *view, uint64_t entry, int pos, int pr
   return FCAUSE_NONE;
 }
 
+/* a plan word read in stage 2 of this sample has a double-bit error */
+static int plan_broken(const tnd_m_view_t *view, int bank, int plan_idx, int64_t cycle) {
+  return view->plan_fault[bank] && view->plan_fault[bank][plan_idx & 255] <= cycle + 1;
+}
+
 static int act_cause(int fcause) {
   switch (fcause) {
     case FCAUSE_INVALID: return CAUSE_INVALID;
@@ -252,7 +257,9 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
     finish_capture(car, sink);
     return;
   }
-  if (tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE) == CAUSE_BUF_FULL) {
+  int close_cause = tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE);
+  tnd_m_sink_det_close(sink, car->job, cycle + TND_M_CLOSE_STAGE, close_cause > 0 ? close_cause : 0);
+  if (close_cause == CAUSE_BUF_FULL) {
     burst->status = STATUS_DROPPED;
     burst->cause = CAUSE_BUF_FULL;
     finish_capture(car, sink);
@@ -274,6 +281,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   tnd_m_burst_t *burst = &car->burst;
   uint32_t code_entry = view->code[entry_code(entry)];
   burst->step = burst->step_entry = burst->spacing = 0;
+  burst->dbe = 0;
   burst->gain = 0;
   burst->notch_state[0] = burst->notch_state[1] = 0;
   burst->notch_frac[0] = burst->notch_frac[1] = 0;
@@ -309,6 +317,8 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   /* a drop that finds no job joins a drop run, whose headers say no job */
   burst->cause = tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 1, bank, plan_idx, &job) ? cause
                                                                                                   : CAUSE_NO_JOB;
+  burst->dbe = burst->cause == CAUSE_CONTROL;
+  burst->loose = burst->dbe;
   front->n_plan_errors++;
   tnd_m_sink_finish(sink, tnd_m_sink_reserve(sink, carrier), burst);
 }
@@ -317,6 +327,7 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
 static void restart(tnd_m_carrier_t *car, const tnd_m_view_t *view) {
   car->counter = 0;
   car->fetched = 0;
+  car->act_follows = 0;
   if (car->more) {
     car->flush = 1;
   } else {
@@ -370,19 +381,27 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     const uint64_t *plan = view->plan[view->bank];
     int first = (int)(index & 255);
     int count = (int)((index >> 8) & 511);
+    /* the start of an entry fetched with a double-bit error is the one read, which depends on the code's bit
+       layout, so its act follows the design's drop request where the model has it */
+    int plan_idx = (first + car->pos) & 255;
+    int due = car->act_follows ? tnd_m_sink_drop_seen(sink, carrier, cycle + TND_M_REQUEST_STAGE, view->bank, plan_idx)
+                               : counter >= car->start;
     if (!car->fetched && car->pos < count) {
-      uint64_t entry = plan[(first + car->pos) & 255];
-      car->fcause = fetch_check(view, entry, car->pos, car->start);
+      uint64_t entry = plan[plan_idx];
+      int broken = plan_broken(view, view->bank, plan_idx, cycle);
+      car->fcause = broken ? FCAUSE_CONTROL : fetch_check(view, entry, car->pos, car->start);
+      car->act_follows = broken && tnd_m_sink_follows(sink);
       car->start = entry_start(entry);
       car->fetched = 1;
-    } else if (car->fetched && counter >= car->start) {
-      int plan_idx = (first + car->pos) & 255;
+    } else if (car->fetched && due) {
       uint64_t entry = plan[plan_idx];
       lateness = counter - car->start;
       int cause = act_cause(car->fcause);
+      if (!cause && plan_broken(view, view->bank, plan_idx, cycle)) cause = CAUSE_CONTROL;
       if (!cause && (car->open || car->k <= 16 + lateness || lateness > 15)) cause = CAUSE_OVERLAP;
       car->pos++;
       car->fetched = 0;
+      car->act_follows = 0;
       front->n_acts++;
       if (cause) {
         drop_entry(front, sink, cycle, view->bank, view->slot, carrier, plan_idx, entry, cause);
@@ -489,7 +508,8 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       copy_uw(&burst->set, view, burst->uw);
       car->det_pending = 1;
       /* the request leaves the sequencer 8 cycles after stage 1, and an idle correlator takes it one later */
-      car->det_due = cycle + 9;
+      car->det_due = cycle + TND_M_DET_STAGE + 1;
+      if (car->job_ok) tnd_m_sink_det_request(sink, cycle + TND_M_DET_STAGE, burst);
     }
     if (!car->step_off && !opening && out.engaged != car->engaged_open) car->step_off = k - 16;
     if (spacing) car->spacing = 1;
@@ -505,21 +525,34 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   car->ring_pos = (car->ring_pos + 1) & (TND_M_RING - 1);
 }
 
+/* a visit that ends the open capture early: disabled carrier or broken configuration word */
+static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int cause) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  tnd_m_burst_t *burst = &car->burst;
+  burst->status = STATUS_DROPPED;
+  burst->cause = cause;
+  burst->dbe = cause == CAUSE_CONTROL;
+  if (!car->job_ok) {
+    no_job_fields(car);
+    burst->dbe = 0;
+  } else {
+    int close_cause = tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE);
+    tnd_m_sink_det_close(sink, car->job, cycle + TND_M_CLOSE_STAGE, close_cause > 0 ? close_cause : cause);
+    if (close_cause == CAUSE_BUF_FULL && cause == CAUSE_DISABLED) burst->cause = CAUSE_BUF_FULL;
+  }
+  front->n_disabled_closes++;
+  finish_capture(car, sink);
+}
+
 void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
   front->n_tokens++;
   if ((ccfg & 1) || !car->open) return;
+  end_capture(front, sink, cycle, carrier, CAUSE_DISABLED);
+}
 
-  /* a disabled carrier's open capture ends at this visit */
-  tnd_m_burst_t *burst = &car->burst;
-  burst->status = STATUS_DROPPED;
-  burst->cause = CAUSE_DISABLED;
-  if (!car->job_ok)
-    no_job_fields(car);
-  else if (tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE) == CAUSE_BUF_FULL)
-    burst->cause = CAUSE_BUF_FULL;
-  front->n_disabled_closes++;
-  finish_capture(car, sink);
+void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier) {
+  if (front->carrier[carrier].open) end_capture(front, sink, cycle, carrier, CAUSE_CONTROL);
 }
 
 void tnd_m_front_tick(tnd_m_front_t *front) {
@@ -528,9 +561,11 @@ void tnd_m_front_tick(tnd_m_front_t *front) {
 
 void tnd_m_front_spacing(tnd_m_front_t *front, int carrier) { front->carrier[carrier].spacing_pending = 1; }
 
-void tnd_m_front_switch(tnd_m_front_t *front, const tnd_m_view_t *view, int64_t cycle) {
+void tnd_m_front_switch(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle) {
   for (int c = 0; c < TND_M_CARRIERS; c++) {
     tnd_m_carrier_t *car = &front->carrier[c];
-    if (car->open && car->det_pending && car->det_due >= cycle) copy_uw(&car->burst.set, view, car->burst.uw);
+    if (!car->open || !car->det_pending || car->det_due < cycle) continue;
+    copy_uw(&car->burst.set, view, car->burst.uw);
+    if (car->job_ok) tnd_m_sink_det_settings(sink, &car->burst);
   }
 }

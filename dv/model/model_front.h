@@ -19,6 +19,7 @@ typedef struct {
   int bank;
   uint32_t slot, previous_slot;
   const uint64_t *plan[2];
+  const int64_t *plan_fault[2];
   const uint32_t *plan_index[2];
   const uint32_t *code;
   const uint64_t *uw;
@@ -36,6 +37,7 @@ typedef struct {
   /* sequencer context and restart flag */
   int restart;
   int counter, bank, more, flush, pos, start, k, open, fetched, fcause;
+  int act_follows;
   int ring_pos;
   int8_t ring_i[TND_M_RING], ring_q[TND_M_RING];
   int length, step_off, engaged_open, spacing, snapped;
@@ -67,12 +69,24 @@ int tnd_m_sink_job(tnd_m_sink_t *sink, int carrier, int64_t cycle, int drop, int
 int tnd_m_sink_close_cause(tnd_m_sink_t *sink, int job, int64_t cycle);
 int tnd_m_sink_reports(tnd_m_sink_t *sink, int carrier, int64_t before, int job);
 
+/* detection requests as the model makes them, and the closes that settle them */
+void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst_t *burst);
+void tnd_m_sink_det_settings(tnd_m_sink_t *sink, const tnd_m_burst_t *burst);
+void tnd_m_sink_det_close(tnd_m_sink_t *sink, int job, int64_t cycle, int cause);
+
+/* the design's next job request of the carrier is a drop of this entry in this cycle */
+int tnd_m_sink_drop_seen(tnd_m_sink_t *sink, int carrier, int64_t cycle, int bank, int plan_idx);
+
 void tnd_m_front_reset(tnd_m_front_t *front);
 
 /* one pipeline entry in its stage-1 cycle; ccfg was read in the cycle the beat or token was taken */
 void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
                         int carrier, int in_i, int in_q, uint32_t ccfg);
 void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg);
+
+/* a beat or token whose carrier configuration read found a double-bit error: the open capture ends as for a
+   disabled carrier, with cause 6 and dbe */
+void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier);
 
 /* a tick: every carrier restarts at its next sample visit */
 void tnd_m_front_tick(tnd_m_front_t *front);
@@ -81,7 +95,7 @@ void tnd_m_front_tick(tnd_m_front_t *front);
 void tnd_m_front_spacing(tnd_m_front_t *front, int carrier);
 
 /* a switch made new UW and threshold values visible from this cycle on */
-void tnd_m_front_switch(tnd_m_front_t *front, const tnd_m_view_t *view, int64_t cycle);
+void tnd_m_front_switch(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle);
 
 /* helpers usable on their own */
 int tnd_m_geometry(uint32_t code_entry, int modulation, int *n_data, int *n_symbols);

@@ -1,5 +1,7 @@
 #include "model_jobs.h"
 
+#include "model_front.h"
+
 #include <inttypes.h>
 #include <stdarg.h>
 #include <stdio.h>
@@ -19,10 +21,13 @@ static void mismatch(tnd_m_facts_t *facts, const char *format, ...) {
 }
 
 void tnd_m_facts_reset(tnd_m_facts_t *facts) {
-  int follow = facts->follow;
+  int follow = facts->follow, mem_flags_off = facts->mem_flags_off;
   memset(facts, 0, sizeof(*facts));
   facts->follow = follow;
+  facts->mem_flags_off = mem_flags_off;
 }
+
+void tnd_m_facts_mem_flags(tnd_m_facts_t *facts, int on) { facts->mem_flags_off = !on; }
 
 void tnd_m_facts_job(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank, int plan_idx, int drop, int gnt,
                      int job) {
@@ -43,16 +48,169 @@ void tnd_m_facts_job(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank,
   else facts->refusals++;
 }
 
-void tnd_m_facts_report(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected) {
+/* detection requests */
+
+static tnd_m_det_request_t *det_at(tnd_m_facts_t *facts, int k) {
+  return &facts->det[(facts->det_head + k) % TND_M_DET_REQUESTS];
+}
+
+/* settled requests leave the head of the queue */
+static void det_drop_settled(tnd_m_facts_t *facts) {
+  while (facts->det_count > 0 && !det_at(facts, 0)->waiting) {
+    facts->det_head = (facts->det_head + 1) % TND_M_DET_REQUESTS;
+    facts->det_count--;
+  }
+}
+
+void tnd_m_facts_det_request(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank, int plan_idx, int job,
+                             const int8_t *ent_i, const int8_t *ent_q, int threshold, const uint64_t uw_bits[2]) {
+  if (!facts->follow || job < 0) return;
+  job &= TND_M_JOBS - 1;
+  det_drop_settled(facts);
+  if (facts->det_count == TND_M_DET_REQUESTS) {
+    mismatch(facts, "carrier %d: more than %d detection requests without a report", carrier, TND_M_DET_REQUESTS);
+    return;
+  }
+  tnd_m_det_request_t *request = det_at(facts, facts->det_count++);
+  request->cycle = cycle;
+  request->carrier = carrier;
+  request->bank = bank;
+  request->plan_idx = plan_idx;
+  request->job = job;
+  request->threshold = threshold;
+  request->uw_bits[0] = uw_bits[0];
+  request->uw_bits[1] = uw_bits[1];
+  memcpy(request->ent_i, ent_i, TND_M_DET_WINDOW);
+  memcpy(request->ent_q, ent_q, TND_M_DET_WINDOW);
+  request->waiting = 1;
+  request->closed = 0;
+  if (facts->det_state[job] != TND_M_DET_PASSED) facts->det_state[job] = TND_M_DET_NONE;
+}
+
+void tnd_m_facts_det_settings(tnd_m_facts_t *facts, int job, int threshold, const uint64_t uw_bits[2]) {
+  for (int k = 0; k < facts->det_count; k++) {
+    tnd_m_det_request_t *request = det_at(facts, k);
+    if (!request->waiting || request->job != (job & (TND_M_JOBS - 1))) continue;
+    request->threshold = threshold;
+    request->uw_bits[0] = uw_bits[0];
+    request->uw_bits[1] = uw_bits[1];
+  }
+}
+
+static void det_not_seen(tnd_m_facts_t *facts, const tnd_m_det_request_t *request, const char *why) {
+  mismatch(facts,
+           "carrier %d: model detection report for plan %d bank %d job %d (request in cycle %" PRId64
+           ") not seen in the design, %s",
+           request->carrier, request->plan_idx, request->bank, request->job, request->cycle, why);
+}
+
+/* a request passed over by a later report must have been cancelled by an abort, which its close will show */
+static void det_pass(tnd_m_facts_t *facts, tnd_m_det_request_t *request) {
+  int job = request->job;
+  request->waiting = 0;
+  if (request->closed) {
+    det_not_seen(facts, request, "and the capture closed without an abort");
+    return;
+  }
+  if (facts->det_state[job] == TND_M_DET_PASSED)
+    det_not_seen(facts, &facts->det_left[job], "and its job was granted again");
+  facts->det_left[job] = *request;
+  facts->det_state[job] = TND_M_DET_PASSED;
+}
+
+static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request, int64_t cycle, int detected,
+                        int offset, int coarse_freq, int sbe, int dbe) {
+  int model_detected, model_offset, model_freq;
+  tnd_m_uw_detect(request->ent_i, request->ent_q, request->uw_bits, request->threshold, &model_detected,
+                  &model_offset, &model_freq, NULL, NULL);
+  if (cycle < request->cycle + TND_M_DET_LATENCY)
+    mismatch(facts,
+             "carrier %d: design detection report for plan %d bank %d job %d in cycle %" PRId64
+             ", %" PRId64 " cycles after the model's request, at least %d expected",
+             request->carrier, request->plan_idx, request->bank, request->job, cycle, cycle - request->cycle,
+             TND_M_DET_LATENCY);
+  if (facts->mem_flags_off && dbe) return;
+  if (detected != model_detected || offset != model_offset || coarse_freq != model_freq)
+    mismatch(facts,
+             "carrier %d: model detection report for plan %d bank %d job %d: detected %d offset %d coarse_freq %d, "
+             "design detected %d offset %d coarse_freq %d in cycle %" PRId64,
+             request->carrier, request->plan_idx, request->bank, request->job, model_detected, model_offset,
+             model_freq, detected, offset, coarse_freq, cycle);
+  if (!facts->mem_flags_off && (sbe || dbe))
+    mismatch(facts,
+             "carrier %d: model detection report for plan %d bank %d job %d without memory errors, design sbe %d "
+             "dbe %d in cycle %" PRId64,
+             request->carrier, request->plan_idx, request->bank, request->job, sbe, dbe, cycle);
+}
+
+/* results leave the correlator in request order, so the design's report pairs with the oldest waiting request
+   of its job, and every older waiting request has been cancelled */
+static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
+                     int coarse_freq, int sbe, int dbe) {
+  /* the design's close of the job may be seen before the model has run it */
+  const tnd_m_close_fact_t *close = &facts->close[job];
+  if (close->valid && close->cause != 0 && close->cycle < cycle) {
+    mismatch(facts, "carrier %d: design detection report of job %d in cycle %" PRId64 " follows its aborted close",
+             carrier, job, cycle);
+    return;
+  }
+  int found = -1;
+  for (int k = 0; k < facts->det_count && found < 0; k++) {
+    tnd_m_det_request_t *request = det_at(facts, k);
+    if (request->waiting && request->job == job && request->carrier == carrier) found = k;
+  }
+  if (found < 0) {
+    if (facts->det_state[job] == TND_M_DET_CANCELLED)
+      mismatch(facts, "carrier %d: design detection report of job %d in cycle %" PRId64 " follows its aborted close",
+               carrier, job, cycle);
+    else if (facts->det_state[job] == TND_M_DET_PASSED)
+      mismatch(facts, "carrier %d: design detection report of job %d in cycle %" PRId64 " out of request order",
+               carrier, job, cycle);
+    else
+      mismatch(facts, "carrier %d: design detection report of job %d in cycle %" PRId64 " has no model request",
+               carrier, job, cycle);
+    return;
+  }
+  for (int k = 0; k < found; k++)
+    if (det_at(facts, k)->waiting) det_pass(facts, det_at(facts, k));
+  tnd_m_det_request_t *request = det_at(facts, found);
+  det_compare(facts, request, cycle, detected, offset, coarse_freq, sbe, dbe);
+  request->waiting = 0;
+  facts->det_state[job] = TND_M_DET_REPORTED;
+  facts->paired++;
+  det_drop_settled(facts);
+}
+
+void tnd_m_facts_det_close(tnd_m_facts_t *facts, int job, int64_t cycle, int cause) {
+  (void)cycle;
+  if (!facts->follow || job < 0) return;
+  job &= TND_M_JOBS - 1;
+  if (facts->det_state[job] == TND_M_DET_PASSED && cause == 0)
+    det_not_seen(facts, &facts->det_left[job], "and the capture closed without an abort");
+  for (int k = 0; k < facts->det_count; k++) {
+    tnd_m_det_request_t *request = det_at(facts, k);
+    if (!request->waiting || request->job != job) continue;
+    if (cause == 0) request->closed = 1;
+    else request->waiting = 0;
+  }
+  if (cause != 0) facts->det_state[job] = TND_M_DET_CANCELLED;
+  else if (facts->det_state[job] == TND_M_DET_PASSED) facts->det_state[job] = TND_M_DET_NONE;
+  det_drop_settled(facts);
+}
+
+void tnd_m_facts_report(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
+                        int coarse_freq, int sbe, int dbe) {
   carrier &= 31;
+  job &= TND_M_JOBS - 1;
   facts->reports++;
+  if (facts->follow) det_pair(facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe);
   if (facts->report_count[carrier] == TND_M_REPORTS) {
     mismatch(facts, "carrier %d: more than %d detection reports ahead of the model", carrier, TND_M_REPORTS);
     return;
   }
   int slot = (facts->report_head[carrier] + facts->report_count[carrier]++) % TND_M_REPORTS;
   facts->report[carrier][slot].cycle = cycle;
-  facts->report[carrier][slot].job = job & (TND_M_JOBS - 1);
+  facts->report[carrier][slot].job = job;
   facts->report[carrier][slot].detected = detected;
 }
 
@@ -97,6 +255,12 @@ int tnd_m_facts_take_job(tnd_m_facts_t *facts, int carrier, int64_t cycle, int d
   return fact->gnt;
 }
 
+int tnd_m_facts_drop_seen(const tnd_m_facts_t *facts, int carrier, int64_t cycle, int bank, int plan_idx) {
+  if (facts->request_count[carrier] == 0) return 0;
+  const tnd_m_job_fact_t *fact = &facts->request[carrier][facts->request_head[carrier]];
+  return fact->cycle == cycle && fact->drop && fact->bank == bank && fact->plan_idx == plan_idx;
+}
+
 int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *aborted) {
   *aborted = 0;
   if (!facts->follow || job < 0) return -1;
@@ -137,4 +301,13 @@ void tnd_m_facts_finish(tnd_m_facts_t *facts, int64_t before) {
       mismatch(facts, "job %d: design close in cycle %" PRId64 " has no model close", j, facts->close[j].cycle);
       facts->close[j].valid = 0;
     }
+
+  /* a capture that closed without an abort has had its report */
+  for (int k = 0; k < facts->det_count; k++) {
+    tnd_m_det_request_t *request = det_at(facts, k);
+    if (request->waiting && request->closed && request->cycle < before) {
+      det_not_seen(facts, request, "by the end of the run");
+      request->waiting = 0;
+    }
+  }
 }

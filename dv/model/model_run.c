@@ -225,9 +225,19 @@ static int feed_trace(tnd_m_model_t *model, const char *path) {
       if (sscanf(line, " c %*d %d %d %d", &job, &aborted, &cause) != 3) goto bad;
       tnd_m_facts_close(tnd_m_model_facts(model), cycle, job, aborted, cause);
     } else if (kind == 'd') {
-      int carrier, job, detected;
-      if (sscanf(line, " d %*d %d %d %d", &carrier, &job, &detected) != 3) goto bad;
-      tnd_m_facts_report(tnd_m_model_facts(model), cycle, carrier, job, detected);
+      int carrier, job, detected, offset, coarse_freq, sbe, dbe;
+      if (sscanf(line, " d %*d %d %d %d %d %d %d %d", &carrier, &job, &detected, &offset, &coarse_freq, &sbe, &dbe) !=
+          7)
+        goto bad;
+      tnd_m_facts_report(tnd_m_model_facts(model), cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe);
+    } else if (kind == 'm') {
+      int on;
+      if (sscanf(line, " m %*d %d", &on) != 1) goto bad;
+      tnd_m_facts_mem_flags(tnd_m_model_facts(model), on);
+    } else if (kind == 'e') {
+      int memory, word, n_bits;
+      if (sscanf(line, " e %*d %d %d %d", &memory, &word, &n_bits) != 3) goto bad;
+      tnd_m_model_fault(model, cycle, memory, word, n_bits);
     } else if (kind == 'b' && n == 4) {
       /* carrier is decimal in the trace */
       unsigned carrier;
@@ -413,8 +423,9 @@ int main(int argc, char **argv) {
   int late = st->late_events != 0;
   const tnd_m_facts_t *facts = tnd_m_model_facts(model);
   if (facts->follow) {
-    printf("boundary: %" PRId64 " grants, %" PRId64 " refusals, %" PRId64 " closes, %" PRId64
-           " reports, %d mismatches\n", facts->grants, facts->refusals, facts->closes, facts->reports, facts->errors);
+    printf("boundary: %" PRId64 " grants, %" PRId64 " refusals, %" PRId64 " closes, %" PRId64 " reports (%" PRId64
+           " paired), %d mismatches\n",
+           facts->grants, facts->refusals, facts->closes, facts->reports, facts->paired, facts->errors);
     for (int k = 0; k < facts->errors && k < 8; k++) printf("  %s\n", facts->message[k]);
   }
   late |= facts->errors != 0;

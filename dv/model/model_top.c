@@ -1,3 +1,5 @@
+#include <inttypes.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -30,7 +32,7 @@ typedef struct {
 
 /* entry due in stage 1 */
 typedef struct {
-  int valid, token, carrier, in_i, in_q;
+  int valid, token, ccfg_error, carrier, in_i, in_q;
   uint32_t ccfg;
 } stage_entry_t;
 
@@ -54,6 +56,10 @@ struct tnd_m_sink {
   uint64_t plan[2][256];
   uint32_t plan_index[2][TND_M_CARRIERS];
   uint32_t ccfg[2][TND_M_CARRIERS];
+
+  /* planted double-bit errors: the first cycle whose read sees the word, INT64_MAX for a sound word */
+  int64_t plan_fault[2][256];
+  int64_t ccfg_fault[2][TND_M_CARRIERS];
   int16_t bias[256];
   uint32_t held_word;
   int bank, commit_pending;
@@ -126,6 +132,7 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   item->detected = burst->detected;
   item->offset = burst->offset;
   item->coarse_freq = burst->coarse_freq;
+  item->loose = burst->loose;
 #ifndef TND_M_FRONT_ONLY
   memset(&model->demod, 0, sizeof(model->demod));
   if (burst->status == 0) tnd_m_demod(burst, model->bias, &model->demod);
@@ -149,6 +156,8 @@ static void reset_model(tnd_m_model_t *model) {
   memcpy(model->shadow.reg, shadow_reset, sizeof(shadow_reset));
   memcpy(model->active.reg, shadow_reset, sizeof(shadow_reset));
   memset(model->plan_index, 0, sizeof(model->plan_index));
+  for (int b = 0; b < 2; b++)
+    for (int e = 0; e < 256; e++) model->plan_fault[b][e] = INT64_MAX;
   model->held_word = 0;
   model->bank = 0;
   model->commit_pending = 0;
@@ -176,6 +185,8 @@ static void reset_model(tnd_m_model_t *model) {
 tnd_m_model_t *tnd_m_model_new(void) {
   tnd_m_model_t *model = calloc(1, sizeof(*model));
   if (!model) abort();
+  for (int b = 0; b < 2; b++)
+    for (int c = 0; c < TND_M_CARRIERS; c++) model->ccfg_fault[b][c] = INT64_MAX;
   reset_model(model);
   return model;
 }
@@ -207,6 +218,7 @@ static void make_view(const tnd_m_model_t *model, tnd_m_view_t *view) {
   view->previous_slot = model->previous_slot;
   for (int b = 0; b < 2; b++) {
     view->plan[b] = model->plan[b];
+    view->plan_fault[b] = model->plan_fault[b];
     view->plan_index[b] = model->plan_index[b];
   }
   view->code = model->active.code;
@@ -231,14 +243,16 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
     model->stats.switches++;
     tnd_m_view_t view;
     make_view(model, &view);
-    tnd_m_front_switch(&model->front, &view, cycle);
+    tnd_m_front_switch(&model->front, model, &view, cycle);
   }
 }
 
 static void run_stage1(tnd_m_model_t *model, int64_t cycle) {
   stage_entry_t *entry = &model->stage[cycle & 3];
   if (entry->valid) {
-    if (entry->token) {
+    if (entry->ccfg_error) {
+      tnd_m_front_ccfg_error(&model->front, model, cycle, entry->carrier);
+    } else if (entry->token) {
       tnd_m_front_token(&model->front, model, cycle, entry->carrier, entry->ccfg);
     } else {
       tnd_m_view_t view;
@@ -247,11 +261,31 @@ static void run_stage1(tnd_m_model_t *model, int64_t cycle) {
                          entry->ccfg);
     }
     entry->valid = 0;
+    entry->ccfg_error = 0;
   }
   if (model->spacing_pulse[cycle & 3]) {
     tnd_m_front_spacing(&model->front, model->spacing_pulse[cycle & 3] - 1);
     model->spacing_pulse[cycle & 3] = 0;
   }
+}
+
+/* carrier configuration read in this cycle; a word with a double-bit error closes the carrier's open capture
+   at a visit of its own and is rewritten as zero, so the carrier reads as disabled from then on */
+static uint32_t read_ccfg(tnd_m_model_t *model, int64_t cycle, int carrier, int *broken) {
+  int bank = model->bank;
+  *broken = model->ccfg_fault[bank][carrier] <= cycle;
+  if (!*broken) return model->ccfg[bank][carrier];
+  model->ccfg_fault[bank][carrier] = INT64_MAX;
+  model->ccfg[bank][carrier] = 0;
+  model->stats.ccfg_errors++;
+  stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
+  entry->valid = 1;
+  entry->token = 1;
+  entry->ccfg_error = 1;
+  entry->carrier = carrier;
+  entry->ccfg = 0;
+  model->last_entry_stage1[carrier] = cycle + 2;
+  return 0;
 }
 
 static int sign12(uint32_t value) { return (int)((value & 0xFFF) ^ 0x800) - 0x800; }
@@ -262,8 +296,10 @@ static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) 
     model->stats.ignored++;
     return 0;
   }
-  uint32_t ccfg = model->ccfg[model->bank][carrier];
+  int broken;
+  uint32_t ccfg = read_ccfg(model, cycle, carrier, &broken);
   model->stats.beats++;
+  if (broken) return 1;
   if (!(ccfg & 1)) {
     model->stats.disabled++;
   } else if (model->last_sample_take[carrier] >= cycle - 7) {
@@ -284,11 +320,14 @@ static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) 
 }
 
 static void launch_token(tnd_m_model_t *model, int64_t cycle, int carrier) {
+  int broken;
+  uint32_t ccfg = read_ccfg(model, cycle, carrier, &broken);
+  if (broken) return;
   stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
   entry->valid = 1;
   entry->token = 1;
   entry->carrier = carrier;
-  entry->ccfg = model->ccfg[model->bank][carrier];
+  entry->ccfg = ccfg;
   model->last_entry_stage1[carrier] = cycle + 2;
 }
 
@@ -316,6 +355,9 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
     model->scrub_ptr = (model->scrub_ptr + 1) & 31;
     model->idle_count = 0;
     if (model->last_entry_stage1[carrier] >= cycle - 5) {
+      /* the launch reads the configuration word before the cancel */
+      int broken;
+      read_ccfg(model, cycle, carrier, &broken);
       model->stats.tokens_cancelled++;
     } else {
       launch_token(model, cycle, carrier);
@@ -325,7 +367,7 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
   }
 }
 
-static void table_write(tnd_m_model_t *model, uint32_t addr, uint32_t data, uint32_t strb) {
+static void table_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
   uint32_t offset = addr - TABLE_BASE;
   int table = (int)(offset >> 11);
   int entry = (int)((offset & 0x7FF) >> 3);
@@ -338,24 +380,32 @@ static void table_write(tnd_m_model_t *model, uint32_t addr, uint32_t data, uint
   model->held_word = 0;
   int shadow = model->bank ^ 1;
   switch (table) {
-    case 0: model->plan[shadow][entry] = value & 0xFFFFFFFFFFFFull; break;
+    case 0:
+      model->plan[shadow][entry] = value & 0xFFFFFFFFFFFFull;
+      if (model->plan_fault[shadow][entry] <= cycle) model->plan_fault[shadow][entry] = INT64_MAX;
+      break;
     case 1: if (entry < 32) model->plan_index[shadow][entry] = (uint32_t)(value & 0x1FFFF); break;
     case 2: if (entry < 8) model->shadow.code[entry] = (uint32_t)(value & 0x1FFF); break;
     case 3: if (entry < 8) model->shadow.uw[entry] = value; break;
     case 4: model->bias[entry] = (int16_t)(uint16_t)(value & 0xFFFF); break;
-    case 5: if (entry < 32) model->ccfg[shadow][entry] = (uint32_t)(value & 0x7FFFFFF); break;
+    case 5:
+      if (entry < 32) {
+        model->ccfg[shadow][entry] = (uint32_t)(value & 0x7FFFFFF);
+        if (model->ccfg_fault[shadow][entry] <= cycle) model->ccfg_fault[shadow][entry] = INT64_MAX;
+      }
+      break;
     default: break;
   }
 }
 
-static void apb_write(tnd_m_model_t *model, uint32_t addr, uint32_t data, uint32_t strb) {
+static void apb_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
   uint32_t bytes = 0;
   for (int b = 0; b < 4; b++)
     if ((strb >> b) & 1) bytes |= 0xFFu << (8 * b);
   addr &= 0xFFFC;
   model->stats.writes++;
   if (addr >= TABLE_BASE && addr < TABLE_END) {
-    table_write(model, addr, data, strb);
+    table_write(model, cycle, addr, data, strb);
   } else if (addr == 0x008) {
     if ((strb & 1) && (data & 1)) model->commit_pending = 1;
   } else if (addr >= 0x010 && addr <= 0x02C) {
@@ -384,7 +434,7 @@ static void step(tnd_m_model_t *model, int64_t cycle) {
   for (; model->fifo_count > 0 && model->fifo[model->fifo_head].cycle == cycle;
        model->fifo_head = (model->fifo_head + 1) % model->fifo_capacity, model->fifo_count--) {
     const event_t *event = &model->fifo[model->fifo_head];
-    if (event->kind == EVENT_WRITE) apb_write(model, event->addr, event->data, event->strb);
+    if (event->kind == EVENT_WRITE) apb_write(model, cycle, event->addr, event->data, event->strb);
     if (event->kind == EVENT_BEAT && !taken) taken = take_beat(model, cycle, event);
     if (event->kind == EVENT_TICK) {
       ticked = 1;
@@ -465,6 +515,17 @@ void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t
   push_event(model, cycle, EVENT_BEAT, (uint32_t)carrier, tdata, 0);
 }
 
+/* the model runs behind its inputs, so an error is recorded with its cycle at once and every read from that
+   cycle on sees it; a single-bit error is corrected on read and flags no header in these memories */
+void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits) {
+  int64_t *at = NULL;
+  model->stats.faults++;
+  if (memory == TND_M_FAULT_PLAN) at = &model->plan_fault[(word >> 8) & 1][word & 255];
+  if (memory == TND_M_FAULT_CCFG) at = &model->ccfg_fault[(word >> 5) & 1][word & 31];
+  if (!at) model->stats.faults_unknown++;
+  if (at && n_bits == 2 && cycle < *at) *at = cycle;
+}
+
 void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle) {
   if (cycle > model->horizon) model->horizon = cycle;
   catch_up(model);
@@ -489,6 +550,23 @@ int tnd_m_sink_close_cause(tnd_m_sink_t *model, int job, int64_t cycle) {
 
 int tnd_m_sink_reports(tnd_m_sink_t *model, int carrier, int64_t before, int job) {
   return model->facts.follow ? tnd_m_facts_reports(&model->facts, carrier, before, job) : 0;
+}
+
+void tnd_m_sink_det_request(tnd_m_sink_t *model, int64_t cycle, const tnd_m_burst_t *burst) {
+  tnd_m_facts_det_request(&model->facts, cycle, burst->carrier, burst->bank, burst->plan_idx, burst->job, burst->ent_i,
+                          burst->ent_q, burst->set.uw_threshold, burst->set.uw_bits);
+}
+
+void tnd_m_sink_det_settings(tnd_m_sink_t *model, const tnd_m_burst_t *burst) {
+  tnd_m_facts_det_settings(&model->facts, burst->job, burst->set.uw_threshold, burst->set.uw_bits);
+}
+
+int tnd_m_sink_drop_seen(tnd_m_sink_t *model, int carrier, int64_t cycle, int bank, int plan_idx) {
+  return tnd_m_facts_drop_seen(&model->facts, carrier, cycle, bank, plan_idx);
+}
+
+void tnd_m_sink_det_close(tnd_m_sink_t *model, int job, int64_t cycle, int cause) {
+  tnd_m_facts_det_close(&model->facts, job, cycle, cause);
 }
 
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier) {
@@ -549,9 +627,15 @@ void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause) {
   tnd_m_probe_close(job, aborted);
 }
 
-void tnd_model_det(int64_t cycle, int carrier, int job, int detected) {
-  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe) {
+  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe);
   tnd_m_probe_report(job, detected);
+}
+
+void tnd_model_mem_flags(int on) { tnd_m_facts_mem_flags(&dpi()->facts, on); }
+
+void tnd_model_fault(int64_t cycle, int memory, int word, int n_bits) {
+  tnd_m_model_fault(dpi(), cycle, memory, word, n_bits);
 }
 
 int tnd_model_boundary_errors(void) { return dpi()->facts.errors; }
@@ -560,6 +644,11 @@ void tnd_model_boundary_finish(void) {
   tnd_m_model_t *model = dpi();
   catch_up(model);
   if (model->done_cycle != INT64_MIN) tnd_m_facts_finish(&model->facts, model->done_cycle - 2 * LAG);
+  if (model->facts.follow)
+    printf("  model: %" PRId64 " detection reports, %" PRId64 " paired with the model's requests, %" PRId64
+           " planted errors told\n",
+           model->facts.reports, model->facts.paired, model->stats.faults);
+  fflush(stdout);
 }
 
 int tnd_model_open_captures(void) {
@@ -603,5 +692,7 @@ int64_t tnd_model_beat_data(int beat) {
 }
 
 int tnd_model_last_keep(void) { return dpi()->current.record.last_keep; }
+
+int tnd_model_loose_fields(void) { return dpi()->current.loose; }
 
 int tnd_model_plan_id(void) { return dpi()->current.bank << 8 | dpi()->current.plan_idx; }

@@ -15,11 +15,13 @@ typedef struct {
   int status, cause, spacing, step, step_entry, gain;
   int notch_state[2];
   int detected, offset, coarse_freq;
+  int loose;
   tnd_m_record_t record;
 } tnd_m_item_t;
 
 typedef struct {
   int64_t writes, ticks, switches, beats, ignored, disabled, spacing, late_events, tokens_cancelled;
+  int64_t faults, faults_unknown, ccfg_errors;
   int64_t samples, tokens, opens, plan_errors, disabled_closes;
 } tnd_m_stats_t;
 
@@ -32,6 +34,11 @@ void tnd_m_model_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint3
 void tnd_m_model_tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot);
 void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t tdata);
 void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle);
+
+/* an error planted by the testbench in a word of a plan bank (bank x 256 + entry) or of the carrier
+   configuration (bank x 32 + carrier), visible to reads from the given cycle on */
+enum { TND_M_FAULT_PLAN, TND_M_FAULT_CCFG };
+void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits);
 void tnd_m_model_sync(tnd_m_model_t *model);
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier);
 int tnd_m_model_waiting(const tnd_m_model_t *model, int carrier);

@@ -14,7 +14,7 @@ enum { NOISE, UW_BURST, SILENT };
 /* a fact of the unit boundary, given to the model in its cycle */
 typedef struct {
   int64_t cycle;
-  int kind, carrier, plan_idx, gnt, job, detected, cause;
+  int kind, carrier, plan_idx, gnt, job, detected, cause, offset, coarse_freq;
 } fact_t;
 
 enum { FACT_JOB, FACT_CLOSE, FACT_REPORT };
@@ -121,7 +121,8 @@ static void give_facts(bench_t *b) {
     const fact_t *f = &b->fact[b->next_fact];
     if (f->kind == FACT_JOB) tnd_m_facts_job(facts, f->cycle, f->carrier, 1, f->plan_idx, 0, f->gnt, f->job);
     if (f->kind == FACT_CLOSE) tnd_m_facts_close(facts, f->cycle, f->job, f->cause != 0, f->cause);
-    if (f->kind == FACT_REPORT) tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected);
+    if (f->kind == FACT_REPORT)
+      tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected, f->offset, f->coarse_freq, 0, 0);
   }
 }
 
@@ -325,6 +326,46 @@ static void test_disable(bench_t *b) {
   check_carrier(b, "disable", 11, eleven, 1);
 }
 
+/* a plan entry read with a double-bit error is dropped at its act with cause 6 and dbe, a single-bit error changes
+   nothing, and a configuration word read with a double-bit error ends the open capture with cause 6 and dbe and
+   leaves the carrier disabled, the beat that found it not counted */
+static void test_faults(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(14, 100, 608, 0, 1), plan_entry(14, 1400, 608, 0, 1), plan_entry(14, 2700, 608, 0, 1),
+                     plan_entry(16, 100, 608, 0, 1)};
+  program(b, plan, 4, 1u << 14 | 1u << 16);
+  commit_tick(b, SLOT);
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_PLAN, 256 + 1, 2);
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_PLAN, 256 + 2, 1);
+  int carriers[] = {14, 16};
+  run(b, carriers, 2, 600);
+  settle(b);
+  int64_t disabled = tnd_m_model_stats(b->model)->disabled;
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_CCFG, 32 + 16, 2);
+  run(b, carriers, 2, 3400);
+  settle(b);
+
+  const int want[4][4] = {{0, 2, 0, 0}, {1, 3, 6, 1}, {2, 2, 0, 0}, {3, 3, 6, 1}};
+  const int carrier_of[4] = {14, 14, 14, 16};
+  for (int k = 0; k < 4; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, carrier_of[k]);
+    int dbe = item ? (int)((item->record.hdr[0] >> 39) & 1) : -1;
+    if (!item || item->plan_idx != want[k][0] || item->status != want[k][1] || item->cause != want[k][2] ||
+        dbe != want[k][3]) {
+      printf("FAIL memory errors record %d: plan %d status %d cause %d dbe %d, expected %d %d %d %d\n", k,
+             item ? item->plan_idx : -1, item ? item->status : -1, item ? item->cause : -1, dbe, want[k][0],
+             want[k][1], want[k][2], want[k][3]);
+      b->errors++;
+    }
+  }
+  const tnd_m_stats_t *stats = tnd_m_model_stats(b->model);
+  if (stats->ccfg_errors != 1 || stats->disabled - disabled != 3400 - 1) {
+    printf("FAIL memory errors: %" PRId64 " configuration errors found, %" PRId64 " beats disabled, expected 1 and %d\n",
+           stats->ccfg_errors, stats->disabled - disabled, 3400 - 1);
+    b->errors++;
+  }
+}
+
 /* two entries past the end of the superframe are dropped with cause 9 at the first visits of the next one, with the
    old bank and slot, ahead of the new superframe's entry */
 static void test_not_reached(bench_t *b) {
@@ -431,12 +472,20 @@ static void test_flush_then_tick(bench_t *b) {
 }
 
 /* the design's job grants, closes and detection reports decide the no-job and buffer-full drops and which
-   captures train the base gain; facts are placed by sample index, a sample's beat being 8 n + 1 cycles after
-   the start of the run, its stage 1 two cycles later */
+   captures train the base gain, and every report pairs with a request of the model; facts are placed by sample
+   index, a sample's beat being 8 n + 1 cycles after the start of the run, its stage 1 two cycles later */
 static int64_t stage1_of(int64_t run_start, int sample) { return run_start + 8 * sample + 3; }
 
-static void follow_case(bench_t *b, const char *name, int gnt_a, int cause_a, int report_sample, int report_late,
-                        int status_a, int gain_b) {
+/* capture A opens at sample 300 with job 5 and B at 1700 with job 6; A's request leaves with sample 444 and
+   B's with sample 1844 */
+enum { REPORT_RIGHT, REPORT_WRONG_OFFSET, REPORT_WRONG_FREQ, REPORT_NONE, REPORT_EARLY, REPORT_AFTER_CLOSE };
+
+typedef struct {
+  int gnt_a, cause_a, report_sample, report_late, kind;
+  int offset[2], coarse_freq[2];
+} follow_t;
+
+static int run_follow(bench_t *b, const follow_t *f, tnd_m_item_t *items, int *n_items, char *first, size_t size) {
   start(b, 40, 0);
   uint64_t plan[] = {plan_entry(15, 300, 608, 0, 1), plan_entry(15, 1700, 608, 0, 1)};
   program(b, plan, 2, 1u << 15);
@@ -444,19 +493,24 @@ static void follow_case(bench_t *b, const char *name, int gnt_a, int cause_a, in
   tnd_m_facts_t *facts = tnd_m_model_facts(b->model);
   facts->follow = 1;
   int64_t t0 = b->cycle;
+  int64_t report_a = stage1_of(t0, f->report_sample) + (f->report_late ? TND_M_AGC_STAGE + f->report_late - 1 : 0);
+  if (f->kind == REPORT_EARLY) report_a = stage1_of(t0, 444) + TND_M_DET_STAGE + TND_M_DET_LATENCY - 1;
+  if (f->kind == REPORT_AFTER_CLOSE) report_a = stage1_of(t0, 1531) + TND_M_CLOSE_STAGE + 1;
+  int offset_a = f->offset[0] + (f->kind == REPORT_WRONG_OFFSET);
+  int freq_a = f->coarse_freq[0] + (f->kind == REPORT_WRONG_FREQ);
   fact_t list[] = {
-      {stage1_of(t0, 300) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 0, gnt_a, 5, 0, 0},
-      {stage1_of(t0, 1531) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 0, 1, 5, 0, cause_a},
-      {stage1_of(t0, report_sample) + (report_late ? TND_M_AGC_STAGE + report_late - 1 : 0), FACT_REPORT, 15, 0, 1,
-       5, 1, 0},
-      {stage1_of(t0, 1700) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 1, 1, 6, 0, 0},
-      {stage1_of(t0, 2931) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 1, 1, 6, 0, 0},
+      {stage1_of(t0, 300) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 0, f->gnt_a, 5, 0, 0, 0, 0},
+      {stage1_of(t0, 1531) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 0, 1, 5, 0, f->cause_a, 0, 0},
+      {report_a, FACT_REPORT, 15, 0, 1, 5, 1, 0, offset_a, freq_a},
+      {stage1_of(t0, 1700) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 1, 1, 6, 0, 0, 0, 0},
+      {stage1_of(t0, 1864), FACT_REPORT, 15, 1, 1, 6, 0, 0, f->offset[1], f->coarse_freq[1]},
+      {stage1_of(t0, 2931) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 1, 1, 6, 0, 0, 0, 0},
   };
   int n = (int)(sizeof(list) / sizeof(list[0]));
   b->n_facts = b->next_fact = 0;
   for (int k = 0; k < n; k++) {
-    if (list[k].kind == FACT_CLOSE && list[k].job == 5 && !gnt_a) continue;
-    if (list[k].kind == FACT_REPORT && report_sample < 0) continue;
+    if (list[k].job == 5 && list[k].kind != FACT_JOB && !f->gnt_a) continue;
+    if (list[k].job == 5 && list[k].kind == FACT_REPORT && f->kind == REPORT_NONE) continue;
     b->fact[b->n_facts++] = list[k];
   }
   for (int k = 1; k < b->n_facts; k++)
@@ -470,29 +524,55 @@ static void follow_case(bench_t *b, const char *name, int gnt_a, int cause_a, in
   int carriers[] = {15};
   run(b, carriers, 1, 3200);
   settle(b);
+  tnd_m_facts_finish(facts, b->cycle);
 
-  int got = tnd_m_model_pending(b->model, 15);
+  *n_items = tnd_m_model_pending(b->model, 15);
+  for (int k = 0; k < *n_items && k < 2; k++) items[k] = *tnd_m_model_pop(b->model, 15);
+  int errors = facts->errors;
+  snprintf(first, size, "%s", errors ? facts->message[0] : "");
+  facts->follow = 0;
+  b->n_facts = b->next_fact = 0;
+  return errors;
+}
+
+/* the first run takes the model's own report values, the second gives them back, with a planted fault where
+   the case asks for one, and must see exactly the boundary mismatch named */
+static void follow_case(bench_t *b, const char *name, int gnt_a, int cause_a, int report_sample, int report_late,
+                        int kind, int status_a, int gain_b, const char *mismatch) {
+  follow_t f = {gnt_a, cause_a, report_sample, report_late, kind, {0, 0}, {0, 0}};
+  tnd_m_item_t items[2];
+  int n_items;
+  char first[256];
+  run_follow(b, &f, items, &n_items, first, sizeof(first));
+  for (int k = 0; k < 2 && k < n_items; k++) {
+    f.offset[k] = items[k].offset;
+    f.coarse_freq[k] = items[k].coarse_freq;
+  }
+  int errors = run_follow(b, &f, items, &n_items, first, sizeof(first));
+
   const int want_status[2] = {status_a, 2};
   const int want_cause[2] = {status_a == 3 ? (gnt_a ? cause_a : 2) : 0, 0};
   const int want_gain[2] = {gnt_a ? 90 : 0, gain_b};
-  if (got != 2) {
-    printf("FAIL %s: %d records, expected 2\n", name, got);
+  if (n_items != 2) {
+    printf("FAIL %s: %d records, expected 2\n", name, n_items);
     b->errors++;
   }
-  for (int k = 0; k < 2 && k < got; k++) {
-    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 15);
+  for (int k = 0; k < 2 && k < n_items; k++) {
+    const tnd_m_item_t *item = &items[k];
     if (item->status != want_status[k] || item->cause != want_cause[k] || item->gain != want_gain[k]) {
       printf("FAIL %s capture %d: status %d cause %d gain %d, expected %d %d %d\n", name, k, item->status,
              item->cause, item->gain, want_status[k], want_cause[k], want_gain[k]);
       b->errors++;
     }
   }
-  if (facts->errors) {
-    printf("FAIL %s: %d boundary mismatches, first: %s\n", name, facts->errors, facts->message[0]);
+  if (!mismatch && errors) {
+    printf("FAIL %s: %d boundary mismatches, first: %s\n", name, errors, first);
     b->errors++;
   }
-  facts->follow = 0;
-  b->n_facts = b->next_fact = 0;
+  if (mismatch && (errors != 1 || !strstr(first, mismatch))) {
+    printf("FAIL %s: %d boundary mismatches, first: %s; expected one with \"%s\"\n", name, errors, first, mismatch);
+    b->errors++;
+  }
 }
 
 int main(void) {
@@ -510,17 +590,24 @@ int main(void) {
   test_tick_edge(&bench, 0);
   test_tick_edge(&bench, 1);
   test_disable(&bench);
+  test_faults(&bench);
   test_not_reached(&bench);
   test_flush_then_tick(&bench);
   test_agc_base(&bench, 40, 92);
   test_agc_base(&bench, 101, 90);
-  follow_case(&bench, "report long before the next open", 1, 0, 800, 0, 0, 92);
-  follow_case(&bench, "report in the agc cycle of the second sample before the open", 1, 0, 1698, 1, 0, 92);
-  follow_case(&bench, "report in the agc cycle of the sample before the open", 1, 0, 1699, 1, 0, 90);
-  follow_case(&bench, "report after the next open", 1, 0, 1700, 2, 0, 90);
-  follow_case(&bench, "no report", 1, 0, -1, 0, 0, 90);
-  follow_case(&bench, "no job", 0, 0, -1, 0, 3, 90);
-  follow_case(&bench, "buffer full", 1, 1, -1, 0, 3, 90);
+  follow_case(&bench, "report long before the next open", 1, 0, 800, 0, REPORT_RIGHT, 0, 92, NULL);
+  follow_case(&bench, "report in the agc cycle of the second sample before the open", 1, 0, 1698, 1, REPORT_RIGHT, 0,
+              92, NULL);
+  follow_case(&bench, "report in the agc cycle of the sample before the open", 1, 0, 1699, 1, REPORT_RIGHT, 0, 90,
+              NULL);
+  follow_case(&bench, "report after the next open", 1, 0, 1700, 2, REPORT_RIGHT, 0, 90, NULL);
+  follow_case(&bench, "report with a wrong offset", 1, 0, 800, 0, REPORT_WRONG_OFFSET, 0, 92, "offset");
+  follow_case(&bench, "report with a wrong coarse frequency", 1, 0, 800, 0, REPORT_WRONG_FREQ, 0, 92, "coarse_freq");
+  follow_case(&bench, "report before the correlator can answer", 1, 0, 800, 0, REPORT_EARLY, 0, 92, "at least");
+  follow_case(&bench, "no report", 1, 0, 800, 0, REPORT_NONE, 0, 90, "not seen in the design");
+  follow_case(&bench, "no job", 0, 0, 800, 0, REPORT_NONE, 3, 90, NULL);
+  follow_case(&bench, "buffer full", 1, 1, 800, 0, REPORT_NONE, 3, 90, NULL);
+  follow_case(&bench, "report after a buffer-full close", 1, 1, 800, 0, REPORT_AFTER_CLOSE, 3, 92, "aborted close");
   const tnd_m_stats_t *stats = tnd_m_model_stats(bench.model);
   if (stats->late_events) {
     printf("FAIL %" PRId64 " events out of cycle order\n", stats->late_events);

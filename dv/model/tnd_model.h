@@ -36,6 +36,7 @@ typedef struct {
   int status;
   int cause;
   int spacing, step, step_entry;
+  int dbe, loose;
   int gain;
   int notch_state[2];
   int notch_frac[2];
@@ -121,7 +122,12 @@ void tnd_model_advance(int64_t cycle);
 void tnd_model_follow(int on);
 void tnd_model_job(int64_t cycle, int carrier, int bank, int plan_idx, int slot, int drop, int gnt, int job);
 void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause);
-void tnd_model_det(int64_t cycle, int carrier, int job, int detected);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe);
+
+/* DPI: whether reports' memory-error flags are compared, and an error the testbench planted (memory 0 plan,
+   word bank x 256 + entry; memory 1 carrier configuration, word bank x 32 + carrier) */
+void tnd_model_mem_flags(int on);
+void tnd_model_fault(int64_t cycle, int memory, int word, int n_bits);
 int tnd_model_boundary_errors(void);
 void tnd_model_boundary_finish(void);
 int tnd_model_open_captures(void);
@@ -148,6 +154,9 @@ int tnd_model_n_beats(void);
 int64_t tnd_model_beat_data(int beat);
 int tnd_model_last_keep(void);
 int tnd_model_plan_id(void);
+
+/* header fields of the record just popped that no rule fixes (bit 0: modulation, code and uw) */
+int tnd_model_loose_fields(void);
 
 #ifdef __cplusplus
 }

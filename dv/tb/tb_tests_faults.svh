@@ -352,6 +352,19 @@
     void'(tb_snap_memory(fault_arrays[array].path, fault_arrays[array].depth));
     $display("  %0d-bit error in %s[%0d] bits %p at cycle %0d", n_bits, fault_arrays[array].path, word, chosen,
              cycle);
+    fault_tell_model(array, word, n_bits);
+  endfunction
+
+  // the C model takes errors in the plan banks and the carrier configuration from the planting itself
+  function automatic void fault_tell_model(input int array, input int word, input int n_bits);
+    string path;
+    path = fault_arrays[array].path;
+    for (int b = 0; b < 2; b++) begin
+      if (has_text(path, "u_plan_store") && has_text(path, $sformatf("g_bank[%0d]", b)))
+        u_model_mon.note_fault(0, 256 * b + word, n_bits);
+      if (has_text(path, "u_ccfg_ram") && has_text(path, $sformatf("g_ccfg[%0d]", b)))
+        u_model_mon.note_fault(1, 32 * b + word, n_bits);
+    end
   endfunction
 
   // wait until the counter at addr rises or the damaged word is written over; a word written over
@@ -404,6 +417,11 @@
     end
   endfunction
 
+  // memories whose planted errors the C model follows, so their tests compare every record with it
+  function automatic bit fault_model_knows(input string mem);
+    return mem == "plan0" || mem == "plan1" || mem == "ccfg";
+  endfunction
+
   // single-bit errors at random live words, bits and cycles of one memory
   task automatic test_fault_sbe(input string mem, input int n_wanted);
     hdr_fields_t h[$];
@@ -424,6 +442,7 @@
       begin
         fault_note_tick();
         fault_select(mem);
+        if (fault_model_knows(mem)) u_sb.model_mem_flags = 1'b1;
         if (fault_fixed_words) fault_sbe_fixed(mem, n_wanted);
         else fault_sbe_written(n_wanted);
         fault_injecting = 1'b0;
@@ -569,14 +588,7 @@
             want         = plan_list[victim].carrier;
             check_victim = 1'b1;
           end
-          // the model knows no planted error, so it would decode a burst whose plan entry or
-          // configuration word is broken; the test holds that one burst itself
-          if (mem == "plan0" || mem == "plan1" || mem == "ccfg") begin
-            skip_victim       = 1'b1;
-            u_sb.skip_carrier = plan_list[victim].carrier;
-            u_sb.skip_plan    = plan_list[victim].plan_idx;
-            u_sb.skip_bank    = fault_bank;
-          end
+          if (fault_model_knows(mem)) u_sb.model_mem_flags = 1'b1;
           if (mem != "plan0" && mem != "plan1") fault_wait_mid_capture(victim);
           $display("  victim: carrier %0d plan %0d%s", plan_list[victim].carrier, victim,
                    check_victim ? "" : " (timing only, the word is one just written)");

@@ -33,12 +33,17 @@ module tnd_model_mon
   import "DPI-C" function void tnd_model_job_close(input longint cycle, input int job, input int aborted,
                                                    input int cause);
   import "DPI-C" function void tnd_model_det(input longint cycle, input int carrier, input int job,
-                                             input int detected);
+                                             input int detected, input int offset, input int coarse_freq,
+                                             input int sbe, input int dbe);
+  import "DPI-C" function void tnd_model_mem_flags(input int on);
+  import "DPI-C" function void tnd_model_fault(input longint cycle, input int memory, input int word,
+                                               input int n_bits);
 
   longint      cycle;
   bit          enable;
   bit          follow;
   bit          was_reset;
+  bit          mem_flags;
   int          trace_fd;
   string       trace_name;
   string       dump_name;
@@ -52,6 +57,7 @@ module tnd_model_mon
     enable    = !$test$plusargs("model_off");
     follow    = enable && !$test$plusargs("model_alone");
     was_reset = 1'b0;
+    mem_flags = 1'b1;
     trace_fd  = 0;
     n_beats   = 0;
     n_writes  = 0;
@@ -102,6 +108,11 @@ module tnd_model_mon
         if (trace_fd != 0) $fdisplay(trace_fd, "b %0d %0d %h", cycle, i_chan_tuser, i_chan_tdata);
       end
       if (follow) follow_boundary();
+      if (tb_top.u_sb.model_mem_flags !== mem_flags) begin
+        mem_flags = tb_top.u_sb.model_mem_flags;
+        tnd_model_mem_flags(int'(mem_flags));
+        if (trace_fd != 0) $fdisplay(trace_fd, "m %0d %0d", cycle, mem_flags);
+      end
       tnd_model_advance(cycle);
     end
   end
@@ -130,11 +141,25 @@ module tnd_model_mon
         $fdisplay(trace_fd, "c %0d %0d %0d %0d", cycle, close.job, close.aborted, close.cause);
     end
     if (report.valid === 1'b1) begin
-      tnd_model_det(cycle, int'(report.carrier), int'(report.job), int'(report.detected));
+      int offset;
+      int coarse_freq;
+      offset      = int'($signed(report.offset));
+      coarse_freq = int'($signed(report.coarse_freq));
+      tnd_model_det(cycle, int'(report.carrier), int'(report.job), int'(report.detected), offset, coarse_freq,
+                    int'(report.sbe), int'(report.dbe));
       if (trace_fd != 0)
-        $fdisplay(trace_fd, "d %0d %0d %0d %0d", cycle, report.carrier, report.job, report.detected);
+        $fdisplay(trace_fd, "d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, report.carrier, report.job, report.detected,
+                  offset, coarse_freq, report.sbe, report.dbe);
     end
   endtask
+
+  // an error the testbench has just planted, from its own record of the flip; a flip between two edges is seen
+  // by reads from the next edge, which the monitor reports with its current count
+  function automatic void note_fault(input int memory, input int word, input int n_bits);
+    if (!enable) return;
+    tnd_model_fault(cycle, memory, word, n_bits);
+    if (trace_fd != 0) $fdisplay(trace_fd, "e %0d %0d %0d %0d", cycle, memory, word, n_bits);
+  endfunction
 
   final begin
     if (trace_fd != 0) $fclose(trace_fd);

@@ -18,6 +18,7 @@ module tnd_scoreboard
   import "DPI-C" function int tnd_model_n_beats();
   import "DPI-C" function longint tnd_model_beat_data(input int beat);
   import "DPI-C" function int tnd_model_last_keep();
+  import "DPI-C" function int tnd_model_loose_fields();
   import "DPI-C" function int tnd_model_boundary_errors();
   import "DPI-C" function void tnd_model_boundary_finish();
   import "DPI-C" function int tnd_model_open_captures();
@@ -270,8 +271,8 @@ module tnd_scoreboard
     return 1'b0;
   endfunction
 
-  // boundary messages of the skipped burst: its job request by carrier and plan, its close by
-  // the job it was granted, at most one close message each way
+  // boundary messages of the skipped burst: its job request and detection report by carrier and
+  // plan, its close by the job it was granted, at most one close message each way
   function automatic bit is_skipped_boundary(input string message, inout int n_closes);
     if (skip_carrier < 0) return 1'b0;
     if (has_text_at(message, $sformatf("carrier %0d: ", skip_carrier), 1'b1) &&
@@ -292,6 +293,7 @@ module tnd_scoreboard
     bit          bad;
     int          n_beats;
     int          keep;
+    int          loose;
     if (!model_compare) return;
     if (is_skipped(cur)) begin
       n_skipped_records++;
@@ -314,9 +316,14 @@ module tnd_scoreboard
     bad |= model_field(id, "carrier", m.carrier, cur.carrier);
     bad |= model_field(id, "plan_idx", m.plan_idx, cur.plan_idx);
     bad |= model_field(id, "bank", m.bank, cur.bank);
-    bad |= model_field(id, "modulation", m.modulation, cur.modulation);
-    bad |= model_field(id, "code", m.code, cur.code);
-    bad |= model_field(id, "uw", m.uw, cur.uw);
+
+    // a plan entry read with a double-bit error may give its fields as read, which the model cannot know
+    loose = tnd_model_loose_fields();
+    if (!loose[0]) begin
+      bad |= model_field(id, "modulation", m.modulation, cur.modulation);
+      bad |= model_field(id, "code", m.code, cur.code);
+      bad |= model_field(id, "uw", m.uw, cur.uw);
+    end
     bad |= model_field(id, "slot", m.slot, cur.slot);
     bad |= model_field(id, "magic", m.magic, cur.magic);
     bad |= model_field(id, "model reserved bits clear", m.rsvd_ok, 1);
@@ -546,8 +553,14 @@ module tnd_scoreboard
             n_left--;
             messages[k] = {messages[k], " (skipped burst)"};
           end
-        if (n_left > 0)
-          error($sformatf("%0d job requests, closes or reports of the design differ from the model's", n_left));
+        if (n_left > 0) begin
+          string first;
+          first = "";
+          foreach (messages[k])
+            if (first == "" && !has_text_at(messages[k], "(skipped burst)", 1'b0)) first = messages[k];
+          error($sformatf("%0d job requests, closes or detection reports of the design differ from the model's, first: %s",
+                          n_left, first == "" ? "not kept" : first));
+        end
         foreach (messages[k]) $display("  boundary: %s", messages[k]);
       end
       if (skip_carrier >= 0)
