@@ -437,6 +437,7 @@
     fault_counted = 0;
     fault_lost    = 0;
     fault_bank    = mem == "plan1" ? 1 : 0;
+    if (fault_model_knows(mem)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
@@ -558,6 +559,7 @@
     fault_broken_page = -1;
     fault_behind      = -1;
     fault_cut_carrier = -1;
+    if (fault_model_knows(mem)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
