@@ -165,11 +165,29 @@ Weaknesses
   recovery frees none of its remaining symbol pages. No top-level test plants
   an error in a symbol-chain link: ``top-sbe_link`` and ``top-dbe_link`` plant
   only in links the front end has just written into an open sample chain.
-* The C model predicts no memory error. In ``top-dbe_plan0``,
-  ``top-dbe_plan1`` and ``top-dbe_ccfg`` the hit burst is therefore held
-  only to the specification (one dropped header of cause 6 with ``dbe`` and
-  its plan index), and its job request and close are left out of the
-  comparison with the model's.
+* The C model is told only of errors planted in the plan banks and the
+  carrier configuration. In the tests that plant errors elsewhere (buffer
+  words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,
+  staging word, queues) a record with ``dbe`` is compared with the model on its
+  plan fields only, and ``sbe``, ``dbe`` and ``lost`` are not compared.
+* The start of a plan entry fetched with a double-bit error is the one read,
+  which depends on the code's bit layout, and the specification does not give
+  the layout. The model therefore takes the cycle of that entry's drop from
+  the design's drop request of the same carrier, bank and entry, and does not
+  compare the header's modulation, code and uw, which may come from the broken
+  word too. In ``top-dbe_plan0`` (default seed) the design's drop request came
+  17,823 cycles after the act the model makes at the start as written. If the broken
+  start lies beyond the superframe, the entry becomes an entry not reached,
+  and if the flip hits the carrier field the header can name another carrier.
+  Neither is modelled, and no test aims at them.
+* When a carrier configuration word with a double-bit error is found, the
+  specification does not fix the cycle of the close. The model closes the
+  capture at a visit two cycles after the read that found the error, as a
+  token of a disabled carrier would, and the design's close must come within
+  three cycles of it. The cycle of the zero rewrite is not checked. A scrub
+  token cancelled for a sample in flight also reads the word, and the model
+  counts that read as finding the error. The specification does not say
+  whether such a read finds it.
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
@@ -315,19 +333,27 @@ Weaknesses
   model when the capture closes. A BIAS write between the two may give the
   design and the model different values, which the specification allows.
   ``top-bias_write`` writes BIAS only before the captures close.
-* The C model takes job grants, buffer-full aborts and detection reports from
-  the detector's ports in ``tnd_top`` rather than predicting them, because
-  they depend on decoder timing and switch backpressure. It checks that every
-  job request and close pairs with one of its own in carrier, plan index,
-  bank and cycle, but a detection report is not paired, and whether a job
-  should have been free, or a page, is checked only by the buffer's unit test
-  and the order tests' end-of-run ownership check.
+* The C model takes job grants and buffer-full aborts from the detector's
+  ports in ``tnd_top`` rather than predicting them, because they depend on
+  decoder timing and switch backpressure. It pairs every job request, close
+  and detection report of the design with one of its own. A report is held
+  to its carrier, job, detected flag, offset and coarse frequency, to request
+  order and to a lower bound of 81 cycles after the request, but its cycle is
+  otherwise free, because the correlator's queue and the buffer's read
+  latency are not specified. A request that a later report passes counts as
+  cancelled once its capture closes with a cause, so a cancel is checked
+  through the close alone. Spilled requests (32 waiting), whose answer is a
+  not-detected report with zero offset, are not modelled, and no test fills
+  the queue. Whether a job should have been free, or a page, is checked only
+  by the buffer's unit test and the order tests' end-of-run ownership check.
 * A dropped burst that gets no header because the drop runs are saturated
   (``CNT_LOST``) is not modelled, so the model would expect a header for it.
   The tests that fill the job table (stall_jobs, order_random) require
   ``CNT_LOST`` = 0.
 * The unit-boundary comparison is off in the tests that plant memory errors
-  (scrub_repair, buffer_dbe), because the corrupt data changes the values
-  after it. Those tests compare records only.
+  the model is not told of (scrub_repair, buffer_dbe and the sbe_ and dbe_
+  tests of other memories than the plan banks and the carrier
+  configuration), because the corrupt data changes the values after it.
+  Those tests compare records only.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

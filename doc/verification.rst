@@ -115,7 +115,12 @@ Line                            Event
 ``j CYCLE C B P SLOT D G J``    job request of carrier C, bank B, plan index P, slot in hex, drop D,
                                 grant G and job J
 ``c CYCLE J A CAUSE``           capture close of job J with aborted flag A and cause
-``d CYCLE C J DET``             detection report of carrier C and job J with detected flag DET
+``d CYCLE C J DET O F S E``     detection report of carrier C and job J: detected flag, offset, coarse
+                                frequency (decimal), sbe and dbe
+``m CYCLE ON``                  the scoreboard's ``model_mem_flags`` switch changed to ON
+``e CYCLE MEM WORD BITS``       the testbench planted a BITS-bit error in WORD of memory MEM (0 plan
+                                banks, word bank x 256 + entry; 1 carrier configuration, word bank x 32
+                                + carrier), seen by reads from CYCLE on
 ==============================  =====================================================================
 
 Whether a window open gets a job, and whether a capture runs out of pages,
@@ -137,6 +142,37 @@ detection), so the timing of a report decides which capture trains the base
 gain. A request or close that does not pair with the model's is an error of
 the test, also when it is left over at the end. The model still computes detection, offset, coarse
 frequency and every later figure itself.
+
+Detection reports are paired as well. The model makes its own detection
+request 8 cycles after the stage 1 of the sample that brings capture entry
+160 of a capture with a job, with the 160 entries and the UW symbols and
+threshold of the cycle an idle correlator would take it. Each report of the
+design is paired with the oldest waiting request of its carrier and job. Its
+detected flag, offset and coarse frequency must equal the model's, it must come
+at least 81 cycles after the request (the correlator streams the 160 entries
+two a cycle after the first word arrives), and with ``model_mem_flags`` set its
+``sbe`` and ``dbe`` must be clear. Results leave in request order, so a report
+that passes an older waiting request is accepted only if that request's capture
+then closes with a cause (buffer full, disabled, control memory), whose abort
+cancels the result. A report after its job's close with a cause, a report
+without a request and a request whose capture closed without a cause and that
+got no report by the end of the test are errors too. The first mismatch is
+named with the carrier, plan index, bank, job and cycle, and both values.
+
+The testbench also tells the model of every error it plants in a plan bank or
+a carrier configuration word: the memory, the word, the cycle of the flip and
+the number of bits, all from its own planting. The model applies the rules of
+``doc/interface.rst`` (Protection) to a double-bit error. A plan entry read
+with the error at its fetch or its act is dropped with cause 6 and ``dbe``. The
+start of an entry fetched with the error is the one read, so the model acts
+on it in the cycle of the design's drop request for that carrier, bank and
+entry, and the header's modulation, code and uw, which may also come from the
+broken word, are not compared. A carrier configuration word
+read with the error for a beat or a token (a scrub token cancelled for a sample
+in flight included) drops the beat, closes the open capture at a visit two
+cycles later, as a disabled carrier would be closed, with cause 6 and ``dbe``,
+and reads as zero from then on. A table write of the word clears the error. A
+single-bit error in these memories is corrected and sets no header flag.
 
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
@@ -163,6 +199,9 @@ and counted as resource drops. The test_traffic cases require none. The
 compared only while the scoreboard's ``model_mem_flags`` switch is set, which
 a test that injects memory errors clears. With the switch clear, a record that carries ``dbe`` is compared on
 its plan fields only, because the corrupt data shapes every figure after it.
+The tests that plant errors in the plan banks or the carrier configuration,
+which the model follows, set the switch again, so every record is compared in
+full, the hit burst included.
 
 Unit boundaries
 ~~~~~~~~~~~~~~~
@@ -171,8 +210,10 @@ With the scoreboard's ``unit_compare`` switch, the scoreboard also probes
 four unit boundaries in ``tnd_top`` and hands each value to the model
 library, which compares it with the model's value of the same burst. Every
 test that compares records with the model sets the switch, except those that
-plant memory errors (scrub_repair, buffer_dbe), whose corrupt data shapes the
-values after it. ``+unit_compare`` sets it in any test.
+plant memory errors the model is not told of (scrub_repair, buffer_dbe and the
+sbe_ and dbe_ tests of other memories than the plan banks and the carrier
+configuration), whose corrupt data shapes the values after it.
+``+unit_compare`` sets it in any test.
 
 =========================  =====================================  ==========================================
 Boundary                   Signals                                Compared with
@@ -433,7 +474,8 @@ sbe_MEMORY           the multi_carrier case with single-bit errors planted one a
                      into an open sample chain); each error followed until CNT_SBE moves or
                      the word is written over, and four must be read of the words planted at
                      the tick, two at least of the others; every record equal to the C model's except
-                     the sbe flag, CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
+                     the sbe flag (plan banks and carrier configuration: with it, the model
+                     knowing the errors), CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
                      CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
                      check bits, staging word, LLR and extrinsic RAM) one to four headers with
                      sbe; pages and jobs all free
@@ -447,10 +489,10 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      cause 6 and ``dbe`` and, where the word names its burst, that burst's
                      carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
                      set. Every other record equal to the C model's, CNT_DBE at least 1, pages
-                     and jobs all free. The C model knows no planted error, so for plan banks
-                     and carrier configuration the hit burst is left out of the comparison,
-                     its job request and close out of the model's pairing, and exactly one
-                     such record must arrive. Carrier configuration: CNT_DBE and CNT_FATAL
+                     and jobs all free. For plan banks and carrier configuration the C model
+                     is told of the error and predicts the hit burst too, which is compared
+                     in full with its job request, close and detection report. Carrier
+                     configuration: CNT_DBE and CNT_FATAL
                      exactly 1, and CNT_DISABLED equal to the hit carrier's beats after the
                      error, or one less where a beat finds it. Page links: the error goes into
                      a link the front end has just written into an open sample chain, the drop
@@ -546,7 +588,8 @@ Not yet tested
 * Errors in the UW correlator's spill queue, which fills only when 32
   detection requests wait, and double-bit errors in the data bits of a tag
   or request (queue_dbe flips check bits, so the stored data stay right).
-* The C model takes job grants, buffer-full aborts and detection reports from
-  the design's detector ports rather than predicting them, so these are
-  checked for consistency with the plan and the model's own requests only. It
-  predicts no memory-error flags.
+* The C model takes job grants and buffer-full aborts from the design's
+  detector ports rather than predicting them, so these are checked for
+  consistency with the plan and the model's own requests only. It predicts
+  memory-error flags only for errors planted in the plan banks and the
+  carrier configuration.
