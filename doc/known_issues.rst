@@ -54,6 +54,19 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        scoreboard compares the victim with the C model, which expects the
        burst decoded and its close in cycle 82,569 rather than 64,143. The
        test has to name the victim to the scoreboard, as top-dbe_ccfg does.
+   * - top-dbe_plan0_seed2
+     - Design case. A double-bit error planted at cycle 3,225, just after the
+       tick, in codeword bits 21 and 28 of plan bank 0 entry 1 (carrier 0's
+       last entry) should drop that burst with one header of cause 6 and
+       ``dbe`` (``doc/interface.rst``, Protection). The error is counted
+       (CNT_DBE and CNT_FATAL 1), but no header is sent for the burst by the
+       end of the run at cycle 895,278 (CNT_CAUSE6 0), and the C model's
+       record and drop request are not seen. With the default seed (bits 12
+       and 16) the drop came 17,823 cycles after the entry's start as
+       written, so the sequencer appears to wait for the start read from the
+       broken word, as ``doc/units/detector.rst`` (Plan walk) allows. An entry
+       fetched with a double-bit error should be dropped without waiting for
+       its start.
    * - top-sbe_staging
      - A fault of the test. With the default seed the four errors (cycles
        5,199 to 8,336) all hit staging words of carriers 18 and 31 before
@@ -168,18 +181,19 @@ Weaknesses
 * The C model is told only of errors planted in the plan banks and the
   carrier configuration. In the tests that plant errors elsewhere (buffer
   words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,
-  staging word, queues) a record with ``dbe`` is compared with the model on its
-  plan fields only, and ``sbe``, ``dbe`` and ``lost`` are not compared.
+  staging word, queues) a record with ``dbe`` is compared with the model on
+  its plan fields only, a detection report with ``dbe`` on its carrier, job
+  and order only, and ``sbe``, ``dbe`` and ``lost`` are not compared.
 * The start of a plan entry fetched with a double-bit error is the one read,
   which depends on the code's bit layout, and the specification does not give
-  the layout. The model therefore takes the cycle of that entry's drop from
-  the design's drop request of the same carrier, bank and entry, and does not
-  compare the header's modulation, code and uw, which may come from the broken
-  word too. In ``top-dbe_plan0`` (default seed) the design's drop request came
-  17,823 cycles after the act the model makes at the start as written. If the broken
-  start lies beyond the superframe, the entry becomes an entry not reached,
-  and if the flip hits the carrier field the header can name another carrier.
-  Neither is modelled, and no test aims at them.
+  the layout. The model drops the entry with cause 6 at the start as written
+  and accepts the design's drop request of that carrier, bank and entry in
+  any later cycle. It does not compare the header's modulation, code and uw,
+  which may come from the broken word too, and it does not follow the later
+  entries of that carrier, whose acts wait for the broken one in the design.
+  The tests plant the error in the carrier's last entry. In ``top-dbe_plan0``
+  (default seed) the design's drop request came 17,823 cycles after the
+  model's.
 * When a carrier configuration word with a double-bit error is found, the
   specification does not fix the cycle of the close. The model closes the
   capture at a visit two cycles after the read that found the error, as a

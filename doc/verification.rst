@@ -151,7 +151,8 @@ design is paired with the oldest waiting request of its carrier and job. Its
 detected flag, offset and coarse frequency must equal the model's, it must come
 at least 81 cycles after the request (the correlator streams the 160 entries
 two a cycle after the first word arrives), and with ``model_mem_flags`` set its
-``sbe`` and ``dbe`` must be clear. Results leave in request order, so a report
+``sbe`` and ``dbe`` must be clear. With the switch clear, a report with ``dbe``
+is held to its carrier, job and order only. Results leave in request order, so a report
 that passes an older waiting request is accepted only if that request's capture
 then closes with a cause (buffer full, disabled, control memory), whose abort
 cancels the result. A report after its job's close with a cause, a report
@@ -164,10 +165,11 @@ a carrier configuration word: the memory, the word, the cycle of the flip and
 the number of bits, all from its own planting. The model applies the rules of
 ``doc/interface.rst`` (Protection) to a double-bit error. A plan entry read
 with the error at its fetch or its act is dropped with cause 6 and ``dbe``. The
-start of an entry fetched with the error is the one read, so the model acts
-on it in the cycle of the design's drop request for that carrier, bank and
-entry, and the header's modulation, code and uw, which may also come from the
-broken word, are not compared. A carrier configuration word
+start of an entry fetched with the error is the one read, so the model drops
+it at the start as written and accepts the design's drop request for that
+carrier, bank and entry in any later cycle, and the header's modulation, code
+and uw, which may also come from the broken word, are not compared. A carrier
+configuration word
 read with the error for a beat or a token (a scrub token cancelled for a sample
 in flight included) drops the beat, closes the open capture at a visit two
 cycles later, as a disabled carrier would be closed, with cause 6 and ``dbe``,
@@ -201,7 +203,8 @@ a test that injects memory errors clears. With the switch clear, a record that c
 its plan fields only, because the corrupt data shapes every figure after it.
 The tests that plant errors in the plan banks or the carrier configuration,
 which the model follows, set the switch again, so every record is compared in
-full, the hit burst included.
+full, the hit burst included (apart from the plan fields of a broken plan
+entry, above).
 
 Unit boundaries
 ~~~~~~~~~~~~~~~
@@ -498,6 +501,9 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      a link the front end has just written into an open sample chain, the drop
                      is of that chain's carrier, and exactly the pages behind the link in the
                      chain as written stay owned
+dbe_plan0_seed2      dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) hit an
+                     entry whose drop the design waits for at a start the superframe never
+                     reaches: the same checks as dbe_plan0
 dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
                      holding ready low until 62,000 samples after the tick
                      (``+stall_samples``), so the buffer fills;

@@ -304,7 +304,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
 }
 
 static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int bank, uint32_t slot, int carrier,
-                       int plan_idx, uint64_t entry, int cause) {
+                       int plan_idx, uint64_t entry, int cause, int fetched_broken) {
   int job;
   tnd_m_burst_t *burst = &front->drop;
   memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
@@ -314,9 +314,14 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   burst->status = STATUS_DROPPED;
   burst->job = -1;
 
-  /* a drop that finds no job joins a drop run, whose headers say no job */
-  burst->cause = tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 1, bank, plan_idx, &job) ? cause
-                                                                                                  : CAUSE_NO_JOB;
+  /* a drop that finds no job joins a drop run, whose headers say no job; the start of an entry fetched with a
+     double-bit error is the one read, which depends on the code's bit layout, so its drop request may come in
+     any later cycle */
+  if (fetched_broken && tnd_m_sink_follows(sink))
+    tnd_m_sink_job_later(sink, carrier, cycle + TND_M_REQUEST_STAGE, bank, plan_idx);
+  else if (!tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 1, bank, plan_idx, &job))
+    cause = CAUSE_NO_JOB;
+  burst->cause = cause;
   burst->dbe = burst->cause == CAUSE_CONTROL;
   burst->loose = burst->dbe;
   front->n_plan_errors++;
@@ -327,7 +332,6 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
 static void restart(tnd_m_carrier_t *car, const tnd_m_view_t *view) {
   car->counter = 0;
   car->fetched = 0;
-  car->act_follows = 0;
   if (car->more) {
     car->flush = 1;
   } else {
@@ -346,7 +350,7 @@ static void flush_visit(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   if (car->pos < count) {
     int plan_idx = (first + car->pos) & 255;
     drop_entry(front, sink, cycle, car->bank, view->previous_slot, carrier, plan_idx,
-               view->plan[car->bank][plan_idx], CAUSE_NOT_REACHED);
+               view->plan[car->bank][plan_idx], CAUSE_NOT_REACHED, 0);
     car->pos++;
   }
   if (car->pos >= count) {
@@ -381,19 +385,14 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     const uint64_t *plan = view->plan[view->bank];
     int first = (int)(index & 255);
     int count = (int)((index >> 8) & 511);
-    /* the start of an entry fetched with a double-bit error is the one read, which depends on the code's bit
-       layout, so its act follows the design's drop request where the model has it */
     int plan_idx = (first + car->pos) & 255;
-    int due = car->act_follows ? tnd_m_sink_drop_seen(sink, carrier, cycle + TND_M_REQUEST_STAGE, view->bank, plan_idx)
-                               : counter >= car->start;
     if (!car->fetched && car->pos < count) {
       uint64_t entry = plan[plan_idx];
-      int broken = plan_broken(view, view->bank, plan_idx, cycle);
-      car->fcause = broken ? FCAUSE_CONTROL : fetch_check(view, entry, car->pos, car->start);
-      car->act_follows = broken && tnd_m_sink_follows(sink);
+      car->fetched_broken = plan_broken(view, view->bank, plan_idx, cycle);
+      car->fcause = car->fetched_broken ? FCAUSE_CONTROL : fetch_check(view, entry, car->pos, car->start);
       car->start = entry_start(entry);
       car->fetched = 1;
-    } else if (car->fetched && due) {
+    } else if (car->fetched && counter >= car->start) {
       uint64_t entry = plan[plan_idx];
       lateness = counter - car->start;
       int cause = act_cause(car->fcause);
@@ -401,10 +400,9 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       if (!cause && (car->open || car->k <= 16 + lateness || lateness > 15)) cause = CAUSE_OVERLAP;
       car->pos++;
       car->fetched = 0;
-      car->act_follows = 0;
       front->n_acts++;
       if (cause) {
-        drop_entry(front, sink, cycle, view->bank, view->slot, carrier, plan_idx, entry, cause);
+        drop_entry(front, sink, cycle, view->bank, view->slot, carrier, plan_idx, entry, cause, car->fetched_broken);
       } else {
         open_capture(car, sink, view, cycle, carrier, plan_idx, entry);
         opening = 1;

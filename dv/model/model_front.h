@@ -37,7 +37,7 @@ typedef struct {
   /* sequencer context and restart flag */
   int restart;
   int counter, bank, more, flush, pos, start, k, open, fetched, fcause;
-  int act_follows;
+  int fetched_broken;
   int ring_pos;
   int8_t ring_i[TND_M_RING], ring_q[TND_M_RING];
   int length, step_off, engaged_open, spacing, snapped;
@@ -74,8 +74,8 @@ void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst
 void tnd_m_sink_det_settings(tnd_m_sink_t *sink, const tnd_m_burst_t *burst);
 void tnd_m_sink_det_close(tnd_m_sink_t *sink, int job, int64_t cycle, int cause);
 
-/* the design's next job request of the carrier is a drop of this entry in this cycle */
-int tnd_m_sink_drop_seen(tnd_m_sink_t *sink, int carrier, int64_t cycle, int bank, int plan_idx);
+/* a drop whose request the design may make in any later cycle; it is taken as granted */
+void tnd_m_sink_job_later(tnd_m_sink_t *sink, int carrier, int64_t cycle, int bank, int plan_idx);
 
 void tnd_m_front_reset(tnd_m_front_t *front);
 

@@ -526,7 +526,7 @@
   endtask
 
   // a double-bit error in one live word of a memory, with the outcome of the error table
-  task automatic test_fault_dbe(input string mem);
+  task automatic test_fault_dbe(input string mem, input int unsigned default_seed = 32'hdbe0_0001);
     hdr_fields_t h[$];
     int          err_records;
     int          n_dbe_headers;
@@ -545,7 +545,7 @@
     logic [31:0] irq_status;
     int unsigned seed;
     watchdog_limit = 3_000_000;
-    if (!$value$plusargs("fault_seed=%d", seed)) seed = 32'hdbe0_0001;
+    if (!$value$plusargs("fault_seed=%d", seed)) seed = default_seed;
     void'($urandom(seed));
     fault_planted = 0;
     fault_counted = 0;
@@ -716,6 +716,16 @@
     $display("  %s: %0d planted, %0d read; CNT_DBE %0d CNT_FATAL %0d, %0d dbe headers, %0d dropped, %0d records with the error bit",
              mem, fault_planted, fault_counted, dbe, fatal, n_dbe_headers, n_dropped, err_records);
   endtask
+
+  // dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) leave the entry without a header
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_plan0_seed2") begin
+      test_claimed = 1'b1;
+      test_fault_dbe("plan0", 2);
+      test_done = 1'b1;
+    end
+  end
 
   string fault_mems[$] = '{"buffer_data", "buffer_check", "link", "job", "plan0", "plan1", "llr", "extrinsic",
                            "payload", "ccfg", "ingress_ctx", "notch_ctx", "seq_ctx", "staging"};
