@@ -66,7 +66,8 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        written, so the sequencer appears to wait for the start read from the
        broken word, as ``doc/units/detector.rst`` (Plan walk) allows. An entry
        fetched with a double-bit error should be dropped without waiting for
-       its start.
+       its start. ``+fault_seed=3`` (bits 27 and 38 of carrier 18's entry 5)
+       ends the same way.
    * - top-sbe_staging
      - A fault of the test. With the default seed the four errors (cycles
        5,199 to 8,336) all hit staging words of carriers 18 and 31 before
