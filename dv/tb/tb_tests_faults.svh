@@ -353,6 +353,19 @@
     void'(tb_snap_memory(fault_arrays[array].path, fault_arrays[array].depth));
     $display("  %0d-bit error in %s[%0d] bits %p at cycle %0d", n_bits, fault_arrays[array].path, word, chosen,
              cycle);
+    fault_tell_model(array, word, n_bits);
+  endfunction
+
+  // the C model takes errors in the plan banks and the carrier configuration from the planting itself
+  function automatic void fault_tell_model(input int array, input int word, input int n_bits);
+    string path;
+    path = fault_arrays[array].path;
+    for (int b = 0; b < 2; b++) begin
+      if (has_text(path, "u_plan_store") && has_text(path, $sformatf("g_bank[%0d]", b)))
+        u_model_mon.note_fault(0, 256 * b + word, n_bits);
+      if (has_text(path, "u_ccfg_ram") && has_text(path, $sformatf("g_ccfg[%0d]", b)))
+        u_model_mon.note_fault(1, 32 * b + word, n_bits);
+    end
   endfunction
 
   // wait until the counter at addr rises or the damaged word is written over; a word written over
@@ -405,6 +418,11 @@
     end
   endfunction
 
+  // memories whose planted errors the C model follows, so their tests compare every record with it
+  function automatic bit fault_model_knows(input string mem);
+    return mem == "plan0" || mem == "plan1" || mem == "ccfg";
+  endfunction
+
   // single-bit errors at random live words, bits and cycles of one memory
   task automatic test_fault_sbe(input string mem, input int n_wanted);
     hdr_fields_t h[$];
@@ -420,11 +438,13 @@
     fault_counted = 0;
     fault_lost    = 0;
     fault_bank    = mem == "plan1" ? 1 : 0;
+    if (fault_model_knows(mem)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
         fault_note_tick();
         fault_select(mem);
+        if (fault_model_knows(mem)) u_sb.model_mem_flags = 1'b1;
         if (fault_fixed_words) fault_sbe_fixed(mem, n_wanted);
         else fault_sbe_written(n_wanted);
         fault_injecting = 1'b0;
@@ -507,7 +527,7 @@
   endtask
 
   // a double-bit error in one live word of a memory, with the outcome of the error table
-  task automatic test_fault_dbe(input string mem);
+  task automatic test_fault_dbe(input string mem, input int unsigned default_seed = 32'hdbe0_0001);
     hdr_fields_t h[$];
     int          err_records;
     int          n_dbe_headers;
@@ -526,7 +546,7 @@
     logic [31:0] irq_status;
     int unsigned seed;
     watchdog_limit = 3_000_000;
-    if (!$value$plusargs("fault_seed=%d", seed)) seed = 32'hdbe0_0001;
+    if (!$value$plusargs("fault_seed=%d", seed)) seed = default_seed;
     void'($urandom(seed));
     fault_planted = 0;
     fault_counted = 0;
@@ -540,6 +560,7 @@
     fault_broken_page = -1;
     fault_behind      = -1;
     fault_cut_carrier = -1;
+    if (fault_model_knows(mem)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
@@ -570,14 +591,7 @@
             want         = plan_list[victim].carrier;
             check_victim = 1'b1;
           end
-          // the model knows no planted error, so it would decode a burst whose plan entry or
-          // configuration word is broken; the test holds that one burst itself
-          if (mem == "plan0" || mem == "plan1" || mem == "ccfg") begin
-            skip_victim       = 1'b1;
-            u_sb.skip_carrier = plan_list[victim].carrier;
-            u_sb.skip_plan    = plan_list[victim].plan_idx;
-            u_sb.skip_bank    = fault_bank;
-          end
+          if (fault_model_knows(mem)) u_sb.model_mem_flags = 1'b1;
           if (mem != "plan0" && mem != "plan1") fault_wait_mid_capture(victim);
           $display("  victim: carrier %0d plan %0d%s", plan_list[victim].carrier, victim,
                    check_victim ? "" : " (timing only, the word is one just written)");
@@ -703,6 +717,16 @@
     $display("  %s: %0d planted, %0d read; CNT_DBE %0d CNT_FATAL %0d, %0d dbe headers, %0d dropped, %0d records with the error bit",
              mem, fault_planted, fault_counted, dbe, fatal, n_dbe_headers, n_dropped, err_records);
   endtask
+
+  // dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) leave the entry without a header
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_plan0_seed2") begin
+      test_claimed = 1'b1;
+      test_fault_dbe("plan0", 2);
+      test_done = 1'b1;
+    end
+  end
 
   string fault_mems[$] = '{"buffer_data", "buffer_check", "link", "job", "plan0", "plan1", "llr", "extrinsic",
                            "payload", "ccfg", "ingress_ctx", "notch_ctx", "seq_ctx", "staging"};
