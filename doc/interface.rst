@@ -472,6 +472,7 @@ counter clear and increment in one cycle                clear wins
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
 carrier disabled by a switch during its capture         capture ended, one header with cause 7
+context error found, then the carrier disabled          capture ended at the switch, cause 6 and ``dbe``
 ======================================================  ==================================================
 
 Limits
@@ -565,7 +566,11 @@ the carrier reads it. The context restarts from its reset row, and the error
 counts once in ``CNT_DBE`` and ``CNT_FATAL``. The carrier's next sample closes
 its open capture with one dropped header of cause 6 and ``dbe`` set, and the
 capture's pages and job are freed. If that sample would open a capture
-instead, its plan entry is dropped with cause 6 and ``dbe``. A lost context A
+instead, its plan entry is dropped with cause 6 and ``dbe``. When the carrier
+is disabled after the error was found and before its next sample, the capture
+is closed at the switch with that same header, cause 6 and ``dbe`` rather than
+cause 7, because the error ended the capture first. The error then has no
+effect on the carrier's samples after it is enabled again. A lost context A
 also loses the carrier's place in the plan, so the carrier takes no further
 entry until the next tick, and its entries left in that superframe get no
 header.

@@ -181,18 +181,17 @@ Weaknesses
   cancels it, and the broken word is then counted again when its bank is
   next active. No test commits while the rewrite is pending.
 * A double-bit error in context A of the sequencer loses the carrier's place
-  in the plan, so its entries left in that superframe get no header. The
-  open capture is aborted with its detection result taken as still due. A
-  capture aborted before its detection request went out therefore leaves a
-  cancel pending for its job, which drops the result of a later capture of
-  the carrier that gets the same job. No test aims at that window.
-* A token that finds a context double-bit error while its carrier's capture
-  is open leaves the abort pending for the carrier's next sample. If the
-  carrier is disabled first, the disabled visit closes the capture with
-  cause 7 rather than 6, and the flag stays pending until the carrier's first
-  sample after it is enabled again, which drops a due entry with cause 6. A
-  disabled visit should clear the flag and take its cause. No test covers
-  this case.
+  in the plan, so its entries left in that superframe get no header.
+* A token that reads a staging word with a single-bit or double-bit error
+  during an open capture sets the flag in context C and writes the word back
+  with new check bits. A sample of the same carrier that enters the pipeline
+  four to seven cycles after the token reads the written word but context C
+  from before the token, and writes it back, so the burst's ``sbe`` or
+  ``dbe`` flag is lost, and after a double-bit error the damaged entries are
+  stored without a flag. A sample one to three cycles after the token reads
+  the word before the write and sets the flag itself, and the error counts
+  twice in ``CNT_SBE`` or ``CNT_DBE``. Tokens come only with scrubbing on or
+  after a tick, and no test aims at this window.
 * A scrub visit of an active plan bank word or of an extrinsic RAM word gives
   up after 64 cycles without a free port. Under heavy traffic (a beat every
   cycle, or a decoder that is never idle) those words can go unchecked for

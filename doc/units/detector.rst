@@ -99,7 +99,7 @@ Context
 ~~~~~~~
 
 Each carrier has three context words. A is held in two ``fakeregfile_32x46``
-macros (83 data bits, 8 check bits), C in flip-flops (47 data bits, 7 check
+macros (83 data bits, 8 check bits), C in flip-flops (48 data bits, 7 check
 bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
 bits, 11 check bits).
 
@@ -127,7 +127,8 @@ full      1     C        the abort was for want of a page
 spacing   1     C        spacing flag of the capture
 engaged   2     C        notch engaged bits at the open
 sbe, dbe  2     C        staging-word errors seen during the capture
-live      1     C        copy of open after the visit, kept when context A is lost
+det_sent  1     C        the capture's detection request has gone out
+live      1     C        copy of open after a sample visit, kept by tokens and when context A is lost
 ring      512   staging  entries, position p in bits 16p+15:16p
 job       7     staging  job of the open capture
 head      11    staging  first page of the chain
@@ -408,15 +409,19 @@ is then taken from live in context C. The sample that finds the error, or the
 carrier's next sample when a token finds it (a pending flag in triplicated
 registers), acts in stage 8 as follows: open = 0, k = 1, the chain is freed
 as for a disabled carrier (with the same cancel of a detection result still
-due, which is assumed due when context A is lost), and with job_ok = 1
-``o_job_close`` carries aborted = 1, cause ``CAUSE_CTRL_MEM`` and dbe = 1. The
-sample stores nothing. When no capture is open and the sample is due, its
-entry is dropped with cause ``CAUSE_CTRL_MEM`` as a plan error. A disabled
-visit that finds the error closes the capture as a disabled carrier does, but
-with cause ``CAUSE_CTRL_MEM`` and dbe = 1.
+due), and with job_ok = 1 ``o_job_close`` carries aborted = 1, cause
+``CAUSE_CTRL_MEM`` and dbe = 1. The sample stores nothing. When no capture is
+open and the sample is due, its entry is dropped with cause
+``CAUSE_CTRL_MEM`` as a plan error. A disabled visit that finds the error, or
+that comes while the flag is pending, closes the capture as a disabled carrier
+does, but with cause ``CAUSE_CTRL_MEM`` and dbe = 1, and clears the flag. Tokens
+keep live as they read it, so a second token before the next sample does not
+hide the capture that context A lost.
 
-Late results. An abort for want of a page or for a disabled carrier can come
-after the capture's detection request (k above 160) and before its result. The
+Late results. An abort for want of a page, for a disabled carrier or for a
+context error can come after the capture's detection request and before its
+result. The request is marked in context C (det_sent, set by the visit at k =
+160 that sends it), so the mark survives a lost context A. The
 sequencer then records the carrier's cancel (the job) and drops that result
 when it arrives: it leaves neither on ``o_det`` nor as a pending abort. So
 ``o_det`` never follows an aborted close of its job. The cancel is not set
@@ -560,7 +565,7 @@ Resource               Count
 multipliers (> 8 x 8)  1 (uw_threshold x E)
 fakeregfile_32x46      14 (context A: 2, staging: 12)
 fakeram_256x64         2 (plan banks)
-flip-flop arrays       context C 32 x 53, request queue 32 x 54, spill queue 4 x 18
+flip-flop arrays       context C 32 x 55, request queue 32 x 54, spill queue 4 x 18
 =====================  ============================================================
 
 Limits

@@ -95,6 +95,7 @@ module tnd_sequencer
     logic [N_NOTCH-1:0]  engaged;
     logic                sbe;
     logic                dbe;
+    logic                det_sent;
     logic                live;
   } ctx_c_t;
 
@@ -247,6 +248,7 @@ module tnd_sequencer
   logic                   page_gnt;
   logic                   page_fail_mid;
   logic                   storing_now;
+  logic                   det_req_now;
   logic     [ PAGE_W-1:0] word_page;
   logic     [N_NOTCH-1:0] engaged_now;
   logic                   step_now;
@@ -501,10 +503,11 @@ module tnd_sequencer
   assign ctx_dbe_now = p3.a_lost || (p3.visit && i_s3_ctx_dbe);
   assign held_now    = p3.a.open || c_rd.live;
 
+  // a disabled visit takes the pending abort too, so the capture it closes keeps cause 6
   always_comb begin
     pend_dbe_nxt = pend_dbe_r;
-    if (p3.sample) pend_dbe_nxt[p3.carrier] = 1'b0;
-    else if (ctx_dbe_now && !p3.disabled && held_now) pend_dbe_nxt[p3.carrier] = 1'b1;
+    if (p3.sample || p3.disabled) pend_dbe_nxt[p3.carrier] = 1'b0;
+    else if (ctx_dbe_now && held_now) pend_dbe_nxt[p3.carrier] = 1'b1;
   end
 
   tnd_tmr_reg #(
@@ -523,7 +526,7 @@ module tnd_sequencer
     p3_nxt.ctx_dbe = p3.sample && (ctx_dbe_now || pend_dbe_r[p3.carrier]);
     p3_nxt.ctx_abort = p3_nxt.ctx_dbe && held_now;
     p3_nxt.held = held_now;
-    p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && ctx_dbe_now);
+    p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && (ctx_dbe_now || pend_dbe_r[p3.carrier]));
     p3_nxt.due = p3.sample && p3.a.fetched && (p3.a.counter >= p3.a.start);
     p3_nxt.late = lateness[RING_W-1:0];
     p3_nxt.overlap  = p3.a.open || (lateness > START_W'(LATE_MAX))
@@ -770,9 +773,10 @@ module tnd_sequencer
   assign storing_mid = p8.held && p8.c.job_ok && !p8.c.aborted && !p8.abort_nd;
   assign page_fail_mid = p8.need_page && !i_page_gnt && !p8.open_now;
 
-  // abort of a capture whose detection request is out and not yet answered; with context a
-  // lost the request is taken to be out
-  assign det_out = (p8.a_lost || (p8.k > K_W'(DET_K)))
+  // abort of a capture whose detection request is out and not yet answered; context c keeps
+  // the request's mark, because k is gone once context a is lost
+  assign det_req_now = p8.in_cap && !p8.open_now && storing_now && (p8.k == K_W'(DET_K));
+  assign det_out = p8.c.det_sent
                  && !(seen_r[p8.carrier].valid && (seen_r[p8.carrier].job == p8.s.job))
                  && !(det.valid && (det.carrier == p8.carrier) && (det.job == p8.s.job));
   assign cancel_set = det_out && (page_fail_mid || ((p8.dis_close || p8.ctx_abort) && storing_mid));
@@ -798,13 +802,17 @@ module tnd_sequencer
     end else if (p8.a.open) begin
       if (step_now) c_new.step_off = p8.k - K_W'(WINDOW_HALF);
       if (page_gnt && (p8.k == K_W'(PAGE_ENTRIES))) c_new.page1 = i_page;
-      c_new.aborted = p8.c.aborted || p8.abort_nd || page_fail_mid;
-      c_new.full    = p8.c.full || page_fail_mid;
-      c_new.spacing = p8.c.spacing || p8.spacing;
-      c_new.sbe     = p8.c.sbe || p8.s_sbe;
-      c_new.dbe     = p8.c.dbe || p8.s_dbe;
+      c_new.aborted  = p8.c.aborted || p8.abort_nd || page_fail_mid;
+      c_new.full     = p8.c.full || page_fail_mid;
+      c_new.spacing  = p8.c.spacing || p8.spacing;
+      c_new.sbe      = p8.c.sbe || p8.s_sbe;
+      c_new.dbe      = p8.c.dbe || p8.s_dbe;
+      c_new.det_sent = p8.c.det_sent || det_req_now;
     end
-    c_new.live = (p8.a_lost && !p8.ctx_abort && !p8.dis_close) ? p8.c.live : a_new.open;
+
+    // a token leaves the capture as it is, also when an earlier token has lost context a
+    if ((p8.a_lost || !p8.sample) && !p8.ctx_abort && !p8.dis_close) c_new.live = p8.c.live;
+    else c_new.live = a_new.open;
   end
 
   always_comb begin
@@ -842,7 +850,7 @@ module tnd_sequencer
     out_nxt.job_snap.snap.notch_frac = p8.notch_frac;
     out_nxt.job_snap.snap.gain = p8.gain;
 
-    out_nxt.det_req.valid = p8.in_cap && !p8.open_now && storing_now && (p8.k == K_W'(DET_K));
+    out_nxt.det_req.valid = det_req_now;
     out_nxt.det_req.job = p8.s.job;
     out_nxt.det_req.carrier = p8.carrier;
     out_nxt.det_req.uw = p8.c.uw;
