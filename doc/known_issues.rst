@@ -46,23 +46,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 
-   * - top-dbe_seq_ctx, top-dbe_ingress_ctx, top-dbe_notch_ctx
-     - A double-bit error in context A of the sequencer, the ingress context
-       or the notch context of carrier 0, planted halfway through its last
-       capture in cycle 64,135, ends the capture with one dropped header of
-       cause 6 and ``dbe`` and counts once (CNT_DBE and CNT_FATAL 1). The
-       scoreboard compares the victim with the C model, which expects the
-       burst decoded and its close in cycle 82,569 rather than 64,143. The
-       test has to name the victim to the scoreboard, as top-dbe_ccfg does.
-   * - top-sbe_staging
-     - A fault of the test. With the default seed the four errors (cycles
-       5,199 to 8,336) all hit staging words of carriers 18 and 31 before
-       their first captures open, so by the rule in the interface no header
-       carries ``sbe``. With ``+fault_seed=7`` two of the errors hit carrier
-       0 during its first capture, that burst's header carries ``sbe`` and
-       the test passes. The test must plant its errors in words of carriers
-       whose capture is open.
-
 Checks not yet in CI
 --------------------
 
@@ -166,10 +149,14 @@ Weaknesses
   an error in a symbol-chain link: ``top-sbe_link`` and ``top-dbe_link`` plant
   only in links the front end has just written into an open sample chain.
 * The C model predicts no memory error. In ``top-dbe_plan0``,
-  ``top-dbe_plan1`` and ``top-dbe_ccfg`` the hit burst is therefore held
-  only to the specification (one dropped header of cause 6 with ``dbe`` and
-  its plan index), and its job request and close are left out of the
-  comparison with the model's.
+  ``top-dbe_plan1``, ``top-dbe_ccfg``, the three context tests
+  (``top-dbe_ingress_ctx``, ``top-dbe_notch_ctx``, ``top-dbe_seq_ctx``) and
+  ``top-dbe_seq_ctx_early`` the hit burst is therefore held only to the
+  specification (one dropped header of cause 6 with ``dbe`` and its plan
+  index), and its job request and close are left out of the comparison with
+  the model's. In ``top-dbe_ctx_disable`` the two hit records are compared on
+  their plan fields only, and the carrier whose ingress context was reset is
+  not enabled again, because the model would not know its reset context.
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and

@@ -429,14 +429,17 @@ sbe_MEMORY           the multi_carrier case with single-bit errors planted one a
                      words of one memory just after the design wrote them, at a random bit of
                      the codeword and a random cycle (plan entries of each carrier's last burst
                      and the active configuration words of the traffic carriers are planted at
-                     the tick, and page links only in links the front end has just written
-                     into an open sample chain); each error followed until CNT_SBE moves or
+                     the tick, page links only in links the front end has just written
+                     into an open sample chain, and staging words only of carriers that the
+                     plan and the beat counts place inside a capture with at least 64 samples
+                     left); each error followed until CNT_SBE moves or
                      the word is written over, and four must be read of the words planted at
                      the tick, two at least of the others; every record equal to the C model's except
                      the sbe flag, CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
                      CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
                      check bits, staging word, LLR and extrinsic RAM) one to four headers with
-                     sbe; pages and jobs all free
+                     sbe, for the staging word exactly on the bursts whose capture held an
+                     error that was read; pages and jobs all free
 dbe_MEMORY           the multi_carrier case with one double-bit error in a live word of one
                      memory (retried when the word is written over unread). Data memories:
                      exactly one header with dbe, no drop, CNT_FATAL 0. Payload FIFO (two check
@@ -450,12 +453,30 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      and jobs all free. The C model knows no planted error, so for plan banks
                      and carrier configuration the hit burst is left out of the comparison,
                      its job request and close out of the model's pairing, and exactly one
-                     such record must arrive. Carrier configuration: CNT_DBE and CNT_FATAL
-                     exactly 1, and CNT_DISABLED equal to the hit carrier's beats after the
-                     error, or one less where a beat finds it. Page links: the error goes into
-                     a link the front end has just written into an open sample chain, the drop
+                     such record must arrive. Contexts: the hit burst is the one whose
+                     capture the plan and the carrier's beat count place around the error,
+                     left out of the comparison in the same way, and it alone carries dbe,
+                     with CNT_DBE and CNT_FATAL exactly 1. Carrier configuration: CNT_DBE
+                     and CNT_FATAL exactly 1, and CNT_DISABLED equal to the hit carrier's
+                     beats after the error, or one less where a beat finds it. Page links:
+                     the error goes into a link the front end has just written into an open
+                     sample chain, the drop
                      is of that chain's carrier, and exactly the pages behind the link in the
                      chain as written stay owned
+dbe_ctx_disable      three carriers in noise captures of the (32,26) code with scrub tokens
+                     after four idle cycles; with the beats stopped inside the captures, a
+                     double-bit error in the ingress context of carrier 6 and one in context
+                     A of carrier 20, both found by tokens (CNT_DBE and CNT_FATAL 2), then a
+                     switch that disables both: one dropped header each with cause 6 and dbe,
+                     CNT_CAUSE7 0, carrier 9 undisturbed, and after a further switch carrier
+                     20 captures again; records equal to the C model's (the two hit records
+                     on their plan fields), pages and jobs all free
+dbe_seq_ctx_early    a double-bit error in context A of carrier 5 sixty samples into a noise
+                     capture, before its detection request: one dropped header of cause 6
+                     with dbe, left out of the model comparison. The next superframe's 127
+                     short entries (cause 5) take every other job, so the capture after them
+                     gets the hit capture's job, which the test checks, and its record must
+                     arrive and equal the C model's; pages and jobs all free
 dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
                      holding ready low until 62,000 samples after the tick
                      (``+stall_samples``), so the buffer fills;

@@ -299,6 +299,20 @@
     return k_last;
   endfunction
 
+  // the plan entry whose capture holds sample n of its carrier, counted from the tick, or -1;
+  // a capture opens at the sample at start and closes 2 length + WINDOW_HALF - 1 samples later
+  function automatic int fault_capture_at(input int carrier, input longint n);
+    foreach (plan_list[k])
+      if (plan_list[k].carrier == carrier && n >= plan_list[k].start &&
+          n <= plan_list[k].start + 2 * plan_list[k].length + WINDOW_HALF - 1)
+        return k;
+    return -1;
+  endfunction
+
+  function automatic longint fault_samples_now(input int carrier);
+    return u_chan.n_beats[carrier] - fault_tick_beats[carrier];
+  endfunction
+
   task automatic fault_wait_mid_capture(input int k);
     longint at;
     at = fault_tick_beats[plan_list[k].carrier] + plan_list[k].start + plan_list[k].length;
@@ -425,6 +439,7 @@
         fault_note_tick();
         fault_select(mem);
         if (fault_fixed_words) fault_sbe_fixed(mem, n_wanted);
+        else if (mem == "staging") fault_sbe_staging(n_wanted);
         else fault_sbe_written(n_wanted);
         fault_injecting = 1'b0;
       end
@@ -450,6 +465,19 @@
       check(n_sbe_headers >= 1 && n_sbe_headers <= fault_counted,
             $sformatf("%0d headers with sbe after %0d corrected errors in burst data", n_sbe_headers,
                       fault_counted));
+
+    // sbe on exactly the bursts whose open capture had a staging error corrected
+    if (mem == "staging")
+      foreach (h[k]) begin
+        bit hit;
+        hit = 1'b0;
+        foreach (fault_sbe_victims[v])
+          if (int'(h[k].carrier) == plan_list[fault_sbe_victims[v]].carrier &&
+              int'(h[k].plan_idx) == plan_list[fault_sbe_victims[v]].plan_idx && int'(h[k].bank) == fault_bank)
+            hit = 1'b1;
+        check(h[k].sbe === hit, $sformatf("carrier %0d plan %0d: sbe %0d, expected %0d", h[k].carrier,
+                                          h[k].plan_idx, h[k].sbe, hit));
+      end
     $display("  %s: %0d planted, %0d read, %0d written over; CNT_SBE %0d, %0d headers with sbe", mem,
              fault_planted, fault_counted, fault_lost, sbe, n_sbe_headers);
   endtask
@@ -471,6 +499,53 @@
       fault_await(A_CNT_SBE, count0, array, word, 60_000, counted);
       if (counted) fault_counted++;
       else fault_lost++;
+    end
+  endtask
+
+  // staging errors only in words of carriers inside a capture with at least 64 samples left, so
+  // the sample that corrects the word belongs to that capture; each error read names its burst
+  int fault_sbe_victims[$];
+
+  task automatic fault_sbe_staging(input int n_wanted);
+    fault_sbe_victims.delete();
+    for (int n = 0; n < n_wanted + 4 && fault_counted < n_wanted && u_sb.outstanding() > 0; n++) begin
+      int          open_carriers[$];
+      int          carrier;
+      int          victim;
+      int          array;
+      int          word;
+      bit          counted;
+      logic [31:0] count0;
+      longint      start;
+      wait_cycles(1 + $urandom_range(3000));
+      start = cycle;
+      do begin
+        open_carriers.delete();
+        for (int c = 0; c < N_CARRIERS; c++) begin
+          victim = fault_capture_at(c, fault_samples_now(c));
+          if (victim >= 0 && fault_capture_at(c, fault_samples_now(c) + 64) == victim) open_carriers.push_back(c);
+        end
+        if (open_carriers.size() == 0) wait_cycles(50);
+      end while (open_carriers.size() == 0 && cycle - start < 200_000);
+      if (open_carriers.size() == 0) break;
+
+      carrier = open_carriers[$urandom_range(open_carriers.size() - 1)];
+      u_apb.read(A_CNT_SBE, count0);
+      fault_pick(4_000, carrier, array, word);
+      if (word < 0) continue;
+      victim = fault_capture_at(carrier, fault_samples_now(carrier));
+      if (victim < 0 || fault_capture_at(carrier, fault_samples_now(carrier) + 8) != victim) continue;
+      fault_flip(array, word, 1, 0, fault_arrays[array].bits - 1);
+      fault_planted++;
+      $display("  carrier %0d plan %0d open, sample %0d", carrier, plan_list[victim].plan_idx,
+               fault_samples_now(carrier));
+      fault_await(A_CNT_SBE, count0, array, word, 60_000, counted);
+      if (counted) begin
+        fault_counted++;
+        fault_sbe_victims.push_back(victim);
+      end else begin
+        fault_lost++;
+      end
     end
   endtask
 
@@ -515,6 +590,7 @@
     int          want;
     bit          check_victim;
     bit          skip_victim;
+    bit          ctx_victim;
     longint      beats_at_flip;
     int          owned;
     int          lost;
@@ -535,6 +611,7 @@
     want          = -1;
     check_victim  = 1'b0;
     skip_victim   = 1'b0;
+    ctx_victim    = mem == "ingress_ctx" || mem == "notch_ctx" || mem == "seq_ctx";
     beats_at_flip = -1;
     fault_broken_page = -1;
     fault_behind      = -1;
@@ -596,6 +673,22 @@
           if (word < 0) continue;
           fault_flip(array, word, 2, 0, fault_arrays[array].bits - 1);
           if (mem == "ccfg") beats_at_flip = u_chan.n_beats[plan_list[victim].carrier];
+
+          // the model knows no context error either; the burst whose capture holds the carrier's
+          // last sample and its next one is the victim
+          if (ctx_victim) begin
+            longint n;
+            n      = fault_samples_now(want);
+            victim = fault_capture_at(want, n - 1);
+            check(victim >= 0 && fault_capture_at(want, n) == victim,
+                  $sformatf("carrier %0d: the error after sample %0d is not inside one capture", want, n - 1));
+            if (victim >= 0) begin
+              skip_victim = 1'b1;
+              u_sb.skip_burst(want, plan_list[victim].plan_idx, fault_bank);
+              $display("  open capture: carrier %0d plan %0d, sample %0d, job %0d", want,
+                       plan_list[victim].plan_idx, n - 1, u_sb.skip_job);
+            end
+          end
           if (mem == "link") begin
             fault_broken_page = fault_link_page(array, word);
             fault_behind      = -1;
@@ -670,6 +763,24 @@
           check(u_sb.n_skipped_records == 1, $sformatf("%0d records of carrier %0d plan %0d, expected one",
                                                        u_sb.n_skipped_records, u_sb.skip_carrier,
                                                        u_sb.skip_plan));
+
+        // the victim of a context error: one dropped header of cause 6 with dbe; no other record
+        // carries dbe, so every other one is compared with the model in full
+        if (ctx_victim) begin
+          int n_victim;
+          n_victim = 0;
+          foreach (h[k])
+            if (int'(h[k].carrier) == u_sb.skip_carrier && int'(h[k].plan_idx) == u_sb.skip_plan &&
+                int'(h[k].bank) == u_sb.skip_bank) begin
+              n_victim++;
+              check(h[k].status == ST_DROPPED && h[k].cause == CAUSE_CTRL_MEM && h[k].dbe === 1'b1,
+                    $sformatf("victim carrier %0d plan %0d: status %0d cause %0d dbe %0d", h[k].carrier,
+                              h[k].plan_idx, h[k].status, h[k].cause, h[k].dbe));
+            end
+          check(skip_victim && n_victim == 1, $sformatf("%0d headers of the victim, expected one", n_victim));
+          check(n_dbe_headers == 1, $sformatf("%0d headers with dbe, expected the victim's alone", n_dbe_headers));
+          check(dbe == 1 && fatal == 1, $sformatf("CNT_DBE %0d CNT_FATAL %0d, expected 1 and 1", dbe, fatal));
+        end
 
         // the broken word is rewritten as zero, so the carrier is disabled from then on and the
         // victim, its last planned burst, has no entry after it; the beat that finds the error
@@ -836,6 +947,291 @@
     if (test_name == "tmr_units") begin
       test_claimed = 1'b1;
       test_tmr_units();
+      test_done = 1'b1;
+    end
+  end
+
+  // plan entry of a noise capture or a short entry; code 0 is the (32,26) code, 608 symbols
+  localparam int CTX_LEN = 608;
+
+  function automatic logic [63:0] ctx_plan_entry(input int carrier, input int start, input int length);
+    logic [63:0] e;
+    e        = '0;
+    e[4:0]   = 5'(carrier);
+    e[28:5]  = 24'(start);
+    e[40:29] = 12'(length);
+    return e;
+  endfunction
+
+  // flip two bits of one carrier's word in a context memory, found as fault_select lists it
+  function automatic void ctx_plant(input string mem, input int carrier);
+    fault_arrays.delete();
+    fault_memory = mem;
+    find_memories();
+    if (mem == "ingress_ctx") fault_add('{"u_ingress.u_ctx_ram"}, '{46, 46});
+    else fault_add('{"u_sequencer.u_ctx_a"}, '{46, 45});
+    check(fault_arrays.size() > 0, $sformatf("no ram model array found for %s", mem));
+    if (fault_arrays.size() > 0) fault_flip(0, carrier, 2, 0, fault_arrays[0].bits - 1);
+  endfunction
+
+  // scrub tokens find context errors in the open captures of carriers 6 (ingress context) and 20
+  // (context a), and a switch disables both before their next sample; each capture ends at the
+  // disabled visit with one header of cause 6 and dbe. A later switch enables carrier 20 again,
+  // whose captures the model still predicts, while the reset ingress context of carrier 6 would
+  // differ from the model's
+  task automatic test_dbe_ctx_disable();
+    exp_burst    x;
+    logic [SLOT_W-1:0] slot;
+    logic [31:0] data;
+    longint      start;
+    int          carriers[$];
+    build_reg_map();
+    model_reset();
+    reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.model_mem_flags = 1'b0;
+    reset_and_init();
+
+    tbl_write(T_CODE, 0, 64'h0);
+    tbl_write(T_UW, 0, 64'h0123_4567_89AB_CDEF);
+    tbl_write(T_UW, 1, 64'hFEDC_BA98_7654_3210);
+    carriers = '{6, 9, 20};
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, 64'h0);
+    end
+    foreach (carriers[k]) begin
+      tbl_write(T_PLAN, k, ctx_plan_entry(carriers[k], 500, CTX_LEN));
+      tbl_write(T_PLAN_INDEX, carriers[k], {47'h0, 9'd1, 8'(k)});
+      tbl_write(T_CCFG, carriers[k], CCFG_ON);
+    end
+    // scrub tokens after four idle cycles
+    reg_write(A_CTRL, CTRL_RUN | (32'h1 << 8) | (32'd4 << 16));
+    tb_loop_settings();
+    slot = u_timing.next_slot;
+    commit_and_tick();
+
+    // the next bank keeps carrier 9 alone, without entries
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, c == 9 ? CCFG_ON : 64'h0);
+    end
+    commit();
+
+    foreach (carriers[k]) begin
+      x = new();
+      x.carrier   = carriers[k];
+      x.bank      = 1;
+      x.plan_idx  = k;
+      x.slot      = slot;
+      x.status_ok = 4'b0110;
+      if (carriers[k] != 9) begin
+        x.status_ok = 4'b1000;
+        x.cause     = CAUSE_CTRL_MEM;
+        x.dbe       = 1;
+      end
+      x.name = "dbe_ctx_disable";
+      u_sb.expect_burst(x);
+    end
+
+    // 700 samples, inside the captures (500 to 1,731), then the errors with the beats stopped
+    u_switch.ready_percent = 70;
+    u_chan.flush();
+    for (int c = 0; c < N_CARRIERS; c++) u_chan.weight[c] = 0;
+    foreach (carriers[k]) u_chan.weight[carriers[k]] = 1;
+    u_chan.noise_amp = 200;
+    foreach (carriers[k])
+      for (int n = 0; n < 700; n++) u_chan.push(carriers[k], u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    wait_cycles(50);
+    @(negedge clk);
+    ctx_plant("ingress_ctx", 6);
+    ctx_plant("seq_ctx", 20);
+
+    // tokens find both errors; later tokens visit the carriers again before the switch
+    start = cycle;
+    do begin
+      wait_cycles(100);
+      u_apb.read(A_CNT_DBE, data);
+    end while (data < 2 && cycle - start < 20_000);
+    check(data == 2, $sformatf("CNT_DBE %0d before the switch, expected 2 found by tokens", data));
+    wait_cycles(3000);
+    u_apb.expect_read(A_CNT_FATAL, 32'd2, '1, 1'b0, "CNT_FATAL before the switch");
+    u_apb.expect_read(A_CNT_DROPPED, 32'd0, '1, 1'b0, "CNT_DROPPED before the switch");
+    u_timing.tick();
+    wait_cycles(20);
+    u_apb.expect_read(A_STATUS, 32'h1, 32'h7, 1'b0, "bank 0 active after the disabling switch");
+
+    // carrier 9's capture runs on across the switch; carriers 6 and 20 send while disabled
+    foreach (carriers[k])
+      for (int n = 0; n < 1400; n++) u_chan.push(carriers[k], u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    wait_cycles(20_000);
+    u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), 32'd2, '1, 1'b0, "CNT_CAUSE6");
+    u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_DISABLED - 1), 32'd0, '1, 1'b0, "CNT_CAUSE7");
+    u_apb.expect_read(A_CNT_DISABLED, 32'd2800, '1, 1'b0, "CNT_DISABLED");
+
+    // the shadow bank holds the first plan again, without carrier 6
+    tbl_write(T_PLAN_INDEX, 6, 64'h0);
+    tbl_write(T_CCFG, 6, 64'h0);
+    slot = u_timing.next_slot;
+    foreach (carriers[k]) begin
+      if (carriers[k] == 6) continue;
+      x = new();
+      x.carrier   = carriers[k];
+      x.bank      = 1;
+      x.plan_idx  = k;
+      x.slot      = slot;
+      x.status_ok = 4'b0110;
+      x.name      = "dbe_ctx_disable";
+      u_sb.expect_burst(x);
+    end
+    commit_and_tick();
+    u_chan.weight[6] = 0;
+    foreach (carriers[k])
+      if (carriers[k] != 6)
+        for (int n = 0; n < 1900; n++) u_chan.push(carriers[k], u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    start = cycle;
+    while (u_sb.outstanding() > 0 && cycle - start < 200_000) wait_cycles(100);
+    wait_cycles(2000);
+    u_apb.expect_read(A_CNT_DBE, 32'd2, '1, 1'b0, "CNT_DBE at the end");
+    u_apb.expect_read(A_CNT_DROPPED, 32'd2, '1, 1'b0, "CNT_DROPPED at the end");
+    order_check_free("dbe_ctx_disable");
+    $display("  %0d headers", u_sb.n_headers);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_ctx_disable") begin
+      test_claimed = 1'b1;
+      test_dbe_ctx_disable();
+      test_done = 1'b1;
+    end
+  end
+
+  // a double-bit error in context a of carrier 5 early in its capture, before the detection
+  // request: one header of cause 6, and no cancel is left for the job. The next superframe's 127
+  // short entries take every other job, so the capture after them gets the victim's job again
+  // and must keep its detection result
+  localparam int EARLY_CARRIER = 5;
+  localparam int EARLY_SHORT = N_JOBS - 1;
+
+  task automatic test_dbe_seq_ctx_early();
+    exp_burst    x;
+    logic [SLOT_W-1:0] slot;
+    logic [31:0] data;
+    longint      start;
+    int          victim_job;
+    build_reg_map();
+    model_reset();
+    reg_model[A_STATUS] = 32'h1;
+    u_sb.model_compare = 1'b1;
+    u_sb.model_mem_flags = 1'b0;
+    reset_and_init();
+
+    tbl_write(T_CODE, 0, 64'h0);
+    tbl_write(T_UW, 0, 64'h0123_4567_89AB_CDEF);
+    tbl_write(T_UW, 1, 64'hFEDC_BA98_7654_3210);
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, c == EARLY_CARRIER ? CCFG_ON : 64'h0);
+    end
+    tbl_write(T_PLAN, 0, ctx_plan_entry(EARLY_CARRIER, 200, CTX_LEN));
+    tbl_write(T_PLAN_INDEX, EARLY_CARRIER, {47'h0, 9'd1, 8'd0});
+    reg_write(A_CTRL, CTRL_RUN);
+    tb_loop_settings();
+    slot = u_timing.next_slot;
+    commit_and_tick();
+
+    // the model cannot predict the victim; the test holds it to one header of cause 6 with dbe
+    x = new();
+    x.carrier   = EARLY_CARRIER;
+    x.bank      = 1;
+    x.plan_idx  = 0;
+    x.slot      = slot;
+    x.status_ok = 4'b1000;
+    x.cause     = CAUSE_CTRL_MEM;
+    x.dbe       = 1;
+    x.name      = "dbe_seq_ctx_early";
+    u_sb.expect_burst(x);
+    u_sb.skip_burst(EARLY_CARRIER, 0, 1);
+
+    // 60 samples into the capture (k 76, the request goes out at k 160), then the error
+    u_switch.ready_percent = 100;
+    u_chan.flush();
+    for (int c = 0; c < N_CARRIERS; c++) u_chan.weight[c] = 0;
+    u_chan.weight[EARLY_CARRIER] = 1;
+    u_chan.noise_amp = 200;
+    for (int n = 0; n < 260; n++) u_chan.push(EARLY_CARRIER, u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    wait_cycles(50);
+    @(negedge clk);
+    ctx_plant("seq_ctx", EARLY_CARRIER);
+
+    // samples past the planned close (1,431), so the model's record of the victim is ready
+    for (int n = 0; n < 1400; n++) u_chan.push(EARLY_CARRIER, u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    wait_cycles(20_000);
+    victim_job = u_sb.skip_job;
+    u_apb.expect_read(A_CNT_DBE, 32'd1, '1, 1'b0, "CNT_DBE after the error");
+    u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), 32'd1, '1, 1'b0, "CNT_CAUSE6");
+    check(u_sb.outstanding() == 0, "the victim's header is missing");
+
+    // short entries two samples apart from sample 10, then a capture from sample 600
+    for (int k = 0; k < EARLY_SHORT; k++)
+      tbl_write(T_PLAN, k, ctx_plan_entry(EARLY_CARRIER, 10 + 2 * k, 1));
+    tbl_write(T_PLAN, EARLY_SHORT, ctx_plan_entry(EARLY_CARRIER, 600, CTX_LEN));
+    tbl_write(T_PLAN_INDEX, EARLY_CARRIER, {47'h0, 9'(EARLY_SHORT + 1), 8'd0});
+    tbl_write(T_CCFG, EARLY_CARRIER, CCFG_ON);
+    slot = u_timing.next_slot;
+    for (int k = 0; k <= EARLY_SHORT; k++) begin
+      x = new();
+      x.carrier   = EARLY_CARRIER;
+      x.bank      = 0;
+      x.plan_idx  = k;
+      x.slot      = slot;
+      x.status_ok = k < EARLY_SHORT ? 4'b1000 : 4'b0110;
+      x.cause     = k < EARLY_SHORT ? int'(CAUSE_PLAN_SHORT) : -1;
+      x.name      = "dbe_seq_ctx_early";
+      u_sb.expect_burst(x);
+    end
+    commit_and_tick();
+    for (int n = 0; n < 2000; n++) u_chan.push(EARLY_CARRIER, u_chan.noise(), u_chan.noise());
+    u_chan.start();
+    u_chan.drain();
+    u_chan.stop();
+    start = cycle;
+    while (u_sb.outstanding() > 0 && cycle - start < 100_000) wait_cycles(100);
+    wait_cycles(2000);
+
+    // the capture must have had the victim's job, or the test missed its window
+    check(victim_job >= 0 && u_sb.grant_plan[EARLY_CARRIER] == EARLY_SHORT &&
+          u_sb.grant_bank[EARLY_CARRIER] == 0 && u_sb.grant_job[EARLY_CARRIER] == victim_job,
+          $sformatf("the last capture had job %0d (plan %0d), the victim job %0d",
+                    u_sb.grant_job[EARLY_CARRIER], u_sb.grant_plan[EARLY_CARRIER], victim_job));
+    u_apb.expect_read(A_CNT_DBE, 32'd1, '1, 1'b0, "CNT_DBE at the end");
+    u_apb.expect_read(A_CNT_FATAL, 32'd1, '1, 1'b0, "CNT_FATAL at the end");
+    u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_PLAN_SHORT - 1), 32'(EARLY_SHORT), '1, 1'b0, "CNT_CAUSE5");
+    order_check_free("dbe_seq_ctx_early");
+    $display("  victim job %0d, %0d headers", victim_job, u_sb.n_headers);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_seq_ctx_early") begin
+      test_claimed = 1'b1;
+      test_dbe_seq_ctx_early();
       test_done = 1'b1;
     end
   end

@@ -77,6 +77,11 @@ module tnd_scoreboard
   int unsigned n_skipped_model = 0;
   int unsigned n_skipped_boundary = 0;
 
+  // latest job grant of each carrier, for a victim named after its grant
+  int          grant_job[N_CARRIERS];
+  int          grant_plan[N_CARRIERS];
+  int          grant_bank[N_CARRIERS];
+
   // values at the unit boundaries against the model's values of the same burst
   bit          unit_compare = 1'b0;
   bit          unit_running = 1'b0;
@@ -92,6 +97,11 @@ module tnd_scoreboard
     n_payload_checked = 0;
     n_err_beats = 0;
     foreach (n_status[k]) n_status[k] = 0;
+    foreach (grant_job[c]) begin
+      grant_job[c]  = -1;
+      grant_plan[c] = -1;
+      grant_bank[c] = -1;
+    end
     n_model_matched    = 0;
     n_model_mismatched = 0;
     n_resource_drops   = 0;
@@ -307,6 +317,14 @@ module tnd_scoreboard
     void'(tnd_model_pop(int'(cur.carrier)));
     for (int k = 0; k < HDR_BEATS; k++) mbeat[k] = tnd_model_hdr(k);
     m   = decode_header(mbeat[0], mbeat[1], mbeat[2], mbeat[3]);
+
+    // the model's record of the skipped burst, when a later burst of its carrier follows it
+    if (is_skipped(m) && n_skipped_model == 0 && tnd_model_pending(int'(cur.carrier)) > 0) begin
+      n_skipped_model++;
+      void'(tnd_model_pop(int'(cur.carrier)));
+      for (int k = 0; k < HDR_BEATS; k++) mbeat[k] = tnd_model_hdr(k);
+      m = decode_header(mbeat[0], mbeat[1], mbeat[2], mbeat[3]);
+    end
     id  = model_id(m);
     bad = 1'b0;
 
@@ -440,7 +458,20 @@ module tnd_scoreboard
         int'(request.carrier) == skip_carrier && int'(request.plan_idx) == skip_plan &&
         int'(request.bank) == skip_bank)
       skip_job <= int'(response.job);
+    if (request.valid === 1'b1 && response.gnt === 1'b1) begin
+      grant_job[request.carrier]  <= int'(response.job);
+      grant_plan[request.carrier] <= int'(request.plan_idx);
+      grant_bank[request.carrier] <= int'(request.bank);
+    end
   end
+
+  // skip a burst whose job may already be granted
+  function automatic void skip_burst(input int carrier, input int plan, input int bank);
+    skip_carrier = carrier;
+    skip_plan    = plan;
+    skip_bank    = bank;
+    if (grant_plan[carrier] == plan && grant_bank[carrier] == bank) skip_job = grant_job[carrier];
+  endfunction
 
   // stage-1 entries, so a capture word written in stage 9 is known by its carrier
   localparam int WORD_STAGE = 8;
