@@ -71,7 +71,9 @@ Checks not yet in CI
   run buffer`` and ``run control``) and every one was killed, the buffer rows
   by ``make unit-burst_buffer`` and row 6 by ``make top-apb_errors``. The 16
   rows of the other units are checked by top-level tests only and have not
-  been run.
+  been run. Two sequencer rows no longer match the source: the line of row
+  13 (``epoch_nxt``) is gone, and the old text of row 14 predates the
+  context abort in ``cancel_set``, so the runner would skip both.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
