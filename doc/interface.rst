@@ -569,8 +569,8 @@ capture's pages and job are freed. If that sample would open a capture
 instead, its plan entry is dropped with cause 6 and ``dbe``. When the carrier
 is disabled after the error was found and before its next sample, the capture
 is closed at the switch with that same header, cause 6 and ``dbe`` rather than
-cause 7, because the error ended the capture first. The error then has no
-effect on the carrier's samples after it is enabled again. A lost context A
+cause 7, because the error ended the capture first, and no abort is left
+waiting for the carrier's samples after it is enabled again. A lost context A
 also loses the carrier's place in the plan, so the carrier takes no further
 entry until the next tick, and its entries left in that superframe get no
 header.
