@@ -46,14 +46,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 
-   * - top-dbe_seq_ctx, top-dbe_ingress_ctx, top-dbe_notch_ctx
-     - A double-bit error in context A of the sequencer, the ingress context
-       or the notch context of carrier 0, planted halfway through its last
-       capture in cycle 64,135, ends the capture with one dropped header of
-       cause 6 and ``dbe`` and counts once (CNT_DBE and CNT_FATAL 1). The
-       scoreboard compares the victim with the C model, which expects the
-       burst decoded and its close in cycle 82,569 rather than 64,143. The
-       test has to name the victim to the scoreboard, as top-dbe_ccfg does.
    * - top-dbe_plan0_seed2
      - Design case. A double-bit error planted at cycle 3,225, just after the
        tick, in codeword bits 21 and 28 of plan bank 0 entry 1 (carrier 0's
@@ -68,14 +60,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        fetched with a double-bit error should be dropped without waiting for
        its start. ``+fault_seed=3`` (bits 27 and 38 of carrier 18's entry 5)
        ends the same way.
-   * - top-sbe_staging
-     - A fault of the test. With the default seed the four errors (cycles
-       5,199 to 8,336) all hit staging words of carriers 18 and 31 before
-       their first captures open, so by the rule in the interface no header
-       carries ``sbe``. With ``+fault_seed=7`` two of the errors hit carrier
-       0 during its first capture, that burst's header carries ``sbe`` and
-       the test passes. The test must plant its errors in words of carriers
-       whose capture is open.
 
 Checks not yet in CI
 --------------------
@@ -220,6 +204,14 @@ Weaknesses
   token cancelled for a sample in flight also reads the word, and the model
   counts that read as finding the error. The specification does not say
   whether such a read finds it.
+* In ``top-dbe_ingress_ctx``, ``top-dbe_notch_ctx``, ``top-dbe_seq_ctx`` and
+  ``top-dbe_seq_ctx_early`` the model is not told of the context error, so
+  the hit burst is held only to the specification (one dropped header of
+  cause 6 with ``dbe`` and its plan index), and its job request and close are
+  left out of the comparison with the model's. In ``top-dbe_ctx_disable`` the
+  two hit records are compared on their plan fields only, and the carrier
+  whose ingress context was reset is not enabled again, because the model
+  would not know its reset context.
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
@@ -231,18 +223,17 @@ Weaknesses
   cancels it, and the broken word is then counted again when its bank is
   next active. No test commits while the rewrite is pending.
 * A double-bit error in context A of the sequencer loses the carrier's place
-  in the plan, so its entries left in that superframe get no header. The
-  open capture is aborted with its detection result taken as still due. A
-  capture aborted before its detection request went out therefore leaves a
-  cancel pending for its job, which drops the result of a later capture of
-  the carrier that gets the same job. No test aims at that window.
-* A token that finds a context double-bit error while its carrier's capture
-  is open leaves the abort pending for the carrier's next sample. If the
-  carrier is disabled first, the disabled visit closes the capture with
-  cause 7 rather than 6, and the flag stays pending until the carrier's first
-  sample after it is enabled again, which drops a due entry with cause 6. A
-  disabled visit should clear the flag and take its cause. No test covers
-  this case.
+  in the plan, so its entries left in that superframe get no header.
+* A token that reads a staging word with a single-bit or double-bit error
+  during an open capture sets the flag in context C and writes the word back
+  with new check bits. A sample of the same carrier that enters the pipeline
+  four to seven cycles after the token reads the written word but context C
+  from before the token, and writes it back, so the burst's ``sbe`` or
+  ``dbe`` flag is lost, and after a double-bit error the damaged entries are
+  stored without a flag. A sample one to three cycles after the token reads
+  the word before the write and sets the flag itself, and the error counts
+  twice in ``CNT_SBE`` or ``CNT_DBE``. Tokens come only with scrubbing on or
+  after a tick, and no test aims at this window.
 * A scrub visit of an active plan bank word, an extrinsic RAM word or a word
   of the LLR half being decoded gives up after 64 cycles without a free port.
   Under heavy traffic (a beat every cycle, or a decoder that is never idle)
