@@ -550,6 +550,12 @@ is flagged on the burst (header bit ``dbe``) and counted as fatal, and the
 burst keeps its status. Carrier recovery then frees none of the burst's
 remaining symbol pages, which stay out of use until reset.
 
+A double-bit error in a plan entry is found when the pipeline fetches the
+entry. Its start cannot be trusted, so the entry is dropped at the carrier's
+next sample with one header of cause 6 and ``dbe``, whatever its start, and
+the carrier's next entry is checked for order against the start of the entry
+before the broken one. The header's plan fields are those read.
+
 A double-bit error in an active carrier configuration word is found when the
 front end reads the word for a beat or a token of that carrier. The beat is
 dropped and the carrier's open capture is closed as if the carrier were

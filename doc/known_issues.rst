@@ -90,10 +90,9 @@ Checks not yet in CI
   (burst detector, fatal flag) was drawn in its place. Row 31 is killed by
   ``make top-dbe_plan0`` (CNT_FATAL stays 0), which passes without it, but
   the burst detector's rows are not in ``MUTANT_UNITS``, so it does not run
-  in CI. Row 14 (burst detector) does not apply today. Its statement now also
-  holds ``p8.ctx_abort``, so the old text is on no line, and the row has to be
-  updated or leave the table. ``python3 scripts/mutants.py check`` applies 29
-  of the 30 rows.
+  in CI. Row 14 (burst detector) keeps its line, whose statement now also holds
+  ``p8.ctx_abort``, so its old and new text were brought up to the line with
+  the same fault. ``python3 scripts/mutants.py check`` applies all 30 rows.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
@@ -186,16 +185,12 @@ Weaknesses
   staging word, queues) a record with ``dbe`` is compared with the model on
   its plan fields only, a detection report with ``dbe`` on its carrier, job
   and order only, and ``sbe``, ``dbe`` and ``lost`` are not compared.
-* The start of a plan entry fetched with a double-bit error is the one read,
-  which depends on the code's bit layout, and the specification does not give
-  the layout. The model drops the entry with cause 6 at the start as written
-  and accepts the design's drop request of that carrier, bank and entry in
-  any later cycle. It does not compare the header's modulation, code and uw,
-  which may come from the broken word too, and it does not follow the later
-  entries of that carrier, whose acts wait for the broken one in the design.
-  The tests plant the error in the carrier's last entry. In ``top-dbe_plan0``
-  (default seed) the design's drop request came 17,823 cycles after the
-  model's.
+* An entry fetched with a double-bit error is dropped at the carrier's next
+  sample, and the model pairs that drop request by cycle. The header's
+  modulation, code and uw may come from the broken word, whose bit layout the
+  specification does not give, so the model does not compare them. The tests
+  plant the error in the carrier's last entry, so the order check of a later
+  entry against the start kept from the entry before is not run.
 * When a carrier configuration word with a double-bit error is found, the
   specification does not fix the cycle of the close. The model closes the
   capture at a visit two cycles after the read that found the error, as a

@@ -219,12 +219,15 @@ an enabled carrier, after the restart rule and outside a flush:
 * if fetched = 0 and pos < count, the entry at address ``first + pos`` (mod
   256) is fetched: fcause is set by the fetch checks, start takes the entry's
   start and fetched = 1;
-* else if fetched = 1 and the sample's counter >= start, the entry acts: it
-  opens a capture or drops with a plan error, pos increments and fetched = 0;
+* else if fetched = 1 and the sample's counter >= start, or fcause is 4, the
+  entry acts: it opens a capture or drops with a plan error, pos increments
+  and fetched = 0;
 * otherwise the walk does nothing.
 
 An entry therefore acts at the first sample with counter >= start after the
-sample that fetched it. Normally the fetch happens long before; the first entry
+sample that fetched it. An entry fetched with a double error (fcause 4) has
+no start that can be trusted, so it acts at the next sample and start keeps
+the previous entry's value for the next fetch's order check. Normally the fetch happens long before; the first entry
 of a superframe with start = 0 is fetched by sample 0 and acts at sample 1.
 The lateness of the act is d = counter - start (0 in the normal case). After
 the visit, more = 1 when pos < count (pos after the act).

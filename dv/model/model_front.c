@@ -304,7 +304,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
 }
 
 static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int bank, uint32_t slot, int carrier,
-                       int plan_idx, uint64_t entry, int cause, int fetched_broken) {
+                       int plan_idx, uint64_t entry, int cause) {
   int job;
   tnd_m_burst_t *burst = &front->drop;
   memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
@@ -314,12 +314,8 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   burst->status = STATUS_DROPPED;
   burst->job = -1;
 
-  /* a drop that finds no job joins a drop run, whose headers say no job; the start of an entry fetched with a
-     double-bit error is the one read, which depends on the code's bit layout, so its drop request may come in
-     any later cycle */
-  if (fetched_broken && tnd_m_sink_follows(sink))
-    tnd_m_sink_job_later(sink, carrier, cycle + TND_M_REQUEST_STAGE, bank, plan_idx);
-  else if (!tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 1, bank, plan_idx, &job))
+  /* a drop that finds no job joins a drop run, whose headers say no job */
+  if (!tnd_m_sink_job(sink, carrier, cycle + TND_M_REQUEST_STAGE, 1, bank, plan_idx, &job))
     cause = CAUSE_NO_JOB;
   burst->cause = cause;
   burst->dbe = burst->cause == CAUSE_CONTROL;
@@ -350,7 +346,7 @@ static void flush_visit(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   if (car->pos < count) {
     int plan_idx = (first + car->pos) & 255;
     drop_entry(front, sink, cycle, car->bank, view->previous_slot, carrier, plan_idx,
-               view->plan[car->bank][plan_idx], CAUSE_NOT_REACHED, 0);
+               view->plan[car->bank][plan_idx], CAUSE_NOT_REACHED);
     car->pos++;
   }
   if (car->pos >= count) {
@@ -390,9 +386,10 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       uint64_t entry = plan[plan_idx];
       car->fetched_broken = plan_broken(view, view->bank, plan_idx, cycle);
       car->fcause = car->fetched_broken ? FCAUSE_CONTROL : fetch_check(view, entry, car->pos, car->start);
-      car->start = entry_start(entry);
+      /* a broken entry keeps the previous start for the next entry's order check and acts at once */
+      if (!car->fetched_broken) car->start = entry_start(entry);
       car->fetched = 1;
-    } else if (car->fetched && counter >= car->start) {
+    } else if (car->fetched && (counter >= car->start || car->fcause == FCAUSE_CONTROL)) {
       uint64_t entry = plan[plan_idx];
       lateness = counter - car->start;
       int cause = act_cause(car->fcause);
@@ -402,7 +399,7 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       car->fetched = 0;
       front->n_acts++;
       if (cause) {
-        drop_entry(front, sink, cycle, view->bank, view->slot, carrier, plan_idx, entry, cause, car->fetched_broken);
+        drop_entry(front, sink, cycle, view->bank, view->slot, carrier, plan_idx, entry, cause);
       } else {
         open_capture(car, sink, view, cycle, carrier, plan_idx, entry);
         opening = 1;

@@ -74,8 +74,6 @@ void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst
 void tnd_m_sink_det_settings(tnd_m_sink_t *sink, const tnd_m_burst_t *burst);
 void tnd_m_sink_det_close(tnd_m_sink_t *sink, int job, int64_t cycle, int cause);
 
-/* a drop whose request the design may make in any later cycle; it is taken as granted */
-void tnd_m_sink_job_later(tnd_m_sink_t *sink, int carrier, int64_t cycle, int bank, int plan_idx);
 
 void tnd_m_front_reset(tnd_m_front_t *front);
 

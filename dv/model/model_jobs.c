@@ -223,34 +223,6 @@ void tnd_m_facts_close(tnd_m_facts_t *facts, int64_t cycle, int job, int aborted
   fact->cause = cause;
 }
 
-void tnd_m_facts_job_later(tnd_m_facts_t *facts, int carrier, int64_t cycle, int bank, int plan_idx) {
-  if (!facts->follow) return;
-  if (facts->later_count[carrier] == TND_M_LATER) {
-    mismatch(facts, "carrier %d: more than %d drop requests of broken plan entries waiting", carrier, TND_M_LATER);
-    return;
-  }
-  tnd_m_job_fact_t *later = &facts->later[carrier][facts->later_count[carrier]++];
-  later->cycle = cycle;
-  later->bank = bank;
-  later->plan_idx = plan_idx;
-  later->drop = 1;
-}
-
-/* a design request left over from the pairing that is the late drop of a broken plan entry */
-static int take_later(tnd_m_facts_t *facts, int carrier, const tnd_m_job_fact_t *fact) {
-  for (int k = 0; k < facts->later_count[carrier]; k++) {
-    tnd_m_job_fact_t *later = &facts->later[carrier][k];
-    if (!fact->drop || fact->bank != later->bank || fact->plan_idx != later->plan_idx || fact->cycle < later->cycle)
-      continue;
-    if (!fact->gnt)
-      mismatch(facts, "carrier %d: design drop request for plan %d bank %d in cycle %" PRId64 " refused, model took it as granted",
-               carrier, fact->plan_idx, fact->bank, fact->cycle);
-    *later = facts->later[carrier][--facts->later_count[carrier]];
-    return 1;
-  }
-  return 0;
-}
-
 int tnd_m_facts_take_job(tnd_m_facts_t *facts, int carrier, int64_t cycle, int drop, int bank, int plan_idx,
                          int *job) {
   *job = -1;
@@ -260,9 +232,8 @@ int tnd_m_facts_take_job(tnd_m_facts_t *facts, int carrier, int64_t cycle, int d
   while (facts->request_count[carrier] > 0) {
     tnd_m_job_fact_t *fact = &facts->request[carrier][facts->request_head[carrier]];
     if (fact->cycle >= cycle - REQUEST_SLACK) break;
-    if (!take_later(facts, carrier, fact))
-      mismatch(facts, "carrier %d: design job request for plan %d bank %d in cycle %" PRId64 " has no model request",
-               carrier, fact->plan_idx, fact->bank, fact->cycle);
+    mismatch(facts, "carrier %d: design job request for plan %d bank %d in cycle %" PRId64 " has no model request",
+             carrier, fact->plan_idx, fact->bank, fact->cycle);
     facts->request_head[carrier] = (facts->request_head[carrier] + 1) % TND_M_JOB_FACTS;
     facts->request_count[carrier]--;
   }
@@ -314,9 +285,8 @@ void tnd_m_facts_finish(tnd_m_facts_t *facts, int64_t before) {
   for (int c = 0; c < TND_M_CARRIERS; c++)
     while (facts->request_count[c] > 0 && facts->request[c][facts->request_head[c]].cycle < before) {
       tnd_m_job_fact_t *fact = &facts->request[c][facts->request_head[c]];
-      if (!take_later(facts, c, fact))
-        mismatch(facts, "carrier %d: design job request for plan %d bank %d in cycle %" PRId64 " has no model request",
-                 c, fact->plan_idx, fact->bank, fact->cycle);
+      mismatch(facts, "carrier %d: design job request for plan %d bank %d in cycle %" PRId64 " has no model request",
+               c, fact->plan_idx, fact->bank, fact->cycle);
       facts->request_head[c] = (facts->request_head[c] + 1) % TND_M_JOB_FACTS;
       facts->request_count[c]--;
     }
@@ -325,14 +295,6 @@ void tnd_m_facts_finish(tnd_m_facts_t *facts, int64_t before) {
       mismatch(facts, "job %d: design close in cycle %" PRId64 " has no model close", j, facts->close[j].cycle);
       facts->close[j].valid = 0;
     }
-
-  for (int c = 0; c < TND_M_CARRIERS; c++)
-    for (int k = 0; k < facts->later_count[c]; k++)
-      mismatch(facts,
-               "carrier %d: model drop request for plan %d bank %d, read with a double-bit error, not seen in the design "
-               "from cycle %" PRId64 " on",
-               c, facts->later[c][k].plan_idx, facts->later[c][k].bank, facts->later[c][k].cycle);
-  memset(facts->later_count, 0, sizeof(facts->later_count));
 
   /* a capture that closed without an abort has had its report */
   for (int k = 0; k < facts->det_count; k++) {

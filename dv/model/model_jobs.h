@@ -10,7 +10,6 @@
 #define TND_M_REPORTS 64
 #define TND_M_DET_REQUESTS 128
 #define TND_M_DET_WINDOW 160
-#define TND_M_LATER 4
 
 /* one job request and its answer, seen in the request's stage-7 cycle */
 typedef struct {
@@ -51,10 +50,6 @@ typedef struct {
   int report_head[TND_M_CARRIERS], report_count[TND_M_CARRIERS];
   tnd_m_close_fact_t close[TND_M_JOBS];
 
-  /* drop requests of the model whose cycle is free, per carrier */
-  tnd_m_job_fact_t later[TND_M_CARRIERS][TND_M_LATER];
-  int later_count[TND_M_CARRIERS];
-
   /* model requests in request order, and the outcome of each job's last one */
   tnd_m_det_request_t det[TND_M_DET_REQUESTS];
   int det_head, det_count;
@@ -85,7 +80,6 @@ int tnd_m_facts_take_job(tnd_m_facts_t *facts, int carrier, int64_t cycle, int d
                          int *job);
 
 /* a drop request the design may make in any cycle from the given one on */
-void tnd_m_facts_job_later(tnd_m_facts_t *facts, int carrier, int64_t cycle, int bank, int plan_idx);
 
 /* cause of the design's close of a job, -1 when none was seen near the model's close */
 int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *aborted);

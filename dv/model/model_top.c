@@ -561,10 +561,6 @@ void tnd_m_sink_det_settings(tnd_m_sink_t *model, const tnd_m_burst_t *burst) {
   tnd_m_facts_det_settings(&model->facts, burst->job, burst->set.uw_threshold, burst->set.uw_bits);
 }
 
-void tnd_m_sink_job_later(tnd_m_sink_t *model, int carrier, int64_t cycle, int bank, int plan_idx) {
-  tnd_m_facts_job_later(&model->facts, carrier, cycle, bank, plan_idx);
-}
-
 void tnd_m_sink_det_close(tnd_m_sink_t *model, int job, int64_t cycle, int cause) {
   tnd_m_facts_det_close(&model->facts, job, cycle, cause);
 }

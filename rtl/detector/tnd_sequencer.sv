@@ -527,7 +527,9 @@ module tnd_sequencer
     p3_nxt.ctx_abort = p3_nxt.ctx_dbe && held_now;
     p3_nxt.held = held_now;
     p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && (ctx_dbe_now || pend_dbe_r[p3.carrier]));
-    p3_nxt.due = p3.sample && p3.a.fetched && (p3.a.counter >= p3.a.start);
+    // an entry fetched with a double-bit error acts at once, because its start is unknown
+    p3_nxt.due = p3.sample && p3.a.fetched
+               && ((p3.a.counter >= p3.a.start) || (p3.a.fcause == FC_CTRL));
     p3_nxt.late = lateness[RING_W-1:0];
     p3_nxt.overlap  = p3.a.open || (lateness > START_W'(LATE_MAX))
                     || (p3.a.k <= K_W'(WINDOW_HALF) + K_W'(lateness[RING_W-1:0]));
@@ -733,7 +735,7 @@ module tnd_sequencer
       a_new.counter  = (p8.a.counter == '1) ? p8.a.counter : p8.a.counter + 1'b1;
       a_new.ring_pos = p8.a.ring_pos + 1'b1;
       if (p8.fetch) begin
-        a_new.start   = p8.entry.start;
+        a_new.start   = (p8.fcause == FC_CTRL) ? p8.a.start : p8.entry.start;
         a_new.fetched = 1'b1;
         a_new.fcause  = p8.fcause;
       end
