@@ -621,6 +621,16 @@ module tnd_job_manager
         merged.sbe         = row_dec.sbe || ev_cr_r.sbe;
         merged.dbe         = row_dec.dbe || ev_cr_r.dbe;
         mflags_nxt[FL_CR]  = 1'b1;
+        // a broken symbol link drops the burst in the same flag write that lets egress read
+        // the record, so no header can leave without the drop
+        if (ev_cr_r.ctrl) begin
+          merged.tr_field     = '0;
+          merged.short_field  = '0;
+          merged.freq         = '0;
+          merged.dbe          = 1'b1;
+          mflags_nxt[FL_CTRL] = 1'b1;
+          mflags_nxt[FL_SKIP] = 1'b1;
+        end
       end
       default: begin
       end
@@ -725,6 +735,12 @@ module tnd_job_manager
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr.valid && ready |-> busy_r[i_tr.job]);
   a_cr_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cr.valid && ready |-> busy_r[i_cr.job]);
+  a_cr_result_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      merging && (op_r == OP_CR) |-> mflags[FL_CRD] && !mflags[FL_CR]);
+  a_eg_after_cr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_gnt[RR_EG] && flags_r[FL_CRD][i_row_job[RR_EG]] |-> flags_r[FL_CR][i_row_job[RR_EG]]);
   a_merge_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merging |-> busy_r[job_r]);
   a_gnt_req :

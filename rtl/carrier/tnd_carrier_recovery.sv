@@ -117,6 +117,7 @@ module tnd_carrier_recovery
   logic                        reader_done;
   logic                        reader_sbe;
   logic                        reader_dbe;
+  logic                        reader_link_dbe;
   logic                        tag_sbe;
   logic                        tag_dbe;
   logic                        tag_dbe_r;
@@ -207,6 +208,7 @@ module tnd_carrier_recovery
       .o_done      (reader_done),
       .o_sbe       (reader_sbe),
       .o_dbe       (reader_dbe),
+      .o_link_dbe  (reader_link_dbe),
       .o_tag_sbe   (tag_sbe),
       .o_tag_dbe   (tag_dbe),
       .o_tmr_err   (reader_err)
@@ -664,6 +666,7 @@ module tnd_carrier_recovery
     rsp_nxt.freq_offset = freq[PHASE_W-1:8];
     rsp_nxt.sbe         = reader_sbe;
     rsp_nxt.dbe         = reader_dbe || sym_dbe_r;
+    rsp_nxt.ctrl        = reader_link_dbe;
   end
 
   always_ff @(posedge i_clk) begin
@@ -765,6 +768,8 @@ module tnd_carrier_recovery
   a_issue_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     adv && ctrl_r.state == M_ISSUE |-> word_valid);
+  a_ctrl_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid && o_rsp.ctrl |-> o_rsp.dbe);
   a_rsp_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |=> !o_rsp.valid);
   a_cordic_idle :

@@ -22,6 +22,7 @@ module tnd_cr_reader
     output logic o_done,
     output logic o_sbe,
     output logic o_dbe,
+    output logic o_link_dbe,
     output logic o_tag_sbe,
     output logic o_tag_dbe,
     output logic o_tmr_err
@@ -112,7 +113,8 @@ module tnd_cr_reader
 
   always_comb begin
     o_rd = '0;
-    o_rd.valid = (ctrl_r.state == RD_SEG) && (need_link || (ctrl_r.credits < 3'(CREDITS))) && !tag_full;
+    o_rd.valid = (ctrl_r.state == RD_SEG)
+               && (need_link ? !ctrl_r.link_dbe : (ctrl_r.credits < 3'(CREDITS))) && !tag_full;
     o_rd.link = need_link;
     o_rd.addr = need_link ? WORD_ADDR_W'(cursor.page) : {cursor.page, ctrl_r.word[0]};
   end
@@ -198,7 +200,12 @@ module tnd_cr_reader
       end
 
       RD_SEG: begin
-        if (tag_push) begin
+        // after a broken link no link is read again, so the error is read and counted once;
+        // a cursor that needs a link stays on its page and only steps its index
+        if (need_link && ctrl_r.link_dbe) begin
+          if (use_data) ctrl_nxt.data_cursor.index = ctrl_r.data_cursor.index + 1'b1;
+          else ctrl_nxt.ref_cursor.index = ctrl_r.ref_cursor.index + 1'b1;
+        end else if (tag_push) begin
           if (need_link) begin
             ctrl_nxt.state = RD_LINK;
           end else if (!last_word) begin
@@ -286,6 +293,7 @@ module tnd_cr_reader
   assign o_done      = (ctrl_r.state == RD_DONE);
   assign o_sbe       = ctrl_r.sbe;
   assign o_dbe       = ctrl_r.dbe;
+  assign o_link_dbe  = ctrl_r.link_dbe;
   assign o_tmr_err   = ctrl_err || tag_err || word_err;
 
   logic unused_counts;
@@ -303,6 +311,10 @@ module tnd_cr_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_push |-> !word_full);
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_r.credits <= 3'(CREDITS));
+  a_one_broken_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_r.link_dbe |-> !(o_rd.valid && o_rd.link));
+  a_broken_link_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_r.link_dbe |-> ctrl_r.dbe);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (ctrl_r.state == RD_IDLE) || (ctrl_r.state == RD_DONE));

@@ -412,6 +412,7 @@ package tnd_pkg;
     burst_cfg_t               cfg;
   } cr_job_t;
 
+  // ctrl as for timing recovery
   typedef struct packed {
     logic                     valid;
     logic [JOB_W-1:0]         job;
@@ -419,6 +420,7 @@ package tnd_pkg;
     logic signed [FREQ_W-1:0] freq_offset;
     logic                     sbe;
     logic                     dbe;
+    logic                     ctrl;
   } cr_rsp_t;
 
   typedef struct packed {
