@@ -223,6 +223,7 @@ module tb_top;
   `include "tb_tests_signal.svh"
   `include "tb_tests_queues.svh"
   `include "tb_tests_faults.svh"
+  `include "tb_tests_symlink.svh"
 
   initial begin
     string line;
