@@ -379,3 +379,104 @@
       test_done = 1'b1;
     end
   end
+
+  // two data bits flipped in a queued carrier recovery symbol (one of I, one of Q) and in a
+  // queued word read request of carrier recovery (two address bits), each on a burst of its own:
+  // both bursts carry dbe and are not dropped, the others decode and match the C model, and
+  // neither error is fatal
+  task automatic test_queue_dbe_data();
+    int          victim[2];
+    int          head;
+    int          job;
+    int          seen[int];
+    hdr_fields_t h[$];
+    int          start;
+    int          q_lo;
+    dm_sym_t     symbol;
+    logic [31:0] dbe;
+    logic [31:0] fatal;
+    logic [31:0] sbe;
+    logic [31:0] irq_status;
+    foreach (victim[k]) victim[k] = -1;
+    q_lo = $bits(symbol.ring_ratio) + $bits(symbol.noise_mant) + $bits(symbol.noise_shift);
+    u_sb.model_mem_flags = 1'b0;
+    fork
+      test_traffic("multi_carrier", 1'b0);
+      begin
+        string path;
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        for (int c = 0; c < N_CARRIERS; c++)
+          for (int k = 0; k < u_sb.exp_q[c].size(); k++) u_sb.exp_q[c][k].dbe = -1;
+
+        // symbol data: the second bit from the top of Q and of I
+        wait_queue_word(Q_CR_SYM, 400_000, head);
+        if (head >= 0) begin
+          job       = int'(u_dut.u_carrier_recovery.ctrl_r.job);
+          victim[0] = queue_job_burst[job];
+          path      = queue_path(Q_CR_SYM);
+          flip_mem_bit(path, head, q_lo + SYM_W - 2);
+          flip_mem_bit(path, head, q_lo + 2 * SYM_W - 2);
+          wait_queue_pop(Q_CR_SYM, head);
+        end
+
+        // request data: the two lowest address bits of a word request for another burst
+        path = queue_path(Q_RD_CR);
+        do begin
+          wait_queue_word(Q_RD_CR, 400_000, head);
+          if (head < 0) break;
+          job = int'(u_dut.u_carrier_recovery.ctrl_r.job);
+        end while (queue_job_burst[job] == victim[0] || tb_get_bit(path, head, WORD_ADDR_W) != 0);
+        if (head >= 0) begin
+          victim[1] = queue_job_burst[job];
+          flip_mem_bit(path, head, 0);
+          flip_mem_bit(path, head, 1);
+          wait_queue_pop(Q_RD_CR, head);
+        end
+        $display("  double-bit errors in the data of a symbol of burst %0d and a request of burst %0d",
+                 victim[0], victim[1]);
+      end
+    join
+    foreach (victim[k]) check(victim[k] >= 0, $sformatf("queue %0d held no word", k));
+
+    start = 0;
+    for (int k = 0; k < u_switch.beats.size(); k++) begin
+      if (k == start && k + 3 < u_switch.beats.size())
+        h.push_back(u_sb.decode_header(u_switch.beats[k].data, u_switch.beats[k + 1].data,
+                                       u_switch.beats[k + 2].data, u_switch.beats[k + 3].data));
+      if (u_switch.beats[k].last) start = k + 1;
+    end
+    check(h.size() == 8, $sformatf("%0d headers, expected 8", h.size()));
+    foreach (h[k]) begin
+      int id;
+      bit hit;
+      id = 1000 + int'(h[k].carrier) * 100;
+      if (seen.exists(int'(h[k].carrier))) id += seen[int'(h[k].carrier)];
+      seen[int'(h[k].carrier)] = id % 100 + 1;
+      hit = (id == victim[0]) || (id == victim[1]);
+      check(h[k].dbe === hit, $sformatf("burst %0d: dbe %b, planted on it %b", id, h[k].dbe, hit));
+      check(h[k].status != ST_DROPPED, $sformatf("burst %0d dropped", id));
+      if (!hit)
+        check(h[k].status == ST_DECODED, $sformatf("burst %0d status %0d, expected decoded", id, h[k].status));
+    end
+    u_apb.read(A_CNT_DBE, dbe);
+    u_apb.read(A_CNT_FATAL, fatal);
+    u_apb.read(A_CNT_SBE, sbe);
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(dbe == 32'd2, $sformatf("CNT_DBE %0d after two double-bit errors", dbe));
+    check(fatal == 32'd0, $sformatf("CNT_FATAL %0d after data errors in a symbol and a request", fatal));
+    check(sbe == 32'd0, $sformatf("CNT_SBE %0d", sbe));
+    check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b0,
+          $sformatf("IRQ_STATUS 0x%03h, expected DBE without FATAL", irq_status));
+    order_check_free("queue_dbe_data");
+    $display("  CNT_DBE %0d, CNT_FATAL %0d", dbe, fatal);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "queue_dbe_data") begin
+      test_claimed = 1'b1;
+      test_queue_dbe_data();
+      test_done = 1'b1;
+    end
+  end
