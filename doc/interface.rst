@@ -544,10 +544,18 @@ A double-bit error in a page link read by timing recovery ends the sample
 chain at that page. The burst is aborted with one dropped header of cause 6
 and its symbol pages are freed. The pages behind the broken link cannot be
 found and stay out of use until reset. A double-bit error in a link read by
-carrier recovery comes after the burst has been handed on to decoding, so it
-is flagged on the burst (header bit ``dbe``) and counted as fatal, and the
-burst keeps its status. Carrier recovery then frees none of the burst's
-remaining symbol pages, which stay out of use until reset.
+carrier recovery also aborts the burst with one dropped header of cause 6 and
+``dbe`` set, although the burst has already been handed on to decoding.
+Egress then reads the decoded codeword and discards it, so the header has no
+payload, and it carries zero in ``timing_offset``, ``freq_offset`` and
+``esn0``. Carrier recovery reads no further link of that burst, so the error
+counts once in ``CNT_DBE`` and ``CNT_FATAL``. The burst's symbol pages that
+carrier recovery has not yet released stay out of use until reset. Other
+bursts are not affected. The drop travels with carrier recovery's result, and
+egress reads the record of a burst handed to carrier recovery only after that
+result, so no header of the burst can leave without the drop. A link response
+that carries ``dbe`` because its queued read request had a double-bit error
+ends the burst in the same way in either unit, but it is not fatal.
 
 A double-bit error in an active carrier configuration word is found when the
 front end reads the word for a beat or a token of that carrier. The beat is

@@ -156,15 +156,9 @@ Weaknesses
   entries are dropped. Nothing enforces it, and no test writes the bank early.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
-* A double-bit error in a page link aborts the burst only when timing
-  recovery reads it. The pages behind the broken link stay owned until reset,
-  because the chain past it cannot be followed without a search
-  (``top-link_abort`` counts them). A link read by carrier recovery comes
-  after the burst has gone on to decoding, so the burst is flagged dbe and
-  the error counted as fatal but its header keeps status decoded, and carrier
-  recovery frees none of its remaining symbol pages. No top-level test plants
-  an error in a symbol-chain link: ``top-sbe_link`` and ``top-dbe_link`` plant
-  only in links the front end has just written into an open sample chain.
+* A double-bit error in a page link leaves the pages behind the broken link
+  owned until reset, because the chain past it cannot be followed without a
+  search (``top-link_abort`` and ``top-dbe_symlink`` check them).
 * The C model predicts no memory error. In ``top-dbe_plan0``,
   ``top-dbe_plan1`` and ``top-dbe_ccfg`` the hit burst is therefore held
   only to the specification (one dropped header of cause 6 with ``dbe`` and
@@ -291,11 +285,13 @@ Weaknesses
   as stored or drops it. If the error changed the lane, the link bit or
   the job, a unit can stall or return pages it does not own until the block
   is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
-  right and only the reporting is tested.
+  right and only the reporting is tested. ``top-queue_dbe_data`` flips data
+  bits, but only of a carrier recovery symbol and a word read request.
 * A double-bit error in a queued buffer read request is answered through the
-  word path. If the request was a link read, carrier recovery takes the
-  stale next-page field of that response as its next page, as it does for a
-  link read with a double-bit error in the link RAM.
+  word path. If the request was a link read, timing or carrier recovery
+  takes the response as a broken link and drops the burst with cause 6, but
+  the error is not counted as fatal. No test plants such an error in a link
+  request.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   test reaches, so its errors are not tested.
 * The queue decoders sit in paths that have not been synthesized since they

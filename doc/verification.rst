@@ -355,6 +355,21 @@ link_abort           the multi_carrier case with a double-bit error planted in t
                      IRQ_STATUS.FATAL set, every job free, and exactly the pages behind the
                      broken link (counted by the testbench from the capture's link writes)
                      still owned at the end
+sbe_symlink          the multi_carrier case with a single-bit error planted in one random link of
+                     each of four bursts' symbol chains, when the burst is offered to carrier
+                     recovery (the chain is taken from the testbench's record of timing
+                     recovery's link writes at the buffer port, and its head must equal the
+                     offer's); each error read (CNT_SBE moves), every record equal to the C
+                     model's with sbe and dbe clear, one header per planned burst, CNT_DBE,
+                     CNT_FATAL and CNT_DROPPED 0, pages and jobs all free
+dbe_symlink          as sbe_symlink with one double-bit error, in the chain of the last burst of
+                     a random carrier: that burst gets exactly one header, dropped with cause 6
+                     and dbe, with no payload and zero iterations, timing offset, frequency
+                     offset and Es/N0; every other record equal to the C model's, one header
+                     per planned burst, CNT_DROPPED = CNT_CAUSE6 = CNT_DBE = CNT_FATAL = 1,
+                     CNT_DECODED 7, IRQ_STATUS.DBE and FATAL set, every job free, and the pages
+                     still owned at the end exactly a run of that chain from a page at or
+                     before the broken one to its tail
 scrub_cancel         with no traffic, a single-bit error planted in buffer word 100 and a
                      capture write to that word forced in the cycle after its scrub read: the
                      word holds the capture write afterwards, CNT_SBE = 1, two later passes
@@ -377,6 +392,12 @@ queue_dbe            the multi_carrier case with two check bits flipped in a hea
                      engine 1 after its load, each on a burst of its own: those four headers
                      alone carry dbe and none is dropped, the other four match the C model,
                      CNT_DBE = 4, CNT_FATAL = 1 (the tag), IRQ_STATUS.DBE and FATAL set
+queue_dbe_data       the multi_carrier case with two data bits flipped in a head word of the
+                     carrier recovery symbol queue (one bit of I and one of Q) and in a word
+                     read request of carrier recovery (the two lowest address bits), each on a
+                     burst of its own: those two headers alone carry dbe and neither is
+                     dropped, the other six decode, CNT_DBE = 2, CNT_FATAL = 0, CNT_SBE = 0,
+                     IRQ_STATUS.DBE set and FATAL clear, pages and jobs all free
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
                      switch beat equal to the first run's, and each upset adding exactly one to
@@ -545,7 +566,8 @@ Not yet tested
   error that is never read can go unnoticed.
 * Errors in the UW correlator's spill queue, which fills only when 32
   detection requests wait, and double-bit errors in the data bits of a tag
-  or request (queue_dbe flips check bits, so the stored data stay right).
+  or of a link read request (queue_dbe flips check bits, and queue_dbe_data
+  flips data bits of a carrier recovery symbol and word read request only).
 * The C model takes job grants, buffer-full aborts and detection reports from
   the design's detector ports rather than predicting them, so these are
   checked for consistency with the plan and the model's own requests only. It

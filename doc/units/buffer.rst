@@ -273,7 +273,8 @@ chain       a normal close of a job not yet found not detected, cleared
             when the job is dispatched to timing recovery
 tr, cr      the timing and carrier results
 crd         the dispatch to carrier recovery
-ctrl        a double error in the job's row
+ctrl        a double error in the job's row, or a timing or carrier result
+            with ``ctrl`` set
 ==========  ============================================================
 
 Closes and results set the header status as follows:
@@ -422,6 +423,10 @@ double error in a link read by a client  flagged on the response, ``o_prot.dbe``
 timing result with ``ctrl`` set          the job is skipped by carrier recovery, its symbol chain is freed
                                          at the merge and its header is dropped with cause control memory
                                          and dbe = 1
+carrier result with ``ctrl`` set         the merge that sets ``cr`` also sets ``ctrl`` and ``skip``, and
+                                         zeroes the row's timing offset, frequency offset and Es/N0, so
+                                         the header egress reads is dropped with cause control memory,
+                                         dbe = 1 and payload = 1 (the codeword is discarded)
 double error in a refill link read       ``o_prot.dbe`` and ``fatal``, the rest of the free list is lost
 double error at the prefetch FIFO head   entry discarded without a grant, ``dbe`` and ``fatal``, the page is lost
 double error in a job row                ``dbe`` and ``fatal``, the job is skipped and its header has

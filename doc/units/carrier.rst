@@ -72,11 +72,15 @@ The SECDED flags of every word response are ORed into ``o_rsp.sbe`` and
 ``o_prot``.
 
 A link response with ``dbe`` cannot be followed. The cursor stays on its page
-(later reads of that cursor return the same page's words), ``o_rsp.dbe`` is
-set, and no further page of the burst is freed, neither on a cursor move nor
-at the end. Freeing a page reached through a broken link could free a page
-another burst owns, so the burst's remaining pages stay out of use until
-reset instead.
+(later reads of that cursor return the same page's words), ``o_rsp.dbe`` and
+``o_rsp.ctrl`` are set, and no further page of the burst is freed, neither on
+a cursor move nor at the end. Freeing a page reached through a broken link
+could free a page another burst owns, so the burst's remaining pages stay out
+of use until reset instead. No link of the burst is read after the broken
+one. A cursor that needs a link then steps its page index without a read and
+stays on its page, so the buffer reports the error once. The burst still
+sends its full number of symbols, and the buffer drops it when the response
+arrives.
 
 The read tags (8 x 12) and the symbols towards the demapper (4 x 51) are
 held in ``tnd_ecc_fifo`` queues, whose single-bit errors are corrected and
@@ -304,6 +308,7 @@ freq_offset    wrap16((f_use + dd_freq + 128) >>> 8), the burst's carrier
                with f_use the step of the last data segment and
                dd_freq after the update of the last data symbol
 sbe, dbe       OR of the word read flags of the burst
+ctrl           a link response of the burst carried ``dbe``
 =============  ===========================================================
 
 Ports
