@@ -554,8 +554,9 @@ carrier recovery has not yet released stay out of use until reset. Other
 bursts are not affected. The drop travels with carrier recovery's result, and
 egress reads the record of a burst handed to carrier recovery only after that
 result, so no header of the burst can leave without the drop. A link response
-that carries ``dbe`` because its queued read request had a double-bit error
-ends the burst in the same way in either unit, but it is not fatal.
+to timing or carrier recovery that carries ``dbe`` because its queued read
+request had a double-bit error ends the burst in the same way, but the error
+is not fatal.
 
 A double-bit error in an active carrier configuration word is found when the
 front end reads the word for a beat or a token of that carrier. The beat is

@@ -159,6 +159,15 @@ Weaknesses
 * A double-bit error in a page link leaves the pages behind the broken link
   owned until reset, because the chain past it cannot be followed without a
   search (``top-link_abort`` and ``top-dbe_symlink`` check them).
+* Carrier recovery's two cursors each read every link of a symbol chain, so
+  a single-bit error in such a link counts twice in ``CNT_SBE``
+  (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
+  because no link of the burst is read after it.
+* A double-bit error in a job-table row of a burst that already has its
+  timing or carrier result gives a dropped header that carries the row's
+  timing offset, frequency offset and Es/N0, where the specification asks
+  for zero in a dropped record. This was found by reading the order queue's
+  header load. ``top-dbe_job`` does not check these fields.
 * The C model predicts no memory error. In ``top-dbe_plan0``,
   ``top-dbe_plan1`` and ``top-dbe_ccfg`` the hit burst is therefore held
   only to the specification (one dropped header of cause 6 with ``dbe`` and
