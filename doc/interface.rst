@@ -688,7 +688,15 @@ Never-written words raise no error:
   read (from the read pointer up to the write pointer). A visit of any other
   word ends without a read, so those words are neither checked nor repaired.
 
-The carrier contexts of the front end are scrubbed by scrub tokens (paced by
-the same two fields) and the BIAS table by its own walk in timing recovery.
-Neither is part of a pass. The decoder settings memory of codeword assembly
+The carrier contexts of the front end (ingress, notch and sequencer contexts
+and the staging word) are scrubbed by scrub tokens, which the front end
+launches in carrier order while ``CTRL.SCRUB_ENABLE`` is set, one after every
+``SCRUB_INTERVAL + 1`` cycles without a beat. A token reads the carrier's
+contexts and writes them back with the same rules as a beat, so a round of 32
+tokens takes 32 x (``SCRUB_INTERVAL`` + 1) cycles without beats, 8,192 at
+the slowest rate. A token whose carrier has an entry in the pipeline is not
+sent, and the carrier waits for the next round. Tokens are not part of a
+pass, because under a beat in every cycle no token is sent and a pass that
+waited for them would not end. The BIAS table is scrubbed by its own walk in
+timing recovery and is not part of a pass either. The decoder settings memory of codeword assembly
 is not scrubbed.

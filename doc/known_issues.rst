@@ -150,7 +150,10 @@ Features not built
 ------------------
 
 * Front-end contexts are rewritten by scrub tokens outside the scrubber's
-  pass.
+  pass, and ``CNT_SCRUB_PASS`` does not show whether every context has had
+  a token. Tokens go only into cycles without a beat, so under full input
+  load the contexts are not scrubbed at all, and no test measures how often
+  a token is skipped because its carrier is in the pipeline.
 * The decoder settings memory of codeword assembly is neither cleared nor
   scrubbed. A row is read only after its job's grant has written it, so an
   error there is found when the codeword is handed to the decoder.
