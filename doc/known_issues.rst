@@ -46,21 +46,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        were tried in the C model only, and each lost the UW or decoded no
        burst.
 
-   * - top-dbe_plan0_seed2
-     - Design case. A double-bit error planted at cycle 3,225, just after the
-       tick, in codeword bits 21 and 28 of plan bank 0 entry 1 (carrier 0's
-       last entry) should drop that burst with one header of cause 6 and
-       ``dbe`` (``doc/interface.rst``, Protection). The error is counted
-       (CNT_DBE and CNT_FATAL 1), but no header is sent for the burst by the
-       end of the run at cycle 895,278 (CNT_CAUSE6 0), and the C model's
-       record and drop request are not seen. With the default seed (bits 12
-       and 16) the drop came 17,823 cycles after the entry's start as
-       written, so the sequencer appears to wait for the start read from the
-       broken word, as ``doc/units/detector.rst`` (Plan walk) allows. An entry
-       fetched with a double-bit error should be dropped without waiting for
-       its start. ``+fault_seed=3`` (bits 27 and 38 of carrier 18's entry 5)
-       ends the same way.
-
 Checks not yet in CI
 --------------------
 
@@ -213,6 +198,9 @@ Weaknesses
   two hit records are compared on their plan fields only, and the carrier
   whose ingress context was reset is not enabled again, because the model
   would not know its reset context.
+* A plan entry with a double-bit error is read at its fetch and again at its
+  act in the next sample, so the error counts twice in ``CNT_DBE`` and
+  ``CNT_FATAL`` (``top-dbe_plan0`` reads 2). The tests require at least one.
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and

@@ -530,9 +530,9 @@ dbe_cwset            as sbe_cwset with a double-bit error in the row of one of t
                      set, exactly one header with dbe and it is that job's burst (which may
                      fail to decode), no drop, every other record equal to the C model's;
                      ``+cwset_long`` flips long_code and short_rows[5] instead (not in CI)
-dbe_plan0_seed2      dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) hit an
-                     entry whose drop the design waits for at a start the superframe never
-                     reaches: the same checks as dbe_plan0
+dbe_plan0_seed2      dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) give the
+                     entry a start the superframe never reaches, so the drop must not wait
+                     for it: the same checks as dbe_plan0
 dbe_ctx_disable      three carriers in noise captures of the (32,26) code with scrub tokens
                      after four idle cycles; with the beats stopped inside the captures, a
                      double-bit error in the ingress context of carrier 6 and one in context
