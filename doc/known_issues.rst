@@ -165,11 +165,6 @@ Weaknesses
   a single-bit error in such a link counts twice in ``CNT_SBE``
   (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
   because no link of the burst is read after it.
-* A double-bit error in a job-table row of a burst that already has its
-  timing or carrier result gives a dropped header that carries the row's
-  timing offset, frequency offset and Es/N0, where the specification asks
-  for zero in a dropped record. This was found by reading the order queue's
-  header load. ``top-dbe_job`` does not check these fields.
 * The C model is told only of errors planted in the plan banks and the
   carrier configuration. In the tests that plant errors elsewhere (buffer
   words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,

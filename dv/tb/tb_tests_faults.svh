@@ -750,6 +750,9 @@
                                                       h[k].carrier, h[k].plan_idx, h[k].cause));
         check(h[k].dbe === 1'b1, $sformatf("carrier %0d plan %0d dropped for a double-bit error without dbe",
                                            h[k].carrier, h[k].plan_idx));
+        check(h[k].timing_offset == '0 && h[k].freq_offset == '0 && h[k].esn0 == '0,
+              $sformatf("carrier %0d plan %0d dropped with timing %0d frequency %0d esn0 %0d", h[k].carrier,
+                        h[k].plan_idx, h[k].timing_offset, h[k].freq_offset, h[k].esn0));
         if (check_victim)
           check(h[k].carrier == plan_list[victim].carrier && h[k].plan_idx == plan_list[victim].plan_idx,
                 $sformatf("carrier %0d plan %0d dropped, the error hit carrier %0d plan %0d", h[k].carrier,

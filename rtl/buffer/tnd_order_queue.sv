@@ -693,9 +693,12 @@ module tnd_order_queue
     eg_load.sbe           = i_row.sbe;
     eg_load.dbe           = i_row.dbe;
     if (i_f_ctrl[eg_job_num] || i_row_dbe) begin
-      eg_load.status = ST_DROPPED;
-      eg_load.cause  = CAUSE_CTRL_MEM;
-      eg_load.dbe    = 1'b1;
+      eg_load.status        = ST_DROPPED;
+      eg_load.cause         = CAUSE_CTRL_MEM;
+      eg_load.dbe           = 1'b1;
+      eg_load.timing_offset = '0;
+      eg_load.freq_offset   = '0;
+      eg_load.esn0          = '0;
     end
   end
 
