@@ -44,8 +44,12 @@ void tnd_m_facts_job(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank,
   fact->drop = drop;
   fact->gnt = gnt;
   fact->job = job & (TND_M_JOBS - 1);
-  if (gnt) facts->grants++;
-  else facts->refusals++;
+  if (gnt) {
+    facts->grants++;
+    facts->grant_cycle[fact->job] = cycle;
+  } else {
+    facts->refusals++;
+  }
 }
 
 /* detection requests */
@@ -147,17 +151,25 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
    of its job, and every older waiting request has been cancelled */
 static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
                      int coarse_freq, int sbe, int dbe) {
-  /* the design's close of the job may be seen before the model has run it */
+  /* the design's close of the job may be seen before the model has run it; a close from before the job's
+     last grant belongs to an earlier capture */
   const tnd_m_close_fact_t *close = &facts->close[job];
-  if (close->valid && close->cause != 0 && close->cycle < cycle) {
+  if (close->valid && close->cause != 0 && close->cycle < cycle && close->cycle > facts->grant_cycle[job]) {
     mismatch(facts, "carrier %d: design detection report of job %d in cycle %" PRId64 " follows its aborted close",
              carrier, job, cycle);
     return;
   }
+  /* a request made before the job's last grant belongs to an earlier capture, whose report never came */
   int found = -1;
   for (int k = 0; k < facts->det_count && found < 0; k++) {
     tnd_m_det_request_t *request = det_at(facts, k);
-    if (request->waiting && request->job == job && request->carrier == carrier) found = k;
+    if (!request->waiting || request->job != job || request->carrier != carrier) continue;
+    if (request->cycle < facts->grant_cycle[job]) {
+      request->waiting = 0;
+      det_not_seen(facts, request, "and its job was granted again");
+    } else {
+      found = k;
+    }
   }
   if (found < 0) {
     if (facts->det_state[job] == TND_M_DET_CANCELLED)

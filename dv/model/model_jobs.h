@@ -49,6 +49,7 @@ typedef struct {
   tnd_m_report_t report[TND_M_CARRIERS][TND_M_REPORTS];
   int report_head[TND_M_CARRIERS], report_count[TND_M_CARRIERS];
   tnd_m_close_fact_t close[TND_M_JOBS];
+  int64_t grant_cycle[TND_M_JOBS];
 
   /* model requests in request order, and the outcome of each job's last one */
   tnd_m_det_request_t det[TND_M_DET_REQUESTS];
