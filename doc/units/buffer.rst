@@ -329,9 +329,10 @@ cycle would read the state before that request has updated it, so the
 updated carrier state and a run record written in that cycle are forwarded to
 its registers. The grant itself stays combinational in the job manager, and
 ``o_lost_header`` is registered once more, so it pulses three cycles after the
-request it belongs to. The protection events of the order queue (link and
-run record errors, voter disagreements) and of the job manager reach
-``o_prot`` one cycle after the read or vote that found them.
+request it belongs to. Every protection event of the unit passes one
+register at the unit's output before ``o_prot``, in addition to any register
+inside the block that found it, so no read check or grant path ends at the
+port.
 
 Dispatch
 ~~~~~~~~

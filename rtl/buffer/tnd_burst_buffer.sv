@@ -76,8 +76,8 @@ module tnd_burst_buffer
   prot_evt_t                                   port_prot;
   prot_evt_t                                   alloc_prot;
   prot_evt_t                                   job_prot;
-  prot_evt_t                                   job_prot_r;
-  logic                                        job_prot_err;
+  prot_evt_t                                   prot_r;
+  logic                                        prot_err;
   prot_evt_t                                   queue_prot;
 
   buf_rd_req_t [ N_RD_CLIENTS-1:0]             rd_req;
@@ -298,23 +298,26 @@ module tnd_burst_buffer
 
   always_comb begin
     scrub_prot         = '0;
-    scrub_prot.tmr_err = scrub_tmr_err || job_prot_err;
+    scrub_prot.tmr_err = scrub_tmr_err;
   end
 
-  // the job manager's single-error report depends on the grant, which follows
-  // i_job_req in the same cycle, so its events are registered before the port
+  // the events are registered before the port, because the job manager's report follows
+  // the grant of i_job_req and the allocator's follows a queue read and its check
   tnd_tmr_reg #(
       .WIDTH($bits(prot_evt_t))
-  ) u_job_prot_r (
+  ) u_prot_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (job_prot),
-      .o_q    (job_prot_r),
-      .o_err  (job_prot_err)
+      .i_d    (port_prot | alloc_prot | job_prot | queue_prot | scrub_prot),
+      .o_q    (prot_r),
+      .o_err  (prot_err)
   );
 
-  assign o_prot = port_prot | alloc_prot | job_prot_r | queue_prot | scrub_prot;
+  always_comb begin
+    o_prot         = prot_r;
+    o_prot.tmr_err = prot_r.tmr_err || prot_err;
+  end
 
 `ifndef SYNTHESIS
   a_init_stays :
