@@ -40,7 +40,8 @@ test:
 	  if $(MAKE) --no-print-directory model > $(BUILD)/logs/model.log 2>&1; then echo "PASS  model self-checks"; \
 	  else echo "FAIL  model self-checks, see $(BUILD)/logs/model.log"; status=1; fi; exit $$status
 
-# unit testbench build and run
+# unit testbench build and run; the binary is kept for run-unit-NAME
+.PRECIOUS: $(BUILD)/unit-%/Vtb
 $(BUILD)/unit-%/Vtb: FORCE
 	@mkdir -p $(BUILD)/unit-$*
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit-$* -o Vtb --top-module tb_$* \
