@@ -101,22 +101,19 @@ Checks not yet in CI
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
   read again.
-* ``.ci/run`` on a clean clone took 35.5 minutes on this machine, above the
-  ten-minute aim: about 16 minutes of build and ``make test`` (the longest
-  runs are empty_slots, throughput and the timing-bias tests, 2 to 3 minutes
-  each) and most of the rest in ``make mutants``, whose top-level row built
-  the top testbench twice. The planted-fault runner now builds each copy
-  once. ``python3 scripts/mutants.py run control buffer decoder notch --jobs
-  2``, run niced on this machine at a load of 15 to 20, took 29.3 minutes
-  (41 minutes of processor time). The one top-level row (6,
-  ``top-apb_errors``) builds the whole top testbench in its copy and took all
-  of that time, and the 13 unit rows ended earlier on the second worker.
-  The unit rows cannot share a build. A one-line fault changes the layout of
-  the generated model class, which every generated C++ file includes (for
-  row 22, 10 of the 69 files generated for the decoder testbench differ,
-  that header among them), so no object of another build can be reused. One
-  build for all rows of a unit would need a run-time fault select in the
-  copy, which changes what each row runs.
+* ``.ci/run`` on a clean clone of commit 674b5e8 took 17.7 minutes on this
+  machine with nothing else running (120 minutes of processor time), above
+  the ten-minute aim. ``make mutants`` now runs beside ``make test``. The
+  top testbench build takes about 7 minutes of it, and the longest tests
+  (empty_slots, throughput and the timing-bias tests) 2 to 3 minutes each.
+  The top-level planted fault (row 6, ``top-apb_errors``) builds the whole
+  top testbench again in its copy. The unit rows cannot share a build. A
+  one-line fault changes the layout of the generated model class, which
+  every generated C++ file includes (for row 22, 10 of the 69 files
+  generated for the decoder testbench differ, that header among them), so no
+  object of another build can be reused. One build for all rows of a unit
+  would need a run-time fault select in the copy, which changes what each
+  row runs.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.
