@@ -104,7 +104,7 @@ Checks not yet in CI
 * ``.ci/run`` on a clean clone of commit 674b5e8 took 17.7 minutes on this
   machine with nothing else running (120 minutes of processor time), above
   the ten-minute aim. ``make mutants`` now runs beside ``make test``. The
-  top testbench build takes about 7 minutes of it, and the longest tests
+  top testbench build took about 8 minutes of it, and the longest tests
   (empty_slots, throughput and the timing-bias tests) 2 to 3 minutes each.
   The top-level planted fault (row 6, ``top-apb_errors``) builds the whole
   top testbench again in its copy. The unit rows cannot share a build. A
