@@ -87,9 +87,7 @@ module tnd_tpc_decoder
   logic        [TILE_ADDR_W-1:0]                          xw_waddr;
 
   logic        [TILE_ADDR_W-1:0]                          clear_addr_r;
-  logic        [TILE_ADDR_W-1:0]                          clear_addr_nxt;
   logic                                                   clear_done_r;
-  logic                                                   clear_done_nxt;
   logic                                                   scrub_rd;
   logic                                                   scrub_wb;
   logic        [TILE_ADDR_W-1:0]                          scrub_addr;
@@ -139,17 +137,13 @@ module tnd_tpc_decoder
 
   // every word is written with a zero codeword after reset, so a scrub read of a
   // word no codeword has reached yet finds no error
-  assign clear_addr_nxt = clear_done_r ? clear_addr_r : clear_addr_r + 1'b1;
-  assign clear_done_nxt = clear_done_r || (clear_addr_r == '1);
-
-  tnd_tmr_reg #(
-      .WIDTH(TILE_ADDR_W + 1)
-  ) u_clear_r (
+  tnd_clear_walk #(
+      .DEPTH(2 ** TILE_ADDR_W)
+  ) u_clear (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({clear_addr_nxt, clear_done_nxt}),
-      .o_q    ({clear_addr_r, clear_done_r}),
+      .o_addr (clear_addr_r),
+      .o_done (clear_done_r),
       .o_err  (tmr_err[4])
   );
 

@@ -86,9 +86,7 @@ module tnd_plan_store
   logic                           tb_plan;
 
   logic        [  PLAN_IDX_W-1:0] clear_addr_r;
-  logic        [  PLAN_IDX_W-1:0] clear_addr_nxt;
   logic                           clear_done_r;
-  logic                           clear_done_nxt;
   logic        [PLAN_ENTRY_W-1:0] enc_data;
 
   logic        [PLAN_IDX_W:0]     scrub_word;
@@ -217,17 +215,13 @@ module tnd_plan_store
   assign tmr_err[3] = |idx_err;
 
   // both banks are written with zero codewords after reset
-  assign clear_addr_nxt = clear_done_r ? clear_addr_r : clear_addr_r + 1'b1;
-  assign clear_done_nxt = clear_done_r || (int'(clear_addr_r) == PLAN_DEPTH - 1);
-
-  tnd_tmr_reg #(
-      .WIDTH(PLAN_IDX_W + 1)
-  ) u_clear_r (
+  tnd_clear_walk #(
+      .DEPTH(PLAN_DEPTH)
+  ) u_clear (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({clear_addr_nxt, clear_done_nxt}),
-      .o_q    ({clear_addr_r, clear_done_r}),
+      .o_addr (clear_addr_r),
+      .o_done (clear_done_r),
       .o_err  (tmr_err[4])
   );
 
