@@ -313,10 +313,11 @@ tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9     
 tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  ==========  ========================================================
 
-After its request path was registered, the burst buffer alone (``make
-synth-unit-burst_buffer``, commit f2c2614) holds 167,032 cells and 22,655.7 um2,
-6,894 flip-flops in copies and 16,664 outside them, with a worst setup slack
-of -215.1 ps (``doc/known_issues.rst``).
+With its request split over two cycles and every protection event
+registered before ``o_prot``, the burst buffer alone (``make
+synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0
+um2, 6,996 flip-flops in copies and 16,814 outside them, and meets 480 MHz
+with a worst setup slack of +29.6 ps.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers

@@ -289,32 +289,10 @@ Weaknesses
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed.
   The other ten units meet 480 MHz alone, the smallest worst slack being
-  +93.2 ps in ingress. A unit alone sees the block's port delays at its own
+  +93.2 ps in ingress (commit b200085), and the burst buffer meets it alone
+  with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
-* The burst buffer alone (``make synth-unit-burst_buffer``, slow corner,
-  before placement) misses 480 MHz at one endpoint. Before its request path
-  was registered, 5,904 endpoints failed, the worst by -875.5 ps from
-  ``i_job_req``. On commit f2c2614, with the request taken a cycle late, 5,175
-  endpoints failed, the worst by -215.1 ps from the order queue head through
-  the link check to ``o_prot`` and by -186.8 ps from the request carrier
-  through the carrier state and run match into the queue links. The order
-  queue now reads the carrier state and run record in one cycle and updates
-  the queue in the next, the protection events of the order queue and of the
-  job manager are registered before ``o_prot``, and the free-job FIFO keeps
-  its oldest entry in a register. On commit bdbcf9e one endpoint failed, by
-  -114.0 ps from ``i_job_req`` through the job grant and the job manager's
-  single-error report to ``o_prot``. After the job manager's events were
-  registered, commit f1159a6 leaves one failing endpoint, by -158.8 ps from
-  the read pointer of a free-page queue of the allocator through its SECDED
-  check to ``o_prot`` (``sbe``). The report gives one path an endpoint, so
-  this path may have failed on bdbcf9e as well, hidden behind the worse one.
-  Every path from a register to a register or RAM input has at least
-  +184.6 ps of slack, and the closest outputs after ``o_prot`` are ``o_scrub_job_done``
-  (+20.9 ps) and ``o_scrub_link_done`` (+36.9 ps). The remaining miss is a
-  path from a register through logic to ``o_prot``, which carries the
-  block's 687.4 ps output delay. Registering the allocator's events, or all
-  of ``o_prot`` at the unit's port, would remove it and is not done.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word

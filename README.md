@@ -127,5 +127,5 @@ out and only setup paths into data pins are reported.
 | clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +93.2 ps (ingress); burst buffer failed by 875.5 ps from i_job_req and by up to 136.4 ps between its own registers | make synth-unit-UNIT for the eleven units, commit b200085 |
 | triplicated flip-flops, each unit alone | three times the voted width | met in all eleven units, 66,066 flip-flops for 22,022 voted bits | make synth-unit-UNIT for the eleven units, commit b200085 |
 | standard-cell area, eleven units alone | none | 123,742.2 um2 in 893,730 cells | make synth-unit-UNIT for the eleven units, commit b200085 |
-| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | not met, worst setup slack -158.8 ps, 1 failing endpoint, a path to o_prot (commit f1159a6) | make synth-unit-burst_buffer |
-| standard-cell area, burst buffer alone | none | 22,780.9 um2 in 167,701 cells (commit f1159a6) | make synth-unit-burst_buffer |
+| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +29.6 ps, no failing endpoint (commit 781b350) | make synth-unit-burst_buffer |
+| standard-cell area, burst buffer alone | none | 23,012.0 um2 in 170,680 cells (commit 781b350) | make synth-unit-burst_buffer |
