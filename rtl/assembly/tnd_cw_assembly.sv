@@ -1,9 +1,9 @@
 module tnd_cw_assembly
   import tnd_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input cfg_t                      i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
 
     input  llr_beat_t i_llr,
     output logic      o_llr_ready,
@@ -15,7 +15,7 @@ module tnd_cw_assembly
     input  logic     i_release_half,
 
     // decoder settings of each job, written at its window open
-    input  dec_wr_t  i_dec_wr,
+    input dec_wr_t i_dec_wr,
 
     // tile reads by the decoder, data two cycles after the request
     input  logic                   i_rd_en,
@@ -77,79 +77,79 @@ module tnd_cw_assembly
     logic [RANK_W-1:0]       total;
   } slots_t;
 
-  slots_t                      slots_first;
-  slots_t                      slots_next;
-  slots_t                      slots_nxt;
-  slots_t                      slots_r;
-  logic                        slots_we;
-  logic                        slots_err;
+  slots_t                            slots_first;
+  slots_t                            slots_next;
+  slots_t                            slots_nxt;
+  slots_t                            slots_r;
+  logic                              slots_we;
+  logic                              slots_err;
 
-  logic [DEC_CHECK_W-1:0] dec_wcheck;
-  logic [DEC_W+DEC_CHECK_W-1:0] dec_row;
-  dec_cfg_t dec_rd;
-  logic dec_sbe;
-  logic dec_dbe;
+  logic      [      DEC_CHECK_W-1:0] dec_wcheck;
+  logic      [DEC_W+DEC_CHECK_W-1:0] dec_row;
+  dec_cfg_t                          dec_rd;
+  logic                              dec_sbe;
+  logic                              dec_dbe;
 
-  ctrl_t                       ctrl_nxt;
-  ctrl_t                       ctrl_r;
-  logic                        ctrl_err;
+  ctrl_t                             ctrl_nxt;
+  ctrl_t                             ctrl_r;
+  logic                              ctrl_err;
 
   // input queue
-  llr_beat_t                   head;
-  logic      [     BEAT_W-1:0] head_bits;
-  logic                        queue_empty;
-  logic                        queue_full;
-  logic                        queue_pop;
-  logic      [            1:0] queue_count;
-  logic                        queue_err;
+  llr_beat_t                         head;
+  logic      [           BEAT_W-1:0] head_bits;
+  logic                              queue_empty;
+  logic                              queue_full;
+  logic                              queue_pop;
+  logic      [                  1:0] queue_count;
+  logic                              queue_err;
 
   // current tile
-  logic      [     TILE_W-1:0] tile_r;
-  logic      [     TILE_W-1:0] tile_nxt;
-  logic      [     STEP_W-1:0] tile_index;
-  logic      [            3:0] tile_row;
-  logic      [            3:0] tile_col;
-  logic      [           15:0] slot_mask;
-  logic      [     RANK_W-1:0] slot_prefix [16];
-  logic      [     RANK_W-1:0] slot_total;
-  logic      [            2:0] avail;
-  logic      [     RANK_W-1:0] room;
-  logic      [     RANK_W-1:0] take;
-  logic                        beat_done;
-  logic                        tile_done;
-  logic                        matrix_done;
+  logic      [           TILE_W-1:0] tile_r;
+  logic      [           TILE_W-1:0] tile_nxt;
+  logic      [           STEP_W-1:0] tile_index;
+  logic      [                  3:0] tile_row;
+  logic      [                  3:0] tile_col;
+  logic      [                 15:0] slot_mask;
+  logic      [           RANK_W-1:0] slot_prefix   [16];
+  logic      [           RANK_W-1:0] slot_total;
+  logic      [                  2:0] avail;
+  logic      [           RANK_W-1:0] room;
+  logic      [           RANK_W-1:0] take;
+  logic                              beat_done;
+  logic                              tile_done;
+  logic                              matrix_done;
 
   // memory
-  logic                        wr_en;
-  logic                        wr_half;
-  logic      [     TILE_W-1:0] wr_data;
-  logic      [TILE_ADDR_W-1:0] wr_addr;
-  logic      [    CHECK_W-1:0] wr_check;
-  logic      [TILE_WORD_W-1:0] wr_word;
-  logic      [TILE_WORD_W-1:0] rd_word     [ 2];
-  logic                        rd_valid_r1;
-  logic                        rd_valid_r2;
-  logic                        rd_half_r1;
-  logic      [     TILE_W-1:0] rd_data;
-  logic                        rd_sbe;
-  logic                        rd_dbe;
-  logic      [     TILE_W-1:0] enc_data;
+  logic                              wr_en;
+  logic                              wr_half;
+  logic      [           TILE_W-1:0] wr_data;
+  logic      [      TILE_ADDR_W-1:0] wr_addr;
+  logic      [          CHECK_W-1:0] wr_check;
+  logic      [      TILE_WORD_W-1:0] wr_word;
+  logic      [      TILE_WORD_W-1:0] rd_word       [ 2];
+  logic                              rd_valid_r1;
+  logic                              rd_valid_r2;
+  logic                              rd_half_r1;
+  logic      [           TILE_W-1:0] rd_data;
+  logic                              rd_sbe;
+  logic                              rd_dbe;
+  logic      [           TILE_W-1:0] enc_data;
 
   // clear after reset and scrub
-  logic      [TILE_ADDR_W-1:0] clear_addr_r;
-  logic                        clear_done_r;
-  logic                        clear_err;
-  logic      [    SCRUB_W-1:0] scrub_addr;
-  logic                        scrub_half;
-  logic                        scrub_rd;
-  logic                        scrub_wb;
-  logic                        scrub_rd_free;
-  logic                        scrub_wb_free;
-  logic                        scrub_hit;
-  logic      [     TILE_W-1:0] scrub_fix;
-  logic      [     TILE_W-1:0] scrub_data;
-  logic                        scrub_sbe;
-  logic                        scrub_dbe;
+  logic      [      TILE_ADDR_W-1:0] clear_addr_r;
+  logic                              clear_done_r;
+  logic                              clear_err;
+  logic      [          SCRUB_W-1:0] scrub_addr;
+  logic                              scrub_half;
+  logic                              scrub_rd;
+  logic                              scrub_wb;
+  logic                              scrub_rd_free;
+  logic                              scrub_wb_free;
+  logic                              scrub_hit;
+  logic      [           TILE_W-1:0] scrub_fix;
+  logic      [           TILE_W-1:0] scrub_data;
+  logic                              scrub_sbe;
+  logic                              scrub_dbe;
 
   function automatic logic [STEP_W-1:0] reverse_step(input logic [STEP_W-1:0] step,
                                                      input logic long_code);
@@ -540,10 +540,10 @@ module tnd_cw_assembly
   end
 
   // scrub visit in the cycles the tile writes and decoder reads leave the half free
-  assign scrub_half    = scrub_addr[TILE_ADDR_W];
+  assign scrub_half = scrub_addr[TILE_ADDR_W];
   assign scrub_rd_free = !(wr_en && (wr_half == scrub_half)) && !(i_rd_en && (i_rd_half == scrub_half));
   assign scrub_wb_free = !wr_en && !(i_rd_en && (i_rd_half == scrub_half));
-  assign scrub_hit     = wr_en && (wr_half == scrub_half) && (wr_addr == scrub_addr[TILE_ADDR_W-1:0]);
+  assign scrub_hit = wr_en && (wr_half == scrub_half) && (wr_addr == scrub_addr[TILE_ADDR_W-1:0]);
 
   tnd_secded_dec #(
       .DATA_W(TILE_W)

@@ -25,10 +25,10 @@ module tnd_buffer_scrub
     ST_FIX
   } state_e;
 
-  state_e            state_r;
-  state_e            state_nxt;
-  logic [1:0]        state_q;
-  logic [WORD_W-1:0] fix_data_r;
+  state_e              state_r;
+  state_e              state_nxt;
+  logic   [       1:0] state_q;
+  logic   [WORD_W-1:0] fix_data_r;
 
   assign state_r = state_e'(state_q);
 
@@ -93,7 +93,9 @@ module tnd_buffer_scrub
       i_scrub.valid |-> int'(i_scrub.addr) < BUF_WORDS);
   a_addr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r != ST_IDLE) |-> i_scrub.valid && $stable(i_scrub.addr));
+      (state_r != ST_IDLE) |-> i_scrub.valid && $stable(
+      i_scrub.addr
+  ));
 `endif
 
 endmodule

@@ -53,7 +53,7 @@ module tnd_burst_buffer
     output eg_job_t o_eg_job,
     input  logic    i_eg_job_ready,
 
-    output logic      o_lost_header,
+    output logic o_lost_header,
 
     // scrub visits of buffer words and page links
     input  scrub_req_t i_scrub_word,

@@ -53,8 +53,8 @@ module tnd_job_manager
     output logic       o_scrub_done,
     output prot_evt_t  o_scrub_evt,
 
-    output prot_evt_t   o_prot,
-    output logic        o_init_done
+    output prot_evt_t o_prot,
+    output logic      o_init_done
 );
 
   localparam int FJ_CHECK_W = secded_check_w(JOB_W);

@@ -123,63 +123,63 @@ module tnd_page_alloc
     SCRUB_FIX
   } scrub_state_e;
 
-  scrub_state_e                                     scrub_state_r;
-  scrub_state_e                                     scrub_state_nxt;
-  logic        [                    1:0]            scrub_state_q;
-  logic                                             scrub_cancel_r;
-  logic                                             scrub_cancel_nxt;
-  logic        [             PAGE_W-1:0]            scrub_page;
-  logic                                             scrub_hit;
-  logic        [             PAGE_W-1:0]            scrub_next_r;
+  scrub_state_e                    scrub_state_r;
+  scrub_state_e                    scrub_state_nxt;
+  logic         [             1:0] scrub_state_q;
+  logic                            scrub_cancel_r;
+  logic                            scrub_cancel_nxt;
+  logic         [      PAGE_W-1:0] scrub_page;
+  logic                            scrub_hit;
+  logic         [      PAGE_W-1:0] scrub_next_r;
 
   // prefetch
-  logic                                             pf_push;
-  logic        [                    1:0]            pf_pop;
-  logic        [             PAGE_W-1:0]            pf_page0;
-  logic        [             PAGE_W-1:0]            pf_page1;
-  logic                                             pf_sbe0;
-  logic                                             pf_dbe0;
-  logic                                             pf_sbe1;
-  logic                                             pf_dbe1;
-  logic        [           PF_CNT_W-1:0]            pf_count;
-  logic                                             pf_discard;
-  logic                                             clear_ok0;
-  logic                                             clear_ok1;
+  logic                            pf_push;
+  logic         [             1:0] pf_pop;
+  logic         [      PAGE_W-1:0] pf_page0;
+  logic         [      PAGE_W-1:0] pf_page1;
+  logic                            pf_sbe0;
+  logic                            pf_dbe0;
+  logic                            pf_sbe1;
+  logic                            pf_dbe1;
+  logic         [    PF_CNT_W-1:0] pf_count;
+  logic                            pf_discard;
+  logic                            clear_ok0;
+  logic                            clear_ok1;
 
   // link ram
-  link_op_e                                         op;
-  logic                                             ram_en;
-  logic                                             ram_we;
-  logic        [             PAGE_W-1:0]            ram_addr;
-  logic        [             PAGE_W-1:0]            ram_wnext;
-  logic        [       PAGE_CHECK_W-1:0]            ram_wcheck;
-  logic        [             LINK_W-1:0]            ram_rdata;
-  logic        [             PAGE_W-1:0]            rd_next;
-  logic                                             rd_sbe;
-  logic                                             rd_dbe;
+  link_op_e                        op;
+  logic                            ram_en;
+  logic                            ram_we;
+  logic         [      PAGE_W-1:0] ram_addr;
+  logic         [      PAGE_W-1:0] ram_wnext;
+  logic         [PAGE_CHECK_W-1:0] ram_wcheck;
+  logic         [      LINK_W-1:0] ram_rdata;
+  logic         [      PAGE_W-1:0] rd_next;
+  logic                            rd_sbe;
+  logic                            rd_dbe;
 
-  logic                                             lrd_pend_r;
-  logic        [                    1:0]            lrd_client_r;
-  logic        [       N_RD_CLIENTS-1:0]            lrd_valid_r;
-  logic        [             PAGE_W-1:0]            lrd_next_r;
-  logic                                             lrd_sbe_r;
-  logic                                             lrd_dbe_r;
+  logic                            lrd_pend_r;
+  logic         [             1:0] lrd_client_r;
+  logic         [N_RD_CLIENTS-1:0] lrd_valid_r;
+  logic         [      PAGE_W-1:0] lrd_next_r;
+  logic                            lrd_sbe_r;
+  logic                            lrd_dbe_r;
 
-  logic                                             refill_ok;
-  logic                                             refill_urgent;
+  logic                            refill_ok;
+  logic                            refill_urgent;
 
   // queue heads with a double error are dropped without their operation
-  logic                                             lwr_fe_raw_empty;
-  logic                                             lwr_tr_raw_empty;
-  logic                                             lwr_fe_sbe;
-  logic                                             lwr_fe_dbe;
-  logic                                             lwr_tr_sbe;
-  logic                                             lwr_tr_dbe;
-  logic        [             N_FREE-1:0]            free_raw_empty;
-  logic        [             N_FREE-1:0]            free_sbe;
-  logic        [             N_FREE-1:0]            free_dbe;
-  logic                                             queue_sbe;
-  logic                                             queue_dbe;
+  logic                            lwr_fe_raw_empty;
+  logic                            lwr_tr_raw_empty;
+  logic                            lwr_fe_sbe;
+  logic                            lwr_fe_dbe;
+  logic                            lwr_tr_sbe;
+  logic                            lwr_tr_dbe;
+  logic         [      N_FREE-1:0] free_raw_empty;
+  logic         [      N_FREE-1:0] free_sbe;
+  logic         [      N_FREE-1:0] free_dbe;
+  logic                            queue_sbe;
+  logic                            queue_dbe;
 
   // link write and free queues
   tnd_ecc_fifo #(

@@ -186,7 +186,7 @@ module tnd_carrier_recovery
   // loop is stable and damped for every register value
   assign kp_shift = ctrl_r.kp_shift;
   assign ki_shift = ctrl_r.ki_shift;
-  assign ki_used  = ({1'b0, ki_shift} > {kp_shift, 1'b0}) ? {1'b0, ki_shift} : {kp_shift, 1'b1};
+  assign ki_used = ({1'b0, ki_shift} > {kp_shift, 1'b0}) ? {1'b0, ki_shift} : {kp_shift, 1'b1};
 
   // reader
   assign reader_start = (ctrl_r.state == M_IDLE) && i_job.valid && o_job_ready;

@@ -11,7 +11,7 @@ module tnd_cr_datapath
     input logic        [       11:0] i_phase,
     input mod_e                      i_modulation,
     input logic        [       10:0] i_threshold,
-    input logic        [ ANGLE_W-1:0] i_dd_phase,
+    input logic        [ANGLE_W-1:0] i_dd_phase,
 
     // reference symbol leaving the derotator
     output logic                    o_ref_valid,

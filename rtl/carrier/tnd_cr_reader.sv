@@ -145,8 +145,8 @@ module tnd_cr_reader
       .o_tmr_err(tag_err)
   );
 
-  assign o_tag_sbe = i_rd.valid && tag_sbe;
-  assign o_tag_dbe = i_rd.valid && tag_dbe;
+  assign o_tag_sbe     = i_rd.valid && tag_sbe;
+  assign o_tag_dbe     = i_rd.valid && tag_dbe;
 
   // returned words wait for the issue stage
   assign word_in.first = tag_out.first;
@@ -251,7 +251,7 @@ module tnd_cr_reader
           free_nxt.tail  = moved.page;
         end
         if (!i_rd.dbe) moved.page = i_rd.next;
-        moved.index = moved.index + 1'b1;
+        moved.index       = moved.index + 1'b1;
         ctrl_nxt.dbe      = ctrl_r.dbe || i_rd.dbe;
         ctrl_nxt.link_dbe = ctrl_r.link_dbe || i_rd.dbe;
         if (tag_out.data_cursor) begin

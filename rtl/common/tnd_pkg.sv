@@ -2,81 +2,81 @@ package tnd_pkg;
 
   // carriers and samples
   localparam int N_CARRIERS = 32;
-  localparam int CARRIER_W  = 5;
-  localparam int IN_W       = 12;
-  localparam int ENTRY_W    = 8;
+  localparam int CARRIER_W = 5;
+  localparam int IN_W = 12;
+  localparam int ENTRY_W = 8;
   localparam int MIN_SPACING = 8;
 
   // superframe and time plan
-  localparam int SLOT_W      = 32;
-  localparam int START_W     = 24;
-  localparam int LEN_W       = 12;
-  localparam int MOD_W       = 2;
-  localparam int CODE_W      = 3;
-  localparam int UW_IDX_W    = 2;
-  localparam int PLAN_DEPTH  = 256;
-  localparam int PLAN_IDX_W  = 8;
-  localparam int PLAN_CNT_W  = 9;
-  localparam int N_CODES     = 8;
-  localparam int N_UWS       = 4;
+  localparam int SLOT_W = 32;
+  localparam int START_W = 24;
+  localparam int LEN_W = 12;
+  localparam int MOD_W = 2;
+  localparam int CODE_W = 3;
+  localparam int UW_IDX_W = 2;
+  localparam int PLAN_DEPTH = 256;
+  localparam int PLAN_IDX_W = 8;
+  localparam int PLAN_CNT_W = 9;
+  localparam int N_CODES = 8;
+  localparam int N_UWS = 4;
 
   // burst format in symbols
-  localparam int UW_LEN       = 64;
-  localparam int PILOT_LEN    = 16;
+  localparam int UW_LEN = 64;
+  localparam int PILOT_LEN = 16;
   localparam int PILOT_PERIOD = 256;
-  localparam int MIN_GUARD    = 16;
-  localparam int MAX_BURST    = 2560;
-  localparam int WINDOW_HALF  = 16;
-  localparam int N_OFFSETS    = 2 * WINDOW_HALF + 1;
-  localparam int DET_ENTRIES  = 2 * UW_LEN + 2 * WINDOW_HALF;
+  localparam int MIN_GUARD = 16;
+  localparam int MAX_BURST = 2560;
+  localparam int WINDOW_HALF = 16;
+  localparam int N_OFFSETS = 2 * WINDOW_HALF + 1;
+  localparam int DET_ENTRIES = 2 * UW_LEN + 2 * WINDOW_HALF;
 
   // burst buffer
-  localparam int WORD_ENTRIES  = 32;
-  localparam int WORD_W        = WORD_ENTRIES * 2 * ENTRY_W;
-  localparam int BUF_WORDS     = 2560;
-  localparam int WORD_ADDR_W   = 12;
-  localparam int PAGE_WORDS    = 2;
-  localparam int PAGE_ENTRIES  = PAGE_WORDS * WORD_ENTRIES;
-  localparam int N_PAGES       = 1280;
-  localparam int PAGE_W        = 11;
+  localparam int WORD_ENTRIES = 32;
+  localparam int WORD_W = WORD_ENTRIES * 2 * ENTRY_W;
+  localparam int BUF_WORDS = 2560;
+  localparam int WORD_ADDR_W = 12;
+  localparam int PAGE_WORDS = 2;
+  localparam int PAGE_ENTRIES = PAGE_WORDS * WORD_ENTRIES;
+  localparam int N_PAGES = 1280;
+  localparam int PAGE_W = 11;
   localparam int PREFETCH_DEPTH = 64;
-  localparam int N_JOBS        = 128;
-  localparam int JOB_W         = 7;
-  localparam int N_TR_LANES    = 4;
-  localparam int DROP_RUN_W    = 4;
+  localparam int N_JOBS = 128;
+  localparam int JOB_W = 7;
+  localparam int N_TR_LANES = 4;
+  localparam int DROP_RUN_W = 4;
 
   // soft decisions and codes
-  localparam int LLR_W        = 5;
-  localparam int LLR_MAX      = 15;
-  localparam int TILE_DIM     = 4;
-  localparam int TILE_LLRS    = TILE_DIM * TILE_DIM;
-  localparam int TILE_W       = TILE_LLRS * LLR_W;
-  localparam int TILE_ADDR_W  = 8;
-  localparam int MAX_CW_DIM   = 64;
-  localparam int N_HALF_ITER  = 8;
-  localparam int ITER_W       = 3;
-  localparam int ALPHA_W      = 6;
-  localparam int BETA_W       = 6;
+  localparam int LLR_W = 5;
+  localparam int LLR_MAX = 15;
+  localparam int TILE_DIM = 4;
+  localparam int TILE_LLRS = TILE_DIM * TILE_DIM;
+  localparam int TILE_W = TILE_LLRS * LLR_W;
+  localparam int TILE_ADDR_W = 8;
+  localparam int MAX_CW_DIM = 64;
+  localparam int N_HALF_ITER = 8;
+  localparam int ITER_W = 3;
+  localparam int ALPHA_W = 6;
+  localparam int BETA_W = 6;
 
   // notch
-  localparam int N_NOTCH      = 2;
-  localparam int KSEL_W       = 2;
-  localparam int NOTCH_BIN_W  = 6;
+  localparam int N_NOTCH = 2;
+  localparam int KSEL_W = 2;
+  localparam int NOTCH_BIN_W = 6;
   localparam int NOTCH_FRAC_W = 3;
-  localparam int THETA_W      = 24;
-  localparam int GAIN_W       = 8;
+  localparam int THETA_W = 24;
+  localparam int GAIN_W = 8;
 
   // output
-  localparam int AXO_W        = 64;
-  localparam int HDR_BEATS    = 4;
-  localparam int CRC_W        = 32;
+  localparam int AXO_W = 64;
+  localparam int HDR_BEATS = 4;
+  localparam int CRC_W = 32;
 
   // apb and tables
-  localparam int APB_ADDR_W   = 16;
-  localparam int APB_DATA_W   = 32;
-  localparam int TBL_ADDR_W   = 12;
-  localparam int TBL_DATA_W   = 64;
-  localparam int CNT_W        = 32;
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+  localparam int TBL_ADDR_W = 12;
+  localparam int TBL_DATA_W = 64;
+  localparam int CNT_W = 32;
 
   // secded check width for a data width (extended hamming)
   function automatic int secded_check_w(input int data_w);
@@ -101,16 +101,16 @@ package tnd_pkg;
   } burst_status_e;
 
   typedef enum logic [3:0] {
-    CAUSE_NONE        = 4'd0,
-    CAUSE_BUF_FULL    = 4'd1,
-    CAUSE_NO_JOB      = 4'd2,
-    CAUSE_PLAN_OVERLAP = 4'd3,
+    CAUSE_NONE          = 4'd0,
+    CAUSE_BUF_FULL      = 4'd1,
+    CAUSE_NO_JOB        = 4'd2,
+    CAUSE_PLAN_OVERLAP  = 4'd3,
     CAUSE_PLAN_UNSORTED = 4'd4,
-    CAUSE_PLAN_SHORT  = 4'd5,
-    CAUSE_CTRL_MEM    = 4'd6,
-    CAUSE_DISABLED    = 4'd7,
-    CAUSE_PLAN_BAD    = 4'd8,
-    CAUSE_NOT_REACHED = 4'd9
+    CAUSE_PLAN_SHORT    = 4'd5,
+    CAUSE_CTRL_MEM      = 4'd6,
+    CAUSE_DISABLED      = 4'd7,
+    CAUSE_PLAN_BAD      = 4'd8,
+    CAUSE_NOT_REACHED   = 4'd9
   } drop_cause_e;
 
   localparam int N_CAUSES = 9;
@@ -143,38 +143,38 @@ package tnd_pkg;
 
   // carrier configuration, 39 data bits
   typedef struct packed {
-    logic [11:0]              rsvd;
-    logic [GAIN_W-1:0]        agc_init_gain;
-    logic [GAIN_W-1:0]        agc_target;
-    logic [3:0]               mu_shift;
+    logic [11:0]               rsvd;
+    logic [GAIN_W-1:0]         agc_init_gain;
+    logic [GAIN_W-1:0]         agc_target;
+    logic [3:0]                mu_shift;
     logic [N_NOTCH*KSEL_W-1:0] notch_ksel;
-    logic [N_NOTCH-1:0]       notch_enable;
-    logic                     enable;
+    logic [N_NOTCH-1:0]        notch_enable;
+    logic                      enable;
   } carrier_cfg_t;
 
   localparam int CCFG_W = $bits(carrier_cfg_t);
 
   // global configuration, active copy after the shadow switch
   typedef struct packed {
-    logic                     run;
-    logic                     early_stop;
-    logic [ITER_W-1:0]        max_iter;
+    logic                           run;
+    logic                           early_stop;
+    logic [ITER_W-1:0]              max_iter;
     logic [N_HALF_ITER*ALPHA_W-1:0] alpha;
     logic [N_HALF_ITER*BETA_W-1:0]  beta;
-    logic [7:0]               uw_threshold;
-    logic [7:0]               ring_ratio;
-    logic [7:0]               notch_conv_engage;
-    logic [7:0]               notch_conv_release;
-    logic [3:0]               notch_pwr_engage;
-    logic [3:0]               notch_pwr_release;
-    logic [7:0]               notch_hold;
-    logic [3:0]               agc_shift;
-    logic [3:0]               tr_kp_shift;
-    logic [3:0]               tr_ki_shift;
-    logic [3:0]               cr_kp_shift;
-    logic [3:0]               cr_ki_shift;
-    logic [7:0]               scrub_interval;
-    logic                     scrub_enable;
+    logic [7:0]                     uw_threshold;
+    logic [7:0]                     ring_ratio;
+    logic [7:0]                     notch_conv_engage;
+    logic [7:0]                     notch_conv_release;
+    logic [3:0]                     notch_pwr_engage;
+    logic [3:0]                     notch_pwr_release;
+    logic [7:0]                     notch_hold;
+    logic [3:0]                     agc_shift;
+    logic [3:0]                     tr_kp_shift;
+    logic [3:0]                     tr_ki_shift;
+    logic [3:0]                     cr_kp_shift;
+    logic [3:0]                     cr_ki_shift;
+    logic [7:0]                     scrub_interval;
+    logic                           scrub_enable;
   } cfg_t;
 
   // settings copied into a job at its window open
@@ -188,22 +188,22 @@ package tnd_pkg;
 
   typedef struct packed {
     code_entry_t code_entry;
-    logic [3:0] tr_kp_shift;
-    logic [3:0] tr_ki_shift;
-    logic [3:0] cr_kp_shift;
-    logic [3:0] cr_ki_shift;
-    logic [7:0] ring_ratio;
+    logic [3:0]  tr_kp_shift;
+    logic [3:0]  tr_ki_shift;
+    logic [3:0]  cr_kp_shift;
+    logic [3:0]  cr_ki_shift;
+    logic [7:0]  ring_ratio;
   } burst_cfg_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic burst_cfg_t burst_cfg_of(input cfg_t cfg);
     burst_cfg_t b;
-    b.code_entry     = '0;
-    b.tr_kp_shift    = cfg.tr_kp_shift;
-    b.tr_ki_shift    = cfg.tr_ki_shift;
-    b.cr_kp_shift    = cfg.cr_kp_shift;
-    b.cr_ki_shift    = cfg.cr_ki_shift;
-    b.ring_ratio     = cfg.ring_ratio;
+    b.code_entry  = '0;
+    b.tr_kp_shift = cfg.tr_kp_shift;
+    b.tr_ki_shift = cfg.tr_ki_shift;
+    b.cr_kp_shift = cfg.cr_kp_shift;
+    b.cr_ki_shift = cfg.cr_ki_shift;
+    b.ring_ratio  = cfg.ring_ratio;
     return b;
   endfunction
 
@@ -220,20 +220,20 @@ package tnd_pkg;
 
   // front-end pipeline entry, registered by ingress into stage 1
   typedef struct packed {
-    logic                 valid;
-    logic                 token;
-    logic [CARRIER_W-1:0] carrier;
+    logic                   valid;
+    logic                   token;
+    logic [CARRIER_W-1:0]   carrier;
     logic signed [IN_W-1:0] i;
     logic signed [IN_W-1:0] q;
   } fe_entry_t;
 
-  localparam int FE_ST_READ   = 1;
-  localparam int FE_ST_CTX    = 2;
-  localparam int FE_ST_POWER  = 3;
-  localparam int FE_ST_SEQ    = 4;
-  localparam int FE_ST_NOTCH  = 5;
-  localparam int FE_ST_AGC    = 7;
-  localparam int FE_ST_WRITE  = 8;
+  localparam int FE_ST_READ = 1;
+  localparam int FE_ST_CTX = 2;
+  localparam int FE_ST_POWER = 3;
+  localparam int FE_ST_SEQ = 4;
+  localparam int FE_ST_NOTCH = 5;
+  localparam int FE_ST_AGC = 7;
+  localparam int FE_ST_WRITE = 8;
 
   localparam int NOTCH_OUT_W = 14;
 
@@ -280,11 +280,11 @@ package tnd_pkg;
   } buf_rd_req_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [WORD_W-1:0]  data;
-    logic [PAGE_W-1:0]  next;
-    logic               sbe;
-    logic               dbe;
+    logic              valid;
+    logic [WORD_W-1:0] data;
+    logic [PAGE_W-1:0] next;
+    logic              sbe;
+    logic              dbe;
   } buf_rd_rsp_t;
 
   typedef struct packed {
@@ -321,9 +321,9 @@ package tnd_pkg;
   } job_rsp_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [JOB_W-1:0]  job;
-    fe_snap_t          snap;
+    logic             valid;
+    logic [JOB_W-1:0] job;
+    fe_snap_t         snap;
   } job_snap_t;
 
   typedef struct packed {
@@ -342,13 +342,13 @@ package tnd_pkg;
 
   // uw detection
   localparam int OFFSET_W = 6;
-  localparam int FREQ_W   = 16;
+  localparam int FREQ_W = 16;
 
   typedef struct packed {
-    logic                 valid;
-    logic [JOB_W-1:0]     job;
-    logic [CARRIER_W-1:0] carrier;
-    logic [UW_IDX_W-1:0]  uw;
+    logic                   valid;
+    logic [JOB_W-1:0]       job;
+    logic [CARRIER_W-1:0]   carrier;
+    logic [UW_IDX_W-1:0]    uw;
     logic [2:0][PAGE_W-1:0] page;
   } det_req_t;
 
@@ -396,7 +396,7 @@ package tnd_pkg;
 
   // carrier recovery, demapper and codeword assembly
   localparam int ESN0_W = 8;
-  localparam int SYM_W  = 10;
+  localparam int SYM_W = 10;
 
   typedef struct packed {
     logic                     valid;
@@ -438,22 +438,22 @@ package tnd_pkg;
   } dm_sym_t;
 
   typedef struct packed {
-    logic                            valid;
-    logic                            first;
-    logic                            last;
-    logic [JOB_W-1:0]                job;
-    logic [CODE_W-1:0]               code;
-    logic [2:0]                      n_bits;
-    logic [3:0][LLR_W-1:0]           llr;
+    logic                  valid;
+    logic                  first;
+    logic                  last;
+    logic [JOB_W-1:0]      job;
+    logic [CODE_W-1:0]     code;
+    logic [2:0]            n_bits;
+    logic [3:0][LLR_W-1:0] llr;
   } llr_beat_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             half;
-    logic [JOB_W-1:0] job;
+    logic              valid;
+    logic              half;
+    logic [JOB_W-1:0]  job;
     logic [CODE_W-1:0] code;
-    logic             dbe;
-    dec_cfg_t         dec;
+    logic              dbe;
+    dec_cfg_t          dec;
   } cw_desc_t;
 
   typedef struct packed {
@@ -463,11 +463,11 @@ package tnd_pkg;
   } dec_wr_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic [JOB_W-1:0]         job;
-    logic [ITER_W-1:0]        iterations;
-    logic                     sbe;
-    logic                     dbe;
+    logic              valid;
+    logic [JOB_W-1:0]  job;
+    logic [ITER_W-1:0] iterations;
+    logic              sbe;
+    logic              dbe;
   } dec_done_t;
 
   // egress
@@ -585,15 +585,15 @@ package tnd_pkg;
 
   // scrubber visits, one word of one memory at a time
   localparam int SCRUB_ADDR_W = 12;
-  localparam int N_SCRUB      = 8;
-  localparam int SC_BUFFER    = 0;
-  localparam int SC_LINK      = 1;
-  localparam int SC_CCFG      = 2;
-  localparam int SC_JOB       = 3;
-  localparam int SC_PLAN      = 4;
-  localparam int SC_XW        = 5;
-  localparam int SC_PAYLOAD   = 6;
-  localparam int SC_LLR       = 7;
+  localparam int N_SCRUB = 8;
+  localparam int SC_BUFFER = 0;
+  localparam int SC_LINK = 1;
+  localparam int SC_CCFG = 2;
+  localparam int SC_JOB = 3;
+  localparam int SC_PLAN = 4;
+  localparam int SC_XW = 5;
+  localparam int SC_PAYLOAD = 6;
+  localparam int SC_LLR = 7;
 
   typedef struct packed {
     logic                    valid;

@@ -1,16 +1,16 @@
 module tnd_rf2p #(
-  parameter int    DEPTH  = 32,
-  parameter int    WIDTH  = 46,
-  parameter string MACRO  = "flops",
-  parameter int    ADDR_W = $clog2(DEPTH)
+    parameter int    DEPTH  = 32,
+    parameter int    WIDTH  = 46,
+    parameter string MACRO  = "flops",
+    parameter int    ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata
+    input  logic              i_clk,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata
 );
 
   localparam int MACRO_DEPTH =
@@ -21,19 +21,19 @@ module tnd_rf2p #(
       (MACRO == "fakeregfile_32x46")  ? 46 :
       (MACRO == "fakeregfile_128x64") ? 64 :
       (MACRO == "fakeregfile_64x64")  ? 64 : WIDTH;
-  localparam int ROWS   = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS   = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int MA_W   = $clog2(MACRO_DEPTH);
-  localparam int ROW_W  = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int MA_W = $clog2(MACRO_DEPTH);
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int FULL_W = COLS * MACRO_WIDTH;
 
-  logic [ROW_W-1:0]  rrow;
-  logic [ROW_W-1:0]  wrow;
-  logic [ROW_W-1:0]  rrow_r;
-  logic [MA_W-1:0]   raddr_m;
-  logic [MA_W-1:0]   waddr_m;
+  logic [ ROW_W-1:0] rrow;
+  logic [ ROW_W-1:0] wrow;
+  logic [ ROW_W-1:0] rrow_r;
+  logic [  MA_W-1:0] raddr_m;
+  logic [  MA_W-1:0] waddr_m;
   logic [FULL_W-1:0] wdata_full;
-  logic [FULL_W-1:0] rdata_row [ROWS];
+  logic [FULL_W-1:0] rdata_row  [ROWS];
 
   if (ROWS > 1) begin : g_rows
     assign rrow    = ROW_W'(i_raddr / ADDR_W'(MACRO_DEPTH));
@@ -61,21 +61,45 @@ module tnd_rf2p #(
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [MACRO_WIDTH-1:0] rd;
       logic [MACRO_WIDTH-1:0] wd;
-      assign wd = wdata_full[c*MACRO_WIDTH +: MACRO_WIDTH];
+      assign wd = wdata_full[c*MACRO_WIDTH+:MACRO_WIDTH];
       if (MACRO == "fakeregfile_32x46") begin : g_m
         fakeregfile_32x46 u_macro (
-          .rclk(i_clk), .ren_in(re), .raddr_in(raddr_m), .rdata_out(rd),
-          .wclk(i_clk), .wen_in(we), .waddr_in(waddr_m), .wdata_in(wd), .wmask_in('1));
+            .rclk(i_clk),
+            .ren_in(re),
+            .raddr_in(raddr_m),
+            .rdata_out(rd),
+            .wclk(i_clk),
+            .wen_in(we),
+            .waddr_in(waddr_m),
+            .wdata_in(wd),
+            .wmask_in('1)
+        );
       end else if (MACRO == "fakeregfile_128x64") begin : g_m
         fakeregfile_128x64 u_macro (
-          .rclk(i_clk), .ren_in(re), .raddr_in(raddr_m), .rdata_out(rd),
-          .wclk(i_clk), .wen_in(we), .waddr_in(waddr_m), .wdata_in(wd), .wmask_in('1));
+            .rclk(i_clk),
+            .ren_in(re),
+            .raddr_in(raddr_m),
+            .rdata_out(rd),
+            .wclk(i_clk),
+            .wen_in(we),
+            .waddr_in(waddr_m),
+            .wdata_in(wd),
+            .wmask_in('1)
+        );
       end else if (MACRO == "fakeregfile_64x64") begin : g_m
         fakeregfile_64x64 u_macro (
-          .rclk(i_clk), .ren_in(re), .raddr_in(raddr_m), .rdata_out(rd),
-          .wclk(i_clk), .wen_in(we), .waddr_in(waddr_m), .wdata_in(wd), .wmask_in('1));
+            .rclk(i_clk),
+            .ren_in(re),
+            .raddr_in(raddr_m),
+            .rdata_out(rd),
+            .wclk(i_clk),
+            .wen_in(we),
+            .waddr_in(waddr_m),
+            .wdata_in(wd),
+            .wmask_in('1)
+        );
       end else begin : g_m
-        logic [MACRO_WIDTH-1:0] mem [MACRO_DEPTH];
+        logic [MACRO_WIDTH-1:0] mem  [MACRO_DEPTH];
         logic [MACRO_WIDTH-1:0] rd_r;
         always_ff @(posedge i_clk) begin
           if (we) mem[waddr_m] <= wd;
@@ -83,7 +107,7 @@ module tnd_rf2p #(
         end
         assign rd = rd_r;
       end
-      assign rdata_row[r][c*MACRO_WIDTH +: MACRO_WIDTH] = rd;
+      assign rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
     end
   end
 
@@ -96,8 +120,10 @@ module tnd_rf2p #(
   end
 
 `ifndef SYNTHESIS
-  a_raddr_range: assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH));
-  a_waddr_range: assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH));
+  a_raddr_range :
+  assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH));
+  a_waddr_range :
+  assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH));
 `endif
 
 endmodule

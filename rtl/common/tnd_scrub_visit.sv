@@ -1,37 +1,37 @@
 module tnd_scrub_visit
   import tnd_pkg::*;
 #(
-  parameter int   DATA_W  = 32,
-  parameter int   ADDR_W  = 8,
-  parameter logic CONTROL = 1'b0,
-  // cycles a visit waits for its port before it ends unchecked, 0 for no limit
-  parameter int   WAIT_LIMIT = 0
+    parameter int DATA_W = 32,
+    parameter int ADDR_W = 8,
+    parameter logic CONTROL = 1'b0,
+    // cycles a visit waits for its port before it ends unchecked, 0 for no limit
+    parameter int WAIT_LIMIT = 0
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_enable,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
 
-  input  scrub_req_t        i_req,
-  input  logic              i_skip,
-  output logic              o_done,
-  output logic [ADDR_W-1:0] o_addr,
+    input  scrub_req_t              i_req,
+    input  logic                    i_skip,
+    output logic                    o_done,
+    output logic       [ADDR_W-1:0] o_addr,
 
-  // owner's port: the read is checked in the next cycle
-  input  logic              i_rd_free,
-  output logic              o_rd,
-  input  logic              i_sbe,
-  input  logic              i_dbe,
-  input  logic [DATA_W-1:0] i_fix,
+    // owner's port: the read is checked in the next cycle
+    input  logic              i_rd_free,
+    output logic              o_rd,
+    input  logic              i_sbe,
+    input  logic              i_dbe,
+    input  logic [DATA_W-1:0] i_fix,
 
-  // write-back of the corrected word
-  input  logic              i_wb_free,
-  output logic              o_wb,
-  output logic [DATA_W-1:0] o_wb_data,
+    // write-back of the corrected word
+    input  logic              i_wb_free,
+    output logic              o_wb,
+    output logic [DATA_W-1:0] o_wb_data,
 
-  // functional write of the visited word
-  input  logic              i_hit,
+    // functional write of the visited word
+    input logic i_hit,
 
-  output prot_evt_t         o_evt
+    output prot_evt_t o_evt
 );
 
   typedef enum logic [1:0] {
@@ -40,16 +40,16 @@ module tnd_scrub_visit
     ST_FIX
   } state_e;
 
-  state_e            state_r;
-  state_e            state_nxt;
-  logic [1:0]        state_q;
-  logic              cancel_r;
-  logic              cancel_nxt;
-  logic [1:0]        tmr_err;
-  logic [DATA_W-1:0] fix_r;
-  logic [7:0]        wait_r;
-  logic [7:0]        wait_nxt;
-  logic              give_up;
+  state_e              state_r;
+  state_e              state_nxt;
+  logic   [       1:0] state_q;
+  logic                cancel_r;
+  logic                cancel_nxt;
+  logic   [       1:0] tmr_err;
+  logic   [DATA_W-1:0] fix_r;
+  logic   [       7:0] wait_r;
+  logic   [       7:0] wait_nxt;
+  logic                give_up;
 
   assign state_r = state_e'(state_q);
   assign o_addr  = ADDR_W'(i_req.addr);
@@ -94,32 +94,33 @@ module tnd_scrub_visit
   end
 
   tnd_tmr_reg #(
-    .WIDTH(3)
+      .WIDTH(3)
   ) u_state_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    ({cancel_nxt, state_nxt}),
-    .o_q    ({cancel_r, state_q}),
-    .o_err  (tmr_err[0])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({cancel_nxt, state_nxt}),
+      .o_q    ({cancel_r, state_q}),
+      .o_err  (tmr_err[0])
   );
 
   // cycles spent waiting for the port in this visit
   always_comb begin
     wait_nxt = wait_r;
     if (o_done || o_rd || (WAIT_LIMIT == 0)) wait_nxt = '0;
-    else if (i_req.valid && i_enable && (state_r != ST_CHECK) && (wait_r != '1)) wait_nxt = wait_r + 1'b1;
+    else if (i_req.valid && i_enable && (state_r != ST_CHECK) && (wait_r != '1))
+      wait_nxt = wait_r + 1'b1;
   end
 
   tnd_tmr_reg #(
-    .WIDTH(8)
+      .WIDTH(8)
   ) u_wait_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (wait_nxt),
-    .o_q    (wait_r),
-    .o_err  (tmr_err[1])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (wait_nxt),
+      .o_q    (wait_r),
+      .o_err  (tmr_err[1])
   );
 
   always_ff @(posedge i_clk) begin
@@ -137,10 +138,13 @@ module tnd_scrub_visit
   end
 
 `ifndef SYNTHESIS
-  a_addr_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                 (state_r != ST_IDLE) |-> i_req.valid && $stable(i_req.addr));
-  a_wb_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-               o_wb |-> i_wb_free && !i_hit);
+  a_addr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                 (state_r != ST_IDLE) |-> i_req.valid && $stable(
+      i_req.addr
+  ));
+  a_wb_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb |-> i_wb_free && !i_hit);
 `endif
 
 endmodule

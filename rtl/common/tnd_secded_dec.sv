@@ -1,14 +1,14 @@
 module tnd_secded_dec
   import tnd_pkg::*;
 #(
-  parameter int DATA_W  = 32,
-  parameter int CHECK_W = secded_check_w(DATA_W)
+    parameter int DATA_W  = 32,
+    parameter int CHECK_W = secded_check_w(DATA_W)
 ) (
-  input  logic [DATA_W-1:0]  i_data,
-  input  logic [CHECK_W-1:0] i_check,
-  output logic [DATA_W-1:0]  o_data,
-  output logic               o_sbe,
-  output logic               o_dbe
+    input  logic [ DATA_W-1:0] i_data,
+    input  logic [CHECK_W-1:0] i_check,
+    output logic [ DATA_W-1:0] o_data,
+    output logic               o_sbe,
+    output logic               o_dbe
 );
 
   localparam int HAM_W = CHECK_W - 1;

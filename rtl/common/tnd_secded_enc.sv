@@ -1,11 +1,11 @@
 module tnd_secded_enc
   import tnd_pkg::*;
 #(
-  parameter int DATA_W  = 32,
-  parameter int CHECK_W = secded_check_w(DATA_W)
+    parameter int DATA_W  = 32,
+    parameter int CHECK_W = secded_check_w(DATA_W)
 ) (
-  input  logic [DATA_W-1:0]  i_data,
-  output logic [CHECK_W-1:0] o_check
+    input  logic [ DATA_W-1:0] i_data,
+    output logic [CHECK_W-1:0] o_check
 );
 
   localparam int HAM_W = CHECK_W - 1;

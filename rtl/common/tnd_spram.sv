@@ -1,15 +1,15 @@
 module tnd_spram #(
-  parameter int    DEPTH  = 256,
-  parameter int    WIDTH  = 64,
-  parameter string MACRO  = "flops",
-  parameter int    ADDR_W = $clog2(DEPTH)
+    parameter int    DEPTH  = 256,
+    parameter int    WIDTH  = 64,
+    parameter string MACRO  = "flops",
+    parameter int    ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // macro shape by name; "flops" builds the array from registers
@@ -25,17 +25,17 @@ module tnd_spram #(
       (MACRO == "fakeram7_128x64")  ? 64 :
       (MACRO == "fakeram_256x64")   ? 64 :
       (MACRO == "fakeram7_256x32")  ? 32 : WIDTH;
-  localparam int ROWS      = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS      = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int MA_W      = $clog2(MACRO_DEPTH);
-  localparam int ROW_W     = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int FULL_W    = COLS * MACRO_WIDTH;
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int MA_W = $clog2(MACRO_DEPTH);
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int FULL_W = COLS * MACRO_WIDTH;
 
-  logic [ROW_W-1:0]       row;
-  logic [ROW_W-1:0]       row_r;
-  logic [MA_W-1:0]        macro_addr;
-  logic [FULL_W-1:0]      wdata_full;
-  logic [FULL_W-1:0]      rdata_row [ROWS];
+  logic [ ROW_W-1:0] row;
+  logic [ ROW_W-1:0] row_r;
+  logic [  MA_W-1:0] macro_addr;
+  logic [FULL_W-1:0] wdata_full;
+  logic [FULL_W-1:0] rdata_row  [ROWS];
 
   if (ROWS > 1) begin : g_rows
     assign row        = ROW_W'(i_addr / ADDR_W'(MACRO_DEPTH));
@@ -58,19 +58,54 @@ module tnd_spram #(
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [MACRO_WIDTH-1:0] rd;
       logic [MACRO_WIDTH-1:0] wd;
-      assign wd = wdata_full[c*MACRO_WIDTH +: MACRO_WIDTH];
+      assign wd = wdata_full[c*MACRO_WIDTH+:MACRO_WIDTH];
       if (MACRO == "fakeram7_256x256") begin : g_m
-        fakeram7_256x256 u_macro (.clk(i_clk), .ce_in(ce), .we_in(i_we), .addr_in(macro_addr), .wd_in(wd), .rd_out(rd));
+        fakeram7_256x256 u_macro (
+            .clk(i_clk),
+            .ce_in(ce),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+        );
       end else if (MACRO == "fakeram_512x8") begin : g_m
-        fakeram_512x8 u_macro (.clk(i_clk), .ce_in(ce), .we_in(i_we), .addr_in(macro_addr), .wd_in(wd), .rd_out(rd));
+        fakeram_512x8 u_macro (
+            .clk(i_clk),
+            .ce_in(ce),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+        );
       end else if (MACRO == "fakeram7_128x64") begin : g_m
-        fakeram7_128x64 u_macro (.clk(i_clk), .ce_in(ce), .we_in(i_we), .addr_in(macro_addr), .wd_in(wd), .rd_out(rd));
+        fakeram7_128x64 u_macro (
+            .clk(i_clk),
+            .ce_in(ce),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+        );
       end else if (MACRO == "fakeram_256x64") begin : g_m
-        fakeram_256x64 u_macro (.clk(i_clk), .ce_in(ce), .we_in(i_we), .addr_in(macro_addr), .wd_in(wd), .rd_out(rd));
+        fakeram_256x64 u_macro (
+            .clk(i_clk),
+            .ce_in(ce),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+        );
       end else if (MACRO == "fakeram7_256x32") begin : g_m
-        fakeram7_256x32 u_macro (.clk(i_clk), .ce_in(ce), .we_in(i_we), .addr_in(macro_addr), .wd_in(wd), .rd_out(rd));
+        fakeram7_256x32 u_macro (
+            .clk(i_clk),
+            .ce_in(ce),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+        );
       end else begin : g_m
-        logic [MACRO_WIDTH-1:0] mem [MACRO_DEPTH];
+        logic [MACRO_WIDTH-1:0] mem  [MACRO_DEPTH];
         logic [MACRO_WIDTH-1:0] rd_r;
         always_ff @(posedge i_clk) begin
           if (ce && i_we) mem[macro_addr] <= wd;
@@ -78,7 +113,7 @@ module tnd_spram #(
         end
         assign rd = rd_r;
       end
-      assign rdata_row[r][c*MACRO_WIDTH +: MACRO_WIDTH] = rd;
+      assign rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
     end
   end
 
@@ -91,7 +126,8 @@ module tnd_spram #(
   end
 
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH));
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH));
 `endif
 
 endmodule

@@ -1,16 +1,16 @@
 module tnd_tmr_reg #(
-  parameter int               WIDTH       = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int               WIDTH       = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_we,
-  input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q,
-  output logic             o_err
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_we,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q,
+    output logic             o_err
 );
 
-  logic [WIDTH-1:0] copy_q [3];
+  logic [WIDTH-1:0] copy_q[3];
   logic [WIDTH-1:0] vote;
   logic [WIDTH-1:0] load;
 
@@ -20,13 +20,13 @@ module tnd_tmr_reg #(
 
   for (genvar c = 0; c < 3; c++) begin : g_copy
     tnd_tmr_copy #(
-      .WIDTH      (WIDTH),
-      .RESET_VALUE(RESET_VALUE)
+        .WIDTH      (WIDTH),
+        .RESET_VALUE(RESET_VALUE)
     ) u_copy (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (load),
-      .o_q    (copy_q[c])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (load),
+        .o_q    (copy_q[c])
     );
   end
 
@@ -39,7 +39,8 @@ module tnd_tmr_reg #(
     @(posedge i_clk) disable iff (!i_rst_n)
       (copy_q[0] == copy_q[1]) || (copy_q[1] == copy_q[2]) || (copy_q[0] == copy_q[2]);
   endproperty
-  a_masked: assert property (p_masked);
+  a_masked :
+  assert property (p_masked);
 `endif
 
 endmodule

@@ -1,30 +1,30 @@
 module tnd_apb_slave
   import tnd_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                    i_psel,
-  input  logic                    i_penable,
-  input  logic                    i_pwrite,
-  input  logic [APB_ADDR_W-1:0]   i_paddr,
-  input  logic [APB_DATA_W-1:0]   i_pwdata,
-  input  logic [APB_DATA_W/8-1:0] i_pstrb,
-  output logic                    o_pready,
-  output logic [APB_DATA_W-1:0]   o_prdata,
-  output logic                    o_pslverr,
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    output logic                    o_pready,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pslverr,
 
-  // one request per transfer, answered in the same or a later cycle
-  output logic                    o_req,
-  output logic                    o_req_write,
-  output logic [APB_ADDR_W-1:0]   o_req_addr,
-  output logic [APB_DATA_W-1:0]   o_req_wdata,
-  output logic [APB_DATA_W/8-1:0] o_req_strb,
-  input  logic                    i_done,
-  input  logic [APB_DATA_W-1:0]   i_rdata,
-  input  logic                    i_err,
+    // one request per transfer, answered in the same or a later cycle
+    output logic                    o_req,
+    output logic                    o_req_write,
+    output logic [  APB_ADDR_W-1:0] o_req_addr,
+    output logic [  APB_DATA_W-1:0] o_req_wdata,
+    output logic [APB_DATA_W/8-1:0] o_req_strb,
+    input  logic                    i_done,
+    input  logic [  APB_DATA_W-1:0] i_rdata,
+    input  logic                    i_err,
 
-  output logic                    o_tmr_err
+    output logic o_tmr_err
 );
 
   typedef enum logic {
@@ -37,7 +37,7 @@ module tnd_apb_slave
   logic   state_q;
 
   assign state_r = state_e'(state_q);
-  logic   access;
+  logic access;
 
   assign access = i_psel && i_penable;
 
@@ -51,15 +51,15 @@ module tnd_apb_slave
   end
 
   tnd_tmr_reg #(
-    .WIDTH      (1),
-    .RESET_VALUE(ST_IDLE)
+      .WIDTH      (1),
+      .RESET_VALUE(ST_IDLE)
   ) u_state_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (state_nxt),
-    .o_q    (state_q),
-    .o_err  (o_tmr_err)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (state_nxt),
+      .o_q    (state_q),
+      .o_err  (o_tmr_err)
   );
 
   // nothing is issued or answered while reset is asserted
@@ -69,17 +69,21 @@ module tnd_apb_slave
   assign o_req_wdata = i_pwdata;
   assign o_req_strb  = i_pstrb;
 
-  assign o_pready  = i_rst_n && access && i_done;
-  assign o_prdata  = (o_pready && !i_pwrite && !i_err) ? i_rdata : '0;
-  assign o_pslverr = o_pready && i_err;
+  assign o_pready    = i_rst_n && access && i_done;
+  assign o_prdata    = (o_pready && !i_pwrite && !i_err) ? i_rdata : '0;
+  assign o_pslverr   = o_pready && i_err;
 
 `ifndef SYNTHESIS
-  a_setup_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   $rose(i_penable) |-> $past(i_psel));
-  a_done_in_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_done |-> access);
-  a_stable_addr: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == ST_WAIT) |-> $stable(i_paddr) && $stable(i_pwrite));
+  a_setup_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_penable) |-> $past(i_psel));
+  a_done_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> access);
+  a_stable_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_WAIT) |-> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ));
 `endif
 
 endmodule

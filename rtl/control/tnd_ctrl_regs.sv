@@ -1,145 +1,145 @@
 module tnd_ctrl_regs
   import tnd_pkg::*;
 #(
-  parameter int N_PROT = 10
+    parameter int N_PROT = 10
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // register requests, answered in the same cycle
-  input  logic                    i_req,
-  input  logic                    i_req_write,
-  input  logic [APB_ADDR_W-1:0]   i_req_addr,
-  input  logic [APB_DATA_W-1:0]   i_req_wdata,
-  input  logic [APB_DATA_W/8-1:0] i_req_strb,
-  output logic [APB_DATA_W-1:0]   o_rdata,
-  output logic                    o_err,
+    // register requests, answered in the same cycle
+    input  logic                    i_req,
+    input  logic                    i_req_write,
+    input  logic [  APB_ADDR_W-1:0] i_req_addr,
+    input  logic [  APB_DATA_W-1:0] i_req_wdata,
+    input  logic [APB_DATA_W/8-1:0] i_req_strb,
+    output logic [  APB_DATA_W-1:0] o_rdata,
+    output logic                    o_err,
 
-  input  logic                    i_sf_tick,
-  input  logic [SLOT_W-1:0]       i_slot_count,
-  output logic                    o_tick,
-  output logic                    o_commit,
-  output logic                    o_commit_pending,
-  output logic [SLOT_W-1:0]       o_slot,
-  output logic                    o_bank,
-  output cfg_t                    o_cfg,
+    input  logic              i_sf_tick,
+    input  logic [SLOT_W-1:0] i_slot_count,
+    output logic              o_tick,
+    output logic              o_commit,
+    output logic              o_commit_pending,
+    output logic [SLOT_W-1:0] o_slot,
+    output logic              o_bank,
+    output cfg_t              o_cfg,
 
-  input  logic                    i_init_done,
-  input  prot_evt_t [N_PROT-1:0]  i_prot,
-  input  logic                    i_ctrl_tmr_err,
-  input  logic [1:0]              i_ctrl_sbe,
-  input  logic [1:0]              i_ctrl_dbe,
-  input  logic                    i_scrub_pass,
-  input  fe_evt_t                 i_fe_evt,
-  input  logic                    i_lost_header,
-  input  hdr_evt_t                i_hdr_evt,
-  output logic                    o_irq
+    input  logic                   i_init_done,
+    input  prot_evt_t [N_PROT-1:0] i_prot,
+    input  logic                   i_ctrl_tmr_err,
+    input  logic      [       1:0] i_ctrl_sbe,
+    input  logic      [       1:0] i_ctrl_dbe,
+    input  logic                   i_scrub_pass,
+    input  fe_evt_t                i_fe_evt,
+    input  logic                   i_lost_header,
+    input  hdr_evt_t               i_hdr_evt,
+    output logic                   o_irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h544E_4401;
 
   // register word offsets
-  localparam int A_ID         = 'h000;
-  localparam int A_STATUS     = 'h004;
-  localparam int A_COMMIT     = 'h008;
-  localparam int A_SHADOW     = 'h010;
+  localparam int A_ID = 'h000;
+  localparam int A_STATUS = 'h004;
+  localparam int A_COMMIT = 'h008;
+  localparam int A_SHADOW = 'h010;
   localparam int A_IRQ_STATUS = 'h040;
   localparam int A_IRQ_ENABLE = 'h044;
-  localparam int A_COUNTER    = 'h080;
-  localparam int A_CNT_CLEAR  = 'h0FC;
-  localparam int A_ACTIVE     = 'h110;
+  localparam int A_COUNTER = 'h080;
+  localparam int A_CNT_CLEAR = 'h0FC;
+  localparam int A_ACTIVE = 'h110;
 
   localparam int N_SHADOW = 8;
-  localparam int N_CNT    = 20;
-  localparam int N_IRQ    = 10;
+  localparam int N_CNT = 20;
+  localparam int N_IRQ = 10;
 
   // writable bits of each shadowed register
-  localparam logic [31:0] SHADOW_MASK [N_SHADOW] = '{
-    32'h00FF_0173,
-    32'h0000_FFFF,
-    32'hFFFF_FFFF,
-    32'h000F_FFFF,
-    32'h3FFF_FFFF,
-    32'h0003_FFFF,
-    32'h3FFF_FFFF,
-    32'h0003_FFFF
+  localparam logic [31:0] SHADOW_MASK[N_SHADOW] = '{
+      32'h00FF_0173,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'h000F_FFFF,
+      32'h3FFF_FFFF,
+      32'h0003_FFFF,
+      32'h3FFF_FFFF,
+      32'h0003_FFFF
   };
 
-  localparam logic [31:0] SHADOW_RESET [N_SHADOW] = '{
-    32'h0000_0040,
-    32'h0000_0000,
-    32'h0000_0000,
-    32'h000D_6D30,
-    32'h0000_0000,
-    32'h0000_0000,
-    32'h0000_0000,
-    32'h0000_0000
+  localparam logic [31:0] SHADOW_RESET[N_SHADOW] = '{
+      32'h0000_0040,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h000D_6D30,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
   };
 
   // counter indices
-  localparam int C_DECODED      = 0;
-  localparam int C_CRC_FAIL     = 1;
+  localparam int C_DECODED = 0;
+  localparam int C_CRC_FAIL = 1;
   localparam int C_NOT_DETECTED = 2;
-  localparam int C_DROPPED      = 3;
-  localparam int C_CAUSE        = 4;
-  localparam int C_SBE          = 12;
-  localparam int C_DBE          = 13;
-  localparam int C_TMR          = 14;
-  localparam int C_FATAL        = 15;
-  localparam int C_SPACING      = 16;
-  localparam int C_DISABLED     = 17;
-  localparam int C_LOST         = 18;
-  localparam int C_SCRUB_PASS   = 19;
+  localparam int C_DROPPED = 3;
+  localparam int C_CAUSE = 4;
+  localparam int C_SBE = 12;
+  localparam int C_DBE = 13;
+  localparam int C_TMR = 14;
+  localparam int C_FATAL = 15;
+  localparam int C_SPACING = 16;
+  localparam int C_DISABLED = 17;
+  localparam int C_LOST = 18;
+  localparam int C_SCRUB_PASS = 19;
 
   // read sources, one select bit each
-  localparam int R_ID         = 0;
-  localparam int R_STATUS     = 1;
-  localparam int R_COMMIT     = 2;
+  localparam int R_ID = 0;
+  localparam int R_STATUS = 1;
+  localparam int R_COMMIT = 2;
   localparam int R_IRQ_STATUS = 3;
   localparam int R_IRQ_ENABLE = 4;
-  localparam int R_SHADOW     = 5;
-  localparam int R_ACTIVE     = R_SHADOW + N_SHADOW;
-  localparam int R_COUNTER    = R_ACTIVE + N_SHADOW;
-  localparam int N_READ       = R_COUNTER + N_CNT;
+  localparam int R_SHADOW = 5;
+  localparam int R_ACTIVE = R_SHADOW + N_SHADOW;
+  localparam int R_COUNTER = R_ACTIVE + N_SHADOW;
+  localparam int N_READ = R_COUNTER + N_CNT;
 
-  logic [11:0]            offset;
-  logic                   wr;
-  logic [31:0]            byte_mask;
-  logic [N_SHADOW-1:0]    shadow_hit;
-  logic [N_SHADOW-1:0]    active_hit;
-  logic [N_CNT-1:0]       counter_hit;
-  logic [N_READ-1:0]      read_hit;
-  logic [N_READ-1:0]      read_sel_r;
-  logic [31:0]            read_word [N_READ];
-  logic                   read_bad, read_bad_r;
-  logic                   read_only, read_only_r;
-  logic [31:0]            shadow_r [N_SHADOW];
-  logic [31:0]            shadow_nxt [N_SHADOW];
-  logic [31:0]            active_r [N_SHADOW];
-  logic [31:0]            counter_r [N_CNT];
-  logic [31:0]            counter_nxt [N_CNT];
-  logic [5:0]             counter_inc [N_CNT];
-  logic [N_CNT-1:0]       counter_clear;
-  logic                   tick_r;
-  logic                   commit;
-  logic                   pending_nxt, pending_r;
-  logic                   bank_nxt, bank_r;
-  logic [SLOT_W-1:0]      slot_r;
-  logic [N_IRQ-1:0]       irq_status_nxt, irq_status_r;
-  logic [N_IRQ-1:0]       irq_enable_nxt, irq_enable_r;
-  logic [N_IRQ-1:0]       irq_event;
-  logic                   irq_nxt, irq_r;
-  logic [3:0]             sbe_count;
-  logic [3:0]             dbe_count;
-  logic [3:0]             tmr_count;
-  logic [3:0]             fatal_count;
+  logic [        11:0] offset;
+  logic                wr;
+  logic [        31:0] byte_mask;
+  logic [N_SHADOW-1:0] shadow_hit;
+  logic [N_SHADOW-1:0] active_hit;
+  logic [   N_CNT-1:0] counter_hit;
+  logic [  N_READ-1:0] read_hit;
+  logic [  N_READ-1:0] read_sel_r;
+  logic [        31:0] read_word   [N_READ];
+  logic read_bad, read_bad_r;
+  logic read_only, read_only_r;
+  logic [     31:0] shadow_r      [N_SHADOW];
+  logic [     31:0] shadow_nxt    [N_SHADOW];
+  logic [     31:0] active_r      [N_SHADOW];
+  logic [     31:0] counter_r     [   N_CNT];
+  logic [     31:0] counter_nxt   [   N_CNT];
+  logic [      5:0] counter_inc   [   N_CNT];
+  logic [N_CNT-1:0] counter_clear;
+  logic             tick_r;
+  logic             commit;
+  logic pending_nxt, pending_r;
+  logic bank_nxt, bank_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic [N_IRQ-1:0] irq_status_nxt, irq_status_r;
+  logic [N_IRQ-1:0] irq_enable_nxt, irq_enable_r;
+  logic [N_IRQ-1:0] irq_event;
+  logic irq_nxt, irq_r;
+  logic [                   3:0] sbe_count;
+  logic [                   3:0] dbe_count;
+  logic [                   3:0] tmr_count;
+  logic [                   3:0] fatal_count;
   logic [2*N_SHADOW+N_CNT+8-1:0] tmr_err;
 
   assign offset = i_req_addr[11:0];
   assign wr     = i_req && i_req_write;
 
   for (genvar b = 0; b < 4; b++) begin : g_byte_mask
-    assign byte_mask[8*b +: 8] = {8{i_req_strb[b]}};
+    assign byte_mask[8*b+:8] = {8{i_req_strb[b]}};
   end
 
   for (genvar r = 0; r < N_SHADOW; r++) begin : g_hit
@@ -160,11 +160,11 @@ module tnd_ctrl_regs
     read_hit[R_IRQ_STATUS] = (offset == 12'(A_IRQ_STATUS));
     read_hit[R_IRQ_ENABLE] = (offset == 12'(A_IRQ_ENABLE));
     for (int r = 0; r < N_SHADOW; r++) begin
-      read_hit[R_SHADOW + r] = shadow_hit[r];
-      read_hit[R_ACTIVE + r] = active_hit[r];
+      read_hit[R_SHADOW+r] = shadow_hit[r];
+      read_hit[R_ACTIVE+r] = active_hit[r];
     end
     for (int c = 0; c < N_CNT; c++) begin
-      read_hit[R_COUNTER + c] = counter_hit[c];
+      read_hit[R_COUNTER+c] = counter_hit[c];
     end
     if (i_req_addr[APB_ADDR_W-1:12] != '0) read_hit = '0;
   end
@@ -190,11 +190,11 @@ module tnd_ctrl_regs
   assign read_word[R_IRQ_STATUS] = 32'(irq_status_r);
   assign read_word[R_IRQ_ENABLE] = 32'(irq_enable_r);
   for (genvar r = 0; r < N_SHADOW; r++) begin : g_read_shadow
-    assign read_word[R_SHADOW + r] = shadow_r[r];
-    assign read_word[R_ACTIVE + r] = active_r[r];
+    assign read_word[R_SHADOW+r] = shadow_r[r];
+    assign read_word[R_ACTIVE+r] = active_r[r];
   end
   for (genvar c = 0; c < N_CNT; c++) begin : g_read_counter
-    assign read_word[R_COUNTER + c] = counter_r[c];
+    assign read_word[R_COUNTER+c] = counter_r[c];
   end
 
   always_comb begin
@@ -207,13 +207,15 @@ module tnd_ctrl_regs
   assign o_err = read_bad_r || (i_req_write && read_only_r);
 
   // tick, commit and bank
-  tnd_tmr_reg #(.WIDTH(1)) u_tick_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (i_sf_tick),
-    .o_q    (tick_r),
-    .o_err  (tmr_err[0])
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_tick_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_sf_tick),
+      .o_q    (tick_r),
+      .o_err  (tmr_err[0])
   );
 
   assign commit = tick_r && pending_r;
@@ -228,32 +230,38 @@ module tnd_ctrl_regs
     bank_nxt = commit ? !bank_r : bank_r;
   end
 
-  tnd_tmr_reg #(.WIDTH(1)) u_pending_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (pending_nxt),
-    .o_q    (pending_r),
-    .o_err  (tmr_err[1])
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_pending_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (pending_nxt),
+      .o_q    (pending_r),
+      .o_err  (tmr_err[1])
   );
 
-  tnd_tmr_reg #(.WIDTH(1)) u_bank_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (bank_nxt),
-    .o_q    (bank_r),
-    .o_err  (tmr_err[2])
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_bank_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (bank_nxt),
+      .o_q    (bank_r),
+      .o_err  (tmr_err[2])
   );
 
   // slot count of the superframe that began at the last tick
-  tnd_tmr_reg #(.WIDTH(SLOT_W)) u_slot_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (i_sf_tick),
-    .i_d    (i_slot_count),
-    .o_q    (slot_r),
-    .o_err  (tmr_err[3])
+  tnd_tmr_reg #(
+      .WIDTH(SLOT_W)
+  ) u_slot_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_sf_tick),
+      .i_d    (i_slot_count),
+      .o_q    (slot_r),
+      .o_err  (tmr_err[3])
   );
 
   // shadow and active configuration
@@ -264,27 +272,27 @@ module tnd_ctrl_regs
                          : shadow_r[r];
 
     tnd_tmr_reg #(
-      .WIDTH      (32),
-      .RESET_VALUE(SHADOW_RESET[r])
+        .WIDTH      (32),
+        .RESET_VALUE(SHADOW_RESET[r])
     ) u_shadow_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    (shadow_nxt[r]),
-      .o_q    (shadow_r[r]),
-      .o_err  (tmr_err[4 + r])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (shadow_nxt[r]),
+        .o_q    (shadow_r[r]),
+        .o_err  (tmr_err[4+r])
     );
 
     tnd_tmr_reg #(
-      .WIDTH      (32),
-      .RESET_VALUE(SHADOW_RESET[r])
+        .WIDTH      (32),
+        .RESET_VALUE(SHADOW_RESET[r])
     ) u_active_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (commit),
-      .i_d    (shadow_r[r]),
-      .o_q    (active_r[r]),
-      .o_err  (tmr_err[4 + N_SHADOW + r])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (commit),
+        .i_d    (shadow_r[r]),
+        .o_q    (active_r[r]),
+        .o_err  (tmr_err[4+N_SHADOW+r])
     );
   end
 
@@ -304,40 +312,50 @@ module tnd_ctrl_regs
 
   always_comb begin
     irq_status_nxt = irq_status_r;
-    if (wr && (offset == 12'(A_IRQ_STATUS)) && i_req_strb[0]) irq_status_nxt[7:0] &= ~i_req_wdata[7:0];
-    if (wr && (offset == 12'(A_IRQ_STATUS)) && i_req_strb[1]) irq_status_nxt[9:8] &= ~i_req_wdata[9:8];
+    if (wr && (offset == 12'(A_IRQ_STATUS)) && i_req_strb[0])
+      irq_status_nxt[7:0] &= ~i_req_wdata[7:0];
+    if (wr && (offset == 12'(A_IRQ_STATUS)) && i_req_strb[1])
+      irq_status_nxt[9:8] &= ~i_req_wdata[9:8];
     irq_status_nxt |= irq_event;
     irq_enable_nxt = irq_enable_r;
-    if (wr && (offset == 12'(A_IRQ_ENABLE)) && i_req_strb[0]) irq_enable_nxt[7:0] = i_req_wdata[7:0];
-    if (wr && (offset == 12'(A_IRQ_ENABLE)) && i_req_strb[1]) irq_enable_nxt[9:8] = i_req_wdata[9:8];
+    if (wr && (offset == 12'(A_IRQ_ENABLE)) && i_req_strb[0])
+      irq_enable_nxt[7:0] = i_req_wdata[7:0];
+    if (wr && (offset == 12'(A_IRQ_ENABLE)) && i_req_strb[1])
+      irq_enable_nxt[9:8] = i_req_wdata[9:8];
     irq_nxt = |(irq_status_r & irq_enable_r);
   end
 
-  tnd_tmr_reg #(.WIDTH(N_IRQ)) u_irq_status_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (irq_status_nxt),
-    .o_q    (irq_status_r),
-    .o_err  (tmr_err[4 + 2 * N_SHADOW])
+  tnd_tmr_reg #(
+      .WIDTH(N_IRQ)
+  ) u_irq_status_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (irq_status_nxt),
+      .o_q    (irq_status_r),
+      .o_err  (tmr_err[4+2*N_SHADOW])
   );
 
-  tnd_tmr_reg #(.WIDTH(N_IRQ)) u_irq_enable_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (irq_enable_nxt),
-    .o_q    (irq_enable_r),
-    .o_err  (tmr_err[5 + 2 * N_SHADOW])
+  tnd_tmr_reg #(
+      .WIDTH(N_IRQ)
+  ) u_irq_enable_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (irq_enable_nxt),
+      .o_q    (irq_enable_r),
+      .o_err  (tmr_err[5+2*N_SHADOW])
   );
 
-  tnd_tmr_reg #(.WIDTH(1)) u_irq_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (irq_nxt),
-    .o_q    (irq_r),
-    .o_err  (tmr_err[6 + 2 * N_SHADOW])
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_irq_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (irq_nxt),
+      .o_q    (irq_r),
+      .o_err  (tmr_err[6+2*N_SHADOW])
   );
 
   // protection events of all units in one cycle
@@ -362,15 +380,15 @@ module tnd_ctrl_regs
     counter_inc[C_NOT_DETECTED] = 6'(i_hdr_evt.valid && (i_hdr_evt.status == ST_NOT_DETECTED));
     counter_inc[C_DROPPED]      = 6'(i_hdr_evt.valid && (i_hdr_evt.status == ST_DROPPED));
     for (int k = 1; k < N_CAUSES; k++) begin
-      counter_inc[C_CAUSE + k - 1] = 6'(i_hdr_evt.valid && (int'(i_hdr_evt.cause) == k));
+      counter_inc[C_CAUSE+k-1] = 6'(i_hdr_evt.valid && (int'(i_hdr_evt.cause) == k));
     end
-    counter_inc[C_SBE]      = 6'(sbe_count);
-    counter_inc[C_DBE]      = 6'(dbe_count);
-    counter_inc[C_TMR]      = 6'(tmr_count);
-    counter_inc[C_FATAL]    = 6'(fatal_count);
-    counter_inc[C_SPACING]  = 6'(i_fe_evt.spacing);
-    counter_inc[C_DISABLED] = 6'(i_fe_evt.disabled);
-    counter_inc[C_LOST]     = 6'(i_lost_header);
+    counter_inc[C_SBE]        = 6'(sbe_count);
+    counter_inc[C_DBE]        = 6'(dbe_count);
+    counter_inc[C_TMR]        = 6'(tmr_count);
+    counter_inc[C_FATAL]      = 6'(fatal_count);
+    counter_inc[C_SPACING]    = 6'(i_fe_evt.spacing);
+    counter_inc[C_DISABLED]   = 6'(i_fe_evt.disabled);
+    counter_inc[C_LOST]       = 6'(i_lost_header);
     counter_inc[C_SCRUB_PASS] = 6'(i_scrub_pass);
   end
 
@@ -379,16 +397,18 @@ module tnd_ctrl_regs
 
     assign counter_clear[c] = wr && (offset == 12'(A_CNT_CLEAR))
                             && i_req_strb[c / 8] && i_req_wdata[c];
-    assign sum              = {1'b0, counter_r[c]} + 33'(counter_inc[c]);
-    assign counter_nxt[c]   = counter_clear[c] ? '0 : (sum[32] ? '1 : sum[31:0]);
+    assign sum = {1'b0, counter_r[c]} + 33'(counter_inc[c]);
+    assign counter_nxt[c] = counter_clear[c] ? '0 : (sum[32] ? '1 : sum[31:0]);
 
-    tnd_tmr_reg #(.WIDTH(32)) u_counter_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    (counter_nxt[c]),
-      .o_q    (counter_r[c]),
-      .o_err  (tmr_err[7 + 2 * N_SHADOW + c])
+    tnd_tmr_reg #(
+        .WIDTH(32)
+    ) u_counter_r (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (counter_nxt[c]),
+        .o_q    (counter_r[c]),
+        .o_err  (tmr_err[7+2*N_SHADOW+c])
     );
   end
 
@@ -426,17 +446,25 @@ module tnd_ctrl_regs
   assign o_irq            = irq_r;
 
 `ifndef SYNTHESIS
-  a_addr_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                 i_req |-> $stable(i_req_addr));
+  a_addr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req |-> $stable(i_req_addr));
   logic [31:0] shadow_ctrl;
   logic [31:0] active_ctrl;
   assign shadow_ctrl = shadow_r[0];
   assign active_ctrl = active_r[0];
 
-  a_commit_at_tick: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                      $changed(bank_r) |-> $past(tick_r && pending_r));
-  a_active_at_commit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                      $past(commit) |-> active_ctrl == $past(shadow_ctrl));
+  a_commit_at_tick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      bank_r
+  ) |-> $past(
+      tick_r && pending_r
+  ));
+  a_active_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      commit
+  ) |-> active_ctrl == $past(
+      shadow_ctrl
+  ));
 `endif
 
 endmodule

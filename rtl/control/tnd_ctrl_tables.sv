@@ -1,54 +1,54 @@
 module tnd_ctrl_tables
   import tnd_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // table window requests
-  input  logic                     i_req,
-  input  logic                     i_req_write,
-  input  logic [APB_ADDR_W-1:0]    i_req_addr,
-  input  logic [APB_DATA_W-1:0]    i_req_wdata,
-  input  logic [APB_DATA_W/8-1:0]  i_req_strb,
-  output logic                     o_done,
-  output logic [APB_DATA_W-1:0]    o_rdata,
-  output logic                     o_err,
+    // table window requests
+    input  logic                    i_req,
+    input  logic                    i_req_write,
+    input  logic [  APB_ADDR_W-1:0] i_req_addr,
+    input  logic [  APB_DATA_W-1:0] i_req_wdata,
+    input  logic [APB_DATA_W/8-1:0] i_req_strb,
+    output logic                    o_done,
+    output logic [  APB_DATA_W-1:0] o_rdata,
+    output logic                    o_err,
 
-  input  logic                     i_units_ready,
-  input  logic                     i_commit_pending,
-  input  logic                     i_commit,
-  input  logic                     i_bank,
-  output logic                     o_init_done,
+    input  logic i_units_ready,
+    input  logic i_commit_pending,
+    input  logic i_commit,
+    input  logic i_bank,
+    output logic o_init_done,
 
-  // tables held here
-  output code_entry_t [N_CODES-1:0] o_code_table,
-  output logic [N_UWS-1:0][2*UW_LEN-1:0] o_uw_table,
-  input  logic                     i_ccfg_re,
-  input  logic [CARRIER_W-1:0]     i_ccfg_raddr,
-  output carrier_cfg_t             o_ccfg_rdata,
-  output logic                     o_ccfg_dbe,
+    // tables held here
+    output code_entry_t  [  N_CODES-1:0]               o_code_table,
+    output logic         [    N_UWS-1:0][2*UW_LEN-1:0] o_uw_table,
+    input  logic                                       i_ccfg_re,
+    input  logic         [CARRIER_W-1:0]               i_ccfg_raddr,
+    output carrier_cfg_t                               o_ccfg_rdata,
+    output logic                                       o_ccfg_dbe,
 
-  // tables held by the units
-  output tbus_req_t                o_tbus,
-  input  tbus_rsp_t                i_det_tbus,
-  input  tbus_rsp_t                i_tr_tbus,
+    // tables held by the units
+    output tbus_req_t o_tbus,
+    input  tbus_rsp_t i_det_tbus,
+    input  tbus_rsp_t i_tr_tbus,
 
-  // scrub visit of a carrier configuration word, bank in address bit 5
-  input  scrub_req_t               i_scrub,
-  output logic                     o_scrub_done,
-  output logic                     o_scrub_sbe,
-  output logic                     o_scrub_dbe,
+    // scrub visit of a carrier configuration word, bank in address bit 5
+    input  scrub_req_t i_scrub,
+    output logic       o_scrub_done,
+    output logic       o_scrub_sbe,
+    output logic       o_scrub_dbe,
 
-  output logic                     o_tmr_err,
-  output logic                     o_sbe,
-  output logic                     o_dbe
+    output logic o_tmr_err,
+    output logic o_sbe,
+    output logic o_dbe
 );
 
-  localparam int TIMEOUT   = 32;
-  localparam int CCFG_CW   = secded_check_w(CCFG_W);
-  localparam int CCFG_ROW  = CCFG_W + CCFG_CW;
+  localparam int TIMEOUT = 32;
+  localparam int CCFG_CW = secded_check_w(CCFG_W);
+  localparam int CCFG_ROW = CCFG_W + CCFG_CW;
   localparam int UW_HALF_W = UW_LEN;
-  localparam int CODE_W_E  = $bits(code_entry_t);
+  localparam int CODE_W_E = $bits(code_entry_t);
 
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,
@@ -58,27 +58,27 @@ module tnd_ctrl_tables
     ST_DONE  = 3'd4
   } state_e;
 
-  state_e                 state_nxt, state_r;
-  logic [2:0]             state_q;
+  state_e state_nxt, state_r;
+  logic [2:0] state_q;
 
   assign state_r = state_e'(state_q);
-  logic [2:0]             table_sel;
-  logic [7:0]             entry;
-  logic                   hi_word;
-  logic                   shadow_table;
-  logic                   unit_table;
-  logic                   in_range;
-  logic [TBL_DATA_W-1:0]  wdata64;
-  logic [31:0]            hold_wr_nxt, hold_wr_r;
-  logic [31:0]            hold_rd_nxt, hold_rd_r;
-  logic [5:0]             timer_nxt, timer_r;
-  logic                   rsp_err_nxt, rsp_err_r;
-  logic [31:0]            rsp_data_nxt, rsp_data_r;
-  tbus_req_t              tbus_nxt, tbus_r;
-  tbus_rsp_t              bus_rsp;
-  logic [5:0]             init_count_nxt, init_count_r;
-  logic                   init_done;
-  logic [13:0]            tmr_err;
+  logic [           2:0] table_sel;
+  logic [           7:0] entry;
+  logic                  hi_word;
+  logic                  shadow_table;
+  logic                  unit_table;
+  logic                  in_range;
+  logic [TBL_DATA_W-1:0] wdata64;
+  logic [31:0] hold_wr_nxt, hold_wr_r;
+  logic [31:0] hold_rd_nxt, hold_rd_r;
+  logic [5:0] timer_nxt, timer_r;
+  logic rsp_err_nxt, rsp_err_r;
+  logic [31:0] rsp_data_nxt, rsp_data_r;
+  tbus_req_t tbus_nxt, tbus_r;
+  tbus_rsp_t bus_rsp;
+  logic [5:0] init_count_nxt, init_count_r;
+  logic        init_done;
+  logic [13:0] tmr_err;
 
   assign table_sel = i_req_addr[13:11];
   assign entry     = i_req_addr[10:3];
@@ -128,11 +128,11 @@ module tnd_ctrl_tables
   assign unused_addr = ^{i_req_addr[APB_ADDR_W-1:14], i_req_addr[1:0]};
 
   // local shadow and active tables
-  code_entry_t [N_CODES-1:0]      code_shadow_r, code_shadow_nxt;
-  code_entry_t [N_CODES-1:0]      code_active_r;
+  code_entry_t [N_CODES-1:0] code_shadow_r, code_shadow_nxt;
+  code_entry_t [N_CODES-1:0] code_active_r;
   logic [2*N_UWS-1:0][UW_HALF_W-1:0] uw_shadow_r, uw_shadow_nxt;
   logic [2*N_UWS-1:0][UW_HALF_W-1:0] uw_active_r;
-  logic                           local_write;
+  logic                              local_write;
 
   assign local_write = i_req && i_req_write && !hi_word && (i_req_strb == 4'hF) && in_range
                      && i_units_ready && init_done && !i_commit_pending;
@@ -140,74 +140,83 @@ module tnd_ctrl_tables
   always_comb begin
     code_shadow_nxt = code_shadow_r;
     uw_shadow_nxt   = uw_shadow_r;
-    if (local_write && (table_sel == 3'(TBL_CODE))) code_shadow_nxt[entry[2:0]] = wdata64[CODE_W_E-1:0];
-    if (local_write && (table_sel == 3'(TBL_UW)))   uw_shadow_nxt[entry[2:0]]   = wdata64;
+    if (local_write && (table_sel == 3'(TBL_CODE)))
+      code_shadow_nxt[entry[2:0]] = wdata64[CODE_W_E-1:0];
+    if (local_write && (table_sel == 3'(TBL_UW))) uw_shadow_nxt[entry[2:0]] = wdata64;
   end
 
-  tnd_tmr_reg #(.WIDTH(N_CODES * CODE_W_E)) u_code_shadow_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (code_shadow_nxt),
-    .o_q    (code_shadow_r),
-    .o_err  (tmr_err[0])
+  tnd_tmr_reg #(
+      .WIDTH(N_CODES * CODE_W_E)
+  ) u_code_shadow_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (code_shadow_nxt),
+      .o_q    (code_shadow_r),
+      .o_err  (tmr_err[0])
   );
 
-  tnd_tmr_reg #(.WIDTH(N_CODES * CODE_W_E)) u_code_active_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (i_commit),
-    .i_d    (code_shadow_r),
-    .o_q    (code_active_r),
-    .o_err  (tmr_err[1])
+  tnd_tmr_reg #(
+      .WIDTH(N_CODES * CODE_W_E)
+  ) u_code_active_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_commit),
+      .i_d    (code_shadow_r),
+      .o_q    (code_active_r),
+      .o_err  (tmr_err[1])
   );
 
-  tnd_tmr_reg #(.WIDTH(2 * N_UWS * UW_HALF_W)) u_uw_shadow_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (uw_shadow_nxt),
-    .o_q    (uw_shadow_r),
-    .o_err  (tmr_err[2])
+  tnd_tmr_reg #(
+      .WIDTH(2 * N_UWS * UW_HALF_W)
+  ) u_uw_shadow_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (uw_shadow_nxt),
+      .o_q    (uw_shadow_r),
+      .o_err  (tmr_err[2])
   );
 
-  tnd_tmr_reg #(.WIDTH(2 * N_UWS * UW_HALF_W)) u_uw_active_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (i_commit),
-    .i_d    (uw_shadow_r),
-    .o_q    (uw_active_r),
-    .o_err  (tmr_err[3])
+  tnd_tmr_reg #(
+      .WIDTH(2 * N_UWS * UW_HALF_W)
+  ) u_uw_active_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_commit),
+      .i_d    (uw_shadow_r),
+      .o_q    (uw_active_r),
+      .o_err  (tmr_err[3])
   );
 
   assign o_code_table = code_active_r;
   assign o_uw_table   = uw_active_r;
 
   // carrier configuration, one macro per bank
-  logic [1:0]                 ccfg_re;
-  logic [1:0][CARRIER_W-1:0]  ccfg_raddr;
-  logic [1:0][CCFG_ROW-1:0]   ccfg_rdata;
-  logic [1:0]                 ccfg_we;
-  logic [CARRIER_W-1:0]       ccfg_waddr;
-  logic [CCFG_ROW-1:0]        ccfg_wdata;
-  logic [CCFG_CW-1:0]         ccfg_wcheck;
-  logic                       ccfg_apb_re;
-  logic                       read_bank_r;
-  logic [CCFG_ROW-1:0]        ccfg_fe_row;
-  logic [CCFG_ROW-1:0]        ccfg_apb_row_r;
-  logic [CCFG_W-1:0]          ccfg_fe_data;
-  logic [CCFG_W-1:0]          ccfg_apb_data;
-  logic                       fe_sbe, fe_dbe, fe_read_r;
-  logic [CARRIER_W-1:0]       fe_addr_r;
-  logic                       fe_new_dbe;
-  logic                       fix_match;
-  logic                       fix_write;
-  logic                       fix_pending_nxt, fix_pending_r;
-  logic                       fix_wrote_nxt, fix_wrote_r;
-  logic                       fix_bank_nxt, fix_bank_r;
-  logic [CARRIER_W-1:0]       fix_entry_nxt, fix_entry_r;
-  logic                       apb_sbe, apb_dbe;
-  logic                       ccfg_write;
+  logic [          1:0]                ccfg_re;
+  logic [          1:0][CARRIER_W-1:0] ccfg_raddr;
+  logic [          1:0][ CCFG_ROW-1:0] ccfg_rdata;
+  logic [          1:0]                ccfg_we;
+  logic [CARRIER_W-1:0]                ccfg_waddr;
+  logic [ CCFG_ROW-1:0]                ccfg_wdata;
+  logic [  CCFG_CW-1:0]                ccfg_wcheck;
+  logic                                ccfg_apb_re;
+  logic                                read_bank_r;
+  logic [ CCFG_ROW-1:0]                ccfg_fe_row;
+  logic [ CCFG_ROW-1:0]                ccfg_apb_row_r;
+  logic [   CCFG_W-1:0]                ccfg_fe_data;
+  logic [   CCFG_W-1:0]                ccfg_apb_data;
+  logic fe_sbe, fe_dbe, fe_read_r;
+  logic [CARRIER_W-1:0] fe_addr_r;
+  logic                 fe_new_dbe;
+  logic                 fix_match;
+  logic                 fix_write;
+  logic fix_pending_nxt, fix_pending_r;
+  logic fix_wrote_nxt, fix_wrote_r;
+  logic fix_bank_nxt, fix_bank_r;
+  logic [CARRIER_W-1:0] fix_entry_nxt, fix_entry_r;
+  logic apb_sbe, apb_dbe;
+  logic ccfg_write;
 
   // scrub visit: read, check, write back
   typedef enum logic [1:0] {
@@ -216,31 +225,33 @@ module tnd_ctrl_tables
     SC_FIX   = 2'd2
   } scrub_state_e;
 
-  scrub_state_e               scrub_state_nxt, scrub_state_r;
-  logic [1:0]                 scrub_state_q;
-  logic                       scrub_cancel_nxt, scrub_cancel_r;
-  logic                       scrub_shared_nxt, scrub_shared_r;
-  logic [1:0]                 scrub_share;
-  logic                       scrub_bank;
-  logic [CARRIER_W-1:0]       scrub_entry;
-  logic [1:0]                 scrub_re;
-  logic                       scrub_free;
-  logic [CCFG_ROW-1:0]        scrub_row;
-  logic [CCFG_W-1:0]          scrub_data;
-  logic                       scrub_sbe, scrub_dbe;
-  logic [CCFG_ROW-1:0]        scrub_fix_row_r;
-  logic                       scrub_fix_r;
-  logic [CCFG_CW-1:0]         scrub_fix_check;
-  logic                       scrub_write;
+  scrub_state_e scrub_state_nxt, scrub_state_r;
+  logic [1:0] scrub_state_q;
+  logic scrub_cancel_nxt, scrub_cancel_r;
+  logic scrub_shared_nxt, scrub_shared_r;
+  logic [          1:0] scrub_share;
+  logic                 scrub_bank;
+  logic [CARRIER_W-1:0] scrub_entry;
+  logic [          1:0] scrub_re;
+  logic                 scrub_free;
+  logic [ CCFG_ROW-1:0] scrub_row;
+  logic [   CCFG_W-1:0] scrub_data;
+  logic scrub_sbe, scrub_dbe;
+  logic [CCFG_ROW-1:0] scrub_fix_row_r;
+  logic                scrub_fix_r;
+  logic [ CCFG_CW-1:0] scrub_fix_check;
+  logic                scrub_write;
 
   assign scrub_state_r = scrub_state_e'(scrub_state_q);
 
-  assign ccfg_write  = local_write && (table_sel == 3'(TBL_CCFG));
+  assign ccfg_write = local_write && (table_sel == 3'(TBL_CCFG));
   assign ccfg_apb_re = (state_r == ST_CCFG);
 
-  tnd_secded_enc #(.DATA_W(CCFG_W)) u_ccfg_enc (
-    .i_data (wdata64[CCFG_W-1:0]),
-    .o_check(ccfg_wcheck)
+  tnd_secded_enc #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_enc (
+      .i_data (wdata64[CCFG_W-1:0]),
+      .o_check(ccfg_wcheck)
   );
 
   // both banks are cleared to valid zero words after reset
@@ -252,13 +263,13 @@ module tnd_ctrl_tables
 
   for (genvar b = 0; b < 2; b++) begin : g_ccfg
     logic unit_re;
-    assign unit_re       = (i_bank == 1'(b)) ? i_ccfg_re : ccfg_apb_re;
+    assign unit_re = (i_bank == 1'(b)) ? i_ccfg_re : ccfg_apb_re;
     assign scrub_re[b]   = (scrub_state_r == SC_IDLE) && i_scrub.valid && init_done
                          && (scrub_bank == 1'(b)) && !unit_re;
     assign scrub_share[b] = (scrub_state_r == SC_IDLE) && i_scrub.valid && init_done
                           && (scrub_bank == 1'(b)) && (i_bank == 1'(b)) && i_ccfg_re
                           && (i_ccfg_raddr == scrub_entry);
-    assign ccfg_re[b]    = unit_re || scrub_re[b];
+    assign ccfg_re[b] = unit_re || scrub_re[b];
     assign ccfg_raddr[b] = !unit_re ? scrub_entry
                          : (i_bank == 1'(b)) ? i_ccfg_raddr : entry[CARRIER_W-1:0];
     assign ccfg_we[b]    = !init_done || (ccfg_write && (i_bank != 1'(b)))
@@ -266,54 +277,58 @@ module tnd_ctrl_tables
                          || (fix_write && (fix_bank_r == 1'(b)));
 
     tnd_rf2p #(
-      .DEPTH(N_CARRIERS),
-      .WIDTH(CCFG_ROW),
-      .MACRO("fakeregfile_32x46")
+        .DEPTH(N_CARRIERS),
+        .WIDTH(CCFG_ROW),
+        .MACRO("fakeregfile_32x46")
     ) u_ccfg_ram (
-      .i_clk  (i_clk),
-      .i_re   (ccfg_re[b]),
-      .i_raddr(ccfg_raddr[b]),
-      .o_rdata(ccfg_rdata[b]),
-      .i_we   (ccfg_we[b]),
-      .i_waddr(ccfg_waddr),
-      .i_wdata(ccfg_wdata)
+        .i_clk  (i_clk),
+        .i_re   (ccfg_re[b]),
+        .i_raddr(ccfg_raddr[b]),
+        .o_rdata(ccfg_rdata[b]),
+        .i_we   (ccfg_we[b]),
+        .i_waddr(ccfg_waddr),
+        .i_wdata(ccfg_wdata)
     );
   end
 
   always_ff @(posedge i_clk) begin
-    read_bank_r    <= i_bank;
-    fe_read_r      <= i_ccfg_re && init_done;
-    fe_addr_r      <= i_ccfg_raddr;
+    read_bank_r <= i_bank;
+    fe_read_r   <= i_ccfg_re && init_done;
+    fe_addr_r   <= i_ccfg_raddr;
     if (state_r == ST_CCFG2) ccfg_apb_row_r <= ccfg_rdata[!read_bank_r];
   end
 
   assign ccfg_fe_row = ccfg_rdata[read_bank_r];
 
-  tnd_secded_dec #(.DATA_W(CCFG_W)) u_ccfg_fe_dec (
-    .i_data (ccfg_fe_row[CCFG_W-1:0]),
-    .i_check(ccfg_fe_row[CCFG_ROW-1:CCFG_W]),
-    .o_data (ccfg_fe_data),
-    .o_sbe  (fe_sbe),
-    .o_dbe  (fe_dbe)
+  tnd_secded_dec #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_fe_dec (
+      .i_data (ccfg_fe_row[CCFG_W-1:0]),
+      .i_check(ccfg_fe_row[CCFG_ROW-1:CCFG_W]),
+      .o_data (ccfg_fe_data),
+      .o_sbe  (fe_sbe),
+      .o_dbe  (fe_dbe)
   );
 
-  tnd_secded_dec #(.DATA_W(CCFG_W)) u_ccfg_apb_dec (
-    .i_data (ccfg_apb_row_r[CCFG_W-1:0]),
-    .i_check(ccfg_apb_row_r[CCFG_ROW-1:CCFG_W]),
-    .o_data (ccfg_apb_data),
-    .o_sbe  (apb_sbe),
-    .o_dbe  (apb_dbe)
+  tnd_secded_dec #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_apb_dec (
+      .i_data (ccfg_apb_row_r[CCFG_W-1:0]),
+      .i_check(ccfg_apb_row_r[CCFG_ROW-1:CCFG_W]),
+      .o_data (ccfg_apb_data),
+      .o_sbe  (apb_sbe),
+      .o_dbe  (apb_dbe)
   );
 
   assign o_ccfg_rdata = carrier_cfg_t'(ccfg_fe_data);
-  assign o_ccfg_dbe   = fe_read_r && fe_dbe;
+  assign o_ccfg_dbe = fe_read_r && fe_dbe;
 
   // an active word read with a double-bit error is rewritten as a zero word, which
   // disables the carrier, so the error is counted once; reads of the word before
   // the rewrite has landed are not counted again
   assign fix_match  = (fix_pending_r || fix_wrote_r) && (fix_bank_r == read_bank_r) && (fix_entry_r == fe_addr_r);
   assign fe_new_dbe = fe_read_r && fe_dbe && !fix_match;
-  assign fix_write  = fix_pending_r && init_done && !ccfg_write && !scrub_write && !i_commit;
+  assign fix_write = fix_pending_r && init_done && !ccfg_write && !scrub_write && !i_commit;
 
   always_comb begin
     fix_pending_nxt = fix_pending_r && !fix_write && !i_commit;
@@ -327,13 +342,15 @@ module tnd_ctrl_tables
     end
   end
 
-  tnd_tmr_reg #(.WIDTH(3 + CARRIER_W)) u_fix_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    ({fix_pending_nxt, fix_wrote_nxt, fix_bank_nxt, fix_entry_nxt}),
-    .o_q    ({fix_pending_r, fix_wrote_r, fix_bank_r, fix_entry_r}),
-    .o_err  (tmr_err[12])
+  tnd_tmr_reg #(
+      .WIDTH(3 + CARRIER_W)
+  ) u_fix_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({fix_pending_nxt, fix_wrote_nxt, fix_bank_nxt, fix_entry_nxt}),
+      .o_q    ({fix_pending_r, fix_wrote_r, fix_bank_r, fix_entry_r}),
+      .o_err  (tmr_err[12])
   );
 
   // scrub check of the word read in the cycle before
@@ -345,17 +362,21 @@ module tnd_ctrl_tables
   // has already counted
   assign scrub_free  = |scrub_re || |scrub_share;
 
-  tnd_secded_dec #(.DATA_W(CCFG_W)) u_ccfg_scrub_dec (
-    .i_data (scrub_row[CCFG_W-1:0]),
-    .i_check(scrub_row[CCFG_ROW-1:CCFG_W]),
-    .o_data (scrub_data),
-    .o_sbe  (scrub_sbe),
-    .o_dbe  (scrub_dbe)
+  tnd_secded_dec #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_scrub_dec (
+      .i_data (scrub_row[CCFG_W-1:0]),
+      .i_check(scrub_row[CCFG_ROW-1:CCFG_W]),
+      .o_data (scrub_data),
+      .o_sbe  (scrub_sbe),
+      .o_dbe  (scrub_dbe)
   );
 
-  tnd_secded_enc #(.DATA_W(CCFG_W)) u_ccfg_scrub_enc (
-    .i_data (scrub_data),
-    .o_check(scrub_fix_check)
+  tnd_secded_enc #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_scrub_enc (
+      .i_data (scrub_data),
+      .o_check(scrub_fix_check)
   );
 
   always_ff @(posedge i_clk) begin
@@ -389,13 +410,15 @@ module tnd_ctrl_tables
                       && !ccfg_write && !i_commit;
   assign o_scrub_done = (scrub_state_r == SC_FIX);
 
-  tnd_tmr_reg #(.WIDTH(4)) u_scrub_state_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    ({scrub_shared_nxt, scrub_cancel_nxt, scrub_state_nxt}),
-    .o_q    ({scrub_shared_r, scrub_cancel_r, scrub_state_q}),
-    .o_err  (tmr_err[13])
+  tnd_tmr_reg #(
+      .WIDTH(4)
+  ) u_scrub_state_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({scrub_shared_nxt, scrub_cancel_nxt, scrub_state_nxt}),
+      .o_q    ({scrub_shared_r, scrub_cancel_r, scrub_state_q}),
+      .o_err  (tmr_err[13])
   );
 
   // a reserved field written by software is dropped by the units, so a corrected
@@ -407,17 +430,17 @@ module tnd_ctrl_tables
 
   // request sequencing
   always_comb begin
-    state_nxt    = state_r;
-    hold_wr_nxt  = hold_wr_r;
-    hold_rd_nxt  = hold_rd_r;
-    timer_nxt    = timer_r;
-    rsp_err_nxt  = rsp_err_r;
-    rsp_data_nxt = rsp_data_r;
-    tbus_nxt     = tbus_r;
+    state_nxt      = state_r;
+    hold_wr_nxt    = hold_wr_r;
+    hold_rd_nxt    = hold_rd_r;
+    timer_nxt      = timer_r;
+    rsp_err_nxt    = rsp_err_r;
+    rsp_data_nxt   = rsp_data_r;
+    tbus_nxt       = tbus_r;
     tbus_nxt.valid = 1'b0;
-    o_done       = 1'b0;
-    o_err        = 1'b0;
-    o_rdata      = '0;
+    o_done         = 1'b0;
+    o_err          = 1'b0;
+    o_rdata        = '0;
 
     case (state_r)
       ST_IDLE: begin
@@ -467,7 +490,7 @@ module tnd_ctrl_tables
           rsp_err_nxt  = bus_rsp.err;
           rsp_data_nxt = bus_rsp.rdata[31:0];
           if (!tbus_r.write) hold_rd_nxt = bus_rsp.err ? '0 : bus_rsp.rdata[63:32];
-          state_nxt    = ST_DONE;
+          state_nxt = ST_DONE;
         end else if (int'(timer_r) == TIMEOUT - 1) begin
           rsp_err_nxt  = 1'b1;
           rsp_data_nxt = '0;
@@ -495,79 +518,96 @@ module tnd_ctrl_tables
     endcase
   end
 
-  tnd_tmr_reg #(.WIDTH(3), .RESET_VALUE(ST_IDLE)) u_state_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (state_nxt),
-    .o_q    (state_q),
-    .o_err  (tmr_err[4])
+  tnd_tmr_reg #(
+      .WIDTH(3),
+      .RESET_VALUE(ST_IDLE)
+  ) u_state_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (state_nxt),
+      .o_q    (state_q),
+      .o_err  (tmr_err[4])
   );
 
-  tnd_tmr_reg #(.WIDTH(32)) u_hold_wr_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (hold_wr_nxt),
-    .o_q    (hold_wr_r),
-    .o_err  (tmr_err[5])
+  tnd_tmr_reg #(
+      .WIDTH(32)
+  ) u_hold_wr_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (hold_wr_nxt),
+      .o_q    (hold_wr_r),
+      .o_err  (tmr_err[5])
   );
 
-  tnd_tmr_reg #(.WIDTH(32)) u_hold_rd_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (hold_rd_nxt),
-    .o_q    (hold_rd_r),
-    .o_err  (tmr_err[6])
+  tnd_tmr_reg #(
+      .WIDTH(32)
+  ) u_hold_rd_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (hold_rd_nxt),
+      .o_q    (hold_rd_r),
+      .o_err  (tmr_err[6])
   );
 
-  tnd_tmr_reg #(.WIDTH(6)) u_timer_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (timer_nxt),
-    .o_q    (timer_r),
-    .o_err  (tmr_err[7])
+  tnd_tmr_reg #(
+      .WIDTH(6)
+  ) u_timer_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (timer_nxt),
+      .o_q    (timer_r),
+      .o_err  (tmr_err[7])
   );
 
-  tnd_tmr_reg #(.WIDTH(1)) u_rsp_err_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (rsp_err_nxt),
-    .o_q    (rsp_err_r),
-    .o_err  (tmr_err[8])
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_rsp_err_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (rsp_err_nxt),
+      .o_q    (rsp_err_r),
+      .o_err  (tmr_err[8])
   );
 
-  tnd_tmr_reg #(.WIDTH(32)) u_rsp_data_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (rsp_data_nxt),
-    .o_q    (rsp_data_r),
-    .o_err  (tmr_err[9])
+  tnd_tmr_reg #(
+      .WIDTH(32)
+  ) u_rsp_data_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (rsp_data_nxt),
+      .o_q    (rsp_data_r),
+      .o_err  (tmr_err[9])
   );
 
-  tnd_tmr_reg #(.WIDTH($bits(tbus_req_t))) u_tbus_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (tbus_nxt),
-    .o_q    (tbus_r),
-    .o_err  (tmr_err[10])
+  tnd_tmr_reg #(
+      .WIDTH($bits(tbus_req_t))
+  ) u_tbus_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (tbus_nxt),
+      .o_q    (tbus_r),
+      .o_err  (tmr_err[10])
   );
 
   // ram clear after reset
   assign init_count_nxt = init_done ? init_count_r : init_count_r + 1'b1;
 
-  tnd_tmr_reg #(.WIDTH(6)) u_init_count_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (init_count_nxt),
-    .o_q    (init_count_r),
-    .o_err  (tmr_err[11])
+  tnd_tmr_reg #(
+      .WIDTH(6)
+  ) u_init_count_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (init_count_nxt),
+      .o_q    (init_count_r),
+      .o_err  (tmr_err[11])
   );
 
   assign o_tbus      = tbus_r;
@@ -575,13 +615,15 @@ module tnd_ctrl_tables
   assign o_tmr_err   = |tmr_err;
 
 `ifndef SYNTHESIS
-  a_one_bus_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       tbus_r.valid |=> !tbus_r.valid);
-  a_no_shadow_write_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       local_write |-> !i_commit_pending);
-  a_scrub_write_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_bus_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tbus_r.valid |=> !tbus_r.valid);
+  a_no_shadow_write_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) local_write |-> !i_commit_pending);
+  a_scrub_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        !(scrub_write && (ccfg_write || !init_done)));
-  a_bus_bounded: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_bus_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        (state_r == ST_BUS) |-> int'(timer_r) < TIMEOUT);
 `endif
 

@@ -1,30 +1,30 @@
 module tnd_scrubber
   import tnd_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic                      i_enable,
-  input  logic [7:0]                i_interval,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_enable,
+    input logic [7:0] i_interval,
 
-  // one visit at a time, held until its owner answers
-  output scrub_req_t [N_SCRUB-1:0]  o_req,
-  input  logic [N_SCRUB-1:0]        i_done,
+    // one visit at a time, held until its owner answers
+    output scrub_req_t [N_SCRUB-1:0] o_req,
+    input  logic       [N_SCRUB-1:0] i_done,
 
-  output logic                      o_pass,
-  output logic                      o_tmr_err
+    output logic o_pass,
+    output logic o_tmr_err
 );
 
-  localparam int TARGET_W      = $clog2(N_SCRUB);
-  localparam int XW_WORDS      = 2 ** TILE_ADDR_W;
+  localparam int TARGET_W = $clog2(N_SCRUB);
+  localparam int XW_WORDS = 2 ** TILE_ADDR_W;
   localparam int PAYLOAD_WORDS = 128;
-  localparam int LLR_WORDS     = 2 * 2 ** TILE_ADDR_W;
+  localparam int LLR_WORDS = 2 * 2 ** TILE_ADDR_W;
 
-  logic [TARGET_W-1:0]     target_r;
-  logic [TARGET_W-1:0]     target_nxt;
+  logic [    TARGET_W-1:0] target_r;
+  logic [    TARGET_W-1:0] target_nxt;
   logic [SCRUB_ADDR_W-1:0] addr_r;
   logic [SCRUB_ADDR_W-1:0] addr_nxt;
-  logic [7:0]              wait_r;
-  logic [7:0]              wait_nxt;
+  logic [             7:0] wait_r;
+  logic [             7:0] wait_nxt;
   logic                    busy_r;
   logic                    busy_nxt;
   logic                    start;
@@ -32,7 +32,7 @@ module tnd_scrubber
   logic                    last_word;
   logic                    last_target;
   logic [SCRUB_ADDR_W-1:0] last_addr;
-  logic [2:0]              tmr_err;
+  logic [             2:0] tmr_err;
 
   // last word of each memory
   always_comb begin
@@ -77,36 +77,36 @@ module tnd_scrubber
   end
 
   tnd_tmr_reg #(
-    .WIDTH(1 + TARGET_W)
+      .WIDTH(1 + TARGET_W)
   ) u_target_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    ({busy_nxt, target_nxt}),
-    .o_q    ({busy_r, target_r}),
-    .o_err  (tmr_err[0])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({busy_nxt, target_nxt}),
+      .o_q    ({busy_r, target_r}),
+      .o_err  (tmr_err[0])
   );
 
   tnd_tmr_reg #(
-    .WIDTH(SCRUB_ADDR_W)
+      .WIDTH(SCRUB_ADDR_W)
   ) u_addr_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (addr_nxt),
-    .o_q    (addr_r),
-    .o_err  (tmr_err[1])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (addr_nxt),
+      .o_q    (addr_r),
+      .o_err  (tmr_err[1])
   );
 
   tnd_tmr_reg #(
-    .WIDTH(8)
+      .WIDTH(8)
   ) u_wait_r (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_we   (1'b1),
-    .i_d    (wait_nxt),
-    .o_q    (wait_r),
-    .o_err  (tmr_err[2])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (wait_nxt),
+      .o_q    (wait_r),
+      .o_err  (tmr_err[2])
   );
 
   always_comb begin
@@ -120,11 +120,12 @@ module tnd_scrubber
   assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS
-  a_target_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                    int'(target_r) < N_SCRUB);
-  a_addr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                  addr_r <= last_addr);
-  a_done_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_target_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(target_r) < N_SCRUB);
+  a_addr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_r <= last_addr);
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
                  (i_done & ~(N_SCRUB'(busy_r) << target_r)) == '0);
 `endif
 

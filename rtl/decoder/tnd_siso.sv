@@ -67,93 +67,93 @@ module tnd_siso
   // rin store, one bank per vector in flight and one codeword a group of four
   // Three banks are enough: the output stage reads a position before the vector
   // three slots later loads the same position into the same bank.
-  logic        [GROUP_ROW_W-1:0]         mem            [N_BANKS * GROUPS];
-  logic        [GROUP_CHECK_W-1:0]       ld_check;
-  logic        [   POS_W-1:0]            p1_last_pos;
-  logic        [GROUP_ROW_W-1:0]         rd_row         [3];
-  logic        [GROUP_DATA_W-1:0]        rd_data        [3];
-  logic        [           2:0]          rd_sbe;
-  logic        [           2:0]          rd_dbe;
-  logic                                  oa_sbe_q;
-  logic                                  oa_dbe_q;
+  logic        [  GROUP_ROW_W-1:0]            mem            [N_BANKS * GROUPS];
+  logic        [GROUP_CHECK_W-1:0]            ld_check;
+  logic        [        POS_W-1:0]            p1_last_pos;
+  logic        [  GROUP_ROW_W-1:0]            rd_row         [               3];
+  logic        [ GROUP_DATA_W-1:0]            rd_data        [               3];
+  logic        [              2:0]            rd_sbe;
+  logic        [              2:0]            rd_dbe;
+  logic                                       oa_sbe_q;
+  logic                                       oa_dbe_q;
 
   // load stage
-  lrp_t        [   N_LRP-1:0]            ld_lrp_q;
-  lrp_t        [   N_LRP-1:0]            ld_lrp_nxt;
-  syn_t                                  ld_syn_q;
-  syn_t                                  ld_syn_nxt;
-  logic                                  ld_par_q;
-  logic                                  ld_par_nxt;
+  lrp_t        [        N_LRP-1:0]            ld_lrp_q;
+  lrp_t        [        N_LRP-1:0]            ld_lrp_nxt;
+  syn_t                                       ld_syn_q;
+  syn_t                                       ld_syn_nxt;
+  logic                                       ld_par_q;
+  logic                                       ld_par_nxt;
 
   // test context
-  lrp_t        [   N_LRP-1:0]            ts_lrp_q;
-  syn_t                                  ts_syn_q;
-  logic                                  ts_par_q;
-  logic                                  ts_long_q;
-  logic        [  BANK_W-1:0]            ts_bank_q;
+  lrp_t        [        N_LRP-1:0]            ts_lrp_q;
+  syn_t                                       ts_syn_q;
+  logic                                       ts_par_q;
+  logic                                       ts_long_q;
+  logic        [       BANK_W-1:0]            ts_bank_q;
 
   // test pipeline
-  logic                                  p1_valid_q;
-  logic                                  p1_first_q;
-  logic                                  p1_last_q;
-  logic        [   N_LRP-1:0]            p1_mask_q;
-  logic                                  p1_corr_q;
-  logic        [   POS_W-1:0]            p1_pos_q;
-  logic                                  p1_flip_q;
-  lrp_t        [   N_LRP-1:0]            p1_lrp_q;
-  logic                                  p1_long_q;
-  logic        [  BANK_W-1:0]            p1_bank_q;
-  logic                                  pb_valid_q;
-  logic                                  pb_first_q;
-  logic                                  pb_last_q;
-  logic        [   N_LRP-1:0]            pb_mask_q;
-  logic                                  pb_corr_q;
-  logic        [   POS_W-1:0]            pb_pos_q;
-  logic                                  pb_flip_q;
-  lrp_t        [   N_LRP-1:0]            pb_lrp_q;
-  logic                                  pb_long_q;
-  logic        [  BANK_W-1:0]            pb_bank_q;
-  logic        [   MAG_W-1:0]            pb_mag_e_q;
-  logic        [   MAG_W-1:0]            pb_mag_l_q;
+  logic                                       p1_valid_q;
+  logic                                       p1_first_q;
+  logic                                       p1_last_q;
+  logic        [        N_LRP-1:0]            p1_mask_q;
+  logic                                       p1_corr_q;
+  logic        [        POS_W-1:0]            p1_pos_q;
+  logic                                       p1_flip_q;
+  lrp_t        [        N_LRP-1:0]            p1_lrp_q;
+  logic                                       p1_long_q;
+  logic        [       BANK_W-1:0]            p1_bank_q;
+  logic                                       pb_valid_q;
+  logic                                       pb_first_q;
+  logic                                       pb_last_q;
+  logic        [        N_LRP-1:0]            pb_mask_q;
+  logic                                       pb_corr_q;
+  logic        [        POS_W-1:0]            pb_pos_q;
+  logic                                       pb_flip_q;
+  lrp_t        [        N_LRP-1:0]            pb_lrp_q;
+  logic                                       pb_long_q;
+  logic        [       BANK_W-1:0]            pb_bank_q;
+  logic        [        MAG_W-1:0]            pb_mag_e_q;
+  logic        [        MAG_W-1:0]            pb_mag_l_q;
 
 
-  logic                                  p2_valid_q;
-  logic                                  p2_first_q;
-  logic                                  p2_last_q;
-  logic        [   N_LRP-1:0]            p2_mask_q;
-  logic                                  p2_corr_q;
-  logic        [   POS_W-1:0]            p2_pos_q;
-  logic                                  p2_flip_q;
-  logic        [   MET_W-1:0]            p2_metric_q;
-  lrp_t        [   N_LRP-1:0]            p2_lrp_q;
-  logic                                  p2_long_q;
-  logic        [  BANK_W-1:0]            p2_bank_q;
+  logic                                       p2_valid_q;
+  logic                                       p2_first_q;
+  logic                                       p2_last_q;
+  logic        [        N_LRP-1:0]            p2_mask_q;
+  logic                                       p2_corr_q;
+  logic        [        POS_W-1:0]            p2_pos_q;
+  logic                                       p2_flip_q;
+  logic        [        MET_W-1:0]            p2_metric_q;
+  lrp_t        [        N_LRP-1:0]            p2_lrp_q;
+  logic                                       p2_long_q;
+  logic        [       BANK_W-1:0]            p2_bank_q;
 
-  track_t                                track_q;
-  track_t                                track_nxt;
+  track_t                                     track_q;
+  track_t                                     track_nxt;
 
   // output stage
-  logic signed [TILE_DIM-1:0][RIN_W-1:0] oa_value_q;
-  logic        [TILE_DIM-1:0]            oa_decision_q;
-  best_t       [TILE_DIM-1:0]            oa_comp_q;
-  logic        [   MET_W-1:0]            oa_best_q;
-  logic        [   EXT_W-1:0]            oa_beta_q;
+  logic signed [     TILE_DIM-1:0][RIN_W-1:0] oa_value_q;
+  logic        [     TILE_DIM-1:0]            oa_decision_q;
+  best_t       [     TILE_DIM-1:0]            oa_comp_q;
+  logic        [        MET_W-1:0]            oa_best_q;
+  logic        [        EXT_W-1:0]            oa_beta_q;
 
-  logic        [ GROUP_W-1:0]            op_group_q;
-  logic        [ N_TESTS-1:0]            corr_group_hit;
-  logic        [   N_LRP-1:0]            lrp_group_hit;
-  logic                                  best_group_hit;
+  logic        [      GROUP_W-1:0]            op_group_q;
+  logic        [      N_TESTS-1:0]            corr_group_hit;
+  logic        [        N_LRP-1:0]            lrp_group_hit;
+  logic                                       best_group_hit;
 
   // output context
-  track_t                                op_track_q;
-  lrp_t        [   N_LRP-1:0]            op_lrp_q;
-  logic                                  op_long_q;
-  logic        [  BANK_W-1:0]            op_bank_q;
+  track_t                                     op_track_q;
+  lrp_t        [        N_LRP-1:0]            op_lrp_q;
+  logic                                       op_long_q;
+  logic        [       BANK_W-1:0]            op_bank_q;
 
   // load: running four least reliable positions and syndrome
 
-  lrp_t        [         7:0]            merge_in;
-  logic        [         7:0]            merge_ok;
+  lrp_t        [              7:0]            merge_in;
+  logic        [              7:0]            merge_ok;
 
   function automatic logic lrp_less(input logic [MAG_W-1:0] mag_a, input logic [POS_W-1:0] pos_a,
                                     input logic [MAG_W-1:0] mag_b, input logic [POS_W-1:0] pos_b);
@@ -283,13 +283,15 @@ module tnd_siso
   endfunction
 
   // group first, bank last, so the bank select drives a few muxes only
-  function automatic logic [GROUP_ROW_W-1:0] group_row(input logic [BANK_W-1:0] bank, input logic [GROUP_W-1:0] group);
+  function automatic logic [GROUP_ROW_W-1:0] group_row(input logic [BANK_W-1:0] bank,
+                                                       input logic [GROUP_W-1:0] group);
     logic [GROUP_ROW_W-1:0] row[N_BANKS];
     for (int b = 0; b < N_BANKS; b++) row[b] = mem[b*GROUPS+int'(group)];
     return (bank == BANK_W'(2)) ? row[2] : (bank == BANK_W'(1)) ? row[1] : row[0];
   endfunction
 
-  function automatic logic signed [RIN_W-1:0] group_value(input logic [GROUP_DATA_W-1:0] data, input logic [1:0] k);
+  function automatic logic signed [RIN_W-1:0] group_value(input logic [GROUP_DATA_W-1:0] data,
+                                                          input logic [1:0] k);
     return data[k*RIN_W+:RIN_W];
   endfunction
 
@@ -363,7 +365,8 @@ module tnd_siso
 
   // decision and competitor trackers
 
-  function automatic best_t best_update(input best_t old, input logic first, input logic [MET_W-1:0] metric);
+  function automatic best_t best_update(input best_t old, input logic first,
+                                        input logic [MET_W-1:0] metric);
     best_t result;
     result = first ? '0 : old;
     if (!result.valid || (metric < result.metric)) begin
@@ -411,7 +414,8 @@ module tnd_siso
 
     // per least reliable position and per parity flip
     for (int i = 0; i < N_LRP; i++) begin
-      track_nxt.lrp_min[i][p2_mask_q[i]] = best_update(old.lrp_min[i][p2_mask_q[i]], 1'b0, p2_metric_q);
+      track_nxt.lrp_min[i][p2_mask_q[i]] =
+          best_update(old.lrp_min[i][p2_mask_q[i]], 1'b0, p2_metric_q);
     end
     track_nxt.flip_min[p2_flip_q] = best_update(old.flip_min[p2_flip_q], 1'b0, p2_metric_q);
 
@@ -493,9 +497,10 @@ module tnd_siso
 
       pos   = {op_group_q, 2'(k)};
       value = group_value(rd_data[2], 2'(k));
-      for (int i = 0; i < N_LRP; i++) is_lrp[i] = lrp_group_hit[i] && (op_lrp_q[i].pos[1:0] == 2'(k));
-      is_last  = (pos == last_pos(op_long_q));
-      is_corr  = best_group_hit && (op_track_q.best_pos[1:0] == 2'(k));
+      for (int i = 0; i < N_LRP; i++)
+      is_lrp[i] = lrp_group_hit[i] && (op_lrp_q[i].pos[1:0] == 2'(k));
+      is_last = (pos == last_pos(op_long_q));
+      is_corr = best_group_hit && (op_track_q.best_pos[1:0] == 2'(k));
       in_best  = ((is_lrp & op_track_q.best_mask) != '0) || is_corr || (op_track_q.best_flip && is_last);
 
       // at most one entry matches, so the selections are or-trees

@@ -2,9 +2,9 @@ module tnd_tpc_ctrl
   import tnd_pkg::*;
   import tnd_tpc_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input cfg_t                      i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
 
     input  cw_desc_t i_cw,
     output logic     o_cw_ready,
@@ -99,8 +99,8 @@ module tnd_tpc_ctrl
     else start_ok = (eg_row_q > {1'b0, line_q});
   end
 
-  assign issue    = busy_q && !i_kill && (reading_q || ((wait_q == '0) && start_ok));
-  assign group    = reading_q ? group_q : '0;
+  assign issue = busy_q && !i_kill && (reading_q || ((wait_q == '0) && start_ok));
+  assign group = reading_q ? group_q : '0;
   assign line_end = issue && (group == last_tile);
   assign complete = (line_end && (line_q == last_tile) && (pass_q == ctx_q.last_pass)) || (busy_q && i_kill);
 

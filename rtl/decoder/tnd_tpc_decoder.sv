@@ -1,9 +1,9 @@
 module tnd_tpc_decoder
   import tnd_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input cfg_t                      i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
 
     // codeword from assembly
     input  cw_desc_t                   i_cw,
@@ -98,8 +98,8 @@ module tnd_tpc_decoder
   logic        [ XW_CHECK_W-1:0]                          ram_wcheck;
 
   // line issue and hand-over, from the end of the clear
-  cw_desc_t cw_in;
-  logic     ctrl_cw_ready;
+  cw_desc_t                                               cw_in;
+  logic                                                   ctrl_cw_ready;
 
   always_comb begin
     cw_in       = i_cw;
@@ -202,8 +202,9 @@ module tnd_tpc_decoder
 
   // siso input: channel value plus weighted extrinsic value
 
-  function automatic logic signed [RIN_W-1:0] siso_input(
-      input logic signed [LLR_W-1:0] llr, input logic signed [EXT_W-1:0] ext, input logic [ALPHA_W-1:0] alpha);
+  function automatic logic signed [RIN_W-1:0] siso_input(input logic signed [LLR_W-1:0] llr,
+                                                         input logic signed [EXT_W-1:0] ext,
+                                                         input logic [ALPHA_W-1:0] alpha);
     logic        [        EXT_W-2:0] mag;
     logic        [ALPHA_W+EXT_W-1:0] product;
     logic        [        EXT_W-1:0] scaled;
@@ -318,8 +319,8 @@ module tnd_tpc_decoder
     end
   end
 
-  assign wr_hd    = wr_data[XW_EXT_W+:TILE_LLRS];
-  assign xw_we    = wr_step.valid && wr_step.tag.live;
+  assign wr_hd = wr_data[XW_EXT_W+:TILE_LLRS];
+  assign xw_we = wr_step.valid && wr_step.tag.live;
   assign xw_waddr = wr_step.tag.pass[0] ? {wr_step.group, wr_step.tag.line} : {wr_step.tag.line, wr_step.group};
 
   tnd_secded_enc #(

@@ -76,29 +76,29 @@ module tnd_tpc_seq
     if (i_kill) ld_tag.live = 1'b0;
   end
 
-  assign bank_nxt      = !ld_end ? bank_q : (bank_q == BANK_W'(N_BANKS - 1)) ? '0 : bank_q + BANK_W'(1);
+  assign bank_nxt = !ld_end ? bank_q : (bank_q == BANK_W'(N_BANKS - 1)) ? '0 : bank_q + BANK_W'(1);
 
   // test patterns
 
-  assign ts_end        = ts_active_q && (pattern_q == 4'd15);
+  assign ts_end = ts_active_q && (pattern_q == 4'd15);
   assign ts_active_nxt = ld_end || (ts_active_q && !ts_end);
-  assign pattern_nxt   = ld_end ? '0 : ts_active_q ? pattern_q + 4'd1 : pattern_q;
+  assign pattern_nxt = ld_end ? '0 : ts_active_q ? pattern_q + 4'd1 : pattern_q;
 
-  assign o_ts_valid    = ts_active_q;
-  assign o_ts_pattern  = pattern_q;
+  assign o_ts_valid = ts_active_q;
+  assign o_ts_pattern = pattern_q;
 
   // output stage starts four cycles after the last pattern
 
-  assign op_start      = delay_start_q[OP_DELAY-1];
-  assign op_end        = op_active_q && (op_group_q == last_group(op_tag_q.long_code));
+  assign op_start = delay_start_q[OP_DELAY-1];
+  assign op_end = op_active_q && (op_group_q == last_group(op_tag_q.long_code));
 
   assign op_active_nxt = op_start || (op_active_q && !op_end);
-  assign op_group_nxt  = op_start ? '0 : op_active_q ? op_group_q + GROUP_W'(1) : op_group_q;
+  assign op_group_nxt = op_start ? '0 : op_active_q ? op_group_q + GROUP_W'(1) : op_group_q;
 
-  assign o_op_valid    = op_active_q;
+  assign o_op_valid = op_active_q;
   // one cycle early, each engine registers its own copy
-  assign o_op_group    = op_group_nxt;
-  assign o_op_beta     = op_tag_q.beta;
+  assign o_op_group = op_group_nxt;
+  assign o_op_beta = op_tag_q.beta;
 
   // held tags steer the stages, so they are state
   always_comb begin

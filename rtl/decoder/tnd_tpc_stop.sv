@@ -54,7 +54,8 @@ module tnd_tpc_stop
       term = '0;
       for (int l = 0; l < TILE_DIM; l++) begin
         bit_value = i_wr_step.tag.pass[0] ? i_wr_hd[k*TILE_DIM+l] : i_wr_hd[l*TILE_DIM+k];
-        if (bit_value) term = term ^ {1'b1, hcol(i_wr_step.tag.long_code, {i_wr_step.tag.line, 2'(l)})};
+        if (bit_value)
+          term = term ^ {1'b1, hcol(i_wr_step.tag.long_code, {i_wr_step.tag.line, 2'(l)})};
       end
       acc_nxt[{i_wr_step.group, 2'(k)}] = acc_nxt[{i_wr_step.group, 2'(k)}] ^ term;
     end

@@ -11,18 +11,18 @@ module tnd_burst_detector
     input logic        [  N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
 
     // front-end pipeline
-    input  fe_entry_t                  i_s1_entry,
-    input  carrier_cfg_t               i_s1_ccfg,
-    input  logic                       i_s1_ccfg_dbe,
-    input  logic                       i_s3_ingress_dbe,
-    input  logic                       i_s3_notch_dbe,
-    output logic                       o_s4_capture_open,
-    output logic                       o_s4_capture_first,
-    input  entry_t                     i_s7_sample,
-    input  logic         [ GAIN_W-1:0] i_s7_gain,
-    input  notch_state_t [N_NOTCH-1:0] i_s7_notch,
-    input  logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
-    input  carrier_evt_t               i_spacing,
+    input  fe_entry_t                                    i_s1_entry,
+    input  carrier_cfg_t                                 i_s1_ccfg,
+    input  logic                                         i_s1_ccfg_dbe,
+    input  logic                                         i_s3_ingress_dbe,
+    input  logic                                         i_s3_notch_dbe,
+    output logic                                         o_s4_capture_open,
+    output logic                                         o_s4_capture_first,
+    input  entry_t                                       i_s7_sample,
+    input  logic         [ GAIN_W-1:0]                   i_s7_gain,
+    input  notch_state_t [N_NOTCH-1:0]                   i_s7_notch,
+    input  logic         [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
+    input  carrier_evt_t                                 i_spacing,
 
     // burst buffer: capture writes, pages and jobs
     output buf_wr_t                  o_buf_wr,
@@ -153,7 +153,7 @@ module tnd_burst_detector
   );
 
 
-  assign o_init_done = seq_init_done && plan_init_done;
+  assign o_init_done    = seq_init_done && plan_init_done;
 
   assign o_prot.tmr_err = seq_prot.tmr_err || plan_prot.tmr_err || corr_prot.tmr_err;
   assign o_prot.sbe     = seq_prot.sbe || plan_prot.sbe || corr_prot.sbe;

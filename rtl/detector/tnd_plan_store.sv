@@ -89,7 +89,7 @@ module tnd_plan_store
   logic                           clear_done_r;
   logic        [PLAN_ENTRY_W-1:0] enc_data;
 
-  logic        [PLAN_IDX_W:0]     scrub_word;
+  logic        [    PLAN_IDX_W:0] scrub_word;
   logic                           scrub_bank;
   logic        [             1:0] scrub_free;
   logic                           scrub_rd;
@@ -243,12 +243,12 @@ module tnd_plan_store
     logic pipe_sel;
     logic tb_sel;
     logic scrub_sel;
-    assign pipe_sel      = i_rd_en && (i_rd_bank == 1'(b));
-    assign tb_sel        = tb_access && !req_r.err && (req_r.bank == 1'(b));
+    assign pipe_sel = i_rd_en && (i_rd_bank == 1'(b));
+    assign tb_sel = tb_access && !req_r.err && (req_r.bank == 1'(b));
     assign scrub_free[b] = clear_done_r && !pipe_sel && !tb_sel;
-    assign scrub_sel     = (scrub_rd || scrub_wb) && (scrub_bank == 1'(b));
-    assign ram_en[b]     = pipe_sel || tb_sel || scrub_sel || !clear_done_r;
-    assign ram_we[b]     = (tb_sel && req_r.write) || (scrub_sel && scrub_wb) || !clear_done_r;
+    assign scrub_sel = (scrub_rd || scrub_wb) && (scrub_bank == 1'(b));
+    assign ram_en[b] = pipe_sel || tb_sel || scrub_sel || !clear_done_r;
+    assign ram_we[b] = (tb_sel && req_r.write) || (scrub_sel && scrub_wb) || !clear_done_r;
     assign ram_addr[b]   = !clear_done_r ? clear_addr_r
                          : pipe_sel      ? i_rd_addr
                          : tb_sel        ? req_r.addr
@@ -308,7 +308,7 @@ module tnd_plan_store
 
   // scrub visit; a table write to the entry after the scrub read cancels the write-back
   assign scrub_bank = scrub_word[PLAN_IDX_W];
-  assign scrub_row  = ram_rdata[scrub_bank];
+  assign scrub_row = ram_rdata[scrub_bank];
   assign scrub_hit  = tb_access && !req_r.err && req_r.write && req_r.plan
                       && ({req_r.bank, req_r.addr} == scrub_word);
 

@@ -10,17 +10,17 @@ module tnd_sequencer
     input cfg_t                      i_cfg,
 
     // front-end pipeline
-    input  fe_entry_t                  i_s1_entry,
-    input  carrier_cfg_t               i_s1_ccfg,
-    input  logic                       i_s1_ccfg_dbe,
-    input  logic                       i_s3_ctx_dbe,
-    output logic                       o_s4_capture_open,
-    output logic                       o_s4_capture_first,
-    input  entry_t                     i_s7_sample,
-    input  logic         [ GAIN_W-1:0] i_s7_gain,
-    input  notch_state_t [N_NOTCH-1:0] i_s7_notch,
-    input  logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
-    input  carrier_evt_t               i_spacing,
+    input  fe_entry_t                                    i_s1_entry,
+    input  carrier_cfg_t                                 i_s1_ccfg,
+    input  logic                                         i_s1_ccfg_dbe,
+    input  logic                                         i_s3_ctx_dbe,
+    output logic                                         o_s4_capture_open,
+    output logic                                         o_s4_capture_first,
+    input  entry_t                                       i_s7_sample,
+    input  logic         [ GAIN_W-1:0]                   i_s7_gain,
+    input  notch_state_t [N_NOTCH-1:0]                   i_s7_notch,
+    input  logic         [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
+    input  carrier_evt_t                                 i_spacing,
 
     // burst buffer
     output buf_wr_t                  o_buf_wr,
@@ -119,52 +119,52 @@ module tnd_sequencer
 
   // one entry's state down the pipeline; fields fill in stage by stage
   typedef struct packed {
-    logic                       visit;
+    logic                                 visit;
     logic sample;
-    logic                       disabled;
-    logic                       ctrl_dbe;
-    logic                       a_lost;
-    logic                       ctx_dbe;
-    logic                       ctx_abort;
-    logic                       held;
-    logic [CARRIER_W-1:0]       carrier;
-    logic                       restart;
-    logic                       bank;
-    logic [SLOT_W-1:0]          slot;
-    logic                       spacing;
-    ctx_a_t                     a;
-    logic                       has_entry;
-    logic [PLAN_CNT_W-1:0]      count;
-    logic                       flush_drop;
-    logic                       flush_end;
-    logic                       fetch;
-    logic                       due;
-    logic                       overlap;
-    logic [RING_W-1:0]          late;
-    logic [PLAN_IDX_W-1:0]      plan_addr;
-    plan_entry_t                entry;
-    ctx_c_t                     c;
-    logic                       plan_dbe;
-    logic                       open_now;
-    logic                       plan_err;
-    drop_cause_e                cause;
-    logic                       in_cap;
-    logic [K_W-1:0]             k;
-    logic                       closing;
-    logic                       dis_close;
-    logic                       invalid;
-    logic                       unsorted;
-    logic [FCAUSE_W-1:0]        fcause;
-    ctx_s_t                     s;
-    logic                       s_sbe;
-    logic                       s_dbe;
-    logic                       job_gnt;
-    logic [JOB_W-1:0]           job;
-    logic                       abort_nd;
-    logic                       need_page;
-    entry_t                     sample_value;
-    logic [GAIN_W-1:0]          gain;
-    notch_state_t [N_NOTCH-1:0] notch;
+    logic                                 disabled;
+    logic                                 ctrl_dbe;
+    logic                                 a_lost;
+    logic                                 ctx_dbe;
+    logic                                 ctx_abort;
+    logic                                 held;
+    logic [CARRIER_W-1:0]                 carrier;
+    logic                                 restart;
+    logic                                 bank;
+    logic [SLOT_W-1:0]                    slot;
+    logic                                 spacing;
+    ctx_a_t                               a;
+    logic                                 has_entry;
+    logic [PLAN_CNT_W-1:0]                count;
+    logic                                 flush_drop;
+    logic                                 flush_end;
+    logic                                 fetch;
+    logic                                 due;
+    logic                                 overlap;
+    logic [RING_W-1:0]                    late;
+    logic [PLAN_IDX_W-1:0]                plan_addr;
+    plan_entry_t                          entry;
+    ctx_c_t                               c;
+    logic                                 plan_dbe;
+    logic                                 open_now;
+    logic                                 plan_err;
+    drop_cause_e                          cause;
+    logic                                 in_cap;
+    logic [K_W-1:0]                       k;
+    logic                                 closing;
+    logic                                 dis_close;
+    logic                                 invalid;
+    logic                                 unsorted;
+    logic [FCAUSE_W-1:0]                  fcause;
+    ctx_s_t                               s;
+    logic                                 s_sbe;
+    logic                                 s_dbe;
+    logic                                 job_gnt;
+    logic [JOB_W-1:0]                     job;
+    logic                                 abort_nd;
+    logic                                 need_page;
+    entry_t                               sample_value;
+    logic [GAIN_W-1:0]                    gain;
+    notch_state_t [N_NOTCH-1:0]           notch;
     logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
   } pipe_t;
 
@@ -197,24 +197,24 @@ module tnd_sequencer
   pend_abort_t [N_CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
   pend_abort_t [N_CARRIERS-1:0] cancel_nxt, cancel_r;
   pend_abort_t [N_CARRIERS-1:0] seen_nxt, seen_r;
-  det_rsp_t                     det;
-  logic                         det_cancel;
-  logic                         det_out;
-  logic                         cancel_set;
-  logic     [             10:0] tmr_err;
-  logic                         ctx_dbe_now;
-  logic                         held_now;
-  logic     [ N_CARRIERS-1:0]   pend_dbe_nxt, pend_dbe_r;
+  det_rsp_t        det;
+  logic            det_cancel;
+  logic            det_out;
+  logic            cancel_set;
+  logic     [10:0] tmr_err;
+  logic            ctx_dbe_now;
+  logic            held_now;
+  logic [N_CARRIERS-1:0] pend_dbe_nxt, pend_dbe_r;
 
-  logic     [A_W+A_CHECK_W-1:0] a_rd_row;
-  logic     [    A_CHECK_W-1:0] a_wr_check;
-  ctx_a_t                       a_rd;
-  ctx_a_t                       a_base;
-  ctx_a_t                       a_norm;
-  ctx_a_t                       a_new;
-  ctx_a_t                       a_wr;
-  logic                         a_we;
-  logic     [    CARRIER_W-1:0] a_waddr;
+  logic   [A_W+A_CHECK_W-1:0] a_rd_row;
+  logic   [    A_CHECK_W-1:0] a_wr_check;
+  ctx_a_t                     a_rd;
+  ctx_a_t                     a_base;
+  ctx_a_t                     a_norm;
+  ctx_a_t                     a_new;
+  ctx_a_t                     a_wr;
+  logic                       a_we;
+  logic   [    CARRIER_W-1:0] a_waddr;
   logic a_sbe, a_dbe;
 
   logic   [C_W+C_CHECK_W-1:0] c_rd_row;
@@ -562,7 +562,7 @@ module tnd_sequencer
     p3_nxt.unsorted = (p3.a.pos != '0) && (i_plan_entry.start <= p3.a.start);
   end
 
-  assign o_s4_capture_open  = p4.in_cap;
+  assign o_s4_capture_open = p4.in_cap;
   assign o_s4_capture_first = p4.open_now;
 
   // stages 4 to 6: burst geometry, from the code table active when the sample entered
@@ -912,11 +912,11 @@ module tnd_sequencer
   // the records carry context state, so they are kept in three copies and voted at every stage
   localparam int PIPE_W = $bits(pipe_t);
 
-  pipe_t            pipe_d[2:8];
-  pipe_t            pipe_q[3][2:8];
-  pipe_t            pipe_v[2:8];
-  logic  [   8:2]   pipe_diff;
-  logic             pipe_err;
+  pipe_t       pipe_d    [2:8];
+  pipe_t       pipe_q    [  3] [2:8];
+  pipe_t       pipe_v    [2:8];
+  logic  [8:2] pipe_diff;
+  logic        pipe_err;
 
   assign pipe_d[2] = p1;
   assign pipe_d[3] = p2_nxt;

@@ -249,17 +249,17 @@ module tnd_uw_correlator
     search_busy_nxt = search_busy_r;
 
     if (q_pop) begin
-      state_nxt         = F_RUN;
-      front_nxt.job     = q_req.job;
-      front_nxt.carrier = q_req.carrier;
+      state_nxt           = F_RUN;
+      front_nxt.job       = q_req.job;
+      front_nxt.carrier   = q_req.carrier;
       front_nxt.uw_bits   = i_uw_table[q_req.uw];
       front_nxt.threshold = i_uw_threshold;
-      front_nxt.page    = q_req.page;
-      front_nxt.sbe     = 1'b0;
-      front_nxt.dbe     = q_dbe;
-      issue_nxt         = '0;
-      rsp_nxt           = '0;
-      pair_nxt          = '0;
+      front_nxt.page      = q_req.page;
+      front_nxt.sbe       = 1'b0;
+      front_nxt.dbe       = q_dbe;
+      issue_nxt           = '0;
+      rsp_nxt             = '0;
+      pair_nxt            = '0;
     end
 
     if (o_rd.valid && i_rd_ready) issue_nxt = issue_r + 1'b1;
@@ -509,10 +509,10 @@ module tnd_uw_correlator
     meta_nxt     = meta_r;
     // the front may take the next request before the last pair is summed
     if (pair_go && (pair_r == PAIR_W'(N_PAIRS - 1))) begin
-      meta_nxt.job     = front_r.job;
-      meta_nxt.carrier = front_r.carrier;
-      meta_nxt.sbe     = front_nxt.sbe;
-      meta_nxt.dbe     = front_nxt.dbe;
+      meta_nxt.job       = front_r.job;
+      meta_nxt.carrier   = front_r.carrier;
+      meta_nxt.sbe       = front_nxt.sbe;
+      meta_nxt.dbe       = front_nxt.dbe;
       meta_nxt.threshold = front_r.threshold;
     end
     if (pc_r.valid && pc_r.last) begin
@@ -663,7 +663,7 @@ module tnd_uw_correlator
       .o_tmr_err      (tmr_err[12])
   );
 
-  assign tmr_err[13]    = q_tmr_err || spill_tmr_err;
+  assign tmr_err[13] = q_tmr_err || spill_tmr_err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

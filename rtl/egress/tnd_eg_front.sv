@@ -2,9 +2,9 @@ module tnd_eg_front
   import tnd_pkg::*;
   import tnd_eg_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic                      i_run,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
 
     input  eg_job_t   i_job,
     output logic      o_job_ready,
@@ -161,24 +161,24 @@ module tnd_eg_front
     job_sized.beats         = BEATS_W'((job_sized.payload_bits + BITS_W'(63)) >> 6);
   end
 
-  assign tr_first = ROW4_W'(geom_q.short_rows >> 2);
-  assign tc_first = ROW4_W'(geom_q.short_cols >> 2);
-  assign tr_last = ROW4_W'((geom_q.k - COL_W'(1)) >> 2);
-  assign tc_last = tr_last;
+  assign tr_first     = ROW4_W'(geom_q.short_rows >> 2);
+  assign tc_first     = ROW4_W'(geom_q.short_cols >> 2);
+  assign tr_last      = ROW4_W'((geom_q.k - COL_W'(1)) >> 2);
+  assign tc_last      = tr_last;
 
   // job, decoder result and record
 
-  assign take_job = i_run && (state_q == F_IDLE) && i_job.valid;
-  assign take_done = i_run && (state_q == F_DONE) && i_done.valid;
+  assign take_job     = i_run && (state_q == F_IDLE) && i_job.valid;
+  assign take_done    = i_run && (state_q == F_DONE) && i_done.valid;
 
-  assign o_job_ready = take_job;
+  assign o_job_ready  = take_job;
   assign o_done_ready = take_done;
 
-  assign crc_ok = (crc_q == CRC_RESIDUE);
+  assign crc_ok       = (crc_q == CRC_RESIDUE);
 
   // a burst dropped after it was handed to decoding is read out and rewound
-  assign job_drop = (rec_q.job.status == ST_DROPPED);
-  assign keep     = crc_ok && !job_drop;
+  assign job_drop     = (rec_q.job.status == ST_DROPPED);
+  assign keep         = crc_ok && !job_drop;
 
   always_comb begin
     state_nxt    = state_q;
@@ -505,12 +505,21 @@ module tnd_eg_front
   tnd_tmr_reg #(
       .WIDTH(3 + 2 * ROW4_W + 4 + 2 * ROW4_W)
   ) u_reader_q (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({rd_active_nxt, rd_in_row_nxt, rd_buf_nxt, rd_tr_nxt, rd_tc_nxt, busy_nxt, full_nxt, buf_tr_nxt}),
-      .o_q    ({rd_active_q, rd_in_row_q, rd_buf_q, rd_tr_q, rd_tc_q, busy_q, full_q, buf_tr_q}),
-      .o_err  (tmr_err[2])
+      .i_we(1'b1),
+      .i_d({
+        rd_active_nxt,
+        rd_in_row_nxt,
+        rd_buf_nxt,
+        rd_tr_nxt,
+        rd_tc_nxt,
+        busy_nxt,
+        full_nxt,
+        buf_tr_nxt
+      }),
+      .o_q({rd_active_q, rd_in_row_q, rd_buf_q, rd_tr_q, rd_tc_q, busy_q, full_q, buf_tr_q}),
+      .o_err(tmr_err[2])
   );
 
   tnd_tmr_reg #(

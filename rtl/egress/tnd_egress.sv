@@ -1,9 +1,9 @@
 module tnd_egress
   import tnd_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input cfg_t                      i_cfg,
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
 
     // header descriptors in job order
     input  eg_job_t i_job,
@@ -27,7 +27,7 @@ module tnd_egress
     output logic               o_axis_tlast,
     output logic [        1:0] o_axis_tuser,
 
-    output hdr_evt_t  o_hdr_evt,
+    output hdr_evt_t o_hdr_evt,
 
     // scrub visits of the payload fifo
     input  scrub_req_t i_scrub,
@@ -87,23 +87,23 @@ module tnd_egress
   tnd_payload_fifo #(
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(wr_valid),
-      .i_wr_data (wr_data),
-      .i_commit  (commit),
-      .i_rewind  (rewind),
-      .o_free    (free),
-      .o_rd_valid(rd_valid),
-      .o_rd_data (rd_data),
-      .o_rd_dbe  (rd_dbe),
-      .i_rd_pop  (rd_pop),
-      .i_scrub   (i_scrub),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (wr_valid),
+      .i_wr_data   (wr_data),
+      .i_commit    (commit),
+      .i_rewind    (rewind),
+      .o_free      (free),
+      .o_rd_valid  (rd_valid),
+      .o_rd_data   (rd_data),
+      .o_rd_dbe    (rd_dbe),
+      .i_rd_pop    (rd_pop),
+      .i_scrub     (i_scrub),
       .o_scrub_done(o_scrub_done),
-      .o_scrub_evt(o_scrub_evt),
-      .o_sbe     (fifo_sbe),
-      .o_dbe     (fifo_dbe),
-      .o_tmr_err (tmr_err[1])
+      .o_scrub_evt (o_scrub_evt),
+      .o_sbe       (fifo_sbe),
+      .o_dbe       (fifo_dbe),
+      .o_tmr_err   (tmr_err[1])
   );
 
   tnd_eg_back u_back (

@@ -71,13 +71,12 @@ module tnd_payload_fifo
 
   // one port: writes first, reads fill the look-ahead buffer
 
-  assign read = !i_wr_valid && (rd_q != commit_q)
-             && (int'(ahead_count) + int'(pending_q) < AHEAD);
+  assign read = !i_wr_valid && (rd_q != commit_q) && (int'(ahead_count) + int'(pending_q) < AHEAD);
 
-  assign ram_en    = i_wr_valid || read || scrub_rd || scrub_wb;
-  assign ram_we    = i_wr_valid || scrub_wb;
-  assign ram_addr  = i_wr_valid ? wr_q[ADDR_W-1:0] : read ? rd_q[ADDR_W-1:0] : scrub_addr;
-  assign enc_data  = i_wr_valid ? i_wr_data : scrub_data;
+  assign ram_en = i_wr_valid || read || scrub_rd || scrub_wb;
+  assign ram_we = i_wr_valid || scrub_wb;
+  assign ram_addr = i_wr_valid ? wr_q[ADDR_W-1:0] : read ? rd_q[ADDR_W-1:0] : scrub_addr;
+  assign enc_data = i_wr_valid ? i_wr_data : scrub_data;
   assign ram_wdata = {wr_check, enc_data};
 
   tnd_secded_enc #(

@@ -20,11 +20,11 @@ module tnd_agc
     input logic [  GAIN_W-1:0] i_s3_target,
     input logic [  GAIN_W-1:0] i_s3_init_gain,
 
-    input logic          i_s4_capture_open,
-    input logic          i_s4_capture_first,
-    input fe_notch_out_t i_s5_notch,
-    input logic          i_s5_det,
-    output logic         o_s5_det_clear,
+    input  logic          i_s4_capture_open,
+    input  logic          i_s4_capture_first,
+    input  fe_notch_out_t i_s5_notch,
+    input  logic          i_s5_det,
+    output logic          o_s5_det_clear,
 
     output entry_t              o_s7_sample,
     output logic   [GAIN_W-1:0] o_s7_gain,
@@ -205,10 +205,10 @@ module tnd_agc
   logic signed [SQUARE_W-1:0] s5_square_q;
   logic                       s5_changed;
 
-  assign s5_ctl     = ctl_vote[5];
-  assign s5_stepped = {1'b0, s5_ctl.gain} + {3'b000, i_pwr_engage, 2'b00};
-  assign s5_changed = i_s5_notch.engaged != s5_ctl.eng_last;
-  assign s6_write   = s5_sample_r;
+  assign s5_ctl         = ctl_vote[5];
+  assign s5_stepped     = {1'b0, s5_ctl.gain} + {3'b000, i_pwr_engage, 2'b00};
+  assign s5_changed     = i_s5_notch.engaged != s5_ctl.eng_last;
+  assign s6_write       = s5_sample_r;
 
   // the gain of a detected capture becomes the base at the carrier's first sample after it
   assign o_s5_det_clear = s5_sample_r && (s5_first_r || (!s5_open_r && i_s5_det));

@@ -102,15 +102,15 @@ module tnd_ingress
 
   // beats and scrub tokens
 
-  logic                 beat_take;
-  logic                 launch;
-  logic [CARRIER_W-1:0] scrub_ptr;
-  logic [   IDLE_W-1:0] idle_count;
-  logic [   IDLE_W-1:0] idle_count_nxt;
-  logic                 sweep_go;
-  logic                 sweep_busy;
-  logic [CARRIER_W-1:0] sweep_ptr;
-  logic [  CARRIER_W:0] sweep_left;
+  logic                        beat_take;
+  logic                        launch;
+  logic        [CARRIER_W-1:0] scrub_ptr;
+  logic        [   IDLE_W-1:0] idle_count;
+  logic        [   IDLE_W-1:0] idle_count_nxt;
+  logic                        sweep_go;
+  logic                        sweep_busy;
+  logic        [CARRIER_W-1:0] sweep_ptr;
+  logic        [  CARRIER_W:0] sweep_left;
 
   // every carrier gets one token after each tick, so a carrier disabled by the switch
   // closes its capture without waiting for the scrub walk
@@ -120,8 +120,8 @@ module tnd_ingress
   logic signed [     IN_W-1:0] s0_i_r;
   logic signed [     IN_W-1:0] s0_q_r;
   logic                        s0_enter;
-  logic        [  ST_LAST:1]   valid_r;
-  fe_entry_t                   entry_r      [1:ST_LAST];
+  logic        [    ST_LAST:1] valid_r;
+  fe_entry_t                   entry_r        [1:ST_LAST];
 
   always_comb begin
     sweep_busy = s0_enter && (s0_carrier_r == sweep_ptr);
@@ -131,7 +131,7 @@ module tnd_ingress
   end
 
   assign beat_take = i_axis_tvalid && i_enable && init_done;
-  assign sweep_go  = !beat_take && i_enable && init_done && (sweep_left != '0) && !sweep_busy;
+  assign sweep_go = !beat_take && i_enable && init_done && (sweep_left != '0) && !sweep_busy;
   assign launch    = !beat_take && !sweep_go && i_enable && init_done && i_cfg.scrub_enable
                   && (idle_count >= i_cfg.scrub_interval);
 
@@ -208,15 +208,15 @@ module tnd_ingress
     s0_q_r       <= beat_take ? $signed(i_axis_tdata[16+IN_W-1:16]) : '0;
   end
 
-  carrier_cfg_t             s1_ccfg_r;
-  logic                     s1_ccfg_dbe_r;
+  carrier_cfg_t                  s1_ccfg_r;
+  logic                          s1_ccfg_dbe_r;
 
-  logic                     busy_sample;
-  logic                     busy_any;
-  logic                     s0_sample;
-  logic                     s0_lost;
-  logic     [N_CARRIERS-1:0] lost_nxt;
-  logic     [N_CARRIERS-1:0] lost_r;
+  logic                          busy_sample;
+  logic                          busy_any;
+  logic                          s0_sample;
+  logic                          s0_lost;
+  logic         [N_CARRIERS-1:0] lost_nxt;
+  logic         [N_CARRIERS-1:0] lost_r;
 
   always_comb begin
     busy_sample = 1'b0;
@@ -403,12 +403,12 @@ module tnd_ingress
     logic [IN_POW_W-1:0]  in_pow;
   } pow_t;
 
-  ctx_t                  ctx3_q   [3];
-  pow_t                  pow_d    [4:ST_LAST];
-  pow_t                  pow_q    [3] [4:ST_LAST];
-  pow_t                  pow_v    [4:ST_LAST];
-  logic [ST_LAST:3]      ctx_diff;
-  logic [AGC_POW_W-1:0]  s7_agc_pow;
+  ctx_t                 ctx3_q     [        3];
+  pow_t                 pow_d      [4:ST_LAST];
+  pow_t                 pow_q      [        3] [4:ST_LAST];
+  pow_t                 pow_v      [4:ST_LAST];
+  logic [    ST_LAST:3] ctx_diff;
+  logic [AGC_POW_W-1:0] s7_agc_pow;
 
   for (genvar c = 0; c < 3; c++) begin : g_ctx_copy
     tnd_tmr_copy #(
@@ -443,10 +443,10 @@ module tnd_ingress
 
   // stage 3 and 4: input power update
 
-  logic signed [  IN_POW_W:0] s4_diff_r;
+  logic signed [IN_POW_W:0] s4_diff_r;
   // the average lies between two non-negative values, so its sign bit is never read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [  IN_POW_W:0] s4_average;
+  logic signed [IN_POW_W:0] s4_average;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s4_average = $signed({1'b0, pow_v[4].in_pow}) + (s4_diff_r >>> 5);
@@ -466,15 +466,15 @@ module tnd_ingress
 
   // agc
 
-  logic         [   GAIN_W-1:0] s8_gain;
-  logic         [   GAIN_W-1:0] s8_base;
+  logic         [    GAIN_W-1:0] s8_gain;
+  logic         [    GAIN_W-1:0] s8_base;
   logic         [N_CARRIERS-1:0] det_flag;
   logic         [N_CARRIERS-1:0] det_flag_nxt;
-  logic                         s5_det_clear;
-  logic                         s8_step_done;
-  logic         [  N_NOTCH-1:0] s8_eng_last;
-  logic         [ SETTLE_W-1:0] s8_settle;
-  carrier_cfg_t                 ccfg_r       [2:3];
+  logic                          s5_det_clear;
+  logic                          s8_step_done;
+  logic         [   N_NOTCH-1:0] s8_eng_last;
+  logic         [  SETTLE_W-1:0] s8_settle;
+  carrier_cfg_t                  ccfg_r       [2:3];
 
   always_ff @(posedge i_clk) begin
     ccfg_r[2] <= s1_ccfg_r;
@@ -567,7 +567,7 @@ module tnd_ingress
   // the sequencer aborts the carrier's open capture on this flag
   assign o_s3_ctx_dbe = s3_ctx_dbe_r;
   assign o_prot       = prot_r;
-  assign o_init_done = init_done;
+  assign o_init_done  = init_done;
 
 `ifndef SYNTHESIS
   // nothing enters before initialization

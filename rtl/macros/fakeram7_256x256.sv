@@ -1,13 +1,13 @@
 module fakeram7_256x256 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [7:0]   addr_in,
-  input  logic [255:0] wd_in,
-  output logic [255:0] rd_out
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [256];
+  logic [255:0] mem[256];
 
   // read data holds until the next read
   always_ff @(posedge clk) begin

@@ -1,16 +1,16 @@
 module fakeregfile_32x46 (
-  input  logic         rclk,
-  input  logic         ren_in,
-  input  logic [4:0]   raddr_in,
-  output logic [45:0]  rdata_out,
-  input  logic         wclk,
-  input  logic         wen_in,
-  input  logic [4:0]   waddr_in,
-  input  logic [45:0]  wdata_in,
-  input  logic [45:0]  wmask_in
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
 );
 
-  logic [45:0] mem [32];
+  logic [45:0] mem[32];
 
   // a read of the address being written returns the old word
   always_ff @(posedge wclk) begin

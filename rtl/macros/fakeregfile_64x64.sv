@@ -1,16 +1,16 @@
 module fakeregfile_64x64 (
-  input  logic         rclk,
-  input  logic         ren_in,
-  input  logic [5:0]   raddr_in,
-  output logic [63:0]  rdata_out,
-  input  logic         wclk,
-  input  logic         wen_in,
-  input  logic [5:0]   waddr_in,
-  input  logic [63:0]  wdata_in,
-  input  logic [63:0]  wmask_in
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem [64];
+  logic [63:0] mem[64];
 
   // a read of the address being written returns the old word
   always_ff @(posedge wclk) begin

@@ -6,14 +6,14 @@ module tnd_notch_bank
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    input  fe_entry_t                   i_s1_entry,
-    input  carrier_cfg_t                i_s1_ccfg,
-    input  logic          [       15:0] i_s3_in_power,
-    input  logic                        i_s4_capture_open,
-    output logic                        o_s3_ctx_dbe,
-    output fe_notch_out_t               o_s5_notch,
-    output notch_state_t  [N_NOTCH-1:0] o_s7_state,
-    output logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] o_s7_frac,
+    input  fe_entry_t                                     i_s1_entry,
+    input  carrier_cfg_t                                  i_s1_ccfg,
+    input  logic          [       15:0]                   i_s3_in_power,
+    input  logic                                          i_s4_capture_open,
+    output logic                                          o_s3_ctx_dbe,
+    output fe_notch_out_t                                 o_s5_notch,
+    output notch_state_t  [N_NOTCH-1:0]                   o_s7_state,
+    output logic          [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] o_s7_frac,
 
     output prot_evt_t o_prot,
     output logic      o_init_done
@@ -702,17 +702,17 @@ module tnd_notch_bank
       s3_ctx_dbe_r <= 1'b0;
     end else begin
       prot_r.tmr_err <= init_err || (|ctl_err) || (|data_err[1:0]) || (|notch_err[0]) || (|notch_err[1]);
-      prot_r.sbe     <= valid_r[2] && read_sbe;
-      prot_r.dbe     <= valid_r[2] && read_dbe;
-      prot_r.fatal   <= valid_r[2] && read_dbe;
-      s3_ctx_dbe_r   <= valid_r[2] && read_dbe;
+      prot_r.sbe <= valid_r[2] && read_sbe;
+      prot_r.dbe <= valid_r[2] && read_dbe;
+      prot_r.fatal <= valid_r[2] && read_dbe;
+      s3_ctx_dbe_r <= valid_r[2] && read_dbe;
     end
   end
 
   // the sequencer aborts the carrier's open capture on this flag
   assign o_s3_ctx_dbe = s3_ctx_dbe_r;
   assign o_prot       = prot_r;
-  assign o_init_done = init_done;
+  assign o_init_done  = init_done;
 
 `ifndef SYNTHESIS
   // entries only after initialization

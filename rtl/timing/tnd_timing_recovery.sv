@@ -183,20 +183,20 @@ module tnd_timing_recovery
   endfunction
 
   // job intake and bias lookup
-  logic                                     any_idle;
-  logic        [    LANE_W-1:0]             idle_lane;
-  logic                                     accept;
-  logic        [           1:0][       7:0] look_addr;
-  logic        [           1:0][BIAS_W-1:0] look_data;
-  logic                                     look_sbe;
-  logic                                     look_dbe;
-  logic                                     look_notch;
-  logic signed [ BIAS_PROD_W-1:0]           prod;
-  logic signed [ BIAS_ACC_W-1:0]            bias_acc;
-  logic signed [      EDGE_W-1:0]           edge_lo;
-  logic signed [      EDGE_W-1:0]           edge_hi;
-  logic signed [     CURVE_W-1:0]           curve;
-  prot_evt_t                                bias_prot;
+  logic                                      any_idle;
+  logic        [     LANE_W-1:0]             idle_lane;
+  logic                                      accept;
+  logic        [            1:0][       7:0] look_addr;
+  logic        [            1:0][BIAS_W-1:0] look_data;
+  logic                                      look_sbe;
+  logic                                      look_dbe;
+  logic                                      look_notch;
+  logic signed [BIAS_PROD_W-1:0]             prod;
+  logic signed [ BIAS_ACC_W-1:0]             bias_acc;
+  logic signed [     EDGE_W-1:0]             edge_lo;
+  logic signed [     EDGE_W-1:0]             edge_hi;
+  logic signed [    CURVE_W-1:0]             curve;
+  prot_evt_t                                 bias_prot;
 
   // an entry is edge + 2048 x curve, so the curve field carries the edge's sign borrow
   assign edge_lo = signed'(look_data[0][EDGE_W-1:0]);
@@ -207,7 +207,7 @@ module tnd_timing_recovery
   always_comb begin
     prod = BIAS_PROD_W'(start_r.diff) + BIAS_PROD_W'(8);
     for (int b = 0; b < NOTCH_FRAC_W; b++)
-      if (start_r.frac[b]) prod = prod + (BIAS_PROD_W'(start_r.diff) <<< (b + 1));
+    if (start_r.frac[b]) prod = prod + (BIAS_PROD_W'(start_r.diff) <<< (b + 1));
   end
 
   // 2 x curve x (2f + 1)(15 - 2f), by shifts and adds; the weight is symmetric in f
@@ -229,12 +229,12 @@ module tnd_timing_recovery
                   + (BIAS_ACC_W'(start_r.prod_lo) <<< 4) + BIAS_ACC_W'(start_r.prod)
                   + BIAS_ACC_W'(start_r.curve_prod);
 
-  assign any_idle    = |lane_idle;
-  assign idle_lane   = pick(lane_idle, '0);
+  assign any_idle = |lane_idle;
+  assign idle_lane = pick(lane_idle, '0);
 
   assign o_job_ready = i_rst_n && init_r && any_idle && (start_r.s == '0);
-  assign accept      = o_job_ready && i_job.valid;
-  assign start       = accept ? lane_bit(idle_lane) : '0;
+  assign accept = o_job_ready && i_job.valid;
+  assign start = accept ? lane_bit(idle_lane) : '0;
 
   always_comb begin
     start_nxt   = start_r;
@@ -275,7 +275,7 @@ module tnd_timing_recovery
   assign look_addr[0] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin};
   assign look_addr[1] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin + 1'b1};
 
-  assign bias_valid = start_r.s[START_CYCLES] ? lane_bit(start_r.lane) : '0;
+  assign bias_valid   = start_r.s[START_CYCLES] ? lane_bit(start_r.lane) : '0;
 
   tnd_bias_table u_bias_table (
       .i_clk           (i_clk),

@@ -244,10 +244,10 @@ module tnd_tr_lane_ctrl
 
   // timing offset
   logic signed [DRIFT_CLAMP_W-1:0] drift_sat;
-  logic signed [           ACC_W:0] toff_sum;
-  logic signed [      TOFF_W-1:0] toff;
-  logic        [       LEN_W-1:0] lead_one;
-  logic        [ AVG_SHIFT_W-1:0] avg_m;
+  logic signed [          ACC_W:0] toff_sum;
+  logic signed [       TOFF_W-1:0] toff;
+  logic        [        LEN_W-1:0] lead_one;
+  logic        [  AVG_SHIFT_W-1:0] avg_m;
 
   always_comb begin
     if (lane_r.drift > DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1) - 1))
@@ -280,7 +280,7 @@ module tnd_tr_lane_ctrl
     // symbol issue
     if (i_issue) begin
       lane_nxt.pos = lane_r.pos + POS_W'(STEP) - POS_W'(lane_r.v);
-      lane_nxt.k   = lane_r.k + 1'b1;
+      lane_nxt.k = lane_r.k + 1'b1;
       lane_nxt.drift = lane_r.drift - DRIFT_W'(lane_r.v);
       if (lane_r.k >= lane_r.win_start) lane_nxt.acc = lane_r.acc + ACC_W'(drift_sat);
       if (lane_r.k + 1'b1 == lane_r.n_symbols) lane_nxt.state = LANE_FINISH;
