@@ -531,12 +531,29 @@ timing recovery read tag     the response goes with ``dbe`` set to the lane the 
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
                              stored lane
 carrier recovery read tag    the burst in carrier recovery carries ``dbe``                              yes
-UW correlator request        the request is carried out as stored and its detection result carries      yes
+UW correlator request word   no buffer read, and the burst of the tag word's job ends with one dropped   yes
+                             header of cause 6 and ``dbe``
+UW correlator request tag    the request is served from its request word, no header flag                no
+UW correlator spill request  the not-detected answer goes to the job of the other copy and carries       no
                              ``dbe``
-UW correlator spill request  the not-detected answer goes to the stored job and carries ``dbe``         yes
 ===========================  =========================================================================  =====
 
 A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
+
+The UW correlator keeps the job and carrier of every waiting request twice,
+in the request word and in a tag word with a code of its own, and a spilled
+request is held as two such tag words. A double-bit error in one word leaves
+the other, so the correlator never reads pages and never answers a job from
+a broken word. A request word with a double-bit error is answered at once
+with detected = 0 and ``lost`` = 1 to the job and carrier of its tag word.
+The burst then ends with exactly one dropped header of cause 6 with ``dbe``
+set, its sample chain is freed as for a burst not detected, and the error
+counts once in ``CNT_DBE`` and ``CNT_FATAL``. A double-bit error in the tag
+word alone counts once in ``CNT_DBE``, and the burst goes on normally. A
+request that finds 32 requests waiting goes to the spill queue, and a spilled
+request with a double-bit error in one copy is answered from the other. The
+correlator does not stall on any of these errors. Double-bit errors in both
+words of one request are outside this guarantee.
 
 After a fatal queue error the bursts in flight may be corrupt, and a tag or
 request that lost its burst can leave a unit waiting. Software should reset

@@ -54,7 +54,7 @@ o_job_snap           out  pulse: notch and gain snapshot at the end of the UW
 o_job_close          out  pulse: capture closed
 o_rd / i_rd_ready    out  correlator word reads (``link`` = 0 always)
 i_rd                 in   read responses in request order
-o_det                out  pulse: detection result
+o_det                out  pulse: detection result (``lost``: request word unreadable)
 i_tbus / o_tbus_rsp  in   table bus, tables PLAN and PLAN_INDEX
 i_scrub_plan         in   scrubber visit of one plan word (bank 0 then bank 1)
 o_scrub_plan_done    out  pulse: visit ended
@@ -452,13 +452,33 @@ UW correlator
 Requests and reads
 ~~~~~~~~~~~~~~~~~~
 
-Detection requests wait in a 32-entry queue (SECDED, triplicated pointers). A
-request that finds the queue full goes to a 4-entry spill queue (SECDED as
-well) instead and is answered as not detected (offset 0, coarse_freq 0, no
-reads) in the next cycle in which the correlator sends no result. A request
-of either queue with a double-bit error is served as stored, its result
-carries ``dbe``, and the error is pulsed on ``o_prot.dbe`` and
-``o_prot.fatal``. The correlator takes one request, reads its five words in order (word w of the capture at
+Detection requests wait in a 32-entry queue (SECDED, triplicated pointers).
+Beside every request word the queue holds a tag word with the request's job
+and carrier under a code of its own. A request that finds 32 requests waiting
+goes to a 4-entry spill queue instead, which holds its job and carrier twice
+in the same way. A spilled request is answered as not detected (offset 0,
+coarse_freq 0, no reads) in the next cycle in which the correlator sends no
+result.
+
+Errors found when a request leaves its queue are handled as follows.
+
+=========================  ==============================================================  =====  =====
+Error                      Action                                                          dbe    fatal
+=========================  ==============================================================  =====  =====
+request word, single       corrected, request served                                       no     no
+request word, double       no reads, result detected = 0 and ``lost`` = 1 to the tag's     yes    yes
+                           job and carrier, sent when the correlator next sends no result
+tag word, single or        request served from the request word                            no     no
+double
+spill copy, single         corrected, not-detected answer                                  no     no
+spill copy, double         not-detected answer to the job of the other copy                yes    no
+=========================  ==============================================================  =====  =====
+
+Every single-bit error is pulsed on ``o_prot.sbe`` and every double-bit error
+on ``o_prot.dbe``, once per request. ``o_prot.fatal`` is pulsed only for a
+double-bit error in a request word. The buffer ends a job whose result has
+``lost`` = 1 with a dropped header of cause 6 and ``dbe`` set and frees its
+chain as for detected = 0. The correlator takes one request, reads its five words in order (word w of the capture at
 ``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the
 160 entries x[0..159] two a cycle as the words arrive. The UW symbols come
 from ``i_uw_table[uw]`` and the threshold from ``uw_threshold`` when the
