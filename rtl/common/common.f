@@ -6,6 +6,7 @@ rtl/common/tnd_secded_enc.sv
 rtl/common/tnd_secded_dec.sv
 rtl/common/tnd_spram.sv
 rtl/common/tnd_rf2p.sv
+rtl/common/tnd_ctx_ram.sv
 rtl/common/tnd_fifo.sv
 rtl/common/tnd_ecc_fifo.sv
 rtl/common/tnd_scrub_visit.sv

@@ -20,30 +20,10 @@ module tnd_notch_bank
 );
 
   localparam int ST_LAST = FE_ST_WRITE;
-  localparam int INIT_W = CARRIER_W + 1;
 
   // only the notch fields of the global configuration are used
   logic unused_cfg;
   assign unused_cfg = ^i_cfg;
-
-  // initialization
-
-  logic [INIT_W-1:0] init_count;
-  logic              init_done;
-  logic              init_err;
-
-  assign init_done = init_count[INIT_W-1];
-
-  tnd_tmr_reg #(
-      .WIDTH(INIT_W)
-  ) u_init_count_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (!init_done),
-      .i_d    (init_count + INIT_W'(1)),
-      .o_q    (init_count),
-      .o_err  (init_err)
-  );
 
   // entry delay line
 
@@ -75,79 +55,32 @@ module tnd_notch_bank
 
   // context ram
 
-  logic [    RAM_W-1:0] ram_rdata;
-  logic [    RAM_W-1:0] ram_wdata;
-  logic                 ram_we;
-  logic [CARRIER_W-1:0] ram_waddr;
-  logic [    CTX_W-1:0] write_data;
-  logic [  CHECK_W-1:0] write_check;
-  logic [    CTX_W-1:0] read_data;
-  logic                 read_sbe;
-  logic                 read_dbe;
-  ctx_t                 ctx_write;
-
-  tnd_rf2p #(
-      .DEPTH(N_CARRIERS),
-      .WIDTH(RAM_W),
-      .MACRO("fakeregfile_32x46")
-  ) u_ctx_ram (
-      .i_clk  (i_clk),
-      .i_re   (i_s1_entry.valid),
-      .i_raddr(i_s1_entry.carrier),
-      .o_rdata(ram_rdata),
-      .i_we   (ram_we),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata)
-  );
-
-  tnd_secded_dec #(
-      .DATA_W(CTX_W)
-  ) u_ctx_dec (
-      .i_data (ram_rdata[CTX_W-1:0]),
-      .i_check(ram_rdata[RAM_W-1:CTX_W]),
-      .o_data (read_data),
-      .o_sbe  (read_sbe),
-      .o_dbe  (read_dbe)
-  );
-
-  assign write_data = init_done ? CTX_W'(ctx_write) : CTX_W'(CTX_RESET);
-
-  tnd_secded_enc #(
-      .DATA_W(CTX_W)
-  ) u_ctx_enc (
-      .i_data (write_data),
-      .o_check(write_check)
-  );
-
-  assign ram_we    = init_done ? valid_r[ST_LAST] : 1'b1;
-  assign ram_waddr = init_done ? entry_r[ST_LAST].carrier : init_count[CARRIER_W-1:0];
-
-  // stage 2: correction
-
+  logic init_done;
+  logic init_err;
   ctx_t s2_ctx;
+  logic read_sbe;
+  logic read_dbe;
+  ctx_t ctx_write;
 
-  assign s2_ctx = read_dbe ? CTX_RESET : ctx_t'(read_data);
-
-  // a token writes back the check bits of the word it read, so an upset of its
-  // data in flight is caught as a correctable error at the next read
-  logic [CHECK_W-1:0] read_check;
-  logic [CHECK_W-1:0] carried_check[3:ST_LAST];
-  logic               token_write;
-
-  tnd_secded_enc #(
-      .DATA_W(CTX_W)
-  ) u_read_enc (
-      .i_data (CTX_W'(s2_ctx)),
-      .o_check(read_check)
+  tnd_ctx_ram #(
+      .DATA_W     (CTX_W),
+      .MACRO      ("fakeregfile_32x46"),
+      .RESET_VALUE(CTX_RESET)
+  ) u_ctx_ram (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_re       (i_s1_entry.valid),
+      .i_raddr    (i_s1_entry.carrier),
+      .o_s2_data  (s2_ctx),
+      .o_s2_sbe   (read_sbe),
+      .o_s2_dbe   (read_dbe),
+      .i_we       (valid_r[ST_LAST]),
+      .i_token    (entry_r[ST_LAST].token),
+      .i_waddr    (entry_r[ST_LAST].carrier),
+      .i_wdata    (ctx_write),
+      .o_init_done(init_done),
+      .o_tmr_err  (init_err)
   );
-
-  always_ff @(posedge i_clk) begin
-    carried_check[3] <= read_check;
-    for (int s = 4; s <= ST_LAST; s++) carried_check[s] <= carried_check[s-1];
-  end
-
-  assign token_write = init_done && valid_r[ST_LAST] && entry_r[ST_LAST].token;
-  assign ram_wdata   = {token_write ? carried_check[ST_LAST] : write_check, write_data};
 
   // control fields in flight, three copies voted where they are read
   typedef struct packed {
@@ -223,45 +156,7 @@ module tnd_notch_bank
       .o_err  (data_err[0])
   );
 
-  logic                     s3_enable;
-  logic        [ KEY_W-1:0] s3_key_out    [N_NOTCH];
-  logic        [ KEY_W-1:0] s3_key_in     [N_NOTCH];
-  logic signed [PROD_W-1:0] s3_prod       [N_NOTCH] [8];
-  logic        [       2:0] s3_norm       [N_NOTCH];
-  logic        [       4:0] s3_step       [N_NOTCH];
-  logic        [       3:0] s3_pshift     [N_NOTCH];
-  logic                     s3_conv_hi    [N_NOTCH];
-  logic                     s3_conv_lo    [N_NOTCH];
-  logic                     s3_pwr_lo     [N_NOTCH];
-  logic                     s3_pwr_hi     [N_NOTCH];
-  logic signed [ZAVG_W-1:0] s3_zavg_i     [N_NOTCH];
-  logic signed [ZAVG_W-1:0] s3_zavg_q     [N_NOTCH];
-
-  logic        [      15:0] limit_engage;
-  logic        [      15:0] limit_release;
-
-  assign s3_enable     = ccfg_r[3].notch_enable[0];
-  assign limit_engage  = i_cfg.notch_conv_engage * i_cfg.notch_conv_engage;
-  assign limit_release = i_cfg.notch_conv_release * i_cfg.notch_conv_release;
-
   for (genvar n = 0; n < N_NOTCH; n++) begin : g_s3
-    logic signed [   X_W-1:0] ops          [4];
-    logic signed [      32:0] full         [8];
-    logic        [       4:0] exp_in;
-    logic        [       3:0] exp_out_half;
-    logic signed [       7:0] avg_i;
-    logic signed [       7:0] avg_q;
-    logic        [      17:0] conv;
-    logic signed [      15:0] square_i;
-    logic signed [      15:0] square_q;
-    logic signed [      11:0] diff_i;
-    logic signed [      11:0] diff_q;
-    logic        [   KEY_W:0] out_engage;
-    logic        [   KEY_W:0] out_release;
-    logic signed [ZAVG_W-1:0] zq_i;
-    logic signed [ZAVG_W-1:0] zq_q;
-    logic signed [       6:0] step_wide;
-
     assign s3_notch[n] = unpack_notch(s3_ctx_r, n);
 
     // the zero written back, computed from the theta read
@@ -271,69 +166,6 @@ module tnd_notch_bank
         .o_zc   (s5_zc_new[n]),
         .o_zs   (s5_zs_new[n])
     );
-
-    assign ops[0] = s3_notch[n].rp_i;
-    assign ops[1] = s3_notch[n].rp_q;
-    assign ops[2] = s3_notch[n].kx_i;
-    assign ops[3] = s3_notch[n].kx_q;
-
-    // zc rp_i, zs rp_q, zc rp_q, zs rp_i, then the same for kx
-    for (genvar p = 0; p < 2; p++) begin : g_pair
-      assign full[4*p]   = s3_notch[n].zc * ops[2*p];
-      assign full[4*p+1] = s3_notch[n].zs * ops[2*p+1];
-      assign full[4*p+2] = s3_notch[n].zc * ops[2*p+1];
-      assign full[4*p+3] = s3_notch[n].zs * ops[2*p];
-    end
-
-    for (genvar p = 0; p < 8; p++) begin : g_floor
-      assign s3_prod[n][p] = PROD_W'(full[p] >>> 14);
-    end
-
-
-    assign s3_key_out[n] = power_key(s3_notch[n].pout);
-    if (n == 0) begin : g_key_first
-      assign s3_key_in[n] = i_s3_in_power;
-    end else begin : g_key_second
-      assign s3_key_in[n] = s3_enable ? s3_key_out[0] : i_s3_in_power;
-    end
-
-    assign exp_in = s3_key_in[n][KEY_W-1-:5];
-    assign exp_out_half = s3_key_out[n][KEY_W-1-:4];
-    assign s3_norm[n] = (exp_in[4:1] > 4'd9) ? 3'(exp_in[4:1] - 4'd9) : 3'd0;
-    assign step_wide = $signed(
-        {3'b000, ccfg_r[3].mu_shift}
-    ) + $signed(
-        {2'b00, exp_in}
-    ) - $signed(
-        {3'b000, s3_norm[n], 1'b0}
-    ) - 7'sd18;
-    assign s3_step[n] = (step_wide < 0) ? 5'd0 : 5'(step_wide);
-    assign s3_pshift[n] = (exp_out_half > 4'd3) ? exp_out_half - 4'd3 : 4'd0;
-
-    // convergence from the averaged zero
-    assign avg_i = (s3_notch[n].zavg_i >>> 1) > 10'sd127 ? 8'sd127 :
-                   (s3_notch[n].zavg_i >>> 1) < -10'sd127 ? -8'sd127 : 8'(s3_notch[n].zavg_i >>> 1);
-    assign avg_q = (s3_notch[n].zavg_q >>> 1) > 10'sd127 ? 8'sd127 :
-                   (s3_notch[n].zavg_q >>> 1) < -10'sd127 ? -8'sd127 : 8'(s3_notch[n].zavg_q >>> 1);
-    assign square_i = avg_i * avg_i;
-    assign square_q = avg_q * avg_q;
-    assign conv = {2'b00, 16'(square_i) + 16'(square_q)} << 2;
-    assign s3_conv_hi[n] = conv > {2'b00, limit_engage};
-    assign s3_conv_lo[n] = conv < {2'b00, limit_release};
-
-    // power ratio against 2^-pwr
-    assign out_engage = {1'b0, s3_key_out[n]} + {2'b00, i_cfg.notch_pwr_engage, 11'd0};
-    assign out_release = {1'b0, s3_key_out[n]} + {2'b00, i_cfg.notch_pwr_release, 11'd0};
-    assign s3_pwr_lo[n] = out_engage < {1'b0, s3_key_in[n]};
-    assign s3_pwr_hi[n] = out_release >= {1'b0, s3_key_in[n]};
-
-    // leaky average of the zero, rounded
-    assign zq_i = ZAVG_W'(s3_notch[n].zc >>> 6);
-    assign zq_q = ZAVG_W'(s3_notch[n].zs >>> 6);
-    assign diff_i = 12'(zq_i) - 12'(s3_notch[n].zavg_i) + 12'sd8;
-    assign diff_q = 12'(zq_q) - 12'(s3_notch[n].zavg_q) + 12'sd8;
-    assign s3_zavg_i[n] = s3_notch[n].zavg_i + ZAVG_W'(diff_i >>> 4);
-    assign s3_zavg_q[n] = s3_notch[n].zavg_q + ZAVG_W'(diff_q >>> 4);
   end
 
   // stage 4: filter sums, zero refinement, engage tests
@@ -361,20 +193,27 @@ module tnd_notch_bank
       .o_err  (data_err[1])
   );
 
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < N_NOTCH; n++) begin
-      for (int p = 0; p < 8; p++) s4_prod_r[n][p] <= s3_prod[n][p];
-      s4_norm_r[n]    <= s3_norm[n];
-      s4_step_r[n]    <= s3_step[n];
-      s4_pshift_r[n]  <= s3_pshift[n];
-      s4_conv_hi_r[n] <= s3_conv_hi[n];
-      s4_conv_lo_r[n] <= s3_conv_lo[n];
-      s4_pwr_lo_r[n]  <= s3_pwr_lo[n];
-      s4_pwr_hi_r[n]  <= s3_pwr_hi[n];
-      s4_zavg_i_r[n]  <= s3_zavg_i[n];
-      s4_zavg_q_r[n]  <= s3_zavg_q[n];
-    end
-  end
+  tnd_notch_prep u_prep (
+      .i_clk         (i_clk),
+      .i_conv_engage (i_cfg.notch_conv_engage),
+      .i_conv_release(i_cfg.notch_conv_release),
+      .i_pwr_engage  (i_cfg.notch_pwr_engage),
+      .i_pwr_release (i_cfg.notch_pwr_release),
+      .i_s3_notch    (s3_notch),
+      .i_s3_enable   (ccfg_r[3].notch_enable[0]),
+      .i_mu_shift    (ccfg_r[3].mu_shift),
+      .i_s3_in_power (i_s3_in_power),
+      .o_s4_prod     (s4_prod_r),
+      .o_s4_norm     (s4_norm_r),
+      .o_s4_step     (s4_step_r),
+      .o_s4_pshift   (s4_pshift_r),
+      .o_s4_conv_hi  (s4_conv_hi_r),
+      .o_s4_conv_lo  (s4_conv_lo_r),
+      .o_s4_pwr_lo   (s4_pwr_lo_r),
+      .o_s4_pwr_hi   (s4_pwr_hi_r),
+      .o_s4_zavg_i   (s4_zavg_i_r),
+      .o_s4_zavg_q   (s4_zavg_q_r)
+  );
 
   nctx_t                     s4_notch       [N_NOTCH];
   logic        [N_NOTCH-1:0] s4_enable;
@@ -494,16 +333,10 @@ module tnd_notch_bank
   assign o_s5_notch = s5_notch_r;
 
   logic        [N_NOTCH-1:0] s5_enable;
-  logic signed [    X_W-1:0] s5_kx_i        [N_NOTCH];
-  logic signed [    X_W-1:0] s5_kx_q        [N_NOTCH];
-  logic                      s5_engaged_next[N_NOTCH];
-  logic        [ HOLD_W-1:0] s5_hold_next   [N_NOTCH];
-  logic                      s5_went_on     [N_NOTCH];
-  logic        [ HOLD_W-1:0] s5_hold_limit;
-  logic        [ HOLD_W-1:0] s5_count       [N_NOTCH];
+  logic signed [    X_W-1:0] s5_kx_i   [N_NOTCH];
+  logic signed [    X_W-1:0] s5_kx_q   [N_NOTCH];
 
-  assign s5_enable     = ccfg_r[5].notch_enable;
-  assign s5_hold_limit = (i_cfg.notch_hold == '0) ? HOLD_W'(1) : i_cfg.notch_hold;
+  assign s5_enable = ccfg_r[5].notch_enable;
 
   for (genvar n = 0; n < N_NOTCH; n++) begin : g_s5
     logic [1:0] ksel;
@@ -535,45 +368,20 @@ module tnd_notch_bank
     assign pole_shift = 3'(ksel) + 3'd2;
     assign s5_kx_i[n] = s5_xf_i_r[n] - (s5_xf_i_r[n] >>> pole_shift);
     assign s5_kx_q[n] = s5_xf_q_r[n] - (s5_xf_q_r[n] >>> pole_shift);
-
-    assign s5_count[n] = (ctl_vote[5].hold[n] == '1) ? ctl_vote[5].hold[n] : ctl_vote[5].hold[n] + HOLD_W'(1);
   end
 
-  // engage and release, notch 1 first
-  always_comb begin
-    for (int n = 0; n < N_NOTCH; n++) begin
-      s5_engaged_next[n] = 1'b0;
-      s5_hold_next[n]    = '0;
-      s5_went_on[n]      = 1'b0;
-      if (!s5_enable[n]) begin
-        s5_engaged_next[n] = 1'b0;
-      end else if (!ctl_vote[5].engaged[n]) begin
-        if (s5_cond_engage_r[n]) begin
-          if (s5_count[n] >= s5_hold_limit) begin
-            s5_engaged_next[n] = 1'b1;
-            s5_went_on[n]      = 1'b1;
-          end else begin
-            s5_hold_next[n] = s5_count[n];
-          end
-        end
-      end else if (n == 1 && s5_enable[0] && !s5_engaged_next[0]) begin
-        s5_engaged_next[n] = 1'b0;
-      end else if (s5_cond_release_r[n]) begin
-        if (s5_count[n] >= s5_hold_limit && !s5_open_r) begin
-          s5_engaged_next[n] = 1'b0;
-        end else begin
-          s5_engaged_next[n] = 1'b1;
-          s5_hold_next[n]    = s5_count[n];
-        end
-      end else begin
-        s5_engaged_next[n] = 1'b1;
-      end
-    end
-  end
-
-  assign s6_ctl.engage_new = s5_went_on[0] || s5_went_on[1];
-  assign s6_ctl.engaged    = {s5_engaged_next[1], s5_engaged_next[0]};
-  assign s6_ctl.hold       = {s5_hold_next[1], s5_hold_next[0]};
+  tnd_notch_engage u_engage (
+      .i_enable      (s5_enable),
+      .i_hold_cfg    (i_cfg.notch_hold),
+      .i_engaged     (ctl_vote[5].engaged),
+      .i_hold        (ctl_vote[5].hold),
+      .i_cond_engage (s5_cond_engage_r),
+      .i_cond_release(s5_cond_release_r),
+      .i_capture_open(s5_open_r),
+      .o_engaged     (s6_ctl.engaged),
+      .o_hold        (s6_ctl.hold),
+      .o_engage_new  (s6_ctl.engage_new)
+  );
 
   // stage 6: gradient shift, output power difference, notch state
 
@@ -679,9 +487,7 @@ module tnd_notch_bank
   assign o_s7_state = s7_state_r;
   assign o_s7_frac  = s7_frac_r;
 
-
   // stage 8: write back
-
 
   always_comb begin
     ctx_write                = pack_ctx(s8_new_r[0], s8_new_r[1], ctl_vote[ST_LAST].engage_new);

@@ -66,8 +66,6 @@ package tnd_notch_pkg;
   } nctx_t;
 
   localparam int CTX_W = $bits(ctx_t);
-  localparam int CHECK_W = secded_check_w(CTX_W);
-  localparam int RAM_W = CTX_W + CHECK_W;
 
   localparam logic signed [Z_W-1:0] ZC_RESET = 16'sd16382;
   localparam logic signed [Z_W-1:0] ZS_RESET = -16'sd1;
