@@ -294,8 +294,8 @@ Weaknesses
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
 * A double-bit error in a read tag of timing or carrier recovery, the lane
-  and address of a timing recovery symbol word, a UW correlator request or a
-  buffer symbol write address is fatal, and the unit goes on with the word
+  and address of a timing recovery symbol word or a buffer symbol write
+  address is fatal, and the unit goes on with the word
   as stored or drops it. If the error changed the lane, the link bit or
   the job, a unit can stall or return pages it does not own until the block
   is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
@@ -308,6 +308,26 @@ Weaknesses
   request.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   test reaches, so its errors are not tested.
+* The UW correlator's tag copies and ``lost`` results pass ``make lint`` and
+  ``make elab`` only. No top-level test on this branch has run them, and no
+  test plants data-bit errors in the request, tag or spill words. The C model
+  does not read ``lost``, so it expects a not-detected header with ``dbe``
+  where the design drops the burst with cause 6. The buffer's handling of
+  ``lost`` is a four-line change in ``tnd_job_manager`` that ``make
+  unit-burst_buffer`` exercises only without the bit set.
+* The split of ingress, the notch bank and the UW correlator into stage
+  modules, and the shared ``tnd_ctx_ram``, passed ``make lint``, ``make elab``
+  and ``make unit-notch_bank``. The top-level tests that cover these units
+  (among them ``top-qpsk_burst``, ``top-multi_carrier``, ``top-notch_center``,
+  ``top-dbe_ingress_ctx``, ``top-dbe_notch_ctx``, ``top-pipeline_upset`` and
+  ``top-uw_switch``) were not run on this branch, because the top testbench
+  did not finish building on the shared machine in the time available.
+* The stage records of ingress, the AGC and the notch bank still triplicate
+  whole context rows in stages 3 and 4 of the notch bank and the notch fields
+  in stages 5 to 8, arithmetic results included. The 1,310 flip-flops that
+  the notch bank holds outside the copies have not been listed by class, and
+  ``make synth-unit-ingress`` and ``make synth-unit-notch_bank`` have not been
+  run after the split.
 * The queue decoders sit in paths that have not been synthesized since they
   were added: a 512-bit decoder between the buffer port's symbol write queue
   and the RAM stage register, and a 24-bit decoder between the Rin store and

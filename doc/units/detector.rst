@@ -18,8 +18,11 @@ tnd_sequencer       pipeline stages, contexts, plan walk, capture and abort rule
 tnd_plan_store      two plan banks, the per-carrier plan index, table bus access
 tnd_staging_ring    staging RAM, ring insert and word rotation
 tnd_burst_geometry  data and burst symbol counts from modulation and code
-tnd_uw_correlator   request queue, buffer reads, differential correlation, peak search
-tnd_uw_cordic       threshold compare and coarse-frequency angle
+tnd_uw_correlator   request, tag and spill queues, error handling
+tnd_uw_front        request start, buffer reads, entry pairs
+tnd_uw_accum        differential products, energy, the 33 accumulators
+tnd_uw_search       peak search over the accumulators
+tnd_uw_cordic       threshold compare, coarse-frequency angle, result port
 ==================  ==================================================================
 
 Ports
@@ -467,7 +470,7 @@ Error                      Action                                               
 =========================  ==============================================================  =====  =====
 request word, single       corrected, request served                                       no     no
 request word, double       no reads, result detected = 0 and ``lost`` = 1 to the tag's     yes    yes
-                           job and carrier, sent when the correlator next sends no result
+                           job and carrier, sent once every earlier request has its result
 tag word, single or        request served from the request word                            no     no
 double
 spill copy, single         corrected, not-detected answer                                  no     no
@@ -475,8 +478,10 @@ spill copy, double         not-detected answer to the job of the other copy     
 =========================  ==============================================================  =====  =====
 
 Every single-bit error is pulsed on ``o_prot.sbe`` and every double-bit error
-on ``o_prot.dbe``, once per request. ``o_prot.fatal`` is pulsed only for a
-double-bit error in a request word. The buffer ends a job whose result has
+on ``o_prot.dbe``, once per request. ``o_prot.fatal`` is pulsed for a
+double-bit error in a request word. Double-bit errors in both copies of one
+request leave no job to answer. The request is then discarded without a
+result and the error is fatal. The buffer ends a job whose result has
 ``lost`` = 1 with a dropped header of cause 6 and ``dbe`` set and frees its
 chain as for detected = 0. The correlator takes one request, reads its five words in order (word w of the capture at
 ``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the

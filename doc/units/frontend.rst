@@ -10,6 +10,23 @@ carrier. Both keep their per-carrier state in their own context RAM, read with
 the stage-1 carrier, corrected in stage 2 and written back in stage 8. The
 pipeline takes one entry a cycle and never stalls.
 
+==================  ================================================================
+Module              Contents
+==================  ================================================================
+tnd_ingress         input power, context in flight, detection flags, AGC hook-up
+tnd_ingress_admit   beats, scrub tokens, spacing and enable test, entry delay line
+tnd_agc             AGC estimate, gain choice and scaling to the buffer format
+tnd_notch_bank      context in flight, filter sums, notch state, write back
+tnd_notch_prep      stage 3 of both notches (products, keys, step, convergence and
+                    power tests, zero average) and its stage-4 registers
+tnd_notch_engage    engage and release decision with hold counts
+tnd_notch_zero      zero from theta
+tnd_notch_adapt     gradient and theta update
+tnd_notch_power     output power estimate
+tnd_ctx_ram         context RAM of either unit: SECDED read and correction, reset
+                    row on a double error, write back, initialization
+==================  ================================================================
+
 This page is the bit-exact specification of both units. Every operation below
 is on integers. ``floor(a / 2^s)`` is an arithmetic right shift, ``a mod 2^n``
 keeps the low n bits, and ``clamp(v, lo, hi)`` saturates.

@@ -586,6 +586,10 @@ module tnd_job_manager
           mflags_nxt[FL_GO]  = ev_det_r.detected;
           if (!ev_det_r.detected) begin
             if (row_dec.status == ST_DECODED) merged.status = ST_NOT_DETECTED;
+            if (ev_det_r.lost && (row_dec.status != ST_DROPPED)) begin
+              merged.status = ST_DROPPED;
+              merged.cause  = CAUSE_CTRL_MEM;
+            end
             mflags_nxt[FL_SKIP]  = 1'b1;
             mflags_nxt[FL_CHAIN] = 1'b0;
             free_chain           = mflags[FL_CHAIN] && !row_dbe;

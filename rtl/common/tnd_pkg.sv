@@ -361,6 +361,7 @@ package tnd_pkg;
     logic signed [FREQ_W-1:0]   coarse_freq;
     logic                       sbe;
     logic                       dbe;
+    logic                       lost;
   } det_rsp_t;
 
   // timing recovery

@@ -19,12 +19,16 @@ module tnd_uw_cordic
     input  logic signed [    ACC_W-1:0] i_re,
     input  logic signed [    ACC_W-1:0] i_im,
     input  logic        [      D_W-1:0] i_d,
+    input  logic                        i_lost_valid,
+    input  logic        [    JOB_W-1:0] i_lost_job,
+    input  logic        [CARRIER_W-1:0] i_lost_carrier,
     input  logic                        i_spill_valid,
     input  logic        [    JOB_W-1:0] i_spill_job,
     input  logic        [CARRIER_W-1:0] i_spill_carrier,
     input  logic                        i_spill_dbe,
     output logic                        o_spill_taken,
     output det_rsp_t                    o_det,
+    output logic                        o_busy,
     output logic                        o_tmr_err
 );
 
@@ -125,6 +129,16 @@ module tnd_uw_cordic
       end
     end
 
+    // a request whose word is unreadable is answered to its tag, only while the
+    // unit is otherwise idle, so results stay in request order
+    if (i_lost_valid) begin
+      det_nxt.valid   = 1'b1;
+      det_nxt.job     = i_lost_job;
+      det_nxt.carrier = i_lost_carrier;
+      det_nxt.dbe     = 1'b1;
+      det_nxt.lost    = 1'b1;
+    end
+
     // a request the queue could not hold is answered as not detected
     if (!det_nxt.valid && i_spill_valid) begin
       o_spill_taken   = 1'b1;
@@ -174,11 +188,15 @@ module tnd_uw_cordic
   );
 
   assign o_det     = det_r;
+  assign o_busy    = state_r.busy;
   assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !state_r.busy);
+  a_lost_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                    i_lost_valid |-> (!state_r.busy && !i_start));
   a_spill_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spill_taken |-> i_spill_valid);
 `endif

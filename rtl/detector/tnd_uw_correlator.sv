@@ -20,31 +20,27 @@ module tnd_uw_correlator
 );
 
   localparam int REQ_W = JOB_W + CARRIER_W + UW_IDX_W + 3 * PAGE_W;
-  localparam int SPILL_W = JOB_W + CARRIER_W;
+  localparam int TAG_W = JOB_W + CARRIER_W;
   localparam int SPILL_DEPTH = 4;
 
-  logic [        5:0] tmr_err;
+  logic [      7:0] tmr_err;
 
-  // request queue
-  logic               q_empty;
-  logic               q_full;
-  logic               q_pop;
-  logic               q_tmr_err;
-  logic [SPILL_W-1:0] spill_out;
-  logic               spill_empty;
-  logic               spill_full;
-  logic               spill_taken;
-  logic               spill_tmr_err;
-  logic               spill_sbe;
-  logic               spill_dbe;
-  req_t               q_req;
-  logic               q_sbe;
-  logic               q_dbe;
-  logic               queue_sbe_r;
-  logic               queue_dbe_r;
+  // request queue, and a copy of each request's job and carrier under its own code
+  logic             q_empty;
+  logic             q_full;
+  logic             q_pop;
+  req_t             q_req;
+  logic             q_sbe;
+  logic             q_dbe;
+  logic [TAG_W-1:0] tag_out;
+  logic             tag_sbe;
+  logic             tag_dbe;
+  logic             tag_empty;
+  logic             tag_full;
+  logic             front_pop;
+  logic             lost_take;
+  logic             unit_busy;
 
-  // a request with a double-bit error is carried out as read and its answer
-  // flagged; the error is fatal since the job number itself may be wrong
   tnd_ecc_fifo #(
       .WIDTH(REQ_W),
       .DEPTH(N_CARRIERS)
@@ -59,32 +55,72 @@ module tnd_uw_correlator
       .o_full   (q_full),
       .o_sbe    (q_sbe),
       .o_dbe    (q_dbe),
-      .o_tmr_err(q_tmr_err)
+      .o_tmr_err(tmr_err[4])
   );
 
-  // requests beyond the queue wait here for a not-detected answer
   tnd_ecc_fifo #(
-      .WIDTH(SPILL_W),
-      .DEPTH(SPILL_DEPTH)
-  ) u_spill (
+      .WIDTH(TAG_W),
+      .DEPTH(N_CARRIERS)
+  ) u_tag (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_push   (i_req.valid && q_full && !spill_full),
+      .i_push   (i_req.valid && !q_full),
       .i_data   ({i_req.job, i_req.carrier}),
-      .i_pop    (spill_taken),
-      .o_data   (spill_out),
-      .o_empty  (spill_empty),
-      .o_full   (spill_full),
-      .o_sbe    (spill_sbe),
-      .o_dbe    (spill_dbe),
-      .o_tmr_err(spill_tmr_err)
+      .i_pop    (q_pop),
+      .o_data   (tag_out),
+      .o_empty  (tag_empty),
+      .o_full   (tag_full),
+      .o_sbe    (tag_sbe),
+      .o_dbe    (tag_dbe),
+      .o_tmr_err(tmr_err[5])
   );
+
+  // a request word with a double-bit error is answered from its tag without reads, and
+  // only once every earlier request has its result
+  assign lost_take = !q_empty && q_dbe && !unit_busy;
+  assign q_pop     = front_pop || lost_take;
+
+  // spill queue, two copies of each request's job and carrier
+  logic [TAG_W-1:0] spill_out   [2];
+  logic [      1:0] spill_empty;
+  logic [      1:0] spill_full;
+  logic [      1:0] spill_sbe;
+  logic [      1:0] spill_dbe;
+  logic             spill_pop;
+  logic             spill_taken;
+  logic             spill_drop;
+  logic [TAG_W-1:0] spill_tag;
+
+  for (genvar c = 0; c < 2; c++) begin : g_spill
+    tnd_ecc_fifo #(
+        .WIDTH(TAG_W),
+        .DEPTH(SPILL_DEPTH)
+    ) u_spill (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_push   (i_req.valid && q_full && !spill_full[0]),
+        .i_data   ({i_req.job, i_req.carrier}),
+        .i_pop    (spill_pop),
+        .o_data   (spill_out[c]),
+        .o_empty  (spill_empty[c]),
+        .o_full   (spill_full[c]),
+        .o_sbe    (spill_sbe[c]),
+        .o_dbe    (spill_dbe[c]),
+        .o_tmr_err(tmr_err[6+c])
+    );
+  end
+
+  // both copies broken leaves no job to answer, so the entry is dropped
+  assign spill_tag  = spill_dbe[0] ? spill_out[1] : spill_out[0];
+  assign spill_drop = !spill_empty[0] && (&spill_dbe);
+  assign spill_pop  = spill_taken || spill_drop;
 
   // buffer reads and entry pairs
 
   pair_t pair;
-  logic  tag_we;
-  meta_t tag;
+  logic  front_busy;
+  logic  meta_we;
+  meta_t meta_in;
   logic  search_done;
 
   tnd_uw_front u_front (
@@ -92,17 +128,17 @@ module tnd_uw_correlator
       .i_rst_n       (i_rst_n),
       .i_uw_threshold(i_uw_threshold),
       .i_uw_table    (i_uw_table),
-      .i_req_valid   (!q_empty),
+      .i_req_valid   (!q_empty && !q_dbe),
       .i_req         (q_req),
-      .i_req_dbe     (q_dbe),
-      .o_pop         (q_pop),
+      .o_pop         (front_pop),
       .o_rd          (o_rd),
       .i_rd_ready    (i_rd_ready),
       .i_rd          (i_rd),
       .o_pair        (pair),
-      .o_tag_we      (tag_we),
-      .o_tag         (tag),
+      .o_meta_we     (meta_we),
+      .o_meta        (meta_in),
       .i_search_done (search_done),
+      .o_busy        (front_busy),
       .o_tmr_err     (tmr_err[0])
   );
 
@@ -129,6 +165,8 @@ module tnd_uw_correlator
   // peak search
 
   logic  search_run;
+  logic  search_busy;
+  logic  cordic_busy;
   logic  back_start;
   meta_t meta;
   best_t best;
@@ -136,13 +174,14 @@ module tnd_uw_correlator
   tnd_uw_search u_search (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_tag_we     (tag_we),
-      .i_tag        (tag),
+      .i_meta_we    (meta_we),
+      .i_meta       (meta_in),
       .i_acc_re     (acc_re),
       .i_acc_im     (acc_im),
       .i_done       (acc_done),
       .i_energy     (energy),
       .o_run        (search_run),
+      .o_busy       (search_busy),
       .o_search_done(search_done),
       .o_start      (back_start),
       .o_meta       (meta),
@@ -164,38 +203,61 @@ module tnd_uw_correlator
       .i_re           (best.re),
       .i_im           (best.im),
       .i_d            (best.d),
-      .i_spill_valid  (!spill_empty),
-      .i_spill_job    (spill_out[CARRIER_W+:JOB_W]),
-      .i_spill_carrier(spill_out[CARRIER_W-1:0]),
-      .i_spill_dbe    (spill_dbe),
+      .i_lost_valid   (lost_take && !tag_dbe),
+      .i_lost_job     (tag_out[CARRIER_W+:JOB_W]),
+      .i_lost_carrier (tag_out[CARRIER_W-1:0]),
+      .i_spill_valid  (!spill_empty[0] && !spill_drop),
+      .i_spill_job    (spill_tag[CARRIER_W+:JOB_W]),
+      .i_spill_carrier(spill_tag[CARRIER_W-1:0]),
+      .i_spill_dbe    (|spill_dbe),
       .o_spill_taken  (spill_taken),
       .o_det          (o_det),
+      .o_busy         (cordic_busy),
       .o_tmr_err      (tmr_err[3])
   );
 
-  assign tmr_err[4] = q_tmr_err;
-  assign tmr_err[5] = spill_tmr_err;
+  assign unit_busy = front_busy || search_busy || cordic_busy;
+
+  // protection events, one of each kind per request
+
+  logic queue_sbe_r;
+  logic queue_dbe_r;
+  logic queue_fatal_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_sbe_r <= 1'b0;
-      queue_dbe_r <= 1'b0;
+      queue_sbe_r   <= 1'b0;
+      queue_dbe_r   <= 1'b0;
+      queue_fatal_r <= 1'b0;
     end else begin
-      queue_sbe_r <= (q_pop && q_sbe) || (spill_taken && spill_sbe);
-      queue_dbe_r <= (q_pop && q_dbe) || (spill_taken && spill_dbe);
+      queue_sbe_r   <= (q_pop && (q_sbe || tag_sbe)) || (spill_pop && (|spill_sbe));
+      queue_dbe_r   <= (q_pop && (q_dbe || tag_dbe)) || (spill_pop && (|spill_dbe));
+      queue_fatal_r <= (q_pop && q_dbe) || spill_drop;
     end
   end
 
   assign o_prot.tmr_err = |tmr_err;
   assign o_prot.sbe     = queue_sbe_r;
   assign o_prot.dbe     = queue_dbe_r;
-  assign o_prot.fatal   = queue_dbe_r;
+  assign o_prot.fatal   = queue_fatal_r;
 
 `ifndef SYNTHESIS
   a_spill_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> !(q_full && spill_full));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid |-> !(q_full && spill_full[0]));
   a_acc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_we |-> !search_run);
+
+  // the copies move in step
+  a_tag_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                    (tag_empty == q_empty) && (tag_full == q_full));
+  a_spill_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                    (spill_empty[1] == spill_empty[0]) && (spill_full[1] == spill_full[0]));
+
+  // a broken request word never reaches the front
+  a_no_broken_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) front_pop |-> !q_dbe);
 `endif
 
 endmodule

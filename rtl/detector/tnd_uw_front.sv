@@ -10,18 +10,18 @@ module tnd_uw_front
     // head of the request queue
     input  logic i_req_valid,
     input  req_t i_req,
-    input  logic i_req_dbe,
     output logic o_pop,
 
     output buf_rd_req_t o_rd,
     input  logic        i_rd_ready,
     input  buf_rd_rsp_t i_rd,
 
-    // entry pairs and the request's tag at its last pair
+    // entry pairs, and the request's job and flags at its last pair
     output pair_t o_pair,
-    output logic  o_tag_we,
-    output meta_t o_tag,
+    output logic  o_meta_we,
+    output meta_t o_meta,
     input  logic  i_search_done,
+    output logic  o_busy,
     output logic  o_tmr_err
 );
 
@@ -86,7 +86,7 @@ module tnd_uw_front
       front_nxt.threshold = i_uw_threshold;
       front_nxt.page      = i_req.page;
       front_nxt.sbe       = 1'b0;
-      front_nxt.dbe       = i_req_dbe;
+      front_nxt.dbe       = 1'b0;
       issue_nxt           = '0;
       rsp_nxt             = '0;
       pair_nxt            = '0;
@@ -178,6 +178,7 @@ module tnd_uw_front
       .o_err  (tmr_err[5])
   );
 
+  assign o_busy    = (state_r == F_RUN) || search_busy_r;
   assign o_tmr_err = |tmr_err;
 
   // response words
@@ -199,15 +200,15 @@ module tnd_uw_front
   end
 
   // the front may take the next request before the last pair is summed, so the
-  // search keeps its own copy of the tag
+  // search keeps its own copy of the job and flags
   always_comb begin
-    o_tag_we        = pair_go && (pair_r == PAIR_W'(N_PAIRS - 1));
-    o_tag           = '0;
-    o_tag.job       = front_r.job;
-    o_tag.carrier   = front_r.carrier;
-    o_tag.sbe       = front_nxt.sbe;
-    o_tag.dbe       = front_nxt.dbe;
-    o_tag.threshold = front_r.threshold;
+    o_meta_we        = pair_go && (pair_r == PAIR_W'(N_PAIRS - 1));
+    o_meta           = '0;
+    o_meta.job       = front_r.job;
+    o_meta.carrier   = front_r.carrier;
+    o_meta.sbe       = front_nxt.sbe;
+    o_meta.dbe       = front_nxt.dbe;
+    o_meta.threshold = front_r.threshold;
   end
 
 `ifndef SYNTHESIS

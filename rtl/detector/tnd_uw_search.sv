@@ -5,8 +5,8 @@ module tnd_uw_search
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic  i_tag_we,
-    input meta_t i_tag,
+    input logic  i_meta_we,
+    input meta_t i_meta,
 
     input logic signed [   ACC_W-1:0] i_acc_re[N_OFFSETS],
     input logic signed [   ACC_W-1:0] i_acc_im[N_OFFSETS],
@@ -14,6 +14,7 @@ module tnd_uw_search
     input logic        [ENERGY_W-1:0] i_energy,
 
     output logic  o_run,
+    output logic  o_busy,
     output logic  o_search_done,
     output logic  o_start,
     output meta_t o_meta,
@@ -38,8 +39,8 @@ module tnd_uw_search
     srch_run_nxt = srch_run_r;
     srch_idx_nxt = srch_idx_r;
     meta_nxt     = meta_r;
-    if (i_tag_we) begin
-      meta_nxt        = i_tag;
+    if (i_meta_we) begin
+      meta_nxt        = i_meta;
       meta_nxt.energy = meta_r.energy;
     end
     if (i_done) begin
@@ -165,12 +166,13 @@ module tnd_uw_search
     end
   end
 
-  assign o_run         = srch_run_r;
+  assign o_run = srch_run_r;
+  assign o_busy = srch_run_r || s0_r.valid || s1_r.valid || s2_r.valid || s3_r.valid || start_r;
   assign o_search_done = srch_run_r && (srch_idx_r == D_W'(N_OFFSETS - 1));
-  assign o_start       = start_r;
-  assign o_meta        = meta_r;
-  assign o_best        = best_r;
-  assign o_tmr_err     = |tmr_err;
+  assign o_start = start_r;
+  assign o_meta = meta_r;
+  assign o_best = best_r;
+  assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS
   a_search_order :
