@@ -313,6 +313,28 @@ tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9     
 tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  ==========  ========================================================
 
+The registers of the notch bank outside the copies are listed below by
+class, with the widths declared in the RTL after the split into stage
+modules. Synthesis removes the bits that are never read, such as the sample
+fields of the entry after stage 4 and the configuration fields that no stage
+reads, so the netlist of commit b200085 holds fewer of them (1,310). The bank
+holds no queue, no table and no flop array in place of a RAM.
+
+===============================================================  =============
+Class                                                            Bits declared
+===============================================================  =============
+stage-4 results of ``tnd_notch_prep`` (products, keys, tests)    376
+stage-5 registers (filter outputs and inputs, zero products,     286
+shifts, engage conditions, ``o_s5_notch``)
+data registers inside ``tnd_notch_zero``, ``tnd_notch_adapt``    482
+and ``tnd_notch_power`` (both notches)
+stage-6 and stage-7 outputs (engaged, ``o_s7_state``,            26
+``o_s7_frac``)
+entry and carrier configuration delay line, stages 2 to 8        490
+check bits carried by tokens, stages 3 to 8                      60
+valid bits and protection events (reset)                         12
+===============================================================  =============
+
 With its request split over two cycles and every protection event
 registered before ``o_prot``, the burst buffer alone (``make
 synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0

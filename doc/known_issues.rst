@@ -322,12 +322,14 @@ Weaknesses
   ``top-dbe_ingress_ctx``, ``top-dbe_notch_ctx``, ``top-pipeline_upset`` and
   ``top-uw_switch``) were not run on this branch, because the top testbench
   did not finish building on the shared machine in the time available.
-* The stage records of ingress, the AGC and the notch bank still triplicate
-  whole context rows in stages 3 and 4 of the notch bank and the notch fields
-  in stages 5 to 8, arithmetic results included. The 1,310 flip-flops that
-  the notch bank holds outside the copies have not been listed by class, and
-  ``make synth-unit-ingress`` and ``make synth-unit-notch_bank`` have not been
-  run after the split.
+* The stage records of ingress, the AGC and the notch bank have not been
+  reduced. The notch bank still carries whole context rows in triplicated
+  registers in stages 3 and 4, and every stage register of the entry and
+  carrier configuration delay line carries every field to stage 8. The
+  notch bank's registers outside the copies are listed by class in
+  ``doc/architecture.rst`` from the widths declared in the RTL, not from a
+  netlist. ``make synth-unit-ingress`` and ``make synth-unit-notch_bank`` have
+  not been run after the split.
 * The queue decoders sit in paths that have not been synthesized since they
   were added: a 512-bit decoder between the buffer port's symbol write queue
   and the RAM stage register, and a 24-bit decoder between the Rin store and
