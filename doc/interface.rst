@@ -544,8 +544,9 @@ The UW correlator keeps the job and carrier of every waiting request twice,
 in the request word and in a tag word with a code of its own, and a spilled
 request is held as two such tag words. A double-bit error in one word leaves
 the other, so the correlator never reads pages and never answers a job from
-a broken word. A request word with a double-bit error is answered at once
-with detected = 0 and ``lost`` = 1 to the job and carrier of its tag word.
+a broken word. A request word with a double-bit error is answered in its
+turn, without buffer reads, with detected = 0 and ``lost`` = 1 to the job and
+carrier of its tag word.
 The burst then ends with exactly one dropped header of cause 6 with ``dbe``
 set, its sample chain is freed as for a burst not detected, and the error
 counts once in ``CNT_DBE`` and ``CNT_FATAL``. A double-bit error in the tag
