@@ -274,16 +274,43 @@ noise through.
 Noise and Es/N0
 ---------------
 
-After each reference estimate the burst totals are updated: SE += E and
-SQ += Q (Q1 + Q2 for the unique word). With Pn = max(SE - SQ, 1) and
-Ps = max(SQ, 1), LOG(v) = 16 e + LT[((v << 5) >> e) mod 32] for the leading
+The noise and signal totals SE and SQ are taken from the pilot blocks,
+because the unique word is received while timing recovery is still pulling
+in and its intersymbol interference would be counted as noise. The totals
+are 28-bit unsigned values, and every reference estimate updates them after
+its own block as follows:
+
+=====================  ==========================================  ==
+Estimate               Update                                      c
+=====================  ==========================================  ==
+unique word            SE = E, SQ = Q1 + Q2                        5
+pilot block P_0        SE = E, SQ = Q                              4
+pilot block P_k, k>=1  SE += E, SQ += Q                            4
+=====================  ==========================================  ==
+
+A burst with NP >= 1 therefore reports an estimate from its pilot blocks
+only, and every one of its data symbols (D_0 is processed after P_0) is
+demapped with a noise scale from the pilots. A burst with NP = 0 keeps the
+unique word's estimate. The value c is log2 of the block length N of the
+totals, and it is taken from the estimate being made.
+
+The coherent term Q of a block of N symbols also holds the noise of about one
+symbol, so SE - SQ holds N - 1 symbols of noise a block. The estimator
+corrects both totals with one shift:
+
+* D = SE - SQ when SE > SQ, else D = 0,
+* Pn = max(D + (D >> c), 1),
+* Ps = SQ - (D >> c) when SQ > (D >> c), else Ps = 1.
+
+With LOG(v) = 16 e + LT[((v << 5) >> e) mod 32] for the leading
 one e of v, where LT[f] = round(16 log2(1 + (f + 0.5)/32)):
 
 .. code-block:: text
 
    0 1 2 2 3 4 4 5 5 6 7 7 8 8 9 9 10 10 11 11 11 12 12 13 13 14 14 14 15 15 15 16
 
-L = LOG(Pn) - LOG(Ps) is log2 of the noise-to-signal ratio in sixteenths.
+After every update of the totals, L, the noise scale and esn0 below are
+computed again. L = LOG(Pn) - LOG(Ps) is log2 of the noise-to-signal ratio in sixteenths.
 The noise scale is noise_shift = (L >>> 4) + 16 and noise_mant = L mod 16,
 clamped to (0, 0) below and (31, 15) above, so the normalized noise variance
 is 2^(noise_shift - 16 + noise_mant/16) of the unique word's power.
