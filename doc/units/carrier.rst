@@ -345,7 +345,6 @@ Ports
 Port            Dir    Description
 ==============  =====  ============================================================
 i_cfg           in     not used
-i_code_table    in     not used
 i_uw_table      in     unique words, symbol m in bits [2m+1:2m]
 i_job           in     next job, accepted when valid and o_job_ready; its ``cfg``
                        gives cr_kp_shift, cr_ki_shift and ring_ratio for the burst,

@@ -2,11 +2,10 @@ module tnd_carrier_recovery
   import tnd_pkg::*;
   import tnd_cr_pkg::*;
 (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input cfg_t                                    i_cfg,
-    input code_entry_t [N_CODES-1:0]               i_code_table,
-    input logic        [  N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input cfg_t                           i_cfg,
+    input logic [N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
 
     input  cr_job_t i_job,
     output logic    o_job_ready,
@@ -23,164 +22,77 @@ module tnd_carrier_recovery
     output prot_evt_t o_prot
 );
 
-  localparam int SYM_OUT_W = $bits(dm_sym_t) - 1;
-  localparam int OUT_DEPTH = 4;
-
-  typedef enum logic [4:0] {
-    M_IDLE    = 5'd0,
-    M_SETUP   = 5'd1,
-    M_ISSUE   = 5'd2,
-    M_BUBBLE  = 5'd3,
-    M_CORD    = 5'd4,
-    M_CWAIT   = 5'd5,
-    M_MC      = 5'd6,
-    M_MC2     = 5'd7,
-    M_SQ      = 5'd8,
-    M_Q       = 5'd9,
-    M_UW_FIN  = 5'd10,
-    M_P_FIN1  = 5'd11,
-    M_P_FIN2  = 5'd12,
-    M_NOISE1  = 5'd13,
-    M_NOISE2  = 5'd14,
-    M_FLUSH   = 5'd15,
-    M_RSP     = 5'd16,
-    M_Q2      = 5'd17,
-    M_P_FIN3  = 5'd18,
-    M_NOISE1B = 5'd19,
-    M_MC1     = 5'd20,
-    M_SQ1     = 5'd21,
-    M_P_FIN4  = 5'd22
-  } main_state_e;
-
-  typedef struct packed {
-    main_state_e               state;
-    logic [JOB_W-1:0]          job;
-    mod_e                      modulation;
-    logic [CODE_W-1:0]         code;
-    logic [UW_IDX_W-1:0]       uw;
-    logic [PHASE_W-1:0]        f0;
-    logic                      step;
-    logic [POS_W-1:0]          step_pos;
-    logic [3:0]                n_pilots;
-    logic [7:0]                remainder;
-    logic [SEG_W-1:0]          seg;
-    logic [8:0]                elem;
-    logic [POS_W-1:0]          pos;
-    logic [ENTRY_IDX_W-1:0]    entry;
-    logic [4:0]                bubbles;
-    logic                      uw_half;
-    logic                      first_pending;
-    logic [PHASE_W-1:0]        ph_acc;
-    logic [PHASE_W-1:0]        ph_back;
-    logic [PHASE_W-1:0]        f_use;
-    logic [PHASE_W-1:0]        phi_a;
-    logic [PHASE_W-1:0]        f_a;
-    logic [PHASE_W-1:0]        phi_b;
-    logic [PHASE_W-1:0]        f_b;
-    logic [PHASE_W-1:0]        psi0;
-    logic [PHASE_W-1:0]        dd_phase;
-    logic [PHASE_W-1:0]        dd_freq;
-    logic signed [CORR_W-1:0]  c_i;
-    logic signed [CORR_W-1:0]  c_q;
-    logic signed [CORR_W-1:0]  c1_i;
-    logic signed [CORR_W-1:0]  c1_q;
-    logic [ENERGY_W-1:0]       energy;
-    logic [ENERGY_W-1:0]       sum_e;
-    logic [ENERGY_W-1:0]       sum_q;
-    logic [ANGLE_W-1:0]        alpha;
-    logic [ANGLE_W-1:0]        alpha1;
-    logic [MAG_W-1:0]          mc;
-    logic [MAG_W-1:0]          mc1;
-    logic signed [2*MUL_W-1:0] product;
-    gain_t                     gain_cur;
-    gain_t                     gain_new;
-    logic                      back_mode;
-    logic                      reref_done;
-    logic signed [LOG_W-1:0]   log_ratio;
-    logic [4:0]                noise_shift;
-    logic [3:0]                noise_mant;
-    logic [ESN0_W-1:0]         esn0;
-    logic [7:0]                ring_ratio;
-    logic [3:0]                kp_shift;
-    logic [3:0]                ki_shift;
-  } cr_ctrl_t;
-
-  cr_ctrl_t                    ctrl_nxt;
-  cr_ctrl_t                    ctrl_r;
-  logic                        ctrl_err;
+  cr_ctrl_t                   ctrl_nxt;
+  cr_ctrl_t                   ctrl_r;
+  logic                       ctrl_err;
 
   // reader
-  logic                        reader_start;
-  chain_word_t                 word;
-  logic                        word_valid;
-  logic                        word_pop;
-  logic                        reader_done;
-  logic                        reader_sbe;
-  logic                        reader_dbe;
-  logic                        reader_link_dbe;
-  logic                        tag_sbe;
-  logic                        tag_dbe;
-  logic                        tag_dbe_r;
-  logic                        sym_pop;
-  logic                        sym_sbe;
-  logic                        sym_dbe;
-  logic                        sym_dbe_nxt;
-  logic                        sym_dbe_r;
-  logic                        sym_dbe_err;
-  logic                        queue_sbe_r;
-  logic                        queue_dbe_r;
-  logic                        reader_err;
+  logic                       reader_start;
+  chain_word_t                word;
+  logic                       word_valid;
+  logic                       word_pop;
+  logic                       reader_done;
+  logic                       reader_sbe;
+  logic                       reader_dbe;
+  logic                       reader_link_dbe;
+  logic                       tag_sbe;
+  logic                       tag_dbe;
+  logic                       reader_err;
 
   // segment under issue
-  seg_e                        kind;
-  logic        [          3:0] block;
-  logic        [          8:0] seg_len;
-  logic                        seg_last;
-  logic                        elem_last;
+  seg_e                       kind;
+  logic        [         3:0] block;
+  logic        [         8:0] seg_len;
+  logic                       seg_last;
+  logic                       elem_last;
 
   // datapath
-  logic                        adv;
-  elem_t                       elem;
-  logic signed [  ENTRY_W-1:0] x_i;
-  logic signed [  ENTRY_W-1:0] x_q;
-  logic        [  PHASE_W-1:0] theta;
-  logic                        ref_valid;
-  elem_t                       ref_elem;
-  logic signed [    ROT_W-1:0] ref_y_i;
-  logic signed [    ROT_W-1:0] ref_y_q;
-  logic        [         16:0] ref_energy;
-  logic                        out_valid;
-  elem_t                       out_elem;
-  logic signed [    SYM_W-1:0] out_i;
-  logic signed [    SYM_W-1:0] out_q;
-  logic                        dd_valid;
-  logic signed [  ANGLE_W-1:0] dd_error;
-  logic        [  ANGLE_W-1:0] dd_used;
-  logic        [          3:0] kp_shift;
-  logic        [          3:0] ki_shift;
-  logic        [          4:0] ki_used;
+  logic                       adv;
+  elem_t                      elem;
+  logic signed [ ENTRY_W-1:0] x_i;
+  logic signed [ ENTRY_W-1:0] x_q;
+  logic        [ PHASE_W-1:0] theta;
+  logic                       ref_valid;
+  elem_t                      ref_elem;
+  logic signed [   ROT_W-1:0] ref_y_i;
+  logic signed [   ROT_W-1:0] ref_y_q;
+  logic        [        16:0] ref_energy;
+  logic                       out_valid;
+  elem_t                      out_elem;
+  logic signed [   SYM_W-1:0] out_i;
+  logic signed [   SYM_W-1:0] out_q;
+  logic                       dd_valid;
+  logic signed [ ANGLE_W-1:0] dd_error;
+  logic        [ ANGLE_W-1:0] dd_used;
+  logic        [         3:0] kp_shift;
+  logic        [         3:0] ki_shift;
+  logic        [         4:0] ki_used;
 
   // estimator
-  logic                        cordic_start;
-  logic                        cordic_done;
-  logic        [  ANGLE_W-1:0] cordic_angle;
-  logic        [ CORDIC_W-1:0] cordic_magnitude;
-  logic                        cordic_err;
-  logic signed [    MUL_W-1:0] mul_a;
-  logic signed [    MUL_W-1:0] mul_b;
-  logic signed [    MUL_W-1:0] mul_a_r;
-  logic signed [    MUL_W-1:0] mul_b_r;
-  logic signed [  2*MUL_W-1:0] mul_r;
+  logic                       cordic_start;
+  logic                       cordic_done;
+  logic        [ ANGLE_W-1:0] cordic_angle;
+  logic        [CORDIC_W-1:0] cordic_magnitude;
+  logic                       cordic_err;
+  logic signed [   MUL_W-1:0] mul_a;
+  logic signed [   MUL_W-1:0] mul_b;
+  logic signed [   MUL_W-1:0] mul_a_r;
+  logic signed [   MUL_W-1:0] mul_b_r;
+  logic signed [ 2*MUL_W-1:0] mul_r;
+  logic                       noise_start;
+  logic                       noise_done;
+  logic        [         4:0] noise_shift;
+  logic        [         3:0] noise_mant;
+  logic        [  ESN0_W-1:0] esn0;
+  logic                       noise_err;
 
   // output queue
-  dm_sym_t                     sym_in;
-  logic        [SYM_OUT_W-1:0] sym_bits;
-  logic                        sym_empty;
-  logic                        sym_full;
-  logic                        sym_err;
-
-  cr_rsp_t                     rsp_nxt;
-  cr_rsp_t                     rsp_r;
+  dm_sym_t                    sym_in;
+  cr_rsp_t                    rsp_in;
+  logic                       unused_freq;
+  logic                       sym_empty;
+  logic                       sym_full;
+  prot_evt_t                  output_prot;
 
   // loop shifts; the integral gain stays below half the square of the proportional gain, so the
   // loop is stable and damped for every register value
@@ -241,8 +153,8 @@ module tnd_carrier_recovery
     elem.last        = (kind == SEG_DATA) && seg_last && elem_last;
     elem.gain_mant   = back ? ctrl_r.gain_new.mant : ctrl_r.gain_cur.mant;
     elem.gain_shift  = back ? ctrl_r.gain_new.shift : ctrl_r.gain_cur.shift;
-    elem.noise_shift = ctrl_r.noise_shift;
-    elem.noise_mant  = ctrl_r.noise_mant;
+    elem.noise_shift = noise_shift;
+    elem.noise_mant  = noise_mant;
 
     if (kind == SEG_DATA) begin
       theta = (back ? ctrl_r.ph_back : ctrl_r.ph_acc) + ctrl_r.dd_phase;
@@ -339,10 +251,6 @@ module tnd_carrier_recovery
     logic        [ PHASE_W-1:0] anchor_f;
     logic signed [ ANGLE_W-1:0] half_diff;
     logic        [ENERGY_W-1:0] q_block;
-    logic        [ENERGY_W-1:0] noise_power;
-    logic        [ENERGY_W-1:0] signal_power;
-    logic signed [   LOG_W-1:0] log_int;
-    logic signed [  LOG_W+10:0] esn0_wide;
     logic        [         3:0] q_shift;
     logic        [ PHASE_W-1:0] phi_new;
     logic                       shift_anchor;
@@ -391,12 +299,7 @@ module tnd_carrier_recovery
     half_diff = signed'(ctrl_r.alpha - ctrl_r.alpha1);
     q_shift = (ctrl_r.seg == '0) ? 4'd12 : 4'd11;
     q_block = ENERGY_W'((mul_r + (40'sd1 <<< (q_shift - 1'b1))) >>> q_shift);
-    noise_power = (ctrl_r.sum_e > ctrl_r.sum_q) ? ctrl_r.sum_e - ctrl_r.sum_q : ENERGY_W'(1);
-    signal_power = (ctrl_r.sum_q != '0) ? ctrl_r.sum_q : ENERGY_W'(1);
-    log_int = ctrl_r.log_ratio >>> 4;
-    esn0_wide    = ((LOG_W+11)'(ctrl_r.log_ratio) <<< 9) + ((LOG_W+11)'(ctrl_r.log_ratio) <<< 8)
-                 + ((LOG_W+11)'(ctrl_r.log_ratio) <<< 1) + (LOG_W+11)'(ctrl_r.log_ratio);
-    esn0_wide = -((esn0_wide + (LOG_W + 11)'(512)) >>> 10);
+
     phi_new = ctrl_r.psi0 + times8(ctrl_r.f_a) + (PHASE_W'(ctrl_r.alpha) << 8);
 
     // anchor after a data segment
@@ -429,8 +332,6 @@ module tnd_carrier_recovery
           ctrl_nxt.first_pending = 1'b1;
           ctrl_nxt.dd_phase      = '0;
           ctrl_nxt.dd_freq       = '0;
-          ctrl_nxt.sum_e         = '0;
-          ctrl_nxt.sum_q         = '0;
           ctrl_nxt.back_mode     = 1'b0;
           ctrl_nxt.reref_done    = 1'b0;
           ctrl_nxt.entry         = '0;
@@ -535,7 +436,9 @@ module tnd_carrier_recovery
       end
 
       M_Q2: begin
-        ctrl_nxt.sum_q = ctrl_r.sum_q + ENERGY_W'(ctrl_r.product);
+        ctrl_nxt.q_sum = ENERGY_W'(ctrl_r.product);
+        if (kind == SEG_UW && ctrl_r.uw_half)
+          ctrl_nxt.q_sum = ctrl_r.q_sum + ENERGY_W'(ctrl_r.product);
         if (kind == SEG_UW && !ctrl_r.uw_half) begin
           ctrl_nxt.state   = M_CORD;
           ctrl_nxt.uw_half = 1'b1;
@@ -550,18 +453,16 @@ module tnd_carrier_recovery
       end
 
       M_UW_FIN: begin
-        ctrl_nxt.state = M_NOISE1;
+        ctrl_nxt.state = M_NOISE;
         ctrl_nxt.f_a = ctrl_r.f0 + PHASE_W'(PHASE_W'(half_diff) <<< 3);
         ctrl_nxt.phi_a = times32(ctrl_r.f0) + (PHASE_W'(ctrl_r.alpha1) << 8) +
             PHASE_W'(PHASE_W'(half_diff) <<< 7);
         ctrl_nxt.gain_cur = gain_of(ctrl_r.mc1, 6);
-        ctrl_nxt.sum_e = ctrl_r.sum_e + ctrl_r.energy;
       end
 
       M_P_FIN1: begin
         ctrl_nxt.state = M_P_FIN2;
         ctrl_nxt.phi_b = phi_new;
-        ctrl_nxt.sum_e = ctrl_r.sum_e + ctrl_r.energy;
         if (ctrl_r.step && !ctrl_r.reref_done && (seg_start(
                 ctrl_r.seg, ctrl_r.n_pilots
             ) >= ctrl_r.step_pos)) begin
@@ -583,45 +484,19 @@ module tnd_carrier_recovery
       end
 
       M_P_FIN4: begin
-        ctrl_nxt.state = M_NOISE1;
+        ctrl_nxt.state = M_NOISE;
         if (!ctrl_r.back_mode) ctrl_nxt.f_b = ctrl_r.f_a + PHASE_W'(ctrl_r.product);
       end
 
-      M_NOISE1: begin
-        ctrl_nxt.state     = M_NOISE1B;
-        ctrl_nxt.energy    = noise_power;
-        ctrl_nxt.log_ratio = signed'(log16(signal_power));
-      end
-
-      M_NOISE1B: begin
-        ctrl_nxt.state     = M_NOISE2;
-        ctrl_nxt.log_ratio = signed'(log16(ctrl_r.energy)) - ctrl_r.log_ratio;
-      end
-
-      M_NOISE2: begin
-        ctrl_nxt.state = M_SETUP;
-        ctrl_nxt.seg   = ctrl_r.seg + 1'b1;
-        if (seg_last) begin
-          // a burst without data ends after its unique word
-          ctrl_nxt.state   = M_FLUSH;
-          ctrl_nxt.bubbles = 5'(END_BUBBLES);
-        end
-        if (log_int < -16) begin
-          ctrl_nxt.noise_shift = '0;
-          ctrl_nxt.noise_mant  = '0;
-        end else if (log_int > 15) begin
-          ctrl_nxt.noise_shift = 5'd31;
-          ctrl_nxt.noise_mant  = 4'd15;
-        end else begin
-          ctrl_nxt.noise_shift = 5'(log_int + 16);
-          ctrl_nxt.noise_mant  = ctrl_r.log_ratio[3:0];
-        end
-        if (esn0_wide > 127) begin
-          ctrl_nxt.esn0 = 8'd127;
-        end else if (esn0_wide < -128) begin
-          ctrl_nxt.esn0 = 8'h80;
-        end else begin
-          ctrl_nxt.esn0 = ESN0_W'(esn0_wide);
+      M_NOISE: begin
+        if (noise_done) begin
+          ctrl_nxt.state = M_SETUP;
+          ctrl_nxt.seg   = ctrl_r.seg + 1'b1;
+          if (seg_last) begin
+            // a burst without data ends after its unique word
+            ctrl_nxt.state   = M_FLUSH;
+            ctrl_nxt.bubbles = 5'(END_BUBBLES);
+          end
         end
       end
 
@@ -642,6 +517,25 @@ module tnd_carrier_recovery
     endcase
   end
 
+  // noise and Es/N0; the unique word is taken while timing recovery pulls in, so the totals
+  // restart at the first pilot block
+  assign noise_start = (ctrl_r.state == M_UW_FIN) || (ctrl_r.state == M_P_FIN4);
+
+  tnd_cr_noise u_noise (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (noise_start),
+      .i_restart    ((kind == SEG_UW) || (block == '0)),
+      .i_pilot      (kind == SEG_PILOT),
+      .i_energy     (ctrl_r.energy),
+      .i_signal     (ctrl_r.q_sum),
+      .o_done       (noise_done),
+      .o_noise_shift(noise_shift),
+      .o_noise_mant (noise_mant),
+      .o_esn0       (esn0),
+      .o_tmr_err    (noise_err)
+  );
+
   tnd_tmr_reg #(
       .WIDTH($bits(cr_ctrl_t))
   ) u_ctrl_r (
@@ -653,125 +547,70 @@ module tnd_carrier_recovery
       .o_err  (ctrl_err)
   );
 
-  // response pulse
+  // response and output queue
+  assign sym_in = '{
+          valid: 1'b1,
+          first: out_elem.first,
+          last: out_elem.last,
+          job: ctrl_r.job,
+          modulation: ctrl_r.modulation,
+          code: ctrl_r.code,
+          i: out_i,
+          q: out_q,
+          noise_shift: out_elem.noise_shift,
+          noise_mant: out_elem.noise_mant,
+          ring_ratio: ctrl_r.ring_ratio
+      };
+
   always_comb begin
     logic [PHASE_W-1:0] freq;
-    logic               unused_freq;
-    freq                = ctrl_r.f_use + ctrl_r.dd_freq + PHASE_W'(128);
-    unused_freq         = ^freq[7:0];
-    rsp_nxt             = '0;
-    rsp_nxt.valid       = (ctrl_r.state == M_RSP) && reader_done && sym_empty;
-    rsp_nxt.job         = ctrl_r.job;
-    rsp_nxt.esn0        = ctrl_r.esn0;
-    rsp_nxt.freq_offset = freq[PHASE_W-1:8];
-    rsp_nxt.sbe         = reader_sbe;
-    rsp_nxt.dbe         = reader_dbe || sym_dbe_r;
-    rsp_nxt.ctrl        = reader_link_dbe;
+    freq               = ctrl_r.f_use + ctrl_r.dd_freq + PHASE_W'(128);
+    rsp_in             = '0;
+    rsp_in.job         = ctrl_r.job;
+    rsp_in.esn0        = esn0;
+    rsp_in.freq_offset = freq[PHASE_W-1:8];
+    rsp_in.sbe         = reader_sbe;
+    rsp_in.dbe         = reader_dbe;
+    rsp_in.ctrl        = reader_link_dbe;
+    unused_freq        = ^freq[7:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-    end else begin
-      rsp_r <= rsp_nxt;
-    end
-  end
-
-  assign o_rsp = rsp_r;
-
-  // output queue towards the demapper
-  always_comb begin
-    sym_in             = '0;
-    sym_in.first       = out_elem.first;
-    sym_in.last        = out_elem.last;
-    sym_in.job         = ctrl_r.job;
-    sym_in.modulation  = ctrl_r.modulation;
-    sym_in.code        = ctrl_r.code;
-    sym_in.i           = out_i;
-    sym_in.q           = out_q;
-    sym_in.noise_shift = out_elem.noise_shift;
-    sym_in.noise_mant  = out_elem.noise_mant;
-    sym_in.ring_ratio  = ctrl_r.ring_ratio;
-  end
-
-  tnd_ecc_fifo #(
-      .WIDTH(SYM_OUT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_symbols (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (adv && out_valid),
-      .i_data   (sym_in[SYM_OUT_W-1:0]),
-      .i_pop    (sym_pop),
-      .o_data   (sym_bits),
-      .o_empty  (sym_empty),
-      .o_full   (sym_full),
-      .o_sbe    (sym_sbe),
-      .o_dbe    (sym_dbe),
-      .o_tmr_err(sym_err)
+  tnd_cr_output u_output (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (adv && out_valid),
+      .i_sym      (sym_in),
+      .o_full     (sym_full),
+      .o_empty    (sym_empty),
+      .o_sym      (o_sym),
+      .i_sym_ready(i_sym_ready),
+      .i_end      ((ctrl_r.state == M_RSP) && reader_done),
+      .i_rsp      (rsp_in),
+      .o_rsp      (o_rsp),
+      .i_tag_sbe  (tag_sbe),
+      .i_tag_dbe  (tag_dbe),
+      .o_prot     (output_prot)
   );
-
-  assign sym_pop = i_sym_ready && !sym_empty;
-  assign o_sym   = {!sym_empty, sym_bits};
-
-  // a symbol that leaves with a double-bit error flags its burst, whose
-  // response waits until the queue has drained
-  always_comb begin
-    sym_dbe_nxt = sym_dbe_r || (sym_pop && sym_dbe);
-    if (rsp_nxt.valid) sym_dbe_nxt = 1'b0;
-  end
-
-  tnd_tmr_reg #(
-      .WIDTH(1)
-  ) u_sym_dbe_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    (sym_dbe_nxt),
-      .o_q    (sym_dbe_r),
-      .o_err  (sym_dbe_err)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_sbe_r <= 1'b0;
-      queue_dbe_r <= 1'b0;
-      tag_dbe_r   <= 1'b0;
-    end else begin
-      queue_sbe_r <= tag_sbe || (sym_pop && sym_sbe);
-      queue_dbe_r <= tag_dbe || (sym_pop && sym_dbe);
-      tag_dbe_r   <= tag_dbe;
-    end
-  end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_code_table, i_cfg, i_job.cfg, ref_elem, out_elem, cordic_magnitude, theta[11:0], sym_in.valid};
+  assign unused_inputs = ^{i_cfg, i_job.cfg, ref_elem, out_elem, cordic_magnitude, theta[11:0]};
 
   assign o_prot = '{
-          tmr_err: ctrl_err || reader_err || cordic_err || sym_err || sym_dbe_err,
-          sbe: queue_sbe_r,
-          dbe: queue_dbe_r,
-          fatal: tag_dbe_r
+          tmr_err: ctrl_err || reader_err || cordic_err || noise_err || output_prot.tmr_err,
+          sbe: output_prot.sbe,
+          dbe: output_prot.dbe,
+          fatal: output_prot.fatal
       };
 
 `ifndef SYNTHESIS
   a_job_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_job.valid && o_job_ready |-> ctrl_r.state == M_IDLE);
-  a_sym_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_sym.valid && !i_sym_ready |=> o_sym.valid && $stable(
-      o_sym
-  ));
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) adv && out_valid |-> !sym_full);
   a_issue_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     adv && ctrl_r.state == M_ISSUE |-> word_valid);
   a_ctrl_flagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid && o_rsp.ctrl |-> o_rsp.dbe);
-  a_rsp_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.valid |=> !o_rsp.valid);
   a_cordic_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_start |-> cordic_done);
 `endif

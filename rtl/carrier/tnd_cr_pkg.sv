@@ -203,4 +203,77 @@ package tnd_cr_pkg;
     endcase
   endfunction
 
+  // control of carrier recovery
+  typedef enum logic [4:0] {
+    M_IDLE   = 5'd0,
+    M_SETUP  = 5'd1,
+    M_ISSUE  = 5'd2,
+    M_BUBBLE = 5'd3,
+    M_CORD   = 5'd4,
+    M_CWAIT  = 5'd5,
+    M_MC     = 5'd6,
+    M_MC2    = 5'd7,
+    M_SQ     = 5'd8,
+    M_Q      = 5'd9,
+    M_UW_FIN = 5'd10,
+    M_P_FIN1 = 5'd11,
+    M_P_FIN2 = 5'd12,
+    M_NOISE  = 5'd13,
+    M_FLUSH  = 5'd15,
+    M_RSP    = 5'd16,
+    M_Q2     = 5'd17,
+    M_P_FIN3 = 5'd18,
+    M_MC1    = 5'd20,
+    M_SQ1    = 5'd21,
+    M_P_FIN4 = 5'd22
+  } main_state_e;
+
+  typedef struct packed {
+    main_state_e               state;
+    logic [JOB_W-1:0]          job;
+    mod_e                      modulation;
+    logic [CODE_W-1:0]         code;
+    logic [UW_IDX_W-1:0]       uw;
+    logic [PHASE_W-1:0]        f0;
+    logic                      step;
+    logic [POS_W-1:0]          step_pos;
+    logic [3:0]                n_pilots;
+    logic [7:0]                remainder;
+    logic [SEG_W-1:0]          seg;
+    logic [8:0]                elem;
+    logic [POS_W-1:0]          pos;
+    logic [ENTRY_IDX_W-1:0]    entry;
+    logic [4:0]                bubbles;
+    logic                      uw_half;
+    logic                      first_pending;
+    logic [PHASE_W-1:0]        ph_acc;
+    logic [PHASE_W-1:0]        ph_back;
+    logic [PHASE_W-1:0]        f_use;
+    logic [PHASE_W-1:0]        phi_a;
+    logic [PHASE_W-1:0]        f_a;
+    logic [PHASE_W-1:0]        phi_b;
+    logic [PHASE_W-1:0]        f_b;
+    logic [PHASE_W-1:0]        psi0;
+    logic [PHASE_W-1:0]        dd_phase;
+    logic [PHASE_W-1:0]        dd_freq;
+    logic signed [CORR_W-1:0]  c_i;
+    logic signed [CORR_W-1:0]  c_q;
+    logic signed [CORR_W-1:0]  c1_i;
+    logic signed [CORR_W-1:0]  c1_q;
+    logic [ENERGY_W-1:0]       energy;
+    logic [ENERGY_W-1:0]       q_sum;
+    logic [ANGLE_W-1:0]        alpha;
+    logic [ANGLE_W-1:0]        alpha1;
+    logic [MAG_W-1:0]          mc;
+    logic [MAG_W-1:0]          mc1;
+    logic signed [2*MUL_W-1:0] product;
+    gain_t                     gain_cur;
+    gain_t                     gain_new;
+    logic                      back_mode;
+    logic                      reref_done;
+    logic [7:0]                ring_ratio;
+    logic [3:0]                kp_shift;
+    logic [3:0]                ki_shift;
+  } cr_ctrl_t;
+
 endpackage

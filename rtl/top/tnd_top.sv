@@ -388,21 +388,20 @@ module tnd_top
   );
 
   tnd_carrier_recovery u_carrier_recovery (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_code_table(code_table),
-      .i_uw_table  (uw_table),
-      .i_job       (cr_job),
-      .o_job_ready (cr_job_ready),
-      .o_rd        (cr_rd),
-      .i_rd_ready  (cr_rd_ready),
-      .i_rd        (cr_rd_rsp),
-      .o_page_free (cr_page_free),
-      .o_rsp       (cr_rsp),
-      .o_sym       (dm_sym),
-      .i_sym_ready (dm_sym_ready),
-      .o_prot      (prot[P_CARRIER])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (cfg),
+      .i_uw_table (uw_table),
+      .i_job      (cr_job),
+      .o_job_ready(cr_job_ready),
+      .o_rd       (cr_rd),
+      .i_rd_ready (cr_rd_ready),
+      .i_rd       (cr_rd_rsp),
+      .o_page_free(cr_page_free),
+      .o_rsp      (cr_rsp),
+      .o_sym      (dm_sym),
+      .i_sym_ready(dm_sym_ready),
+      .o_prot     (prot[P_CARRIER])
   );
 
   tnd_demapper u_demapper (
