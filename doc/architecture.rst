@@ -181,9 +181,10 @@ burst buffer         symbol write data                2      512 + 11        SEC
 timing recovery      read tags                        16     4 + 4           SECDED
 timing recovery      symbol words to the buffer       4      512             none
 timing recovery      lane and address of those words  4      14 + 6          SECDED
-carrier recovery     read tags                        8      12 + 6          SECDED
+carrier recovery     read tags                        8      12              TMR
 carrier recovery     returned words                   4      522             none
-carrier recovery     symbols to the demapper          4      51 + 7          SECDED
+carrier recovery     symbols to the demapper          4      29 + 7          SECDED
+carrier recovery     first and last of those symbols  4      2               TMR
 codeword assembly    LLR beats                        2      35              none
 decoder engine       Rin store, three lines of 16     48     24 + 6          SECDED
 decoder sequencer    line tag delay                   3      31              none
@@ -192,8 +193,10 @@ egress               payload read-ahead               4      65              non
 ===================  ===============================  =====  ==============  ==========
 
 Every queue on the list with more than four words, and every request or tag
-queue, carries SECDED, and all of them but the Rin store are
-``tnd_ecc_fifo`` instances. The symbol write queue of the buffer port keeps
+queue, carries SECDED or is triplicated, and all the SECDED queues but the Rin
+store are ``tnd_ecc_fifo`` instances. The carrier recovery tags and symbol
+flags are triplicated because a double-bit error there would leave the unit
+unable to tell which cursor, word or symbol ends a burst. The symbol write queue of the buffer port keeps
 the address and the data under codes of their own, so a data word with a
 double-bit error is still written to its own address, with two check bits
 inverted, and its reader sees the error. The carrier recovery symbol queue

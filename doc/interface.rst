@@ -530,13 +530,21 @@ timing recovery read tag     the response goes with ``dbe`` set to the lane the 
                              that lane's burst carries ``dbe``
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
                              stored lane
-carrier recovery read tag    the burst in carrier recovery carries ``dbe``                              yes
 UW correlator request        the request is carried out as stored and its detection result carries      yes
                              ``dbe``
 UW correlator spill request  the not-detected answer goes to the stored job and carries ``dbe``         yes
 ===========================  =========================================================================  =====
 
 A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
+
+The read tags of carrier recovery and the ``first`` and ``last`` flags of its
+symbols are held in triplicated queues, so an upset there is masked and
+counted in ``CNT_TMR`` and has no double-bit outcome. The job, modulation, code
+and ring ratio of a symbol are taken from carrier recovery's own state as the
+symbol leaves, because its queue holds symbols of one burst at a time. A
+double-bit error in the queue therefore hits only a symbol's I, Q and noise
+scale. That symbol is demapped as read, the burst is decoded and its header
+carries ``dbe``, and carrier recovery neither stalls nor frees a page.
 
 After a fatal queue error the bursts in flight may be corrupt, and a tag or
 request that lost its burst can leave a unit waiting. Software should reset
@@ -572,8 +580,17 @@ disabled, with one dropped header of cause 6 and ``dbe`` set. The word is
 then rewritten as a zero word, so the carrier reads as disabled, its later
 beats count in ``CNT_DISABLED`` and the error counts once in ``CNT_DBE`` and
 ``CNT_FATAL``. Software restores the carrier by writing its configuration to
-the shadow bank and committing. A bank switch before the rewrite has landed
-cancels it, and the broken word is found again when its bank is next active.
+the shadow bank and committing.
+
+The rewrite is written in the second cycle after the front-end read that
+found the error. A table write or a scrub write-back in that cycle holds the
+table's write port, and the rewrite then waits for the next cycle without
+one. A bank switch in any cycle from that read to the rewrite (a window of
+three cycles when nothing else holds the port) does not cancel the rewrite.
+The zero word goes to the bank that held the broken word, which may by then
+be the shadow bank, and the error counts once. A software write of the same
+word before the rewrite cancels it, because the new word replaces the broken
+one.
 
 A double-bit error in a front-end carrier context (the ingress context, the
 notch context and context A of the sequencer) is found when a beat or token of
@@ -609,12 +626,18 @@ and code entry that a job copied at its window open (see Shadow switching).
 It is a control memory of the job. A row is read when the job's codeword
 starts filling and again when the codeword is handed to the decoder, and its
 errors are counted at the hand-over. A single-bit error is corrected at every
-read and sets no header flag. A double-bit error is found after the burst has
-been demodulated, so the burst is not dropped. The codeword is decoded with
-the settings as read, its header carries ``dbe``, and the error counts in
-``CNT_DBE`` and ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``. A broken code
-entry can give assembly and the decoder another geometry than the one egress
-takes from the job table, so the header may report a failed decode.
+read and sets no header flag. A double-bit error at either read leaves the
+code geometry and the decoder settings unknown, so the codeword is not decoded
+with the settings as read. When the first read finds it, assembly writes no
+tile of the burst and drops its beats. In both cases the half is handed over
+with ``dbe`` set and the fixed settings below in place of the row, the
+decoder decodes it with those settings and marks its result, and egress reads
+the codeword with the job's geometry and discards it. The burst ends with one
+dropped header of cause 6 with ``dbe`` set and no payload, whose
+``iterations``, ``timing_offset``, ``freq_offset`` and ``esn0`` are zero. The
+error counts once in ``CNT_DBE`` and ``CNT_FATAL`` and sets
+``IRQ_STATUS.FATAL``. The fixed settings are the (32,26) code without
+shortening, ``max_iter`` 1, ``early_stop`` 0 and every alpha and beta 0.
 
 Scrubber
 ~~~~~~~~

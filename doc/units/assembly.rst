@@ -147,9 +147,27 @@ address when the job is granted at its window open (``i_dec_wr``, from
 ``job_req.dec``). The memory is read at the job of the queue head while idle
 and at the job being filled after that, and ``o_cw.dec`` carries the entry
 read. Errors are reported once, in the cycle the codeword is handed over. A
-single error is corrected and pulses ``o_prot.sbe``. A double error sets
-``o_cw.dbe`` and pulses ``o_prot.dbe`` and ``o_prot.fatal``, and the settings
-are then used as read. The memory is not cleared or scrubbed, because a row is
+single error is corrected and pulses ``o_prot.sbe``.
+
+A double error at the first read (the one that starts the codeword) leaves
+the geometry unknown. Assembly then writes no tile, drops the burst's beats up
+to and including the one with ``last`` and offers the half as usual. A double
+error at either read sets ``o_cw.dbe`` and pulses ``o_prot.dbe`` and
+``o_prot.fatal`` once at the hand-over, and ``o_cw.dec`` then carries the
+fixed settings in place of the row:
+
+=================  =====
+Field              Value
+=================  =====
+long_code          0
+short_rows, cols   0
+max_iter           1
+early_stop         0
+alpha, beta        0
+=================  =====
+
+The decoder carries ``o_cw.dbe`` to ``ctrl`` of its result, and egress drops
+the burst with cause 6 (``doc/units/decoder.rst``, ``doc/units/egress.rst``). The memory is not cleared or scrubbed, because a row is
 read only after its job's grant has written it. A job number is granted
 again only after egress has taken the job, so an entry is never rewritten
 while its burst is decoded.

@@ -82,13 +82,16 @@ stays on its page, so the buffer reports the error once. The burst still
 sends its full number of symbols, and the buffer drops it when the response
 arrives.
 
-The read tags (8 x 12) and the symbols towards the demapper (4 x 51) are
-held in ``tnd_ecc_fifo`` queues, whose single-bit errors are corrected and
-pulsed on ``o_prot.sbe``. A tag with a double-bit error is followed as
-stored, sets ``o_rsp.dbe`` and pulses ``o_prot.dbe`` and ``o_prot.fatal``. A
-symbol that leaves with a double-bit error sets ``o_rsp.dbe`` and pulses
-``o_prot.dbe``. ``o_rsp`` waits until the symbol queue has drained, so it
-carries the flags of every symbol of its burst.
+The read tags (8 x 12) are held in a triplicated queue. The symbols towards
+the demapper are held in a four-word ``tnd_ecc_fifo`` of I, Q, noise_shift
+and noise_mant (29 data bits), beside a triplicated queue of their ``first``
+and ``last`` flags. ``o_sym`` takes job, modulation, code and ring_ratio from
+the burst in progress, because the queue drains before the next job is
+accepted. A single-bit error in the symbol queue is corrected and pulsed on
+``o_prot.sbe``. A symbol that leaves with a double-bit error goes out as read,
+sets ``o_rsp.dbe`` and pulses ``o_prot.dbe``. ``o_rsp`` waits until the
+symbol queue has drained, so it carries the flags of every symbol of its
+burst.
 
 Processing order
 ----------------
@@ -355,7 +358,7 @@ i_rd            in     read responses in request order
 o_page_free     out    page release pulse
 o_rsp           out    result pulse at the end of a burst
 o_sym           out    data symbols, valid/ready with i_sym_ready
-o_prot          out    tmr_err; sbe, dbe and fatal are 0
+o_prot          out    tmr_err; sbe and dbe of the symbol queue; fatal is 0
 ==============  =====  ============================================================
 
 A job is accepted only when idle, so bursts never overlap. During reset

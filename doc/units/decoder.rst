@@ -248,7 +248,9 @@ codeword has returned.
 and held until ``i_done_ready``. ``o_done.job`` is ``i_cw.job``,
 ``o_done.dbe`` is set when ``i_cw.dbe`` was set or when an LLR read or an
 extrinsic RAM read of a line whose results were written reported a double-bit
-error.
+error. ``o_done.ctrl`` is ``i_cw.dbe``, which marks a codeword
+decoded with the fixed settings of codeword assembly in place of a broken
+settings row.
 
 Egress reads the hard decisions on ``i_hd_rd_en`` and ``i_hd_rd_addr`` (tile
 address as above). ``o_hd_rd_data`` bit r x 4 + c is the decision of tile

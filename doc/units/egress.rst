@@ -87,13 +87,20 @@ notch0 and notch1) except the following.
 =============  ===================================================================
 Field          Value
 =============  ===================================================================
-status         the descriptor's status; for a codeword 0 (decoded) or 1 (CRC failed)
-crc_ok         1 when the CRC check passed, else 0
-iterations     ``i_done.iterations`` for a codeword, else 0
+status         the descriptor's status; for a codeword 0 (decoded) or 1 (CRC failed),
+               3 (dropped) when ``i_done.ctrl`` is set
+cause          the descriptor's cause; 6 when ``i_done.ctrl`` drops the codeword
+crc_ok         1 when the CRC check passed and the codeword is kept, else 0
+iterations     ``i_done.iterations`` for a codeword kept or failed, else 0
 dbe            the descriptor's dbe, or ``i_done.dbe``, or a hard-decision read error
 payload_bytes  ceil(P / 8) when decoded, else 0
 magic          0xA5
 =============  ===================================================================
+
+A codeword whose result carries ``i_done.ctrl`` was decoded with fixed
+settings in place of a broken settings row. It is read and rewound like a
+burst dropped after its hand-over to decoding, and its header also carries
+zero in ``timing_offset``, ``freq_offset`` and ``esn0``.
 
 Statistics
 ~~~~~~~~~~
