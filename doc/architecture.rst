@@ -324,4 +324,25 @@ with a worst setup slack of +29.6 ps.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers
-of the test stage.
+of the test stage. By class, the decoder's 9,806 flip-flops outside the copies
+(commit b200085) divide as follows. The Rin store figure follows from the RTL
+widths, and the other two rows are differences of the engine and decoder
+totals above, so they are not a netlist breakdown:
+
+======================================  ==========================================
+Class                                   Flip-flops outside the copies
+======================================  ==========================================
+Rin store (3 banks x 16 groups x 30)    1,440 an engine, 5,760 in all
+rest of the four engines                about 3,550 (LRP, test pipeline, trackers)
+decoder pipeline, sequencer and stop    about 500
+======================================  ==========================================
+
+No array, queue or datapath of the decoder has been reduced yet, so these
+figures are unchanged.
+
+Codeword assembly with its LLR memory in ``tnd_cw_llr_mem`` and the scrub
+visit (``make synth-unit-cw_assembly``, commit 7fa1b40) holds 8,631 cells and
+1,195.3 um2, 519 flip-flops in copies and 403 outside them. It missed 480 MHz
+by 72.1 ps between the port delays, on the path from the half bit of
+``i_scrub`` through the visit's SECDED check to ``o_scrub_done``. The check
+now selects its half from a register loaded at the scrub read.

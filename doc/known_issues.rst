@@ -200,9 +200,9 @@ Weaknesses
   random time and does not aim at this window.
 * A double-bit error in an active carrier configuration word is repaired by
   rewriting the word as zero, which disables the carrier until software
-  writes it again. A bank switch in the few cycles before the rewrite lands
-  cancels it, and the broken word is then counted again when its bank is
-  next active. No test commits while the rewrite is pending.
+  writes it again. The rewrite now goes to its own bank whatever the bank
+  switch does (``doc/interface.rst``), but no test commits while the rewrite
+  is pending, and ``top-dbe_ccfg`` was not run on that change.
 * A double-bit error in context A of the sequencer loses the carrier's place
   in the plan, so its entries left in that superframe get no header.
 * A token that reads a staging word with a single-bit or double-bit error
@@ -220,14 +220,14 @@ Weaknesses
   Under heavy traffic (a beat every cycle, or a decoder that is never idle)
   those words can go unchecked for many passes, and no test measures how
   often.
-* A double-bit error in a decoder settings row lets the codeword be decoded
-  with the settings as read. A flipped ``long_code`` bit gives assembly and
-  the decoder a geometry other than the one egress takes from the job table.
-  ``top-dbe_cwset`` flips two random bits of one row. With ``+cwset_long`` it
-  flips ``long_code`` and ``short_rows[5]`` of a (64,57) row instead, and the
-  burst ended with status 1, no payload and ``dbe``, without a stall and with
-  the other seven records equal to the C model's. That run is not in CI, and
-  no other geometry change (a short code read as long) has been run.
+* A double-bit error in a decoder settings row now hands the codeword to
+  the decoder with fixed settings, and egress drops the burst with cause 6
+  (``doc/interface.rst``). ``top-dbe_cwset`` still requires no dropped
+  header after a settings error, so it must follow the specification
+  before it can pass, and neither it, ``+cwset_long`` nor a short code read
+  as long has been run on this RTL. The half of a burst whose first read
+  found the error is not written, so the decoder decodes what an earlier
+  codeword left there, and an error in those stale words would count again.
 * The payload FIFO scrub checks only words that hold a beat not yet read. A
   word is live for a few hundred cycles under normal egress, far less than a
   pass, so in practice the scrubber repairs payload words only while egress
@@ -244,11 +244,21 @@ Weaknesses
   (``top-agc_alternate``), and an ``agc_target`` of 20 keeps them unclipped.
   Larger steps are not tested.
 * Timing recovery starts on a whole sample and does not settle within the
-  unique word. An 8PSK burst half a sample off at 30 dB Es/N0 has a unique
-  word near 11 dB SNR, so its reported Es/N0 (10 dB in
-  ``top-mixed_modcod``) and its noise scale are low. The timing loop shifts
-  reset to 3 and 13, which every traffic test uses. No rule ties them to
+  unique word, so Es/N0 and the noise scale are now taken from the pilot
+  blocks (``doc/units/carrier.rst``). A burst without pilot blocks (fewer
+  than 256 data symbols) still uses the unique word. The accuracy of the
+  estimate from 0 to 30 dB Es/N0 for each modulation has not been measured,
+  so the carrier page gives no figure yet. The timing loop shifts reset to 3
+  and 13, which every traffic test uses. No rule ties them to
   ``agc_target``.
+* The pilot-based Es/N0 estimate and the split of carrier recovery
+  (``tnd_cr_noise``, ``tnd_cr_output``) and codeword assembly
+  (``tnd_cw_llr_mem``) pass ``make lint``, ``make elab`` and ``python3
+  scripts/mutants.py check``, but the top testbench was not built on them,
+  so no top-level test has run on this RTL. The header ``esn0`` and the
+  demapper's noise scale change for every burst with pilot blocks, so every
+  top-level test that compares records with the C model needs the model to
+  follow the new estimator first.
 * In the front-end pipeline the context records are voted at every stage, but
   the intermediate results of the arithmetic (products, differences and
   squares between stages) are single copies, so an upset there can still be
@@ -293,6 +303,12 @@ Weaknesses
   with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
+* The read tags of carrier recovery and the ``first`` and ``last`` flags of
+  its symbols are specified as triplicated queues with job, modulation,
+  code and ring ratio taken from the unit's state (``doc/interface.rst``).
+  The RTL still holds them in ``tnd_ecc_fifo`` queues, so a double-bit
+  error in their data bits can still stall carrier recovery or free a page
+  it does not own.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word, a UW correlator request or a
   buffer symbol write address is fatal, and the unit goes on with the word

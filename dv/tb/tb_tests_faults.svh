@@ -933,14 +933,15 @@
         end
         fault_planted = n_rows;
 
-        // the hit burst may fail to decode with settings as read; the others must not change
+        // the hit burst is dropped with cause 6; the others must not change
         if (victim >= 0) begin
           victim_carrier = cwset_carrier[victim];
           victim_plan    = cwset_plan[victim];
           foreach (u_sb.exp_q[victim_carrier][k])
             if (u_sb.exp_q[victim_carrier][k].plan_idx == victim_plan) begin
-              u_sb.exp_q[victim_carrier][k].dbe       = -1;
-              u_sb.exp_q[victim_carrier][k].status_ok = u_sb.exp_q[victim_carrier][k].status_ok | 4'b0110;
+              u_sb.exp_q[victim_carrier][k].dbe       = 1;
+              u_sb.exp_q[victim_carrier][k].status_ok = 4'b1000;
+              u_sb.exp_q[victim_carrier][k].cause     = int'(CAUSE_CTRL_MEM);
             end
           $display("  victim: job %0d, carrier %0d plan %0d", victim, victim_carrier, victim_plan);
         end
@@ -970,7 +971,8 @@
     u_apb.read(A_CNT_DBE, dbe);
     u_apb.read(A_CNT_FATAL, fatal);
     u_apb.read(A_IRQ_STATUS, irq_status);
-    check(n_dropped == 0, $sformatf("%0d dropped headers after a settings error", n_dropped));
+    check(n_dropped == (n_bits == 2 ? 1 : 0), $sformatf("%0d dropped headers after %0d-bit settings errors",
+                                                      n_dropped, n_bits));
     check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
     if (n_bits == 1) begin
       // each row is read at hand-over once, so each error counts once

@@ -431,9 +431,9 @@
   int llr_overwrites;
 
   always @(posedge clk) begin
-    if (u_dut.u_cw_assembly.wr_en === 1'b1)
+    if (u_dut.u_cw_assembly.u_llr_mem.wr_en === 1'b1)
       foreach (llr_watch[k])
-        if (llr_watch[k] == 256 * int'(u_dut.u_cw_assembly.wr_half) + int'(u_dut.u_cw_assembly.wr_addr))
+        if (llr_watch[k] == 256 * int'(u_dut.u_cw_assembly.u_llr_mem.wr_half) + int'(u_dut.u_cw_assembly.u_llr_mem.wr_addr))
           llr_overwrites++;
   end
 
@@ -466,7 +466,7 @@
         r.control = 1'b0;
       end
       "llr": begin
-        r.ram = $sformatf("u_cw_assembly.g_half[%0d]", bank);
+        r.ram = $sformatf("u_cw_assembly.u_llr_mem.g_half[%0d]", bank);
         r.depth = 256;
         r.word_w = TILE_W + secded_check_w(TILE_W);
         r.control = 1'b0;

@@ -18,7 +18,7 @@
       Q_TR_TAG:  return "u_timing_recovery.u_tag_queue.u_fifo.mem";
       Q_TR_DEST: return "u_timing_recovery.u_word_dest.u_fifo.mem";
       Q_CR_TAG:  return "u_reader.u_tags.u_fifo.mem";
-      Q_CR_SYM:  return "u_carrier_recovery.u_symbols.u_fifo.mem";
+      Q_CR_SYM:  return "u_carrier_recovery.u_output.u_symbols.u_fifo.mem";
       Q_UW_REQ:  return "u_uw_correlator.u_queue.u_fifo.mem";
       Q_RD_DET:  return "g_rq[0].u_rq.u_fifo.mem";
       Q_RD_TR:   return "g_rq[1].u_rq.u_fifo.mem";
@@ -44,8 +44,8 @@
         head  = int'(u_dut.u_carrier_recovery.u_reader.u_tags.u_fifo.rd_ptr_r);
       end
       Q_CR_SYM: begin
-        count = int'(u_dut.u_carrier_recovery.u_symbols.u_fifo.count_r);
-        head  = int'(u_dut.u_carrier_recovery.u_symbols.u_fifo.rd_ptr_r);
+        count = int'(u_dut.u_carrier_recovery.u_output.u_symbols.u_fifo.count_r);
+        head  = int'(u_dut.u_carrier_recovery.u_output.u_symbols.u_fifo.rd_ptr_r);
       end
       Q_UW_REQ: begin
         count = int'(u_dut.u_burst_detector.u_uw_correlator.u_queue.u_fifo.count_r);

@@ -59,6 +59,7 @@ module tnd_cw_assembly
     logic              erase;
     logic              last_done;
     logic              head_read;
+    logic              set_dbe;
     logic [JOB_W-1:0]  job;
     logic [CODE_W-1:0] code;
     logic              long_code;
@@ -84,6 +85,7 @@ module tnd_cw_assembly
   dec_cfg_t                          dec_rd;
   logic                              dec_sbe;
   logic                              dec_dbe;
+  logic                              set_broken;
 
   ctrl_t                             ctrl_nxt;
   ctrl_t                             ctrl_r;
@@ -270,7 +272,8 @@ module tnd_cw_assembly
     case (ctrl_r.state)
       ST_IDLE: begin
         if (ctrl_r.init_done && !queue_empty && ctrl_r.head_read && !ctrl_r.busy[ctrl_r.fill_half]) begin
-          ctrl_nxt.state      = ST_FILL;
+          ctrl_nxt.state      = dec_dbe ? ST_DRAIN : ST_FILL;
+          ctrl_nxt.set_dbe    = dec_dbe;
           ctrl_nxt.step       = '0;
           ctrl_nxt.taken      = '0;
           ctrl_nxt.beat_off   = '0;
@@ -371,14 +374,21 @@ module tnd_cw_assembly
       .o_dbe  (dec_dbe)
   );
 
+  // a broken row hands over fixed settings, one iteration of the short code
+  assign set_broken = dec_dbe || ctrl_r.set_dbe;
+
   always_comb begin
     o_cw       = '0;
     o_cw.valid = (ctrl_r.state == ST_OFFER) && !wr_en;
     o_cw.half  = ctrl_r.fill_half;
     o_cw.job   = ctrl_r.job;
     o_cw.code  = ctrl_r.code;
-    o_cw.dbe   = dec_dbe;
+    o_cw.dbe   = set_broken;
     o_cw.dec   = dec_rd;
+    if (set_broken) begin
+      o_cw.dec          = '0;
+      o_cw.dec.max_iter = ITER_W'(1);
+    end
   end
 
   assign o_init_done = ctrl_r.init_done;
@@ -412,9 +422,9 @@ module tnd_cw_assembly
 
   assign o_prot = '{
           tmr_err: ctrl_err || queue_err || slots_err || clear_err,
-          sbe: (rd_valid && o_rd_sbe) || (o_cw.valid && i_cw_ready && dec_sbe),
-          dbe: (rd_valid && o_rd_dbe) || (o_cw.valid && i_cw_ready && dec_dbe),
-          fatal: o_cw.valid && i_cw_ready && dec_dbe
+          sbe: (rd_valid && o_rd_sbe) || (o_cw.valid && i_cw_ready && dec_sbe && !set_broken),
+          dbe: (rd_valid && o_rd_dbe) || (o_cw.valid && i_cw_ready && set_broken),
+          fatal: o_cw.valid && i_cw_ready && set_broken
       };
 
 `ifndef SYNTHESIS

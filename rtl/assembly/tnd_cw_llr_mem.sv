@@ -53,6 +53,7 @@ module tnd_cw_llr_mem
   logic                   clear_done_r;
   logic [    SCRUB_W-1:0] scrub_addr;
   logic                   scrub_half;
+  logic                   scrub_half_r;
   logic                   scrub_rd;
   logic                   scrub_wb;
   logic                   scrub_rd_free;
@@ -195,11 +196,17 @@ module tnd_cw_llr_mem
   assign scrub_wb_free = !wr_en && !(i_rd_en && (i_rd_half == scrub_half));
   assign scrub_hit = wr_en && (wr_half == scrub_half) && (wr_addr == scrub_addr[TILE_ADDR_W-1:0]);
 
+  // the check selects its half from a register, which keeps the request port off the
+  // path through the decoder to the visit's result
+  always_ff @(posedge i_clk) begin
+    if (scrub_rd) scrub_half_r <= scrub_half;
+  end
+
   tnd_secded_dec #(
       .DATA_W(TILE_W)
   ) u_scrub_dec (
-      .i_data (rd_word[scrub_half][TILE_W-1:0]),
-      .i_check(rd_word[scrub_half][TILE_WORD_W-1:TILE_W]),
+      .i_data (rd_word[scrub_half_r][TILE_W-1:0]),
+      .i_check(rd_word[scrub_half_r][TILE_WORD_W-1:TILE_W]),
       .o_data (scrub_fix),
       .o_sbe  (scrub_sbe),
       .o_dbe  (scrub_dbe)

@@ -468,6 +468,7 @@ package tnd_pkg;
     logic [ITER_W-1:0] iterations;
     logic              sbe;
     logic              dbe;
+    logic              ctrl;
   } dec_done_t;
 
   // egress

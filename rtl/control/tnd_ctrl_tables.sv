@@ -211,6 +211,7 @@ module tnd_ctrl_tables
   logic                 fe_new_dbe;
   logic                 fix_match;
   logic                 fix_write;
+  logic                 fix_replaced;
   logic fix_pending_nxt, fix_pending_r;
   logic fix_wrote_nxt, fix_wrote_r;
   logic fix_bank_nxt, fix_bank_r;
@@ -328,14 +329,18 @@ module tnd_ctrl_tables
   // the rewrite has landed are not counted again
   assign fix_match  = (fix_pending_r || fix_wrote_r) && (fix_bank_r == read_bank_r) && (fix_entry_r == fe_addr_r);
   assign fe_new_dbe = fe_read_r && fe_dbe && !fix_match;
-  assign fix_write = fix_pending_r && init_done && !ccfg_write && !scrub_write && !i_commit;
+  assign fix_write = fix_pending_r && init_done && !ccfg_write && !scrub_write;
+
+  // the rewrite names its own bank, so a bank switch neither delays nor cancels it; a
+  // software write of the same word replaces the broken word and cancels it
+  assign fix_replaced = ccfg_write && (fix_bank_r != i_bank) && (fix_entry_r == entry[CARRIER_W-1:0]);
 
   always_comb begin
-    fix_pending_nxt = fix_pending_r && !fix_write && !i_commit;
+    fix_pending_nxt = fix_pending_r && !fix_write && !fix_replaced;
     fix_wrote_nxt   = fix_write;
     fix_bank_nxt    = fix_bank_r;
     fix_entry_nxt   = fix_entry_r;
-    if (fe_new_dbe && !fix_pending_r && !i_commit) begin
+    if (fe_new_dbe && !fix_pending_r) begin
       fix_pending_nxt = 1'b1;
       fix_bank_nxt    = read_bank_r;
       fix_entry_nxt   = fe_addr_r;

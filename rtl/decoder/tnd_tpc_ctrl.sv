@@ -178,6 +178,7 @@ module tnd_tpc_ctrl
     o_step.tag.alpha      = ctx_q.alpha[pass_q*ALPHA_W+:ALPHA_W];
     o_step.tag.beta       = ctx_q.beta[pass_q*BETA_W+:BETA_W];
     o_step.tag.dbe        = ctx_q.dbe;
+    o_step.tag.ctrl       = ctx_q.dbe;
   end
 
   assign o_llr_rd_en   = issue;

@@ -96,6 +96,7 @@ package tnd_tpc_pkg;
     logic [BETA_W-1:0]  beta;
     logic               sbe;
     logic               dbe;
+    logic               ctrl;
   } line_tag_t;
 
   // one tile read or written along a line

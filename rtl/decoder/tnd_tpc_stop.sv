@@ -83,6 +83,7 @@ module tnd_tpc_stop
       done_nxt.iterations = ITER_W'(i_wr_step.tag.pass[PASS_W-1:1]) + ITER_W'(1);
       done_nxt.sbe        = sbe_nxt;
       done_nxt.dbe        = dbe_nxt;
+      done_nxt.ctrl       = i_wr_step.tag.ctrl;
     end
 
     kill_nxt = finish && !i_wr_step.tag.final_pass;

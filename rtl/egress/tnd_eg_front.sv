@@ -65,6 +65,7 @@ module tnd_eg_front
   geom_t geom_nxt, geom_q;
   logic done_sbe_nxt, done_sbe_q;
   logic done_dbe_nxt, done_dbe_q;
+  logic done_ctrl_nxt, done_ctrl_q;
   logic [ITER_W-1:0] iter_nxt, iter_q;
 
   // reader
@@ -176,36 +177,40 @@ module tnd_eg_front
 
   assign crc_ok       = (crc_q == CRC_RESIDUE);
 
-  // a burst dropped after it was handed to decoding is read out and rewound
-  assign job_drop     = (rec_q.job.status == ST_DROPPED);
+  // a burst dropped after it was handed to decoding, or decoded with the fixed
+  // settings after a broken settings row, is read out and rewound
+  assign job_drop     = (rec_q.job.status == ST_DROPPED) || done_ctrl_q;
   assign keep         = crc_ok && !job_drop;
 
   always_comb begin
-    state_nxt    = state_q;
-    geom_nxt     = geom_q;
-    done_sbe_nxt = done_sbe_q;
-    done_dbe_nxt = done_dbe_q;
-    iter_nxt     = iter_q;
-    o_commit     = 1'b0;
-    o_rewind     = 1'b0;
+    state_nxt     = state_q;
+    geom_nxt      = geom_q;
+    done_sbe_nxt  = done_sbe_q;
+    done_dbe_nxt  = done_dbe_q;
+    done_ctrl_nxt = done_ctrl_q;
+    iter_nxt      = iter_q;
+    o_commit      = 1'b0;
+    o_rewind      = 1'b0;
 
     case (state_q)
       F_IDLE: begin
         if (take_job) begin
-          geom_nxt     = job_geom;
-          done_sbe_nxt = 1'b0;
-          done_dbe_nxt = 1'b0;
-          iter_nxt     = '0;
-          state_nxt    = i_job.payload ? F_DONE : F_RECORD;
+          geom_nxt      = job_geom;
+          done_sbe_nxt  = 1'b0;
+          done_dbe_nxt  = 1'b0;
+          done_ctrl_nxt = 1'b0;
+          iter_nxt      = '0;
+          state_nxt     = i_job.payload ? F_DONE : F_RECORD;
         end
       end
       F_DONE: begin
         geom_nxt = job_sized;
         if (take_done) begin
-          done_sbe_nxt = i_done.sbe;
-          done_dbe_nxt = i_done.dbe;
-          iter_nxt     = i_done.iterations;
-          state_nxt    = F_SPACE;
+          done_sbe_nxt  = i_done.sbe;
+          done_dbe_nxt  = i_done.dbe;
+          done_ctrl_nxt = i_done.ctrl;
+          iter_nxt      = i_done.iterations;
+          state_nxt     = F_SPACE;
         end
       end
       F_SPACE: begin
@@ -244,6 +249,12 @@ module tnd_eg_front
       rec_q.dbe           <= rec_q.job.dbe || done_dbe_q || hd_dbe_q;
       rec_q.payload_bytes <= keep ? geom_q.payload_bytes : '0;
       rec_q.beats         <= keep ? geom_q.beats : '0;
+      if (done_ctrl_q && (rec_q.job.status != ST_DROPPED)) begin
+        rec_q.job.cause         <= CAUSE_CTRL_MEM;
+        rec_q.job.timing_offset <= '0;
+        rec_q.job.freq_offset   <= '0;
+        rec_q.job.esn0          <= '0;
+      end
     end
   end
 
@@ -492,13 +503,13 @@ module tnd_eg_front
   );
 
   tnd_tmr_reg #(
-      .WIDTH($bits(geom_t) + 2 + ITER_W)
+      .WIDTH($bits(geom_t) + 3 + ITER_W)
   ) u_job_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({geom_nxt, done_sbe_nxt, done_dbe_nxt, iter_nxt}),
-      .o_q    ({geom_q, done_sbe_q, done_dbe_q, iter_q}),
+      .i_d    ({geom_nxt, done_sbe_nxt, done_dbe_nxt, done_ctrl_nxt, iter_nxt}),
+      .o_q    ({geom_q, done_sbe_q, done_dbe_q, done_ctrl_q, iter_q}),
       .o_err  (tmr_err[1])
   );
 

@@ -100,6 +100,7 @@ module tb_tpc_decoder;
     int          iterations;
     int          half_iterations;
     bit          dbe;
+    bit          ctrl;
     logic [63:0] hd[64];
   } expect_t;
 
@@ -359,6 +360,7 @@ module tb_tpc_decoder;
                                       longint'(c.beta));
     e.half_iterations = tnd_tpc_dpi_half_iterations();
     e.dbe = c.cw_dbe || c.dbe_read >= 0;
+    e.ctrl = c.cw_dbe;
     for (int h = 0; h < tnd_tpc_dpi_half_iterations(); h++) begin
       entry_used[h]++;
       entry_values[h][c.beta[6*h+:6]]++;
@@ -438,9 +440,10 @@ module tb_tpc_decoder;
       end
       egress_cw = accepted.pop_front();
       if (int'(done.job) != egress_cw.job || int'(done.iterations) != egress_cw.iterations
-          || done.dbe !== egress_cw.dbe)
-        fail($sformatf("o_done job %0d iterations %0d dbe %b, expected job %0d iterations %0d dbe %b", done.job,
-                       done.iterations, done.dbe, egress_cw.job, egress_cw.iterations, egress_cw.dbe));
+          || done.dbe !== egress_cw.dbe || done.ctrl !== egress_cw.ctrl)
+        fail($sformatf("o_done job %0d iterations %0d dbe %b ctrl %b, expected job %0d iterations %0d dbe %b ctrl %b",
+                       done.job, done.iterations, done.dbe, done.ctrl, egress_cw.job, egress_cw.iterations,
+                       egress_cw.dbe, egress_cw.ctrl));
       done_ready = 1'b1;
       @(negedge clk);
       done_ready = 1'b0;
