@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table esn0-sweep mutants
 
 all: lint elab test
 
@@ -128,6 +128,10 @@ notch-response:
 
 bias-table:
 	cd dv/py && python3 gardner.py
+
+esn0-sweep:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/test_demod
+	cd dv/py && python3 esn0_sweep.py $(abspath $(BUILD))/model/test_demod
 
 # planted faults of the units whose own tests pass, in CI
 MUTANT_UNITS ?= control buffer decoder notch

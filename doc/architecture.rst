@@ -345,4 +345,7 @@ visit (``make synth-unit-cw_assembly``, commit 7fa1b40) holds 8,631 cells and
 1,195.3 um2, 519 flip-flops in copies and 403 outside them. It missed 480 MHz
 by 72.1 ps between the port delays, on the path from the half bit of
 ``i_scrub`` through the visit's SECDED check to ``o_scrub_done``. The check
-now selects its half from a register loaded at the scrub read.
+now selects its half from a register loaded at the scrub read, and with it
+codeword assembly (commit 9dfb4a6) holds 8,691 cells and 1,201.0 um2, 522
+flip-flops in copies and 404 outside them, and meets 480 MHz with a worst
+setup slack of +312.6 ps.

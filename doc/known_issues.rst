@@ -93,10 +93,8 @@ Checks not yet in CI
   timing recovery, carrier recovery, demapper, codeword assembly, decoder and
   egress synthesized alone (``make synth-unit-<unit>``). Flip-flops whose
   register name was lost in synthesis are named by the net they drive. Every
-  unit is checked. Codeword assembly has not been synthesized again since its
-  scrub visit was added, so the class of the visit's write-back register
-  (``u_cw_assembly.u_scrub.fix_r``) and the timing of the scrub read path are
-  not checked.
+  unit is checked, codeword assembly last on commit 9dfb4a6 with its scrub
+  visit (``make synth-unit-cw_assembly``).
 * The sbe_ tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
@@ -303,6 +301,12 @@ Weaknesses
   with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
+* The decoder's 9,806 flip-flops outside the copies (commit b200085) have
+  not been reduced, and ``make synth-unit-tpc_decoder`` has not been run
+  since the result flag ``ctrl`` was added to the line tag. Only the Rin
+  store share is known by class (``doc/architecture.rst``), and whether its
+  three banks, the trackers or the four engines exceed what the rates need
+  has not been measured.
 * The read tags of carrier recovery and the ``first`` and ``last`` flags of
   its symbols are specified as triplicated queues with job, modulation,
   code and ring ratio taken from the unit's state (``doc/interface.rst``).

@@ -321,6 +321,25 @@ The Es/N0 estimate is esn0 = sat8(-((771 L + 512) >>> 10)) in units of 0.25 dB,
 signed, where sat8 limits to -128..127. It is the ratio of the pilot symbol
 power to the noise power per symbol.
 
+The accuracy below was measured with the C model of this section (``make
+esn0-sweep``, commit of this text) on bursts of the (64,57) code, which have
+pilot blocks, four bursts a point at start offsets of 0, 0.2, -0.3 and 0.45
+symbol, every 3 dB from 0 to 30 dB, with the timing loop shifts 2 and 7.
+
+========  ===========================  =====================  ======================
+Mod.      Mean error, 6 to 18 dB       Spread (rms), largest  Lowest at 21 to 30 dB
+========  ===========================  =====================  ======================
+QPSK      -0.16 dB                     0.39 dB, 0.75 dB       20.25 dB
+8PSK      -0.42 dB                     0.60 dB, 1.50 dB       19.75 dB
+16APSK    -0.40 dB                     0.79 dB, 1.75 dB       19.50 dB
+========  ===========================  =====================  ======================
+
+Above about 20 dB the estimate levels off (26 to 30 dB reported at 30 dB),
+because the residual phase and timing errors of the pilot blocks then exceed
+the channel noise. At 0 and 3 dB the timing loop lost the symbol in some
+bursts and the estimate is not usable. Bursts without pilot blocks and the
+RTL at the top level have not been measured.
+
 Response
 --------
 
