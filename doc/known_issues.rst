@@ -244,9 +244,12 @@ Weaknesses
 * Timing recovery starts on a whole sample and does not settle within the
   unique word, so Es/N0 and the noise scale are now taken from the pilot
   blocks (``doc/units/carrier.rst``). A burst without pilot blocks (fewer
-  than 256 data symbols) still uses the unique word. The accuracy of the
-  estimate from 0 to 30 dB Es/N0 for each modulation has not been measured,
-  so the carrier page gives no figure yet. The timing loop shifts reset to 3
+  than 256 data symbols) still uses the unique word. The accuracy on the
+  carrier page was measured with the C model only (``make esn0-sweep``),
+  with four bursts a point, and the model in ``dv/model`` on commit 3374a7b
+  does not yet follow the new estimator, so the target reproduces those
+  figures only with a model that does. Bursts without pilot blocks, and
+  0 and 3 dB, where the timing loop lost the symbol, have no figure. The timing loop shifts reset to 3
   and 13, which every traffic test uses. No rule ties them to
   ``agc_target``.
 * The pilot-based Es/N0 estimate and the split of carrier recovery

@@ -321,8 +321,8 @@ The Es/N0 estimate is esn0 = sat8(-((771 L + 512) >>> 10)) in units of 0.25 dB,
 signed, where sat8 limits to -128..127. It is the ratio of the pilot symbol
 power to the noise power per symbol.
 
-The accuracy below was measured with the C model of this section (``make
-esn0-sweep``, commit of this text) on bursts of the (64,57) code, which have
+The accuracy below was measured with a C model that follows this section
+(``make esn0-sweep`` on commit 3374a7b) on bursts of the (64,57) code, which have
 pilot blocks, four bursts a point at start offsets of 0, 0.2, -0.3 and 0.45
 symbol, every 3 dB from 0 to 30 dB, with the timing loop shifts 2 and 7.
 
