@@ -256,7 +256,8 @@ Weaknesses
   (``tnd_cr_noise``, ``tnd_cr_output``) and codeword assembly
   (``tnd_cw_llr_mem``) pass ``make lint``, ``make elab`` and ``python3
   scripts/mutants.py check``, but the top testbench was not built on them,
-  so no top-level test has run on this RTL. The header ``esn0`` and the
+  so no top-level test has run on this RTL. Verilator elaborated the top
+  testbench with it (``--lint-only``) without an error. The header ``esn0`` and the
   demapper's noise scale change for every burst with pilot blocks, so every
   top-level test that compares records with the C model needs the model to
   follow the new estimator first.
