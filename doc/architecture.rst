@@ -181,9 +181,10 @@ burst buffer         symbol write data                2      512 + 11        SEC
 timing recovery      read tags                        16     4 + 4           SECDED
 timing recovery      symbol words to the buffer       4      512             none
 timing recovery      lane and address of those words  4      14 + 6          SECDED
-carrier recovery     read tags                        8      12 + 6          SECDED
+carrier recovery     read tags                        8      12              TMR
 carrier recovery     returned words                   4      522             none
-carrier recovery     symbols to the demapper          4      51 + 7          SECDED
+carrier recovery     symbols to the demapper          4      29 + 7          SECDED
+carrier recovery     first and last of those symbols  4      2               TMR
 codeword assembly    LLR beats                        2      35              none
 decoder engine       Rin store, three lines of 16     48     24 + 6          SECDED
 decoder sequencer    line tag delay                   3      31              none
@@ -192,8 +193,10 @@ egress               payload read-ahead               4      65              non
 ===================  ===============================  =====  ==============  ==========
 
 Every queue on the list with more than four words, and every request or tag
-queue, carries SECDED, and all of them but the Rin store are
-``tnd_ecc_fifo`` instances. The symbol write queue of the buffer port keeps
+queue, carries SECDED or is triplicated, and all the SECDED queues but the Rin
+store are ``tnd_ecc_fifo`` instances. The carrier recovery tags and symbol
+flags are triplicated because a double-bit error there would leave the unit
+unable to tell which cursor, word or symbol ends a burst. The symbol write queue of the buffer port keeps
 the address and the data under codes of their own, so a data word with a
 double-bit error is still written to its own address, with two check bits
 inverted, and its reader sees the error. The carrier recovery symbol queue
@@ -343,4 +346,28 @@ with a worst setup slack of +29.6 ps.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers
-of the test stage.
+of the test stage. By class, the decoder's 9,806 flip-flops outside the copies
+(commit b200085) divide as follows. The Rin store figure follows from the RTL
+widths, and the other two rows are differences of the engine and decoder
+totals above, so they are not a netlist breakdown:
+
+======================================  ==========================================
+Class                                   Flip-flops outside the copies
+======================================  ==========================================
+Rin store (3 banks x 16 groups x 30)    1,440 an engine, 5,760 in all
+rest of the four engines                about 3,550 (LRP, test pipeline, trackers)
+decoder pipeline, sequencer and stop    about 500
+======================================  ==========================================
+
+No array, queue or datapath of the decoder has been reduced yet, so these
+figures are unchanged.
+
+Codeword assembly with its LLR memory in ``tnd_cw_llr_mem`` and the scrub
+visit (``make synth-unit-cw_assembly``, commit 7fa1b40) holds 8,631 cells and
+1,195.3 um2, 519 flip-flops in copies and 403 outside them. It missed 480 MHz
+by 72.1 ps between the port delays, on the path from the half bit of
+``i_scrub`` through the visit's SECDED check to ``o_scrub_done``. The check
+now selects its half from a register loaded at the scrub read, and with it
+codeword assembly (commit 9dfb4a6) holds 8,691 cells and 1,201.0 um2, 522
+flip-flops in copies and 404 outside them, and meets 480 MHz with a worst
+setup slack of +312.6 ps.
