@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants sweep-timing
 
 all: lint elab test
 
@@ -128,6 +128,12 @@ notch-response:
 
 bias-table:
 	cd dv/py && python3 gardner.py
+
+# timing-bias sweep over the notch frequency at the top level, outside CI; SWEEP_POINTS picks
+# frequencies from 0 to 0.5 cycle per sample, each run on both sides of centre
+SWEEP_POINTS ?=
+sweep-timing: build-top
+	@python3 scripts/sweep_timing.py --build $(BUILD) --jobs $(JOBS) $(SWEEP_POINTS)
 
 # planted faults of the units whose own tests pass, in CI
 MUTANT_UNITS ?= control buffer decoder notch

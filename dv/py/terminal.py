@@ -7,6 +7,7 @@ import hashlib
 import os
 import shutil
 import tempfile
+import zlib
 
 import numpy as np
 
@@ -492,6 +493,49 @@ CASES.update({
 })
 
 
+def esn0_spec(seed):
+    """Five bursts a carrier at one Es/N0 each, every burst a random fraction of a symbol late or early.
+
+    The group is 100 x configuration + Es/N0 in dB, the configurations being QPSK and 8PSK with one pilot block
+    and 16APSK with one and with none."""
+    rng = np.random.default_rng(seed)
+    carriers = []
+    for config, (mod, code) in enumerate(ESN0_CONFIGS):
+        for j, level in enumerate(ESN0_LEVELS):
+            c = len(ESN0_LEVELS) * config + j
+            carriers.append({"carrier": c, "samples": 7600, "esn0": float(level), "amplitude": 40.0,
+                             "bursts": [{"start": 400 + 1200 * k, "mod": mod, "code": code, "uw": (c + k) % 4,
+                                         "amplitude": 40.0, "delay": float(rng.uniform(-0.5, 0.5)),
+                                         "expect": {"status": 0b0111, "group": 100 * config + level}}
+                                        for k in range(5)]})
+    return {"carriers": carriers}
+
+
+ESN0_CONFIGS = ((0, 4), (1, 4), (2, 1), (2, 4))
+ESN0_LEVELS = (0, 5, 10, 15, 20, 25, 30)
+CASES["esn0_accuracy"] = (32, esn0_spec(32))
+
+POINT_PREFIX = "timing_point_"
+
+
+def point_case(name):
+    """Case of a timing sweep point, timing_point_m240_p240 for notches at -0.24 and +0.24 cycle per sample."""
+    fields = name[len(POINT_PREFIX):].split("_")
+    if not name.startswith(POINT_PREFIX) or not 1 <= len(fields) <= 2:
+        raise KeyError(name)
+    freqs = []
+    for field in fields:
+        if len(field) != 4 or field[0] not in "mp" or not field[1:].isdigit():
+            raise KeyError(name)
+        freqs.append((-1 if field[0] == "m" else 1) * int(field[1:]) / 1000)
+    seed = zlib.crc32(name.encode()) & 0xffff
+    return seed, bias_spec(tuple(freqs), seed)
+
+
+def case(name):
+    return CASES[name] if name in CASES else point_case(name)
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--out", default="build/top/cases")
@@ -502,7 +546,7 @@ def main():
     if names:
         check_against_galois(np.random.default_rng(0))
     for name in names:
-        seed, spec = CASES[name]
+        seed, spec = case(name)
         case_dir, fmt, plan = build_case(name, args.out, seed, spec)
         # the written samples must decode with an ideal receiver, or the case is wrong
         checks = demod_check(case_dir, fmt, plan)
@@ -510,6 +554,8 @@ def main():
         # bursts at low Es/N0 need the decoder
         dirty = {c["carrier"] for c in spec["carriers"]
                  if "cw" in c or "chirp" in c or c.get("esn0", 30.0) < 15.0}
+        # the ideal receiver samples on the symbol, so bursts sent off it are left to the block
+        dirty |= {c["carrier"] for c in spec["carriers"] if any(abs(b.get("delay", 0.0)) > 0.05 for b in c["bursts"])}
         checks = [None if p["carrier"] in dirty else c for p, c in zip(plan, checks)]
         # a burst sent with a wrong CRC must fail the ideal receiver's check
         if any(p.get("bad_crc") and c is True for p, c in zip(plan, checks)):
