@@ -163,11 +163,12 @@ static int log_approx(int64_t v) {
   return 16 * e + log_table[((v << 5) >> e) & 31];
 }
 
-static void noise_update(carrier_t *c, int64_t energy, int64_t signal) {
-  c->se += energy;
-  c->sq += signal;
-  int64_t pn = c->se - c->sq < 1 ? 1 : c->se - c->sq;
-  int64_t ps = c->sq < 1 ? 1 : c->sq;
+void tnd_m_noise_estimate(int64_t se, int64_t sq, int length_log2, tnd_m_carrier_result_t *estimate) {
+  /* the coherent term of each block holds about one symbol of noise */
+  int64_t d = se > sq ? se - sq : 0;
+  int64_t pn = d + (d >> length_log2);
+  int64_t ps = sq > (d >> length_log2) ? sq - (d >> length_log2) : 1;
+  if (pn < 1) pn = 1;
   int64_t l = log_approx(pn) - log_approx(ps);
 
   int64_t shift = tnd_m_asr(l, 4) + 16;
@@ -179,9 +180,21 @@ static void noise_update(carrier_t *c, int64_t energy, int64_t signal) {
     shift = 31;
     mant = 15;
   }
-  c->noise_shift = (int)shift;
-  c->noise_mant = mant;
-  c->esn0 = (int)tnd_m_sat(-tnd_m_asr(771 * l + 512, 10), -128, 127);
+  estimate->noise_shift = (int)shift;
+  estimate->noise_mant = mant;
+  estimate->esn0 = (int)tnd_m_sat(-tnd_m_asr(771 * l + 512, 10), -128, 127);
+}
+
+/* the unique word and pilot block 0 restart the totals, so a burst with pilots reports them alone */
+static void noise_update(carrier_t *c, int64_t energy, int64_t signal, int restart, int length_log2) {
+  const int64_t total_mask = ((int64_t)1 << 28) - 1;
+  tnd_m_carrier_result_t estimate;
+  c->se = ((restart ? 0 : c->se) + energy) & total_mask;
+  c->sq = ((restart ? 0 : c->sq) + signal) & total_mask;
+  tnd_m_noise_estimate(c->se, c->sq, length_log2, &estimate);
+  c->noise_shift = estimate.noise_shift;
+  c->noise_mant = estimate.noise_mant;
+  c->esn0 = estimate.esn0;
 }
 
 int tnd_m_dd_error(int modulation, int ring_ratio, int oi, int oq) {
@@ -300,7 +313,7 @@ int tnd_m_carrier(const tnd_m_burst_t *burst, const int8_t *sym_i, const int8_t 
   uint32_t f_a = tnd_m_phase((int64_t)f0 + d * 8);
   uint32_t phi_a = tnd_m_phase(32 * (int64_t)f0 + (int64_t)e1.angle * 256 + d * 128);
   gain_t gain = amplitude_gain(e1.mc + e2.mc, UW_SYMBOLS);
-  noise_update(&c, ref.energy, signal_energy(e1.mc, 32) + signal_energy(e2.mc, 32));
+  noise_update(&c, ref.energy, signal_energy(e1.mc, 32) + signal_energy(e2.mc, 32), 1, 5);
   uint32_t f_use = f_a;
 
   /* pilot blocks and the data segments ahead of them */
@@ -319,7 +332,7 @@ int tnd_m_carrier(const tnd_m_burst_t *burst, const int8_t *sym_i, const int8_t 
       int64_t r = k == 0 ? 3542 : 3855;
       f_b = tnd_m_phase((int64_t)f_a + tnd_m_asr((int64_t)est.angle * r + 2048, 12));
     }
-    noise_update(&c, pilot.energy, signal_energy(est.mc, PILOT_SYMBOLS));
+    noise_update(&c, pilot.energy, signal_energy(est.mc, PILOT_SYMBOLS), k == 0, 4);
     gain_t new_gain = k == reref ? amplitude_gain(est.mc, PILOT_SYMBOLS) : gain;
 
     int seg = UW_SYMBOLS + PERIOD * k;

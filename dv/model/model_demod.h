@@ -45,6 +45,7 @@ typedef struct {
 
 void tnd_m_sincos(int phase, int *cos_value, int *sin_value);
 void tnd_m_cordic(int64_t x, int64_t y, int iterations, int width, int *angle, int64_t *magnitude);
+void tnd_m_noise_estimate(int64_t se, int64_t sq, int length_log2, tnd_m_carrier_result_t *estimate);
 int tnd_m_dd_error(int modulation, int ring_ratio, int oi, int oq);
 int tnd_m_carrier(const tnd_m_burst_t *burst, const int8_t *sym_i, const int8_t *sym_q, tnd_m_csym_t *out,
                   tnd_m_carrier_result_t *result);

@@ -99,10 +99,11 @@ static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int16_t
   int ferr = d.freq_offset - x->expect_freq;
   check(abs(ferr) <= 13, x->name, "freq_offset (2^-16 cyc/sym)", d.freq_offset, x->expect_freq);
 
-  /* es/n0 within 2 db up to 20 db, above that the 8-bit capture sets the floor */
+  /* es/n0 within 2 db up to 20 db, above that the 8-bit capture sets the floor; without a pilot block the
+     estimate comes from the unique word, which timing recovery is still pulling in */
   double esn0_db = d.esn0 / 4.0;
   double residual = x->expect_toff / 2048.0 - b->offset;
-  if (fabs(residual) > 0.15)
+  if (b->n_data < 256 && fabs(residual) > 0.15)
     printf("%-20s esn0 not checked, %.2f sample from the detector offset: %.2f dB for %.2f dB\n", x->name,
            residual, esn0_db, x->esn0_db);
   else if (x->esn0_db <= 20.0)
@@ -275,6 +276,31 @@ static void check_scurve(FILE *f) {
   free(xq);
 }
 
+/* noise estimate from the totals, worked by hand from the carrier page */
+static void check_noise_estimate(void) {
+  static const struct {
+    int64_t se, sq;
+    int length_log2, noise_shift, noise_mant, esn0;
+    const char *what;
+  } cases[] = {
+      {1000, 900, 4, 12, 15, 37, "pilot totals"},
+      {1000, 900, 5, 12, 14, 38, "unique word totals"},
+      {500, 600, 4, 6, 12, 111, "SQ above SE, Pn of 1"},
+      {10000, 100, 4, 29, 6, -128, "SQ under the correction"},
+      {(int64_t)1 << 27, 0, 4, 31, 15, -128, "clamp above"},
+  };
+  for (size_t k = 0; k < sizeof cases / sizeof cases[0]; k++) {
+    tnd_m_carrier_result_t e;
+    tnd_m_noise_estimate(cases[k].se, cases[k].sq, cases[k].length_log2, &e);
+    int ok = e.noise_shift == cases[k].noise_shift && e.noise_mant == cases[k].noise_mant && e.esn0 == cases[k].esn0;
+    check(ok, "noise", cases[k].what, 16 * e.noise_shift + e.noise_mant + e.esn0 / 1000.0,
+          16 * cases[k].noise_shift + cases[k].noise_mant + cases[k].esn0 / 1000.0);
+    if (!ok)
+      printf("noise                %s: shift %d mant %d esn0 %d\n", cases[k].what, e.noise_shift, e.noise_mant,
+             e.esn0);
+  }
+}
+
 /* demapper corners that need no channel */
 static void check_demapper(void) {
   int8_t llr[4];
@@ -363,6 +389,7 @@ int main(int argc, char **argv) {
   }
 
   check_demapper();
+  check_noise_estimate();
   printf("%d bursts, %d failures\n", bursts, failures);
   return failures ? 1 : 0;
 }
