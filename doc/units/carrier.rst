@@ -82,13 +82,16 @@ stays on its page, so the buffer reports the error once. The burst still
 sends its full number of symbols, and the buffer drops it when the response
 arrives.
 
-The read tags (8 x 12) and the symbols towards the demapper (4 x 51) are
-held in ``tnd_ecc_fifo`` queues, whose single-bit errors are corrected and
-pulsed on ``o_prot.sbe``. A tag with a double-bit error is followed as
-stored, sets ``o_rsp.dbe`` and pulses ``o_prot.dbe`` and ``o_prot.fatal``. A
-symbol that leaves with a double-bit error sets ``o_rsp.dbe`` and pulses
-``o_prot.dbe``. ``o_rsp`` waits until the symbol queue has drained, so it
-carries the flags of every symbol of its burst.
+The read tags (8 x 12) are held in a triplicated queue. The symbols towards
+the demapper are held in a four-word ``tnd_ecc_fifo`` of I, Q, noise_shift
+and noise_mant (29 data bits), beside a triplicated queue of their ``first``
+and ``last`` flags. ``o_sym`` takes job, modulation, code and ring_ratio from
+the burst in progress, because the queue drains before the next job is
+accepted. A single-bit error in the symbol queue is corrected and pulsed on
+``o_prot.sbe``. A symbol that leaves with a double-bit error goes out as read,
+sets ``o_rsp.dbe`` and pulses ``o_prot.dbe``. ``o_rsp`` waits until the
+symbol queue has drained, so it carries the flags of every symbol of its
+burst.
 
 Processing order
 ----------------
@@ -274,16 +277,43 @@ noise through.
 Noise and Es/N0
 ---------------
 
-After each reference estimate the burst totals are updated: SE += E and
-SQ += Q (Q1 + Q2 for the unique word). With Pn = max(SE - SQ, 1) and
-Ps = max(SQ, 1), LOG(v) = 16 e + LT[((v << 5) >> e) mod 32] for the leading
+The noise and signal totals SE and SQ are taken from the pilot blocks,
+because the unique word is received while timing recovery is still pulling
+in and its intersymbol interference would be counted as noise. The totals
+are 28-bit unsigned values, and every reference estimate updates them after
+its own block as follows:
+
+=====================  ==========================================  ==
+Estimate               Update                                      c
+=====================  ==========================================  ==
+unique word            SE = E, SQ = Q1 + Q2                        5
+pilot block P_0        SE = E, SQ = Q                              4
+pilot block P_k, k>=1  SE += E, SQ += Q                            4
+=====================  ==========================================  ==
+
+A burst with NP >= 1 therefore reports an estimate from its pilot blocks
+only, and every one of its data symbols (D_0 is processed after P_0) is
+demapped with a noise scale from the pilots. A burst with NP = 0 keeps the
+unique word's estimate. The value c is log2 of the block length N of the
+totals, and it is taken from the estimate being made.
+
+The coherent term Q of a block of N symbols also holds the noise of about one
+symbol, so SE - SQ holds N - 1 symbols of noise a block. The estimator
+corrects both totals with one shift:
+
+* D = SE - SQ when SE > SQ, else D = 0,
+* Pn = max(D + (D >> c), 1),
+* Ps = SQ - (D >> c) when SQ > (D >> c), else Ps = 1.
+
+With LOG(v) = 16 e + LT[((v << 5) >> e) mod 32] for the leading
 one e of v, where LT[f] = round(16 log2(1 + (f + 0.5)/32)):
 
 .. code-block:: text
 
    0 1 2 2 3 4 4 5 5 6 7 7 8 8 9 9 10 10 11 11 11 12 12 13 13 14 14 14 15 15 15 16
 
-L = LOG(Pn) - LOG(Ps) is log2 of the noise-to-signal ratio in sixteenths.
+After every update of the totals, L, the noise scale and esn0 below are
+computed again. L = LOG(Pn) - LOG(Ps) is log2 of the noise-to-signal ratio in sixteenths.
 The noise scale is noise_shift = (L >>> 4) + 16 and noise_mant = L mod 16,
 clamped to (0, 0) below and (31, 15) above, so the normalized noise variance
 is 2^(noise_shift - 16 + noise_mant/16) of the unique word's power.
@@ -318,7 +348,6 @@ Ports
 Port            Dir    Description
 ==============  =====  ============================================================
 i_cfg           in     not used
-i_code_table    in     not used
 i_uw_table      in     unique words, symbol m in bits [2m+1:2m]
 i_job           in     next job, accepted when valid and o_job_ready; its ``cfg``
                        gives cr_kp_shift, cr_ki_shift and ring_ratio for the burst,
@@ -329,7 +358,7 @@ i_rd            in     read responses in request order
 o_page_free     out    page release pulse
 o_rsp           out    result pulse at the end of a burst
 o_sym           out    data symbols, valid/ready with i_sym_ready
-o_prot          out    tmr_err; sbe, dbe and fatal are 0
+o_prot          out    tmr_err; sbe and dbe of the symbol queue; fatal is 0
 ==============  =====  ============================================================
 
 A job is accepted only when idle, so bursts never overlap. During reset
