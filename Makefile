@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants sweep-timing
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants sweep-timing chirp-float
 
 all: lint elab test
 
@@ -128,6 +128,11 @@ notch-response:
 
 bias-table:
 	cd dv/py && python3 gardner.py
+
+# floating-point receive chain on the notch_chirp case at the chirp amplitudes in CHIRP_AMPLITUDES
+CHIRP_AMPLITUDES ?= 126 40 13 7
+chirp-float:
+	cd dv/py && python3 chirp_float.py --notch ideal lms --amplitude $(CHIRP_AMPLITUDES)
 
 # timing-bias sweep over the notch frequency at the top level, outside CI; SWEEP_POINTS picks
 # frequencies from 0 to 0.5 cycle per sample, each run on both sides of centre

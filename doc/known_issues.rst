@@ -44,10 +44,37 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        The cause is described under Limits in
        ``doc/interface.rst``. Contractions ksel 1 to 3 and mu_shift 4 and 5
        were tried in the C model only, and each lost the UW or decoded no
-       burst.
+       burst. The floating-point chain (``make chirp-float``) fails in the
+       same way with an unquantized LMS notch at mu_shift 3 and 5, every
+       burst CRC failed at +10 dB and at 0 and +5 dB, two of four decoded
+       at -10 dB and all four at -15 and -20 dB relative to the burst. With
+       the zero placed on the chirp's own frequency instead, the same chain
+       decoded all four bursts at +10 dB with a pilot Es/N0 of 11.5 to
+       13.8 dB. The phase turn of a passing zero is therefore tolerated,
+       and the loss comes from the jitter of the LMS zero at the step
+       needed to follow the chirp. ``top-notch_chirp_weak`` holds the case
+       at -15 dB (see below).
 
 Checks not yet in CI
 --------------------
+
+* ``top-esn0_accuracy`` and ``top-notch_chirp_weak`` are written (cases in
+  ``dv/py/terminal.py``, tests in ``dv/tb/tb_tests_sweep.svh``) but have not
+  been built or run, so they are not in ``dv/tb/tests.txt``. The 1 dB limit
+  of esn0_accuracy up to 20 dB and its 22 dB floor above are the C model's
+  self-check figures, because ``doc/units/carrier.rst`` states no accuracy
+  for the estimate.
+* The timing-bias sweep (``make sweep-timing``) has not been run, so the
+  worst points on each side of the centre are not known and no
+  timing_point test is in ``dv/tb/tests.txt``. The only figure near the
+  band edge is that of ``top-timing_bias_b`` at 0.24 cycle per sample.
+* The C model's Es/N0 and noise scale follow the pilot-block estimate of
+  ``doc/units/carrier.rst``, and its self-checks pass (``make model``). No
+  top-level test has compared it with the RTL of that estimate yet.
+* The C model's timing recovery follows ``doc/units/timing.rst`` as it
+  stands. The loop gain normalized by the S-curve slope, the fractional
+  start, the averaging of the offset over the burst and the new bias
+  interpolation are not modelled.
 
 * Every unit now runs at the top level, so coverage (90 % of lines and
   branches with the test plan's cover points) and formal proofs (page

@@ -343,6 +343,17 @@ timing_bias_a        a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 1
                      of that
 timing_bias_b        as timing_bias_a at -0.17 and 0.24 cycle per sample
 timing_bias_c        as timing_bias_a at -0.31 and 0.4 cycle per sample
+timing_point_NAME    as timing_bias_a at the one or two frequencies in the name, each a letter
+                     for the sign (m or p) and three digits in 1/1000 cycle per sample
+                     (timing_point_m240_p240 is -0.24 and +0.24); prints a line per frequency
+                     with the burst count, mean, standard error, spread, slips (reported
+                     offset half a symbol or more from the truth) and CRC failures
+esn0_accuracy        five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
+                     fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
+                     and 16APSK with one and with no pilot block (28 carriers): the mean error of
+                     the header esn0 against the sent Es/N0 of the pilot symbols within 1 dB per
+                     modulation and level up to 20 dB and the mean at least 22 dB above, and
+                     every burst from 5 dB up detected
 notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
                      engaged in bin 0 (within one bin), every burst decoded
 notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and
@@ -351,6 +362,8 @@ notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, 
 notch_chirp          a chirp 10 dB above the burst, sweeping 80 % of the band once per 1,000
                      samples and crossing the carrier centre in the middle of each UW, notch
                      mu_shift 3: notch 1 engaged, every burst decoded
+notch_chirp_weak     as notch_chirp with the chirp 15 dB below the burst, the strongest at which
+                     the floating-point chain decodes every burst: every burst decoded
 notch_cw_edge        a CW 30 dB above the burst at +0.4 and -0.4 cycle per sample: notch 1 engaged
                      at the CW's bin (within one bin), every burst decoded
 notch_cw_switch      eight back-to-back QPSK captures on carrier 13 with a CW 30 dB above the
@@ -596,6 +609,31 @@ burst_buffer  page bookkeeping, job order and drop runs against a model of the b
               in random traffic up to four timing
               results report a broken page link, and each such burst gets a dropped header with
               cause 6, is not handed to carrier recovery and has its symbol pages freed
+
+Timing-bias sweep
+-----------------
+
+``make sweep-timing`` runs the timing_point tests over the notch frequency
+outside CI, both signs of a frequency in one run, and prints one row per
+frequency with the result of the target check of timing_bias_a. The default
+points are 0, 0.05, 0.1, 0.15, 0.2, 0.22 to 0.28 in steps of 0.01, 0.3, 0.35 and 0.4
+cycle per sample on both sides of the centre, and ``SWEEP_POINTS`` picks others.
+A run that crashes or prints fewer rows than it holds fails the sweep. The
+logs are kept in ``build/logs/sweep``.
+
+Chirp through the floating-point chain
+--------------------------------------
+
+``make chirp-float`` passes the samples of the notch_chirp case, with the
+chirp at the amplitudes in ``CHIRP_AMPLITUDES``, through a floating-point
+receiver (``dv/py/chirp_float.py``). It has a one-pole notch of the same
+contraction whose zero follows either the normalized LMS gradient of the
+front-end page without quantization or the chirp's own frequency, an AGC to
+an rms of 32, the Farrow, Gardner and PI loop of the timing page without
+rounding, phase from the unique word and pilot blocks with a
+decision-directed loop, and the floating-point Chase-Pyndiah decoder. The
+burst is taken to start on its planned sample, and the notch is applied
+from the first sample of the carrier.
 
 Planted faults
 --------------

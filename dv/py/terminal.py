@@ -511,6 +511,14 @@ def esn0_spec(seed):
     return {"carriers": carriers}
 
 
+# the notch_chirp case with the chirp 15 dB below the burst, the strongest at which the floating-point chain
+# (make chirp-float) decoded every burst
+CASES["notch_chirp_weak"] = (33, {"carriers": [
+    {"carrier": c, "samples": 7000, "esn0": 20.0, "amplitude": 40.0, "chirp": (7.0, 1000),
+     "ccfg": (1, 0, 3, 32, 117),
+     "bursts": [notch_burst(2436 + 2000 * k, {"status": 0b0001, "step": -1}, k) for k in range(2)]}
+    for c in (9, 26)]})
+
 ESN0_CONFIGS = ((0, 4), (1, 4), (2, 1), (2, 4))
 ESN0_LEVELS = (0, 5, 10, 15, 20, 25, 30)
 CASES["esn0_accuracy"] = (32, esn0_spec(32))

@@ -175,3 +175,12 @@
       test_done = 1'b1;
     end
   end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "notch_chirp_weak") begin
+      test_claimed = 1'b1;
+      perf_traffic("notch_chirp_weak", 60, 300_000, 1'b1);
+      test_done = 1'b1;
+    end
+  end

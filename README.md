@@ -120,6 +120,7 @@ out and only setup paths into data pins are reported.
 | CW 30 dB above the signal at carrier centre and at 40 % from it, top level | notch engaged, burst decoded | passed | make top-notch_center, top-notch_cw_edge |
 | clean carriers with the notch enabled, 112 bursts at 30 and 8 dB Es/N0 | no engagement | no engagement | make top-notch_clean |
 | chirp crossing the UW window, top level | burst decoded | CRC failed on all four bursts, missed, see doc/known_issues.rst | make top-notch_chirp |
+| chirp 10 dB above the burst, floating-point chain with an unquantized LMS notch at mu_shift 3 | burst decoded | CRC failed on all four bursts; all four decoded with the chirp 15 dB below the burst, and at +10 dB with the zero placed on the chirp | make chirp-float |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
 | SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
