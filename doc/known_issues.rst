@@ -45,15 +45,19 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        ``doc/interface.rst``. Contractions ksel 1 to 3 and mu_shift 4 and 5
        were tried in the C model only, and each lost the UW or decoded no
        burst. The floating-point chain (``make chirp-float``) fails in the
-       same way with an unquantized LMS notch at mu_shift 3 and 5, every
-       burst CRC failed at +10 dB and at 0 and +5 dB, two of four decoded
-       at -10 dB and all four at -15 and -20 dB relative to the burst. With
+       same way with an unquantized LMS notch. At mu_shift 3, 4 and 5 every
+       burst failed with the chirp 10 dB above the burst, and at mu_shift 3
+       every burst failed at 0 and +5 dB, two of four decoded at -10 dB and
+       all four at -15 and -20 dB. With
        the zero placed on the chirp's own frequency instead, the same chain
        decoded all four bursts at +10 dB with a pilot Es/N0 of 11.5 to
        13.8 dB. The phase turn of a passing zero is therefore tolerated,
        and the loss comes from the jitter of the LMS zero at the step
-       needed to follow the chirp. ``top-notch_chirp_weak`` holds the case
-       at -15 dB (see below).
+       needed to follow the chirp. The floating-point notch is applied from
+       the first sample and never released, and with no chirp at all it
+       lowers the pilot Es/N0 of these 20 dB bursts to about 5 dB, so for
+       weak chirps it is more pessimistic than the design.
+       ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
 
 Checks not yet in CI
 --------------------

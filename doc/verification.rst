@@ -632,8 +632,9 @@ front-end page without quantization or the chirp's own frequency, an AGC to
 an rms of 32, the Farrow, Gardner and PI loop of the timing page without
 rounding, phase from the unique word and pilot blocks with a
 decision-directed loop, and the floating-point Chase-Pyndiah decoder. The
-burst is taken to start on its planned sample, and the notch is applied
-from the first sample of the carrier.
+burst is taken to start on its planned sample. The notch is applied from the
+first sample of the carrier and never released, because the engage and release
+rules are not modelled.
 
 Planted faults
 --------------
