@@ -8,7 +8,7 @@ typedef struct {
 } capture_t;
 
 typedef struct {
-  int kp_shift, ki_shift;
+  int kp_shift, ki_shift, gain;
   int64_t integrator;
 } loop_t;
 
@@ -43,9 +43,11 @@ static int64_t gain_round(int64_t e, int shift) {
   return tnd_m_asr(e + ((int64_t)1 << (shift - 1)), shift);
 }
 
-/* v uses the integrator from before this error */
+/* v uses the integrator from before this error; only the proportional path carries the job gain */
 static int64_t loop_update(loop_t *loop, int64_t e) {
-  int64_t v = tnd_m_sat(gain_round(e, loop->kp_shift) + loop->integrator, -4096, 4096);
+  int shift = 5 + loop->kp_shift;
+  int64_t proportional = tnd_m_asr(e * loop->gain + ((int64_t)1 << (shift - 1)), shift);
+  int64_t v = tnd_m_sat(proportional + loop->integrator, -4096, 4096);
   loop->integrator = tnd_m_sat(loop->integrator + gain_round(e, loop->ki_shift), -4096, 4095);
   return v;
 }
@@ -62,7 +64,7 @@ static int entry_curvature(int entry) {
   return c >= 16 ? c - 32 : c;
 }
 
-static int notch_bias(const int16_t bias_table[256], int ksel, int bin, int frac) {
+static int notch_bias(const int32_t bias_table[256], int ksel, int bin, int frac) {
   int entry = bias_table[64 * ksel + bin];
   int low = entry_bias(entry);
   int high = entry_bias(bias_table[64 * ksel + ((bin + 1) & 63)]);
@@ -70,7 +72,7 @@ static int notch_bias(const int16_t bias_table[256], int ksel, int bin, int frac
   return low + (int)tnd_m_asr((int64_t)(high - low) * (2 * frac + 1) + 2 * entry_curvature(entry) * weight + 8, 4);
 }
 
-int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int16_t bias_table[256]) {
+int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int32_t bias_table[256]) {
   int bias = 0;
   for (int n = 0; n < 2; n++) {
     int state = notch_state[n];
@@ -78,6 +80,18 @@ int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const i
     bias += notch_bias(bias_table, (state >> 6) & 3, state & 63, notch_frac[n] & 7);
   }
   return bias;
+}
+
+/* gain code g in bits 23:16 of the entry of each engaged notch, not interpolated, 32 is unity */
+int tnd_m_timing_gain(const int notch_state[2], const int32_t bias_table[256]) {
+  int factor[2];
+  for (int n = 0; n < 2; n++) {
+    int state = notch_state[n];
+    int g = ((state >> 8) & 1) ? (bias_table[64 * ((state >> 6) & 3) + (state & 63)] >> 16) & 0xFF : 0;
+    factor[n] = 32 + g;
+  }
+  int gain = (factor[0] * factor[1]) >> 5;
+  return gain > 511 ? 511 : gain;
 }
 
 /* m of the averaging window, W = 2^m symbols at the end of the burst */
@@ -92,20 +106,24 @@ static int report_offset(int offset, int64_t sum, int m, int bias) {
   return (int)tnd_m_sat(t, -32768, 32767);
 }
 
-void tnd_m_timing(const tnd_m_burst_t *burst, const int16_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
+void tnd_m_timing(const tnd_m_burst_t *burst, const int32_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
                   int *timing_offset, int32_t *displacement) {
   capture_t cap = {burst, 2 * burst->n_symbols + 32};
-  loop_t loop = {burst->set.tr_kp_shift, burst->set.tr_ki_shift, 0};
+  int bias = tnd_m_timing_bias(burst->notch_state, burst->notch_frac, bias_table);
+  loop_t loop = {burst->set.tr_kp_shift, burst->set.tr_ki_shift, tnd_m_timing_gain(burst->notch_state, bias_table), 0};
   int64_t v_hist[LOOP_DELAY] = {0, 0, 0};
-  int64_t p_0 = (int64_t)(16 + burst->offset) * 4096;
-  int64_t p = p_0;
+
+  /* first strobe on the notch bias, where the loop settles */
+  int64_t start = (int64_t)(16 + burst->offset) * 4096;
+  int64_t p = start + 2 * tnd_m_sat(bias, -2048, 2047);
+  if (p < 0) p = 0;
   int m = tnd_m_timing_window(burst->n_symbols);
   int first_averaged = burst->n_symbols - (1 << m);
   int64_t sum = 0;
   int prev_i = 0, prev_q = 0;
 
   for (int k = 0; k < burst->n_symbols; k++) {
-    int64_t d = p - p_0 - 8192 * (int64_t)k;
+    int64_t d = p - start - 8192 * (int64_t)k;
     if (displacement) displacement[k] = (int32_t)d;
     if (k >= first_averaged) sum += tnd_m_sat(d, -131072, 131071);
 
@@ -135,6 +153,5 @@ void tnd_m_timing(const tnd_m_burst_t *burst, const int16_t bias_table[256], int
     p += 8192 - delayed;
   }
 
-  *timing_offset = report_offset(burst->offset, sum, m,
-                                 tnd_m_timing_bias(burst->notch_state, burst->notch_frac, bias_table));
+  *timing_offset = report_offset(burst->offset, sum, m, bias);
 }
