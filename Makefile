@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table timing-loop mutants
 
 all: lint elab test
 
@@ -128,6 +128,9 @@ notch-response:
 
 bias-table:
 	cd dv/py && python3 gardner.py
+
+timing-loop:
+	cd dv/py && python3 timing_loop.py --jobs 1
 
 # planted faults of the units whose own tests pass, in CI
 MUTANT_UNITS ?= control buffer decoder notch

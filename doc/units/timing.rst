@@ -19,6 +19,8 @@ Sub-modules:
 Module            Contents
 ================  ========================================================
 tnd_tr_pkg        widths and pipeline stage numbers
+tnd_tr_start      job intake, bias table lookup, bias and gain of the job
+tnd_tr_datapath   window select, interpolants, detector, loop gains
 tnd_tr_lane_ctrl  one lane: job state, position, loop state, sample words,
                   page queue, symbol word assembly
 tnd_farrow        one real cubic interpolant, seven register stages
@@ -34,7 +36,6 @@ Port                 Dir  Use
 ===================  ===  ====================================================
 i_cfg                in   ``scrub_enable``,
                           ``scrub_interval``
-i_code_table         in   not used
 i_job / o_job_ready  in   job from the order queue, taken when a lane is free
 o_rd / i_rd_ready    out  sample word and link reads, held until accepted
 i_rd                 in   read responses, in request order
@@ -78,8 +79,8 @@ Stage   Work
 7       final sum, rounding, saturation to 8 bits
 8       symbol to the lane's word, Gardner products
 9       Gardner sum
-10      loop-gain shifts
-11      loop filter update of the lane
+10      proportional product, integral shift
+11      proportional shift, loop filter update of the lane
 ======  ===========================================================
 
 Stage 12 of a symbol is stage 0 of the same lane's symbol three later, which
@@ -131,8 +132,19 @@ The strobe position p_k of symbol k is unsigned, in samples with 12 fraction
 bits (26 bits, which never wrap for n_symbols up to 4,095). With n = p_k >> 12 and mu = p_k mod 4096, the window is
 x[n-2] to x[n+2] of the lane's samples.
 
-The start position is p_0 = (16 + offset) x 4096, with ``offset`` from the
-job (-16 to 16), so the first strobe falls on the first UW entry.
+The nominal start is P = (16 + offset) x 4096, with ``offset`` from the job
+(-16 to 16), so a strobe at P falls on the first UW entry. The loop settles
+where the mean detector error is zero, which under a notch lies at the bias b
+of the S-curve rather than at the true timing. The first strobe is therefore
+placed at that bias:
+
+  p_0 = max(P + 2 x sat(B, -2048, 2047), 0)
+
+with the notch bias B of the job (below, in 2^-12 symbol, so 2B is in 2^-12
+sample). The detector's whole-sample offset leaves up to half a sample (a
+quarter symbol) of error. Started at P, a burst under a notch next to the band
+edge could begin up to 0.35 symbol from the stable zero and close to the
+unstable one half a symbol away, where the loop pulls in very slowly.
 
 Farrow interpolator
 ~~~~~~~~~~~~~~~~~~~
@@ -177,16 +189,27 @@ Loop filter
 The gains are shifts with rounding, r(e, s) = e for s = 0, else
 (e + 2^(s-1)) >> s, with s_p = ``tr_kp_shift`` and s_i = ``tr_ki_shift``
 (0 to 15) of the job (``i_job.kp_shift``, ``i_job.ki_shift``), which the lane keeps
-for the burst. The lane keeps an integrator I (13 signed bits, 0 at the start):
+for the burst. The proportional path is also multiplied by the gain G of the
+job (9 bits unsigned, 32 is unity, below), which restores the slope of an
+S-curve that a notch has flattened. The lane keeps an integrator I (13 signed
+bits, 0 at the start):
 
-  v_k = sat(r(e_k, s_p) + I, -4096, 4096)
+  u_k = e_k x G (27 signed bits)
+
+  P_k = (u_k + 2^(4 + s_p)) >> (5 + s_p)
+
+  v_k = sat(P_k + I, -4096, 4096)
 
   I = sat(I + r(e_k, s_i), -4096, 4095)
 
-v_k uses I before the update with e_k. v_k is in 2^-12 sample.
+v_k uses I before the update with e_k. v_k is in 2^-12 sample. With G = 32,
+P_k equals r(e_k, s_p) for every s_p. The integral path is not multiplied by
+G. Scaled with the proportional path, the integrator of a burst under a notch
+at 0.24 cycle per sample drifted the strobe by 0.13 symbol over 500 symbols in
+the floating-point loop model.
 
 The detector's offset is a whole number of samples, so the loop must pull in
-up to half a sample by itself. The error scales with the square of the
+up to half a sample by itself, from the start at the bias. The error scales with the square of the
 symbol amplitude, so the shifts depend on ``agc_target``. At a target of 32,
 in a fixed-point model of this page, ``tr_kp_shift`` 6 with ``tr_ki_shift``
 11 took more than 1,000 symbols to pull in half a sample and let the strobe
@@ -233,9 +256,9 @@ Timing offset
 
 The displacement of strobe k from the nominal grid is
 
-  D_k = p_k - p_0 - 8192 x k
+  D_k = p_k - P - 8192 x k
 
-in 2^-12 sample, so D_0 = 0. The offset is the mean displacement over the
+in 2^-12 sample, so D_0 = p_0 - P. The offset is the mean displacement over the
 last W = 2^m symbols of the burst, with m = max(floor(log2(n_symbols)) - 1, 0).
 The window thus lies in the second half of the burst, after the loop has
 settled from its start on the detector's offset, and its length is a power of
@@ -253,21 +276,23 @@ with the notch bias B below. A late burst gives a positive offset.
 Bias table
 ----------
 
-The table holds 256 entries of 16 bits, address 64 x ``ksel`` + ``bin``,
+The table holds 256 entries of 24 bits, address 64 x ``ksel`` + ``bin``,
 filled by software from the floating-point model of the Gardner S-curve of the
 notched pulse (``make bias-table`` writes ``dv/tests/cases/bias_table.hex``).
 Entry {ksel, bin} describes a notch with contraction ``ksel`` whose zero lies
 in frequency bin ``bin`` (bin / 64 to (bin + 1) / 64 cycle per sample, theta =
-bin x 2^18 at the lower edge). It holds T = E + 2048 x C modulo 2^16, where
+bin x 2^18 at the lower edge). Bits 15:0 hold T = E + 2048 x C modulo
+2^16 and bits 23:16 the gain code g, where
 
 * E = T[10:0], signed, is the bias at the lower edge of the bin in 2^-12
   symbol (-1,024 to 1,023);
 * C = (T[15:11] + T[10]) mod 32, read as a signed 5-bit value, is the
-  curvature of the bias over the bin in 2^-7 symbol.
+  curvature of the bias over the bin in 2^-7 symbol;
+* g (0 to 255, unsigned) sets the loop gain factor (32 + g) / 32 of the bin.
 
 An entry below 1,024 in magnitude written as a plain signed 16-bit value thus
-reads with C = 0. Each entry is stored with a 6-bit SECDED code in flops and
-reset to 0.
+reads with C = 0 and unity gain. Each entry is stored with a 6-bit SECDED code
+in flops and reset to 0.
 
 The bias of notch n is interpolated over its bin at the middle of the eighth
 that the snapshot's fraction f = ``snap.notch_frac[n]`` (theta[17:15], 0 to 7)
@@ -279,10 +304,22 @@ names, t = (2f + 1) / 16. With a = 64 x ksel + bin and a' = 64 x ksel +
 with w(f) = (2f + 1)(15 - 2f), which is 256 t (1 - t) (15, 39, 55, 63, 63,
 55, 39 and 15 for f = 0 to 7). B is the sum of b_n over the notches with
 ``snap.notch[n].engaged`` (17 signed bits). Both products are made of shifts
-and adds. The cycle after the take reads T[a] and T[a'] of notch 0 and the
+and adds.
+
+The gain of the job is
+
+  G = min(((32 + g'_0) x (32 + g'_1)) >> 5, 511)
+
+with g'_n the gain code g of T[a] of notch n when ``snap.notch[n].engaged``,
+and 0 otherwise. The gain code is not interpolated over the bin. The table
+generator sets g = sat(round(32 / s) - 32, 0, 255), where s is the slope of
+the notched S-curve at its zero, at the middle of the bin, over the slope of
+the clean S-curve, both for a signal of the same power (the AGC holds the
+power, not the amplitude of the band edges). The cycle after the take reads T[a] and T[a'] of notch 0 and the
 next cycle those of notch 1. For each notch one cycle forms E' - E and C, the
 next the two products, and the next the sum, so B reaches the lane in the
-sixth cycle after the take.
+sixth cycle after the take. G is formed in the same cycles and reaches the
+lane with B. The lane issues no symbol before that cycle.
 
 The quadratic term is needed near the band edges. For ``ksel`` 0 the bias
 swings from -0.134 to +0.134 symbol across the four bins around +-0.25 cycle
@@ -296,7 +333,7 @@ up to 0.014 symbol from that value.
 Access  Result
 ======  =========================================================================
 write   address below 256: entry written; ``ack`` one cycle after the request
-read    address below 256: ``rdata[15:0]`` = entry, upper bits 0; ``ack`` with it
+read    address below 256: ``rdata[23:0]`` = entry, upper bits 0; ``ack`` with it
 any     address 256 or above: ``ack`` with ``err`` = 1, no effect
 any     other table id: ignored, no ``ack``
 ======  =========================================================================
@@ -371,11 +408,13 @@ of all voters are ORed into ``o_prot.tmr_err``.
 Resources
 ---------
 
-The unit has 14 multipliers wider than 8 x 8: three per interpolant
-(12 x 13, 17 x 13, 17 x 13 bits) and two 9 x 8 in the Gardner detector. The
+The unit has 15 multipliers wider than 8 x 8: three per interpolant
+(12 x 13, 17 x 13, 17 x 13 bits), two 9 x 8 in the Gardner detector and the
+18 x 10 proportional gain. The product of the two gain factors at a job start
+is 8 x 8 bits. The
 constant factors of the Farrow coefficients are shifts and adds. It holds
 4,096 bits of sample words, 2,048 bits of symbol words, 2,104 bits of write
-queue and 5,632 bits of bias table in flops, and no RAM macro. Each lane's
+queue and 7,680 bits of bias table in flops, and no RAM macro. Each lane's
 triplicated state includes the 27-bit displacement and the 30-bit offset sum.
 
 Synthesized alone with the ASAP7 flow (slow corner, before placement), before

@@ -133,7 +133,7 @@
     while ($fgets(line, fd) > 0) begin
       if (line.substr(0, 1) == "//") continue;
       void'($sscanf(line, "%h", value));
-      tbl_write(T_BIAS, n, {48'h0, value[15:0]});
+      tbl_write(T_BIAS, n, {40'h0, value[23:0]});
       n++;
     end
     $fclose(fd);

@@ -2,12 +2,11 @@ module tnd_timing_recovery
   import tnd_pkg::*;
   import tnd_tr_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the loop shifts and the scrub pacing are used; the code table is not needed here
-    input cfg_t                      i_cfg,
-    input code_entry_t [N_CODES-1:0] i_code_table,
+    // only the scrub pacing is used
+    input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  tr_job_t i_job,
@@ -81,29 +80,11 @@ module tnd_timing_recovery
 
   // control registers
   typedef struct packed {
-    logic [START_CYCLES:1]                s;
-    logic [LANE_W-1:0]                    lane;
-    notch_state_t [N_NOTCH-1:0]           notch;
-    logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
-    logic signed [EDGE_W-1:0]             lo;
-    logic signed [BIAS_DIFF_W-1:0]        diff;
-    logic signed [CURVE_W-1:0]            curve;
-    logic [NOTCH_FRAC_W-1:0]              frac;
-    logic signed [EDGE_W-1:0]             prod_lo;
-    logic signed [BIAS_PROD_W-1:0]        prod;
-    logic signed [CURVE_PROD_W-1:0]       curve_prod;
-    logic signed [BIAS_W-1:0]             bias0;
-    logic signed [BIAS_SUM_W-1:0]         bias_sum;
-    logic                                 dbe;
-  } start_t;
-
-  typedef struct packed {
     link_wr_t    link_wr;
     chain_free_t page_free;
     tr_rsp_t     rsp;
   } port_t;
 
-  start_t start_nxt, start_r;
   port_t port_nxt, port_r;
   buf_rd_req_t rd_nxt, rd_r;
   logic [LANE_W-1:0] slot_nxt, slot_r;
@@ -111,17 +92,6 @@ module tnd_timing_recovery
   logic [N_ST:1] sv_nxt, sv_r;
   logic       init_r;
   logic [7:0] tmr_err;
-
-  tnd_tmr_reg #(
-      .WIDTH($bits(start_t))
-  ) u_start_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    (start_nxt),
-      .o_q    (start_r),
-      .o_err  (tmr_err[0])
-  );
 
   tnd_tmr_reg #(
       .WIDTH($bits(port_t))
@@ -182,292 +152,96 @@ module tnd_timing_recovery
     return LANES'(1) << lane;
   endfunction
 
-  // job intake and bias lookup
-  logic                                      any_idle;
-  logic        [     LANE_W-1:0]             idle_lane;
-  logic                                      accept;
-  logic        [            1:0][       7:0] look_addr;
-  logic        [            1:0][BIAS_W-1:0] look_data;
-  logic                                      look_sbe;
-  logic                                      look_dbe;
-  logic                                      look_notch;
-  logic signed [BIAS_PROD_W-1:0]             prod;
-  logic signed [ BIAS_ACC_W-1:0]             bias_acc;
-  logic signed [     EDGE_W-1:0]             edge_lo;
-  logic signed [     EDGE_W-1:0]             edge_hi;
-  logic signed [    CURVE_W-1:0]             curve;
-  prot_evt_t                                 bias_prot;
+  // job intake, bias and gain
+  logic                          accept;
+  logic signed [ BIAS_SUM_W-1:0] bias_sum;
+  logic        [LOOP_GAIN_W-1:0] gain;
+  logic                          bias_dbe;
+  prot_evt_t                     start_prot;
 
-  // an entry is edge + 2048 x curve, so the curve field carries the edge's sign borrow
-  assign edge_lo = signed'(look_data[0][EDGE_W-1:0]);
-  assign edge_hi = signed'(look_data[1][EDGE_W-1:0]);
-  assign curve   = signed'(look_data[0][BIAS_W-1:EDGE_W] + CURVE_W'(look_data[0][EDGE_W-1]));
-
-  // (2f + 1) x diff + 8, by shifts and adds
-  always_comb begin
-    prod = BIAS_PROD_W'(start_r.diff) + BIAS_PROD_W'(8);
-    for (int b = 0; b < NOTCH_FRAC_W; b++)
-    if (start_r.frac[b]) prod = prod + (BIAS_PROD_W'(start_r.diff) <<< (b + 1));
-  end
-
-  // 2 x curve x (2f + 1)(15 - 2f), by shifts and adds; the weight is symmetric in f
-  function automatic logic signed [CURVE_PROD_W-1:0] curve_weight(
-      input logic signed [CURVE_W-1:0] value, input logic [NOTCH_FRAC_W-1:0] frac);
-    logic signed [CURVE_PROD_W-1:0] c;
-    c = CURVE_PROD_W'(value);
-    unique case (frac[2] ? ~frac[1:0] : frac[1:0])
-      2'd0:    return (c <<< 5) - (c <<< 1);
-      2'd1:    return (c <<< 6) + (c <<< 4) - (c <<< 1);
-      2'd2:    return (c <<< 7) - (c <<< 4) - (c <<< 1);
-      default: return (c <<< 7) - (c <<< 1);
-    endcase
-  endfunction
-
-  // 16 x (bias so far + edge) + products, one sum ahead of the shift so it maps to a
-  // carry-save tree; bias so far is 0 for notch 0
-  assign bias_acc = ((start_r.s[5] ? BIAS_ACC_W'(start_r.bias0) : BIAS_ACC_W'(0)) <<< 4)
-                  + (BIAS_ACC_W'(start_r.prod_lo) <<< 4) + BIAS_ACC_W'(start_r.prod)
-                  + BIAS_ACC_W'(start_r.curve_prod);
-
-  assign any_idle = |lane_idle;
-  assign idle_lane = pick(lane_idle, '0);
-
-  assign o_job_ready = i_rst_n && init_r && any_idle && (start_r.s == '0);
-  assign accept = o_job_ready && i_job.valid;
-  assign start = accept ? lane_bit(idle_lane) : '0;
-
-  always_comb begin
-    start_nxt   = start_r;
-    start_nxt.s = {start_r.s[START_CYCLES-1:1], accept};
-    if (accept) begin
-      start_nxt.lane       = idle_lane;
-      start_nxt.notch      = i_job.snap.notch;
-      start_nxt.notch_frac = i_job.snap.notch_frac;
-      start_nxt.dbe        = 1'b0;
-    end
-
-    // entries of notch 0 arrive in s2, of notch 1 in s3; each notch then takes
-    // a cycle for the products and one for the sum
-    if (start_r.s[2] || start_r.s[3]) begin
-      start_nxt.lo    = edge_lo;
-      start_nxt.diff  = BIAS_DIFF_W'(edge_hi) - BIAS_DIFF_W'(edge_lo);
-      start_nxt.curve = curve;
-      start_nxt.frac  = start_r.notch_frac[start_r.s[3]];
-      start_nxt.dbe   = start_r.dbe || look_dbe;
-    end
-    // a released notch contributes zero terms
-    if (start_r.s[3] || start_r.s[4]) begin
-      start_nxt.prod       = '0;
-      start_nxt.curve_prod = '0;
-      start_nxt.prod_lo    = '0;
-      if (start_r.notch[start_r.s[4]].engaged) begin
-        start_nxt.prod       = prod;
-        start_nxt.curve_prod = curve_weight(start_r.curve, start_r.frac);
-        start_nxt.prod_lo    = start_r.lo;
-      end
-    end
-    if (start_r.s[4]) start_nxt.bias0 = BIAS_W'(bias_acc >>> 4);
-    if (start_r.s[5]) start_nxt.bias_sum = BIAS_SUM_W'(bias_acc >>> 4);
-  end
-
-  // notch 0 in the cycle after the take, notch 1 in the next
-  assign look_notch   = start_r.s[2];
-  assign look_addr[0] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin};
-  assign look_addr[1] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin + 1'b1};
-
-  assign bias_valid   = start_r.s[START_CYCLES] ? lane_bit(start_r.lane) : '0;
-
-  tnd_bias_table u_bias_table (
+  tnd_tr_start u_start (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_tbus          (i_tbus),
-      .o_tbus_rsp      (o_tbus_rsp),
-      .i_look          (start_r.s[1] || start_r.s[2]),
-      .i_look_addr     (look_addr),
-      .o_look_data     (look_data),
-      .o_look_sbe      (look_sbe),
-      .o_look_dbe      (look_dbe),
+      .i_init          (init_r),
       .i_scrub_enable  (i_cfg.scrub_enable),
       .i_scrub_interval(i_cfg.scrub_interval),
-      .o_prot          (bias_prot)
+      .i_job           (i_job),
+      .i_lane_idle     (lane_idle),
+      .o_job_ready     (o_job_ready),
+      .o_accept        (accept),
+      .o_start         (start),
+      .o_bias_valid    (bias_valid),
+      .o_bias_sum      (bias_sum),
+      .o_gain          (gain),
+      .o_bias_dbe      (bias_dbe),
+      .i_tbus          (i_tbus),
+      .o_tbus_rsp      (o_tbus_rsp),
+      .o_prot          (start_prot)
+  );
+
+  // interpolation, detector and loop gains
+  logic                     adv;
+  entry_t                   symbol;
+  logic        [LANE_W-1:0] sym_lane;
+  logic        [ LEN_W-1:0] sym_k;
+  logic                     sym_last;
+  logic        [LANE_W-1:0] loop_lane;
+  logic                     loop_last;
+  logic signed [PROP_W-1:0] err_p;
+  logic signed [ ERR_W-1:0] err_i;
+  logic                     datapath_err;
+
+  tnd_tr_datapath u_datapath (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adv       (adv),
+      .i_start     (start),
+      .i_kp_shift  (i_job.kp_shift),
+      .i_ki_shift  (i_job.ki_shift),
+      .i_bias_valid(bias_valid),
+      .i_gain      (gain),
+      .i_slot      (slot_r),
+      .i_ring      (lane_ring),
+      .i_pos       (lane_pos),
+      .i_ent_limit (lane_ent_limit),
+      .i_k         (lane_k),
+      .i_last      (lane_last),
+      .i_prev      (lane_prev),
+      .o_symbol    (symbol),
+      .o_sym_lane  (sym_lane),
+      .o_sym_k     (sym_k),
+      .o_sym_last  (sym_last),
+      .o_loop_lane (loop_lane),
+      .o_loop_last (loop_last),
+      .o_err_p     (err_p),
+      .o_err_i     (err_i),
+      .o_tmr_err   (datapath_err)
   );
 
   // issue slot and stall
-  logic                           out_complete;
-  logic                           wq_full;
-  logic                           wq_empty;
-  logic                           issue_ok;
-  logic                           freeze_issue;
-  logic                           freeze_out;
-  logic                           adv;
-
-  logic [     N_ST:1][LANE_W-1:0] st_lane;
-  logic [ST_SYMBOL:1][ LEN_W-1:0] st_k;
-  logic [ST_SYMBOL:1]             st_first;
-  logic [     N_ST:1]             st_last;
+  logic out_complete;
+  logic wq_full;
+  logic wq_empty;
+  logic issue_ok;
+  logic freeze_issue;
+  logic freeze_out;
 
   // a lane that has not issued yet may miss its slot, since none of its symbols is in flight
   assign issue_ok     = lane_run[slot_r] && lane_sym_ok[slot_r];
   assign freeze_issue = lane_run[slot_r] && !lane_sym_ok[slot_r] && (lane_k[slot_r] != '0);
-  assign out_complete = sv_r[ST_SYMBOL] && ((st_k[ST_SYMBOL][4:0] == 5'd31) || st_last[ST_SYMBOL]);
-  assign freeze_out   = out_complete && (wq_full || !lane_out_ok[st_lane[ST_SYMBOL]]);
+  assign out_complete = sv_r[ST_SYMBOL] && ((sym_k[4:0] == 5'd31) || sym_last);
+  assign freeze_out   = out_complete && (wq_full || !lane_out_ok[sym_lane]);
   assign adv          = !freeze_issue && !freeze_out;
 
   assign issue        = (adv && issue_ok) ? lane_bit(slot_r) : '0;
-  assign out_valid    = (adv && sv_r[ST_SYMBOL]) ? lane_bit(st_lane[ST_SYMBOL]) : '0;
-  assign loop_valid   = (adv && sv_r[N_ST]) ? lane_bit(st_lane[N_ST]) : '0;
+  assign out_valid    = (adv && sv_r[ST_SYMBOL]) ? lane_bit(sym_lane) : '0;
+  assign loop_valid   = (adv && sv_r[N_ST]) ? lane_bit(loop_lane) : '0;
 
   always_comb begin
     slot_nxt = adv ? slot_r + 1'b1 : slot_r;
     rr_nxt   = rr_r + 1'b1;
     sv_nxt   = sv_r;
     if (adv) sv_nxt = {sv_r[N_ST-1:1], issue_ok};
-  end
-
-  // sample window of the issuing lane
-  logic        [2*WORD_W-1:0] win_ring;
-  logic        [SAMPLE_W-1:0] win_n;
-  entry_t      [         4:0] win;
-  logic signed [SAMPLE_W+1:0] win_idx  [5];
-
-  always_comb begin
-    win_ring = lane_ring[slot_r];
-    win_n    = lane_pos[slot_r][POS_W-1:FRAC_W];
-    for (int d = 0; d < 5; d++) begin
-      win_idx[d] = (SAMPLE_W + 2)'({2'b0, win_n}) + (SAMPLE_W + 2)'(d - 2);
-      win[d] = '0;
-      if ((win_idx[d] >= 0) && (win_idx[d] < (SAMPLE_W + 2)'({2'b0, lane_ent_limit[slot_r]}))) begin
-        win[d].i = win_ring[{win_idx[d][5:0], 4'(SAMPLE_I_LSB)}+:ENTRY_W];
-        win[d].q = win_ring[{win_idx[d][5:0], 4'(SAMPLE_Q_LSB)}+:ENTRY_W];
-      end
-    end
-  end
-
-  // stage 1 registers and sideband
-  logic signed [ENTRY_W-1:0] s1_sym_i[4];
-  logic signed [ENTRY_W-1:0] s1_sym_q[4];
-  logic signed [ENTRY_W-1:0] s1_mid_i[4];
-  logic signed [ENTRY_W-1:0] s1_mid_q[4];
-  logic        [ FRAC_W-1:0] s1_mu;
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      for (int d = 0; d < 4; d++) begin
-        s1_sym_i[d] <= win[d+1].i;
-        s1_sym_q[d] <= win[d+1].q;
-        s1_mid_i[d] <= win[d].i;
-        s1_mid_q[d] <= win[d].q;
-      end
-      s1_mu       <= lane_pos[slot_r][FRAC_W-1:0];
-      st_lane[1]  <= slot_r;
-      st_k[1]     <= lane_k[slot_r];
-      st_first[1] <= (lane_k[slot_r] == '0);
-      st_last[1]  <= lane_last[slot_r];
-      for (int s = 2; s <= N_ST; s++) begin
-        st_lane[s] <= st_lane[s-1];
-        st_last[s] <= st_last[s-1];
-      end
-      for (int s = 2; s <= ST_SYMBOL; s++) begin
-        st_k[s]     <= st_k[s-1];
-        st_first[s] <= st_first[s-1];
-      end
-    end
-  end
-
-  // interpolation, stages 1 to 8
-  entry_t symbol;
-  entry_t mid;
-
-  tnd_farrow u_farrow_sym_i (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (adv),
-      .i_x  (s1_sym_i),
-      .i_mu (s1_mu),
-      .o_y  (symbol.i)
-  );
-
-  tnd_farrow u_farrow_sym_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (adv),
-      .i_x  (s1_sym_q),
-      .i_mu (s1_mu),
-      .o_y  (symbol.q)
-  );
-
-  tnd_farrow u_farrow_mid_i (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (adv),
-      .i_x  (s1_mid_i),
-      .i_mu (s1_mu),
-      .o_y  (mid.i)
-  );
-
-  tnd_farrow u_farrow_mid_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (adv),
-      .i_x  (s1_mid_q),
-      .i_mu (s1_mu),
-      .o_y  (mid.q)
-  );
-
-  // timing error, stages 8 to 10
-  logic signed [ERR_W-1:0] error;
-
-  tnd_gardner u_gardner (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_en    (adv),
-      .i_first (st_first[ST_SYMBOL]),
-      .i_symbol(symbol),
-      .i_prev  (lane_prev[st_lane[ST_SYMBOL]]),
-      .i_mid   (mid),
-      .o_error (error)
-  );
-
-  // loop gains, shifts rounded half up
-  function automatic logic signed [ERR_W-1:0] shift_round(input logic signed [ERR_W-1:0] value,
-                                                          input logic [3:0] shift);
-    logic signed [ERR_W:0] half;
-    if (shift == '0) return value;
-    half = ((ERR_W + 1)'(value) >>> (shift - 1'b1)) + (ERR_W + 1)'(1);
-    return ERR_W'(half >>> 1);
-  endfunction
-
-  logic signed [ERR_W-1:0] err_p_r;
-  logic signed [ERR_W-1:0] err_i_r;
-
-  // loop shifts of each lane's burst, from its job
-  logic [LANES-1:0][7:0] shift_nxt, shift_r;
-  logic [7:0] err_shift;
-  logic shift_err;
-
-  always_comb begin
-    shift_nxt = shift_r;
-    if (accept) shift_nxt[idle_lane] = {i_job.kp_shift, i_job.ki_shift};
-  end
-
-  tnd_tmr_reg #(
-      .WIDTH(LANES * 8)
-  ) u_shift_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    (shift_nxt),
-      .o_q    (shift_r),
-      .o_err  (shift_err)
-  );
-
-  assign err_shift = shift_r[st_lane[N_ST-1]];
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      err_p_r <= shift_round(error, err_shift[7:4]);
-      err_i_r <= shift_round(error, err_shift[3:0]);
-    end
   end
 
   logic rsp_slot;
@@ -481,8 +255,8 @@ module tnd_timing_recovery
         .i_start     (start[l]),
         .i_job       (i_job),
         .i_bias_valid(bias_valid[l]),
-        .i_bias_sum  (start_r.bias_sum),
-        .i_bias_dbe  (start_r.dbe),
+        .i_bias_sum  (bias_sum),
+        .i_bias_dbe  (bias_dbe),
         .o_idle      (lane_idle[l]),
         .o_run       (lane_run[l]),
         .o_sym_ok    (lane_sym_ok[l]),
@@ -493,8 +267,8 @@ module tnd_timing_recovery
         .o_last      (lane_last[l]),
         .o_ring      (lane_ring[l]),
         .i_out_valid (out_valid[l]),
-        .i_out_k     (st_k[ST_SYMBOL]),
-        .i_out_last  (st_last[ST_SYMBOL]),
+        .i_out_k     (sym_k),
+        .i_out_last  (sym_last),
         .i_out_symbol(symbol),
         .o_prev      (lane_prev[l]),
         .o_out_ok    (lane_out_ok[l]),
@@ -502,9 +276,9 @@ module tnd_timing_recovery
         .o_push_data (lane_push_data[l]),
         .i_word_done (word_done[l]),
         .i_loop_valid(loop_valid[l]),
-        .i_loop_last (st_last[N_ST]),
-        .i_err_p     (err_p_r),
-        .i_err_i     (err_i_r),
+        .i_loop_last (loop_last),
+        .i_err_p     (err_p),
+        .i_err_i     (err_i),
         .o_rd_want   (lane_rd_want[l]),
         .o_rd_link   (lane_rd_link[l]),
         .o_rd_slot   (lane_rd_slot[l]),
@@ -556,7 +330,7 @@ module tnd_timing_recovery
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (adv && out_complete),
-      .i_data   (lane_push_data[st_lane[ST_SYMBOL]]),
+      .i_data   (lane_push_data[sym_lane]),
       .i_pop    (wq_pop),
       .o_data   (wq_word),
       .o_empty  (wq_empty),
@@ -572,7 +346,7 @@ module tnd_timing_recovery
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (adv && out_complete),
-      .i_data   ({st_lane[ST_SYMBOL], lane_push_addr[st_lane[ST_SYMBOL]]}),
+      .i_data   ({sym_lane, lane_push_addr[sym_lane]}),
       .i_pop    (wq_pop),
       .o_data   (wq_dest),
       .o_empty  (wq_dest_empty),
@@ -687,18 +461,19 @@ module tnd_timing_recovery
   assign o_page_free = port_r.page_free;
   assign o_rsp       = port_r.rsp;
 
-  // the counts and the lookup sbe (already in the table's own events) are not needed
+  // the queue count is not needed, and the table raises no fatal error of its own
   logic unused_ok;
-  assign unused_ok      = ^{wq_count, look_sbe, bias_prot.fatal};
+  assign unused_ok      = ^{wq_count, start_prot.fatal, accept};
 
   // protection
+  assign tmr_err[0]     = datapath_err;
   assign tmr_err[5]     = wq_err || wq_dest_err;
   assign tmr_err[6]     = tag_err;
   assign tmr_err[7]     = |lane_tmr_err;
 
-  assign o_prot.tmr_err = (|tmr_err) || bias_prot.tmr_err || shift_err;
-  assign o_prot.sbe     = bias_prot.sbe || queue_sbe_r;
-  assign o_prot.dbe     = bias_prot.dbe || queue_dbe_r;
+  assign o_prot.tmr_err = (|tmr_err) || start_prot.tmr_err;
+  assign o_prot.sbe     = start_prot.sbe || queue_sbe_r;
+  assign o_prot.dbe     = start_prot.dbe || queue_dbe_r;
   assign o_prot.fatal   = queue_dbe_r;
   assign o_init_done    = init_r;
 
@@ -744,8 +519,7 @@ module tnd_timing_recovery
       slot_r
   )));
   a_symbol_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sv_r[ST_SYMBOL] |-> (st_lane[ST_SYMBOL] == slot_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sv_r[ST_SYMBOL] |-> (sym_lane == slot_r));
   a_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd.valid && !i_rd_ready |=> o_rd.valid && $stable(
@@ -765,12 +539,8 @@ module tnd_timing_recovery
   a_word_dest_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wq_dest_empty == wq_empty) && (wq_dest_full == wq_full));
-  a_accept_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> lane_idle[idle_lane]);
   a_gnt_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_page_gnt |-> o_page_req);
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_job_ready);
   a_free_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_page_free.valid && port_nxt.page_free.valid |-> (o_page_free.head != port_nxt.page_free.head));

@@ -38,10 +38,10 @@ module tnd_tr_lane_ctrl
     input  logic                     i_word_done,
 
     // loop filter
-    input logic                    i_loop_valid,
-    input logic                    i_loop_last,
-    input logic signed [ERR_W-1:0] i_err_p,
-    input logic signed [ERR_W-1:0] i_err_i,
+    input logic                     i_loop_valid,
+    input logic                     i_loop_last,
+    input logic signed [PROP_W-1:0] i_err_p,
+    input logic signed [ ERR_W-1:0] i_err_i,
 
     // sample and link reads
     output logic                   o_rd_want,
@@ -216,16 +216,16 @@ module tnd_tr_lane_ctrl
                   && ((lane_r.pq_n >= 2'd2) || (lane_r.page_base + 1'b1 == n_pages));
 
   // loop filter arithmetic
-  logic signed [  ERR_W+1:0] v_sum;
+  logic signed [ PROP_W+1:0] v_sum;
   logic signed [  ERR_W+1:0] i_sum;
   logic signed [    V_W-1:0] v_new;
   logic signed [INTEG_W-1:0] i_new;
 
   always_comb begin
-    v_sum = (ERR_W + 2)'(i_err_p) + (ERR_W + 2)'(lane_r.integ);
+    v_sum = (PROP_W + 2)'(i_err_p) + (PROP_W + 2)'(lane_r.integ);
     i_sum = (ERR_W + 2)'(i_err_i) + (ERR_W + 2)'(lane_r.integ);
-    if (v_sum > (ERR_W + 2)'(V_MAX)) v_new = V_W'(V_MAX);
-    else if (v_sum < -(ERR_W + 2)'(V_MAX)) v_new = -V_W'(V_MAX);
+    if (v_sum > (PROP_W + 2)'(V_MAX)) v_new = V_W'(V_MAX);
+    else if (v_sum < -(PROP_W + 2)'(V_MAX)) v_new = -V_W'(V_MAX);
     else v_new = V_W'(v_sum);
     if (i_sum > (ERR_W + 2)'(V_MAX - 1)) i_new = INTEG_W'(V_MAX - 1);
     else if (i_sum < -(ERR_W + 2)'(V_MAX)) i_new = -INTEG_W'(V_MAX);
@@ -269,9 +269,22 @@ module tnd_tr_lane_ctrl
     avg_m = (lead_one == '0) ? '0 : AVG_SHIFT_W'(lead_one - 1'b1);
   end
 
-  logic signed [OFFSET_W+1:0] start_sample;
+  logic signed [    OFFSET_W+1:0] start_sample;
+  logic signed [START_BIAS_W-1:0] bias_start;
+  logic signed [     DRIFT_W-1:0] first_pos;
 
   assign start_sample = (OFFSET_W + 2)'(WINDOW_HALF) + (OFFSET_W + 2)'(i_job.offset);
+
+  // the first strobe goes where the notched S-curve has its zero, twice the job bias in samples
+  always_comb begin
+    if (i_bias_sum > BIAS_SUM_W'(2 ** (START_BIAS_W - 1) - 1))
+      bias_start = START_BIAS_W'(2 ** (START_BIAS_W - 1) - 1);
+    else if (i_bias_sum < -BIAS_SUM_W'(2 ** (START_BIAS_W - 1)))
+      bias_start = START_BIAS_W'(-(2 ** (START_BIAS_W - 1)));
+    else bias_start = START_BIAS_W'(i_bias_sum);
+    first_pos = DRIFT_W'(lane_r.pos) + (DRIFT_W'(bias_start) <<< 1);
+    if (first_pos < 0) first_pos = '0;
+  end
 
   // next state
   always_comb begin
@@ -367,6 +380,8 @@ module tnd_tr_lane_ctrl
     // bias arrives six cycles after the start
     if (i_bias_valid) begin
       lane_nxt.base  = (BASE_W'(lane_r.offset) <<< 11) - BASE_W'(i_bias_sum);
+      lane_nxt.pos   = POS_W'(first_pos);
+      lane_nxt.drift = first_pos - DRIFT_W'(lane_r.pos);
       lane_nxt.dbe   = lane_r.dbe || i_bias_dbe;
       lane_nxt.state = (lane_r.n_symbols == '0) ? LANE_FINISH : LANE_RUN;
       if (lane_r.n_symbols == '0) lane_nxt.tail_done = 1'b1;
@@ -453,6 +468,9 @@ module tnd_tr_lane_ctrl
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue |-> (lane_r.state == LANE_RUN) && lane_r.sym_ok);
+  a_bias_before_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bias_valid |-> (lane_r.state == LANE_START) && (lane_r.k == '0));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (lane_r.state == LANE_IDLE));
   a_take_wanted :

@@ -23,6 +23,17 @@ package tnd_tr_pkg;
   localparam int V_W = FRAC_W + 2;
   localparam int INTEG_W = FRAC_W + 1;
 
+  // proportional gain of a job, unity 32, and the product before its shift
+  localparam int GAIN_SHIFT = 5;
+  localparam int GAIN_UNITY = 1 << GAIN_SHIFT;
+  localparam int LOOP_GAIN_W = 9;
+  localparam int GAIN_CODE_W = 8;
+  localparam int GAIN_PROD_W = ERR_W + LOOP_GAIN_W + 1;
+  localparam int PROP_W = GAIN_PROD_W - GAIN_SHIFT;
+
+  // first strobe moved by twice the job bias, clamped to half a symbol
+  localparam int START_BIAS_W = FRAC_W + 1;
+
   // timing offset, averaged over a power-of-two window at the end of the burst
   localparam int DRIFT_W = POS_W + 1;
   localparam int DRIFT_CLAMP_W = 18;
@@ -30,6 +41,7 @@ package tnd_tr_pkg;
   localparam int AVG_SHIFT_W = 4;
   localparam int BIAS_W = 16;
   localparam int BIAS_SUM_W = BIAS_W + 1;
+  localparam int TABLE_W = BIAS_W + GAIN_CODE_W;
   localparam int BASE_W = BIAS_W + 3;
   localparam int START_CYCLES = 6;
 

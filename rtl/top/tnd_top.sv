@@ -364,27 +364,26 @@ module tnd_top
   );
 
   tnd_timing_recovery u_timing_recovery (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_code_table(code_table),
-      .i_job       (tr_job),
-      .o_job_ready (tr_job_ready),
-      .o_rd        (tr_rd),
-      .i_rd_ready  (tr_rd_ready),
-      .i_rd        (tr_rd_rsp),
-      .o_wr        (tr_wr),
-      .i_wr_ready  (tr_wr_ready),
-      .o_page_req  (tr_page_req),
-      .i_page_gnt  (tr_page_gnt),
-      .i_page      (tr_page),
-      .o_link_wr   (tr_link_wr),
-      .o_page_free (tr_page_free),
-      .o_rsp       (tr_rsp),
-      .i_tbus      (tbus),
-      .o_tbus_rsp  (tr_tbus),
-      .o_prot      (prot[P_TIMING]),
-      .o_init_done (init_done[I_TIMING])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (cfg),
+      .i_job      (tr_job),
+      .o_job_ready(tr_job_ready),
+      .o_rd       (tr_rd),
+      .i_rd_ready (tr_rd_ready),
+      .i_rd       (tr_rd_rsp),
+      .o_wr       (tr_wr),
+      .i_wr_ready (tr_wr_ready),
+      .o_page_req (tr_page_req),
+      .i_page_gnt (tr_page_gnt),
+      .i_page     (tr_page),
+      .o_link_wr  (tr_link_wr),
+      .o_page_free(tr_page_free),
+      .o_rsp      (tr_rsp),
+      .i_tbus     (tbus),
+      .o_tbus_rsp (tr_tbus),
+      .o_prot     (prot[P_TIMING]),
+      .o_init_done(init_done[I_TIMING])
   );
 
   tnd_carrier_recovery u_carrier_recovery (
