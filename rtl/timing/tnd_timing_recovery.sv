@@ -154,6 +154,7 @@ module tnd_timing_recovery
 
   // job intake, bias and gain
   logic                          accept;
+  logic        [     LANE_W-1:0] idle_lane;
   logic signed [ BIAS_SUM_W-1:0] bias_sum;
   logic        [LOOP_GAIN_W-1:0] gain;
   logic                          bias_dbe;
@@ -170,6 +171,7 @@ module tnd_timing_recovery
       .o_job_ready     (o_job_ready),
       .o_accept        (accept),
       .o_start         (start),
+      .o_start_lane    (idle_lane),
       .o_bias_valid    (bias_valid),
       .o_bias_sum      (bias_sum),
       .o_gain          (gain),
@@ -463,7 +465,7 @@ module tnd_timing_recovery
 
   // the queue count is not needed, and the table raises no fatal error of its own
   logic unused_ok;
-  assign unused_ok      = ^{wq_count, start_prot.fatal, accept};
+  assign unused_ok      = ^{wq_count, start_prot.fatal, accept, idle_lane};
 
   // protection
   assign tmr_err[0]     = datapath_err;

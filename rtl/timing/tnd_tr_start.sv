@@ -16,12 +16,13 @@ module tnd_tr_start
     // job intake
     /* verilator lint_off UNUSEDSIGNAL */
     // only valid and the notch snapshot are read here
-    input  tr_job_t             i_job,
+    input  tr_job_t              i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [LANES-1:0] i_lane_idle,
-    output logic                o_job_ready,
-    output logic                o_accept,
-    output logic    [LANES-1:0] o_start,
+    input  logic    [ LANES-1:0] i_lane_idle,
+    output logic                 o_job_ready,
+    output logic                 o_accept,
+    output logic    [ LANES-1:0] o_start,
+    output logic    [LANE_W-1:0] o_start_lane,
 
     // bias and gain of the job, six cycles after the take
     output logic        [      LANES-1:0] o_bias_valid,
@@ -97,6 +98,7 @@ module tnd_tr_start
   assign accept = o_job_ready && i_job.valid;
   assign o_accept = accept;
   assign o_start = accept ? (LANES'(1) << idle_lane) : '0;
+  assign o_start_lane = idle_lane;
 
   // an entry is edge + 2048 x curve, so the curve field carries the edge's sign borrow
   assign edge_lo = signed'(look_data[0][EDGE_W-1:0]);
