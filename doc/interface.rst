@@ -373,7 +373,7 @@ Table  Name        Entries  Owner           Entry format
 1      PLAN_INDEX  32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
 2      CODE        8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
 3      UW          8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
-4      BIAS        256      timing          entry {ksel, bin}: bias E at the lower edge of the bin (2^-12 symbol) + 2048 x curvature C over the bin (2^-7 symbol), 16 bits
+4      BIAS        256      timing          entry {ksel, bin}: 15:0 bias E at the lower edge of the bin (2^-12 symbol) + 2048 x curvature C over the bin (2^-7 symbol), 23:16 loop gain code
 5      CCFG        32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
 =====  ==========  =======  ==============  =================================================================================================================================================
 
@@ -490,11 +490,15 @@ is listed in ``doc/known_issues.rst``.
 
 The Gardner detector of timing recovery takes its error from the two edges of
 the signal band (+-0.25 cycle per sample). A ``ksel`` 0 notch within 0.02
-cycle per sample of an edge removes much of it, and the amplitude of the
-detector's S-curve falls below half of the clean one, to a fifth at the edge.
-The notch-bias compensation does not hold the timing offset within 1 % of a
-symbol there (``top-timing_bias_b`` at 0.24 cycle per sample). The target
-still applies, and the miss is listed in ``doc/known_issues.rst``.
+cycle per sample of an edge removes much of it, and the slope of the
+detector's S-curve falls to a fifth of the clean one at equal signal power.
+Timing recovery starts the loop at the tabulated bias and raises its
+proportional gain by the table's gain code, so the loop pulls in as fast as
+without a notch, but the detector noise does not fall with the slope. The
+timing offset of a burst there then spreads by 0.035 to 0.050 symbol rms at
+10 dB Es/N0, and at +-0.25 cycle per sample the interpolated bias is also off
+by up to 0.014 symbol. The target still applies, and the miss is listed in
+``doc/known_issues.rst``.
 
 Protection
 ----------

@@ -18,18 +18,19 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
    * - Test
      - Reason
    * - top-timing_bias_b
-     - With the notch at 0.24 cycle per sample (ksel 0), next to the band
-       edge at 0.25, the mean error is +0.084 symbol with a standard error
-       of 0.011, and the loop slips on some bursts. The -0.17 cycle per
-       sample half meets the target. Near +-0.25 cycle per sample the notch
-       removes much of one edge of the band, and the Gardner S-curve, which
-       is made only of the two edges, falls to 29 % of its clean amplitude
-       (S-curve of the notched pulse in ``dv/py/gardner.py``). The loop then
-       pulls in slowly, its error spreads by 0.12 symbol rms a burst, and
-       the bias it settles at is not the S-curve theory's. Timing loop
-       shifts from 1 to 5, integral shifts 11 to 15 and a gear shift after 64
-       to 200 symbols were tried in the C model only, and none brought the
-       spread of this group under 0.10 symbol. See Limits in
+     - Not yet run on the current loop, which starts at the notch bias and
+       scales its proportional gain by the slope of the notched S-curve
+       (``doc/units/timing.rst``). Before that change the mean error with the
+       notch at 0.24 cycle per sample was +0.084 symbol (standard error
+       0.011). In the loop model (``make timing-loop``) the change brings
+       the mean at +-0.24 to -0.0002 and +0.0020 symbol, but the spread stays
+       at 0.035 and 0.045 symbol rms a burst, so the standard error of 100
+       bursts (0.0035 and 0.0045) is not a third of the target, which the
+       test requires. At +0.25 the model mean is -0.029 symbol. Near the band
+       edge the notch removes one edge of the signal band, from which the
+       Gardner S-curve is made, so its slope falls to a fifth while the
+       detector noise stays. The C model does not yet follow the new loop,
+       so the bursts with an engaged notch also mismatch it. See Limits in
        ``doc/interface.rst``.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
@@ -120,6 +121,18 @@ Checks not yet in CI
 
 Targets not measured
 --------------------
+
+* Timing bias table: ``make bias-table`` checks the interpolated table against
+  the S-curve theory across each whole bin and fails. The largest error is
+  0.0013 symbol at the middle of an eighth and 0.014 symbol at the end of one
+  (``ksel`` 0 next to +-0.25 cycle per sample), against 0.001. The three
+  fraction bits of the notch frequency in the job snapshot cannot resolve the
+  bias there. More bits need a wider ``NOTCH_FRAC_W`` in the snapshot of the
+  notch bank, sequencer and job table, which was not done.
+* Timing recovery has not been synthesized since the proportional gain
+  multiply, the start at the bias and the 24-bit bias table were added, so the
+  bias interpolation path and the gain product (stage 10) are not timed, and
+  the flip-flop count by class in ``doc/architecture.rst`` was not written.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only

@@ -204,9 +204,9 @@ bits, 0 at the start):
 
 v_k uses I before the update with e_k. v_k is in 2^-12 sample. With G = 32,
 P_k equals r(e_k, s_p) for every s_p. The integral path is not multiplied by
-G. Scaled with the proportional path, the integrator of a burst under a notch
-at 0.24 cycle per sample drifted the strobe by 0.13 symbol over 500 symbols in
-the floating-point loop model.
+G. When the integral path was scaled as well, in a variant of the loop model
+below, the strobe of bursts under a notch at 0.24 cycle per sample drifted by
+0.13 symbol on average over 500 symbols.
 
 The detector's offset is a whole number of samples, so the loop must pull in
 up to half a sample by itself, from the start at the bias. The error scales with the square of the
@@ -217,13 +217,34 @@ of a 16APSK burst at 15 dB Es/N0 wander by a quarter symbol, while 3 and 10
 settled within about 200 symbols and held the strobe within 0.08 sample rms.
 Neither setting settles within the unique word.
 
-The shifts reset to 3 and 13. With the integral term 2^-8 of the
-proportional one (3 and 11) the loop is underdamped and still rings from the
-pull-in inside the averaging window below. Under a notch at 10 dB Es/N0 the
-averaged offset of a QPSK burst then spread by 0.03 to 0.05 symbol rms, and
-by 0.021 to 0.031 symbol with 3 and 13 (``make top-timing_bias_a``, ``_b``
-and ``_c``, leaving out the notch next to the band edge, see Limits in
-``doc/interface.rst``).
+The shifts reset to 3 and 13. The loop was weighed with ``make
+timing-loop`` (``dv/py/timing_loop.py``), which passes 100 QPSK bursts of 530
+symbols at 10 dB Es/N0 through a ``ksel`` 0 notch and this page's integer loop
+with the bias table of ``make bias-table``. The error is the reported offset
+less the true delay, in symbols. Before is the loop started at P with unity
+gain, after is the loop of this page.
+
+=====================  ================  ================  ================  ================
+Notch (cycle/sample)   Mean, before      Spread, before    Mean, after       Spread, after
+=====================  ================  ================  ================  ================
+-0.40                  +0.0004           0.017             +0.0032           0.017
+-0.31                  -0.0052           0.020             +0.0029           0.020
+-0.24                  +0.0495           0.066             -0.0002           0.035
+-0.17                  +0.0022           0.021             +0.0001           0.021
+0.00                   -0.0015           0.020             -0.0018           0.020
++0.10                  +0.0002           0.019             -0.0005           0.019
++0.22                  +0.0198           0.037             +0.0002           0.025
++0.24                  +0.0522           0.066             +0.0020           0.045
++0.25                  -0.0229           0.072             -0.0293           0.050
++0.40                  -0.0008           0.019             +0.0022           0.019
+=====================  ================  ================  ================  ================
+
+The spread is the rms over the bursts, so the standard error of a mean over
+100 bursts is a tenth of it. Next to the band edge the detector's noise stays
+while its slope falls, so the spread after the change is still 0.035 to 0.050
+symbol there. At +0.25 cycle per sample about half of the mean error comes
+from the interpolated bias table (see Bias table). The misses are listed in
+``doc/known_issues.rst``.
 
 Loop delay and position update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -327,7 +348,11 @@ per sample, where linear interpolation between the edges was off the S-curve
 by up to 0.026 symbol. The fraction has three bits, so a notch
 anywhere within an eighth gets the value of its middle. Within the steepest
 eighths (``ksel`` 0 next to +-0.25 cycle per sample) the S-curve bias moves by
-up to 0.014 symbol from that value.
+up to 0.014 symbol from that value. ``make bias-table`` checks the
+interpolated table against the S-curve at the middles and the ends of every
+eighth and fails above 0.001 symbol. It reports 0.0013 symbol at the middles
+and 0.014 at the ends for ``ksel`` 0, and 0.0022 to 0.0064 at the ends for
+``ksel`` 1 to 3.
 
 ======  =========================================================================
 Access  Result
