@@ -319,6 +319,28 @@ synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0
 um2, 6,996 flip-flops in copies and 16,814 outside them, and meets 480 MHz
 with a worst setup slack of +29.6 ps.
 
+Timing recovery holds its 15,179 flip-flops outside the copies in the
+classes below, counted from the register widths of the RTL of that commit
+(``doc/units/timing.rst``). The bias table has since grown to 24 data bits an
+entry. The unit has not been synthesized again after that change.
+
+======================================  =====  =====================================
+Class                                   Bits   Use
+======================================  =====  =====================================
+bias table, 256 x (16 + 6 check)        5,632  read at a job start only
+sample words, 4 lanes x 2 x 512         4,096  interpolator window
+symbol word queue, 4 x 512              2,048  words waiting for the buffer
+symbol word assembly, 4 lanes x 512     2,048  one word a lane
+word queue lane and address, 4 x 20     80     with SECDED
+read tag queue, 16 x 8                  128    with SECDED
+pipeline and port registers             1,147  total less the classes above
+======================================  =====  =====================================
+
+The bias table is the largest class and is read in two cycles of every job
+start, so a RAM behind the SECDED wrapper would serve it. The write queue is
+four words deep while a lane completes a word at most every 128 cycles. Neither
+has been changed yet.
+
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers
 of the test stage.
