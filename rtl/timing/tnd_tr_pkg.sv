@@ -31,8 +31,8 @@ package tnd_tr_pkg;
   localparam int GAIN_PROD_W = ERR_W + LOOP_GAIN_W + 1;
   localparam int PROP_W = GAIN_PROD_W - GAIN_SHIFT;
 
-  // first strobe moved by twice the job bias, clamped to half a symbol
-  localparam int START_BIAS_W = FRAC_W + 1;
+  // first strobe moved by twice the job bias, the bias clamped to half a symbol
+  localparam int START_BIAS_W = FRAC_W;
 
   // timing offset, averaged over a power-of-two window at the end of the burst
   localparam int DRIFT_W = POS_W + 1;
