@@ -132,17 +132,17 @@ The strobe position p_k of symbol k is unsigned, in samples with 12 fraction
 bits (26 bits, which never wrap for n_symbols up to 4,095). With n = p_k >> 12 and mu = p_k mod 4096, the window is
 x[n-2] to x[n+2] of the lane's samples.
 
-The nominal start is P = (16 + offset) x 4096, with ``offset`` from the job
-(-16 to 16), so a strobe at P falls on the first UW entry. The loop settles
+The nominal start is S = (16 + offset) x 4096, with ``offset`` from the job
+(-16 to 16), so a strobe at S falls on the first UW entry. The loop settles
 where the mean detector error is zero, which under a notch lies at the bias b
 of the S-curve rather than at the true timing. The first strobe is therefore
 placed at that bias:
 
-  p_0 = max(P + 2 x sat(B, -2048, 2047), 0)
+  p_0 = max(S + 2 x sat(B, -2048, 2047), 0)
 
 with the notch bias B of the job (below, in 2^-12 symbol, so 2B is in 2^-12
 sample). The detector's whole-sample offset leaves up to half a sample (a
-quarter symbol) of error. Started at P, a burst under a notch next to the band
+quarter symbol) of error. Started at S, a burst under a notch next to the band
 edge could begin up to 0.35 symbol from the stable zero and close to the
 unstable one half a symbol away, where the loop pulls in very slowly.
 
@@ -221,7 +221,7 @@ The shifts reset to 3 and 13. The loop was weighed with ``make
 timing-loop`` (``dv/py/timing_loop.py``), which passes 100 QPSK bursts of 530
 symbols at 10 dB Es/N0 through a ``ksel`` 0 notch and this page's integer loop
 with the bias table of ``make bias-table``. The error is the reported offset
-less the true delay, in symbols. Before is the loop started at P with unity
+less the true delay, in symbols. Before is the loop started at S with unity
 gain, after is the loop of this page.
 
 =====================  ================  ================  ================  ================
@@ -277,9 +277,9 @@ Timing offset
 
 The displacement of strobe k from the nominal grid is
 
-  D_k = p_k - P - 8192 x k
+  D_k = p_k - S - 8192 x k
 
-in 2^-12 sample, so D_0 = p_0 - P. The offset is the mean displacement over the
+in 2^-12 sample, so D_0 = p_0 - S. The offset is the mean displacement over the
 last W = 2^m symbols of the burst, with m = max(floor(log2(n_symbols)) - 1, 0).
 The window thus lies in the second half of the burst, after the loop has
 settled from its start on the detector's offset, and its length is a power of
