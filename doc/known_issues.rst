@@ -129,6 +129,11 @@ Targets not measured
   fraction bits of the notch frequency in the job snapshot cannot resolve the
   bias there. More bits need a wider ``NOTCH_FRAC_W`` in the snapshot of the
   notch bank, sequencer and job table, which was not done.
+* The top-level tests top-timing_bias_a, _b and _c, top-qpsk_burst,
+  top-mixed_modcod and top-dd_loop_reset have not been run on the timing
+  recovery with the start at the bias, the proportional gain and the split
+  into ``tnd_tr_start`` and ``tnd_tr_datapath``. Its lint, elaboration and
+  multiplier count (53 of 64) were run.
 * Timing recovery has not been synthesized since the proportional gain
   multiply, the start at the bias and the 24-bit bias table were added, so the
   bias interpolation path and the gain product (stage 10) are not timed, and
