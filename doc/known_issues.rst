@@ -76,10 +76,12 @@ Checks not yet in CI
 * The C model's Es/N0 and noise scale follow the pilot-block estimate of
   ``doc/units/carrier.rst``, and its self-checks pass (``make model``). No
   top-level test has compared it with the RTL of that estimate yet.
-* The C model's timing recovery follows ``doc/units/timing.rst`` as it
-  stands. The loop gain normalized by the S-curve slope, the fractional
-  start, the averaging of the offset over the burst and the new bias
-  interpolation are not modelled.
+* The C model's timing recovery follows the gain code, the job gain of the
+  proportional path, the start at the notch bias and the 24-bit bias
+  entries of ``doc/units/timing.rst``. Its self-checks pass (``make
+  model``) with hand-worked bias, gain and start values, but the rounding
+  of the proportional product is checked only through G = 32, and no
+  top-level test has compared the model with the RTL of the new loop.
 
 * Every unit now runs at the top level, so coverage (90 % of lines and
   branches with the test plan's cover points) and formal proofs (page
