@@ -65,10 +65,10 @@ Checks not yet in CI
 
 * ``top-esn0_accuracy`` and ``top-notch_chirp_weak`` are written (cases in
   ``dv/py/terminal.py``, tests in ``dv/tb/tb_tests_sweep.svh``) but have not
-  been built or run, so they are not in ``dv/tb/tests.txt``. The 1 dB limit
-  of esn0_accuracy up to 20 dB and its 22 dB floor above are the C model's
-  self-check figures, because ``doc/units/carrier.rst`` states no accuracy
-  for the estimate.
+  been built or run, so they are not in ``dv/tb/tests.txt``. esn0_accuracy
+  holds the estimate to the figures of ``doc/units/carrier.rst`` at 10, 15,
+  25 and 30 dB only, and prints the bursts without a pilot block, for which
+  the page has no figure.
 * The timing-bias sweep (``make sweep-timing``) has not been run, so the
   worst points on each side of the centre are not known and no
   timing_point test is in ``dv/tb/tests.txt``. The only figure near the

@@ -105,19 +105,26 @@
     end
   end
 
-  // reported against sent Es/N0 for bursts that start anywhere within a sample
+  // reported against sent Es/N0 for bursts that start anywhere within a sample; the limits are the carrier
+  // page's largest error from 6 to 18 dB and lowest reading from 21 to 30 dB, which have no figure for bursts
+  // without a pilot block
   task automatic test_esn0_accuracy();
     string config_names[4] = '{"qpsk np 1", "8psk np 1", "16apsk np 1", "16apsk np 0"};
+    real   largest_error[4] = '{0.75, 1.50, 1.75, -1.0};
+    real   lowest_reading[4] = '{20.25, 19.75, 19.50, -1.0};
     real   err;
     real   sum[int];
     real   sum2[int];
+    real   worst[int];
+    real   lowest[int];
     int    count[int];
     int    missed[int];
     int    idx;
     int    group;
+    int    config;
+    int    level;
     real   mean;
     real   rms;
-    real   bound;
     sweep_esn0.delete();
     perf_traffic("esn0_accuracy", 100, 600_000, 1'b0);
 
@@ -129,6 +136,8 @@
         missed[group] = 0;
         sum[group] = 0.0;
         sum2[group] = 0.0;
+        worst[group] = 0.0;
+        lowest[group] = 1000.0;
       end
       if (!perf_status.exists(idx) || !sweep_esn0.exists(idx) ||
           (perf_status[idx] != ST_DECODED && perf_status[idx] != ST_CRC_FAIL)) begin
@@ -138,32 +147,33 @@
       err = real'(sweep_esn0[idx]) / 4.0 - real'(group % 100);
       sum[group] += err;
       sum2[group] += err * err;
+      if ((err < 0.0 ? -err : err) > worst[group]) worst[group] = err < 0.0 ? -err : err;
+      if (real'(sweep_esn0[idx]) / 4.0 < lowest[group]) lowest[group] = real'(sweep_esn0[idx]) / 4.0;
       count[group]++;
     end
 
     foreach (count[g]) begin
+      config = g / 100;
+      level  = g % 100;
       if (count[g] == 0) begin
-        error($sformatf("%s at %0d dB: no burst with an estimate", config_names[g/100], g % 100));
+        error($sformatf("%s at %0d dB: no burst with an estimate", config_names[config], level));
         continue;
       end
       mean = sum[g] / count[g];
       rms  = (sum2[g] / count[g]) ** 0.5;
-      $display("  esn0 %-12s at %2d dB: %0d bursts, %0d without a result, mean error %6.2f dB, rms error %5.2f dB",
-               config_names[g/100], g % 100, count[g], missed[g], mean, rms);
-
-      // 8-bit samples cap the estimate above 20 dB
-      if (g % 100 <= 20) begin
-        bound = 1.0;
-        check(mean <= bound && mean >= -bound,
-              $sformatf("%s at %0d dB: mean esn0 error %.2f dB, limit %.1f", config_names[g/100], g % 100, mean,
-                        bound));
-      end else begin
-        check(mean + real'(g % 100) >= 22.0,
-              $sformatf("%s at %0d dB: mean esn0 %.2f dB, floor 22", config_names[g/100], g % 100,
-                        mean + real'(g % 100)));
-      end
-      if (g % 100 >= 5) check(missed[g] == 0, $sformatf("%s at %0d dB: %0d bursts without a result",
-                                                          config_names[g/100], g % 100, missed[g]));
+      $display("  esn0 %-12s at %2d dB: %0d bursts, %0d without a result, mean error %6.2f dB, rms %5.2f dB, largest %5.2f dB, lowest %6.2f dB",
+               config_names[config], level, count[g], missed[g], mean, rms, worst[g], lowest[g]);
+      if (largest_error[config] < 0.0) continue;
+      if (level >= 6 && level <= 18)
+        check(worst[g] <= largest_error[config],
+              $sformatf("%s at %0d dB: esn0 error %.2f dB, limit %.2f", config_names[config], level, worst[g],
+                        largest_error[config]));
+      if (level >= 21)
+        check(lowest[g] >= lowest_reading[config],
+              $sformatf("%s at %0d dB: esn0 reads %.2f dB, floor %.2f", config_names[config], level, lowest[g],
+                        lowest_reading[config]));
+      if (level >= 6) check(missed[g] == 0, $sformatf("%s at %0d dB: %0d bursts without a result",
+                                                       config_names[config], level, missed[g]));
     end
   endtask
 
