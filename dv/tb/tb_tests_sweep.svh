@@ -109,7 +109,7 @@
   // page's largest error from 6 to 18 dB and lowest reading from 21 to 30 dB, which have no figure for bursts
   // without a pilot block
   task automatic test_esn0_accuracy();
-    string config_names[4] = '{"qpsk np 1", "8psk np 1", "16apsk np 1", "16apsk np 0"};
+    string setting_names[4] = '{"qpsk np 1", "8psk np 1", "16apsk np 1", "16apsk np 0"};
     real   largest_error[4] = '{0.75, 1.50, 1.75, -1.0};
     real   lowest_reading[4] = '{20.25, 19.75, 19.50, -1.0};
     real   err;
@@ -121,7 +121,7 @@
     int    missed[int];
     int    idx;
     int    group;
-    int    config;
+    int    setting;
     int    level;
     real   mean;
     real   rms;
@@ -153,27 +153,27 @@
     end
 
     foreach (count[g]) begin
-      config = g / 100;
+      setting = g / 100;
       level  = g % 100;
       if (count[g] == 0) begin
-        error($sformatf("%s at %0d dB: no burst with an estimate", config_names[config], level));
+        error($sformatf("%s at %0d dB: no burst with an estimate", setting_names[setting], level));
         continue;
       end
       mean = sum[g] / count[g];
       rms  = (sum2[g] / count[g]) ** 0.5;
       $display("  esn0 %-12s at %2d dB: %0d bursts, %0d without a result, mean error %6.2f dB, rms %5.2f dB, largest %5.2f dB, lowest %6.2f dB",
-               config_names[config], level, count[g], missed[g], mean, rms, worst[g], lowest[g]);
-      if (largest_error[config] < 0.0) continue;
+               setting_names[setting], level, count[g], missed[g], mean, rms, worst[g], lowest[g]);
+      if (largest_error[setting] < 0.0) continue;
       if (level >= 6 && level <= 18)
-        check(worst[g] <= largest_error[config],
-              $sformatf("%s at %0d dB: esn0 error %.2f dB, limit %.2f", config_names[config], level, worst[g],
-                        largest_error[config]));
+        check(worst[g] <= largest_error[setting],
+              $sformatf("%s at %0d dB: esn0 error %.2f dB, limit %.2f", setting_names[setting], level, worst[g],
+                        largest_error[setting]));
       if (level >= 21)
-        check(lowest[g] >= lowest_reading[config],
-              $sformatf("%s at %0d dB: esn0 reads %.2f dB, floor %.2f", config_names[config], level, lowest[g],
-                        lowest_reading[config]));
+        check(lowest[g] >= lowest_reading[setting],
+              $sformatf("%s at %0d dB: esn0 reads %.2f dB, floor %.2f", setting_names[setting], level, lowest[g],
+                        lowest_reading[setting]));
       if (level >= 6) check(missed[g] == 0, $sformatf("%s at %0d dB: %0d bursts without a result",
-                                                       config_names[config], level, missed[g]));
+                                                       setting_names[setting], level, missed[g]));
     end
   endtask
 
