@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table esn0-sweep mutants
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table timing-loop esn0-sweep mutants sweep-timing chirp-float
 
 all: lint elab test
 
@@ -132,6 +132,20 @@ bias-table:
 esn0-sweep:
 	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/test_demod
 	cd dv/py && python3 esn0_sweep.py $(abspath $(BUILD))/model/test_demod
+
+timing-loop:
+	cd dv/py && python3 timing_loop.py --jobs 1
+
+# floating-point receive chain on the notch_chirp case at the chirp amplitudes in CHIRP_AMPLITUDES
+CHIRP_AMPLITUDES ?= 126 40 13 7
+chirp-float:
+	cd dv/py && python3 chirp_float.py --notch ideal lms --amplitude $(CHIRP_AMPLITUDES)
+
+# timing-bias sweep over the notch frequency at the top level, outside CI; SWEEP_POINTS picks
+# frequencies from 0 to 0.5 cycle per sample, each run on both sides of centre
+SWEEP_POINTS ?=
+sweep-timing: build-top
+	@python3 scripts/sweep_timing.py --build $(BUILD) --jobs $(JOBS) $(SWEEP_POINTS)
 
 # planted faults of the units whose own tests pass, in CI
 MUTANT_UNITS ?= control buffer decoder notch

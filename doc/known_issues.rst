@@ -18,18 +18,19 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
    * - Test
      - Reason
    * - top-timing_bias_b
-     - With the notch at 0.24 cycle per sample (ksel 0), next to the band
-       edge at 0.25, the mean error is +0.084 symbol with a standard error
-       of 0.011, and the loop slips on some bursts. The -0.17 cycle per
-       sample half meets the target. Near +-0.25 cycle per sample the notch
-       removes much of one edge of the band, and the Gardner S-curve, which
-       is made only of the two edges, falls to 29 % of its clean amplitude
-       (S-curve of the notched pulse in ``dv/py/gardner.py``). The loop then
-       pulls in slowly, its error spreads by 0.12 symbol rms a burst, and
-       the bias it settles at is not the S-curve theory's. Timing loop
-       shifts from 1 to 5, integral shifts 11 to 15 and a gear shift after 64
-       to 200 symbols were tried in the C model only, and none brought the
-       spread of this group under 0.10 symbol. See Limits in
+     - Not yet run on the current loop, which starts at the notch bias and
+       scales its proportional gain by the slope of the notched S-curve
+       (``doc/units/timing.rst``). Before that change the mean error with the
+       notch at 0.24 cycle per sample was +0.084 symbol (standard error
+       0.011). In the loop model (``make timing-loop``) the change brings
+       the mean at +-0.24 to -0.0002 and +0.0020 symbol, but the spread stays
+       at 0.035 and 0.045 symbol rms a burst, so the standard error of 100
+       bursts (0.0035 and 0.0045) is not a third of the target, which the
+       test requires. At +0.25 the model mean is -0.029 symbol. Near the band
+       edge the notch removes one edge of the signal band, from which the
+       Gardner S-curve is made, so its slope falls to a fifth while the
+       detector noise stays. The C model does not yet follow the new loop,
+       so the bursts with an engaged notch also mismatch it. See Limits in
        ``doc/interface.rst``.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
@@ -44,10 +45,43 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        The cause is described under Limits in
        ``doc/interface.rst``. Contractions ksel 1 to 3 and mu_shift 4 and 5
        were tried in the C model only, and each lost the UW or decoded no
-       burst.
+       burst. The floating-point chain (``make chirp-float``) fails in the
+       same way with an unquantized LMS notch. At mu_shift 3, 4 and 5 every
+       burst failed with the chirp 10 dB above the burst, and at mu_shift 3
+       every burst failed at 0 and +5 dB, two of four decoded at -10 dB and
+       all four at -15 and -20 dB. With
+       the zero placed on the chirp's own frequency instead, the same chain
+       decoded all four bursts at +10 dB with a pilot Es/N0 of 11.5 to
+       13.8 dB. The phase turn of a passing zero is therefore tolerated,
+       and the loss comes from the jitter of the LMS zero at the step
+       needed to follow the chirp. The floating-point notch is applied from
+       the first sample and never released, and with no chirp at all it
+       lowers the pilot Es/N0 of these 20 dB bursts to about 5 dB, so for
+       weak chirps it is more pessimistic than the design.
+       ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
 
 Checks not yet in CI
 --------------------
+
+* ``top-esn0_accuracy`` and ``top-notch_chirp_weak`` are written (cases in
+  ``dv/py/terminal.py``, tests in ``dv/tb/tb_tests_sweep.svh``) but have not
+  been built or run, so they are not in ``dv/tb/tests.txt``. esn0_accuracy
+  holds the estimate to the figures of ``doc/units/carrier.rst`` at 10, 15,
+  25 and 30 dB only, and prints the bursts without a pilot block, for which
+  the page has no figure.
+* The timing-bias sweep (``make sweep-timing``) has not been run, so the
+  worst points on each side of the centre are not known and no
+  timing_point test is in ``dv/tb/tests.txt``. The only figure near the
+  band edge is that of ``top-timing_bias_b`` at 0.24 cycle per sample.
+* The C model's Es/N0 and noise scale follow the pilot-block estimate of
+  ``doc/units/carrier.rst``, and its self-checks pass (``make model``). No
+  top-level test has compared it with the RTL of that estimate yet.
+* The C model's timing recovery follows the gain code, the job gain of the
+  proportional path, the start at the notch bias and the 24-bit bias
+  entries of ``doc/units/timing.rst``. Its self-checks pass (``make
+  model``) with hand-worked bias, gain and start values, but the rounding
+  of the proportional product is checked only through G = 32, and no
+  top-level test has compared the model with the RTL of the new loop.
 
 * Every unit now runs at the top level, so coverage (90 % of lines and
   branches with the test plan's cover points) and formal proofs (page
@@ -118,6 +152,23 @@ Checks not yet in CI
 
 Targets not measured
 --------------------
+
+* Timing bias table: ``make bias-table`` checks the interpolated table against
+  the S-curve theory across each whole bin and fails. The largest error is
+  0.0013 symbol at the middle of an eighth and 0.014 symbol at the end of one
+  (``ksel`` 0 next to +-0.25 cycle per sample), against 0.001. The three
+  fraction bits of the notch frequency in the job snapshot cannot resolve the
+  bias there. More bits need a wider ``NOTCH_FRAC_W`` in the snapshot of the
+  notch bank, sequencer and job table, which was not done.
+* The top-level tests top-timing_bias_a, _b and _c, top-qpsk_burst,
+  top-mixed_modcod and top-dd_loop_reset have not been run on the timing
+  recovery with the start at the bias, the proportional gain and the split
+  into ``tnd_tr_start`` and ``tnd_tr_datapath``. Its lint, elaboration and
+  multiplier count (53 of 64) were run.
+* Timing recovery has not been synthesized since the proportional gain
+  multiply, the start at the bias and the 24-bit bias table were added, so the
+  bias interpolation path and the gain product (stage 10) are not timed, and
+  the flip-flop count by class in ``doc/architecture.rst`` was not written.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
