@@ -19,8 +19,8 @@ N_SYMBOLS = 530
 N_BURSTS = 100
 RMS = 32.0
 TARGET = 0.01
-FREQS = (-0.40, -0.31, -0.26, -0.25, -0.24, -0.22, -0.17, -0.10, 0.0, 0.10, 0.17, 0.22, 0.24, 0.25, 0.26,
-         0.31, 0.40)
+# each point's seed follows its place in the list
+FREQS = (-0.40, -0.31, -0.24, -0.17, 0.0, 0.10, 0.22, 0.24, 0.25, 0.40)
 
 
 def farrow(a, b, c, d, mu):
