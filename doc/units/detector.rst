@@ -14,7 +14,9 @@ Sub-modules:
 ==================  ==================================================================
 Module              Contents
 ==================  ==================================================================
-tnd_sequencer       pipeline stages, contexts, plan walk, capture and abort rules
+tnd_sequencer       contexts, stage records, burst settings, job request, outputs
+tnd_seq_walk        stages 1 to 3: restart, flush, plan read, due and overlap tests
+tnd_seq_capture     stages 7 and 8: job grant, pages, capture and abort rules
 tnd_plan_store      two plan banks, the per-carrier plan index, table bus access
 tnd_staging_ring    staging RAM, ring insert and word rotation
 tnd_burst_geometry  data and burst symbol counts from modulation and code

@@ -1,0 +1,142 @@
+package tnd_seq_pkg;
+  import tnd_pkg::*;
+
+  localparam int K_W = LEN_W + 1;
+  localparam int RING_W = 5;
+  localparam int FCAUSE_W = 3;
+  localparam int GAP_MAX = 32;
+  localparam int LATE_MAX = 15;
+  localparam int SNAP_K = WINDOW_HALF + 2 * UW_LEN;
+  localparam int DET_K = DET_ENTRIES;
+
+  localparam logic [FCAUSE_W-1:0] FC_NONE = 3'd0;
+  localparam logic [FCAUSE_W-1:0] FC_INVALID = 3'd1;
+  localparam logic [FCAUSE_W-1:0] FC_UNSORTED = 3'd2;
+  localparam logic [FCAUSE_W-1:0] FC_SHORT = 3'd3;
+  localparam logic [FCAUSE_W-1:0] FC_CTRL = 3'd4;
+
+  typedef struct packed {
+    logic [START_W-1:0]    counter;
+    logic                  bank;
+    logic                  more;
+    logic                  flush;
+    logic [PLAN_CNT_W-1:0] pos;
+    logic [START_W-1:0]    start;
+    logic [RING_W-1:0]     ring_pos;
+    logic [K_W-1:0]        k;
+    logic                  open;
+    logic                  fetched;
+    logic [FCAUSE_W-1:0]   fcause;
+  } ctx_a_t;
+
+  typedef struct packed {
+    logic [LEN_W-1:0]    length;
+    logic [UW_IDX_W-1:0] uw;
+    logic [K_W-1:0]      step_off;
+    logic [PAGE_W-1:0]   page1;
+    logic                job_ok;
+    logic                aborted;
+    logic                full;
+    logic                spacing;
+    logic [N_NOTCH-1:0]  engaged;
+    logic                sbe;
+    logic                dbe;
+    logic                det_sent;
+    logic                live;
+  } ctx_c_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [PAGE_W-1:0] head;
+    logic [PAGE_W-1:0] cur;
+    logic [WORD_W-1:0] ring;
+  } ctx_s_t;
+
+  localparam ctx_a_t A_INIT = '{k: K_W'(GAP_MAX), default: '0};
+
+  // a lost context walks no entry until the next tick
+  localparam ctx_a_t A_LOST = '{k: K_W'(GAP_MAX), pos: '1, default: '0};
+
+  // one entry's state down the pipeline; fields fill in stage by stage
+  typedef struct packed {
+    logic                                 visit;
+    logic sample;
+    logic                                 disabled;
+    logic                                 ctrl_dbe;
+    logic                                 a_lost;
+    logic                                 ctx_dbe;
+    logic                                 ctx_abort;
+    logic                                 held;
+    logic [CARRIER_W-1:0]                 carrier;
+    logic                                 restart;
+    logic                                 bank;
+    logic [SLOT_W-1:0]                    slot;
+    logic                                 spacing;
+    ctx_a_t                               a;
+    logic                                 has_entry;
+    logic [PLAN_CNT_W-1:0]                count;
+    logic                                 flush_drop;
+    logic                                 flush_end;
+    logic                                 fetch;
+    logic                                 due;
+    logic                                 overlap;
+    logic [RING_W-1:0]                    late;
+    logic [PLAN_IDX_W-1:0]                plan_addr;
+    plan_entry_t                          entry;
+    ctx_c_t                               c;
+    logic                                 plan_dbe;
+    logic                                 open_now;
+    logic                                 plan_err;
+    drop_cause_e                          cause;
+    logic                                 in_cap;
+    logic [K_W-1:0]                       k;
+    logic                                 closing;
+    logic                                 dis_close;
+    logic                                 invalid;
+    logic                                 unsorted;
+    logic [FCAUSE_W-1:0]                  fcause;
+    ctx_s_t                               s;
+    logic                                 s_sbe;
+    logic                                 s_dbe;
+    logic                                 job_gnt;
+    logic [JOB_W-1:0]                     job;
+    logic                                 abort_nd;
+    logic                                 need_page;
+    entry_t                               sample_value;
+    logic [GAIN_W-1:0]                    gain;
+    notch_state_t [N_NOTCH-1:0]           notch;
+    logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
+  } pipe_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [JOB_W-1:0] job;
+  } pend_abort_t;
+
+  // registered outputs of stage 9
+  typedef struct packed {
+    logic                 c_we;
+    logic                 s_we;
+    logic [CARRIER_W-1:0] carrier;
+    ctx_c_t               c;
+    ctx_s_t               s;
+    buf_wr_t              buf_wr;
+    link_wr_t             link_wr;
+    chain_free_t          chain_free;
+    job_snap_t            job_snap;
+    job_close_t           job_close;
+    det_req_t             det_req;
+  } out_t;
+
+
+  // fetch checks in priority order
+  function automatic logic [FCAUSE_W-1:0] fetch_cause(input logic plan_dbe, input logic invalid,
+                                                      input logic unsorted, input logic short_len);
+    if (plan_dbe) return FC_CTRL;
+    if (invalid) return FC_INVALID;
+    if (unsorted) return FC_UNSORTED;
+    if (short_len) return FC_SHORT;
+    return FC_NONE;
+  endfunction
+
+endpackage

@@ -1,0 +1,237 @@
+module tnd_seq_walk
+  import tnd_pkg::*;
+  import tnd_seq_pkg::*;
+(
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_tick,
+    input logic [SLOT_W-1:0] i_slot,
+    input logic              i_plan_bank,
+    input logic              i_init_done,
+
+    // stage 1
+    input  fe_entry_t    i_s1_entry,
+    input  carrier_cfg_t i_s1_ccfg,
+    input  logic         i_s1_ccfg_dbe,
+    input  carrier_evt_t i_spacing,
+    output pipe_t        o_p1,
+
+    // stage 2
+    input  pipe_t                        i_p2,
+    input  ctx_a_t                       i_a_rd,
+    input  logic                         i_a_dbe,
+    output logic                         o_idx_bank,
+    output logic        [ CARRIER_W-1:0] o_idx_carrier,
+    input  plan_index_t                  i_idx,
+    output logic                         o_plan_rd_en,
+    output logic                         o_plan_rd_bank,
+    output logic        [PLAN_IDX_W-1:0] o_plan_rd_addr,
+    output pipe_t                        o_p2_nxt,
+
+    // stage 3
+    input  pipe_t       i_p3,
+    input  ctx_c_t      i_c_rd,
+    input  plan_entry_t i_plan_entry,
+    input  logic        i_plan_dbe,
+    input  logic        i_s3_ctx_dbe,
+    output pipe_t       o_p3_nxt,
+
+    output logic o_tmr_err
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_t p1, p2, p3;
+  pipe_t p2_nxt, p3_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2*IN_W-1:0] unused_s1_sample;
+  logic [CCFG_W-2:0] unused_s1_ccfg;
+  logic [N_CARRIERS-1:0] restart_nxt, restart_r;
+  logic [N_CARRIERS-1:0] pend_sp_nxt, pend_sp_r;
+  logic [N_CARRIERS-1:0] pend_dbe_nxt, pend_dbe_r;
+  logic   [        2:0] tmr_err;
+  ctx_a_t               a_base;
+  ctx_a_t               a_norm;
+  logic                 flush_now;
+  logic                 ctx_dbe_now;
+  logic                 held_now;
+  logic   [START_W-1:0] lateness;
+  logic   [    K_W-1:0] close_k;
+
+  assign p2 = i_p2;
+  assign p3 = i_p3;
+
+  // restart flags, set for every carrier at the tick and taken by its next sample
+  always_comb begin
+    restart_nxt = restart_r;
+    if (p1.restart) restart_nxt[p1.carrier] = 1'b0;
+    if (i_tick) restart_nxt = '1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_restart_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (restart_nxt),
+      .o_q    (restart_r),
+      .o_err  (tmr_err[0])
+  );
+
+  // stage 1
+  always_comb begin
+    p1          = '0;
+    p1.visit    = i_s1_entry.valid && i_init_done;
+    p1.sample   = p1.visit && !i_s1_entry.token && i_s1_ccfg.enable;
+    p1.disabled = p1.visit && !i_s1_ccfg.enable;
+    p1.ctrl_dbe = p1.visit && i_s1_ccfg_dbe;
+    p1.carrier  = i_s1_entry.carrier;
+    p1.restart  = p1.sample && restart_r[i_s1_entry.carrier];
+    p1.bank     = i_plan_bank;
+    p1.slot     = i_slot;
+    p1.spacing  = p1.sample && pend_sp_r[i_s1_entry.carrier];
+  end
+
+  assign unused_s1_sample = {i_s1_entry.i, i_s1_entry.q};
+  assign unused_s1_ccfg   = i_s1_ccfg[CCFG_W-1:1];
+
+  // pending spacing flags, taken by the next sample
+  always_comb begin
+    pend_sp_nxt = pend_sp_r;
+    if (p1.spacing) pend_sp_nxt[p1.carrier] = 1'b0;
+    if (i_spacing.valid) pend_sp_nxt[i_spacing.carrier] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_pend_sp_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (pend_sp_nxt),
+      .o_q    (pend_sp_r),
+      .o_err  (tmr_err[1])
+  );
+
+  // stage 2: restart, flush of entries not reached, plan read
+  assign a_base    = (p2.visit && i_a_dbe) ? A_LOST : i_a_rd;
+  assign flush_now = p2.sample && (a_base.flush || (p2.restart && a_base.more));
+
+  always_comb begin
+    a_norm      = a_base;
+    a_norm.bank = (p2.sample && !flush_now) ? p2.bank : a_base.bank;
+    if (p2.restart) a_norm.counter = '0;
+    if (p2.restart && !flush_now) begin
+      a_norm.pos     = '0;
+      a_norm.fetched = 1'b0;
+    end
+    if (flush_now) begin
+      a_norm.flush   = 1'b1;
+      a_norm.fetched = 1'b0;
+    end
+  end
+
+  assign o_idx_bank    = a_norm.bank;
+  assign o_idx_carrier = p2.carrier;
+
+  // the entry at pos is read on every sample; stage 3 decides whether it is used
+  always_comb begin
+    p2_nxt            = p2;
+    p2_nxt.a          = a_norm;
+    p2_nxt.a_lost     = p2.visit && i_a_dbe;
+    p2_nxt.count      = i_idx.count;
+    p2_nxt.has_entry  = p2.sample && (a_norm.pos < i_idx.count);
+    p2_nxt.fetch      = p2_nxt.has_entry && !a_norm.fetched && !flush_now;
+    p2_nxt.flush_drop = flush_now && p2_nxt.has_entry;
+    p2_nxt.flush_end  = flush_now && ((a_norm.pos + 1'b1) >= i_idx.count);
+    p2_nxt.plan_addr  = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
+  end
+
+  assign o_plan_rd_en   = p2_nxt.has_entry;
+  assign o_plan_rd_bank = a_norm.bank;
+  assign o_plan_rd_addr = p2_nxt.plan_addr;
+
+  // stage 3: due and overlap tests, open or plan error
+  assign close_k  = {i_c_rd.length, 1'b0} + K_W'(2 * WINDOW_HALF - 1);
+
+  assign lateness = p3.a.counter - p3.a.start;
+
+  // a context double-bit error aborts the open capture at the carrier's next sample, because
+  // the write of a token is lost when a sample follows it closely; context c tells whether a
+  // capture is open once context a is lost
+  assign ctx_dbe_now = p3.a_lost || (p3.visit && i_s3_ctx_dbe);
+  assign held_now    = p3.a.open || i_c_rd.live;
+
+  // a disabled visit takes the pending abort too, so the capture it closes keeps cause 6
+  always_comb begin
+    pend_dbe_nxt = pend_dbe_r;
+    if (p3.sample || p3.disabled) pend_dbe_nxt[p3.carrier] = 1'b0;
+    else if (ctx_dbe_now && held_now) pend_dbe_nxt[p3.carrier] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_pend_dbe_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (pend_dbe_nxt),
+      .o_q    (pend_dbe_r),
+      .o_err  (tmr_err[2])
+  );
+
+  always_comb begin
+    p3_nxt = p3;
+    p3_nxt.ctx_dbe = p3.sample && (ctx_dbe_now || pend_dbe_r[p3.carrier]);
+    p3_nxt.ctx_abort = p3_nxt.ctx_dbe && held_now;
+    p3_nxt.held = held_now;
+    p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && (ctx_dbe_now || pend_dbe_r[p3.carrier]));
+    // an entry fetched with a double-bit error acts at once, because its start is unknown
+    p3_nxt.due = p3.sample && p3.a.fetched
+               && ((p3.a.counter >= p3.a.start) || (p3.a.fcause == FC_CTRL));
+    p3_nxt.late = lateness[RING_W-1:0];
+    p3_nxt.overlap  = p3.a.open || (lateness > START_W'(LATE_MAX))
+                    || (p3.a.k <= K_W'(WINDOW_HALF) + K_W'(lateness[RING_W-1:0]));
+    p3_nxt.entry = i_plan_entry;
+    p3_nxt.plan_dbe = i_plan_dbe;
+    p3_nxt.c = i_c_rd;
+    p3_nxt.cause = CAUSE_NONE;
+    case (p3.a.fcause)
+      FC_INVALID:  p3_nxt.cause = CAUSE_PLAN_BAD;
+      FC_UNSORTED: p3_nxt.cause = CAUSE_PLAN_UNSORTED;
+      FC_SHORT:    p3_nxt.cause = CAUSE_PLAN_SHORT;
+      FC_CTRL:     p3_nxt.cause = CAUSE_CTRL_MEM;
+      default: begin
+        if (i_plan_dbe || p3_nxt.ctx_dbe) begin
+          p3_nxt.cause = CAUSE_CTRL_MEM;
+        end else if (p3_nxt.overlap) begin
+          p3_nxt.cause = CAUSE_PLAN_OVERLAP;
+        end
+      end
+    endcase
+    if (p3.flush_drop) p3_nxt.cause = CAUSE_NOT_REACHED;
+    p3_nxt.open_now = p3_nxt.due && (p3_nxt.cause == CAUSE_NONE);
+    p3_nxt.plan_err = (p3_nxt.due && (p3_nxt.cause != CAUSE_NONE)) || p3.flush_drop;
+    p3_nxt.in_cap = p3.sample && ((p3.a.open && !p3_nxt.ctx_abort) || p3_nxt.open_now);
+    p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(p3_nxt.late);
+    p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k) && !p3_nxt.ctx_abort;
+    p3_nxt.dis_close = p3.disabled && held_now;
+    p3_nxt.invalid   = (i_plan_entry.modulation == MOD_W'(MOD_RSVD))
+                     || (i_plan_entry.length > LEN_W'(MAX_BURST));
+    p3_nxt.unsorted = (p3.a.pos != '0) && (i_plan_entry.start <= p3.a.start);
+  end
+
+  assign o_p1      = p1;
+  assign o_p2_nxt  = p2_nxt;
+  assign o_p3_nxt  = p3_nxt;
+
+  assign o_tmr_err = |tmr_err;
+
+`ifndef SYNTHESIS
+  a_plan_read_on_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_plan_rd_en |-> p2.sample);
+  a_flush_not_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p2_nxt.fetch && p2_nxt.flush_drop));
+`endif
+
+endmodule
