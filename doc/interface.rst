@@ -168,18 +168,14 @@ Cause  Name              Meaning
 7      carrier disabled  the carrier was disabled during the capture
 8      plan invalid      modulation 3, an unusable code table entry, or a length above 2,560 symbols
 9      not reached       the superframe ended before the sample at the entry's start
+10     no sample         the carrier took no sample in the entry's superframe
 =====  ================  ===========================================================================
 
-Entries not reached are dropped at the carrier's first samples after the
-tick, one entry a sample and in plan order, before the carrier walks the new
-plan. Their headers are built from the bank that was active in their
-superframe, which a switch at that tick has made the shadow bank. Software
-must not write that bank until every such carrier has taken as many samples
-as it has entries not reached, because a write before then can change their
-headers. Two cases break the one-header rule of the switch output: the
-entries of a superframe in which the carrier takes no sample, and the entries
-still left when the next tick comes while a carrier is dropping them, get no
-header.
+Every entry of the active plan yields one header. An entry that has not
+acted when its superframe ends is dropped after the tick with cause 9 when its
+carrier took at least one sample in that superframe, and with cause 10 when
+the carrier took none (it was disabled, or the channelizer did not serve it).
+Causes 9 and 10 have no counter of their own and count in ``CNT_DROPPED``.
 
 Burst format
 ------------
@@ -228,22 +224,36 @@ flags.
 Entries not reached
 ~~~~~~~~~~~~~~~~~~~
 
-Each carrier keeps a flag ``more`` that tells whether entries of its plan walk
-remain. Every sample visit of the enabled carrier outside a flush sets it to
-pos < count after the visit's fetch or act, with count from the plan index of
-the bank walked in that visit. Scrub tokens and visits of a disabled carrier
-leave it unchanged. A flush sets it to 1 when it ends, so the next visit
-recomputes it, and a tick that comes before that visit starts a flush of the
-new bank from its first entry.
+The sequencer keeps the walk position of every carrier (``pos``, the next
+entry, and ``more``, set while pos < count) in triplicated registers apart
+from its context RAM. Every sample visit of the enabled carrier writes them
+after its fetch or act. Scrub tokens, visits of a disabled carrier and sample
+visits that find the carrier's context A lost leave them unchanged.
 
-At the carrier's first sample visit after a tick, ``more`` = 1 starts the
-flush, which drops one entry a visit with cause 9 from pos on. The header of
-such an entry takes its fields when the flush visit reads the entry: the bank
-of the walk, the plan fields of that bank's entry as it holds them then, and
-the slot count of the superframe that ended at the last tick before the visit.
-A carrier without a sample visit for several superframes therefore reports its
-entries not reached with the slot of the latest superframe that ended, not of
-the superframe they were planned in.
+Eight cycles after each tick, when the last sample of the ended superframe has
+written its walk position, the sweep starts. It takes, in carrier order, every
+carrier that took no sample since the previous tick (from entry 0, cause 10)
+and every other carrier with ``more`` = 1 (from pos, cause 9). For each such
+carrier it drops the entries from that position to the end of the carrier's
+range in the bank that was active before the tick, in plan order. Each header
+carries the entry as the bank holds it, that bank, plan_idx = first + pos, the
+slot count of the superframe that ended at the tick, zero symbol counts and
+zero burst settings. A carrier that stays silent for several superframes
+therefore gets the entries of each superframe with that superframe's slot.
+
+From the tick until the sweep has finished with a carrier it takes, that
+carrier acts on no entry of the new superframe. Its walk fetches as usual, and
+an entry that becomes due meanwhile acts at the carrier's first sample visit
+after the sweep has passed it, with a lateness larger by the samples it
+waited. So the swept headers of a carrier follow every header of their own
+superframe and come before every header of the next one.
+
+From the tick until the sweep has ended, a PLAN or PLAN_INDEX write to the bank
+that was active before the tick ends with PSLVERR and has no effect. Reads are
+answered as usual. When the tick applied a switch this bank is the shadow
+bank, so software must wait for the sweep before it writes the next plan. The
+sweep ends within 2,048 cycles of the tick, and a tick must come no sooner
+than 2,048 cycles after the previous one.
 
 APB
 ---
@@ -296,7 +306,7 @@ Address  Name              Access  Reset       Fields
 0x084    CNT_CRC_FAIL      RO      0           headers with status CRC failed
 0x088    CNT_NOT_DETECTED  RO      0           headers with status not detected
 0x08C    CNT_DROPPED       RO      0           headers with status dropped
-0x090    CNT_CAUSE1        RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC (cause 9 has no counter of its own)
+0x090    CNT_CAUSE1        RO      0           dropped headers with cause 1; causes 2 to 8 follow at 0x094 to 0x0AC (causes 9 and 10 have no counter of their own)
 0x0B0    CNT_SBE           RO      0           corrected single-bit memory errors, all memories
 0x0B4    CNT_DBE           RO      0           uncorrectable memory errors, all memories
 0x0B8    CNT_TMR           RO      0           cycles with a voter disagreement, summed over units
@@ -463,6 +473,7 @@ Case                                                    Outcome
 ======================================================  ==================================================
 shadow table write while a commit is pending            PSLVERR, no effect
 shadow table read while a commit is pending             returns the shadow copy
+PLAN or PLAN_INDEX write to the swept bank in a sweep   PSLVERR, no effect
 commit request completing in the tick cycle             applied at that tick
 commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
@@ -586,13 +597,18 @@ is disabled after the error was found and before its next sample, the capture
 is closed at the switch with that same header, cause 6 and ``dbe`` rather than
 cause 7, because the error ended the capture first, and no abort is left
 waiting for the carrier's samples after it is enabled again. A lost context A
-also loses the carrier's place in the plan, so the carrier takes no further
-entry until the next tick, and its entries left in that superframe get no
-header.
+stops the carrier's plan walk until the next tick. The walk position is kept
+apart from context A, so its entries left in that superframe are dropped by
+the sweep after the tick with cause 9.
 
 A single-bit error corrected in the staging word of a carrier whose capture is
-open sets ``sbe`` in that burst's header. A corrected error in a context, or
-in a staging word read while no capture is open, sets no header flag.
+open sets ``sbe`` in that burst's header, and a double-bit error sets ``dbe``.
+A corrected error in a context, or in a staging word read while no capture is
+open, sets no header flag. Each error found in a staging word counts once in
+``CNT_SBE`` or ``CNT_DBE``, also when a scrub token finds it and a sample of
+the carrier follows the token within eight cycles. The flag reaches the
+burst's header in that case too, and a word with a double-bit error is stored
+only with ``dbe`` set.
 
 A double-bit error in a job-table row drops the burst with one header of
 cause 6 and ``dbe`` set, also when the burst is already being decoded. Egress

@@ -15,8 +15,9 @@ Sub-modules:
 Module              Contents
 ==================  ==================================================================
 tnd_sequencer       contexts, stage records, burst settings, job request, outputs
-tnd_seq_walk        stages 1 to 3: restart, flush, plan read, due and overlap tests
+tnd_seq_walk        stages 1 to 3: restart, plan read, due and overlap tests
 tnd_seq_capture     stages 7 and 8: job grant, pages, capture and abort rules
+tnd_seq_sweep       walk positions, sweep of the entries left after a tick
 tnd_plan_store      two plan banks, the per-carrier plan index, table bus access
 tnd_staging_ring    staging RAM, ring insert and word rotation
 tnd_burst_geometry  data and burst symbol counts from modulation and code
@@ -81,7 +82,7 @@ carrier rule below.
 Stage  Work
 =====  ===============================================================================
 1      read context A, latch restart flag, bank and slot of the entry, spacing flag
-2      correct A, superframe restart and flush, read the plan entry at pos, read C
+2      correct A, superframe restart, read the plan entry at pos, read C
 3      correct plan entry and C, due and overlap tests, open or plan error
 4      ``o_s4_capture_*``, code table look-up, coded bits
 5      data symbols
@@ -111,7 +112,7 @@ Field     Bits  Word     Meaning
 counter   24    A        samples of the carrier since the tick (value of this sample)
 bank      1     A        plan bank of the walk
 more      1     A        entries of the walk's bank remain (pos < count after the visit)
-flush     1     A        entries of the previous superframe are being dropped
+flush     1     A        unused, written as 0
 pos       9     A        next plan entry of the carrier, relative to its first entry
 start     24    A        start of the fetched entry, or of the last acted entry
 ring_pos  5     A        ring position of this sample
@@ -164,9 +165,8 @@ Control changes the bank, the active registers and the code table in that same
 cycle. Tokens and disabled entries leave the flag set, and a carrier that sees
 no sample for any number of ticks restarts at its next sample visit.
 
-At a sample visit that took a set flag, the sequencer first sets counter = 0
-and then either starts the flush (more = 1, below) or sets pos = 0, fetched =
-0 and bank to the entry's bank (more = 0). The sample's counter value is then
+At a sample visit that took a set flag, the sequencer sets counter = 0, pos =
+0, fetched = 0 and bank to the entry's bank. The sample's counter value is then
 ``counter``, and the context keeps counter + 1, saturating at 2^24 - 1.
 Nothing is touched at the tick itself.
 
@@ -206,24 +206,24 @@ later such cycle without a table access, unless a PLAN write of the same
 entry came first. A visit that finds no free cycle within 64 cycles ends
 without a check. Errors go out on ``o_scrub_evt``, a double error as fatal.
 
-The index and the plan entry are read in the walk's bank, which is the
-context's ``bank`` during a flush and the entry's bank otherwise. The pipeline
-reads the entry at pos on every sample visit while pos < count.
-Its errors are counted only at the fetch and at the act, the two visits that
-use the entry.
+The index and the plan entry are read in the entry's bank. The pipeline reads
+the entry at pos only at a sample visit that fetches it or finds it due (the
+due test of the act without the sweep hold). Its errors are counted at the
+fetch and at the act. The sweep reads the plan in cycles without a pipeline
+read, and the table bus and scrubber wait for both.
 
 Plan walk
 ~~~~~~~~~
 
 Every entry takes two sample visits: a fetch and an act. At a sample visit of
-an enabled carrier, after the restart rule and outside a flush:
+an enabled carrier, after the restart rule:
 
 * if fetched = 0 and pos < count, the entry at address ``first + pos`` (mod
   256) is fetched: fcause is set by the fetch checks, start takes the entry's
   start and fetched = 1;
-* else if fetched = 1 and the sample's counter >= start, or fcause is 4, the
-  entry acts: it opens a capture or drops with a plan error, pos increments
-  and fetched = 0;
+* else if fetched = 1, the sample's counter >= start or fcause is 4, and the
+  sweep does not hold the carrier, the entry acts: it opens a capture or drops
+  with a plan error, pos increments and fetched = 0;
 * otherwise the walk does nothing.
 
 An entry therefore acts at the first sample with counter >= start after the
@@ -237,31 +237,43 @@ the visit, more = 1 when pos < count (pos after the act).
 Entries not reached
 ~~~~~~~~~~~~~~~~~~~
 
-An entry whose start is not reached before the next tick is dropped with cause
-9 (not reached) at the carrier's first sample visits of a later superframe.
-When the restart finds more = 1, the carrier enters the flush: flush = 1,
-fetched = 0, and bank and pos stay those of the old walk. At every sample
-visit with flush = 1 (the restart visit included):
+The walk positions sit in ``tnd_seq_sweep``: for every carrier pos and more in
+triplicated registers, written in stage 8 by every sample visit whose context
+A is not lost (pos is not all ones), and the restart flags as they stood in the
+tick cycle. A lost context A carries pos = 511, so the samples that follow it
+until the next restart leave the registers alone.
 
-* if pos < count in the old bank, the entry at ``first + pos`` of the old bank
-  is read and ``o_job_req`` is sent with drop = 1, cause 9, that entry, the
-  old bank, plan_idx = first + pos, the slot of the previous superframe and
-  n_symbols = n_data = 0, and pos increments;
-* when pos (after the increment) is no longer below count, the flush ends:
-  flush = 0, pos = 0, fetched = 0, more = 1 and bank takes the entry's bank.
+A sweep starts eight cycles after each tick, once every sample of the ended
+superframe has passed stage 8, and holds every carrier from the tick on. In
+its first cycle it releases the carriers it has no work for and keeps the
+others: a carrier whose restart flag was still set in the tick cycle (no
+sample since the previous tick) is swept from entry 0 with cause 10, and a
+carrier with more = 1 is swept from pos with cause 9. The bank is
+``i_plan_bank`` of the tick cycle and the slot is the previous-slot register.
+The sweep then takes the held carriers in carrier order:
 
-The walk neither fetches nor acts during a flush, so the new superframe's first
-entry is fetched at the visit after the flush ends. One entry is dropped a
-visit, so n unreached entries delay the new walk by n visits and raise the
-lateness of an early first entry by as much. A capture that is open continues
-through the flush. The dropped headers follow every earlier header of the
-carrier and come before the headers of the new superframe.
+1. It reads the carrier's plan index in that bank. When pos >= count it
+   releases the carrier and sets its registers to pos = 0, more = 1, so the
+   next superframe is swept in full if no sample comes.
+2. Otherwise it reads entry ``first + pos`` in a cycle in which stage 2 reads
+   no plan entry, increments pos, and in a later cycle in which stage 6 sends
+   no job request it sends ``o_job_req`` with drop = 1, the cause, that entry,
+   the bank, plan_idx = first + pos, the slot and zero counts and settings.
 
-The entries are read from the bank that has become the shadow bank. A write
-by software to that carrier's shadow plan or index before the flush has read
-them changes the fields of these headers. A tick that comes during a flush
-does not restart it, so the flush goes on in the old bank, and the entries of
-a superframe in which the carrier had no sample visit get no header.
+A held carrier acts on no entry. Stage 3 tests the hold, so an entry of the
+new walk that is due waits for the first sample after the release, and its
+lateness grows by the samples it waited. The samples of a held carrier do not
+write the walk registers, so the sweep owns them until the release. A carrier
+released with entries swept has acted on nothing of the new superframe, so
+pos = 0 is exact. A capture open across the tick continues during the sweep.
+
+The sweep asserts a hold on the bank it reads from the tick until it ends.
+The plan store answers a PLAN or PLAN_INDEX write to that bank with ``err``
+and leaves the bank unchanged. A sweep spends one cycle on a carrier without
+entries left and three on each dropped entry, plus the cycles it waits for the
+plan port (two pipeline reads an entry at most) and for the request port, so
+it ends well within 2,048 cycles. An assertion checks that no tick comes while
+a sweep runs.
 
 Fetch checks, in priority order:
 
@@ -383,6 +395,25 @@ staging words read during the capture. The cause is ``CAUSE_BUF_FULL`` for an
 abort for want of a page and ``CAUSE_NONE`` otherwise. An aborted capture owns
 no pages at its close, so its head and tail are sent as 0. Without a job
 nothing is sent.
+
+Staging errors
+~~~~~~~~~~~~~~
+
+A visit that finds a single or double error in the staging word in stage 7
+(``sbe``, ``dbe``) counts it on ``o_prot`` and sets the flag of the open
+capture, and the word is written back with fresh check bits in stage 9. Two
+rules keep a scrub token and a sample of its carrier that follows within eight
+cycles from losing or repeating the error:
+
+* A visit whose stage-6 read meets an earlier visit of the same carrier in
+  stage 7, 8 or 9 that found an error ignores the errors of its own read,
+  because it read the same word before the write-back. It neither counts them
+  nor sets a flag from them.
+* A visit other than a sample that finds an error while a capture is held
+  (and does not close it) sets the carrier's pending staging flags, held in
+  triplicated registers. The carrier's next sample or disabled visit that
+  closes the capture ORs them into the capture's flags in stage 8 and clears
+  them, because its context C may have been read before the token wrote it.
 
 Aborts
 ~~~~~~
@@ -576,8 +607,7 @@ flip-flop arrays       context C 32 x 55, request queue 32 x 54, spill queue 4 x
 Limits
 ------
 
-* Entries of a superframe in which the carrier had no sample visit, and
-  entries left when a tick comes during a flush, get no header.
+* A tick must not come while a sweep runs (an assertion checks it).
 * The request queue holds 32 requests and the spill queue 4 more. A burst whose
   request is spilled is reported not detected whatever it held. An assertion
   checks that the spill queue never overflows.
