@@ -143,16 +143,17 @@ Features not built
 Weaknesses
 ----------
 
-* The plan entries of a superframe in which a carrier has no sample visit
-  (a disabled carrier, or a carrier the channelizer does not serve) get no
-  header, and neither do the entries left when a tick comes during a flush of
-  entries not reached. A carrier disabled for several superframes drops its
-  entries not reached when it is enabled again, with the slot of the
-  superframe before that one. The token that every carrier gets after each
-  tick drops no entry, so it does not produce these headers.
-* Entries not reached are read from the bank that has become the shadow bank.
-  The specification asks software to leave that bank alone until those
-  entries are dropped. Nothing enforces it, and no test writes the bank early.
+* The sweep of entries left at a tick holds the snapshot of one tick. A tick
+  that comes while it runs is outside the specification and only an
+  assertion reports it. The bound of 2,048 cycles is worked out from the
+  sweep's cycle counts and the pipeline's use of the plan and request ports,
+  not measured, and no test runs a superframe near that length.
+* A carrier held by the sweep acts on no entry of the new superframe, so an
+  entry with an early start on a carrier swept late (many entries left on
+  carriers of lower number) can be dropped for overlap (lateness above 15).
+  No test aims at it.
+* No test yet covers cause 10, the refused write to the swept bank or a
+  context A loss followed by the sweep.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
 * A double-bit error in a page link leaves the pages behind the broken link
@@ -203,18 +204,10 @@ Weaknesses
   writes it again. A bank switch in the few cycles before the rewrite lands
   cancels it, and the broken word is then counted again when its bank is
   next active. No test commits while the rewrite is pending.
-* A double-bit error in context A of the sequencer loses the carrier's place
-  in the plan, so its entries left in that superframe get no header.
-* A token that reads a staging word with a single-bit or double-bit error
-  during an open capture sets the flag in context C and writes the word back
-  with new check bits. A sample of the same carrier that enters the pipeline
-  four to seven cycles after the token reads the written word but context C
-  from before the token, and writes it back, so the burst's ``sbe`` or
-  ``dbe`` flag is lost, and after a double-bit error the damaged entries are
-  stored without a flag. A sample one to three cycles after the token reads
-  the word before the write and sets the flag itself, and the error counts
-  twice in ``CNT_SBE`` or ``CNT_DBE``. Tokens come only with scrubbing on or
-  after a tick, and no test aims at this window.
+* The staging error rules for a sample that follows a scrub token within
+  eight cycles (pending flags, and the stale read that is not counted again)
+  are not aimed at by any test. Tokens come only with scrubbing on or after a
+  tick.
 * A scrub visit of an active plan bank word, an extrinsic RAM word or a word
   of the LLR half being decoded gives up after 64 cycles without a free port.
   Under heavy traffic (a beat every cycle, or a decoder that is never idle)

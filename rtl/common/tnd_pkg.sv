@@ -110,7 +110,8 @@ package tnd_pkg;
     CAUSE_CTRL_MEM      = 4'd6,
     CAUSE_DISABLED      = 4'd7,
     CAUSE_PLAN_BAD      = 4'd8,
-    CAUSE_NOT_REACHED   = 4'd9
+    CAUSE_NOT_REACHED   = 4'd9,
+    CAUSE_NO_SAMPLE     = 4'd10
   } drop_cause_e;
 
   localparam int N_CAUSES = 9;

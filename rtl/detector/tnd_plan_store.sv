@@ -17,6 +17,13 @@ module tnd_plan_store
     input  logic                        i_idx_bank,
     input  logic        [CARRIER_W-1:0] i_idx_carrier,
     output plan_index_t                 o_idx,
+    input  logic                        i_sweep_idx_bank,
+    input  logic        [CARRIER_W-1:0] i_sweep_idx_carrier,
+    output plan_index_t                 o_sweep_idx,
+
+    // writes refused to a bank the sweep reads
+    input logic i_hold,
+    input logic i_hold_bank,
 
     // table bus
     input  tbus_req_t i_tbus,
@@ -124,8 +131,9 @@ module tnd_plan_store
           req_nxt.bank = !i_plan_bank;
           req_nxt.addr = i_tbus.addr[PLAN_IDX_W-1:0];
           req_nxt.wdata = i_tbus.wdata[PLAN_ENTRY_W-1:0];
-          req_nxt.err   = tb_plan ? (i_tbus.addr >= TBL_ADDR_W'(PLAN_DEPTH))
-                                  : (i_tbus.addr >= TBL_ADDR_W'(N_CARRIERS));
+          req_nxt.err   = (tb_plan ? (i_tbus.addr >= TBL_ADDR_W'(PLAN_DEPTH))
+                                   : (i_tbus.addr >= TBL_ADDR_W'(N_CARRIERS)))
+                        || (i_tbus.write && i_hold && (i_hold_bank == !i_plan_bank));
           state_nxt = tb_plan ? TB_ACCESS : TB_RESP;
         end
       end
@@ -211,8 +219,9 @@ module tnd_plan_store
     );
   end
 
-  assign o_idx      = idx_q[{i_idx_bank, i_idx_carrier}];
-  assign tmr_err[3] = |idx_err;
+  assign o_idx       = idx_q[{i_idx_bank, i_idx_carrier}];
+  assign o_sweep_idx = idx_q[{i_sweep_idx_bank, i_sweep_idx_carrier}];
+  assign tmr_err[3]  = |idx_err;
 
   // both banks are written with zero codewords after reset
   tnd_clear_walk #(

@@ -42,23 +42,27 @@ module tnd_seq_capture
   pend_abort_t [N_CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
   pend_abort_t [N_CARRIERS-1:0] cancel_nxt, cancel_r;
   pend_abort_t [N_CARRIERS-1:0] seen_nxt, seen_r;
-  det_rsp_t               det;
-  logic                   det_cancel;
-  logic                   det_out;
-  logic                   cancel_set;
-  logic     [        2:0] tmr_err;
-  ctx_a_t                 a_new;
-  ctx_c_t                 c_new;
-  ctx_s_t                 s_new;
-  out_t                   out_nxt;
-  logic                   storing_mid;
-  logic                   page_gnt;
-  logic                   page_fail_mid;
-  logic                   storing_now;
-  logic                   det_req_now;
-  logic     [ PAGE_W-1:0] word_page;
-  logic     [N_NOTCH-1:0] engaged_now;
-  logic                   step_now;
+  det_rsp_t       det;
+  logic           det_cancel;
+  logic           det_out;
+  logic           cancel_set;
+  logic     [3:0] tmr_err;
+  logic [N_CARRIERS-1:0] stage_sbe_nxt, stage_sbe_r;
+  logic [N_CARRIERS-1:0] stage_dbe_nxt, stage_dbe_r;
+  logic                 stage_set;
+  logic                 stage_take;
+  ctx_a_t               a_new;
+  ctx_c_t               c_new;
+  ctx_s_t               s_new;
+  out_t                 out_nxt;
+  logic                 storing_mid;
+  logic                 page_gnt;
+  logic                 page_fail_mid;
+  logic                 storing_now;
+  logic                 det_req_now;
+  logic   [ PAGE_W-1:0] word_page;
+  logic   [N_NOTCH-1:0] engaged_now;
+  logic                 step_now;
 
   assign p7 = i_p7;
   assign p8 = i_p8;
@@ -67,8 +71,8 @@ module tnd_seq_capture
   always_comb begin
     p7_nxt = p7;
     p7_nxt.s = i_s_rd;
-    p7_nxt.s_sbe = i_s_sbe;
-    p7_nxt.s_dbe = i_s_dbe;
+    p7_nxt.s_sbe = i_s_sbe && !p7.s_stale;
+    p7_nxt.s_dbe = i_s_dbe && !p7.s_stale;
     p7_nxt.job_gnt = p7.open_now && i_job_rsp.gnt;
     p7_nxt.job = i_job_rsp.job;
     p7_nxt.abort_nd     = p7.sample && p7.a.open && !p7.ctx_abort && p7.c.job_ok && !p7.c.aborted
@@ -169,18 +173,11 @@ module tnd_seq_capture
         a_new.fetched = 1'b1;
         a_new.fcause  = p8.fcause;
       end
-      if (p8.due || p8.flush_drop) begin
+      if (p8.due) begin
         a_new.pos     = p8.a.pos + 1'b1;
         a_new.fetched = 1'b0;
       end
       a_new.more = (a_new.pos < p8.count);
-      if (p8.flush_end) begin
-        a_new.flush   = 1'b0;
-        a_new.pos     = '0;
-        a_new.fetched = 1'b0;
-        a_new.more    = 1'b1;
-        a_new.bank    = p8.bank;
-      end
       if (p8.open_now) begin
         a_new.open = 1'b1;
         a_new.k    = p8.k + 1'b1;
@@ -238,10 +235,45 @@ module tnd_seq_capture
       c_new.det_sent = p8.c.det_sent || det_req_now;
     end
 
+    if (stage_take) begin
+      c_new.sbe = c_new.sbe || stage_sbe_r[p8.carrier];
+      c_new.dbe = c_new.dbe || stage_dbe_r[p8.carrier];
+    end
+
     // a token leaves the capture as it is, also when an earlier token has lost context a
     if ((p8.a_lost || !p8.sample) && !p8.ctx_abort && !p8.dis_close) c_new.live = p8.c.live;
     else c_new.live = a_new.open;
   end
+
+  // staging errors found by a token wait for the carrier's next sample, because a sample
+  // that follows the token closely has read context c before the token wrote it
+  assign stage_set = !p8.sample && p8.held && !p8.dis_close && !p8.ctx_abort
+                   && (p8.s_sbe || p8.s_dbe);
+  assign stage_take = (p8.sample || p8.dis_close) && !p8.open_now;
+
+  always_comb begin
+    stage_sbe_nxt = stage_sbe_r;
+    stage_dbe_nxt = stage_dbe_r;
+    if (p8.sample || p8.dis_close) begin
+      stage_sbe_nxt[p8.carrier] = 1'b0;
+      stage_dbe_nxt[p8.carrier] = 1'b0;
+    end
+    if (stage_set) begin
+      stage_sbe_nxt[p8.carrier] = stage_sbe_r[p8.carrier] || p8.s_sbe;
+      stage_dbe_nxt[p8.carrier] = stage_dbe_r[p8.carrier] || p8.s_dbe;
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(2 * N_CARRIERS)
+  ) u_stage_err_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({stage_sbe_nxt, stage_dbe_nxt}),
+      .o_q    ({stage_sbe_r, stage_dbe_r}),
+      .o_err  (tmr_err[3])
+  );
 
   always_comb begin
     s_new      = p8.s;
@@ -255,6 +287,7 @@ module tnd_seq_capture
     out_nxt = '0;
     out_nxt.c_we = p8.visit;
     out_nxt.s_we = p8.visit;
+    out_nxt.s_err = p8.s_sbe || p8.s_dbe;
     out_nxt.carrier = p8.carrier;
     out_nxt.c = c_new;
     out_nxt.s = s_new;

@@ -16,6 +16,10 @@ module tnd_seq_walk
     input  carrier_evt_t i_spacing,
     output pipe_t        o_p1,
 
+    // restart flags left by this cycle's sample, and carriers held by the sweep
+    output logic [N_CARRIERS-1:0] o_silent,
+    input  logic [N_CARRIERS-1:0] i_hold,
+
     // stage 2
     input  pipe_t                        i_p2,
     input  ctx_a_t                       i_a_rd,
@@ -51,7 +55,7 @@ module tnd_seq_walk
   logic   [        2:0] tmr_err;
   ctx_a_t               a_base;
   ctx_a_t               a_norm;
-  logic                 flush_now;
+  logic                 due_early;
   logic                 ctx_dbe_now;
   logic                 held_now;
   logic   [START_W-1:0] lateness;
@@ -62,9 +66,9 @@ module tnd_seq_walk
 
   // restart flags, set for every carrier at the tick and taken by its next sample
   always_comb begin
-    restart_nxt = restart_r;
-    if (p1.restart) restart_nxt[p1.carrier] = 1'b0;
-    if (i_tick) restart_nxt = '1;
+    o_silent = restart_r;
+    if (p1.restart) o_silent[p1.carrier] = 1'b0;
+    restart_nxt = i_tick ? '1 : o_silent;
   end
 
   tnd_tmr_reg #(
@@ -113,41 +117,37 @@ module tnd_seq_walk
       .o_err  (tmr_err[1])
   );
 
-  // stage 2: restart, flush of entries not reached, plan read
-  assign a_base    = (p2.visit && i_a_dbe) ? A_LOST : i_a_rd;
-  assign flush_now = p2.sample && (a_base.flush || (p2.restart && a_base.more));
+  // stage 2: restart and plan read
+  assign a_base = (p2.visit && i_a_dbe) ? A_LOST : i_a_rd;
 
   always_comb begin
     a_norm      = a_base;
-    a_norm.bank = (p2.sample && !flush_now) ? p2.bank : a_base.bank;
-    if (p2.restart) a_norm.counter = '0;
-    if (p2.restart && !flush_now) begin
+    a_norm.bank = p2.sample ? p2.bank : a_base.bank;
+    if (p2.restart) begin
+      a_norm.counter = '0;
       a_norm.pos     = '0;
       a_norm.fetched = 1'b0;
     end
-    if (flush_now) begin
-      a_norm.flush   = 1'b1;
-      a_norm.fetched = 1'b0;
-    end
   end
 
-  assign o_idx_bank    = a_norm.bank;
+  assign o_idx_bank = a_norm.bank;
   assign o_idx_carrier = p2.carrier;
 
-  // the entry at pos is read on every sample; stage 3 decides whether it is used
+  // the entry is read for a fetch or a possible act, so the sweep finds the port free
+  assign due_early = a_norm.fetched
+                   && ((a_norm.counter >= a_norm.start) || (a_norm.fcause == FC_CTRL));
+
   always_comb begin
-    p2_nxt            = p2;
-    p2_nxt.a          = a_norm;
-    p2_nxt.a_lost     = p2.visit && i_a_dbe;
-    p2_nxt.count      = i_idx.count;
-    p2_nxt.has_entry  = p2.sample && (a_norm.pos < i_idx.count);
-    p2_nxt.fetch      = p2_nxt.has_entry && !a_norm.fetched && !flush_now;
-    p2_nxt.flush_drop = flush_now && p2_nxt.has_entry;
-    p2_nxt.flush_end  = flush_now && ((a_norm.pos + 1'b1) >= i_idx.count);
-    p2_nxt.plan_addr  = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
+    p2_nxt           = p2;
+    p2_nxt.a         = a_norm;
+    p2_nxt.a_lost    = p2.visit && i_a_dbe;
+    p2_nxt.count     = i_idx.count;
+    p2_nxt.has_entry = p2.sample && (a_norm.pos < i_idx.count);
+    p2_nxt.fetch     = p2_nxt.has_entry && !a_norm.fetched;
+    p2_nxt.plan_addr = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
   end
 
-  assign o_plan_rd_en   = p2_nxt.has_entry;
+  assign o_plan_rd_en   = p2_nxt.has_entry && (p2_nxt.fetch || due_early);
   assign o_plan_rd_bank = a_norm.bank;
   assign o_plan_rd_addr = p2_nxt.plan_addr;
 
@@ -187,7 +187,7 @@ module tnd_seq_walk
     p3_nxt.held = held_now;
     p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && (ctx_dbe_now || pend_dbe_r[p3.carrier]));
     // an entry fetched with a double-bit error acts at once, because its start is unknown
-    p3_nxt.due = p3.sample && p3.a.fetched
+    p3_nxt.due = p3.sample && p3.a.fetched && !i_hold[p3.carrier]
                && ((p3.a.counter >= p3.a.start) || (p3.a.fcause == FC_CTRL));
     p3_nxt.late = lateness[RING_W-1:0];
     p3_nxt.overlap  = p3.a.open || (lateness > START_W'(LATE_MAX))
@@ -209,9 +209,8 @@ module tnd_seq_walk
         end
       end
     endcase
-    if (p3.flush_drop) p3_nxt.cause = CAUSE_NOT_REACHED;
     p3_nxt.open_now = p3_nxt.due && (p3_nxt.cause == CAUSE_NONE);
-    p3_nxt.plan_err = (p3_nxt.due && (p3_nxt.cause != CAUSE_NONE)) || p3.flush_drop;
+    p3_nxt.plan_err = p3_nxt.due && (p3_nxt.cause != CAUSE_NONE);
     p3_nxt.in_cap = p3.sample && ((p3.a.open && !p3_nxt.ctx_abort) || p3_nxt.open_now);
     p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(p3_nxt.late);
     p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k) && !p3_nxt.ctx_abort;
@@ -230,8 +229,8 @@ module tnd_seq_walk
 `ifndef SYNTHESIS
   a_plan_read_on_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_plan_rd_en |-> p2.sample);
-  a_flush_not_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p2_nxt.fetch && p2_nxt.flush_drop));
+  a_due_was_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_nxt.due |-> $past(o_plan_rd_en));
 `endif
 
 endmodule

@@ -45,6 +45,11 @@ module tnd_sequencer
     output logic                         o_idx_bank,
     output logic        [ CARRIER_W-1:0] o_idx_carrier,
     input  plan_index_t                  i_idx,
+    output logic                         o_sweep_idx_bank,
+    output logic        [ CARRIER_W-1:0] o_sweep_idx_carrier,
+    input  plan_index_t                  i_sweep_idx,
+    output logic                         o_plan_hold,
+    output logic                         o_plan_hold_bank,
 
     // uw correlator
     output det_req_t o_det_req,
@@ -103,15 +108,31 @@ module tnd_sequencer
   logic                   s_we;
   logic   [CARRIER_W-1:0] s_waddr;
   logic s_sbe, s_dbe;
-  logic     [WORD_W-1:0] ring_ins;
-  logic     [WORD_W-1:0] word;
+  logic      [    WORD_W-1:0] ring_ins;
+  logic      [    WORD_W-1:0] word;
 
-  logic                  geo_bad_code;
-  logic     [ LEN_W-1:0] geo_n_data;
-  logic     [ LEN_W-1:0] geo_n_symbols;
+  logic                       geo_bad_code;
+  logic      [     LEN_W-1:0] geo_n_data;
+  logic      [     LEN_W-1:0] geo_n_symbols;
 
-  logic                  plan_used;
-  job_req_t              job_req_nxt;
+  logic                       plan_used;
+  job_req_t                   job_req_nxt;
+  job_req_t                   pipe_req;
+  job_req_t                   sweep_req;
+  logic                       pipe_rd_en;
+  logic                       pipe_rd_bank;
+  logic      [PLAN_IDX_W-1:0] pipe_rd_addr;
+  logic                       sweep_rd_en;
+  logic                       sweep_rd_bank;
+  logic      [PLAN_IDX_W-1:0] sweep_rd_addr;
+  logic      [N_CARRIERS-1:0] silent;
+  logic      [N_CARRIERS-1:0] hold;
+  logic                       walk_we;
+  logic                       sweep_busy;
+  prot_evt_t                  sweep_prot;
+  logic                       s_stale;
+  logic                       s_sbe_used;
+  logic                       s_dbe_used;
 
   out_t out_nxt, out_r;
   job_req_t job_req_r;
@@ -194,15 +215,17 @@ module tnd_sequencer
       .i_s1_ccfg_dbe (i_s1_ccfg_dbe),
       .i_spacing     (i_spacing),
       .o_p1          (p1),
+      .o_silent      (silent),
+      .i_hold        (hold),
       .i_p2          (p2),
       .i_a_rd        (a_rd),
       .i_a_dbe       (a_dbe),
       .o_idx_bank    (o_idx_bank),
       .o_idx_carrier (o_idx_carrier),
       .i_idx         (i_idx),
-      .o_plan_rd_en  (o_plan_rd_en),
-      .o_plan_rd_bank(o_plan_rd_bank),
-      .o_plan_rd_addr(o_plan_rd_addr),
+      .o_plan_rd_en  (pipe_rd_en),
+      .o_plan_rd_bank(pipe_rd_bank),
+      .o_plan_rd_addr(pipe_rd_addr),
       .o_p2_nxt      (p2_nxt),
       .i_p3          (p3),
       .i_c_rd        (c_rd),
@@ -299,24 +322,63 @@ module tnd_sequencer
                                               : code_old_r[p6.entry.code];
 
   always_comb begin
-    job_req_nxt           = '0;
-    job_req_nxt.valid     = p6.open_now || p6.plan_err;
-    job_req_nxt.carrier   = p6.carrier;
-    job_req_nxt.bank      = p6.a.bank;
-    job_req_nxt.plan_idx  = p6.plan_addr;
-    job_req_nxt.slot      = p6.flush_drop ? slot_prev_r : p6.slot;
-    job_req_nxt.entry     = p6.entry;
-    job_req_nxt.n_symbols = p6.plan_err ? '0 : geo_n_symbols;
-    job_req_nxt.n_data    = p6.plan_err ? '0 : geo_n_data;
-    job_req_nxt.drop      = p6.plan_err;
-    job_req_nxt.cause     = p6.cause;
+    pipe_req           = '0;
+    pipe_req.valid     = p6.open_now || p6.plan_err;
+    pipe_req.carrier   = p6.carrier;
+    pipe_req.bank      = p6.a.bank;
+    pipe_req.plan_idx  = p6.plan_addr;
+    pipe_req.slot      = p6.slot;
+    pipe_req.entry     = p6.entry;
+    pipe_req.n_symbols = p6.plan_err ? '0 : geo_n_symbols;
+    pipe_req.n_data    = p6.plan_err ? '0 : geo_n_data;
+    pipe_req.drop      = p6.plan_err;
+    pipe_req.cause     = p6.cause;
     if (p6.open_now) begin
-      job_req_nxt.cfg = (p6.bank == i_plan_bank) ? cfg_now : cfg_old_r;
-      job_req_nxt.dec = (p6.bank == i_plan_bank) ? dec_now : dec_old_r;
-      job_req_nxt.cfg.code_entry = code_job;
-      job_req_nxt.dec.code_entry = code_job;
+      pipe_req.cfg = (p6.bank == i_plan_bank) ? cfg_now : cfg_old_r;
+      pipe_req.dec = (p6.bank == i_plan_bank) ? dec_now : dec_old_r;
+      pipe_req.cfg.code_entry = code_job;
+      pipe_req.dec.code_entry = code_job;
     end
   end
+
+  assign job_req_nxt = pipe_req.valid ? pipe_req : sweep_req;
+
+  // entries left at a tick
+  assign walk_we = p8.sample && (a_new.pos != '1);
+
+  tnd_seq_sweep u_sweep (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tick          (i_tick),
+      .i_plan_bank     (i_plan_bank),
+      .i_slot_prev     (slot_prev_r),
+      .i_silent        (silent),
+      .i_walk_we       (walk_we),
+      .i_walk_carrier  (p8.carrier),
+      .i_walk_pos      (a_new.pos),
+      .i_walk_more     (a_new.more),
+      .o_hold          (hold),
+      .o_idx_bank      (o_sweep_idx_bank),
+      .o_idx_carrier   (o_sweep_idx_carrier),
+      .i_idx           (i_sweep_idx),
+      .i_pipe_rd       (pipe_rd_en),
+      .o_rd_en         (sweep_rd_en),
+      .o_rd_bank       (sweep_rd_bank),
+      .o_rd_addr       (sweep_rd_addr),
+      .i_plan_entry    (i_plan_entry),
+      .i_plan_sbe      (i_plan_sbe),
+      .i_plan_dbe      (i_plan_dbe),
+      .i_pipe_req      (pipe_req.valid),
+      .o_job_req       (sweep_req),
+      .o_bank_hold     (o_plan_hold),
+      .o_bank_hold_bank(o_plan_hold_bank),
+      .o_busy          (sweep_busy),
+      .o_prot          (sweep_prot)
+  );
+
+  assign o_plan_rd_en   = pipe_rd_en || sweep_rd_en;
+  assign o_plan_rd_bank = pipe_rd_en ? pipe_rd_bank : sweep_rd_bank;
+  assign o_plan_rd_addr = pipe_rd_en ? pipe_rd_addr : sweep_rd_addr;
 
 
   // stages 7 and 8: staging word, job grant, pages and context writes
@@ -368,29 +430,39 @@ module tnd_sequencer
       .o_tmr_err      (capture_tmr_err)
   );
 
-  assign a_we         = !init_done || p8.visit;
-  assign a_waddr      = init_done ? p8.carrier : init_cnt_r[CARRIER_W-1:0];
-  assign a_wr         = init_done ? a_new : A_INIT;
+  assign a_we = !init_done || p8.visit;
+  assign a_waddr = init_done ? p8.carrier : init_cnt_r[CARRIER_W-1:0];
+  assign a_wr = init_done ? a_new : A_INIT;
 
   // stage 9: outputs, context c and staging writes
-  assign o_buf_wr     = out_r.buf_wr;
-  assign o_link_wr    = out_r.link_wr;
+  assign o_buf_wr = out_r.buf_wr;
+  assign o_link_wr = out_r.link_wr;
   assign o_chain_free = out_r.chain_free;
-  assign o_job_snap   = out_r.job_snap;
-  assign o_job_close  = out_r.job_close;
-  assign o_det_req    = out_r.det_req;
-  assign o_job_req    = job_req_r;
+  assign o_job_snap = out_r.job_snap;
+  assign o_job_close = out_r.job_close;
+  assign o_det_req = out_r.det_req;
+  assign o_job_req = job_req_r;
 
-  assign c_we         = !init_done || out_r.c_we;
-  assign c_waddr      = init_done ? out_r.carrier : init_cnt_r[CARRIER_W-1:0];
-  assign c_wr         = init_done ? out_r.c : '0;
-  assign s_we         = !init_done || out_r.s_we;
-  assign s_waddr      = init_done ? out_r.carrier : init_cnt_r[CARRIER_W-1:0];
-  assign s_wr         = init_done ? out_r.s : '0;
+  assign c_we = !init_done || out_r.c_we;
+  assign c_waddr = init_done ? out_r.carrier : init_cnt_r[CARRIER_W-1:0];
+  assign c_wr = init_done ? out_r.c : '0;
+  assign s_we = !init_done || out_r.s_we;
+  assign s_waddr = init_done ? out_r.carrier : init_cnt_r[CARRIER_W-1:0];
+  assign s_wr = init_done ? out_r.s : '0;
 
   // pipeline registers
+  // a read that comes before the write-back of an earlier visit that found the error is
+  // the same error again
+  assign s_stale = p6.visit
+                 && ((p7.visit && (p7.carrier == p6.carrier) && (s_sbe_used || s_dbe_used))
+                     || (p8.visit && (p8.carrier == p6.carrier) && (p8.s_sbe || p8.s_dbe))
+                     || (out_r.s_we && (out_r.carrier == p6.carrier) && out_r.s_err));
+  assign s_sbe_used = s_sbe && !p7.s_stale;
+  assign s_dbe_used = s_dbe && !p7.s_stale;
+
   always_comb begin
     p7_in = p6;
+    p7_in.s_stale = s_stale;
     p7_in.fcause = fetch_cause(p6.plan_dbe, p6.invalid || geo_bad_code, p6.unsorted,
                                p6.entry.length < geo_n_symbols);
   end
@@ -460,15 +532,19 @@ module tnd_sequencer
   end
 
   // protection
-  assign o_prot.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || pipe_err;
-  assign plan_used = p3.fetch || p3_nxt.due || p3.flush_drop;
-  assign o_prot.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe
-                        || (plan_used && i_plan_sbe);
-  assign o_prot.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe
-                        || (plan_used && i_plan_dbe);
-  assign o_prot.fatal = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || (plan_used && i_plan_dbe);
+  assign o_prot.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || pipe_err
+                        || sweep_prot.tmr_err;
+  assign plan_used = p3.fetch || p3_nxt.due;
+  assign o_prot.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe_used
+                        || (plan_used && i_plan_sbe) || sweep_prot.sbe;
+  assign o_prot.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe_used
+                        || (plan_used && i_plan_dbe) || sweep_prot.dbe;
+  assign o_prot.fatal   = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe)
+                        || (plan_used && i_plan_dbe) || sweep_prot.fatal;
 
 `ifndef SYNTHESIS
+  a_sweep_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_req.valid |-> sweep_busy);
   a_no_visit_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !p2.visit);
   a_one_open_action :
