@@ -131,6 +131,16 @@ Targets not measured
 Features not built
 ------------------
 
+* The sweep of entries left at a tick (causes 9 and 10 from
+  ``tnd_seq_sweep``, the refused write to the swept bank and the walk
+  position kept apart from context A) and the staging error rules for a
+  sample that follows a scrub token are specified in ``doc/interface.rst``
+  and ``doc/units/detector.rst`` but are not in the RTL. Their design passes
+  ``make lint`` and ``make elab`` but has not been simulated at the top level,
+  so it is left out. Until it lands, the weaknesses below on headers of
+  superframes without a sample, early writes to the shadow bank, a lost
+  context A and the token race on the staging word hold, and a test written
+  from that specification fails.
 * Front-end contexts are rewritten by scrub tokens outside the scrubber's
   pass, and ``CNT_SCRUB_PASS`` does not show whether every context has had
   a token. Tokens go only into cycles without a beat, so under full input

@@ -440,7 +440,9 @@ Context error. A double-bit error in context A, or one reported on
 ``i_s3_ingress_dbe`` or ``i_s3_notch_dbe`` for the stage-3 entry, ends the
 carrier's open capture at once. Context A read with the error is replaced in
 stage 2 by the lost row: the reset row with pos at its maximum, so the walk
-takes no entry until the restart at the next tick. Whether a capture is open
+takes no entry until the restart at the next tick. The walk registers keep the
+position written by the last sample before the error, so the sweep after the
+tick drops the entries left with cause 9. Whether a capture is open
 is then taken from live in context C. The sample that finds the error, or the
 carrier's next sample when a token finds it (a pending flag in triplicated
 registers), acts in stage 8 as follows: open = 0, k = 1, the chain is freed
