@@ -21,7 +21,16 @@ SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
              -CFLAGS -O1 -LDFLAGS -lm
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table mutants
+# line, branch and cover-property counts, one data file a test under $(BUILD)/coverage
+COVERAGE  ?= 0
+COV_DIR   := $(abspath $(BUILD))/coverage
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += --coverage-line --coverage-user
+COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
+endif
+
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table \
+        mutants coverage coverage-check formal
 
 all: lint elab test
 
@@ -36,6 +45,7 @@ mults:
 
 # the C model's self-checks run after the simulations and fail the run on their own
 test:
+	@if [ "$(COVERAGE)" = 1 ]; then rm -rf $(COV_DIR); fi
 	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%); status=$$?; \
 	  if $(MAKE) --no-print-directory model > $(BUILD)/logs/model.log 2>&1; then echo "PASS  model self-checks"; \
 	  else echo "FAIL  model self-checks, see $(BUILD)/logs/model.log"; status=1; fi; exit $$status
@@ -51,7 +61,8 @@ unit-%: $(BUILD)/unit-%/Vtb
 	@$(MAKE) --no-print-directory run-unit-$*
 
 run-unit-%:
-	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
+	@mkdir -p $(COV_DIR)
+	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) $(call COV_RUN,unit-$*) $(PLUSARGS)
 
 # top testbench build and run; the C model is linked in, and a newer model library forces a relink
 MODEL_LIB := $(abspath $(BUILD))/model/libtndmodel.a
@@ -70,7 +81,20 @@ top-%: build-top
 	@$(MAKE) --no-print-directory run-top-$*
 
 run-top-%:
-	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* +root=$(CURDIR) $(PLUSARGS)
+	@mkdir -p $(COV_DIR)
+	@cd $(BUILD)/top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$* +root=$(CURDIR) \
+	  $(call COV_RUN,top-$*) $(PLUSARGS)
+
+# the suite once with coverage, then the totals; the check runs also when a test fails
+coverage:
+	@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	  $(MAKE) --no-print-directory coverage-check || status=1; exit $$status
+
+coverage-check:
+	@python3 scripts/coverage.py --build $(BUILD)
+
+formal:
+	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/formal.sh
 
 regs:
 	python3 scripts/gen_regs.py
@@ -129,7 +153,6 @@ notch-response:
 bias-table:
 	cd dv/py && python3 gardner.py
 
-# planted faults of the units whose own tests pass, in CI
-MUTANT_UNITS ?= control buffer decoder notch
+# every planted fault, each against its own test in one copy of the tree that carries them all
 mutants:
-	@python3 scripts/mutants.py run $(MUTANT_UNITS) --jobs $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+	@python3 scripts/mutants.py run --jobs $(JOBS)

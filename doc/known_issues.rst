@@ -49,35 +49,27 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
 Checks not yet in CI
 --------------------
 
-* Every unit now runs at the top level, so coverage (90 % of lines and
-  branches with the test plan's cover points) and formal proofs (page
-  ownership, header completeness, voter masking) are due in CI. Neither is
-  built. The ownership and header-order properties exist only as concurrent
-  assertions in simulation.
-* ``make mutants`` runs the planted faults of control, burst buffer, decoder
-  and notch bank, whose own tests pass. Row 11 (notch bank) is killed by the
-  engage-threshold case of ``make unit-notch_bank``, row 29 (burst buffer)
-  by the link-queue double-error case of ``make unit-burst_buffer`` and row
-  22 (decoder, early-stop write enable) by the LLR read count of ``make
-  unit-tpc_decoder``, so all three run in CI. Row 22 reaches a live tag with
-  no valid step in every gap between lines and after a codeword that ends at
-  its final pass, because the output stage keeps the last line's tag. Its
-  fault then adds stale decisions to the syndromes, or clears them in a gap
-  after line 0 of a (64,57)^2 pass, and misses an early stop. The extra
-  half-iteration belongs to the same iteration, so the iteration count stays
-  right, and in these cases the decisions did too. Only the number of LLR
-  reads showed the fault.
-  ``python3 scripts/mutants.py run control buffer decoder notch`` runs the
-  14 rows of ``make mutants``, and every one was killed by its test. The 16
-  rows of the other units are checked by top-level tests only, and of them
-  only row 31 has been run.
-* Row 13 left the planted-fault table because its line is gone, and row 31
-  (burst detector, fatal flag) was drawn in its place. Row 31 is killed by
-  ``make top-dbe_plan0`` (CNT_FATAL stays 0), which passes without it, but
-  the burst detector's rows are not in ``MUTANT_UNITS``, so it does not run
-  in CI. Row 14 (burst detector) keeps its line, whose statement now also holds
-  ``p8.ctx_abort``, so its old and new text were brought up to the line with
-  the same fault. ``python3 scripts/mutants.py check`` applies all 30 rows.
+* ``make coverage`` (line, branch and cover-point check) is built, and
+  ``.ci/run`` runs the suite with coverage on. Its figures are given below
+  where measured. The cover points of the test plan that are not yet written
+  as cover properties are listed in ``doc/verification.rst`` (Cover points),
+  and errors are covered per protection source, not per memory.
+* ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
+  checks ``tnd_fifo`` bounded from reset (24 cycles at depth 4, 16 cycles at
+  depth 5 with a registered head), because the FIFO induction did not close.
+  Page ownership, header completeness and order, and progress of a job to
+  egress have no formal harness yet. The burst buffer takes its sizes from
+  ``tnd_pkg`` (1,280 pages, 128 jobs), and no smaller instance of the page
+  allocator, job manager or order queue was built for a proof. These
+  properties are checked in simulation only, by the concurrent assertions of
+  the burst buffer and by the scoreboard.
+* ``make mutants`` runs all 30 rows of the planted-fault table in one copy of
+  the tree with a run-time select a row (``doc/verification.rst``, Planted
+  faults). Row 31 (burst detector, fatal flag) is killed by ``make
+  top-dbe_plan0``. Row 14 (burst detector) keeps its line, whose statement
+  now also holds ``p8.ctx_abort``, so its old and new text were brought up to
+  the line with the same fault. Row 13 left the table because its line is
+  gone, and row 31 was drawn in its place.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached

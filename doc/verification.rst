@@ -597,34 +597,136 @@ burst_buffer  page bookkeeping, job order and drop runs against a model of the b
               results report a broken page link, and each such burst gets a dropped header with
               cause 6, is not handed to carrier recovery and has its symbol pages freed
 
+Coverage
+--------
+
+``make coverage`` runs ``make test COVERAGE=1`` and then ``make
+coverage-check``. With ``COVERAGE=1`` every testbench is built with
+Verilator's line and user coverage (``--coverage-line --coverage-user``), and
+each test writes its own data file, ``build/coverage/TEST.dat``. The check
+(``scripts/coverage.py``) merges the files with ``verilator_coverage``, writes
+``build/coverage/merged.info`` for lcov viewers and prints lines and branches
+per RTL file and in total. Counts of one source point are summed over its
+instances. A line is hit when any point on it is. Branches are the if and
+else arms, the arms of the conditional operator and the case items.
+
+The check fails when any of the following holds:
+
+* lines of the RTL below 90 %, or branches below 90 %,
+* a cover point of the testbench or the RTL never hit,
+* a test of ``make test`` that is not a known failure left no data file (a
+  test that ends in ``$fatal`` writes none),
+* no data, or a line of the merged file that the script does not parse.
+
+Only files under ``rtl/`` are counted. These are left out:
+
+=====================  ==========================================================
+Excluded               Reason
+=====================  ==========================================================
+``rtl/macros/``        simulation models of the ASAP7 fakeram macros, not design
+``dv/``                testbench, bus-functional models and the C model
+=====================  ==========================================================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties of ``dv/tb/tnd_cover.sv``, which is
+bound into ``tnd_top``. A header is taken at the first beat of a record on the
+switch port.
+
+==========================  ======================================================================
+Point                       Condition
+==========================  ======================================================================
+``g_status[s]``             a header with each status 0 to 3
+``g_cause[c]``              a dropped header with each cause 1 to 9
+``g_mod[m].g_code[l]``      a decoded header of each modulation (QPSK, 8PSK, 16APSK) with a short
+                            and with a long code
+``g_mem[p].c_sbe``,         a single-bit and a double-bit error event of each protection source
+``g_mem[p].c_dbe``          that owns a SECDED memory (ingress, notch bank, burst detector, burst
+                            buffer, codeword assembly, decoder, egress, scrubber)
+``g_scrub[t]``              a scrubber visit of each of the eight targets
+``c_switch_straddle``       a plan bank switch while a granted capture is still open
+``c_stall_no_job``          a window open refused for want of a job while the switch holds ready
+                            low with data waiting (R6)
+``c_start_zero``            a job granted to a plan entry at start 0 (R5)
+``c_partial_pilot_group``   a job whose data length is not a multiple of 256 symbols (R7)
+``c_page_grant_run``        capture page grants on 32 consecutive cycles (R8)
+``c_payload_dbe_beat``      a beat with the uncorrectable-error bit of TUSER (R10)
+``c_pipeline_upset``        a register upset reported by ingress, notch bank or detector (D4)
+==========================  ======================================================================
+
+The following points of the test plan are reached by the tests but are not
+yet written as cover properties:
+
+* APB access in the first cycle after reset, back-to-back accesses, table wait
+  states, each PSLVERR cause, commit in the tick cycle and in the cycle after it,
+* a shadow switch with and without a pending commit,
+* reset during an APB access and during channelizer traffic,
+* switch backpressure at 60 % and 70 % ready,
+* a capture closed by a scrub token of a disabled carrier,
+* a not-detected capture followed by a burst on the same carrier,
+* the review cases R1, D1, D2 (other than cause 7 itself), D3, D5 and D6,
+* single and double errors per memory, rather than per protection source.
+
+Formal
+------
+
+``make formal`` runs every task of every ``dv/formal/*.sby`` with SymbiYosys,
+reading the RTL through ``read_slang`` with ``FORMAL`` defined. A task passes
+only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
+target. The properties are immediate assertions, so the history they need is
+kept in helper registers.
+
+====================  ==========================  ==================  ====================================
+Task                  Module and size             Depth               Property
+====================  ==========================  ==================  ====================================
+``tmr_reg_bit``       ``tnd_tmr_reg``, 1 bit      proof (induction)   voter masking and repair
+``tmr_reg_word``      ``tnd_tmr_reg``, 16 bits    proof (induction)   voter masking and repair
+``fifo_depth4``       ``tnd_fifo``, 4 x 4 bits    bounded, 24 cycles  count, flags, and order and data of
+                                                                      a watched word
+``fifo_depth5_out_    ``tnd_fifo``, 5 x 4 bits,   bounded, 16 cycles  as above
+reg``                 registered head
+====================  ==========================  ==================  ====================================
+
+The voter proof starts from any state in which at most one copy differs from
+the other two and then runs without upsets. It shows that the voted output
+equals the two agreeing copies, that every copy holds the reset value, the
+written value or the vote one cycle later, and that the error flag is clear
+from then on. The same checks run in every simulation as the concurrent
+assertions ``a_masked``, ``a_vote`` and ``a_repaired`` of ``tnd_tmr_reg``.
+
+The FIFO harness (``dv/formal/fifo_check.sv``) keeps its own count and
+follows one word, picked at any push, to its pop. The user rule (no push
+when full, no pop when empty) is an assumption here and the concurrent
+assertions ``a_no_overflow`` and ``a_no_underflow`` in simulation. The
+induction of this harness did not close, because the memory contents are not
+tied to the pointers, so these tasks are bounded from reset.
+
+Page ownership, header completeness and order, and progress to egress have no
+proof yet (``doc/known_issues.rst``). Page ownership and header order are
+checked in simulation by the concurrent assertions of the burst buffer and
+by the scoreboard.
+
 Planted faults
 --------------
 
-One-line faults are planted in copies of the RTL to show that the tests catch
+One-line faults are planted in a copy of the RTL to show that the tests catch
 them. ``dv/mutants/table.csv`` holds each fault as file, line, old text, new
 text and the test that should fail, and ``dv/mutants/README.rst`` gives the
-rules and the meaning of the status column. ``make mutants`` runs the rows of
-the units in ``MUTANT_UNITS`` (control, burst buffer, decoder and notch bank)
-in CI, and ``python3 scripts/mutants.py check`` applies every row without
-building.
+rules and the meaning of the status column.
 
-Cover points
-------------
-
-The following points are reached by the tests above and are to be counted
-once coverage collection is added:
-
-* APB: access in the first cycle after reset, back-to-back accesses, table wait
-  states, every PSLVERR cause listed in the interface except the 32-cycle
-  timeout, commit in the tick cycle and in the cycle after it;
-* shadow switch with and without a pending commit, and both bank values;
-* reset during an APB access phase and during channelizer traffic;
-* switch backpressure with ready at 60 % and 70 %, and a header-only record and
-  a record with payload;
-* a capture closed by a scrub token of a disabled carrier;
-* a burst whose samples start before the tick, and captures at start 0 and 8;
-* a not-detected capture followed by a burst on the same carrier;
-* an upset of one register copy during a capture.
+``make mutants`` writes one copy of the tree under ``build/mutants`` in which
+every row of the table is planted behind a run-time select. The statement of
+each row is replaced by one that computes the new text when the plusarg
+``+mutant=ID`` names the row and the old text otherwise (a conditional
+expression for a continuous assignment or a port connection, an if and else
+around a procedural statement). Each testbench named by a row is built once
+from the copy. Every such test is run first with no row selected and must
+pass, then each row is run with its own select against its own test. A row
+is killed when its test fails, which includes the cycle watchdog. A build
+error or the wall-clock limit of the script is not a kill and fails the
+target. ``python3 scripts/mutants.py check`` applies every row to its file
+without building.
 
 Not yet tested
 --------------

@@ -2,7 +2,8 @@
 """Planted RTL faults: draw lines once, then apply each to a copy and run its test.
 
 draw   adds rows to dv/mutants/table.csv (never rewrites existing rows)
-run    applies the rows of the given units one at a time to a copy of the tree
+run    plants every row behind a run-time select in one copy of the tree, builds each
+       testbench once and runs each row's test with +mutant=ID, and each test with none
 check  applies every row to a copy of its file and reports, without building
 """
 import argparse
@@ -168,9 +169,69 @@ def apply_row(row, target):
     return None
 
 
-def run_one(row, jobs_dir):
-    """Applies one row to a copy of the tree and runs its test; returns (killed, message)."""
-    work = os.path.join(jobs_dir, f"m{row['id']}")
+SELECT_PKG = """package tnd_mutant_pkg;
+  function automatic int unsigned plusarg_row();
+    int unsigned value;
+    if (!$value$plusargs("mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+  int unsigned row = plusarg_row();
+endpackage
+"""
+
+
+def statement_span(lines, number):
+    """First and last index of the statement that holds line index number."""
+    first = number
+    while first > 0:
+        above = lines[first - 1].split("//")[0].strip()
+        if not above or above.endswith((";", "begin", "end", "else", ",", ":")) or above.startswith("`"):
+            break
+        first -= 1
+    return first, number
+
+
+def split_assign(text):
+    """Splits 'assign lhs = rhs;' at its first plain '='."""
+    for index, char in enumerate(text):
+        if char == "=" and text[index - 1] not in "=!<>" and text[index + 1] != "=":
+            return text[:index + 1], text[index + 1:].rstrip().rstrip(";")
+    raise ValueError(text)
+
+
+def guard_row(lines, row):
+    """Replaces the row's statement by one that holds the new text only while the row is selected."""
+    number = int(row["line"]) - 1
+    if lines[number].strip() != row["old"]:
+        return f"mutant {row['id']}: {row['file']}:{row['line']} does not hold the old text"
+    first, last = statement_span(lines, number)
+    indent = lines[first][:len(lines[first]) - len(lines[first].lstrip())]
+    old = " ".join(lines[i].split("//")[0].strip() for i in range(first, last + 1))
+    mutated = lines[:]
+    mutated[number] = row["new"]
+    new = " ".join(mutated[i].split("//")[0].strip() if i != number else row["new"]
+                   for i in range(first, last + 1))
+    select = f"(tnd_mutant_pkg::row == 32'd{row['id']})"
+    if old.startswith("assign "):
+        head, old_rhs = split_assign(old)
+        new_head, new_rhs = split_assign(new)
+        if head != new_head:
+            return f"mutant {row['id']}: the fault changes the assigned name, cannot be guarded"
+        text = f"{head} {select} ? ({new_rhs.strip()}) : ({old_rhs.strip()});"
+    elif old.startswith("."):
+        port = re.match(r"(\.\w+\s*)\((.*)\)(,?)$", old)
+        new_port = re.match(r"(\.\w+\s*)\((.*)\)(,?)$", new)
+        if not port or not new_port or port.group(1) != new_port.group(1):
+            return f"mutant {row['id']}: port connection not understood, cannot be guarded"
+        text = f"{port.group(1)}({select} ? ({new_port.group(2)}) : ({port.group(2)})){port.group(3)}"
+    else:
+        text = f"if {select} begin {new} end else begin {old} end"
+    lines[first:last + 1] = [indent + text] + [""] * (last - first)
+    return None
+
+
+def build_copy(rows, work):
+    """A copy of the tree in which every row is planted behind its run-time select."""
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ["rtl", "dv", "scripts", "Makefile"]:
@@ -178,33 +239,49 @@ def run_one(row, jobs_dir):
             shutil.copytree(item, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
         else:
             shutil.copy(item, work)
-    # an unknown test fails at once, which must not count as a kill
-    if not test_exists(row["test"]):
-        refused = f"mutant {row['id']}: no test named {row['test']}, not run"
-    else:
-        refused = apply_row(row, os.path.join(work, row["file"]))
-    if refused:
-        shutil.rmtree(work, ignore_errors=True)
-        return None, refused
-    top = row["test"].startswith("top-")
-    build_target = "build-top" if top else f"build/{row['test']}/Vtb"
-    # a top-level build is the long pole, so it gets more compile jobs
-    build_jobs = "JOBS=4" if top else "JOBS=2"
-    built = subprocess.run(["make", "--no-print-directory", "-C", work, build_target, "BUILD=build",
-                            build_jobs], capture_output=True, text=True)
-    if built.returncode != 0:
-        shutil.rmtree(work, ignore_errors=True)
-        return None, f"mutant {row['id']}: does not build"
-    # the build above is the mutant's only one; the run target does not build again
-    result = subprocess.run(["make", "--no-print-directory", "-C", work, "run-" + row["test"], "BUILD=build"],
-                            capture_output=True, text=True)
+    with open(os.path.join(work, "rtl", "common", "tnd_mutant_pkg.sv"), "w", encoding="utf-8") as f:
+        f.write(SELECT_PKG)
+    common = os.path.join(work, "rtl", "common", "common.f")
+    with open(common, encoding="utf-8") as f:
+        listed = f.read()
+    with open(common, "w", encoding="utf-8") as f:
+        f.write("rtl/common/tnd_mutant_pkg.sv\n" + listed)
+
+    # later lines first, so a guarded statement never moves another row
+    refused = []
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    for name, file_rows in by_file.items():
+        path = os.path.join(work, name)
+        if not os.path.exists(path):
+            refused += [(r, f"mutant {r['id']}: {name} is missing") for r in file_rows]
+            continue
+        with open(path, encoding="utf-8") as f:
+            lines = f.read().split("\n")
+        for row in sorted(file_rows, key=lambda r: -int(r["line"])):
+            message = guard_row(lines, row)
+            if message:
+                refused.append((row, message))
+        with open(path, "w", encoding="utf-8") as f:
+            f.write("\n".join(lines))
+    return refused
+
+
+def run_test(work, test, plusargs, limit):
+    """Runs one test of the copy; True when it passed, False when it failed, None on a time-out."""
+    command = ["make", "--no-print-directory", "-C", work, "run-" + test, "BUILD=build"]
+    if plusargs:
+        command.append("PLUSARGS=" + plusargs)
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return None, "wall-clock time-out"
     log = result.stdout + result.stderr
-    shutil.rmtree(work, ignore_errors=True)
-    if result.returncode != 0 or re.search(r"^FAIL", log, re.M):
-        first = re.search(r"^FAIL.*$", log, re.M)
-        reason = first.group(0) if first else f"exit status {result.returncode}"
-        return True, f"mutant {row['id']}: killed by {row['test']} ({reason})"
-    return False, f"mutant {row['id']}: SURVIVED {row['file']}:{row['line']} ({row['kind']})"
+    first = re.search(r"^FAIL.*$", log, re.M)
+    passed = result.returncode == 0 and re.search(r"^PASS", log, re.M) and not first
+    reason = first.group(0) if first else f"exit status {result.returncode}"
+    return bool(passed), reason
 
 
 def check(units):
@@ -239,27 +316,81 @@ def check(units):
     return 1 if refused else 0
 
 
-def run(units, jobs_dir, jobs, ids=None):
-    rows = [r for r in read_table() if r["unit"] in units and r["status"] not in ("waived", "open", "left")]
+def run(units, work, jobs, ids=None, limit=3600):
+    table = read_table()
+    rows = [r for r in table if r["unit"] in units and r["status"] not in ("waived", "open", "left")]
     if ids:
         rows = [r for r in rows if r["id"] in ids]
-    rows.sort(key=lambda r: not r["test"].startswith("top-"))
-    killed = survived = unbuilt = 0
+    failed = 0
+    unknown = [r for r in rows if not test_exists(r["test"])]
+    for row in unknown:
+        print(f"mutant {row['id']}: no test named {row['test']}, not run")
+    rows = [r for r in rows if r not in unknown]
+    failed += len(unknown)
+
+    # every row of the table is planted, so a select of any row is a fault of the one copy
+    planted = [r for r in table if r["status"] != "left"]
+    refused = build_copy(planted, work)
+    for row, message in refused:
+        print(message + ", not run")
+    refused_ids = {r["id"] for r, _ in refused}
+    failed += len([r for r in rows if r["id"] in refused_ids])
+    rows = [r for r in rows if r["id"] not in refused_ids]
+
+    # one build a testbench, the top one first because it is the longest
+    targets = sorted({"build-top" if r["test"].startswith("top-") else f"build/{r['test']}/Vtb" for r in rows},
+                     key=lambda t: t != "build-top")
+    share = max(1, jobs // max(1, len(targets)))
+    built = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for outcome, message in pool.map(lambda r: run_one(r, jobs_dir), rows):
-            print(message, flush=True)
-            if outcome is True:
-                killed += 1
+        results = pool.map(lambda t: subprocess.run(["make", "--no-print-directory", "-C", work, t, "BUILD=build",
+                                                     f"JOBS={share}"], capture_output=True, text=True), targets)
+        for target, result in zip(targets, results):
+            built[target] = result.returncode == 0
+            if not built[target]:
+                print(f"mutants: {target} of the copy does not build")
+                print(result.stdout[-3000:] + result.stderr[-3000:])
+
+    def target_of(test):
+        return "build-top" if test.startswith("top-") else f"build/{test}/Vtb"
+
+    # each test with no row selected must pass, then each row with its select
+    tests = sorted({r["test"] for r in rows})
+    work_items = [(test, None) for test in tests] + [(r["test"], r) for r in rows]
+
+    def one(item):
+        test, row = item
+        if not built[target_of(test)]:
+            return item, None, "does not build"
+        plusargs = f"+mutant={row['id']}" if row else ""
+        outcome, reason = run_test(work, test, plusargs, limit)
+        return item, outcome, reason
+
+    killed = survived = unrun = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for (test, row), outcome, reason in pool.map(one, work_items):
+            if row is None:
+                if outcome is True:
+                    print(f"copy with no row selected: {test} passed", flush=True)
+                else:
+                    print(f"copy with no row selected: {test} FAILED ({reason})", flush=True)
+                    failed += 1
+            elif outcome is None:
+                print(f"mutant {row['id']}: not run, {reason}", flush=True)
+                unrun += 1
             elif outcome is False:
-                survived += 1
+                print(f"mutant {row['id']}: killed by {test} ({reason})", flush=True)
+                killed += 1
             else:
-                unbuilt += 1
-    waived = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "waived"]
-    still_open = [r["id"] for r in read_table() if r["unit"] in units and r["status"] == "open"]
-    print(f"mutants: {killed} killed, {survived} survived, {unbuilt} not run, "
+                print(f"mutant {row['id']}: SURVIVED {test}, {row['file']}:{row['line']} ({row['kind']})",
+                      flush=True)
+                survived += 1
+    waived = [r["id"] for r in table if r["unit"] in units and r["status"] == "waived"]
+    still_open = [r["id"] for r in table if r["unit"] in units and r["status"] == "open"]
+    print(f"mutants: {killed} killed, {survived} survived, {unrun + failed} not run or failed, "
           f"waived {waived or 'none'}, open survivors not run {still_open or 'none'}")
-    # a row that cannot be applied, built or run is a failed check, as is an open survivor
-    return 1 if survived or unbuilt or still_open else 0
+    # a row that cannot be planted, built or run fails the check, as does an open survivor
+    return 1 if survived or unrun or failed or still_open else 0
 
 
 def main():
@@ -268,10 +399,11 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_run = sub.add_parser("run")
-    p_run.add_argument("units", nargs="+")
+    p_run.add_argument("units", nargs="*", default=UNITS)
     p_run.add_argument("--dir", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--rows", nargs="+", help="only these row ids of the named units")
+    p_run.add_argument("--limit", type=int, default=3600, help="wall-clock seconds a run")
     p_check = sub.add_parser("check")
     p_check.add_argument("units", nargs="*", default=UNITS)
     args = parser.parse_args()
@@ -280,7 +412,7 @@ def main():
         return 0
     if args.command == "check":
         return check(args.units)
-    return run(args.units, args.dir, args.jobs, args.rows)
+    return run(args.units, args.dir, args.jobs, args.rows, args.limit)
 
 
 if __name__ == "__main__":

@@ -10,5 +10,6 @@ dv/tb/tnd_timing_bfm.sv
 dv/tb/tnd_switch_bfm.sv
 dv/tb/tnd_scoreboard.sv
 dv/tb/tnd_model_mon.sv
+dv/tb/tnd_cover.sv
 dv/tb/tb_top.sv
 dv/tb/tnd_inject.cpp

@@ -73,14 +73,22 @@ what is missing, failing or not yet measured.
 ## Running
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python
-packages (numpy, scipy, galois) and runs:
+packages (numpy, scipy, galois), checks that every tool below is present and
+runs:
 
 ```
-make lint    # Verilator -Wall and slang on tnd_top
-make elab    # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test    # unit and top-level tests, then the C model's self-checks
-make mutants # planted faults of the units whose own tests pass, beside make test
+make lint                # Verilator -Wall and slang on tnd_top, Verible format of every RTL file
+make elab                # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make test COVERAGE=1     # unit and top-level tests with coverage, then the C model's self-checks
+make coverage-check      # 90 % of RTL lines and branches, every cover point hit
+make formal              # SymbiYosys proofs of dv/formal, beside the tests
+make mutants             # every planted fault against its own test, beside the tests
 ```
+
+`make coverage` runs the two coverage steps in one target. A single test runs
+with `make top-NAME` or `make unit-NAME`, and `SEED` and `PLUSARGS` pass on to
+the simulation. `JOBS` sets the build and test parallelism (default: every
+core).
 
 Top-level traffic tests compare every header field and payload beat with a
 bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
@@ -89,8 +97,8 @@ grants, closes and detection reports seen at the detector's ports. The main
 traffic tests also compare stored samples, carrier recovery symbols, LLRs and
 decoder decisions burst by burst with the model.
 
-Tools: Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
-numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
+Tools: Verilator 5.052 with verilator_coverage, slang, Verible, Yosys 0.69 with
+read_slang, SymbiYosys with Yices, Python 3 with numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
 ASAP7 outside CI (`FLOW_HOME` must point to the flow).
 It keeps the eleven units as modules of their own and maps them with the
 flow's area script of ABC. The whole design has not completed in one run on a
