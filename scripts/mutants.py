@@ -183,12 +183,18 @@ endpackage
 def statement_span(lines, number):
     """First and last index of the statement that holds line index number."""
     first = number
-    while first > 0:
+    while first > 0 and not lines[first].strip().startswith("."):
         above = lines[first - 1].split("//")[0].strip()
         if not above or above.endswith((";", "begin", "end", "else", ",", ":")) or above.startswith("`"):
             break
         first -= 1
-    return first, number
+    last = number
+    while last + 1 < len(lines):
+        code = lines[last].split("//")[0].strip()
+        if code.endswith((";", ",")) or (lines[first].strip().startswith(".") and code.endswith(")")):
+            break
+        last += 1
+    return first, last
 
 
 def split_assign(text):

@@ -25,7 +25,8 @@ module tnd_cover
   localparam int N_MODS = 3;
   localparam int RUN_W = 6;
 
-  // protection sources of tnd_top that own a SECDED memory named in the test plan
+  // protection sources with a SECDED memory: ingress, notch, detector, buffer,
+  // assembly, decoder, egress and scrubber (P_* of tnd_top)
   localparam int N_MEM_SOURCES = 8;
   localparam int MEM_SOURCE[N_MEM_SOURCES] = '{0, 1, 2, 3, 7, 8, 9, 10};
 
