@@ -99,20 +99,21 @@ Checks not yet in CI
   build of the top testbench compiled 7 of its 356 C++ files in 32 minutes,
   so it was stopped. The figures below are therefore not measured: the line
   and branch totals of ``make coverage``, the slowdown of the suite with
-  coverage on, and the outcome of every row of ``make mutants`` with the
-  run-time select (the unit testbenches of the copy were still compiling at
-  this commit). The copy with all 30 rows guarded was checked only by
-  Verilator's lint of ``tnd_top``, which passed. An estimate from earlier
-  figures, not a measurement: ``.ci/run`` on a clean clone of commit 674b5e8
-  took 17.7 minutes here with nothing else running (120 minutes of processor
-  time, the top build about 21 of them). The new run adds a second top build
-  for the planted-fault copy (about 21 processor-minutes), three unit
-  builds, 38 runs (30 rows and the 8 tests they name with no row selected),
-  ``make formal`` (2 minutes 46 seconds with ``JOBS=2`` on the loaded
-  machine) and the coverage overhead of every test. That is roughly 200 to
-  300 processor-minutes, so on two cores it would take 100 to 150 minutes
-  and may exceed the two-hour limit. It must be measured with ``.ci/run`` on
-  a quiet machine before the run goes into CI.
+  coverage on, and the outcome of the 17 top-level rows of ``make mutants``
+  with the run-time select, whose copy of the top testbench was not built.
+  The 13 unit rows were all killed (``doc/verification.rst``, Planted
+  faults), and the copy with all 30 rows guarded passes Verilator's lint of
+  ``tnd_top``. An estimate from earlier figures, not a measurement:
+  ``.ci/run`` on a clean clone of commit 674b5e8 took 17.7 minutes here with
+  nothing else running (120 minutes of processor time, the top build about
+  21 of them). The new run adds a second top build for the planted-fault
+  copy (about 21 processor-minutes), three unit builds, 38 runs (30 rows and
+  the 8 tests they name with no row selected), ``make formal`` (2 minutes 46
+  seconds with ``JOBS=2`` on the loaded machine) and the coverage overhead
+  of every test. That is roughly 200 to 300 processor-minutes, so on two
+  cores it would take 100 to 150 minutes and may exceed the two-hour limit.
+  It must be measured with ``.ci/run`` on a quiet machine before the run
+  goes into CI.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.

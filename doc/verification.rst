@@ -728,6 +728,29 @@ error or the wall-clock limit of the script is not a kill and fails the
 target. ``python3 scripts/mutants.py check`` applies every row to its file
 without building.
 
+``python3 scripts/mutants.py run buffer decoder notch`` (the rows checked by
+unit testbenches) gave the results below at commit 64a1f4e. The three unit
+testbenches of the copy passed with no row selected. The 17 rows checked by
+top-level tests have not been run with the select yet.
+
+====  =================  ================================================================
+Row   Test               First failure
+====  =================  ================================================================
+8     unit-burst_buffer  timing job 0 fields differ
+10    unit-tpc_decoder   decisions of tile 00 differ
+11    unit-notch_bank    notch output of carrier 0 at sample 288 differs
+15    unit-tpc_decoder   decisions of tile 00 differ
+17    unit-notch_bank    protection pulse without an injected error
+19    unit-tpc_decoder   half 0 read 256 times for 8 half-iterations of 256 tiles
+20    unit-burst_buffer  timing read error flags without an injected error
+22    unit-tpc_decoder   half 1 read 136 times for 1 half-iteration of 64 tiles
+23    unit-burst_buffer  assertion ``a_ptr_gap`` of ``tnd_page_prefetch``
+27    unit-burst_buffer  not idle 200,000 cycles after the traffic
+28    unit-tpc_decoder   decisions of tile 1f differ
+29    unit-burst_buffer  link queue double error gave no dbe and no fatal pulse
+30    unit-burst_buffer  header of carrier 3 with plan index 39 where 41 was expected
+====  =================  ================================================================
+
 Not yet tested
 --------------
 

@@ -286,7 +286,9 @@ def run_test(work, test, plusargs, limit):
     log = result.stdout + result.stderr
     first = re.search(r"^FAIL.*$", log, re.M)
     passed = result.returncode == 0 and re.search(r"^PASS", log, re.M) and not first
-    reason = first.group(0) if first else f"exit status {result.returncode}"
+    failed_assertion = re.search(r"Assertion failed in \S+", log)
+    reason = first.group(0) if first else failed_assertion.group(0) if failed_assertion else \
+        f"exit status {result.returncode}"
     return bool(passed), reason
 
 
