@@ -50,8 +50,12 @@ Checks not yet in CI
 --------------------
 
 * ``make coverage`` (line, branch and cover-point check) is built, and
-  ``.ci/run`` runs the suite with coverage on. Its figures are given below
-  where measured. The cover points of the test plan that are not yet written
+  ``.ci/run`` runs the suite with coverage on, but the whole suite has not
+  been run with coverage, so the RTL totals and the cover points are not
+  measured. The three unit testbenches alone reach 95.8 % of the lines and
+  92.7 % of the branches of the 26 files they compile, with the burst
+  buffer's scrub client (63.0 % of lines, 31.2 % of branches) and page
+  allocator (83.8 %, 75.9 %) lowest (``doc/verification.rst``, Coverage). The cover points of the test plan that are not yet written
   as cover properties are listed in ``doc/verification.rst`` (Cover points),
   and errors are covered per protection source, not per memory.
 * ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and

@@ -620,12 +620,35 @@ The check fails when any of the following holds:
 
 Only files under ``rtl/`` are counted. These are left out:
 
-=====================  ==========================================================
-Excluded               Reason
-=====================  ==========================================================
-``rtl/macros/``        simulation models of the ASAP7 fakeram macros, not design
-``dv/``                testbench, bus-functional models and the C model
-=====================  ==========================================================
+==============================  ==========================================================
+Excluded                        Reason
+==============================  ==========================================================
+``rtl/macros/``                 simulation models of the ASAP7 fakeram macros, not design
+``dv/``                         testbench, bus-functional models and the C model
+```ifndef SYNTHESIS`` and       assertions and proof helpers, whose failure branch never
+```ifdef FORMAL`` blocks         runs in a passing test
+functions called only from      they run at elaboration, so their lines are never hit at
+parameter values (or from       run time (for example ``positions`` of the SECDED encoder
+other such functions)           and ``hcol_table`` of ``tnd_tpc_pkg``)
+==============================  ==========================================================
+
+The script finds the last two kinds in the RTL sources itself, so a new
+function or assertion block needs no entry.
+
+The three unit testbenches alone (``make unit-burst_buffer unit-notch_bank
+unit-tpc_decoder COVERAGE=1``, then ``python3
+scripts/coverage.py --partial``) give the figures below for the 26 RTL files
+they compile. These are not the sign-off figures, which come from the whole
+suite. The files below 90 % in this subset are listed.
+
+================================  =================  =================
+File                              Lines              Branches
+================================  =================  =================
+``tnd_buffer_scrub.sv``           17/27, 63.0 %      5/16, 31.2 %
+``tnd_page_alloc.sv``             134/160, 83.8 %    44/58, 75.9 %
+``tnd_scrub_visit.sv``            35/41, 85.4 %      12/13, 92.3 %
+total of the 26 files             1520/1586, 95.8 %  560/604, 92.7 %
+================================  =================  =================
 
 Cover points
 ~~~~~~~~~~~~
@@ -677,16 +700,16 @@ only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
 kept in helper registers.
 
-====================  ==========================  ==================  ====================================
-Task                  Module and size             Depth               Property
-====================  ==========================  ==================  ====================================
-``tmr_reg_bit``       ``tnd_tmr_reg``, 1 bit      proof (induction)   voter masking and repair
-``tmr_reg_word``      ``tnd_tmr_reg``, 16 bits    proof (induction)   voter masking and repair
-``fifo_depth4``       ``tnd_fifo``, 4 x 4 bits    bounded, 24 cycles  count, flags, and order and data of
-                                                                      a watched word
-``fifo_depth5_out_    ``tnd_fifo``, 5 x 4 bits,   bounded, 16 cycles  as above
-reg``                 registered head
-====================  ==========================  ==================  ====================================
+=======================  ==========================  ==================  ===================================
+Task                     Module and size             Depth               Property
+=======================  ==========================  ==================  ===================================
+``tmr_reg_bit``          ``tnd_tmr_reg``, 1 bit      proof (induction)   voter masking and repair
+``tmr_reg_word``         ``tnd_tmr_reg``, 16 bits    proof (induction)   voter masking and repair
+``fifo_depth4``          ``tnd_fifo``, 4 x 4 bits    bounded, 24 cycles  count, flags, and order and data
+                                                                         of a watched word
+``fifo_depth5_out_reg``  ``tnd_fifo``, 5 x 4 bits,   bounded, 16 cycles  as above
+                         registered head
+=======================  ==========================  ==================  ===================================
 
 The voter proof starts from any state in which at most one copy differs from
 the other two and then runs without upsets. It shows that the voted output

@@ -15,6 +15,70 @@ BRANCH_TARGET = 90.0
 EXCLUDED = ["rtl/macros/"]
 
 
+def excluded_lines():
+    """Lines of assertion blocks and of functions that run only at elaboration, by file."""
+    sources = {}
+    for path in sorted(glob.glob("rtl/**/*.sv", recursive=True)):
+        with open(path, encoding="utf-8") as f:
+            sources[path] = f.read().split("\n")
+    excluded = collections.defaultdict(set)
+
+    # assertion and proof blocks
+    for path, lines in sources.items():
+        depth = 0
+        for number, text in enumerate(lines, 1):
+            stripped = text.strip()
+            if depth:
+                excluded[path].add(number)
+                if stripped.startswith(("`ifdef", "`ifndef")):
+                    depth += 1
+                elif stripped.startswith("`endif"):
+                    depth -= 1
+            elif re.match(r"`ifndef\s+SYNTHESIS\b|`ifdef\s+FORMAL\b", stripped):
+                excluded[path].add(number)
+                depth = 1
+
+    # function bodies, and the function each line belongs to
+    bodies = collections.defaultdict(list)
+    owner = {}
+    for path, lines in sources.items():
+        start = None
+        for number, text in enumerate(lines, 1):
+            match = re.match(r"\s*function\b.*?(\w+)\s*\(", text)
+            if match:
+                start, name = number, match.group(1)
+            elif start and re.match(r"\s*endfunction\b", text):
+                bodies[name].append((path, start, number))
+                for line in range(start, number + 1):
+                    owner[(path, line)] = name
+                start = None
+
+    # a function is constant when every call is in a parameter value or in a constant function
+    callers = collections.defaultdict(list)
+    for path, lines in sources.items():
+        for number, text in enumerate(lines, 1):
+            code = text.split("//")[0]
+            if re.match(r"\s*function\b", code):
+                continue
+            for name in bodies:
+                if re.search(r"\b" + name + r"\s*\(", code):
+                    parameter = re.match(r"\s*(localparam|parameter)\b", code) is not None
+                    callers[name].append("parameter" if parameter else owner.get((path, number), "logic"))
+    constant = set()
+    changed = True
+    while changed:
+        changed = False
+        for name in bodies:
+            if name not in constant and callers[name] and \
+                    all(c == "parameter" or c in constant for c in callers[name]):
+                constant.add(name)
+                changed = True
+    for name in constant:
+        for path, first, last in bodies[name]:
+            excluded[path].update(range(first, last + 1))
+    return excluded
+
+
 def parse_key(key):
     fields = {}
     for part in key.split("\x01")[1:]:
@@ -87,6 +151,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write-info", os.path.join(folder, "merged.info"), merged], check=True)
 
     # counts of one source point are summed over its instances
+    excluded = excluded_lines()
     per_source = collections.defaultdict(int)
     spans = {}
     user = collections.defaultdict(int)
@@ -97,6 +162,8 @@ def main():
             user[(fields.get("h", ""), fields.get("o", ""))] += count
             continue
         if not name.startswith("rtl/") or any(name.startswith(e) for e in EXCLUDED):
+            continue
+        if int(fields.get("l", "0")) in excluded.get(name, ()):
             continue
         key = (name, fields.get("l"), fields.get("n"), kind, fields.get("o", ""))
         per_source[key] += count
