@@ -657,26 +657,31 @@ The cover points are cover properties of ``dv/tb/tnd_cover.sv``, which is
 bound into ``tnd_top``. A header is taken at the first beat of a record on the
 switch port.
 
-==========================  ======================================================================
-Point                       Condition
-==========================  ======================================================================
-``g_status[s]``             a header with each status 0 to 3
-``g_cause[c]``              a dropped header with each cause 1 to 9
-``g_mod[m].g_code[l]``      a decoded header of each modulation (QPSK, 8PSK, 16APSK) with a short
-                            and with a long code
-``g_mem[p].c_sbe``,         a single-bit and a double-bit error event of each protection source
-``g_mem[p].c_dbe``          that owns a SECDED memory (ingress, notch bank, burst detector, burst
-                            buffer, codeword assembly, decoder, egress, scrubber)
-``g_scrub[t]``              a scrubber visit of each of the eight targets
-``c_switch_straddle``       a plan bank switch while a granted capture is still open
-``c_stall_no_job``          a window open refused for want of a job while the switch holds ready
-                            low with data waiting (R6)
-``c_start_zero``            a job granted to a plan entry at start 0 (R5)
-``c_partial_pilot_group``   a job whose data length is not a multiple of 256 symbols (R7)
-``c_page_grant_run``        capture page grants on 32 consecutive cycles (R8)
-``c_payload_dbe_beat``      a beat with the uncorrectable-error bit of TUSER (R10)
-``c_pipeline_upset``        a register upset reported by ingress, notch bank or detector (D4)
-==========================  ======================================================================
+==============================  ==================================================================
+Point                           Condition
+==============================  ==================================================================
+``c_status_*``                  a header with each status (decoded, CRC failed, not detected,
+                                dropped)
+``c_cause_*``                   a dropped header with each cause 1 to 9
+``c_short_*``, ``c_long_*``     a decoded header of each modulation (QPSK, 8PSK, 16APSK) with a
+                                short and with a long code
+``c_sbe_*``, ``c_dbe_*``        a single-bit and a double-bit error event of each protection
+                                source that owns a SECDED memory (ingress, notch bank, burst
+                                detector, burst buffer, codeword assembly, decoder, egress,
+                                scrubber)
+``c_scrub_*``                   a scrubber visit of each of the eight targets
+``c_switch_straddle``           a plan bank switch while a granted capture is still open
+``c_stall_no_job``              a window open refused for want of a job while the switch holds
+                                ready low with data waiting (R6)
+``c_start_zero``                a job granted to a plan entry at start 0 (R5)
+``c_partial_pilot_group``       a job whose data length is not a multiple of 256 symbols (R7)
+``c_page_grant_run``            capture page grants on 32 consecutive cycles (R8)
+``c_payload_dbe_beat``          a beat with the uncorrectable-error bit of TUSER (R10)
+``c_pipeline_upset``            a register upset reported by ingress, notch bank or detector (D4)
+==============================  ==================================================================
+
+Each point is a cover property of its own. Verilator merges the points of a
+generate loop into one, so the points are written out one by one.
 
 The following points of the test plan are reached by the tests but are not
 yet written as cover properties:

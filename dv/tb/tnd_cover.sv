@@ -1,3 +1,7 @@
+// one cover property a point, because Verilator merges the points of a generate loop
+`define TND_COVER(name, condition) \
+  name : cover property (@(posedge i_clk) disable iff (!i_rst_n) condition);
+
 module tnd_cover
   import tnd_pkg::*;
 #(
@@ -21,14 +25,17 @@ module tnd_cover
     input logic                                i_fe_page_gnt
 );
 
-  localparam int N_STATUS = 4;
-  localparam int N_MODS = 3;
   localparam int RUN_W = 6;
 
-  // protection sources with a SECDED memory: ingress, notch, detector, buffer,
-  // assembly, decoder, egress and scrubber (P_* of tnd_top)
-  localparam int N_MEM_SOURCES = 8;
-  localparam int MEM_SOURCE[N_MEM_SOURCES] = '{0, 1, 2, 3, 7, 8, 9, 10};
+  // protection sources, numbered as in tnd_top
+  localparam int P_INGRESS = 0;
+  localparam int P_NOTCH = 1;
+  localparam int P_DETECTOR = 2;
+  localparam int P_BUFFER = 3;
+  localparam int P_ASSEMBLY = 7;
+  localparam int P_DECODER = 8;
+  localparam int P_EGRESS = 9;
+  localparam int P_SCRUB = 10;
 
   // header beat
   logic                 header_beat;
@@ -37,6 +44,11 @@ module tnd_cover
   logic [          3:0] cause;
   logic [    MOD_W-1:0] modulation;
   logic [   CODE_W-1:0] code;
+  logic                 decoded;
+  logic                 no_job;
+  logic                 granted;
+  logic                 front_upset;
+  logic                 long_code;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) first_beat_r <= 1'b1;
@@ -48,6 +60,12 @@ module tnd_cover
   assign cause       = i_sw_tdata[31:28];
   assign modulation  = i_sw_tdata[18:17];
   assign code        = i_sw_tdata[21:19];
+  assign decoded     = header_beat && (status == 3'd0);
+  assign long_code   = i_code_table[code].long_code;
+  assign no_job      = i_job_req.valid && !i_job_req.drop && !i_job_rsp.gnt;
+  assign granted     = i_job_req.valid && i_job_rsp.gnt;
+  assign front_upset = i_prot[P_INGRESS].tmr_err || i_prot[P_NOTCH].tmr_err
+                     || i_prot[P_DETECTOR].tmr_err;
 
   // captures open, granted and not yet closed
   logic [JOB_W:0] open_r;
@@ -58,7 +76,8 @@ module tnd_cover
       open_r      <= '0;
       plan_bank_r <= 1'b0;
     end else begin
-      open_r      <= open_r + (JOB_W + 1)'(i_job_rsp.gnt) - (JOB_W + 1)'(i_job_close.valid && (open_r != '0));
+      open_r      <= open_r + (JOB_W + 1)'(i_job_rsp.gnt)
+                     - (JOB_W + 1)'(i_job_close.valid && (open_r != '0));
       plan_bank_r <= i_plan_bank;
     end
   end
@@ -68,71 +87,78 @@ module tnd_cover
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) grant_run_r <= '0;
-    else if (i_fe_page_req && i_fe_page_gnt) grant_run_r <= (&grant_run_r) ? grant_run_r : grant_run_r + 1'b1;
-    else grant_run_r <= '0;
+    else if (i_fe_page_req && i_fe_page_gnt && !(&grant_run_r)) grant_run_r <= grant_run_r + 1'b1;
+    else if (!(i_fe_page_req && i_fe_page_gnt)) grant_run_r <= '0;
   end
 
   // header status and drop cause
-  for (genvar s = 0; s < N_STATUS; s++) begin : g_status
-    c_status :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) header_beat && (int'(status) == s));
-  end
+  `TND_COVER(c_status_decoded, header_beat && (status == 3'd0))
+  `TND_COVER(c_status_crc_failed, header_beat && (status == 3'd1))
+  `TND_COVER(c_status_not_detected, header_beat && (status == 3'd2))
+  `TND_COVER(c_status_dropped, header_beat && (status == 3'd3))
 
-  for (genvar c = 1; c <= N_CAUSES; c++) begin : g_cause
-    c_cause :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                    header_beat && (status == 3'd3) && (int'(cause) == c));
-  end
+  `TND_COVER(c_cause_buf_full, header_beat && (status == 3'd3) && (cause == 4'd1))
+  `TND_COVER(c_cause_no_job, header_beat && (status == 3'd3) && (cause == 4'd2))
+  `TND_COVER(c_cause_plan_overlap, header_beat && (status == 3'd3) && (cause == 4'd3))
+  `TND_COVER(c_cause_plan_unsorted, header_beat && (status == 3'd3) && (cause == 4'd4))
+  `TND_COVER(c_cause_plan_short, header_beat && (status == 3'd3) && (cause == 4'd5))
+  `TND_COVER(c_cause_ctrl_mem, header_beat && (status == 3'd3) && (cause == 4'd6))
+  `TND_COVER(c_cause_disabled, header_beat && (status == 3'd3) && (cause == 4'd7))
+  `TND_COVER(c_cause_plan_bad, header_beat && (status == 3'd3) && (cause == 4'd8))
+  `TND_COVER(c_cause_not_reached, header_beat && (status == 3'd3) && (cause == 4'd9))
 
   // modulation and code length of decoded bursts
-  for (genvar m = 0; m < N_MODS; m++) begin : g_mod
-    for (genvar l = 0; l < 2; l++) begin : g_code
-      c_decoded :
-      cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                      header_beat && (status == 3'd0) && (int'(modulation) == m)
-                      && (int'(i_code_table[code].long_code) == l));
-    end
-  end
+  `TND_COVER(c_short_qpsk, decoded && (modulation == 2'd0) && (long_code == 1'b0))
+  `TND_COVER(c_long_qpsk, decoded && (modulation == 2'd0) && (long_code == 1'b1))
+  `TND_COVER(c_short_8psk, decoded && (modulation == 2'd1) && (long_code == 1'b0))
+  `TND_COVER(c_long_8psk, decoded && (modulation == 2'd1) && (long_code == 1'b1))
+  `TND_COVER(c_short_16apsk, decoded && (modulation == 2'd2) && (long_code == 1'b0))
+  `TND_COVER(c_long_16apsk, decoded && (modulation == 2'd2) && (long_code == 1'b1))
 
-  // single and double errors by source
-  for (genvar p = 0; p < N_MEM_SOURCES; p++) begin : g_mem
-    c_sbe :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_prot[MEM_SOURCE[p]].sbe);
-    c_dbe :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_prot[MEM_SOURCE[p]].dbe);
-  end
+  // single and double errors by protection source
+  `TND_COVER(c_sbe_ingress, i_prot[P_INGRESS].sbe)
+  `TND_COVER(c_dbe_ingress, i_prot[P_INGRESS].dbe)
+  `TND_COVER(c_sbe_notch, i_prot[P_NOTCH].sbe)
+  `TND_COVER(c_dbe_notch, i_prot[P_NOTCH].dbe)
+  `TND_COVER(c_sbe_detector, i_prot[P_DETECTOR].sbe)
+  `TND_COVER(c_dbe_detector, i_prot[P_DETECTOR].dbe)
+  `TND_COVER(c_sbe_buffer, i_prot[P_BUFFER].sbe)
+  `TND_COVER(c_dbe_buffer, i_prot[P_BUFFER].dbe)
+  `TND_COVER(c_sbe_assembly, i_prot[P_ASSEMBLY].sbe)
+  `TND_COVER(c_dbe_assembly, i_prot[P_ASSEMBLY].dbe)
+  `TND_COVER(c_sbe_decoder, i_prot[P_DECODER].sbe)
+  `TND_COVER(c_dbe_decoder, i_prot[P_DECODER].dbe)
+  `TND_COVER(c_sbe_egress, i_prot[P_EGRESS].sbe)
+  `TND_COVER(c_dbe_egress, i_prot[P_EGRESS].dbe)
+  `TND_COVER(c_sbe_scrub, i_prot[P_SCRUB].sbe)
+  `TND_COVER(c_dbe_scrub, i_prot[P_SCRUB].dbe)
 
   // scrubber visits by target
-  for (genvar t = 0; t < N_SCRUB; t++) begin : g_scrub
-    c_visit :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub[t].valid);
-  end
+  `TND_COVER(c_scrub_buffer, i_scrub[SC_BUFFER].valid)
+  `TND_COVER(c_scrub_link, i_scrub[SC_LINK].valid)
+  `TND_COVER(c_scrub_ccfg, i_scrub[SC_CCFG].valid)
+  `TND_COVER(c_scrub_job, i_scrub[SC_JOB].valid)
+  `TND_COVER(c_scrub_plan, i_scrub[SC_PLAN].valid)
+  `TND_COVER(c_scrub_xw, i_scrub[SC_XW].valid)
+  `TND_COVER(c_scrub_payload, i_scrub[SC_PAYLOAD].valid)
+  `TND_COVER(c_scrub_llr, i_scrub[SC_LLR].valid)
 
   // shadow switch with a capture open across it
-  c_switch_straddle :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_plan_bank != plan_bank_r) && (open_r != '0));
+  `TND_COVER(c_switch_straddle, (i_plan_bank != plan_bank_r) && (open_r != '0))
 
   // egress stalled while a window open finds no free job
-  c_stall_no_job :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_job_req.valid && !i_job_req.drop && !i_job_rsp.gnt && i_sw_tvalid && !i_sw_tready);
+  `TND_COVER(c_stall_no_job, no_job && i_sw_tvalid && !i_sw_tready)
 
   // review cases
-  c_start_zero :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_job_req.valid && i_job_rsp.gnt && (i_job_req.entry.start == '0));
-  c_partial_pilot_group :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_job_req.valid && i_job_rsp.gnt && (i_job_req.n_data[7:0] != '0));
-  c_page_grant_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) int'(grant_run_r) >= 32);
-  c_payload_dbe_beat :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sw_tvalid && i_sw_tready && i_sw_tuser[1]);
-  c_pipeline_upset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_prot[0].tmr_err || i_prot[1].tmr_err || i_prot[2].tmr_err);
+  `TND_COVER(c_start_zero, granted && (i_job_req.entry.start == '0))
+  `TND_COVER(c_partial_pilot_group, granted && (i_job_req.n_data[7:0] != '0))
+  `TND_COVER(c_page_grant_run, int'(grant_run_r) >= 32)
+  `TND_COVER(c_payload_dbe_beat, i_sw_tvalid && i_sw_tready && i_sw_tuser[1])
+  `TND_COVER(c_pipeline_upset, front_upset)
 
 endmodule
+
+`undef TND_COVER
 
 bind tnd_top tnd_cover #(
     .N_PROT(N_PROT)
