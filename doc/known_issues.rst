@@ -55,7 +55,10 @@ Checks not yet in CI
   measured. The three unit testbenches alone reach 95.8 % of the lines and
   92.7 % of the branches of the 26 files they compile, with the burst
   buffer's scrub client (63.0 % of lines, 31.2 % of branches) and page
-  allocator (83.8 %, 75.9 %) lowest (``doc/verification.rst``, Coverage). The cover points of the test plan that are not yet written
+  allocator (83.8 %, 75.9 %) lowest (``doc/verification.rst``, Coverage).
+  The top testbench with the cover module bound in has passed Verilator's
+  lint with coverage on but has not been built, so no cover point has been
+  seen hit in it. The cover points of the test plan that are not yet written
   as cover properties are listed in ``doc/verification.rst`` (Cover points),
   and errors are covered per protection source, not per memory.
 * ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
