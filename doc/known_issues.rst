@@ -115,7 +115,7 @@ Checks not yet in CI
   nothing else running (120 minutes of processor time, the top build about
   21 of them). The new run adds a second top build for the planted-fault
   copy (about 21 processor-minutes), three unit builds, 38 runs (30 rows and
-  the 8 tests they name with no row selected), ``make formal`` (2 minutes 46
+  the 8 tests they name with no row selected), ``make formal`` (71 to 166
   seconds with ``JOBS=2`` on the loaded machine) and the coverage overhead
   of every test. That is roughly 200 to 300 processor-minutes, so on two
   cores it would take 100 to 150 minutes and may exceed the two-hour limit.
