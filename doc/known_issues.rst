@@ -83,35 +83,34 @@ Checks not yet in CI
   of the proportional product is checked only through G = 32, and no
   top-level test has compared the model with the RTL of the new loop.
 
-* Every unit now runs at the top level, so coverage (90 % of lines and
-  branches with the test plan's cover points) and formal proofs (page
-  ownership, header completeness, voter masking) are due in CI. Neither is
-  built. The ownership and header-order properties exist only as concurrent
-  assertions in simulation.
-* ``make mutants`` runs the planted faults of control, burst buffer, decoder
-  and notch bank, whose own tests pass. Row 11 (notch bank) is killed by the
-  engage-threshold case of ``make unit-notch_bank``, row 29 (burst buffer)
-  by the link-queue double-error case of ``make unit-burst_buffer`` and row
-  22 (decoder, early-stop write enable) by the LLR read count of ``make
-  unit-tpc_decoder``, so all three run in CI. Row 22 reaches a live tag with
-  no valid step in every gap between lines and after a codeword that ends at
-  its final pass, because the output stage keeps the last line's tag. Its
-  fault then adds stale decisions to the syndromes, or clears them in a gap
-  after line 0 of a (64,57)^2 pass, and misses an early stop. The extra
-  half-iteration belongs to the same iteration, so the iteration count stays
-  right, and in these cases the decisions did too. Only the number of LLR
-  reads showed the fault.
-  ``python3 scripts/mutants.py run control buffer decoder notch`` runs the
-  14 rows of ``make mutants``, and every one was killed by its test. The 16
-  rows of the other units are checked by top-level tests only, and of them
-  only row 31 has been run.
-* Row 13 left the planted-fault table because its line is gone, and row 31
-  (burst detector, fatal flag) was drawn in its place. Row 31 is killed by
-  ``make top-dbe_plan0`` (CNT_FATAL stays 0), which passes without it, but
-  the burst detector's rows are not in ``MUTANT_UNITS``, so it does not run
-  in CI. Row 14 (burst detector) keeps its line, whose statement now also holds
-  ``p8.ctx_abort``, so its old and new text were brought up to the line with
-  the same fault. ``python3 scripts/mutants.py check`` applies all 30 rows.
+* ``make coverage`` (line, branch and cover-point check) is built, and
+  ``.ci/run`` runs the suite with coverage on, but the whole suite has not
+  been run with coverage, so the RTL totals and the cover points are not
+  measured. The three unit testbenches alone reach 95.8 % of the lines and
+  92.7 % of the branches of the 26 files they compile, with the burst
+  buffer's scrub client (63.0 % of lines, 31.2 % of branches) and page
+  allocator (83.8 %, 75.9 %) lowest (``doc/verification.rst``, Coverage).
+  The top testbench with the cover module bound in has passed Verilator's
+  lint with coverage on but has not been built, so no cover point has been
+  seen hit in it. The cover points of the test plan that are not yet written
+  as cover properties are listed in ``doc/verification.rst`` (Cover points),
+  and errors are covered per protection source, not per memory.
+* ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
+  checks ``tnd_fifo`` bounded from reset (24 cycles at depth 4, 16 cycles at
+  depth 5 with a registered head), because the FIFO induction did not close.
+  Page ownership, header completeness and order, and progress of a job to
+  egress have no formal harness yet. The burst buffer takes its sizes from
+  ``tnd_pkg`` (1,280 pages, 128 jobs), and no smaller instance of the page
+  allocator, job manager or order queue was built for a proof. These
+  properties are checked in simulation only, by the concurrent assertions of
+  the burst buffer and by the scoreboard.
+* ``make mutants`` runs all 30 rows of the planted-fault table in one copy of
+  the tree with a run-time select a row (``doc/verification.rst``, Planted
+  faults). Row 31 (burst detector, fatal flag) is killed by ``make
+  top-dbe_plan0``. Row 14 (burst detector) keeps its line, whose statement
+  now also holds ``p8.ctx_abort``, so its old and new text were brought up to
+  the line with the same fault. Row 13 left the table because its line is
+  gone, and row 31 was drawn in its place.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
@@ -133,19 +132,27 @@ Checks not yet in CI
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
   read again.
-* ``.ci/run`` on a clean clone of commit 674b5e8 took 17.7 minutes on this
-  machine with nothing else running (120 minutes of processor time), above
-  the ten-minute aim. ``make mutants`` now runs beside ``make test``. The
-  top testbench build took about 8 minutes of it, and the longest tests
-  (empty_slots, throughput and the timing-bias tests) 2 to 3 minutes each.
-  The top-level planted fault (row 6, ``top-apb_errors``) builds the whole
-  top testbench again in its copy. The unit rows cannot share a build. A
-  one-line fault changes the layout of the generated model class, which
-  every generated C++ file includes (for row 22, 10 of the 69 files
-  generated for the decoder testbench differ, that header among them), so no
-  object of another build can be reused. One build for all rows of a unit
-  would need a run-time fault select in the copy, which changes what each
-  row runs.
+* The run time of the new ``.ci/run`` has not been measured. While the
+  coverage, formal and planted-fault targets were added, the machine ran
+  other builds at a load average of about 29 on 8 cores, and a coverage
+  build of the top testbench compiled 7 of its 356 C++ files in 32 minutes,
+  so it was stopped. The figures below are therefore not measured: the line
+  and branch totals of ``make coverage``, the slowdown of the suite with
+  coverage on, and the outcome of the 17 top-level rows of ``make mutants``
+  with the run-time select, whose copy of the top testbench was not built.
+  The 13 unit rows were all killed (``doc/verification.rst``, Planted
+  faults), and the copy with all 30 rows guarded passes Verilator's lint of
+  ``tnd_top``. An estimate from earlier figures, not a measurement:
+  ``.ci/run`` on a clean clone of commit 674b5e8 took 17.7 minutes here with
+  nothing else running (120 minutes of processor time, the top build about
+  21 of them). The new run adds a second top build for the planted-fault
+  copy (about 21 processor-minutes), three unit builds, 38 runs (30 rows and
+  the 8 tests they name with no row selected), ``make formal`` (71 to 166
+  seconds with ``JOBS=2`` on the loaded machine) and the coverage overhead
+  of every test. That is roughly 200 to 300 processor-minutes, so on two
+  cores it would take 100 to 150 minutes and may exceed the two-hour limit.
+  It must be measured with ``.ci/run`` on a quiet machine before the run
+  goes into CI.
 * ``make pnr`` does not exist yet.
 * The gate-level run of the netlist from unknown values in Icarus is not set
   up.

@@ -637,35 +637,187 @@ decision-directed loop, and the floating-point Chase-Pyndiah decoder. The
 burst is taken to start on its planned sample. The notch is applied from the
 first sample of the carrier and never released, because the engage and release
 rules are not modelled.
+Coverage
+--------
+
+``make coverage`` runs ``make test COVERAGE=1`` and then ``make
+coverage-check``. With ``COVERAGE=1`` every testbench is built with
+Verilator's line and user coverage (``--coverage-line --coverage-user``), and
+each test writes its own data file, ``build/coverage/TEST.dat``. The check
+(``scripts/coverage.py``) merges the files with ``verilator_coverage``, writes
+``build/coverage/merged.info`` for lcov viewers and prints lines and branches
+per RTL file and in total. Counts of one source point are summed over its
+instances. A line is hit when any point on it is. Branches are the if and
+else arms, the arms of the conditional operator and the case items.
+
+The check fails when any of the following holds:
+
+* lines of the RTL below 90 %, or branches below 90 %,
+* a cover point of the testbench or the RTL never hit,
+* a test of ``make test`` that is not a known failure left no data file (a
+  test that ends in ``$fatal`` writes none),
+* no data, or a line of the merged file that the script does not parse.
+
+Only files under ``rtl/`` are counted. These are left out:
+
+==============================  ==========================================================
+Excluded                        Reason
+==============================  ==========================================================
+``rtl/macros/``                 simulation models of the ASAP7 fakeram macros, not design
+``dv/``                         testbench, bus-functional models and the C model
+```ifndef SYNTHESIS`` and       assertions and proof helpers, whose failure branch never
+```ifdef FORMAL`` blocks         runs in a passing test
+functions called only from      they run at elaboration, so their lines are never hit at
+parameter values (or from       run time (for example ``positions`` of the SECDED encoder
+other such functions)           and ``hcol_table`` of ``tnd_tpc_pkg``)
+==============================  ==========================================================
+
+The script finds the last two kinds in the RTL sources itself, so a new
+function or assertion block needs no entry.
+
+The three unit testbenches alone (``make unit-burst_buffer unit-notch_bank
+unit-tpc_decoder COVERAGE=1``, then ``python3
+scripts/coverage.py --partial``) give the figures below for the 26 RTL files
+they compile. These are not the sign-off figures, which come from the whole
+suite. The files below 90 % in this subset are listed.
+
+================================  =================  =================
+File                              Lines              Branches
+================================  =================  =================
+``tnd_buffer_scrub.sv``           17/27, 63.0 %      5/16, 31.2 %
+``tnd_page_alloc.sv``             134/160, 83.8 %    44/58, 75.9 %
+``tnd_scrub_visit.sv``            35/41, 85.4 %      12/13, 92.3 %
+total of the 26 files             1520/1586, 95.8 %  560/604, 92.7 %
+================================  =================  =================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties of ``dv/tb/tnd_cover.sv``, which is
+bound into ``tnd_top``. A header is taken at the first beat of a record on the
+switch port.
+
+==============================  ==================================================================
+Point                           Condition
+==============================  ==================================================================
+``c_status_*``                  a header with each status (decoded, CRC failed, not detected,
+                                dropped)
+``c_cause_*``                   a dropped header with each cause 1 to 9
+``c_short_*``, ``c_long_*``     a decoded header of each modulation (QPSK, 8PSK, 16APSK) with a
+                                short and with a long code
+``c_sbe_*``, ``c_dbe_*``        a single-bit and a double-bit error event of each protection
+                                source that owns a SECDED memory (ingress, notch bank, burst
+                                detector, burst buffer, codeword assembly, decoder, egress,
+                                scrubber)
+``c_scrub_*``                   a scrubber visit of each of the eight targets
+``c_switch_straddle``           a plan bank switch while a granted capture is still open
+``c_stall_no_job``              a window open refused for want of a job while the switch holds
+                                ready low with data waiting (R6)
+``c_start_zero``                a job granted to a plan entry at start 0 (R5)
+``c_partial_pilot_group``       a job whose data length is not a multiple of 256 symbols (R7)
+``c_page_grant_run``            capture page grants on 32 consecutive cycles (R8)
+``c_payload_dbe_beat``          a beat with the uncorrectable-error bit of TUSER (R10)
+``c_pipeline_upset``            a register upset reported by ingress, notch bank or detector (D4)
+==============================  ==================================================================
+
+Each point is a cover property of its own. Verilator merges the points of a
+generate loop into one, so the points are written out one by one.
+
+The following points of the test plan are reached by the tests but are not
+yet written as cover properties:
+
+* APB access in the first cycle after reset, back-to-back accesses, table wait
+  states, each PSLVERR cause, commit in the tick cycle and in the cycle after it,
+* a shadow switch with and without a pending commit,
+* reset during an APB access and during channelizer traffic,
+* switch backpressure at 60 % and 70 % ready,
+* a capture closed by a scrub token of a disabled carrier,
+* a not-detected capture followed by a burst on the same carrier,
+* the review cases R1, D1, D2 (other than cause 7 itself), D3, D5 and D6,
+* single and double errors per memory, rather than per protection source.
+
+Formal
+------
+
+``make formal`` runs every task of every ``dv/formal/*.sby`` with SymbiYosys,
+reading the RTL through ``read_slang`` with ``FORMAL`` defined. A task passes
+only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
+target. The properties are immediate assertions, so the history they need is
+kept in helper registers.
+
+=======================  ==========================  ==================  ===================================
+Task                     Module and size             Depth               Property
+=======================  ==========================  ==================  ===================================
+``tmr_reg_bit``          ``tnd_tmr_reg``, 1 bit      proof (induction)   voter masking and repair
+``tmr_reg_word``         ``tnd_tmr_reg``, 16 bits    proof (induction)   voter masking and repair
+``fifo_depth4``          ``tnd_fifo``, 4 x 4 bits    bounded, 24 cycles  count, flags, and order and data
+                                                                         of a watched word
+``fifo_depth5_out_reg``  ``tnd_fifo``, 5 x 4 bits,   bounded, 16 cycles  as above
+                         registered head
+=======================  ==========================  ==================  ===================================
+
+The voter proof starts from any state in which at most one copy differs from
+the other two and then runs without upsets. It shows that the voted output
+equals the two agreeing copies, that every copy holds the reset value, the
+written value or the vote one cycle later, and that the error flag is clear
+from then on. The same checks run in every simulation as the concurrent
+assertions ``a_masked``, ``a_vote`` and ``a_repaired`` of ``tnd_tmr_reg``.
+
+The FIFO harness (``dv/formal/fifo_check.sv``) keeps its own count and
+follows one word, picked at any push, to its pop. The user rule (no push
+when full, no pop when empty) is an assumption here and the concurrent
+assertions ``a_no_overflow`` and ``a_no_underflow`` in simulation. The
+induction of this harness did not close, because the memory contents are not
+tied to the pointers, so these tasks are bounded from reset.
+
+Page ownership, header completeness and order, and progress to egress have no
+proof yet (``doc/known_issues.rst``). Page ownership and header order are
+checked in simulation by the concurrent assertions of the burst buffer and
+by the scoreboard.
 
 Planted faults
 --------------
 
-One-line faults are planted in copies of the RTL to show that the tests catch
+One-line faults are planted in a copy of the RTL to show that the tests catch
 them. ``dv/mutants/table.csv`` holds each fault as file, line, old text, new
 text and the test that should fail, and ``dv/mutants/README.rst`` gives the
-rules and the meaning of the status column. ``make mutants`` runs the rows of
-the units in ``MUTANT_UNITS`` (control, burst buffer, decoder and notch bank)
-in CI, and ``python3 scripts/mutants.py check`` applies every row without
-building.
+rules and the meaning of the status column.
 
-Cover points
-------------
+``make mutants`` writes one copy of the tree under ``build/mutants`` in which
+every row of the table is planted behind a run-time select. The statement of
+each row is replaced by one that computes the new text when the plusarg
+``+mutant=ID`` names the row and the old text otherwise (a conditional
+expression for a continuous assignment or a port connection, an if and else
+around a procedural statement). Each testbench named by a row is built once
+from the copy. Every such test is run first with no row selected and must
+pass, then each row is run with its own select against its own test. A row
+is killed when its test fails, which includes the cycle watchdog. A build
+error or the wall-clock limit of the script is not a kill and fails the
+target. ``python3 scripts/mutants.py check`` applies every row to its file
+without building.
 
-The following points are reached by the tests above and are to be counted
-once coverage collection is added:
+``python3 scripts/mutants.py run buffer decoder notch`` (the rows checked by
+unit testbenches) gave the results below at commit 64a1f4e. The three unit
+testbenches of the copy passed with no row selected. The 17 rows checked by
+top-level tests have not been run with the select yet.
 
-* APB: access in the first cycle after reset, back-to-back accesses, table wait
-  states, every PSLVERR cause listed in the interface except the 32-cycle
-  timeout, commit in the tick cycle and in the cycle after it;
-* shadow switch with and without a pending commit, and both bank values;
-* reset during an APB access phase and during channelizer traffic;
-* switch backpressure with ready at 60 % and 70 %, and a header-only record and
-  a record with payload;
-* a capture closed by a scrub token of a disabled carrier;
-* a burst whose samples start before the tick, and captures at start 0 and 8;
-* a not-detected capture followed by a burst on the same carrier;
-* an upset of one register copy during a capture.
+====  =================  ================================================================
+Row   Test               First failure
+====  =================  ================================================================
+8     unit-burst_buffer  timing job 0 fields differ
+10    unit-tpc_decoder   decisions of tile 00 differ
+11    unit-notch_bank    notch output of carrier 0 at sample 288 differs
+15    unit-tpc_decoder   decisions of tile 00 differ
+17    unit-notch_bank    protection pulse without an injected error
+19    unit-tpc_decoder   half 0 read 256 times for 8 half-iterations of 256 tiles
+20    unit-burst_buffer  timing read error flags without an injected error
+22    unit-tpc_decoder   half 1 read 136 times for 1 half-iteration of 64 tiles
+23    unit-burst_buffer  assertion ``a_ptr_gap`` of ``tnd_page_prefetch``
+27    unit-burst_buffer  not idle 200,000 cycles after the traffic
+28    unit-tpc_decoder   decisions of tile 1f differ
+29    unit-burst_buffer  link queue double error gave no dbe and no fatal pulse
+30    unit-burst_buffer  header of carrier 3 with plan index 39 where 41 was expected
+====  =================  ================================================================
 
 Not yet tested
 --------------

@@ -1,0 +1,182 @@
+// one cover property a point, because Verilator merges the points of a generate loop
+`define TND_COVER(name, condition) \
+  name : cover property (@(posedge i_clk) disable iff (!i_rst_n) condition);
+
+module tnd_cover
+  import tnd_pkg::*;
+#(
+    parameter int N_PROT = 11
+) (
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic                                i_sw_tvalid,
+    input logic                                i_sw_tready,
+    input logic        [         AXO_W-1:0]    i_sw_tdata,
+    input logic                                i_sw_tlast,
+    input logic        [               1:0]    i_sw_tuser,
+    input code_entry_t [       N_CODES-1:0]    i_code_table,
+    input prot_evt_t   [        N_PROT-1:0]    i_prot,
+    input scrub_req_t  [       N_SCRUB-1:0]    i_scrub,
+    input logic                                i_plan_bank,
+    input job_req_t                            i_job_req,
+    input job_rsp_t                            i_job_rsp,
+    input job_close_t                          i_job_close,
+    input logic                                i_fe_page_req,
+    input logic                                i_fe_page_gnt
+);
+
+  localparam int RUN_W = 6;
+
+  // protection sources, numbered as in tnd_top
+  localparam int P_INGRESS = 0;
+  localparam int P_NOTCH = 1;
+  localparam int P_DETECTOR = 2;
+  localparam int P_BUFFER = 3;
+  localparam int P_ASSEMBLY = 7;
+  localparam int P_DECODER = 8;
+  localparam int P_EGRESS = 9;
+  localparam int P_SCRUB = 10;
+
+  // header beat
+  logic                 header_beat;
+  logic                 first_beat_r;
+  logic [          2:0] status;
+  logic [          3:0] cause;
+  logic [    MOD_W-1:0] modulation;
+  logic [   CODE_W-1:0] code;
+  logic                 decoded;
+  logic                 no_job;
+  logic                 granted;
+  logic                 front_upset;
+  logic                 long_code;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) first_beat_r <= 1'b1;
+    else if (i_sw_tvalid && i_sw_tready) first_beat_r <= i_sw_tlast;
+  end
+
+  assign header_beat = i_sw_tvalid && i_sw_tready && first_beat_r;
+  assign status      = i_sw_tdata[26:24];
+  assign cause       = i_sw_tdata[31:28];
+  assign modulation  = i_sw_tdata[18:17];
+  assign code        = i_sw_tdata[21:19];
+  assign decoded     = header_beat && (status == 3'd0);
+  assign long_code   = i_code_table[code].long_code;
+  assign no_job      = i_job_req.valid && !i_job_req.drop && !i_job_rsp.gnt;
+  assign granted     = i_job_req.valid && i_job_rsp.gnt;
+  assign front_upset = i_prot[P_INGRESS].tmr_err || i_prot[P_NOTCH].tmr_err
+                     || i_prot[P_DETECTOR].tmr_err;
+
+  // captures open, granted and not yet closed
+  logic [JOB_W:0] open_r;
+  logic           plan_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r      <= '0;
+      plan_bank_r <= 1'b0;
+    end else begin
+      open_r      <= open_r + (JOB_W + 1)'(i_job_rsp.gnt)
+                     - (JOB_W + 1)'(i_job_close.valid && (open_r != '0));
+      plan_bank_r <= i_plan_bank;
+    end
+  end
+
+  // consecutive capture page grants
+  logic [RUN_W-1:0] grant_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) grant_run_r <= '0;
+    else if (i_fe_page_req && i_fe_page_gnt && !(&grant_run_r)) grant_run_r <= grant_run_r + 1'b1;
+    else if (!(i_fe_page_req && i_fe_page_gnt)) grant_run_r <= '0;
+  end
+
+  // header status and drop cause
+  `TND_COVER(c_status_decoded, header_beat && (status == 3'd0))
+  `TND_COVER(c_status_crc_failed, header_beat && (status == 3'd1))
+  `TND_COVER(c_status_not_detected, header_beat && (status == 3'd2))
+  `TND_COVER(c_status_dropped, header_beat && (status == 3'd3))
+
+  `TND_COVER(c_cause_buf_full, header_beat && (status == 3'd3) && (cause == 4'd1))
+  `TND_COVER(c_cause_no_job, header_beat && (status == 3'd3) && (cause == 4'd2))
+  `TND_COVER(c_cause_plan_overlap, header_beat && (status == 3'd3) && (cause == 4'd3))
+  `TND_COVER(c_cause_plan_unsorted, header_beat && (status == 3'd3) && (cause == 4'd4))
+  `TND_COVER(c_cause_plan_short, header_beat && (status == 3'd3) && (cause == 4'd5))
+  `TND_COVER(c_cause_ctrl_mem, header_beat && (status == 3'd3) && (cause == 4'd6))
+  `TND_COVER(c_cause_disabled, header_beat && (status == 3'd3) && (cause == 4'd7))
+  `TND_COVER(c_cause_plan_bad, header_beat && (status == 3'd3) && (cause == 4'd8))
+  `TND_COVER(c_cause_not_reached, header_beat && (status == 3'd3) && (cause == 4'd9))
+
+  // modulation and code length of decoded bursts
+  `TND_COVER(c_short_qpsk, decoded && (modulation == 2'd0) && (long_code == 1'b0))
+  `TND_COVER(c_long_qpsk, decoded && (modulation == 2'd0) && (long_code == 1'b1))
+  `TND_COVER(c_short_8psk, decoded && (modulation == 2'd1) && (long_code == 1'b0))
+  `TND_COVER(c_long_8psk, decoded && (modulation == 2'd1) && (long_code == 1'b1))
+  `TND_COVER(c_short_16apsk, decoded && (modulation == 2'd2) && (long_code == 1'b0))
+  `TND_COVER(c_long_16apsk, decoded && (modulation == 2'd2) && (long_code == 1'b1))
+
+  // single and double errors by protection source
+  `TND_COVER(c_sbe_ingress, i_prot[P_INGRESS].sbe)
+  `TND_COVER(c_dbe_ingress, i_prot[P_INGRESS].dbe)
+  `TND_COVER(c_sbe_notch, i_prot[P_NOTCH].sbe)
+  `TND_COVER(c_dbe_notch, i_prot[P_NOTCH].dbe)
+  `TND_COVER(c_sbe_detector, i_prot[P_DETECTOR].sbe)
+  `TND_COVER(c_dbe_detector, i_prot[P_DETECTOR].dbe)
+  `TND_COVER(c_sbe_buffer, i_prot[P_BUFFER].sbe)
+  `TND_COVER(c_dbe_buffer, i_prot[P_BUFFER].dbe)
+  `TND_COVER(c_sbe_assembly, i_prot[P_ASSEMBLY].sbe)
+  `TND_COVER(c_dbe_assembly, i_prot[P_ASSEMBLY].dbe)
+  `TND_COVER(c_sbe_decoder, i_prot[P_DECODER].sbe)
+  `TND_COVER(c_dbe_decoder, i_prot[P_DECODER].dbe)
+  `TND_COVER(c_sbe_egress, i_prot[P_EGRESS].sbe)
+  `TND_COVER(c_dbe_egress, i_prot[P_EGRESS].dbe)
+  `TND_COVER(c_sbe_scrub, i_prot[P_SCRUB].sbe)
+  `TND_COVER(c_dbe_scrub, i_prot[P_SCRUB].dbe)
+
+  // scrubber visits by target
+  `TND_COVER(c_scrub_buffer, i_scrub[SC_BUFFER].valid)
+  `TND_COVER(c_scrub_link, i_scrub[SC_LINK].valid)
+  `TND_COVER(c_scrub_ccfg, i_scrub[SC_CCFG].valid)
+  `TND_COVER(c_scrub_job, i_scrub[SC_JOB].valid)
+  `TND_COVER(c_scrub_plan, i_scrub[SC_PLAN].valid)
+  `TND_COVER(c_scrub_xw, i_scrub[SC_XW].valid)
+  `TND_COVER(c_scrub_payload, i_scrub[SC_PAYLOAD].valid)
+  `TND_COVER(c_scrub_llr, i_scrub[SC_LLR].valid)
+
+  // shadow switch with a capture open across it
+  `TND_COVER(c_switch_straddle, (i_plan_bank != plan_bank_r) && (open_r != '0))
+
+  // egress stalled while a window open finds no free job
+  `TND_COVER(c_stall_no_job, no_job && i_sw_tvalid && !i_sw_tready)
+
+  // review cases
+  `TND_COVER(c_start_zero, granted && (i_job_req.entry.start == '0))
+  `TND_COVER(c_partial_pilot_group, granted && (i_job_req.n_data[7:0] != '0))
+  `TND_COVER(c_page_grant_run, int'(grant_run_r) >= 32)
+  `TND_COVER(c_payload_dbe_beat, i_sw_tvalid && i_sw_tready && i_sw_tuser[1])
+  `TND_COVER(c_pipeline_upset, front_upset)
+
+endmodule
+
+`undef TND_COVER
+
+bind tnd_top tnd_cover #(
+    .N_PROT(N_PROT)
+) u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_sw_tvalid  (o_sw_tvalid),
+    .i_sw_tready  (i_sw_tready),
+    .i_sw_tdata   (o_sw_tdata),
+    .i_sw_tlast   (o_sw_tlast),
+    .i_sw_tuser   (o_sw_tuser),
+    .i_code_table (code_table),
+    .i_prot       (prot),
+    .i_scrub      (scrub),
+    .i_plan_bank  (plan_bank),
+    .i_job_req    (job_req),
+    .i_job_rsp    (job_rsp),
+    .i_job_close  (job_close),
+    .i_fe_page_req(fe_page_req),
+    .i_fe_page_gnt(fe_page_gnt)
+);
