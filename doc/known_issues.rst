@@ -325,6 +325,30 @@ Weaknesses
   model when the capture closes. A BIAS write between the two may give the
   design and the model different values, which the specification allows.
   ``top-bias_write`` writes BIAS only before the captures close.
+* The C model follows the sweep of entries left at a tick (Entries not
+  reached in ``doc/interface.rst``). The design does not sweep yet, so every
+  test in which a carrier ends a superframe with entries left, or takes no
+  sample in a superframe with entries planned, disagrees with the model
+  until it does. Of those only ``top-sweep_no_sample`` is listed in
+  ``dv/known_failures.txt``, and the others (``top-not_reached`` and the
+  order_random runs among them) have not been run against the model's
+  sweep.
+* The cycle in which the sweep releases a carrier is not specified. The C
+  model releases a carrier the cycle after the design's last drop request
+  for it, and a carrier with nothing to sweep in the sweep's first cycle, so
+  an entry that becomes due within a few cycles of the release can act one
+  sample apart in the model and the design.
+* The tests aimed at the staging token race, the settings row errors that
+  change the code geometry, the bank switch before a configuration rewrite
+  and the sweep (``top-staging_race_sbe``, ``top-staging_race_dbe``,
+  ``top-dbe_cwset_long``, ``top-dbe_cwset_short``, ``top-dbe_ccfg_switch``,
+  ``top-sweep_no_sample``) hold the design to specified outcomes it does not
+  yet give and are listed in ``dv/known_failures.txt``.
+* Page leaks after a double-bit error in a page link or in a job-table row
+  between a capture's close and timing recovery's result, double-bit errors
+  in the lane, link flag, job and address bits of every request and tag
+  queue, and the UW correlator's spill queue filled with 32 requests have no
+  aimed test yet.
 * The C model takes job grants and buffer-full aborts from the detector's
   ports in ``tnd_top`` rather than predicting them, because they depend on
   decoder timing and switch backpressure. It pairs every job request, close

@@ -136,6 +136,16 @@ gain. A request or close that does not pair with the model's is an error of
 the test, also when it is left over at the end. The model still computes detection, offset, coarse
 frequency and every later figure itself.
 
+The sweep after a tick sends its drop requests when the plan and request
+ports are free, which the model does not predict. The model keeps each
+carrier's walk position and restart flag as they stand at the tick, reserves
+one record for every entry left (cause 10 for a carrier that took no sample in
+the superframe, cause 9 otherwise) and pairs them, in plan order, with the
+design's drop requests of that carrier in any cycle after the sweep's start.
+A swept entry whose request has not come within 2,048 cycles is an error. The
+carrier is held from the tick until the cycle after its last swept request,
+and a carrier with nothing to sweep is released in the sweep's first cycle.
+
 Detection reports are paired as well. The model makes its own detection
 request 8 cycles after the stage 1 of the sample that brings capture entry
 160 of a capture with a job, with the 160 entries and the UW symbols and
@@ -243,7 +253,7 @@ TKEEP and every header field. The front-end self-check (``test_front``) runs
 hand-derived cases of the front-end and detector pages: plan errors, spacing,
 overlap and lateness edges, the detection threshold, a silent window at
 thresholds 40 and 0 (not detected), the tick edge, a disabled carrier, entries
-not reached and a tick that follows the end of a flush, and the base gain. It
+not reached and a carrier silent for two superframes, and the base gain. It
 also gives the model job grants, closes and detection reports by hand: a
 report long before the next open and one in the AGC cycle of the second
 sample before it train the base gain, one in the AGC cycle of the sample just
@@ -528,8 +538,47 @@ sbe_cwset            the multi_carrier case with a single-bit error planted in t
 dbe_cwset            as sbe_cwset with a double-bit error in the row of one of the first four
                      jobs: CNT_DBE rises by exactly 1, CNT_FATAL 1, IRQ_STATUS.DBE and FATAL
                      set, exactly one header with dbe and it is that job's burst (which may
-                     fail to decode), no drop, every other record equal to the C model's;
-                     ``+cwset_long`` flips long_code and short_rows[5] instead (not in CI)
+                     fail to decode), no drop, every other record equal to the C model's
+dbe_cwset_long       the multi_carrier case with long_code and short_rows[5] flipped in the
+                     decoder settings row of the first (64,57) job, checked set before the
+                     flip: the hit burst alone carries dbe and is dropped with cause 6, no
+                     payload and zero iterations, timing, frequency and Es/N0; CNT_DBE rises
+                     by exactly 1, CNT_FATAL, CNT_DROPPED and CNT_CAUSE6 1, IRQ_STATUS.DBE and
+                     FATAL set, no TUSER error bit, every other record equal to the C model's,
+                     pages and jobs all free
+dbe_cwset_short      as dbe_cwset_long on the pipeline_upset case, in the row of the first
+                     (32,26) job (long_code checked clear before the flip), so a short code
+                     is read as long
+dbe_ccfg_switch      ten runs, each a noise capture on carriers 9 and 22 and a double-bit
+                     error planted in carrier 9's active configuration word two cycles before
+                     its 251st sample, with a commit pending and the tick sampled from one
+                     cycle before to eight cycles after the beat that finds the error
+                     (``+switch_offset=N`` runs one): carrier 9 dropped with cause 6 and dbe,
+                     carrier 22 undisturbed, and after the switch the word in the new shadow
+                     bank reads as zero without PSLVERR, with CNT_DBE, CNT_FATAL and
+                     CNT_CAUSE6 exactly 1; every record against the C model, which is told
+                     of the error
+staging_race_sbe     eight noise captures of carrier 12 with scrubbing at SCRUB_INTERVAL 0;
+                     halfway into each, with the carrier quiet, a single-bit error planted
+                     in its staging word after one token, and a sample aimed to enter stage
+                     1 one to eight cycles after the next token of the carrier, found from
+                     the tokens of the carriers before it (both entry cycles are checked):
+                     CNT_SBE rises by exactly 1 each time, every header carries sbe, CNT_DBE,
+                     CNT_FATAL and CNT_DROPPED 0, records against the C model except sbe
+staging_race_dbe     as staging_race_sbe with double-bit errors: CNT_DBE rises by exactly 1
+                     each time, every header carries dbe (compared with the model on its plan
+                     fields), CNT_SBE and CNT_FATAL 0, no drop
+sweep_no_sample      over two superframes of one plan, carrier 4 enabled but never served,
+                     carrier 11 disabled with eight entries, carrier 25 with an entry past
+                     its 600 samples and carrier 17 with six entries past its 50 and then 2
+                     samples: one dropped header per entry and superframe, cause 10 for
+                     carriers 4 and 11 and 9 for the others, with the slot of its own
+                     superframe, after that superframe's capture and before the next
+                     superframe's headers; PLAN and PLAN_INDEX writes to the swept bank
+                     right after the tick that switches away from it end with PSLVERR and
+                     change nothing, and a write after the sweep is taken; CNT_DROPPED 34,
+                     CNT_CAUSE2, CNT_CAUSE7, CNT_DISABLED and CNT_LOST 0, pages and jobs
+                     all free; every record against the C model
 dbe_plan0_seed2      dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) give the
                      entry a start the superframe never reaches, so the drop must not wait
                      for it: the same checks as dbe_plan0
@@ -641,8 +690,14 @@ Not yet tested
 * The free page count is not visible to software, so empty_slots checks for
   leaks only through the absence of buffer-full drops. The order tests read
   the page allocator's ownership model in simulation instead.
-* The decoder settings memory of codeword assembly has no error test under
-  traffic.
+* The decoder settings memory is tested with errors planted after a grant
+  only. Which geometry a code entry read with a double-bit error gives is not
+  specified, so the hit burst is held to its flags and status, not to a
+  predicted record.
+* Page leaks after a double-bit error in a page link or in a job-table row
+  between a capture's close and timing recovery's result, and double-bit
+  errors in the lane, link flag, job and address bits of every request and
+  tag queue, have no test of their own.
 * The sbe_ tests credit an error as read when CNT_SBE moves while it is
   followed. In memories that are read more than once (job table, LLR
   memory) an earlier error read again can move the counter, so a single

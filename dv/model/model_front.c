@@ -11,7 +11,7 @@
 enum { FCAUSE_NONE, FCAUSE_INVALID, FCAUSE_UNSORTED, FCAUSE_SHORT, FCAUSE_CONTROL };
 enum { STATUS_DECODED = 0, STATUS_NOT_DETECTED = 2, STATUS_DROPPED = 3 };
 enum { CAUSE_BUF_FULL = 1, CAUSE_NO_JOB = 2, CAUSE_OVERLAP = 3, CAUSE_UNSORTED = 4, CAUSE_SHORT = 5, CAUSE_CONTROL = 6, CAUSE_DISABLED = 7,
-       CAUSE_INVALID = 8, CAUSE_NOT_REACHED = 9 };
+       CAUSE_INVALID = 8, CAUSE_NOT_REACHED = 9, CAUSE_NO_SAMPLE = 10 };
 
 static const int cordic_angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 
@@ -132,7 +132,9 @@ void tnd_m_front_reset(tnd_m_front_t *front) {
     car->ticket = -1;
     car->job_ok = 1;
     car->job = car->newest_job = -1;
+    car->hold_until = INT64_MIN;
   }
+  front->sweep_start = -1;
 }
 
 static int agc_scale(int x, int gain) {
@@ -324,38 +326,12 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   tnd_m_sink_finish(sink, tnd_m_sink_reserve(sink, carrier), burst);
 }
 
-/* a set restart flag: entries left in the old walk are dropped first */
+/* a set restart flag: the walk starts again in the bank of the entry */
 static void restart(tnd_m_carrier_t *car, const tnd_m_view_t *view) {
   car->counter = 0;
   car->fetched = 0;
-  if (car->more) {
-    car->flush = 1;
-  } else {
-    car->pos = 0;
-    car->bank = view->bank;
-  }
-}
-
-/* one entry not reached, read from the bank that has become the shadow bank */
-static void flush_visit(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
-                        int carrier) {
-  tnd_m_carrier_t *car = &front->carrier[carrier];
-  uint32_t index = view->plan_index[car->bank][carrier];
-  int first = (int)(index & 255);
-  int count = (int)((index >> 8) & 511);
-  if (car->pos < count) {
-    int plan_idx = (first + car->pos) & 255;
-    drop_entry(front, sink, cycle, car->bank, view->previous_slot, carrier, plan_idx,
-               view->plan[car->bank][plan_idx], CAUSE_NOT_REACHED);
-    car->pos++;
-  }
-  if (car->pos >= count) {
-    car->flush = 0;
-    car->pos = 0;
-    car->fetched = 0;
-    car->more = 1;
-    car->bank = view->bank;
-  }
+  car->pos = 0;
+  car->bank = view->bank;
 }
 
 void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
@@ -374,9 +350,7 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
 
   /* plan walk */
   int opening = 0, lateness = 0;
-  if (car->flush) {
-    flush_visit(front, sink, view, cycle, carrier);
-  } else {
+  {
     uint32_t index = view->plan_index[view->bank][carrier];
     const uint64_t *plan = view->plan[view->bank];
     int first = (int)(index & 255);
@@ -389,7 +363,8 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
       /* a broken entry keeps the previous start for the next entry's order check and acts at once */
       if (!car->fetched_broken) car->start = entry_start(entry);
       car->fetched = 1;
-    } else if (car->fetched && (counter >= car->start || car->fcause == FCAUSE_CONTROL)) {
+    } else if (car->fetched && (counter >= car->start || car->fcause == FCAUSE_CONTROL) &&
+               cycle + 2 > car->hold_until) {
       uint64_t entry = plan[plan_idx];
       lateness = counter - car->start;
       int cause = act_cause(car->fcause);
@@ -550,8 +525,95 @@ void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cy
   if (front->carrier[carrier].open) end_capture(front, sink, cycle, carrier, CAUSE_CONTROL);
 }
 
-void tnd_m_front_tick(tnd_m_front_t *front) {
-  for (int c = 0; c < TND_M_CARRIERS; c++) front->carrier[c].restart = 1;
+void tnd_m_front_tick(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle) {
+  /* a tick while a sweep runs breaks the rules, so its entries are given up at once */
+  if (front->sweep_pending) tnd_m_front_sweep(front, sink, view, INT64_MAX);
+
+  /* a flag still set means no sample since the previous tick */
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    tnd_m_carrier_t *car = &front->carrier[c];
+    car->sweep_cause = car->restart ? CAUSE_NO_SAMPLE : (car->more ? CAUSE_NOT_REACHED : 0);
+    car->sweep_first = car->restart ? 0 : car->pos;
+    car->sweep_done = car->sweep_count = 0;
+    car->sweep_bank = view->bank;
+    car->sweep_slot = view->previous_slot;
+    car->hold_until = INT64_MAX;
+    car->restart = 1;
+  }
+  front->sweep_start = cycle + 6;
+  front->sweep_pending = 1;
+}
+
+static void sweep_record(tnd_m_front_t *front, tnd_m_sink_t *sink, tnd_m_carrier_t *car, int carrier, int granted) {
+  tnd_m_burst_t *burst = &front->drop;
+  int k = car->sweep_done;
+  memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
+  memset(&burst->set, 0, sizeof(burst->set));
+  plan_fields(burst, car->sweep_bank, car->sweep_slot, carrier, (car->sweep_first + k) & 255, car->sweep_entry[k]);
+  burst->n_data = burst->n_symbols = 0;
+  burst->status = STATUS_DROPPED;
+  burst->cause = granted ? car->sweep_cause : CAUSE_NO_JOB;
+  burst->job = -1;
+  front->n_plan_errors++;
+  tnd_m_sink_finish(sink, car->sweep_ticket[k], burst);
+  car->sweep_done++;
+}
+
+/* the design sends a swept entry's request when the plan and request ports are free, so the model takes the
+   request in whatever cycle it comes and releases the carrier the cycle after its last one */
+void tnd_m_front_sweep(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle) {
+  if (!front->sweep_pending || cycle < front->sweep_start) return;
+
+  /* first cycle: carriers without entries left go free, the others reserve a record for each entry */
+  if (front->sweep_pending == 1) {
+    front->sweep_pending = 2;
+    for (int c = 0; c < TND_M_CARRIERS; c++) {
+      tnd_m_carrier_t *car = &front->carrier[c];
+      uint32_t index = view->plan_index[car->sweep_bank][c];
+      int first = (int)(index & 255);
+      int count = (int)((index >> 8) & 511);
+      car->sweep_first = first + car->sweep_first;
+      car->sweep_done = 0;
+      car->sweep_count = 0;
+      if (car->sweep_cause) {
+        for (int pos = car->sweep_first - first; pos < count && car->sweep_count < 256; pos++) {
+          car->sweep_entry[car->sweep_count] = view->plan[car->sweep_bank][(first + pos) & 255];
+          car->sweep_ticket[car->sweep_count] = tnd_m_sink_reserve(sink, c);
+          car->sweep_count++;
+        }
+      }
+      if (!car->sweep_count) car->hold_until = front->sweep_start;
+    }
+  }
+
+  /* swept entries pair with the design's drop requests in plan order */
+  int left = 0;
+  int64_t taken_at = front->sweep_start;
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    tnd_m_carrier_t *car = &front->carrier[c];
+    while (car->sweep_done < car->sweep_count) {
+      int plan_idx = (car->sweep_first + car->sweep_done) & 255;
+      int granted;
+      if (!tnd_m_sink_follows(sink)) {
+        granted = 1;
+        taken_at += 3;
+      } else if (cycle == INT64_MAX || cycle > front->sweep_start + 2048) {
+        tnd_m_sink_sweep_missing(sink, c, car->sweep_bank, plan_idx, front->sweep_start);
+        granted = 1;
+      } else {
+        granted = tnd_m_sink_sweep_job(sink, c, front->sweep_start, car->sweep_bank, plan_idx, &taken_at);
+        if (granted < 0) break;
+      }
+      sweep_record(front, sink, car, c, granted);
+      if (car->sweep_done == car->sweep_count) {
+        car->hold_until = taken_at + 1;
+        car->pos = 0;
+        car->more = 1;
+      }
+    }
+    left += car->sweep_count - car->sweep_done;
+  }
+  if (!left) front->sweep_pending = 0;
 }
 
 void tnd_m_front_spacing(tnd_m_front_t *front, int carrier) { front->carrier[carrier].spacing_pending = 1; }

@@ -36,7 +36,7 @@ typedef struct {
 
   /* sequencer context and restart flag */
   int restart;
-  int counter, bank, more, flush, pos, start, k, open, fetched, fcause;
+  int counter, bank, more, pos, start, k, open, fetched, fcause;
   int fetched_broken;
   int ring_pos;
   int8_t ring_i[TND_M_RING], ring_q[TND_M_RING];
@@ -45,6 +45,13 @@ typedef struct {
 
   /* open capture and the job the design granted it */
   int job_ok, job, newest_job;
+
+  /* sweep after a tick: entries left, their records, and the last stage-3 cycle the carrier is held */
+  int sweep_cause, sweep_bank, sweep_first, sweep_done, sweep_count;
+  uint32_t sweep_slot;
+  int sweep_ticket[256];
+  uint64_t sweep_entry[256];
+  int64_t hold_until;
   int ticket;
   int det_pending;
   int64_t det_due;
@@ -54,6 +61,8 @@ typedef struct {
 typedef struct {
   tnd_m_carrier_t carrier[TND_M_CARRIERS];
   tnd_m_burst_t drop;
+  int64_t sweep_start;
+  int sweep_pending;
   int64_t n_samples, n_tokens, n_acts, n_opens, n_plan_errors, n_disabled_closes;
 } tnd_m_front_t;
 
@@ -68,6 +77,10 @@ int tnd_m_sink_follows(const tnd_m_sink_t *sink);
 int tnd_m_sink_job(tnd_m_sink_t *sink, int carrier, int64_t cycle, int drop, int bank, int plan_idx, int *job);
 int tnd_m_sink_close_cause(tnd_m_sink_t *sink, int job, int64_t cycle);
 int tnd_m_sink_reports(tnd_m_sink_t *sink, int carrier, int64_t before, int job);
+
+/* the design's drop request for a swept entry, in any cycle: 1 granted, 0 refused, -1 not seen yet */
+int tnd_m_sink_sweep_job(tnd_m_sink_t *sink, int carrier, int64_t after, int bank, int plan_idx, int64_t *cycle);
+void tnd_m_sink_sweep_missing(tnd_m_sink_t *sink, int carrier, int bank, int plan_idx, int64_t cycle);
 
 /* detection requests as the model makes them, and the closes that settle them */
 void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst_t *burst);
@@ -86,8 +99,12 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
    disabled carrier, with cause 6 and dbe */
 void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier);
 
-/* a tick: every carrier restarts at its next sample visit */
-void tnd_m_front_tick(tnd_m_front_t *front);
+/* a tick seen in this cycle (two after the tick's own): every carrier restarts at its next sample visit, and
+   the walk positions are kept for the sweep, which starts six cycles later in the bank of the view */
+void tnd_m_front_tick(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle);
+
+/* the sweep in one cycle: its start, and the swept entries whose drop requests the design has sent */
+void tnd_m_front_sweep(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle);
 
 /* a spacing drop reported in its stage-1 cycle */
 void tnd_m_front_spacing(tnd_m_front_t *front, int carrier);

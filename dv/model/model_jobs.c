@@ -267,6 +267,27 @@ int tnd_m_facts_take_job(tnd_m_facts_t *facts, int carrier, int64_t cycle, int d
   return fact->gnt;
 }
 
+/* a swept entry's drop request comes when the sweep finds the ports free, so it is taken in any cycle after the
+   sweep's start; requests of the carrier from before the start are left for the walk to pair */
+int tnd_m_facts_take_sweep(tnd_m_facts_t *facts, int carrier, int64_t after, int bank, int plan_idx, int64_t *cycle) {
+  if (facts->request_count[carrier] == 0) return -1;
+  tnd_m_job_fact_t *fact = &facts->request[carrier][facts->request_head[carrier]];
+  if (fact->cycle < after) return -1;
+  facts->request_head[carrier] = (facts->request_head[carrier] + 1) % TND_M_JOB_FACTS;
+  facts->request_count[carrier]--;
+  if (!fact->drop || fact->bank != bank || fact->plan_idx != plan_idx)
+    mismatch(facts,
+             "carrier %d: model sweep drop plan %d bank %d, design request plan %d bank %d drop %d in cycle %" PRId64,
+             carrier, plan_idx, bank, fact->plan_idx, fact->bank, fact->drop, fact->cycle);
+  *cycle = fact->cycle;
+  return fact->gnt;
+}
+
+void tnd_m_facts_sweep_missing(tnd_m_facts_t *facts, int carrier, int bank, int plan_idx, int64_t cycle) {
+  mismatch(facts, "carrier %d: model sweep drop of plan %d bank %d after the tick sweep of cycle %" PRId64
+           " not seen in the design", carrier, plan_idx, bank, cycle);
+}
+
 int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *aborted) {
   *aborted = 0;
   if (!facts->follow || job < 0) return -1;

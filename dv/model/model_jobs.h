@@ -83,6 +83,8 @@ int tnd_m_facts_take_job(tnd_m_facts_t *facts, int carrier, int64_t cycle, int d
 /* a drop request the design may make in any cycle from the given one on */
 
 /* cause of the design's close of a job, -1 when none was seen near the model's close */
+int tnd_m_facts_take_sweep(tnd_m_facts_t *facts, int carrier, int64_t after, int bank, int plan_idx, int64_t *cycle);
+void tnd_m_facts_sweep_missing(tnd_m_facts_t *facts, int carrier, int bank, int plan_idx, int64_t cycle);
 int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *aborted);
 
 /* reports of a carrier that arrived before the given cycle are consumed; returns 1 when one of them

@@ -234,7 +234,9 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
     model->restart_cycle = -1;
     model->sweep_ptr = 0;
     model->sweep_left = TND_M_CARRIERS;
-    tnd_m_front_tick(&model->front);
+    tnd_m_view_t view;
+    make_view(model, &view);
+    tnd_m_front_tick(&model->front, model, &view, cycle);
   }
   if (model->switch_cycle == cycle) {
     model->active = model->next;
@@ -428,6 +430,11 @@ static void tick(tnd_m_model_t *model, int64_t cycle, uint32_t slot) {
 
 static void step(tnd_m_model_t *model, int64_t cycle) {
   apply_timed(model, cycle);
+  if (model->front.sweep_pending) {
+    tnd_m_view_t view;
+    make_view(model, &view);
+    tnd_m_front_sweep(&model->front, model, &view, cycle);
+  }
   run_stage1(model, cycle);
   int taken = 0, ticked = 0;
   uint32_t slot = 0;
@@ -450,7 +457,7 @@ static void step(tnd_m_model_t *model, int64_t cycle) {
 static int quiet(const tnd_m_model_t *model) {
   for (int s = 0; s < 4; s++)
     if (model->stage[s].valid || model->spacing_pulse[s]) return 0;
-  if (model->restart_cycle >= 0 || model->switch_cycle >= 0) return 0;
+  if (model->restart_cycle >= 0 || model->switch_cycle >= 0 || model->front.sweep_pending) return 0;
   if (model->sweep_left > 0 && (model->active.reg[TND_M_CTRL] & 1)) return 0;
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   return !((ctrl & 1) && (ctrl & 0x100)) && model->idle_count == 0;
@@ -541,6 +548,14 @@ int tnd_m_sink_follows(const tnd_m_sink_t *model) { return model->facts.follow; 
 
 int tnd_m_sink_job(tnd_m_sink_t *model, int carrier, int64_t cycle, int drop, int bank, int plan_idx, int *job) {
   return tnd_m_facts_take_job(&model->facts, carrier, cycle, drop, bank, plan_idx, job);
+}
+
+int tnd_m_sink_sweep_job(tnd_m_sink_t *model, int carrier, int64_t after, int bank, int plan_idx, int64_t *cycle) {
+  return tnd_m_facts_take_sweep(&model->facts, carrier, after, bank, plan_idx, cycle);
+}
+
+void tnd_m_sink_sweep_missing(tnd_m_sink_t *model, int carrier, int bank, int plan_idx, int64_t cycle) {
+  tnd_m_facts_sweep_missing(&model->facts, carrier, bank, plan_idx, cycle);
 }
 
 int tnd_m_sink_close_cause(tnd_m_sink_t *model, int job, int64_t cycle) {

@@ -366,8 +366,8 @@ static void test_faults(bench_t *b) {
   }
 }
 
-/* two entries past the end of the superframe are dropped with cause 9 at the first visits of the next one, with the
-   old bank and slot, ahead of the new superframe's entry */
+/* two entries past the end of the superframe are dropped with cause 9 by the sweep after the tick, with the old
+   bank and slot, ahead of the new superframe's entry */
 static void test_not_reached(bench_t *b) {
   start(b, 40, 0);
   uint64_t plan[] = {plan_entry(14, 100, 608, 0, 1), plan_entry(14, 5000, 608, 0, 1),
@@ -431,39 +431,38 @@ static void test_agc_base(bench_t *b, int threshold, int second_gain) {
   }
 }
 
-/* a tick before the first visit after a flush has ended starts a flush of the new bank from its first entry,
-   with the slot of the superframe that ended at that tick */
-static void test_flush_then_tick(bench_t *b) {
+/* a carrier without samples for two superframes has every entry of each swept with cause 10 and the slot of its
+   own superframe, and the next superframe's entry follows them */
+static void test_silent_superframes(bench_t *b) {
   start(b, 40, 0);
   uint64_t plan[] = {plan_entry(14, 100, 608, 0, 1), plan_entry(14, 5000, 608, 0, 1)};
   program(b, plan, 2, 1u << 14);
   commit_tick(b, SLOT);
-  int carriers[] = {14};
-  run(b, carriers, 1, 3000);
+  b->cycle += 3000;
+  tnd_m_model_tick(b->model, b->cycle, SLOT + 1);
+  b->cycle += 3000;
   uint64_t next[] = {plan_entry(14, 2, 608, 0, 1)};
   program(b, next, 1, 1u << 14);
-  commit_tick(b, SLOT + 1);
-  run(b, carriers, 1, 1);
-  b->cycle += 8;
-  tnd_m_model_tick(b->model, b->cycle, SLOT + 2);
-  b->cycle += 8;
+  commit_tick(b, SLOT + 2);
+  int carriers[] = {14};
   run(b, carriers, 1, 1400);
   settle(b);
 
   static const struct {
     int plan_idx, status, cause, bank;
     uint32_t slot;
-  } expect[] = {{0, 2, 0, 1, SLOT}, {1, 3, 9, 1, SLOT}, {0, 3, 9, 0, SLOT + 1}, {0, 2, 0, 0, SLOT + 2}};
+  } expect[] = {{0, 3, 10, 1, SLOT}, {1, 3, 10, 1, SLOT}, {0, 3, 10, 1, SLOT + 1}, {1, 3, 10, 1, SLOT + 1},
+                {0, 2, 0, 0, SLOT + 2}};
   int got = tnd_m_model_pending(b->model, 14);
-  if (got != 4) {
-    printf("FAIL flush then tick: %d records, expected 4\n", got);
+  if (got != 5) {
+    printf("FAIL silent superframes: %d records, expected 5\n", got);
     b->errors++;
   }
-  for (int k = 0; k < 4 && k < got; k++) {
+  for (int k = 0; k < 5 && k < got; k++) {
     const tnd_m_item_t *item = tnd_m_model_pop(b->model, 14);
     if (item->plan_idx != expect[k].plan_idx || item->status != expect[k].status || item->cause != expect[k].cause ||
         item->bank != expect[k].bank || item->slot != expect[k].slot) {
-      printf("FAIL flush then tick record %d: plan %d status %d cause %d bank %d slot %x, expected %d %d %d %d %x\n",
+      printf("FAIL silent superframes record %d: plan %d status %d cause %d bank %d slot %x, expected %d %d %d %d %x\n",
              k, item->plan_idx, item->status, item->cause, item->bank, item->slot, expect[k].plan_idx,
              expect[k].status, expect[k].cause, expect[k].bank, expect[k].slot);
       b->errors++;
@@ -592,7 +591,7 @@ int main(void) {
   test_disable(&bench);
   test_faults(&bench);
   test_not_reached(&bench);
-  test_flush_then_tick(&bench);
+  test_silent_superframes(&bench);
   test_agc_base(&bench, 40, 92);
   test_agc_base(&bench, 101, 90);
   follow_case(&bench, "report long before the next open", 1, 0, 800, 0, REPORT_RIGHT, 0, 92, NULL);

@@ -224,6 +224,7 @@ module tb_top;
   `include "tb_tests_queues.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_symlink.svh"
+  `include "tb_tests_closure.svh"
 
   initial begin
     string line;
