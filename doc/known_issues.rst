@@ -202,7 +202,8 @@ Weaknesses
   rewriting the word as zero, which disables the carrier until software
   writes it again. A bank switch in the few cycles before the rewrite lands
   cancels it, and the broken word is then counted again when its bank is
-  next active. No test commits while the rewrite is pending.
+  next active. ``top-dbe_ccfg_switch`` sees the rewrite cancelled by a tick
+  sampled in the cycle of the beat that finds the error.
 * A double-bit error in context A of the sequencer loses the carrier's place
   in the plan, so its entries left in that superframe get no header.
 * A token that reads a staging word with a single-bit or double-bit error
@@ -213,8 +214,9 @@ Weaknesses
   ``dbe`` flag is lost, and after a double-bit error the damaged entries are
   stored without a flag. A sample one to three cycles after the token reads
   the word before the write and sets the flag itself, and the error counts
-  twice in ``CNT_SBE`` or ``CNT_DBE``. Tokens come only with scrubbing on or
-  after a tick, and no test aims at this window.
+  twice in ``CNT_SBE`` or ``CNT_DBE``. ``top-staging_race_sbe`` and
+  ``top-staging_race_dbe`` aim a sample at every distance from one to eight
+  cycles and see both outcomes.
 * A scrub visit of an active plan bank word, an extrinsic RAM word or a word
   of the LLR half being decoded gives up after 64 cycles without a free port.
   Under heavy traffic (a beat every cycle, or a decoder that is never idle)
@@ -226,8 +228,9 @@ Weaknesses
   ``top-dbe_cwset`` flips two random bits of one row. With ``+cwset_long`` it
   flips ``long_code`` and ``short_rows[5]`` of a (64,57) row instead, and the
   burst ended with status 1, no payload and ``dbe``, without a stall and with
-  the other seven records equal to the C model's. That run is not in CI, and
-  no other geometry change (a short code read as long) has been run.
+  the other seven records equal to the C model's. ``top-dbe_cwset_long`` and
+  ``top-dbe_cwset_short`` (a (32,26) row read as long) now run in CI and
+  expect the dropped header of the specification.
 * The payload FIFO scrub checks only words that hold a beat not yet read. A
   word is live for a few hundred cycles under normal egress, far less than a
   pass, so in practice the scrubber repairs payload words only while egress

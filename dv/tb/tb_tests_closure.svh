@@ -156,7 +156,7 @@
   task automatic closure_ccfg_switch(input int offset);
     logic [63:0] entry_hit;
     logic [63:0] entry_side;
-    logic [63:0] data;
+    logic [31:0] word;
     logic        err;
     logic [SLOT_W-1:0] slot;
     logic [31:0] status;
@@ -196,7 +196,10 @@
     bank = int'(status[ST_BANK]);
 
     // the next bank enables both carriers with no plan, and its commit waits for the tick under test
-    for (int c = 0; c < N_CARRIERS; c++) tbl_write(T_PLAN_INDEX, c, 64'h0);
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, (c == CLOSURE_HIT || c == CLOSURE_SIDE) ? CCFG_ON : 64'h0);
+    end
     commit();
     u_sb.expect_burst(order_expect(CLOSURE_HIT, bank, 0, slot, entry_hit, 4'b1000, CAUSE_CTRL_MEM, name));
     u_sb.exp_q[CLOSURE_HIT][$].dbe = 1;
@@ -236,16 +239,16 @@
     // the broken word is in the shadow bank now and must read as the zero word without an error
     u_apb.read(A_CNT_DBE, dbe);
     check(dbe == 32'd1, $sformatf("%s: CNT_DBE %0d before the table read, expected 1", name, dbe));
-    tbl_read(T_CCFG, CLOSURE_HIT, data, err);
-    check(err === 1'b0 && (data & TABLE_MASK[T_CCFG]) == 64'h0,
-          $sformatf("%s: shadow word of carrier %0d reads 0x%016h with error %b, expected the zero word", name,
-                    CLOSURE_HIT, data & TABLE_MASK[T_CCFG], err));
+    u_apb.access(1'b0, table_addr(T_CCFG, CLOSURE_HIT, 0), 32'h0, 4'h0, u_apb.prot, word, err);
+    check(err === 1'b0 && word == 32'h0,
+          $sformatf("%s: shadow word of carrier %0d reads 0x%08h with error %b, expected the zero word", name,
+                    CLOSURE_HIT, word, err));
     u_apb.read(A_CNT_DBE, dbe);
     u_apb.read(A_CNT_FATAL, fatal);
     u_apb.read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), cause6);
     check(dbe == 32'd1 && fatal == 32'd1 && cause6 == 32'd1,
           $sformatf("%s: CNT_DBE %0d CNT_FATAL %0d CNT_CAUSE6 %0d, expected 1, 1 and 1", name, dbe, fatal, cause6));
-    $display("  %s: CNT_DBE %0d CNT_FATAL %0d, shadow word 0x%016h error %b", name, dbe, fatal, data, err);
+    $display("  %s: CNT_DBE %0d CNT_FATAL %0d, shadow word 0x%08h error %b", name, dbe, fatal, word, err);
   endtask
 
   task automatic test_ccfg_switch_window();
@@ -411,13 +414,15 @@
         #0.05ns;
       end
       race_beat(samples);
-      u_chan.direct_idle(32);
+
+      // checked before the carrier's token of the next round can come
       if (race_token_at[RACE_CARRIER] == predicted &&
           race_entry_at[RACE_CARRIER] == predicted + distance) n_hit++;
       else
         error($sformatf("%s: token at %0d and sample at %0d, aimed at %0d and %0d", name,
                         race_token_at[RACE_CARRIER], race_entry_at[RACE_CARRIER], predicted,
                         predicted + distance));
+      u_chan.direct_idle(24);
       u_apb.read(counter, count);
       check(count == count0 + 32'd1, $sformatf("%s: %s %0d -> %0d, expected one count", name,
                                                n_bits == 1 ? "CNT_SBE" : "CNT_DBE", count0, count));
