@@ -332,10 +332,12 @@ Weaknesses
   reached in ``doc/interface.rst``). The design does not sweep yet, so every
   test in which a carrier ends a superframe with entries left, or takes no
   sample in a superframe with entries planned, disagrees with the model
-  until it does. Of those only ``top-sweep_no_sample`` is listed in
-  ``dv/known_failures.txt``, and the others (``top-not_reached`` and the
-  order_random runs among them) have not been run against the model's
-  sweep.
+  until it does. Of those ``top-sweep_no_sample`` and ``top-not_reached``
+  (run, the model's sweep drops are not seen) are listed in
+  ``dv/known_failures.txt``. The others, the order_random runs among them,
+  have not been run against the model's sweep. ``top-not_reached`` also sends
+  ticks 50 cycles apart, below the 2,048 cycles the specification now
+  requires between ticks.
 * The cycle in which the sweep releases a carrier is not specified. The C
   model releases a carrier the cycle after the design's last drop request
   for it, and a carrier with nothing to sweep in the sweep's first cycle, so
