@@ -332,10 +332,13 @@ Weaknesses
   reached in ``doc/interface.rst``). The design does not sweep yet, so every
   test in which a carrier ends a superframe with entries left, or takes no
   sample in a superframe with entries planned, disagrees with the model
-  until it does. Of those ``top-sweep_no_sample`` and ``top-not_reached``
-  (run, the model's sweep drops are not seen) are listed in
-  ``dv/known_failures.txt``. The others, the order_random runs among them,
-  have not been run against the model's sweep. ``top-not_reached`` also sends
+  until it does. Of those ``top-sweep_no_sample``, ``top-not_reached`` and
+  ``top-plan_errors`` (run, the model's sweep records are not seen) are
+  listed in ``dv/known_failures.txt``. ``top-straddle_switch``,
+  ``top-early_late_start``, ``top-disable_mid_capture``,
+  ``top-dbe_ctx_disable``, ``top-stall_jobs`` and ``top-multi_carrier`` pass
+  with the model's sweep. The others, the order_random runs among them, have
+  not been run against it. ``top-not_reached`` also sends
   ticks 50 cycles apart, below the 2,048 cycles the specification now
   requires between ticks.
 * The cycle in which the sweep releases a carrier is not specified. The C
