@@ -336,8 +336,10 @@ Weaknesses
   ``top-plan_errors`` (run, the model's sweep records are not seen) are
   listed in ``dv/known_failures.txt``. ``top-straddle_switch``,
   ``top-early_late_start``, ``top-disable_mid_capture``,
-  ``top-dbe_ctx_disable``, ``top-stall_jobs`` and ``top-multi_carrier`` pass
-  with the model's sweep. The others, the order_random runs among them, have
+  ``top-dbe_ctx_disable``, ``top-stall_jobs``, ``top-multi_carrier``,
+  ``top-silent_window``, ``top-crc_rewind``, ``top-spacing_flag``,
+  ``top-tmr_upset``, ``top-code_switch``, ``top-uw_switch``,
+  ``top-dbe_plan0`` and ``top-dbe_ccfg`` pass with the model's sweep. The others, the order_random runs among them, have
   not been run against it. ``top-not_reached`` also sends
   ticks 50 cycles apart, below the 2,048 cycles the specification now
   requires between ticks.
