@@ -18,10 +18,14 @@ Module                Contents
 tnd_buffer_pkg        job row, drop run record, node numbering, client numbers
 tnd_buffer_port       data and check RAMs, client queues, port arbitration, scrubber slot, clear walk
 tnd_buffer_scrub      scrub visit of one buffer word through the scrubber slot
-tnd_page_alloc        link RAM, free list, link write and free queues, refill, init
+tnd_link_queues       link write and free queues, round-robin pick of the free queues
+tnd_page_alloc        link RAM, free list, refill, client link reads, link scrub, init
 tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
-tnd_job_manager       job table RAM, free-job FIFO, event queues, row engine, job flags
-tnd_order_queue       order queue, open groups, carrier state, dispatch, headers
+tnd_job_events        event queues of the job table (snapshots, closes, results)
+tnd_job_merge         merge of one event into a row and the job's flags
+tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
+tnd_order_queue       order queue, open groups, carrier state
+tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers
 tnd_drop_runs         drop run records, joining, lost headers
 ====================  ==================================================================
 

@@ -71,6 +71,28 @@ package tnd_buffer_pkg;
   localparam int RR_CR = 1;
   localparam int RR_EG = 2;
 
+  // flags of each job
+  localparam int FL_CLOSED = 0;  // close applied, or dropped at the request
+  localparam int FL_DET = 1;  // detector result applied
+  localparam int FL_GO = 2;  // unique word detected
+  localparam int FL_SKIP = 3;  // dropped, aborted or not detected
+  localparam int FL_CHAIN = 4;  // sample chain held for the buffer to free
+  localparam int FL_TR = 5;  // timing result applied
+  localparam int FL_CR = 6;  // carrier result applied
+  localparam int FL_CRD = 7;  // handed to carrier recovery
+  localparam int FL_CTRL = 8;  // control memory error
+  localparam int N_FLAGS = 9;
+
+  // row operations of the job table engine
+  typedef enum logic [2:0] {
+    OP_SNAP,
+    OP_CLOSE,
+    OP_DET,
+    OP_TR,
+    OP_CR,
+    OP_READ
+  } eng_op_e;
+
   localparam int PAGE_CHECK_W = secded_check_w(PAGE_W);
   localparam int LINK_W = PAGE_W + PAGE_CHECK_W;
   localparam int WORD_CHECK_W = secded_check_w(WORD_W);

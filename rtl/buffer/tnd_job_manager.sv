@@ -59,39 +59,13 @@ module tnd_job_manager
 
   localparam int FJ_CHECK_W = secded_check_w(JOB_W);
   localparam int FJ_W = JOB_W + FJ_CHECK_W;
-  localparam int SNAP_W = $bits(job_snap_t);
-  localparam int CLOSE_W = $bits(job_close_t);
-  localparam int DET_W = $bits(det_rsp_t);
-  localparam int TR_W = $bits(tr_rsp_t);
-  localparam int CR_W = $bits(cr_rsp_t);
-  localparam int N_TMR = 8;
-
-  // per-job flags
-  localparam int FL_CLOSED = 0;  // close applied, or dropped at the request
-  localparam int FL_DET = 1;  // detector result applied
-  localparam int FL_GO = 2;  // unique word detected
-  localparam int FL_SKIP = 3;  // dropped, aborted or not detected
-  localparam int FL_CHAIN = 4;  // sample chain held for the buffer to free
-  localparam int FL_TR = 5;  // timing result applied
-  localparam int FL_CR = 6;  // carrier result applied
-  localparam int FL_CRD = 7;  // handed to carrier recovery
-  localparam int FL_CTRL = 8;  // control memory error
-  localparam int N_FLAGS = 9;
+  localparam int N_TMR = 4;
 
   typedef enum logic [1:0] {
     E_IDLE,
     E_MERGE,
     E_WRITE
   } eng_state_e;
-
-  typedef enum logic [2:0] {
-    OP_SNAP,
-    OP_CLOSE,
-    OP_DET,
-    OP_TR,
-    OP_CR,
-    OP_READ
-  } eng_op_e;
 
   logic       [           N_TMR-1:0]             tmr_err;
 
@@ -124,7 +98,6 @@ module tnd_job_manager
   logic       [                 4:0]             evq_pop;
 
   // a queued event with a double error is dropped, and the fault is fatal
-  logic       [                 4:0]             evq_raw_empty;
   logic       [                 4:0]             evq_sbe;
   logic       [                 4:0]             evq_dbe;
 
@@ -251,92 +224,30 @@ module tnd_job_manager
   end
 
   // event queues
-  tnd_ecc_fifo #(
-      .WIDTH(SNAP_W),
-      .DEPTH(FE_EVT_DEPTH)
-  ) u_snap_q (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_job_snap.valid && ready),
-      .i_data   (i_job_snap),
-      .i_pop    (evq_pop[0] || evq_dbe[0]),
-      .o_data   (snap_q),
-      .o_empty  (evq_raw_empty[0]),
-      .o_full   (evq_full[0]),
-      .o_sbe    (evq_sbe[0]),
-      .o_dbe    (evq_dbe[0]),
-      .o_tmr_err(tmr_err[1])
+  tnd_job_events #(
+      .FE_DEPTH(FE_EVT_DEPTH),
+      .BE_DEPTH(BE_EVT_DEPTH)
+  ) u_events (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (ready),
+      .i_job_snap (i_job_snap),
+      .i_job_close(i_job_close),
+      .i_det      (i_det),
+      .i_tr       (i_tr),
+      .i_cr       (i_cr),
+      .i_pop      (evq_pop),
+      .o_snap     (snap_q),
+      .o_close    (close_q),
+      .o_det      (det_q),
+      .o_tr       (tr_q),
+      .o_cr       (cr_q),
+      .o_empty    (evq_empty),
+      .o_full     (evq_full),
+      .o_sbe      (evq_sbe),
+      .o_dbe      (evq_dbe),
+      .o_tmr_err  (tmr_err[1])
   );
-
-  tnd_ecc_fifo #(
-      .WIDTH(CLOSE_W),
-      .DEPTH(FE_EVT_DEPTH)
-  ) u_close_q (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_job_close.valid && ready),
-      .i_data   (i_job_close),
-      .i_pop    (evq_pop[1] || evq_dbe[1]),
-      .o_data   (close_q),
-      .o_empty  (evq_raw_empty[1]),
-      .o_full   (evq_full[1]),
-      .o_sbe    (evq_sbe[1]),
-      .o_dbe    (evq_dbe[1]),
-      .o_tmr_err(tmr_err[2])
-  );
-
-  tnd_ecc_fifo #(
-      .WIDTH(DET_W),
-      .DEPTH(BE_EVT_DEPTH)
-  ) u_det_q (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_det.valid && ready),
-      .i_data   (i_det),
-      .i_pop    (evq_pop[2] || evq_dbe[2]),
-      .o_data   (det_q),
-      .o_empty  (evq_raw_empty[2]),
-      .o_full   (evq_full[2]),
-      .o_sbe    (evq_sbe[2]),
-      .o_dbe    (evq_dbe[2]),
-      .o_tmr_err(tmr_err[3])
-  );
-
-  tnd_ecc_fifo #(
-      .WIDTH(TR_W),
-      .DEPTH(BE_EVT_DEPTH)
-  ) u_tr_q (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_tr.valid && ready),
-      .i_data   (i_tr),
-      .i_pop    (evq_pop[3] || evq_dbe[3]),
-      .o_data   (tr_q),
-      .o_empty  (evq_raw_empty[3]),
-      .o_full   (evq_full[3]),
-      .o_sbe    (evq_sbe[3]),
-      .o_dbe    (evq_dbe[3]),
-      .o_tmr_err(tmr_err[4])
-  );
-
-  tnd_ecc_fifo #(
-      .WIDTH(CR_W),
-      .DEPTH(BE_EVT_DEPTH)
-  ) u_cr_q (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_cr.valid && ready),
-      .i_data   (i_cr),
-      .i_pop    (evq_pop[4] || evq_dbe[4]),
-      .o_data   (cr_q),
-      .o_empty  (evq_raw_empty[4]),
-      .o_full   (evq_full[4]),
-      .o_sbe    (evq_sbe[4]),
-      .o_dbe    (evq_dbe[4]),
-      .o_tmr_err(tmr_err[5])
-  );
-
-  assign evq_empty = evq_raw_empty | evq_dbe;
 
   // one row operation at a time: read, merge, write back
   // detector results and snapshots go before closes, so a result that the
@@ -422,7 +333,7 @@ module tnd_job_manager
       .i_we   (1'b1),
       .i_d    ({state_nxt, op_nxt, job_nxt, reader_nxt, rd_turn_nxt, init_job_nxt, init_done_nxt}),
       .o_q    ({state_r, op_r, job_r, reader_r, rd_turn_r, init_job_r, init_done_r}),
-      .o_err  (tmr_err[6])
+      .o_err  (tmr_err[2])
   );
 
   // event payload, taken with the pop
@@ -434,12 +345,8 @@ module tnd_job_manager
     if (evq_pop[4]) ev_cr_r <= cr_q;
   end
 
-  // the job number of an event travels in job_r
-  logic unused_ev;
-  assign unused_ev = ^{i_job_req.dec,
-                       ev_snap_r.valid, ev_snap_r.job, ev_close_r.valid, ev_close_r.job,
-                       ev_det_r.valid, ev_det_r.job, ev_tr_r.valid, ev_tr_r.job,
-                       ev_cr_r.valid, ev_cr_r.job};
+  logic unused_dec;
+  assign unused_dec = ^i_job_req.dec;
 
   // job table port: allocation writes first, then the engine
   always_comb begin
@@ -537,113 +444,25 @@ module tnd_job_manager
   assign merging = (state_r == E_MERGE);
 
   always_comb begin
-    merged = row_dec;
-    mflags = '0;
     for (int f = 0; f < N_FLAGS; f++) mflags[f] = flags_r[f][job_r];
-    mflags_nxt = mflags;
-    free_chain = 1'b0;
-    free_head  = ev_close_r.head;
-    free_tail  = ev_close_r.tail;
-
-    unique case (op_r)
-      OP_SNAP: begin
-        merged.snap = ev_snap_r.snap;
-      end
-      OP_CLOSE: begin
-        merged.head           = ev_close_r.head;
-        merged.tail           = ev_close_r.tail;
-        merged.spacing        = ev_close_r.spacing;
-        merged.step           = ev_close_r.step;
-        merged.step_offset    = ev_close_r.step_offset;
-        merged.sbe            = row_dec.sbe || ev_close_r.sbe;
-        merged.dbe            = row_dec.dbe || ev_close_r.dbe;
-        mflags_nxt[FL_CLOSED] = 1'b1;
-        if (ev_close_r.aborted || (ev_close_r.cause != CAUSE_NONE)) begin
-          if (ev_close_r.cause != CAUSE_NONE) begin
-            merged.status = ST_DROPPED;
-            merged.cause  = ev_close_r.cause;
-          end else if (row_dec.status != ST_DROPPED) begin
-            merged.status = ST_NOT_DETECTED;
-          end
-          mflags_nxt[FL_SKIP] = 1'b1;
-          free_chain          = !ev_close_r.aborted;
-        end else if (mflags[FL_SKIP] || row_dbe) begin
-          // not detected, or aborted by an earlier error in the row; the event's
-          // head and tail are good even when the row is not
-          free_chain = 1'b1;
-        end else begin
-          mflags_nxt[FL_CHAIN] = 1'b1;
-        end
-      end
-      OP_DET: begin
-        // a late result for a job freed and granted again is ignored
-        if ((row_dec.carrier == ev_det_r.carrier) && !mflags[FL_DET]) begin
-          merged.short_field = ESN0_W'(ev_det_r.offset);
-          merged.freq        = ev_det_r.coarse_freq;
-          merged.sbe         = row_dec.sbe || ev_det_r.sbe;
-          merged.dbe         = row_dec.dbe || ev_det_r.dbe;
-          mflags_nxt[FL_DET] = 1'b1;
-          mflags_nxt[FL_GO]  = ev_det_r.detected;
-          if (!ev_det_r.detected) begin
-            if (row_dec.status == ST_DECODED) merged.status = ST_NOT_DETECTED;
-            mflags_nxt[FL_SKIP]  = 1'b1;
-            mflags_nxt[FL_CHAIN] = 1'b0;
-            free_chain           = mflags[FL_CHAIN] && !row_dbe;
-            free_head            = row_dec.head;
-            free_tail            = row_dec.tail;
-          end
-        end
-      end
-      OP_TR: begin
-        merged.head       = ev_tr_r.head;
-        merged.tr_field   = ev_tr_r.timing_offset;
-        merged.sbe        = row_dec.sbe || ev_tr_r.sbe;
-        merged.dbe        = row_dec.dbe || ev_tr_r.dbe;
-        mflags_nxt[FL_TR] = 1'b1;
-        // a broken sample link aborts the burst, which gives its symbol chain back here
-        // because carrier recovery will skip it
-        if (ev_tr_r.ctrl) begin
-          mflags_nxt[FL_TR]   = 1'b0;
-          mflags_nxt[FL_CTRL] = 1'b1;
-          mflags_nxt[FL_SKIP] = 1'b1;
-          free_chain          = !row_dbe && (row_dec.tr_field[LEN_W-1:0] != '0);
-          free_head           = ev_tr_r.head;
-          free_tail           = ev_tr_r.tail;
-        end else if (row_dbe) begin
-          // the row's error aborts the burst, and carrier recovery will skip it
-          free_chain = 1'b1;
-          free_head  = ev_tr_r.head;
-          free_tail  = ev_tr_r.tail;
-        end
-      end
-      OP_CR: begin
-        merged.short_field = ev_cr_r.esn0;
-        merged.freq        = ev_cr_r.freq_offset;
-        merged.sbe         = row_dec.sbe || ev_cr_r.sbe;
-        merged.dbe         = row_dec.dbe || ev_cr_r.dbe;
-        mflags_nxt[FL_CR]  = 1'b1;
-        // a broken symbol link drops the burst in the same flag write that lets egress read
-        // the record, so no header can leave without the drop
-        if (ev_cr_r.ctrl) begin
-          merged.tr_field     = '0;
-          merged.short_field  = '0;
-          merged.freq         = '0;
-          merged.dbe          = 1'b1;
-          mflags_nxt[FL_CTRL] = 1'b1;
-          mflags_nxt[FL_SKIP] = 1'b1;
-        end
-      end
-      default: begin
-      end
-    endcase
-
-    // a double error in the row aborts the job
-    if (row_dbe) begin
-      mflags_nxt[FL_CTRL]  = 1'b1;
-      mflags_nxt[FL_SKIP]  = 1'b1;
-      mflags_nxt[FL_CHAIN] = 1'b0;
-    end
   end
+
+  tnd_job_merge u_merge (
+      .i_op        (op_r),
+      .i_row       (row_dec),
+      .i_row_dbe   (row_dbe),
+      .i_flags     (mflags),
+      .i_snap      (ev_snap_r),
+      .i_close     (ev_close_r),
+      .i_det       (ev_det_r),
+      .i_tr        (ev_tr_r),
+      .i_cr        (ev_cr_r),
+      .o_row       (merged),
+      .o_flags     (mflags_nxt),
+      .o_free_chain(free_chain),
+      .o_free_head (free_head),
+      .o_free_tail (free_tail)
+  );
 
   always_ff @(posedge i_clk) begin
     if (merging) merged_r <= merged;
@@ -675,7 +494,7 @@ module tnd_job_manager
       .i_we   (1'b1),
       .i_d    (flags_nxt),
       .o_q    (flags_r),
-      .o_err  (tmr_err[7])
+      .o_err  (tmr_err[3])
   );
 
   assign o_f_closed = flags_r[FL_CLOSED];

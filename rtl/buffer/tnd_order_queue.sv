@@ -52,21 +52,7 @@ module tnd_order_queue
   localparam int NEXT_CHECK_W = secded_check_w(NODE_W);
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
   localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
-  localparam int TR_OUT_W = 3;
   localparam int N_TMR = 7;
-
-  typedef enum logic [1:0] {
-    D_IDLE,
-    D_WAIT,
-    D_OFFER
-  } disp_state_e;
-
-  typedef enum logic [2:0] {
-    G_IDLE,
-    G_WAIT,
-    G_OFFER,
-    G_RUN
-  } eg_state_e;
 
   typedef struct packed {
     logic              open;
@@ -98,11 +84,6 @@ module tnd_order_queue
   logic tr_valid_r, tr_valid_nxt;
   logic [NODE_W-1:0] cr_node_r, cr_node_nxt;
   logic cr_valid_r, cr_valid_nxt;
-  logic [TR_OUT_W-1:0] tr_out_r, tr_out_nxt;
-  disp_state_e tr_st_r, tr_st_nxt;
-  disp_state_e cr_st_r, cr_st_nxt;
-  eg_state_e eg_st_r, eg_st_nxt;
-  logic [DROP_RUN_W-1:0] run_k_r, run_k_nxt;
 
   // carriers
   carrier_state_t [N_CARRIERS-1:0] cs_r;
@@ -154,24 +135,11 @@ module tnd_order_queue
   // dispatch
   logic                            tr_adv;
   logic                            cr_adv;
-  logic           [    NODE_W-1:0] eg_node;
-  logic                            eg_is_run;
   logic           [     RUN_W-1:0] eg_run;
-  logic           [     JOB_W-1:0] eg_job_num;
-  logic                            eg_ready_job;
   logic                            eg_seal;
   logic                            eg_run_done;
   run_rec_t                        eg_rec;
   logic                            eg_rec_dbe;
-  logic           [     JOB_W-1:0] tr_job_num;
-  logic           [     JOB_W-1:0] cr_job_num;
-  tr_job_t                         tr_job_r;
-  cr_job_t                         cr_job_r;
-  eg_job_t                         eg_job_r;
-  eg_job_t                         eg_run_hdr;
-  tr_job_t                         tr_load;
-  cr_job_t                         cr_load;
-  eg_job_t                         eg_load;
 
   // fields used by the job table, not here
   logic                            unused_fields;
@@ -181,10 +149,6 @@ module tnd_order_queue
                            s2_close_r.spacing, s2_close_r.step, s2_close_r.step_offset,
                            s2_close_r.sbe, s2_close_r.dbe, req_cs.job,
                            s2_req_r.valid, s2_rsp_r.gnt, s2_close_r.valid};
-
-  function automatic logic is_run(input logic [NODE_W-1:0] node);
-    return node[NODE_W-1];
-  endfunction
 
   function automatic logic [NODE_W-1:0] run_node(input logic [RUN_W-1:0] run);
     return {1'b1, (NODE_W - 1 - RUN_W)'(0), run};
@@ -464,272 +428,66 @@ module tnd_order_queue
 
   // the queue starts empty
   tnd_tmr_reg #(
-      .WIDTH      (3 * NODE_W + 3),
-      .RESET_VALUE({(2 * NODE_W)'(0), 1'b1, NODE_W'(0), 2'b00})
+      .WIDTH      (4 * NODE_W + 3),
+      .RESET_VALUE({(2 * NODE_W)'(0), 1'b1, NODE_W'(0), 2'b00, NODE_W'(0)})
   ) u_queue_r (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({q_head_nxt, q_tail_nxt, q_empty_nxt, tr_node_nxt, tr_valid_nxt, cr_valid_nxt}),
-      .o_q    ({q_head_r, q_tail_r, q_empty_r, tr_node_r, tr_valid_r, cr_valid_r}),
-      .o_err  (tmr_err[2])
+      .i_we(1'b1),
+      .i_d({
+        q_head_nxt, q_tail_nxt, q_empty_nxt, tr_node_nxt, tr_valid_nxt, cr_valid_nxt, cr_node_nxt
+      }),
+      .o_q({q_head_r, q_tail_r, q_empty_r, tr_node_r, tr_valid_r, cr_valid_r, cr_node_r}),
+      .o_err(tmr_err[2])
   );
 
-  tnd_tmr_reg #(
-      .WIDTH(NODE_W + TR_OUT_W + DROP_RUN_W + 2 + 2 + 3)
-  ) u_disp_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({cr_node_nxt, tr_out_nxt, run_k_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
-      .o_q    ({cr_node_r, tr_out_r, run_k_r, tr_st_r, cr_st_r, eg_st_r}),
-      .o_err  (tmr_err[3])
+  // dispatch to timing recovery, carrier recovery and egress
+  tnd_order_dispatch u_dispatch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tr_done     (i_tr_done),
+      .i_q_empty     (q_empty_r),
+      .i_q_head      (q_head_r),
+      .i_tr_valid    (tr_valid_r),
+      .i_tr_node     (tr_node_r),
+      .i_cr_valid    (cr_valid_r),
+      .i_cr_node     (cr_node_r),
+      .i_eg_rec      (eg_rec),
+      .i_eg_rec_dbe  (eg_rec_dbe),
+      .o_tr_adv      (tr_adv),
+      .o_cr_adv      (cr_adv),
+      .o_pop         (pop),
+      .o_eg_seal     (eg_seal),
+      .o_eg_run_done (eg_run_done),
+      .i_f_closed    (i_f_closed),
+      .i_f_go        (i_f_go),
+      .i_f_skip      (i_f_skip),
+      .i_f_tr        (i_f_tr),
+      .i_f_cr        (i_f_cr),
+      .i_f_crd       (i_f_crd),
+      .i_f_ctrl      (i_f_ctrl),
+      .o_row_req     (o_row_req),
+      .o_row_job     (o_row_job),
+      .i_row_gnt     (i_row_gnt),
+      .i_row_valid   (i_row_valid),
+      .i_row         (i_row),
+      .i_row_dbe     (i_row_dbe),
+      .o_tr_job      (o_tr_job),
+      .i_tr_job_ready(i_tr_job_ready),
+      .o_cr_job      (o_cr_job),
+      .i_cr_job_ready(i_cr_job_ready),
+      .o_eg_job      (o_eg_job),
+      .i_eg_job_ready(i_eg_job_ready),
+      .o_tr_disp     (o_tr_disp),
+      .o_tr_disp_job (o_tr_disp_job),
+      .o_cr_disp     (o_cr_disp),
+      .o_cr_disp_job (o_cr_disp_job),
+      .o_release     (o_release),
+      .o_release_job (o_release_job),
+      .o_tmr_err     (tmr_err[3])
   );
 
-  // timing recovery: captured and detected jobs in queue order, up to four at once
-  assign tr_job_num = tr_node_r[JOB_W-1:0];
-
-  always_comb begin
-    tr_st_nxt        = tr_st_r;
-    tr_adv           = 1'b0;
-    o_row_req[RR_TR] = 1'b0;
-    o_row_job[RR_TR] = tr_job_num;
-    o_tr_disp        = 1'b0;
-    o_tr_disp_job    = tr_job_num;
-    unique case (tr_st_r)
-      D_IDLE: begin
-        if (tr_valid_r) begin
-          if (is_run(tr_node_r) || i_f_skip[tr_job_num]) begin
-            tr_adv = 1'b1;
-          end else if (i_f_closed[tr_job_num] && i_f_go[tr_job_num]
-                       && (int'(tr_out_r) < N_TR_LANES)) begin
-            o_row_req[RR_TR] = 1'b1;
-            if (i_row_gnt[RR_TR]) tr_st_nxt = D_WAIT;
-          end
-        end
-      end
-      D_WAIT: begin
-        if (i_row_valid[RR_TR]) tr_st_nxt = i_row_dbe ? D_IDLE : D_OFFER;
-      end
-      D_OFFER: begin
-        if (i_tr_job_ready) begin
-          tr_st_nxt = D_IDLE;
-          tr_adv    = 1'b1;
-          o_tr_disp = 1'b1;
-        end
-      end
-      default: tr_st_nxt = D_IDLE;
-    endcase
-  end
-
-  assign tr_out_nxt = tr_out_r + TR_OUT_W'(o_tr_disp) - TR_OUT_W'(i_tr_done);
-
-  always_comb begin
-    tr_load             = '0;
-    tr_load.valid       = 1'b1;
-    tr_load.job         = tr_job_num;
-    tr_load.carrier     = i_row.carrier;
-    tr_load.modulation  = i_row.modulation;
-    tr_load.code        = i_row.code;
-    tr_load.n_symbols   = i_row.tr_field[LEN_W-1:0];
-    tr_load.head        = i_row.head;
-    tr_load.tail        = i_row.tail;
-    tr_load.offset      = i_row.short_field[OFFSET_W-1:0];
-    tr_load.coarse_freq = i_row.freq;
-    tr_load.snap        = i_row.snap;
-    tr_load.kp_shift    = i_row.cfg.tr_kp_shift;
-    tr_load.ki_shift    = i_row.cfg.tr_ki_shift;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if ((tr_st_r == D_WAIT) && i_row_valid[RR_TR]) tr_job_r <= tr_load;
-  end
-
-  always_comb begin
-    o_tr_job       = tr_job_r;
-    o_tr_job.valid = (tr_st_r == D_OFFER);
-  end
-
-  // carrier recovery: strictly in queue order once timing recovery is done
-  assign cr_job_num = cr_node_r[JOB_W-1:0];
-
-  always_comb begin
-    cr_st_nxt        = cr_st_r;
-    cr_adv           = 1'b0;
-    o_row_req[RR_CR] = 1'b0;
-    o_row_job[RR_CR] = cr_job_num;
-    o_cr_disp        = 1'b0;
-    o_cr_disp_job    = cr_job_num;
-    unique case (cr_st_r)
-      D_IDLE: begin
-        if (cr_valid_r) begin
-          if (is_run(cr_node_r) || i_f_skip[cr_job_num]) begin
-            cr_adv = 1'b1;
-          end else if (i_f_tr[cr_job_num]) begin
-            o_row_req[RR_CR] = 1'b1;
-            if (i_row_gnt[RR_CR]) cr_st_nxt = D_WAIT;
-          end
-        end
-      end
-      D_WAIT: begin
-        if (i_row_valid[RR_CR]) cr_st_nxt = i_row_dbe ? D_IDLE : D_OFFER;
-      end
-      D_OFFER: begin
-        if (i_cr_job_ready) begin
-          cr_st_nxt = D_IDLE;
-          cr_adv    = 1'b1;
-          o_cr_disp = 1'b1;
-        end
-      end
-      default: cr_st_nxt = D_IDLE;
-    endcase
-  end
-
-  always_comb begin
-    cr_load             = '0;
-    cr_load.valid       = 1'b1;
-    cr_load.job         = cr_job_num;
-    cr_load.modulation  = i_row.modulation;
-    cr_load.code        = i_row.code;
-    cr_load.uw          = i_row.uw;
-    cr_load.n_data      = i_row.n_data;
-    cr_load.head        = i_row.head;
-    cr_load.coarse_freq = i_row.freq;
-    cr_load.step        = i_row.step;
-    cr_load.step_offset = i_row.step_offset;
-    cr_load.cfg         = i_row.cfg;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if ((cr_st_r == D_WAIT) && i_row_valid[RR_CR]) cr_job_r <= cr_load;
-  end
-
-  always_comb begin
-    o_cr_job       = cr_job_r;
-    o_cr_job.valid = (cr_st_r == D_OFFER);
-  end
-
-  // egress: the queue head, once both cursors have passed it
-  assign eg_node = q_head_r;
-  assign eg_is_run = is_run(eg_node);
-  assign eg_run = eg_node[RUN_W-1:0];
-  assign eg_job_num = eg_node[JOB_W-1:0];
-
-  assign eg_ready_job = !(tr_valid_r && (tr_node_r == eg_node))
-                        && !(cr_valid_r && (cr_node_r == eg_node))
-                        && i_f_closed[eg_job_num]
-                        && (i_f_crd[eg_job_num] ? i_f_cr[eg_job_num] : i_f_skip[eg_job_num]);
-
-  always_comb begin
-    eg_st_nxt        = eg_st_r;
-    run_k_nxt        = run_k_r;
-    eg_seal          = 1'b0;
-    eg_run_done      = 1'b0;
-    pop              = 1'b0;
-    o_row_req[RR_EG] = 1'b0;
-    o_row_job[RR_EG] = eg_job_num;
-    o_release        = 1'b0;
-    o_release_job    = eg_job_num;
-    unique case (eg_st_r)
-      G_IDLE: begin
-        if (!q_empty_r) begin
-          if (eg_is_run) begin
-            // sealed here, so the count read from the next cycle on is final
-            eg_seal   = 1'b1;
-            run_k_nxt = '0;
-            eg_st_nxt = G_RUN;
-          end else if (eg_ready_job) begin
-            o_row_req[RR_EG] = 1'b1;
-            if (i_row_gnt[RR_EG]) eg_st_nxt = G_WAIT;
-          end
-        end
-      end
-      G_WAIT: begin
-        if (i_row_valid[RR_EG]) eg_st_nxt = G_OFFER;
-      end
-      G_OFFER: begin
-        if (i_eg_job_ready) begin
-          eg_st_nxt = G_IDLE;
-          pop       = 1'b1;
-          o_release = 1'b1;
-        end
-      end
-      G_RUN: begin
-        if (i_eg_job_ready) begin
-          if (run_k_r == eg_rec.count - 1'b1) begin
-            eg_st_nxt   = G_IDLE;
-            pop         = 1'b1;
-            eg_run_done = 1'b1;
-          end else begin
-            run_k_nxt = run_k_r + 1'b1;
-          end
-        end
-      end
-      default: eg_st_nxt = G_IDLE;
-    endcase
-  end
-
-  always_comb begin
-    eg_load               = '0;
-    eg_load.valid         = 1'b1;
-    eg_load.job           = eg_job_num;
-    eg_load.carrier       = i_row.carrier;
-    eg_load.bank          = i_row.bank;
-    eg_load.plan_idx      = i_row.plan_idx;
-    eg_load.slot          = i_row.slot;
-    eg_load.modulation    = i_row.modulation;
-    eg_load.code          = i_row.code;
-    eg_load.code_entry    = i_row.cfg.code_entry;
-    eg_load.uw            = i_row.uw;
-    eg_load.status        = i_row.status;
-    eg_load.cause         = i_row.cause;
-    eg_load.payload       = i_f_crd[eg_job_num];
-    eg_load.snap          = i_row.snap;
-    eg_load.step          = i_row.step;
-    eg_load.spacing       = i_row.spacing;
-    eg_load.timing_offset = i_f_tr[eg_job_num] ? i_row.tr_field : '0;
-    eg_load.freq_offset   = i_f_cr[eg_job_num] ? i_row.freq : '0;
-    eg_load.esn0          = i_f_cr[eg_job_num] ? i_row.short_field : '0;
-    eg_load.sbe           = i_row.sbe;
-    eg_load.dbe           = i_row.dbe;
-    if (i_f_ctrl[eg_job_num] || i_row_dbe) begin
-      eg_load.status        = ST_DROPPED;
-      eg_load.cause         = CAUSE_CTRL_MEM;
-      eg_load.dbe           = 1'b1;
-      eg_load.timing_offset = '0;
-      eg_load.freq_offset   = '0;
-      eg_load.esn0          = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) eg_job_r <= eg_load;
-  end
-
-  always_comb begin
-    eg_run_hdr            = '0;
-    eg_run_hdr.valid      = 1'b1;
-    eg_run_hdr.carrier    = eg_rec.carrier;
-    eg_run_hdr.bank       = eg_rec.bank;
-    eg_run_hdr.plan_idx   = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
-    eg_run_hdr.slot       = eg_rec.slot;
-    eg_run_hdr.modulation = eg_rec.modulation;
-    eg_run_hdr.code       = eg_rec.code;
-    eg_run_hdr.uw         = eg_rec.uw;
-    eg_run_hdr.status     = ST_DROPPED;
-    eg_run_hdr.cause      = CAUSE_NO_JOB;
-    eg_run_hdr.dbe        = eg_rec_dbe;
-    eg_run_hdr.lost       = eg_rec.lost && (run_k_r == eg_rec.count - 1'b1);
-  end
-
-  always_comb begin
-    if (eg_st_r == G_RUN) begin
-      o_eg_job = eg_run_hdr;
-    end else begin
-      o_eg_job       = eg_job_r;
-      o_eg_job.valid = (eg_st_r == G_OFFER);
-    end
-  end
+  assign eg_run = q_head_r[RUN_W-1:0];
 
   assign o_lost_header = lost_r;
 
@@ -756,26 +514,6 @@ module tnd_order_queue
   );
 
 `ifndef SYNTHESIS
-  a_tr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tr_job.valid && !i_tr_job_ready |=> o_tr_job.valid && $stable(
-      o_tr_job
-  ));
-  a_cr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cr_job.valid && !i_cr_job_ready |=> o_cr_job.valid && $stable(
-      o_cr_job
-  ));
-  a_eg_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_eg_job.valid && !i_eg_job_ready |=> o_eg_job.valid && $stable(
-      o_eg_job
-  ));
-  a_tr_lanes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(tr_out_r) <= N_TR_LANES);
-  a_tr_done_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tr_done |-> (tr_out_r != '0) || o_tr_disp);
   a_one_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req && s2_gnt_r && !s2_req_r.drop |-> !req_open);
@@ -788,12 +526,6 @@ module tnd_order_queue
       pop |-> !(tr_valid_r && (tr_node_r == q_head_r)) && !(cr_valid_r && (cr_node_r == q_head_r)));
   a_empty_cursors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_empty_r |-> !tr_valid_r && !cr_valid_r);
-  a_run_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (eg_st_r == G_RUN) |-> (eg_rec.count != '0) && (run_k_r < eg_rec.count));
-  a_no_dispatch_skip :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tr_disp |-> !i_f_skip[tr_job_num] || i_f_ctrl[tr_job_num]);
 
   // header completeness and order: every request after init yields exactly
   // one header, or is counted lost, and headers of a carrier follow the

@@ -48,10 +48,9 @@ module tnd_page_alloc
 );
 
   localparam int N_FREE = 4;
-  localparam int LWR_W = 2 * PAGE_W;
   localparam int URGENT = PREFETCH_DEPTH / 2;
   localparam int PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int N_TMR = 11;
+  localparam int N_TMR = 6;
 
   typedef enum logic [3:0] {
     OP_NONE,
@@ -65,56 +64,45 @@ module tnd_page_alloc
     OP_SCRUB_WB
   } link_op_e;
 
-  logic        [              N_TMR-1:0]            tmr_err;
+  logic [ N_TMR-1:0] tmr_err;
 
   // initialization
-  logic        [             PAGE_W-1:0]            init_page_r;
-  logic        [             PAGE_W-1:0]            init_page_nxt;
-  logic                                             build_done_r;
-  logic                                             build_done_nxt;
-  logic                                             init_done_r;
-  logic                                             init_done_nxt;
+  logic [PAGE_W-1:0] init_page_r;
+  logic [PAGE_W-1:0] init_page_nxt;
+  logic              build_done_r;
+  logic              build_done_nxt;
+  logic              init_done_r;
+  logic              init_done_nxt;
 
   // free list
-  logic        [             PAGE_W-1:0]            fl_head_r;
-  logic        [             PAGE_W-1:0]            fl_head_nxt;
-  logic        [             PAGE_W-1:0]            fl_tail_r;
-  logic        [             PAGE_W-1:0]            fl_tail_nxt;
-  logic                                             fl_empty_r;
-  logic                                             fl_empty_nxt;
-  logic                                             refill_busy_r;
-  logic                                             refill_busy_nxt;
+  logic [PAGE_W-1:0] fl_head_r;
+  logic [PAGE_W-1:0] fl_head_nxt;
+  logic [PAGE_W-1:0] fl_tail_r;
+  logic [PAGE_W-1:0] fl_tail_nxt;
+  logic              fl_empty_r;
+  logic              fl_empty_nxt;
+  logic              refill_busy_r;
+  logic              refill_busy_nxt;
 
-  // queues
-  logic        [              LWR_W-1:0]            lwr_fe_data;
-  logic        [              LWR_W-1:0]            lwr_tr_data;
-  logic                                             lwr_fe_empty;
-  logic                                             lwr_tr_empty;
-  logic                                             lwr_fe_full;
-  logic                                             lwr_tr_full;
-  logic                                             lwr_fe_pop;
-  logic                                             lwr_tr_pop;
-  logic                                             lwr_turn_r;
-  logic        [$clog2(LWR_DEPTH+1)-1:0]            unused_lwr_fe_count;
-  logic        [$clog2(LWR_DEPTH+1)-1:0]            unused_lwr_tr_count;
-  logic                                             lwr_turn_nxt;
+  // queue heads
+  logic [PAGE_W-1:0] lwr_fe_page;
+  logic [PAGE_W-1:0] lwr_fe_next;
+  logic [PAGE_W-1:0] lwr_tr_page;
+  logic [PAGE_W-1:0] lwr_tr_next;
+  logic              lwr_fe_empty;
+  logic              lwr_tr_empty;
+  logic              lwr_turn_r;
+  logic              lwr_turn_nxt;
+  logic              free_any;
+  logic [PAGE_W-1:0] splice_head;
+  logic [PAGE_W-1:0] splice_tail;
+  logic              queue_sbe;
+  logic              queue_dbe;
 
-  chain_free_t [             N_FREE-1:0]            free_in;
-  logic        [             N_FREE-1:0][LWR_W-1:0] free_data;
-  logic        [             N_FREE-1:0]            free_empty;
-  logic        [             N_FREE-1:0]            free_full;
-  logic        [             N_FREE-1:0]            free_pop;
-  logic        [                    1:0]            free_turn_r;
-  logic        [                    1:0]            free_turn_nxt;
-  logic        [                    1:0]            free_sel;
-  logic                                             free_any;
-  logic        [             PAGE_W-1:0]            splice_head;
-  logic        [             PAGE_W-1:0]            splice_tail;
-
-  logic        [                    1:0]            client_turn_r;
-  logic        [                    1:0]            client_turn_nxt;
-  logic        [                    1:0]            client_sel;
-  logic                                             client_any;
+  logic [       1:0] client_turn_r;
+  logic [       1:0] client_turn_nxt;
+  logic [       1:0] client_sel;
+  logic              client_any;
 
   // scrub read, check and write-back
   typedef enum logic [1:0] {
@@ -168,104 +156,45 @@ module tnd_page_alloc
   logic                            refill_ok;
   logic                            refill_urgent;
 
-  // queue heads with a double error are dropped without their operation
-  logic                            lwr_fe_raw_empty;
-  logic                            lwr_tr_raw_empty;
-  logic                            lwr_fe_sbe;
-  logic                            lwr_fe_dbe;
-  logic                            lwr_tr_sbe;
-  logic                            lwr_tr_dbe;
-  logic         [      N_FREE-1:0] free_raw_empty;
-  logic         [      N_FREE-1:0] free_sbe;
-  logic         [      N_FREE-1:0] free_dbe;
-  logic                            queue_sbe;
-  logic                            queue_dbe;
-
   // link write and free queues
-  tnd_ecc_fifo #(
-      .WIDTH(LWR_W),
-      .DEPTH(LWR_DEPTH)
-  ) u_lwr_fe (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_fe_link_wr.valid && init_done_r),
-      .i_data   ({i_fe_link_wr.page, i_fe_link_wr.next}),
-      .i_pop    (lwr_fe_pop),
-      .o_data   (lwr_fe_data),
-      .o_empty  (lwr_fe_raw_empty),
-      .o_full   (lwr_fe_full),
-      .o_sbe    (lwr_fe_sbe),
-      .o_dbe    (lwr_fe_dbe),
-      .o_tmr_err(tmr_err[0])
+  tnd_link_queues #(
+      .LWR_DEPTH    (LWR_DEPTH),
+      .FREE_DEPTH   (FREE_DEPTH),
+      .FE_FREE_DEPTH(FE_FREE_DEPTH)
+  ) u_link_queues (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (init_done_r),
+      .i_fe_link_wr    (i_fe_link_wr),
+      .i_tr_link_wr    (i_tr_link_wr),
+      .i_fe_chain_free (i_fe_chain_free),
+      .i_tr_page_free  (i_tr_page_free),
+      .i_cr_page_free  (i_cr_page_free),
+      .i_job_chain_free(i_job_chain_free),
+      .o_lwr_fe_page   (lwr_fe_page),
+      .o_lwr_fe_next   (lwr_fe_next),
+      .o_lwr_fe_empty  (lwr_fe_empty),
+      .i_lwr_fe_take   (op == OP_LWR_FE),
+      .o_lwr_tr_page   (lwr_tr_page),
+      .o_lwr_tr_next   (lwr_tr_next),
+      .o_lwr_tr_empty  (lwr_tr_empty),
+      .i_lwr_tr_take   (op == OP_LWR_TR),
+      .o_free_any      (free_any),
+      .o_splice_head   (splice_head),
+      .o_splice_tail   (splice_tail),
+      .i_splice        (op == OP_SPLICE),
+      .o_sbe           (queue_sbe),
+      .o_dbe           (queue_dbe),
+      .o_tmr_err       (tmr_err[0])
   );
 
-  tnd_ecc_fifo #(
-      .WIDTH(LWR_W),
-      .DEPTH(LWR_DEPTH)
-  ) u_lwr_tr (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_push   (i_tr_link_wr.valid && init_done_r),
-      .i_data   ({i_tr_link_wr.page, i_tr_link_wr.next}),
-      .i_pop    (lwr_tr_pop),
-      .o_data   (lwr_tr_data),
-      .o_empty  (lwr_tr_raw_empty),
-      .o_full   (lwr_tr_full),
-      .o_sbe    (lwr_tr_sbe),
-      .o_dbe    (lwr_tr_dbe),
-      .o_tmr_err(tmr_err[1])
-  );
-
-  assign free_in[0] = i_fe_chain_free;
-  assign free_in[1] = i_tr_page_free;
-  assign free_in[2] = i_cr_page_free;
-  assign free_in[3] = i_job_chain_free;
-
-  for (genvar f = 0; f < N_FREE; f++) begin : g_free
-    logic fifo_err;
-    tnd_ecc_fifo #(
-        .WIDTH(LWR_W),
-        .DEPTH((f == 0) ? FE_FREE_DEPTH : FREE_DEPTH)
-    ) u_free (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_push   (free_in[f].valid && init_done_r),
-        .i_data   ({free_in[f].head, free_in[f].tail}),
-        .i_pop    (free_pop[f]),
-        .o_data   (free_data[f]),
-        .o_empty  (free_raw_empty[f]),
-        .o_full   (free_full[f]),
-        .o_sbe    (free_sbe[f]),
-        .o_dbe    (free_dbe[f]),
-        .o_tmr_err(fifo_err)
-    );
-    assign tmr_err[2+f] = fifo_err;
-  end
-
-  assign lwr_fe_empty = lwr_fe_raw_empty || lwr_fe_dbe;
-  assign lwr_tr_empty = lwr_tr_raw_empty || lwr_tr_dbe;
-  assign free_empty = free_raw_empty | free_dbe;
-  assign queue_sbe    = (lwr_fe_pop && lwr_fe_sbe) || (lwr_tr_pop && lwr_tr_sbe) || (|(free_pop & free_sbe));
-  assign queue_dbe = lwr_fe_dbe || lwr_tr_dbe || (|free_dbe);
-
-  // round-robin picks
+  // round-robin pick of the link read clients
   function automatic logic [1:0] client_index(input logic [1:0] turn, input logic [1:0] k);
     logic [2:0] idx;
     idx = 3'(turn) + 3'(k);
     if (int'(idx) >= N_RD_CLIENTS) idx = idx - 3'(N_RD_CLIENTS);
     return idx[1:0];
   endfunction
-
-  always_comb begin
-    free_sel = free_turn_r;
-    free_any = 1'b0;
-    for (int k = N_FREE - 1; k >= 0; k--) begin
-      if (!free_empty[2'(free_turn_r+2'(k))]) begin
-        free_sel = 2'(free_turn_r + 2'(k));
-        free_any = 1'b1;
-      end
-    end
-  end
 
   always_comb begin
     client_sel = client_turn_r;
@@ -277,9 +206,6 @@ module tnd_page_alloc
       end
     end
   end
-
-  assign splice_head = free_data[free_sel][LWR_W-1:PAGE_W];
-  assign splice_tail = free_data[free_sel][PAGE_W-1:0];
 
   // one link ram operation a cycle; link writes go first so that every
   // later refill or client read of that page sees them
@@ -326,14 +252,14 @@ module tnd_page_alloc
       OP_LWR_FE: begin
         ram_en    = 1'b1;
         ram_we    = 1'b1;
-        ram_addr  = lwr_fe_data[LWR_W-1:PAGE_W];
-        ram_wnext = lwr_fe_data[PAGE_W-1:0];
+        ram_addr  = lwr_fe_page;
+        ram_wnext = lwr_fe_next;
       end
       OP_LWR_TR: begin
         ram_en    = 1'b1;
         ram_we    = 1'b1;
-        ram_addr  = lwr_tr_data[LWR_W-1:PAGE_W];
-        ram_wnext = lwr_tr_data[PAGE_W-1:0];
+        ram_addr  = lwr_tr_page;
+        ram_wnext = lwr_tr_next;
       end
       OP_SPLICE: begin
         // an empty list takes the chain as it is
@@ -365,19 +291,12 @@ module tnd_page_alloc
     endcase
   end
 
-  assign lwr_fe_pop = (op == OP_LWR_FE) || lwr_fe_dbe;
-  assign lwr_tr_pop = (op == OP_LWR_TR) || lwr_tr_dbe;
-  always_comb begin
-    free_pop = free_dbe;
-    free_pop[free_sel] = free_pop[free_sel] || (op == OP_SPLICE);
-  end
   always_comb begin
     o_lrd_gnt = '0;
     o_lrd_gnt[client_sel] = (op == OP_CLIENT);
   end
 
   assign lwr_turn_nxt = (op == OP_LWR_FE) ? 1'b1 : (op == OP_LWR_TR) ? 1'b0 : lwr_turn_r;
-  assign free_turn_nxt = (op == OP_SPLICE) ? free_sel + 1'b1 : free_turn_r;
   assign client_turn_nxt = (op == OP_CLIENT) ?
                            ((int'(client_sel) == N_RD_CLIENTS - 1) ? 2'd0 : client_sel + 1'b1) :
                            client_turn_r;
@@ -415,8 +334,8 @@ module tnd_page_alloc
   // a link write to the scrubbed page after its read wins over the
   // write-back, which would restore the old link
   assign scrub_page = i_scrub.addr[PAGE_W-1:0];
-  assign scrub_hit  = ((op == OP_LWR_FE) && (lwr_fe_data[LWR_W-1:PAGE_W] == scrub_page))
-                      || ((op == OP_LWR_TR) && (lwr_tr_data[LWR_W-1:PAGE_W] == scrub_page))
+  assign scrub_hit  = ((op == OP_LWR_FE) && (lwr_fe_page == scrub_page))
+                      || ((op == OP_LWR_TR) && (lwr_tr_page == scrub_page))
                       || ((op == OP_SPLICE) && !fl_empty_r && (fl_tail_r == scrub_page));
 
   always_comb begin
@@ -457,7 +376,7 @@ module tnd_page_alloc
       .i_we   (1'b1),
       .i_d    ({scrub_cancel_nxt, scrub_state_nxt}),
       .o_q    ({scrub_cancel_r, scrub_state_q}),
-      .o_err  (tmr_err[10])
+      .o_err  (tmr_err[5])
   );
 
   assign scrub_state_r = scrub_state_e'(scrub_state_q);
@@ -496,7 +415,7 @@ module tnd_page_alloc
       .i_we   (1'b1),
       .i_d    (fl_head_nxt),
       .o_q    (fl_head_r),
-      .o_err  (tmr_err[6])
+      .o_err  (tmr_err[1])
   );
 
   // after the build the list holds every page, 0 first
@@ -509,7 +428,7 @@ module tnd_page_alloc
       .i_we   (1'b1),
       .i_d    (fl_tail_nxt),
       .o_q    (fl_tail_r),
-      .o_err  (tmr_err[7])
+      .o_err  (tmr_err[2])
   );
 
   assign init_page_nxt  = (op == OP_INIT) ? init_page_r + 1'b1 : init_page_r;
@@ -517,7 +436,7 @@ module tnd_page_alloc
   assign init_done_nxt  = init_done_r || (build_done_r && (int'(pf_count) == PREFETCH_DEPTH));
 
   tnd_tmr_reg #(
-      .WIDTH(PAGE_W + 9)
+      .WIDTH(PAGE_W + 7)
   ) u_ctrl_r (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -529,20 +448,12 @@ module tnd_page_alloc
         fl_empty_nxt,
         refill_busy_nxt,
         lwr_turn_nxt,
-        free_turn_nxt,
         client_turn_nxt
       }),
       .o_q({
-        init_page_r,
-        build_done_r,
-        init_done_r,
-        fl_empty_r,
-        refill_busy_r,
-        lwr_turn_r,
-        free_turn_r,
-        client_turn_r
+        init_page_r, build_done_r, init_done_r, fl_empty_r, refill_busy_r, lwr_turn_r, client_turn_r
       }),
-      .o_err(tmr_err[8])
+      .o_err(tmr_err[3])
   );
 
   // prefetch of free pages and same-cycle grants
@@ -576,7 +487,7 @@ module tnd_page_alloc
       .o_sbe1   (pf_sbe1),
       .o_dbe1   (pf_dbe1),
       .o_count  (pf_count),
-      .o_tmr_err(tmr_err[9])
+      .o_tmr_err(tmr_err[4])
   );
 
   // client link read responses, two cycles after the grant
@@ -622,14 +533,6 @@ module tnd_page_alloc
   end
 
 `ifndef SYNTHESIS
-  a_lwr_fe_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fe_link_wr.valid && init_done_r |-> !lwr_fe_full);
-  a_lwr_tr_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr_link_wr.valid && init_done_r |-> !lwr_tr_full);
-  for (genvar f = 0; f < N_FREE; f++) begin : g_a_free
-    a_free_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_in[f].valid && init_done_r |-> !free_full[f]);
-  end
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_fe_page_gnt || o_tr_page_gnt) |-> init_done_r);
@@ -648,6 +551,13 @@ module tnd_page_alloc
     PS_OWNED,
     PS_LOST
   } page_state_e;
+
+  chain_free_t [N_FREE-1:0] free_in;
+
+  assign free_in[0] = i_fe_chain_free;
+  assign free_in[1] = i_tr_page_free;
+  assign free_in[2] = i_cr_page_free;
+  assign free_in[3] = i_job_chain_free;
 
   page_state_e              page_state [N_PAGES];
   logic        [PAGE_W-1:0] shadow_next[N_PAGES];

@@ -1304,9 +1304,9 @@ module tb_burst_buffer;
     @(negedge clk);
     fe_link_wr <= '0;
     // two bits of every entry, so the one just pushed is hit wherever it sits
-    foreach (dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k]) begin
-      dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][0] = !dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][0];
-      dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][1] = !dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][1];
+    foreach (dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k]) begin
+      dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][0] = !dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][0];
+      dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][1] = !dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][1];
     end
     repeat (4) @(posedge clk);
     if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
