@@ -523,9 +523,14 @@ carrier recovery symbols     the burst's header carries ``dbe``                 
 decoder Rin store            the codeword's header carries ``dbe``                                      no
 buffer symbol write data     the word is written with an uncorrectable code, and the burst that reads   no
                              it carries ``dbe``
-buffer read request          the client gets an uncorrectable response in place of the word or link it  no
+buffer read request          the client gets an uncorrectable response in place of the word or link it  yes
                              asked for, and its burst carries ``dbe``
 buffer symbol write address  the write is dropped                                                       yes
+buffer link write            the link is written with an uncorrectable code, so the burst that reads    yes
+                             it is dropped with cause 6 (see Burst buffer errors)
+buffer free                  the free is dropped, and its pages are reclaimed when the buffer is idle   yes
+job table event              the burst of the stored job is dropped with one header of cause 6 and      yes
+                             ``dbe``
 timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and   yes
                              that lane's burst carries ``dbe``
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
@@ -538,26 +543,29 @@ UW correlator spill request  the not-detected answer goes to the stored job and 
 
 A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
 
-After a fatal queue error the bursts in flight may be corrupt, and a tag or
-request that lost its burst can leave a unit waiting. Software should reset
-the block.
+After a fatal queue error of another unit the bursts in flight may be
+corrupt, and a tag or request that lost its burst can leave a unit waiting.
+Software should reset the block. The buffer's own queues recover by
+themselves (see Burst buffer errors).
 A double-bit error in a page link read by timing recovery ends the sample
 chain at that page. The burst is aborted with one dropped header of cause 6
 and its symbol pages are freed. The pages behind the broken link cannot be
-found and stay out of use until reset. A double-bit error in a link read by
+found and are reclaimed when the buffer is next idle (see Burst buffer
+errors). A double-bit error in a link read by
 carrier recovery also aborts the burst with one dropped header of cause 6 and
 ``dbe`` set, although the burst has already been handed on to decoding.
 Egress then reads the decoded codeword and discards it, so the header has no
 payload, and it carries zero in ``timing_offset``, ``freq_offset`` and
 ``esn0``. Carrier recovery reads no further link of that burst, so the error
 counts once in ``CNT_DBE`` and ``CNT_FATAL``. The burst's symbol pages that
-carrier recovery has not yet released stay out of use until reset. Other
+carrier recovery has not yet released are reclaimed when the buffer is next
+idle. Other
 bursts are not affected. The drop travels with carrier recovery's result, and
 egress reads the record of a burst handed to carrier recovery only after that
 result, so no header of the burst can leave without the drop. A link response
 to timing or carrier recovery that carries ``dbe`` because its queued read
 request had a double-bit error ends the burst in the same way, but the error
-is not fatal.
+is fatal as well.
 
 A double-bit error in a plan entry is found when the pipeline fetches the
 entry. Its start cannot be trusted, so the entry is dropped at the carrier's
@@ -602,7 +610,75 @@ event brings the chain's head and tail, the chain is still freed: a
 capture's close frees the sample chain, and timing recovery's result frees
 the symbol chain. An error found in between, by a detection result that
 comes after the close or by the dispatch read of timing or carrier recovery,
-leaves the chain unknown, and its pages stay out of use until reset.
+leaves the chain unknown, and its pages are reclaimed when the buffer is next
+idle.
+
+Burst buffer errors
+~~~~~~~~~~~~~~~~~~~
+
+Pages that no owner can give back (the chain behind a broken link, the chain
+of a row or event lost to a double-bit error, a discarded prefetch entry or
+a dropped free) are reclaimed without a reset. The buffer sets a reclaim
+request at every fatal error of its own. It acts on the request once it has
+been idle for 64 cycles, which means that no job is in use, no job is in
+timing recovery, and its link write, free and event queues are empty. Every
+page is then either free or lost. The buffer starts a new free list and
+walks the pages from 0 to 1,279, appending every page that is not in the
+prefetch FIFO to the list as a one-page free. The walk takes one link RAM
+cycle a page, after the link writes and frees, so it ends at most 1,280
+cycles plus one cycle for each link write or free served meanwhile after it
+starts. After the error and a drain, all 1,280 pages are free again.
+
+Traffic may resume during the walk. Pages are granted from the prefetch FIFO
+as usual, and pages freed meanwhile are appended to the new list. The
+prefetch FIFO is not refilled until the walk ends, so traffic that takes
+more than the 64 prefetched pages within those 2.7 us is refused pages.
+An error found during the walk sets the request again, and another walk
+follows at the next idle time. The walk relies on the client rule that every
+page of a job is freed before egress accepts the job's header.
+
+An entry of a link write queue or a job table event queue holds its key
+(the page of a link write, the job of an event, and the carrier as well for a
+detection result) twice, each copy with a code of its own, so a double-bit
+error anywhere in the entry leaves the key readable. A link write whose next
+page is lost writes its link with an uncorrectable code, so the chain's
+reader sees a broken link. An event whose data are lost drops its job with
+one header of cause 6 and ``dbe`` = 1, and the job goes on to egress as
+skipped. A lost close or detection result closes the job, and a lost
+carrier result completes it, so neither dispatch nor egress waits for it. A
+lost detection result frees the sample chain if the buffer holds it. A lost
+close or timing result loses the chain it carried, which is reclaimed as
+above. A detection result whose carrier does not match the job's is ignored
+as usual.
+
+Every fatal error of the buffer and the action it needs:
+
+=============================================  ====================================================  ======================
+Error                                          Outcome                                               Recovery
+=============================================  ====================================================  ======================
+page link read by timing or carrier recovery   burst dropped with cause 6, chain behind reclaimed    by itself
+page link read by a refill                     rest of the free list reclaimed, pages may be         by itself
+                                               refused until the buffer is idle
+prefetch FIFO head                             page discarded and reclaimed                          by itself
+page link found by the scrubber                counted, the link is left to its reader               by itself
+job table row                                  burst dropped with cause 6, chain freed or reclaimed  by itself
+job table event queue                          burst dropped with cause 6, chain freed or reclaimed  by itself
+link write queue                               burst dropped with cause 6 when its chain is read     by itself
+free queue                                     pages reclaimed                                       by itself
+buffer read request                            burst flagged (word) or dropped with cause 6 (link)   by itself
+buffer symbol write address                    symbol word not written, the burst is decoded from    by itself
+                                               the word's earlier content
+free-job FIFO head                             one job lost, 127 jobs remain                         software resets the
+                                                                                                     block when convenient
+order queue link                               the jobs behind the link never leave the queue, and   software resets the
+                                               later bursts are dropped with cause no job            block
+drop run record                                its headers carry ``dbe``                             by itself
+=============================================  ====================================================  ======================
+
+Every error in the table counts once in ``CNT_FATAL``. No buffer error stops
+a unit without a header or a counter showing it. After a free-job FIFO or
+order queue error the count of jobs in use never returns to zero, so pages
+are no longer reclaimed either.
 
 The decoder settings memory of codeword assembly holds the decoder settings
 and code entry that a job copied at its window open (see Shadow switching).

@@ -444,7 +444,9 @@ carrier result with ``ctrl`` set         the merge that sets ``cr`` also sets ``
                                          the header egress reads is dropped with cause control memory,
                                          dbe = 1 and payload = 1 (the codeword is discarded)
 double error in a refill link read       ``o_prot.dbe`` and ``fatal``, the rest of the free list is lost
+                                         until the reclaim walk
 double error at the prefetch FIFO head   entry discarded without a grant, ``dbe`` and ``fatal``, the page is lost
+                                         until the reclaim walk
 double error in a job row                ``dbe`` and ``fatal``, the job is skipped and its header has
                                          cause control memory and dbe = 1, status decoded with payload = 1
                                          if it already went to carrier recovery, otherwise dropped (also
@@ -452,13 +454,53 @@ double error in a job row                ``dbe`` and ``fatal``, the job is skipp
 double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``, the job is lost and a
                                          request in that cycle gets no job
 double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
-double error in a queued link write,     entry dropped, ``dbe`` and ``fatal``, a lost free loses its pages,
-free, snapshot, close or result          a lost close or result stops the queue at that job until reset
+double error in a queued link write      ``dbe`` and ``fatal``, the link is written with two check bits inverted
+double error in a queued free            entry dropped, ``dbe`` and ``fatal``, its pages wait for the reclaim walk
+double error in a queued snapshot,       ``dbe`` and ``fatal``, the job of the key is skipped and closed (close,
+close or result                          detector result) or completed (carrier result), its header has cause
+                                         control memory and dbe = 1
+double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
 double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
 =======================================  ==========================================================
 
-Pages of a job hit by a control memory error whose chain is unknown are not
-returned. The buffer then needs a reset to recover its full page count.
+Pages of a job hit by a control memory error whose chain is unknown are
+returned by the reclaim walk.
+
+Reclaim walk
+~~~~~~~~~~~~
+
+Every fatal event of the allocator, the job manager or the order queue sets
+a reclaim request. The walk starts when the request is set and the unit has
+been idle for 64 consecutive cycles: the free-job FIFO holds all 128 jobs,
+no job is in timing recovery, every link write, free and event queue is
+empty, and no refill read is in flight. The request is cleared at the start.
+
+At the start the free list is marked empty and the read pointer and count of
+the prefetch FIFO are kept. Page ``p`` then goes from 0 to 1,279. A page held
+by one of the kept prefetch entries is skipped, and every other page is
+appended as the one-page chain (``p``, ``p``), as a link RAM operation ranked
+between the frees and the refill. The kept entries are compared with ``p``
+as codewords, and an entry within one bit of the code of ``p`` holds it.
+Grants from the prefetch FIFO go on during the walk, and no refill is made
+until it ends, so the kept entries are not overwritten. A scrub write-back
+of the list tail written by the walk is cancelled as for a splice.
+
+The walk does not read a link, so a chain broken by any number of errors is
+returned whole. It assumes that a page not in the prefetch FIFO is owned by
+nobody once every job has been released, which the client rules below make
+true.
+
+Key copies
+~~~~~~~~~~
+
+The link write queues and the event queues of the job table keep the key of
+every entry twice, each copy with a SECDED code of its own, next to the
+entry's own codeword. The key is the page of a link write and the job of an
+event, and for a detector result the job and carrier. A key is taken from the
+first copy without a double error. When only the rest of the entry is lost,
+the link is written with two check bits inverted, or the event is applied to
+the job as a control memory error (``ctrl`` and ``skip`` set, and ``closed``
+for a close or detector result, ``cr`` for a carrier result).
 
 Rules for the clients
 ---------------------
@@ -472,6 +514,9 @@ Rules for the clients
   after its last symbol write and link write were presented. Carrier recovery
   frees every page of the symbol chain.
 * A client frees a page only after its reads of that page have returned.
+* Every page of a job is freed before egress accepts the job's header, and
+  a capture, timing recovery or carrier recovery holds pages only for a job
+  in use.
 
 Verification
 ------------
