@@ -625,9 +625,9 @@ timing recovery, and its link write, free and event queues are empty. Every
 page is then either free or lost. The buffer starts a new free list and
 walks the pages from 0 to 1,279, appending every page that is not in the
 prefetch FIFO to the list as a one-page free. The walk takes one link RAM
-cycle a page, after the link writes and frees, so it ends at most 1,280
-cycles plus one cycle for each link write or free served meanwhile after it
-starts. After the error and a drain, all 1,280 pages are free again.
+cycle a page and yields to link writes, frees and the link reads of timing
+and carrier recovery, so it ends 1,280 cycles after it starts plus one cycle
+for each of those served meanwhile. After the error and a drain, all 1,280 pages are free again.
 
 Traffic may resume during the walk. Pages are granted from the prefetch FIFO
 as usual, and pages freed meanwhile are appended to the new list. The

@@ -139,6 +139,12 @@ Features not built
 * The decoder settings memory of codeword assembly is neither cleared nor
   scrubbed. A row is read only after its job's grant has written it, so an
   error there is found when the codeword is handed to the decoder.
+* The key copies of the burst buffer's link write and event queues are
+  specified but not built. A double-bit error in a queued link write still
+  drops the write, so the chain's reader can follow the link's old content
+  and free pages it does not own. A double-bit error in a queued snapshot,
+  close or result still drops the event, so a lost close or result stops the
+  order queue at that job until reset. Both are counted as fatal.
 
 Weaknesses
 ----------
@@ -155,9 +161,20 @@ Weaknesses
   entries are dropped. Nothing enforces it, and no test writes the bank early.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
-* A double-bit error in a page link leaves the pages behind the broken link
-  owned until reset, because the chain past it cannot be followed without a
-  search (``top-link_abort`` and ``top-dbe_symlink`` check them).
+* Pages lost to a double-bit error return only at the buffer's next idle
+  time (no job in use), through the reclaim walk. Under traffic that never
+  lets every job go, lost pages stay out of use. The prefetch FIFO is not
+  refilled during the walk, so traffic that needs more than 64 pages in its
+  2.7 us is refused pages. ``make unit-burst_buffer`` runs the walk after a
+  broken free list, a dropped link write and the job row errors of its random
+  phase. No top-level test has run it yet, and ``top-link_abort`` and
+  ``top-dbe_symlink`` still count the pages behind a broken link as lost at
+  the end of the run, before the buffer is idle long enough to walk.
+* The walk trusts the client rule that every page of a job is freed before
+  egress accepts the job's header. The unit testbench's models keep it, and
+  the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
+  walk's start. Whether timing and carrier recovery keep it at the top level
+  has not been checked.
 * Carrier recovery's two cursors each read every link of a symbol chain, so
   a single-bit error in such a link counts twice in ``CNT_SBE``
   (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
@@ -196,8 +213,8 @@ Weaknesses
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
-  its pages stay owned until reset. ``top-dbe_job`` plants one error at a
-  random time and does not aim at this window.
+  its pages return only through the reclaim walk. ``top-dbe_job`` plants one
+  error at a random time and does not aim at this window.
 * A double-bit error in an active carrier configuration word is repaired by
   rewriting the word as zero, which disables the carrier until software
   writes it again. A bank switch in the few cycles before the rewrite lands
@@ -302,10 +319,11 @@ Weaknesses
   right and only the reporting is tested. ``top-queue_dbe_data`` flips data
   bits, but only of a carrier recovery symbol and a word read request.
 * A double-bit error in a queued buffer read request is answered through the
-  word path. If the request was a link read, timing or carrier recovery
-  takes the response as a broken link and drops the burst with cause 6, but
-  the error is not counted as fatal. No test plants such an error in a link
-  request.
+  word path and counted as fatal. If the request was a link read, timing or
+  carrier recovery takes the response as a broken link and drops the burst
+  with cause 6. No test plants such an error in a link request, and
+  ``top-queue_dbe_data``, which plants one in a word read request, has not
+  been run against the fatal count.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   test reaches, so its errors are not tested.
 * The queue decoders sit in paths that have not been synthesized since they

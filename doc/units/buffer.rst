@@ -191,8 +191,11 @@ The link RAM does one operation a cycle, chosen in this order:
 3. a queued free (capture chain, timing page, carrier page, chain of a job freed
    by the buffer), in round-robin order,
 4. a refill read when the prefetch FIFO holds fewer than 32 pages,
-5. a client link read (detector, timing, carrier in round-robin order),
-6. a refill read.
+5. a scrub write-back,
+6. a client link read (detector, timing, carrier in round-robin order),
+7. a page appended by the reclaim walk,
+8. a refill read,
+9. a scrub read.
 
 Link writes go first, so a refill or client read of a page always sees every
 link write presented before the read was accepted. Link writes and frees are
@@ -479,14 +482,15 @@ At the start the free list is marked empty and the read pointer and count of
 the prefetch FIFO are kept. Page ``p`` then goes from 0 to 1,279. A page held
 by one of the kept prefetch entries is skipped, and every other page is
 appended as the one-page chain (``p``, ``p``), as a link RAM operation ranked
-between the frees and the refill. The kept entries are compared with ``p``
+after the client link reads. The kept entries are compared with ``p``
 as codewords, and an entry within one bit of the code of ``p`` holds it.
 Grants from the prefetch FIFO go on during the walk, and no refill is made
 until it ends, so the kept entries are not overwritten. A scrub write-back
 of the list tail written by the walk is cancelled as for a splice.
 
 The walk does not read a link, so a chain broken by any number of errors is
-returned whole. It assumes that a page not in the prefetch FIFO is owned by
+returned whole. It takes 1,280 link RAM cycles and one more for every
+higher-ranked operation served meanwhile. It assumes that a page not in the prefetch FIFO is owned by
 nobody once every job has been released, which the client rules below make
 true.
 

@@ -443,7 +443,7 @@ module tnd_buffer_port
       prot_dbe_r        <= s2_valid_r && dec_dbe;
       queue_sbe_r       <= (|(rq_pop & rq_sbe)) || (wq_pop && (wq_data_sbe || wq_addr_sbe));
       queue_dbe_r       <= (|(rq_pop & rq_dbe)) || (wq_pop && (wq_data_dbe || wq_addr_dbe));
-      queue_fatal_r     <= wq_pop && wq_addr_dbe;
+      queue_fatal_r     <= (|(rq_pop & rq_dbe)) || (wq_pop && wq_addr_dbe);
     end
   end
 

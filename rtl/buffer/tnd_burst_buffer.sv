@@ -76,6 +76,8 @@ module tnd_burst_buffer
   prot_evt_t                                   port_prot;
   prot_evt_t                                   alloc_prot;
   prot_evt_t                                   job_prot;
+  logic                                        job_idle;
+  logic                                        tr_idle;
   prot_evt_t                                   prot_r;
   logic                                        prot_err;
   prot_evt_t                                   queue_prot;
@@ -212,6 +214,8 @@ module tnd_burst_buffer
       .i_clear_done    (clear_done),
       .i_scrub         (i_scrub_link),
       .o_scrub_done    (o_scrub_link_done),
+      .i_reclaim_req   (prot_r.fatal),
+      .i_unit_idle     (job_idle && tr_idle),
       .o_tr_link_idle  (tr_link_idle),
       .o_prot          (alloc_prot),
       .o_init_done     (alloc_init_done)
@@ -253,6 +257,7 @@ module tnd_burst_buffer
       .i_scrub      (i_scrub_job),
       .o_scrub_done (o_scrub_job_done),
       .o_scrub_evt  (o_scrub_evt),
+      .o_idle       (job_idle),
       .o_prot       (job_prot),
       .o_init_done  (job_init_done)
   );
@@ -293,6 +298,7 @@ module tnd_burst_buffer
       .o_release     (release_job),
       .o_release_job (release_num),
       .o_lost_header (o_lost_header),
+      .o_tr_idle     (tr_idle),
       .o_prot        (queue_prot)
   );
 

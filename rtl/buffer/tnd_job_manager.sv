@@ -53,6 +53,7 @@ module tnd_job_manager
     output logic       o_scrub_done,
     output prot_evt_t  o_scrub_evt,
 
+    output logic      o_idle,
     output prot_evt_t o_prot,
     output logic      o_init_done
 );
@@ -526,6 +527,7 @@ module tnd_job_manager
   end
 
   assign o_init_done = init_done_r;
+  assign o_idle      = init_done_r && (int'(unused_fj_count) == N_JOBS) && (&evq_empty);
 
 `ifndef SYNTHESIS
   logic [N_JOBS-1:0] busy_r;

@@ -53,6 +53,7 @@ module tnd_order_dispatch
     output logic [JOB_W-1:0] o_cr_disp_job,
     output logic             o_release,
     output logic [JOB_W-1:0] o_release_job,
+    output logic             o_tr_idle,
     output logic             o_tmr_err
 );
 
@@ -125,6 +126,7 @@ module tnd_order_dispatch
   assign o_pop         = pop;
   assign o_eg_seal     = eg_seal;
   assign o_eg_run_done = eg_run_done;
+  assign o_tr_idle     = (tr_out_r == '0);
 
   tnd_tmr_reg #(
       .WIDTH(TR_OUT_W + DROP_RUN_W + 2 + 2 + 3)

@@ -45,6 +45,7 @@ module tnd_order_queue
     output logic             o_release,
     output logic [JOB_W-1:0] o_release_job,
 
+    output logic      o_tr_idle,
     output logic      o_lost_header,
     output prot_evt_t o_prot
 );
@@ -484,6 +485,7 @@ module tnd_order_queue
       .o_cr_disp_job (o_cr_disp_job),
       .o_release     (o_release),
       .o_release_job (o_release_job),
+      .o_tr_idle     (o_tr_idle),
       .o_tmr_err     (tmr_err[3])
   );
 

@@ -42,6 +42,10 @@ module tnd_page_alloc
     input  scrub_req_t i_scrub,
     output logic       o_scrub_done,
 
+    // reclaim walk, run once the rest of the unit is idle
+    input logic i_reclaim_req,
+    input logic i_unit_idle,
+
     output logic      o_tr_link_idle,
     output prot_evt_t o_prot,
     output logic      o_init_done
@@ -50,7 +54,8 @@ module tnd_page_alloc
   localparam int N_FREE = 4;
   localparam int URGENT = PREFETCH_DEPTH / 2;
   localparam int PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int N_TMR = 6;
+  localparam int N_TMR = 7;
+  localparam int IDLE_W = 6;
 
   typedef enum logic [3:0] {
     OP_NONE,
@@ -61,7 +66,8 @@ module tnd_page_alloc
     OP_REFILL,
     OP_CLIENT,
     OP_SCRUB_RD,
-    OP_SCRUB_WB
+    OP_SCRUB_WB,
+    OP_RECLAIM
   } link_op_e;
 
   logic [ N_TMR-1:0] tmr_err;
@@ -133,6 +139,29 @@ module tnd_page_alloc
   logic                            pf_discard;
   logic                            clear_ok0;
   logic                            clear_ok1;
+
+  // reclaim walk
+  logic                            reclaim_req_r;
+  logic                            reclaim_req_nxt;
+  logic         [      IDLE_W-1:0] idle_count_r;
+  logic         [      IDLE_W-1:0] idle_count_nxt;
+  logic                            idle;
+  logic                            walk_start;
+  logic                            walk_r;
+  logic                            walk_nxt;
+  logic         [      PAGE_W-1:0] walk_page_r;
+  logic         [      PAGE_W-1:0] walk_page_nxt;
+  logic                            walk_last_r;
+  logic                            walk_last_nxt;
+  logic                            append_valid_r;
+  logic                            append_valid_nxt;
+  logic         [      PAGE_W-1:0] append_page_r;
+  logic         [      PAGE_W-1:0] append_page_nxt;
+  logic                            append_held_r;
+  logic                            append_held_nxt;
+  logic                            append_done;
+  logic                            walk_load;
+  logic                            walk_held;
 
   // link ram
   link_op_e                        op;
@@ -209,7 +238,7 @@ module tnd_page_alloc
 
   // one link ram operation a cycle; link writes go first so that every
   // later refill or client read of that page sees them
-  assign refill_ok     = build_done_r && !fl_empty_r && !refill_busy_r
+  assign refill_ok     = build_done_r && !fl_empty_r && !refill_busy_r && !walk_r
                          && (int'(pf_count) < PREFETCH_DEPTH);
   assign refill_urgent = refill_ok && (int'(pf_count) < URGENT);
 
@@ -228,6 +257,8 @@ module tnd_page_alloc
       op = OP_SCRUB_WB;
     end else if (client_any) begin
       op = OP_CLIENT;
+    end else if (append_valid_r && !append_held_r) begin
+      op = OP_RECLAIM;
     end else if (refill_ok) begin
       op = OP_REFILL;
     end else if (i_scrub.valid && init_done_r && (scrub_state_r == SCRUB_IDLE) && !refill_busy_r) begin
@@ -279,6 +310,12 @@ module tnd_page_alloc
       OP_SCRUB_RD: begin
         ram_en   = 1'b1;
         ram_addr = scrub_page;
+      end
+      OP_RECLAIM: begin
+        ram_en    = !fl_empty_r;
+        ram_we    = 1'b1;
+        ram_addr  = fl_tail_r;
+        ram_wnext = append_page_r;
       end
       OP_SCRUB_WB: begin
         ram_en    = !scrub_cancel_r && !scrub_hit;
@@ -336,7 +373,8 @@ module tnd_page_alloc
   assign scrub_page = i_scrub.addr[PAGE_W-1:0];
   assign scrub_hit  = ((op == OP_LWR_FE) && (lwr_fe_page == scrub_page))
                       || ((op == OP_LWR_TR) && (lwr_tr_page == scrub_page))
-                      || ((op == OP_SPLICE) && !fl_empty_r && (fl_tail_r == scrub_page));
+                      || (((op == OP_SPLICE) || (op == OP_RECLAIM)) && !fl_empty_r
+                          && (fl_tail_r == scrub_page));
 
   always_comb begin
     scrub_state_nxt  = scrub_state_r;
@@ -405,7 +443,83 @@ module tnd_page_alloc
         fl_empty_nxt = 1'b0;
       end
     end
+
+    if (op == OP_RECLAIM) begin
+      fl_tail_nxt = append_page_r;
+      if (fl_empty_r) begin
+        fl_head_nxt  = append_page_r;
+        fl_empty_nxt = 1'b0;
+      end
+    end
+
+    // the walk starts a new list
+    if (walk_start) fl_empty_nxt = 1'b1;
   end
+
+  // reclaim walk
+  // every fatal error may have lost pages. once the unit is idle every page
+  // outside the prefetch fifo is free or lost, so all of them are appended
+  // to a new list and the prefetch entries are left where they are.
+  assign idle = i_unit_idle && init_done_r && i_clear_done && lwr_fe_empty && lwr_tr_empty
+                && !free_any && !refill_busy_r;
+  assign idle_count_nxt = !idle ? '0 : (&idle_count_r) ? idle_count_r : idle_count_r + 1'b1;
+  assign walk_start = reclaim_req_r && !walk_r && idle && (&idle_count_r) && (op != OP_REFILL);
+  assign reclaim_req_nxt = (reclaim_req_r && !walk_start) || i_reclaim_req;
+
+  assign append_done = append_valid_r && (append_held_r || (op == OP_RECLAIM));
+  assign walk_load = walk_r && !walk_last_r && (!append_valid_r || append_done);
+
+  always_comb begin
+    walk_nxt         = walk_r;
+    walk_page_nxt    = walk_page_r;
+    walk_last_nxt    = walk_last_r;
+    append_valid_nxt = append_valid_r && !append_done;
+    append_page_nxt  = append_page_r;
+    append_held_nxt  = append_held_r;
+    if (walk_start) begin
+      walk_nxt      = 1'b1;
+      walk_page_nxt = '0;
+      walk_last_nxt = 1'b0;
+    end else if (walk_load) begin
+      append_valid_nxt = 1'b1;
+      append_page_nxt  = walk_page_r;
+      append_held_nxt  = walk_held;
+      walk_page_nxt    = walk_page_r + 1'b1;
+      walk_last_nxt    = (int'(walk_page_r) == N_PAGES - 1);
+    end else if (walk_r && walk_last_r && (!append_valid_r || append_done)) begin
+      walk_nxt = 1'b0;
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(IDLE_W + 2 * PAGE_W + 5)
+  ) u_walk_r (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we(1'b1),
+      .i_d({
+        idle_count_nxt,
+        reclaim_req_nxt,
+        walk_nxt,
+        walk_page_nxt,
+        walk_last_nxt,
+        append_valid_nxt,
+        append_page_nxt,
+        append_held_nxt
+      }),
+      .o_q({
+        idle_count_r,
+        reclaim_req_r,
+        walk_r,
+        walk_page_r,
+        walk_last_r,
+        append_valid_r,
+        append_page_r,
+        append_held_r
+      }),
+      .o_err(tmr_err[6])
+  );
+
 
   tnd_tmr_reg #(
       .WIDTH(PAGE_W)
@@ -487,6 +601,9 @@ module tnd_page_alloc
       .o_sbe1   (pf_sbe1),
       .o_dbe1   (pf_dbe1),
       .o_count  (pf_count),
+      .i_keep   (walk_start),
+      .i_probe  (walk_page_r),
+      .o_held   (walk_held),
       .o_tmr_err(tmr_err[4])
   );
 
@@ -560,6 +677,7 @@ module tnd_page_alloc
   assign free_in[3] = i_job_chain_free;
 
   page_state_e              page_state [N_PAGES];
+  logic                     walk_owed  [N_PAGES];
   logic        [PAGE_W-1:0] shadow_next[N_PAGES];
   logic                     own_err_r;
 
@@ -582,9 +700,19 @@ module tnd_page_alloc
   /* verilator lint_off BLKSEQ */
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int p = 0; p < N_PAGES; p++) page_state[p] = PS_LIST;
+      for (int p = 0; p < N_PAGES; p++) begin
+        page_state[p] = PS_LIST;
+        walk_owed[p]  = 1'b0;
+      end
       own_err_r <= 1'b0;
     end else begin
+      // the walk owes every page that is neither owned nor prefetched at its start
+      if (walk_start) begin
+        for (int p = 0; p < N_PAGES; p++) begin
+          if (page_state[p] == PS_OWNED) own_err_r <= 1'b1;
+          walk_owed[p] = (page_state[p] == PS_LIST) || (page_state[p] == PS_LOST);
+        end
+      end
       if (i_fe_link_wr.valid && init_done_r) shadow_next[i_fe_link_wr.page] = i_fe_link_wr.next;
       if (i_tr_link_wr.valid && init_done_r) shadow_next[i_tr_link_wr.page] = i_tr_link_wr.next;
       if (pf_push) begin
@@ -600,6 +728,14 @@ module tnd_page_alloc
         page_state[o_tr_page] = PS_OWNED;
       end
       if (pf_discard) page_state[pf_page0] = PS_LOST;
+      if (op == OP_RECLAIM) begin
+        if (!walk_owed[append_page_r]) own_err_r <= 1'b1;
+        walk_owed[append_page_r]  = 1'b0;
+        page_state[append_page_r] = PS_LIST;
+      end
+      if (walk_r && !walk_nxt) begin
+        for (int p = 0; p < N_PAGES; p++) if (walk_owed[p]) own_err_r <= 1'b1;
+      end
       for (int f = 0; f < N_FREE; f++) begin
         if (free_in[f].valid && init_done_r && release_chain(free_in[f].head, free_in[f].tail))
           own_err_r <= 1'b1;
@@ -608,6 +744,9 @@ module tnd_page_alloc
   end
 
   /* verilator lint_on BLKSEQ */
+
+  a_no_refill_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !pf_push);
 
   a_page_ownership :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !own_err_r);

@@ -18,7 +18,13 @@ module tnd_page_prefetch
     output logic               o_sbe1,
     output logic               o_dbe1,
     output logic [COUNT_W-1:0] o_count,
-    output logic               o_tmr_err
+
+    // entries kept for the reclaim walk
+    input  logic              i_keep,
+    input  logic [PAGE_W-1:0] i_probe,
+    output logic              o_held,
+
+    output logic o_tmr_err
 );
 
   logic [LINK_W-1:0] mem[DEPTH];
@@ -28,7 +34,7 @@ module tnd_page_prefetch
   logic [COUNT_W-1:0] count_nxt, count_r;
   logic [LINK_W-1:0] word0;
   logic [LINK_W-1:0] word1;
-  logic [       2:0] tmr_err;
+  logic [       3:0] tmr_err;
 
   tnd_secded_enc #(
       .DATA_W(PAGE_W)
@@ -126,6 +132,42 @@ module tnd_page_prefetch
       .o_dbe  (o_dbe1)
   );
 
+  // kept entries
+  // the walk keeps the entries present at its start, popped or not, and no
+  // entry is pushed until it ends, so each keeps its word in mem. an entry
+  // within one bit of the probe's codeword holds the probed page.
+  logic [       PTR_W-1:0] keep_rd_r;
+  logic [     COUNT_W-1:0] keep_count_r;
+  logic [PAGE_CHECK_W-1:0] probe_check;
+  logic [       DEPTH-1:0] held;
+
+  tnd_tmr_reg #(
+      .WIDTH(PTR_W + COUNT_W)
+  ) u_keep_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_keep),
+      .i_d    ({rd_ptr_r, count_r}),
+      .o_q    ({keep_rd_r, keep_count_r}),
+      .o_err  (tmr_err[3])
+  );
+
+  tnd_secded_enc #(
+      .DATA_W(PAGE_W)
+  ) u_probe_enc (
+      .i_data (i_probe),
+      .o_check(probe_check)
+  );
+
+  for (genvar k = 0; k < DEPTH; k++) begin : g_held
+    logic [LINK_W-1:0] diff;
+    logic [ PTR_W-1:0] age;
+    assign diff    = mem[k] ^ {probe_check, i_probe};
+    assign age     = PTR_W'(k) - keep_rd_r;
+    assign held[k] = (COUNT_W'(age) < keep_count_r) && ((diff & (diff - 1'b1)) == '0);
+  end
+
+  assign o_held    = |held;
   assign o_count   = count_r;
   assign o_tmr_err = |tmr_err;
 

@@ -160,6 +160,7 @@ module tb_burst_buffer;
   int                job_pages   [    N_JOBS] [$];
   int                job_sym     [    N_JOBS] [$];
   int                jobs_in_use;
+  int                n_walks = 0;
   int                page_own    [   N_PAGES];
   int                link_model  [   N_PAGES];
   logic [WORD_W-1:0] mem_model   [int];
@@ -1168,12 +1169,25 @@ module tb_burst_buffer;
     return link_ram[p];
   endfunction
 
+  // a fatal error asks for a reclaim walk, which runs once the unit is idle
+  task automatic wait_reclaim();
+    int t;
+    t = 0;
+    while ((dut.u_page_alloc.reclaim_req_r || dut.u_page_alloc.walk_r) && t < 4000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (t >= 4000) fail("reclaim walk not done within 4,000 cycles");
+    else if (t > 0) n_walks++;
+  endtask
+
   task automatic check_free_pages();
     bit seen[N_PAGES];
     int n;
     int p;
     int cnt;
     int rd;
+    wait_reclaim();
     for (int k = 0; k < N_PAGES; k++) seen[k] = 1'b0;
     n   = 0;
     cnt = int'(dut.u_page_alloc.pf_count);
@@ -1329,6 +1343,80 @@ module tb_burst_buffer;
     check_free_pages();
     directed_pages = 1'b0;
     $display("link queue: a double error dropped the queued link write with one dbe and fatal pulse");
+  endtask
+
+  // a double error in a link of the free list loses the rest of the list at
+  // the refill, and the reclaim walk returns it once the unit is idle
+  // the refill read of the page returns two flipped bits
+  int flip_page = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && flip_page >= 0 && dut.u_page_alloc.refill_busy_r
+        && int'(dut.u_page_alloc.fl_head_r) == flip_page) begin
+      logic [tnd_buffer_pkg::LINK_W-1:0] word;
+      word      = dut.u_page_alloc.ram_rdata;
+      word[0]   = ~word[0];
+      word[1]   = ~word[1];
+      flip_page = -1;
+      force dut.u_page_alloc.ram_rdata = word;
+      @(negedge clk);
+      release dut.u_page_alloc.ram_rdata;
+    end
+  end
+
+  task automatic free_list_break();
+    int pages[$];
+    int p;
+    int dbe0;
+    int fatal0;
+    int walks0;
+    directed_pages = 1'b1;
+    wait_reclaim();
+    p = int'(dut.u_page_alloc.fl_head_r);
+    repeat (4) p = link_word(p);
+    flip_page = p;
+    dbe0   = n_prot_dbe;
+    fatal0 = n_prot_fatal;
+    walks0 = n_walks;
+    // take pages so the refill reaches the broken link
+    for (int k = 0; k < 12; k++) begin
+      @(negedge clk);
+      fe_page_req <= 1'b1;
+      @(posedge clk);
+      if (!fe_page_gnt) fail("free list case: page not granted");
+      else begin
+        own_page(int'(fe_page), 1003);
+        pages.push_back(int'(fe_page));
+      end
+      @(negedge clk);
+      fe_page_req <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (flip_page >= 0) fail("free list case: the refill did not read the broken link");
+    flip_page = -1;
+    if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
+      fail($sformatf("broken free list gave %0d dbe and %0d fatal pulses, expected 1 and 1",
+                     n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    if (!dut.u_page_alloc.reclaim_req_r && !dut.u_page_alloc.walk_r)
+      fail("broken free list did not ask for a reclaim walk");
+    foreach (pages[i]) begin
+      chain_free_t f;
+      f.valid = 1'b1;
+      f.head  = PAGE_W'(pages[i]);
+      f.tail  = PAGE_W'(pages[i]);
+      @(negedge clk);
+      fe_chain_free <= f;
+      free_model(pages[i]);
+      @(negedge clk);
+      fe_chain_free <= '0;
+    end
+    check_free_pages();
+    if (n_walks == walks0) fail("free list case: no reclaim walk ran");
+    n_prot_dbe   = dbe0;
+    n_prot_fatal = fatal0;
+    directed_pages = 1'b0;
+    $display("free list: a broken link lost the list, and the reclaim walk returned all pages");
   endtask
 
   // scrubber slot: a capture write between the scrub read and its write-back
@@ -1852,6 +1940,9 @@ module tb_burst_buffer;
 
     aligned_pages();
     link_queue_error();
+    free_list_break();
+    // every page must be grantable after the walk
+    aligned_pages();
 
     directed_pages = 1'b1;
     scrub_case(100, 1'b1);
