@@ -319,6 +319,33 @@ synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0
 um2, 6,996 flip-flops in copies and 16,814 outside them, and meets 480 MHz
 with a worst setup slack of +29.6 ps.
 
+The burst buffer's flip-flops outside the copies fall into the classes of
+``syn/flop_classes.txt`` as follows:
+
+============================  ==========================================================================
+Class                         Contents
+============================  ==========================================================================
+flop memory behind SECDED     prefetch FIFO (64 x 16), free-job FIFO (128 x 11 and its output word),
+                              order queue links (160 x 13), drop run records (32 words and the two
+                              head words), link write queues (2 x 8 x 28) and their key copies
+                              (4 x 8 x 16), free queues (56 x 28), event queues of the job table
+                              (snapshots and closes 32 deep, detector, timing and carrier results 4
+                              deep), read requests (3 x 2 x 19), symbol write address (2 x 18) and
+                              data (2 x 523)
+data pipeline                 request, grant and close at the order queue's two input stages, rows
+                              loaded for timing recovery, carrier recovery and egress, event payloads
+                              and the merged row of the job table engine, the port's read stages and
+                              responses (512-bit words), the scrub correction word and the registered
+                              protection events
+RAM model                     row select of each RAM wrapper
+============================  ==========================================================================
+
+The free-job FIFO is the one array as large as a register file wrapper
+(``fakeregfile_128x64``). It stays in flops for now. The depths of the
+snapshot and close queues (32) and of the capture side's free queue (32)
+follow the worst cases in ``doc/units/buffer.rst`` and have not been
+measured against traffic.
+
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers
 of the test stage.

@@ -139,12 +139,15 @@ Features not built
 * The decoder settings memory of codeword assembly is neither cleared nor
   scrubbed. A row is read only after its job's grant has written it, so an
   error there is found when the codeword is handed to the decoder.
-* The key copies of the burst buffer's link write and event queues are
-  specified but not built. A double-bit error in a queued link write still
-  drops the write, so the chain's reader can follow the link's old content
-  and free pages it does not own. A double-bit error in a queued snapshot,
-  close or result still drops the event, so a lost close or result stops the
-  order queue at that job until reset. Both are counted as fatal.
+* The burst buffer's free-job FIFO (128 x 11 bits) is held in flops, although
+  it would fit a ``fakeregfile_128x64`` wrapper, and the depths of its
+  snapshot, close and capture-side free queues have not been measured
+  against traffic, so none of them has been reduced.
+* The key copies of the burst buffer's event queues are specified but not
+  built. A double-bit error in a queued snapshot, close or result still
+  drops the event and counts as fatal, so a lost close or result stops the
+  order queue at that job until reset. The link write queues have their key
+  copies.
 
 Weaknesses
 ----------

@@ -45,7 +45,8 @@ Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
 (128 x 11, its oldest entry held in a register of its own), the order queue
 links (160 x 13), the drop run records (32 x 66, with registered copies of
 the record at the queue head for egress and of the record the next request
-reads), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
+reads), the link write and free queues (5 x 8 x 28 and 32 x 28, and two key
+copies of 8 x 16 for each link write queue) and the event queues of
 the job table (snapshots and closes 32 deep, results 4 deep), and the
 port's queues: the read requests of each client (2 x 13) and the symbol
 writes, whose address (2 x 12) and data (2 x 512) carry codes of their own.

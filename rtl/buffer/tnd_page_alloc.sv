@@ -104,6 +104,9 @@ module tnd_page_alloc
   logic [PAGE_W-1:0] splice_tail;
   logic              queue_sbe;
   logic              queue_dbe;
+  logic              lwr_fe_poison;
+  logic              lwr_tr_poison;
+  logic              ram_poison;
 
   logic [       1:0] client_turn_r;
   logic [       1:0] client_turn_nxt;
@@ -202,10 +205,12 @@ module tnd_page_alloc
       .i_job_chain_free(i_job_chain_free),
       .o_lwr_fe_page   (lwr_fe_page),
       .o_lwr_fe_next   (lwr_fe_next),
+      .o_lwr_fe_poison (lwr_fe_poison),
       .o_lwr_fe_empty  (lwr_fe_empty),
       .i_lwr_fe_take   (op == OP_LWR_FE),
       .o_lwr_tr_page   (lwr_tr_page),
       .o_lwr_tr_next   (lwr_tr_next),
+      .o_lwr_tr_poison (lwr_tr_poison),
       .o_lwr_tr_empty  (lwr_tr_empty),
       .i_lwr_tr_take   (op == OP_LWR_TR),
       .o_free_any      (free_any),
@@ -345,6 +350,10 @@ module tnd_page_alloc
       .o_check(ram_wcheck)
   );
 
+  // a link write whose next page was lost is stored with two check bits
+  // inverted, so its reader sees a double error
+  assign ram_poison = ((op == OP_LWR_FE) && lwr_fe_poison) || ((op == OP_LWR_TR) && lwr_tr_poison);
+
   tnd_spram #(
       .DEPTH(N_PAGES),
       .WIDTH(LINK_W),
@@ -354,7 +363,7 @@ module tnd_page_alloc
       .i_en   (ram_en && i_rst_n),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata({ram_wcheck, ram_wnext}),
+      .i_wdata({ram_wcheck ^ {(PAGE_CHECK_W - 2)'(0), ram_poison, ram_poison}, ram_wnext}),
       .o_rdata(ram_rdata)
   );
 

@@ -1292,11 +1292,23 @@ module tb_burst_buffer;
   endtask
 
 
-  // a double error in a queued link write drops it with one dbe and one fatal pulse
+  // a double error in a queued link write leaves the page readable in its key
+  // copies, so the link is written as broken, with one dbe and one fatal pulse
+  int poison_writes = 0;
+  int poison_page = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_page_alloc.ram_en && dut.u_page_alloc.ram_we && dut.u_page_alloc.ram_poison) begin
+      poison_writes <= poison_writes + 1;
+      poison_page   <= int'(dut.u_page_alloc.ram_addr);
+    end
+  end
+
   task automatic link_queue_error();
     int       page;
     int       dbe0;
     int       fatal0;
+    int       poison0;
     link_wr_t l;
     directed_pages = 1'b1;
     @(negedge clk);
@@ -1308,8 +1320,9 @@ module tb_burst_buffer;
     @(negedge clk);
     fe_page_req <= 1'b0;
     repeat (4) @(posedge clk);
-    dbe0   = n_prot_dbe;
-    fatal0 = n_prot_fatal;
+    dbe0    = n_prot_dbe;
+    fatal0  = n_prot_fatal;
+    poison0 = poison_writes;
     @(negedge clk);
     l.valid = 1'b1;
     l.page  = PAGE_W'(page);
@@ -1326,6 +1339,9 @@ module tb_burst_buffer;
     if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
       fail($sformatf("link queue double error gave %0d dbe and %0d fatal pulses, expected 1 and 1",
                      n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    if (poison_writes - poison0 != 1 || poison_page != page)
+      fail($sformatf("link queue double error gave %0d broken link writes (page %0d), expected 1 (page %0d)",
+                     poison_writes - poison0, poison_page, page));
     n_prot_dbe   = dbe0;
     n_prot_fatal = fatal0;
     begin
@@ -1342,7 +1358,7 @@ module tb_burst_buffer;
     repeat (200) @(posedge clk);
     check_free_pages();
     directed_pages = 1'b0;
-    $display("link queue: a double error dropped the queued link write with one dbe and fatal pulse");
+    $display("link queue: a double error wrote the link as broken with one dbe and fatal pulse");
   endtask
 
   // a double error in a link of the free list loses the rest of the list at
