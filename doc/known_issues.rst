@@ -139,6 +139,10 @@ Features not built
 * The decoder settings memory of codeword assembly is neither cleared nor
   scrubbed. A row is read only after its job's grant has written it, so an
   error there is found when the codeword is handed to the decoder.
+* ``make run-unit-burst_buffer SEED=10`` fails the count of control memory
+  headers against the injected errors (7 headers for 4 row and 4 link
+  errors). It fails the same way on the RTL from before the buffer's split,
+  and its cause has not been found. CI runs seed 1.
 * The burst buffer's free-job FIFO (128 x 11 bits) is held in flops, although
   it would fit a ``fakeregfile_128x64`` wrapper, and the depths of its
   snapshot, close and capture-side free queues have not been measured
@@ -170,9 +174,10 @@ Weaknesses
   refilled during the walk, so traffic that needs more than 64 pages in its
   2.7 us is refused pages. ``make unit-burst_buffer`` runs the walk after a
   broken free list, a dropped link write and the job row errors of its random
-  phase. No top-level test has run it yet, and ``top-link_abort`` and
-  ``top-dbe_symlink`` still count the pages behind a broken link as lost at
-  the end of the run, before the buffer is idle long enough to walk.
+  phase. No top-level test has run it yet. ``top-link_abort``, ``top-dbe_symlink``
+  and ``top-dbe_job`` check at the end of the run that the pages behind the
+  error are still owned, which the walk can undo once the buffer has been
+  idle for 64 cycles, so their checks need updating to the reclaim.
 * The walk trusts the client rule that every page of a job is freed before
   egress accepts the job's header. The unit testbench's models keep it, and
   the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the

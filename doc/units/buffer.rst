@@ -540,18 +540,28 @@ above, random traffic with egress stalls, ticks, plan errors inside open
 captures, missed detections and captures that run out of pages, a case that
 uses up all run records, a scrub write-back with and without a capture write
 to its word in between, a double error in a queued link write (one ``dbe``
-and one ``fatal`` pulse, the write dropped), and a reset in the middle of traffic followed by
-requests in the first cycle after it. During the first random phase the
+and one ``fatal`` pulse, and one write of that page with a broken code), a
+double error in a free list link read by a refill (one ``dbe`` and one
+``fatal`` pulse, then a reclaim walk after which the free list and the
+prefetch FIFO hold all 1,280 pages and 64 page requests on 32 cycles are all
+granted), and a reset in the middle of traffic followed by requests in the
+first cycle after it. Every check of the free pages first waits for a
+requested walk to end. During the first random phase the
 testbench flips one or two bits of job rows read for headers and of buffer
 words read by timing recovery, and checks the corrected results, the error
 flags, the control memory headers and the ``o_prot`` pulses. A model of the
 run records decides which bursts must lose their header and which header
 carries ``lost``. Concurrent assertions at the end of each module check the
 handshakes and queues, page ownership (a shadow of the page states) and header
-order (a shadow of the requests of each carrier).
+order (a shadow of the requests of each carrier). The ownership shadow also
+fails when the walk appends a page that was in the prefetch FIFO at its
+start, when a walk ends with another page not appended, and when a page the
+walk returned is later freed by an owner from before the walk.
 
-With seed 1 the run covers about 2,700 bursts: about 1,800 decoded, 270 not
-detected, 110 out of pages, 100 without a job, 420 plan errors and 20 whose
-header was lost after all run records were in use, and it passes. Seeds 1 to
-40 pass as well. No formal proof has been run yet. The properties it would
+With seed 1 the run covers about 2,800 bursts: about 1,900 decoded, 260 not
+detected, 130 out of pages, 120 without a job, 410 plan errors and 25 whose
+header was lost after all run records were in use, and it passes. Seeds 2
+to 9, 11 and 12 pass as well. Seed 10 fails the count of control memory
+headers against the injected errors (7 for 8), as it does on the RTL before
+the reclaim walk. No formal proof has been run yet. The properties it would
 prove exist as the concurrent assertions above.

@@ -715,12 +715,11 @@ module tnd_page_alloc
       end
       own_err_r <= 1'b0;
     end else begin
-      // the walk owes every page that is neither owned nor prefetched at its start
+      // the walk owes every page outside the prefetch fifo at its start. a page
+      // still owned then is a leak, and a later free or grant of it by its old
+      // owner shows up as a page in the wrong state.
       if (walk_start) begin
-        for (int p = 0; p < N_PAGES; p++) begin
-          if (page_state[p] == PS_OWNED) own_err_r <= 1'b1;
-          walk_owed[p] = (page_state[p] == PS_LIST) || (page_state[p] == PS_LOST);
-        end
+        for (int p = 0; p < N_PAGES; p++) walk_owed[p] = (page_state[p] != PS_PREFETCH);
       end
       if (i_fe_link_wr.valid && init_done_r) shadow_next[i_fe_link_wr.page] = i_fe_link_wr.next;
       if (i_tr_link_wr.valid && init_done_r) shadow_next[i_tr_link_wr.page] = i_tr_link_wr.next;
