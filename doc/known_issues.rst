@@ -139,6 +139,12 @@ Features not built
 * The decoder settings memory of codeword assembly is neither cleared nor
   scrubbed. A row is read only after its job's grant has written it, so an
   error there is found when the codeword is handed to the decoder.
+* The burst buffer's split into tnd_order_dispatch, tnd_job_events,
+  tnd_job_merge and tnd_link_queues, the reclaim walk, the key copies of the
+  link write queues and the fatal count of a read request error have passed
+  ``make unit-burst_buffer``, ``make lint`` and ``make elab`` only. No
+  top-level test has been run on them, because the top testbench did not
+  finish building on the shared machine in the time available.
 * ``make run-unit-burst_buffer SEED=10`` fails the count of control memory
   headers against the injected errors (7 headers for 4 row and 4 link
   errors). It fails the same way on the RTL from before the buffer's split,
