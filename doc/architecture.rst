@@ -319,26 +319,34 @@ synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0
 um2, 6,996 flip-flops in copies and 16,814 outside them, and meets 480 MHz
 with a worst setup slack of +29.6 ps.
 
-The burst buffer's flip-flops outside the copies fall into the classes of
-``syn/flop_classes.txt`` as follows:
+With the reclaim walk (``make synth-unit-burst_buffer``, commit 2c93a7a,
+before the key copies of the link write queues) the burst buffer alone holds
+173,953 cells and 23,467.0 um2, 7,134 flip-flops in copies and 16,814
+outside them, and meets 480 MHz with a worst setup slack of +42.7 ps. The
+flip-flops outside the copies fall into the classes of
+``syn/flop_classes.txt`` as follows (same run):
 
-============================  ==========================================================================
-Class                         Contents
-============================  ==========================================================================
-flop memory behind SECDED     prefetch FIFO (64 x 16), free-job FIFO (128 x 11 and its output word),
-                              order queue links (160 x 13), drop run records (32 words and the two
-                              head words), link write queues (2 x 8 x 28) and their key copies
-                              (4 x 8 x 16), free queues (56 x 28), event queues of the job table
-                              (snapshots and closes 32 deep, detector, timing and carrier results 4
-                              deep), read requests (3 x 2 x 19), symbol write address (2 x 18) and
-                              data (2 x 523)
-data pipeline                 request, grant and close at the order queue's two input stages, rows
-                              loaded for timing recovery, carrier recovery and egress, event payloads
-                              and the merged row of the job table engine, the port's read stages and
-                              responses (512-bit words), the scrub correction word and the registered
-                              protection events
-RAM model                     row select of each RAM wrapper
-============================  ==========================================================================
+============================  =========  ================================================================
+Class                         Flops      Contents
+============================  =========  ================================================================
+flop memory behind SECDED     14,068     prefetch FIFO (64 x 16), free-job FIFO (128 x 11 and its output
+                                         word), order queue links (160 x 13), drop run records (32 words
+                                         and the two head words), link write queues (2 x 8 x 28), free
+                                         queues (56 x 28), event queues of the job table (snapshots and
+                                         closes 32 deep, detector, timing and carrier results 4 deep),
+                                         read requests (3 x 2 x 19), symbol write address (2 x 18) and
+                                         data (2 x 523)
+data pipeline                 2,740      request, grant and close at the order queue's two input stages,
+                                         rows loaded for timing recovery, carrier recovery and egress,
+                                         event payloads and the merged row of the job table engine, the
+                                         port's read stages and responses (512-bit words), the scrub
+                                         correction word and the registered protection events
+RAM model                     6          row select of each RAM wrapper
+============================  =========  ================================================================
+
+The key copies of commit b254f74 add four flop queues of 8 x 16 behind
+SECDED (512 flip-flops) and their pointers in copies, which have not been
+synthesized.
 
 The free-job FIFO is the one array as large as a register file wrapper
 (``fakeregfile_128x64``). It stays in flops for now. The depths of the

@@ -145,6 +145,9 @@ Features not built
   ``make unit-burst_buffer``, ``make lint`` and ``make elab`` only. No
   top-level test has been run on them, because the top testbench did not
   finish building on the shared machine in the time available.
+* The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
+  480 MHz alone). The key copies of the link write queues came later and
+  have not been synthesized.
 * ``make run-unit-burst_buffer SEED=10`` fails the count of control memory
   headers against the injected errors (7 headers for 4 row and 4 link
   errors). It fails the same way on the RTL from before the buffer's split,
