@@ -205,6 +205,28 @@ Features not built
 * The decoder settings memory of codeword assembly is neither cleared nor
   scrubbed. A row is read only after its job's grant has written it, so an
   error there is found when the codeword is handed to the decoder.
+* The burst buffer's split into tnd_order_dispatch, tnd_job_events,
+  tnd_job_merge and tnd_link_queues, the reclaim walk, the key copies of the
+  link write queues and the fatal count of a read request error have passed
+  ``make unit-burst_buffer``, ``make lint`` and ``make elab`` only. No
+  top-level test has been run on them, because the top testbench did not
+  finish building on the shared machine in the time available.
+* The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
+  480 MHz alone). The key copies of the link write queues came later and
+  have not been synthesized.
+* ``make run-unit-burst_buffer SEED=10`` fails the count of control memory
+  headers against the injected errors (7 headers for 4 row and 4 link
+  errors). It fails the same way on the RTL from before the buffer's split,
+  and its cause has not been found. CI runs seed 1.
+* The burst buffer's free-job FIFO (128 x 11 bits) is held in flops, although
+  it would fit a ``fakeregfile_128x64`` wrapper, and the depths of its
+  snapshot, close and capture-side free queues have not been measured
+  against traffic, so none of them has been reduced.
+* The key copies of the burst buffer's event queues are specified but not
+  built. A double-bit error in a queued snapshot, close or result still
+  drops the event and counts as fatal, so a lost close or result stops the
+  order queue at that job until reset. The link write queues have their key
+  copies.
 
 Weaknesses
 ----------
@@ -222,9 +244,21 @@ Weaknesses
   context A loss followed by the sweep.
 * Drop runs are held in 32 records. Beyond that a dropped burst has no header
   and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
-* A double-bit error in a page link leaves the pages behind the broken link
-  owned until reset, because the chain past it cannot be followed without a
-  search (``top-link_abort`` and ``top-dbe_symlink`` check them).
+* Pages lost to a double-bit error return only at the buffer's next idle
+  time (no job in use), through the reclaim walk. Under traffic that never
+  lets every job go, lost pages stay out of use. The prefetch FIFO is not
+  refilled during the walk, so traffic that needs more than 64 pages in its
+  2.7 us is refused pages. ``make unit-burst_buffer`` runs the walk after a
+  broken free list, a dropped link write and the job row errors of its random
+  phase. No top-level test has run it yet. ``top-link_abort``, ``top-dbe_symlink``
+  and ``top-dbe_job`` check at the end of the run that the pages behind the
+  error are still owned, which the walk can undo once the buffer has been
+  idle for 64 cycles, so their checks need updating to the reclaim.
+* The walk trusts the client rule that every page of a job is freed before
+  egress accepts the job's header. The unit testbench's models keep it, and
+  the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
+  walk's start. Whether timing and carrier recovery keep it at the top level
+  has not been checked.
 * Carrier recovery's two cursors each read every link of a symbol chain, so
   a single-bit error in such a link counts twice in ``CNT_SBE``
   (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
@@ -263,8 +297,8 @@ Weaknesses
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
-  its pages stay owned until reset. ``top-dbe_job`` plants one error at a
-  random time and does not aim at this window.
+  its pages return only through the reclaim walk. ``top-dbe_job`` plants one
+  error at a random time and does not aim at this window.
 * A double-bit error in an active carrier configuration word is repaired by
   rewriting the word as zero, which disables the carrier until software
   writes it again. The rewrite now goes to its own bank whatever the bank
@@ -373,11 +407,9 @@ Weaknesses
   three banks, the trackers or the four engines exceed what the rates need
   has not been measured.
 * The read tags of carrier recovery and the ``first`` and ``last`` flags of
-  its symbols are specified as triplicated queues with job, modulation,
-  code and ring ratio taken from the unit's state (``doc/interface.rst``).
-  The RTL still holds them in ``tnd_ecc_fifo`` queues, so a double-bit
-  error in their data bits can still stall carrier recovery or free a page
-  it does not own.
+  its symbols are held in ``tnd_ecc_fifo`` queues, so a double-bit error in
+  their data bits can still stall carrier recovery or free a page it does
+  not own. Keeping them in triplicated queues was considered and not built.
 * A double-bit error in a read tag of timing or carrier recovery, the lane
   and address of a timing recovery symbol word or a buffer symbol write
   address is fatal, and the unit goes on with the word
@@ -387,10 +419,11 @@ Weaknesses
   right and only the reporting is tested. ``top-queue_dbe_data`` flips data
   bits, but only of a carrier recovery symbol and a word read request.
 * A double-bit error in a queued buffer read request is answered through the
-  word path. If the request was a link read, timing or carrier recovery
-  takes the response as a broken link and drops the burst with cause 6, but
-  the error is not counted as fatal. No test plants such an error in a link
-  request.
+  word path and counted as fatal. If the request was a link read, timing or
+  carrier recovery takes the response as a broken link and drops the burst
+  with cause 6. No test plants such an error in a link request, and
+  ``top-queue_dbe_data``, which plants one in a word read request, has not
+  been run against the fatal count.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   test reaches, so its errors are not tested.
 * The UW correlator's tag copies and ``lost`` results pass ``make lint`` and

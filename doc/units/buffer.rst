@@ -18,10 +18,14 @@ Module                Contents
 tnd_buffer_pkg        job row, drop run record, node numbering, client numbers
 tnd_buffer_port       data and check RAMs, client queues, port arbitration, scrubber slot, clear walk
 tnd_buffer_scrub      scrub visit of one buffer word through the scrubber slot
-tnd_page_alloc        link RAM, free list, link write and free queues, refill, init
+tnd_link_queues       link write and free queues, round-robin pick of the free queues
+tnd_page_alloc        link RAM, free list, refill, client link reads, link scrub, init
 tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
-tnd_job_manager       job table RAM, free-job FIFO, event queues, row engine, job flags
-tnd_order_queue       order queue, open groups, carrier state, dispatch, headers
+tnd_job_events        event queues of the job table (snapshots, closes, results)
+tnd_job_merge         merge of one event into a row and the job's flags
+tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
+tnd_order_queue       order queue, open groups, carrier state
+tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers
 tnd_drop_runs         drop run records, joining, lost headers
 ====================  ==================================================================
 
@@ -41,7 +45,8 @@ Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
 (128 x 11, its oldest entry held in a register of its own), the order queue
 links (160 x 13), the drop run records (32 x 66, with registered copies of
 the record at the queue head for egress and of the record the next request
-reads), the link write and free queues (5 x 8 x 28 and 32 x 28) and the event queues of
+reads), the link write and free queues (5 x 8 x 28 and 32 x 28, and two key
+copies of 8 x 16 for each link write queue) and the event queues of
 the job table (snapshots and closes 32 deep, results 4 deep), and the
 port's queues: the read requests of each client (2 x 13) and the symbol
 writes, whose address (2 x 12) and data (2 x 512) carry codes of their own.
@@ -187,8 +192,11 @@ The link RAM does one operation a cycle, chosen in this order:
 3. a queued free (capture chain, timing page, carrier page, chain of a job freed
    by the buffer), in round-robin order,
 4. a refill read when the prefetch FIFO holds fewer than 32 pages,
-5. a client link read (detector, timing, carrier in round-robin order),
-6. a refill read.
+5. a scrub write-back,
+6. a client link read (detector, timing, carrier in round-robin order),
+7. a page appended by the reclaim walk,
+8. a refill read,
+9. a scrub read.
 
 Link writes go first, so a refill or client read of a page always sees every
 link write presented before the read was accepted. Link writes and frees are
@@ -440,7 +448,9 @@ carrier result with ``ctrl`` set         the merge that sets ``cr`` also sets ``
                                          the header egress reads is dropped with cause control memory,
                                          dbe = 1 and payload = 1 (the codeword is discarded)
 double error in a refill link read       ``o_prot.dbe`` and ``fatal``, the rest of the free list is lost
+                                         until the reclaim walk
 double error at the prefetch FIFO head   entry discarded without a grant, ``dbe`` and ``fatal``, the page is lost
+                                         until the reclaim walk
 double error in a job row                ``dbe`` and ``fatal``, the job is skipped and its header has
                                          cause control memory and dbe = 1, status decoded with payload = 1
                                          if it already went to carrier recovery, otherwise dropped (also
@@ -448,13 +458,54 @@ double error in a job row                ``dbe`` and ``fatal``, the job is skipp
 double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``, the job is lost and a
                                          request in that cycle gets no job
 double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
-double error in a queued link write,     entry dropped, ``dbe`` and ``fatal``, a lost free loses its pages,
-free, snapshot, close or result          a lost close or result stops the queue at that job until reset
+double error in a queued link write      ``dbe`` and ``fatal``, the link is written with two check bits inverted
+double error in a queued free            entry dropped, ``dbe`` and ``fatal``, its pages wait for the reclaim walk
+double error in a queued snapshot,       ``dbe`` and ``fatal``, the job of the key is skipped and closed (close,
+close or result                          detector result) or completed (carrier result), its header has cause
+                                         control memory and dbe = 1
+double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
 double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
 =======================================  ==========================================================
 
-Pages of a job hit by a control memory error whose chain is unknown are not
-returned. The buffer then needs a reset to recover its full page count.
+Pages of a job hit by a control memory error whose chain is unknown are
+returned by the reclaim walk.
+
+Reclaim walk
+~~~~~~~~~~~~
+
+Every fatal event of the allocator, the job manager or the order queue sets
+a reclaim request. The walk starts when the request is set and the unit has
+been idle for 64 consecutive cycles: the free-job FIFO holds all 128 jobs,
+no job is in timing recovery, every link write, free and event queue is
+empty, and no refill read is in flight. The request is cleared at the start.
+
+At the start the free list is marked empty and the read pointer and count of
+the prefetch FIFO are kept. Page ``p`` then goes from 0 to 1,279. A page held
+by one of the kept prefetch entries is skipped, and every other page is
+appended as the one-page chain (``p``, ``p``), as a link RAM operation ranked
+after the client link reads. The kept entries are compared with ``p``
+as codewords, and an entry within one bit of the code of ``p`` holds it.
+Grants from the prefetch FIFO go on during the walk, and no refill is made
+until it ends, so the kept entries are not overwritten. A scrub write-back
+of the list tail written by the walk is cancelled as for a splice.
+
+The walk does not read a link, so a chain broken by any number of errors is
+returned whole. It takes 1,280 link RAM cycles and one more for every
+higher-ranked operation served meanwhile. It assumes that a page not in the prefetch FIFO is owned by
+nobody once every job has been released, which the client rules below make
+true.
+
+Key copies
+~~~~~~~~~~
+
+The link write queues and the event queues of the job table keep the key of
+every entry twice, each copy with a SECDED code of its own, next to the
+entry's own codeword. The key is the page of a link write and the job of an
+event, and for a detector result the job and carrier. A key is taken from the
+first copy without a double error. When only the rest of the entry is lost,
+the link is written with two check bits inverted, or the event is applied to
+the job as a control memory error (``ctrl`` and ``skip`` set, and ``closed``
+for a close or detector result, ``cr`` for a carrier result).
 
 Rules for the clients
 ---------------------
@@ -468,6 +519,9 @@ Rules for the clients
   after its last symbol write and link write were presented. Carrier recovery
   frees every page of the symbol chain.
 * A client frees a page only after its reads of that page have returned.
+* Every page of a job is freed before egress accepts the job's header, and
+  a capture, timing recovery or carrier recovery holds pages only for a job
+  in use.
 
 Verification
 ------------
@@ -486,18 +540,28 @@ above, random traffic with egress stalls, ticks, plan errors inside open
 captures, missed detections and captures that run out of pages, a case that
 uses up all run records, a scrub write-back with and without a capture write
 to its word in between, a double error in a queued link write (one ``dbe``
-and one ``fatal`` pulse, the write dropped), and a reset in the middle of traffic followed by
-requests in the first cycle after it. During the first random phase the
+and one ``fatal`` pulse, and one write of that page with a broken code), a
+double error in a free list link read by a refill (one ``dbe`` and one
+``fatal`` pulse, then a reclaim walk after which the free list and the
+prefetch FIFO hold all 1,280 pages and 64 page requests on 32 cycles are all
+granted), and a reset in the middle of traffic followed by requests in the
+first cycle after it. Every check of the free pages first waits for a
+requested walk to end. During the first random phase the
 testbench flips one or two bits of job rows read for headers and of buffer
 words read by timing recovery, and checks the corrected results, the error
 flags, the control memory headers and the ``o_prot`` pulses. A model of the
 run records decides which bursts must lose their header and which header
 carries ``lost``. Concurrent assertions at the end of each module check the
 handshakes and queues, page ownership (a shadow of the page states) and header
-order (a shadow of the requests of each carrier).
+order (a shadow of the requests of each carrier). The ownership shadow also
+fails when the walk appends a page that was in the prefetch FIFO at its
+start, when a walk ends with another page not appended, and when a page the
+walk returned is later freed by an owner from before the walk.
 
-With seed 1 the run covers about 2,700 bursts: about 1,800 decoded, 270 not
-detected, 110 out of pages, 100 without a job, 420 plan errors and 20 whose
-header was lost after all run records were in use, and it passes. Seeds 1 to
-40 pass as well. No formal proof has been run yet. The properties it would
+With seed 1 the run covers about 2,800 bursts: about 1,900 decoded, 260 not
+detected, 130 out of pages, 120 without a job, 410 plan errors and 25 whose
+header was lost after all run records were in use, and it passes. Seeds 2
+to 9, 11 and 12 pass as well. Seed 10 fails the count of control memory
+headers against the injected errors (7 for 8), as it does on the RTL before
+the reclaim walk. No formal proof has been run yet. The properties it would
 prove exist as the concurrent assertions above.

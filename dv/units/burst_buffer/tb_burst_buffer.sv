@@ -160,6 +160,7 @@ module tb_burst_buffer;
   int                job_pages   [    N_JOBS] [$];
   int                job_sym     [    N_JOBS] [$];
   int                jobs_in_use;
+  int                n_walks = 0;
   int                page_own    [   N_PAGES];
   int                link_model  [   N_PAGES];
   logic [WORD_W-1:0] mem_model   [int];
@@ -1168,12 +1169,25 @@ module tb_burst_buffer;
     return link_ram[p];
   endfunction
 
+  // a fatal error asks for a reclaim walk, which runs once the unit is idle
+  task automatic wait_reclaim();
+    int t;
+    t = 0;
+    while ((dut.u_page_alloc.reclaim_req_r || dut.u_page_alloc.walk_r) && t < 4000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (t >= 4000) fail("reclaim walk not done within 4,000 cycles");
+    else if (t > 0) n_walks++;
+  endtask
+
   task automatic check_free_pages();
     bit seen[N_PAGES];
     int n;
     int p;
     int cnt;
     int rd;
+    wait_reclaim();
     for (int k = 0; k < N_PAGES; k++) seen[k] = 1'b0;
     n   = 0;
     cnt = int'(dut.u_page_alloc.pf_count);
@@ -1278,11 +1292,23 @@ module tb_burst_buffer;
   endtask
 
 
-  // a double error in a queued link write drops it with one dbe and one fatal pulse
+  // a double error in a queued link write leaves the page readable in its key
+  // copies, so the link is written as broken, with one dbe and one fatal pulse
+  int poison_writes = 0;
+  int poison_page = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_page_alloc.ram_en && dut.u_page_alloc.ram_we && dut.u_page_alloc.ram_poison) begin
+      poison_writes <= poison_writes + 1;
+      poison_page   <= int'(dut.u_page_alloc.ram_addr);
+    end
+  end
+
   task automatic link_queue_error();
     int       page;
     int       dbe0;
     int       fatal0;
+    int       poison0;
     link_wr_t l;
     directed_pages = 1'b1;
     @(negedge clk);
@@ -1294,8 +1320,9 @@ module tb_burst_buffer;
     @(negedge clk);
     fe_page_req <= 1'b0;
     repeat (4) @(posedge clk);
-    dbe0   = n_prot_dbe;
-    fatal0 = n_prot_fatal;
+    dbe0    = n_prot_dbe;
+    fatal0  = n_prot_fatal;
+    poison0 = poison_writes;
     @(negedge clk);
     l.valid = 1'b1;
     l.page  = PAGE_W'(page);
@@ -1304,14 +1331,17 @@ module tb_burst_buffer;
     @(negedge clk);
     fe_link_wr <= '0;
     // two bits of every entry, so the one just pushed is hit wherever it sits
-    foreach (dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k]) begin
-      dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][0] = !dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][0];
-      dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][1] = !dut.u_page_alloc.u_lwr_fe.u_fifo.mem[k][1];
+    foreach (dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k]) begin
+      dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][0] = !dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][0];
+      dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][1] = !dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.mem[k][1];
     end
     repeat (4) @(posedge clk);
     if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
       fail($sformatf("link queue double error gave %0d dbe and %0d fatal pulses, expected 1 and 1",
                      n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    if (poison_writes - poison0 != 1 || poison_page != page)
+      fail($sformatf("link queue double error gave %0d broken link writes (page %0d), expected 1 (page %0d)",
+                     poison_writes - poison0, poison_page, page));
     n_prot_dbe   = dbe0;
     n_prot_fatal = fatal0;
     begin
@@ -1328,7 +1358,81 @@ module tb_burst_buffer;
     repeat (200) @(posedge clk);
     check_free_pages();
     directed_pages = 1'b0;
-    $display("link queue: a double error dropped the queued link write with one dbe and fatal pulse");
+    $display("link queue: a double error wrote the link as broken with one dbe and fatal pulse");
+  endtask
+
+  // a double error in a link of the free list loses the rest of the list at
+  // the refill, and the reclaim walk returns it once the unit is idle
+  // the refill read of the page returns two flipped bits
+  int flip_page = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && flip_page >= 0 && dut.u_page_alloc.refill_busy_r
+        && int'(dut.u_page_alloc.fl_head_r) == flip_page) begin
+      logic [tnd_buffer_pkg::LINK_W-1:0] word;
+      word      = dut.u_page_alloc.ram_rdata;
+      word[0]   = ~word[0];
+      word[1]   = ~word[1];
+      flip_page = -1;
+      force dut.u_page_alloc.ram_rdata = word;
+      @(negedge clk);
+      release dut.u_page_alloc.ram_rdata;
+    end
+  end
+
+  task automatic free_list_break();
+    int pages[$];
+    int p;
+    int dbe0;
+    int fatal0;
+    int walks0;
+    directed_pages = 1'b1;
+    wait_reclaim();
+    p = int'(dut.u_page_alloc.fl_head_r);
+    repeat (4) p = link_word(p);
+    flip_page = p;
+    dbe0   = n_prot_dbe;
+    fatal0 = n_prot_fatal;
+    walks0 = n_walks;
+    // take pages so the refill reaches the broken link
+    for (int k = 0; k < 12; k++) begin
+      @(negedge clk);
+      fe_page_req <= 1'b1;
+      @(posedge clk);
+      if (!fe_page_gnt) fail("free list case: page not granted");
+      else begin
+        own_page(int'(fe_page), 1003);
+        pages.push_back(int'(fe_page));
+      end
+      @(negedge clk);
+      fe_page_req <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (flip_page >= 0) fail("free list case: the refill did not read the broken link");
+    flip_page = -1;
+    if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
+      fail($sformatf("broken free list gave %0d dbe and %0d fatal pulses, expected 1 and 1",
+                     n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    if (!dut.u_page_alloc.reclaim_req_r && !dut.u_page_alloc.walk_r)
+      fail("broken free list did not ask for a reclaim walk");
+    foreach (pages[i]) begin
+      chain_free_t f;
+      f.valid = 1'b1;
+      f.head  = PAGE_W'(pages[i]);
+      f.tail  = PAGE_W'(pages[i]);
+      @(negedge clk);
+      fe_chain_free <= f;
+      free_model(pages[i]);
+      @(negedge clk);
+      fe_chain_free <= '0;
+    end
+    check_free_pages();
+    if (n_walks == walks0) fail("free list case: no reclaim walk ran");
+    n_prot_dbe   = dbe0;
+    n_prot_fatal = fatal0;
+    directed_pages = 1'b0;
+    $display("free list: a broken link lost the list, and the reclaim walk returned all pages");
   endtask
 
   // scrubber slot: a capture write between the scrub read and its write-back
@@ -1852,6 +1956,9 @@ module tb_burst_buffer;
 
     aligned_pages();
     link_queue_error();
+    free_list_break();
+    // every page must be grantable after the walk
+    aligned_pages();
 
     directed_pages = 1'b1;
     scrub_case(100, 1'b1);
