@@ -500,17 +500,17 @@ result.
 
 Errors found when a request leaves its queue are handled as follows.
 
-=========================  ==============================================================  =====  =====
-Error                      Action                                                          dbe    fatal
-=========================  ==============================================================  =====  =====
-request word, single       corrected, request served                                       no     no
-request word, double       no reads, result detected = 0 and ``lost`` = 1 to the tag's     yes    yes
-                           job and carrier, sent once every earlier request has its result
-tag word, single or        request served from the request word                            no     no
-double
-spill copy, single         corrected, not-detected answer                                  no     no
-spill copy, double         not-detected answer to the job of the other copy                yes    no
-=========================  ==============================================================  =====  =====
+==========================  ==================================================================  =====  =====
+Error                       Action                                                              dbe    fatal
+==========================  ==================================================================  =====  =====
+request word, single        corrected, request served                                           no     no
+request word, double        no reads, result detected = 0 and ``lost`` = 1 to the job and       yes    yes
+                            carrier of the tag word, sent once every earlier request has its
+                            result
+tag word, single or double  request served from the request word                                no     no
+spill copy, single          corrected, not-detected answer                                      no     no
+spill copy, double          not-detected answer to the job of the other copy                    yes    no
+==========================  ==================================================================  =====  =====
 
 Every single-bit error is pulsed on ``o_prot.sbe`` and every double-bit error
 on ``o_prot.dbe``, once per request. ``o_prot.fatal`` is pulsed for a
@@ -518,7 +518,9 @@ double-bit error in a request word. Double-bit errors in both copies of one
 request leave no job to answer. The request is then discarded without a
 result and the error is fatal. The buffer ends a job whose result has
 ``lost`` = 1 with a dropped header of cause 6 and ``dbe`` set and frees its
-chain as for detected = 0. The correlator takes one request, reads its five words in order (word w of the capture at
+chain as for detected = 0.
+
+The correlator takes one request, reads its five words in order (word w of the capture at
 ``page[w / 2] x 2 + (w mod 2)`` with pages head, page1, cur) and streams the
 160 entries x[0..159] two a cycle as the words arrive. The UW symbols come
 from ``i_uw_table[uw]`` and the threshold from ``uw_threshold`` when the

@@ -77,6 +77,10 @@
 
   task automatic tbl_write(input int t, input int entry, input logic [63:0] data,
                            input logic exp_err = 1'b0, input string what = "");
+    // the bank swept after a tick refuses plan writes until the sweep ends
+    if ((t <= 1) && !exp_err && (u_timing.last_tick_cycle >= 0)) begin
+      while (u_timing.cycle - u_timing.last_tick_cycle < longint'(SWEEP_CYCLES)) @(posedge clk);
+    end
     u_apb.expect_write(table_addr(t, entry, 1), data[63:32], exp_err, 4'hf,
                        $sformatf("%s table %0d entry %0d word 1", what, t, entry));
     u_apb.expect_write(table_addr(t, entry, 0), data[31:0], exp_err, 4'hf,

@@ -1,6 +1,9 @@
 package tnd_tb_pkg;
   import tnd_pkg::*;
 
+  // the sweep of entries left at a tick ends within this many cycles of the tick
+  localparam int SWEEP_CYCLES = 2048;
+
   // header fields as the switch sees them
   typedef struct {
     logic [7:0]  magic;
