@@ -133,3 +133,21 @@ bias-table:
 MUTANT_UNITS ?= control buffer decoder notch
 mutants:
 	@python3 scripts/mutants.py run $(MUTANT_UNITS) --jobs $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+
+# layout, outside CI: each unit of PNR_UNITS alone through the stock flow on
+# ASAP7 (syn/config.mk and syn/constraint.sdc), then the corner report
+PNR_UNITS ?= demapper
+PNR_WORK  ?= /tmp/tnd_pnr_
+pnr: $(PNR_UNITS:%=pnr-unit-%)
+
+pnr-unit-%:
+	@mkdir -p $(PNR_WORK)$*
+	cd $(PNR_WORK)$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  TND_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK)$* NUM_CORES=$(JOBS) DESIGN_NAME=tnd_$* \
+	  DESIGN_NICKNAME=tnd_$* SYNTH_KEEP_MODULES= ABC_AREA=0 > $(PNR_WORK)$*/flow.log 2>&1 \
+	  || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
+	cd $(PNR_WORK)$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  TND_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
+	  SYNTH_KEEP_MODULES= ABC_AREA=0 run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl \
+	  RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1
+	python3 scripts/pnr_report.py $(PNR_WORK)$* tnd_$*

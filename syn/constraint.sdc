@@ -1,4 +1,3 @@
-current_design tnd_top
 
 # 480 MHz, units are picoseconds
 set clk_period 2083
