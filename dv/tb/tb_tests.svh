@@ -464,9 +464,12 @@
     reg_model[A_STATUS] = 32'h1;
     reset_and_init();
 
+    // plan index counts stay zero, because the sweep at the next switch drops every entry of an
+    // active plan with a header, and this test plans no burst
     for (int t = 0; t < 6; t++) begin
       for (int e = 0; e < TABLE_ENTRIES[t]; e++) begin
         v1[t].push_back({$urandom, $urandom} & TABLE_MASK[t]);
+        if (t == T_PLAN_INDEX) v1[t][e][16:8] = '0;
         tbl_write(t, e, v1[t][e]);
       end
       for (int e = 0; e < TABLE_ENTRIES[t]; e++) tbl_expect(t, e, v1[t][e], "shadow bank 1");
@@ -491,6 +494,7 @@
     for (int t = 0; t < 6; t++) begin
       for (int e = 0; e < TABLE_ENTRIES[t]; e++) begin
         v0[t].push_back({$urandom, $urandom} & TABLE_MASK[t]);
+        if (t == T_PLAN_INDEX) v0[t][e][16:8] = '0;
         tbl_write(t, e, v0[t][e]);
       end
     end

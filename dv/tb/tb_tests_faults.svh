@@ -717,8 +717,9 @@
       end
     join
 
-    // pages behind a broken sample link cannot be found and stay owned until reset
+    // pages behind a broken sample link are given back by the reclaim walk once the buffer is idle
     if (mem == "link") begin
+      wait_cycles(4000);
       owned = 0;
       lost  = 0;
       for (int p = 0; p < N_PAGES; p++) begin
@@ -727,8 +728,8 @@
       end
       check(fault_behind > 0, $sformatf("page %0d with the broken link is in no chain timing recovery took",
                                         fault_broken_page));
-      check(owned == fault_behind && lost == 0,
-            $sformatf("link: %0d pages owned and %0d lost at the end, expected %0d behind the link of page %0d and 0",
+      check(owned == 0 && lost == 0,
+            $sformatf("link: %0d pages owned and %0d lost after the walk, expected 0 and 0 (%0d behind page %0d)",
                       owned, lost, fault_behind, fault_broken_page));
       check(int'(u_dut.u_burst_buffer.u_job_manager.unused_fj_count) == N_JOBS,
             $sformatf("link: %0d free jobs at the end, expected %0d",

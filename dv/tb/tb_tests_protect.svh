@@ -700,8 +700,8 @@
 
   // a double-bit error in the first page link that timing recovery reads for the first burst it
   // takes: that burst alone ends in one dropped header with cause 6, the other seven decode, the
-  // error is fatal, every job is free at the end and only the pages past the broken link stay
-  // owned (the chain beyond it cannot be followed)
+  // error is fatal, and after the drain the reclaim walk has returned the pages past the broken
+  // link, so every page and every job is free at the end
   int tb_link[N_PAGES];
 
   always @(posedge clk) begin
@@ -762,7 +762,8 @@
                  head, victim, carrier, e.plan_idx, leak);
       end
     join
-    wait_cycles(2000);
+    // idle time, then one walk over every page
+    wait_cycles(4000);
 
     u_apb.read(A_CNT_FATAL, fatal);
     u_apb.read(A_CNT_DROPPED, dropped);
@@ -780,8 +781,8 @@
       if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 2) owned++;
       if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 3) lost++;
     end
-    check(owned == leak && lost == 0, $sformatf("%0d pages owned and %0d lost at the end, expected %0d and 0",
-                                                owned, lost, leak));
+    check(owned == 0 && lost == 0, $sformatf("%0d pages owned and %0d lost at the end, expected 0 and 0",
+                                             owned, lost));
     check(int'(u_dut.u_burst_buffer.u_job_manager.unused_fj_count) == N_JOBS,
           $sformatf("%0d free jobs at the end, expected %0d",
                     u_dut.u_burst_buffer.u_job_manager.unused_fj_count, N_JOBS));

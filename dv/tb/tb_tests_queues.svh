@@ -251,7 +251,7 @@
 
   // one double-bit error in each queue class during the multi-carrier case, each on a burst of
   // its own: a timing recovery tag (tag class, fatal), a carrier recovery symbol and a decoder
-  // rin store group (data class) and a word read request of carrier recovery (request class);
+  // rin store group (data class) and a word read request of carrier recovery (request class, fatal);
   // the four bursts alone carry dbe, the others match the C model
   task automatic test_queue_dbe();
     int          victim[4];
@@ -364,7 +364,7 @@
     u_apb.read(A_CNT_SBE, sbe);
     u_apb.read(A_IRQ_STATUS, irq_status);
     check(dbe == 32'd4, $sformatf("CNT_DBE %0d after four double-bit errors", dbe));
-    check(fatal == 32'd1, $sformatf("CNT_FATAL %0d after one tag error", fatal));
+    check(fatal == 32'd2, $sformatf("CNT_FATAL %0d after one tag error and one read request error", fatal));
     check(sbe == 32'd0, $sformatf("CNT_SBE %0d", sbe));
     check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
           $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
@@ -383,7 +383,7 @@
   // two data bits flipped in a queued carrier recovery symbol (one of I, one of Q) and in a
   // queued word read request of carrier recovery (two address bits), each on a burst of its own:
   // both bursts carry dbe and are not dropped, the others decode and match the C model, and
-  // neither error is fatal
+  // only the request error is fatal
   task automatic test_queue_dbe_data();
     int          victim[2];
     int          head;
@@ -464,10 +464,10 @@
     u_apb.read(A_CNT_SBE, sbe);
     u_apb.read(A_IRQ_STATUS, irq_status);
     check(dbe == 32'd2, $sformatf("CNT_DBE %0d after two double-bit errors", dbe));
-    check(fatal == 32'd0, $sformatf("CNT_FATAL %0d after data errors in a symbol and a request", fatal));
+    check(fatal == 32'd1, $sformatf("CNT_FATAL %0d after data errors in a symbol and a request", fatal));
     check(sbe == 32'd0, $sformatf("CNT_SBE %0d", sbe));
-    check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b0,
-          $sformatf("IRQ_STATUS 0x%03h, expected DBE without FATAL", irq_status));
+    check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
+          $sformatf("IRQ_STATUS 0x%03h, expected DBE and FATAL", irq_status));
     order_check_free("queue_dbe_data");
     $display("  CNT_DBE %0d, CNT_FATAL %0d", dbe, fatal);
   endtask

@@ -186,9 +186,7 @@
     int          n_victim;
     int          n_dropped;
     int          n_others;
-    int          first_owned;
     int          owned;
-    int          owned_on_chain;
     int          lost;
     logic [31:0] dbe;
     logic [31:0] fatal;
@@ -290,30 +288,17 @@
           $sformatf("%0d victim records, %0d of the other %0d equal to the C model's", u_sb.n_skipped_records,
                     u_sb.n_model_matched, u_sb.n_headers - 1));
 
-    // the pages carrier recovery had not left when it met the link stay owned: a run of the
-    // victim's chain from the rear cursor's page to the tail, which holds the broken page
-    owned          = 0;
-    owned_on_chain = 0;
-    lost           = 0;
-    first_owned    = -1;
+    // the pages carrier recovery had not left when it met the link are given back by the
+    // reclaim walk once the buffer is idle, so every page is free at the end
+    wait_cycles(4000);
+    owned = 0;
+    lost  = 0;
     for (int p = 0; p < N_PAGES; p++) begin
       if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 2) owned++;
       if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 3) lost++;
     end
-    if (chain >= 0) begin
-      for (int k = 0; k < symlink_chain_len[chain]; k++) begin
-        int p;
-        p = symlink_chain_pages[symlink_chain_start[chain]+k];
-        if (u_dut.u_burst_buffer.u_page_alloc.page_state[p] == 2) begin
-          if (first_owned < 0) first_owned = k;
-          owned_on_chain++;
-        end
-      end
-      check(first_owned >= 0 && first_owned <= index &&
-            owned_on_chain == symlink_chain_len[chain] - first_owned && owned == owned_on_chain && lost == 0,
-            $sformatf("%0d pages owned (%0d on the victim's chain from page %0d of %0d) and %0d lost, expected the chain from a page up to %0d to its tail",
-                      owned, owned_on_chain, first_owned, symlink_chain_len[chain], lost, index));
-    end
+    check(owned == 0 && lost == 0,
+          $sformatf("%0d pages owned and %0d lost after the walk, expected 0 and 0", owned, lost));
     check(int'(u_dut.u_burst_buffer.u_job_manager.unused_fj_count) == N_JOBS,
           $sformatf("%0d free jobs at the end, expected %0d", u_dut.u_burst_buffer.u_job_manager.unused_fj_count,
                     N_JOBS));

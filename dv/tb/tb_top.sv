@@ -82,7 +82,9 @@ module tb_top;
     .o_tick  (file_tick)
   );
 
-  tnd_timing_bfm u_timing (
+  tnd_timing_bfm #(
+    .MIN_GAP(SWEEP_CYCLES)
+  ) u_timing (
     .i_clk       (clk),
     .i_ext_tick  (file_tick),
     .o_sf_tick   (sf_tick),

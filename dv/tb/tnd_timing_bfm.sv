@@ -1,6 +1,8 @@
 module tnd_timing_bfm
   import tnd_pkg::*;
-(
+#(
+  parameter longint MIN_GAP = 0
+) (
   input  logic              i_clk,
   input  logic              i_ext_tick,
   output logic              o_sf_tick,
@@ -53,8 +55,10 @@ module tnd_timing_bfm
     end
   end
 
-  // one tick on the next cycle; the slot count changes with it
+  // one tick on the next cycle; the slot count changes with it. A tick is held back until
+  // MIN_GAP cycles have passed since the last one, the block's least tick period.
   task automatic tick();
+    while ((last_tick_cycle >= 0) && (cycle + 1 - last_tick_cycle < MIN_GAP)) @(posedge i_clk);
     tick_r    <= 1'b1;
     slot_r    <= next_slot;
     next_slot <= next_slot + 1;
