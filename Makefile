@@ -171,9 +171,11 @@ SWEEP_POINTS ?=
 sweep-timing: build-top
 	@python3 scripts/sweep_timing.py --build $(BUILD) --jobs $(JOBS) $(SWEEP_POINTS)
 
-# every planted fault, each against its own test in one copy of the tree that carries them all
+# planted faults, each against its own test in one copy of the tree that carries them all;
+# MUTANT_UNITS picks the units whose rows run (default every unit)
+MUTANT_UNITS ?= control ingress notch detector buffer timing carrier demapper assembly decoder egress
 mutants:
-	@python3 scripts/mutants.py run --jobs $(JOBS)
+	@python3 scripts/mutants.py run $(MUTANT_UNITS) --jobs $(JOBS)
 
 # layout, outside CI: each unit of PNR_UNITS alone through the stock flow on
 # ASAP7 (syn/config.mk and syn/constraint.sdc), then the corner report

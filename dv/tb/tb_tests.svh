@@ -309,6 +309,7 @@
   // read a register so that its access cycle is the tick cycle (late=0) or the cycle after (late=1)
   task automatic read_at_tick(input logic [15:0] addr, input bit late, output logic [31:0] data);
     logic err;
+    u_timing.wait_tick_allowed();
     fork
       u_apb.access(1'b0, addr, 32'h0, 4'h0, 3'h0, data, err);
       begin
@@ -321,6 +322,7 @@
   // read with its access cycle a given number of cycles after the tick cycle
   task automatic read_after_tick(input logic [15:0] addr, input int after, output logic [31:0] data);
     logic err;
+    u_timing.wait_tick_allowed();
     fork
       begin
         repeat (after - 1) @(posedge clk);
@@ -333,6 +335,7 @@
   task automatic write_at_tick(input logic [15:0] addr, input logic [31:0] value, input bit late);
     logic [31:0] unused;
     logic        err;
+    u_timing.wait_tick_allowed();
     fork
       u_apb.access(1'b1, addr, value, 4'hf, 3'h0, unused, err);
       begin

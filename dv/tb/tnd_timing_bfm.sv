@@ -58,12 +58,17 @@ module tnd_timing_bfm
   // one tick on the next cycle; the slot count changes with it. A tick is held back until
   // MIN_GAP cycles have passed since the last one, the block's least tick period.
   task automatic tick();
-    while ((last_tick_cycle >= 0) && (cycle + 1 - last_tick_cycle < MIN_GAP)) @(posedge i_clk);
+    wait_tick_allowed();
     tick_r    <= 1'b1;
     slot_r    <= next_slot;
     next_slot <= next_slot + 1;
     @(posedge i_clk);
     tick_r <= 1'b0;
+  endtask
+
+  // returns once a tick on the next cycle would keep MIN_GAP
+  task automatic wait_tick_allowed();
+    while ((last_tick_cycle >= 0) && (cycle + 1 - last_tick_cycle < MIN_GAP)) @(posedge i_clk);
   endtask
 
   task automatic set_slot(input logic [SLOT_W-1:0] slot);

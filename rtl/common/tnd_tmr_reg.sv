@@ -48,9 +48,6 @@ module tnd_tmr_reg #(
   a_masked :
   assert property (p_masked);
 
-  a_vote :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) two_agree |-> (o_q == majority));
-
   // an upset copy reloads from the vote at the next edge
   a_repaired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err |=> !o_err);

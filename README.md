@@ -28,14 +28,18 @@ what is missing, failing or not yet measured.
   contraction factors, normalized-LMS zero adaptation, engage and release with
   hysteresis, and an AGC to the 8-bit buffer format.
 - Time-plan sequencer with two plan banks switched at the superframe tick, a
-  32-entry staging ring per carrier, plan-error drops, and a differential UW
-  correlator over 33 offsets with coarse frequency.
+  32-entry staging ring per carrier, plan-error drops, a sweep after each tick
+  that drops the entries a superframe left with a header each, and a
+  differential UW correlator over 33 offsets with coarse frequency.
 - Paged burst buffer (1,280 pages of 64 entries) with a prefetching free-page
   allocator, a 128-entry job table, the order queue that keeps headers in plan
-  order within a carrier, and drop runs.
+  order within a carrier, drop runs, and a reclaim walk that returns pages
+  lost to a memory error once the buffer is idle.
 - Timing recovery with four interleaved lanes (cubic Farrow, Gardner, PI loop)
-  and notch-bias compensation from a table.
-- Pilot-aided carrier recovery with decision-directed tracking and Es/N0,
+  and notch-bias compensation from a table, whose entries also scale the
+  loop's proportional gain by the slope of the notched S-curve.
+- Pilot-aided carrier recovery with decision-directed tracking and an Es/N0
+  estimate from the pilot blocks,
   max-log demapper for QPSK, 8PSK and 16APSK, and tile-major codeword assembly
   into a ping-pong LLR memory.
 - Chase-Pyndiah decoder for the (32,26) and (64,57) extended Hamming product
@@ -77,18 +81,19 @@ packages (numpy, scipy, galois), checks that every tool below is present and
 runs:
 
 ```
-make lint                # Verilator -Wall and slang on tnd_top, Verible format of every RTL file
-make elab                # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test COVERAGE=1     # unit and top-level tests with coverage, then the C model's self-checks
-make coverage-check      # 90 % of RTL lines and branches, every cover point hit
-make formal              # SymbiYosys proofs of dv/formal, beside the tests
-make mutants             # every planted fault against its own test, beside the tests
+make lint      # Verilator -Wall and slang on tnd_top, Verible format of every RTL file
+make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
+make test      # unit and top-level tests, then the C model's self-checks
+make formal    # SymbiYosys proofs of dv/formal, beside the tests
+make mutants   # every planted fault against its own test, beside the tests
 ```
 
-`make coverage` runs the two coverage steps in one target. A single test runs
-with `make top-NAME` or `make unit-NAME`, and `SEED` and `PLUSARGS` pass on to
-the simulation. `JOBS` sets the build and test parallelism (default: every
-core).
+`make coverage` runs `make test COVERAGE=1` with line, branch and user
+coverage and then `make coverage-check` (90 % of RTL lines and branches, every
+cover point hit). It is not in CI yet, because four cover points are never hit
+(`doc/known_issues.rst`). A single test runs with `make top-NAME` or `make
+unit-NAME`, and `SEED` and `PLUSARGS` pass on to the simulation. `JOBS` sets
+the build and test parallelism (default: every core).
 
 Top-level traffic tests compare every header field and payload beat with a
 bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
@@ -122,13 +127,16 @@ out and only setup paths into data pins are reported.
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
 | SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
-| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.22 % at 0, -0.01 % at 0.1, -0.17 % at -0.17, -0.06 % at -0.31, -0.57 % at 0.4 cycle per sample (standard error 0.20 % to 0.30 %); +8.4 % at 0.24, next to the band edge (standard error 1.1 %), missed, see doc/known_issues.rst | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
-| interpolated bias table against the S-curve of the notched pulse, middle of each eighth of a bin | under 1 % of a symbol | 0.13 % (ksel 0), 0.11 % (ksel 1), 0.10 % (ksel 2 and 3); at the ends of an eighth up to 1.4 % (ksel 0) | make bias-table |
+| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.19 % at 0, -0.02 % at 0.1, -0.23 % at -0.17, +0.11 % at -0.31, -0.48 % at 0.4 cycle per sample (standard error 0.21 % to 0.33 %); -2.4 % at 0.24 (standard error 1.0 %), next to the band edge, missed, see doc/known_issues.rst | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
+| timing bias at the band edge, -0.24 and +0.24 cycle per sample, 104 bursts each | under 1 % of a symbol, standard error under a third of it | -4.6 % and -6.5 % (standard error 1.2 % and 1.4 %), missed; the rest of the sweep has not been run | make top-timing_point_m240_p240 (make sweep-timing for the whole sweep) |
+| interpolated bias table against the S-curve of the notched pulse, across each whole bin | within 0.1 % of a symbol | 0.13 % at the middle of an eighth of a bin, up to 1.4 % at its ends (ksel 0 next to +-0.25 cycle per sample), missed | make bias-table |
 | timing loop at its reset shifts (3 and 13), QPSK, 8PSK and 16APSK at 14 to 30 dB Es/N0 | in lock, bursts decoded | every burst decoded and every header equal to the C model | make top-mixed_modcod, top-dd_loop_reset, top-agc_alternate, top-throughput |
 | CW 30 dB above the signal at carrier centre and at 40 % from it, top level | notch engaged, burst decoded | passed | make top-notch_center, top-notch_cw_edge |
 | clean carriers with the notch enabled, 112 bursts at 30 and 8 dB Es/N0 | no engagement | no engagement | make top-notch_clean |
 | chirp crossing the UW window, top level | burst decoded | CRC failed on all four bursts, missed, see doc/known_issues.rst | make top-notch_chirp |
 | chirp 10 dB above the burst, floating-point chain with an unquantized LMS notch at mu_shift 3 | burst decoded | CRC failed on all four bursts; all four decoded with the chirp 15 dB below the burst, and at +10 dB with the zero placed on the chirp | make chirp-float |
+| chirp 15 dB below the burst, top level | burst decoded | passed | make top-notch_chirp_weak |
+| Es/N0 estimate from the pilot blocks, bursts at random fractional start offsets, 10 to 30 dB | the carrier page's figures | up to 5.75 dB off at 10 dB and 11.0 dB read at 30 dB (8PSK), missed | make top-esn0_accuracy |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
 | SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
