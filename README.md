@@ -116,6 +116,13 @@ multipliers, triplicated and other flip-flops, and the failing paths. Before
 placement the reset net has no buffer tree, so paths from `i_rst_n` are left
 out and only setup paths into data pins are reported.
 
+`make pnr` lays out the units named in `PNR_UNITS` one at a time, each alone
+at its full size, through the stock flow on ASAP7 from `syn/config.mk` and
+`syn/constraint.sdc`, and `scripts/pnr_report.py` prints routed nets, router
+DRC count, worst setup and hold slack at the WC and BC corners and area. It
+fails on a missing report or figure. Only the demapper has been started, and
+its run had not finished routing (`doc/known_issues.rst`).
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -137,6 +144,8 @@ out and only setup paths into data pins are reported.
 | chirp 10 dB above the burst, floating-point chain with an unquantized LMS notch at mu_shift 3 | burst decoded | CRC failed on all four bursts; all four decoded with the chirp 15 dB below the burst, and at +10 dB with the zero placed on the chirp | make chirp-float |
 | chirp 15 dB below the burst, top level | burst decoded | passed | make top-notch_chirp_weak |
 | Es/N0 estimate from the pilot blocks, bursts at random fractional start offsets, 10 to 30 dB | the carrier page's figures | up to 5.75 dB off at 10 dB and 11.0 dB read at 30 dB (8PSK), missed | make top-esn0_accuracy |
+| RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.3 % of lines, 94.6 % of branches; 46 of 50 cover points hit, missed (commit b7b30a1) | make test COVERAGE=1, make coverage-check |
+| formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg proved by induction at 1 and 16 bits; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); the other three have no harness | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
 | SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
