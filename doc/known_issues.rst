@@ -32,12 +32,17 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        fifth while the detector noise stays, and the spread of a burst's
        averaged offset stays far above what a standard error of a third of
        the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
-   * - top-timing_point_m240_p240
-     - The band-edge point of the sweep (``make sweep-timing``) at -0.24 and
-       +0.24 cycle per sample with 104 bursts each: mean -0.046 and -0.065
-       symbol, standard error 0.012 and 0.014, 1 and 3 slips, 48 and 47
-       bursts CRC failed. The cause is that of top-timing_bias_b. The other
-       points of the sweep have not been run.
+   * - top-timing_point_m240_p240, top-timing_point_m250_p250
+     - Points of the timing sweep (``make sweep-timing``, 104 bursts a
+       frequency at 10 dB Es/N0). The target holds at 0, +-0.05 to +-0.20,
+       -0.22, +-0.30 and +-0.35 cycle per sample and is missed from 0.22 to
+       0.28 on both sides: the mean is -0.94 % and -1.05 % at -0.22 and
+       +0.22, -1.3 % and -1.4 % at +-0.23, -4.6 % and -6.5 % at +-0.24, -6.9 %
+       and -6.3 % at +-0.25 (the worst, with 7 and 6 slips and a standard
+       error of 2.2 %), -2.6 % and -2.1 % at +-0.26, and at +-0.27 and +-0.28
+       the mean meets the target but the standard error (0.36 % to 0.50 %)
+       is not a third of it. The cause is that of top-timing_bias_b. The
+       +-0.24 and +-0.25 points run in ``make test``.
    * - top-esn0_accuracy
      - Bursts with one pilot block and random fractional start offsets read
        Es/N0 2.75 dB (QPSK) and 5.75 dB (8PSK) off at 10 dB, and 13.0 and
@@ -113,14 +118,17 @@ Checks not yet in CI
   the burst buffer and by the scoreboard.
 * ``make mutants`` plants all 30 rows of the planted-fault table in one copy
   of the tree, each behind a run-time select (``doc/verification.rst``,
-  Planted faults). The 13 unit rows of the burst buffer, decoder and notch
-  bank were killed. The 17 rows checked by top-level tests have not been run
-  with the select on this commit, so CI runs ``make mutants`` for the units
-  control, buffer, decoder and notch only (``MUTANT_UNITS`` in ``.ci/run``).
-  Row 14 (burst detector) keeps its line, whose statement also holds
-  ``p8.ctx_abort``, so its old and new text were brought up to the line with
-  the same fault. Row 13 left the table because its line is gone, and row 31
-  was drawn in its place.
+  Planted faults). CI runs it for the 13 rows of the burst buffer, decoder
+  and notch bank, whose unit testbenches kill them (``make mutants
+  MUTANT_UNITS="buffer decoder notch"``). The 17 rows checked by top-level
+  tests, row 6 of the control unit among them, need the copy of the top
+  testbench, whose build with one compile job a target had not finished
+  after 24 minutes, so they have not been run with the select and are not
+  in CI. Row 6 ran in CI before, as a separate copy with the row planted
+  directly, and was killed by ``top-apb_errors``. Row 14 (burst detector)
+  keeps its line, whose statement also holds ``p8.ctx_abort``, so its old
+  and new text were brought up to the line with the same fault. Row 13 left
+  the table because its line is gone, and row 31 was drawn in its place.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
@@ -139,10 +147,13 @@ Checks not yet in CI
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
   read again.
-* The run time of ``.ci/run`` with ``make formal`` and the run-time select
-  of ``make mutants`` has not been measured on a quiet machine. With
-  coverage on, the suite took about 18 minutes on 7 of the 8 cores here
-  beside a planted-fault build, about 1.6 times its time without coverage.
+* ``.ci/run`` on a clean clone of commit a8c9ec8 ran lint, elab, make test
+  (108 tests, about 18 minutes) and make formal in about 23 minutes here, beside a
+  sweep of ``make sweep-timing`` on two cores. Its planted-fault step then
+  still built the copy of the top testbench and was stopped, so the run
+  time of the present ``.ci/run`` is not measured. With coverage on, the
+  suite took about 18 minutes on 7 of the 8 cores, about 1.6 times its time
+  without coverage.
 * ``make pnr`` lays out one unit at a time through the stock flow
   (``PNR_UNITS``, the demapper by default) and prints routed nets, router DRC
   count, worst setup and hold slack at the WC and BC corners and area

@@ -851,9 +851,10 @@ target. ``python3 scripts/mutants.py check`` applies every row to its file
 without building.
 
 ``python3 scripts/mutants.py run buffer decoder notch`` (the rows checked by
-unit testbenches) gave the results below at commit 64a1f4e. The three unit
-testbenches of the copy passed with no row selected. The 17 rows checked by
-top-level tests have not been run with the select yet.
+unit testbenches, the ones CI runs) gave the results below on the RTL of
+commit a8c9ec8. The three unit testbenches of the copy passed with no row
+selected. The 17 rows checked by top-level tests have not been run with the
+select yet.
 
 ====  =================  ================================================================
 Row   Test               First failure
@@ -864,7 +865,7 @@ Row   Test               First failure
 15    unit-tpc_decoder   decisions of tile 00 differ
 17    unit-notch_bank    protection pulse without an injected error
 19    unit-tpc_decoder   half 0 read 256 times for 8 half-iterations of 256 tiles
-20    unit-burst_buffer  timing read error flags without an injected error
+20    unit-burst_buffer  broken free list gave 2 dbe and 2 fatal pulses, 1 and 1 expected
 22    unit-tpc_decoder   half 1 read 136 times for 1 half-iteration of 64 tiles
 23    unit-burst_buffer  assertion ``a_ptr_gap`` of ``tnd_page_prefetch``
 27    unit-burst_buffer  not idle 200,000 cycles after the traffic
