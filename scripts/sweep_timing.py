@@ -12,7 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 DEFAULT_POINTS = [0.0, 0.05, 0.1, 0.15, 0.2, 0.22, 0.23, 0.24, 0.25, 0.26, 0.27, 0.28, 0.3, 0.35, 0.4]
 
 LINE = re.compile(r"^\s*timing point (-?[0-9.]+) bursts (\d+) mean (\S+) se (\S+) sd (\S+) slips (\d+) "
-                  r"crc (\d+) (met|miss)\s*$")
+                  r"crc (\d+)\s+(met|miss)\s*$")
 
 
 def field(freq):
