@@ -34,8 +34,10 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
    * - top-timing_point_m240_p240, top-timing_point_m250_p250
      - Points of the timing sweep (``make sweep-timing``, 104 bursts a
-       frequency at 10 dB Es/N0). The target holds at 0, +-0.05 to +-0.20,
-       -0.22, +-0.30 and +-0.35 cycle per sample and is missed from 0.22 to
+       frequency at 10 dB Es/N0, RTL of commit a8c9ec8, figures read from the
+       run's logs because its summary took the met points for unparsed lines
+       until the parser was fixed). The target holds at 0, +-0.05 to +-0.20,
+       -0.22 and +-0.30 to +-0.40 cycle per sample and is missed from 0.22 to
        0.28 on both sides: the mean is -0.94 % and -1.05 % at -0.22 and
        +0.22, -1.3 % and -1.4 % at +-0.23, -4.6 % and -6.5 % at +-0.24, -6.9 %
        and -6.3 % at +-0.25 (the worst, with 7 and 6 slips and a standard
