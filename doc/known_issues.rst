@@ -229,6 +229,11 @@ Features not built
 Weaknesses
 ----------
 
+* The sequencer's stage-9 output register holds context C, context S and the
+  staging word in one copy between the stage-8 update and their write, and
+  the write computes new check bits, so an upset there is stored as valid.
+  The stage-8 register of the staging word and the front-end sample data is
+  one copy as well, with the same effect on one staged sample.
 * The sweep of entries left at a tick holds the snapshot of one tick. A tick
   that comes while it runs is outside the specification and only an
   assertion reports it. The bound of 2,048 cycles is worked out from the

@@ -101,6 +101,36 @@ Context C and the staging word are read late and written in stage 9. Their
 read-to-write distance stays below eight cycles, so the next visit of the same
 carrier still reads the written value.
 
+Stage records
+~~~~~~~~~~~~~
+
+Each pipeline register holds one record per stage. A field enters the record
+of the stage after the one that computes it and leaves after its last reader.
+The records carry state: the visit's flags, the contexts from their corrected
+read to their write, the plan entry, the slot and the job and page of the
+capture. Each is one ``tnd_tmr_reg``. The staging ring word, the sample, the
+gain and the notch state of stage 8 are sample data and are kept in one copy.
+An upset there changes one staged sample, the snapshot or the step report of
+one burst, as an upset in the single-copy sample registers of the front end
+does.
+
+============  =======  =====  ============================================================
+Record        Stages   Bits   Fields added
+============  =======  =====  ============================================================
+stage2_t      2        44     visit, sample, disabled, control error, carrier, restart,
+                              bank, slot, spacing
+stage3_t      3        145    context A as corrected, lost A, index count, fetch, plan
+                              address (restart leaves)
+stage4_t      4 to 6   270    plan entry, context C as corrected, due, open, plan error and
+                              cause, capture flags, k, plan checks (disabled leaves)
+stage7_t      7        213    fetch cause, stale staging read (bank, slot, plan address,
+                              plan checks and the unused plan fields leave)
+stage8_t      8        253    context S (job, head, current page), staging errors, job
+                              grant and job, not-detected abort, page request
+sample8_t     8        560    staging ring word (512), sample, gain, notch state and
+                              fractions, one copy
+============  =======  =====  ============================================================
+
 Context
 ~~~~~~~
 
@@ -610,10 +640,9 @@ Protection
 Every state register (FSMs, counters, pointers, flags, plan index, pending
 flags, correlator accumulators and CORDIC registers) is a ``tnd_tmr_reg``, and
 ``o_prot.tmr_err`` is the OR of their disagreement outputs. The sequencer's
-stage records from stage 2 to stage 8, which carry the contexts between their
-read and their write (sample counter, capture index, chain pointers and the
-rest), are kept in three copies and voted at every stage, and a disagreement
-also raises ``o_prot.tmr_err``. Contexts A and C,
+stage records from stage 2 to stage 8 (see Stage records) are voted at every
+stage, and a disagreement also raises ``o_prot.tmr_err``. The staging word and
+the front-end sample data of stage 8 are kept in one copy. Contexts A and C,
 the staging word, the plan banks and the request queue carry SECDED codes.
 Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
 Double errors in A, C or the plan (pipeline or table bus reads) also pulse

@@ -6,38 +6,37 @@ module tnd_seq_capture
     input logic i_rst_n,
 
     // stage 7
-    input  pipe_t                                        i_p7,
-    input  ctx_s_t                                       i_s_rd,
-    input  logic                                         i_s_sbe,
-    input  logic                                         i_s_dbe,
-    input  job_rsp_t                                     i_job_rsp,
-    input  entry_t                                       i_s7_sample,
-    input  logic         [ GAIN_W-1:0]                   i_s7_gain,
-    input  notch_state_t [N_NOTCH-1:0]                   i_s7_notch,
-    input  logic         [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] i_s7_notch_frac,
-    output pipe_t                                        o_p7_nxt,
+    input  stage7_t  i_p7,
+    input  ctx_s_t   i_s_rd,
+    input  logic     i_s_sbe,
+    input  logic     i_s_dbe,
+    input  job_rsp_t i_job_rsp,
+    output stage8_t  o_p7_nxt,
 
     // detection results
     input  det_rsp_t i_det,
     output det_rsp_t o_det,
 
     // stage 8
-    input  pipe_t               i_p8,
-    output logic                o_page_req,
-    input  logic                i_page_gnt,
-    input  logic   [PAGE_W-1:0] i_page,
-    input  logic   [WORD_W-1:0] i_ring,
-    input  logic   [WORD_W-1:0] i_word,
-    output ctx_a_t              o_a_new,
-    output out_t                o_out_nxt,
+    input  stage8_t               i_p8,
+    input  sample8_t              i_data8,
+    output logic                  o_page_req,
+    input  logic                  i_page_gnt,
+    input  logic     [PAGE_W-1:0] i_page,
+    input  logic     [WORD_W-1:0] i_ring,
+    input  logic     [WORD_W-1:0] i_word,
+    output ctx_a_t                o_a_new,
+    output out_t                  o_out_nxt,
 
     output logic o_tmr_err
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_t p7, p8;
-  pipe_t p7_nxt;
+  stage7_t p7;
+  stage8_t p8;
+  sample8_t data8;
   /* verilator lint_on UNUSEDSIGNAL */
+  stage8_t p7_nxt;
   logic [OFFSET_W+FREQ_W+1:0] unused_det;
   pend_abort_t [N_CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
   pend_abort_t [N_CARRIERS-1:0] cancel_nxt, cancel_r;
@@ -49,27 +48,48 @@ module tnd_seq_capture
   logic     [3:0] tmr_err;
   logic [N_CARRIERS-1:0] stage_sbe_nxt, stage_sbe_r;
   logic [N_CARRIERS-1:0] stage_dbe_nxt, stage_dbe_r;
-  logic                 stage_set;
-  logic                 stage_take;
-  ctx_a_t               a_new;
-  ctx_c_t               c_new;
-  ctx_s_t               s_new;
-  out_t                 out_nxt;
-  logic                 storing_mid;
-  logic                 page_gnt;
-  logic                 page_fail_mid;
-  logic                 storing_now;
-  logic                 det_req_now;
-  logic   [ PAGE_W-1:0] word_page;
-  logic   [N_NOTCH-1:0] engaged_now;
-  logic                 step_now;
+  logic                   stage_set;
+  logic                   stage_take;
+  ctx_a_t                 a_new;
+  ctx_c_t                 c_new;
+  staging_t               s_new;
+  out_t                   out_nxt;
+  logic                   storing_mid;
+  logic                   page_gnt;
+  logic                   page_fail_mid;
+  logic                   storing_now;
+  logic                   det_req_now;
+  logic     [ PAGE_W-1:0] word_page;
+  logic     [N_NOTCH-1:0] engaged_now;
+  logic                   step_now;
 
   assign p7 = i_p7;
   assign p8 = i_p8;
+  assign data8 = i_data8;
 
   // stage 7: staging word, job grant, pending abort
   always_comb begin
-    p7_nxt = p7;
+    p7_nxt = '0;
+    p7_nxt.visit = p7.visit;
+    p7_nxt.sample = p7.sample;
+    p7_nxt.ctrl_dbe = p7.ctrl_dbe;
+    p7_nxt.carrier = p7.carrier;
+    p7_nxt.spacing = p7.spacing;
+    p7_nxt.a = p7.a;
+    p7_nxt.a_lost = p7.a_lost;
+    p7_nxt.count = p7.count;
+    p7_nxt.fetch = p7.fetch;
+    p7_nxt.ctx_abort = p7.ctx_abort;
+    p7_nxt.held = p7.held;
+    p7_nxt.due = p7.due;
+    p7_nxt.entry = p7.entry;
+    p7_nxt.c = p7.c;
+    p7_nxt.open_now = p7.open_now;
+    p7_nxt.in_cap = p7.in_cap;
+    p7_nxt.k = p7.k;
+    p7_nxt.closing = p7.closing;
+    p7_nxt.dis_close = p7.dis_close;
+    p7_nxt.fcause = p7.fcause;
     p7_nxt.s = i_s_rd;
     p7_nxt.s_sbe = i_s_sbe && !p7.s_stale;
     p7_nxt.s_dbe = i_s_dbe && !p7.s_stale;
@@ -82,10 +102,6 @@ module tnd_seq_capture
                         || (p7.sample && p7.a.open && !p7.ctx_abort && p7.c.job_ok && !p7.c.aborted
                             && !p7_nxt.abort_nd && (p7.k >= K_W'(PAGE_ENTRIES))
                             && (p7.k[5:0] == '0));
-    p7_nxt.sample_value = i_s7_sample;
-    p7_nxt.gain = i_s7_gain;
-    p7_nxt.notch = i_s7_notch;
-    p7_nxt.notch_frac = i_s7_notch_frac;
   end
 
   // a result still due for a capture aborted after its request is dropped here, so
@@ -207,7 +223,7 @@ module tnd_seq_capture
   assign cancel_set = det_out && (page_fail_mid || ((p8.dis_close || p8.ctx_abort) && storing_mid));
   assign storing_now = p8.open_now ? page_gnt : (storing_mid && !page_fail_mid);
   assign word_page = page_gnt ? i_page : p8.s.cur;
-  assign engaged_now = {p8.notch[1].engaged, p8.notch[0].engaged};
+  assign engaged_now = {data8.notch[1].engaged, data8.notch[0].engaged};
   assign step_now      = p8.in_cap && !p8.open_now && (p8.c.step_off == '0)
                        && (engaged_now != p8.c.engaged);
 
@@ -276,11 +292,11 @@ module tnd_seq_capture
   );
 
   always_comb begin
-    s_new      = p8.s;
+    s_new.s    = p8.s;
     s_new.ring = i_ring;
-    if (p8.job_gnt) s_new.job = p8.job;
-    if (p8.open_now && page_gnt) s_new.head = i_page;
-    if (page_gnt) s_new.cur = i_page;
+    if (p8.job_gnt) s_new.s.job = p8.job;
+    if (p8.open_now && page_gnt) s_new.s.head = i_page;
+    if (page_gnt) s_new.s.cur = i_page;
   end
 
   always_comb begin
@@ -307,9 +323,9 @@ module tnd_seq_capture
 
     out_nxt.job_snap.valid = p8.in_cap && !p8.open_now && p8.c.job_ok && (p8.k == K_W'(SNAP_K));
     out_nxt.job_snap.job = p8.s.job;
-    out_nxt.job_snap.snap.notch = p8.notch;
-    out_nxt.job_snap.snap.notch_frac = p8.notch_frac;
-    out_nxt.job_snap.snap.gain = p8.gain;
+    out_nxt.job_snap.snap.notch = data8.notch;
+    out_nxt.job_snap.snap.notch_frac = data8.notch_frac;
+    out_nxt.job_snap.snap.gain = data8.gain;
 
     out_nxt.det_req.valid = det_req_now;
     out_nxt.det_req.job = p8.s.job;

@@ -49,63 +49,148 @@ package tnd_seq_pkg;
     logic [JOB_W-1:0]  job;
     logic [PAGE_W-1:0] head;
     logic [PAGE_W-1:0] cur;
-    logic [WORD_W-1:0] ring;
   } ctx_s_t;
+
+  // staging row: context s and the ring of the last 32 samples
+  typedef struct packed {
+    ctx_s_t            s;
+    logic [WORD_W-1:0] ring;
+  } staging_t;
 
   localparam ctx_a_t A_INIT = '{k: K_W'(GAP_MAX), default: '0};
 
   // a lost context walks no entry until the next tick
   localparam ctx_a_t A_LOST = '{k: K_W'(GAP_MAX), pos: '1, default: '0};
 
-  // one entry's state down the pipeline; fields fill in stage by stage
+  // plan fields that stages 7 and 8 write into the contexts
   typedef struct packed {
-    logic                                 visit;
+    logic [UW_IDX_W-1:0] uw;
+    logic [LEN_W-1:0]    length;
+    logic [START_W-1:0]  start;
+  } plan_ctx_t;
+
+  // stage records; a field enters in the stage that computes it and leaves after its last reader
+  typedef struct packed {
+    logic                 visit;
     logic sample;
-    logic                                 disabled;
-    logic                                 ctrl_dbe;
-    logic                                 a_lost;
-    logic                                 ctx_dbe;
-    logic                                 ctx_abort;
-    logic                                 held;
-    logic [CARRIER_W-1:0]                 carrier;
-    logic                                 restart;
-    logic                                 bank;
-    logic [SLOT_W-1:0]                    slot;
-    logic                                 spacing;
-    ctx_a_t                               a;
-    logic                                 has_entry;
-    logic [PLAN_CNT_W-1:0]                count;
-    logic                                 fetch;
-    logic                                 due;
-    logic                                 overlap;
-    logic [RING_W-1:0]                    late;
-    logic [PLAN_IDX_W-1:0]                plan_addr;
-    plan_entry_t                          entry;
-    ctx_c_t                               c;
-    logic                                 plan_dbe;
-    logic                                 open_now;
-    logic                                 plan_err;
-    drop_cause_e                          cause;
-    logic                                 in_cap;
-    logic [K_W-1:0]                       k;
-    logic                                 closing;
-    logic                                 dis_close;
-    logic                                 invalid;
-    logic                                 unsorted;
-    logic [FCAUSE_W-1:0]                  fcause;
-    ctx_s_t                               s;
-    logic                                 s_stale;
-    logic                                 s_sbe;
-    logic                                 s_dbe;
-    logic                                 job_gnt;
-    logic [JOB_W-1:0]                     job;
-    logic                                 abort_nd;
-    logic                                 need_page;
+    logic                 disabled;
+    logic                 ctrl_dbe;
+    logic [CARRIER_W-1:0] carrier;
+    logic                 restart;
+    logic                 bank;
+    logic [SLOT_W-1:0]    slot;
+    logic                 spacing;
+  } stage2_t;
+
+  typedef struct packed {
+    logic                  visit;
+    logic sample;
+    logic                  disabled;
+    logic                  ctrl_dbe;
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [SLOT_W-1:0]     slot;
+    logic                  spacing;
+    ctx_a_t                a;
+    logic                  a_lost;
+    logic [PLAN_CNT_W-1:0] count;
+    logic                  fetch;
+    logic [PLAN_IDX_W-1:0] plan_addr;
+  } stage3_t;
+
+  // stages 4 to 6
+  typedef struct packed {
+    logic                  visit;
+    logic sample;
+    logic                  ctrl_dbe;
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [SLOT_W-1:0]     slot;
+    logic                  spacing;
+    ctx_a_t                a;
+    logic                  a_lost;
+    logic [PLAN_CNT_W-1:0] count;
+    logic                  fetch;
+    logic [PLAN_IDX_W-1:0] plan_addr;
+    logic                  ctx_abort;
+    logic                  held;
+    logic                  due;
+    plan_entry_t           entry;
+    ctx_c_t                c;
+    logic                  plan_dbe;
+    logic                  open_now;
+    logic                  plan_err;
+    drop_cause_e           cause;
+    logic                  in_cap;
+    logic [K_W-1:0]        k;
+    logic                  closing;
+    logic                  dis_close;
+    logic                  invalid;
+    logic                  unsorted;
+  } stage4_t;
+
+  typedef struct packed {
+    logic                  visit;
+    logic sample;
+    logic                  ctrl_dbe;
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  spacing;
+    ctx_a_t                a;
+    logic                  a_lost;
+    logic [PLAN_CNT_W-1:0] count;
+    logic                  fetch;
+    logic                  ctx_abort;
+    logic                  held;
+    logic                  due;
+    plan_ctx_t             entry;
+    ctx_c_t                c;
+    logic                  open_now;
+    logic                  in_cap;
+    logic [K_W-1:0]        k;
+    logic                  closing;
+    logic                  dis_close;
+    logic [FCAUSE_W-1:0]   fcause;
+    logic                  s_stale;
+  } stage7_t;
+
+  typedef struct packed {
+    logic                  visit;
+    logic sample;
+    logic                  ctrl_dbe;
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  spacing;
+    ctx_a_t                a;
+    logic                  a_lost;
+    logic [PLAN_CNT_W-1:0] count;
+    logic                  fetch;
+    logic                  ctx_abort;
+    logic                  held;
+    logic                  due;
+    plan_ctx_t             entry;
+    ctx_c_t                c;
+    logic                  open_now;
+    logic                  in_cap;
+    logic [K_W-1:0]        k;
+    logic                  closing;
+    logic                  dis_close;
+    logic [FCAUSE_W-1:0]   fcause;
+    ctx_s_t                s;
+    logic                  s_sbe;
+    logic                  s_dbe;
+    logic                  job_gnt;
+    logic [JOB_W-1:0]      job;
+    logic                  abort_nd;
+    logic                  need_page;
+  } stage8_t;
+
+  // sample data of stage 8, kept in one copy
+  typedef struct packed {
+    logic [WORD_W-1:0]                    ring;
     entry_t                               sample_value;
     logic [GAIN_W-1:0]                    gain;
     notch_state_t [N_NOTCH-1:0]           notch;
     logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
-  } pipe_t;
+  } sample8_t;
 
   typedef struct packed {
     logic             valid;
@@ -119,7 +204,7 @@ package tnd_seq_pkg;
     logic                 s_err;
     logic [CARRIER_W-1:0] carrier;
     ctx_c_t               c;
-    ctx_s_t               s;
+    staging_t             s;
     buf_wr_t              buf_wr;
     link_wr_t             link_wr;
     chain_free_t          chain_free;

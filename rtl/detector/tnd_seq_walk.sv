@@ -14,14 +14,14 @@ module tnd_seq_walk
     input  carrier_cfg_t i_s1_ccfg,
     input  logic         i_s1_ccfg_dbe,
     input  carrier_evt_t i_spacing,
-    output pipe_t        o_p1,
+    output stage2_t      o_p1,
 
     // restart flags left by this cycle's sample, and carriers held by the sweep
     output logic [N_CARRIERS-1:0] o_silent,
     input  logic [N_CARRIERS-1:0] i_hold,
 
     // stage 2
-    input  pipe_t                        i_p2,
+    input  stage2_t                      i_p2,
     input  ctx_a_t                       i_a_rd,
     input  logic                         i_a_dbe,
     output logic                         o_idx_bank,
@@ -30,22 +30,23 @@ module tnd_seq_walk
     output logic                         o_plan_rd_en,
     output logic                         o_plan_rd_bank,
     output logic        [PLAN_IDX_W-1:0] o_plan_rd_addr,
-    output pipe_t                        o_p2_nxt,
+    output stage3_t                      o_p2_nxt,
 
     // stage 3
-    input  pipe_t       i_p3,
+    input  stage3_t     i_p3,
     input  ctx_c_t      i_c_rd,
     input  plan_entry_t i_plan_entry,
     input  logic        i_plan_dbe,
     input  logic        i_s3_ctx_dbe,
-    output pipe_t       o_p3_nxt,
+    output stage4_t     o_p3_nxt,
 
     output logic o_tmr_err
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_t p1, p2, p3;
-  pipe_t p2_nxt, p3_nxt;
+  stage2_t p1, p2;
+  stage3_t p2_nxt, p3;
+  stage4_t p3_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2*IN_W-1:0] unused_s1_sample;
   logic [CCFG_W-2:0] unused_s1_ccfg;
@@ -60,6 +61,10 @@ module tnd_seq_walk
   logic                 held_now;
   logic   [START_W-1:0] lateness;
   logic   [    K_W-1:0] close_k;
+  logic                 has_entry;
+  logic                 ctx_dbe;
+  logic   [ RING_W-1:0] late;
+  logic                 overlap;
 
   assign p2 = i_p2;
   assign p3 = i_p3;
@@ -137,17 +142,26 @@ module tnd_seq_walk
   assign due_early = a_norm.fetched
                    && ((a_norm.counter >= a_norm.start) || (a_norm.fcause == FC_CTRL));
 
+  assign has_entry = p2.sample && (a_norm.pos < i_idx.count);
+
   always_comb begin
-    p2_nxt           = p2;
+    p2_nxt           = '0;
+    p2_nxt.visit     = p2.visit;
+    p2_nxt.sample    = p2.sample;
+    p2_nxt.disabled  = p2.disabled;
+    p2_nxt.ctrl_dbe  = p2.ctrl_dbe;
+    p2_nxt.carrier   = p2.carrier;
+    p2_nxt.bank      = p2.bank;
+    p2_nxt.slot      = p2.slot;
+    p2_nxt.spacing   = p2.spacing;
     p2_nxt.a         = a_norm;
     p2_nxt.a_lost    = p2.visit && i_a_dbe;
     p2_nxt.count     = i_idx.count;
-    p2_nxt.has_entry = p2.sample && (a_norm.pos < i_idx.count);
-    p2_nxt.fetch     = p2_nxt.has_entry && !a_norm.fetched;
+    p2_nxt.fetch     = has_entry && !a_norm.fetched;
     p2_nxt.plan_addr = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
   end
 
-  assign o_plan_rd_en   = p2_nxt.has_entry && (p2_nxt.fetch || due_early);
+  assign o_plan_rd_en   = has_entry && (p2_nxt.fetch || due_early);
   assign o_plan_rd_bank = a_norm.bank;
   assign o_plan_rd_addr = p2_nxt.plan_addr;
 
@@ -180,18 +194,30 @@ module tnd_seq_walk
       .o_err  (tmr_err[2])
   );
 
+  assign ctx_dbe = p3.sample && (ctx_dbe_now || pend_dbe_r[p3.carrier]);
+  assign late = lateness[RING_W-1:0];
+  assign overlap = p3.a.open || (lateness > START_W'(LATE_MAX))
+                 || (p3.a.k <= K_W'(WINDOW_HALF) + K_W'(late));
+
   always_comb begin
-    p3_nxt = p3;
-    p3_nxt.ctx_dbe = p3.sample && (ctx_dbe_now || pend_dbe_r[p3.carrier]);
-    p3_nxt.ctx_abort = p3_nxt.ctx_dbe && held_now;
+    p3_nxt = '0;
+    p3_nxt.visit = p3.visit;
+    p3_nxt.sample = p3.sample;
+    p3_nxt.carrier = p3.carrier;
+    p3_nxt.bank = p3.bank;
+    p3_nxt.slot = p3.slot;
+    p3_nxt.spacing = p3.spacing;
+    p3_nxt.a = p3.a;
+    p3_nxt.a_lost = p3.a_lost;
+    p3_nxt.count = p3.count;
+    p3_nxt.fetch = p3.fetch;
+    p3_nxt.plan_addr = p3.plan_addr;
+    p3_nxt.ctx_abort = ctx_dbe && held_now;
     p3_nxt.held = held_now;
     p3_nxt.ctrl_dbe = p3.ctrl_dbe || (p3.disabled && (ctx_dbe_now || pend_dbe_r[p3.carrier]));
     // an entry fetched with a double-bit error acts at once, because its start is unknown
     p3_nxt.due = p3.sample && p3.a.fetched && !i_hold[p3.carrier]
                && ((p3.a.counter >= p3.a.start) || (p3.a.fcause == FC_CTRL));
-    p3_nxt.late = lateness[RING_W-1:0];
-    p3_nxt.overlap  = p3.a.open || (lateness > START_W'(LATE_MAX))
-                    || (p3.a.k <= K_W'(WINDOW_HALF) + K_W'(lateness[RING_W-1:0]));
     p3_nxt.entry = i_plan_entry;
     p3_nxt.plan_dbe = i_plan_dbe;
     p3_nxt.c = i_c_rd;
@@ -202,9 +228,9 @@ module tnd_seq_walk
       FC_SHORT:    p3_nxt.cause = CAUSE_PLAN_SHORT;
       FC_CTRL:     p3_nxt.cause = CAUSE_CTRL_MEM;
       default: begin
-        if (i_plan_dbe || p3_nxt.ctx_dbe) begin
+        if (i_plan_dbe || ctx_dbe) begin
           p3_nxt.cause = CAUSE_CTRL_MEM;
-        end else if (p3_nxt.overlap) begin
+        end else if (overlap) begin
           p3_nxt.cause = CAUSE_PLAN_OVERLAP;
         end
       end
@@ -212,7 +238,7 @@ module tnd_seq_walk
     p3_nxt.open_now = p3_nxt.due && (p3_nxt.cause == CAUSE_NONE);
     p3_nxt.plan_err = p3_nxt.due && (p3_nxt.cause != CAUSE_NONE);
     p3_nxt.in_cap = p3.sample && ((p3.a.open && !p3_nxt.ctx_abort) || p3_nxt.open_now);
-    p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(p3_nxt.late);
+    p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(late);
     p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k) && !p3_nxt.ctx_abort;
     p3_nxt.dis_close = p3.disabled && held_now;
     p3_nxt.invalid   = (i_plan_entry.modulation == MOD_W'(MOD_RSVD))

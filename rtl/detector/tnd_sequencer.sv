@@ -62,14 +62,17 @@ module tnd_sequencer
   localparam int INIT_W = CARRIER_W + 1;
   localparam int A_W = $bits(ctx_a_t);
   localparam int C_W = $bits(ctx_c_t);
-  localparam int S_W = $bits(ctx_s_t);
+  localparam int S_W = $bits(staging_t);
   localparam int A_CHECK_W = secded_check_w(A_W);
   localparam int C_CHECK_W = secded_check_w(C_W);
 
-  // one record for every stage; the late stages leave early fields unread
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_t p1, p2, p3, p4, p5, p6, p7, p8;
-  pipe_t p2_nxt, p3_nxt, p7_in, p7_nxt;
+  stage2_t p1, p2;
+  stage3_t p2_nxt, p3;
+  stage4_t p3_nxt, p4, p5, p6;
+  stage7_t p7_in, p7;
+  stage8_t p7_nxt, p8;
+  sample8_t data7_nxt, data8;
   /* verilator lint_on UNUSEDSIGNAL */
   logic init_done;
   logic [INIT_W-1:0] init_cnt_nxt, init_cnt_r;
@@ -101,12 +104,12 @@ module tnd_sequencer
   logic                       c_we;
   logic   [    CARRIER_W-1:0] c_waddr;
   logic c_sbe, c_dbe;
-  logic                   c_rd_en_r;
+  logic                     c_rd_en_r;
 
-  logic   [      S_W-1:0] s_rd;
-  ctx_s_t                 s_wr;
-  logic                   s_we;
-  logic   [CARRIER_W-1:0] s_waddr;
+  staging_t                 s_rd;
+  staging_t                 s_wr;
+  logic                     s_we;
+  logic     [CARRIER_W-1:0] s_waddr;
   logic s_sbe, s_dbe;
   logic      [    WORD_W-1:0] ring_ins;
   logic      [    WORD_W-1:0] word;
@@ -133,6 +136,8 @@ module tnd_sequencer
   logic                       s_stale;
   logic                       s_sbe_used;
   logic                       s_dbe_used;
+  logic      [           8:2] pipe_err;
+  sample8_t                   data8_r;
 
   out_t out_nxt, out_r;
   job_req_t job_req_r;
@@ -395,39 +400,36 @@ module tnd_sequencer
       .i_wr_en     (s_we),
       .i_wr_carrier(s_waddr),
       .i_wr_data   (s_wr),
-      .i_ring      (p8.s.ring),
+      .i_ring      (data8.ring),
       .i_insert    (p8.sample),
       .i_ring_pos  (p8.a.ring_pos),
-      .i_sample    (p8.sample_value),
+      .i_sample    (data8.sample_value),
       .i_rotate    (p8.a.ring_pos - p8.k[RING_W-1:0]),
       .o_ring      (ring_ins),
       .o_word      (word)
   );
 
   tnd_seq_capture u_capture (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_p7           (p7),
-      .i_s_rd         (ctx_s_t'(s_rd)),
-      .i_s_sbe        (s_sbe),
-      .i_s_dbe        (s_dbe),
-      .i_job_rsp      (i_job_rsp),
-      .i_s7_sample    (i_s7_sample),
-      .i_s7_gain      (i_s7_gain),
-      .i_s7_notch     (i_s7_notch),
-      .i_s7_notch_frac(i_s7_notch_frac),
-      .o_p7_nxt       (p7_nxt),
-      .i_det          (i_det),
-      .o_det          (o_det),
-      .i_p8           (p8),
-      .o_page_req     (o_page_req),
-      .i_page_gnt     (i_page_gnt),
-      .i_page         (i_page),
-      .i_ring         (ring_ins),
-      .i_word         (word),
-      .o_a_new        (a_new),
-      .o_out_nxt      (out_nxt),
-      .o_tmr_err      (capture_tmr_err)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_p7      (p7),
+      .i_s_rd    (s_rd.s),
+      .i_s_sbe   (s_sbe),
+      .i_s_dbe   (s_dbe),
+      .i_job_rsp (i_job_rsp),
+      .o_p7_nxt  (p7_nxt),
+      .i_det     (i_det),
+      .o_det     (o_det),
+      .i_p8      (p8),
+      .i_data8   (data8),
+      .o_page_req(o_page_req),
+      .i_page_gnt(i_page_gnt),
+      .i_page    (i_page),
+      .i_ring    (ring_ins),
+      .i_word    (word),
+      .o_a_new   (a_new),
+      .o_out_nxt (out_nxt),
+      .o_tmr_err (capture_tmr_err)
   );
 
   assign a_we = !init_done || p8.visit;
@@ -461,7 +463,26 @@ module tnd_sequencer
   assign s_dbe_used = s_dbe && !p7.s_stale;
 
   always_comb begin
-    p7_in = p6;
+    p7_in = '0;
+    p7_in.visit = p6.visit;
+    p7_in.sample = p6.sample;
+    p7_in.ctrl_dbe = p6.ctrl_dbe;
+    p7_in.carrier = p6.carrier;
+    p7_in.spacing = p6.spacing;
+    p7_in.a = p6.a;
+    p7_in.a_lost = p6.a_lost;
+    p7_in.count = p6.count;
+    p7_in.fetch = p6.fetch;
+    p7_in.ctx_abort = p6.ctx_abort;
+    p7_in.held = p6.held;
+    p7_in.due = p6.due;
+    p7_in.entry = '{uw: p6.entry.uw, length: p6.entry.length, start: p6.entry.start};
+    p7_in.c = p6.c;
+    p7_in.open_now = p6.open_now;
+    p7_in.in_cap = p6.in_cap;
+    p7_in.k = p6.k;
+    p7_in.closing = p6.closing;
+    p7_in.dis_close = p6.dis_close;
     p7_in.s_stale = s_stale;
     p7_in.fcause = fetch_cause(p6.plan_dbe, p6.invalid || geo_bad_code, p6.unsorted,
                                p6.entry.length < geo_n_symbols);
@@ -478,50 +499,99 @@ module tnd_sequencer
     end
   end
 
-  // the records carry context state, so they are kept in three copies and voted at every stage
-  localparam int PIPE_W = $bits(pipe_t);
+  // stage records, voted at every stage
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage2_t))
+  ) u_pipe2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p1),
+      .o_q    (p2),
+      .o_err  (pipe_err[2])
+  );
 
-  pipe_t       pipe_d    [2:8];
-  pipe_t       pipe_q    [  3] [2:8];
-  pipe_t       pipe_v    [2:8];
-  logic  [8:2] pipe_diff;
-  logic        pipe_err;
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage3_t))
+  ) u_pipe3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p2_nxt),
+      .o_q    (p3),
+      .o_err  (pipe_err[3])
+  );
 
-  assign pipe_d[2] = p1;
-  assign pipe_d[3] = p2_nxt;
-  assign pipe_d[4] = p3_nxt;
-  assign pipe_d[5] = p4;
-  assign pipe_d[6] = p5;
-  assign pipe_d[7] = p7_in;
-  assign pipe_d[8] = p7_nxt;
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage4_t))
+  ) u_pipe4 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p3_nxt),
+      .o_q    (p4),
+      .o_err  (pipe_err[4])
+  );
 
-  for (genvar c = 0; c < 3; c++) begin : g_pipe_copy
-    for (genvar s = 2; s <= 8; s++) begin : g_pipe_stage
-      tnd_tmr_copy #(
-          .WIDTH(PIPE_W)
-      ) u_pipe (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_d    (pipe_d[s]),
-          .o_q    (pipe_q[c][s])
-      );
-    end
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage4_t))
+  ) u_pipe5 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p4),
+      .o_q    (p5),
+      .o_err  (pipe_err[5])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage4_t))
+  ) u_pipe6 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p5),
+      .o_q    (p6),
+      .o_err  (pipe_err[6])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage7_t))
+  ) u_pipe7 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p7_in),
+      .o_q    (p7),
+      .o_err  (pipe_err[7])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(stage8_t))
+  ) u_pipe8 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (p7_nxt),
+      .o_q    (p8),
+      .o_err  (pipe_err[8])
+  );
+
+  // staging ring word and front-end sample, one copy
+  always_comb begin
+    data7_nxt              = '0;
+    data7_nxt.ring         = s_rd.ring;
+    data7_nxt.sample_value = i_s7_sample;
+    data7_nxt.gain         = i_s7_gain;
+    data7_nxt.notch        = i_s7_notch;
+    data7_nxt.notch_frac   = i_s7_notch_frac;
   end
 
-  for (genvar s = 2; s <= 8; s++) begin : g_pipe_vote
-    assign pipe_v[s]    = (pipe_q[0][s] & pipe_q[1][s]) | (pipe_q[1][s] & pipe_q[2][s])
-                        | (pipe_q[0][s] & pipe_q[2][s]);
-    assign pipe_diff[s] = (pipe_q[0][s] != pipe_q[1][s]) || (pipe_q[1][s] != pipe_q[2][s]);
+  always_ff @(posedge i_clk) begin
+    data8_r <= data7_nxt;
   end
 
-  assign pipe_err = |pipe_diff;
-  assign p2 = pipe_v[2];
-  assign p3 = pipe_v[3];
-  assign p4 = pipe_v[4];
-  assign p5 = pipe_v[5];
-  assign p6 = pipe_v[6];
-  assign p7 = pipe_v[7];
-  assign p8 = pipe_v[8];
+  assign data8 = data8_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -532,7 +602,7 @@ module tnd_sequencer
   end
 
   // protection
-  assign o_prot.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || pipe_err
+  assign o_prot.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
                         || sweep_prot.tmr_err;
   assign plan_used = p3.fetch || p3_nxt.due;
   assign o_prot.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe_used
