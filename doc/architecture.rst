@@ -317,10 +317,9 @@ tnd_egress            12,591        1,733.0      561       1,318     +500.8     
 ====================  ============  ===========  ========  ========  ==========  ========================================================
 
 The registers of the notch bank outside the copies are listed below by
-class, with the widths declared in the RTL after the split into stage
-modules. Synthesis removes the bits that are never read, such as the sample
-fields of the entry after stage 4 and the configuration fields that no stage
-reads, so the netlist of commit b200085 holds fewer of them (1,310). The bank
+class, with the widths declared in the RTL. Synthesis removes the bits that
+are never read, so the netlist holds fewer of them (1,310 at commit b200085,
+before the entry control and the settings moved into the copies). The bank
 holds no queue, no table and no flop array in place of a RAM.
 
 ===============================================================  =============
@@ -333,9 +332,9 @@ data registers inside ``tnd_notch_zero``, ``tnd_notch_adapt``    482
 and ``tnd_notch_power`` (both notches)
 stage-6 and stage-7 outputs (engaged, ``o_s7_state``,            26
 ``o_s7_frac``)
-entry and carrier configuration delay line, stages 2 to 8        490
+input sample (I and Q), stages 2 to 4                            72
 check bits carried by tokens, stages 3 to 8                      60
-valid bits and protection events (reset)                         12
+protection events (reset)                                        5
 ===============================================================  =============
 
 With its request split over two cycles and every protection event

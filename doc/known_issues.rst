@@ -234,6 +234,10 @@ Weaknesses
   the write computes new check bits, so an upset there is stored as valid.
   The stage-8 register of the staging word and the front-end sample data is
   one copy as well, with the same effect on one staged sample.
+* In the front end, the intermediate results that decide a notch engage or
+  an AGC step (engage conditions, ``o_s5_notch``, the capture flags from the
+  sequencer) are single copies, so an upset there can change one engage
+  decision or one gain step of one carrier, which is then kept as state.
 * The sweep of entries left at a tick holds the snapshot of one tick. A tick
   that comes while it runs is outside the specification and only an
   assertion reports it. The bound of 2,048 cycles is worked out from the

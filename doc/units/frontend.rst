@@ -495,12 +495,20 @@ these registers are state. Every one of them is kept in three copies
 next stage and the stage-8 encoder always take the voted value. In ingress the
 stage-3 register holds the whole row and the later stages hold in_pow,
 agc_pow and the AGC control fields (gain, base, step_done, eng_last, settle).
-In the notch bank stages 3 and 4 hold the whole row, stages 5 to 8 hold the
-fields of each notch with the new values written in as they are computed, and
-the control fields engaged, hold and engage_new travel beside them. The AGC
-detection flags are a TMR register. A single upset in one copy is masked, and
-the disagreement lasts exactly one cycle, so it raises ``o_prot.tmr_err`` for
-exactly one cycle.
+In the notch bank stages 3 to 8 hold the fields of each notch, with the new
+values written in as they are computed, and the control fields engaged, hold
+and engage_new travel beside them in a record of their own, so the notch
+records leave them out. The AGC detection flags are a TMR register.
+
+The entry delay lines carry the same kind of state. The valid, token and
+carrier fields of an entry give the context write its enable, mode and
+address, and the carrier settings of stage 1 (``enable``, the notch and AGC
+fields and the read error) decide what the entry does. They are voted
+registers at every stage: stages 1 to 8 in ``tnd_ingress_admit``, the AGC
+settings in stages 2 and 3 of ingress, and stages 2 to 8 (settings 2 to 6) in
+the notch bank. The input sample of the entry (I and Q) is data and travels in
+one copy. A single upset in one copy is masked, and the disagreement lasts
+exactly one cycle, so it raises ``o_prot.tmr_err`` for exactly one cycle.
 
 The intermediate results of the arithmetic (products, differences, squares
 and the values inside the adaptation and power steps) are single copies. An

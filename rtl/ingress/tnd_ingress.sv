@@ -76,7 +76,7 @@ module tnd_ingress
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg, i_det};
 
-  logic      [      3:0] tmr_err;
+  logic      [      5:0] tmr_err;
 
   // context ram
 
@@ -239,20 +239,48 @@ module tnd_ingress
 
   // agc
 
-  logic         [    GAIN_W-1:0] s8_gain;
-  logic         [    GAIN_W-1:0] s8_base;
-  logic         [N_CARRIERS-1:0] det_flag;
-  logic         [N_CARRIERS-1:0] det_flag_nxt;
-  logic                          s5_det_clear;
-  logic                          s8_step_done;
-  logic         [   N_NOTCH-1:0] s8_eng_last;
-  logic         [  SETTLE_W-1:0] s8_settle;
-  carrier_cfg_t                  ccfg_r       [2:3];
+  logic [    GAIN_W-1:0] s8_gain;
+  logic [    GAIN_W-1:0] s8_base;
+  logic [N_CARRIERS-1:0] det_flag;
+  logic [N_CARRIERS-1:0] det_flag_nxt;
+  logic                  s5_det_clear;
+  logic                  s8_step_done;
+  logic [   N_NOTCH-1:0] s8_eng_last;
+  logic [  SETTLE_W-1:0] s8_settle;
 
-  always_ff @(posedge i_clk) begin
-    ccfg_r[2] <= o_s1_ccfg;
-    ccfg_r[3] <= ccfg_r[2];
-  end
+  // the carrier's agc settings, voted like the context they steer
+  typedef struct packed {
+    logic [GAIN_W-1:0] agc_target;
+    logic [GAIN_W-1:0] agc_init_gain;
+  } setting_t;
+
+  setting_t s1_setting;
+  setting_t s2_setting;
+  setting_t s3_setting;
+
+  assign s1_setting = '{agc_target: o_s1_ccfg.agc_target, agc_init_gain: o_s1_ccfg.agc_init_gain};
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(setting_t))
+  ) u_s2_setting (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (s1_setting),
+      .o_q    (s2_setting),
+      .o_err  (tmr_err[4])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(setting_t))
+  ) u_s3_setting (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (s2_setting),
+      .o_q    (s3_setting),
+      .o_err  (tmr_err[5])
+  );
 
   tnd_agc #(
       .POW_W   (AGC_POW_W),
@@ -272,8 +300,8 @@ module tnd_ingress
       .i_s3_step_done    (s3_ctx.step_done),
       .i_s3_eng_last     (s3_ctx.eng_last),
       .i_s3_settle       (s3_ctx.settle),
-      .i_s3_target       (ccfg_r[3].agc_target),
-      .i_s3_init_gain    (ccfg_r[3].agc_init_gain),
+      .i_s3_target       (s3_setting.agc_target),
+      .i_s3_init_gain    (s3_setting.agc_init_gain),
       .i_s4_capture_open (i_s4_capture_open),
       .i_s4_capture_first(i_s4_capture_first),
       .i_s5_notch        (i_s5_notch),

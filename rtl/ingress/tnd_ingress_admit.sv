@@ -35,11 +35,31 @@ module tnd_ingress_admit
   localparam int ST_LAST = FE_ST_WRITE;
   localparam int HISTORY = MIN_SPACING - 1;
 
+  typedef struct packed {
+    logic                 valid;
+    logic                 token;
+    logic [CARRIER_W-1:0] carrier;
+  } visit_t;
+
+  // the carrier configuration without its reserved bits
+  typedef struct packed {
+    logic [GAIN_W-1:0]         agc_init_gain;
+    logic [GAIN_W-1:0]         agc_target;
+    logic [3:0]                mu_shift;
+    logic [N_NOTCH*KSEL_W-1:0] notch_ksel;
+    logic [N_NOTCH-1:0]        notch_enable;
+    logic                      enable;
+    logic                      ccfg_dbe;
+  } setting_t;
+
   // the channelizer packs 12-bit i and q into 16-bit halves
   logic unused_tdata;
   assign unused_tdata = ^{i_axis_tdata[31:28], i_axis_tdata[15:12]};
 
-  logic        [          4:0] tmr_err;
+  logic unused_rsvd;
+  assign unused_rsvd = ^i_ccfg_rdata.rsvd;
+
+  logic        [          5:0] tmr_err;
 
   // beats and scrub tokens
 
@@ -61,13 +81,14 @@ module tnd_ingress_admit
   logic signed [     IN_W-1:0] s0_i_r;
   logic signed [     IN_W-1:0] s0_q_r;
   logic                        s0_enter;
-  logic        [    ST_LAST:1] valid_r;
-  fe_entry_t   [    ST_LAST:1] entry_r;
+  visit_t      [    ST_LAST:1] visit_d;
+  visit_t      [    ST_LAST:1] visit;
+  logic        [    ST_LAST:1] visit_err;
 
   always_comb begin
     sweep_busy = s0_enter && (s0_carrier_r == sweep_ptr);
     for (int s = 1; s < HISTORY; s++) begin
-      if (valid_r[s] && (entry_r[s].carrier == sweep_ptr)) sweep_busy = 1'b1;
+      if (visit[s].valid && (visit[s].carrier == sweep_ptr)) sweep_busy = 1'b1;
     end
   end
 
@@ -149,23 +170,20 @@ module tnd_ingress_admit
     s0_q_r       <= beat_take ? $signed(i_axis_tdata[16+IN_W-1:16]) : '0;
   end
 
-  carrier_cfg_t                  s1_ccfg_r;
-  logic                          s1_ccfg_dbe_r;
-
-  logic                          busy_sample;
-  logic                          busy_any;
-  logic                          s0_sample;
-  logic                          s0_lost;
-  logic         [N_CARRIERS-1:0] lost_nxt;
-  logic         [N_CARRIERS-1:0] lost_r;
+  logic                  busy_sample;
+  logic                  busy_any;
+  logic                  s0_sample;
+  logic                  s0_lost;
+  logic [N_CARRIERS-1:0] lost_nxt;
+  logic [N_CARRIERS-1:0] lost_r;
 
   always_comb begin
     busy_sample = 1'b0;
     busy_any    = 1'b0;
     for (int s = 1; s <= HISTORY; s++) begin
-      if (valid_r[s] && entry_r[s].carrier == s0_carrier_r) begin
+      if (visit[s].valid && visit[s].carrier == s0_carrier_r) begin
         busy_any = 1'b1;
-        if (!entry_r[s].token) busy_sample = 1'b1;
+        if (!visit[s].token) busy_sample = 1'b1;
       end
     end
   end
@@ -193,34 +211,88 @@ module tnd_ingress_admit
       .o_err  (tmr_err[4])
   );
 
-  // entry delay line
+  // entry delay line; valid, token and carrier steer the context accesses of every unit and
+  // the stage-1 settings decide what an entry is, so they are voted, and the sample is data
+  setting_t               s0_setting;
+  setting_t               s1_setting;
+  logic signed [IN_W-1:0] s1_i_r;
+  logic signed [IN_W-1:0] s1_q_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[ST_LAST-1:1], s0_enter};
+  assign visit_d[1] = '{valid: s0_enter, token: s0_token_r || s0_lost, carrier: s0_carrier_r};
+
+  for (genvar s = 1; s <= ST_LAST; s++) begin : g_visit
+    if (s > 1) begin : g_carry
+      assign visit_d[s] = visit[s-1];
     end
+
+    tnd_tmr_reg #(
+        .WIDTH($bits(visit_t))
+    ) u_visit (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (visit_d[s]),
+        .o_q    (visit[s]),
+        .o_err  (visit_err[s])
+    );
   end
+
+  always_comb begin
+    s0_setting = '0;
+    if (!s0_lost) begin
+      s0_setting.agc_init_gain = i_ccfg_rdata.agc_init_gain;
+      s0_setting.agc_target    = i_ccfg_rdata.agc_target;
+      s0_setting.mu_shift      = i_ccfg_rdata.mu_shift;
+      s0_setting.notch_ksel    = i_ccfg_rdata.notch_ksel;
+      s0_setting.notch_enable  = i_ccfg_rdata.notch_enable;
+      s0_setting.enable        = i_ccfg_rdata.enable;
+    end
+    s0_setting.ccfg_dbe = s0_lost;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(setting_t))
+  ) u_s1_setting (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (s0_setting),
+      .o_q    (s1_setting),
+      .o_err  (tmr_err[5])
+  );
 
   always_ff @(posedge i_clk) begin
-    entry_r[1].valid   <= s0_enter;
-    entry_r[1].token   <= s0_token_r || s0_lost;
-    entry_r[1].carrier <= s0_carrier_r;
-    entry_r[1].i       <= s0_i_r;
-    entry_r[1].q       <= s0_q_r;
-    s1_ccfg_r          <= s0_lost ? '0 : i_ccfg_rdata;
-    s1_ccfg_dbe_r      <= s0_lost;
-    for (int s = 2; s <= ST_LAST; s++) entry_r[s] <= entry_r[s-1];
+    s1_i_r <= s0_i_r;
+    s1_q_r <= s0_q_r;
   end
 
-  assign o_valid       = valid_r;
-  assign o_entry       = entry_r;
-  assign o_s0_i        = s0_i_r;
-  assign o_s0_q        = s0_q_r;
-  assign o_s1_ccfg     = s1_ccfg_r;
-  assign o_s1_ccfg_dbe = s1_ccfg_dbe_r;
-  assign o_tmr_err     = |tmr_err;
+  always_comb begin
+    for (int s = 1; s <= ST_LAST; s++) begin
+      o_valid[s]         = visit[s].valid;
+      o_entry[s]         = '0;
+      o_entry[s].valid   = visit[s].valid;
+      o_entry[s].token   = visit[s].token;
+      o_entry[s].carrier = visit[s].carrier;
+    end
+    o_entry[1].i = s1_i_r;
+    o_entry[1].q = s1_q_r;
+  end
+
+  assign o_s0_i = s0_i_r;
+  assign o_s0_q = s0_q_r;
+
+  always_comb begin
+    o_s1_ccfg               = '0;
+    o_s1_ccfg.agc_init_gain = s1_setting.agc_init_gain;
+    o_s1_ccfg.agc_target    = s1_setting.agc_target;
+    o_s1_ccfg.mu_shift      = s1_setting.mu_shift;
+    o_s1_ccfg.notch_ksel    = s1_setting.notch_ksel;
+    o_s1_ccfg.notch_enable  = s1_setting.notch_enable;
+    o_s1_ccfg.enable        = s1_setting.enable;
+  end
+
+  assign o_s1_ccfg_dbe = s1_setting.ccfg_dbe;
+  assign o_tmr_err     = |{tmr_err, visit_err};
 
   // events
 
@@ -245,29 +317,31 @@ module tnd_ingress_admit
 `ifndef SYNTHESIS
   // nothing enters before initialization
   a_no_entry_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> i_init_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) visit[1].valid |-> i_init_done);
 
   for (genvar s = 2; s <= ST_LAST; s++) begin : g_history
     // two samples of a carrier are at least eight entries apart
     a_spacing :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r[1] && !entry_r[1].token && valid_r[s] && !entry_r[s].token)
-        |-> (entry_r[s].carrier != entry_r[1].carrier));
+      (visit[1].valid && !visit[1].token && visit[s].valid && !visit[s].token)
+        |-> (visit[s].carrier != visit[1].carrier));
 
     // a token never follows any entry of its carrier within seven cycles
     a_token_gap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r[1] && entry_r[1].token && valid_r[s] && (s <= HISTORY + 1))
-        |-> (entry_r[s].carrier != entry_r[1].carrier));
+      (visit[1].valid && visit[1].token && visit[s].valid && (s <= HISTORY + 1))
+        |-> (visit[s].carrier != visit[1].carrier));
 
     a_valid_align :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[s] == $past(valid_r[s-1]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) visit[s].valid == $past(
+        visit[s-1].valid
+    ));
   end
 
   // disabled carriers never enter as samples
   a_enabled_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (valid_r[1] && !entry_r[1].token) |-> s1_ccfg_r.enable);
+    (visit[1].valid && !visit[1].token) |-> s1_setting.enable);
 
   a_event_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(evt_r.spacing && evt_r.disabled));

@@ -21,31 +21,94 @@ module tnd_notch_bank
 
   localparam int ST_LAST = FE_ST_WRITE;
 
-  // only the notch fields of the global configuration are used
+  // only the notch fields of the global configuration and the carrier's are used
   logic unused_cfg;
-  assign unused_cfg = ^i_cfg;
+  assign unused_cfg = ^{i_cfg, i_s1_ccfg};
 
-  // entry delay line
+  // entry delay line; valid, token and carrier steer the context write and the settings steer
+  // the filters, so both are voted at every stage, and the sample travels in one copy
+  localparam int SET_LAST = 6;
 
-  logic [ST_LAST:2] valid_r;
-  fe_entry_t    entry_r [2:ST_LAST];
-  carrier_cfg_t ccfg_r  [2:ST_LAST];
+  typedef struct packed {
+    logic                 token;
+    logic [CARRIER_W-1:0] carrier;
+  } visit_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 2; s <= ST_LAST; s++) valid_r[s] <= 1'b0;
-    end else begin
-      valid_r[2] <= i_s1_entry.valid;
-      for (int s = 3; s <= ST_LAST; s++) valid_r[s] <= valid_r[s-1];
+  typedef struct packed {
+    logic [3:0]                mu_shift;
+    logic [N_NOTCH*KSEL_W-1:0] notch_ksel;
+    logic [N_NOTCH-1:0]        notch_enable;
+  } setting_t;
+
+  logic        [ ST_LAST:2] valid_r;
+  logic                     valid_err;
+  visit_t      [ ST_LAST:2] visit_d;
+  visit_t      [ ST_LAST:2] visit;
+  logic        [ ST_LAST:2] visit_err;
+  setting_t    [SET_LAST:2] setting_d;
+  setting_t    [SET_LAST:2] setting;
+  logic        [SET_LAST:2] setting_err;
+  logic signed [  IN_W-1:0] sample_i_r  [2:4];
+  logic signed [  IN_W-1:0] sample_q_r  [2:4];
+
+  assign visit_d[2] = '{token: i_s1_entry.token, carrier: i_s1_entry.carrier};
+  assign setting_d[2] = '{
+          mu_shift: i_s1_ccfg.mu_shift,
+          notch_ksel: i_s1_ccfg.notch_ksel,
+          notch_enable: i_s1_ccfg.notch_enable
+      };
+
+  tnd_tmr_reg #(
+      .WIDTH(ST_LAST - 1)
+  ) u_valid_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({valid_r[ST_LAST-1:2], i_s1_entry.valid}),
+      .o_q    (valid_r),
+      .o_err  (valid_err)
+  );
+
+  for (genvar s = 2; s <= ST_LAST; s++) begin : g_visit
+    if (s > 2) begin : g_carry
+      assign visit_d[s] = visit[s-1];
     end
+
+    tnd_tmr_reg #(
+        .WIDTH($bits(visit_t))
+    ) u_visit (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (visit_d[s]),
+        .o_q    (visit[s]),
+        .o_err  (visit_err[s])
+    );
+  end
+
+  for (genvar s = 2; s <= SET_LAST; s++) begin : g_setting
+    if (s > 2) begin : g_carry
+      assign setting_d[s] = setting[s-1];
+    end
+
+    tnd_tmr_reg #(
+        .WIDTH($bits(setting_t))
+    ) u_setting (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (1'b1),
+        .i_d    (setting_d[s]),
+        .o_q    (setting[s]),
+        .o_err  (setting_err[s])
+    );
   end
 
   always_ff @(posedge i_clk) begin
-    entry_r[2] <= i_s1_entry;
-    ccfg_r[2]  <= i_s1_ccfg;
-    for (int s = 3; s <= ST_LAST; s++) begin
-      entry_r[s] <= entry_r[s-1];
-      ccfg_r[s]  <= ccfg_r[s-1];
+    sample_i_r[2] <= i_s1_entry.i;
+    sample_q_r[2] <= i_s1_entry.q;
+    for (int s = 3; s <= 4; s++) begin
+      sample_i_r[s] <= sample_i_r[s-1];
+      sample_q_r[s] <= sample_q_r[s-1];
     end
   end
 
@@ -75,8 +138,8 @@ module tnd_notch_bank
       .o_s2_sbe   (read_sbe),
       .o_s2_dbe   (read_dbe),
       .i_we       (valid_r[ST_LAST]),
-      .i_token    (entry_r[ST_LAST].token),
-      .i_waddr    (entry_r[ST_LAST].carrier),
+      .i_token    (visit[ST_LAST].token),
+      .i_waddr    (visit[ST_LAST].carrier),
       .i_wdata    (ctx_write),
       .o_init_done(init_done),
       .o_tmr_err  (init_err)
@@ -113,7 +176,7 @@ module tnd_notch_bank
       if (s == 3) begin : g_first
         assign ctl_d[c][s] = s2_ctl;
       end else if (s == 6) begin : g_update
-        assign ctl_d[c][s] = is_sample(valid_r[5], entry_r[5].token) ? s6_ctl : ctl_vote[s-1];
+        assign ctl_d[c][s] = is_sample(valid_r[5], visit[5].token) ? s6_ctl : ctl_vote[s-1];
       end else begin : g_carry
         assign ctl_d[c][s] = ctl_vote[s-1];
       end
@@ -136,28 +199,33 @@ module tnd_notch_bank
 
   // stage 3: products with the zero, keys, convergence
 
-  logic signed [Z_W-1:0] s5_zc_new[N_NOTCH];
-  logic signed [Z_W-1:0] s5_zs_new[N_NOTCH];
+  logic signed [    Z_W-1:0] s5_zc_new  [N_NOTCH];
+  logic signed [    Z_W-1:0] s5_zs_new  [N_NOTCH];
 
-  ctx_t s3_ctx_r;
-  nctx_t s3_notch[N_NOTCH];
+  nctx_t       [N_NOTCH-1:0] s2_notch;
+  nctx_t       [N_NOTCH-1:0] s3_notch_r;
+  nctx_t                     s3_notch   [N_NOTCH];
 
   // context in flight: every record from stage 3 to stage 8 is state, in three voted copies
-  logic [1:0] data_err;
+  logic        [        1:0] data_err;
+
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_s2
+    assign s2_notch[n] = unpack_notch(s2_ctx, n);
+  end
 
   tnd_tmr_reg #(
-      .WIDTH($bits(ctx_t))
+      .WIDTH($bits(s2_notch))
   ) u_pipe_s3 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (s2_ctx),
-      .o_q    (s3_ctx_r),
+      .i_d    (s2_notch),
+      .o_q    (s3_notch_r),
       .o_err  (data_err[0])
   );
 
   for (genvar n = 0; n < N_NOTCH; n++) begin : g_s3
-    assign s3_notch[n] = unpack_notch(s3_ctx_r, n);
+    assign s3_notch[n] = s3_notch_r[n];
 
     // the zero written back, computed from the theta read
     tnd_notch_zero u_zero (
@@ -170,26 +238,26 @@ module tnd_notch_bank
 
   // stage 4: filter sums, zero refinement, engage tests
 
-  ctx_t                     s4_ctx_r;
-  logic signed [PROD_W-1:0] s4_prod_r   [N_NOTCH] [8];
-  logic        [       2:0] s4_norm_r   [N_NOTCH];
-  logic        [       4:0] s4_step_r   [N_NOTCH];
-  logic        [       3:0] s4_pshift_r [N_NOTCH];
-  logic                     s4_conv_hi_r[N_NOTCH];
-  logic                     s4_conv_lo_r[N_NOTCH];
-  logic                     s4_pwr_lo_r [N_NOTCH];
-  logic                     s4_pwr_hi_r [N_NOTCH];
-  logic signed [ZAVG_W-1:0] s4_zavg_i_r [N_NOTCH];
-  logic signed [ZAVG_W-1:0] s4_zavg_q_r [N_NOTCH];
+  nctx_t       [N_NOTCH-1:0] s4_notch_r;
+  logic signed [ PROD_W-1:0] s4_prod_r   [N_NOTCH] [8];
+  logic        [        2:0] s4_norm_r   [N_NOTCH];
+  logic        [        4:0] s4_step_r   [N_NOTCH];
+  logic        [        3:0] s4_pshift_r [N_NOTCH];
+  logic                      s4_conv_hi_r[N_NOTCH];
+  logic                      s4_conv_lo_r[N_NOTCH];
+  logic                      s4_pwr_lo_r [N_NOTCH];
+  logic                      s4_pwr_hi_r [N_NOTCH];
+  logic signed [ ZAVG_W-1:0] s4_zavg_i_r [N_NOTCH];
+  logic signed [ ZAVG_W-1:0] s4_zavg_q_r [N_NOTCH];
 
   tnd_tmr_reg #(
-      .WIDTH($bits(ctx_t))
+      .WIDTH($bits(s3_notch_r))
   ) u_pipe_s4 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (s3_ctx_r),
-      .o_q    (s4_ctx_r),
+      .i_d    (s3_notch_r),
+      .o_q    (s4_notch_r),
       .o_err  (data_err[1])
   );
 
@@ -200,8 +268,8 @@ module tnd_notch_bank
       .i_pwr_engage  (i_cfg.notch_pwr_engage),
       .i_pwr_release (i_cfg.notch_pwr_release),
       .i_s3_notch    (s3_notch),
-      .i_s3_enable   (ccfg_r[3].notch_enable[0]),
-      .i_mu_shift    (ccfg_r[3].mu_shift),
+      .i_s3_enable   (setting[3].notch_enable[0]),
+      .i_mu_shift    (setting[3].mu_shift),
       .i_s3_in_power (i_s3_in_power),
       .o_s4_prod     (s4_prod_r),
       .o_s4_norm     (s4_norm_r),
@@ -233,12 +301,12 @@ module tnd_notch_bank
   logic                      s4_cond_engage [N_NOTCH];
   logic                      s4_cond_release[N_NOTCH];
 
-  assign s4_enable = ccfg_r[4].notch_enable;
-  assign s4_r_i    = SUM_W'(entry_r[4].i) <<< 4;
-  assign s4_r_q    = SUM_W'(entry_r[4].q) <<< 4;
+  assign s4_enable = setting[4].notch_enable;
+  assign s4_r_i    = SUM_W'(sample_i_r[4]) <<< 4;
+  assign s4_r_q    = SUM_W'(sample_q_r[4]) <<< 4;
 
   for (genvar n = 0; n < N_NOTCH; n++) begin : g_s4
-    assign s4_notch[n]   = unpack_notch(s4_ctx_r, n);
+    assign s4_notch[n]   = s4_notch_r[n];
     assign s4_engaged[n] = ctl_vote[4].engaged[n] && s4_enable[n];
     assign s4_zr_i[n]    = SUM_W'(s4_prod_r[n][0]) - SUM_W'(s4_prod_r[n][1]);
     assign s4_zr_q[n]    = SUM_W'(s4_prod_r[n][2]) + SUM_W'(s4_prod_r[n][3]);
@@ -307,7 +375,7 @@ module tnd_notch_bank
 
   always_ff @(posedge i_clk) begin
     s5_notch_r <= '0;
-    if (is_sample(valid_r[4], entry_r[4].token)) begin
+    if (is_sample(valid_r[4], visit[4].token)) begin
       s5_notch_r.i            <= NOTCH_OUT_W'(s4_out_i >>> 3);
       s5_notch_r.q            <= NOTCH_OUT_W'(s4_out_q >>> 3);
       s5_notch_r.engaged      <= s4_engaged;
@@ -336,7 +404,7 @@ module tnd_notch_bank
   logic signed [    X_W-1:0] s5_kx_i   [N_NOTCH];
   logic signed [    X_W-1:0] s5_kx_q   [N_NOTCH];
 
-  assign s5_enable = ccfg_r[5].notch_enable;
+  assign s5_enable = setting[5].notch_enable;
 
   for (genvar n = 0; n < N_NOTCH; n++) begin : g_s5
     logic [1:0] ksel;
@@ -364,7 +432,7 @@ module tnd_notch_bank
         .o_s7_pout (s7_pout[n])
     );
 
-    assign ksel = ccfg_r[5].notch_ksel[2*n+:2];
+    assign ksel = setting[5].notch_ksel[2*n+:2];
     assign pole_shift = 3'(ksel) + 3'd2;
     assign s5_kx_i[n] = s5_xf_i_r[n] - (s5_xf_i_r[n] >>> pole_shift);
     assign s5_kx_q[n] = s5_xf_q_r[n] - (s5_xf_q_r[n] >>> pole_shift);
@@ -401,11 +469,11 @@ module tnd_notch_bank
       s5_new_d[n] = s4_notch[n];
       s6_new_d[n] = s5_new_r[n];
       s8_new_d[n] = s7_new_r[n];
-      if (is_sample(valid_r[4], entry_r[4].token)) begin
+      if (is_sample(valid_r[4], visit[4].token)) begin
         s5_new_d[n].zavg_i = s4_zavg_i_r[n];
         s5_new_d[n].zavg_q = s4_zavg_q_r[n];
       end
-      if (is_sample(valid_r[5], entry_r[5].token)) begin
+      if (is_sample(valid_r[5], visit[5].token)) begin
         s6_new_d[n].zc   = s5_zc_new[n];
         s6_new_d[n].zs   = s5_zs_new[n];
         s6_new_d[n].kx_i = s5_kx_i[n];
@@ -413,7 +481,7 @@ module tnd_notch_bank
         s6_new_d[n].rp_i = (n == 0) ? X_W'(s5_in_i_r[0]) : s5_in_i_r[1];
         s6_new_d[n].rp_q = (n == 0) ? X_W'(s5_in_q_r[0]) : s5_in_q_r[1];
       end
-      if (is_sample(valid_r[7], entry_r[7].token)) begin
+      if (is_sample(valid_r[7], visit[7].token)) begin
         s8_new_d[n].theta = s7_theta[n];
         s8_new_d[n].pout  = s7_pout[n];
       end
@@ -475,9 +543,9 @@ module tnd_notch_bank
     s7_state_r <= '0;
     s7_frac_r  <= '0;
     for (int n = 0; n < N_NOTCH; n++) begin
-      if (is_sample(valid_r[6], entry_r[6].token)) begin
+      if (is_sample(valid_r[6], visit[6].token)) begin
         s7_state_r[n].engaged <= s6_engaged_r[n];
-        s7_state_r[n].ksel    <= ccfg_r[6].notch_ksel[2*n+:2];
+        s7_state_r[n].ksel    <= setting[6].notch_ksel[2*n+:2];
         s7_state_r[n].bin     <= s6_new_r[n].theta[THETA_W-1-:NOTCH_BIN_W];
         s7_frac_r[n]          <= s6_new_r[n].theta[THETA_W-NOTCH_BIN_W-1-:NOTCH_FRAC_W];
       end
@@ -485,17 +553,17 @@ module tnd_notch_bank
   end
 
   assign o_s7_state = s7_state_r;
-  assign o_s7_frac  = s7_frac_r;
+  assign o_s7_frac = s7_frac_r;
 
   // stage 8: write back
 
-  always_comb begin
-    ctx_write                = pack_ctx(s8_new_r[0], s8_new_r[1], ctl_vote[ST_LAST].engage_new);
-    ctx_write.first.engaged  = ctl_vote[ST_LAST].engaged[0];
-    ctx_write.first.hold     = ctl_vote[ST_LAST].hold[0];
-    ctx_write.second.engaged = ctl_vote[ST_LAST].engaged[1];
-    ctx_write.second.hold    = ctl_vote[ST_LAST].hold[1];
-  end
+  assign ctx_write = pack_ctx(
+      s8_new_r[0],
+      s8_new_r[1],
+      ctl_vote[ST_LAST].engage_new,
+      ctl_vote[ST_LAST].engaged,
+      ctl_vote[ST_LAST].hold
+  );
 
   // protection events
 
@@ -507,7 +575,8 @@ module tnd_notch_bank
       prot_r       <= '0;
       s3_ctx_dbe_r <= 1'b0;
     end else begin
-      prot_r.tmr_err <= init_err || (|ctl_err) || (|data_err[1:0]) || (|notch_err[0]) || (|notch_err[1]);
+      prot_r.tmr_err <= init_err || valid_err || (|visit_err) || (|setting_err) || (|ctl_err)
+                        || (|data_err[1:0]) || (|notch_err[0]) || (|notch_err[1]);
       prot_r.sbe <= valid_r[2] && read_sbe;
       prot_r.dbe <= valid_r[2] && read_dbe;
       prot_r.fatal <= valid_r[2] && read_dbe;
@@ -529,8 +598,8 @@ module tnd_notch_bank
   for (genvar s = 2; s <= ST_LAST; s++) begin : g_hazard
     a_no_pending_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_s1_entry.valid && is_sample(
-        valid_r[s], entry_r[s].token
-    )) |-> (entry_r[s].carrier != i_s1_entry.carrier));
+        valid_r[s], visit[s].token
+    )) |-> (visit[s].carrier != i_s1_entry.carrier));
   end
 
   // delay line keeps its alignment
@@ -547,7 +616,7 @@ module tnd_notch_bank
     logic [ 5:0] pole_k;
     assign radius_new = 34'(s5_zc_new[n] * s5_zc_new[n]) + 34'(s5_zs_new[n] * s5_zs_new[n]);
     assign radius_used = 34'(s3_notch[n].zc * s3_notch[n].zc) + 34'(s3_notch[n].zs * s3_notch[n].zs);
-    assign pole_k = 6'd63 - (6'd63 >> (3'd2 + 3'(ccfg_r[3].notch_ksel[2*n+:2])));
+    assign pole_k = 6'd63 - (6'd63 >> (3'd2 + 3'(setting[3].notch_ksel[2*n+:2])));
     assign pole = 46'(radius_used) * 46'(pole_k) * 46'(pole_k);
     a_zero_on_circle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -563,11 +632,11 @@ module tnd_notch_bank
   // disabled notches pass and stay unengaged
   a_disabled_unengaged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[5] |-> ((s5_notch_r.engaged & ~ccfg_r[5].notch_enable) == '0));
+    valid_r[5] |-> ((s5_notch_r.engaged & ~setting[5].notch_enable) == '0));
 
   a_token_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (valid_r[5] && entry_r[5].token) |-> (s5_notch_r == '0));
+    (valid_r[5] && visit[5].token) |-> (s5_notch_r == '0));
 
   a_no_write_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !valid_r[ST_LAST]);

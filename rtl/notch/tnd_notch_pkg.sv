@@ -49,7 +49,7 @@ package tnd_notch_pkg;
     first_ctx_t  first;
   } ctx_t;
 
-  // one notch with its previous input in bank units
+  // one notch in flight, previous input in bank units; the engage fields travel apart
   typedef struct packed {
     logic [THETA_W-1:0]       theta;
     logic signed [Z_W-1:0]    zc;
@@ -61,8 +61,6 @@ package tnd_notch_pkg;
     logic signed [ZAVG_W-1:0] zavg_i;
     logic signed [ZAVG_W-1:0] zavg_q;
     logic [POW_W-1:0]         pout;
-    logic                     engaged;
-    logic [HOLD_W-1:0]        hold;
   } nctx_t;
 
   localparam int CTX_W = $bits(ctx_t);
@@ -85,42 +83,39 @@ package tnd_notch_pkg;
   localparam ctx_t CTX_RESET = reset_ctx();
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // engage_new is not part of a notch
+  // the engage fields are not part of a notch
   function automatic nctx_t unpack_notch(input ctx_t c, input int n);
     nctx_t u;
     if (n == 0) begin
-      u.theta   = c.first.theta;
-      u.zc      = c.first.zc;
-      u.zs      = c.first.zs;
-      u.rp_i    = X_W'(c.first.rp_i) <<< 4;
-      u.rp_q    = X_W'(c.first.rp_q) <<< 4;
-      u.kx_i    = c.first.kx_i;
-      u.kx_q    = c.first.kx_q;
-      u.zavg_i  = c.first.zavg_i;
-      u.zavg_q  = c.first.zavg_q;
-      u.pout    = c.first.pout;
-      u.engaged = c.first.engaged;
-      u.hold    = c.first.hold;
+      u.theta  = c.first.theta;
+      u.zc     = c.first.zc;
+      u.zs     = c.first.zs;
+      u.rp_i   = X_W'(c.first.rp_i) <<< 4;
+      u.rp_q   = X_W'(c.first.rp_q) <<< 4;
+      u.kx_i   = c.first.kx_i;
+      u.kx_q   = c.first.kx_q;
+      u.zavg_i = c.first.zavg_i;
+      u.zavg_q = c.first.zavg_q;
+      u.pout   = c.first.pout;
     end else begin
-      u.theta   = c.second.theta;
-      u.zc      = c.second.zc;
-      u.zs      = c.second.zs;
-      u.rp_i    = c.second.rp_i;
-      u.rp_q    = c.second.rp_q;
-      u.kx_i    = c.second.kx_i;
-      u.kx_q    = c.second.kx_q;
-      u.zavg_i  = c.second.zavg_i;
-      u.zavg_q  = c.second.zavg_q;
-      u.pout    = c.second.pout;
-      u.engaged = c.second.engaged;
-      u.hold    = c.second.hold;
+      u.theta  = c.second.theta;
+      u.zc     = c.second.zc;
+      u.zs     = c.second.zs;
+      u.rp_i   = c.second.rp_i;
+      u.rp_q   = c.second.rp_q;
+      u.kx_i   = c.second.kx_i;
+      u.kx_q   = c.second.kx_q;
+      u.zavg_i = c.second.zavg_i;
+      u.zavg_q = c.second.zavg_q;
+      u.pout   = c.second.pout;
     end
     return u;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic ctx_t pack_ctx(input nctx_t first, input nctx_t second,
-                                    input logic engage_new);
+  function automatic ctx_t pack_ctx(input nctx_t first, input nctx_t second, input logic engage_new,
+                                    input logic [N_NOTCH-1:0] engaged,
+                                    input logic [N_NOTCH-1:0][HOLD_W-1:0] hold);
     ctx_t c;
     c.engage_new     = engage_new;
     c.first.theta    = first.theta;
@@ -133,8 +128,8 @@ package tnd_notch_pkg;
     c.first.zavg_i   = first.zavg_i;
     c.first.zavg_q   = first.zavg_q;
     c.first.pout     = first.pout;
-    c.first.engaged  = first.engaged;
-    c.first.hold     = first.hold;
+    c.first.engaged  = engaged[0];
+    c.first.hold     = hold[0];
     c.second.theta   = second.theta;
     c.second.zc      = second.zc;
     c.second.zs      = second.zs;
@@ -145,8 +140,8 @@ package tnd_notch_pkg;
     c.second.zavg_i  = second.zavg_i;
     c.second.zavg_q  = second.zavg_q;
     c.second.pout    = second.pout;
-    c.second.engaged = second.engaged;
-    c.second.hold    = second.hold;
+    c.second.engaged = engaged[1];
+    c.second.hold    = hold[1];
     return c;
   endfunction
 
