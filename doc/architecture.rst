@@ -307,6 +307,7 @@ tnd_control           46,363        6,894.1      7,986     138       +151.4     
 tnd_ingress           16,310        2,350.5      1,665     591       +93.2       2 fakeregfile_32x46
 tnd_notch_bank        87,164        11,863.1     6,822     1,310     +191.6      8 fakeregfile_32x46
 tnd_burst_detector    235,060       34,957.9     31,152    9,227     +173.1      2 fakeram_256x64, 14 fakeregfile_32x46
+  at commit 80fd123   201,537       28,214.9     19,356    10,555    -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
 tnd_burst_buffer      155,130       21,193.9     6,834     16,106    -875.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
 tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2      none
 tnd_carrier_recovery  55,957        7,471.7      2,622     3,785     +271.7      none
@@ -315,6 +316,21 @@ tnd_cw_assembly       6,898         974.3        456       323       +516.7     
 tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9      4 fakeregfile_128x64
 tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  ==========  ========================================================
+
+The second burst detector row is the same make target at commit 80fd123, in
+which each stage record of the sequencer holds only the fields computed by
+then and still read, and the staging word and the stage-8 sample data are kept
+in one copy (``doc/units/detector.rst``). It holds 33,523 fewer cells (14
+percent), 6,743.0 um2 less area (19 percent) and 11,796 fewer flip-flops in
+copies, against 1,328 more outside them, 560 of which are the stage-8 sample
+record. Commits between b200085 and 80fd123 also changed the unit (the plan
+scrub and the sweep of entries left at a tick), and the unit was not
+synthesized at e7295da for this table, so the difference is not the records'
+alone. The worst path of the run is a port-to-port path from
+``i_scrub_plan``, which came with the plan scrub after b200085, to
+``o_scrub_evt``. It misses by 43.0 ps with the port delays of a unit
+synthesized alone. The report also fails on 123 flip-flops of the UW
+correlator that no line of ``syn/flop_classes.txt`` names.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL. Synthesis removes the bits that

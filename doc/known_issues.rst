@@ -142,8 +142,12 @@ Checks not yet in CI
   only as the sum of the units synthesized alone. ``make synth-assemble`` has
   not been run to the end, so the paths between units are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
-  by name, but only the burst buffer (commit 2c93a7a) and codeword assembly
-  (commit 9dfb4a6) have been synthesized since their files were split. The
+  by name, but only the burst buffer (commit 2c93a7a), codeword assembly
+  (commit 9dfb4a6) and the burst detector (commit 80fd123, see the report's
+  failure below) have been synthesized since their files were split. The
+  classes of ``tnd_ingress_admit`` and of the notch bank's context RAM and
+  preparation stage were written from the register names of a run at
+  e7295da, and ingress has not been checked against a netlist since. The
   other units were last checked against gate netlists at commit b200085.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
@@ -234,10 +238,6 @@ Weaknesses
   the write computes new check bits, so an upset there is stored as valid.
   The stage-8 register of the staging word and the front-end sample data is
   one copy as well, with the same effect on one staged sample.
-* In the front end, the intermediate results that decide a notch engage or
-  an AGC step (engage conditions, ``o_s5_notch``, the capture flags from the
-  sequencer) are single copies, so an upset there can change one engage
-  decision or one gain step of one carrier, which is then kept as state.
 * The sweep of entries left at a tick holds the snapshot of one tick. A tick
   that comes while it runs is outside the specification and only an
   assertion reports it. The bound of 2,048 cycles is worked out from the
@@ -339,15 +339,18 @@ Weaknesses
   (``make esn0-sweep``), with four bursts a point, and ``top-esn0_accuracy``
   fails (see Failing tests). The timing loop shifts reset to 3 and 13, which
   every traffic test uses. No rule ties them to ``agc_target``.
-* In the front-end pipeline the context records are voted at every stage, but
-  the intermediate results of the arithmetic (products, differences and
-  squares between stages) are single copies, so an upset there can still be
-  written back with valid check bits.
-* The sequencer's stage records are triplicated whole, including fields that
-  are constant in early stages, so stages 2 to 8 hold 21 copies of a record
-  of more than 800 bits (the staging word alone has 512). Synthesized alone
-  (``make synth-unit-burst_detector``), the sequencer holds 21,537 flip-flops
-  in triplicated copies and 3,249 outside them.
+* In the front-end pipeline the context records, the entry control and the
+  carrier settings are voted at every stage, but the intermediate results of
+  the arithmetic (products, differences and squares between stages), the
+  engage conditions, ``o_s5_notch`` and the capture flags from the sequencer
+  are single copies, so an upset there can still be written back with valid
+  check bits or change one engage decision or gain step of one carrier.
+* ``make synth-unit-burst_detector`` at commit 80fd123 fails its report. The
+  123 flip-flops of the UW correlator's accumulator, search, front slot and
+  tag and spill queues match no line of ``syn/flop_classes.txt``, and the
+  port-to-port path from ``i_scrub_plan`` to ``o_scrub_evt`` misses 480 MHz by
+  43.0 ps with the port delays of a unit alone. The assembled netlist has not
+  timed that path.
 * The notch fraction in the burst's snapshot has three bits, so the bias is
   interpolated at the middle of an eighth of a bin. ``make bias-table`` finds
   the interpolated table within 0.0013 symbol of the S-curve theory at those
@@ -380,7 +383,9 @@ Weaknesses
   Hold, the reset net and the clock tree are not timed.
   The other ten units meet 480 MHz alone, the smallest worst slack being
   +93.2 ps in ingress (commit b200085), and the burst buffer meets it alone
-  with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
+  with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). The burst
+  detector alone at commit 80fd123 misses by 43.0 ps on a path from port to
+  port (see above). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
 * The decoder's 9,806 flip-flops outside the copies (commit b200085) have
@@ -414,14 +419,15 @@ Weaknesses
   error. The C model does not read ``lost``, so it would expect a
   not-detected header with ``dbe`` where the design drops the burst with
   cause 6.
-* The stage records of ingress, the AGC and the notch bank have not been
-  reduced. The notch bank still carries whole context rows in triplicated
-  registers in stages 3 and 4, and every stage register of the entry and
-  carrier configuration delay line carries every field to stage 8. The
-  notch bank's registers outside the copies are listed by class in
+* The stage records of ingress and the AGC hold only context in flight and
+  were kept. In the notch bank the records of stages 3 to 8 no longer carry
+  the engage fields, which travel in their own record, but they still carry
+  every notch field to stage 8, because a scrub token writes back what it
+  read. The entry control and the carrier settings of the front end moved
+  into voted registers, which adds flip-flops in copies. The notch bank's
+  registers outside the copies are listed by class in
   ``doc/architecture.rst`` from the widths declared in the RTL, not from a
-  netlist. ``make synth-unit-ingress`` and ``make synth-unit-notch_bank`` have
-  not been run after the split.
+  netlist. ``make synth-unit-ingress`` has not been run on the new records.
 * The queue decoders sit in paths that have not been synthesized since they
   were added: a 512-bit decoder between the buffer port's symbol write queue
   and the RAM stage register, and a 24-bit decoder between the Rin store and
