@@ -383,7 +383,7 @@ Table  Name        Entries  Owner           Entry format
 1      PLAN_INDEX  32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
 2      CODE        8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
 3      UW          8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
-4      BIAS        256      timing          entry {ksel, bin}: 15:0 bias E at the lower edge of the bin (2^-12 symbol) + 2048 x curvature C over the bin (2^-7 symbol), 23:16 loop gain code
+4      BIAS        256      timing          entry {ksel, bin}: bias over the bin as a quadratic, 12:0 E, 25:13 L, 37:26 Q (2^-14 symbol), 45:38 loop gain code
 5      CCFG        32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
 =====  ==========  =======  ==============  =================================================================================================================================================
 

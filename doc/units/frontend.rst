@@ -299,7 +299,7 @@ i_s3_in_power      in   KEY of the input power estimate of the stage-3 entry
 i_s4_capture_open  in   the stage-4 entry lies in an open capture
 o_s5_notch         out  14-bit output, engaged bits, engage event of the stage-5 entry
 o_s7_state         out  engaged, ksel and frequency bin of both notches for the stage-7 entry
-o_s7_frac          out  theta[17:15] of both notches for the stage-7 entry
+o_s7_frac          out  theta[17:8] of both notches for the stage-7 entry
 o_prot             out  as for ingress
 o_init_done        out  every context row written after reset
 =================  ===  ================================================================
@@ -443,7 +443,7 @@ waits while the capture is open and happens at the first sample after it
 closes.
 
 ``o_s7_state[n]`` = {eng_n, ksel_n, theta_n[23:18]} with the theta and
-engaged bits used for this entry, and ``o_s7_frac[n]`` = theta_n[17:15] of the
+engaged bits used for this entry, and ``o_s7_frac[n]`` = theta_n[17:8] of the
 same theta.
 
 Context

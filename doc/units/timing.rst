@@ -297,77 +297,92 @@ with the notch bias B below. A late burst gives a positive offset.
 Bias table
 ----------
 
-The table holds 256 entries of 24 bits, address 64 x ``ksel`` + ``bin``,
+The table holds 256 entries of 46 bits, address 64 x ``ksel`` + ``bin``,
 filled by software from the floating-point model of the Gardner S-curve of the
 notched pulse (``make bias-table`` writes ``dv/tests/cases/bias_table.hex``).
 Entry {ksel, bin} describes a notch with contraction ``ksel`` whose zero lies
-in frequency bin ``bin`` (bin / 64 to (bin + 1) / 64 cycle per sample, theta =
-bin x 2^18 at the lower edge). Bits 15:0 hold T = E + 2048 x C modulo
-2^16 and bits 23:16 the gain code g, where
+in frequency bin ``bin``, from bin / 64 to (bin + 1) / 64 cycle per sample.
+It holds the bias over the bin as a quadratic in the position within the bin,
+and the loop gain code of the bin:
 
-* E = T[10:0], signed, is the bias at the lower edge of the bin in 2^-12
-  symbol (-1,024 to 1,023);
-* C = (T[15:11] + T[10]) mod 32, read as a signed 5-bit value, is the
-  curvature of the bias over the bin in 2^-7 symbol;
-* g (0 to 255, unsigned) sets the loop gain factor (32 + g) / 32 of the bin.
+=====  ========  ===============================================================
+Bits   Field     Meaning
+=====  ========  ===============================================================
+12:0   E         constant term, signed, 2^-14 symbol
+25:13  L         linear term, signed, 2^-14 symbol over the whole bin
+37:26  Q         square term, signed, 2^-14 symbol over the whole bin
+45:38  g         gain code, unsigned, loop gain factor (32 + g) / 32
+=====  ========  ===============================================================
 
-An entry below 1,024 in magnitude written as a plain signed 16-bit value thus
-reads with C = 0 and unity gain. Each entry is stored with a 6-bit SECDED code
-in flops and reset to 0.
+Each entry is stored with a 7-bit SECDED code in flops and reset to 0, which
+reads as zero bias and unity gain.
 
-The bias of notch n is interpolated over its bin at the middle of the eighth
-that the snapshot's fraction f = ``snap.notch_frac[n]`` (theta[17:15], 0 to 7)
-names, t = (2f + 1) / 16. With a = 64 x ksel + bin and a' = 64 x ksel +
-((bin + 1) mod 64), E and C of T[a] and E' of T[a'],
+The snapshot gives each notch's fraction f = ``snap.notch_frac[n]``, the ten
+bits theta[17:8] below the bin (0 to 1,023). The bias of notch n is the
+quadratic at the middle of the fraction's cell, t = (2f + 1) / 2048 of the way
+through the bin. With E, L and Q of T[64 x ksel + bin] of that notch:
 
-  b_n = E + (((E' - E) x (2f + 1) + 2 x C x w(f) + 8) >> 4)
+  u = 2f + 1 (11 bits)
 
-with w(f) = (2f + 1)(15 - 2f), which is 256 t (1 - t) (15, 39, 55, 63, 63,
-55, 39 and 15 for f = 0 to 7). B is the sum of b_n over the notches with
-``snap.notch[n].engaged`` (17 signed bits). Both products are made of shifts
-and adds.
+  s = (u x u) >> 11 (11 bits)
+
+  b_n = E + ((L x u + Q x s + 1024) >> 11)
+
+in 2^-14 symbol (16 signed bits). s is t^2 truncated to 2^-11. The job bias is
+
+  B = (b_0 + b_1 + 2) >> 2
+
+in 2^-12 symbol, where b_n is 0 for a notch whose ``snap.notch[n].engaged``
+is 0, so B = 0 without an engaged notch. B is used by the start and the
+reported offset above.
 
 The gain of the job is
 
   G = min(((32 + g'_0) x (32 + g'_1)) >> 5, 511)
 
-with g'_n the gain code g of T[a] of notch n when ``snap.notch[n].engaged``,
-and 0 otherwise. The gain code is not interpolated over the bin. The table
-generator sets g = sat(round(32 / s) - 32, 0, 255), where s is the slope of
-the notched S-curve at its zero, at the middle of the bin, over the slope of
-the clean S-curve, both for a signal of the same power (the AGC holds the
-power, not the amplitude of the band edges). The cycle after the take reads T[a] and T[a'] of notch 0 and the
-next cycle those of notch 1. For each notch one cycle forms E' - E and C, the
-next the two products, and the next the sum, so B reaches the lane in the
-sixth cycle after the take. G is formed in the same cycles and reaches the
-lane with B. The lane issues no symbol before that cycle.
+with g'_n the gain code of notch n's entry when ``snap.notch[n].engaged``,
+and 0 otherwise. The gain code is not interpolated over the bin.
 
-The quadratic term is needed near the band edges. For ``ksel`` 0 the bias
-swings from -0.134 to +0.134 symbol across the four bins around +-0.25 cycle
-per sample, where linear interpolation between the edges was off the S-curve
-by up to 0.026 symbol. The fraction has three bits, so a notch
-anywhere within an eighth gets the value of its middle. Within the steepest
-eighths (``ksel`` 0 next to +-0.25 cycle per sample) the S-curve bias moves by
-up to 0.014 symbol from that value. ``make bias-table`` checks the
-interpolated table against the S-curve at the middles and the ends of every
-eighth and fails above 0.001 symbol. It reports 0.0013 symbol at the middles
-and 0.014 at the ends for ``ksel`` 0, and 0.0022 to 0.0064 at the ends for
-``ksel`` 1 to 3.
+The table generator fits E, L and Q of each bin to the S-curve zero at 33
+points across the bin (t = 0, 1/32 to 1), choosing the integer values with the
+least largest error of b_n as timing recovery forms it. The bins are not
+forced to meet at their edges, because a quadratic through both edges is off
+the S-curve by up to 0.0011 symbol in the two bins on either side of +-0.25
+cycle per sample (``ksel`` 0), where the bias swings from -0.125 to +0.125
+symbol. It sets g = sat(round(32 / sqrt(r)) - 32, 0, 255), where r is the
+slope of the notched S-curve at its zero, at the middle of the bin, over the
+slope of the clean S-curve, both for a signal of the same power (the AGC holds
+the power, not the amplitude of the band edges). A gain of 1 / r restores the
+loop bandwidth next to the band edge but multiplies the detector noise by the
+same factor, which made the strobe slip there (see Loop filter).
+
+``make bias-table`` checks the interpolated table against the S-curve zero of
+the ``scipy.signal.freqz`` response at 65 points of every bin, each against
+the cell that starts and the cell that ends there, and fails above 0.001
+symbol. It reports 0.00084 symbol for ``ksel`` 0 (at +0.2512 cycle per
+sample), 0.00039 for ``ksel`` 1, 0.00018 for ``ksel`` 2 and 0.00008 for
+``ksel`` 3.
+
+The cycle after the take reads the entries of both notches, one on each read
+port, and forms s of both. The next cycle forms the four products and G, the
+next the sums L x u + Q x s + 1024, the next b_0 and b_1 and the next B, so B
+and G reach the lane in the sixth cycle after the take. The lane issues no
+symbol before that cycle.
 
 ======  =========================================================================
 Access  Result
 ======  =========================================================================
-write   address below 256: entry written; ``ack`` one cycle after the request
-read    address below 256: ``rdata[23:0]`` = entry, upper bits 0; ``ack`` with it
+write   address below 256: ``wdata[45:0]`` written; ``ack`` one cycle after the request
+read    address below 256: ``rdata[45:0]`` = entry, upper bits 0; ``ack`` with it
 any     address 256 or above: ``ack`` with ``err`` = 1, no effect
 any     other table id: ignored, no ``ack``
 ======  =========================================================================
 
 ``i_tbus.valid`` is a one-cycle request, and the next comes after the ack. A
-request during the two cycles of a job's bias read is served after them, so
-the ack comes one to three cycles after the request. A job read corrects a
-single error in any of its four entries, and a double error sets ``dbe`` in
-the job's result.
+request during the cycle of a job's bias read is served after it, so the ack
+comes one or two cycles after the request. A job read corrects a single error
+in either of its two entries, and a double error sets ``dbe`` in the job's
+result, whether or not the notch is engaged.
 
 With ``scrub_enable`` = 1 the table is scrubbed one entry at a time, an entry
 every ``scrub_interval`` + 1 cycles at most, in address order. A corrected
@@ -433,14 +448,15 @@ of all voters are ORed into ``o_prot.tmr_err``.
 Resources
 ---------
 
-The unit has 15 multipliers wider than 8 x 8: three per interpolant
-(12 x 13, 17 x 13, 17 x 13 bits), two 9 x 8 in the Gardner detector and the
-18 x 10 proportional gain. The product of the two gain factors at a job start
-is 8 x 8 bits. The
-constant factors of the Farrow coefficients are shifts and adds. It holds
-4,096 bits of sample words, 2,048 bits of symbol words, 2,104 bits of write
-queue and 7,680 bits of bias table in flops, and no RAM macro. Each lane's
-triplicated state includes the 27-bit displacement and the 30-bit offset sum.
+The unit has 21 multipliers wider than 8 x 8: three per interpolant
+(12 x 13, 17 x 13, 17 x 13 bits), two 9 x 8 in the Gardner detector, the
+18 x 10 proportional gain, and for each notch at a job start the square
+(11 x 11) and the products L x u (13 x 11) and Q x s (12 x 11). The product of
+the two gain codes is 8 x 8 bits. The constant factors of the Farrow
+coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
+bits of symbol words, 2,104 bits of write queue and 13,568 bits of bias table
+in flops, and no RAM macro. Each lane's triplicated state includes the 27-bit
+displacement and the 30-bit offset sum.
 
 Synthesized alone with the ASAP7 flow (slow corner, before placement), before
 the offset average and the bias interpolation were added, the unit had about

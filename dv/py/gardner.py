@@ -4,6 +4,7 @@ import argparse
 from pathlib import Path
 
 import numpy as np
+from scipy.optimize import linprog
 
 from notch_float import CONTRACTION_SHIFTS, N_BINS, frequency_response, response
 
@@ -108,100 +109,165 @@ GAIN_CODE_MAX = 255
 
 
 def gain_code(ratio):
-    """Gain code g of an entry, loop factor (32 + g) / 32, never below unity."""
-    return int(np.clip(np.round(GAIN_UNITY / ratio) - GAIN_UNITY, 0, GAIN_CODE_MAX))
+    """Gain code g of an entry, loop factor (32 + g) / 32 = 1 / sqrt(ratio), never below unity.
+
+    The square root is a compromise: a full 1 / ratio restores the loop bandwidth next to the band edge but
+    also multiplies the detector noise there, which made the strobe slip."""
+    return int(np.clip(np.round(GAIN_UNITY / np.sqrt(ratio)) - GAIN_UNITY, 0, GAIN_CODE_MAX))
 
 
-def gain_row(ksel, notch=frequency_response):
-    return np.array([gain_code(slope_ratio(lambda x, f=notch_frequency(b, EIGHTHS / 2): notch(ksel, f, x)))
-                     for b in range(N_BINS)])
+# bias table: one entry a notch bin, bias over the bin as the quadratic E + L t + Q t^2 in 2^-14 symbol,
+# t = (2f + 1) / 2^(F + 1) with f the F-bit notch fraction theta[17:8]
+FRAC_BITS = 10
+N_FRACS = 1 << FRAC_BITS
+BIAS_SHIFT = 14
+FIELD_WIDTHS = {"E": 13, "L": 13, "Q": 12}
+FIELD_LSB = {"E": 0, "L": 13, "Q": 26}
+GAIN_LSB = 38
+ENTRY_BITS = 46
+GRID = 32
 
 
-FRAC_BITS = 3
-EIGHTHS = 1 << FRAC_BITS
-BIAS_BITS = 11
-CURVATURE_MAX = 15
-
-
-def notch_frequency(b, frac):
-    """Zero of a notch frac eighths into bin b, in cycles per sample, in [-0.5, 0.5)."""
-    f = (b + frac / EIGHTHS) / N_BINS
+def notch_frequency(b, t):
+    """Zero of a notch t of the way into bin b, in cycles per sample, in [-0.5, 0.5)."""
+    f = (b + t) / N_BINS
     return f - 1.0 if f >= 0.5 else f
 
 
-def theory(ksel, fracs, notch=frequency_response):
-    """Bias of the notched pulse at the given fractions of every bin (fractions in eighths)."""
-    return np.array([[bias(lambda x, f=notch_frequency(b, frac): notch(ksel, f, x)) for frac in fracs]
-                     for b in range(N_BINS)])
+def zero_batch(ksel, freqs, notch=frequency_response, points=4001, chunk=128):
+    """Bias (symbols) and slope ratio at equal signal power of notches at each frequency, in closed form.
+
+    The S-curve is r0 + |D| cos(2 pi tau + phi) with r0 = Re c[0] and D = c[1] + conj(c[-1]), so its rising
+    zero follows from acos."""
+    f = np.linspace(-(1 + ROLL_OFF) / 2, (1 + ROLL_OFF) / 2, points)
+    freqs = np.atleast_1d(np.asarray(freqs, dtype=float))
+    sign = clean_slope()
+    clean = s_curve_terms()
+    clean_amp = np.abs(clean[2] + np.conj(clean[0]))
+    clean_power = np.trapezoid(raised_cosine_spectrum(f) ** 2, f)
+    taus, ratios = [], []
+    for first in range(0, len(freqs), chunk):
+        part = freqs[first:first + chunk]
+
+        def spectrum(x):
+            return raised_cosine_spectrum(x)[None, :] * np.array([notch(ksel, f0, x / SPS) for f0 in part])
+
+        own = spectrum(f)
+        c_lo, c_mid, c_hi = [np.trapezoid(own * np.conj(spectrum(f - shift)) * np.exp(1j * np.pi * (f - shift))
+                                          * (1.0 - np.exp(-2j * np.pi * f)), f, axis=1) for shift in (-1, 0, 1)]
+        r0 = sign * np.real(c_mid)
+        d = sign * (c_hi + np.conj(c_lo))
+        amp = np.abs(d)
+        # rising zero: cos(theta + phi) = -r0 / amp with sin(theta + phi) < 0
+        theta = -np.arccos(np.clip(-r0 / amp, -1.0, 1.0)) - np.angle(d)
+        tau = (theta / (2 * np.pi) + 0.5) % 1.0 - 0.5
+        taus.append(np.where(np.abs(r0) <= amp, tau, np.nan))
+        slope_notched = 2 * np.pi * amp * np.sqrt(np.clip(1 - (r0 / amp) ** 2, 0, None))
+        power = np.trapezoid(np.abs(own) ** 2, f, axis=1)
+        ratios.append(slope_notched / (2 * np.pi * clean_amp) * clean_power / power)
+    return np.concatenate(taus), np.concatenate(ratios)
 
 
-def weight(frac):
-    """t (1 - t) x 256 at t = (2 frac + 1) / 16, the middle of the eighth."""
-    return (2 * frac + 1) * (15 - 2 * frac)
+def interpolated(entry_fields, frac):
+    """Bias in 2^-14 symbol as timing recovery forms it from an entry's fields and the notch fraction."""
+    e, l, q = entry_fields
+    t2 = 2 * np.asarray(frac, dtype=np.int64) + 1
+    sq = (t2 * t2) >> (FRAC_BITS + 1)
+    return e + ((l * t2 + q * sq + (1 << FRAC_BITS)) >> (FRAC_BITS + 1))
 
 
-def interpolated(low, high, curvature, frac):
-    """Bias in 2^-12 symbol as timing recovery forms it from two entries' fields."""
-    return low + (((high - low) * (2 * frac + 1) + 2 * curvature * weight(frac) + 8) >> 4)
+def check_fracs():
+    """Fractions whose cells start or end at the grid points t = j / GRID, j = 0..GRID."""
+    step = N_FRACS // GRID
+    lower = np.minimum(np.arange(GRID + 1) * step, N_FRACS - 1)
+    upper = np.maximum(np.arange(GRID + 1) * step - 1, 0)
+    return lower, upper
 
 
-def fit_row(edges, mids):
-    """Edge biases and the curvature of every bin of one ksel, in 2^-12 and 2^-7 symbol.
+def fit_bin(values):
+    """Integer E, L, Q of one bin with the least largest error against theory at the grid points."""
+    ts = np.arange(GRID + 1) / GRID
+    target = values * (1 << BIAS_SHIFT)
+    a = np.vstack([np.ones_like(ts), ts, ts * ts]).T
+    cost = np.zeros(4)
+    cost[-1] = 1.0
+    a_ub = np.vstack([np.hstack([a, -np.ones((len(ts), 1))]), np.hstack([-a, -np.ones((len(ts), 1))])])
+    b_ub = np.concatenate([target, -target])
+    best = linprog(cost, A_ub=a_ub, b_ub=b_ub, bounds=[(None, None)] * 3 + [(0, None)]).x[:3]
+    lower, upper = check_fracs()
 
-    The curvature is the least-squares fit to the residual of the linear interpolation at the middles of
-    the eighths, then the best of its integer neighbours against the largest error."""
-    low = np.round(edges * 4096).astype(int)
-    curvature = np.zeros(N_BINS, dtype=int)
-    fracs = np.arange(EIGHTHS)
-    w = weight(fracs) / 8.0
-    for b in range(N_BINS):
-        high = low[(b + 1) % N_BINS]
-        linear = np.array([interpolated(low[b], high, 0, f) for f in fracs])
-        c = np.sum((mids[b] * 4096 - linear) * w) / np.sum(w * w)
-        candidates = range(int(np.floor(c)) - 1, int(np.ceil(c)) + 2)
-        errors = [np.max(np.abs(np.array([interpolated(low[b], high, k, f) for f in fracs]) - mids[b] * 4096))
-                  if abs(k) <= CURVATURE_MAX else np.inf for k in candidates]
-        curvature[b] = candidates[int(np.argmin(errors))]
-    return low, curvature
+    def worst(fields):
+        return max(np.max(np.abs(interpolated(fields, lower) - target)), np.max(np.abs(interpolated(fields, upper) - target)))
+
+    candidates = [tuple(int(np.round(v)) + k for v, k in zip(best, step))
+                  for step in np.ndindex(3, 3, 3)]
+    candidates = [tuple(c - 1 for c in cand) for cand in candidates]
+    fields = min(candidates, key=worst)
+    for name, value in zip("ELQ", fields):
+        if abs(value) >= 1 << (FIELD_WIDTHS[name] - 1):
+            raise SystemExit(f"field {name} = {value} does not fit in {FIELD_WIDTHS[name]} bits")
+    return fields
 
 
-def encode(low, curvature, gain):
-    """Entry = B + 2048 C in bits 15:0 and the gain code in 23:16, so a plain bias below 1024 reads with
-    C = 0 and unity gain."""
-    if np.any(np.abs(low) >= 1 << (BIAS_BITS - 1)):
-        raise SystemExit("a bias does not fit in 11 bits")
-    return ((low + 2048 * curvature) & 0xFFFF) | (gain << 16)
+def encode(fields, gain):
+    word = 0
+    for name, value in zip("ELQ", fields):
+        word |= (int(value) & ((1 << FIELD_WIDTHS[name]) - 1)) << FIELD_LSB[name]
+    return word | (int(gain) << GAIN_LSB)
 
 
 def decode(entry):
-    entry = entry & 0xFFFF
-    low = entry & 0x7FF
-    low = np.where(low >= 1024, low - 2048, low)
-    curvature = ((entry >> 11) + ((entry >> 10) & 1)) & 31
-    return low, np.where(curvature >= 16, curvature - 32, curvature)
+    fields = []
+    for name in "ELQ":
+        value = (int(entry) >> FIELD_LSB[name]) & ((1 << FIELD_WIDTHS[name]) - 1)
+        fields.append(value - (1 << FIELD_WIDTHS[name]) if value >> (FIELD_WIDTHS[name] - 1) else value)
+    return tuple(fields), (int(entry) >> GAIN_LSB) & 0xFF
 
 
-def check_row(entries, mids, ends):
-    """Largest error of the interpolated entries against theory at the middles of the eighths, and at
-    their ends, which the fraction cannot tell from the middle."""
-    low, curvature = decode(entries)
-    worst_mid, at, worst_end = 0.0, 0.0, 0.0
-    for b in range(N_BINS):
-        for f in range(EIGHTHS):
-            value = interpolated(int(low[b]), int(low[(b + 1) % N_BINS]), int(curvature[b]), f) / 4096
-            err = abs(value - mids[b, f])
-            if err > worst_mid:
-                worst_mid, at = err, notch_frequency(b, f + 0.5)
-            worst_end = max(worst_end, abs(value - ends[b, f]), abs(value - ends[b, f + 1]))
-    return worst_mid, at, worst_end
+def job_bias(states, fracs, table):
+    """B (2^-12 symbol) and G of a job from the notch states (engaged << 8 | ksel << 6 | bin) and fractions."""
+    total, factor = 0, [GAIN_UNITY, GAIN_UNITY]
+    for n, (state, frac) in enumerate(zip(states, fracs)):
+        if not (state >> 8) & 1:
+            continue
+        fields, gain = decode(table[state & 0xFF])
+        total += int(interpolated(fields, frac))
+        factor[n] += gain
+    return (total + 2) >> 2, min((factor[0] * factor[1]) >> 5, 511)
 
 
 def write_table(entries, path):
     """256 entries, address 64 x ksel + bin, one hex word a line."""
     lines = ["// generated by dv/py/gardner.py (make bias-table), entry 64 x ksel + bin = "
-             "gain << 16 | (edge + 2048 x curve)"]
-    lines += [f"{int(v):06x}" for v in entries.reshape(-1)]
+             "gain << 38 | Q << 26 | L << 13 | E"]
+    lines += [f"{int(v):012x}" for v in entries.reshape(-1)]
     Path(path).write_text("\n".join(lines) + "\n")
+
+
+def row(ksel, jobs):
+    """Entries of one ksel and the largest error of the interpolated table against the freqz S-curve."""
+    grid = np.arange(GRID + 1) / GRID
+    freqs = np.array([[notch_frequency(b, t) for t in grid] for b in range(N_BINS)])
+    fit, _ = zero_batch(ksel, freqs.reshape(-1))
+    fit = fit.reshape(N_BINS, GRID + 1)
+    if np.isnan(fit).any():
+        raise SystemExit(f"no zero crossing for some notches of ksel {ksel}")
+    _, ratio = zero_batch(ksel, [notch_frequency(b, 0.5) for b in range(N_BINS)])
+    fields = [fit_bin(fit[b]) for b in range(N_BINS)]
+    entries = np.array([encode(f, gain_code(r)) for f, r in zip(fields, ratio)], dtype=object)
+    # the check takes the freqz response at the grid points and halfway between them
+    fine = np.arange(2 * GRID + 1) / (2 * GRID)
+    check = np.array([zero_batch(ksel, [notch_frequency(b, t) for t in fine], response)[0] for b in range(N_BINS)])
+    step = N_FRACS // (2 * GRID)
+    worst, at = 0.0, 0.0
+    for b in range(N_BINS):
+        lower = np.minimum(np.arange(2 * GRID + 1) * step, N_FRACS - 1)
+        upper = np.maximum(np.arange(2 * GRID + 1) * step - 1, 0)
+        for fracs in (lower, upper):
+            err = np.abs(interpolated(fields[b], fracs) / (1 << BIAS_SHIFT) - check[b])
+            if err.max() > worst:
+                worst, at = err.max(), notch_frequency(b, fine[int(np.argmax(err))])
+    return entries, fit, np.array(fields), ratio, worst, at
 
 
 if __name__ == "__main__":
@@ -215,22 +281,13 @@ if __name__ == "__main__":
     rows = []
     ok = True
     for ksel in range(len(CONTRACTION_SHIFTS)):
-        # closed-form notch at the bin edges and the middles of the eighths for the table
-        points = theory(ksel, np.concatenate(([0.0], np.arange(EIGHTHS) + 0.5)))
-        if np.isnan(points).any():
-            raise SystemExit("no zero crossing for some entries")
-        low, curvature = fit_row(points[:, 0], points[:, 1:])
-        gain = gain_row(ksel)
-        rows.append(encode(low, curvature, gain))
-        # freqz notch at the ends and middles of the eighths for the check
-        check = theory(ksel, np.arange(2 * EIGHTHS) / 2, response)
-        ends = np.concatenate((check[:, 0::2], np.roll(check[:, :1], -1, axis=0)), axis=1)
-        worst_mid, at, worst_end = check_row(rows[-1], check[:, 1::2], ends)
-        ok &= max(worst_mid, worst_end) <= args.limit
-        print(f"ksel {ksel}: bias {points[:, 0].min():+.4f} .. {points[:, 0].max():+.4f} symbol, curvature "
-              f"{curvature.min()} .. {curvature.max()}, gain code {gain.min()} .. {gain.max()}; "
-              f"interpolated against freqz theory, largest error "
-              f"{worst_mid:.5f} symbol at {at:+.4f} cycle per sample, {worst_end:.5f} at the ends of the eighths")
+        entries, fit, fields, ratio, worst, at = row(ksel, 1)
+        rows.append(entries)
+        gains = np.array([decode(v)[1] for v in entries])
+        ok &= worst <= args.limit
+        print(f"ksel {ksel}: bias {fit.min():+.4f} .. {fit.max():+.4f} symbol, E L Q {fields.min(0)} .. "
+              f"{fields.max(0)}, gain code {gains.min()} .. {gains.max()}; interpolated against the freqz "
+              f"S-curve at 65 points a bin, largest error {worst:.5f} symbol at {at:+.4f} cycle per sample")
     write_table(np.array(rows), args.out)
     print(f"written {args.out}")
     if not ok:

@@ -12,7 +12,7 @@ import numpy as np
 from scipy import signal
 
 import gardner
-from notch_float import N_BINS, contraction, frequency_response
+from notch_float import contraction
 from terminal import SPAN, SPS, rrc_taps, shape
 
 N_SYMBOLS = 530
@@ -107,15 +107,10 @@ def run_loop(ent_i, ent_q, offsets, bias, gain, kp_shift=3, ki_shift=13, start_a
 
 
 def job_bias_gain(freq, ksel, table):
-    """B and G of a job with notch 0 engaged at freq, from the entries as timing recovery reads them."""
+    """B and G of a job with notch 0 engaged at freq, from the entry as timing recovery reads it."""
     theta = int(np.floor((freq % 1.0) * (1 << 24)))
-    b = theta >> 18
-    frac = (theta >> 15) & 7
-    low, curvature = gardner.decode(table[64 * ksel + b])
-    high, _ = gardner.decode(table[64 * ksel + (b + 1) % N_BINS])
-    bias = gardner.interpolated(int(low), int(high), int(curvature), frac)
-    g = (int(table[64 * ksel + b]) >> 16) & 0xFF
-    return bias, min(((32 + g) * 32) >> 5, 511)
+    state = 1 << 8 | ksel << 6 | theta >> 18
+    return gardner.job_bias((state, 0), ((theta >> 8) & 1023, 0), table)
 
 
 def measure(job):
@@ -128,7 +123,7 @@ def measure(job):
     else:
         start_at_bias = True
     reported = run_loop(ent_i, ent_q, offsets, bias, gain, start_at_bias=start_at_bias)
-    theory = gardner.bias(lambda x: frequency_response(ksel, freq, x))
+    theory = gardner.zero_batch(ksel, [freq])[0][0]
     # error of the reported offset, also what is left once the table's interpolation error is taken out
     error = reported / 4096 - delays
     loop_error = error + (bias / 4096 - theory)
