@@ -477,7 +477,7 @@
               if (u_dut.u_burst_detector.u_sequencer.o_job_close.valid) n_closed++;
             end
           join_none
-          for (int b = 0; b < 64; b++) tbl_write(T_BIAS, b, 64'd400);
+          for (int b = 0; b < 64; b++) tbl_write(T_BIAS, b, 64'd1600);
           check(n_closed == 0, $sformatf("%0d captures closed before the BIAS writes completed", n_closed));
         end
       join_none

@@ -120,10 +120,10 @@
 
   // bias table as the floating-point model wrote it, entry by entry
   task automatic load_bias_table(input string root);
-    int    fd;
-    int    n;
-    string line;
-    int    value;
+    int     fd;
+    int     n;
+    string  line;
+    longint value;
     fd = $fopen({root, "/dv/tests/cases/bias_table.hex"}, "r");
     if (fd == 0) begin
       error("cannot open the bias table");
@@ -133,7 +133,7 @@
     while ($fgets(line, fd) > 0) begin
       if (line.substr(0, 1) == "//") continue;
       void'($sscanf(line, "%h", value));
-      tbl_write(T_BIAS, n, {40'h0, value[23:0]});
+      tbl_write(T_BIAS, n, {18'h0, value[45:0]});
       n++;
     end
     $fclose(fd);

@@ -2,8 +2,8 @@ package tnd_buffer_pkg;
 
   import tnd_pkg::*;
 
-  // job table row, one SECDED codeword of 220 data bits
-  localparam int JOB_DATA_W = 220;
+  // job table row, one SECDED codeword of 234 data bits
+  localparam int JOB_DATA_W = 234;
   localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
   localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
 

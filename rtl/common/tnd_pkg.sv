@@ -62,7 +62,7 @@ package tnd_pkg;
   localparam int N_NOTCH = 2;
   localparam int KSEL_W = 2;
   localparam int NOTCH_BIN_W = 6;
-  localparam int NOTCH_FRAC_W = 3;
+  localparam int NOTCH_FRAC_W = 10;
   localparam int THETA_W = 24;
   localparam int GAIN_W = 8;
 

@@ -188,7 +188,7 @@ module tnd_bias_table
   // storage, cleared by reset so it holds valid code words
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mem <= '0;
+      for (int k = 0; k < DEPTH; k++) mem[k] <= '0;
     end else if (tbus_we) begin
       mem[pend_r.addr[ADDR_W-1:0]] <= {wcheck, pend_r.wdata};
     end else if (scrub_fix) begin

@@ -39,19 +39,25 @@ package tnd_tr_pkg;
   localparam int DRIFT_CLAMP_W = 18;
   localparam int ACC_W = 30;
   localparam int AVG_SHIFT_W = 4;
-  localparam int BIAS_W = 16;
-  localparam int BIAS_SUM_W = BIAS_W + 1;
-  localparam int TABLE_W = BIAS_W + GAIN_CODE_W;
-  localparam int BASE_W = BIAS_W + 3;
+  localparam int BIAS_SUM_W = 17;
+  localparam int BASE_W = BIAS_SUM_W + 2;
   localparam int START_CYCLES = 6;
 
-  // bias table entry: edge bias in the low bits, bin curvature above
-  localparam int EDGE_W = 11;
-  localparam int CURVE_W = BIAS_W - EDGE_W;
-  localparam int BIAS_DIFF_W = EDGE_W + 1;
-  localparam int BIAS_PROD_W = BIAS_DIFF_W + 5;
-  localparam int CURVE_PROD_W = CURVE_W + 7;
-  localparam int BIAS_ACC_W = BIAS_SUM_W + 4;
+  // bias table entry: quadratic over the bin in 2^-14 symbol, gain code above
+  localparam int COEF_E_W = 13;
+  localparam int COEF_L_W = 13;
+  localparam int COEF_Q_W = 12;
+  localparam int COEF_L_LSB = COEF_E_W;
+  localparam int COEF_Q_LSB = COEF_L_LSB + COEF_L_W;
+  localparam int GAIN_CODE_LSB = COEF_Q_LSB + COEF_Q_W;
+  localparam int TABLE_W = GAIN_CODE_LSB + GAIN_CODE_W;
+
+  // position in the bin, u = 2f + 1, and its square in the same scale
+  localparam int POINT_W = NOTCH_FRAC_W + 1;
+  localparam int LIN_PROD_W = COEF_L_W + POINT_W;
+  localparam int SQ_PROD_W = COEF_Q_W + POINT_W;
+  localparam int TERM_SUM_W = LIN_PROD_W + 1;
+  localparam int NOTCH_BIAS_W = 16;
 
   // shared pipeline: issue in stage 0, symbol in stage 8, loop update in stage 11
   localparam int ST_SYMBOL = 8;

@@ -37,22 +37,12 @@ module tnd_tr_start
     output prot_evt_t o_prot
 );
 
+  // control of the start in copies, the bias arithmetic in plain flops
   typedef struct packed {
     logic [START_CYCLES:1]                s;
     logic [LANE_W-1:0]                    lane;
     notch_state_t [N_NOTCH-1:0]           notch;
     logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
-    logic signed [EDGE_W-1:0]             lo;
-    logic signed [BIAS_DIFF_W-1:0]        diff;
-    logic signed [CURVE_W-1:0]            curve;
-    logic [NOTCH_FRAC_W-1:0]              frac;
-    logic signed [EDGE_W-1:0]             prod_lo;
-    logic signed [BIAS_PROD_W-1:0]        prod;
-    logic signed [CURVE_PROD_W-1:0]       curve_prod;
-    logic signed [BIAS_W-1:0]             bias0;
-    logic signed [BIAS_SUM_W-1:0]         bias_sum;
-    logic [GAIN_CODE_W-1:0]               code0;
-    logic [LOOP_GAIN_W-1:0]               gain;
     logic                                 dbe;
   } start_t;
 
@@ -70,22 +60,28 @@ module tnd_tr_start
       .o_err  (start_err)
   );
 
-  logic                                       any_idle;
-  logic        [     LANE_W-1:0]              idle_lane;
-  logic                                       accept;
-  logic        [            1:0][        7:0] look_addr;
-  logic        [            1:0][TABLE_W-1:0] look_data;
-  logic                                       look_sbe;
-  logic                                       look_dbe;
-  logic                                       look_notch;
-  logic signed [BIAS_PROD_W-1:0]              prod;
-  logic signed [ BIAS_ACC_W-1:0]              bias_acc;
-  logic signed [     EDGE_W-1:0]              edge_lo;
-  logic signed [     EDGE_W-1:0]              edge_hi;
-  logic signed [    CURVE_W-1:0]              curve;
-  logic        [GAIN_CODE_W-1:0]              code;
-  logic        [GAIN_CODE_W-1:0]              code1;
-  logic        [2*GAIN_CODE_W:0]              gain_full;
+  logic                                        any_idle;
+  logic        [      LANE_W-1:0]              idle_lane;
+  logic                                        accept;
+  logic        [             1:0][        7:0] look_addr;
+  logic        [             1:0][TABLE_W-1:0] look_data;
+  logic                                        look_sbe;
+  logic                                        look_dbe;
+  logic        [ GAIN_CODE_W-1:0]              code0;
+  logic        [ GAIN_CODE_W-1:0]              code1;
+  logic        [ 2*GAIN_CODE_W:0]              gain_full;
+
+  logic        [     POINT_W-1:0]              point       [N_NOTCH];
+  logic        [   2*POINT_W-1:0]              point_sq    [N_NOTCH];
+  logic        [     POINT_W-1:0]              square_r    [N_NOTCH];
+  logic signed [    COEF_E_W-1:0]              coef_e_r    [N_NOTCH];
+  logic signed [  LIN_PROD_W-1:0]              lin_prod_r  [N_NOTCH];
+  logic signed [   SQ_PROD_W-1:0]              sq_prod_r   [N_NOTCH];
+  logic signed [    COEF_E_W-1:0]              coef_e_s3_r [N_NOTCH];
+  logic signed [  TERM_SUM_W-1:0]              term_sum_r  [N_NOTCH];
+  logic signed [NOTCH_BIAS_W-1:0]              notch_bias_r[N_NOTCH];
+  logic signed [  BIAS_SUM_W-1:0]              bias_sum_r;
+  logic        [ LOOP_GAIN_W-1:0]              gain_r;
 
   // lowest idle lane
   always_comb begin
@@ -100,44 +96,6 @@ module tnd_tr_start
   assign o_start = accept ? (LANES'(1) << idle_lane) : '0;
   assign o_start_lane = idle_lane;
 
-  // an entry is edge + 2048 x curve, so the curve field carries the edge's sign borrow
-  assign edge_lo = signed'(look_data[0][EDGE_W-1:0]);
-  assign edge_hi = signed'(look_data[1][EDGE_W-1:0]);
-  assign curve   = signed'(look_data[0][BIAS_W-1:EDGE_W] + CURVE_W'(look_data[0][EDGE_W-1]));
-  assign code    = look_data[0][TABLE_W-1:BIAS_W];
-
-  // (2f + 1) x diff + 8, by shifts and adds
-  always_comb begin
-    prod = BIAS_PROD_W'(start_r.diff) + BIAS_PROD_W'(8);
-    for (int b = 0; b < NOTCH_FRAC_W; b++)
-    if (start_r.frac[b]) prod = prod + (BIAS_PROD_W'(start_r.diff) <<< (b + 1));
-  end
-
-  // 2 x curve x (2f + 1)(15 - 2f), by shifts and adds; the weight is symmetric in f
-  function automatic logic signed [CURVE_PROD_W-1:0] curve_weight(
-      input logic signed [CURVE_W-1:0] value, input logic [NOTCH_FRAC_W-1:0] frac);
-    logic signed [CURVE_PROD_W-1:0] c;
-    c = CURVE_PROD_W'(value);
-    unique case (frac[2] ? ~frac[1:0] : frac[1:0])
-      2'd0:    return (c <<< 5) - (c <<< 1);
-      2'd1:    return (c <<< 6) + (c <<< 4) - (c <<< 1);
-      2'd2:    return (c <<< 7) - (c <<< 4) - (c <<< 1);
-      default: return (c <<< 7) - (c <<< 1);
-    endcase
-  endfunction
-
-  // 16 x (bias so far + edge) + products, one sum ahead of the shift so it maps to a
-  // carry-save tree; bias so far is 0 for notch 0
-  assign bias_acc = ((start_r.s[5] ? BIAS_ACC_W'(start_r.bias0) : BIAS_ACC_W'(0)) <<< 4)
-                  + (BIAS_ACC_W'(start_r.prod_lo) <<< 4) + BIAS_ACC_W'(start_r.prod)
-                  + BIAS_ACC_W'(start_r.curve_prod);
-
-  // (32 + g0)(32 + g1) / 32 = 32 + g0 + g1 + g0 g1 / 32, so the product is 8 by 8
-  assign code1 = start_r.notch[1].engaged ? code : '0;
-  assign gain_full = (2 * GAIN_CODE_W + 1)'(GAIN_UNITY) + (2 * GAIN_CODE_W + 1)'(start_r.code0)
-                   + (2 * GAIN_CODE_W + 1)'(code1)
-                   + (2 * GAIN_CODE_W + 1)'((start_r.code0 * code1) >> GAIN_SHIFT);
-
   always_comb begin
     start_nxt   = start_r;
     start_nxt.s = {start_r.s[START_CYCLES-1:1], accept};
@@ -147,45 +105,64 @@ module tnd_tr_start
       start_nxt.notch_frac = i_job.snap.notch_frac;
       start_nxt.dbe        = 1'b0;
     end
-
-    // entries of notch 0 arrive in s2, of notch 1 in s3; each notch then takes
-    // a cycle for the products and one for the sum
-    if (start_r.s[2] || start_r.s[3]) begin
-      start_nxt.lo    = edge_lo;
-      start_nxt.diff  = BIAS_DIFF_W'(edge_hi) - BIAS_DIFF_W'(edge_lo);
-      start_nxt.curve = curve;
-      start_nxt.frac  = start_r.notch_frac[start_r.s[3]];
-      start_nxt.dbe   = start_r.dbe || look_dbe;
-    end
-    if (start_r.s[2]) start_nxt.code0 = start_r.notch[0].engaged ? code : '0;
-    if (start_r.s[3]) begin
-      start_nxt.gain = (gain_full > (2 * GAIN_CODE_W + 1)'(2 ** LOOP_GAIN_W - 1)) ? '1
-                     : LOOP_GAIN_W'(gain_full);
-    end
-
-    // a released notch contributes zero terms
-    if (start_r.s[3] || start_r.s[4]) begin
-      start_nxt.prod       = '0;
-      start_nxt.curve_prod = '0;
-      start_nxt.prod_lo    = '0;
-      if (start_r.notch[start_r.s[4]].engaged) begin
-        start_nxt.prod       = prod;
-        start_nxt.curve_prod = curve_weight(start_r.curve, start_r.frac);
-        start_nxt.prod_lo    = start_r.lo;
-      end
-    end
-    if (start_r.s[4]) start_nxt.bias0 = BIAS_W'(bias_acc >>> 4);
-    if (start_r.s[5]) start_nxt.bias_sum = BIAS_SUM_W'(bias_acc >>> 4);
+    if (start_r.s[2]) start_nxt.dbe = start_r.dbe || look_dbe;
   end
 
-  // notch 0 in the cycle after the take, notch 1 in the next
-  assign look_notch   = start_r.s[2];
-  assign look_addr[0] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin};
-  assign look_addr[1] = {start_r.notch[look_notch].ksel, start_r.notch[look_notch].bin + 1'b1};
+  // entries of both notches in one read, in the cycle after the take
+  assign look_addr[0] = {start_r.notch[0].ksel, start_r.notch[0].bin};
+  assign look_addr[1] = {start_r.notch[1].ksel, start_r.notch[1].bin};
+
+  // (32 + g0)(32 + g1) / 32 = 32 + g0 + g1 + g0 g1 / 32, so the product is 8 by 8
+  assign code0 = start_r.notch[0].engaged ? look_data[0][TABLE_W-1:GAIN_CODE_LSB] : '0;
+  assign code1 = start_r.notch[1].engaged ? look_data[1][TABLE_W-1:GAIN_CODE_LSB] : '0;
+  assign gain_full = (2 * GAIN_CODE_W + 1)'(GAIN_UNITY) + (2 * GAIN_CODE_W + 1)'(code0)
+                   + (2 * GAIN_CODE_W + 1)'(code1)
+                   + (2 * GAIN_CODE_W + 1)'((code0 * code1) >> GAIN_SHIFT);
+
+  // bias of each notch: u = 2f + 1, s = u^2 >> 11, E + ((L u + Q s + 1024) >> 11)
+  for (genvar n = 0; n < N_NOTCH; n++) begin : g_notch
+    logic signed [COEF_L_W-1:0] coef_l;
+    logic signed [COEF_Q_W-1:0] coef_q;
+
+    assign point[n]    = {start_r.notch_frac[n], 1'b1};
+    assign point_sq[n] = point[n] * point[n];
+    assign coef_l      = signed'(look_data[n][COEF_Q_LSB-1:COEF_L_LSB]);
+    assign coef_q      = signed'(look_data[n][GAIN_CODE_LSB-1:COEF_Q_LSB]);
+
+    always_ff @(posedge i_clk) begin
+      if (start_r.s[1]) square_r[n] <= point_sq[n][2*POINT_W-1:POINT_W];
+      if (start_r.s[2]) begin
+        coef_e_r[n]   <= signed'(look_data[n][COEF_E_W-1:0]);
+        lin_prod_r[n] <= LIN_PROD_W'(coef_l) * LIN_PROD_W'(signed'({1'b0, point[n]}));
+        sq_prod_r[n]  <= SQ_PROD_W'(coef_q) * SQ_PROD_W'(signed'({1'b0, square_r[n]}));
+      end
+      if (start_r.s[3]) begin
+        coef_e_s3_r[n] <= coef_e_r[n];
+        term_sum_r[n]  <= TERM_SUM_W'(lin_prod_r[n]) + TERM_SUM_W'(sq_prod_r[n])
+                        + TERM_SUM_W'(2 ** NOTCH_FRAC_W);
+      end
+      if (start_r.s[4]) begin
+        notch_bias_r[n] <= '0;
+        if (start_r.notch[n].engaged)
+          notch_bias_r[n] <= NOTCH_BIAS_W'(coef_e_s3_r[n]) + NOTCH_BIAS_W'(term_sum_r[n] >>> POINT_W);
+      end
+    end
+  end
+
+  // job bias in 2^-12 symbol, rounded; gain clamped to its field
+  always_ff @(posedge i_clk) begin
+    if (start_r.s[2]) begin
+      gain_r <= (gain_full > (2 * GAIN_CODE_W + 1)'(2 ** LOOP_GAIN_W - 1)) ? '1 : LOOP_GAIN_W'(gain_full);
+    end
+    if (start_r.s[5]) begin
+      bias_sum_r <= BIAS_SUM_W'((BIAS_SUM_W'(notch_bias_r[0]) + BIAS_SUM_W'(notch_bias_r[1])
+                              + BIAS_SUM_W'(2)) >>> 2);
+    end
+  end
 
   assign o_bias_valid = start_r.s[START_CYCLES] ? (LANES'(1) << start_r.lane) : '0;
-  assign o_bias_sum   = start_r.bias_sum;
-  assign o_gain       = start_r.gain;
+  assign o_bias_sum   = bias_sum_r;
+  assign o_gain       = gain_r;
   assign o_bias_dbe   = start_r.dbe;
 
   prot_evt_t table_prot;
@@ -197,7 +174,7 @@ module tnd_tr_start
       .i_rst_n         (i_rst_n),
       .i_tbus          (i_tbus),
       .o_tbus_rsp      (o_tbus_rsp),
-      .i_look          (start_r.s[1] || start_r.s[2]),
+      .i_look          (start_r.s[1]),
       .i_look_addr     (look_addr),
       .o_look_data     (look_data),
       .o_look_sbe      (look_sbe),
@@ -209,7 +186,7 @@ module tnd_tr_start
 
   // the lookup sbe is already among the table's own events
   logic unused_ok;
-  assign unused_ok      = ^{look_sbe, look_data[1][TABLE_W-1:EDGE_W]};
+  assign unused_ok      = look_sbe;
 
   assign o_prot.tmr_err = table_prot.tmr_err || start_err;
   assign o_prot.sbe     = table_prot.sbe;
@@ -225,7 +202,7 @@ module tnd_tr_start
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(start_r.s));
   a_unity_gain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_r.s[START_CYCLES] |-> (start_r.gain >= LOOP_GAIN_W'(GAIN_UNITY)));
+    start_r.s[START_CYCLES] |-> (gain_r >= LOOP_GAIN_W'(GAIN_UNITY)));
 `endif
 
 endmodule
