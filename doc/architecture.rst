@@ -344,27 +344,29 @@ synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0
 um2, 6,996 flip-flops in copies and 16,814 outside them, and meets 480 MHz
 with a worst setup slack of +29.6 ps.
 
-Timing recovery holds its 15,179 flip-flops outside the copies in the
-classes below, counted from the register widths of the RTL of that commit
-(``doc/units/timing.rst``). The bias table has since grown to 24 data bits an
-entry. The unit has not been synthesized again after that change.
+Timing recovery held 15,179 flip-flops outside the copies at commit b200085
+(``make synth-unit-timing_recovery``). The classes below are counted from the
+register widths of the present RTL, with the bias table at 46 data bits an
+entry.
 
-======================================  =====  =====================================
-Class                                   Bits   Use
-======================================  =====  =====================================
-bias table, 256 x (16 + 6 check)        5,632  read at a job start only
-sample words, 4 lanes x 2 x 512         4,096  interpolator window
-symbol word queue, 4 x 512              2,048  words waiting for the buffer
-symbol word assembly, 4 lanes x 512     2,048  one word a lane
-word queue lane and address, 4 x 20     80     with SECDED
-read tag queue, 16 x 8                  128    with SECDED
-pipeline and port registers             1,147  total less the classes above
-======================================  =====  =====================================
+======================================  ======  =====================================
+Class                                   Bits    Use
+======================================  ======  =====================================
+bias table, 256 x (46 + 7 check)        13,568  read at a job start only
+sample words, 4 lanes x 2 x 512         4,096   interpolator window
+symbol word queue, 4 x 512              2,048   words waiting for the buffer
+symbol word assembly, 4 lanes x 512     2,048   one word a lane
+bias arithmetic of the job start        276     products and sums, one job at a time
+word queue lane and address, 4 x 20     80      with SECDED
+read tag queue, 16 x 8                  128     with SECDED
+======================================  ======  =====================================
 
-The bias table is the largest class and is read in two cycles of every job
-start, so a RAM behind the SECDED wrapper would serve it. The write queue is
-four words deep while a lane completes a word at most every 128 cycles. Neither
-has been changed yet.
+The pipeline and port registers make up the rest, 1,147 bits at commit
+b200085. The bias table is the largest class and is read in one cycle of every
+job start, so a RAM behind the SECDED wrapper (a ``fakeram_256x64`` macro, one
+entry of 53 bits a word) would serve it, with the two notches read in two
+cycles. The write queue is four words deep while a lane completes a word at
+most every 128 cycles. Neither has been changed yet.
 With the reclaim walk (``make synth-unit-burst_buffer``, commit 2c93a7a,
 before the key copies of the link write queues) the burst buffer alone holds
 173,953 cells and 23,467.0 um2, 7,134 flip-flops in copies and 16,814

@@ -228,23 +228,51 @@ gain, after is the loop of this page.
 Notch (cycle/sample)   Mean, before      Spread, before    Mean, after       Spread, after
 =====================  ================  ================  ================  ================
 -0.40                  +0.0004           0.017             +0.0032           0.017
--0.31                  -0.0052           0.020             +0.0029           0.020
--0.24                  +0.0495           0.066             -0.0002           0.035
--0.17                  +0.0022           0.021             +0.0001           0.021
+-0.31                  -0.0047           0.020             +0.0040           0.019
+-0.24                  +0.0448           0.066             -0.0034           0.032
+-0.17                  +0.0015           0.021             -0.0007           0.021
 0.00                   -0.0015           0.020             -0.0018           0.020
-+0.10                  +0.0002           0.019             -0.0005           0.019
-+0.22                  +0.0198           0.037             +0.0002           0.025
-+0.24                  +0.0522           0.066             +0.0020           0.045
-+0.25                  -0.0229           0.072             -0.0293           0.050
++0.10                  -0.0000           0.019             -0.0007           0.019
++0.22                  +0.0198           0.037             -0.0009           0.024
++0.24                  +0.0473           0.066             -0.0003           0.034
++0.25                  -0.0094           0.072             -0.0083           0.041
 +0.40                  -0.0008           0.019             +0.0022           0.019
 =====================  ================  ================  ================  ================
 
 The spread is the rms over the bursts, so the standard error of a mean over
 100 bursts is a tenth of it. Next to the band edge the detector's noise stays
-while its slope falls, so the spread after the change is still 0.035 to 0.050
-symbol there. At +0.25 cycle per sample about half of the mean error comes
-from the interpolated bias table (see Bias table). The misses are listed in
-``doc/known_issues.rst``.
+while its slope falls, so the spread after the change is still 0.032 to 0.041
+symbol there.
+
+This model has an ideal notch and no interferer. The captures of the
+top-level timing points (CW 30 dB above the burst, LMS notch) behave
+differently in three ways. They were measured with the C model's case runner
+(``model_run -c``) on the cases of ``top-timing_point_*``, changed locally to
+load the bias table and the traffic tests' loop shifts. That change is not in
+the repository, so no make target repeats these figures.
+
+* A proportional gain of 1 / r (the earlier gain code) let the strobe of about
+  one burst in fifteen slip by a whole symbol at +-0.25 cycle per sample, all
+  in the same direction. The previous symbol of the detector lies one strobe
+  step before the present one, not exactly two samples, so a loop output
+  feeds back into the next errors. With the gain of 1 / sqrt(r) no strobe
+  slipped.
+* The UW correlator's whole-sample offset is biased by the notch's group
+  delay, so the loop starts on average 0.08 to 0.13 symbol late next to the
+  band edge (0.10 symbol from the peak of the notched pulse's square). A loop
+  that has not fully pulled in keeps part of it.
+* The zero of the detector's mean error, measured at the true timing over
+  the 104 bursts of a point, lies 0.007 symbol (0.22) and 0.014 symbol (0.24)
+  below the S-curve theory, and up to 0.007 above it at 0.27. An ideal notch
+  at the same frequencies gives the theory within 0.004 symbol, so the
+  difference comes from the adaptive notch and the interferer.
+
+Even averaged over the whole burst at the true timing, the detector's mean
+error gives a timing spread of 0.037 to 0.042 symbol a burst at +-0.24, 0.060
+to 0.089 at +-0.25 and 0.035 to 0.043 at +-0.27 cycle per sample on those
+captures, against the 0.034 that a standard error of a third of the target
+over 104 bursts allows. A loop built on this detector therefore cannot meet
+the standard error there, whatever its gains.
 
 Loop delay and position update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -364,9 +392,10 @@ sample), 0.00039 for ``ksel`` 1, 0.00018 for ``ksel`` 2 and 0.00008 for
 ``ksel`` 3.
 
 The cycle after the take reads the entries of both notches, one on each read
-port, and forms s of both. The next cycle forms the four products and G, the
-next the sums L x u + Q x s + 1024, the next b_0 and b_1 and the next B, so B
-and G reach the lane in the sixth cycle after the take. The lane issues no
+port. One datapath serves both notches, notch 1 a cycle behind notch 0: the
+square s, the products L x u and Q x s, the sum L x u + Q x s + 1024 and b_n
+each take a cycle, and the last cycle adds b_0 and b_1 and rounds. B and G
+reach the lane in the sixth cycle after the take, and the lane issues no
 symbol before that cycle.
 
 ======  =========================================================================
@@ -448,11 +477,11 @@ of all voters are ORed into ``o_prot.tmr_err``.
 Resources
 ---------
 
-The unit has 21 multipliers wider than 8 x 8: three per interpolant
+The unit has 18 multipliers wider than 8 x 8: three per interpolant
 (12 x 13, 17 x 13, 17 x 13 bits), two 9 x 8 in the Gardner detector, the
-18 x 10 proportional gain, and for each notch at a job start the square
-(11 x 11) and the products L x u (13 x 11) and Q x s (12 x 11). The product of
-the two gain codes is 8 x 8 bits. The constant factors of the Farrow
+18 x 10 proportional gain, and at a job start the square (11 x 11) and the
+products L x u (13 x 11) and Q x s (12 x 11), shared by the two notches. The
+product of the two gain codes is 8 x 8 bits. The constant factors of the Farrow
 coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
 bits of symbol words, 2,104 bits of write queue and 13,568 bits of bias table
 in flops, and no RAM macro. Each lane's triplicated state includes the 27-bit

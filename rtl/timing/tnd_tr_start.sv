@@ -71,15 +71,21 @@ module tnd_tr_start
   logic        [ GAIN_CODE_W-1:0]              code1;
   logic        [ 2*GAIN_CODE_W:0]              gain_full;
 
-  logic        [     POINT_W-1:0]              point       [N_NOTCH];
-  logic        [   2*POINT_W-1:0]              point_sq    [N_NOTCH];
-  logic        [     POINT_W-1:0]              square_r    [N_NOTCH];
-  logic signed [    COEF_E_W-1:0]              coef_e_r    [N_NOTCH];
-  logic signed [  LIN_PROD_W-1:0]              lin_prod_r  [N_NOTCH];
-  logic signed [   SQ_PROD_W-1:0]              sq_prod_r   [N_NOTCH];
-  logic signed [    COEF_E_W-1:0]              coef_e_s3_r [N_NOTCH];
-  logic signed [  TERM_SUM_W-1:0]              term_sum_r  [N_NOTCH];
-  logic signed [NOTCH_BIAS_W-1:0]              notch_bias_r[N_NOTCH];
+  logic        [     POINT_W-1:0]              point         [N_NOTCH];
+  logic        [     POINT_W-1:0]              sq_point;
+  logic        [     POINT_W-1:0]              prod_point;
+  logic        [     POINT_W-1:0]              square;
+  logic signed [    COEF_E_W-1:0]              coef_e;
+  logic signed [    COEF_L_W-1:0]              coef_l;
+  logic signed [    COEF_Q_W-1:0]              coef_q;
+  logic        [     POINT_W-1:0]              square_r;
+  logic signed [    COEF_E_W-1:0]              coef_e_r;
+  logic signed [  LIN_PROD_W-1:0]              lin_prod_r;
+  logic signed [   SQ_PROD_W-1:0]              sq_prod_r;
+  logic signed [    COEF_E_W-1:0]              coef_e_s3_r;
+  logic signed [  TERM_SUM_W-1:0]              term_sum_r;
+  logic signed [NOTCH_BIAS_W-1:0]              notch_bias;
+  logic signed [NOTCH_BIAS_W-1:0]              notch_bias0_r;
   logic signed [  BIAS_SUM_W-1:0]              bias_sum_r;
   logic        [ LOOP_GAIN_W-1:0]              gain_r;
 
@@ -119,34 +125,30 @@ module tnd_tr_start
                    + (2 * GAIN_CODE_W + 1)'(code1)
                    + (2 * GAIN_CODE_W + 1)'((code0 * code1) >> GAIN_SHIFT);
 
-  // bias of each notch: u = 2f + 1, s = u^2 >> 11, E + ((L u + Q s + 1024) >> 11)
-  for (genvar n = 0; n < N_NOTCH; n++) begin : g_notch
-    logic signed [COEF_L_W-1:0] coef_l;
-    logic signed [COEF_Q_W-1:0] coef_q;
+  // bias of each notch: u = 2f + 1, s = u^2 >> 11, E + ((L u + Q s + 1024) >> 11); one datapath
+  // serves both notches, notch 1 a cycle behind notch 0
+  assign point[0] = {start_r.notch_frac[0], 1'b1};
+  assign point[1] = {start_r.notch_frac[1], 1'b1};
+  assign sq_point = point[start_r.s[2]];
+  assign square = POINT_W'(((2 * POINT_W)'(sq_point) * (2 * POINT_W)'(sq_point)) >> POINT_W);
+  assign prod_point = point[start_r.s[3]];
+  assign coef_e = signed'(look_data[start_r.s[3]][COEF_E_W-1:0]);
+  assign coef_l = signed'(look_data[start_r.s[3]][COEF_Q_LSB-1:COEF_L_LSB]);
+  assign coef_q = signed'(look_data[start_r.s[3]][GAIN_CODE_LSB-1:COEF_Q_LSB]);
+  assign notch_bias = NOTCH_BIAS_W'(coef_e_s3_r) + NOTCH_BIAS_W'(term_sum_r >>> POINT_W);
 
-    assign point[n]    = {start_r.notch_frac[n], 1'b1};
-    assign point_sq[n] = point[n] * point[n];
-    assign coef_l      = signed'(look_data[n][COEF_Q_LSB-1:COEF_L_LSB]);
-    assign coef_q      = signed'(look_data[n][GAIN_CODE_LSB-1:COEF_Q_LSB]);
-
-    always_ff @(posedge i_clk) begin
-      if (start_r.s[1]) square_r[n] <= point_sq[n][2*POINT_W-1:POINT_W];
-      if (start_r.s[2]) begin
-        coef_e_r[n]   <= signed'(look_data[n][COEF_E_W-1:0]);
-        lin_prod_r[n] <= LIN_PROD_W'(coef_l) * LIN_PROD_W'(signed'({1'b0, point[n]}));
-        sq_prod_r[n]  <= SQ_PROD_W'(coef_q) * SQ_PROD_W'(signed'({1'b0, square_r[n]}));
-      end
-      if (start_r.s[3]) begin
-        coef_e_s3_r[n] <= coef_e_r[n];
-        term_sum_r[n]  <= TERM_SUM_W'(lin_prod_r[n]) + TERM_SUM_W'(sq_prod_r[n])
-                        + TERM_SUM_W'(2 ** NOTCH_FRAC_W);
-      end
-      if (start_r.s[4]) begin
-        notch_bias_r[n] <= '0;
-        if (start_r.notch[n].engaged)
-          notch_bias_r[n] <= NOTCH_BIAS_W'(coef_e_s3_r[n]) + NOTCH_BIAS_W'(term_sum_r[n] >>> POINT_W);
-      end
+  always_ff @(posedge i_clk) begin
+    if (start_r.s[1] || start_r.s[2]) square_r <= square;
+    if (start_r.s[2] || start_r.s[3]) begin
+      coef_e_r   <= coef_e;
+      lin_prod_r <= LIN_PROD_W'(coef_l) * LIN_PROD_W'(signed'({1'b0, prod_point}));
+      sq_prod_r  <= SQ_PROD_W'(coef_q) * SQ_PROD_W'(signed'({1'b0, square_r}));
     end
+    if (start_r.s[3] || start_r.s[4]) begin
+      coef_e_s3_r <= coef_e_r;
+      term_sum_r  <= TERM_SUM_W'(lin_prod_r) + TERM_SUM_W'(sq_prod_r) + TERM_SUM_W'(2 ** NOTCH_FRAC_W);
+    end
+    if (start_r.s[4]) notch_bias0_r <= start_r.notch[0].engaged ? notch_bias : '0;
   end
 
   // job bias in 2^-12 symbol, rounded; gain clamped to its field
@@ -155,7 +157,8 @@ module tnd_tr_start
       gain_r <= (gain_full > (2 * GAIN_CODE_W + 1)'(2 ** LOOP_GAIN_W - 1)) ? '1 : LOOP_GAIN_W'(gain_full);
     end
     if (start_r.s[5]) begin
-      bias_sum_r <= BIAS_SUM_W'((BIAS_SUM_W'(notch_bias_r[0]) + BIAS_SUM_W'(notch_bias_r[1])
+      bias_sum_r <= BIAS_SUM_W'((BIAS_SUM_W'(notch_bias0_r)
+                              + (start_r.notch[1].engaged ? BIAS_SUM_W'(notch_bias) : BIAS_SUM_W'(0))
                               + BIAS_SUM_W'(2)) >>> 2);
     end
   end
