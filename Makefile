@@ -30,7 +30,7 @@ COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
 .PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table \
-        esn0-sweep timing-loop sweep-timing chirp-float mutants coverage coverage-check formal pnr
+        esn0-sweep esn0-top timing-loop sweep-timing chirp-float mutants coverage coverage-check formal pnr
 
 all: lint elab test
 
@@ -156,6 +156,12 @@ bias-table:
 esn0-sweep:
 	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/test_demod
 	cd dv/py && python3 esn0_sweep.py $(abspath $(BUILD))/model/test_demod
+
+# header Es/N0 of the whole-block C model on ESN0_SEEDS cases built like top-esn0_accuracy's, from seed 100
+ESN0_SEEDS ?= 100
+esn0-top:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/model_run
+	cd dv/py && python3 esn0_top.py $(abspath $(BUILD))/model/model_run --first 100 --seeds $(ESN0_SEEDS) --jobs $(JOBS)
 
 timing-loop:
 	cd dv/py && python3 timing_loop.py --jobs 1

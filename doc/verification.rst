@@ -669,8 +669,11 @@ outside CI, both signs of a frequency in one run, and prints one row per
 frequency with the result of the target check of timing_bias_a. The default
 points are 0, 0.05, 0.1, 0.15, 0.2, 0.22 to 0.28 in steps of 0.01, 0.3, 0.35 and 0.4
 cycle per sample on both sides of the centre, and ``SWEEP_POINTS`` picks others.
-A run that crashes or prints fewer rows than it holds fails the sweep. The
-logs are kept in ``build/logs/sweep``.
+The sweep fails when a requested point has no row, when a row has fewer than
+100 bursts, when a line that names a timing point cannot be parsed, or when a
+run ends with an error other than the mean and standard error checks of its
+points (a crash, a watchdog, a model mismatch). The logs are kept in
+``build/logs/sweep``.
 
 Chirp through the floating-point chain
 --------------------------------------

@@ -13,6 +13,8 @@ DEFAULT_POINTS = [0.0, 0.05, 0.1, 0.15, 0.2, 0.22, 0.23, 0.24, 0.25, 0.26, 0.27,
 
 LINE = re.compile(r"^\s*timing point (-?[0-9.]+) bursts (\d+) mean (\S+) se (\S+) sd (\S+) slips (\d+) "
                   r"crc (\d+)\s+(met|miss)\s*$")
+# the checks of a point's mean and standard error, the only errors a missed point may give
+ACCURACY = re.compile(r"^ERROR: notch at -?[0-9.]+: (timing bias|standard error) ")
 
 
 def field(freq):
@@ -55,14 +57,31 @@ def main():
             for line in text.splitlines():
                 m = LINE.match(line)
                 if m:
-                    rows[float(m.group(1))] = m.groups()[1:]
+                    freq = float(m.group(1))
+                    if freq in rows:
+                        failed.append("%s: point %.3f printed twice" % (name, freq))
+                    rows[freq] = m.groups()[1:]
                     found += 1
+                elif "timing point" in line:
+                    failed.append("%s: unparsed line '%s' in %s" % (name, line.strip(), log))
             expected = 1 if name.count("_") == 2 else 2
             # a run that crashed or printed fewer points than it holds fails the sweep
-            if found != expected or "timing point" not in text:
+            if found != expected:
                 failed.append("%s: %d of %d points in %s" % (name, found, expected, log))
-            elif rc != 0 and "miss" not in text:
-                failed.append("%s: exit %d without a missed point, see %s" % (name, rc, log))
+            # a failing run may fail only the accuracy checks of its points
+            others = [line for line in text.splitlines() if line.startswith("ERROR") and not ACCURACY.match(line)]
+            if others:
+                failed.append("%s: %s, see %s" % (name, others[0], log))
+            elif "watchdog" in text or (rc != 0 and not re.search(r"^FAIL ", text, re.M)):
+                failed.append("%s: exit %d without a test verdict, see %s" % (name, rc, log))
+
+    for f in points:
+        for side in ([f] if f == 0 else [-f, f]):
+            if not any(abs(side - freq) < 5e-4 for freq in rows):
+                failed.append("point %.3f did not run" % side)
+    for freq, row in rows.items():
+        if int(row[0]) < 100:
+            failed.append("point %.3f: %s bursts, 100 needed" % (freq, row[0]))
 
     print("%8s %7s %9s %8s %8s %6s %4s  %s" % ("notch", "bursts", "mean", "se", "sd", "slips", "crc", "result"))
     misses = 0

@@ -504,6 +504,7 @@ def esn0_spec(seed):
         for j, level in enumerate(ESN0_LEVELS):
             c = len(ESN0_LEVELS) * config + j
             carriers.append({"carrier": c, "samples": 7600, "esn0": float(level), "amplitude": 40.0,
+                             "ccfg": ESN0_CCFG,
                              "bursts": [{"start": 400 + 1200 * k, "mod": mod, "code": code, "uw": (c + k) % 4,
                                          "amplitude": 40.0, "delay": float(rng.uniform(-0.5, 0.5)),
                                          "expect": {"status": 0b0111, "group": 100 * config + level}}
@@ -520,6 +521,9 @@ CASES["notch_chirp_weak"] = (33, {"carriers": [
     for c in (9, 26)]})
 
 ESN0_CONFIGS = ((0, 4), (1, 4), (2, 1), (2, 4))
+# notches off, agc target 32; the first capture of a carrier opens with agc_init_gain, and 117 (not the
+# default 90, which suits rms 400) puts these rms 40 bursts at the target
+ESN0_CCFG = (0, 0, 7, 32, 117)
 ESN0_LEVELS = (0, 5, 10, 15, 20, 25, 30)
 CASES["esn0_accuracy"] = (32, esn0_spec(32))
 
