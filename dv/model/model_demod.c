@@ -3,7 +3,7 @@
 
 #include "model_demod.h"
 
-void tnd_m_demod(const tnd_m_burst_t *burst, const int32_t bias_table[256], tnd_m_demod_t *out) {
+void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_m_demod_t *out) {
   memset(out, 0, sizeof *out);
   tnd_m_burst_t *clip = malloc(sizeof *clip);
   tnd_m_csym_t *sym = malloc(TND_M_MAX_SYMBOLS * sizeof *sym);

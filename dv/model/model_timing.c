@@ -52,42 +52,39 @@ static int64_t loop_update(loop_t *loop, int64_t e) {
   return v;
 }
 
-/* entry {ksel, bin} holds B + 2048 C: B (11 bits) is the bias at the lower edge of the bin and C (5 bits) the
-   curvature over the bin, weighted by t (1 - t) at t = (2f + 1) / 16 */
-static int entry_bias(int entry) {
-  int b = entry & 0x7FF;
-  return b >= 1024 ? b - 2048 : b;
+/* entry {ksel, bin}: the bias over the bin as E + L t + Q t^2 in 2^-14 symbol, E 12:0, L 25:13, Q 37:26 signed, and
+   the gain code g in 45:38 */
+static int64_t entry_field(int64_t entry, int low, int width) {
+  int64_t v = (entry >> low) & (((int64_t)1 << width) - 1);
+  return v >= ((int64_t)1 << (width - 1)) ? v - ((int64_t)1 << width) : v;
 }
 
-static int entry_curvature(int entry) {
-  int c = (((entry & 0xFFFF) >> 11) + ((entry >> 10) & 1)) & 31;
-  return c >= 16 ? c - 32 : c;
+/* the quadratic at the middle of the cell of the 10-bit fraction, t = (2f + 1) / 2048 */
+static int64_t notch_bias(const int64_t bias_table[256], int ksel, int bin, int frac) {
+  int64_t entry = bias_table[64 * ksel + bin];
+  int64_t u = 2 * frac + 1;
+  int64_t s = (u * u) >> 11;
+  int64_t linear = entry_field(entry, 13, 13) * u;
+  int64_t square = entry_field(entry, 26, 12) * s;
+  return entry_field(entry, 0, 13) + tnd_m_asr(linear + square + 1024, 11);
 }
 
-static int notch_bias(const int32_t bias_table[256], int ksel, int bin, int frac) {
-  int entry = bias_table[64 * ksel + bin];
-  int low = entry_bias(entry);
-  int high = entry_bias(bias_table[64 * ksel + ((bin + 1) & 63)]);
-  int weight = (2 * frac + 1) * (15 - 2 * frac);
-  return low + (int)tnd_m_asr((int64_t)(high - low) * (2 * frac + 1) + 2 * entry_curvature(entry) * weight + 8, 4);
-}
-
-int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int32_t bias_table[256]) {
-  int bias = 0;
+int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int64_t bias_table[256]) {
+  int64_t sum = 0;
   for (int n = 0; n < 2; n++) {
     int state = notch_state[n];
     if (!((state >> 8) & 1)) continue;
-    bias += notch_bias(bias_table, (state >> 6) & 3, state & 63, notch_frac[n] & 7);
+    sum += notch_bias(bias_table, (state >> 6) & 3, state & 63, notch_frac[n] & 1023);
   }
-  return bias;
+  return (int)tnd_m_asr(sum + 2, 2);
 }
 
-/* gain code g in bits 23:16 of the entry of each engaged notch, not interpolated, 32 is unity */
-int tnd_m_timing_gain(const int notch_state[2], const int32_t bias_table[256]) {
+/* gain code of each engaged notch's entry, not interpolated, 32 is unity */
+int tnd_m_timing_gain(const int notch_state[2], const int64_t bias_table[256]) {
   int factor[2];
   for (int n = 0; n < 2; n++) {
     int state = notch_state[n];
-    int g = ((state >> 8) & 1) ? (bias_table[64 * ((state >> 6) & 3) + (state & 63)] >> 16) & 0xFF : 0;
+    int g = ((state >> 8) & 1) ? (int)((bias_table[64 * ((state >> 6) & 3) + (state & 63)] >> 38) & 0xFF) : 0;
     factor[n] = 32 + g;
   }
   int gain = (factor[0] * factor[1]) >> 5;
@@ -106,7 +103,7 @@ static int report_offset(int offset, int64_t sum, int m, int bias) {
   return (int)tnd_m_sat(t, -32768, 32767);
 }
 
-void tnd_m_timing(const tnd_m_burst_t *burst, const int32_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
+void tnd_m_timing(const tnd_m_burst_t *burst, const int64_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
                   int *timing_offset, int32_t *displacement) {
   capture_t cap = {burst, 2 * burst->n_symbols + 32};
   int bias = tnd_m_timing_bias(burst->notch_state, burst->notch_frac, bias_table);

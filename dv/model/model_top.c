@@ -60,7 +60,7 @@ struct tnd_m_sink {
   /* planted double-bit errors: the first cycle whose read sees the word, INT64_MAX for a sound word */
   int64_t plan_fault[2][256];
   int64_t ccfg_fault[2][TND_M_CARRIERS];
-  int32_t bias[256];
+  int64_t bias[256];
   uint32_t held_word;
   int bank, commit_pending;
   int64_t switch_cycle;
@@ -389,7 +389,7 @@ static void table_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint
     case 1: if (entry < 32) model->plan_index[shadow][entry] = (uint32_t)(value & 0x1FFFF); break;
     case 2: if (entry < 8) model->shadow.code[entry] = (uint32_t)(value & 0x1FFF); break;
     case 3: if (entry < 8) model->shadow.uw[entry] = value; break;
-    case 4: model->bias[entry] = (int32_t)(value & 0xFFFFFF); break;
+    case 4: model->bias[entry] = (int64_t)(value & 0x3FFFFFFFFFFFull); break;
     case 5:
       if (entry < 32) {
         model->ccfg[shadow][entry] = (uint32_t)(value & 0x7FFFFFF);

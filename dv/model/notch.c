@@ -137,7 +137,7 @@ tnd_notch_out_t tnd_notch_entry(tnd_notch_ctx_t *ctx, const tnd_notch_cfg_t *cfg
   out.engage_event = ctx->event && (eng[0] || eng[1]);
   for (int k = 0; k < 2; k++) {
     out.state[k] = (eng[k] << 8) | (ksel[k] << 6) | (int)(ctx->notch[k].theta >> 18);
-    out.frac[k] = (int)((ctx->notch[k].theta >> 15) & 7);
+    out.frac[k] = (int)((ctx->notch[k].theta >> 8) & 1023);
     out.xf_i[k] = xf_i[k];
     out.xf_q[k] = xf_q[k];
   }

@@ -84,7 +84,7 @@ static int bit_errors(const tnd_m_demod_t *d, const expect_t *x) {
   return errors + abs(d->n_llr - x->n_bits);
 }
 
-static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int32_t *bias) {
+static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int64_t *bias) {
   static tnd_m_demod_t d;
   tnd_m_demod(b, bias, &d);
 
@@ -147,7 +147,7 @@ static void check_burst(const tnd_m_burst_t *b, const expect_t *x, const int32_t
 
 /* a burst cut to its unique word gives figures and no llr, and its timing offset is the mean displacement of
    strobes 32 to 63, which the full burst shares */
-static void check_uw_only(const tnd_m_burst_t *b, const expect_t *x, const int32_t *bias) {
+static void check_uw_only(const tnd_m_burst_t *b, const expect_t *x, const int64_t *bias) {
   static tnd_m_burst_t cut;
   static tnd_m_demod_t d;
   static int8_t sym_i[TND_M_MAX_SYMBOLS], sym_q[TND_M_MAX_SYMBOLS];
@@ -168,7 +168,7 @@ static void check_uw_only(const tnd_m_burst_t *b, const expect_t *x, const int32
 
 /* decision-directed loop: every setting is stable, ki below 2 kp + 1 is raised to it, and above 15 there is no
    integral term */
-static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int32_t *bias) {
+static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int64_t *bias) {
   static const int shifts[8][2] = {{0, 0}, {8, 0}, {6, 13}, {4, 9}, {6, 3}, {8, 1}, {7, 1}, {7, 15}};
   static tnd_m_burst_t variant;
   static tnd_m_demod_t d;
@@ -193,58 +193,78 @@ static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int32
   check(freq[7] != freq[1], x->name, "dd loop kp 7 ki 15 moves dd_freq", freq[7], freq[1]);
 }
 
-/* notch bias: entries at the bin edges interpolated at the middle of the eighth the fraction names, the next bin of
-   bin 63 is bin 0 of the same ksel, and a released notch adds nothing; the gain code of each engaged notch scales
+/* notch bias: the quadratic of the notch's own entry at the middle of the cell of its 10-bit fraction, the sum of
+   both notches divided by 4 with rounding, nothing from a released notch; the gain code of each engaged notch scales
    the proportional path, and the first strobe sits at twice the bias */
+static int64_t bias_entry(int e, int l, int q, int g) {
+  return (int64_t)g << 38 | (int64_t)(q & 0xFFF) << 26 | (int64_t)(l & 0x1FFF) << 13 | (int64_t)(e & 0x1FFF);
+}
+
 static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
-  static int32_t table[256];
+  static int64_t table[256];
   static tnd_m_burst_t with_notch;
   static int8_t sym_i[TND_M_MAX_SYMBOLS], sym_q[TND_M_MAX_SYMBOLS];
   static int32_t displacement[TND_M_MAX_SYMBOLS];
   int offset;
   memset(table, 0, sizeof table);
-  table[64 * 2 + 5] = 100 | (32 << 16);
-  table[64 * 1 + 63] = (-37 & 0xFFFF) | (16 << 16);
-  table[64 * 1 + 0] = 50;
-  table[64 * 2 + 0] = 999;
-  table[64 * 3 + 9] = 1000 | (200 << 16);
+  /* entries 15, 16 and 208 of the generated table */
+  table[15] = 0x08da182e1805;
+  table[16] = 0x0925f1cf6005;
+  table[64 * 3 + 16] = 0x013f1c2b7fff;
   with_notch = *b;
 
-  /* 100 + floor((0 - 100) x 15 + 8) / 16) = 6, and -37 + floor((87 x 7 + 8) / 16) = 1; gain (64 x 48) >> 5 */
-  with_notch.notch_state[0] = 0x100 | (2 << 6) | 5;
-  with_notch.notch_frac[0] = 7;
-  with_notch.notch_state[1] = 0x100 | (1 << 6) | 63;
-  with_notch.notch_frac[1] = 3;
+  /* E -2043, L 368, Q 1670 at f 1023: u 2047, s 2046, -2043 + floor((753296 + 3416820 + 1024) / 2048) = -7,
+     B = floor(-5 / 4); gain code 35 */
+  with_notch.notch_state[0] = 0x100 | 15;
+  with_notch.notch_frac[0] = 1023;
+  with_notch.notch_state[1] = (3 << 6) | 16;
+  with_notch.notch_frac[1] = 512;
   int bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
   int gain = tnd_m_timing_gain(with_notch.notch_state, table);
-  check(bias == 7, x->name, "bias of two engaged notches", bias, 7);
-  check(gain == 96, x->name, "gain of two engaged notches", gain, 96);
+  check(bias == -2, x->name, "bias of one notch, second released", bias, -2);
+  check(gain == 67, x->name, "gain, second notch released", gain, 67);
   tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
-  check(displacement[0] == 14, x->name, "first strobe at twice the bias", displacement[0], 14);
+  check(displacement[0] == -4, x->name, "first strobe at twice the bias", displacement[0], -4);
 
-  /* 100 + floor((-100 + 8) / 16) = 94, and the released notch's gain code 200 is not used */
+  /* bin 16 at f 0 gives 7, ksel 3 bin 16 at f 512 gives 158, B = floor(167 / 4); (68 x 36) >> 5 = 76 */
+  with_notch.notch_state[0] = 0x100 | 16;
   with_notch.notch_frac[0] = 0;
-  with_notch.notch_state[1] = (3 << 6) | 9;
+  with_notch.notch_state[1] = 0x100 | (3 << 6) | 16;
   bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
   gain = tnd_m_timing_gain(with_notch.notch_state, table);
-  check(bias == 94, x->name, "bias, second notch released", bias, 94);
-  check(gain == 64, x->name, "gain, second notch released", gain, 64);
+  check(bias == 41, x->name, "bias of two engaged notches", bias, 41);
+  check(gain == 76, x->name, "gain of two engaged notches", gain, 76);
 
-  /* E 1023 and C 15 at f = 3: 1023 + floor((2 x 15 x 63 + 8) / 16) = 1141 a notch, so B = 2282 starts at 2 x 2047,
-     and (232 x 232) >> 5 = 1682 saturates at 511 */
-  table[64 * 2 + 5] = (1023 + 2048 * 15) | (200 << 16);
-  table[64 * 2 + 6] = 1023;
-  table[64 * 3 + 9] = (1023 + 2048 * 15) | (200 << 16);
-  table[64 * 3 + 10] = 1023;
-  with_notch.notch_state[1] = 0x100 | (3 << 6) | 9;
-  with_notch.notch_frac[0] = 3;
-  with_notch.notch_frac[1] = 3;
-  gain = tnd_m_timing_gain(with_notch.notch_state, table);
-  check(gain == 511, x->name, "gain saturated", gain, 511);
+  /* least fields at f 1023: -1 + floor((-8384512 - 4190208 + 1024) / 2048) = -6141, B = floor(-6139 / 4) */
+  table[64 * 1 + 63] = bias_entry(-1, -4096, -2048, 0);
+  with_notch.notch_state[0] = 0x100 | (1 << 6) | 63;
+  with_notch.notch_frac[0] = 1023;
+  with_notch.notch_state[1] = 0;
   bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
   tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
-  check(bias == 2282, x->name, "bias with curvature", bias, 2282);
+  check(bias == -1535, x->name, "bias of the least entry", bias, -1535);
+  check(displacement[0] == -3070, x->name, "first strobe below the start", displacement[0], -3070);
+
+  /* greatest fields on both notches: 4095 + floor((8382465 + 4188162 + 1024) / 2048) = 10233 each, B = 5117 starts
+     at 2 x 2047, and (287 x 287) >> 5 saturates at 511 */
+  table[64 * 2 + 5] = bias_entry(4095, 4095, 2047, 255);
+  table[64 * 3 + 9] = bias_entry(4095, 4095, 2047, 255);
+  with_notch.notch_state[0] = 0x100 | (2 << 6) | 5;
+  with_notch.notch_state[1] = 0x100 | (3 << 6) | 9;
+  with_notch.notch_frac[1] = 1023;
+  bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
+  gain = tnd_m_timing_gain(with_notch.notch_state, table);
+  tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
+  check(bias == 5117, x->name, "bias of the greatest entries", bias, 5117);
+  check(gain == 511, x->name, "gain saturated", gain, 511);
   check(displacement[0] == 4094, x->name, "start bias saturated", displacement[0], 4094);
+
+  /* f 0 has u 1 and s 0: 100 + floor((-2000 + 1024) / 2048) = 99, B = floor(101 / 4) */
+  table[64 * 2 + 5] = bias_entry(100, -2000, 1000, 16);
+  with_notch.notch_frac[0] = 0;
+  with_notch.notch_state[1] = 0;
+  bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
+  check(bias == 25, x->name, "bias at the first cell", bias, 25);
 }
 
 /* mean gardner error at fixed strobe offsets against the floating-point S-curve */
@@ -376,7 +396,7 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  static int32_t no_bias[256];
+  static int64_t no_bias[256];
   static tnd_m_burst_t burst;
   static expect_t expect;
   int bursts = 0, scurves = 0;

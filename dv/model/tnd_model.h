@@ -80,7 +80,7 @@ typedef struct {
 } tnd_m_record_t;
 
 /* unit boundaries, callable on their own */
-void tnd_m_demod(const tnd_m_burst_t *burst, const int32_t bias_table[256], tnd_m_demod_t *out);
+void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_m_demod_t *out);
 void tnd_m_back(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, tnd_m_record_t *rec);
 
 /* back end state of the last tnd_m_back call, for dumps and self-checks */
