@@ -34,6 +34,7 @@ typedef struct {
   FILE *trace_out;
   int64_t cycle;
   int tr_kp, tr_ki;
+  const char *bias_path;
 } feed_t;
 
 static void feed_write(feed_t *feed, uint32_t addr, uint32_t data) {
@@ -131,6 +132,30 @@ static void program_plan(feed_t *feed, const case_t *cs) {
   }
 }
 
+/* BIAS table from a hex file of 256 entries, comment lines starting with // */
+static int feed_bias(feed_t *feed) {
+  char line[256];
+  FILE *f = fopen(feed->bias_path, "r");
+  if (!f) {
+    fprintf(stderr, "model_run: cannot open %s\n", feed->bias_path);
+    return 0;
+  }
+  int n = 0;
+  while (fgets(line, sizeof(line), f)) {
+    unsigned long long value;
+    if (!strncmp(line, "//", 2)) continue;
+    if (sscanf(line, "%llx", &value) != 1 || n >= 256) {
+      fprintf(stderr, "model_run: cannot parse in %s: %s", feed->bias_path, line);
+      fclose(f);
+      return 0;
+    }
+    feed_table(feed, 4, n++, value);
+  }
+  fclose(f);
+  if (n != 256) fprintf(stderr, "model_run: %s has %d entries, 256 needed\n", feed->bias_path, n);
+  return n == 256;
+}
+
 /* the register and table sequence of the traffic tests, then the beat file */
 static int feed_case(feed_t *feed, const char *dir, const case_t *cs) {
   feed->cycle = 16;
@@ -144,6 +169,7 @@ static int feed_case(feed_t *feed, const char *dir, const case_t *cs) {
     feed_table(feed, 3, 2 * u + 1, cs->uw_hi[u]);
   }
   program_plan(feed, cs);
+  if (feed->bias_path && !feed_bias(feed)) return 0;
   for (int c = 0; c < TND_M_CARRIERS; c++) feed_table(feed, 1, c, 0);
   feed_write(feed, 0x010, 0x43);
   feed_write(feed, 0x014, 182 << 8 | 40);
@@ -345,16 +371,18 @@ static int check_case(const case_t *cs, tnd_m_item_t *const items[], const int n
 static void usage(void) {
   fprintf(stderr,
           "usage: model_run [-d] [-f] [-D DUMP_DIR] TRACE\n"
-          "       model_run [-d] [-f] [-D DUMP_DIR] [-w TRACE_OUT] [-t KP KI] -c CASE_DIR\n"
+          "       model_run [-d] [-f] [-D DUMP_DIR] [-w TRACE_OUT] [-t KP KI] [-b BIAS_HEX] -c CASE_DIR\n"
           "  -d  front-end figures under every record\n"
           "  -f  front end only (no demodulation or decoding)\n"
           "  -c  a terminal-model case run with the traffic tests' settings, checked against its plan\n"
           "  -t  timing loop shifts of the case run (3 and 13, as the traffic tests)\n"
+          "  -b  BIAS table of the case run, as dv/tests/cases/bias_table.hex (none by default)\n"
           "  -D  one file a burst with the back end's intermediate values, in this folder\n");
 }
 
 int main(int argc, char **argv) {
   int debug = 0, front_only = 0, tr_kp = 3, tr_ki = 13;
+  const char *bias_path = NULL;
   const char *case_dir = NULL, *trace_out = NULL, *trace = NULL;
   for (int a = 1; a < argc; a++) {
     if (!strcmp(argv[a], "-d")) debug = 1;
@@ -362,6 +390,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[a], "-c") && a + 1 < argc) case_dir = argv[++a];
     else if (!strcmp(argv[a], "-w") && a + 1 < argc) trace_out = argv[++a];
     else if (!strcmp(argv[a], "-D") && a + 1 < argc) tnd_model_dump_dir(argv[++a]);
+    else if (!strcmp(argv[a], "-b") && a + 1 < argc) bias_path = argv[++a];
     else if (!strcmp(argv[a], "-t") && a + 2 < argc) {
       tr_kp = atoi(argv[++a]);
       tr_ki = atoi(argv[++a]);
@@ -385,7 +414,7 @@ int main(int argc, char **argv) {
   int ok;
   if (case_dir) {
     cs = calloc(1, sizeof(*cs));
-    feed_t feed = {model, NULL, 0, tr_kp, tr_ki};
+    feed_t feed = {model, NULL, 0, tr_kp, tr_ki, bias_path};
     if (trace_out && !(feed.trace_out = fopen(trace_out, "w"))) {
       fprintf(stderr, "model_run: cannot write %s\n", trace_out);
       return 2;
