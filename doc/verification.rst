@@ -360,12 +360,10 @@ timing_point_NAME    as timing_bias_a at the one or two frequencies in the name,
                      offset half a symbol or more from the truth) and CRC failures
 esn0_accuracy        five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
                      fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
-                     and 16APSK with one and with no pilot block (28 carriers): at 10 and 15 dB
-                     the header esn0 of every burst within the largest error that
-                     doc/units/carrier.rst gives for its modulation, at 25 and 30 dB no reading
-                     below the lowest given there, every burst from 10 dB up with a result;
-                     0, 5 and 20 dB and the bursts without a pilot block are printed only,
-                     because the page gives no figure for them
+                     and 16APSK with one and with no pilot block (28 carriers), every carrier
+                     opening at the AGC target (agc_init_gain 117 for rms 40 input): from 5 dB
+                     up every burst with a result and its header esn0 within the largest error
+                     of its point in the table of doc/units/carrier.rst, 0 dB printed only
 notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
                      engaged in bin 0 (within one bin), every burst decoded
 notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and

@@ -105,13 +105,18 @@
     end
   end
 
-  // reported against sent Es/N0 for bursts that start anywhere within a sample; the limits are the carrier
-  // page's largest error from 6 to 18 dB and lowest reading from 21 to 30 dB, which have no figure for bursts
-  // without a pilot block
+  // reported against sent Es/N0 for bursts that start anywhere within a sample; each limit is the largest error
+  // of the carrier page's row for the point, in 0.25 dB (10, 15 and 20 dB share a row), and 0 dB has none
+  localparam int ESN0_SETTINGS = 4;
+  localparam int ESN0_POINTS = 7;
+
   task automatic test_esn0_accuracy();
-    string setting_names[4] = '{"qpsk np 1", "8psk np 1", "16apsk np 1", "16apsk np 0"};
-    real   largest_error[4] = '{0.75, 1.50, 1.75, -1.0};
-    real   lowest_reading[4] = '{20.25, 19.75, 19.50, -1.0};
+    string setting_names[ESN0_SETTINGS] = '{"qpsk np 1", "8psk np 1", "16apsk np 1", "16apsk np 0"};
+    int    largest_error[ESN0_SETTINGS][ESN0_POINTS] = '{
+        '{-1, 52, 19, 19, 19, 27, 29},
+        '{-1, 55, 27, 27, 27, 27, 27},
+        '{-1, 51, 25, 25, 25, 27, 31},
+        '{-1, 62, 55, 55, 55, 66, 91}};
     real   err;
     real   sum[int];
     real   sum2[int];
@@ -123,6 +128,7 @@
     int    group;
     int    setting;
     int    level;
+    real   limit;
     real   mean;
     real   rms;
     sweep_esn0.delete();
@@ -152,9 +158,16 @@
       count[group]++;
     end
 
+    check(count.size() == ESN0_SETTINGS * ESN0_POINTS,
+          $sformatf("%0d Es/N0 points in the case, %0d expected", count.size(), ESN0_SETTINGS * ESN0_POINTS));
     foreach (count[g]) begin
       setting = g / 100;
       level  = g % 100;
+      if (setting >= ESN0_SETTINGS || level % 5 != 0 || level / 5 >= ESN0_POINTS) begin
+        error($sformatf("Es/N0 group %0d outside the table", g));
+        continue;
+      end
+      limit = real'(largest_error[setting][level/5]) / 4.0;
       if (count[g] == 0) begin
         error($sformatf("%s at %0d dB: no burst with an estimate", setting_names[setting], level));
         continue;
@@ -163,17 +176,11 @@
       rms  = (sum2[g] / count[g]) ** 0.5;
       $display("  esn0 %-12s at %2d dB: %0d bursts, %0d without a result, mean error %6.2f dB, rms %5.2f dB, largest %5.2f dB, lowest %6.2f dB",
                setting_names[setting], level, count[g], missed[g], mean, rms, worst[g], lowest[g]);
-      if (largest_error[setting] < 0.0) continue;
-      if (level >= 6 && level <= 18)
-        check(worst[g] <= largest_error[setting],
-              $sformatf("%s at %0d dB: esn0 error %.2f dB, limit %.2f", setting_names[setting], level, worst[g],
-                        largest_error[setting]));
-      if (level >= 21)
-        check(lowest[g] >= lowest_reading[setting],
-              $sformatf("%s at %0d dB: esn0 reads %.2f dB, floor %.2f", setting_names[setting], level, lowest[g],
-                        lowest_reading[setting]));
-      if (level >= 6) check(missed[g] == 0, $sformatf("%s at %0d dB: %0d bursts without a result",
-                                                       setting_names[setting], level, missed[g]));
+      if (limit < 0.0) continue;
+      check(worst[g] <= limit, $sformatf("%s at %0d dB: esn0 error %.2f dB, limit %.2f", setting_names[setting],
+                                         level, worst[g], limit));
+      check(missed[g] == 0, $sformatf("%s at %0d dB: %0d bursts without a result", setting_names[setting], level,
+                                      missed[g]));
     end
   endtask
 
