@@ -360,12 +360,10 @@ timing_point_NAME    as timing_bias_a at the one or two frequencies in the name,
                      offset half a symbol or more from the truth) and CRC failures
 esn0_accuracy        five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
                      fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
-                     and 16APSK with one and with no pilot block (28 carriers): at 10 and 15 dB
-                     the header esn0 of every burst within the largest error that
-                     doc/units/carrier.rst gives for its modulation, at 25 and 30 dB no reading
-                     below the lowest given there, every burst from 10 dB up with a result;
-                     0, 5 and 20 dB and the bursts without a pilot block are printed only,
-                     because the page gives no figure for them
+                     and 16APSK with one and with no pilot block (28 carriers), every carrier
+                     opening at the AGC target (agc_init_gain 117 for rms 40 input): from 5 dB
+                     up every burst with a result and its header esn0 within the largest error
+                     of its point in the table of doc/units/carrier.rst, 0 dB printed only
 notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
                      engaged in bin 0 (within one bin), every burst decoded
 notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and
@@ -669,8 +667,11 @@ outside CI, both signs of a frequency in one run, and prints one row per
 frequency with the result of the target check of timing_bias_a. The default
 points are 0, 0.05, 0.1, 0.15, 0.2, 0.22 to 0.28 in steps of 0.01, 0.3, 0.35 and 0.4
 cycle per sample on both sides of the centre, and ``SWEEP_POINTS`` picks others.
-A run that crashes or prints fewer rows than it holds fails the sweep. The
-logs are kept in ``build/logs/sweep``.
+The sweep fails when a requested point has no row, when a row has fewer than
+100 bursts, when a line that names a timing point cannot be parsed, or when a
+run ends with an error other than the mean and standard error checks of its
+points (a crash, a watchdog, a model mismatch). The logs are kept in
+``build/logs/sweep``.
 
 Chirp through the floating-point chain
 --------------------------------------
