@@ -544,8 +544,9 @@ buffer symbol write address  the write is dropped                               
 buffer link write            the link is written with an uncorrectable code, so the burst that reads    yes
                              it is dropped with cause 6 (see Burst buffer errors)
 buffer free                  the free is dropped, and its pages are reclaimed when the buffer is idle   yes
-job table event              the burst of the stored job is dropped with one header of cause 6 and      yes
+job table event              the job of the entry's key copy is dropped with one header of cause 6 and  yes
                              ``dbe``
+job table event key copy     the event is applied as stored                                             no
 timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and   yes
                              that lane's burst carries ``dbe``
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
@@ -571,15 +572,18 @@ The burst then ends with exactly one dropped header of cause 6 with ``dbe``
 set, its sample chain is freed as for a burst not detected, and the error
 counts once in ``CNT_DBE`` and ``CNT_FATAL``. A double-bit error in the tag
 word alone counts once in ``CNT_DBE``, and the burst goes on normally. A
-request that finds 32 requests waiting goes to the spill queue, and a spilled
-request with a double-bit error in one copy is answered from the other. The
-correlator does not stall on any of these errors. Double-bit errors in both
-words of one request are outside this guarantee.
+request that finds 32 requests waiting goes to the 4-entry spill queue. A
+spilled request is answered as not detected, without buffer reads, in the
+first cycle in which the correlator sends no other result, and a spilled
+request with a double-bit error in one copy is answered from the other with
+``dbe`` set. The correlator does not stall on any of these errors, also while
+the request queue holds 32 requests. Double-bit errors in both words of one
+request leave no job to answer (see Fatal errors).
 
-After a fatal queue error of another unit the bursts in flight may be
-corrupt, and a tag or request that lost its burst can leave a unit waiting.
-Software should reset the block. The buffer's own queues recover by
-themselves (see Burst buffer errors).
+After a fatal tag error of timing recovery the bursts in flight may be
+corrupt, and a lane can wait for a response that went elsewhere, so software
+should reset the block (see Fatal errors). The queues of the buffer and the
+correlator recover by themselves.
 A double-bit error in a page link read by timing recovery ends the sample
 chain at that page. The burst is aborted with one dropped header of cause 6
 and its symbol pages are freed. The pages behind the broken link cannot be
@@ -684,48 +688,36 @@ An error found during the walk sets the request again, and another walk
 follows at the next idle time. The walk relies on the client rule that every
 page of a job is freed before egress accepts the job's header.
 
-An entry of a link write queue or a job table event queue holds its key
-(the page of a link write, the job of an event, and the carrier as well for a
-detection result) twice, each copy with a code of its own, so a double-bit
-error anywhere in the entry leaves the key readable. A link write whose next
-page is lost writes its link with an uncorrectable code, so the chain's
-reader sees a broken link. An event whose data are lost drops its job with
-one header of cause 6 and ``dbe`` = 1, and the job goes on to egress as
-skipped. A lost close or detection result closes the job, and a lost
-carrier result completes it, so neither dispatch nor egress waits for it. A
-lost detection result frees the sample chain if the buffer holds it. A lost
-close or timing result loses the chain it carried, which is reclaimed as
-above. A detection result whose carrier does not match the job's is ignored
-as usual.
+An entry of a link write queue holds its page in two more words, and an
+entry of a job table event queue holds its job (and carrier, for a detection
+result) in one more word. Each of these key words has a code of its own, so a
+double-bit error in the entry leaves the key readable. A link write whose
+next page is lost writes its link with an uncorrectable code, so the chain's
+reader sees a broken link. An event whose data are lost is applied to the job
+of its key as a control memory error. The job is then skipped by dispatch and
+ends with exactly one dropped header of cause 6 and ``dbe`` = 1, and the error
+counts once in ``CNT_DBE`` and ``CNT_FATAL``. The event's other effects are
+as follows.
 
-Every fatal error of the buffer and the action it needs:
+==================  =======================================================================
+Lost event          Effect on the job
+==================  =======================================================================
+snapshot            none, the job's close frees its sample chain as for a burst not detected
+close               the job is closed, and its sample chain is reclaimed
+detection result    applied as detected = 0 when the carrier of the key is the job's and
+                    the job has no result yet, so the sample chain is freed if the buffer
+                    holds it. A result of another carrier is ignored as usual.
+timing result       the symbol chain is reclaimed, and carrier recovery never gets the job
+carrier result      the job is complete, and egress discards its codeword, so the header
+                    has no payload and zero ``timing_offset``, ``freq_offset`` and ``esn0``
+==================  =======================================================================
 
-=============================================  ====================================================  ======================
-Error                                          Outcome                                               Recovery
-=============================================  ====================================================  ======================
-page link read by timing or carrier recovery   burst dropped with cause 6, chain behind reclaimed    by itself
-page link read by a refill                     rest of the free list reclaimed, pages may be         by itself
-                                               refused until the buffer is idle
-prefetch FIFO head                             page discarded and reclaimed                          by itself
-page link found by the scrubber                counted, the link is left to its reader               by itself
-job table row                                  burst dropped with cause 6, chain freed or reclaimed  by itself
-job table event queue                          burst dropped with cause 6, chain freed or reclaimed  by itself
-link write queue                               burst dropped with cause 6 when its chain is read     by itself
-free queue                                     pages reclaimed                                       by itself
-buffer read request                            burst flagged (word) or dropped with cause 6 (link)   by itself
-buffer symbol write address                    symbol word not written, the burst is decoded from    by itself
-                                               the word's earlier content
-free-job FIFO head                             one job lost, 127 jobs remain                         software resets the
-                                                                                                     block when convenient
-order queue link                               the jobs behind the link never leave the queue, and   software resets the
-                                               later bursts are dropped with cause no job            block
-drop run record                                its headers carry ``dbe``                             by itself
-=============================================  ====================================================  ======================
+A double-bit error in a key word alone counts once in ``CNT_DBE``, and the
+entry is applied as stored. Neither dispatch nor egress waits for an event
+that was lost. An entry with double-bit errors in the entry and in every key
+word is discarded (see Fatal errors).
 
-Every error in the table counts once in ``CNT_FATAL``. No buffer error stops
-a unit without a header or a counter showing it. After a free-job FIFO or
-order queue error the count of jobs in use never returns to zero, so pages
-are no longer reclaimed either.
+Every fatal error of the buffer is listed with the others under Fatal errors.
 
 The decoder settings memory of codeword assembly holds the decoder settings
 and code entry that a job copied at its window open (see Shadow switching).
@@ -744,6 +736,74 @@ dropped header of cause 6 with ``dbe`` set and no payload, whose
 error counts once in ``CNT_DBE`` and ``CNT_FATAL`` and sets
 ``IRQ_STATUS.FATAL``. The fixed settings are the (32,26) code without
 shortening, ``max_iter`` 1, ``early_stop`` 0 and every alpha and beta 0.
+
+Fatal errors
+~~~~~~~~~~~~
+
+Every error that counts in ``CNT_FATAL`` is listed below with its outcome
+and whether the block recovers by itself. Each counts once in ``CNT_FATAL``
+and sets ``IRQ_STATUS.FATAL``. Where software must act, it resets the block
+(``i_rst_n``) at a time of its choice, or rewrites the broken table word, as
+the table says. An error found by the scrubber has the outcome of the reader
+that later meets the word, and the scrubber's own visit changes nothing.
+
+==========================================  =====================================================  ========================
+Error                                       Outcome                                                Recovery
+==========================================  =====================================================  ========================
+ingress or notch context                    context restarts from its reset row, open capture      by itself
+                                            closed with one header of cause 6 and ``dbe``
+sequencer context A                         as above, and the carrier's walk stops until the next  by itself
+                                            tick, whose sweep drops its entries left (cause 9)
+sequencer context C                         the row is used as read, so the carrier's capture may  software resets the
+                                            link, free or close pages and jobs with corrupt        block
+                                            pointers
+plan entry (pipeline, sweep or APB read)    entry dropped with one header of cause 6 and ``dbe``   by itself, and software
+                                            when the pipeline or the sweep reads it                rewrites the entry
+                                                                                                   with its next plan
+carrier configuration (front-end read)      carrier disabled, its open capture closed with one     software writes the
+                                            header of cause 6 and ``dbe``, word rewritten as zero  carrier's configuration
+                                                                                                   and commits
+carrier configuration (APB or scrub read)   counted, the word stays until the front end reads it   as above
+UW correlator request word                  the job gets detected = 0 and ``lost``, one header of  by itself
+                                            cause 6 and ``dbe``
+UW correlator request and tag word, or      no result for the job, so its header and every later   software resets the
+both spill copies                           header wait                                            block
+page link read by timing or carrier         burst dropped with cause 6, chain behind the link      by itself
+recovery                                    reclaimed
+page link read by a refill                  rest of the free list reclaimed, pages may be          by itself
+                                            refused until the buffer is idle
+prefetch FIFO head                          page discarded and reclaimed                           by itself
+page link found by the scrubber             counted, the link is left to its reader                by itself
+job table row                               burst dropped with cause 6, chain freed or reclaimed   by itself
+job table event                             burst dropped with cause 6, chain freed or reclaimed   by itself
+job table event and its key word            entry discarded, the job's header and every later      software resets the
+                                            header of the block wait                               block
+link write queue                            burst dropped with cause 6 when its chain is read      by itself
+link write queue and both key words         link not written, the chain's reader follows the old   software resets the
+                                            link                                                   block
+free queue                                  pages reclaimed                                        by itself
+buffer read request                         burst flagged (word) or dropped with cause 6 (link)    by itself
+buffer symbol write address                 symbol word not written, the burst is decoded from     by itself
+                                            the word's earlier content
+free-job FIFO head                          one job lost, 127 jobs remain                          software resets the
+                                                                                                   block when convenient
+order queue link                            the jobs behind the link never leave the queue, and    software resets the
+                                            later bursts are dropped with cause 2 or lose their    block
+                                            header (``CNT_LOST``)
+drop run record                             its headers carry ``dbe``                              by itself
+timing recovery read tag                    response given to the lane the stored tag names, so    software resets the
+                                            the lane that asked can wait for ever                  block
+timing recovery word tag                    symbol word written to the stored address, which may   software resets the
+                                            belong to another burst                                block
+carrier recovery read tag                   the burst in carrier recovery carries ``dbe``          by itself
+decoder settings memory                     codeword decoded with fixed settings, one header of    by itself
+                                            cause 6 and ``dbe`` without payload
+==========================================  =====================================================  ========================
+
+No other error stops a unit. After a free-job FIFO or order queue error the
+count of jobs in use never returns to zero, so the buffer no longer reclaims
+pages either. Double-bit errors in two words that hold the same key are the
+only errors of the buffer and the correlator that need a reset.
 
 Scrubber
 ~~~~~~~~

@@ -283,8 +283,8 @@ chain       a normal close of a job not yet found not detected, cleared
             when the job is dispatched to timing recovery
 tr, cr      the timing and carrier results
 crd         the dispatch to carrier recovery
-ctrl        a double error in the job's row, or a timing or carrier result
-            with ``ctrl`` set
+ctrl        a double error in the job's row, a lost event, or a timing or
+            carrier result with ``ctrl`` set
 ==========  ============================================================
 
 Closes and results set the header status as follows:
@@ -460,9 +460,11 @@ double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``,
 double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
 double error in a queued link write      ``dbe`` and ``fatal``, the link is written with two check bits inverted
 double error in a queued free            entry dropped, ``dbe`` and ``fatal``, its pages wait for the reclaim walk
-double error in a queued snapshot,       ``dbe`` and ``fatal``, the job of the key is skipped and closed (close,
-close or result                          detector result) or completed (carrier result), its header has cause
-                                         control memory and dbe = 1
+double error in a queued snapshot,       ``dbe`` and ``fatal``, the event is applied to the job of its key word
+close or result                          as lost (see Key copies), its header has cause control memory and
+                                         dbe = 1
+double error in an event's key word      ``dbe``, the event is applied as stored
+double error in an event and its key     entry discarded, ``dbe`` and ``fatal``, the job waits (reset needed)
 double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
 double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
 =======================================  ==========================================================
@@ -498,14 +500,33 @@ true.
 Key copies
 ~~~~~~~~~~
 
-The link write queues and the event queues of the job table keep the key of
-every entry twice, each copy with a SECDED code of its own, next to the
-entry's own codeword. The key is the page of a link write and the job of an
-event, and for a detector result the job and carrier. A key is taken from the
-first copy without a double error. When only the rest of the entry is lost,
-the link is written with two check bits inverted, or the event is applied to
-the job as a control memory error (``ctrl`` and ``skip`` set, and ``closed``
-for a close or detector result, ``cr`` for a carrier result).
+Each link write queue keeps the page of every entry in two key words, and
+each event queue of the job table keeps the job of every entry (the job and
+carrier for a detector result) in one key word. Every key word is a separate
+flop FIFO with a SECDED code of its own, pushed and popped with the entry.
+The key is taken from the entry when its codeword has no double error, and
+otherwise from the first key word without one.
+
+When only the rest of a link write is lost, the link is written with two check
+bits inverted. When only the rest of an event is lost, the engine takes the
+event in its turn as usual, with the job of the key, and merges it as lost:
+``ctrl`` and ``skip`` are set, ``chain`` and ``go`` are cleared, and the row
+is written with status dropped, cause control memory and dbe = 1. In
+addition:
+
+* a lost close sets ``closed``, and its chain is left to the reclaim walk,
+* a lost detector result is applied only when the key's carrier is the job's
+  and ``det`` is clear. It then sets ``det`` and frees the chain held under
+  ``chain`` as detected = 0 does,
+* a lost timing result leaves ``tr`` clear, and its symbol chain is left to
+  the reclaim walk,
+* a lost carrier result sets ``cr`` and zeroes the row's timing offset,
+  frequency offset and Es/N0, as a carrier result with ``ctrl`` set does.
+
+A lost snapshot changes nothing else, and the job's close then frees the
+sample chain because ``skip`` is set. The fatal pulse of a lost event also
+requests the reclaim walk. An entry whose key words are all lost as well is
+popped without a merge.
 
 Rules for the clients
 ---------------------
