@@ -805,6 +805,40 @@ count of jobs in use never returns to zero, so the buffer no longer reclaims
 pages either. Double-bit errors in two words that hold the same key are the
 only errors of the buffer and the correlator that need a reset.
 
+Error counting
+~~~~~~~~~~~~~~
+
+An error counts once in ``CNT_SBE`` or ``CNT_DBE``, and once in ``CNT_FATAL``
+where it is fatal, however many readers meet the word, with the exceptions
+listed in ``doc/known_issues.rst``. Errors found in the same cycle all count,
+also when one unit finds several. The burst buffer and the UW correlator
+report one event of a kind a cycle and keep the rest in a pending count (at
+most 255 in the buffer and 15 in the correlator), so an event can reach the
+counter some cycles after the read that found it. The rules for the memories
+and queues of these two units are as follows.
+
+=====================================  ====================================================================
+Memory or queue                        Counted
+=====================================  ====================================================================
+buffer data and check words            at every read by the correlator, timing or carrier recovery and the
+                                       scrubber
+page links                             at every read (refill, timing or carrier recovery, scrubber), except
+                                       a link written with an uncorrectable code by a link write queue,
+                                       which counted when its write left the queue
+job table rows                         at the read that finds the error. The buffer then writes the row
+                                       back (corrected, or with a new code over the broken data), except
+                                       after the egress read, which is the last read of the job
+free-job and prefetch FIFOs            when the head is granted or discarded
+order queue links                      when egress takes the node, although the timing and carrier cursors
+                                       read the same link before
+drop run records                       at every read (a run joined, a run sealed by egress)
+buffer read request, symbol write,     when the entry leaves its queue. A double-bit error discarded at the
+link write, free and event queues      head counts at the discard. The entry and each key word count as
+                                       words of their own.
+UW correlator request, tag and spill   when the request leaves its queue, each word on its own
+words
+=====================================  ====================================================================
+
 Scrubber
 ~~~~~~~~
 

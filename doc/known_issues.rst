@@ -207,24 +207,22 @@ Features not built
 * The reclaim walk of the burst buffer runs in ``make unit-burst_buffer``
   and in the top-level tests ``top-link_abort``, ``top-dbe_link`` and
   ``top-dbe_symlink``, which check that every page is free after the drain.
-  No top-level test aims at a job-row error between a capture's close and
-  timing recovery's result, and no test runs traffic during the walk.
+  The unit testbench aims job-row errors at the window between a capture's
+  close and timing recovery's result and plants lost events of every kind.
+  No top-level test does either yet, and no test runs traffic during the
+  walk.
 * The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
   480 MHz alone). The key copies of the link write queues came later and
   have not been synthesized.
-* ``make run-unit-burst_buffer SEED=10`` fails the count of control memory
-  headers against the injected errors (7 headers for 4 row and 4 link
-  errors). It fails the same way on the RTL from before the buffer's split,
-  and its cause has not been found. CI runs seed 1.
 * The burst buffer's free-job FIFO (128 x 11 bits) is held in flops, although
   it would fit a ``fakeregfile_128x64`` wrapper, and the depths of its
   snapshot, close and capture-side free queues have not been measured
   against traffic, so none of them has been reduced.
-* The key copies of the burst buffer's event queues are specified but not
-  built. A double-bit error in a queued snapshot, close or result still
-  drops the event and counts as fatal, so a lost close or result stops the
-  order queue at that job until reset. The link write queues have their key
-  copies.
+* Double-bit errors in an event of the burst buffer's job table and in its
+  key word, in a link write and both its key words, or in both words of a UW
+  correlator request leave no job to act on. The entry is discarded and the
+  error is fatal, but the job waits for ever, and with it every later header
+  of the block, until software resets the block.
 
 Weaknesses
 ----------
@@ -359,13 +357,20 @@ Weaknesses
   reciprocal for a count that is not a power of two and was not built.
 * Data queues of at most four words have no code (``doc/architecture.rst``,
   Protection), so an upset there corrupts one data item without a flag.
-* A unit reports at most one single-bit and one double-bit error a cycle, so
-  two errors corrected by different memories or queues of one unit in the same cycle
-  count once in ``CNT_SBE`` or ``CNT_DBE``. The scrub checks of the job table,
-  plan banks, extrinsic RAM and payload FIFO report on a line of their own
-  and are not merged with functional reads, but the buffer word and page
-  link scrubs still share the burst buffer's line. Making every unit report
-  counts needs a change to ``prot_evt_t`` and every unit.
+* A unit reports at most one single-bit and one double-bit error a cycle.
+  The burst buffer and the UW correlator hold the rest in pending counts, so
+  their errors all count. The other units do not, so two errors corrected by
+  different memories or queues of one of them in the same cycle count once.
+  The burst detector also merges the events of the sequencer, the plan store
+  and the correlator of one cycle into one.
+* Some errors still count more than once: a double-bit error in a sample word
+  read by both the UW correlator and timing recovery, a double-bit error that
+  the scrubber finds in a buffer word, page link or job row and a reader
+  meets again, a symbol word written with an uncorrectable code (counted at
+  the write queue and again when carrier recovery reads it), and an error in
+  a drop run record read at a join and again when egress seals the run. A
+  job row is written back after a read that finds an error, and a page link
+  written broken by a link write queue is not counted again by its reader.
 * Setup timing at 480 MHz is measured only before placement, at the slow
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed.

@@ -659,7 +659,13 @@ burst_buffer  page bookkeeping, job order and drop runs against a model of the b
               in consecutive cycles, with the records in use compared with the model's count;
               in random traffic up to four timing
               results report a broken page link, and each such burst gets a dropped header with
-              cause 6, is not handed to carrier recovery and has its symbol pages freed
+              cause 6, is not handed to carrier recovery and has its symbol pages freed; lost
+              job-table events, key word errors and job-row errors between a close and the
+              timing result, each with one header of cause 6, all pages back after the reclaim
+              walk and the error pulses equal to the injected errors
+uw_correlator the request queue filled with 32 waiting requests and the spill queue behind it,
+              with single and double errors in request, tag and spill words; one result per
+              request to its job and carrier, results in order, exact error pulses
 
 Timing-bias sweep
 -----------------

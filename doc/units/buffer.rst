@@ -285,6 +285,7 @@ tr, cr      the timing and carrier results
 crd         the dispatch to carrier recovery
 ctrl        a double error in the job's row, a lost event, or a timing or
             carrier result with ``ctrl`` set
+due         a close with aborted = 0 and no cause (also a lost one)
 ==========  ============================================================
 
 Closes and results set the header status as follows:
@@ -360,6 +361,10 @@ Three cursors walk the queue:
 * Egress takes the head of the queue once both cursors have passed it. A run
   node is emitted as ``count`` headers. A job is emitted when it is closed and
   either skipped or, if it went to carrier recovery, has its carrier result.
+  A job with ``due`` set also waits for its detector result. The sequencer
+  sends that result after every normal close, and a job skipped for an error
+  before the result arrives would otherwise be freed and granted again while
+  the result is still on its way.
 
 ``o_tr_job``, ``o_cr_job`` and ``o_eg_job`` hold their payload while valid and
 not ready. A job node leaves the queue and its job is freed when egress
@@ -472,6 +477,20 @@ double error in a drop run record        ``dbe`` and ``fatal``, its headers carr
 Pages of a job hit by a control memory error whose chain is unknown are
 returned by the reclaim walk.
 
+The port, the allocator, the job manager and the order queue report their
+errors of one cycle as counts, which pass a register and are added into a
+pending count for each kind (8 bits, saturating). While a pending count is
+not zero the unit pulses that kind on ``o_prot`` and takes one off, so every
+error reaches the counters. The pending fatal count is also the reclaim
+request of the walk. A job row read by the engine for a merge or a dispatch
+read that finds an error is written back in the next port cycle, corrected
+or with a new code over the broken data, so a later read does not count it
+again. The egress read is not written back, because egress releases the job
+next. Each order queue link is counted when egress pops its node. A link read
+whose check bits differ from the code of its data in exactly the two bits
+that a broken link write inverts was counted at that write, so it is flagged
+to its reader without a count.
+
 Reclaim walk
 ~~~~~~~~~~~~
 
@@ -565,12 +584,20 @@ and one ``fatal`` pulse, and one write of that page with a broken code), a
 double error in a free list link read by a refill (one ``dbe`` and one
 ``fatal`` pulse, then a reclaim walk after which the free list and the
 prefetch FIFO hold all 1,280 pages and 64 page requests on 32 cycles are all
-granted), and a reset in the middle of traffic followed by requests in the
-first cycle after it. Every check of the free pages first waits for a
+granted), a read of that broken link, which is flagged and counts nothing more, and a reset
+in the middle of traffic followed by requests in the first cycle after it. Every check of the free pages first waits for a
 requested walk to end. During the first random phase the
 testbench flips one or two bits of job rows read for headers and of buffer
 words read by timing recovery, and checks the corrected results, the error
-flags, the control memory headers and the ``o_prot`` pulses. A model of the
+flags, the control memory headers and the ``o_prot`` pulses. It also plants
+double errors, three of each kind, in a queued snapshot, close, detector
+result, timing result and carrier result (the key word keeps the job), in
+the key words alone, and in job rows read by the merge of a detector result
+after the close and by the dispatch reads of timing and carrier recovery.
+Every burst hit by a control memory error must give exactly one header with
+cause 6 and dbe = 1, with a payload only when carrier recovery had the burst,
+every page must be free again after the reclaim walk, and the ``o_prot``
+pulses must equal the injected errors exactly (single, double and fatal). A model of the
 run records decides which bursts must lose their header and which header
 carries ``lost``. Concurrent assertions at the end of each module check the
 handshakes and queues, page ownership (a shadow of the page states) and header
@@ -579,10 +606,8 @@ fails when the walk appends a page that was in the prefetch FIFO at its
 start, when a walk ends with another page not appended, and when a page the
 walk returned is later freed by an owner from before the walk.
 
-With seed 1 the run covers about 2,800 bursts: about 1,900 decoded, 260 not
-detected, 130 out of pages, 120 without a job, 410 plan errors and 25 whose
+With seed 1 the run covers about 2,800 bursts: about 1,800 decoded, 280 not
+detected, 180 out of pages, 80 without a job, 430 plan errors and a few whose
 header was lost after all run records were in use, and it passes. Seeds 2
-to 9, 11 and 12 pass as well. Seed 10 fails the count of control memory
-headers against the injected errors (7 for 8), as it does on the RTL before
-the reclaim walk. No formal proof has been run yet. The properties it would
+to 13 pass as well (``make unit-burst_buffer SEED=n``). No formal proof has been run yet. The properties it would
 prove exist as the concurrent assertions above.

@@ -512,9 +512,11 @@ spill copy, single          corrected, not-detected answer                      
 spill copy, double          not-detected answer to the job of the other copy                    yes    no
 ==========================  ==================================================================  =====  =====
 
-Every single-bit error is pulsed on ``o_prot.sbe`` and every double-bit error
-on ``o_prot.dbe``, once per request. ``o_prot.fatal`` is pulsed for a
-double-bit error in a request word. Double-bit errors in both copies of one
+Every word found with a single-bit error is pulsed on ``o_prot.sbe`` and
+every word found with a double-bit error on ``o_prot.dbe``, so a request with
+errors in both its words pulses twice. ``o_prot.fatal`` is pulsed for a
+double-bit error in a request word. Errors found in one cycle wait in a
+pending count of each kind (4 bits, saturating) and leave one a cycle. Double-bit errors in both copies of one
 request leave no job to answer. The request is then discarded without a
 result and the error is fatal. The buffer ends a job whose result has
 ``lost`` = 1 with a dropped header of cause 6 and ``dbe`` set and frees its
@@ -650,3 +652,19 @@ Limits
 * A sample that follows a disabling token of its carrier within eight cycles
   writes back the context it read before the token's close; this needs the
   carrier to be re-enabled within that time.
+
+Verification
+------------
+
+``make unit-uw_correlator`` sends 40 requests on consecutive cycles to an idle
+correlator, whose buffer reads are answered two cycles later with random
+words. The first request is taken at once, the next 32 fill the request
+queue, and the last seven find 32 waiting and are spilled. Errors are
+planted right after the pushes: single errors in the request and tag words
+of request 1, a double error in the request word of request 2 and in the tag
+word of request 3, and double errors in one spill copy of request 33 and in
+both copies of request 34. The testbench checks that every request other than
+34 gets exactly one result for its job and carrier, that the spilled ones are
+not detected and come before the result of request 1, that request 2 is
+answered with ``lost`` and ``dbe``, that queued results keep their order, and
+that the pulses number exactly 2 single, 5 double and 2 fatal errors.

@@ -81,7 +81,8 @@ package tnd_buffer_pkg;
   localparam int FL_CR = 6;  // carrier result applied
   localparam int FL_CRD = 7;  // handed to carrier recovery
   localparam int FL_CTRL = 8;  // control memory error
-  localparam int N_FLAGS = 9;
+  localparam int FL_DUE = 9;  // closed normally, so a detector result will come
+  localparam int N_FLAGS = 10;
 
   // row operations of the job table engine
   typedef enum logic [2:0] {
@@ -92,6 +93,23 @@ package tnd_buffer_pkg;
     OP_CR,
     OP_READ
   } eng_op_e;
+
+  // protection events of one block of the unit in one cycle, as counts
+  localparam int PCNT_W = 4;
+
+  typedef struct packed {
+    logic              tmr_err;
+    logic [PCNT_W-1:0] sbe;
+    logic [PCNT_W-1:0] dbe;
+    logic [PCNT_W-1:0] fatal;
+  } prot_cnt_t;
+
+  function automatic logic [PCNT_W-1:0] count_ones(input logic [6:0] bits);
+    logic [PCNT_W-1:0] n;
+    n = '0;
+    for (int k = 0; k < 7; k++) n = n + PCNT_W'(bits[k]);
+    return n;
+  endfunction
 
   localparam int PAGE_CHECK_W = secded_check_w(PAGE_W);
   localparam int LINK_W = PAGE_W + PAGE_CHECK_W;

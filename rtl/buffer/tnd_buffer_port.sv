@@ -42,7 +42,7 @@ module tnd_buffer_port
     output logic [PAGE_W-1:0] o_clear_page,
     output logic              o_clear_done,
 
-    output prot_evt_t o_prot
+    output prot_cnt_t o_prot
 );
 
   localparam int N_DATA = 5;
@@ -136,9 +136,9 @@ module tnd_buffer_port
   logic [      PAGE_W-1:0]                  rsp_next_r;
   logic                                     prot_sbe_r;
   logic                                     prot_dbe_r;
-  logic                                     queue_sbe_r;
-  logic                                     queue_dbe_r;
-  logic                                     queue_fatal_r;
+  logic [      PCNT_W-1:0]                  queue_sbe_r;
+  logic [      PCNT_W-1:0]                  queue_dbe_r;
+  logic [      PCNT_W-1:0]                  queue_fatal_r;
 
   // a request with a double-bit error takes the word path and is answered
   // with dbe, so the client sees an uncorrectable read of its own request
@@ -431,19 +431,23 @@ module tnd_buffer_port
       scrub_rsp_valid_r <= 1'b0;
       prot_sbe_r        <= 1'b0;
       prot_dbe_r        <= 1'b0;
-      queue_sbe_r       <= 1'b0;
-      queue_dbe_r       <= 1'b0;
-      queue_fatal_r     <= 1'b0;
+      queue_sbe_r       <= '0;
+      queue_dbe_r       <= '0;
+      queue_fatal_r     <= '0;
     end else begin
       for (int c = 0; c < N_RD_CLIENTS; c++) begin
         rsp_valid_r[c] <= i_lrd_valid[c] || (s2_valid_r && (int'(s2_client_r) == c));
       end
       scrub_rsp_valid_r <= s2_valid_r && (int'(s2_client_r) == DC_SCRUB);
-      prot_sbe_r        <= s2_valid_r && dec_sbe;
-      prot_dbe_r        <= s2_valid_r && dec_dbe;
-      queue_sbe_r       <= (|(rq_pop & rq_sbe)) || (wq_pop && (wq_data_sbe || wq_addr_sbe));
-      queue_dbe_r       <= (|(rq_pop & rq_dbe)) || (wq_pop && (wq_data_dbe || wq_addr_dbe));
-      queue_fatal_r     <= (|(rq_pop & rq_dbe)) || (wq_pop && wq_addr_dbe);
+      prot_sbe_r <= s2_valid_r && dec_sbe;
+      prot_dbe_r <= s2_valid_r && dec_dbe;
+      queue_sbe_r <= count_ones(
+          {2'b00, rq_pop & rq_sbe, wq_pop && wq_data_sbe, wq_pop && wq_addr_sbe}
+      );
+      queue_dbe_r <= count_ones(
+          {2'b00, rq_pop & rq_dbe, wq_pop && wq_data_dbe, wq_pop && wq_addr_dbe}
+      );
+      queue_fatal_r <= count_ones({3'b000, rq_pop & rq_dbe, wq_pop && wq_addr_dbe});
     end
   end
 
@@ -475,8 +479,8 @@ module tnd_buffer_port
   always_comb begin
     o_prot         = '0;
     o_prot.tmr_err = |tmr_err;
-    o_prot.sbe     = prot_sbe_r || queue_sbe_r;
-    o_prot.dbe     = prot_dbe_r || queue_dbe_r;
+    o_prot.sbe     = PCNT_W'(prot_sbe_r) + queue_sbe_r;
+    o_prot.dbe     = PCNT_W'(prot_dbe_r) + queue_dbe_r;
     o_prot.fatal   = queue_fatal_r;
   end
 

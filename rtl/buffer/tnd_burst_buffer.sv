@@ -1,7 +1,9 @@
 module tnd_burst_buffer
   import tnd_pkg::*;
   import tnd_buffer_pkg::*;
-(
+#(
+    parameter int PEND_W = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
@@ -73,14 +75,21 @@ module tnd_burst_buffer
   logic        [       PAGE_W-1:0]             clear_page;
   logic                                        clear_done;
   logic                                        init_done;
-  prot_evt_t                                   port_prot;
-  prot_evt_t                                   alloc_prot;
-  prot_evt_t                                   job_prot;
+  prot_cnt_t                                   port_prot;
+  prot_cnt_t                                   alloc_prot;
+  prot_cnt_t                                   job_prot;
   logic                                        job_idle;
   logic                                        tr_idle;
-  prot_evt_t                                   prot_r;
-  logic                                        prot_err;
-  prot_evt_t                                   queue_prot;
+  prot_cnt_t                                   queue_prot;
+  prot_cnt_t   [              3:0]             count_r;
+  logic                                        count_err;
+  logic        [       PEND_W-1:0]             sbe_pend_r;
+  logic        [       PEND_W-1:0]             sbe_pend_nxt;
+  logic        [       PEND_W-1:0]             dbe_pend_r;
+  logic        [       PEND_W-1:0]             dbe_pend_nxt;
+  logic        [       PEND_W-1:0]             fatal_pend_r;
+  logic        [       PEND_W-1:0]             fatal_pend_nxt;
+  logic                                        pend_err;
 
   buf_rd_req_t [ N_RD_CLIENTS-1:0]             rd_req;
   logic        [ N_RD_CLIENTS-1:0]             rd_ready;
@@ -101,7 +110,7 @@ module tnd_burst_buffer
   buf_rd_rsp_t                                 scrub_rsp;
   logic                                        scrub_wb_ready;
   logic                                        scrub_tmr_err;
-  prot_evt_t                                   scrub_prot;
+  logic                                        reclaim_req;
 
   chain_free_t                                 job_chain_free;
   logic        [N_ROW_READERS-1:0]             row_req;
@@ -123,6 +132,7 @@ module tnd_burst_buffer
   logic        [       N_JOBS-1:0]             f_cr;
   logic        [       N_JOBS-1:0]             f_crd;
   logic        [       N_JOBS-1:0]             f_ctrl;
+  logic        [       N_JOBS-1:0]             f_det_wait;
 
   logic                                        unused_inputs;
 
@@ -214,7 +224,7 @@ module tnd_burst_buffer
       .i_clear_done    (clear_done),
       .i_scrub         (i_scrub_link),
       .o_scrub_done    (o_scrub_link_done),
-      .i_reclaim_req   (prot_r.fatal),
+      .i_reclaim_req   (reclaim_req),
       .i_unit_idle     (job_idle && tr_idle),
       .o_tr_link_idle  (tr_link_idle),
       .o_prot          (alloc_prot),
@@ -253,6 +263,7 @@ module tnd_burst_buffer
       .o_f_cr       (f_cr),
       .o_f_crd      (f_crd),
       .o_f_ctrl     (f_ctrl),
+      .o_f_det_wait (f_det_wait),
       .o_chain_free (job_chain_free),
       .i_scrub      (i_scrub_job),
       .o_scrub_done (o_scrub_job_done),
@@ -279,6 +290,7 @@ module tnd_burst_buffer
       .i_f_cr        (f_cr),
       .i_f_crd       (f_crd),
       .i_f_ctrl      (f_ctrl),
+      .i_f_det_wait  (f_det_wait),
       .o_row_req     (row_req),
       .o_row_job     (row_job),
       .i_row_gnt     (row_gnt),
@@ -302,27 +314,66 @@ module tnd_burst_buffer
       .o_prot        (queue_prot)
   );
 
-  always_comb begin
-    scrub_prot         = '0;
-    scrub_prot.tmr_err = scrub_tmr_err;
-  end
-
-  // the events are registered before the port, because the job manager's report follows
-  // the grant of i_job_req and the allocator's follows a queue read and its check
+  // the counts are registered before they are added, because the job manager's report
+  // follows the grant of i_job_req and the allocator's follows a queue read and its check
   tnd_tmr_reg #(
-      .WIDTH($bits(prot_evt_t))
-  ) u_prot_r (
+      .WIDTH(4 * $bits(prot_cnt_t))
+  ) u_count_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (port_prot | alloc_prot | job_prot | queue_prot | scrub_prot),
-      .o_q    (prot_r),
-      .o_err  (prot_err)
+      .i_d    ({port_prot, alloc_prot, job_prot, queue_prot}),
+      .o_q    (count_r),
+      .o_err  (count_err)
   );
 
+  // events of one cycle beyond the first of a kind wait in a pending count and leave one
+  // a cycle, so every event reaches the counters; the count saturates far above any burst
+  // of errors seen in one cycle
+  function automatic logic [PEND_W-1:0] pend_step(input logic [PEND_W-1:0] pend,
+                                                  input logic [PCNT_W+1:0] add);
+    logic [PEND_W:0] sum;
+    sum = (PEND_W + 1)'(pend) + (PEND_W + 1)'(add) - (PEND_W + 1)'(pend != '0);
+    return sum[PEND_W] ? '1 : sum[PEND_W-1:0];
+  endfunction
+
   always_comb begin
-    o_prot         = prot_r;
-    o_prot.tmr_err = prot_r.tmr_err || prot_err;
+    logic [PCNT_W+1:0] sbe_add;
+    logic [PCNT_W+1:0] dbe_add;
+    logic [PCNT_W+1:0] fatal_add;
+    sbe_add   = '0;
+    dbe_add   = '0;
+    fatal_add = '0;
+    for (int u = 0; u < 4; u++) begin
+      sbe_add   = sbe_add + (PCNT_W + 2)'(count_r[u].sbe);
+      dbe_add   = dbe_add + (PCNT_W + 2)'(count_r[u].dbe);
+      fatal_add = fatal_add + (PCNT_W + 2)'(count_r[u].fatal);
+    end
+    sbe_pend_nxt   = pend_step(sbe_pend_r, sbe_add);
+    dbe_pend_nxt   = pend_step(dbe_pend_r, dbe_add);
+    fatal_pend_nxt = pend_step(fatal_pend_r, fatal_add);
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(3 * PEND_W)
+  ) u_pend_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({sbe_pend_nxt, dbe_pend_nxt, fatal_pend_nxt}),
+      .o_q    ({sbe_pend_r, dbe_pend_r, fatal_pend_r}),
+      .o_err  (pend_err)
+  );
+
+  assign reclaim_req = (fatal_pend_r != '0);
+
+  always_comb begin
+    o_prot = '0;
+    o_prot.sbe = (sbe_pend_r != '0);
+    o_prot.dbe = (dbe_pend_r != '0);
+    o_prot.fatal = (fatal_pend_r != '0);
+    o_prot.tmr_err = count_err || pend_err || scrub_tmr_err || count_r[0].tmr_err
+                     || count_r[1].tmr_err || count_r[2].tmr_err || count_r[3].tmr_err;
   end
 
 `ifndef SYNTHESIS

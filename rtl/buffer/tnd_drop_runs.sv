@@ -26,7 +26,7 @@ module tnd_drop_runs
     output run_rec_t             o_eg_rec,
     output logic                 o_eg_dbe,
 
-    output prot_evt_t o_prot
+    output prot_cnt_t o_prot
 );
 
   localparam int REC_W = RUN_REC_W + RUN_CHECK_W;
@@ -222,8 +222,8 @@ module tnd_drop_runs
   always_comb begin
     o_prot         = '0;
     o_prot.tmr_err = tmr_err;
-    o_prot.sbe     = (i_drop && i_cur_valid && cur_sbe) || (i_seal && eg_sbe);
-    o_prot.dbe     = (i_drop && i_cur_valid && cur_dbe) || (i_seal && eg_dbe);
+    o_prot.sbe     = PCNT_W'(i_drop && i_cur_valid && cur_sbe) + PCNT_W'(i_seal && eg_sbe);
+    o_prot.dbe     = PCNT_W'(i_drop && i_cur_valid && cur_dbe) + PCNT_W'(i_seal && eg_dbe);
     o_prot.fatal   = o_prot.dbe;
   end
 

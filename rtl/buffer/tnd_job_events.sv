@@ -22,106 +22,217 @@ module tnd_job_events
     output cr_rsp_t          o_cr,
     output logic       [4:0] o_empty,
     output logic       [4:0] o_full,
+    output logic       [4:0] o_lost,
     output logic       [4:0] o_sbe,
     output logic       [4:0] o_dbe,
+    output logic       [4:0] o_fatal,
     output logic             o_tmr_err
 );
 
-  localparam int SNAP_W = $bits(job_snap_t);
-  localparam int CLOSE_W = $bits(job_close_t);
-  localparam int DET_W = $bits(det_rsp_t);
-  localparam int TR_W = $bits(tr_rsp_t);
-  localparam int CR_W = $bits(cr_rsp_t);
+  localparam int N_QUEUES = 5;
+  localparam int Q_SNAP = 0;
+  localparam int Q_CLOSE = 1;
+  localparam int Q_DET = 2;
+  localparam int Q_TR = 3;
+  localparam int Q_CR = 4;
+  localparam int KEY_W = JOB_W + CARRIER_W;
 
-  logic [4:0] tmr_err;
-  logic [4:0] raw_empty;
+  typedef logic [KEY_W-1:0] key_t;
 
+  logic       [2*N_QUEUES-1:0] tmr_err;
+  logic       [  N_QUEUES-1:0] push;
+  logic       [  N_QUEUES-1:0] pop;
+  logic       [  N_QUEUES-1:0] raw_empty;
+  logic       [  N_QUEUES-1:0] entry_sbe;
+  logic       [  N_QUEUES-1:0] entry_dbe;
+  logic       [  N_QUEUES-1:0] key_sbe;
+  logic       [  N_QUEUES-1:0] key_dbe;
+  logic       [  N_QUEUES-1:0] key_empty;
+  logic       [  N_QUEUES-1:0] key_full;
+  logic       [  N_QUEUES-1:0] drop;
+  key_t       [  N_QUEUES-1:0] key_in;
+  key_t       [  N_QUEUES-1:0] key_out;
+  key_t       [  N_QUEUES-1:0] entry_key;
+  key_t       [  N_QUEUES-1:0] key;
+
+  job_snap_t                   snap_q;
+  job_close_t                  close_q;
+  det_rsp_t                    det_q;
+  tr_rsp_t                     tr_q;
+  cr_rsp_t                     cr_q;
+
+  assign push[Q_SNAP] = i_job_snap.valid && i_ready;
+  assign push[Q_CLOSE] = i_job_close.valid && i_ready;
+  assign push[Q_DET] = i_det.valid && i_ready;
+  assign push[Q_TR] = i_tr.valid && i_ready;
+  assign push[Q_CR] = i_cr.valid && i_ready;
+
+  assign key_in[Q_SNAP] = KEY_W'(i_job_snap.job);
+  assign key_in[Q_CLOSE] = KEY_W'({
+    !i_job_close.aborted && (i_job_close.cause == CAUSE_NONE), i_job_close.job
+  });
+  assign key_in[Q_DET] = {i_det.job, i_det.carrier};
+  assign key_in[Q_TR] = KEY_W'(i_tr.job);
+  assign key_in[Q_CR] = KEY_W'(i_cr.job);
+
+  assign entry_key[Q_SNAP] = KEY_W'(snap_q.job);
+  assign entry_key[Q_CLOSE] = KEY_W'({
+    !close_q.aborted && (close_q.cause == CAUSE_NONE), close_q.job
+  });
+  assign entry_key[Q_DET] = {det_q.job, det_q.carrier};
+  assign entry_key[Q_TR] = KEY_W'(tr_q.job);
+  assign entry_key[Q_CR] = KEY_W'(cr_q.job);
+
+  // event entries
   tnd_ecc_fifo #(
-      .WIDTH(SNAP_W),
+      .WIDTH($bits(job_snap_t)),
       .DEPTH(FE_DEPTH)
   ) u_snap_q (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_push   (i_job_snap.valid && i_ready),
+      .i_push   (push[Q_SNAP]),
       .i_data   (i_job_snap),
-      .i_pop    (i_pop[0] || o_dbe[0]),
-      .o_data   (o_snap),
-      .o_empty  (raw_empty[0]),
-      .o_full   (o_full[0]),
-      .o_sbe    (o_sbe[0]),
-      .o_dbe    (o_dbe[0]),
-      .o_tmr_err(tmr_err[0])
+      .i_pop    (pop[Q_SNAP]),
+      .o_data   (snap_q),
+      .o_empty  (raw_empty[Q_SNAP]),
+      .o_full   (o_full[Q_SNAP]),
+      .o_sbe    (entry_sbe[Q_SNAP]),
+      .o_dbe    (entry_dbe[Q_SNAP]),
+      .o_tmr_err(tmr_err[Q_SNAP])
   );
 
   tnd_ecc_fifo #(
-      .WIDTH(CLOSE_W),
+      .WIDTH($bits(job_close_t)),
       .DEPTH(FE_DEPTH)
   ) u_close_q (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_push   (i_job_close.valid && i_ready),
+      .i_push   (push[Q_CLOSE]),
       .i_data   (i_job_close),
-      .i_pop    (i_pop[1] || o_dbe[1]),
-      .o_data   (o_close),
-      .o_empty  (raw_empty[1]),
-      .o_full   (o_full[1]),
-      .o_sbe    (o_sbe[1]),
-      .o_dbe    (o_dbe[1]),
-      .o_tmr_err(tmr_err[1])
+      .i_pop    (pop[Q_CLOSE]),
+      .o_data   (close_q),
+      .o_empty  (raw_empty[Q_CLOSE]),
+      .o_full   (o_full[Q_CLOSE]),
+      .o_sbe    (entry_sbe[Q_CLOSE]),
+      .o_dbe    (entry_dbe[Q_CLOSE]),
+      .o_tmr_err(tmr_err[Q_CLOSE])
   );
 
   tnd_ecc_fifo #(
-      .WIDTH(DET_W),
+      .WIDTH($bits(det_rsp_t)),
       .DEPTH(BE_DEPTH)
   ) u_det_q (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_push   (i_det.valid && i_ready),
+      .i_push   (push[Q_DET]),
       .i_data   (i_det),
-      .i_pop    (i_pop[2] || o_dbe[2]),
-      .o_data   (o_det),
-      .o_empty  (raw_empty[2]),
-      .o_full   (o_full[2]),
-      .o_sbe    (o_sbe[2]),
-      .o_dbe    (o_dbe[2]),
-      .o_tmr_err(tmr_err[2])
+      .i_pop    (pop[Q_DET]),
+      .o_data   (det_q),
+      .o_empty  (raw_empty[Q_DET]),
+      .o_full   (o_full[Q_DET]),
+      .o_sbe    (entry_sbe[Q_DET]),
+      .o_dbe    (entry_dbe[Q_DET]),
+      .o_tmr_err(tmr_err[Q_DET])
   );
 
   tnd_ecc_fifo #(
-      .WIDTH(TR_W),
+      .WIDTH($bits(tr_rsp_t)),
       .DEPTH(BE_DEPTH)
   ) u_tr_q (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_push   (i_tr.valid && i_ready),
+      .i_push   (push[Q_TR]),
       .i_data   (i_tr),
-      .i_pop    (i_pop[3] || o_dbe[3]),
-      .o_data   (o_tr),
-      .o_empty  (raw_empty[3]),
-      .o_full   (o_full[3]),
-      .o_sbe    (o_sbe[3]),
-      .o_dbe    (o_dbe[3]),
-      .o_tmr_err(tmr_err[3])
+      .i_pop    (pop[Q_TR]),
+      .o_data   (tr_q),
+      .o_empty  (raw_empty[Q_TR]),
+      .o_full   (o_full[Q_TR]),
+      .o_sbe    (entry_sbe[Q_TR]),
+      .o_dbe    (entry_dbe[Q_TR]),
+      .o_tmr_err(tmr_err[Q_TR])
   );
 
   tnd_ecc_fifo #(
-      .WIDTH(CR_W),
+      .WIDTH($bits(cr_rsp_t)),
       .DEPTH(BE_DEPTH)
   ) u_cr_q (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_push   (i_cr.valid && i_ready),
+      .i_push   (push[Q_CR]),
       .i_data   (i_cr),
-      .i_pop    (i_pop[4] || o_dbe[4]),
-      .o_data   (o_cr),
-      .o_empty  (raw_empty[4]),
-      .o_full   (o_full[4]),
-      .o_sbe    (o_sbe[4]),
-      .o_dbe    (o_dbe[4]),
-      .o_tmr_err(tmr_err[4])
+      .i_pop    (pop[Q_CR]),
+      .o_data   (cr_q),
+      .o_empty  (raw_empty[Q_CR]),
+      .o_full   (o_full[Q_CR]),
+      .o_sbe    (entry_sbe[Q_CR]),
+      .o_dbe    (entry_dbe[Q_CR]),
+      .o_tmr_err(tmr_err[Q_CR])
   );
 
-  assign o_empty   = raw_empty | o_dbe;
+  // key words, the job (and carrier of a detector result) under a code of their own
+  for (genvar q = 0; q < N_QUEUES; q++) begin : g_key
+    localparam int WIDTH = (q == Q_DET) ? KEY_W : (q == Q_CLOSE) ? JOB_W + 1 : JOB_W;
+    logic [WIDTH-1:0] word;
+
+    tnd_ecc_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH((q <= Q_CLOSE) ? FE_DEPTH : BE_DEPTH)
+    ) u_key (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_push   (push[q]),
+        .i_data   (key_in[q][WIDTH-1:0]),
+        .i_pop    (pop[q]),
+        .o_data   (word),
+        .o_empty  (key_empty[q]),
+        .o_full   (key_full[q]),
+        .o_sbe    (key_sbe[q]),
+        .o_dbe    (key_dbe[q]),
+        .o_tmr_err(tmr_err[N_QUEUES+q])
+    );
+
+    assign key_out[q] = KEY_W'(word);
+    assign key[q]     = entry_dbe[q] ? key_out[q] : entry_key[q];
+  end
+
+  // an entry without a readable key is dropped at the head
+  assign drop = entry_dbe & key_dbe;
+  assign pop  = i_pop | drop;
+
+  // the key replaces the entry's own job and carrier
+  always_comb begin
+    o_snap      = snap_q;
+    o_snap.job  = key[Q_SNAP][JOB_W-1:0];
+    o_close     = close_q;
+    o_close.job = key[Q_CLOSE][JOB_W-1:0];
+    // a lost close keeps only whether it was normal
+    if (entry_dbe[Q_CLOSE]) begin
+      o_close.aborted = !key[Q_CLOSE][JOB_W];
+      o_close.cause   = CAUSE_NONE;
+    end
+    o_det         = det_q;
+    o_det.job     = key[Q_DET][CARRIER_W+:JOB_W];
+    o_det.carrier = key[Q_DET][CARRIER_W-1:0];
+    o_tr          = tr_q;
+    o_tr.job      = key[Q_TR][JOB_W-1:0];
+    o_cr          = cr_q;
+    o_cr.job      = key[Q_CR][JOB_W-1:0];
+  end
+
+  // errors count when the entry leaves
+  assign o_empty   = raw_empty | drop;
+  assign o_lost    = entry_dbe & ~key_dbe;
+  assign o_sbe     = i_pop & (entry_sbe | key_sbe);
+  assign o_dbe     = (i_pop & (entry_dbe | key_dbe)) | drop;
+  assign o_fatal   = (i_pop & entry_dbe) | drop;
   assign o_tmr_err = |tmr_err;
+
+`ifndef SYNTHESIS
+  a_key_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (key_empty == raw_empty) && (key_full == o_full));
+  a_pop_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pop & drop) == '0);
+`endif
 
 endmodule

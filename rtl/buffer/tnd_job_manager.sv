@@ -45,6 +45,7 @@ module tnd_job_manager
     output logic [N_JOBS-1:0] o_f_cr,
     output logic [N_JOBS-1:0] o_f_crd,
     output logic [N_JOBS-1:0] o_f_ctrl,
+    output logic [N_JOBS-1:0] o_f_det_wait,
 
     output chain_free_t o_chain_free,
 
@@ -54,7 +55,7 @@ module tnd_job_manager
     output prot_evt_t  o_scrub_evt,
 
     output logic      o_idle,
-    output prot_evt_t o_prot,
+    output prot_cnt_t o_prot,
     output logic      o_init_done
 );
 
@@ -98,15 +99,19 @@ module tnd_job_manager
   logic       [                 4:0]             evq_full;
   logic       [                 4:0]             evq_pop;
 
-  // a queued event with a double error is dropped, and the fault is fatal
+  // a queued event whose data are lost is merged as a control memory error
+  logic       [                 4:0]             evq_lost;
   logic       [                 4:0]             evq_sbe;
   logic       [                 4:0]             evq_dbe;
+  logic       [                 4:0]             evq_fatal;
 
   // engine
   eng_state_e                                    state_r;
   eng_state_e                                    state_nxt;
   eng_op_e                                       op_r;
   eng_op_e                                       op_nxt;
+  logic                                          lost_r;
+  logic                                          lost_nxt;
   logic       [           JOB_W-1:0]             job_r;
   logic       [           JOB_W-1:0]             job_nxt;
   logic       [                 1:0]             reader_r;
@@ -245,8 +250,10 @@ module tnd_job_manager
       .o_cr       (cr_q),
       .o_empty    (evq_empty),
       .o_full     (evq_full),
+      .o_lost     (evq_lost),
       .o_sbe      (evq_sbe),
       .o_dbe      (evq_dbe),
+      .o_fatal    (evq_fatal),
       .o_tmr_err  (tmr_err[1])
   );
 
@@ -274,6 +281,7 @@ module tnd_job_manager
   always_comb begin
     state_nxt   = state_r;
     op_nxt      = op_r;
+    lost_nxt    = lost_r;
     job_nxt     = job_r;
     reader_nxt  = reader_r;
     rd_turn_nxt = rd_turn_r;
@@ -286,26 +294,32 @@ module tnd_job_manager
           start = 1'b1;
           if (!evq_empty[2]) begin
             op_nxt     = OP_DET;
+            lost_nxt   = evq_lost[2];
             job_nxt    = det_q.job;
             evq_pop[2] = 1'b1;
           end else if (!evq_empty[3] && i_tr_drained) begin
             op_nxt     = OP_TR;
+            lost_nxt   = evq_lost[3];
             job_nxt    = tr_q.job;
             evq_pop[3] = 1'b1;
           end else if (!evq_empty[4]) begin
             op_nxt     = OP_CR;
+            lost_nxt   = evq_lost[4];
             job_nxt    = cr_q.job;
             evq_pop[4] = 1'b1;
           end else if (!evq_empty[0]) begin
             op_nxt     = OP_SNAP;
+            lost_nxt   = evq_lost[0];
             job_nxt    = snap_q.job;
             evq_pop[0] = 1'b1;
           end else if (!evq_empty[1]) begin
             op_nxt     = OP_CLOSE;
+            lost_nxt   = evq_lost[1];
             job_nxt    = close_q.job;
             evq_pop[1] = 1'b1;
           end else if (rd_any) begin
             op_nxt            = OP_READ;
+            lost_nxt          = 1'b0;
             job_nxt           = i_row_job[rd_sel];
             reader_nxt        = rd_sel;
             o_row_gnt[rd_sel] = 1'b1;
@@ -317,7 +331,12 @@ module tnd_job_manager
         end
       end
       E_MERGE: begin
-        state_nxt = (op_r == OP_READ) ? E_IDLE : E_WRITE;
+        // a dispatch read that finds an error writes the row back, so the next read
+        // does not count it again; egress reads last and releases the job, so it never does
+        state_nxt = E_WRITE;
+        if ((op_r == OP_READ) && (!(row_sbe || row_dbe) || (reader_r == 2'(RR_EG)))) begin
+          state_nxt = E_IDLE;
+        end
       end
       E_WRITE: begin
         if (!alloc) state_nxt = E_IDLE;
@@ -327,14 +346,16 @@ module tnd_job_manager
   end
 
   tnd_tmr_reg #(
-      .WIDTH(2 + 3 + JOB_W + 2 + 2 + JOB_W + 1)
+      .WIDTH(2 + 3 + 1 + JOB_W + 2 + 2 + JOB_W + 1)
   ) u_eng_r (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (1'b1),
-      .i_d    ({state_nxt, op_nxt, job_nxt, reader_nxt, rd_turn_nxt, init_job_nxt, init_done_nxt}),
-      .o_q    ({state_r, op_r, job_r, reader_r, rd_turn_r, init_job_r, init_done_r}),
-      .o_err  (tmr_err[2])
+      .i_we(1'b1),
+      .i_d({
+        state_nxt, op_nxt, lost_nxt, job_nxt, reader_nxt, rd_turn_nxt, init_job_nxt, init_done_nxt
+      }),
+      .o_q({state_r, op_r, lost_r, job_r, reader_r, rd_turn_r, init_job_r, init_done_r}),
+      .o_err(tmr_err[2])
   );
 
   // event payload, taken with the pop
@@ -452,6 +473,7 @@ module tnd_job_manager
       .i_op        (op_r),
       .i_row       (row_dec),
       .i_row_dbe   (row_dbe),
+      .i_lost      (lost_r),
       .i_flags     (mflags),
       .i_snap      (ev_snap_r),
       .i_close     (ev_close_r),
@@ -498,13 +520,17 @@ module tnd_job_manager
       .o_err  (tmr_err[3])
   );
 
-  assign o_f_closed = flags_r[FL_CLOSED];
-  assign o_f_go     = flags_r[FL_GO];
-  assign o_f_skip   = flags_r[FL_SKIP];
-  assign o_f_tr     = flags_r[FL_TR];
-  assign o_f_cr     = flags_r[FL_CR];
-  assign o_f_crd    = flags_r[FL_CRD];
-  assign o_f_ctrl   = flags_r[FL_CTRL];
+  assign o_f_closed   = flags_r[FL_CLOSED];
+  assign o_f_go       = flags_r[FL_GO];
+  assign o_f_skip     = flags_r[FL_SKIP];
+  assign o_f_tr       = flags_r[FL_TR];
+  assign o_f_cr       = flags_r[FL_CR];
+  assign o_f_crd      = flags_r[FL_CRD];
+  assign o_f_ctrl     = flags_r[FL_CTRL];
+
+  // a job closed normally is released only after its detector result, so a job skipped
+  // for an error before that result never takes a result meant for an earlier burst
+  assign o_f_det_wait = flags_r[FL_DUE] & ~flags_r[FL_DET];
 
   // row reads
   always_comb begin
@@ -518,12 +544,14 @@ module tnd_job_manager
   assign o_chain_free.head  = free_head;
   assign o_chain_free.tail  = free_tail;
 
+  // a row is checked once per read and every read that finds an error writes the row
+  // back, so each error counts once
   always_comb begin
-    o_prot         = '0;
+    o_prot = '0;
     o_prot.tmr_err = |tmr_err;
-    o_prot.sbe     = (merging && row_sbe) || (alloc && fj_sbe) || (|(evq_pop & evq_sbe));
-    o_prot.dbe     = (merging && row_dbe) || fj_discard || (|evq_dbe);
-    o_prot.fatal   = (merging && row_dbe) || fj_discard || (|evq_dbe);
+    o_prot.sbe = PCNT_W'(merging && row_sbe) + PCNT_W'(alloc && fj_sbe) + count_ones(7'(evq_sbe));
+    o_prot.dbe = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_dbe));
+    o_prot.fatal = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_fatal));
   end
 
   assign o_init_done = init_done_r;

@@ -5,6 +5,7 @@ module tnd_job_merge
     input eng_op_e                  i_op,
     input job_row_t                 i_row,
     input logic                     i_row_dbe,
+    input logic                     i_lost,
     input logic       [N_FLAGS-1:0] i_flags,
     input job_snap_t                i_snap,
     input job_close_t               i_close,
@@ -23,6 +24,16 @@ module tnd_job_merge
   logic unused_ev;
   assign unused_ev = ^{i_snap.valid, i_snap.job, i_close.valid, i_close.job, i_det.valid, i_det.job,
                        i_tr.valid, i_tr.job, i_cr.valid, i_cr.job};
+
+  // a lost event is applied only when its key names this job's carrier
+  logic lost_apply;
+
+  always_comb begin
+    lost_apply = i_lost;
+    if ((i_op == OP_DET) && ((i_row.carrier != i_det.carrier) || i_flags[FL_DET])) begin
+      lost_apply = 1'b0;
+    end
+  end
 
   always_comb begin
     o_row = i_row;
@@ -44,6 +55,7 @@ module tnd_job_merge
         o_row.sbe          = i_row.sbe || i_close.sbe;
         o_row.dbe          = i_row.dbe || i_close.dbe;
         o_flags[FL_CLOSED] = 1'b1;
+        o_flags[FL_DUE]    = !i_close.aborted && (i_close.cause == CAUSE_NONE);
         if (i_close.aborted || (i_close.cause != CAUSE_NONE)) begin
           if (i_close.cause != CAUSE_NONE) begin
             o_row.status = ST_DROPPED;
@@ -126,6 +138,43 @@ module tnd_job_merge
       default: begin
       end
     endcase
+
+    // a lost event keeps only its key, so the job ends as a control memory error;
+    // the chain of a lost close or timing result is left to the reclaim walk
+    if (i_lost) begin
+      o_row        = i_row;
+      o_flags      = i_flags;
+      o_free_chain = 1'b0;
+      o_free_head  = i_row.head;
+      o_free_tail  = i_row.tail;
+      if (lost_apply) begin
+        o_row.status      = ST_DROPPED;
+        o_row.cause       = CAUSE_CTRL_MEM;
+        o_row.dbe         = 1'b1;
+        o_flags[FL_CTRL]  = 1'b1;
+        o_flags[FL_SKIP]  = 1'b1;
+        o_flags[FL_GO]    = 1'b0;
+        o_flags[FL_CHAIN] = 1'b0;
+        unique case (i_op)
+          OP_CLOSE: begin
+            o_flags[FL_CLOSED] = 1'b1;
+            o_flags[FL_DUE]    = !i_close.aborted;
+          end
+          OP_DET: begin
+            o_flags[FL_DET] = 1'b1;
+            o_free_chain    = i_flags[FL_CHAIN] && !i_row_dbe;
+          end
+          OP_CR: begin
+            o_row.tr_field    = '0;
+            o_row.short_field = '0;
+            o_row.freq        = '0;
+            o_flags[FL_CR]    = 1'b1;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
 
     // a double error in the row aborts the job
     if (i_row_dbe) begin

@@ -33,9 +33,10 @@ module tnd_link_queues
     output logic [PAGE_W-1:0] o_splice_tail,
     input  logic              i_splice,
 
-    output logic o_sbe,
-    output logic o_dbe,
-    output logic o_tmr_err
+    output logic [PCNT_W-1:0] o_sbe,
+    output logic [PCNT_W-1:0] o_dbe,
+    output logic [PCNT_W-1:0] o_fatal,
+    output logic              o_tmr_err
 );
 
   localparam int N_FREE = 4;
@@ -91,8 +92,6 @@ module tnd_link_queues
   logic        [N_FREE-1:0]             free_raw_empty;
   logic        [N_FREE-1:0]             free_sbe;
   logic        [N_FREE-1:0]             free_dbe;
-  logic                                 queue_sbe;
-  logic                                 queue_dbe;
 
   // link write and free queues
   tnd_ecc_fifo #(
@@ -205,9 +204,7 @@ module tnd_link_queues
 
   assign lwr_fe_empty = lwr_fe_raw_empty || fe_key_lost;
   assign lwr_tr_empty = lwr_tr_raw_empty || tr_key_lost;
-  assign free_empty = free_raw_empty | free_dbe;
-  assign queue_sbe    = lwr_fe_sbe || lwr_tr_sbe || (|(free_pop & free_sbe));
-  assign queue_dbe = lwr_fe_dbe || lwr_tr_dbe || (|free_dbe);
+  assign free_empty   = free_raw_empty | free_dbe;
 
   // round-robin pick of the free queues
   always_comb begin
@@ -256,8 +253,13 @@ module tnd_link_queues
   assign o_free_any = free_any;
   assign o_splice_head = splice_head;
   assign o_splice_tail = splice_tail;
-  assign o_sbe = queue_sbe;
-  assign o_dbe = queue_dbe;
+
+  // a key word alone is not fatal, the entry's own word and a free are
+  assign o_sbe = count_ones({1'b0, lwr_fe_sbe, lwr_tr_sbe, free_pop & free_sbe});
+  assign o_dbe = count_ones({1'b0, lwr_fe_dbe, lwr_tr_dbe, free_dbe});
+  assign o_fatal = count_ones(
+      {1'b0, lwr_fe_pop && fe_head_dbe, lwr_tr_pop && tr_head_dbe, free_dbe}
+  );
   assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS

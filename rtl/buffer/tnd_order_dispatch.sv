@@ -30,6 +30,7 @@ module tnd_order_dispatch
     input logic [N_JOBS-1:0] i_f_cr,
     input logic [N_JOBS-1:0] i_f_crd,
     input logic [N_JOBS-1:0] i_f_ctrl,
+    input logic [N_JOBS-1:0] i_f_det_wait,
 
     // job table reads
     output logic     [N_ROW_READERS-1:0]            o_row_req,
@@ -269,7 +270,7 @@ module tnd_order_dispatch
 
   assign eg_ready_job = !(tr_valid_r && (tr_node_r == eg_node))
                         && !(cr_valid_r && (cr_node_r == eg_node))
-                        && i_f_closed[eg_job_num]
+                        && i_f_closed[eg_job_num] && !i_f_det_wait[eg_job_num]
                         && (i_f_crd[eg_job_num] ? i_f_cr[eg_job_num] : i_f_skip[eg_job_num]);
 
   always_comb begin

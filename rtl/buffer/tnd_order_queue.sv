@@ -21,6 +21,7 @@ module tnd_order_queue
     input logic [N_JOBS-1:0] i_f_cr,
     input logic [N_JOBS-1:0] i_f_crd,
     input logic [N_JOBS-1:0] i_f_ctrl,
+    input logic [N_JOBS-1:0] i_f_det_wait,
 
     // job table reads
     output logic     [N_ROW_READERS-1:0]            o_row_req,
@@ -47,7 +48,7 @@ module tnd_order_queue
 
     output logic      o_tr_idle,
     output logic      o_lost_header,
-    output prot_evt_t o_prot
+    output prot_cnt_t o_prot
 );
 
   localparam int NEXT_CHECK_W = secded_check_w(NODE_W);
@@ -121,8 +122,9 @@ module tnd_order_queue
   logic                            req_defer;
   logic                            run_new;
   logic           [     RUN_W-1:0] run_new_idx;
-  prot_evt_t                       runs_prot;
-  prot_evt_t                       prot_nxt;
+  prot_cnt_t                       runs_prot;
+  prot_cnt_t                       prot_nxt;
+  logic                            unused_cursor_errors;
   logic                            lost;
 
   logic                            seg1;
@@ -186,9 +188,13 @@ module tnd_order_queue
   end
 
   // a link counts only when it is followed, other entries may hold no link yet
-  assign nr_use[0]  = tr_adv && (tr_node_r != q_tail_r);
-  assign nr_use[1]  = cr_adv && (cr_node_r != q_tail_r);
-  assign nr_use[2]  = pop && !empty_mid;
+  assign nr_use[0] = tr_adv && (tr_node_r != q_tail_r);
+  assign nr_use[1] = cr_adv && (cr_node_r != q_tail_r);
+  assign nr_use[2] = pop && !empty_mid;
+
+  // a link is counted when egress pops its node, which every cursor has passed, so an
+  // error counts once however many cursors read the link
+  assign unused_cursor_errors = ^{nr_sbe[1:0], nr_dbe[1:0], nr_use[1:0]};
 
   assign nr_addr[0] = tr_node_r;
   assign nr_addr[1] = cr_node_r;
@@ -467,6 +473,7 @@ module tnd_order_queue
       .i_f_cr        (i_f_cr),
       .i_f_crd       (i_f_crd),
       .i_f_ctrl      (i_f_ctrl),
+      .i_f_det_wait  (i_f_det_wait),
       .o_row_req     (o_row_req),
       .o_row_job     (o_row_job),
       .i_row_gnt     (i_row_gnt),
@@ -499,13 +506,13 @@ module tnd_order_queue
   always_comb begin
     prot_nxt         = '0;
     prot_nxt.tmr_err = |tmr_err;
-    prot_nxt.sbe     = (|(nr_sbe & nr_use)) || runs_prot.sbe;
-    prot_nxt.dbe     = (|(nr_dbe & nr_use)) || runs_prot.dbe;
-    prot_nxt.fatal   = (|(nr_dbe & nr_use)) || runs_prot.fatal;
+    prot_nxt.sbe     = PCNT_W'(nr_sbe[2] && nr_use[2]) + runs_prot.sbe;
+    prot_nxt.dbe     = PCNT_W'(nr_dbe[2] && nr_use[2]) + runs_prot.dbe;
+    prot_nxt.fatal   = PCNT_W'(nr_dbe[2] && nr_use[2]) + runs_prot.fatal;
   end
 
   tnd_tmr_reg #(
-      .WIDTH($bits(prot_evt_t))
+      .WIDTH($bits(prot_cnt_t))
   ) u_prot_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

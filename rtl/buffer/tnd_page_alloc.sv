@@ -47,7 +47,7 @@ module tnd_page_alloc
     input logic i_unit_idle,
 
     output logic      o_tr_link_idle,
-    output prot_evt_t o_prot,
+    output prot_cnt_t o_prot,
     output logic      o_init_done
 );
 
@@ -102,8 +102,9 @@ module tnd_page_alloc
   logic              free_any;
   logic [PAGE_W-1:0] splice_head;
   logic [PAGE_W-1:0] splice_tail;
-  logic              queue_sbe;
-  logic              queue_dbe;
+  logic [PCNT_W-1:0] queue_sbe;
+  logic [PCNT_W-1:0] queue_dbe;
+  logic [PCNT_W-1:0] queue_fatal;
   logic              lwr_fe_poison;
   logic              lwr_tr_poison;
   logic              ram_poison;
@@ -177,6 +178,7 @@ module tnd_page_alloc
   logic         [      PAGE_W-1:0] rd_next;
   logic                            rd_sbe;
   logic                            rd_dbe;
+  logic                            lrd_new_r;
 
   logic                            lrd_pend_r;
   logic         [             1:0] lrd_client_r;
@@ -219,6 +221,7 @@ module tnd_page_alloc
       .i_splice        (op == OP_SPLICE),
       .o_sbe           (queue_sbe),
       .o_dbe           (queue_dbe),
+      .o_fatal         (queue_fatal),
       .o_tmr_err       (tmr_err[0])
   );
 
@@ -366,6 +369,22 @@ module tnd_page_alloc
       .i_wdata({ram_wcheck ^ {(PAGE_CHECK_W - 2)'(0), ram_poison, ram_poison}, ram_wnext}),
       .o_rdata(ram_rdata)
   );
+
+  // a link written broken was counted when its write left the queue, so a read that
+  // finds exactly the inverted check bits flags the reader without counting again
+  logic [PAGE_CHECK_W-1:0] rd_check;
+  logic                    rd_poison;
+  logic                    rd_new_dbe;
+
+  tnd_secded_enc #(
+      .DATA_W(PAGE_W)
+  ) u_rd_enc (
+      .i_data (ram_rdata[PAGE_W-1:0]),
+      .o_check(rd_check)
+  );
+
+  assign rd_poison  = ((rd_check ^ ram_rdata[LINK_W-1:PAGE_W]) == PAGE_CHECK_W'(3));
+  assign rd_new_dbe = rd_dbe && !rd_poison;
 
   tnd_secded_dec #(
       .DATA_W(PAGE_W)
@@ -623,12 +642,14 @@ module tnd_page_alloc
       lrd_valid_r <= '0;
       lrd_sbe_r   <= 1'b0;
       lrd_dbe_r   <= 1'b0;
+      lrd_new_r   <= 1'b0;
     end else begin
       lrd_pend_r  <= (op == OP_CLIENT);
       lrd_valid_r <= '0;
       if (lrd_pend_r) lrd_valid_r[lrd_client_r] <= 1'b1;
       lrd_sbe_r <= lrd_pend_r && rd_sbe;
       lrd_dbe_r <= lrd_pend_r && rd_dbe;
+      lrd_new_r <= lrd_pend_r && rd_new_dbe;
     end
   end
 
@@ -649,13 +670,28 @@ module tnd_page_alloc
   always_comb begin
     o_prot = '0;
     o_prot.tmr_err = |tmr_err;
-    o_prot.sbe     = (refill_busy_r && rd_sbe) || lrd_sbe_r ||
-                     (o_fe_page_gnt && pf_sbe0) || (o_tr_page_gnt && (i_fe_page_req ? pf_sbe1 : pf_sbe0));
-    o_prot.sbe = o_prot.sbe || queue_sbe || ((scrub_state_r == SCRUB_CHECK) && rd_sbe);
-    o_prot.dbe = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe
-                 || ((scrub_state_r == SCRUB_CHECK) && rd_dbe);
-    o_prot.fatal = (refill_busy_r && rd_dbe) || lrd_dbe_r || pf_discard || queue_dbe
-                   || ((scrub_state_r == SCRUB_CHECK) && rd_dbe);
+    o_prot.sbe = queue_sbe + count_ones({
+          2'b00,
+          refill_busy_r && rd_sbe,
+          lrd_sbe_r,
+          o_fe_page_gnt && pf_sbe0,
+          o_tr_page_gnt && (i_fe_page_req ? pf_sbe1 : pf_sbe0),
+          (scrub_state_r == SCRUB_CHECK) && rd_sbe
+        });
+    o_prot.dbe = queue_dbe + count_ones({
+          3'b000,
+          refill_busy_r && rd_new_dbe,
+          lrd_new_r,
+          pf_discard,
+          (scrub_state_r == SCRUB_CHECK) && rd_new_dbe
+        });
+    o_prot.fatal = queue_fatal + count_ones({
+          3'b000,
+          refill_busy_r && rd_new_dbe,
+          lrd_new_r,
+          pf_discard,
+          (scrub_state_r == SCRUB_CHECK) && rd_new_dbe
+        });
   end
 
 `ifndef SYNTHESIS

@@ -22,8 +22,9 @@ module tnd_uw_correlator
   localparam int REQ_W = JOB_W + CARRIER_W + UW_IDX_W + 3 * PAGE_W;
   localparam int TAG_W = JOB_W + CARRIER_W;
   localparam int SPILL_DEPTH = 4;
+  localparam int PEND_W = 4;
 
-  logic [      7:0] tmr_err;
+  logic [      8:0] tmr_err;
 
   // request queue, and a copy of each request's job and carrier under its own code
   logic             q_empty;
@@ -218,28 +219,52 @@ module tnd_uw_correlator
 
   assign unit_busy = front_busy || search_busy || cordic_busy;
 
-  // protection events, one of each kind per request
+  // protection events: every word read with an error counts, and a cycle that finds more
+  // than one of a kind leaves the rest in a pending count, one a cycle
+  logic [PEND_W-1:0] sbe_pend_r;
+  logic [PEND_W-1:0] sbe_pend_nxt;
+  logic [PEND_W-1:0] dbe_pend_r;
+  logic [PEND_W-1:0] dbe_pend_nxt;
+  logic [PEND_W-1:0] fatal_pend_r;
+  logic [PEND_W-1:0] fatal_pend_nxt;
 
-  logic queue_sbe_r;
-  logic queue_dbe_r;
-  logic queue_fatal_r;
+  function automatic logic [PEND_W-1:0] pend_step(input logic [PEND_W-1:0] pend,
+                                                  input logic [3:0] found);
+    logic [PEND_W:0] sum;
+    sum = (PEND_W + 1)'(pend) - (PEND_W + 1)'(pend != '0);
+    for (int k = 0; k < 4; k++) sum = sum + (PEND_W + 1)'(found[k]);
+    return sum[PEND_W] ? '1 : sum[PEND_W-1:0];
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_sbe_r   <= 1'b0;
-      queue_dbe_r   <= 1'b0;
-      queue_fatal_r <= 1'b0;
-    end else begin
-      queue_sbe_r   <= (q_pop && (q_sbe || tag_sbe)) || (spill_pop && (|spill_sbe));
-      queue_dbe_r   <= (q_pop && (q_dbe || tag_dbe)) || (spill_pop && (|spill_dbe));
-      queue_fatal_r <= (q_pop && q_dbe) || spill_drop;
-    end
-  end
+  assign sbe_pend_nxt = pend_step(
+      sbe_pend_r,
+      {
+        q_pop && q_sbe, q_pop && tag_sbe, spill_pop && spill_sbe[0], spill_pop && spill_sbe[1]
+      }
+  );
+  assign dbe_pend_nxt = pend_step(
+      dbe_pend_r,
+      {
+        q_pop && q_dbe, q_pop && tag_dbe, spill_pop && spill_dbe[0], spill_pop && spill_dbe[1]
+      }
+  );
+  assign fatal_pend_nxt = pend_step(fatal_pend_r, {2'b00, q_pop && q_dbe, spill_drop});
+
+  tnd_tmr_reg #(
+      .WIDTH(3 * PEND_W)
+  ) u_pend_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({sbe_pend_nxt, dbe_pend_nxt, fatal_pend_nxt}),
+      .o_q    ({sbe_pend_r, dbe_pend_r, fatal_pend_r}),
+      .o_err  (tmr_err[8])
+  );
 
   assign o_prot.tmr_err = |tmr_err;
-  assign o_prot.sbe     = queue_sbe_r;
-  assign o_prot.dbe     = queue_dbe_r;
-  assign o_prot.fatal   = queue_fatal_r;
+  assign o_prot.sbe     = (sbe_pend_r != '0);
+  assign o_prot.dbe     = (dbe_pend_r != '0);
+  assign o_prot.fatal   = (fatal_pend_r != '0);
 
 `ifndef SYNTHESIS
   a_spill_room :

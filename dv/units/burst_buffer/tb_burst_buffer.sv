@@ -133,6 +133,8 @@ module tb_burst_buffer;
     int snap;
     int step_offset;
     bit ctrl;
+    bit no_payload;
+    bit free_at_close;
   } burst_t;
 
   burst_t bursts   [      MAXB];
@@ -630,6 +632,11 @@ module tb_burst_buffer;
               cl.spacing     = bursts[b].step_offset[1];
               job_close <= cl;
               bursts[b].closed = 1'b1;
+              // the buffer frees the chain of a job skipped after a lost event
+              if (bursts[b].free_at_close) begin
+                foreach (job_pages[j][i]) free_model(job_pages[j][i]);
+                job_pages[j].delete();
+              end
               c_st[c] = CS_IDLE;
               c_wait[c] = $urandom_range(300, 3000);
               fe_token = 1'b0;
@@ -719,6 +726,10 @@ module tb_burst_buffer;
             j = bursts[b].job;
             if (bursts[b].aborted) begin
               void'(det_q.pop_front());
+            end else if (bursts[b].closed && job_pages[j].size() == 0) begin
+              // a chain lost or freed after a lost event leaves nothing to read
+              det_state = 3;
+              det_delay = $urandom_range(0, 40);
             end else if (job_pages[j].size() > 1 || (bursts[b].closed && job_pages[j].size() > 0)) begin
               buf_rd_req_t r;
               r.valid = 1'b1;
@@ -1088,7 +1099,7 @@ module tb_burst_buffer;
           fail($sformatf("header for carrier %0d not expected", c));
         end else begin
           b = exp_q[c].pop_front();
-          with_payload = bursts[b].status == int'(ST_DECODED);
+          with_payload = (bursts[b].status == int'(ST_DECODED)) && !bursts[b].no_payload;
           if (bursts[b].ctrl) begin
             // a double error in the row drops the burst; one already handed to decoding
             // keeps its payload flag, so egress takes the codeword and discards it
@@ -1234,6 +1245,25 @@ module tb_burst_buffer;
     end
     if (t >= limit) begin
       fail($sformatf("not idle after %0d cycles: %0d jobs in use", limit, jobs_in_use));
+      begin
+        int h;
+        h = int'(dut.u_order_queue.q_head_r);
+        $display("  queue head node %0d empty %0d, egress state %0d, timing cursor %0d/%0d state %0d, carrier cursor %0d/%0d state %0d",
+                 h, dut.u_order_queue.q_empty_r, dut.u_order_queue.u_dispatch.eg_st_r,
+                 dut.u_order_queue.tr_node_r, dut.u_order_queue.tr_valid_r,
+                 dut.u_order_queue.u_dispatch.tr_st_r, dut.u_order_queue.cr_node_r,
+                 dut.u_order_queue.cr_valid_r, dut.u_order_queue.u_dispatch.cr_st_r);
+        if (h < N_JOBS) begin
+          $display("  head job flags %b, burst %0d", {dut.u_job_manager.flags_r[8][h], dut.u_job_manager.flags_r[7][h],
+                   dut.u_job_manager.flags_r[6][h], dut.u_job_manager.flags_r[5][h], dut.u_job_manager.flags_r[4][h],
+                   dut.u_job_manager.flags_r[3][h], dut.u_job_manager.flags_r[2][h], dut.u_job_manager.flags_r[1][h],
+                   dut.u_job_manager.flags_r[0][h]}, job_burst[h]);
+          if (job_burst[h] >= 0)
+            $display("  head burst status %0d closed %0d aborted %0d det_sent %0d ctrl %0d carrier %0d",
+                     bursts[job_burst[h]].status, bursts[job_burst[h]].closed, bursts[job_burst[h]].aborted,
+                     bursts[job_burst[h]].det_sent, bursts[job_burst[h]].ctrl, bursts[job_burst[h]].carrier);
+        end
+      end
       for (int c = 0; c < N_CARRIERS; c++) begin
         if (exp_q[c].size() != 0)
           $display("  carrier %0d: %0d headers pending, state %0d", c, exp_q[c].size(), c_st[c]);
@@ -1304,6 +1334,29 @@ module tb_burst_buffer;
     end
   end
 
+  // a link read through the detector's port, returning the response's error flags
+  task automatic det_read_link(input int page, output bit sbe, output bit dbe);
+    buf_rd_req_t r;
+    bit          taken;
+    r       = '0;
+    r.valid = 1'b1;
+    r.link  = 1'b1;
+    r.addr  = WORD_ADDR_W'(page);
+    @(negedge clk);
+    det_rd <= r;
+    taken = 1'b0;
+    while (!taken) begin
+      #0;
+      taken = det_rd_ready;
+      @(negedge clk);
+    end
+    det_rd <= '0;
+    while (!det_rd_rsp.valid) @(negedge clk);
+    sbe = det_rd_rsp.sbe;
+    dbe = det_rd_rsp.dbe;
+    @(negedge clk);
+  endtask
+
   task automatic link_queue_error();
     int       page;
     int       dbe0;
@@ -1342,6 +1395,17 @@ module tb_burst_buffer;
     if (poison_writes - poison0 != 1 || poison_page != page)
       fail($sformatf("link queue double error gave %0d broken link writes (page %0d), expected 1 (page %0d)",
                      poison_writes - poison0, poison_page, page));
+    // the reader of the broken link sees a double error that was already counted
+    begin
+      bit sbe;
+      bit dbe;
+      det_read_link(page, sbe, dbe);
+      repeat (4) @(posedge clk);
+      if (!dbe || sbe) fail($sformatf("broken link read with sbe %0d dbe %0d", sbe, dbe));
+      if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
+        fail($sformatf("reading the broken link counted again: %0d dbe and %0d fatal pulses",
+                       n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    end
     n_prot_dbe   = dbe0;
     n_prot_fatal = fatal0;
     begin
@@ -1358,7 +1422,7 @@ module tb_burst_buffer;
     repeat (200) @(posedge clk);
     check_free_pages();
     directed_pages = 1'b0;
-    $display("link queue: a double error wrote the link as broken with one dbe and fatal pulse");
+    $display("link queue: a double error wrote the link as broken with one dbe and fatal pulse, and its read counted nothing more");
   endtask
 
   // a double error in a link of the free list loses the rest of the list at
@@ -1716,11 +1780,174 @@ module tb_burst_buffer;
   int n_inj_row_sbe;
   int n_inj_row_dbe;
   int n_inj_link;
+  int n_inj_row_mid;
+  int n_inj_ev;
+  int n_inj_key;
+  int n_inj_kind[8];
   int n_ctrl_hdr;
+
+  function automatic bit kind_on(input int kind);
+    int only;
+    if (!$value$plusargs("evkind=%d", only)) return 1'b1;
+    return kind == only;
+  endfunction
+
+  // row reads that may carry an injected double error in the middle of a burst:
+  // the merge of a detector result after the close (sample chain held), and the
+  // dispatch reads of timing (sample chain) and carrier recovery (symbol chain)
+  function automatic bit row_victim(input int op, input int reader, input int j);
+    int b;
+    int kind;
+    b = job_burst[j];
+    if (b < 0 || bursts[b].ctrl || $urandom_range(0, 99) >= 30) return 1'b0;
+    if (op == 2 && dut.u_job_manager.flags_r[tnd_buffer_pkg::FL_CHAIN][j]
+        && !dut.u_job_manager.flags_r[tnd_buffer_pkg::FL_DET][j]) kind = 5;
+    else if (op == 5 && reader == 0) kind = 6;
+    else if (op == 5 && reader == 1) kind = 7;
+    else return 1'b0;
+    if (n_inj_kind[kind] >= 3 || !kind_on(kind)) return 1'b0;
+    if ($test$plusargs("showinj")) $display("%0d inject row kind %0d job %0d", cycle, kind, j);
+    n_inj_kind[kind]++;
+    return 1'b1;
+  endfunction
+
+  // double errors in queued events: two bits of the entry (the key word keeps the
+  // job) or two bits of the key word alone
+  function automatic int ev_head_job(input int q);
+    int rd;
+    unique case (q)
+      0: begin
+        rd = int'(dut.u_job_manager.u_events.g_key[0].u_key.u_fifo.rd_ptr_r);
+        return int'(dut.u_job_manager.u_events.g_key[0].u_key.u_fifo.mem[rd][JOB_W-1:0]);
+      end
+      1: begin
+        rd = int'(dut.u_job_manager.u_events.g_key[1].u_key.u_fifo.rd_ptr_r);
+        return int'(dut.u_job_manager.u_events.g_key[1].u_key.u_fifo.mem[rd][JOB_W-1:0]);
+      end
+      2: begin
+        rd = int'(dut.u_job_manager.u_events.g_key[2].u_key.u_fifo.rd_ptr_r);
+        return int'(dut.u_job_manager.u_events.g_key[2].u_key.u_fifo.mem[rd][CARRIER_W+:JOB_W]);
+      end
+      3: begin
+        rd = int'(dut.u_job_manager.u_events.g_key[3].u_key.u_fifo.rd_ptr_r);
+        return int'(dut.u_job_manager.u_events.g_key[3].u_key.u_fifo.mem[rd][JOB_W-1:0]);
+      end
+      default: begin
+        rd = int'(dut.u_job_manager.u_events.g_key[4].u_key.u_fifo.rd_ptr_r);
+        return int'(dut.u_job_manager.u_events.g_key[4].u_key.u_fifo.mem[rd][JOB_W-1:0]);
+      end
+    endcase
+  endfunction
+
+`define EV_FLIP(FIFO) \
+    begin \
+      int rd; \
+      rd = int'(FIFO.rd_ptr_r); \
+      FIFO.mem[rd][0] = !FIFO.mem[rd][0]; \
+      FIFO.mem[rd][1] = !FIFO.mem[rd][1]; \
+    end
+
+  task automatic ev_flip(input int q, input bit key_only);
+    if (key_only) begin
+      unique case (q)
+        0: `EV_FLIP(dut.u_job_manager.u_events.g_key[0].u_key.u_fifo)
+        1: `EV_FLIP(dut.u_job_manager.u_events.g_key[1].u_key.u_fifo)
+        2: `EV_FLIP(dut.u_job_manager.u_events.g_key[2].u_key.u_fifo)
+        3: `EV_FLIP(dut.u_job_manager.u_events.g_key[3].u_key.u_fifo)
+        default: `EV_FLIP(dut.u_job_manager.u_events.g_key[4].u_key.u_fifo)
+      endcase
+    end else begin
+      unique case (q)
+        0: `EV_FLIP(dut.u_job_manager.u_events.u_snap_q.u_fifo)
+        1: `EV_FLIP(dut.u_job_manager.u_events.u_close_q.u_fifo)
+        2: `EV_FLIP(dut.u_job_manager.u_events.u_det_q.u_fifo)
+        3: `EV_FLIP(dut.u_job_manager.u_events.u_tr_q.u_fifo)
+        default: `EV_FLIP(dut.u_job_manager.u_events.u_cr_q.u_fifo)
+      endcase
+    end
+  endtask
+
+  function automatic int ev_rd_ptr(input int q);
+    unique case (q)
+      0: return int'(dut.u_job_manager.u_events.u_snap_q.u_fifo.rd_ptr_r);
+      1: return int'(dut.u_job_manager.u_events.u_close_q.u_fifo.rd_ptr_r);
+      2: return int'(dut.u_job_manager.u_events.u_det_q.u_fifo.rd_ptr_r);
+      3: return int'(dut.u_job_manager.u_events.u_tr_q.u_fifo.rd_ptr_r);
+      default: return int'(dut.u_job_manager.u_events.u_cr_q.u_fifo.rd_ptr_r);
+    endcase
+  endfunction
+
+  function automatic int ev_count(input int q);
+    unique case (q)
+      0: return int'(dut.u_job_manager.u_events.u_snap_q.u_fifo.count_r);
+      1: return int'(dut.u_job_manager.u_events.u_close_q.u_fifo.count_r);
+      2: return int'(dut.u_job_manager.u_events.u_det_q.u_fifo.count_r);
+      3: return int'(dut.u_job_manager.u_events.u_tr_q.u_fifo.count_r);
+      default: return int'(dut.u_job_manager.u_events.u_cr_q.u_fifo.count_r);
+    endcase
+  endfunction
+
+  int ev_last_job[5];
+  int ev_last_ptr[5] = '{default: -1};
+
+  always @(negedge clk) begin
+    if (inject_on && rst_n && $urandom_range(0, 99) < 30) begin
+      int q;
+      int j;
+      int b;
+      bit key_only;
+      q = $urandom_range(0, 4);
+      key_only = ($urandom_range(0, 3) == 0);
+      // an entry is hit once: the next injection of the queue waits until it has left
+      for (int k = 0; k < 5; k++) if (ev_rd_ptr(k) != ev_last_ptr[k]) ev_last_ptr[k] = -1;
+      if (ev_count(q) > 0 && n_inj_kind[q] < 3 && kind_on(q) && ev_last_ptr[q] < 0) begin
+        j = ev_head_job(q);
+        b = job_burst[j];
+        if (b >= 0 && !bursts[b].ctrl && ev_last_job[q] != j) begin
+          ev_last_job[q] = j;
+          ev_last_ptr[q] = ev_rd_ptr(q);
+          ev_flip(q, key_only);
+          if ($test$plusargs("showinj"))
+            $display("%0d inject queue %0d job %0d key only %0d", cycle, q, j, key_only);
+          if (key_only) begin
+            n_inj_key++;
+          end else begin
+            // the model follows the buffer: who frees the chain, and no payload unless
+            // carrier recovery already has the burst
+            bursts[b].ctrl = 1'b1;
+            bursts[b].no_payload = (q != 4);
+            unique case (q)
+              0, 2: begin
+                if (bursts[b].closed) begin
+                  foreach (job_pages[j][i]) free_model(job_pages[j][i]);
+                  job_pages[j].delete();
+                end else begin
+                  bursts[b].free_at_close = 1'b1;
+                end
+              end
+              1: begin
+                foreach (job_pages[j][i]) free_model(job_pages[j][i]);
+                job_pages[j].delete();
+              end
+              3: begin
+                foreach (job_sym[j][i]) free_model(job_sym[j][i]);
+                job_sym[j].delete();
+              end
+              default: begin
+              end
+            endcase
+            n_inj_kind[q]++;
+            n_inj_ev++;
+          end
+        end
+      end
+    end
+  end
   int n_prot_sbe;
   int n_prot_dbe;
   int n_prot_fatal;
   int n_prot_tmr;
+  int n_unit_dbe[4];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1728,6 +1955,9 @@ module tb_burst_buffer;
       n_prot_dbe += int'(prot.dbe);
       n_prot_fatal += int'(prot.fatal);
       n_prot_tmr += int'(prot.tmr_err);
+      for (int u = 0; u < 4; u++) n_unit_dbe[u] += int'(dut.count_r[u].dbe);
+      if ($test$plusargs("showinj") && dut.u_job_manager.o_prot.dbe != 0)
+        $display("%0d job manager dbe %0d", cycle, dut.u_job_manager.o_prot.dbe);
       if (prot.fatal && $test$plusargs("showfatal"))
         $display(
             "%0d fatal: alloc %0d job %0d queue %0d",
@@ -1753,7 +1983,7 @@ module tb_burst_buffer;
         j   = int'(dut.u_job_manager.job_r);
         b   = job_burst[j];
         row = dut.u_job_manager.ram_rdata;
-        if (b >= 0 && $urandom_range(0, 9) == 0 && n_inj_row_dbe < 4) begin
+        if (b >= 0 && !bursts[b].ctrl && $urandom_range(0, 9) == 0 && n_inj_row_dbe < 4) begin
           // two reserved bits: detected, not corrected, fields intact
           row[181] = ~row[181];
           row[179] = ~row[179];
@@ -1764,6 +1994,28 @@ module tb_burst_buffer;
           row[130] = ~row[130];
           n_inj_row_sbe++;
         end
+        force dut.u_job_manager.ram_rdata = row;
+        @(negedge clk);
+        release dut.u_job_manager.ram_rdata;
+      end else if (inject_on && rst_n && dut.u_job_manager.state_r == 1
+                   && row_victim(int'(dut.u_job_manager.op_r), int'(dut.u_job_manager.reader_r),
+                                 int'(dut.u_job_manager.job_r))) begin
+        // a double error read between the close and the timing result, or by the
+        // carrier dispatch: the chain the row holds is left to the reclaim walk
+        int j;
+        int b;
+        j   = int'(dut.u_job_manager.job_r);
+        b   = job_burst[j];
+        row = dut.u_job_manager.ram_rdata;
+        row[181] = ~row[181];
+        row[179] = ~row[179];
+        bursts[b].ctrl       = 1'b1;
+        bursts[b].no_payload = 1'b1;
+        foreach (job_pages[j][i]) free_model(job_pages[j][i]);
+        job_pages[j].delete();
+        foreach (job_sym[j][i]) free_model(job_sym[j][i]);
+        job_sym[j].delete();
+        n_inj_row_mid++;
         force dut.u_job_manager.ram_rdata = row;
         @(negedge clk);
         release dut.u_job_manager.ram_rdata;
@@ -1997,11 +2249,25 @@ module tb_burst_buffer;
     if (n_inj_row_sbe == 0 || n_inj_row_dbe == 0 || n_inj_sbe_seen == 0 || n_inj_dbe_seen == 0
         || n_inj_link == 0)
       fail("error injection did not cover every kind");
-    if (n_ctrl_hdr != n_inj_row_dbe + n_inj_link)
+    $display("injected: %0d lost events (snapshot %0d, close %0d, detector %0d, timing %0d, carrier %0d), %0d key words",
+             n_inj_ev, n_inj_kind[0], n_inj_kind[1], n_inj_kind[2], n_inj_kind[3], n_inj_kind[4], n_inj_key);
+    $display("injected: %0d row errors in mid-burst (detector merge %0d, timing read %0d, carrier read %0d)",
+             n_inj_row_mid, n_inj_kind[5], n_inj_kind[6], n_inj_kind[7]);
+    for (int k = 0; k < 8; k++)
+      if (n_inj_kind[k] == 0) fail($sformatf("no double error of kind %0d was injected", k));
+    if (n_inj_key == 0) fail("no key word error was injected");
+    if (n_ctrl_hdr != n_inj_row_dbe + n_inj_link + n_inj_ev + n_inj_row_mid)
       fail("control memory headers differ from the injected errors");
-    if (n_prot_sbe < n_inj_row_sbe + n_inj_sbe_seen) fail("single errors not all reported");
-    if (n_prot_dbe < n_inj_row_dbe + n_inj_dbe_seen) fail("double errors not all reported");
-    if (n_prot_fatal != n_inj_row_dbe) fail("fatal pulses differ from the control memory errors");
+    // every injected error counts exactly once, also where several meet in one cycle
+    if (n_prot_sbe != n_inj_row_sbe + n_inj_sbe_seen)
+      fail($sformatf("%0d single errors reported for %0d injected", n_prot_sbe,
+                     n_inj_row_sbe + n_inj_sbe_seen));
+    if (n_prot_dbe != n_inj_row_dbe + n_inj_dbe_seen + n_inj_ev + n_inj_key + n_inj_row_mid)
+      fail($sformatf("double errors not all reported: port %0d alloc %0d job %0d queue %0d, pending %0d",
+                     n_unit_dbe[0], n_unit_dbe[1], n_unit_dbe[2], n_unit_dbe[3], dut.dbe_pend_r));
+    if (n_prot_fatal != n_inj_row_dbe + n_inj_ev + n_inj_row_mid)
+      fail($sformatf("%0d fatal pulses for %0d control memory errors", n_prot_fatal,
+                     n_inj_row_dbe + n_inj_ev + n_inj_row_mid));
 
     // long captures until pages run out
     n_lost       = 0;
