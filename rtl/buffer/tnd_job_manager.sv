@@ -170,10 +170,10 @@ module tnd_job_manager
       .o_check(fj_check)
   );
 
-  tnd_fifo #(
-      .WIDTH  (FJ_W),
-      .DEPTH  (N_JOBS),
-      .OUT_REG(1'b1)
+  // the free jobs sit in a register file macro, read ahead into two flop words
+  tnd_free_jobs #(
+      .WIDTH(FJ_W),
+      .DEPTH(N_JOBS)
   ) u_free_jobs (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
