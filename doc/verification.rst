@@ -880,6 +880,12 @@ Row   Test               First failure
 30    unit-burst_buffer  header of carrier 3 with plan index 39 where 41 was expected
 ====  =================  ================================================================
 
+Row 29 moved at commit 375c7aa, when the double errors of the link queues
+became counts and its statement no longer held an or. It now plants the same
+fault in the double-error term of the capture link write queue. Applied by
+hand to that line, ``make unit-burst_buffer`` fails with "link queue double
+error gave 0 dbe and 1 fatal pulses, expected 1 and 1".
+
 Not yet tested
 --------------
 

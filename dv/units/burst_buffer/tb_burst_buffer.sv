@@ -1764,6 +1764,26 @@ module tb_burst_buffer;
     end
   end
 
+  // highest fill of the queues, reported for their depths
+  int max_fill[10];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int fill[10];
+      fill[0] = int'(dut.u_job_manager.u_events.u_snap_q.u_fifo.count_r);
+      fill[1] = int'(dut.u_job_manager.u_events.u_close_q.u_fifo.count_r);
+      fill[2] = int'(dut.u_job_manager.u_events.u_det_q.u_fifo.count_r);
+      fill[3] = int'(dut.u_job_manager.u_events.u_tr_q.u_fifo.count_r);
+      fill[4] = int'(dut.u_job_manager.u_events.u_cr_q.u_fifo.count_r);
+      fill[5] = int'(dut.u_page_alloc.u_link_queues.g_free[0].u_free.u_fifo.count_r);
+      fill[6] = int'(dut.u_page_alloc.u_link_queues.g_free[1].u_free.u_fifo.count_r);
+      fill[7] = int'(dut.u_page_alloc.u_link_queues.g_free[2].u_free.u_fifo.count_r);
+      fill[8] = int'(dut.u_page_alloc.u_link_queues.u_lwr_fe.u_fifo.count_r);
+      fill[9] = int'(dut.u_page_alloc.u_link_queues.u_lwr_tr.u_fifo.count_r);
+      for (int k = 0; k < 10; k++) if (fill[k] > max_fill[k]) max_fill[k] = fill[k];
+    end
+  end
+
   // lost headers and the flag on the run before them
   int lost_flags;
   always @(posedge clk) begin
@@ -2305,6 +2325,10 @@ module tb_burst_buffer;
         "bursts %0d headers %0d: decoded %0d, not detected %0d, buffer full %0d, no job %0d, plan error %0d, lost %0d",
         n_bursts, headers, n_decoded, n_notdet, n_bufull, n_nojob, n_planerr, n_lost);
     $display("bursts in flight at the reset: %0d", n_reset_lost);
+    $display("highest fill: snapshots %0d, closes %0d, detector %0d, timing %0d, carrier %0d results",
+             max_fill[0], max_fill[1], max_fill[2], max_fill[3], max_fill[4]);
+    $display("highest fill: capture, timing and carrier frees %0d %0d %0d, link writes %0d %0d",
+             max_fill[5], max_fill[6], max_fill[7], max_fill[8], max_fill[9]);
     if (headers + n_lost + n_reset_lost != n_bursts)
       fail($sformatf("%0d headers and %0d lost for %0d bursts", headers, n_lost, n_bursts));
     if (errors == 0) begin
