@@ -296,9 +296,13 @@ Closes and results set the header status as follows:
 * detector result with detected = 0 on a job not dropped: not detected,
 * otherwise decoded (egress decides between decoded and CRC failed).
 
-A detector result is applied only if its carrier equals the job's and the job
-has no detector result yet. Otherwise it is dropped, so a late result for a
-job that has been freed and granted to another carrier changes nothing.
+A detector result is applied only if the job has no detector result yet and
+its carrier equals the job's, or the job has a control memory error (``ctrl``
+set or a double error in the row read for the merge). Otherwise it is
+dropped, so a late result for a job that has been freed and granted to
+another carrier changes nothing. A job with a control memory error may hold
+a broken carrier, and because a job with ``due`` set is not released before
+its result, the result it takes is its own.
 
 Chains freed by the buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -25,14 +25,17 @@ module tnd_job_merge
   assign unused_ev = ^{i_snap.valid, i_snap.job, i_close.valid, i_close.job, i_det.valid, i_det.job,
                        i_tr.valid, i_tr.job, i_cr.valid, i_cr.job};
 
+  // a job with a control error may hold a broken carrier, and it is not granted again
+  // before its result arrives, so it takes the result whatever the carrier
+  logic det_match;
+  assign det_match = (i_row.carrier == i_det.carrier) || i_flags[FL_CTRL] || i_row_dbe;
+
   // a lost event is applied only when its key names this job's carrier
   logic lost_apply;
 
   always_comb begin
     lost_apply = i_lost;
-    if ((i_op == OP_DET) && ((i_row.carrier != i_det.carrier) || i_flags[FL_DET])) begin
-      lost_apply = 1'b0;
-    end
+    if ((i_op == OP_DET) && (!det_match || i_flags[FL_DET])) lost_apply = 1'b0;
   end
 
   always_comb begin
@@ -75,7 +78,7 @@ module tnd_job_merge
       end
       OP_DET: begin
         // a late result for a job freed and granted again is ignored
-        if ((i_row.carrier == i_det.carrier) && !i_flags[FL_DET]) begin
+        if (det_match && !i_flags[FL_DET]) begin
           o_row.short_field = ESN0_W'(i_det.offset);
           o_row.freq        = i_det.coarse_freq;
           o_row.sbe         = i_row.sbe || i_det.sbe;
