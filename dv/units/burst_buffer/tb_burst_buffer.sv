@@ -1989,6 +1989,19 @@ module tb_burst_buffer;
     end
   end
 
+  // lowest bits of the row's status and cause fields, where the injected double errors go
+  function automatic int row_bit(input bit cause);
+    tnd_buffer_pkg::job_row_t r;
+    r = '0;
+    if (cause) r.cause = drop_cause_e'(1);
+    else r.status = burst_status_e'(1);
+    for (int k = 0; k < $bits(r); k++) if (r[k]) return k;
+    return 0;
+  endfunction
+
+  int status_bit = row_bit(1'b0);
+  int cause_bit = row_bit(1'b1);
+
   initial begin
     logic [WORD_W-1:0] word;
     logic [tnd_buffer_pkg::JOB_ROW_W-1:0] row;
@@ -2004,9 +2017,9 @@ module tb_burst_buffer;
         b   = job_burst[j];
         row = dut.u_job_manager.ram_rdata;
         if (b >= 0 && !bursts[b].ctrl && $urandom_range(0, 9) == 0 && n_inj_row_dbe < 4) begin
-          // two reserved bits: detected, not corrected, fields intact
-          row[181] = ~row[181];
-          row[179] = ~row[179];
+          // a status and a cause bit: detected, and replaced in the header by the control error
+          row[status_bit] = ~row[status_bit];
+          row[cause_bit] = ~row[cause_bit];
           bursts[b].ctrl = 1'b1;
           n_inj_row_dbe++;
         end else begin
@@ -2027,8 +2040,8 @@ module tb_burst_buffer;
         j   = int'(dut.u_job_manager.job_r);
         b   = job_burst[j];
         row = dut.u_job_manager.ram_rdata;
-        row[181] = ~row[181];
-        row[179] = ~row[179];
+        row[status_bit] = ~row[status_bit];
+        row[cause_bit] = ~row[cause_bit];
         bursts[b].ctrl       = 1'b1;
         bursts[b].no_payload = 1'b1;
         foreach (job_pages[j][i]) free_model(job_pages[j][i]);
