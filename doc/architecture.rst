@@ -365,40 +365,52 @@ The bias table is the largest class and is read in two cycles of every job
 start, so a RAM behind the SECDED wrapper would serve it. The write queue is
 four words deep while a lane completes a word at most every 128 cycles. Neither
 has been changed yet.
-With the reclaim walk (``make synth-unit-burst_buffer``, commit 2c93a7a,
-before the key copies of the link write queues) the burst buffer alone holds
-173,953 cells and 23,467.0 um2, 7,134 flip-flops in copies and 16,814
-outside them, and meets 480 MHz with a worst setup slack of +42.7 ps. The
-flip-flops outside the copies fall into the classes of
-``syn/flop_classes.txt`` as follows (same run):
+The flip-flops of the burst buffer outside the copies hold the classes
+below, counted from the register widths of the RTL at commit 462d82c (each
+queue word with its check bits). The figures of the last synthesis run
+follow the table.
 
-============================  =========  ================================================================
-Class                         Flops      Contents
-============================  =========  ================================================================
-flop memory behind SECDED     14,068     prefetch FIFO (64 x 16), free-job FIFO (128 x 11 and its output
-                                         word), order queue links (160 x 13), drop run records (32 words
-                                         and the two head words), link write queues (2 x 8 x 28), free
-                                         queues (56 x 28), event queues of the job table (snapshots and
-                                         closes 32 deep, detector, timing and carrier results 4 deep),
-                                         read requests (3 x 2 x 19), symbol write address (2 x 18) and
-                                         data (2 x 523)
-data pipeline                 2,740      request, grant and close at the order queue's two input stages,
-                                         rows loaded for timing recovery, carrier recovery and egress,
-                                         event payloads and the merged row of the job table engine, the
-                                         port's read stages and responses (512-bit words), the scrub
-                                         correction word and the registered protection events
-RAM model                     6          row select of each RAM wrapper
-============================  =========  ================================================================
+=========================================  ======  ===========================================
+Contents                                   Bits    Reason for flops
+=========================================  ======  ===========================================
+order queue links, 160 x 13                2,080   three reads a cycle (two cursors, egress)
+drop run records, 32 x 63, and two head    2,142   two reads a cycle (joining run, egress run)
+words
+snapshot and close queues, 32 x 47 and     3,392   not yet moved (two ``fakeregfile_32x46``
+32 x 59                                            each would hold them)
+capture-side free queue, 32 x 28, and      1,568   not yet moved (one ``fakeregfile_32x46``
+three free queues, 8 x 28                          would hold the first)
+prefetch FIFO, 64 x 16                     1,024   two grants a cycle from the head
+detector, timing and carrier result        576     4 deep
+queues, 4 x 46, 4 x 56, 4 x 42
+key words of the event queues              968     one a queue entry
+link write queues, 2 x 8 x 28, and their   960     8 deep
+key words, 4 x 8 x 16
+symbol write queue, 2 x (523 + 18)         1,082   2 deep, one word in flight
+read request queues, 3 x 2 x 19            114     2 deep
+free-job output stage, 2 x 11              22      read ahead of the register file
+data pipeline                              about   port read stages and responses (512-bit
+                                           2,800   words), rows loaded for dispatch, event
+                                                   payloads, merged row, order queue input
+                                                   stages, scrub word, error counts
+=========================================  ======  ===========================================
 
-The key copies of commit b254f74 add four flop queues of 8 x 16 behind
-SECDED (512 flip-flops) and their pointers in copies, which have not been
-synthesized.
+The free jobs (128 x 11 bits) moved from flops into one
+``fakeregfile_128x64`` behind the SECDED code at commit 9f2662b, with a
+two-word output stage so that a job is granted in the cycle of its request
+and a job released into an empty list can be granted in the next cycle.
+The order queue links, the drop run records and the prefetch FIFO are read
+at more than one address a cycle, which no register file macro offers. The
+highest fill of each queue in ``make unit-burst_buffer`` (seed 1) is 5
+snapshots, 3 closes, 1 detector, 2 timing and 1 carrier result, 2, 3 and 1
+frees and 2 and 1 link writes. The snapshot and close queues keep 32
+entries, because all 32 carriers can close in 32 consecutive cycles while
+window opens hold the job table port, which the unit testbench does not
+reach. No datapath of the buffer is repeated beyond its rate: the port has
+one data RAM path shared by every client and the scrubber, and the job table
+one merge engine.
 
-The free-job FIFO is the one array as large as a register file wrapper
-(``fakeregfile_128x64``). It stays in flops for now. The depths of the
-snapshot and close queues (32) and of the capture side's free queue (32)
-follow the worst cases in ``doc/units/buffer.rst`` and have not been
-measured against traffic.
+@SYNTH@
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers

@@ -214,10 +214,11 @@ Features not built
 * The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
   480 MHz alone). The key copies of the link write queues came later and
   have not been synthesized.
-* The burst buffer's free-job FIFO (128 x 11 bits) is held in flops, although
-  it would fit a ``fakeregfile_128x64`` wrapper, and the depths of its
-  snapshot, close and capture-side free queues have not been measured
-  against traffic, so none of them has been reduced.
+* The burst buffer's snapshot and close queues (32 x 47 and 32 x 59 bits)
+  and its capture-side free queue (32 x 28) are held in flops, although
+  ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
+  the worst case of 32 carriers closing in consecutive cycles, which no test
+  reaches (``make unit-burst_buffer`` fills at most 5 of them).
 * Double-bit errors in an event of the burst buffer's job table and in its
   key word, in a link write and both its key words, or in both words of a UW
   correlator request leave no job to act on. The entry is discarded and the

@@ -310,7 +310,10 @@ Chains freed by the buffer
 The sequencer frees the chain of a capture it aborts and then closes it with
 aborted = 1. The buffer frees the chain (head to tail of the close) when a job
 closes with aborted = 0 and the detector reports detected = 0, whichever of the
-two comes first, and when a job closes with aborted = 0 and a cause. Timing
+two comes first, and when a job closes with aborted = 0 and a cause. A job
+skipped for a control memory error before its normal close keeps its chain
+under ``chain`` until its detector result, whatever that result, because the
+correlator may still be reading the chain's first pages. Timing
 recovery frees every sample page of a job it takes, including pages past the
 n_symbols it reads when the plan length is larger, and carrier recovery every
 symbol page.

@@ -69,9 +69,11 @@ module tnd_job_merge
           o_flags[FL_SKIP] = 1'b1;
           o_free_chain     = !i_close.aborted;
         end else if (i_flags[FL_SKIP] || i_row_dbe) begin
-          // not detected, or aborted by an earlier error in the row; the event's
-          // head and tail are good even when the row is not
-          o_free_chain = 1'b1;
+          // skipped before the close: the chain goes back now if the detector result is
+          // in, and otherwise waits for it, because the correlator may still read its
+          // pages. the event's head and tail are good even when the row is not
+          if (i_flags[FL_DET]) o_free_chain = 1'b1;
+          else o_flags[FL_CHAIN] = 1'b1;
         end else begin
           o_flags[FL_CHAIN] = 1'b1;
         end
@@ -92,6 +94,11 @@ module tnd_job_merge
               o_row.cause  = CAUSE_CTRL_MEM;
             end
             o_flags[FL_SKIP]  = 1'b1;
+            o_flags[FL_CHAIN] = 1'b0;
+            o_free_chain      = i_flags[FL_CHAIN] && !i_row_dbe;
+            o_free_head       = i_row.head;
+            o_free_tail       = i_row.tail;
+          end else if (i_flags[FL_SKIP]) begin
             o_flags[FL_CHAIN] = 1'b0;
             o_free_chain      = i_flags[FL_CHAIN] && !i_row_dbe;
             o_free_head       = i_row.head;
@@ -179,11 +186,12 @@ module tnd_job_merge
       end
     end
 
-    // a double error in the row aborts the job
+    // a double error in the row aborts the job and leaves its chain to the reclaim walk,
+    // except at a close, which writes the chain's head and tail into the row
     if (i_row_dbe) begin
-      o_flags[FL_CTRL]  = 1'b1;
-      o_flags[FL_SKIP]  = 1'b1;
-      o_flags[FL_CHAIN] = 1'b0;
+      o_flags[FL_CTRL] = 1'b1;
+      o_flags[FL_SKIP] = 1'b1;
+      if (i_op != OP_CLOSE) o_flags[FL_CHAIN] = 1'b0;
     end
   end
 
