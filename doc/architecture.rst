@@ -410,7 +410,11 @@ reach. No datapath of the buffer is repeated beyond its rate: the port has
 one data RAM path shared by every client and the scrubber, and the job table
 one merge engine.
 
-@SYNTH@
+The buffer was last synthesized alone at commit 2c93a7a (``make
+synth-unit-burst_buffer``), before the key words, the pending counts and the
+free-job register file: 173,953 cells and 23,467.0 um2, 7,134 flip-flops in
+copies and 16,814 outside them, and a worst setup slack of +42.7 ps at 480
+MHz.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers
