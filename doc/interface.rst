@@ -702,11 +702,13 @@ as follows.
 ==================  =======================================================================
 Lost event          Effect on the job
 ==================  =======================================================================
-snapshot            none, the job's close frees its sample chain as for a burst not detected
+snapshot            the sample chain is freed once the job is closed and has its detection
+                    result
 close               the job is closed, and its sample chain is reclaimed
-detection result    applied as detected = 0 when the carrier of the key is the job's and
-                    the job has no result yet, so the sample chain is freed if the buffer
-                    holds it. A result of another carrier is ignored as usual.
+detection result    applied as detected = 0 when the job has no result yet and the carrier
+                    of the key is the job's (any carrier if the job already has a control
+                    memory error), so the sample chain is freed if the buffer holds it. A
+                    result of another carrier is ignored as usual.
 timing result       the symbol chain is reclaimed, and carrier recovery never gets the job
 carrier result      the job is complete, and egress discards its codeword, so the header
                     has no payload and zero ``timing_offset``, ``freq_offset`` and ``esn0``
@@ -714,7 +716,9 @@ carrier result      the job is complete, and egress discards its codeword, so th
 
 A double-bit error in a key word alone counts once in ``CNT_DBE``, and the
 entry is applied as stored. Neither dispatch nor egress waits for an event
-that was lost. An entry with double-bit errors in the entry and in every key
+that was lost. A job whose close was normal (not aborted, no cause) leaves
+egress only after its detection result, so a job dropped for an error before
+that result is never freed while the result is on its way. An entry with double-bit errors in the entry and in every key
 word is discarded (see Fatal errors).
 
 Every fatal error of the buffer is listed with the others under Fatal errors.
