@@ -328,7 +328,7 @@ module tnd_burst_buffer
   );
 
   // events of one cycle beyond the first of a kind wait in a pending count and leave one
-  // a cycle, so every event reaches the counters; the count saturates far above any burst
+  // a cycle, so every event reaches the counters. the count saturates far above any burst
   // of errors seen in one cycle
   function automatic logic [PEND_W-1:0] pend_step(input logic [PEND_W-1:0] pend,
                                                   input logic [PCNT_W+1:0] add);
