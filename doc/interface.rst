@@ -544,9 +544,9 @@ buffer symbol write address  the write is dropped                               
 buffer link write            the link is written with an uncorrectable code, so the burst that reads    yes
                              it is dropped with cause 6 (see Burst buffer errors)
 buffer free                  the free is dropped, and its pages are reclaimed when the buffer is idle   yes
-job table event              the job of the entry's key copy is dropped with one header of cause 6 and  yes
+job table event              the job of the entry's key word is dropped with one header of cause 6 and  yes
                              ``dbe``
-job table event key copy     the event is applied as stored                                             no
+job table event key word     the event is applied as stored                                             no
 timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and   yes
                              that lane's burst carries ``dbe``
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
@@ -718,8 +718,9 @@ A double-bit error in a key word alone counts once in ``CNT_DBE``, and the
 entry is applied as stored. Neither dispatch nor egress waits for an event
 that was lost. A job whose close was normal (not aborted, no cause) leaves
 egress only after its detection result, so a job dropped for an error before
-that result is never freed while the result is on its way. An entry with double-bit errors in the entry and in every key
-word is discarded (see Fatal errors).
+that result is never freed while the result is on its way. An entry with
+double-bit errors in the entry and in every key word is discarded (see Fatal
+errors).
 
 Every fatal error of the buffer is listed with the others under Fatal errors.
 
