@@ -374,7 +374,7 @@ follow the table.
 Contents                                   Bits    Reason for flops
 =========================================  ======  ===========================================
 order queue links, 160 x 13                2,080   three reads a cycle (two cursors, egress)
-drop run records, 32 x 63, and two head    2,142   two reads a cycle (joining run, egress run)
+drop run records, 32 x 66, and two head    2,244   two reads a cycle (joining run, egress run)
 words
 snapshot and close queues, 32 x 47 and     3,392   not yet moved (two ``fakeregfile_32x46``
 32 x 59                                            each would hold them)
@@ -388,14 +388,14 @@ link write queues, 2 x 8 x 28, and their   960     8 deep
 key words, 4 x 8 x 16
 symbol write queue, 2 x (523 + 18)         1,082   2 deep, one word in flight
 read request queues, 3 x 2 x 19            114     2 deep
-free-job output stage, 2 x 11              22      read ahead of the register file
+free-job output stage, 2 x 12              24      read ahead of the register file
 data pipeline                              about   port read stages and responses (512-bit
                                            2,800   words), rows loaded for dispatch, event
                                                    payloads, merged row, order queue input
                                                    stages, scrub word, error counts
 =========================================  ======  ===========================================
 
-The free jobs (128 x 11 bits) moved from flops into one
+The free jobs (128 x 12 bits) moved from flops into one
 ``fakeregfile_128x64`` behind the SECDED code at commit 9f2662b, with a
 two-word output stage so that a job is granted in the cycle of its request
 and a job released into an empty list can be granted in the next cycle.

@@ -21,7 +21,8 @@ tnd_buffer_scrub      scrub visit of one buffer word through the scrubber slot
 tnd_link_queues       link write and free queues, round-robin pick of the free queues
 tnd_page_alloc        link RAM, free list, refill, client link reads, link scrub, init
 tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
-tnd_job_events        event queues of the job table (snapshots, closes, results)
+tnd_job_events        event queues of the job table (snapshots, closes, results) and their key words
+tnd_free_jobs         free-job FIFO in a register file, two-word output stage
 tnd_job_merge         merge of one event into a row and the job's flags
 tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
 tnd_order_queue       order queue, open groups, carrier state
@@ -38,25 +39,27 @@ Memory                  Words x bits         Macros                 Bits
 buffer data             2,560 x 512          20 fakeram7_256x256    1,310,720
 buffer check bits       2,560 x 11           10 fakeram_512x8       40,960
 page links              1,280 x (11 + 5)     6 fakeram_512x8        24,576
-job table               128 x (207 + 9)      4 fakeram7_128x64      32,768
+job table               128 x (220 + 9)      4 fakeram7_128x64      32,768
+free jobs               128 x (7 + 5)        1 fakeregfile_128x64   8,192
 ======================  ===================  =====================  ==========
 
-Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
-(128 x 11, its oldest entry held in a register of its own), the order queue
-links (160 x 13), the drop run records (32 x 66, with registered copies of
-the record at the queue head for egress and of the record the next request
-reads), the link write and free queues (5 x 8 x 28 and 32 x 28, and two key
-copies of 8 x 16 for each link write queue) and the event queues of
-the job table (snapshots and closes 32 deep, results 4 deep), and the
-port's queues: the read requests of each client (2 x 13) and the symbol
-writes, whose address (2 x 12) and data (2 x 512) carry codes of their own.
-A request with a double-bit error takes the word path and is answered with
-``dbe``. A symbol word with a double-bit error is written with two check bits
-inverted, so its reader sees ``dbe``, and one whose address has a double-bit
-error is dropped and reported as fatal. The queues are ``tnd_ecc_fifo``
-instances (``rtl/common``). Triplicated state includes nine flags for each job (1,152 bits),
-the state of each carrier (32 x 22 bits) and three flags for each run record.
-The unit has no multiplier.
+Flop arrays with SECDED: the prefetch FIFO (64 x 16), the two-word output
+stage of the free-job FIFO (2 x 12), the order queue links (160 x 13), the
+drop run records (32 x 66, with registered copies of the record at the queue
+head for egress and of the record the next request reads), the link write and
+free queues (5 x 8 x 28 and 32 x 28, and two key copies of 8 x 16 for each
+link write queue) and the event queues of the job table (snapshots and closes
+32 deep, results 4 deep) with a key word for each entry (7 bits, 8 for a close
+and 12 for a detector result, each with its own check bits), and the port's
+queues: the read requests of each client (2 x 13) and the symbol writes, whose
+address (2 x 12) and data (2 x 512) carry codes of their own. A request with a
+double-bit error takes the word path and is answered with ``dbe``. A symbol
+word with a double-bit error is written with two check bits inverted, so its
+reader sees ``dbe``, and one whose address has a double-bit error is dropped
+and reported as fatal. The queues are ``tnd_ecc_fifo`` instances
+(``rtl/common``). Triplicated state includes ten flags for each job (1,280
+bits), the state of each carrier (32 x 22 bits) and three flags for each run
+record. The unit has no multiplier.
 
 Buffer port
 -----------
