@@ -382,6 +382,7 @@ job start, so a RAM behind the SECDED wrapper (a ``fakeram_256x64`` macro, one
 entry of 53 bits a word) would serve it, with the two notches read in two
 cycles. The write queue is four words deep while a lane completes a word at
 most every 128 cycles. Neither has been changed yet.
+
 The flip-flops of the burst buffer outside the copies hold the classes
 below, counted from the register widths of the RTL at commit 462d82c (each
 queue word with its check bits). The figures of the last synthesis run
