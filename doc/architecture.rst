@@ -182,10 +182,12 @@ timing recovery      read tags                        16     4 + 4           SEC
 timing recovery      symbol words to the buffer       4      512             none
 timing recovery      lane and address of those words  4      14 + 6          SECDED
 carrier recovery     read tags                        8      12              TMR
-carrier recovery     returned words                   4      522             none
+carrier recovery     returned words                   4      512             none
+carrier recovery     entry range of those words       4      10              TMR
 carrier recovery     symbols to the demapper          4      29 + 7          SECDED
 carrier recovery     first and last of those symbols  4      2               TMR
-codeword assembly    LLR beats                        2      35              none
+codeword assembly    LLRs of the queued beats         2      20              none
+codeword assembly    framing, job and code of beats   2      15              TMR
 decoder engine       Rin store, three lines of 16     48     24 + 6          SECDED
 decoder sequencer    line tag delay                   3      31              none
 egress               hard-decision line buffer        2      4 x 64          none
@@ -194,9 +196,10 @@ egress               payload read-ahead               4      65              non
 
 Every queue on the list with more than four words, and every request or tag
 queue, carries SECDED or is triplicated, and all the SECDED queues but the Rin
-store are ``tnd_ecc_fifo`` instances. The carrier recovery tags and symbol
-flags are triplicated because a double-bit error there would leave the unit
-unable to tell which cursor, word or symbol ends a burst. The symbol write queue of the buffer port keeps
+store are ``tnd_ecc_fifo`` instances. The carrier recovery tags, word ranges and symbol
+flags and the framing fields of the assembly beats are triplicated because a
+double-bit error there would leave the unit unable to tell which cursor, word
+or symbol ends a burst. The symbol write queue of the buffer port keeps
 the address and the data under codes of their own, so a data word with a
 double-bit error is still written to its own address, with two check bits
 inverted, and its reader sees the error. The carrier recovery symbol queue

@@ -550,7 +550,6 @@ timing recovery read tag     the response goes with ``dbe`` set to the lane the 
                              that lane's burst carries ``dbe``
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
                              stored lane
-carrier recovery read tag    the burst in carrier recovery carries ``dbe``                              yes
 UW correlator request word   no buffer read, and the burst of the tag word's job ends with one dropped   yes
                              header of cause 6 and ``dbe``
 UW correlator request tag    the request is served from its request word, no header flag                no
@@ -559,6 +558,26 @@ UW correlator spill request  the not-detected answer goes to the job of the othe
 ===========================  =========================================================================  =====
 
 A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
+
+Carrier recovery keeps its read tags, the entry range of every returned word
+and the ``first`` and ``last`` flags of its symbols in triplicated queues. An
+upset there is masked and repaired like one in any state flip-flop and counts
+once in ``CNT_TMR``. Its symbol queue holds only I, Q and the noise scale,
+because job, modulation, code and ring ratio are taken from the burst in
+progress. A double-bit error in a queue of carrier recovery therefore never
+stalls it and never frees a page it does not own. Its read requests wait in
+the buffer's read request queue (table above). A word request with a
+double-bit error is answered with an uncorrectable word, and the burst is
+decoded with ``dbe`` set. A link request with a double-bit error is answered
+as a broken link, and the burst ends with exactly one dropped header of cause
+6 with ``dbe`` set, as for a page link error below. Either request error
+counts once in ``CNT_DBE`` and once in ``CNT_FATAL``.
+
+Codeword assembly keeps ``first``, ``last``, job, code and ``n_bits`` of its
+two queued LLR beats in a triplicated queue beside the LLRs, which have no
+code. The decoder and egress have no request or tag queue. The decoder's Rin
+store holds LLR sums only (table above), and egress queues payload data only,
+in the payload FIFO and its four-beat read-ahead.
 
 The UW correlator keeps the job and carrier of every waiting request twice,
 in the request word and in a tag word with a code of its own, and a spilled

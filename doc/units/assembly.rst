@@ -81,7 +81,10 @@ write until ``i_cw_ready``. The half becomes busy with the transfer and free aga
 Filling starts in half 0 after reset and alternates. Up to four LLRs enter a
 tile each cycle and at most one tile is written a cycle, so a beat that
 crosses a tile boundary takes two cycles. A beat is taken into a two-entry
-input queue whenever it has room.
+input queue whenever it has room. The queue keeps ``first``, ``last``, job,
+code and ``n_bits`` of each beat in a triplicated queue and the four LLRs in
+a plain one, so an upset can change one LLR but never the framing or the job
+of a codeword.
 
 Decoder reads
 -------------

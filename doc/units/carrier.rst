@@ -82,16 +82,22 @@ stays on its page, so the buffer reports the error once. The burst still
 sends its full number of symbols, and the buffer drops it when the response
 arrives.
 
-The read tags (8 x 12) are held in a triplicated queue. The symbols towards
-the demapper are held in a four-word ``tnd_ecc_fifo`` of I, Q, noise_shift
-and noise_mant (29 data bits), beside a triplicated queue of their ``first``
-and ``last`` flags. ``o_sym`` takes job, modulation, code and ring_ratio from
-the burst in progress, because the queue drains before the next job is
-accepted. A single-bit error in the symbol queue is corrected and pulsed on
-``o_prot.sbe``. A symbol that leaves with a double-bit error goes out as read,
-sets ``o_rsp.dbe`` and pulses ``o_prot.dbe``. ``o_rsp`` waits until the
-symbol queue has drained, so it carries the flags of every symbol of its
-burst.
+The read tags (8 x 12) and the first and last entry of every returned word
+(4 x 10) are held in triplicated queues (``tnd_tmr_fifo``). Every word of such
+a queue is a ``tnd_tmr_reg``, so an upset of any number of bits in one copy is
+outvoted and repaired in the next cycle and counts once in ``CNT_TMR``. The
+512 data bits of the returned words are a data queue of four words without a
+code. The symbols towards the demapper are held in a four-word
+``tnd_ecc_fifo`` of I, Q, noise_shift and noise_mant (29 data bits), beside a
+triplicated queue of their ``first`` and ``last`` flags. ``o_sym`` takes job,
+modulation, code and ring_ratio from the burst in progress, because the queue
+drains before the next job is accepted. A single-bit error in the symbol
+queue is corrected and pulsed on ``o_prot.sbe`` when the symbol leaves. A
+symbol that leaves with a double-bit error goes out as read, sets
+``o_rsp.dbe`` and pulses ``o_prot.dbe``. No read, page release or symbol
+framing is steered by a word with a code, so a double-bit error in a queue of
+the unit never stalls it or frees a page. ``o_rsp`` waits until the symbol
+queue has drained, so it carries the flags of every symbol of its burst.
 
 Processing order
 ----------------
