@@ -679,6 +679,52 @@ comes after the close or by the dispatch read of timing or carrier recovery,
 leaves the chain unknown, and its pages are reclaimed when the buffer is next
 idle.
 
+Error counts
+~~~~~~~~~~~~
+
+Every unit reports at most one single-bit, one double-bit and one fatal
+error a cycle, and the control unit adds the reports of all units in the
+cycle. A unit with several memories or queues that can find errors in one
+cycle holds the surplus in a pending count and reports it in the following
+cycles. The counting rules of the back end and the control unit are:
+
+=================================  ==================================================================
+Memory or queue                    Counted
+=================================  ==================================================================
+buffer words and page links read   by the buffer at each read; carrier recovery reads every word and
+by carrier recovery                every link of a chain once (``doc/units/carrier.rst``)
+carrier recovery symbol queue      when the symbol leaves
+triplicated queues of carrier      in ``CNT_TMR``, once
+recovery and assembly
+LLR memory                         by the decoder, on the reads of the codeword's first pass, one
+                                   read a tile; reads of later passes do not count
+decoder settings memory            once, at the hand-over, for both reads of the row
+extrinsic and hard-decision RAM    when the line that read the word writes its results, or when
+                                   egress reads the word; a line dropped by an early stop counts
+                                   nothing
+decoder Rin store                  when the output stage reads the group
+payload FIFO                       when the beat is read
+carrier configuration              at the first front-end read that finds it, see below; every APB
+                                   read counts again
+=================================  ==================================================================
+
+The decoder holds its surplus in pending counts of up to 255 single-bit and
+255 double-bit errors. Codeword assembly, carrier recovery and egress each
+have one counting source. The control unit reports up to two single-bit and
+two double-bit errors a cycle of the carrier configuration (a front-end read
+and an APB read) besides its scrub visit.
+
+A single-bit error found by a front-end read of the carrier configuration is
+written back corrected in the same way as a double-bit error is rewritten as
+zero (see above), so it counts once. Reads of the word before the write-back
+lands are not counted again. One write-back is held at a time, so a second
+word found with an error while one is held counts again at its next read.
+
+A scrub visit counts what it finds on its own report. A single-bit error it
+finds is written back, so a later read does not count it, unless the read
+comes before the write-back. A double-bit error it finds is not repaired and
+counts again when a burst reads the word, as the outcome above requires.
+
 Burst buffer errors
 ~~~~~~~~~~~~~~~~~~~
 

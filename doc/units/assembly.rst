@@ -91,8 +91,9 @@ Decoder reads
 
 A read with ``i_rd_en`` returns the tile of half ``i_rd_half`` at address
 ``i_rd_addr`` on ``o_rd_data`` exactly two cycles later, corrected by SECDED,
-with ``o_rd_sbe`` and ``o_rd_dbe`` in the same cycle and a pulse on
-``o_prot.sbe`` or ``o_prot.dbe``. The decoder reads only a half that has been
+with ``o_rd_sbe`` and ``o_rd_dbe`` in the same cycle. The decoder reads
+every tile once in each pass, so it counts these errors itself, on the
+reads of a codeword's first pass, and they are not pulsed on ``o_prot``. The decoder reads only a half that has been
 handed over and not yet released, and assembly writes only a free half, so
 reads and writes never meet in one macro.
 
@@ -133,7 +134,7 @@ o_rd_dbe         out    uncorrectable error in that tile
 i_scrub          in     scrub visit request, held until o_scrub_done
 o_scrub_done     out    pulse, the visit has ended
 o_scrub_evt      out    sbe and dbe pulses of the visit, tmr_err of its state
-o_prot           out    tmr_err, sbe and dbe pulses; fatal with a settings double error
+o_prot           out    tmr_err; sbe, dbe and fatal of the settings memory at the hand-over
 o_init_done      out    high from the cycle after the clear, 257 cycles after reset
 ===============  =====  ==========================================================
 

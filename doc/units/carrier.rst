@@ -59,9 +59,20 @@ follow the processing order below, so a pilot block is read before the data
 segment that precedes it in the chain. At most four word reads are
 outstanding or buffered.
 
+Each link of the chain is read once. When a link response arrives and the
+other cursor is on the link's page or an earlier one, the returned page is
+also pushed into a link queue (8 x 11, triplicated). A cursor that needs a
+link the other cursor has already passed issues no read. It waits until every
+read of the burst has returned and then moves to the page at the head of the
+link queue, which it pops. The wait stands in for the link response, so the
+page it leaves is freed under the same rule as below. The link queue is
+emptied when a burst starts. At most five links are queued, because a pilot
+block lies at most five pages past the end of the data segment before it.
+
 When a cursor moves off page p and the other cursor is already on a later page
 of the chain, p is freed with one ``o_page_free`` pulse (head = tail = p). The
-move happens on the link response, which arrives after every word of p. When
+move happens on the link response, or from the link queue once the reads have
+returned, so after every word of p has arrived. When
 all reads of the burst have returned, the pages from the rear cursor's page to
 the front cursor's page are freed with one pulse (head = rear page, tail =
 front page, a single page when both are on it). Every page of the burst is
@@ -69,7 +80,8 @@ thus freed exactly once.
 
 The SECDED flags of every word response are ORed into ``o_rsp.sbe`` and
 ``o_rsp.dbe``. The buffer counts its own errors, so they are not pulsed on
-``o_prot``.
+``o_prot``. Every word and every link of the chain is read once, so each
+error in them is counted once.
 
 A link response with ``dbe`` cannot be followed. The cursor stays on its page
 (later reads of that cursor return the same page's words), ``o_rsp.dbe`` and
@@ -82,8 +94,8 @@ stays on its page, so the buffer reports the error once. The burst still
 sends its full number of symbols, and the buffer drops it when the response
 arrives.
 
-The read tags (8 x 12) and the first and last entry of every returned word
-(4 x 10) are held in triplicated queues (``tnd_tmr_fifo``). Every word of such
+The read tags (8 x 12), the link queue and the first and last entry of every
+returned word (4 x 10) are held in triplicated queues (``tnd_tmr_fifo``). Every word of such
 a queue is a ``tnd_tmr_reg``, so an upset of any number of bits in one copy is
 outvoted and repaired in the next cycle and counts once in ``CNT_TMR``. The
 512 data bits of the returned words are a data queue of four words without a

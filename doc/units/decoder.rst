@@ -275,9 +275,26 @@ Errors
 ------
 
 Words of the extrinsic RAM are SECDED-decoded on every read, by the decoder
-and for egress. A single-bit error is corrected and counted (``o_prot.sbe``);
-a double-bit error is counted (``o_prot.dbe``) and the uncorrected data is
-used. LLR read errors are counted by assembly, which owns that memory.
+and for egress. A single-bit error is corrected, and a double-bit error is
+used uncorrected. LLR tiles come corrected from assembly with their flags.
+Every flag of a line's reads sets ``sbe`` or ``dbe`` in the codeword's
+result.
+
+Each error is counted once on ``o_prot``:
+
+* An extrinsic RAM word read by a line counts when the line writes its
+  results, which replace the word. A line that an early stop drops writes
+  nothing and counts nothing, and egress reads the word later.
+* An extrinsic RAM word read by egress counts at the read.
+* An LLR tile counts on the reads of the codeword's first pass, which read
+  every tile once. Later passes read the same words and do not count them.
+* A Rin store group counts when the output stage reads it, once a vector.
+
+A line carries the number of single-bit and double-bit errors of its reads
+(up to 32 each) to its write. The decoder adds the errors of a cycle (a line
+written, an egress read and the four Rin stores) to two pending counts of up
+to 255, and pulses ``o_prot.sbe`` and ``o_prot.dbe`` once a cycle while
+their count is not zero. A count that would pass 255 stays at 255.
 
 Timing
 ------
@@ -311,7 +328,7 @@ o_hd_rd_data, _dbe       out  16 decisions, two cycles after the read
 i_hd_release             in   egress has read the codeword, pulse
 i_scrub, o_scrub_done    in   scrubber visit of one RAM word
 o_scrub_evt              out  sbe, dbe pulses of the scrub check
-o_prot                   out  tmr_err, sbe, dbe pulses
+o_prot                   out  tmr_err, sbe, dbe pulses, one error a cycle
 o_init_done              out  1 once the RAM is cleared, see below
 =======================  ===  =======================================
 
