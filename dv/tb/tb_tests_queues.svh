@@ -40,8 +40,8 @@
         head  = int'(u_dut.u_timing_recovery.u_word_dest.u_fifo.rd_ptr_r);
       end
       Q_CR_TAG: begin
-        count = int'(u_dut.u_carrier_recovery.u_reader.u_tags.u_fifo.count_r);
-        head  = int'(u_dut.u_carrier_recovery.u_reader.u_tags.u_fifo.rd_ptr_r);
+        count = int'(u_dut.u_carrier_recovery.u_reader.u_tags.ptr_r.count);
+        head  = int'(u_dut.u_carrier_recovery.u_reader.u_tags.ptr_r.rd_ptr);
       end
       Q_CR_SYM: begin
         count = int'(u_dut.u_carrier_recovery.u_output.u_symbols.u_fifo.count_r);
@@ -195,7 +195,7 @@
         find_memories();
         fork
           plant_queue_sbe(Q_TR_TAG, Q_TR_DEST, 2, planted);
-          plant_queue_sbe(Q_CR_TAG, Q_CR_SYM, 2, planted);
+          plant_queue_sbe(Q_CR_SYM, Q_CR_SYM, 2, planted);
           plant_queue_sbe(Q_UW_REQ, Q_UW_REQ, 2, planted);
           plant_queue_sbe(Q_RD_DET, Q_WR_ADDR, 2, planted);
           for (int n = 0; n < 2; n++) begin
@@ -217,6 +217,8 @@
     total = rin_planted;
     $display("  rin stores: %0d single-bit errors planted", rin_planted);
     foreach (planted[q]) begin
+      // the carrier recovery tags are triplicated and have no code
+      if (q == Q_CR_TAG) continue;
       $display("  %s: %0d single-bit errors planted", queue_array(q), planted[q]);
       check(planted[q] == 2, $sformatf("%s held data %0d times, expected 2", queue_array(q),
                                        planted[q]));
@@ -398,7 +400,7 @@
     logic [31:0] sbe;
     logic [31:0] irq_status;
     foreach (victim[k]) victim[k] = -1;
-    q_lo = $bits(symbol.ring_ratio) + $bits(symbol.noise_mant) + $bits(symbol.noise_shift);
+    q_lo = $bits(symbol.noise_mant) + $bits(symbol.noise_shift);
     u_sb.model_mem_flags = 1'b0;
     fork
       test_traffic("multi_carrier", 1'b0);

@@ -34,7 +34,8 @@ module tnd_cw_assembly
     output logic      o_init_done
 );
 
-  localparam int BEAT_W = $bits(llr_beat_t) - 1;
+  localparam int LLRS_W = 4 * LLR_W;
+  localparam int FRAME_W = $bits(llr_beat_t) - 1 - LLRS_W;
   localparam int DEC_W = $bits(dec_cfg_t);
   localparam int DEC_CHECK_W = secded_check_w(DEC_W);
   localparam int RANK_W = 5;
@@ -93,12 +94,17 @@ module tnd_cw_assembly
 
   // input queue
   llr_beat_t                         head;
-  logic      [           BEAT_W-1:0] head_bits;
+  logic      [           LLRS_W-1:0] head_llrs;
+  logic      [          FRAME_W-1:0] head_frame;
   logic                              queue_empty;
   logic                              queue_full;
   logic                              queue_pop;
   logic      [                  1:0] queue_count;
   logic                              queue_err;
+  logic                              frame_empty;
+  logic                              frame_full;
+  logic      [                  1:0] frame_count;
+  logic                              frame_err;
 
   // current tile
   logic      [           TILE_W-1:0] tile_r;
@@ -138,23 +144,41 @@ module tnd_cw_assembly
   // input queue
   assign o_llr_ready = !queue_full && i_rst_n;
 
+  // LLRs as data, framing, job and code in three copies
   tnd_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH(LLRS_W),
       .DEPTH(2)
   ) u_queue (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (i_llr.valid && o_llr_ready),
-      .i_data   (i_llr[BEAT_W-1:0]),
+      .i_data   (i_llr.llr),
       .i_pop    (queue_pop),
-      .o_data   (head_bits),
+      .o_data   (head_llrs),
       .o_empty  (queue_empty),
       .o_full   (queue_full),
       .o_count  (queue_count),
       .o_tmr_err(queue_err)
   );
 
-  assign head = {1'b1, head_bits};
+  tnd_tmr_fifo #(
+      .WIDTH(FRAME_W),
+      .DEPTH(2)
+  ) u_frames (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (1'b0),
+      .i_push   (i_llr.valid && o_llr_ready),
+      .i_data   (i_llr[LLRS_W+:FRAME_W]),
+      .i_pop    (queue_pop),
+      .o_data   (head_frame),
+      .o_empty  (frame_empty),
+      .o_full   (frame_full),
+      .o_count  (frame_count),
+      .o_tmr_err(frame_err)
+  );
+
+  assign head = {1'b1, head_frame, head_llrs};
 
   // tile position in the interleaver order
   assign tile_index = reverse_step(ctrl_r.step, ctrl_r.long_code);
@@ -418,12 +442,12 @@ module tnd_cw_assembly
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, queue_count, head.valid};
+  assign unused_inputs = ^{i_cfg, queue_count, head.valid, rd_valid, frame_empty, frame_full, frame_count};
 
   assign o_prot = '{
-          tmr_err: ctrl_err || queue_err || slots_err || clear_err,
-          sbe: (rd_valid && o_rd_sbe) || (o_cw.valid && i_cw_ready && dec_sbe && !set_broken),
-          dbe: (rd_valid && o_rd_dbe) || (o_cw.valid && i_cw_ready && set_broken),
+          tmr_err: ctrl_err || queue_err || frame_err || slots_err || clear_err,
+          sbe: o_cw.valid && i_cw_ready && dec_sbe && !set_broken,
+          dbe: o_cw.valid && i_cw_ready && set_broken,
           fatal: o_cw.valid && i_cw_ready && set_broken
       };
 
@@ -444,6 +468,8 @@ module tnd_cw_assembly
   a_first_opens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctrl_r.state == ST_IDLE && !queue_empty && !ctrl_r.busy[ctrl_r.fill_half] |-> head.first);
+  a_frames_follow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_empty == queue_empty);
 `endif
 
 endmodule

@@ -35,8 +35,6 @@ module tnd_carrier_recovery
   logic                       reader_sbe;
   logic                       reader_dbe;
   logic                       reader_link_dbe;
-  logic                       tag_sbe;
-  logic                       tag_dbe;
   logic                       reader_err;
 
   // segment under issue
@@ -121,8 +119,6 @@ module tnd_carrier_recovery
       .o_sbe       (reader_sbe),
       .o_dbe       (reader_dbe),
       .o_link_dbe  (reader_link_dbe),
-      .o_tag_sbe   (tag_sbe),
-      .o_tag_dbe   (tag_dbe),
       .o_tmr_err   (reader_err)
   );
 
@@ -587,8 +583,6 @@ module tnd_carrier_recovery
       .i_end      ((ctrl_r.state == M_RSP) && reader_done),
       .i_rsp      (rsp_in),
       .o_rsp      (o_rsp),
-      .i_tag_sbe  (tag_sbe),
-      .i_tag_dbe  (tag_dbe),
       .o_prot     (output_prot)
   );
 

@@ -23,14 +23,14 @@ module tnd_cr_reader
     output logic o_sbe,
     output logic o_dbe,
     output logic o_link_dbe,
-    output logic o_tag_sbe,
-    output logic o_tag_dbe,
     output logic o_tmr_err
 );
 
   localparam int CREDITS = 4;
   localparam int TAG_DEPTH = 8;
+  localparam int LINK_DEPTH = 8;
   localparam int PAGE_IDX_W = 7;
+  localparam int WORD_DATA_W = $bits(chain_word_t) - 2 * ENTRY_IDX_W;
 
   typedef enum logic [2:0] {
     RD_IDLE = 3'd0,
@@ -67,37 +67,50 @@ module tnd_cr_reader
     logic [ENTRY_IDX_W-1:0] last;
   } tag_t;
 
-  rd_ctrl_t                ctrl_nxt;
-  rd_ctrl_t                ctrl_r;
-  logic                    ctrl_err;
+  rd_ctrl_t                 ctrl_nxt;
+  rd_ctrl_t                 ctrl_r;
+  logic                     ctrl_err;
 
-  seg_e                    kind;
-  logic        [POS_W-1:0] first_pos;
-  logic        [POS_W-1:0] last_pos;
-  logic                    use_data;
-  cursor_t                 cursor;
-  logic                    need_link;
-  logic                    last_word;
-  logic                    last_seg;
+  seg_e                     kind;
+  logic        [ POS_W-1:0] first_pos;
+  logic        [ POS_W-1:0] last_pos;
+  logic                     use_data;
+  cursor_t                  cursor;
+  logic                     need_link;
+  logic                     last_word;
+  logic                     last_seg;
 
-  tag_t                    tag_in;
-  tag_t                    tag_out;
-  logic                    tag_push;
-  logic                    tag_empty;
-  logic                    tag_full;
-  logic                    tag_sbe;
-  logic                    tag_dbe;
-  logic                    tag_err;
+  tag_t                     tag_in;
+  tag_t                     tag_out;
+  logic                     tag_push;
+  logic                     tag_empty;
+  logic                     tag_full;
+  logic        [       3:0] tag_count;
+  logic                     tag_err;
 
-  chain_word_t             word_in;
-  logic                    word_push;
-  logic                    word_empty;
-  logic                    word_full;
-  logic        [      2:0] word_count;
-  logic                    word_err;
+  logic                     word_push;
+  logic                     word_empty;
+  logic                     word_full;
+  logic        [       2:0] word_count;
+  logic                     word_err;
+  logic                     range_empty;
+  logic                     range_full;
+  logic        [       2:0] range_count;
+  logic                     range_err;
 
-  chain_free_t             free_nxt;
-  chain_free_t             free_r;
+  // links already read by the cursor ahead, kept for the one behind
+  logic                     other_ahead;
+  logic                     link_known;
+  logic                     link_take;
+  logic                     link_push;
+  logic        [PAGE_W-1:0] link_page;
+  logic                     link_empty;
+  logic                     link_full;
+  logic        [       3:0] link_count;
+  logic                     link_err;
+
+  chain_free_t              free_nxt;
+  chain_free_t              free_r;
 
   // segment and word under request
   assign kind = seg_kind(ctrl_r.seg, ctrl_r.n_pilots);
@@ -108,12 +121,19 @@ module tnd_cr_reader
   assign use_data = (kind == SEG_DATA);
   assign cursor = use_data ? ctrl_r.data_cursor : ctrl_r.ref_cursor;
   assign need_link = cursor.index < PAGE_IDX_W'(ctrl_r.word >> 1);
+  assign other_ahead = use_data ? (ctrl_r.ref_cursor.index > cursor.index)
+                                : (ctrl_r.data_cursor.index > cursor.index);
   assign last_word = (ctrl_r.word == last_pos[POS_W-1:ENTRY_IDX_W]);
   assign last_seg = (ctrl_r.seg + 1'b1 == seg_count(ctrl_r.n_pilots, ctrl_r.remainder));
 
+  // a link the other cursor has passed is taken from the link queue once every read
+  // of this burst has returned, so no page is freed under a read still in flight
+  assign link_known = need_link && other_ahead && !ctrl_r.link_dbe;
+  assign link_take = (ctrl_r.state == RD_SEG) && link_known && tag_empty;
+
   always_comb begin
     o_rd = '0;
-    o_rd.valid = (ctrl_r.state == RD_SEG)
+    o_rd.valid = (ctrl_r.state == RD_SEG) && !link_known
                && (need_link ? !ctrl_r.link_dbe : (ctrl_r.credits < 3'(CREDITS))) && !tag_full;
     o_rd.link = need_link;
     o_rd.addr = need_link ? WORD_ADDR_W'(cursor.page) : {cursor.page, ctrl_r.word[0]};
@@ -128,49 +148,83 @@ module tnd_cr_reader
 
   assign tag_push = o_rd.valid && i_rd_ready;
 
-  tnd_ecc_fifo #(
+  tnd_tmr_fifo #(
       .WIDTH($bits(tag_t)),
       .DEPTH(TAG_DEPTH)
   ) u_tags (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_clear  (1'b0),
       .i_push   (tag_push),
       .i_data   (tag_in),
       .i_pop    (i_rd.valid),
       .o_data   (tag_out),
       .o_empty  (tag_empty),
       .o_full   (tag_full),
-      .o_sbe    (tag_sbe),
-      .o_dbe    (tag_dbe),
+      .o_count  (tag_count),
       .o_tmr_err(tag_err)
   );
 
-  assign o_tag_sbe     = i_rd.valid && tag_sbe;
-  assign o_tag_dbe     = i_rd.valid && tag_dbe;
-
-  // returned words wait for the issue stage
-  assign word_in.first = tag_out.first;
-  assign word_in.last  = tag_out.last;
-  assign word_in.data  = i_rd.data;
-  assign word_push     = i_rd.valid && !tag_out.link;
+  // returned words wait for the issue stage, their entry range in three copies
+  assign word_push = i_rd.valid && !tag_out.link;
 
   tnd_fifo #(
-      .WIDTH($bits(chain_word_t)),
+      .WIDTH(WORD_DATA_W),
       .DEPTH(CREDITS)
   ) u_words (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (word_push),
-      .i_data   (word_in),
+      .i_data   (i_rd.data),
       .i_pop    (i_word_pop),
-      .o_data   (o_word),
+      .o_data   (o_word.data),
       .o_empty  (word_empty),
       .o_full   (word_full),
       .o_count  (word_count),
       .o_tmr_err(word_err)
   );
 
+  tnd_tmr_fifo #(
+      .WIDTH(2 * ENTRY_IDX_W),
+      .DEPTH(CREDITS)
+  ) u_ranges (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (1'b0),
+      .i_push   (word_push),
+      .i_data   ({tag_out.first, tag_out.last}),
+      .i_pop    (i_word_pop),
+      .o_data   ({o_word.first, o_word.last}),
+      .o_empty  (range_empty),
+      .o_full   (range_full),
+      .o_count  (range_count),
+      .o_tmr_err(range_err)
+  );
+
   assign o_word_valid = !word_empty;
+
+  // a link read by the cursor ahead goes into the queue when the other cursor has yet
+  // to pass it
+  assign link_push = i_rd.valid && tag_out.link && !i_rd.dbe && !ctrl_r.link_dbe
+                   && (tag_out.data_cursor ? (ctrl_r.ref_cursor.index <= ctrl_r.data_cursor.index)
+                                           : (ctrl_r.data_cursor.index <= ctrl_r.ref_cursor.index));
+
+  tnd_tmr_fifo #(
+      .WIDTH(PAGE_W),
+      .DEPTH(LINK_DEPTH)
+  ) u_links (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (i_start),
+      .i_push   (link_push),
+      .i_data   (i_rd.next),
+      .i_pop    (link_take),
+      .o_data   (link_page),
+      .o_empty  (link_empty),
+      .o_full   (link_full),
+      .o_count  (link_count),
+      .o_tmr_err(link_err)
+  );
 
   always_comb begin
     cursor_t moved;
@@ -205,6 +259,13 @@ module tnd_cr_reader
         if (need_link && ctrl_r.link_dbe) begin
           if (use_data) ctrl_nxt.data_cursor.index = ctrl_r.data_cursor.index + 1'b1;
           else ctrl_nxt.ref_cursor.index = ctrl_r.ref_cursor.index + 1'b1;
+        end else if (link_take) begin
+          // the page left behind is freed, since the other cursor is past it
+          free_nxt.valid = 1'b1;
+          free_nxt.head  = cursor.page;
+          free_nxt.tail  = cursor.page;
+          if (use_data) ctrl_nxt.data_cursor = '{page: link_page, index: cursor.index + 1'b1};
+          else ctrl_nxt.ref_cursor = '{page: link_page, index: cursor.index + 1'b1};
         end else if (tag_push) begin
           if (need_link) begin
             ctrl_nxt.state = RD_LINK;
@@ -264,8 +325,6 @@ module tnd_cr_reader
         ctrl_nxt.sbe = ctrl_r.sbe || i_rd.sbe;
         ctrl_nxt.dbe = ctrl_r.dbe || i_rd.dbe;
       end
-      // the tag is followed as read and the burst is flagged
-      if (tag_dbe) ctrl_nxt.dbe = 1'b1;
     end
   end
 
@@ -294,10 +353,11 @@ module tnd_cr_reader
   assign o_sbe       = ctrl_r.sbe;
   assign o_dbe       = ctrl_r.dbe;
   assign o_link_dbe  = ctrl_r.link_dbe;
-  assign o_tmr_err   = ctrl_err || tag_err || word_err;
+  assign o_tmr_err   = ctrl_err || tag_err || word_err || range_err || link_err;
 
   logic unused_counts;
-  assign unused_counts = ^{word_count, word_full};
+  assign unused_counts = ^{word_count, word_full, tag_count, range_empty, range_full, range_count,
+                           link_count};
 
 `ifndef SYNTHESIS
   a_rd_hold :
@@ -309,6 +369,14 @@ module tnd_cr_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd.valid |-> !tag_empty);
   a_words_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_push |-> !word_full);
+  a_ranges_follow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_count == word_count);
+  a_link_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_push |-> !link_full);
+  a_link_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_known |-> !link_empty);
+  a_link_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd.valid && o_rd.link |-> !other_ahead);
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_r.credits <= 3'(CREDITS));
   a_one_broken_link :

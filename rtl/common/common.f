@@ -9,6 +9,7 @@ rtl/common/tnd_rf2p.sv
 rtl/common/tnd_ctx_ram.sv
 rtl/common/tnd_fifo.sv
 rtl/common/tnd_ecc_fifo.sv
+rtl/common/tnd_tmr_fifo.sv
 rtl/common/tnd_scrub_visit.sv
 rtl/common/tnd_clear_walk.sv
 rtl/common/tnd_sincos.sv

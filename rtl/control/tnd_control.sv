@@ -77,8 +77,8 @@ module tnd_control
   logic                          tables_ready;
   logic                          apb_tmr_err;
   logic                          tbl_tmr_err;
-  logic                          tbl_sbe;
-  logic                          tbl_dbe;
+  logic       [             1:0] tbl_sbe;
+  logic       [             1:0] tbl_dbe;
   logic                          tbl_scrub_sbe;
   logic                          tbl_scrub_dbe;
   logic                          scrub_tmr_err;
@@ -145,8 +145,8 @@ module tnd_control
       .i_init_done     (units_ready && tables_ready),
       .i_prot          (i_prot),
       .i_ctrl_tmr_err  (apb_tmr_err || tbl_tmr_err || scrub_tmr_err),
-      .i_ctrl_sbe      (2'(tbl_sbe) + 2'(tbl_scrub_sbe)),
-      .i_ctrl_dbe      (2'(tbl_dbe) + 2'(tbl_scrub_dbe)),
+      .i_ctrl_sbe      (tbl_sbe + 2'(tbl_scrub_sbe)),
+      .i_ctrl_dbe      (tbl_dbe + 2'(tbl_scrub_dbe)),
       .i_scrub_pass    (scrub_pass),
       .i_fe_evt        (i_fe_evt),
       .i_lost_header   (i_lost_header),

@@ -40,8 +40,8 @@ module tnd_ctrl_tables
     output logic       o_scrub_dbe,
 
     output logic o_tmr_err,
-    output logic o_sbe,
-    output logic o_dbe
+    output logic [1:0] o_sbe,
+    output logic [1:0] o_dbe
 );
 
   localparam int TIMEOUT = 32;
@@ -208,10 +208,15 @@ module tnd_ctrl_tables
   logic [   CCFG_W-1:0]                ccfg_apb_data;
   logic fe_sbe, fe_dbe, fe_read_r;
   logic [CARRIER_W-1:0] fe_addr_r;
+  logic                 fe_new_sbe;
   logic                 fe_new_dbe;
   logic                 fix_match;
-  logic                 fix_write;
-  logic                 fix_replaced;
+  logic                 fix_take;
+  logic fix_zero_nxt, fix_zero_r;
+  logic [ CCFG_W-1:0] fix_data_r;
+  logic [CCFG_CW-1:0] fix_check;
+  logic               fix_write;
+  logic               fix_replaced;
   logic fix_pending_nxt, fix_pending_r;
   logic fix_wrote_nxt, fix_wrote_r;
   logic fix_bank_nxt, fix_bank_r;
@@ -259,8 +264,10 @@ module tnd_ctrl_tables
   assign ccfg_waddr = !init_done ? init_count_r[CARRIER_W-1:0]
                     : scrub_write ? scrub_entry
                     : fix_write ? fix_entry_r : entry[CARRIER_W-1:0];
-  assign ccfg_wdata = (!init_done || fix_write) ? '0
-                    : scrub_write ? scrub_fix_row_r : {ccfg_wcheck, wdata64[CCFG_W-1:0]};
+  assign ccfg_wdata = !init_done ? '0
+                    : scrub_write ? scrub_fix_row_r
+                    : fix_write ? (fix_zero_r ? '0 : {fix_check, fix_data_r})
+                    : {ccfg_wcheck, wdata64[CCFG_W-1:0]};
 
   for (genvar b = 0; b < 2; b++) begin : g_ccfg
     logic unit_re;
@@ -324,11 +331,13 @@ module tnd_ctrl_tables
   assign o_ccfg_rdata = carrier_cfg_t'(ccfg_fe_data);
   assign o_ccfg_dbe = fe_read_r && fe_dbe;
 
-  // an active word read with a double-bit error is rewritten as a zero word, which
-  // disables the carrier, so the error is counted once; reads of the word before
-  // the rewrite has landed are not counted again
+  // an active word read with an error is written back, corrected or, after a double-bit
+  // error, as a zero word that disables the carrier, so the error is counted once; reads
+  // of the word before the write-back has landed are not counted again
   assign fix_match  = (fix_pending_r || fix_wrote_r) && (fix_bank_r == read_bank_r) && (fix_entry_r == fe_addr_r);
+  assign fe_new_sbe = fe_read_r && fe_sbe && !fix_match;
   assign fe_new_dbe = fe_read_r && fe_dbe && !fix_match;
+  assign fix_take = (fe_new_sbe || fe_new_dbe) && !fix_pending_r;
   assign fix_write = fix_pending_r && init_done && !ccfg_write && !scrub_write;
 
   // the rewrite names its own bank, so a bank switch neither delays nor cancels it; a
@@ -340,22 +349,36 @@ module tnd_ctrl_tables
     fix_wrote_nxt   = fix_write;
     fix_bank_nxt    = fix_bank_r;
     fix_entry_nxt   = fix_entry_r;
-    if (fe_new_dbe && !fix_pending_r) begin
+    fix_zero_nxt    = fix_zero_r;
+    if (fix_take) begin
       fix_pending_nxt = 1'b1;
       fix_bank_nxt    = read_bank_r;
       fix_entry_nxt   = fe_addr_r;
+      fix_zero_nxt    = fe_dbe;
     end
   end
 
   tnd_tmr_reg #(
-      .WIDTH(3 + CARRIER_W)
+      .WIDTH(4 + CARRIER_W)
   ) u_fix_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({fix_pending_nxt, fix_wrote_nxt, fix_bank_nxt, fix_entry_nxt}),
-      .o_q    ({fix_pending_r, fix_wrote_r, fix_bank_r, fix_entry_r}),
+      .i_d    ({fix_pending_nxt, fix_wrote_nxt, fix_zero_nxt, fix_bank_nxt, fix_entry_nxt}),
+      .o_q    ({fix_pending_r, fix_wrote_r, fix_zero_r, fix_bank_r, fix_entry_r}),
       .o_err  (tmr_err[12])
+  );
+
+  // corrected word of a single-bit error, encoded again as it is written
+  always_ff @(posedge i_clk) begin
+    if (fix_take) fix_data_r <= ccfg_fe_data;
+  end
+
+  tnd_secded_enc #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_fix_enc (
+      .i_data (fix_data_r),
+      .o_check(fix_check)
   );
 
   // scrub check of the word read in the cycle before
@@ -428,8 +451,8 @@ module tnd_ctrl_tables
 
   // a reserved field written by software is dropped by the units, so a corrected
   // read of the config is the only place a flip shows
-  assign o_sbe = (fe_read_r && fe_sbe) || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
-  assign o_dbe = fe_new_dbe || ((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
+  assign o_sbe = 2'(fe_new_sbe) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
+  assign o_dbe = 2'(fe_new_dbe) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
   assign o_scrub_sbe = (scrub_state_r == SC_CHECK) && scrub_sbe && !scrub_shared_r;
   assign o_scrub_dbe = (scrub_state_r == SC_CHECK) && scrub_dbe && !scrub_shared_r;
 

@@ -38,28 +38,41 @@ module tnd_tpc_decoder
 
   import tnd_tpc_pkg::*;
 
-  logic        [            4:0]                          tmr_err;
+  logic       [            5:0] tmr_err;
 
-  tile_step_t                                             step_s0;
-  tile_step_t                                             step_s1;
-  tile_step_t                                             step_s2;
-  tile_step_t                                             step_s3;
-  logic                                                   use_ext_s1;
-  logic                                                   use_ext_s2;
-  logic                                                   kill;
+  tile_step_t                   step_s0;
+  tile_step_t                   step_s1;
+  tile_step_t                   step_s2;
+  tile_step_t                   step_s3;
+  logic                         use_ext_s1;
+  logic                         use_ext_s2;
+  logic                         kill;
 
-  logic                                                   dec_rd_en;
-  logic        [TILE_ADDR_W-1:0]                          rd_addr;
-  logic                                                   xw_re;
-  logic        [TILE_ADDR_W-1:0]                          xw_raddr;
-  logic        [       XW_W-1:0]                          xw_rdata;
-  logic                                                   xw_rd_s1;
-  logic        [  XW_DATA_W-1:0]                          xw_fix;
-  logic                                                   xw_sbe;
-  logic                                                   xw_dbe;
-  logic        [  XW_DATA_W-1:0]                          xw_s2;
-  logic                                                   xw_sbe_s2;
-  logic                                                   xw_dbe_s2;
+  logic                         dec_rd_en;
+  logic       [TILE_ADDR_W-1:0] rd_addr;
+  logic                         xw_re;
+  logic       [TILE_ADDR_W-1:0] xw_raddr;
+  logic       [       XW_W-1:0] xw_rdata;
+  logic                         xw_rd_s1;
+  logic       [  XW_DATA_W-1:0] xw_fix;
+  logic                         xw_sbe;
+  logic                         xw_dbe;
+  logic       [  XW_DATA_W-1:0] xw_s2;
+  logic                         xw_sbe_s2;
+  logic                         xw_dbe_s2;
+  logic                         hd_rd_s1;
+  logic                         first_pass_s2;
+
+  // errors of a cycle and those still to be reported
+  localparam int PEND_W = 8;
+  localparam int SUM_W = PEND_W + 1;
+  logic        [      SUM_W-1:0]                          sbe_sum;
+  logic        [      SUM_W-1:0]                          dbe_sum;
+  logic        [     PEND_W-1:0]                          sbe_pend_nxt;
+  logic        [     PEND_W-1:0]                          sbe_pend_q;
+  logic        [     PEND_W-1:0]                          dbe_pend_nxt;
+  logic        [     PEND_W-1:0]                          dbe_pend_q;
+  logic                                                   line_done;
 
   logic signed [  N_ENGINES-1:0][TILE_DIM-1:0][RIN_W-1:0] rin_s3;
 
@@ -180,25 +193,67 @@ module tnd_tpc_decoder
 
   always_ff @(posedge i_clk) begin
     xw_rd_s1  <= dec_rd_en || i_hd_rd_en;
+    hd_rd_s1  <= i_hd_rd_en;
     xw_s2     <= xw_fix;
     xw_sbe_s2 <= xw_rd_s1 && xw_sbe;
     xw_dbe_s2 <= xw_rd_s1 && xw_dbe;
   end
 
   assign o_hd_rd_data = xw_s2[XW_EXT_W+:TILE_LLRS];
-  assign o_hd_rd_sbe  = xw_sbe_s2;
-  assign o_hd_rd_dbe  = xw_dbe_s2;
+  assign o_hd_rd_sbe = xw_sbe_s2;
+  assign o_hd_rd_dbe = xw_dbe_s2;
+
+  // a line counts the errors of its reads when it writes its results, egress reads and
+  // the rin stores count at once
+  assign line_done = wr_step.valid && wr_step.last && wr_step.tag.live;
+
+  function automatic logic [SUM_W-1:0] error_sum(input logic [PEND_W-1:0] pending, input logic line,
+                                                 input logic [ERR_CNT_W-1:0] count, input logic hd,
+                                                 input logic [N_ENGINES-1:0] engines);
+    logic [SUM_W-1:0] sum;
+    sum = SUM_W'(pending) + (line ? SUM_W'(count) : '0) + SUM_W'(hd);
+    for (int e = 0; e < N_ENGINES; e++) sum = sum + SUM_W'(engines[e]);
+    return sum;
+  endfunction
+
+  function automatic logic [PEND_W-1:0] pend_left(input logic [SUM_W-1:0] sum);
+    logic [SUM_W-1:0] left;
+    left = (sum != '0) ? sum - SUM_W'(1) : '0;
+    return (left > SUM_W'({PEND_W{1'b1}})) ? '1 : PEND_W'(left);
+  endfunction
+
+  assign sbe_sum = error_sum(
+      sbe_pend_q, line_done, wr_step.tag.sbe_count, hd_rd_s1 && xw_sbe, eng_sbe
+  );
+  assign dbe_sum = error_sum(
+      dbe_pend_q, line_done, wr_step.tag.dbe_count, hd_rd_s1 && xw_dbe, eng_dbe
+  );
+  assign sbe_pend_nxt = pend_left(sbe_sum);
+  assign dbe_pend_nxt = pend_left(dbe_sum);
+
+  tnd_tmr_reg #(
+      .WIDTH(2 * PEND_W)
+  ) u_pend_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({sbe_pend_nxt, dbe_pend_nxt}),
+      .o_q    ({sbe_pend_q, dbe_pend_q}),
+      .o_err  (tmr_err[5])
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_prot <= '0;
     end else begin
       o_prot.tmr_err <= |tmr_err;
-      o_prot.sbe     <= (xw_rd_s1 && xw_sbe) || (|eng_sbe);
-      o_prot.dbe     <= (xw_rd_s1 && xw_dbe) || (|eng_dbe);
+      o_prot.sbe     <= (sbe_sum != '0);
+      o_prot.dbe     <= (dbe_sum != '0);
       o_prot.fatal   <= 1'b0;
     end
   end
+
+  assign first_pass_s2 = (step_s2.tag.pass == '0);
 
   // siso input: channel value plus weighted extrinsic value
 
@@ -245,13 +300,18 @@ module tnd_tpc_decoder
       use_ext_s1 <= 1'b0;
       use_ext_s2 <= 1'b0;
     end else begin
-      step_s1    <= step_s0;
+      step_s1 <= step_s0;
       use_ext_s1 <= dec_rd_en;
-      step_s2    <= step_s1;
+      step_s2 <= step_s1;
       use_ext_s2 <= use_ext_s1;
-      step_s3    <= step_s2;
+      step_s3 <= step_s2;
       step_s3.tag.sbe <= step_s2.tag.sbe || i_llr_rd_sbe || (use_ext_s2 && xw_sbe_s2);
       step_s3.tag.dbe <= step_s2.tag.dbe || i_llr_rd_dbe || (use_ext_s2 && xw_dbe_s2);
+      // an llr tile counts in the first pass only, which reads it once
+      step_s3.tag.sbe_count <= ERR_CNT_W'(i_llr_rd_sbe && first_pass_s2)
+                             + ERR_CNT_W'(use_ext_s2 && xw_sbe_s2);
+      step_s3.tag.dbe_count <= ERR_CNT_W'(i_llr_rd_dbe && first_pass_s2)
+                             + ERR_CNT_W'(use_ext_s2 && xw_dbe_s2);
       if (kill) begin
         step_s1.tag.live <= 1'b0;
         step_s2.tag.live <= 1'b0;
@@ -391,6 +451,10 @@ module tnd_tpc_decoder
   // egress reads only while the passes leave the port free
   a_no_write_in_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !clear_done_r |-> !xw_we);
+  a_line_errors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_done |-> (int'(wr_step.tag.sbe_count) <= 2 * VEC_MAX / TILE_DIM)
+               && (int'(wr_step.tag.dbe_count) <= 2 * VEC_MAX / TILE_DIM));
   a_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_rd_en && i_hd_rd_en));
   a_write_once :

@@ -18,6 +18,7 @@ package tnd_tpc_pkg;
   localparam int N_BANKS = 3;
   localparam int BANK_W = 2;
   localparam int PASS_W = 3;
+  localparam int ERR_CNT_W = 6;
 
   // extrinsic and hard-decision word
   localparam int XW_EXT_W = TILE_LLRS * EXT_W;
@@ -85,18 +86,20 @@ package tnd_tpc_pkg;
 
   // one line (four rows or columns) on its way through the engines
   typedef struct packed {
-    logic               live;
-    logic [JOB_W-1:0]   job;
-    logic               long_code;
-    logic [PASS_W-1:0]  pass;
-    logic               final_pass;
-    logic               early_stop;
-    logic [GROUP_W-1:0] line;
-    logic [ALPHA_W-1:0] alpha;
-    logic [BETA_W-1:0]  beta;
-    logic               sbe;
-    logic               dbe;
-    logic               ctrl;
+    logic                 live;
+    logic [JOB_W-1:0]     job;
+    logic                 long_code;
+    logic [PASS_W-1:0]    pass;
+    logic                 final_pass;
+    logic                 early_stop;
+    logic [GROUP_W-1:0]   line;
+    logic [ALPHA_W-1:0]   alpha;
+    logic [BETA_W-1:0]    beta;
+    logic                 sbe;
+    logic                 dbe;
+    logic [ERR_CNT_W-1:0] sbe_count;
+    logic [ERR_CNT_W-1:0] dbe_count;
+    logic                 ctrl;
   } line_tag_t;
 
   // one tile read or written along a line

@@ -73,6 +73,9 @@ module tnd_tpc_seq
     ld_tag = i_step.first ? i_step.tag : ld_tag_q;
     ld_tag.sbe = ld_tag.sbe || i_step.tag.sbe;
     ld_tag.dbe = ld_tag.dbe || i_step.tag.dbe;
+    // errors of the line's reads, at most two a tile
+    ld_tag.sbe_count = (i_step.first ? '0 : ld_tag_q.sbe_count) + i_step.tag.sbe_count;
+    ld_tag.dbe_count = (i_step.first ? '0 : ld_tag_q.dbe_count) + i_step.tag.dbe_count;
     if (i_kill) ld_tag.live = 1'b0;
   end
 

@@ -253,12 +253,35 @@ module tb_tpc_decoder;
   logic                   rd1_half;
   logic [TILE_ADDR_W-1:0] rd1_addr;
   logic                   rd1_dbe;
+  logic                   rd1_first;
+
+  // llr errors planted on the first pass of a codeword, which the decoder counts, and the
+  // pulses it gives; a reset clears both, since a codeword cut short never counts its lines
+  int                     exp_sbe = 0;
+  int                     exp_dbe = 0;
+  int                     got_sbe = 0;
+  int                     got_dbe = 0;
+
+  task automatic check_counts(input string where);
+    repeat (64) @(negedge clk);
+    $display("%s: %0d and %0d llr errors planted on first passes, %0d sbe and %0d dbe pulses", where,
+             exp_sbe, exp_dbe, got_sbe, got_dbe);
+    if (got_sbe != exp_sbe || got_dbe != exp_dbe)
+      fail($sformatf("%s: %0d sbe and %0d dbe pulses for %0d and %0d planted llr errors", where, got_sbe,
+                     got_dbe, exp_sbe, exp_dbe));
+    exp_sbe = 0;
+    exp_dbe = 0;
+    got_sbe = 0;
+    got_dbe = 0;
+  endtask
 
   always @(posedge clk) begin
-    rd1_en   <= rst_n && llr_rd_en;
-    rd1_half <= llr_rd_half;
-    rd1_addr <= llr_rd_addr;
-    rd1_dbe  <= 1'b0;
+    logic sbe_now;
+    rd1_en    <= rst_n && llr_rd_en;
+    rd1_half  <= llr_rd_half;
+    rd1_addr  <= llr_rd_addr;
+    rd1_dbe   <= 1'b0;
+    rd1_first <= half_reads[llr_rd_half] < half_tiles[llr_rd_half];
     if (rst_n && llr_rd_en) begin
       if (half_busy[llr_rd_half] != 2) fail($sformatf("llr read of half %0d, which holds no codeword", llr_rd_half));
       if (int'(llr_rd_addr[7:4]) >= half_n[llr_rd_half] / 4 || int'(llr_rd_addr[3:0]) >= half_n[llr_rd_half] / 4)
@@ -269,9 +292,17 @@ module tb_tpc_decoder;
       last_read[llr_rd_half] <= cycle;
     end
     llr_rd_data <= rd1_en ? llr_mem[rd1_half][rd1_addr] : 'x;
-    // corrected llr errors are counted by assembly, so the decoder must ignore the flag
-    llr_rd_sbe  <= rd1_en && $urandom_range(19) == 0;
+    // a flag on a later pass reads a word the first pass has already counted
+    sbe_now = rd1_en && !rd1_dbe && $urandom_range(19) == 0;
+    llr_rd_sbe  <= sbe_now;
     llr_rd_dbe  <= rd1_en && rd1_dbe;
+    if (rst_n !== 1'b1) begin
+      exp_sbe = 0;
+      exp_dbe = 0;
+    end else begin
+      if (sbe_now && rd1_first) exp_sbe++;
+      if (rd1_en && rd1_dbe && rd1_first) exp_dbe++;
+    end
   end
 
   // hand-over and release
@@ -309,8 +340,15 @@ module tb_tpc_decoder;
       half_busy[release_half] <= 0;
       release_count <= release_count + 1;
     end
-    if (rst_n && (prot.sbe || prot.dbe || prot.tmr_err || prot.fatal))
+    if (rst_n && (prot.tmr_err || prot.fatal))
       fail($sformatf("protection pulse %b without an injected error", prot));
+    if (rst_n !== 1'b1) begin
+      got_sbe = 0;
+      got_dbe = 0;
+    end else begin
+      if (prot.sbe) got_sbe++;
+      if (prot.dbe) got_dbe++;
+    end
   end
 
   // hard-decision reads, data two cycles after the request
@@ -578,6 +616,7 @@ module tb_tpc_decoder;
     end
     if (release_count != cases.size()) fail($sformatf("%0d releases for %0d codewords", release_count, cases.size()));
     total_codewords += cases.size();
+    check_counts("back to back");
 
     // reset in the middle of a codeword, then a codeword offered in the first cycle after reset
     cases.delete();
@@ -617,6 +656,7 @@ module tb_tpc_decoder;
     if (release_count != cases.size()) fail($sformatf("%0d releases for %0d codewords", release_count, cases.size()));
     total_codewords += cases.size();
     total_checks += checks;
+    check_counts("after the reset");
     // back-to-back codewords that mostly stop early, with egress at full rate, so the lines
     // dropped at a stop are in flight while the next codeword starts
     begin
@@ -652,6 +692,7 @@ module tb_tpc_decoder;
         fail($sformatf("only %0d early stops in the back-to-back case", n_early - early_before));
       total_codewords += cases.size();
       total_checks += checks;
+      check_counts("early stop back to back");
     end
 
     // unshortened (64,57)^2 codewords that stop after the first half-iteration, egress pausing
@@ -686,6 +727,7 @@ module tb_tpc_decoder;
                        n_first_half - first_half_before));
       total_codewords += cases.size();
       total_checks += checks;
+      check_counts("behind a pausing egress");
     end
 
     for (int h = 0; h < N_HALF_ITER; h++) begin
