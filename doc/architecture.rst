@@ -211,7 +211,7 @@ registers.
 The Rin store of each decoder engine holds three lines of up to 64 values, so
 it has three entries but 1,152 bits an engine, and it is protected as well.
 Each group of four values is one word with 6 check bits. The test stage
-corrects the two values it reads without reporting, and the output stage,
+corrects the value it reads without reporting, and the output stage,
 which reads every group of a line exactly once, corrects and reports. The
 outcome of an error in each protected queue is in ``doc/interface.rst``
 (Protection).

@@ -146,9 +146,10 @@ Checks not yet in CI
   (commit 9dfb4a6) have been synthesized since their files were split. The
   other units were last checked against gate netlists at commit b200085.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
-  is followed, so in the job table and the LLR memory, whose words are read
-  more than once, an error that is never read can be hidden by an earlier one
-  read again.
+  is followed, so in the job table, whose words are read more than once, an
+  error that is never read can be hidden by an earlier one read again. The
+  LLR memory now counts each error once (``doc/interface.rst``, Error
+  counts), but the ``sbe_llr`` test has not been changed to an exact count.
 * ``.ci/run`` on a clean clone of commit a8c9ec8 ran lint, elab, make test
   (108 tests, about 18 minutes) and make formal in about 23 minutes here, beside a
   sweep of ``make sweep-timing`` on two cores. Its planted-fault step then
@@ -253,10 +254,6 @@ Weaknesses
   the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
   walk's start. Whether timing and carrier recovery keep it at the top level
   has not been checked.
-* Carrier recovery's two cursors each read every link of a symbol chain, so
-  a single-bit error in such a link counts twice in ``CNT_SBE``
-  (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
-  because no link of the burst is read after it.
 * The C model is told only of errors planted in the plan banks and the
   carrier configuration. In the tests that plant errors elsewhere (buffer
   words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,
@@ -359,13 +356,29 @@ Weaknesses
   reciprocal for a count that is not a power of two and was not built.
 * Data queues of at most four words have no code (``doc/architecture.rst``,
   Protection), so an upset there corrupts one data item without a flag.
-* A unit reports at most one single-bit and one double-bit error a cycle, so
-  two errors corrected by different memories or queues of one unit in the same cycle
-  count once in ``CNT_SBE`` or ``CNT_DBE``. The scrub checks of the job table,
+* A unit reports at most one single-bit and one double-bit error a cycle.
+  The decoder holds the surplus of a cycle in a pending count, and carrier
+  recovery, codeword assembly and egress have one counting source each, but
+  in the front-end units and the burst buffer two errors corrected by
+  different memories or queues of one unit in the same cycle still count
+  once in ``CNT_SBE`` or ``CNT_DBE``. The scrub checks of the job table,
   plan banks, extrinsic RAM and payload FIFO report on a line of their own
   and are not merged with functional reads, but the buffer word and page
-  link scrubs still share the burst buffer's line. Making every unit report
-  counts needs a change to ``prot_evt_t`` and every unit.
+  link scrubs still share the burst buffer's line.
+* Every APB read of a carrier configuration word with an error counts it
+  again, because only front-end reads write the word back. One write-back
+  is held at a time, so a second word found with an error within the three
+  cycles of a write-back counts again at its next front-end read. A
+  double-bit error found by a scrub visit of a data memory counts again when
+  a burst reads the word, as the specification requires. No test plants two
+  errors in the same cycle in two memories of the decoder, or a single-bit
+  error in an active carrier configuration word read by many beats, so the
+  pending count and the write-back have run only in ``make
+  unit-tpc_decoder`` (LLR errors) and in the tests listed in
+  ``dv/tb/tests.txt``.
+* The decoder's pending counts saturate at 255 errors each, so a burst of
+  more errors than that within the time they take to drain (one a cycle)
+  is counted short.
 * Setup timing at 480 MHz is measured only before placement, at the slow
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed.
@@ -380,11 +393,17 @@ Weaknesses
   store share is known by class (``doc/architecture.rst``), and whether its
   three banks, the trackers or the four engines exceed what the rates need
   has not been measured.
-* The read tags of carrier recovery and the ``first`` and ``last`` flags of
-  its symbols are held in ``tnd_ecc_fifo`` queues, so a double-bit error in
-  their data bits can still stall carrier recovery or free a page it does
-  not own. Keeping them in triplicated queues was considered and not built.
-* A double-bit error in a read tag of timing or carrier recovery, the lane
+* The line tag of the decoder (job, line, pass, live and the settings of the
+  pass) travels through the sequencer's three-stage delay line and the two
+  write-step registers in plain flops, beside the triplicated tag registers
+  of the stages. An upset there can write a tile of the line to another
+  address or mark another job done. Egress's four-beat payload read-ahead
+  holds beats and their ``dbe`` flag without a code. Neither is a request
+  or tag queue, and neither was changed.
+* No test plants an error in the triplicated queues of carrier recovery or
+  codeword assembly. ``top-queue_sbe`` no longer plants in carrier
+  recovery's read tags, which have no code since they were triplicated.
+* A double-bit error in a read tag of timing recovery, the lane
   and address of a timing recovery symbol word or a buffer symbol write
   address is fatal, and the unit goes on with the word
   as stored or drops it. If the error changed the lane, the link bit or

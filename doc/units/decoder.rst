@@ -221,10 +221,14 @@ forms D, Mc and W for four positions a cycle. The four engines run in lockstep,
 so their outputs form one tile a cycle, which is written with its SECDED bits.
 
 Each engine keeps Rin of three vectors in flops, one word of four values
-and 6 SECDED check bits a group. The test stage corrects the two values it
-reads. The output stage reads every group of a vector once, corrects it and
-reports a single-bit error on ``o_prot.sbe``. A double-bit error there is
-pulsed on ``o_prot.dbe`` and sets ``dbe`` in the codeword's result.
+and 6 SECDED check bits a group. The test stage reads and corrects the value
+at each pattern's correction position. The value at the parity position
+(the last position of the vector) is the same for every pattern, so its
+magnitude is taken from the load stage's input when the last group is loaded
+and held in a register beside the test context. The output stage reads every
+group of a vector once, corrects it and reports a single-bit error on
+``o_prot.sbe``. A double-bit error there is pulsed on ``o_prot.dbe`` and sets
+``dbe`` in the codeword's result.
 
 The read of a tile and the write of its result are 24 + N/4 cycles apart (40
 for N = 64). A pass's reads begin 26 cycles after the previous pass began its

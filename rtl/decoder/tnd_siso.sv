@@ -69,11 +69,10 @@ module tnd_siso
   // three slots later loads the same position into the same bank.
   logic        [  GROUP_ROW_W-1:0]            mem            [N_BANKS * GROUPS];
   logic        [GROUP_CHECK_W-1:0]            ld_check;
-  logic        [        POS_W-1:0]            p1_last_pos;
-  logic        [  GROUP_ROW_W-1:0]            rd_row         [               3];
-  logic        [ GROUP_DATA_W-1:0]            rd_data        [               3];
-  logic        [              2:0]            rd_sbe;
-  logic        [              2:0]            rd_dbe;
+  logic        [  GROUP_ROW_W-1:0]            rd_row         [               2];
+  logic        [ GROUP_DATA_W-1:0]            rd_data        [               2];
+  logic        [              1:0]            rd_sbe;
+  logic        [              1:0]            rd_dbe;
   logic                                       oa_sbe_q;
   logic                                       oa_dbe_q;
 
@@ -91,6 +90,7 @@ module tnd_siso
   logic                                       ts_par_q;
   logic                                       ts_long_q;
   logic        [       BANK_W-1:0]            ts_bank_q;
+  logic        [        MAG_W-1:0]            ts_mag_l_q;
 
   // test pipeline
   logic                                       p1_valid_q;
@@ -103,6 +103,7 @@ module tnd_siso
   lrp_t        [        N_LRP-1:0]            p1_lrp_q;
   logic                                       p1_long_q;
   logic        [       BANK_W-1:0]            p1_bank_q;
+  logic        [        MAG_W-1:0]            p1_mag_l_q;
   logic                                       pb_valid_q;
   logic                                       pb_first_q;
   logic                                       pb_last_q;
@@ -220,11 +221,14 @@ module tnd_siso
       mem[int'(i_ld_bank)*GROUPS+int'(i_ld_group)] <= {ld_check, i_ld_rin};
     end
     if (i_ld_valid && i_ld_last) begin
-      ts_lrp_q  <= ld_lrp_nxt;
-      ts_syn_q  <= ld_syn_nxt;
-      ts_par_q  <= ld_par_nxt;
-      ts_long_q <= i_ld_long;
-      ts_bank_q <= i_ld_bank;
+      ts_lrp_q   <= ld_lrp_nxt;
+      ts_syn_q   <= ld_syn_nxt;
+      ts_par_q   <= ld_par_nxt;
+      ts_long_q  <= i_ld_long;
+      ts_bank_q  <= i_ld_bank;
+      // the parity position is the last of the last group, so its magnitude is kept
+      // from the load rather than read back for every pattern
+      ts_mag_l_q <= rin_mag(i_ld_rin[TILE_DIM-1]);
     end
   end
 
@@ -274,6 +278,7 @@ module tnd_siso
     p1_lrp_q   <= ts_lrp_q;
     p1_long_q  <= ts_long_q;
     p1_bank_q  <= ts_bank_q;
+    p1_mag_l_q <= ts_mag_l_q;
   end
 
   // candidate metric
@@ -302,15 +307,13 @@ module tnd_siso
       .o_check(ld_check)
   );
 
-  // reads: correction position, parity position, output group
+  // reads: correction position, output group
   // Only the output read reports errors, since it reads every group of a
   // vector exactly once.
-  assign p1_last_pos = last_pos(p1_long_q);
-  assign rd_row[0]   = group_row(p1_bank_q, p1_pos_q[POS_W-1:2]);
-  assign rd_row[1]   = group_row(p1_bank_q, p1_last_pos[POS_W-1:2]);
-  assign rd_row[2]   = group_row(op_bank_q, op_group_q);
+  assign rd_row[0] = group_row(p1_bank_q, p1_pos_q[POS_W-1:2]);
+  assign rd_row[1] = group_row(op_bank_q, op_group_q);
 
-  for (genvar r = 0; r < 3; r++) begin : g_rd
+  for (genvar r = 0; r < 2; r++) begin : g_rd
     tnd_secded_dec #(
         .DATA_W(GROUP_DATA_W)
     ) u_rin_dec (
@@ -336,7 +339,7 @@ module tnd_siso
     pb_long_q  <= p1_long_q;
     pb_bank_q  <= p1_bank_q;
     pb_mag_e_q <= rin_mag(group_value(rd_data[0], p1_pos_q[1:0]));
-    pb_mag_l_q <= rin_mag(group_value(rd_data[1], p1_last_pos[1:0]));
+    pb_mag_l_q <= p1_mag_l_q;
   end
 
   always_ff @(posedge i_clk) begin
@@ -466,8 +469,8 @@ module tnd_siso
       o_sbe    <= 1'b0;
       o_dbe    <= 1'b0;
     end else begin
-      oa_sbe_q <= i_op_valid && rd_sbe[2];
-      oa_dbe_q <= i_op_valid && rd_dbe[2];
+      oa_sbe_q <= i_op_valid && rd_sbe[1];
+      oa_dbe_q <= i_op_valid && rd_dbe[1];
       o_sbe    <= oa_sbe_q;
       o_dbe    <= oa_dbe_q;
     end
@@ -496,7 +499,7 @@ module tnd_siso
       best_t                   corr_comp;
 
       pos   = {op_group_q, 2'(k)};
-      value = group_value(rd_data[2], 2'(k));
+      value = group_value(rd_data[1], 2'(k));
       for (int i = 0; i < N_LRP; i++)
       is_lrp[i] = lrp_group_hit[i] && (op_lrp_q[i].pos[1:0] == 2'(k));
       is_last = (pos == last_pos(op_long_q));
@@ -547,7 +550,7 @@ module tnd_siso
   end
 
   logic unused_siso;
-  assign unused_siso = (^op_track_q.corr_count) ^ (^rd_sbe[1:0]) ^ (^rd_dbe[1:0]);
+  assign unused_siso = (^op_track_q.corr_count) ^ rd_sbe[0] ^ rd_dbe[0];
 
 `ifndef SYNTHESIS
   a_lrp_distinct :
