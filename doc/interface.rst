@@ -679,8 +679,8 @@ comes after the close or by the dispatch read of timing or carrier recovery,
 leaves the chain unknown, and its pages are reclaimed when the buffer is next
 idle.
 
-Error counts
-~~~~~~~~~~~~
+Error counts of the back end and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every unit reports at most one single-bit, one double-bit and one fatal
 error a cycle, and the control unit adds the reports of all units in the

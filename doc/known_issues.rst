@@ -149,7 +149,8 @@ Checks not yet in CI
   is followed, so in the job table, whose words are read more than once, an
   error that is never read can be hidden by an earlier one read again. The
   LLR memory now counts each error once (``doc/interface.rst``, Error
-  counts), but the ``sbe_llr`` test has not been changed to an exact count.
+  counts of the back end and control), but the ``sbe_llr`` test has not been
+  changed to an exact count.
 * ``.ci/run`` on a clean clone of commit a8c9ec8 ran lint, elab, make test
   (108 tests, about 18 minutes) and make formal in about 23 minutes here, beside a
   sweep of ``make sweep-timing`` on two cores. Its planted-fault step then
