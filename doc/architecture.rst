@@ -403,23 +403,49 @@ snapshot and close queues (32) and of the capture side's free queue (32)
 follow the worst cases in ``doc/units/buffer.rst`` and have not been
 measured against traffic.
 
-The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
-outside the copies, most of them the Rin store of three banks and the trackers
-of the test stage. By class, the decoder's 9,806 flip-flops outside the copies
-(commit b200085) divide as follows. The Rin store figure follows from the RTL
-widths, and the other two rows are differences of the engine and decoder
-totals above, so they are not a netlist breakdown:
+The four SISO engines of the decoder held 2,315 to 2,334 flip-flops each
+outside the copies at commit b200085, 9,806 for the decoder. The registers
+declared in the RTL outside the copies are listed below by class, for one
+engine and for the decoder outside the engines. Synthesis drops the bits
+that no logic reads (the syndrome column of an LRP after the test context,
+the count of the output tracker), so the netlist holds fewer.
 
-======================================  ==========================================
-Class                                   Flip-flops outside the copies
-======================================  ==========================================
-Rin store (3 banks x 16 groups x 30)    1,440 an engine, 5,760 in all
-rest of the four engines                about 3,550 (LRP, test pipeline, trackers)
-decoder pipeline, sequencer and stop    about 500
-======================================  ==========================================
+======================================================  ======  =====================================
+Class (one engine)                                      Bits    Held for
+======================================================  ======  =====================================
+Rin store, 3 banks x 16 groups x (24 + 6)               1,440   three vectors in flight (load, test,
+                                                                output)
+test tracker and its copy for the output stage          728     vector in test, vector in output
+(2 x 364: best candidate, second, LRP and flip
+minimums, 16-entry correction table)
+LRP sets of the load, test, three test pipeline         408     one vector each
+stages and output (6 x 4 x 17)
+load and test context (syndrome, parity, code,          22      one vector
+bank, parity position magnitude)
+test pipeline control (three stages)                    74      one pattern each
+output stage and outputs                                116     one group
+======================================================  ======  =====================================
 
-No array, queue or datapath of the decoder has been reduced yet, so these
-figures are unchanged.
+Outside the engines the decoder declares about 620 bits: three read step
+registers with their line tags (156), the Rin inputs of a tile (96), the
+extrinsic word read (112), the sequencer's tag delay and write steps (242),
+and single flags. Four engines are the minimum for the rates. A (64,57)^2
+codeword at four iterations takes 2,158 cycles, against the limit of 2,200
+that ``make unit-tpc_decoder`` checks, with every engine busy in every slot,
+so no engine or stage can be shared. The
+three Rin banks follow from the three stages that hold a vector each, and
+the two trackers from the test stage building one vector's result while the
+output stage reads the other's. No queue of the decoder is deeper than one
+vector a stage.
+
+One datapath was repeated more often than needed. The test stage read the
+value at the parity position from the Rin store for every pattern, through a
+48-word multiplexer and a SECDED decoder of its own, although the position
+is the same for the 16 patterns of a vector. Its magnitude is now kept from
+the load in a 5-bit register and carried one stage, so each engine has one
+Rin store read port fewer. The figures of this change and of the line error
+counts added to the tags (12 bits) have not been measured by synthesis yet,
+so the table of units above still gives commit b200085.
 
 Codeword assembly with its LLR memory in ``tnd_cw_llr_mem`` and the scrub
 visit (``make synth-unit-cw_assembly``, commit 7fa1b40) holds 8,631 cells and
