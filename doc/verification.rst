@@ -7,8 +7,9 @@ checks the switch stream with a scoreboard. Stimulus for traffic tests comes
 from a floating-point terminal and channel model in Python
 (``dv/py/terminal.py``). Expected values are taken from
 ``doc/interface.rst`` and the unit pages, never from the design. The TPC
-decoder, the notch bank and the burst buffer also have unit testbenches of
-their own (``dv/units``, run by ``make unit-NAME``).
+decoder, the notch bank, the burst buffer and the chain reader of carrier
+recovery also have unit testbenches of their own (``dv/units``, run by
+``make unit-NAME``).
 
 Testbench
 ---------
@@ -654,6 +655,11 @@ notch_bank    the front-end pipeline entry by entry against a model, scrub token
               mid-traffic, and six tones with CONV_ENGAGE 250, just under the convergence
               measure of a settled zero, so the rounding of the zero average decides the
               engage sample
+cr_reader     the chain reader of carrier recovery on 70 bursts of 0 to 9 pilot blocks over random
+              page chains, with random request acceptance, read latency of 2 to 8 cycles and a
+              random issue stage: the words in the processing order with their first and last
+              entries, every page that holds an entry freed exactly once, every link read exactly
+              once and no voter disagreement
 burst_buffer  page bookkeeping, job order and drop runs against a model of the buffer page, with
               capture, detector, timing and carrier clients; drop runs of one carrier requested
               in consecutive cycles, with the records in use compared with the model's count;
