@@ -323,11 +323,14 @@ Weaknesses
   Larger steps are not tested.
 * Es/N0 and the noise scale are taken from the pilot blocks
   (``doc/units/carrier.rst``). A burst without pilot blocks (fewer than 256
-  data symbols) still uses the unique word, while the timing loop pulls in.
-  The accuracy on the carrier page was measured with the C model only
-  (``make esn0-sweep``), with four bursts a point, and ``top-esn0_accuracy``
-  fails (see Failing tests). The timing loop shifts reset to 3 and 13, which
-  every traffic test uses. No rule ties them to ``agc_target``.
+  data symbols) still uses the unique word, while the timing loop pulls in,
+  and its estimate reads low: a mean error of -3.2 dB and 4.4 dB rms from 10
+  to 20 dB, and -11.9 dB at 30 dB (``make esn0-top``, commit 46b57c9). With
+  one pilot block the estimate spreads by 1.25 dB rms from 10 to 20 dB. The
+  figures of several pilot blocks on the carrier page come from the C model
+  with four bursts a point (``make esn0-sweep``). The timing loop shifts
+  reset to 3 and 13, which every traffic test uses. No rule ties them to
+  ``agc_target``.
 * In the front-end pipeline the context records are voted at every stage, but
   the intermediate results of the arithmetic (products, differences and
   squares between stages) are single copies, so an upset there can still be

@@ -355,8 +355,40 @@ QPSK      -0.16 dB                     0.39 dB, 0.75 dB       20.25 dB
 Above about 20 dB the estimate levels off (26 to 30 dB reported at 30 dB),
 because the residual phase and timing errors of the pilot blocks then exceed
 the channel noise. At 0 and 3 dB the timing loop lost the symbol in some
-bursts and the estimate is not usable. Bursts without pilot blocks and the
-RTL at the top level have not been measured.
+bursts and the estimate is not usable.
+
+Bursts with one pilot block and bursts without one were measured at the top
+level with ``make esn0-top`` (commit 46b57c9). The target runs the C model of
+the whole block, whose header esn0 the top-level tests hold equal to the
+RTL's, on 100 cases built like that of ``top-esn0_accuracy`` (seeds 100 to
+199). Each case sends five bursts a carrier at one Es/N0 from 0 to 30 dB:
+QPSK and 8PSK with code 4 and 16APSK with code 1, which have one pilot block,
+and 16APSK with code 4, which has none. Every burst starts up to half a
+symbol early or late at random, every carrier opens at the AGC target, and
+the timing loop shifts are 3 and 13. The error is the header esn0 less the
+Es/N0 sent, over the bursts that were decoded or failed their CRC, in dB as
+mean / rms / largest:
+
+==========  ======================  ======================  ======================  ======================
+Es/N0       QPSK, NP 1              8PSK, NP 1              16APSK, NP 1            16APSK, NP 0
+==========  ======================  ======================  ======================  ======================
+0 dB        -3.25 / 7.21 / 32.00    -2.91 / 6.82 / 32.00    -2.90 / 6.53 / 32.00    -6.91 / 11.36 / 32.00
+5 dB        -0.15 / 2.02 / 13.00    -0.07 / 1.87 / 13.75    -0.05 / 1.92 / 12.75    -2.07 / 3.09 / 15.50
+10-20 dB    -0.01 / 1.25 / 4.75     +0.06 / 1.25 / 6.75     +0.01 / 1.23 / 6.25     -3.21 / 4.37 / 13.75
+25 dB       -0.49 / 1.84 / 6.75     -0.52 / 1.77 / 6.75     -0.51 / 1.73 / 6.75     -8.23 / 9.48 / 16.50
+30 dB       -2.02 / 3.18 / 7.25     -1.65 / 2.85 / 6.75     -1.79 / 2.98 / 7.75     -11.93 / 13.25 / 22.75
+==========  ======================  ======================  ======================  ======================
+
+The totals of a single 16-symbol pilot block hold 15 symbols of noise, so
+from 10 to 20 dB the estimate spreads by about 1.25 dB rms, without bias and
+whatever the modulation or start offset. At 0 dB 20 to 34 of the 500 bursts
+of each column gave no result, and readings go down to -32 dB. At 30 dB about
+one burst in six has SE <= SQ and reads 31.75 dB, and the others read low.
+Without a pilot block the estimate comes from the unique word, which is
+received while the timing loop pulls in, so it reads low. It reads lowest for
+start offsets from a quarter to three quarters of a sample (mean error -5.1
+dB there against -1.3 dB elsewhere, 10 to 20 dB). ``top-esn0_accuracy``
+holds every burst from 5 dB up to the largest error of its row.
 
 Response
 --------
