@@ -299,7 +299,7 @@ decode on the path from ``i_paddr`` to ``o_prdata`` the control unit missed
 480 MHz by 190 ps between the port delays.
 
 The table gives each unit synthesized alone (``make synth-unit-<unit>``, RTL
-of commit b200085) with the standard-cell area of the slow-corner libraries
+of commit b200085, the decoder of commit eaecfcf) with the standard-cell area of the slow-corner libraries
 without the macros, the flip-flops inside the triplicated copies (TMR) and
 outside them (other), and the worst setup slack at 480 MHz before placement.
 
@@ -315,7 +315,7 @@ tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2     
 tnd_carrier_recovery  55,957        7,471.7      2,622     3,785     +271.7      none
 tnd_demapper          23,345        2,805.3      21        1,139     +389.9      none
 tnd_cw_assembly       6,898         974.3        456       323       +516.7      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
-tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9      4 fakeregfile_128x64
+tnd_tpc_decoder       104,704       13,677.2     2,361     11,206    +233.3      4 fakeregfile_128x64
 tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  ==========  ========================================================
 
@@ -403,49 +403,51 @@ snapshot and close queues (32) and of the capture side's free queue (32)
 follow the worst cases in ``doc/units/buffer.rst`` and have not been
 measured against traffic.
 
-The four SISO engines of the decoder held 2,315 to 2,334 flip-flops each
-outside the copies at commit b200085, 9,806 for the decoder. The registers
-declared in the RTL outside the copies are listed below by class, for one
-engine and for the decoder outside the engines. Synthesis drops the bits
-that no logic reads (the syndrome column of an LRP after the test context,
-the count of the output tracker), so the netlist holds fewer.
+The decoder synthesized alone (``make synth-unit-tpc_decoder``, RTL of commit
+eaecfcf) holds 104,704 cells and 13,677.2 um2, 2,361 flip-flops in copies and
+11,206 outside them, and meets 480 MHz with a worst slack of +233.3 ps,
+on the path from ``i_scrub`` to ``o_scrub_done`` between the port delays.
+The worst path inside the unit has +526.5 ps, and the path from the Rin
+store through its SECDED decoder to the test-stage magnitude register has
++722.3 ps. At commit b200085 the decoder held 9,806 flip-flops outside the
+copies, before the Rin store had check bits. The flip-flops outside the
+copies divide by class as follows:
 
-======================================================  ======  =====================================
-Class (one engine)                                      Bits    Held for
-======================================================  ======  =====================================
-Rin store, 3 banks x 16 groups x (24 + 6)               1,440   three vectors in flight (load, test,
-                                                                output)
-test tracker and its copy for the output stage          728     vector in test, vector in output
-(2 x 364: best candidate, second, LRP and flip
-minimums, 16-entry correction table)
-LRP sets of the load, test, three test pipeline         408     one vector each
-stages and output (6 x 4 x 17)
-load and test context (syndrome, parity, code,          22      one vector
-bank, parity position magnitude)
-test pipeline control (three stages)                    74      one pattern each
-output stage and outputs                                116     one group
-======================================================  ======  =====================================
+======================================================  ==========  ===========================
+Class                                                   Flip-flops  Held for
+======================================================  ==========  ===========================
+Rin store, 3 banks x 16 groups x (24 + 6), four         5,760       three vectors in flight
+engines                                                             (load, test, output)
+test tracker and its copy for the output stage (best    2,892       vector in test, vector
+candidate, second, LRP and flip minimums, 16-entry                  in output
+correction table)
+LRP sets of the load, test, three test pipeline stages  1,088       one vector each
+and output (syndrome columns kept only to the test
+stage, magnitudes to the metric stage)
+load and test context, test pipeline control            333         one vector, one pattern
+output stage and its outputs                            429         one group
+read steps, Rin inputs of a tile, extrinsic word read,  704         one tile or line
+sequencer tag delay and write steps, scrub write-back,
+flags (outside the engines)
+======================================================  ==========  ===========================
 
-Outside the engines the decoder declares about 620 bits: three read step
-registers with their line tags (156), the Rin inputs of a tile (96), the
-extrinsic word read (112), the sequencer's tag delay and write steps (242),
-and single flags. Four engines are the minimum for the rates. A (64,57)^2
-codeword at four iterations takes 2,158 cycles, against the limit of 2,200
-that ``make unit-tpc_decoder`` checks, with every engine busy in every slot,
-so no engine or stage can be shared. The
-three Rin banks follow from the three stages that hold a vector each, and
-the two trackers from the test stage building one vector's result while the
-output stage reads the other's. No queue of the decoder is deeper than one
-vector a stage.
+Four engines are the minimum for the rates. A (64,57)^2 codeword at four
+iterations takes 2,158 cycles, against the limit of 2,200 that ``make
+unit-tpc_decoder`` checks, with every engine busy in every slot, so no
+engine or stage can be shared. The three Rin banks follow from the three
+stages that hold a vector each, and the two trackers from the test stage
+building one vector's result while the output stage reads the other's. No
+queue of the decoder is deeper than one vector a stage.
 
 One datapath was repeated more often than needed. The test stage read the
 value at the parity position from the Rin store for every pattern, through a
 48-word multiplexer and a SECDED decoder of its own, although the position
 is the same for the 16 patterns of a vector. Its magnitude is now kept from
 the load in a 5-bit register and carried one stage, so each engine has one
-Rin store read port fewer. The figures of this change and of the line error
-counts added to the tags (12 bits) have not been measured by synthesis yet,
-so the table of units above still gives commit b200085.
+Rin store read port fewer. The line tags carry 12 more bits since commit
+db0592c, the error counts of their reads (``doc/units/decoder.rst``). Neither
+change was synthesized on its own, so their share of the figures above is
+not known.
 
 Codeword assembly with its LLR memory in ``tnd_cw_llr_mem`` and the scrub
 visit (``make synth-unit-cw_assembly``, commit 7fa1b40) holds 8,631 cells and

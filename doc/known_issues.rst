@@ -142,9 +142,12 @@ Checks not yet in CI
   only as the sum of the units synthesized alone. ``make synth-assemble`` has
   not been run to the end, so the paths between units are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
-  by name, but only the burst buffer (commit 2c93a7a) and codeword assembly
-  (commit 9dfb4a6) have been synthesized since their files were split. The
-  other units were last checked against gate netlists at commit b200085.
+  by name, but only the burst buffer (commit 2c93a7a), codeword assembly
+  (commit 9dfb4a6) and the decoder (commit eaecfcf) have been synthesized
+  since their files were split. The other units were last checked against
+  gate netlists at commit b200085. The classes of the new registers of
+  carrier recovery and the control unit have not been checked against a
+  netlist.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table, whose words are read more than once, an
   error that is never read can be hidden by an earlier one read again. The
@@ -391,12 +394,12 @@ Weaknesses
   with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
-* The decoder's 9,806 flip-flops outside the copies (commit b200085) have
-  not been reduced, and ``make synth-unit-tpc_decoder`` has not been run
-  since the result flag ``ctrl`` was added to the line tag. Only the Rin
-  store share is known by class (``doc/architecture.rst``), and whether its
-  three banks, the trackers or the four engines exceed what the rates need
-  has not been measured.
+* The decoder holds 11,206 flip-flops outside the copies (commit eaecfcf,
+  ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
+  the Rin store gained its check bits since. Only the second Rin store read
+  of each engine was removed. The three Rin banks and the two trackers of
+  each engine are what the three engine stages need at one vector a slot
+  (``doc/architecture.rst``), and no reduction of them was found.
 * The line tag of the decoder (job, line, pass, live and the settings of the
   pass) travels through the sequencer's three-stage delay line and the two
   write-step registers in plain flops, beside the triplicated tag registers
@@ -436,11 +439,12 @@ Weaknesses
   ``doc/architecture.rst`` from the widths declared in the RTL, not from a
   netlist. ``make synth-unit-ingress`` and ``make synth-unit-notch_bank`` have
   not been run after the split.
-* The queue decoders sit in paths that have not been synthesized since they
-  were added: a 512-bit decoder between the buffer port's symbol write queue
-  and the RAM stage register, and a 24-bit decoder between the Rin store and
-  the test-stage magnitude registers of each decoder engine. Their timing at
-  480 MHz is not known, and the decoder's +586 ps slack predates them.
+* The 512-bit queue decoder between the buffer port's symbol write queue and
+  the RAM stage register has not been synthesized since it was added, so
+  its timing at 480 MHz is not known. The 24-bit decoder between the Rin
+  store and the test-stage magnitude register of each decoder engine meets
+  480 MHz with +722.3 ps (commit eaecfcf, from the netlist of ``make
+  synth-unit-tpc_decoder``, before placement).
 * ``UW_THRESHOLD`` and the UW symbols are read when the correlator takes the
   burst's request. The C model takes them when an idle correlator would, one
   cycle after the request, so the model can differ for a switch that lands
