@@ -182,10 +182,12 @@ timing recovery      read tags                        16     4 + 4           SEC
 timing recovery      symbol words to the buffer       4      512             none
 timing recovery      lane and address of those words  4      14 + 6          SECDED
 carrier recovery     read tags                        8      12              TMR
-carrier recovery     returned words                   4      522             none
+carrier recovery     returned words                   4      512             none
+carrier recovery     entry range of those words       4      10              TMR
 carrier recovery     symbols to the demapper          4      29 + 7          SECDED
 carrier recovery     first and last of those symbols  4      2               TMR
-codeword assembly    LLR beats                        2      35              none
+codeword assembly    LLRs of the queued beats         2      20              none
+codeword assembly    framing, job and code of beats   2      15              TMR
 decoder engine       Rin store, three lines of 16     48     24 + 6          SECDED
 decoder sequencer    line tag delay                   3      31              none
 egress               hard-decision line buffer        2      4 x 64          none
@@ -194,9 +196,10 @@ egress               payload read-ahead               4      65              non
 
 Every queue on the list with more than four words, and every request or tag
 queue, carries SECDED or is triplicated, and all the SECDED queues but the Rin
-store are ``tnd_ecc_fifo`` instances. The carrier recovery tags and symbol
-flags are triplicated because a double-bit error there would leave the unit
-unable to tell which cursor, word or symbol ends a burst. The symbol write queue of the buffer port keeps
+store are ``tnd_ecc_fifo`` instances. The carrier recovery tags, word ranges and symbol
+flags and the framing fields of the assembly beats are triplicated because a
+double-bit error there would leave the unit unable to tell which cursor, word
+or symbol ends a burst. The symbol write queue of the buffer port keeps
 the address and the data under codes of their own, so a data word with a
 double-bit error is still written to its own address, with two check bits
 inverted, and its reader sees the error. The carrier recovery symbol queue
@@ -208,7 +211,7 @@ registers.
 The Rin store of each decoder engine holds three lines of up to 64 values, so
 it has three entries but 1,152 bits an engine, and it is protected as well.
 Each group of four values is one word with 6 check bits. The test stage
-corrects the two values it reads without reporting, and the output stage,
+corrects the value it reads without reporting, and the output stage,
 which reads every group of a line exactly once, corrects and reports. The
 outcome of an error in each protected queue is in ``doc/interface.rst``
 (Protection).
@@ -296,7 +299,7 @@ decode on the path from ``i_paddr`` to ``o_prdata`` the control unit missed
 480 MHz by 190 ps between the port delays.
 
 The table gives each unit synthesized alone (``make synth-unit-<unit>``, RTL
-of commit b200085) with the standard-cell area of the slow-corner libraries
+of commit b200085, the decoder of commit eaecfcf) with the standard-cell area of the slow-corner libraries
 without the macros, the flip-flops inside the triplicated copies (TMR) and
 outside them (other), and the worst setup slack at 480 MHz before placement.
 
@@ -313,7 +316,7 @@ tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2     
 tnd_carrier_recovery  55,957        7,471.7      2,622     3,785     +271.7      none
 tnd_demapper          23,345        2,805.3      21        1,139     +389.9      none
 tnd_cw_assembly       6,898         974.3        456       323       +516.7      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
-tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9      4 fakeregfile_128x64
+tnd_tpc_decoder       104,704       13,677.2     2,361     11,206    +233.3      4 fakeregfile_128x64
 tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
 ====================  ============  ===========  ========  ========  ==========  ========================================================
 
@@ -434,23 +437,51 @@ free-job register file: 173,953 cells and 23,467.0 um2, 7,134 flip-flops in
 copies and 16,814 outside them, and a worst setup slack of +42.7 ps at 480
 MHz.
 
-The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
-outside the copies, most of them the Rin store of three banks and the trackers
-of the test stage. By class, the decoder's 9,806 flip-flops outside the copies
-(commit b200085) divide as follows. The Rin store figure follows from the RTL
-widths, and the other two rows are differences of the engine and decoder
-totals above, so they are not a netlist breakdown:
+The decoder synthesized alone (``make synth-unit-tpc_decoder``, RTL of commit
+eaecfcf) holds 104,704 cells and 13,677.2 um2, 2,361 flip-flops in copies and
+11,206 outside them, and meets 480 MHz with a worst slack of +233.3 ps,
+on the path from ``i_scrub`` to ``o_scrub_done`` between the port delays.
+The worst path inside the unit has +526.5 ps, and the path from the Rin
+store through its SECDED decoder to the test-stage magnitude register has
++722.3 ps. At commit b200085 the decoder held 9,806 flip-flops outside the
+copies, before the Rin store had check bits. The flip-flops outside the
+copies divide by class as follows:
 
-======================================  ==========================================
-Class                                   Flip-flops outside the copies
-======================================  ==========================================
-Rin store (3 banks x 16 groups x 30)    1,440 an engine, 5,760 in all
-rest of the four engines                about 3,550 (LRP, test pipeline, trackers)
-decoder pipeline, sequencer and stop    about 500
-======================================  ==========================================
+======================================================  ==========  ===========================
+Class                                                   Flip-flops  Held for
+======================================================  ==========  ===========================
+Rin store, 3 banks x 16 groups x (24 + 6), four         5,760       three vectors in flight
+engines                                                             (load, test, output)
+test tracker and its copy for the output stage (best    2,892       vector in test, vector
+candidate, second, LRP and flip minimums, 16-entry                  in output
+correction table)
+LRP sets of the load, test, three test pipeline stages  1,088       one vector each
+and output (syndrome columns kept only to the test
+stage, magnitudes to the metric stage)
+load and test context, test pipeline control            333         one vector, one pattern
+output stage and its outputs                            429         one group
+read steps, Rin inputs of a tile, extrinsic word read,  704         one tile or line
+sequencer tag delay and write steps, scrub write-back,
+flags (outside the engines)
+======================================================  ==========  ===========================
 
-No array, queue or datapath of the decoder has been reduced yet, so these
-figures are unchanged.
+Four engines are the minimum for the rates. A (64,57)^2 codeword at four
+iterations takes 2,158 cycles, against the limit of 2,200 that ``make
+unit-tpc_decoder`` checks, with every engine busy in every slot, so no
+engine or stage can be shared. The three Rin banks follow from the three
+stages that hold a vector each, and the two trackers from the test stage
+building one vector's result while the output stage reads the other's. No
+queue of the decoder is deeper than one vector a stage.
+
+One datapath was repeated more often than needed. The test stage read the
+value at the parity position from the Rin store for every pattern, through a
+48-word multiplexer and a SECDED decoder of its own, although the position
+is the same for the 16 patterns of a vector. Its magnitude is now kept from
+the load in a 5-bit register and carried one stage, so each engine has one
+Rin store read port fewer. The line tags carry 12 more bits since commit
+db0592c, the error counts of their reads (``doc/units/decoder.rst``). Neither
+change was synthesized on its own, so their share of the figures above is
+not known.
 
 Codeword assembly with its LLR memory in ``tnd_cw_llr_mem`` and the scrub
 visit (``make synth-unit-cw_assembly``, commit 7fa1b40) holds 8,631 cells and

@@ -551,7 +551,6 @@ timing recovery read tag     the response goes with ``dbe`` set to the lane the 
                              that lane's burst carries ``dbe``
 timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
                              stored lane
-carrier recovery read tag    the burst in carrier recovery carries ``dbe``                              yes
 UW correlator request word   no buffer read, and the burst of the tag word's job ends with one dropped   yes
                              header of cause 6 and ``dbe``
 UW correlator request tag    the request is served from its request word, no header flag                no
@@ -560,6 +559,26 @@ UW correlator spill request  the not-detected answer goes to the job of the othe
 ===========================  =========================================================================  =====
 
 A fatal error is also counted in ``CNT_FATAL`` and sets ``IRQ_STATUS.FATAL``.
+
+Carrier recovery keeps its read tags, the entry range of every returned word
+and the ``first`` and ``last`` flags of its symbols in triplicated queues. An
+upset there is masked and repaired like one in any state flip-flop and counts
+once in ``CNT_TMR``. Its symbol queue holds only I, Q and the noise scale,
+because job, modulation, code and ring ratio are taken from the burst in
+progress. A double-bit error in a queue of carrier recovery therefore never
+stalls it and never frees a page it does not own. Its read requests wait in
+the buffer's read request queue (table above). A word request with a
+double-bit error is answered with an uncorrectable word, and the burst is
+decoded with ``dbe`` set. A link request with a double-bit error is answered
+as a broken link, and the burst ends with exactly one dropped header of cause
+6 with ``dbe`` set, as for a page link error below. Either request error
+counts once in ``CNT_DBE`` and once in ``CNT_FATAL``.
+
+Codeword assembly keeps ``first``, ``last``, job, code and ``n_bits`` of its
+two queued LLR beats in a triplicated queue beside the LLRs, which have no
+code. The decoder and egress have no request or tag queue. The decoder's Rin
+store holds LLR sums only (table above), and egress queues payload data only,
+in the payload FIFO and its four-beat read-ahead.
 
 The UW correlator keeps the job and carrier of every waiting request twice,
 in the request word and in a tag word with a code of its own, and a spilled
@@ -663,6 +682,52 @@ the symbol chain. An error found in between, by a detection result that
 comes after the close or by the dispatch read of timing or carrier recovery,
 leaves the chain unknown, and its pages are reclaimed when the buffer is next
 idle.
+
+Error counts of the back end and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit reports at most one single-bit, one double-bit and one fatal
+error a cycle, and the control unit adds the reports of all units in the
+cycle. A unit with several memories or queues that can find errors in one
+cycle holds the surplus in a pending count and reports it in the following
+cycles. The counting rules of the back end and the control unit are:
+
+=================================  ==================================================================
+Memory or queue                    Counted
+=================================  ==================================================================
+buffer words and page links read   by the buffer at each read; carrier recovery reads every word and
+by carrier recovery                every link of a chain once (``doc/units/carrier.rst``)
+carrier recovery symbol queue      when the symbol leaves
+triplicated queues of carrier      in ``CNT_TMR``, once
+recovery and assembly
+LLR memory                         by the decoder, on the reads of the codeword's first pass, one
+                                   read a tile; reads of later passes do not count
+decoder settings memory            once, at the hand-over, for both reads of the row
+extrinsic and hard-decision RAM    when the line that read the word writes its results, or when
+                                   egress reads the word; a line dropped by an early stop counts
+                                   nothing
+decoder Rin store                  when the output stage reads the group
+payload FIFO                       when the beat is read
+carrier configuration              at the first front-end read that finds it, see below; every APB
+                                   read counts again
+=================================  ==================================================================
+
+The decoder holds its surplus in pending counts of up to 255 single-bit and
+255 double-bit errors. Codeword assembly, carrier recovery and egress each
+have one counting source. The control unit reports up to two single-bit and
+two double-bit errors a cycle of the carrier configuration (a front-end read
+and an APB read) besides its scrub visit.
+
+A single-bit error found by a front-end read of the carrier configuration is
+written back corrected in the same way as a double-bit error is rewritten as
+zero (see above), so it counts once. Reads of the word before the write-back
+lands are not counted again. One write-back is held at a time, so a second
+word found with an error while one is held counts again at its next read.
+
+A scrub visit counts what it finds on its own report. A single-bit error it
+finds is written back, so a later read does not count it, unless the read
+comes before the write-back. A double-bit error it finds is not repaired and
+counts again when a burst reads the word, as the outcome above requires.
 
 Burst buffer errors
 ~~~~~~~~~~~~~~~~~~~

@@ -143,16 +143,20 @@ Checks not yet in CI
   not been run to the end, so the paths between units are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
-  (commit 9dfb4a6) and the burst detector (commit 80fd123, see the report's
-  failure below) have been synthesized since their files were split. The
-  classes of ``tnd_ingress_admit`` and of the notch bank's context RAM and
-  preparation stage were written from the register names of a run at
-  e7295da, and ingress has not been checked against a netlist since. The
-  other units were last checked against gate netlists at commit b200085.
+  (commit 9dfb4a6), the burst detector (commit 80fd123, see the report's
+  failure below) and the decoder (commit eaecfcf) have been synthesized since
+  their files were split. The classes of ``tnd_ingress_admit`` and of the
+  notch bank's context RAM and preparation stage were written from the
+  register names of a run at e7295da, and ingress has not been checked
+  against a netlist since. The classes of the new registers of carrier
+  recovery and the control unit have not been checked against a netlist.
+  The other units were last checked against gate netlists at commit b200085.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
-  is followed, so in the job table and the LLR memory, whose words are read
-  more than once, an error that is never read can be hidden by an earlier one
-  read again.
+  is followed, so in the job table, whose words are read more than once, an
+  error that is never read can be hidden by an earlier one read again. The
+  LLR memory now counts each error once (``doc/interface.rst``, Error
+  counts of the back end and control), but the ``sbe_llr`` test has not been
+  changed to an exact count.
 * ``.ci/run`` on a clean clone of commit a8c9ec8 ran lint, elab, make test
   (108 tests, about 18 minutes) and make formal in about 23 minutes here, beside a
   sweep of ``make sweep-timing`` on two cores. Its planted-fault step then
@@ -261,10 +265,6 @@ Weaknesses
   the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
   walk's start. Whether timing and carrier recovery keep it at the top level
   has not been checked.
-* Carrier recovery's two cursors each read every link of a symbol chain, so
-  a single-bit error in such a link counts twice in ``CNT_SBE``
-  (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
-  because no link of the burst is read after it.
 * The C model is told only of errors planted in the plan banks and the
   carrier configuration. In the tests that plant errors elsewhere (buffer
   words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,
@@ -333,11 +333,14 @@ Weaknesses
   Larger steps are not tested.
 * Es/N0 and the noise scale are taken from the pilot blocks
   (``doc/units/carrier.rst``). A burst without pilot blocks (fewer than 256
-  data symbols) still uses the unique word, while the timing loop pulls in.
-  The accuracy on the carrier page was measured with the C model only
-  (``make esn0-sweep``), with four bursts a point, and ``top-esn0_accuracy``
-  fails (see Failing tests). The timing loop shifts reset to 3 and 13, which
-  every traffic test uses. No rule ties them to ``agc_target``.
+  data symbols) still uses the unique word, while the timing loop pulls in,
+  and its estimate reads low: a mean error of -3.2 dB and 4.4 dB rms from 10
+  to 20 dB, and -11.9 dB at 30 dB (``make esn0-top``, commit 46b57c9). With
+  one pilot block the estimate spreads by 1.25 dB rms from 10 to 20 dB. The
+  figures of several pilot blocks on the carrier page come from the C model
+  with four bursts a point (``make esn0-sweep``). The timing loop shifts
+  reset to 3 and 13, which every traffic test uses. No rule ties them to
+  ``agc_target``.
 * In the front-end pipeline the context records, the entry control and the
   carrier settings are voted at every stage, but the intermediate results of
   the arithmetic (products, differences and squares between stages), the
@@ -371,11 +374,13 @@ Weaknesses
 * Data queues of at most four words have no code (``doc/architecture.rst``,
   Protection), so an upset there corrupts one data item without a flag.
 * A unit reports at most one single-bit and one double-bit error a cycle.
-  The burst buffer and the UW correlator hold the rest in pending counts, so
-  their errors all count. The other units do not, so two errors corrected by
-  different memories or queues of one of them in the same cycle count once.
-  The burst detector also merges the events of the sequencer, the plan store
-  and the correlator of one cycle into one.
+  The burst buffer, the UW correlator and the decoder hold the rest in
+  pending counts, so their errors all count, and carrier recovery, codeword
+  assembly and egress have one counting source each. In the front-end units
+  two errors corrected by different memories or queues of one unit in the
+  same cycle still count once in ``CNT_SBE`` or ``CNT_DBE``, and the burst
+  detector merges the events of the sequencer, the plan store and the
+  correlator of one cycle into one.
 * Some errors still count more than once: a double-bit error in a sample word
   read by both the UW correlator and timing recovery, a double-bit error that
   the scrubber finds in a buffer word, page link or job row and a reader
@@ -384,6 +389,20 @@ Weaknesses
   a drop run record read at a join and again when egress seals the run. A
   job row is written back after a read that finds an error, and a page link
   written broken by a link write queue is not counted again by its reader.
+* Every APB read of a carrier configuration word with an error counts it
+  again, because only front-end reads write the word back. One write-back
+  is held at a time, so a second word found with an error within the three
+  cycles of a write-back counts again at its next front-end read. A
+  double-bit error found by a scrub visit of a data memory counts again when
+  a burst reads the word, as the specification requires. No test plants two
+  errors in the same cycle in two memories of the decoder, or a single-bit
+  error in an active carrier configuration word read by many beats, so the
+  pending count and the write-back have run only in ``make
+  unit-tpc_decoder`` (LLR errors) and in the tests listed in
+  ``dv/tb/tests.txt``.
+* The decoder's pending counts saturate at 255 errors each, so a burst of
+  more errors than that within the time they take to drain (one a cycle)
+  is counted short.
 * Setup timing at 480 MHz is measured only before placement, at the slow
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed.
@@ -394,17 +413,23 @@ Weaknesses
   port (see above). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
-* The decoder's 9,806 flip-flops outside the copies (commit b200085) have
-  not been reduced, and ``make synth-unit-tpc_decoder`` has not been run
-  since the result flag ``ctrl`` was added to the line tag. Only the Rin
-  store share is known by class (``doc/architecture.rst``), and whether its
-  three banks, the trackers or the four engines exceed what the rates need
-  has not been measured.
-* The read tags of carrier recovery and the ``first`` and ``last`` flags of
-  its symbols are held in ``tnd_ecc_fifo`` queues, so a double-bit error in
-  their data bits can still stall carrier recovery or free a page it does
-  not own. Keeping them in triplicated queues was considered and not built.
-* A double-bit error in a read tag of timing or carrier recovery, the lane
+* The decoder holds 11,206 flip-flops outside the copies (commit eaecfcf,
+  ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
+  the Rin store gained its check bits since. Only the second Rin store read
+  of each engine was removed. The three Rin banks and the two trackers of
+  each engine are what the three engine stages need at one vector a slot
+  (``doc/architecture.rst``), and no reduction of them was found.
+* The line tag of the decoder (job, line, pass, live and the settings of the
+  pass) travels through the sequencer's three-stage delay line and the two
+  write-step registers in plain flops, beside the triplicated tag registers
+  of the stages. An upset there can write a tile of the line to another
+  address or mark another job done. Egress's four-beat payload read-ahead
+  holds beats and their ``dbe`` flag without a code. Neither is a request
+  or tag queue, and neither was changed.
+* No test plants an error in the triplicated queues of carrier recovery or
+  codeword assembly. ``top-queue_sbe`` no longer plants in carrier
+  recovery's read tags, which have no code since they were triplicated.
+* A double-bit error in a read tag of timing recovery, the lane
   and address of a timing recovery symbol word or a buffer symbol write
   address is fatal, and the unit goes on with the word
   as stored or drops it. If the error changed the lane, the link bit or
@@ -434,11 +459,12 @@ Weaknesses
   registers outside the copies are listed by class in
   ``doc/architecture.rst`` from the widths declared in the RTL, not from a
   netlist. ``make synth-unit-ingress`` has not been run on the new records.
-* The queue decoders sit in paths that have not been synthesized since they
-  were added: a 512-bit decoder between the buffer port's symbol write queue
-  and the RAM stage register, and a 24-bit decoder between the Rin store and
-  the test-stage magnitude registers of each decoder engine. Their timing at
-  480 MHz is not known, and the decoder's +586 ps slack predates them.
+* The 512-bit queue decoder between the buffer port's symbol write queue and
+  the RAM stage register has not been synthesized since it was added, so
+  its timing at 480 MHz is not known. The 24-bit decoder between the Rin
+  store and the test-stage magnitude register of each decoder engine meets
+  480 MHz with +722.3 ps (commit eaecfcf, from the netlist of ``make
+  synth-unit-tpc_decoder``, before placement).
 * ``UW_THRESHOLD`` and the UW symbols are read when the correlator takes the
   burst's request. The C model takes them when an idle correlator would, one
   cycle after the request, so the model can differ for a switch that lands

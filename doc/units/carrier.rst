@@ -59,9 +59,20 @@ follow the processing order below, so a pilot block is read before the data
 segment that precedes it in the chain. At most four word reads are
 outstanding or buffered.
 
+Each link of the chain is read once. When a link response arrives and the
+other cursor is on the link's page or an earlier one, the returned page is
+also pushed into a link queue (8 x 11, triplicated). A cursor that needs a
+link the other cursor has already passed issues no read. It waits until every
+read of the burst has returned and then moves to the page at the head of the
+link queue, which it pops. The wait stands in for the link response, so the
+page it leaves is freed under the same rule as below. The link queue is
+emptied when a burst starts. At most five links are queued, because a pilot
+block lies at most five pages past the end of the data segment before it.
+
 When a cursor moves off page p and the other cursor is already on a later page
 of the chain, p is freed with one ``o_page_free`` pulse (head = tail = p). The
-move happens on the link response, which arrives after every word of p. When
+move happens on the link response, or from the link queue once the reads have
+returned, so after every word of p has arrived. When
 all reads of the burst have returned, the pages from the rear cursor's page to
 the front cursor's page are freed with one pulse (head = rear page, tail =
 front page, a single page when both are on it). Every page of the burst is
@@ -69,7 +80,8 @@ thus freed exactly once.
 
 The SECDED flags of every word response are ORed into ``o_rsp.sbe`` and
 ``o_rsp.dbe``. The buffer counts its own errors, so they are not pulsed on
-``o_prot``.
+``o_prot``. Every word and every link of the chain is read once, so each
+error in them is counted once.
 
 A link response with ``dbe`` cannot be followed. The cursor stays on its page
 (later reads of that cursor return the same page's words), ``o_rsp.dbe`` and
@@ -82,16 +94,22 @@ stays on its page, so the buffer reports the error once. The burst still
 sends its full number of symbols, and the buffer drops it when the response
 arrives.
 
-The read tags (8 x 12) are held in a triplicated queue. The symbols towards
-the demapper are held in a four-word ``tnd_ecc_fifo`` of I, Q, noise_shift
-and noise_mant (29 data bits), beside a triplicated queue of their ``first``
-and ``last`` flags. ``o_sym`` takes job, modulation, code and ring_ratio from
-the burst in progress, because the queue drains before the next job is
-accepted. A single-bit error in the symbol queue is corrected and pulsed on
-``o_prot.sbe``. A symbol that leaves with a double-bit error goes out as read,
-sets ``o_rsp.dbe`` and pulses ``o_prot.dbe``. ``o_rsp`` waits until the
-symbol queue has drained, so it carries the flags of every symbol of its
-burst.
+The read tags (8 x 12), the link queue and the first and last entry of every
+returned word (4 x 10) are held in triplicated queues (``tnd_tmr_fifo``). Every word of such
+a queue is a ``tnd_tmr_reg``, so an upset of any number of bits in one copy is
+outvoted and repaired in the next cycle and counts once in ``CNT_TMR``. The
+512 data bits of the returned words are a data queue of four words without a
+code. The symbols towards the demapper are held in a four-word
+``tnd_ecc_fifo`` of I, Q, noise_shift and noise_mant (29 data bits), beside a
+triplicated queue of their ``first`` and ``last`` flags. ``o_sym`` takes job,
+modulation, code and ring_ratio from the burst in progress, because the queue
+drains before the next job is accepted. A single-bit error in the symbol
+queue is corrected and pulsed on ``o_prot.sbe`` when the symbol leaves. A
+symbol that leaves with a double-bit error goes out as read, sets
+``o_rsp.dbe`` and pulses ``o_prot.dbe``. No read, page release or symbol
+framing is steered by a word with a code, so a double-bit error in a queue of
+the unit never stalls it or frees a page. ``o_rsp`` waits until the symbol
+queue has drained, so it carries the flags of every symbol of its burst.
 
 Processing order
 ----------------
@@ -337,8 +355,40 @@ QPSK      -0.16 dB                     0.39 dB, 0.75 dB       20.25 dB
 Above about 20 dB the estimate levels off (26 to 30 dB reported at 30 dB),
 because the residual phase and timing errors of the pilot blocks then exceed
 the channel noise. At 0 and 3 dB the timing loop lost the symbol in some
-bursts and the estimate is not usable. Bursts without pilot blocks and the
-RTL at the top level have not been measured.
+bursts and the estimate is not usable.
+
+Bursts with one pilot block and bursts without one were measured at the top
+level with ``make esn0-top`` (commit 46b57c9). The target runs the C model of
+the whole block, whose header esn0 the top-level tests hold equal to the
+RTL's, on 100 cases built like that of ``top-esn0_accuracy`` (seeds 100 to
+199). Each case sends five bursts a carrier at one Es/N0 from 0 to 30 dB:
+QPSK and 8PSK with code 4 and 16APSK with code 1, which have one pilot block,
+and 16APSK with code 4, which has none. Every burst starts up to half a
+symbol early or late at random, every carrier opens at the AGC target, and
+the timing loop shifts are 3 and 13. The error is the header esn0 less the
+Es/N0 sent, over the bursts that were decoded or failed their CRC, in dB as
+mean / rms / largest:
+
+==========  ======================  ======================  ======================  ======================
+Es/N0       QPSK, NP 1              8PSK, NP 1              16APSK, NP 1            16APSK, NP 0
+==========  ======================  ======================  ======================  ======================
+0 dB        -3.25 / 7.21 / 32.00    -2.91 / 6.82 / 32.00    -2.90 / 6.53 / 32.00    -6.91 / 11.36 / 32.00
+5 dB        -0.15 / 2.02 / 13.00    -0.07 / 1.87 / 13.75    -0.05 / 1.92 / 12.75    -2.07 / 3.09 / 15.50
+10-20 dB    -0.01 / 1.25 / 4.75     +0.06 / 1.25 / 6.75     +0.01 / 1.23 / 6.25     -3.21 / 4.37 / 13.75
+25 dB       -0.49 / 1.84 / 6.75     -0.52 / 1.77 / 6.75     -0.51 / 1.73 / 6.75     -8.23 / 9.48 / 16.50
+30 dB       -2.02 / 3.18 / 7.25     -1.65 / 2.85 / 6.75     -1.79 / 2.98 / 7.75     -11.93 / 13.25 / 22.75
+==========  ======================  ======================  ======================  ======================
+
+The totals of a single 16-symbol pilot block hold 15 symbols of noise, so
+from 10 to 20 dB the estimate spreads by about 1.25 dB rms, without bias and
+whatever the modulation or start offset. At 0 dB 20 to 34 of the 500 bursts
+of each column gave no result, and readings go down to -32 dB. At 30 dB about
+one burst in six has SE <= SQ and reads 31.75 dB, and the others read low.
+Without a pilot block the estimate comes from the unique word, which is
+received while the timing loop pulls in, so it reads low. It reads lowest for
+start offsets from a quarter to three quarters of a sample (mean error -5.1
+dB there against -1.3 dB elsewhere, 10 to 20 dB). ``top-esn0_accuracy``
+holds every burst from 5 dB up to the largest error of its row.
 
 Response
 --------
