@@ -60,13 +60,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        plan does not hold the entries the sweep now drops with cause 9 or 10
        in a superframe that a tick ends early, so it reports those headers as
        unplanned. The design and the C model agree on them.
-   * - top-plan_errors
-     - The test predates the sweep and expects no header for the entries of
-       carrier 2 in a superframe in which the carrier takes no sample, which
-       the design now drops with cause 10 as ``doc/interface.rst`` (Entries
-       not reached) asks. It also stops on the sweep's assertion that no tick
-       comes during a sweep, because it ticks faster than the block's least
-       tick period of 2,048 cycles.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
@@ -98,14 +91,16 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
 Checks not yet in CI
 --------------------
 
-* ``make coverage`` is not in CI, because four of its 50 cover points are
-  never hit: cause 3 (plan overlap), cause 4 (plan unsorted), a run of page
-  grants on consecutive cycles and a scrub visit of the carrier
-  configuration. The suite with coverage on (``make test COVERAGE=1`` on
-  commit b7b30a1, without the tests that failed in that run) reaches
-  98.3 % of the RTL's lines and 94.6 % of its branches. ``top-plan_errors``,
-  which plans the overlap and unsorted cases, is a known failure, and a
-  failing test writes no coverage data. The cover points of the test plan
+* ``make coverage`` is not in CI, because four of its 50 cover points were
+  never hit in its last run: cause 3 (plan overlap), cause 4 (plan
+  unsorted), a run of page grants on consecutive cycles and a scrub visit of
+  the carrier configuration. The suite with coverage on (``make test
+  COVERAGE=1`` on commit b7b30a1, without the tests that failed in that run)
+  reaches 98.3 % of the RTL's lines and 94.6 % of its branches. In that run
+  ``top-plan_errors``, which plans the overlap and unsorted cases, failed,
+  and a failing test writes no coverage data. It passes now, but the suite
+  has not been run with coverage since, so whether the two cover points are
+  hit has not been measured. The cover points of the test plan
   that are not yet written as cover properties are listed in
   ``doc/verification.rst`` (Cover points), and errors are covered per
   protection source, not per memory.
@@ -427,9 +422,9 @@ Weaknesses
   model when the capture closes. A BIAS write between the two may give the
   design and the model different values, which the specification allows.
   ``top-bias_write`` writes BIAS only before the captures close.
-* ``top-not_reached`` and ``top-plan_errors`` were written before the sweep
-  and fail (see Failing tests). Every other traffic test passes with the
-  design's and the model's sweep.
+* ``top-not_reached`` was written before the sweep and fails (see Failing
+  tests). Every other traffic test passes with the design's and the model's
+  sweep.
 * The cycle in which the sweep releases a carrier is not specified. The C
   model releases a carrier the cycle after the design's last drop request
   for it, and a carrier with nothing to sweep in the sweep's first cycle, so

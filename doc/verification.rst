@@ -313,10 +313,13 @@ spacing_flag         one beat sent a cycle after another of the same carrier ins
 irq_counters         beats of a disabled carrier counted exactly in CNT_DISABLED, spacing
                      violations counted exactly in CNT_SPACING; IRQ_STATUS bits, o_irq one cycle
                      after the enable, W1C clearing it; CNT_CLEAR clears one counter only
-plan_errors          seven plan entries of one carrier over a superframe of noise: plan short,
-                     invalid modulation, overlap and unsorted entries give one dropped header
-                     each with causes 5, 8, 3 and 4 and their counters; the three valid entries
-                     give a header each (CRC failed or not detected), all in plan order
+plan_errors          seven plan entries of one carrier over two superframes: in the first the
+                     carrier takes no sample, so all seven are dropped with cause 10 and that
+                     superframe's slot; in the second, of noise, plan short, invalid
+                     modulation, overlap and unsorted entries give one dropped header each
+                     with causes 5, 8, 3 and 4 and their counters, and the three valid entries
+                     give a header each (CRC failed or not detected), all in plan order;
+                     CNT_DROPPED = 11
 mem_errors           a single-bit error in the carrier configuration RAM is corrected on a table
                      read; a double-bit error is counted in CNT_DBE and CNT_FATAL and sets
                      IRQ_STATUS.DBE and FATAL

@@ -917,6 +917,7 @@
     logic [63:0] e;
     exp_burst    x;
     logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] silent_slot;
     int          starts[7];
     int          lengths[7];
     int          mods[7];
@@ -955,22 +956,26 @@
     end
     reg_write(A_CTRL, CTRL_RUN);
     tb_loop_settings();
+    silent_slot = u_timing.next_slot;
     commit_and_tick();
 
+    // the first superframe gives carrier 2 no sample, so the sweep drops all seven with cause 10
     slot = u_timing.next_slot;
-    for (int k = 0; k < 7; k++) begin
-      x = new();
-      x.carrier    = 2;
-      x.bank       = 1;
-      x.plan_idx   = k;
-      x.slot       = slot;
-      x.modulation = mods[k];
-      x.code       = 0;
-      x.uw         = 0;
-      x.status_ok  = ok[k];
-      x.cause      = causes[k];
-      x.name       = "plan_errors";
-      u_sb.expect_burst(x);
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 7; k++) begin
+        x = new();
+        x.carrier    = 2;
+        x.bank       = 1;
+        x.plan_idx   = k;
+        x.slot       = s == 0 ? silent_slot : slot;
+        x.modulation = mods[k];
+        x.code       = 0;
+        x.uw         = 0;
+        x.status_ok  = s == 0 ? 4'b1000 : ok[k];
+        x.cause      = s == 0 ? CAUSE_NO_SAMPLE : causes[k];
+        x.name       = s == 0 ? "plan_errors silent" : "plan_errors";
+        u_sb.expect_burst(x);
+      end
     end
 
     // a superframe of noise on carrier 2, switch ready a third of the time
@@ -984,7 +989,7 @@
     u_chan.drain();
     u_chan.stop();
     wait_cycles(200_000);
-    u_apb.expect_read(A_CNT_DROPPED, 32'd4, '1, 1'b0, "CNT_DROPPED");
+    u_apb.expect_read(A_CNT_DROPPED, 32'd11, '1, 1'b0, "CNT_DROPPED");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (5 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE5");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (8 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE8");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (3 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE3");
