@@ -415,16 +415,16 @@ scrub_llr            as scrub_job with words 200 of half 0 and 17 of half 1 (sin
 link_abort           the multi_carrier case with a double-bit error planted in the link of the
                      first page of the first burst taken by timing recovery: that burst alone
                      ends in a dropped header with cause 6 and dbe, the other seven decode and
-                     match the C model, CNT_DROPPED = CNT_CAUSE6 = 1, CNT_FATAL at least 1 and
-                     IRQ_STATUS.FATAL set, every job free, and exactly the pages behind the
-                     broken link (counted by the testbench from the capture's link writes)
-                     still owned at the end
+                     match the C model, CNT_DROPPED = CNT_CAUSE6 = CNT_FATAL = 1,
+                     IRQ_STATUS.FATAL set, and every page and job free once the reclaim walk
+                     has run after the drain
 sbe_symlink          the multi_carrier case with a single-bit error planted in one random link of
                      each of four bursts' symbol chains, when the burst is offered to carrier
                      recovery (the chain is taken from the testbench's record of timing
                      recovery's link writes at the buffer port, and its head must equal the
-                     offer's); each error read (CNT_SBE moves), every record equal to the C
-                     model's with sbe and dbe clear, one header per planned burst, CNT_DBE,
+                     offer's); each error read (CNT_SBE moves) and CNT_SBE equal to the errors
+                     read, because carrier recovery reads each link once; every record equal
+                     to the C model's with sbe and dbe clear, one header per planned burst, CNT_DBE,
                      CNT_FATAL and CNT_DROPPED 0, pages and jobs all free
 dbe_symlink          as sbe_symlink with one double-bit error, in the chain of the last burst of
                      a random carrier: that burst gets exactly one header, dropped with cause 6
@@ -441,7 +441,7 @@ scrub_cancel         with no traffic, a single-bit error planted in buffer word 
 buffer_dbe           the multi_carrier case with a double-bit error planted in the first symbol
                      word that carrier recovery requests for the third burst: the third header
                      sent carries dbe and is not dropped, the other seven are decoded without
-                     dbe, CNT_DBE at least 1 and CNT_FATAL 0
+                     dbe, CNT_DBE = 1 (carrier recovery reads the word once) and CNT_FATAL 0
 queue_sbe            the multi_carrier case with two single-bit errors planted, one at a time, in
                      the head word of each SECDED queue but the UW spill queue while it holds
                      data (timing and carrier recovery tags, timing recovery symbol word lane
@@ -462,6 +462,33 @@ queue_dbe_data       the multi_carrier case with two data bits flipped in a head
                      burst of its own: those two headers alone carry dbe and neither is
                      dropped, the other six decode, CNT_DBE = 2, CNT_FATAL = 0, CNT_SBE = 0,
                      IRQ_STATUS.DBE set and FATAL clear, pages and jobs all free
+qdata_QUEUE          the multi_carrier case with two data bits flipped in the next word written
+                     to one queue once the test has let one or two such words pass: every
+                     planned header arrives (no stall), the outcome of the queue's row in
+                     ``doc/interface.rst`` and no other (dropped headers carry cause 6 and
+                     ``dbe``, every other header is decoded without ``dbe`` and matches the C
+                     model), CNT_DBE = 1, CNT_FATAL 1 for a fatal row and 0 otherwise,
+                     CNT_SBE 0, CNT_DROPPED equal to the dropped headers, CNT_CAUSE1 0, and
+                     every page and job free 4,000 cycles after the drain. The queues:
+                     rd_link_tr and rd_link_cr (a link read request of timing or carrier
+                     recovery, two address bits, or the link flag and an address bit: one
+                     drop, for carrier recovery with zero timing offset, frequency offset and
+                     Es/N0), rd_flag_tr (a word read request of timing recovery with its link
+                     flag flipped: one header with ``dbe``, no drop), wr_addr (a symbol write
+                     address: no drop, at most one burst not decoded), link_wr (a link write
+                     of the capture side, one bit of the page and one of the next page: one
+                     drop), free (a queued free of any source: no header changed), ev_snap,
+                     ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
+                     for a carrier result with zero figures), uw_req (a detection request
+                     word: one drop) and uw_tag (its tag word: no header changed, not fatal)
+dbe_job_window       the multi_carrier case with a double-bit error planted in the job-table row
+                     of the third burst to close, in the cycle after the close has written the
+                     row, so that a detection result after the close or the dispatch read of
+                     timing recovery finds it: one dropped header with cause 6 and ``dbe`` and
+                     no payload, the other seven decoded without ``dbe``, CNT_DBE = CNT_FATAL =
+                     1, every page and job free after the drain; then a superframe of two
+                     noise bursts of 2,240 symbols on each of the four carriers in the other
+                     bank: a header each, CNT_CAUSE1 0, pages and jobs all free
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
                      switch beat equal to the first run's, and each upset adding exactly one to
@@ -469,9 +496,11 @@ tmr_traffic          the multi_carrier case run twice; in the second run 300 ups
 not_reached          entries of carriers 3 and 17 past the 2,000 samples of their superframe:
                      one dropped header each with cause 9, the old bank and the old slot, in
                      order before the next superframe's headers; a capture straddling the
-                     tick, a window opening before the tick after a flush, and carrier 20 idle
-                     for 16 ticks then opening its next burst; CNT_DROPPED = 3, pages and jobs
-                     all free at the end
+                     tick, a window opening before the tick after a flush (on a carrier the
+                     sweep does not take), and carrier 20 idle for 16 ticks then opening its
+                     next burst; the four entries of the plan active over those ticks dropped
+                     with cause 10 in each of the 15 superframes without samples, with each
+                     superframe's slot; CNT_DROPPED = 63, pages and jobs all free at the end
 stall_jobs           egress stalled through three superframes of twelve noise bursts on each of
                      eight carriers, released inside the third: one header per burst in order
                      with its superframe's slot, bursts without a job counted in CNT_CAUSE2,
@@ -535,8 +564,8 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      in the last burst of a random carrier: exactly one dropped header, with
                      cause 6 and ``dbe`` and, where the word names its burst, that burst's
                      carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
-                     set. Every other record equal to the C model's, CNT_DBE at least 1, pages
-                     and jobs all free. For plan banks and carrier configuration the C model
+                     set, CNT_DBE = CNT_FATAL = 1. Every other record equal to the C model's,
+                     CNT_DBE at least 1 for data memories, pages and jobs all free. For plan banks and carrier configuration the C model
                      is told of the error and predicts the hit burst too, which is compared
                      in full with its job request, close and detection report. Contexts:
                      the hit burst is the one whose capture the plan
@@ -896,18 +925,19 @@ Not yet tested
   only. Which geometry a code entry read with a double-bit error gives is not
   specified, so the hit burst is held to its flags and status, not to a
   predicted record.
-* Page leaks after a double-bit error in a page link or in a job-table row
-  between a capture's close and timing recovery's result, and double-bit
-  errors in the lane, link flag, job and address bits of every request and
-  tag queue, have no test of their own.
+* Double-bit errors in the data bits of timing recovery's read tags and
+  symbol word tags, after which the specification asks software to reset the
+  block, and in the symbol write data queue of the buffer port. The
+  qdata tests plant one error each in the first words a queue takes after a
+  short wait, not in a chosen field, so the lane, link flag, job and address
+  bits are hit only where the test names them.
 * The sbe_ tests credit an error as read when CNT_SBE moves while it is
   followed. In memories that are read more than once (job table, LLR
   memory) an earlier error read again can move the counter, so a single
   error that is never read can go unnoticed.
 * Errors in the UW correlator's spill queue, which fills only when 32
-  detection requests wait, and double-bit errors in the data bits of a tag
-  or of a link read request (queue_dbe flips check bits, and queue_dbe_data
-  flips data bits of a carrier recovery symbol and word read request only).
+  detection requests wait, and errors in the key words of the link write
+  and event queues alone.
 * The C model takes job grants and buffer-full aborts from the design's
   detector ports rather than predicting them, so these are checked for
   consistency with the plan and the model's own requests only. It predicts

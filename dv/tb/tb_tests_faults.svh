@@ -773,7 +773,8 @@
     check(irq_status[IRQ_DBE] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without DBE", irq_status));
     case (fault_kind)
       FM_CONTROL: begin
-        check(fatal >= 1, $sformatf("CNT_FATAL %0d after a control memory error", fatal));
+        check(dbe == 1 && fatal == 1, $sformatf("CNT_DBE %0d CNT_FATAL %0d after a control memory error, expected 1 and 1",
+                                                dbe, fatal));
         check(irq_status[IRQ_FATAL] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without FATAL", irq_status));
         check(n_dropped == 1, $sformatf("%0d dropped headers, expected exactly one", n_dropped));
         u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), 32'd1, '1, 1'b0, "CNT_CAUSE6");
@@ -1506,6 +1507,133 @@
     if (test_name == "dbe_stall_full") begin
       test_claimed = 1'b1;
       test_dbe_stall_full();
+      test_done = 1'b1;
+    end
+  end
+
+  // a double-bit error in the job-table row of the third burst to close, planted once the close
+  // has written the row, so that the detection result or the dispatch read of timing recovery
+  // finds it: one dropped header, the error counted once, every page free after the drain, and a
+  // later superframe of noise bursts gets every page it needs
+  task automatic test_dbe_job_window();
+    string       rows[$];
+    int          job;
+    int          n_closed;
+    hdr_fields_t h[$];
+    int          n_dropped;
+    logic [31:0] dbe;
+    logic [31:0] fatal;
+    logic [63:0] plan[$];
+    logic [SLOT_W-1:0] slot;
+    int          carriers[$];
+    job = -1;
+    u_sb.model_mem_flags = 1'b0;
+    fork
+      test_traffic("multi_carrier", 1'b0);
+      begin
+        longint start;
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        for (int c = 0; c < 4; c++)
+          foreach (memories[k])
+            if (has_text(memories[k], "u_job_ram") && has_text(memories[k], $sformatf("g_col[%0d]", c)))
+              rows.push_back(memories[k]);
+        check(rows.size() == 4, $sformatf("%0d job table arrays, expected 4", rows.size()));
+        for (int c = 0; c < N_CARRIERS; c++)
+          for (int k = 0; k < u_sb.exp_q[c].size(); k++) begin
+            u_sb.exp_q[c][k].status_ok = 4'b1111;
+            u_sb.exp_q[c][k].cause = -1;
+            u_sb.exp_q[c][k].dbe = -1;
+          end
+        n_closed = 0;
+        start = cycle;
+        while (n_closed < 3 && cycle - start < 400_000) begin
+          @(negedge clk);
+          if (u_dut.job_close.valid === 1'b1 && u_dut.job_close.aborted === 1'b0) begin
+            n_closed++;
+            job = int'(u_dut.job_close.job);
+          end
+        end
+        if (n_closed == 3 && rows.size() > 0) begin
+          bit written;
+          foreach (rows[c]) void'(tb_snap_memory(rows[c], N_JOBS));
+          start   = cycle;
+          written = 1'b0;
+          do begin
+            @(negedge clk);
+            foreach (rows[c]) if (tb_word_changed(rows[c], job) == 1) written = 1'b1;
+          end while (!written && cycle - start < 200);
+          check(cycle - start < 200, $sformatf("row of job %0d not written after its close", job));
+          flip_mem_bit(rows[0], job, 5);
+          flip_mem_bit(rows[0], job, 37);
+          $display("  double-bit error in the row of job %0d, %0d cycles after its close", job,
+                   cycle - start);
+        end else begin
+          job = -1;
+        end
+      end
+    join
+    check(job >= 0, "no close to aim at");
+    check(u_sb.outstanding() == 0, $sformatf("%0d headers missing", u_sb.outstanding()));
+
+    qdata_headers(h);
+    n_dropped = 0;
+    foreach (h[k]) begin
+      if (h[k].status == ST_DROPPED) begin
+        check(h[k].cause == CAUSE_CTRL_MEM && h[k].dbe === 1'b1 && h[k].payload_bytes == 0,
+              $sformatf("carrier %0d plan %0d dropped with cause %0d dbe %b", h[k].carrier, h[k].plan_idx,
+                        h[k].cause, h[k].dbe));
+        n_dropped++;
+      end else begin
+        check(h[k].status == ST_DECODED && h[k].dbe === 1'b0,
+              $sformatf("carrier %0d plan %0d status %0d dbe %b", h[k].carrier, h[k].plan_idx, h[k].status,
+                        h[k].dbe));
+      end
+    end
+    check(h.size() == 8 && n_dropped == 1, $sformatf("%0d headers, %0d dropped, expected 8 and 1", h.size(),
+                                                      n_dropped));
+    u_apb.read(A_CNT_DBE, dbe);
+    u_apb.read(A_CNT_FATAL, fatal);
+    check(dbe == 32'd1 && fatal == 32'd1, $sformatf("CNT_DBE %0d, CNT_FATAL %0d, expected 1 and 1", dbe, fatal));
+    u_apb.expect_read(A_CNT_SBE, 32'h0, '1, 1'b0, "CNT_SBE");
+    wait_cycles(4000);
+    order_check_free("dbe_job_window");
+
+    // a superframe of long noise bursts on four carriers, two each, in the other bank
+    order_tables();
+    carriers = '{0, 7, 18, 31};
+    foreach (carriers[k]) begin
+      plan.push_back(order_entry(carriers[k], 100 + 10 * k, 2240, 0, 0, k % 4));
+      plan.push_back(order_entry(carriers[k], 4700 + 10 * k, 2240, 0, 0, (k + 1) % 4));
+    end
+    foreach (plan[k]) tbl_write(T_PLAN, k, plan[k]);
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      tbl_write(T_PLAN_INDEX, c, 64'h0);
+      tbl_write(T_CCFG, c, 64'h0);
+    end
+    foreach (carriers[k]) begin
+      tbl_write(T_PLAN_INDEX, carriers[k], {47'h0, 9'd2, 8'(2 * k)});
+      tbl_write(T_CCFG, carriers[k], CCFG_ON);
+    end
+    commit();
+    slot = u_timing.next_slot;
+    sweep_switch_tick();
+    foreach (plan[k])
+      u_sb.expect_burst(order_expect(int'(plan[k][4:0]), 1, k, slot, plan[k], 4'b0110, -1, "after the drain"));
+    u_chan.noise_amp = 200;
+    order_noise(carriers, 9500);
+    order_wait_headers(300_000, "noise after the drain");
+    u_apb.expect_read(A_CNT_CAUSE1, 32'h0, '1, 1'b0, "no buffer-full drop after the drain");
+    u_apb.expect_read(A_CNT_DBE, 32'h1, '1, 1'b0, "CNT_DBE after the noise");
+    order_check_free("dbe_job_window after the noise");
+    $display("  %0d headers", u_sb.n_headers);
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_job_window") begin
+      test_claimed = 1'b1;
+      test_dbe_job_window();
       test_done = 1'b1;
     end
   end

@@ -131,9 +131,10 @@
     slot_a = u_timing.next_slot;
     commit_and_tick();
 
-    // plan b in bank 0, without carrier 20; carrier 17 starts at 0, so its window opens before the tick
-    plan_b = '{order_entry(3, 200, 192, 0, 1, 1), order_entry(17, 0, 192, 0, 1, 2),
-               order_entry(28, 300, 192, 0, 1, 0)};
+    // plan b in bank 0; carrier 20 starts at 0, so its window opens before the tick. The carriers
+    // the sweep holds start late, because the cycle in which the sweep lets a carrier go is free.
+    plan_b = '{order_entry(3, 200, 192, 0, 1, 1), order_entry(17, 200, 192, 0, 1, 2),
+               order_entry(28, 300, 192, 0, 1, 0), order_entry(20, 0, 192, 0, 1, 3)};
     foreach (plan_b[k]) tbl_write(T_PLAN, 20 + k, plan_b[k]);
     for (int c = 0; c < N_CARRIERS; c++) begin
       tbl_write(T_PLAN_INDEX, c, 64'h0);
@@ -142,6 +143,7 @@
     tbl_write(T_PLAN_INDEX, 3, {47'h0, 9'd1, 8'd20});
     tbl_write(T_PLAN_INDEX, 17, {47'h0, 9'd1, 8'd21});
     tbl_write(T_PLAN_INDEX, 28, {47'h0, 9'd1, 8'd22});
+    tbl_write(T_PLAN_INDEX, 20, {47'h0, 9'd1, 8'd23});
     commit();
 
     u_sb.expect_burst(order_expect(3, 1, 0, slot_a, plan_a[0], 4'b0110, -1, "plan a"));
@@ -159,8 +161,9 @@
     u_sb.expect_burst(order_expect(3, 0, 20, slot_b, plan_b[0], 4'b0110, -1, "plan b"));
     u_sb.expect_burst(order_expect(17, 0, 21, slot_b, plan_b[1], 4'b0110, -1, "plan b"));
     u_sb.expect_burst(order_expect(28, 0, 22, slot_b, plan_b[2], 4'b0110, -1, "plan b"));
+    u_sb.expect_burst(order_expect(20, 0, 23, slot_b, plan_b[3], 4'b0110, -1, "plan b"));
     u_timing.tick();
-    order_noise('{3, 17, 28}, 1500);
+    order_noise('{3, 17, 20, 28}, 1500);
     order_wait_headers(300_000, "plans a and b");
 
     // carrier 20 sees no sample for 16 ticks, then plan c gives it one burst at 300
@@ -171,7 +174,14 @@
       tbl_write(T_CCFG, c, ccfg[c]);
     end
     tbl_write(T_PLAN_INDEX, 20, {47'h0, 9'd1, 8'd40});
-    for (int t = 0; t < 14; t++) begin
+
+    // the first tick ends plan b's served superframe, every later one a superframe without
+    // samples, whose entries the sweep drops with cause 10 and the superframe's slot
+    for (int t = 1; t <= 15; t++)
+      foreach (plan_b[k])
+        u_sb.expect_burst(order_expect(int'(plan_b[k][4:0]), 0, 20 + k, slot_b + SLOT_W'(t), plan_b[k],
+                                       4'b1000, CAUSE_NO_SAMPLE, "silent plan b"));
+    for (int t = 0; t < 15; t++) begin
       u_timing.tick();
       wait_cycles(50);
     end
@@ -186,7 +196,7 @@
     order_wait_headers(200_000, "plan c");
 
     u_apb.read(A_CNT_DROPPED, data);
-    check(data == 32'd3, $sformatf("CNT_DROPPED %0d, expected 3", data));
+    check(data == 32'd63, $sformatf("CNT_DROPPED %0d, expected 63", data));
     u_apb.read(A_CNT_LOST, data);
     check(data == 32'd0, $sformatf("CNT_LOST %0d", data));
     order_check_free("not_reached");

@@ -396,7 +396,7 @@
     end
     u_apb.read(A_CNT_DBE, dbe);
     u_apb.read(A_CNT_FATAL, fatal);
-    check(dbe >= 1, $sformatf("CNT_DBE %0d after a double-bit error in a read word", dbe));
+    check(dbe == 1, $sformatf("CNT_DBE %0d after a double-bit error in a word read once, expected 1", dbe));
     check(fatal == 0, $sformatf("CNT_FATAL %0d after a data memory error", fatal));
     if (h.size() > VICTIM)
       $display("  header %0d: carrier %0d plan %0d status %0d dbe %b; CNT_DBE %0d CNT_FATAL %0d", VICTIM,
@@ -773,7 +773,7 @@
     check(decoded == 32'(n_others), $sformatf("CNT_DECODED %0d, expected %0d", decoded, n_others));
     check(dropped == 1 && cause6 == 1, $sformatf("CNT_DROPPED %0d and CNT_CAUSE6 %0d, expected 1 and 1",
                                                  dropped, cause6));
-    check(fatal >= 1, $sformatf("CNT_FATAL %0d after a page link double error", fatal));
+    check(fatal == 1, $sformatf("CNT_FATAL %0d after a page link double error, expected 1", fatal));
     check(irq_status[IRQ_FATAL] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without FATAL", irq_status));
     owned = 0;
     lost  = 0;

@@ -480,3 +480,249 @@
       test_done = 1'b1;
     end
   end
+
+  // double-bit errors in the data bits of request, tag, key and event words
+
+  typedef struct {
+    int    flip_lo;
+    int    flip_hi;
+    int    need_bit;
+    int    need_value;
+    int    skip;
+    int    n_dropped;
+    int    n_flagged;
+    int    n_failed;
+    int    fatal;
+    bit    zero_figures;
+    bit    model_off;
+  } qdata_case_t;
+
+  // the arrays of one queue class: each path holds every part
+  function automatic void qdata_paths(input string parts[$], ref string paths[$]);
+    paths.delete();
+    foreach (memories[k]) begin
+      bit hit;
+      hit = 1'b1;
+      foreach (parts[p]) if (!has_text(memories[k], parts[p])) hit = 1'b0;
+      if (hit) paths.push_back(memories[k]);
+    end
+  endfunction
+
+  function automatic int qdata_depth(input string path);
+    int depth;
+    depth = 0;
+    while (tb_word_bits(path, depth) > 0) depth++;
+    return depth;
+  endfunction
+
+  // flips two data bits of the next word written to one of the arrays whose need bit holds need
+  // value, after skipping as many such words, in the cycle it is written so that it is read with
+  // the error
+  task automatic qdata_plant(input string paths[$], input qdata_case_t q, input longint limit,
+                             output string path, output int word);
+    longint start;
+    int     skipped;
+    word    = -1;
+    path    = "";
+    skipped = 0;
+    foreach (paths[k]) void'(tb_snap_memory(paths[k], qdata_depth(paths[k])));
+    start = cycle;
+    while (cycle - start < limit) begin
+      @(negedge clk);
+      foreach (paths[k]) begin
+        int w;
+        w = tb_changed_word(paths[k], 0);
+        if (w < 0 || word >= 0) continue;
+        if (q.need_bit >= 0 && tb_get_bit(paths[k], w, q.need_bit) != q.need_value) continue;
+        if (skipped < q.skip) begin
+          skipped++;
+          continue;
+        end
+        flip_mem_bit(paths[k], w, q.flip_lo);
+        flip_mem_bit(paths[k], w, q.flip_hi);
+        path = paths[k];
+        word = w;
+      end
+      if (word >= 0) return;
+    end
+  endtask
+
+  function automatic void qdata_headers(ref hdr_fields_t h[$]);
+    int start;
+    start = 0;
+    for (int k = 0; k < u_switch.beats.size(); k++) begin
+      if (k == start && k + 3 < u_switch.beats.size())
+        h.push_back(u_sb.decode_header(u_switch.beats[k].data, u_switch.beats[k + 1].data,
+                                       u_switch.beats[k + 2].data, u_switch.beats[k + 3].data));
+      if (u_switch.beats[k].last) start = k + 1;
+    end
+  endfunction
+
+  // arrays, the two data bits, a bit the word must hold, and the outcome of each test
+  function automatic bit qdata_case(input string name, output qdata_case_t q, output string parts[$]);
+    q = '{flip_lo: 0, flip_hi: 1, need_bit: -1, need_value: 0, skip: 1, n_dropped: 0,
+          n_flagged: 0, n_failed: 0, fatal: 1, zero_figures: 0, model_off: 0};
+    parts.delete();
+    case (name)
+      // link read of timing recovery, two address bits: answered with dbe, burst dropped
+      "qdata_rd_link_tr": begin
+        parts = '{"u_port.g_rq[1].u_rq.u_fifo.mem"};
+        q.need_bit = WORD_ADDR_W;
+        q.need_value = 1;
+        q.n_dropped = 1;
+      end
+      // link read of carrier recovery, the link flag and an address bit
+      "qdata_rd_link_cr": begin
+        parts = '{"u_port.g_rq[2].u_rq.u_fifo.mem"};
+        q.need_bit = WORD_ADDR_W;
+        q.need_value = 1;
+        q.flip_hi = WORD_ADDR_W;
+        q.n_dropped = 1;
+        q.zero_figures = 1;
+      end
+      // word read of timing recovery, the link flag and an address bit: the word comes with dbe
+      "qdata_rd_flag_tr": begin
+        parts = '{"u_port.g_rq[1].u_rq.u_fifo.mem"};
+        q.need_bit = WORD_ADDR_W;
+        q.need_value = 0;
+        q.flip_lo = 1;
+        q.flip_hi = WORD_ADDR_W;
+        q.n_flagged = 1;
+      end
+      // symbol write address: the word is not written and its burst, which carries no flag, may fail
+      // its CRC, so the records after the error are held to the plan and the terminal model's payload
+      "qdata_wr_addr": begin
+        parts = '{"u_port.u_wq_addr.u_fifo.mem"};
+        q.n_failed = 1;
+        q.model_off = 1;
+      end
+      // detection request word: answered without reads as lost, one drop
+      "qdata_uw_req": begin
+        parts = '{"u_uw_correlator.u_queue.u_fifo.mem"};
+        q.skip = 2;
+        q.n_dropped = 1;
+      end
+      // detection tag word: served from the request word, counted only
+      "qdata_uw_tag": begin
+        parts = '{"u_uw_correlator.u_tag.u_fifo.mem"};
+        q.skip = 2;
+        q.fatal = 0;
+      end
+      // a link write of the capture side: the link is written with an uncorrectable code, and the
+      // burst whose chain holds it is dropped when timing recovery reads it
+      "qdata_link_wr": begin
+        parts = '{"u_link_queues.u_lwr_fe.u_fifo.mem"};
+        q.flip_hi = PAGE_W;
+        q.n_dropped = 1;
+      end
+      // a queued free of any source: the free is dropped and its pages reclaimed
+      "qdata_free": begin
+        parts = '{"u_link_queues.g_free[", "u_free.u_fifo.mem"};
+        q.skip = 2;
+      end
+      // events of the job table, each lost to its job: one drop
+      "qdata_ev_snap", "qdata_ev_close", "qdata_ev_det", "qdata_ev_tr", "qdata_ev_cr": begin
+        parts = '{$sformatf("u_events.u_%s_q.u_fifo.mem", name.substr(9, name.len() - 1))};
+        q.skip = 2;
+        q.n_dropped = 1;
+        q.zero_figures = name == "qdata_ev_cr";
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // one double-bit error in the data bits of a queued word during the multi_carrier case: no
+  // stall, exactly the outcome of the queue's row in the specification, the error counted once,
+  // and every page and job free after the drain
+  task automatic test_queue_data(input string name);
+    qdata_case_t q;
+    string       parts[$];
+    string       paths[$];
+    string       path;
+    int          word;
+    hdr_fields_t h[$];
+    int          n_dropped;
+    int          n_flagged;
+    int          n_failed;
+    logic [31:0] dbe;
+    logic [31:0] fatal;
+    logic [31:0] sbe;
+    logic [31:0] dropped;
+    void'(qdata_case(name, q, parts));
+    word = -1;
+    u_sb.model_mem_flags = 1'b0;
+    fork
+      test_traffic("multi_carrier", 1'b0);
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        qdata_paths(parts, paths);
+        check(paths.size() > 0, $sformatf("no queue array %s", parts[0]));
+        for (int c = 0; c < N_CARRIERS; c++)
+          for (int k = 0; k < u_sb.exp_q[c].size(); k++) begin
+            u_sb.exp_q[c][k].status_ok = 4'b1111;
+            u_sb.exp_q[c][k].cause = -1;
+            u_sb.exp_q[c][k].dbe = -1;
+            u_sb.exp_q[c][k].lost = -1;
+          end
+        if (paths.size() > 0) begin
+          qdata_plant(paths, q, 400_000, path, word);
+          if (q.model_off) u_sb.model_compare = 1'b0;
+          $display("  double-bit error in %s[%0d], bits %0d and %0d", path, word, q.flip_lo, q.flip_hi);
+        end
+      end
+    join
+    check(word >= 0, $sformatf("%s: no word planted", name));
+    check(u_sb.outstanding() == 0, $sformatf("%0d headers missing", u_sb.outstanding()));
+
+    // the victim against the queue's row, every other burst decoded without a flag
+    qdata_headers(h);
+    n_dropped = 0;
+    n_flagged = 0;
+    n_failed  = 0;
+    foreach (h[k]) begin
+      if (h[k].status == ST_DROPPED) begin
+        check(h[k].cause == CAUSE_CTRL_MEM && h[k].dbe === 1'b1 && h[k].lost === 1'b0,
+              $sformatf("carrier %0d plan %0d dropped with cause %0d dbe %b lost %b", h[k].carrier,
+                        h[k].plan_idx, h[k].cause, h[k].dbe, h[k].lost));
+        if (q.zero_figures)
+          check(h[k].timing_offset == 0 && h[k].freq_offset == 0 && h[k].esn0 == 0,
+              $sformatf("carrier %0d plan %0d dropped with figures", h[k].carrier, h[k].plan_idx));
+        n_dropped++;
+      end else if (h[k].dbe === 1'b1) begin
+        n_flagged++;
+      end else if (h[k].status != ST_DECODED) begin
+        n_failed++;
+      end
+    end
+    check(h.size() == 8, $sformatf("%0d headers, expected 8", h.size()));
+    check(n_dropped == q.n_dropped && n_flagged == q.n_flagged && n_failed <= q.n_failed,
+          $sformatf("%0d dropped, %0d flagged, %0d failed, expected %0d, %0d and at most %0d", n_dropped,
+                    n_flagged, n_failed, q.n_dropped, q.n_flagged, q.n_failed));
+
+    // counts, then the reclaim walk after the drain
+    u_apb.read(A_CNT_DBE, dbe);
+    u_apb.read(A_CNT_FATAL, fatal);
+    u_apb.read(A_CNT_SBE, sbe);
+    u_apb.read(A_CNT_DROPPED, dropped);
+    check(dbe == 32'd1 && fatal == 32'(q.fatal) && sbe == 32'd0,
+          $sformatf("CNT_DBE %0d, CNT_FATAL %0d, CNT_SBE %0d, expected 1, %0d and 0", dbe, fatal, sbe, q.fatal));
+    check(dropped == 32'(n_dropped), $sformatf("CNT_DROPPED %0d for %0d dropped headers", dropped, n_dropped));
+    u_apb.expect_read(A_CNT_CAUSE1, 32'h0, '1, 1'b0, "no buffer-full drop");
+    wait_cycles(4000);
+    order_check_free(name);
+    $display("  %0d dropped, %0d flagged, %0d failed, CNT_DBE %0d, CNT_FATAL %0d", n_dropped, n_flagged,
+             n_failed, dbe, fatal);
+  endtask
+
+  initial begin
+    qdata_case_t q;
+    string       parts[$];
+    wait (test_started);
+    if (qdata_case(test_name, q, parts)) begin
+      test_claimed = 1'b1;
+      test_queue_data(test_name);
+      test_done = 1'b1;
+    end
+  end

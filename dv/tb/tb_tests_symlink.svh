@@ -160,7 +160,8 @@
     u_apb.expect_read(A_CNT_DROPPED, 32'h0, '1, 1'b0, "CNT_DROPPED after single-bit errors");
     check(fault_counted == n_wanted, $sformatf("%0d of %0d single-bit errors were read (%0d planted, %0d not read)",
                                                fault_counted, n_wanted, fault_planted, fault_lost));
-    check(sbe >= 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read", sbe, fault_counted));
+    check(sbe == 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors, each in a link read once", sbe,
+                                               fault_counted));
     check(irq_status[IRQ_SBE] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without SBE", irq_status));
     check(n_flagged == 0, $sformatf("%0d headers with sbe or dbe after link errors", n_flagged));
     check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
