@@ -691,7 +691,13 @@ burst_buffer  page bookkeeping, job order and drop runs against a model of the b
               in consecutive cycles, with the records in use compared with the model's count;
               in random traffic up to four timing
               results report a broken page link, and each such burst gets a dropped header with
-              cause 6, is not handed to carrier recovery and has its symbol pages freed
+              cause 6, is not handed to carrier recovery and has its symbol pages freed; lost
+              job-table events, key word errors and job-row errors between a close and the
+              timing result, each with one header of cause 6, all pages back after the reclaim
+              walk and the error pulses equal to the injected errors
+uw_correlator the request queue filled with 32 waiting requests and the spill queue behind it,
+              with single and double errors in request, tag and spill words; one result per
+              request to its job and carrier, results in order, exact error pulses
 
 Timing-bias sweep
 -----------------
@@ -905,6 +911,12 @@ Row   Test               First failure
 29    unit-burst_buffer  link queue double error gave no dbe and no fatal pulse
 30    unit-burst_buffer  header of carrier 3 with plan index 39 where 41 was expected
 ====  =================  ================================================================
+
+Row 29 moved at commit 375c7aa, when the double errors of the link queues
+became counts and its statement no longer held an or. It now plants the same
+fault in the double-error term of the capture link write queue. Applied by
+hand to that line, ``make unit-burst_buffer`` fails with "link queue double
+error gave 0 dbe and 1 fatal pulses, expected 1 and 1".
 
 Not yet tested
 --------------

@@ -283,8 +283,9 @@ chain       a normal close of a job not yet found not detected, cleared
             when the job is dispatched to timing recovery
 tr, cr      the timing and carrier results
 crd         the dispatch to carrier recovery
-ctrl        a double error in the job's row, or a timing or carrier result
-            with ``ctrl`` set
+ctrl        a double error in the job's row, a lost event, or a timing or
+            carrier result with ``ctrl`` set
+due         a close with aborted = 0 and no cause (also a lost one)
 ==========  ============================================================
 
 Closes and results set the header status as follows:
@@ -295,9 +296,13 @@ Closes and results set the header status as follows:
 * detector result with detected = 0 on a job not dropped: not detected,
 * otherwise decoded (egress decides between decoded and CRC failed).
 
-A detector result is applied only if its carrier equals the job's and the job
-has no detector result yet. Otherwise it is dropped, so a late result for a
-job that has been freed and granted to another carrier changes nothing.
+A detector result is applied only if the job has no detector result yet and
+its carrier equals the job's, or the job has a control memory error (``ctrl``
+set or a double error in the row read for the merge). Otherwise it is
+dropped, so a late result for a job that has been freed and granted to
+another carrier changes nothing. A job with a control memory error may hold
+a broken carrier, and because a job with ``due`` set is not released before
+its result, the result it takes is its own.
 
 Chains freed by the buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -360,6 +365,10 @@ Three cursors walk the queue:
 * Egress takes the head of the queue once both cursors have passed it. A run
   node is emitted as ``count`` headers. A job is emitted when it is closed and
   either skipped or, if it went to carrier recovery, has its carrier result.
+  A job with ``due`` set also waits for its detector result. The sequencer
+  sends that result after every normal close, and a job skipped for an error
+  before the result arrives would otherwise be freed and granted again while
+  the result is still on its way.
 
 ``o_tr_job``, ``o_cr_job`` and ``o_eg_job`` hold their payload while valid and
 not ready. A job node leaves the queue and its job is freed when egress
@@ -460,15 +469,31 @@ double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``,
 double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
 double error in a queued link write      ``dbe`` and ``fatal``, the link is written with two check bits inverted
 double error in a queued free            entry dropped, ``dbe`` and ``fatal``, its pages wait for the reclaim walk
-double error in a queued snapshot,       ``dbe`` and ``fatal``, the job of the key is skipped and closed (close,
-close or result                          detector result) or completed (carrier result), its header has cause
-                                         control memory and dbe = 1
+double error in a queued snapshot,       ``dbe`` and ``fatal``, the event is applied to the job of its key word
+close or result                          as lost (see Key copies), its header has cause control memory and
+                                         dbe = 1
+double error in an event's key word      ``dbe``, the event is applied as stored
+double error in an event and its key     entry discarded, ``dbe`` and ``fatal``, the job waits (reset needed)
 double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
 double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
 =======================================  ==========================================================
 
 Pages of a job hit by a control memory error whose chain is unknown are
 returned by the reclaim walk.
+
+The port, the allocator, the job manager and the order queue report their
+errors of one cycle as counts, which pass a register and are added into a
+pending count for each kind (8 bits, saturating). While a pending count is
+not zero the unit pulses that kind on ``o_prot`` and takes one off, so every
+error reaches the counters. The pending fatal count is also the reclaim
+request of the walk. A job row read by the engine for a merge or a dispatch
+read that finds an error is written back in the next port cycle, corrected
+or with a new code over the broken data, so a later read does not count it
+again. The egress read is not written back, because egress releases the job
+next. Each order queue link is counted when egress pops its node. A link read
+whose check bits differ from the code of its data in exactly the two bits
+that a broken link write inverts was counted at that write, so it is flagged
+to its reader without a count.
 
 Reclaim walk
 ~~~~~~~~~~~~
@@ -498,14 +523,33 @@ true.
 Key copies
 ~~~~~~~~~~
 
-The link write queues and the event queues of the job table keep the key of
-every entry twice, each copy with a SECDED code of its own, next to the
-entry's own codeword. The key is the page of a link write and the job of an
-event, and for a detector result the job and carrier. A key is taken from the
-first copy without a double error. When only the rest of the entry is lost,
-the link is written with two check bits inverted, or the event is applied to
-the job as a control memory error (``ctrl`` and ``skip`` set, and ``closed``
-for a close or detector result, ``cr`` for a carrier result).
+Each link write queue keeps the page of every entry in two key words, and
+each event queue of the job table keeps the job of every entry (the job and
+carrier for a detector result) in one key word. Every key word is a separate
+flop FIFO with a SECDED code of its own, pushed and popped with the entry.
+The key is taken from the entry when its codeword has no double error, and
+otherwise from the first key word without one.
+
+When only the rest of a link write is lost, the link is written with two check
+bits inverted. When only the rest of an event is lost, the engine takes the
+event in its turn as usual, with the job of the key, and merges it as lost:
+``ctrl`` and ``skip`` are set, ``chain`` and ``go`` are cleared, and the row
+is written with status dropped, cause control memory and dbe = 1. In
+addition:
+
+* a lost close sets ``closed``, and its chain is left to the reclaim walk,
+* a lost detector result is applied only when the key's carrier is the job's
+  and ``det`` is clear. It then sets ``det`` and frees the chain held under
+  ``chain`` as detected = 0 does,
+* a lost timing result leaves ``tr`` clear, and its symbol chain is left to
+  the reclaim walk,
+* a lost carrier result sets ``cr`` and zeroes the row's timing offset,
+  frequency offset and Es/N0, as a carrier result with ``ctrl`` set does.
+
+A lost snapshot changes nothing else, and the job's close then frees the
+sample chain because ``skip`` is set. The fatal pulse of a lost event also
+requests the reclaim walk. An entry whose key words are all lost as well is
+popped without a merge.
 
 Rules for the clients
 ---------------------
@@ -544,12 +588,20 @@ and one ``fatal`` pulse, and one write of that page with a broken code), a
 double error in a free list link read by a refill (one ``dbe`` and one
 ``fatal`` pulse, then a reclaim walk after which the free list and the
 prefetch FIFO hold all 1,280 pages and 64 page requests on 32 cycles are all
-granted), and a reset in the middle of traffic followed by requests in the
-first cycle after it. Every check of the free pages first waits for a
+granted), a read of that broken link, which is flagged and counts nothing more, and a reset
+in the middle of traffic followed by requests in the first cycle after it. Every check of the free pages first waits for a
 requested walk to end. During the first random phase the
 testbench flips one or two bits of job rows read for headers and of buffer
 words read by timing recovery, and checks the corrected results, the error
-flags, the control memory headers and the ``o_prot`` pulses. A model of the
+flags, the control memory headers and the ``o_prot`` pulses. It also plants
+double errors, three of each kind, in a queued snapshot, close, detector
+result, timing result and carrier result (the key word keeps the job), in
+the key words alone, and in job rows read by the merge of a detector result
+after the close and by the dispatch reads of timing and carrier recovery.
+Every burst hit by a control memory error must give exactly one header with
+cause 6 and dbe = 1, with a payload only when carrier recovery had the burst,
+every page must be free again after the reclaim walk, and the ``o_prot``
+pulses must equal the injected errors exactly (single, double and fatal). A model of the
 run records decides which bursts must lose their header and which header
 carries ``lost``. Concurrent assertions at the end of each module check the
 handshakes and queues, page ownership (a shadow of the page states) and header
@@ -558,10 +610,8 @@ fails when the walk appends a page that was in the prefetch FIFO at its
 start, when a walk ends with another page not appended, and when a page the
 walk returned is later freed by an owner from before the walk.
 
-With seed 1 the run covers about 2,800 bursts: about 1,900 decoded, 260 not
-detected, 130 out of pages, 120 without a job, 410 plan errors and 25 whose
+With seed 1 the run covers about 2,800 bursts: about 1,800 decoded, 280 not
+detected, 180 out of pages, 80 without a job, 430 plan errors and a few whose
 header was lost after all run records were in use, and it passes. Seeds 2
-to 9, 11 and 12 pass as well. Seed 10 fails the count of control memory
-headers against the injected errors (7 for 8), as it does on the RTL before
-the reclaim walk. No formal proof has been run yet. The properties it would
+to 13 pass as well (``make unit-burst_buffer SEED=n``). No formal proof has been run yet. The properties it would
 prove exist as the concurrent assertions above.

@@ -2,11 +2,6 @@ package tnd_buffer_pkg;
 
   import tnd_pkg::*;
 
-  // job table row, one SECDED codeword of 220 data bits
-  localparam int JOB_DATA_W = 220;
-  localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
-  localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
-
   // several fields are reused once their first reader has taken them:
   // tr_field holds n_symbols until timing recovery, then the timing offset;
   // short_field holds the detector offset until timing recovery, then Es/N0;
@@ -36,6 +31,11 @@ package tnd_buffer_pkg;
     logic [ESN0_W-1:0]     short_field;
     logic [FREQ_W-1:0]     freq;
   } job_row_t;
+
+  // job table row, one SECDED codeword
+  localparam int JOB_DATA_W = $bits(job_row_t);
+  localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
+  localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
 
   // order queue nodes: jobs first, then drop run records
   localparam int N_RUNS = 32;
@@ -81,7 +81,8 @@ package tnd_buffer_pkg;
   localparam int FL_CR = 6;  // carrier result applied
   localparam int FL_CRD = 7;  // handed to carrier recovery
   localparam int FL_CTRL = 8;  // control memory error
-  localparam int N_FLAGS = 9;
+  localparam int FL_DUE = 9;  // closed normally, so a detector result will come
+  localparam int N_FLAGS = 10;
 
   // row operations of the job table engine
   typedef enum logic [2:0] {
@@ -92,6 +93,23 @@ package tnd_buffer_pkg;
     OP_CR,
     OP_READ
   } eng_op_e;
+
+  // protection events of one block of the unit in one cycle, as counts
+  localparam int PCNT_W = 4;
+
+  typedef struct packed {
+    logic              tmr_err;
+    logic [PCNT_W-1:0] sbe;
+    logic [PCNT_W-1:0] dbe;
+    logic [PCNT_W-1:0] fatal;
+  } prot_cnt_t;
+
+  function automatic logic [PCNT_W-1:0] count_ones(input logic [6:0] bits);
+    logic [PCNT_W-1:0] n;
+    n = '0;
+    for (int k = 0; k < 7; k++) n = n + PCNT_W'(bits[k]);
+    return n;
+  endfunction
 
   localparam int PAGE_CHECK_W = secded_check_w(PAGE_W);
   localparam int LINK_W = PAGE_W + PAGE_CHECK_W;
