@@ -16,9 +16,11 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/units/*/tb.f))))
 # top-level tests, each a plusarg of the top testbench
 TOP_TESTS := $(shell cat dv/tb/tests.txt 2>/dev/null | grep -v '^\#')
 
+# Verilator joins its C++ files into as many groups as it has build jobs unless told
+# otherwise, so the group count is fixed to keep every compile small whatever JOBS is
 SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
-             --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 \
+             --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 --output-groups 16 \
              -CFLAGS -O1 -LDFLAGS -lm
 
 # line, branch and cover-property counts, one data file a test under $(BUILD)/coverage
@@ -29,7 +31,7 @@ SIM_FLAGS += --coverage-line --coverage-user
 COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table \
+.PHONY: all lint elab mults test test-seconds build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table \
         esn0-sweep timing-loop sweep-timing chirp-float mutants coverage coverage-check formal pnr
 
 all: lint elab test
@@ -49,6 +51,10 @@ test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_tests.sh $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%); status=$$?; \
 	  if $(MAKE) --no-print-directory model > $(BUILD)/logs/model.log 2>&1; then echo "PASS  model self-checks"; \
 	  else echo "FAIL  model self-checks, see $(BUILD)/logs/model.log"; status=1; fi; exit $$status
+
+# the seconds of the last full make test, from which make test orders the tests
+test-seconds:
+	@BUILD=$(BUILD) scripts/test_seconds.sh
 
 # unit testbench build and run; the binary is kept for run-unit-NAME
 .PRECIOUS: $(BUILD)/unit-%/Vtb

@@ -346,6 +346,11 @@ throughput           200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carrie
                      iterations with early stop off, timing loop shifts 3 and 13, 60 % switch ready:
                      every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
                      peak jobs in use and the decoder busy fraction
+aligned_captures     two QPSK bursts of a shortened (32,26)^2 code on each of the 32 carriers at
+                     30 dB Es/N0, every carrier taking one beat in 32 in carrier order, so all
+                     32 captures open on the same sample and ask for their pages on 32
+                     consecutive cycles (R8): all 64 headers and payloads correct, every capture
+                     page request granted, and a run of at least 32 consecutive page grants seen
 timing_bias_a        a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 104 QPSK bursts
                      each at 10 dB Es/N0 with random delays, timing loop shifts at their reset
                      values and the bias table loaded: the mean of reported minus true timing

@@ -279,8 +279,10 @@ def run_test(work, test, plusargs, limit):
     command = ["make", "--no-print-directory", "-C", work, "run-" + test, "BUILD=build"]
     if plusargs:
         command.append("PLUSARGS=" + plusargs)
+    # the runs of one test share its stimulus case
+    env = dict(os.environ, TND_CASE_CACHE=os.path.abspath(os.path.join(work, "build", "case_cache")))
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=limit, env=env)
     except subprocess.TimeoutExpired:
         return None, "wall-clock time-out"
     log = result.stdout + result.stderr
@@ -345,19 +347,36 @@ def run(units, work, jobs, ids=None, limit=3600):
     failed += len([r for r in rows if r["id"] in refused_ids])
     rows = [r for r in rows if r["id"] not in refused_ids]
 
-    # one build a testbench, the top one first because it is the longest
+    # one build a testbench, the top one first and with every job because it is the longest
     targets = sorted({"build-top" if r["test"].startswith("top-") else f"build/{r['test']}/Vtb" for r in rows},
                      key=lambda t: t != "build-top")
-    share = max(1, jobs // max(1, len(targets)))
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+
+    # the stimulus cases of the top tests are written once, beside the builds, in one process so
+    # that the generator's own self-check runs once
+    cache = os.path.abspath(os.path.join(work, "build", "case_cache"))
+    cases = None
+    if "build-top" in targets:
+        names = subprocess.run(["python3", "-c", "import terminal; print(' '.join(sorted(terminal.CASES)))"],
+                               cwd=os.path.join(work, "dv", "py"), capture_output=True, text=True).stdout.split()
+        os.makedirs(cache, exist_ok=True)
+        cases = subprocess.Popen(["python3", "terminal.py", "--out", os.path.join(cache, "written")] + names,
+                                 cwd=os.path.join(work, "dv", "py"), stdout=subprocess.DEVNULL,
+                                 stderr=subprocess.DEVNULL, env=dict(os.environ, TND_CASE_CACHE=cache))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, len(targets))) as pool:
         results = pool.map(lambda t: subprocess.run(["make", "--no-print-directory", "-C", work, t, "BUILD=build",
-                                                     f"JOBS={share}"], capture_output=True, text=True), targets)
+                                                     f"JOBS={jobs if t == 'build-top' else 1}"],
+                                                    capture_output=True, text=True), targets)
         for target, result in zip(targets, results):
             built[target] = result.returncode == 0
             if not built[target]:
                 print(f"mutants: {target} of the copy does not build")
                 print(result.stdout[-3000:] + result.stderr[-3000:])
+
+    # a case that was not written is written again by its test
+    if cases is not None:
+        cases.wait()
 
     def target_of(test):
         return "build-top" if test.startswith("top-") else f"build/{test}/Vtb"

@@ -523,6 +523,14 @@ ESN0_CONFIGS = ((0, 4), (1, 4), (2, 1), (2, 4))
 ESN0_LEVELS = (0, 5, 10, 15, 20, 25, 30)
 CASES["esn0_accuracy"] = (32, esn0_spec(32))
 
+# 32 carriers in a fixed beat order, one beat every cycle, each capture opened on the same sample,
+# so that the capture page requests come on 32 consecutive cycles
+CASES["aligned_captures"] = (34, {"tdm": {c: (32, c) for c in range(32)}, "carriers": [
+    {"carrier": c, "samples": 3000, "esn0": 30.0,
+     "bursts": [{"start": 200 + 1300 * k, "mod": 0, "code": 4, "uw": (c + k) % 4, "expect": {"status": 0b0001}}
+                for k in range(2)]}
+    for c in range(32)]})
+
 POINT_PREFIX = "timing_point_"
 
 

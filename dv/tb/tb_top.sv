@@ -228,6 +228,7 @@ module tb_top;
   `include "tb_tests_symlink.svh"
   `include "tb_tests_sweep.svh"
   `include "tb_tests_closure.svh"
+  `include "tb_tests_reach.svh"
 
   initial begin
     string line;

@@ -17,6 +17,7 @@ module tnd_cover
     input code_entry_t [       N_CODES-1:0]    i_code_table,
     input prot_evt_t   [        N_PROT-1:0]    i_prot,
     input scrub_req_t  [       N_SCRUB-1:0]    i_scrub,
+    input scrub_req_t                          i_scrub_ccfg,
     input logic                                i_plan_bank,
     input job_req_t                            i_job_req,
     input job_rsp_t                            i_job_rsp,
@@ -136,7 +137,7 @@ module tnd_cover
   // scrubber visits by target
   `TND_COVER(c_scrub_buffer, i_scrub[SC_BUFFER].valid)
   `TND_COVER(c_scrub_link, i_scrub[SC_LINK].valid)
-  `TND_COVER(c_scrub_ccfg, i_scrub[SC_CCFG].valid)
+  `TND_COVER(c_scrub_ccfg, i_scrub_ccfg.valid)
   `TND_COVER(c_scrub_job, i_scrub[SC_JOB].valid)
   `TND_COVER(c_scrub_plan, i_scrub[SC_PLAN].valid)
   `TND_COVER(c_scrub_xw, i_scrub[SC_XW].valid)
@@ -173,6 +174,8 @@ bind tnd_top tnd_cover #(
     .i_code_table (code_table),
     .i_prot       (prot),
     .i_scrub      (scrub),
+    // the control unit scrubs the carrier configuration itself, so its visit is not on the port
+    .i_scrub_ccfg (u_control.scrub_req[SC_CCFG]),
     .i_plan_bank  (plan_bank),
     .i_job_req    (job_req),
     .i_job_rsp    (job_rsp),
