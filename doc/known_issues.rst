@@ -98,15 +98,19 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
 Checks not yet in CI
 --------------------
 
-* ``make coverage`` is not in CI, because four of its 50 cover points are
-  never hit: cause 3 (plan overlap), cause 4 (plan unsorted), a run of page
-  grants on consecutive cycles and a scrub visit of the carrier
-  configuration. The suite with coverage on (``make test COVERAGE=1`` on
-  commit b7b30a1, without the tests that failed in that run) reaches
-  98.3 % of the RTL's lines and 94.6 % of its branches. ``top-plan_errors``,
-  which plans the overlap and unsorted cases, is a known failure, and a
-  failing test writes no coverage data. The cover points of the test plan
-  that are not yet written as cover properties are listed in
+* ``make coverage`` runs in CI and fails until causes 3 (plan overlap) and 4
+  (plan unsorted) are hit. ``top-plan_errors``, which plans both, is a known
+  failure, and a failing test writes no coverage data. The two other points
+  that were never hit are now reached. ``c_scrub_ccfg`` watched the scrub
+  port of the carrier configuration in ``tnd_top``, which the control unit
+  ties to zero because it scrubs that memory itself, so the point now takes
+  the visit inside the control unit. ``c_page_grant_run`` needs 32 captures
+  that open on the same sample in carrier order, which no test sent, and
+  ``top-aligned_captures`` now sends them. Neither change has been run
+  with coverage yet. The suite with coverage on (``make test COVERAGE=1`` on
+  commit b7b30a1, without the tests that failed in that run) reached 98.3 %
+  of the RTL's lines and 94.6 % of its branches. The cover points of the test
+  plan that are not yet written as cover properties are listed in
   ``doc/verification.rst`` (Cover points), and errors are covered per
   protection source, not per memory.
 * ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
@@ -118,19 +122,6 @@ Checks not yet in CI
   allocator, job manager or order queue was built for a proof. These
   properties are checked in simulation only, by the concurrent assertions of
   the burst buffer and by the scoreboard.
-* ``make mutants`` plants all 30 rows of the planted-fault table in one copy
-  of the tree, each behind a run-time select (``doc/verification.rst``,
-  Planted faults). CI runs it for the 13 rows of the burst buffer, decoder
-  and notch bank, whose unit testbenches kill them (``make mutants
-  MUTANT_UNITS="buffer decoder notch"``). The 17 rows checked by top-level
-  tests, row 6 of the control unit among them, need the copy of the top
-  testbench, whose build with one compile job a target had not finished
-  after 24 minutes, so they have not been run with the select and are not
-  in CI. Row 6 ran in CI before, as a separate copy with the row planted
-  directly, and was killed by ``top-apb_errors``. Row 14 (burst detector)
-  keeps its line, whose statement also holds ``p8.ctx_abort``, so its old
-  and new text were brought up to the line with the same fault. Row 13 left
-  the table because its line is gone, and row 31 was drawn in its place.
 * ``make synth`` has not completed the whole design in one run. With the units
   kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
   SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
@@ -149,13 +140,12 @@ Checks not yet in CI
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
   read again.
-* ``.ci/run`` on a clean clone of commit a8c9ec8 ran lint, elab, make test
-  (108 tests, about 18 minutes) and make formal in about 23 minutes here, beside a
-  sweep of ``make sweep-timing`` on two cores. Its planted-fault step then
-  still built the copy of the top testbench and was stopped, so the run
-  time of the present ``.ci/run`` is not measured. With coverage on, the
-  suite took about 18 minutes on 7 of the 8 cores, about 1.6 times its time
-  without coverage.
+* ``.ci/run`` now runs ``make coverage`` instead of ``make test`` and every
+  row of ``make mutants``, but it has not been run as a whole. Its time is
+  estimated from its parts in ``README.md`` (Running), about 25 minutes on
+  8 cores and 85 on 2. ``scripts/run_tests.sh`` with the parallel builds,
+  the stimulus cases written beside the top build and the longest tests
+  first has run the unit tests only.
 * ``make pnr`` lays out one unit at a time through the stock flow
   (``PNR_UNITS``, the demapper by default) and prints routed nets, router DRC
   count, worst setup and hold slack at the WC and BC corners and area

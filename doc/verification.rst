@@ -763,7 +763,9 @@ Point                           Condition
                                 source that owns a SECDED memory (ingress, notch bank, burst
                                 detector, burst buffer, codeword assembly, decoder, egress,
                                 scrubber)
-``c_scrub_*``                   a scrubber visit of each of the eight targets
+``c_scrub_*``                   a scrubber visit of each of the eight targets (the carrier
+                                configuration is scrubbed inside the control unit, and its visit
+                                is taken there)
 ``c_switch_straddle``           a plan bank switch while a granted capture is still open
 ``c_stall_no_job``              a window open refused for want of a job while the switch holds
                                 ready low with data waiting (R6)
@@ -855,28 +857,55 @@ error or the wall-clock limit of the script is not a kill and fails the
 target. ``python3 scripts/mutants.py check`` applies every row to its file
 without building.
 
-``python3 scripts/mutants.py run buffer decoder notch`` (the rows checked by
-unit testbenches, the ones CI runs) gave the results below on the RTL of
-commit a8c9ec8. The three unit testbenches of the copy passed with no row
-selected. The 17 rows checked by top-level tests have not been run with the
-select yet.
+The copy of the top testbench is built with every job of ``JOBS`` and the
+unit testbenches with one each. The stimulus cases of the top tests are
+written once, beside the builds, and every run of a test copies its case.
+
+``make mutants`` runs all 30 rows in CI. The 17 rows of the top-level tests
+first ran with ``python3 scripts/mutants.py run detector ingress timing
+carrier assembly demapper egress control`` on the RTL of commit e7295da. The
+copy passed ``top-apb_errors``, ``top-dbe_plan0``, ``top-multi_carrier``,
+``top-qpsk_burst`` and ``top-spacing_flag`` with no row selected, 13 rows were
+killed and rows 2, 3, 9 and 24 survived ``top-qpsk_burst``. Each survivor was
+then run with its select against other tests of the suite, and the test that
+killed it became the row's test (status ``killed``, with the reason in the
+table). The same copy passed these tests with no row selected. The 13 rows
+of the unit testbenches gave the results below on the RTL of commit a8c9ec8,
+where the three unit testbenches of the copy passed with no row selected.
 
 ====  =================  ================================================================
 Row   Test               First failure
 ====  =================  ================================================================
+1     top-multi_carrier  assertion ``a_ahead_room`` of the egress payload FIFO
+2     top-mixed_modcod   assertion ``a_take_bound`` of codeword assembly
+3     top-multi_carrier  header Es/N0 one step below the C model's in one of eight bursts
+4     top-multi_carrier  header fields differ from the C model
+5     top-qpsk_burst     header fields differ from the C model
+6     top-apb_errors     assertion ``a_stable_addr`` of the APB slave
+7     top-qpsk_burst     header fields differ from the C model
 8     unit-burst_buffer  timing job 0 fields differ
+9     top-scrub_repair   header gain, Es/N0 and offsets differ from the C model
 10    unit-tpc_decoder   decisions of tile 00 differ
 11    unit-notch_bank    notch output of carrier 0 at sample 288 differs
+12    top-qpsk_burst     header fields differ from the C model
+14    top-qpsk_burst     header fields differ from the C model
 15    unit-tpc_decoder   decisions of tile 00 differ
+16    top-qpsk_burst     header fields differ from the C model
 17    unit-notch_bank    protection pulse without an injected error
+18    top-qpsk_burst     header fields differ from the C model
 19    unit-tpc_decoder   half 0 read 256 times for 8 half-iterations of 256 tiles
 20    unit-burst_buffer  broken free list gave 2 dbe and 2 fatal pulses, 1 and 1 expected
+21    top-qpsk_burst     assertion ``a_addr_range`` of the page link RAM
 22    unit-tpc_decoder   half 1 read 136 times for 1 half-iteration of 64 tiles
 23    unit-burst_buffer  assertion ``a_ptr_gap`` of ``tnd_page_prefetch``
+24    top-reset_values   CNT_DBE, CNT_FATAL and IRQ_STATUS not zero after reset
+25    top-spacing_flag   header fields differ from the C model
+26    top-qpsk_burst     header fields differ from the C model
 27    unit-burst_buffer  not idle 200,000 cycles after the traffic
 28    unit-tpc_decoder   decisions of tile 1f differ
 29    unit-burst_buffer  link queue double error gave no dbe and no fatal pulse
 30    unit-burst_buffer  header of carrier 3 with plan index 39 where 41 was expected
+31    top-dbe_plan0      CNT_FATAL 0 after a control memory error
 ====  =================  ================================================================
 
 Not yet tested

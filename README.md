@@ -76,24 +76,74 @@ what is missing, failing or not yet measured.
 
 ## Running
 
-The test command is `make test`. CI runs `.ci/run`, which installs the Python
-packages (numpy, scipy, galois), checks that every tool below is present and
-runs:
+The test command is `make test`. CI runs `.ci/run`, which installs the
+missing system packages with apt and the Python packages (numpy, scipy,
+galois) with pip, checks that every tool below is present and runs:
 
 ```
 make lint      # Verilator -Wall and slang on tnd_top, Verible format of every RTL file
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test      # unit and top-level tests, then the C model's self-checks
-make formal    # SymbiYosys proofs of dv/formal, beside the tests
-make mutants   # planted faults of the buffer, decoder and notch bank rows, beside the tests
+make coverage  # make test COVERAGE=1, then make coverage-check
+make formal    # SymbiYosys proofs of dv/formal
+make mutants   # every row of the planted-fault table against its own test
 ```
 
-`make coverage` runs `make test COVERAGE=1` with line, branch and user
-coverage and then `make coverage-check` (90 % of RTL lines and branches, every
-cover point hit). It is not in CI yet, because four cover points are never hit
-(`doc/known_issues.rst`). A single test runs with `make top-NAME` or `make
-unit-NAME`, and `SEED` and `PLUSARGS` pass on to the simulation. `JOBS` sets
-the build and test parallelism (default: every core).
+`make test` builds the unit testbenches and the top testbench, runs every
+test and then the C model's self-checks. With `COVERAGE=1` the testbenches
+carry line, branch and user coverage, and `make coverage-check` then requires
+90 % of RTL lines and branches and every cover point hit. Lint, elab, the
+proofs and the planted-fault copy need no test result, so `.ci/run` starts
+them beside the suite, on a quarter of the cores for the planted faults. A
+single test runs with `make top-NAME` or `make unit-NAME`, and `SEED` and
+`PLUSARGS` pass on to the simulation. `JOBS` sets the build and test
+parallelism (default: every core).
+
+The top testbench build is started first, and the unit builds and the
+stimulus cases of the top tests are written beside it, the cases by two
+processes because the generator checks its encoders against galois once per
+process. Tests then start longest first, in the order of
+`dv/tb/test_seconds.txt`, which `make test-seconds` rewrites from the last
+full run. A test that is not listed there starts first.
+
+The figures below are processor time on this machine while other builds ran
+on it, so they are higher than on an idle one. The run of `.ci/run` as a
+whole has not been timed. `make test` prints the processor minutes of its
+builds, stimulus cases and tests at the end of every run.
+
+| Part | Processor minutes | Source |
+|---|---|---|
+| tests of `make test` without coverage, commit a8c9ec8 | 58.3 (sum of wall times with 8 tests at once) | last CI run, `build/logs/*.result` |
+| top testbench build without coverage | about 21 | last CI run |
+| three unit testbench builds | 4.4 | `make test` of the unit tests |
+| stimulus case written inside a test, one process | 0.43 to 0.53 a case, about 0.35 of it the generator's galois self-check | `python3 dv/py/terminal.py CASE`, six cases |
+| all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
+| top-qpsk_burst with its case written, and with the case copied | 0.55 and 0.20 | the top testbench of the last CI run |
+| `make lint`, `make elab` | 0.7, 0.9 | |
+| `make formal` | 2.3 (wall seconds of the four tasks) | last CI run |
+| the 17 top-level planted-fault rows with the copy built with two jobs (two compile groups) | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
+
+Before these changes CI would have needed the suite twice (without and with
+coverage) and wrote each stimulus case again in every test that did not find
+it cached. The suite now runs once with coverage, the cases are written once
+by two processes beside the top build, and the planted-fault runs copy their
+cases. Coverage makes the tests about 1.6 times slower. From the parts above
+the estimate for `.ci/run` is about 110 processor minutes for the suite with
+coverage (about 23 for the top build, 4.4 for the unit builds, 6.8 for the
+cases and about 74 for the tests, 58.3 less at least 12 of case writing,
+times 1.6), about 45 for all 30 planted-fault rows, and 4 for lint, elab and
+formal, so about 160 processor minutes in all. That is about 25 minutes on
+8 cores and about 85 minutes on 2 cores, inside the two-hour limit.
+
+C++ optimization was measured on one of the eight fast compile groups of the
+top testbench (the same group compiled alone) and on the unit testbenches.
+The group took 46 s at `-O0`, 206 s at `-O1` and 694 s at `-O2`. The unit
+testbenches built 28 % and 42 % faster at `-O0` but ran six and nine times
+slower (the decoder test 15.6 s against 2.5 s, the buffer test 25 s against
+2.8 s), and with `-O2` for the model code they built 19 % and 42 % slower and
+ran no faster. `-O1` is therefore kept. Verilator
+joins its C++ files into one group per build job by default, so a build with
+`JOBS=2` compiled two groups of half the model each, which held 2.9 GB. The
+group count is now fixed at 16.
 
 Top-level traffic tests compare every header field and payload beat with a
 bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
