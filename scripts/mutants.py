@@ -352,18 +352,6 @@ def run(units, work, jobs, ids=None, limit=3600):
                      key=lambda t: t != "build-top")
     built = {}
 
-    # the stimulus cases of the top tests are written once, beside the builds, in one process so
-    # that the generator's own self-check runs once
-    cache = os.path.abspath(os.path.join(work, "build", "case_cache"))
-    cases = None
-    if "build-top" in targets:
-        names = subprocess.run(["python3", "-c", "import terminal; print(' '.join(sorted(terminal.CASES)))"],
-                               cwd=os.path.join(work, "dv", "py"), capture_output=True, text=True).stdout.split()
-        os.makedirs(cache, exist_ok=True)
-        cases = subprocess.Popen(["python3", "terminal.py", "--out", os.path.join(cache, "written")] + names,
-                                 cwd=os.path.join(work, "dv", "py"), stdout=subprocess.DEVNULL,
-                                 stderr=subprocess.DEVNULL, env=dict(os.environ, TND_CASE_CACHE=cache))
-
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, len(targets))) as pool:
         results = pool.map(lambda t: subprocess.run(["make", "--no-print-directory", "-C", work, t, "BUILD=build",
                                                      f"JOBS={jobs if t == 'build-top' else 1}"],
@@ -374,9 +362,16 @@ def run(units, work, jobs, ids=None, limit=3600):
                 print(f"mutants: {target} of the copy does not build")
                 print(result.stdout[-3000:] + result.stderr[-3000:])
 
-    # a case that was not written is written again by its test
-    if cases is not None:
-        cases.wait()
+    # the cases that make test of this tree has written are taken over once, and any other case
+    # is written by the first run of its test, with no row selected, for the rows after it
+    cache = os.path.abspath(os.path.join(work, "build", "case_cache"))
+    suite_cache = os.environ.get("TND_CASE_CACHE", os.path.join("build", "case_cache"))
+    os.makedirs(cache, exist_ok=True)
+    if os.path.isdir(suite_cache):
+        for name in os.listdir(suite_cache):
+            source = os.path.join(suite_cache, name)
+            if os.path.isdir(source) and name != "written" and not os.path.exists(os.path.join(cache, name)):
+                shutil.copytree(source, os.path.join(cache, name))
 
     def target_of(test):
         return "build-top" if test.startswith("top-") else f"build/{test}/Vtb"
@@ -395,7 +390,9 @@ def run(units, work, jobs, ids=None, limit=3600):
 
     killed = survived = unrun = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for (test, row), outcome, reason in pool.map(one, work_items):
+        outcomes = list(pool.map(one, [item for item in work_items if item[1] is None]))
+        outcomes += pool.map(one, [item for item in work_items if item[1] is not None])
+        for (test, row), outcome, reason in outcomes:
             if row is None:
                 if outcome is True:
                     print(f"copy with no row selected: {test} passed", flush=True)
