@@ -858,8 +858,10 @@ target. ``python3 scripts/mutants.py check`` applies every row to its file
 without building.
 
 The copy of the top testbench is built with every job of ``JOBS`` and the
-unit testbenches with one each. The stimulus cases of the top tests are
-written once, beside the builds, and every run of a test copies its case.
+unit testbenches with one each. The copy takes over the stimulus cases that
+``make test`` has written in the tree (``build/case_cache``), every test runs
+with no row selected before any row runs, and each run copies its case, so a
+case is written at most once.
 
 ``make mutants`` runs all 30 rows in CI. The 17 rows of the top-level tests
 first ran with ``python3 scripts/mutants.py run detector ingress timing
