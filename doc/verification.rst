@@ -350,6 +350,11 @@ throughput           200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carrie
                      iterations with early stop off, timing loop shifts 3 and 13, 60 % switch ready:
                      every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
                      peak jobs in use and the decoder busy fraction
+aligned_captures     two QPSK bursts of a shortened (32,26)^2 code on each of the 32 carriers at
+                     30 dB Es/N0, every carrier taking one beat in 32 in carrier order, so all
+                     32 captures open on the same sample and ask for their pages on 32
+                     consecutive cycles (R8): all 64 headers and payloads correct, every capture
+                     page request granted, and a run of at least 32 consecutive page grants seen
 timing_bias_a        a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 104 QPSK bursts
                      each at 10 dB Es/N0 with random delays, timing loop shifts at their reset
                      values and the bias table loaded: the mean of reported minus true timing
@@ -803,7 +808,9 @@ Point                           Condition
                                 source that owns a SECDED memory (ingress, notch bank, burst
                                 detector, burst buffer, codeword assembly, decoder, egress,
                                 scrubber)
-``c_scrub_*``                   a scrubber visit of each of the eight targets
+``c_scrub_*``                   a scrubber visit of each of the eight targets (the carrier
+                                configuration is scrubbed inside the control unit, and its visit
+                                is taken there)
 ``c_switch_straddle``           a plan bank switch while a granted capture is still open
 ``c_stall_no_job``              a window open refused for want of a job while the switch holds
                                 ready low with data waiting (R6)
@@ -895,28 +902,57 @@ error or the wall-clock limit of the script is not a kill and fails the
 target. ``python3 scripts/mutants.py check`` applies every row to its file
 without building.
 
-``python3 scripts/mutants.py run buffer decoder notch`` (the rows checked by
-unit testbenches, the ones CI runs) gave the results below on the RTL of
-commit a8c9ec8. The three unit testbenches of the copy passed with no row
-selected. The 17 rows checked by top-level tests have not been run with the
-select yet.
+The copy of the top testbench is built with every job of ``JOBS`` and the
+unit testbenches with one each. The copy takes over the stimulus cases that
+``make test`` has written in the tree (``build/case_cache``), every test runs
+with no row selected before any row runs, and each run copies its case, so a
+case is written at most once.
+
+``make mutants`` runs all 30 rows in CI. The 17 rows of the top-level tests
+first ran with ``python3 scripts/mutants.py run detector ingress timing
+carrier assembly demapper egress control`` on the RTL of commit e7295da. The
+copy passed ``top-apb_errors``, ``top-dbe_plan0``, ``top-multi_carrier``,
+``top-qpsk_burst`` and ``top-spacing_flag`` with no row selected, 13 rows were
+killed and rows 2, 3, 9 and 24 survived ``top-qpsk_burst``. Each survivor was
+then run with its select against other tests of the suite, and the test that
+killed it became the row's test (status ``killed``, with the reason in the
+table). The same copy passed these tests with no row selected. The 13 rows
+of the unit testbenches gave the results below on the RTL of commit a8c9ec8,
+where the three unit testbenches of the copy passed with no row selected.
 
 ====  =================  ================================================================
 Row   Test               First failure
 ====  =================  ================================================================
+1     top-multi_carrier  assertion ``a_ahead_room`` of the egress payload FIFO
+2     top-mixed_modcod   assertion ``a_take_bound`` of codeword assembly
+3     top-multi_carrier  header Es/N0 one step below the C model's in one of eight bursts
+4     top-multi_carrier  header fields differ from the C model
+5     top-qpsk_burst     header fields differ from the C model
+6     top-apb_errors     assertion ``a_stable_addr`` of the APB slave
+7     top-qpsk_burst     header fields differ from the C model
 8     unit-burst_buffer  timing job 0 fields differ
+9     top-scrub_repair   header gain, Es/N0 and offsets differ from the C model
 10    unit-tpc_decoder   decisions of tile 00 differ
 11    unit-notch_bank    notch output of carrier 0 at sample 288 differs
+12    top-qpsk_burst     header fields differ from the C model
+14    top-qpsk_burst     header fields differ from the C model
 15    unit-tpc_decoder   decisions of tile 00 differ
+16    top-qpsk_burst     header fields differ from the C model
 17    unit-notch_bank    protection pulse without an injected error
+18    top-qpsk_burst     header fields differ from the C model
 19    unit-tpc_decoder   half 0 read 256 times for 8 half-iterations of 256 tiles
 20    unit-burst_buffer  broken free list gave 2 dbe and 2 fatal pulses, 1 and 1 expected
+21    top-qpsk_burst     assertion ``a_addr_range`` of the page link RAM
 22    unit-tpc_decoder   half 1 read 136 times for 1 half-iteration of 64 tiles
 23    unit-burst_buffer  assertion ``a_ptr_gap`` of ``tnd_page_prefetch``
+24    top-reset_values   CNT_DBE, CNT_FATAL and IRQ_STATUS not zero after reset
+25    top-spacing_flag   header fields differ from the C model
+26    top-qpsk_burst     header fields differ from the C model
 27    unit-burst_buffer  not idle 200,000 cycles after the traffic
 28    unit-tpc_decoder   decisions of tile 1f differ
 29    unit-burst_buffer  link queue double error gave no dbe and no fatal pulse
 30    unit-burst_buffer  header of carrier 3 with plan index 39 where 41 was expected
+31    top-dbe_plan0      CNT_FATAL 0 after a control memory error
 ====  =================  ================================================================
 
 Row 29 moved at commit 375c7aa, when the double errors of the link queues

@@ -279,8 +279,10 @@ def run_test(work, test, plusargs, limit):
     command = ["make", "--no-print-directory", "-C", work, "run-" + test, "BUILD=build"]
     if plusargs:
         command.append("PLUSARGS=" + plusargs)
+    # the runs of one test share its stimulus case
+    env = dict(os.environ, TND_CASE_CACHE=os.path.abspath(os.path.join(work, "build", "case_cache")))
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=limit, env=env)
     except subprocess.TimeoutExpired:
         return None, "wall-clock time-out"
     log = result.stdout + result.stderr
@@ -345,19 +347,31 @@ def run(units, work, jobs, ids=None, limit=3600):
     failed += len([r for r in rows if r["id"] in refused_ids])
     rows = [r for r in rows if r["id"] not in refused_ids]
 
-    # one build a testbench, the top one first because it is the longest
+    # one build a testbench, the top one first and with every job because it is the longest
     targets = sorted({"build-top" if r["test"].startswith("top-") else f"build/{r['test']}/Vtb" for r in rows},
                      key=lambda t: t != "build-top")
-    share = max(1, jobs // max(1, len(targets)))
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, len(targets))) as pool:
         results = pool.map(lambda t: subprocess.run(["make", "--no-print-directory", "-C", work, t, "BUILD=build",
-                                                     f"JOBS={share}"], capture_output=True, text=True), targets)
+                                                     f"JOBS={jobs if t == 'build-top' else 1}"],
+                                                    capture_output=True, text=True), targets)
         for target, result in zip(targets, results):
             built[target] = result.returncode == 0
             if not built[target]:
                 print(f"mutants: {target} of the copy does not build")
                 print(result.stdout[-3000:] + result.stderr[-3000:])
+
+    # the cases that make test of this tree has written are taken over once, and any other case
+    # is written by the first run of its test, with no row selected, for the rows after it
+    cache = os.path.abspath(os.path.join(work, "build", "case_cache"))
+    suite_cache = os.environ.get("TND_CASE_CACHE", os.path.join("build", "case_cache"))
+    os.makedirs(cache, exist_ok=True)
+    if os.path.isdir(suite_cache):
+        for name in os.listdir(suite_cache):
+            source = os.path.join(suite_cache, name)
+            if os.path.isdir(source) and name != "written" and not os.path.exists(os.path.join(cache, name)):
+                shutil.copytree(source, os.path.join(cache, name))
 
     def target_of(test):
         return "build-top" if test.startswith("top-") else f"build/{test}/Vtb"
@@ -376,7 +390,9 @@ def run(units, work, jobs, ids=None, limit=3600):
 
     killed = survived = unrun = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for (test, row), outcome, reason in pool.map(one, work_items):
+        outcomes = list(pool.map(one, [item for item in work_items if item[1] is None]))
+        outcomes += pool.map(one, [item for item in work_items if item[1] is not None])
+        for (test, row), outcome, reason in outcomes:
             if row is None:
                 if outcome is True:
                     print(f"copy with no row selected: {test} passed", flush=True)
