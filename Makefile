@@ -29,7 +29,7 @@ SIM_FLAGS += --coverage-line --coverage-user
 COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta fer notch-response bias-table \
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta gate-demapper fer notch-response bias-table \
         esn0-sweep timing-loop sweep-timing chirp-float mutants coverage coverage-check formal pnr
 
 all: lint elab test
@@ -107,37 +107,49 @@ clean:
 
 FORCE:
 
-# synthesis of the full design with the OpenROAD flow, outside CI
-SYN_WORK ?= /tmp/tnd_syn
-# a unit alone: make synth DESIGN_NAME=tnd_tpc_decoder DESIGN_NICKNAME=tnd_tpc_decoder SYNTH_KEEP_MODULES= ABC_AREA=0
-SYN_DESIGN = $(or $(DESIGN_NAME),tnd_top)
-synth:
-	@mkdir -p $(SYN_WORK)
-	cd $(SYN_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
-	$(MAKE) --no-print-directory sta
-
-# The full design from the units synthesized alone, each in SYN_UNIT_WORK<unit>
-# (make synth-unit-<unit>), and the top level with every unit a black box
-# (make synth-glue). Paths between units are timed on the joined netlist.
-SYN_UNITS = control ingress notch_bank burst_detector burst_buffer timing_recovery \
-            carrier_recovery demapper cw_assembly tpc_decoder egress
+# synthesis with the OpenROAD flow, outside CI. The whole block in one run
+# does not fit the machine, so every unit goes through the flow alone, the top
+# level is synthesized with every unit a black box, and the netlists are joined
+# in SYN_WORK for timing and the report.
+SYN_WORK      ?= /tmp/tnd_syn
 SYN_UNIT_WORK ?= /tmp/tnd_syn_
-synth-unit-%:
-	$(MAKE) --no-print-directory synth SYN_WORK=$(SYN_UNIT_WORK)$* DESIGN_NAME=tnd_$* \
-	  DESIGN_NICKNAME=tnd_$* SYNTH_KEEP_MODULES= ABC_AREA=0
+SYN_UNITS      = control ingress notch_bank burst_detector burst_buffer timing_recovery \
+                 carrier_recovery demapper cw_assembly tpc_decoder egress
+SYN_DESIGN     = $(or $(DESIGN_NAME),tnd_top)
+SYN_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                 TND_ROOT=$(CURDIR) NUM_CORES=$(JOBS)
+# the commit a run reads, marked dirty when rtl/ or syn/ differ from it
+SYN_COMMIT     = $(shell git rev-parse --short=7 HEAD)$(shell git status --porcelain rtl syn | grep -q . && echo -dirty)
+# a unit's netlist may come from another work folder and commit, for example
+# SYN_DIR_burst_buffer=/tmp/other_syn_burst_buffer SYN_COMMIT_burst_buffer=1234abc
+SYN_DIRS       = $(foreach unit,$(SYN_UNITS),$(or $(SYN_DIR_$(unit)),$(SYN_UNIT_WORK)$(unit))$(if $(SYN_COMMIT_$(unit)),@$(SYN_COMMIT_$(unit))))
+
+synth:
+	@for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-netlist-$$unit || exit 1; done
+	@$(MAKE) --no-print-directory synth-glue
+	@$(MAKE) --no-print-directory synth-assemble
+
+synth-netlist-%:
+	@mkdir -p $(SYN_UNIT_WORK)$*
+	@echo $(SYN_COMMIT) > $(SYN_UNIT_WORK)$*/rtl_commit.txt
+	cd $(SYN_UNIT_WORK)$* && $(SYN_FLOW) WORK_HOME=$(SYN_UNIT_WORK)$* DESIGN_NAME=tnd_$* \
+	  DESIGN_NICKNAME=tnd_$* synth
+
+# a unit alone, timed with the block's port delays at its own ports
+synth-unit-%: synth-netlist-%
+	$(MAKE) --no-print-directory sta SYN_WORK=$(SYN_UNIT_WORK)$* DESIGN_NAME=tnd_$*
 
 synth-glue:
 	@mkdir -p $(SYN_UNIT_WORK)glue
-	cd $(SYN_UNIT_WORK)glue && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  TND_ROOT=$(CURDIR) WORK_HOME=$(SYN_UNIT_WORK)glue NUM_CORES=$(JOBS) SYNTH_KEEP_MODULES= ABC_AREA=0 \
+	@echo $(SYN_COMMIT) > $(SYN_UNIT_WORK)glue/rtl_commit.txt
+	cd $(SYN_UNIT_WORK)glue && $(SYN_FLOW) WORK_HOME=$(SYN_UNIT_WORK)glue \
 	  SYNTH_BLACKBOXES="$(SYN_UNITS:%=tnd_%)" $(SYN_UNIT_WORK)glue/results/asap7/tnd_top/base/1_2_yosys.v
 
 synth-assemble:
-	python3 scripts/synth_assemble.py $(SYN_WORK) $(SYN_UNIT_WORK)glue $(SYN_UNITS:%=$(SYN_UNIT_WORK)%)
+	python3 scripts/synth_assemble.py $(SYN_WORK) $(SYN_UNIT_WORK)glue $(SYN_DIRS)
 	$(MAKE) --no-print-directory sta DESIGN_NAME=
 
-# setup timing of the netlist in SYN_WORK and the summary of the run
+# setup timing of the netlist in SYN_WORK at the slow corner, then the report
 sta:
 	cd $(SYN_WORK) && TND_ROOT=$(CURDIR) SYN_WORK=$(SYN_WORK) DESIGN=$(SYN_DESIGN) \
 	  sta -no_init -exit $(CURDIR)/syn/sta.tcl > $(SYN_WORK)/sta.log 2>&1 || (tail -20 $(SYN_WORK)/sta.log; exit 1)
@@ -185,12 +197,42 @@ pnr: $(PNR_UNITS:%=pnr-unit-%)
 
 pnr-unit-%:
 	@mkdir -p $(PNR_WORK)$*
-	cd $(PNR_WORK)$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  TND_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK)$* NUM_CORES=$(JOBS) DESIGN_NAME=tnd_$* \
-	  DESIGN_NICKNAME=tnd_$* SYNTH_KEEP_MODULES= ABC_AREA=0 > $(PNR_WORK)$*/flow.log 2>&1 \
-	  || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
-	cd $(PNR_WORK)$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  TND_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
-	  SYNTH_KEEP_MODULES= ABC_AREA=0 run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl \
-	  RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1
+	@echo $(SYN_COMMIT) > $(PNR_WORK)$*/rtl_commit.txt
+	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
+	  > $(PNR_WORK)$*/flow.log 2>&1 || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
+	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1
 	python3 scripts/pnr_report.py $(PNR_WORK)$* tnd_$*
+
+# gate-level replay of the demapper laid out alone, outside CI. The top
+# testbench runs GATE_TEST on the RTL with a recorder bound into the demapper,
+# and the recorded ports are replayed cycle by cycle against the synthesized
+# netlist of the layout in Icarus, with the ASAP7 cell models.
+GATE_TEST    ?= qpsk_burst
+GATE_NETLIST ?= $(PNR_WORK)demapper/results/asap7/tnd_demapper/base/1_2_yosys.v
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+GATE_DIR      = $(abspath $(BUILD))/gate-demapper
+
+$(BUILD)/gate-top/Vtb: FORCE
+	@mkdir -p $(BUILD)/gate-top
+	@$(MAKE) --no-print-directory -s -C dv/model BUILD=$(abspath $(BUILD))/model all > $(BUILD)/gate-top/model.log 2>&1 \
+	  || (tail -30 $(BUILD)/gate-top/model.log; exit 1)
+	@if [ $(MODEL_LIB) -nt $@ ]; then rm -f $@; fi
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/gate-top -o Vtb --top-module tb_top dv/tb/tb.vlt -f dv/tb/tb.f \
+	  dv/gate/tnd_gate_dump_demapper.sv $(MODEL_LIB) > $(BUILD)/gate-top/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/gate-top/build.log; exit 1)
+
+gate-demapper: $(BUILD)/gate-top/Vtb
+	@test -f "$(GATE_NETLIST)" || (echo "FAIL  no netlist $(GATE_NETLIST)"; exit 1)
+	@test -n "$(GATE_CELLS)" || (echo "FAIL  no ASAP7 cell models under FLOW_HOME"; exit 1)
+	@mkdir -p $(GATE_DIR)
+	@cd $(BUILD)/gate-top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$(GATE_TEST) \
+	  +root=$(CURDIR) +gate_dump=$(GATE_DIR)/ports.txt > $(GATE_DIR)/rtl.log 2>&1; \
+	  if ! grep -q "^PASS" $(GATE_DIR)/rtl.log || grep -q "^FAIL" $(GATE_DIR)/rtl.log; then \
+	    tail -20 $(GATE_DIR)/rtl.log; echo "FAIL  top-$(GATE_TEST) on the RTL"; exit 1; fi
+	@set -- $$(head -1 $(GATE_DIR)/ports.txt); \
+	  iverilog -g2005 -o $(GATE_DIR)/sim -DCFG_W=$$2 -DSYM_W=$$3 -DLLR_W=$$4 -DPROT_W=$$5 \
+	  dv/gate/tb_gate_demapper.v $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_DIR)/build.log 2>&1 \
+	  || (tail -20 $(GATE_DIR)/build.log; exit 1)
+	@vvp -n $(GATE_DIR)/sim +ports=$(GATE_DIR)/ports.txt > $(GATE_DIR)/gate.log 2>&1; tail -25 $(GATE_DIR)/gate.log; \
+	  grep -q "^PASS" $(GATE_DIR)/gate.log

@@ -33,11 +33,17 @@ def main():
                      ["finish__design__instance__area", "finish__design__instance__count"])
 
     corners = {}
+    nets = None
     path = os.path.join(logs, "7_corners.log")
     if not os.path.exists(path):
         fail(f"{path} is missing")
     with open(path, encoding="utf-8") as f:
         for line in f:
+            if line.startswith("nets "):
+                match = re.fullmatch(r"nets connected (\d+) unrouted (\d+)", line.strip())
+                if not match:
+                    fail(f"unparsed line in {path}: {line.strip()}")
+                nets = (int(match.group(1)), int(match.group(2)))
             if not line.startswith("corner "):
                 continue
             match = re.fullmatch(r"corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)", line.strip())
@@ -47,9 +53,12 @@ def main():
     for corner in ("WC", "BC"):
         if corner not in corners:
             fail(f"no slack for corner {corner} in {path}")
+    if nets is None:
+        fail(f"no net count in {path}")
 
     print(f"design            {design}")
     print(f"routed nets       {route['detailedroute__route__net']}")
+    print(f"connected nets    {nets[0]}, {nets[1]} without a wire")
     print(f"router DRC        {route['detailedroute__route__drc_errors']}")
     for corner, (setup, hold) in sorted(corners.items(), reverse=True):
         print(f"{corner} setup slack    {setup:.1f} ps")
@@ -58,6 +67,8 @@ def main():
     print(f"area              {finish['finish__design__instance__area']:.1f} um2")
 
     problems = []
+    if nets[1] != 0:
+        problems.append(f"{nets[1]} nets not routed")
     if int(route["detailedroute__route__drc_errors"]) != 0:
         problems.append("router DRC violations")
     for corner, (setup, hold) in corners.items():

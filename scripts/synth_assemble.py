@@ -4,8 +4,10 @@
 The top level is synthesized with every unit a black box, and each unit alone.
 Their netlists and coarse netlists are joined in the work folder given first,
 in the layout of a flow run, so that make sta and synth_report.py read them
-as one design. A missing run, a missing unit or a module defined twice ends
-the script with an error.
+as one design. A unit's folder may end in @COMMIT to name the commit of its
+RTL, otherwise the folder's rtl_commit.txt gives it. The commits are written
+to units.txt beside the joined netlist. A missing run, unit or commit, or a
+module defined twice ends the script with an error.
 """
 
 import json
@@ -27,6 +29,19 @@ def read(path):
         return handle.read()
 
 
+def commit_of(work, commit):
+    if commit:
+        return commit
+    path = os.path.join(work, "rtl_commit.txt")
+    if not os.path.isfile(path):
+        sys.exit(f"synth_assemble: no commit given for {work} and no {path}")
+    with open(path) as handle:
+        text = handle.read().strip()
+    if not text:
+        sys.exit(f"synth_assemble: {path} is empty")
+    return text
+
+
 def unit_design(work):
     found = os.listdir(os.path.join(work, "results", "asap7"))
     if len(found) != 1:
@@ -44,6 +59,7 @@ def main():
     os.makedirs(os.path.join(out_work, "reports", "asap7", TOP, "base"), exist_ok=True)
 
     glue = read(os.path.join(results(glue_work, TOP), "1_2_yosys.v"))
+    commits = [("top", glue_work, commit_of(glue_work, None))]
     with open(os.path.join(results(glue_work, TOP), "mem.json")) as handle:
         design = json.load(handle)
     modules = design["modules"]
@@ -59,7 +75,8 @@ def main():
     # units are named after their own module, so their modules never collide
     texts = [glue]
     defined = set(re.findall(r"^module\s+\\?(\S+)", glue, re.M))
-    for work in unit_works:
+    for spec in unit_works:
+        work, _, commit = spec.partition("@")
         unit = unit_design(work)
         text = read(os.path.join(results(work, unit), "1_2_yosys.v"))
         names = set(re.findall(r"^module\s+\\?(\S+)", text, re.M))
@@ -77,9 +94,12 @@ def main():
                 sys.exit(f"synth_assemble: port {port} of {unit} does not match the top level")
         for name, module in unit_modules.items():
             module.get("attributes", {}).pop("top", None)
-            modules.setdefault(name, module)
+            # the glue run holds each unit as an empty black box
+            if name not in modules or "blackbox" in modules[name].get("attributes", {}):
+                modules[name] = module
         needed.discard(unit)
-        print(f"synth_assemble: {unit} from {work}")
+        commits.append((unit[len("tnd_"):], work, commit_of(work, commit)))
+        print(f"synth_assemble: {unit} from {work}, RTL of {commits[-1][2]}")
 
     if needed:
         sys.exit(f"synth_assemble: no netlist for {sorted(needed)}")
@@ -88,6 +108,9 @@ def main():
         handle.write("\n".join(texts))
     with open(os.path.join(out, "mem.json"), "w") as handle:
         json.dump(design, handle)
+    with open(os.path.join(out, "units.txt"), "w") as handle:
+        for unit, work, commit in commits:
+            handle.write(f"{unit} {commit} {work}\n")
     return 0
 
 

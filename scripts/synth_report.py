@@ -21,6 +21,7 @@ MACRO_SHAPE = re.compile(r"^fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")
 COPY_MODULE = "tnd_tmr_copy"
 REG_MODULE = "tnd_tmr_reg"
 # copies are told apart by the index of a generate scope named like g_copy
+PORT = re.compile(r"[io]_\w+(\[\d+\])?")
 COPY_INDEX = re.compile(r"^(.*\bg_\w*copy)\[(\d)\](.*)$")
 CLASSES = ("data pipeline", "flop memory behind SECDED", "RAM model")
 # a failing path: startpoint and endpoint, each with the cell or port direction
@@ -170,7 +171,8 @@ def wide_products(cell):
     return []
 
 
-def count_multipliers(json_path):
+def count_multipliers(json_path, top_unit):
+    """Products wider than 8 by 8 as (unit, width a, width b, source file)."""
     with open(need(json_path)) as handle:
         design = json.load(handle)["modules"]
     local = defaultdict(list)
@@ -178,7 +180,7 @@ def count_multipliers(json_path):
     for name, module in design.items():
         for cell_name, cell in module.get("cells", {}).items():
             if cell["type"] in design:
-                children[name].append(cell["type"])
+                children[name].append((strip_name(cell_name), cell["type"]))
             else:
                 for width_a, width_b in wide_products(cell):
                     if width_a > 8 or width_b > 8:
@@ -190,16 +192,42 @@ def count_multipliers(json_path):
         raise ReportError(f"expected one top module in {json_path}, found {tops}")
     found = []
 
-    def gather(name):
-        found.extend(local[name])
-        for child in children[name]:
-            gather(child)
+    def gather(name, unit):
+        found.extend((unit, *product) for product in local[name])
+        for inst, child in children[name]:
+            gather(child, unit_of(inst + ".") if unit is None else unit)
 
-    gather(tops[0])
+    # the top of a unit run is the unit itself
+    if top_unit is None:
+        found.extend(("top", *product) for product in local[tops[0]])
+        for inst, child in children[tops[0]]:
+            gather(child, unit_of(inst + "."))
+    else:
+        gather(tops[0], top_unit)
     return found
 
 
 # timing
+
+def read_summary(path, name, marks=()):
+    """Startpoint, endpoint and slack of every line of a summary report."""
+    paths = []
+    header = False
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        text = line.strip()
+        if not text or set(text) <= {"-"} or text == "No paths found." or text in marks:
+            continue
+        if re.fullmatch(r"Startpoint\s+Endpoint\s+Slack", text):
+            header = True
+            continue
+        match = FAILING_LINE.fullmatch(text)
+        if not match:
+            raise ReportError(f"{name}:{number}: unparsed line '{line}'")
+        paths.append((match.group(1), match.group(2), float(match.group(3))))
+    if paths and not header:
+        raise ReportError(f"{name} has paths but no Startpoint Endpoint Slack header")
+    return paths
+
 
 def read_timing(report_dir):
     text = read_text(os.path.join(report_dir, "sta_setup.txt"))
@@ -212,25 +240,22 @@ def read_timing(report_dir):
     worst = re.search(r"^worst slack max\s+(-?[0-9.]+)", text, re.M)
     if not wns or not tns or not worst:
         raise ReportError("sta_setup.txt has no wns, tns or worst slack figure")
-    failing = []
-    header = False
-    for number, line in enumerate(read_text(os.path.join(report_dir, "sta_failing.txt")).splitlines(), 1):
-        text = line.strip()
-        if not text or set(text) <= {"-"} or text == "No paths found.":
-            continue
-        if re.fullmatch(r"Startpoint\s+Endpoint\s+Slack", text):
-            header = True
-            continue
-        match = FAILING_LINE.fullmatch(text)
-        if not match:
-            raise ReportError(f"sta_failing.txt:{number}: unparsed line '{line}'")
-        failing.append((match.group(1), match.group(2), float(match.group(3))))
-    if failing and not header:
-        raise ReportError("sta_failing.txt has paths but no Startpoint Endpoint Slack header")
+    failing = read_summary(os.path.join(report_dir, "sta_failing.txt"), "sta_failing.txt")
     if (float(worst.group(1)) < 0) != bool(failing):
         raise ReportError(f"sta_failing.txt lists {len(failing)} paths for a worst slack of"
                           f" {worst.group(1)} ps")
-    return period, float(worst.group(1)), float(wns.group(1)), float(tns.group(1)), failing
+    ends = read_summary(os.path.join(report_dir, "sta_endpoints.txt"), "sta_endpoints.txt")
+    if not ends:
+        raise ReportError("sta_endpoints.txt lists no path")
+    crossing = None
+    path = os.path.join(report_dir, "sta_crossing.txt")
+    if os.path.isfile(path):
+        text = read_text(path)
+        if "CROSSING_COMPLETE" not in text:
+            raise ReportError("sta_crossing.txt is incomplete")
+        crossing = read_summary(path, "sta_crossing.txt", ("CROSSING_COMPLETE", "CROSSING_NONE"))
+    return (period, float(worst.group(1)), float(wns.group(1)), float(tns.group(1)), failing,
+            ends, crossing)
 
 
 # flip-flop classes
@@ -257,6 +282,29 @@ def register_name(path):
     return re.sub(r"\[\d+\]$", "", name)
 
 
+def read_commits(work, results, prefix):
+    """Commit of each unit's RTL: units.txt of an assembled run, else rtl_commit.txt."""
+    commits = {}
+    path = os.path.join(results, "units.txt")
+    if os.path.isfile(path):
+        for number, line in enumerate(read_text(path).splitlines(), 1):
+            fields = line.split()
+            if len(fields) != 3:
+                raise ReportError(f"units.txt:{number}: expected 'unit commit folder'")
+            commits[fields[0]] = fields[1]
+        return commits
+    path = os.path.join(work, "rtl_commit.txt")
+    text = read_text(path).strip()
+    if not text:
+        raise ReportError(f"{path} is empty")
+    commits[prefix[2:] if prefix else "top"] = text
+    return commits
+
+
+def short(name):
+    return f"{name[:34]}...{name[-34:]}" if len(name) > 71 else name
+
+
 def main():
     global TOP
     if len(sys.argv) not in (2, 3):
@@ -271,9 +319,15 @@ def main():
         raise ReportError("FLOW_HOME is not set")
     results = os.path.join(work, "results", "asap7", TOP, "base")
     reports = os.path.join(work, "reports", "asap7", TOP, "base")
+    # a unit synthesized alone is named as in the full design
+    prefix = "" if TOP == "tnd_top" else "u_" + TOP[len("tnd_"):]
+    assembled = os.path.isfile(os.path.join(results, "units.txt"))
+    target = ("make synth-assemble" if assembled else
+              "make synth" if TOP == "tnd_top" else f"make synth-unit-{TOP[len('tnd_'):]}")
 
     # the timing reports are read first, so an unparsed line stops the run at once
-    period, worst_slack, wns, tns, failing = read_timing(reports)
+    period, worst_slack, wns, tns, failing, ends, crossing = read_timing(reports)
+    commits = read_commits(work, results, prefix)
 
     libs = sorted(glob.glob(os.path.join(flow, "platforms/asap7/lib/NLDM/*RVT_SS_nldm_*.lib*")))
     libs += sorted(glob.glob(os.path.join(flow, "platforms/asap7/lib/NLDM/fake*.lib")))
@@ -289,7 +343,6 @@ def main():
     copy_width = {}
     reg_width = {}
     unknown = set()
-
     driven = {}
 
     def visit(cell_type, path, is_module, copy, key):
@@ -321,8 +374,6 @@ def main():
                 if re.match(r"^_\d+_$", path.split(".")[-1]) and not re.match(r"^_\d+_", net):
                     driven[path] = re.sub(r"\[\d+\]$", "", net)
 
-    # a unit synthesized alone is named as in the full design
-    prefix = "" if TOP == "tnd_top" else "u_" + TOP[len("tnd_"):]
     walk(modules, TOP, prefix, None, visit)
     if unknown:
         raise ReportError(f"cells without a liberty area: {sorted(unknown)[:10]}")
@@ -330,53 +381,10 @@ def main():
         raise ReportError("no standard cells found under the top")
 
     failures = []
-    if cells["top"] > sum(cells.values()) // 2:
+    if TOP == "tnd_top" and cells["top"] > sum(cells.values()) // 2:
         failures.append("most cells sit in the top module, so the area by unit is not known")
 
-    # standard cells by unit
-    units = sorted(unit for unit in set(cells) | set(flops_in) | set(flops_out)
-                   if cells[unit] or flops_in[unit] or flops_out[unit])
-    print("Standard cells by unit (slow-corner liberty areas, um^2)")
-    print(f"  {'unit':<24}{'cells':>10}{'area':>12}")
-    for unit in units:
-        print(f"  {unit:<24}{cells[unit]:>10,}{cell_area[unit]:>12,.1f}")
-    print(f"  {'total':<24}{sum(cells.values()):>10,}{sum(cell_area.values()):>12,.1f}")
-
-    # SRAM macros
-    print("\nSRAM macros")
-    by_type = defaultdict(lambda: defaultdict(int))
-    for unit, cell_type, _ in macros:
-        by_type[cell_type][unit] += 1
-    total_bits = 0
-    for cell_type in sorted(by_type):
-        depth, width = (int(value) for value in MACRO_SHAPE.match(cell_type).groups())
-        count = sum(by_type[cell_type].values())
-        bits = count * depth * width
-        total_bits += bits
-        where = ", ".join(f"{unit} {n}" for unit, n in sorted(by_type[cell_type].items()))
-        print(f"  {cell_type:<20}{count:>4} x {depth * width:>6,} = {bits:>9,} bits  ({where})")
-    print(f"  SRAM bits {total_bits:,} (limit {SRAM_LIMIT:,})")
-    if not macros and TOP == "tnd_top":
-        failures.append("no SRAM macro found in the netlist")
-    if not macros:
-        print("  no macros in this netlist")
-    if total_bits > SRAM_LIMIT:
-        failures.append(f"SRAM bits {total_bits:,} over the limit")
-
-    # multipliers
-    mults = count_multipliers(os.path.join(results, "mem.json"))
-    by_file = defaultdict(int)
-    for _, _, src in mults:
-        # source paths are written relative to the work folder
-        by_file[os.path.relpath(os.path.join(work, src), root)] += 1
-    print("\nMultipliers wider than 8x8 in the synthesis run (coarse netlist mem.json)")
-    for src in sorted(by_file):
-        print(f"  {by_file[src]:>3}  {src}")
-    print(f"  multipliers {len(mults)} (limit {MULT_LIMIT})")
-    if len(mults) > MULT_LIMIT:
-        failures.append(f"{len(mults)} multipliers over the limit")
-
-    # triplicated registers
+    # triplicated registers: three copies, each as wide as its register
     groups = defaultdict(dict)
     for path, count in copy_flops.items():
         match = COPY_INDEX.match(path)
@@ -384,7 +392,7 @@ def main():
             failures.append(f"copy without a copy index: {path}")
             continue
         groups[match.group(1) + "[*]" + match.group(3)][int(match.group(2))] = (count, copy_width[path])
-    voted = 0
+    voted = defaultdict(int)
     bad = []
     for reg, copies in sorted(groups.items()):
         width = reg_width.get(reg)
@@ -392,50 +400,33 @@ def main():
             width = copies[min(copies)][1]
         if width is None:
             raise ReportError(f"no width for triplicated register {reg}")
-        voted += width
+        voted[unit_of(reg)] += width
         if sorted(copies) != [0, 1, 2] or any(count != width for count, _ in copies.values()):
             bad.append((reg, width, {index: count for index, (count, _) in copies.items()}))
     missing = sorted(set(reg_width) - set(groups))
-    inside = sum(flops_in.values())
-    print("\nTriplicated registers")
-    print(f"  registers {len(groups):,}, voted width {voted:,} bits, flops in copies {inside:,}"
-          f" (three times the voted width is {3 * voted:,})")
-    for reg, width, counts in bad[:20]:
-        print(f"  MISMATCH {reg}: width {width}, copy flops {counts}")
-    for reg in missing[:20]:
-        print(f"  NO COPIES {reg}")
     if not groups:
         failures.append("no triplicated register found in the netlist")
-    if bad or missing or inside != 3 * voted:
-        failures.append("triplicated flop count is not three times the voted width")
-
-    # flip-flops by unit
-    print("\nFlip-flops by unit")
-    print(f"  {'unit':<24}{'in copies':>12}{'outside':>12}")
-    for unit in units:
-        print(f"  {unit:<24}{flops_in[unit]:>12,}{len(flops_out[unit]):>12,}")
-    print(f"  {'total':<24}{inside:>12,}{sum(len(v) for v in flops_out.values()):>12,}")
 
     # flip-flops that lost their names are known by the registers feeding them
     feeders = {}
     text = read_text(os.path.join(reports, "sta_unnamed.txt"))
     if "UNNAMED_COMPLETE" not in text:
         raise ReportError("sta_unnamed.txt is incomplete")
+    lead = prefix + "." if prefix else ""
     for line in text.splitlines():
         if "|" in line:
             cell, sources = (field.strip() for field in line.split("|", 1))
-            lead = prefix + "." if prefix else ""
             names = sorted({register_name(lead + name.replace("/", "."))
                             for name in re.findall(r"\{([^}]*)\}|(\S+)", sources) for name in name if name})
             feeders[lead + cell.replace("/", ".")] = ",".join(names) if names else "nothing"
 
-    # flip-flops outside the copies, by register and class
+    # flip-flops outside the copies by class
     rules = read_classes(os.path.join(root, "syn", "flop_classes.txt"))
-    print("\nFlip-flops outside the copies")
+    by_class = defaultdict(lambda: defaultdict(int))
     unclassified = []
-    for unit in units:
+    for unit, paths in flops_out.items():
         registers = defaultdict(int)
-        for path in flops_out[unit]:
+        for path in paths:
             name = register_name(path)
             if name.endswith("<unnamed>") and path in driven:
                 # named by the net it drives when the flow dropped the register name
@@ -445,34 +436,166 @@ def main():
                     raise ReportError(f"unnamed flip-flop {path} missing from sta_unnamed.txt")
                 name = name.replace("<unnamed>", f"<unnamed after {feeders[path]}>")
             registers[name] += 1
-        if not registers:
-            continue
-        print(f"  {unit}")
-        for name, count in sorted(registers.items()):
+        for name, count in registers.items():
             found = next((cls for pattern, cls in rules if pattern.fullmatch(name)), None)
             if found is None:
-                unclassified.append(f"{unit} {name}")
-                found = "UNCLASSIFIED"
-            print(f"    {count:>6}  {found:<28}{name}")
-    if unclassified:
-        failures.append(f"{len(unclassified)} registers outside the copies have no class")
+                unclassified.append((unit, name, count))
+                found = "unclassified"
+            by_class[unit][found] += count
 
-    # timing
-    print(f"\nSetup timing, slow corner, {1e6 / period:.0f} MHz, data pins,"
-          " paths from i_rst_n excluded before placement")
-    print(f"  worst slack {worst_slack:.1f} ps, wns {wns:.1f} ps, tns {tns:.1f} ps,"
+    # SRAM macros and multipliers by unit
+    macro_count = defaultdict(int)
+    macro_bits = defaultdict(int)
+    by_type = defaultdict(lambda: defaultdict(int))
+    for unit, cell_type, _ in macros:
+        depth, width = (int(value) for value in MACRO_SHAPE.match(cell_type).groups())
+        macro_count[unit] += 1
+        macro_bits[unit] += depth * width
+        by_type[cell_type][unit] += 1
+    mults = count_multipliers(os.path.join(results, "mem.json"), prefix[2:] if prefix else None)
+    mult_count = defaultdict(int)
+    for unit, *_ in mults:
+        mult_count[unit] += 1
+
+    # worst setup slack of the paths ending in each unit
+    def place(name):
+        if PORT.fullmatch(name):
+            return "port"
+        return unit_of(lead + name.replace("/", "."))
+
+    worst_end = {}
+    text = read_text(os.path.join(reports, "sta_units.txt"))
+    if "UNITS_COMPLETE" not in text:
+        raise ReportError("sta_units.txt is incomplete")
+    for number, line in enumerate(text.splitlines(), 1):
+        if line == "UNITS_COMPLETE":
+            continue
+        match = re.fullmatch(r"unit (\w+) (none|-?[0-9]+(?:\.[0-9]+)?)", line.strip())
+        if not match:
+            raise ReportError(f"sta_units.txt:{number}: unparsed line '{line}'")
+        worst_end[match.group(1)] = None if match.group(2) == "none" else float(match.group(2))
+
+    # the one table of the block
+    units = sorted(unit for unit in set(cells) | set(macro_count) | set(mult_count)
+                   if cells[unit] or macro_count[unit] or mult_count[unit])
+    classes = ("data pipeline", "flop memory behind SECDED", "RAM model", "unclassified")
+    print(f"Synthesis of {TOP} ({target}), ASAP7 slow corner, {1e6 / period:.0f} MHz")
+    print()
+    head = ("unit", "commit", "cells", "area um2", "macros", "SRAM bits", "mults", "TMR flops",
+            "voted", "pipeline", "SECDED mem", "RAM model", "unclass", "slack ps")
+    widths = (18, 13, 10, 12, 7, 11, 6, 10, 8, 9, 11, 10, 8, 9)
+    print("".join(f"{h:<{w}}" if k < 2 else f"{h:>{w}}" for k, (h, w) in enumerate(zip(head, widths))))
+
+    def row(name, commit, values, slack):
+        cols = [name, commit] + [f"{v:,.1f}" if isinstance(v, float) else f"{v:,}" for v in values]
+        cols.append("none" if slack is None else f"{slack:+.1f}")
+        print("".join(f"{c:<{w}}" if k < 2 else f"{c:>{w}}" for k, (c, w) in enumerate(zip(cols, widths))))
+
+    for unit in units:
+        commit = commits.get(unit)
+        if commit is None:
+            raise ReportError(f"no commit recorded for unit {unit}")
+        row(unit, commit, [cells[unit], cell_area[unit], macro_count[unit], macro_bits[unit],
+                           mult_count[unit], flops_in[unit], voted[unit]]
+            + [by_class[unit][cls] for cls in classes], worst_end.get(unit))
+    row("total", "", [sum(cells.values()), sum(cell_area.values()), sum(macro_count.values()),
+                      sum(macro_bits.values()), len(mults), sum(flops_in.values()), sum(voted.values())]
+        + [sum(by_class[unit][cls] for unit in units) for cls in classes], worst_slack)
+    print()
+    print("Area is the standard cells without the macros. TMR flops are the flip-flops inside")
+    print("the triplicated copies, voted is the width of their registers, and the four columns")
+    print("after it are the flip-flops outside the copies by class (syn/flop_classes.txt).")
+    print("Slack is the worst setup slack of the paths ending in the unit, total for the block.")
+
+    # limits
+    total_bits = sum(macro_bits.values())
+    inside = sum(flops_in.values())
+    print()
+    print("Limits")
+    print(f"  SRAM bits            {total_bits:>12,}  limit {SRAM_LIMIT:,}")
+    print(f"  multipliers > 8x8    {len(mults):>12,}  limit {MULT_LIMIT}")
+    print(f"  flops in copies      {inside:>12,}  three times the voted width {3 * sum(voted.values()):,}")
+    print(f"  worst setup slack    {worst_slack:>12.1f}  ps, wns {wns:.1f} ps, tns {tns:.1f} ps,"
           f" failing endpoints {len(failing):,}")
-    worst = defaultdict(lambda: [0, 0.0])
-    for start, _, slack in failing:
-        start = (prefix + "." if prefix else "") + start.replace("/", ".")
-        start = re.sub(r"\.(CLK|Q|QN)$", "", start)
-        key = (unit_of(start), register_name(start))
-        worst[key][0] += 1
-        worst[key][1] = min(worst[key][1], slack)
-    for (unit, start), (count, slack) in sorted(worst.items(), key=lambda item: item[1][1])[:40]:
-        print(f"  {slack:>8.1f} ps {count:>6} endpoints  {unit:<22}{start}")
+    if not macros and TOP == "tnd_top":
+        failures.append("no SRAM macro found in the netlist")
+    if total_bits > SRAM_LIMIT:
+        failures.append(f"SRAM bits {total_bits:,} over the limit")
+    if len(mults) > MULT_LIMIT:
+        failures.append(f"{len(mults)} multipliers over the limit")
+    for reg, width, counts in bad[:20]:
+        print(f"  MISMATCH {reg}: width {width}, copy flops {counts}")
+    for reg in missing[:20]:
+        print(f"  NO COPIES {reg}")
+    if bad or missing or inside != 3 * sum(voted.values()):
+        failures.append("triplicated flop count is not three times the voted width")
     if wns < 0:
         failures.append(f"setup fails by {-wns:.1f} ps")
+
+    print()
+    print("SRAM macros")
+    for cell_type in sorted(by_type):
+        depth, width = (int(value) for value in MACRO_SHAPE.match(cell_type).groups())
+        count = sum(by_type[cell_type].values())
+        where = ", ".join(f"{unit} {n}" for unit, n in sorted(by_type[cell_type].items()))
+        print(f"  {cell_type:<20}{count:>4} x {depth * width:>6,} = {count * depth * width:>9,} bits  ({where})")
+    if not macros:
+        print("  none")
+
+    print()
+    print("Multipliers wider than 8x8, coarse netlist of each run (mem.json)")
+    by_file = defaultdict(int)
+    for unit, _, _, src in mults:
+        # source paths are written relative to the work folder of the run
+        by_file[(unit, re.sub(r"^.*?(rtl/)", r"\1", src))] += 1
+    for (unit, src), count in sorted(by_file.items()):
+        print(f"  {count:>3}  {unit:<18}{src}")
+    if not mults:
+        print("  none")
+
+    # worst paths from one unit to another
+    print()
+    print("Worst setup paths between units, by start and end unit")
+    if crossing is None:
+        raise ReportError("sta_crossing.txt is missing")
+    pairs = {}
+    for start, end, slack in crossing:
+        key = (place(start), place(end))
+        if key[0] == key[1]:
+            continue
+        if key not in pairs or slack < pairs[key][0]:
+            pairs[key] = (slack, start, end)
+    if TOP != "tnd_top":
+        print("  a unit alone has no paths between units")
+    elif not pairs:
+        raise ReportError("no path between units found in sta_crossing.txt")
+    for (source, sink), (slack, start, end) in sorted(pairs.items(), key=lambda item: item[1][0])[:60]:
+        print(f"  {slack:>8.1f} ps  {source:>18} -> {sink:<18} {short(start)} -> {short(end)}")
+
+    print()
+    print("Worst setup paths")
+    for start, end, slack in ends[:20]:
+        print(f"  {slack:>8.1f} ps  {short(start)} -> {short(end)}")
+
+    if failing:
+        print()
+        print("Failing endpoints by startpoint register")
+        worst = defaultdict(lambda: [0, 0.0])
+        for start, _, slack in failing:
+            start = lead + start.replace("/", ".")
+            start = re.sub(r"\.(CLK|Q|QN)$", "", start)
+            key = (unit_of(start), register_name(start))
+            worst[key][0] += 1
+            worst[key][1] = min(worst[key][1], slack)
+        for (unit, start), (count, slack) in sorted(worst.items(), key=lambda item: item[1][1])[:40]:
+            print(f"  {slack:>8.1f} ps {count:>6} endpoints  {unit:<18}{short(start)}")
+
+    if unclassified:
+        print()
+        print("Registers outside the copies that match no line of syn/flop_classes.txt")
+        for unit, name, count in sorted(unclassified)[:60]:
+            print(f"  {count:>6}  {unit:<18}{name}")
+        failures.append(f"{len(unclassified)} registers outside the copies have no class")
 
     if failures:
         print("\nFAIL")

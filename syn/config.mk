@@ -26,10 +26,3 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
-
-# Units stay modules of their own, so area and flip-flops can be reported by
-# unit. The area script of ABC keeps the run under an hour on a shared machine.
-TND_UNITS = control ingress notch_bank burst_detector burst_buffer timing_recovery \
-            carrier_recovery demapper cw_assembly tpc_decoder egress
-export SYNTH_KEEP_MODULES ?= $(foreach u,$(TND_UNITS),tnd_$(u)$$tnd_top.u_$(u))
-export ABC_AREA            ?= 1

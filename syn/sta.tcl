@@ -53,9 +53,70 @@ report_tns -digits 1 >> $out/sta_setup.txt
 report_wns -digits 1 >> $out/sta_setup.txt
 report_worst_slack -max -digits 1 >> $out/sta_setup.txt
 
-# every failing endpoint with its startpoint
+# every failing endpoint with its startpoint, and the worst endpoints
 report_checks -path_delay max -to $ends -slack_max 0 -group_path_count 200000 \
   -endpoint_path_count 1 -format summary -digits 1 > $out/sta_failing.txt
+report_checks -path_delay max -to $ends -group_path_count 200 \
+  -endpoint_path_count 1 -format summary -digits 1 > $out/sta_endpoints.txt
+
+# worst slack of the endpoints in each unit instance of the top, or of the unit alone
+proc worst {pins} {
+  set found [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  if {$found eq {}} {
+    return none
+  }
+  return [sta::format_time [[lindex $found 0] slack] 1]
+}
+
+set units {}
+if {$design eq "tnd_top"} {
+  foreach cell [get_cells -filter "is_hierarchical == 1" *] {
+    if {![string match "tnd_tmr_*" [get_property $cell ref_name]]} {
+      lappend units $cell
+    }
+  }
+}
+set fd [open $out/sta_units.txt w]
+if {$design ne "tnd_top"} {
+  puts $fd "unit [string range $design 4 end] [worst $ends]"
+} else {
+  set inside [dict create]
+  foreach pin $ends {
+    set name [get_full_name $pin]
+    set cut [string first / $name]
+    if {$cut > 0} {
+      dict lappend inside [string range $name 0 [expr {$cut - 1}]] $pin
+    }
+  }
+  foreach unit $units {
+    set name [get_full_name $unit]
+    set slack none
+    if {[dict exists $inside $name]} {
+      set slack [worst [dict get $inside $name]]
+    }
+    puts $fd "unit [string range $name 2 end] $slack"
+  }
+}
+puts $fd "UNITS_COMPLETE"
+close $fd
+
+# paths that enter a unit through its ports, worst first, one an endpoint
+set boundary {}
+foreach unit $units {
+  foreach pin [get_pins -of_objects $unit -filter "direction == input"] {
+    lappend boundary $pin
+  }
+}
+if {$boundary eq {}} {
+  set fd [open $out/sta_crossing.txt w]
+  puts $fd "CROSSING_NONE"
+} else {
+  report_checks -path_delay max -through $boundary -group_path_count 5000 \
+    -endpoint_path_count 1 -format summary -digits 1 > $out/sta_crossing.txt
+  set fd [open $out/sta_crossing.txt a]
+}
+puts $fd "CROSSING_COMPLETE"
+close $fd
 
 # flip-flops whose name was lost in synthesis, with the registers that feed them
 set fd [open $out/sta_unnamed.txt w]
