@@ -118,8 +118,10 @@ SYN_UNITS      = control ingress notch_bank burst_detector burst_buffer timing_r
 SYN_DESIGN     = $(or $(DESIGN_NAME),tnd_top)
 SYN_FLOW       = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                  TND_ROOT=$(CURDIR) NUM_CORES=$(JOBS)
-# the commit a run reads, marked dirty when rtl/ or syn/ differ from it
-SYN_COMMIT     = $(shell git rev-parse --short=7 HEAD)$(shell git status --porcelain rtl syn | grep -q . && echo -dirty)
+# the commit a run reads, marked dirty when rtl/ differs from it
+SYN_COMMIT     = $(shell git rev-parse --short=7 HEAD)$(shell git status --porcelain rtl | grep -q . && echo -dirty)
+# parameters tnd_top gives a unit, which a unit alone must be built with
+SYN_PARAMS_control = N_PROT 11 N_INIT 8
 # a unit's netlist may come from another work folder and commit, for example
 # SYN_DIR_burst_buffer=/tmp/other_syn_burst_buffer SYN_COMMIT_burst_buffer=1234abc
 SYN_DIRS       = $(foreach unit,$(SYN_UNITS),$(or $(SYN_DIR_$(unit)),$(SYN_UNIT_WORK)$(unit))$(if $(SYN_COMMIT_$(unit)),@$(SYN_COMMIT_$(unit))))
@@ -133,7 +135,7 @@ synth-netlist-%:
 	@mkdir -p $(SYN_UNIT_WORK)$*
 	@echo $(SYN_COMMIT) > $(SYN_UNIT_WORK)$*/rtl_commit.txt
 	cd $(SYN_UNIT_WORK)$* && $(SYN_FLOW) WORK_HOME=$(SYN_UNIT_WORK)$* DESIGN_NAME=tnd_$* \
-	  DESIGN_NICKNAME=tnd_$* synth
+	  DESIGN_NICKNAME=tnd_$* VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" synth
 
 # a unit alone, timed with the block's port delays at its own ports
 synth-unit-%: synth-netlist-%
@@ -199,7 +201,7 @@ pnr-unit-%:
 	@mkdir -p $(PNR_WORK)$*
 	@echo $(SYN_COMMIT) > $(PNR_WORK)$*/rtl_commit.txt
 	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
-	  > $(PNR_WORK)$*/flow.log 2>&1 || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
+	  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" > $(PNR_WORK)$*/flow.log 2>&1 || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
 	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
 	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1
 	python3 scripts/pnr_report.py $(PNR_WORK)$* tnd_$*
