@@ -107,7 +107,12 @@ Checks not yet in CI
   the visit inside the control unit. ``c_page_grant_run`` needs 32 captures
   that open on the same sample in carrier order, which no test sent, and
   ``top-aligned_captures`` now sends them. Neither change has been run
-  with coverage yet. The suite with coverage on (``make test COVERAGE=1`` on
+  with coverage yet, and ``top-aligned_captures`` itself has not run. Its
+  stimulus case was run once through the throughput test of the
+  planted-fault copy of commit e7295da with no row selected, whose checks
+  are those of ``top-aligned_captures`` except the run of page grants: all
+  64 bursts decoded with correct payloads, every record and unit boundary
+  equal to the C model, and no drop or buffer-full count. The suite with coverage on (``make test COVERAGE=1`` on
   commit b7b30a1, without the tests that failed in that run) reached 98.3 %
   of the RTL's lines and 94.6 % of its branches. The cover points of the test
   plan that are not yet written as cover properties are listed in
