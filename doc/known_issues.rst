@@ -112,12 +112,12 @@ Checks not yet in CI
   planted-fault copy of commit e7295da with no row selected, whose checks
   are those of ``top-aligned_captures`` except the run of page grants: all
   64 bursts decoded with correct payloads, every record and unit boundary
-  equal to the C model, and no drop or buffer-full count. The suite with coverage on (``make test COVERAGE=1`` on
-  commit b7b30a1, without the tests that failed in that run) reached 98.3 %
-  of the RTL's lines and 94.6 % of its branches. The cover points of the test
-  plan that are not yet written as cover properties are listed in
-  ``doc/verification.rst`` (Cover points), and errors are covered per
-  protection source, not per memory.
+  equal to the C model, and no drop or buffer-full count. The suite with
+  coverage on (``make test COVERAGE=1`` on commit b7b30a1, without the tests
+  that failed in that run) reached 98.3 % of the RTL's lines and 94.6 % of
+  its branches. The cover points of the test plan that are not yet written
+  as cover properties are listed in ``doc/verification.rst`` (Cover points),
+  and errors are covered per protection source, not per memory.
 * ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
   checks ``tnd_fifo`` bounded from reset (24 cycles at depth 4, 16 cycles at
   depth 5 with a registered head), because the FIFO induction did not close.
