@@ -872,8 +872,9 @@ killed and rows 2, 3, 9 and 24 survived ``top-qpsk_burst``. Each survivor was
 then run with its select against other tests of the suite, and the test that
 killed it became the row's test (status ``killed``, with the reason in the
 table). The same copy passed these tests with no row selected. The 13 rows
-of the unit testbenches gave the results below on the RTL of commit a8c9ec8,
-where the three unit testbenches of the copy passed with no row selected.
+of the unit testbenches gave the results below again on the same RTL
+(``python3 scripts/mutants.py run buffer decoder notch``), where the three
+unit testbenches of the copy passed with no row selected.
 
 ====  =================  ================================================================
 Row   Test               First failure
