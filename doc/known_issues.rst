@@ -56,10 +56,29 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        start offsets that do not reach half a symbol. The cause has not been
        found.
    * - top-not_reached
-     - The test predates the sweep of entries left at a tick. Its scoreboard
-       plan does not hold the entries the sweep now drops with cause 9 or 10
-       in a superframe that a tick ends early, so it reports those headers as
-       unplanned. The design and the C model agree on them.
+     - The test predates the sweep of entries left at a tick. With the
+       headers of the sweep added to its plan (cause 10 in every superframe
+       without samples), every record matched the C model on the RTL of
+       commit e7295da, but carrier 17's job request for an entry that became
+       due while the sweep held the carrier came one sample (8 cycles)
+       earlier in the design than in the model. The specification leaves the
+       cycle of the release free, so the test now starts the entries of swept
+       carriers after the release and moves the window that opens before the
+       tick to carrier 20, which the sweep does not take. That version has
+       not been built or run, because no build slot was free before the end
+       of the session.
+   * - top-dbe_plan0, top-dbe_plan1, top-dbe_plan0_seed2
+     - The dbe_ tests hold ``CNT_DBE`` and ``CNT_FATAL`` to exactly 1 for a
+       control memory error, as the table of fatal errors in
+       ``doc/interface.rst`` asks. The design reads a plan entry with a
+       double-bit error at its fetch and again at its act and counts it at
+       both, so these tests read 2 and 2 (seen on the RTL of commit
+       e7295da). No branch holds a fix yet.
+   * - top-sbe_symlink
+     - The test holds ``CNT_SBE`` to the number of planted link errors that
+       were read, because carrier recovery reads each link of a symbol chain
+       once (``doc/units/carrier.rst``). The RTL of this branch still reads
+       every link twice and counts 8 for 4 errors. The fix is on branch back.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
@@ -204,7 +223,9 @@ Features not built
   ``top-dbe_symlink``, which check that every page is free after the drain.
   The unit testbench aims job-row errors at the window between a capture's
   close and timing recovery's result and plants lost events of every kind.
-  No top-level test does either yet, and no test runs traffic during the
+  At the top level ``top-dbe_job_window`` (aiming one row error at that
+  window) and the ``top-qdata_ev_`` tests (one lost event of each kind) are
+  written but have not run (see Weaknesses). No test runs traffic during the
   walk.
 * The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
   480 MHz alone). The key copies of the link write queues came later and
@@ -248,8 +269,8 @@ Weaknesses
   has not been checked.
 * Carrier recovery's two cursors each read every link of a symbol chain, so
   a single-bit error in such a link counts twice in ``CNT_SBE``
-  (``top-sbe_symlink`` sees 8 for 4 errors). A double-bit error counts once,
-  because no link of the burst is read after it.
+  (``top-sbe_symlink`` sees 8 for 4 errors and fails). A double-bit error
+  counts once, because no link of the burst is read after it.
 * The C model is told only of errors planted in the plan banks and the
   carrier configuration. In the tests that plant errors elsewhere (buffer
   words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,
@@ -280,12 +301,14 @@ Weaknesses
   would not know its reset context.
 * A plan entry with a double-bit error is read at its fetch and again at its
   act in the next sample, so the error counts twice in ``CNT_DBE`` and
-  ``CNT_FATAL`` (``top-dbe_plan0`` reads 2). The tests require at least one.
+  ``CNT_FATAL`` (``top-dbe_plan0`` reads 2). The tests require exactly one
+  and fail (see Failing tests).
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
   its pages return only through the reclaim walk. ``top-dbe_job`` plants one
-  error at a random time and does not aim at this window.
+  error at a random time. ``top-dbe_job_window`` aims one at this window in
+  the multi_carrier case, but has not run yet.
 * A double-bit error in an active carrier configuration word is repaired by
   rewriting the word as zero, which disables the carrier until software
   writes it again. ``top-dbe_ccfg_switch`` lands the switching tick in each
@@ -391,20 +414,27 @@ Weaknesses
   the job, a unit can stall or return pages it does not own until the block
   is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
   right and only the reporting is tested. ``top-queue_dbe_data`` flips data
-  bits, but only of a carrier recovery symbol and a word read request.
+  bits of a carrier recovery symbol and a word read request. The
+  ``top-qdata_`` tests, not yet run, flip data bits of other queues, but not
+  of the tags of timing recovery, after which the specification asks for a
+  reset.
 * A double-bit error in a queued buffer read request is answered through the
   word path and counted as fatal. If the request was a link read, timing or
   carrier recovery takes the response as a broken link and drops the burst
-  with cause 6. No test plants such an error in a link request, and
-  ``top-queue_dbe_data``, which plants one in a word read request, has not
-  been run against the fatal count.
+  with cause 6. ``top-qdata_rd_link_tr`` and ``top-qdata_rd_link_cr`` plant
+  one in a link request, and ``top-qdata_rd_flag_tr`` flips the link flag of
+  a word request, but none of them has run yet.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
-  test reaches, so its errors are not tested.
-* No test plants data-bit errors in the UW correlator's request, tag or
-  spill words, so its tag copies and ``lost`` results run only without an
-  error. The C model does not read ``lost``, so it would expect a
-  not-detected header with ``dbe`` where the design drops the burst with
-  cause 6.
+  top-level test reaches, because the correlator keeps up with every carrier
+  rate. Only the unit testbench (``make unit-uw_correlator``) fills it and
+  plants errors in its words.
+* ``top-qdata_uw_req`` and ``top-qdata_uw_tag`` plant data-bit errors in
+  one UW correlator request word and one tag word under traffic, but have
+  not run yet, so the correlator's tag copies and ``lost`` results have run
+  at the top level only without an error. The C model
+  does not read ``lost``, so it would expect a not-detected header with
+  ``dbe`` where the design drops the burst with cause 6, and the hit record,
+  which carries ``dbe``, is compared with it on its plan fields only.
 * The stage records of ingress, the AGC and the notch bank have not been
   reduced. The notch bank still carries whole context rows in triplicated
   registers in stages 3 and 4, and every stage register of the entry and
@@ -430,16 +460,33 @@ Weaknesses
 * ``top-not_reached`` was written before the sweep and fails (see Failing
   tests). Every other traffic test passes with the design's and the model's
   sweep.
+* The top-level tests ``top-qdata_rd_link_tr``, ``top-qdata_rd_link_cr``,
+  ``top-qdata_rd_flag_tr``, ``top-qdata_wr_addr``, ``top-qdata_link_wr``,
+  ``top-qdata_free``, ``top-qdata_ev_snap``, ``top-qdata_ev_close``,
+  ``top-qdata_ev_det``, ``top-qdata_ev_tr``, ``top-qdata_ev_cr``,
+  ``top-qdata_uw_req``, ``top-qdata_uw_tag`` and ``top-dbe_job_window``
+  (``dv/tb/tb_tests_queues.svh`` and ``dv/tb/tb_tests_faults.svh``,
+  described in ``doc/verification.rst``) pass Verilator's lint of the
+  testbench but have not been built or run, because no build slot was free
+  before the end of the session. They are not in ``dv/tb/tests.txt`` until
+  they have run. The exact counts that ``top-buffer_dbe``,
+  ``top-link_abort``, ``top-dbe_link`` and ``top-dbe_job`` now require were
+  read from their runs on the RTL of commit e7295da (1 and 1), not from a
+  run of the present tests.
 * The cycle in which the sweep releases a carrier is not specified. The C
   model releases a carrier the cycle after the design's last drop request
   for it, and a carrier with nothing to sweep in the sweep's first cycle, so
   an entry that becomes due within a few cycles of the release can act one
   sample apart in the model and the design.
-* A job-table row error between a capture's close and timing recovery's
-  result, double-bit errors in the lane, link flag, job and address bits of
-  every request and tag queue (link requests of the buffer port among them),
-  and the UW correlator's spill queue filled with 32 requests have no aimed
-  test yet.
+* The ``top-qdata_`` tests plant one double-bit error each in the data bits
+  of the second or third word a queue takes, at bits 0 and 1 unless the test
+  names others, so the field they hit (lane, link flag, job or address)
+  follows the queue's word layout rather than a choice of the test. Errors
+  in the key words of the link write and event queues alone, in timing
+  recovery's tags and in the buffer port's symbol write data have no
+  top-level test, and ``top-qdata_wr_addr`` compares the records after its
+  error with the plan and the terminal model's payload only, because the
+  burst that loses the word carries no flag.
 * The C model takes job grants and buffer-full aborts from the detector's
   ports in ``tnd_top`` rather than predicting them, because they depend on
   decoder timing and switch backpressure. It pairs every job request, close
