@@ -65,8 +65,8 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        cycle of the release free, so the test now starts the entries of swept
        carriers after the release and moves the window that opens before the
        tick to carrier 20, which the sweep does not take. That version has
-       not been built or run, because no build slot was free before the end
-       of the session.
+       not been built or run yet, because the shared machine had no build
+       slot free for the top testbench after it was written.
    * - top-dbe_plan0, top-dbe_plan1, top-dbe_plan0_seed2
      - The dbe_ tests hold ``CNT_DBE`` and ``CNT_FATAL`` to exactly 1 for a
        control memory error, as the table of fatal errors in
@@ -467,12 +467,13 @@ Weaknesses
   ``top-qdata_uw_req``, ``top-qdata_uw_tag`` and ``top-dbe_job_window``
   (``dv/tb/tb_tests_queues.svh`` and ``dv/tb/tb_tests_faults.svh``,
   described in ``doc/verification.rst``) pass Verilator's lint of the
-  testbench but have not been built or run, because no build slot was free
-  before the end of the session. They are not in ``dv/tb/tests.txt`` until
-  they have run. The exact counts that ``top-buffer_dbe``,
-  ``top-link_abort``, ``top-dbe_link`` and ``top-dbe_job`` now require were
-  read from their runs on the RTL of commit e7295da (1 and 1), not from a
-  run of the present tests.
+  testbench but have not been built or run yet, because the shared machine
+  had no build slot free for the top testbench after they were written. They
+  are not in ``dv/tb/tests.txt`` until they have run. The exact counts that
+  ``top-buffer_dbe``, ``top-link_abort``, ``top-dbe_link`` and
+  ``top-dbe_job`` now require are the counts their earlier versions printed
+  on the RTL of commit e7295da, not results of the present tests, and the
+  merged buffer RTL of this branch has not run any top-level test here.
 * The cycle in which the sweep releases a carrier is not specified. The C
   model releases a carrier the cycle after the design's last drop request
   for it, and a carrier with nothing to sweep in the sweep's first cycle, so

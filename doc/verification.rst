@@ -475,7 +475,9 @@ qdata_QUEUE          the multi_carrier case with two data bits flipped in the ne
                      drop, for carrier recovery with zero timing offset, frequency offset and
                      Es/N0), rd_flag_tr (a word read request of timing recovery with its link
                      flag flipped: one header with ``dbe``, no drop), wr_addr (a symbol write
-                     address: no drop, at most one burst not decoded), link_wr (a link write
+                     address: no drop, at most one burst not decoded, and the records after
+                     the error held to the plan and the terminal model's payload only, because
+                     the burst that loses the word carries no flag), link_wr (a link write
                      of the capture side, one bit of the page and one of the next page: one
                      drop), free (a queued free of any source: no header changed), ev_snap,
                      ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
@@ -565,7 +567,8 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      cause 6 and ``dbe`` and, where the word names its burst, that burst's
                      carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
                      set, CNT_DBE = CNT_FATAL = 1. Every other record equal to the C model's,
-                     CNT_DBE at least 1 for data memories, pages and jobs all free. For plan banks and carrier configuration the C model
+                     CNT_DBE at least 1 for data memories, pages and jobs all free. For plan
+                     banks and carrier configuration the C model
                      is told of the error and predicts the hit burst too, which is compared
                      in full with its job request, close and detection report. Contexts:
                      the hit burst is the one whose capture the plan
