@@ -212,8 +212,16 @@ Features not built
   No top-level test does either yet, and no test runs traffic during the
   walk.
 * The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
-  480 MHz alone). The key copies of the link write queues came later and
-  have not been synthesized.
+  480 MHz alone). The key words of the link write and event queues, the
+  pending error counts, the detection wait and the free-job register file
+  came later and have not been synthesized, so whether the buffer still
+  meets 480 MHz alone is not known.
+* The top-level tests ``top-qpsk_burst``, ``top-link_abort``,
+  ``top-dbe_job``, ``top-dbe_link``, ``top-queue_dbe``,
+  ``top-queue_dbe_data`` and ``top-order_random_seed_2`` have not been run on
+  the buffer and correlator changes of this landing (from commit 375c7aa on).
+  Only ``make unit-burst_buffer`` (seeds 1 to 14), ``make unit-uw_correlator``,
+  ``make lint`` and ``make elab`` were run on them.
 * The burst buffer's snapshot and close queues (32 x 47 and 32 x 59 bits)
   and its capture-side free queue (32 x 28) are held in flops, although
   ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
