@@ -410,11 +410,16 @@ reach. No datapath of the buffer is repeated beyond its rate: the port has
 one data RAM path shared by every client and the scrubber, and the job table
 one merge engine.
 
-The buffer was last synthesized alone at commit 2c93a7a (``make
-synth-unit-burst_buffer``), before the key words, the pending counts and the
-free-job register file: 173,953 cells and 23,467.0 um2, 7,134 flip-flops in
-copies and 16,814 outside them, and a worst setup slack of +42.7 ps at 480
-MHz.
+Synthesized alone at commit 40aa32d (``make synth-unit-burst_buffer``), the
+buffer holds 180,126 cells and 24,531.9 um2 of standard cells, one
+``fakeregfile_128x64`` more than before, 8,052 flip-flops in copies and
+16,778 outside them (14,024 flop memory behind SECDED, 2,748 data pipeline,
+6 RAM model). It misses 480 MHz by 87.0 ps on one path, from the read
+pointer of the capture-side free queue through the splice arbitration and the
+link scrub's cancel to ``o_scrub_link_done``. At commit 2c93a7a it held
+173,953 cells and 23,467.0 um2, 7,134 and 16,814 flip-flops, and met 480 MHz
+with +42.7 ps. The key words, the pending counts and the ten job flags
+outweigh the 1,400 flip-flops that the free-job register file saved.
 
 The four SISO engines of the decoder hold 2,315 to 2,334 flip-flops each
 outside the copies, most of them the Rin store of three banks and the trackers

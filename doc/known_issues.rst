@@ -211,11 +211,12 @@ Features not built
   close and timing recovery's result and plants lost events of every kind.
   No top-level test does either yet, and no test runs traffic during the
   walk.
-* The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
-  480 MHz alone). The key words of the link write and event queues, the
-  pending error counts, the detection wait and the free-job register file
-  came later and have not been synthesized, so whether the buffer still
-  meets 480 MHz alone is not known.
+* The burst buffer alone misses 480 MHz by 87.0 ps (``make
+  synth-unit-burst_buffer``, commit 40aa32d) on one path, from the read
+  pointer of the capture-side free queue through the splice arbitration and
+  the link scrub's cancel to ``o_scrub_link_done``. It met 480 MHz with
+  +42.7 ps at commit 2c93a7a. The path was not cut, because a registered
+  done would lengthen every link visit of the scrubber by a cycle.
 * The top-level tests ``top-qpsk_burst``, ``top-link_abort``,
   ``top-dbe_job``, ``top-dbe_link``, ``top-queue_dbe``,
   ``top-queue_dbe_data`` and ``top-order_random_seed_2`` have not been run on
@@ -384,8 +385,8 @@ Weaknesses
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed.
   The other ten units meet 480 MHz alone, the smallest worst slack being
-  +93.2 ps in ingress (commit b200085), and the burst buffer meets it alone
-  with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
+  +93.2 ps in ingress (commit b200085), and the burst buffer misses it alone
+  by 87.0 ps on commit 40aa32d (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
   (``make synth-assemble``).
 * The decoder's 9,806 flip-flops outside the copies (commit b200085) have

@@ -153,5 +153,5 @@ its run had not finished routing (`doc/known_issues.rst`).
 | clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +93.2 ps (ingress); burst buffer failed by 875.5 ps from i_job_req and by up to 136.4 ps between its own registers | make synth-unit-UNIT for the eleven units, commit b200085 |
 | triplicated flip-flops, each unit alone | three times the voted width | met in all eleven units, 66,066 flip-flops for 22,022 voted bits | make synth-unit-UNIT for the eleven units, commit b200085 |
 | standard-cell area, eleven units alone | none | 123,742.2 um2 in 893,730 cells | make synth-unit-UNIT for the eleven units, commit b200085 |
-| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +29.6 ps, no failing endpoint (commit 781b350) | make synth-unit-burst_buffer |
-| standard-cell area, burst buffer alone | none | 23,012.0 um2 in 170,680 cells (commit 781b350) | make synth-unit-burst_buffer |
+| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d) | make synth-unit-burst_buffer |
+| standard-cell area, burst buffer alone | none | 24,531.9 um2 in 180,126 cells (commit 40aa32d) | make synth-unit-burst_buffer |
