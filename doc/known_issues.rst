@@ -224,9 +224,18 @@ Features not built
   window) and the ``top-qdata_ev_`` tests (one lost event of each kind) are
   written but have not run (see Weaknesses). No test runs traffic during the
   walk.
-* The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
-  480 MHz alone). The key copies of the link write queues came later and
-  have not been synthesized.
+* The burst buffer alone misses 480 MHz by 87.0 ps (``make
+  synth-unit-burst_buffer``, commit 40aa32d) on one path, from the read
+  pointer of the capture-side free queue through the splice arbitration and
+  the link scrub's cancel to ``o_scrub_link_done``. It met 480 MHz with
+  +42.7 ps at commit 2c93a7a. The path was not cut, because a registered
+  done would lengthen every link visit of the scrubber by a cycle.
+* The top-level tests ``top-qpsk_burst``, ``top-link_abort``,
+  ``top-dbe_job``, ``top-dbe_link``, ``top-queue_dbe``,
+  ``top-queue_dbe_data`` and ``top-order_random_seed_2`` have not been run on
+  the buffer and correlator changes of this landing (from commit 375c7aa on).
+  Only ``make unit-burst_buffer`` (seeds 1 to 14), ``make unit-uw_correlator``,
+  ``make lint`` and ``make elab`` were run on them.
 * The burst buffer's snapshot and close queues (32 x 47 and 32 x 59 bits)
   and its capture-side free queue (32 x 28) are held in flops, although
   ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
@@ -414,8 +423,8 @@ Weaknesses
   corner and without the reset net, whose buffer tree does not exist yet.
   Hold, the reset net and the clock tree are not timed.
   The other ten units meet 480 MHz alone, the smallest worst slack being
-  +93.2 ps in ingress (commit b200085), and the burst buffer meets it alone
-  with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). The burst
+  +93.2 ps in ingress (commit b200085), and the burst buffer misses it alone
+  by 87.0 ps on commit 40aa32d (``make synth-unit-burst_buffer``). The burst
   detector alone at commit 80fd123 misses by 43.0 ps on a path from port to
   port (see above). A unit alone sees the block's port delays at its own
   ports, so a path between two units is checked only on the assembled netlist
