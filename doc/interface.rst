@@ -500,16 +500,18 @@ that changes within the burst, and such a burst does not decode
 is listed in ``doc/known_issues.rst``.
 
 The Gardner detector of timing recovery takes its error from the two edges of
-the signal band (+-0.25 cycle per sample). A ``ksel`` 0 notch within 0.02
+the signal band (+-0.25 cycle per sample). A ``ksel`` 0 notch within 0.03
 cycle per sample of an edge removes much of it, and the slope of the
 detector's S-curve falls to a fifth of the clean one at equal signal power.
 Timing recovery starts the loop at the tabulated bias and raises its
-proportional gain by the table's gain code, so the loop pulls in as fast as
-without a notch, but the detector noise does not fall with the slope. The
-timing offset of a burst there then spreads by 0.035 to 0.050 symbol rms at
-10 dB Es/N0, and at +-0.25 cycle per sample the interpolated bias is also off
-by up to 0.014 symbol. The target still applies, and the miss is listed in
-``doc/known_issues.rst``.
+proportional gain by the table's gain code, the square root of the lost slope,
+but the detector noise does not fall with the slope. Next to the edge the
+timing offset of a burst then spreads by 0.04 to 0.09 symbol rms at 10 dB
+Es/N0 with a CW interferer 30 dB above the burst, against the 0.034 symbol a
+standard error of a third of the target over 104 bursts allows, and the mean
+keeps part of the UW detector's start offset and the adaptive notch's
+departure from the S-curve theory (``doc/units/timing.rst``, Loop filter).
+The target still applies, and the miss is listed in ``doc/known_issues.rst``.
 
 Protection
 ----------

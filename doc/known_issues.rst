@@ -19,32 +19,39 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
      - Reason
    * - top-timing_bias_b
      - With the notch at 0.24 cycle per sample (ksel 0), next to the band
-       edge at 0.25, the mean error is -0.024 symbol with a spread of 0.10
-       symbol rms a burst and a standard error of 0.010 (104 bursts), against
-       +0.084 and 0.12 before the loop was changed to start at the notch bias
-       with a proportional gain scaled by the slope of the notched S-curve
-       (``doc/units/timing.rst``). The -0.17 cycle per sample half meets the
-       target. Two designs were measured in the loop model (``make
-       timing-loop``): the integral path scaled with the proportional one,
-       whose strobe drifted by 0.13 symbol over a burst, and the design in
-       the RTL. Near the band edge the notch removes one edge of the signal
-       band, from which the Gardner S-curve is made, so its slope falls to a
-       fifth while the detector noise stays, and the spread of a burst's
-       averaged offset stays far above what a standard error of a third of
-       the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
+       edge, the mean error is -0.22 % of a symbol but its standard error
+       is 0.63 % (spread 0.064 symbol rms a burst, 104 bursts), against a
+       third of the 1 % target. The -0.17 cycle per sample half meets the
+       target. The figures come from the C model of the specification run on
+       the test's case (``doc/units/timing.rst``, Loop filter), not from the
+       RTL, see the weakness on the timing figures below. Near the band edge
+       the notch removes one edge of the signal band, from which the Gardner
+       S-curve is made, so its slope falls to a fifth while the detector
+       noise stays. Even the detector's mean error over the whole burst at
+       the true timing spreads by more than the 0.034 symbol a burst that
+       the standard error needs, so no loop gain meets it with this
+       detector. Two designs were measured: the slope-restoring gain with a
+       3-bit notch fraction (-2.4 %, standard error 1.0 %, earlier RTL) and
+       the square-root gain with the quadratic 10-bit table. See Limits in
+       ``doc/interface.rst``.
    * - top-timing_point_m240_p240, top-timing_point_m250_p250
-     - Points of the timing sweep (``make sweep-timing``, 104 bursts a
-       frequency at 10 dB Es/N0, RTL of commit a8c9ec8, figures read from the
-       run's logs because its summary took the met points for unparsed lines
-       until the parser was fixed). The target holds at 0, +-0.05 to +-0.20,
-       -0.22 and +-0.30 to +-0.40 cycle per sample and is missed from 0.22 to
-       0.28 on both sides: the mean is -0.94 % and -1.05 % at -0.22 and
-       +0.22, -1.3 % and -1.4 % at +-0.23, -4.6 % and -6.5 % at +-0.24, -6.9 %
-       and -6.3 % at +-0.25 (the worst, with 7 and 6 slips and a standard
-       error of 2.2 %), -2.6 % and -2.1 % at +-0.26, and at +-0.27 and +-0.28
-       the mean meets the target but the standard error (0.36 % to 0.50 %)
-       is not a third of it. The cause is that of top-timing_bias_b. The
-       +-0.24 and +-0.25 points run in ``make test``.
+     - Points of the timing sweep at 10 dB Es/N0, 104 bursts a frequency,
+       from the C model of the specification on the sweep's cases (see
+       top-timing_bias_b). The target holds at 0, +-0.10, +-0.20 and +-0.22
+       and at +0.28 cycle per sample. The mean is -0.59 % and -0.88 % at
+       -0.22 and +0.22, -0.59 % and -0.67 % at +-0.23, -0.62 % and -0.35 %
+       at +-0.24, +0.69 % and +1.17 % at +-0.25, +2.60 % and +2.24 % at
+       +-0.26, +1.44 % and +1.08 % at +-0.27 and +0.34 % and +0.67 % at
+       +-0.28. The standard error is 0.36 % to 0.88 % from 0.23 to 0.27 and
+       0.37 % at -0.28, above a third of the target. One burst slipped at
+       -0.25. Before this change the mean was -0.94 % to -6.9 % from 0.22
+       to 0.26 with up to 7 slips (RTL of commit a8c9ec8). The cause of the
+       standard error is that of top-timing_bias_b. The positive means above
+       0.25 are the part of the UW detector's start offset (0.08 to 0.13
+       symbol late on average under the notch) that the loop has not pulled
+       in at the square-root gain, and below 0.25 they are partly cancelled
+       by the adaptive notch's departure from the S-curve theory. The +-0.24
+       and +-0.25 points run in ``make test``.
    * - top-esn0_accuracy
      - Bursts with one pilot block and random fractional start offsets read
        Es/N0 2.75 dB (QPSK) and 5.75 dB (8PSK) off at 10 dB, and 13.0 and
@@ -174,17 +181,10 @@ Checks not yet in CI
 Targets not measured
 --------------------
 
-* Timing bias table: ``make bias-table`` checks the interpolated table against
-  the S-curve theory across each whole bin and fails. The largest error is
-  0.0013 symbol at the middle of an eighth and 0.014 symbol at the end of one
-  (``ksel`` 0 next to +-0.25 cycle per sample), against 0.001. The three
-  fraction bits of the notch frequency in the job snapshot cannot resolve the
-  bias there. More bits need a wider ``NOTCH_FRAC_W`` in the snapshot of the
-  notch bank, sequencer and job table, which was not done.
 * Timing recovery has not been synthesized since the proportional gain
-  multiply, the start at the bias and the 24-bit bias table were added, so the
-  bias interpolation path and the gain product (stage 10) are not timed, and
-  the flip-flop count by class in ``doc/architecture.rst`` was not written.
+  multiply, the start at the bias and the 46-bit bias table with its quadratic
+  interpolation were added, so the bias interpolation path and the gain
+  product (stage 10) are not timed.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -339,24 +339,33 @@ Weaknesses
   of more than 800 bits (the staging word alone has 512). Synthesized alone
   (``make synth-unit-burst_detector``), the sequencer holds 21,537 flip-flops
   in triplicated copies and 3,249 outside them.
-* The notch fraction in the burst's snapshot has three bits, so the bias is
-  interpolated at the middle of an eighth of a bin. ``make bias-table`` finds
-  the interpolated table within 0.0013 symbol of the S-curve theory at those
-  middles, but at the ends of an eighth the theory moves away by up to 0.014
-  symbol for ksel 0 next to +-0.25 cycle per sample (0.0064, 0.0027 and
-  0.0022 symbol for ksel 1 to 3).
-* The bias interpolation of timing recovery forms the product by 2f + 1 (up
-  to four terms and a rounding constant) and the curvature term in one cycle,
-  and adds them to the edge bias and the first notch's bias in the next
-  cycle as one sum of four terms. It has not been synthesized. The earlier linear form met 480 MHz
-  in timing recovery synthesized alone (+509 ps, ``make
-  synth-unit-timing_recovery``).
+* The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
+  check bits), the largest class of timing recovery's flip-flops. A
+  ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
+  notches read in two cycles, but it has not been built
+  (``doc/architecture.rst``). No top-level test plants an error in the
+  bias table.
+* The job-start datapath of the bias (square, two products, sum, rounding,
+  one notch a cycle) has not been synthesized.
+* The timing figures with a notch (``top-timing_bias_*``,
+  ``top-timing_point_*``) of the quadratic bias table come from the C model
+  of the specification, run with the C model's case runner (``model_run -c``)
+  changed locally to load the bias table and the traffic tests' loop shifts,
+  on the same cases. The change to the runner and the model's new bias code
+  are not in this branch. No top-level test with a notch has run on the RTL
+  of the quadratic table yet, because the top testbench could not be rebuilt
+  in time. A unit-level run of the job-start arithmetic against the
+  generator's own formula (300 random notch states and fractions, both
+  notches) matched, but it is not in the repository.
 * At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
-  values, the averaged timing offset spreads by 0.021 to 0.031 symbol rms a
-  burst (``make top-timing_bias_a`` to ``_c``, without the 0.24 cycle per
-  sample group). The window is the last 2^m symbols, 256 of a 530-symbol
-  burst. Averaging over the whole burst after pull-in would need a
-  reciprocal for a count that is not a power of two and was not built.
+  values, the averaged timing offset spreads by 0.021 to 0.032 symbol rms a
+  burst away from the band edges (timing_bias cases at 0, 0.1, -0.17, -0.31
+  and 0.4 cycle per sample, C model). The window is the last 2^m symbols,
+  256 of a 530-symbol burst. Averaging from symbol 128 to the end was
+  weighed on the sweep's captures: it did not lower the standard error at
+  the band-edge points and moved the mean above 0.25 cycle per sample by up
+  to +0.008 symbol, because less of the start offset has been pulled in, so
+  it was not built.
 * Data queues of at most four words have no code (``doc/architecture.rst``,
   Protection), so an upset there corrupts one data item without a flag.
 * A unit reports at most one single-bit and one double-bit error a cycle, so

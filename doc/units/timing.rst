@@ -190,8 +190,8 @@ The gains are shifts with rounding, r(e, s) = e for s = 0, else
 (e + 2^(s-1)) >> s, with s_p = ``tr_kp_shift`` and s_i = ``tr_ki_shift``
 (0 to 15) of the job (``i_job.kp_shift``, ``i_job.ki_shift``), which the lane keeps
 for the burst. The proportional path is also multiplied by the gain G of the
-job (9 bits unsigned, 32 is unity, below), which restores the slope of an
-S-curve that a notch has flattened. The lane keeps an integrator I (13 signed
+job (9 bits unsigned, 32 is unity, below), which restores part of the slope of
+an S-curve that a notch has flattened. The lane keeps an integrator I (13 signed
 bits, 0 at the start):
 
   u_k = e_k x G (27 signed bits)

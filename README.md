@@ -134,9 +134,9 @@ its run had not finished routing (`doc/known_issues.rst`).
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
 | SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
-| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.19 % at 0, -0.02 % at 0.1, -0.23 % at -0.17, +0.11 % at -0.31, -0.48 % at 0.4 cycle per sample (standard error 0.21 % to 0.33 %); -2.4 % at 0.24 (standard error 1.0 %), next to the band edge, missed, see doc/known_issues.rst | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
-| timing bias over the notch frequency, -0.40 to +0.40 cycle per sample, 104 bursts a point at 10 dB Es/N0 | under 1 % of a symbol, standard error under a third of it | met at 0, +-0.05 to +-0.20, -0.22 and +-0.30 to +-0.40; missed from 0.22 to 0.28 on both sides, worst -6.9 % at -0.25 and -6.3 % at +0.25 (standard error 2.2 %), see doc/known_issues.rst | make sweep-timing (points ±0.24 and ±0.25 also in make test) |
-| interpolated bias table against the S-curve of the notched pulse, across each whole bin | within 0.1 % of a symbol | 0.13 % at the middle of an eighth of a bin, up to 1.4 % at its ends (ksel 0 next to +-0.25 cycle per sample), missed | make bias-table |
+| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | C model of the specification on the tests' cases: -0.19 % at 0, -0.02 % at 0.1, -0.25 % at -0.17, +0.20 % at -0.31, -0.48 % at 0.4 cycle per sample (standard error 0.20 % to 0.32 %); -0.22 % at 0.24 with a standard error of 0.63 %, missed; not yet run on the RTL, see doc/known_issues.rst | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
+| timing bias over the notch frequency, -0.40 to +0.40 cycle per sample, 104 bursts a point at 10 dB Es/N0 | under 1 % of a symbol, standard error under a third of it | C model of the specification on the sweep's cases: met at 0, +-0.10, +-0.20, +-0.22 and +0.28; mean within 1 % from -0.24 to +0.24 and at +-0.28 but standard error 0.36 % to 0.88 % from 0.23 to 0.27; mean +1.17 % at +0.25, +2.6 % and +2.2 % at +-0.26, +1.4 % and +1.1 % at +-0.27; not yet run on the RTL, see doc/known_issues.rst | make sweep-timing (points ±0.24 and ±0.25 also in make test) |
+| interpolated bias table against the S-curve of the notched pulse, across each whole bin | within 0.1 % of a symbol | 0.084 % (ksel 0, at +0.2512 cycle per sample), 0.039 %, 0.018 % and 0.008 % for ksel 1 to 3, at 65 points a bin | make bias-table |
 | timing loop at its reset shifts (3 and 13), QPSK, 8PSK and 16APSK at 14 to 30 dB Es/N0 | in lock, bursts decoded | every burst decoded and every header equal to the C model | make top-mixed_modcod, top-dd_loop_reset, top-agc_alternate, top-throughput |
 | CW 30 dB above the signal at carrier centre and at 40 % from it, top level | notch engaged, burst decoded | passed | make top-notch_center, top-notch_cw_edge |
 | clean carriers with the notch enabled, 112 bursts at 30 and 8 dB Es/N0 | no engagement | no engagement | make top-notch_clean |
