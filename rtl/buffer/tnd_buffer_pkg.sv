@@ -2,11 +2,6 @@ package tnd_buffer_pkg;
 
   import tnd_pkg::*;
 
-  // job table row, one SECDED codeword of 234 data bits
-  localparam int JOB_DATA_W = 234;
-  localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
-  localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
-
   // several fields are reused once their first reader has taken them:
   // tr_field holds n_symbols until timing recovery, then the timing offset;
   // short_field holds the detector offset until timing recovery, then Es/N0;
@@ -36,6 +31,11 @@ package tnd_buffer_pkg;
     logic [ESN0_W-1:0]     short_field;
     logic [FREQ_W-1:0]     freq;
   } job_row_t;
+
+  // job table row, one SECDED codeword
+  localparam int JOB_DATA_W = $bits(job_row_t);
+  localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
+  localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
 
   // order queue nodes: jobs first, then drop run records
   localparam int N_RUNS = 32;
