@@ -22,36 +22,33 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        edge, the mean error is -0.22 % of a symbol but its standard error
        is 0.63 % (spread 0.064 symbol rms a burst, 104 bursts), against a
        third of the 1 % target. The -0.17 cycle per sample half meets the
-       target. The figures come from the C model of the specification run on
-       the test's case (``doc/units/timing.rst``, Loop filter), not from the
-       RTL, see the weakness on the timing figures below. Near the band edge
-       the notch removes one edge of the signal band, from which the Gardner
-       S-curve is made, so its slope falls to a fifth while the detector
-       noise stays. Even the detector's mean error over the whole burst at
-       the true timing spreads by more than the 0.034 symbol a burst that
-       the standard error needs, so no loop gain meets it with this
-       detector. Two designs were measured: the slope-restoring gain with a
-       3-bit notch fraction (-2.4 %, standard error 1.0 %, earlier RTL) and
-       the square-root gain with the quadratic 10-bit table. See Limits in
-       ``doc/interface.rst``.
+       target (-0.25 %, standard error 0.22 %). These figures were measured
+       on the RTL of commit 39d503d with the C model of the specification
+       agreeing on every header (``make top-timing_bias_b``). Two designs
+       were measured: the gain that restores the slope with a 3-bit notch
+       fraction (-2.4 %, standard error 1.0 %, earlier RTL) and the
+       square-root gain with the quadratic bias table over a 10-bit
+       fraction. Near the band edge the notch removes one edge of the signal
+       band, from which the Gardner S-curve is made, so its slope falls to a
+       fifth while the detector noise stays. Even the detector's mean error
+       over the whole burst at the true timing spreads by more than the 0.034
+       symbol a burst that the standard error needs (``doc/units/timing.rst``,
+       Loop filter), so the spread of a burst's
+       averaged offset stays far above what a standard error of a third of
+       the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
    * - top-timing_point_m240_p240, top-timing_point_m250_p250
-     - Points of the timing sweep at 10 dB Es/N0, 104 bursts a frequency,
-       from the C model of the specification on the sweep's cases (see
-       top-timing_bias_b). The target holds at 0, +-0.10, +-0.20 and +-0.22
-       and at +0.28 cycle per sample. The mean is -0.59 % and -0.88 % at
-       -0.22 and +0.22, -0.59 % and -0.67 % at +-0.23, -0.62 % and -0.35 %
-       at +-0.24, +0.69 % and +1.17 % at +-0.25, +2.60 % and +2.24 % at
-       +-0.26, +1.44 % and +1.08 % at +-0.27 and +0.34 % and +0.67 % at
-       +-0.28. The standard error is 0.36 % to 0.88 % from 0.23 to 0.27 and
-       0.37 % at -0.28, above a third of the target. One burst slipped at
-       -0.25. Before this change the mean was -0.94 % to -6.9 % from 0.22
-       to 0.26 with up to 7 slips (RTL of commit a8c9ec8). The cause of the
-       standard error is that of top-timing_bias_b. The positive means above
-       0.25 are the part of the UW detector's start offset (0.08 to 0.13
-       symbol late on average under the notch) that the loop has not pulled
-       in at the square-root gain, and below 0.25 they are partly cancelled
-       by the adaptive notch's departure from the S-curve theory. The +-0.24
-       and +-0.25 points run in ``make test``.
+     - Points of the timing sweep (``make sweep-timing``, 104 bursts a
+       frequency at 10 dB Es/N0, RTL of commit a8c9ec8, figures read from the
+       run's logs because its summary took the met points for unparsed lines
+       until the parser was fixed). The target holds at 0, +-0.05 to +-0.20,
+       -0.22 and +-0.30 to +-0.40 cycle per sample and is missed from 0.22 to
+       0.28 on both sides: the mean is -0.94 % and -1.05 % at -0.22 and
+       +0.22, -1.3 % and -1.4 % at +-0.23, -4.6 % and -6.5 % at +-0.24, -6.9 %
+       and -6.3 % at +-0.25 (the worst, with 7 and 6 slips and a standard
+       error of 2.2 %), -2.6 % and -2.1 % at +-0.26, and at +-0.27 and +-0.28
+       the mean meets the target but the standard error (0.36 % to 0.50 %)
+       is not a third of it. The cause is that of top-timing_bias_b. The
+       +-0.24 and +-0.25 points run in ``make test``.
    * - top-esn0_accuracy
      - Bursts with one pilot block and random fractional start offsets read
        Es/N0 2.75 dB (QPSK) and 5.75 dB (8PSK) off at 10 dB, and 13.0 and
@@ -347,16 +344,14 @@ Weaknesses
   bias table.
 * The job-start datapath of the bias (square, two products, sum, rounding,
   one notch a cycle) has not been synthesized.
-* The timing figures with a notch (``top-timing_bias_*``,
-  ``top-timing_point_*``) of the quadratic bias table come from the C model
-  of the specification, run with the C model's case runner (``model_run -c``)
-  changed locally to load the bias table and the traffic tests' loop shifts,
-  on the same cases. The change to the runner and the model's new bias code
-  are not in this branch. No top-level test with a notch has run on the RTL
-  of the quadratic table yet, because the top testbench could not be rebuilt
-  in time. A unit-level run of the job-start arithmetic against the
-  generator's own formula (300 random notch states and fractions, both
-  notches) matched, but it is not in the repository.
+* The timing figures with a notch of the quadratic bias table were measured
+  on the RTL of commit 39d503d, on a testbench built with the C model of the
+  specification (``make top-timing_bias_*``, ``make sweep-timing``), and
+  matched the figures of the model run alone on the same cases. The later
+  commits of the unit share the job-start datapath between the two notches
+  with the same arithmetic. A unit-level run of the job-start arithmetic
+  against the table generator's formula (300 random notch states and
+  fractions) matched, but that testbench is not in the repository.
 * At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
   values, the averaged timing offset spreads by 0.021 to 0.032 symbol rms a
   burst away from the band edges (timing_bias cases at 0, 0.1, -0.17, -0.31
