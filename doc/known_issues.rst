@@ -19,17 +19,21 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
      - Reason
    * - top-timing_bias_b
      - With the notch at 0.24 cycle per sample (ksel 0), next to the band
-       edge at 0.25, the mean error is -0.024 symbol with a spread of 0.10
-       symbol rms a burst and a standard error of 0.010 (104 bursts), against
-       +0.084 and 0.12 before the loop was changed to start at the notch bias
-       with a proportional gain scaled by the slope of the notched S-curve
-       (``doc/units/timing.rst``). The -0.17 cycle per sample half meets the
-       target. Two designs were measured in the loop model (``make
-       timing-loop``): the integral path scaled with the proportional one,
-       whose strobe drifted by 0.13 symbol over a burst, and the design in
-       the RTL. Near the band edge the notch removes one edge of the signal
+       edge, the mean error is -0.22 % of a symbol but its standard error
+       is 0.63 % (spread 0.064 symbol rms a burst, 104 bursts), against a
+       third of the 1 % target. The -0.17 cycle per sample half meets the
+       target (-0.25 %, standard error 0.22 %). These figures were measured
+       on the RTL of commit 39d503d with the C model of the specification
+       agreeing on every header (``make top-timing_bias_b``). Two designs
+       were measured: the gain that restores the slope with a 3-bit notch
+       fraction (-2.4 %, standard error 1.0 %, earlier RTL) and the
+       square-root gain with the quadratic bias table over a 10-bit
+       fraction. Near the band edge the notch removes one edge of the signal
        band, from which the Gardner S-curve is made, so its slope falls to a
-       fifth while the detector noise stays, and the spread of a burst's
+       fifth while the detector noise stays. Even the detector's mean error
+       over the whole burst at the true timing spreads by more than the 0.034
+       symbol a burst that the standard error needs (``doc/units/timing.rst``,
+       Loop filter), so the spread of a burst's
        averaged offset stays far above what a standard error of a third of
        the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
    * - top-timing_point_m240_p240, top-timing_point_m250_p250
@@ -185,17 +189,10 @@ Checks not yet in CI
 Targets not measured
 --------------------
 
-* Timing bias table: ``make bias-table`` checks the interpolated table against
-  the S-curve theory across each whole bin and fails. The largest error is
-  0.0013 symbol at the middle of an eighth and 0.014 symbol at the end of one
-  (``ksel`` 0 next to +-0.25 cycle per sample), against 0.001. The three
-  fraction bits of the notch frequency in the job snapshot cannot resolve the
-  bias there. More bits need a wider ``NOTCH_FRAC_W`` in the snapshot of the
-  notch bank, sequencer and job table, which was not done.
 * Timing recovery has not been synthesized since the proportional gain
-  multiply, the start at the bias and the 24-bit bias table were added, so the
-  bias interpolation path and the gain product (stage 10) are not timed, and
-  the flip-flop count by class in ``doc/architecture.rst`` was not written.
+  multiply, the start at the bias and the 46-bit bias table with its quadratic
+  interpolation were added, so the bias interpolation path and the gain
+  product (stage 10) are not timed.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -369,24 +366,31 @@ Weaknesses
   port-to-port path from ``i_scrub_plan`` to ``o_scrub_evt`` misses 480 MHz by
   43.0 ps with the port delays of a unit alone. The assembled netlist has not
   timed that path.
-* The notch fraction in the burst's snapshot has three bits, so the bias is
-  interpolated at the middle of an eighth of a bin. ``make bias-table`` finds
-  the interpolated table within 0.0013 symbol of the S-curve theory at those
-  middles, but at the ends of an eighth the theory moves away by up to 0.014
-  symbol for ksel 0 next to +-0.25 cycle per sample (0.0064, 0.0027 and
-  0.0022 symbol for ksel 1 to 3).
-* The bias interpolation of timing recovery forms the product by 2f + 1 (up
-  to four terms and a rounding constant) and the curvature term in one cycle,
-  and adds them to the edge bias and the first notch's bias in the next
-  cycle as one sum of four terms. It has not been synthesized. The earlier linear form met 480 MHz
-  in timing recovery synthesized alone (+509 ps, ``make
-  synth-unit-timing_recovery``).
+* The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
+  check bits), the largest class of timing recovery's flip-flops. A
+  ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
+  notches read in two cycles, but it has not been built
+  (``doc/architecture.rst``). No top-level test plants an error in the
+  bias table.
+* The job-start datapath of the bias (square, two products, sum, rounding,
+  one notch a cycle) has not been synthesized.
+* The timing figures with a notch of the quadratic bias table were measured
+  on the RTL of commit 39d503d, on a testbench built with the C model of the
+  specification (``make top-timing_bias_*``, ``make sweep-timing``), and
+  matched the figures of the model run alone on the same cases. The later
+  commits of the unit share the job-start datapath between the two notches
+  with the same arithmetic. A unit-level run of the job-start arithmetic
+  against the table generator's formula (300 random notch states and
+  fractions) matched, but that testbench is not in the repository.
 * At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
-  values, the averaged timing offset spreads by 0.021 to 0.031 symbol rms a
-  burst (``make top-timing_bias_a`` to ``_c``, without the 0.24 cycle per
-  sample group). The window is the last 2^m symbols, 256 of a 530-symbol
-  burst. Averaging over the whole burst after pull-in would need a
-  reciprocal for a count that is not a power of two and was not built.
+  values, the averaged timing offset spreads by 0.021 to 0.032 symbol rms a
+  burst away from the band edges (timing_bias cases at 0, 0.1, -0.17, -0.31
+  and 0.4 cycle per sample, C model). The window is the last 2^m symbols,
+  256 of a 530-symbol burst. Averaging from symbol 128 to the end was
+  weighed on the sweep's captures: it did not lower the standard error at
+  the band-edge points and moved the mean above 0.25 cycle per sample by up
+  to +0.008 symbol, because less of the start offset has been pulled in, so
+  it was not built.
 * Data queues of at most four words have no code (``doc/architecture.rst``,
   Protection), so an upset there corrupts one data item without a flag.
 * A unit reports at most one single-bit and one double-bit error a cycle.
