@@ -45,16 +45,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        the mean meets the target but the standard error (0.36 % to 0.50 %)
        is not a third of it. The cause is that of top-timing_bias_b. The
        +-0.24 and +-0.25 points run in ``make test``.
-   * - top-esn0_accuracy
-     - Bursts with one pilot block and random fractional start offsets read
-       Es/N0 2.75 dB (QPSK) and 5.75 dB (8PSK) off at 10 dB, and 13.0 and
-       11.0 dB at 30 dB, against the limits of ``doc/units/carrier.rst``
-       (0.75 and 1.5 dB, floors of 20.25 and 19.75 dB). Many of these bursts
-       end CRC failed and report timing offsets near half a symbol, so the
-       timing loop has not settled when the pilot block arrives. The figures
-       on the carrier page come from the C model with four bursts a point at
-       start offsets that do not reach half a symbol. The cause has not been
-       found.
    * - top-not_reached
      - The test predates the sweep of entries left at a tick. Its scoreboard
        plan does not hold the entries the sweep now drops with cause 9 or 10
