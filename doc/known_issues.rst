@@ -32,19 +32,18 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        fifth while the detector noise stays, and the spread of a burst's
        averaged offset stays far above what a standard error of a third of
        the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
-   * - top-timing_point_m240_p240, top-timing_point_m250_p250
+   * - top-timing_point_m240_p240, top-timing_point_m250_p250,
+       top-timing_point_m260_p260
      - Points of the timing sweep (``make sweep-timing``, 104 bursts a
-       frequency at 10 dB Es/N0, RTL of commit a8c9ec8, figures read from the
-       run's logs because its summary took the met points for unparsed lines
-       until the parser was fixed). The target holds at 0, +-0.05 to +-0.20,
-       -0.22 and +-0.30 to +-0.40 cycle per sample and is missed from 0.22 to
-       0.28 on both sides: the mean is -0.94 % and -1.05 % at -0.22 and
-       +0.22, -1.3 % and -1.4 % at +-0.23, -4.6 % and -6.5 % at +-0.24, -6.9 %
-       and -6.3 % at +-0.25 (the worst, with 7 and 6 slips and a standard
-       error of 2.2 %), -2.6 % and -2.1 % at +-0.26, and at +-0.27 and +-0.28
-       the mean meets the target but the standard error (0.36 % to 0.50 %)
-       is not a third of it. The cause is that of top-timing_bias_b. The
-       +-0.24 and +-0.25 points run in ``make test``.
+       frequency at 10 dB Es/N0, RTL of commit a95b1a0, table in
+       ``doc/verification.rst``). The target holds from 0 to +-0.22 and at
+       +-0.29 cycle per sample and is missed from 0.23 to 0.27 on both sides
+       and at -0.28. The mean is worst at +-0.26 (+0.026 and +0.022 symbol)
+       and the standard error at +-0.25 (0.0088 and 0.0083 symbol, one slip
+       at -0.25). At +-0.23 and +-0.24 and at -0.28 the mean meets the target,
+       but the standard error (0.0036 to 0.0059) is not a third of it. The
+       cause is that of top-timing_bias_b. The +-0.24, +-0.25 and +-0.26
+       points run in ``make test``.
    * - top-not_reached
      - The test predates the sweep of entries left at a tick. Its scoreboard
        plan does not hold the entries the sweep now drops with cause 9 or 10

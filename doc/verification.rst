@@ -673,6 +673,52 @@ run ends with an error other than the mean and standard error checks of its
 points (a crash, a watchdog, a model mismatch). The logs are kept in
 ``build/logs/sweep``.
 
+The table below was measured with ``make sweep-timing`` on the testbench built
+from commit a95b1a0, in two runs (``SWEEP_POINTS`` of 0.21 to 0.29 in steps
+of 0.01, then the default points outside that range). Notch is the CW and
+notch frequency in cycle per sample, mean, standard error (SE) and spread are
+the reported less the true timing offset in symbols, and CRC counts the
+bursts of the point that failed their CRC. The model and the RTL agreed on
+every header of every run.
+
+=======  ======  =========  =======  =======  =====  ===  ======
+Notch    Bursts  Mean       SE       Spread   Slips  CRC  Target
+=======  ======  =========  =======  =======  =====  ===  ======
+-0.40    104     +0.0043    0.0022   0.0223   0      0    met
+-0.35    104     +0.0024    0.0024   0.0247   0      0    met
+-0.30    104     +0.0078    0.0026   0.0264   0      0    met
+-0.29    104     +0.0060    0.0031   0.0318   0      0    met
+-0.28    104     +0.0034    0.0037   0.0374   0      1    miss
+-0.27    104     +0.0144    0.0042   0.0428   0      1    miss
+-0.26    104     +0.0261    0.0053   0.0538   0      1    miss
+-0.25    104     +0.0069    0.0088   0.0901   1      3    miss
+-0.24    104     -0.0062    0.0059   0.0601   0      13   miss
+-0.23    104     -0.0059    0.0036   0.0363   0      23   miss
+-0.22    104     -0.0059    0.0027   0.0272   0      32   met
+-0.21    104     -0.0056    0.0025   0.0259   0      38   met
+-0.20    104     -0.0050    0.0024   0.0241   0      32   met
+-0.15    104     -0.0024    0.0021   0.0218   0      13   met
+-0.10    104     +0.0003    0.0020   0.0207   0      14   met
+-0.05    104     -0.0007    0.0019   0.0195   0      12   met
+0        104     -0.0037    0.0022   0.0228   0      19   met
++0.05    104     -0.0002    0.0023   0.0236   0      21   met
++0.10    104     -0.0024    0.0022   0.0222   0      27   met
++0.15    104     -0.0039    0.0021   0.0218   0      13   met
++0.20    104     -0.0043    0.0019   0.0198   0      17   met
++0.21    104     -0.0029    0.0025   0.0253   0      20   met
++0.22    104     -0.0088    0.0026   0.0263   0      31   met
++0.23    104     -0.0066    0.0042   0.0432   0      23   miss
++0.24    104     -0.0036    0.0059   0.0597   0      12   miss
++0.25    104     +0.0117    0.0083   0.0849   0      0    miss
++0.26    104     +0.0224    0.0064   0.0657   0      0    miss
++0.27    104     +0.0109    0.0041   0.0420   0      0    miss
++0.28    104     +0.0067    0.0031   0.0312   0      0    met
++0.29    104     +0.0027    0.0032   0.0322   0      0    met
++0.30    104     +0.0053    0.0027   0.0273   0      1    met
++0.35    104     +0.0013    0.0025   0.0256   0      0    met
++0.40    104     +0.0010    0.0021   0.0210   0      0    met
+=======  ======  =========  =======  =======  =====  ===  ======
+
 Chirp through the floating-point chain
 --------------------------------------
 
