@@ -719,6 +719,18 @@ Notch    Bursts  Mean       SE       Spread   Slips  CRC  Target
 +0.40    104     +0.0010    0.0021   0.0210   0      0    met
 =======  ======  =========  =======  =======  =====  ===  ======
 
+Es/N0 of the whole block
+------------------------
+
+``make esn0-top`` builds ``ESN0_SEEDS`` cases (100 by default, from seed 100)
+like that of esn0_accuracy with ``dv/py/terminal.py`` and runs each through the
+C model of the whole block (``build/model/model_run -c``) with the register
+settings of the traffic tests. It prints, per setting and Es/N0, the bursts,
+those without a result and the mean, rms and largest error of the header
+esn0, then the error from 10 dB up by start offset. A record line it cannot
+parse or a planned burst without a record fails it. Its figures are the
+top-level table of ``doc/units/carrier.rst``.
+
 Chirp through the floating-point chain
 --------------------------------------
 
