@@ -50,7 +50,7 @@ def main():
     ap.add_argument("--raw", help="file for one line a burst: seed, plan index, group, start offset, status, esn0")
     args = ap.parse_args()
 
-    seeds = [s for s in range(args.first, args.first + args.seeds)]
+    seeds = list(range(args.first, args.first + args.seeds))
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_seed, [args.model_run] * len(seeds), seeds))
 
