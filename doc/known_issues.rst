@@ -36,29 +36,18 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        Loop filter), so the spread of a burst's
        averaged offset stays far above what a standard error of a third of
        the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
-   * - top-timing_point_m240_p240, top-timing_point_m250_p250
+   * - top-timing_point_m240_p240, top-timing_point_m250_p250,
+       top-timing_point_m260_p260
      - Points of the timing sweep (``make sweep-timing``, 104 bursts a
-       frequency at 10 dB Es/N0, RTL of commit a8c9ec8, figures read from the
-       run's logs because its summary took the met points for unparsed lines
-       until the parser was fixed). The target holds at 0, +-0.05 to +-0.20,
-       -0.22 and +-0.30 to +-0.40 cycle per sample and is missed from 0.22 to
-       0.28 on both sides: the mean is -0.94 % and -1.05 % at -0.22 and
-       +0.22, -1.3 % and -1.4 % at +-0.23, -4.6 % and -6.5 % at +-0.24, -6.9 %
-       and -6.3 % at +-0.25 (the worst, with 7 and 6 slips and a standard
-       error of 2.2 %), -2.6 % and -2.1 % at +-0.26, and at +-0.27 and +-0.28
-       the mean meets the target but the standard error (0.36 % to 0.50 %)
-       is not a third of it. The cause is that of top-timing_bias_b. The
-       +-0.24 and +-0.25 points run in ``make test``.
-   * - top-esn0_accuracy
-     - Bursts with one pilot block and random fractional start offsets read
-       Es/N0 2.75 dB (QPSK) and 5.75 dB (8PSK) off at 10 dB, and 13.0 and
-       11.0 dB at 30 dB, against the limits of ``doc/units/carrier.rst``
-       (0.75 and 1.5 dB, floors of 20.25 and 19.75 dB). Many of these bursts
-       end CRC failed and report timing offsets near half a symbol, so the
-       timing loop has not settled when the pilot block arrives. The figures
-       on the carrier page come from the C model with four bursts a point at
-       start offsets that do not reach half a symbol. The cause has not been
-       found.
+       frequency at 10 dB Es/N0, RTL of commit a95b1a0, table in
+       ``doc/verification.rst``). The target holds from 0 to +-0.22 and at
+       +-0.29 cycle per sample and is missed from 0.23 to 0.27 on both sides
+       and at -0.28. The mean is worst at +-0.26 (+0.026 and +0.022 symbol)
+       and the standard error at +-0.25 (0.0088 and 0.0083 symbol, one slip
+       at -0.25). At +-0.23 and +-0.24 and at -0.28 the mean meets the target,
+       but the standard error (0.0036 to 0.0059) is not a third of it. The
+       cause is that of top-timing_bias_b. The +-0.24, +-0.25 and +-0.26
+       points run in ``make test``.
    * - top-not_reached
      - The test predates the sweep of entries left at a tick. With the
        headers of the sweep added to its plan (cause 10 in every superframe
