@@ -717,8 +717,9 @@ and an APB read) besides its scrub visit.
 A single-bit error found by a front-end read of the carrier configuration is
 written back corrected in the same way as a double-bit error is rewritten as
 zero (see above), so it counts once. Reads of the word before the write-back
-lands are not counted again. One write-back is held at a time, so a second
-word found with an error while one is held counts again at its next read.
+lands are not counted again. One write-back is held at a time. A word found
+with an error while another write-back is held is neither written back nor
+counted then, and counts at the later read that takes its write-back.
 
 A scrub visit counts what it finds on its own report. A single-bit error it
 finds is written back, so a later read does not count it, unless the read

@@ -373,12 +373,10 @@ Weaknesses
   and are not merged with functional reads, but the buffer word and page
   link scrubs still share the burst buffer's line.
 * Every APB read of a carrier configuration word with an error counts it
-  again, because only front-end reads write the word back. One write-back
-  is held at a time, so a second word found with an error within the three
-  cycles of a write-back counts again at its next front-end read.
-  ``top-sbe_ccfg``, which plants four single-bit errors in one cycle, reads
-  ``CNT_SBE`` 5 (commit ea26052). Counting a word only when its write-back
-  is taken would count each error once, but was not built. A
+  again, because only front-end reads write the word back. A word found with
+  an error while another write-back is held counts at a later front-end
+  read, so a word that is not read again (its carrier disabled meanwhile)
+  counts only when the scrubber finds it. A
   double-bit error found by a scrub visit of a data memory counts again when
   a burst reads the word, as the specification requires. No test plants two
   errors in the same cycle in two memories of the decoder, or a single-bit

@@ -451,8 +451,9 @@ module tnd_ctrl_tables
 
   // a reserved field written by software is dropped by the units, so a corrected
   // read of the config is the only place a flip shows
-  assign o_sbe = 2'(fe_new_sbe) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
-  assign o_dbe = 2'(fe_new_dbe) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
+  // a word found while another write-back is held counts at the later read that takes it
+  assign o_sbe = 2'(fe_new_sbe && !fix_pending_r) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
+  assign o_dbe = 2'(fe_new_dbe && !fix_pending_r) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
   assign o_scrub_sbe = (scrub_state_r == SC_CHECK) && scrub_sbe && !scrub_shared_r;
   assign o_scrub_dbe = (scrub_state_r == SC_CHECK) && scrub_dbe && !scrub_shared_r;
 
