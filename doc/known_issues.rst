@@ -399,9 +399,10 @@ Weaknesses
   job row is written back after a read that finds an error, and a page link
   written broken by a link write queue is not counted again by its reader.
 * Every APB read of a carrier configuration word with an error counts it
-  again, because only front-end reads write the word back. One write-back
-  is held at a time, so a second word found with an error within the three
-  cycles of a write-back counts again at its next front-end read. A
+  again, because only front-end reads write the word back. A word found with
+  an error while another write-back is held counts at a later front-end
+  read, so a word that is not read again (its carrier disabled meanwhile)
+  counts only when the scrubber finds it. A
   double-bit error found by a scrub visit of a data memory counts again when
   a burst reads the word, as the specification requires. No test plants two
   errors in the same cycle in two memories of the decoder, or a single-bit
