@@ -868,7 +868,6 @@ timing recovery read tag                    response given to the lane the store
                                             the lane that asked can wait for ever                  block
 timing recovery word tag                    symbol word written to the stored address, which may   software resets the
                                             belong to another burst                                block
-carrier recovery read tag                   the burst in carrier recovery carries ``dbe``          by itself
 decoder settings memory                     codeword decoded with fixed settings, one header of    by itself
                                             cause 6 and ``dbe`` without payload
 ==========================================  =====================================================  ========================
