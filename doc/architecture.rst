@@ -306,6 +306,7 @@ Unit                  Cells         Area (um2)   TMR       Other     Slack (ps) 
 tnd_control           46,363        6,894.1      7,986     138       +151.4      2 fakeregfile_32x46
 tnd_ingress           16,310        2,350.5      1,665     591       +93.2       2 fakeregfile_32x46
 tnd_notch_bank        87,164        11,863.1     6,822     1,310     +191.6      8 fakeregfile_32x46
+  at commit 5975704   89,244        12,108.2     6,849     1,229     +132.4      8 fakeregfile_32x46
 tnd_burst_detector    235,060       34,957.9     31,152    9,227     +173.1      2 fakeram_256x64, 14 fakeregfile_32x46
   at commit 80fd123   201,537       28,214.9     19,356    10,555    -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
 tnd_burst_buffer      155,130       21,193.9     6,834     16,106    -875.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
@@ -331,6 +332,14 @@ alone. The worst path of the run is a port-to-port path from
 ``o_scrub_evt``. It misses by 43.0 ps with the port delays of a unit
 synthesized alone. The report also fails on 123 flip-flops of the UW
 correlator that no line of ``syn/flop_classes.txt`` names.
+
+The second notch bank row is ``make synth-unit-notch_bank`` at commit 5975704,
+in which the notch records of stages 3 to 8 leave out the engage fields and
+the entry control and carrier settings are voted at every stage. The same
+target at e7295da gave 88,003 cells, 11,975.4 um2, 6,822 flip-flops in copies
+and 1,308 outside them with +177.3 ps. The voted width grows by 9 bits to
+2,283, and the bank holds 1,241 cells and 132.8 um2 more, most of it the
+voters of the new registers. Its report passes.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL. Synthesis removes the bits that
