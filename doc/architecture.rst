@@ -338,8 +338,8 @@ in which the notch records of stages 3 to 8 leave out the engage fields and
 the entry control and carrier settings are voted at every stage. The same
 target at e7295da gave 88,003 cells, 11,975.4 um2, 6,822 flip-flops in copies
 and 1,308 outside them with +177.3 ps. The voted width grows by 9 bits to
-2,283, and the bank holds 1,241 cells and 132.8 um2 more, most of it the
-voters of the new registers. Its report passes.
+2,283, and the bank holds 1,241 cells and 132.8 um2 more. Its report
+passes.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL. Synthesis removes the bits that

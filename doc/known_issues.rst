@@ -143,12 +143,12 @@ Checks not yet in CI
   not been run to the end, so the paths between units are not timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
-  (commit 9dfb4a6) and the burst detector (commit 80fd123, see the report's
-  failure below) have been synthesized since their files were split. The
-  classes of ``tnd_ingress_admit`` and of the notch bank's context RAM and
-  preparation stage were written from the register names of a run at
-  e7295da, and ingress has not been checked against a netlist since. The
-  other units were last checked against gate netlists at commit b200085.
+  (commit 9dfb4a6), the burst detector (commit 80fd123, see the report's
+  failure below) and the notch bank (commit 5975704) have been synthesized
+  since their files were split. The classes of ``tnd_ingress_admit`` were
+  written from the register names of a run at e7295da, and ingress has not
+  been checked against a netlist since. The other units were last checked
+  against gate netlists at commit b200085.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
@@ -424,10 +424,9 @@ Weaknesses
   the engage fields, which travel in their own record, but they still carry
   every notch field to stage 8, because a scrub token writes back what it
   read. The entry control and the carrier settings of the front end moved
-  into voted registers, which adds flip-flops in copies. The notch bank's
-  registers outside the copies are listed by class in
-  ``doc/architecture.rst`` from the widths declared in the RTL, not from a
-  netlist. ``make synth-unit-ingress`` has not been run on the new records.
+  into voted registers, which adds flip-flops in copies, so the notch bank
+  grew by 132.8 um2 (``doc/architecture.rst``). ``make synth-unit-ingress``
+  has not been run on the new records.
 * The queue decoders sit in paths that have not been synthesized since they
   were added: a 512-bit decoder between the buffer port's symbol write queue
   and the RAM stage register, and a 24-bit decoder between the Rin store and
