@@ -238,6 +238,9 @@ bank and checks it in the next cycle. A single error is written back in a
 later such cycle without a table access, unless a PLAN write of the same
 entry came first. A visit that finds no free cycle within 64 cycles ends
 without a check. Errors go out on ``o_scrub_evt``, a double error as fatal.
+The check selects the bank from a register loaded at the read, so
+``o_scrub_evt`` and ``o_scrub_plan_done`` of the check cycle do not depend on
+``i_scrub_plan`` in that cycle.
 
 The index and the plan entry are read in the entry's bank. The pipeline reads
 the entry at pos only at a sample visit that fetches it or finds it due (the
@@ -644,7 +647,10 @@ stage records from stage 2 to stage 8 (see Stage records) are voted at every
 stage, and a disagreement also raises ``o_prot.tmr_err``. The staging word and
 the front-end sample data of stage 8 are kept in one copy. Contexts A and C,
 the staging word, the plan banks and the request queue carry SECDED codes.
-Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
+Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``. The
+sequencer registers its events, so they reach ``o_prot`` one cycle after the
+read or the disagreement that raised them, and ``o_init_done`` comes from a
+voted flag set in the cycle the initialization count ends.
 Double errors in A, C or the plan (pipeline or table bus reads) also pulse
 ``o_prot.fatal``. Errors in the staging word are recorded on the capture
 (``job_close.sbe/dbe``). Read-response errors from the buffer are reported in

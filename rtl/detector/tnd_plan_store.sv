@@ -68,17 +68,18 @@ module tnd_plan_store
   tbus_rsp_t rsp_nxt, rsp_r;
   logic        [             4:0] tmr_err;
   logic        [     N_INDEX-1:0] idx_err;
-  plan_index_t                    idx_q         [N_INDEX];
+  plan_index_t                    idx_q           [N_INDEX];
   logic        [     N_INDEX-1:0] idx_we;
   plan_index_t                    idx_wdata;
 
   logic        [             1:0] ram_en;
   logic        [             1:0] ram_we;
-  logic        [  PLAN_IDX_W-1:0] ram_addr      [      2];
-  logic        [       ROW_W-1:0] ram_rdata     [      2];
+  logic        [  PLAN_IDX_W-1:0] ram_addr        [      2];
+  logic        [       ROW_W-1:0] ram_rdata       [      2];
   logic        [       ROW_W-1:0] wr_row;
   logic        [     CHECK_W-1:0] wr_check;
   logic                           rd_bank_r;
+  logic                           scrub_rd_bank_r;
   logic                           rd_en_r;
   logic        [       ROW_W-1:0] pipe_row;
   logic        [       ROW_W-1:0] tb_row;
@@ -284,6 +285,7 @@ module tnd_plan_store
       rd_en_r <= i_rd_en;
     end
     if (i_rd_en) rd_bank_r <= i_rd_bank;
+    if (scrub_rd) scrub_rd_bank_r <= scrub_bank;
   end
 
   // pipeline read correction
@@ -317,7 +319,9 @@ module tnd_plan_store
 
   // scrub visit; a table write to the entry after the scrub read cancels the write-back
   assign scrub_bank = scrub_word[PLAN_IDX_W];
-  assign scrub_row = ram_rdata[scrub_bank];
+  // the check takes the bank of its read from a register, so no path runs from i_scrub to
+  // o_scrub_evt; the scrubber holds the address over the visit, so the value is the same
+  assign scrub_row = ram_rdata[scrub_rd_bank_r];
   assign scrub_hit  = tb_access && !req_r.err && req_r.write && req_r.plan
                       && ({req_r.bank, req_r.addr} == scrub_word);
 

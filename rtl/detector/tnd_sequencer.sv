@@ -75,6 +75,7 @@ module tnd_sequencer
   sample8_t data7_nxt, data8;
   /* verilator lint_on UNUSEDSIGNAL */
   logic init_done;
+  logic init_done_nxt;
   logic [INIT_W-1:0] init_cnt_nxt, init_cnt_r;
   logic [SLOT_W-1:0] slot_d_r, slot_prev_r;
   burst_cfg_t                      cfg_now;
@@ -84,7 +85,7 @@ module tnd_sequencer
   code_entry_t [      N_CODES-1:0] code_old_r;
   code_entry_t [      N_CODES-1:0] code_geo;
   code_entry_t                     code_job;
-  logic        [              4:0] tmr_err;
+  logic        [              5:0] tmr_err;
   logic                            walk_tmr_err;
   logic                            capture_tmr_err;
 
@@ -137,14 +138,16 @@ module tnd_sequencer
   logic                       s_sbe_used;
   logic                       s_dbe_used;
   logic      [           8:2] pipe_err;
+  prot_evt_t                  prot_nxt;
+  prot_evt_t                  prot_r;
   sample8_t                   data8_r;
 
   out_t out_nxt, out_r;
   job_req_t job_req_r;
 
   // initialization walk
-  assign init_done    = (init_cnt_r == INIT_W'(N_CARRIERS));
-  assign init_cnt_nxt = init_done ? init_cnt_r : init_cnt_r + 1'b1;
+  assign init_cnt_nxt  = init_done ? init_cnt_r : init_cnt_r + 1'b1;
+  assign init_done_nxt = (init_cnt_nxt == INIT_W'(N_CARRIERS));
 
   tnd_tmr_reg #(
       .WIDTH(INIT_W)
@@ -155,6 +158,18 @@ module tnd_sequencer
       .i_d    (init_cnt_nxt),
       .o_q    (init_cnt_r),
       .o_err  (tmr_err[0])
+  );
+
+  // a voted flag drives the port, so the count compare stays off the path into control
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_init_done_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (init_done_nxt),
+      .o_q    (init_done),
+      .o_err  (tmr_err[5])
   );
 
   assign o_init_done = init_done;
@@ -601,16 +616,26 @@ module tnd_sequencer
     end
   end
 
-  // protection
-  assign o_prot.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
-                        || sweep_prot.tmr_err;
+  // protection events, registered so the decoders stay off the paths into control
+  assign prot_nxt.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
+                          || sweep_prot.tmr_err;
   assign plan_used = p3.fetch || p3_nxt.due;
-  assign o_prot.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe_used
-                        || (plan_used && i_plan_sbe) || sweep_prot.sbe;
-  assign o_prot.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe_used
-                        || (plan_used && i_plan_dbe) || sweep_prot.dbe;
-  assign o_prot.fatal   = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe)
-                        || (plan_used && i_plan_dbe) || sweep_prot.fatal;
+  assign prot_nxt.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe_used
+                          || (plan_used && i_plan_sbe) || sweep_prot.sbe;
+  assign prot_nxt.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe_used
+                          || (plan_used && i_plan_dbe) || sweep_prot.dbe;
+  assign prot_nxt.fatal   = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe)
+                          || (plan_used && i_plan_dbe) || sweep_prot.fatal;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prot_r <= '0;
+    end else begin
+      prot_r <= prot_nxt;
+    end
+  end
+
+  assign o_prot = prot_r;
 
 `ifndef SYNTHESIS
   a_sweep_request :
