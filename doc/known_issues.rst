@@ -349,8 +349,11 @@ Weaknesses
   123 flip-flops of the UW correlator's accumulator, search, front slot and
   tag and spill queues match no line of ``syn/flop_classes.txt``, and the
   port-to-port path from ``i_scrub_plan`` to ``o_scrub_evt`` misses 480 MHz by
-  43.0 ps with the port delays of a unit alone. The assembled netlist has not
-  timed that path.
+  43.0 ps with the port delays of a unit alone. Commit 943da9e takes the
+  check's bank from a register and registers the sequencer's protection
+  events and init-done flag, which cuts that path and the paths from the
+  context decoders into control, but the unit has not been synthesized
+  again, so neither fix is timed.
 * The notch fraction in the burst's snapshot has three bits, so the bias is
   interpolated at the middle of an eighth of a bin. ``make bias-table`` finds
   the interpolated table within 0.0013 symbol of the S-curve theory at those
