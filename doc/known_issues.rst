@@ -141,13 +141,13 @@ Checks not yet in CI
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
   (commit 9dfb4a6), the burst detector (commit 80fd123, see the report's
-  failure below) and the decoder (commit eaecfcf) have been synthesized since
-  their files were split. The classes of ``tnd_ingress_admit`` and of the
-  notch bank's context RAM and preparation stage were written from the
-  register names of a run at e7295da, and ingress has not been checked
-  against a netlist since. The classes of the new registers of carrier
-  recovery and the control unit have not been checked against a netlist.
-  The other units were last checked against gate netlists at commit b200085.
+  failure below), the notch bank (commit 5975704) and the decoder (commit
+  eaecfcf) have been synthesized since their files were split. The classes
+  of ``tnd_ingress_admit`` were written from the register names of a run at
+  e7295da, and ingress has not been checked against a netlist since. The
+  classes of the new registers of carrier recovery and the control unit have
+  not been checked against a netlist. The other units were last checked
+  against gate netlists at commit b200085.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table, whose words are read more than once, an
   error that is never read can be hidden by an earlier one read again. The
@@ -353,8 +353,11 @@ Weaknesses
   123 flip-flops of the UW correlator's accumulator, search, front slot and
   tag and spill queues match no line of ``syn/flop_classes.txt``, and the
   port-to-port path from ``i_scrub_plan`` to ``o_scrub_evt`` misses 480 MHz by
-  43.0 ps with the port delays of a unit alone. The assembled netlist has not
-  timed that path.
+  43.0 ps with the port delays of a unit alone. Commit 943da9e takes the
+  check's bank from a register and registers the sequencer's protection
+  events and init-done flag, which cuts that path and the paths from the
+  context decoders into control, but the unit has not been synthesized
+  again, so neither fix is timed.
 * The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
   check bits), the largest class of timing recovery's flip-flops. A
   ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
@@ -472,10 +475,9 @@ Weaknesses
   the engage fields, which travel in their own record, but they still carry
   every notch field to stage 8, because a scrub token writes back what it
   read. The entry control and the carrier settings of the front end moved
-  into voted registers, which adds flip-flops in copies. The notch bank's
-  registers outside the copies are listed by class in
-  ``doc/architecture.rst`` from the widths declared in the RTL, not from a
-  netlist. ``make synth-unit-ingress`` has not been run on the new records.
+  into voted registers, which adds flip-flops in copies, so the notch bank
+  grew by 132.8 um2 (``doc/architecture.rst``). ``make synth-unit-ingress``
+  has not been run on the new records.
 * The 512-bit queue decoder between the buffer port's symbol write queue and
   the RAM stage register has not been synthesized since it was added, so
   its timing at 480 MHz is not known. The 24-bit decoder between the Rin
