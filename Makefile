@@ -29,7 +29,7 @@ SIM_FLAGS += --coverage-line --coverage-user
 COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
-.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta gate-demapper fer notch-response bias-table \
+.PHONY: all lint elab mults test build-top regs model clean synth synth-glue synth-assemble sta gate-demapper run-gate-demapper fer notch-response bias-table \
         esn0-sweep timing-loop sweep-timing chirp-float mutants coverage coverage-check formal pnr
 
 all: lint elab test
@@ -225,6 +225,9 @@ $(BUILD)/gate-top/Vtb: FORCE
 	  || (tail -30 $(BUILD)/gate-top/build.log; exit 1)
 
 gate-demapper: $(BUILD)/gate-top/Vtb
+	@$(MAKE) --no-print-directory run-gate-demapper
+
+run-gate-demapper:
 	@test -f "$(GATE_NETLIST)" || (echo "FAIL  no netlist $(GATE_NETLIST)"; exit 1)
 	@test -n "$(GATE_CELLS)" || (echo "FAIL  no ASAP7 cell models under FLOW_HOME"; exit 1)
 	@mkdir -p $(GATE_DIR)

@@ -257,31 +257,34 @@ bits or less are built from flip-flops.
 Synthesis
 ---------
 
-``make synth`` runs the synthesis step of the OpenROAD flow on ASAP7 with the
-slang front end, and ``make sta`` times the netlist with OpenSTA at the slow
-corner (``syn/sta.tcl``). ``scripts/synth_report.py`` then prints the standard
-cells and their area by unit, the SRAM macros and their bits, the multipliers
-wider than 8 by 8 in the coarse netlist of the run, the flip-flops inside and
-outside the triplicated copies, and the failing setup paths. The report fails
+The block is synthesized unit by unit, because the whole design in one run
+does not fit the shared machine. ``make synth`` takes each of the eleven units
+through the synthesis step of the OpenROAD flow on ASAP7 alone, flat, with the
+slang front end and the speed script of ABC (``make synth-netlist-<unit>``).
+``make synth-glue`` then synthesizes the top level with every unit a black box,
+and ``make synth-assemble`` joins the twelve netlists into one netlist of
+``tnd_top``, so the paths between units are timed on real gates. The assembler
+checks every port width of a unit against the top level, because the units are
+built with their default parameters. Every run records the commit of the RTL it
+read, and the report gives it for each unit.
+
+``make sta`` times the joined netlist with OpenSTA at the slow corner
+(``syn/sta.tcl``), and ``scripts/synth_report.py`` prints one table of the
+block by unit: the standard cells and their area, the SRAM macros and their
+bits, the multipliers wider than 8 by 8 in the coarse netlist of each run, the
+flip-flops inside the triplicated copies with the width of their registers,
+the flip-flops outside the copies by class, and the worst setup slack of the
+paths ending in the unit. The limits follow, then the worst path for every
+pair of units that a timed path joins, and the failing paths. The report fails
 on a missing file or section, an unparsed line, a copy that does not hold the
 width of its register, a flip-flop outside the copies that matches no line of
-``syn/flop_classes.txt``, or a setup violation.
+``syn/flop_classes.txt``, a limit exceeded or a setup violation.
 
 Each copy of a triplicated register is a ``tnd_tmr_copy`` instance, which
 carries the ``keep_hierarchy`` attribute, and its register carries ``keep``.
 The copies stay modules of their own through synthesis, so they are never
 merged and share no logic. The report counts the flip-flops of every copy in
 the gate netlist and compares them with the width of the register.
-
-A unit alone is synthesized flat with the speed script of ABC (``make
-synth-unit-<unit>``, for example ``make synth-unit-control``). ``make
-synth-glue`` synthesizes the top level with every unit a black box, and ``make
-synth-assemble`` joins it with the eleven unit netlists into one netlist of
-``tnd_top``, so the paths between units are timed on real gates. The
-assembler checks every port width of a unit against the top level, because
-the units are built with their default parameters. The whole design in one
-run (``make synth``) has not completed on the shared machine
-(``doc/known_issues.rst``).
 
 Before placement the reset net has no buffer tree, so paths from ``i_rst_n``
 are left out and only setup paths into data pins are timed: register and
@@ -295,26 +298,38 @@ holds over both phases, and selects the data in the access phase. With the
 decode on the path from ``i_paddr`` to ``o_prdata`` the control unit missed
 480 MHz by 190 ps between the port delays.
 
-The table gives each unit synthesized alone (``make synth-unit-<unit>``, RTL
-of commit b200085) with the standard-cell area of the slow-corner libraries
+The table gives the netlists of the units as they were joined, each
+synthesized alone (``make synth-unit-<unit>``) from the RTL of the commit in
+the second column, with the standard-cell area of the slow-corner libraries
 without the macros, the flip-flops inside the triplicated copies (TMR) and
-outside them (other), and the worst setup slack at 480 MHz before placement.
+outside them (other), and the worst setup slack of the unit alone at 480 MHz
+before placement, with a third of the period outside each of its ports.
+Control was built with its default of ten protection sources, one fewer than
+``tnd_top`` gives it, so its netlist does not join the top level (see
+``doc/known_issues.rst``).
 
-====================  ============  ===========  ========  ========  ==========  ========================================================
-Unit                  Cells         Area (um2)   TMR       Other     Slack (ps)  Macros
-====================  ============  ===========  ========  ========  ==========  ========================================================
-tnd_control           46,363        6,894.1      7,986     138       +151.4      2 fakeregfile_32x46
-tnd_ingress           16,310        2,350.5      1,665     591       +93.2       2 fakeregfile_32x46
-tnd_notch_bank        87,164        11,863.1     6,822     1,310     +191.6      8 fakeregfile_32x46
-tnd_burst_detector    235,060       34,957.9     31,152    9,227     +173.1      2 fakeram_256x64, 14 fakeregfile_32x46
-tnd_burst_buffer      155,130       21,193.9     6,834     16,106    -875.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
-tnd_timing_recovery   162,553       21,466.6     5,829     15,179    +509.2      none
-tnd_carrier_recovery  55,957        7,471.7      2,622     3,785     +271.7      none
-tnd_demapper          23,345        2,805.3      21        1,139     +389.9      none
-tnd_cw_assembly       6,898         974.3        456       323       +516.7      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
-tnd_tpc_decoder       92,359        12,031.8     2,118     9,806     +585.9      4 fakeregfile_128x64
-tnd_egress            12,591        1,733.0      561       1,318     +500.8      2 fakeram7_128x64
-====================  ============  ===========  ========  ========  ==========  ========================================================
+====================  =======  ========  ==========  ======  ======  ==========  ======================================================
+Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
+====================  =======  ========  ==========  ======  ======  ==========  ======================================================
+tnd_control           e7295da  46,686    6,944.9     8,013   143     +162.2      2 fakeregfile_32x46
+tnd_ingress           e7295da  17,448    2,492.8     1,794   592     -86.9       2 fakeregfile_32x46
+tnd_notch_bank        e7295da  88,003    11,975.4    6,822   1,308   +177.3      8 fakeregfile_32x46
+tnd_burst_detector    80fd123  201,537   28,214.9    19,356  10,555  -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
+tnd_burst_buffer      e7295da  179,095   24,074.2    7,254   17,331  +23.8       4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
+tnd_timing_recovery   e7295da  185,860   24,212.2    6,075   17,341  +403.3      none
+tnd_carrier_recovery  e7295da  58,706    7,728.9     2,892   3,874   +255.9      none
+tnd_demapper          e7295da  23,345    2,805.3     21      1,139   +389.9      none
+tnd_cw_assembly       e7295da  8,691     1,201.0     522     404     +312.6      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
+tnd_tpc_decoder       eaecfcf  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
+tnd_egress            e7295da  13,064    1,822.9     603     1,385   +218.8      2 fakeram7_128x64
+total                          927,139   125,149.7   55,713  65,278
+====================  =======  ========  ==========  ======  ======  ==========  ======================================================
+
+In every unit the flip-flops inside the copies are exactly three times the
+width of the triplicated registers. The negative slacks of ingress (from
+``i_s5_notch`` into the AGC's squares) and of the burst detector (from
+``i_scrub_plan`` to ``o_scrub_evt``) are paths between the port delays of a
+unit alone. Joined with the notch bank, the ingress path has +500.6 ps.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL after the split into stage

@@ -131,20 +131,29 @@ Checks not yet in CI
   keeps its line, whose statement also holds ``p8.ctx_abort``, so its old
   and new text were brought up to the line with the same fault. Row 13 left
   the table because its line is gone, and row 31 was drawn in its place.
-* ``make synth`` has not completed the whole design in one run. With the units
-  kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
-  SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
-  technology mapping after 53 minutes on the shared machine, and the kernel's
-  out-of-memory killer stopped ABC 17 minutes into its first module (the burst
-  buffer, 101,679 nodes) when the machine ran out of memory. Its coarse
-  netlist holds 80 SRAM macros with 1,594,752 bits and 52 multipliers wider
-  than 8 by 8. The area, flip-flops and timing of the whole design are known
-  only as the sum of the units synthesized alone. ``make synth-assemble`` has
-  not been run to the end, so the paths between units are not timed.
-* The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
-  by name, but only the burst buffer (commit 2c93a7a) and codeword assembly
-  (commit 9dfb4a6) have been synthesized since their files were split. The
-  other units were last checked against gate netlists at commit b200085.
+* ``make synth`` has not completed a join of the whole block. It runs the
+  eleven units through the flow alone and joins them with the top level, and
+  every unit has been synthesized that way (``doc/architecture.rst``,
+  Synthesis: 927,139 cells and 125,149.7 um2, 55,713 flip-flops in copies,
+  three times the voted width in every unit), nine from commit e7295da, the
+  burst detector from 80fd123 and the decoder from eaecfcf. Control must be
+  built with the eleven protection sources that ``tnd_top`` gives it (its
+  default is ten), and its run with them waited for a build slot past the end
+  of the session, so ``make synth-assemble`` did not run on the final set.
+* A trial join, with control at ten sources and the burst buffer of commit
+  2c93a7a, was made with a copy of ``scripts/synth_assemble.py`` that skipped
+  the port check for those two units, and timed with ``make sta``. It held
+  922,004 cells, 80 SRAM macros with 1,594,752 bits (limit 1,600,000) and 53
+  multipliers wider than 8 by 8 (limit 64), with every copy as wide as its
+  register. It missed 480 MHz by 428.3 ps, and all 130 failing endpoints
+  start in the burst detector: a context RAM read through the SECDED check
+  and the detector's protection event into control's error counters
+  (-428.3 ps, 96 endpoints), and the detector's init counter through
+  control's read mux to ``o_prdata`` (-173.8 ps, 34 endpoints). Both were
+  handed to the detector's design with a register stage suggested and are
+  not fixed. Every other pair of units had a worst path of +271.9 ps or more.
+  Because control's ``i_prot`` bits were misaligned in that join, the first
+  figure must be checked again on the final set.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
@@ -156,20 +165,21 @@ Checks not yet in CI
   time of the present ``.ci/run`` is not measured. With coverage on, the
   suite took about 18 minutes on 7 of the 8 cores, about 1.6 times its time
   without coverage.
-* ``make pnr`` lays out one unit at a time through the stock flow
-  (``PNR_UNITS``, the demapper by default) and prints routed nets, router DRC
-  count, worst setup and hold slack at the WC and BC corners and area
-  (``scripts/pnr_report.py``). Only the demapper has been run, on commit
-  29d1ce4, and the run had not finished detailed routing when this list was
-  written. The other ten units have not been laid out, and no reduced size
-  of the design is defined.
+* Only the demapper has been laid out (``make pnr-unit-demapper``, RTL of
+  commit e7295da, alone at its full size). It met the release target: every
+  net routed, no router DRC violation, and setup and hold slack of +204.6 and
+  +51.8 ps at WC and +447.9 and +0.1 ps at BC. The other ten units have not
+  been laid out. The BC hold slack has no margin, because the flow repairs
+  hold to zero.
 * The concurrent assertion that compared the vote of ``tnd_tmr_reg`` with the
   majority word fired in ``top-tmr_units`` (``u_job_manager.u_eng_r``) on an
   upset planted through VPI, although the same test passed in an earlier run
   of the same RTL. The assertion was taken out, and its cause was not
   investigated.
-* The gate-level run of the netlist from unknown values in Icarus is not set
-  up, and no synthesized netlist has run a top-level traffic test.
+* Only the demapper's netlist has run at gate level (``make gate-demapper``
+  on the netlist of its layout). No netlist of another unit or of the whole
+  block has run a top-level test, and the replay covers one test
+  (``top-qpsk_burst``, 57,538 cycles after reset, 2,050 LLR beats).
 
 Targets not measured
 --------------------
@@ -181,10 +191,12 @@ Targets not measured
   fraction bits of the notch frequency in the job snapshot cannot resolve the
   bias there. More bits need a wider ``NOTCH_FRAC_W`` in the snapshot of the
   notch bank, sequencer and job table, which was not done.
-* Timing recovery has not been synthesized since the proportional gain
-  multiply, the start at the bias and the 24-bit bias table were added, so the
-  bias interpolation path and the gain product (stage 10) are not timed, and
-  the flip-flop count by class in ``doc/architecture.rst`` was not written.
+* Timing recovery with the proportional gain multiply, the start at the bias
+  and the 24-bit bias table was synthesized alone once (``make
+  synth-unit-timing_recovery``, commit e7295da). It meets 480 MHz before
+  placement with +403.3 ps and holds 185,860 cells, 6,075 flip-flops in copies
+  and 17,341 outside them, but the flip-flop count by class in
+  ``doc/architecture.rst`` was not rewritten from that netlist.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -209,9 +221,10 @@ Features not built
   ``top-dbe_symlink``, which check that every page is free after the drain.
   No top-level test aims at a job-row error between a capture's close and
   timing recovery's result, and no test runs traffic during the walk.
-* The burst buffer was last synthesized at commit 2c93a7a (+42.7 ps at
-  480 MHz alone). The key copies of the link write queues came later and
-  have not been synthesized.
+* The burst buffer with the key copies of the link write queues meets
+  480 MHz alone with only +23.8 ps before placement (``make
+  synth-unit-burst_buffer``, commit e7295da), which leaves little for
+  placement and wires.
 * ``make run-unit-burst_buffer SEED=10`` fails the count of control memory
   headers against the injected errors (7 headers for 4 row and 4 link
   errors). It fails the same way on the RTL from before the buffer's split,
@@ -348,9 +361,9 @@ Weaknesses
 * The bias interpolation of timing recovery forms the product by 2f + 1 (up
   to four terms and a rounding constant) and the curvature term in one cycle,
   and adds them to the edge bias and the first notch's bias in the next
-  cycle as one sum of four terms. It has not been synthesized. The earlier linear form met 480 MHz
-  in timing recovery synthesized alone (+509 ps, ``make
-  synth-unit-timing_recovery``).
+  cycle as one sum of four terms. Timing recovery synthesized alone with it
+  meets 480 MHz before placement with +403.3 ps (``make
+  synth-unit-timing_recovery``, commit e7295da).
 * At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
   values, the averaged timing offset spreads by 0.021 to 0.031 symbol rms a
   burst (``make top-timing_bias_a`` to ``_c``, without the 0.24 cycle per
@@ -366,14 +379,15 @@ Weaknesses
   and are not merged with functional reads, but the buffer word and page
   link scrubs still share the burst buffer's line. Making every unit report
   counts needs a change to ``prot_evt_t`` and every unit.
-* Setup timing at 480 MHz is measured only before placement, at the slow
-  corner and without the reset net, whose buffer tree does not exist yet.
-  Hold, the reset net and the clock tree are not timed.
-  The other ten units meet 480 MHz alone, the smallest worst slack being
-  +93.2 ps in ingress (commit b200085), and the burst buffer meets it alone
-  with +29.6 ps on commit 781b350 (``make synth-unit-burst_buffer``). A unit alone sees the block's port delays at its own
-  ports, so a path between two units is checked only on the assembled netlist
-  (``make synth-assemble``).
+* Setup timing of the synthesized units is measured only before placement,
+  at the slow corner and without the reset net, whose buffer tree does not
+  exist yet. Hold, the reset net and the clock tree are timed only in the
+  demapper's layout. Alone, with a third of the period outside every port,
+  nine units meet 480 MHz and two miss it between their port delays: ingress
+  by 86.9 ps (``i_s5_notch`` into the AGC's squares, +500.6 ps once joined
+  with the notch bank) and the burst detector by 43.0 ps (``i_scrub_plan`` to
+  ``o_scrub_evt``, commit 80fd123). A path between two units is checked only
+  on the joined netlist (``make synth-assemble``), whose state is given above.
 * The decoder's 9,806 flip-flops outside the copies (commit b200085) have
   not been reduced, and ``make synth-unit-tpc_decoder`` has not been run
   since the result flag ``ctrl`` was added to the line tag. Only the Rin
@@ -411,13 +425,15 @@ Weaknesses
   carrier configuration delay line carries every field to stage 8. The
   notch bank's registers outside the copies are listed by class in
   ``doc/architecture.rst`` from the widths declared in the RTL, not from a
-  netlist. ``make synth-unit-ingress`` and ``make synth-unit-notch_bank`` have
-  not been run after the split.
-* The queue decoders sit in paths that have not been synthesized since they
-  were added: a 512-bit decoder between the buffer port's symbol write queue
-  and the RAM stage register, and a 24-bit decoder between the Rin store and
-  the test-stage magnitude registers of each decoder engine. Their timing at
-  480 MHz is not known, and the decoder's +586 ps slack predates them.
+  netlist. Synthesized alone after the split (``make synth-unit-ingress`` and
+  ``make synth-unit-notch_bank``, commit e7295da), ingress holds 592
+  flip-flops outside the copies and the notch bank 1,308.
+* The queue decoders (a 512-bit decoder between the buffer port's symbol
+  write queue and the RAM stage register, and a 24-bit decoder between the
+  Rin store and the test-stage magnitude registers of each decoder engine)
+  have been timed only in their units alone, before placement: the burst
+  buffer meets 480 MHz with +23.8 ps (commit e7295da) and the decoder with
+  +233.3 ps (commit eaecfcf).
 * ``UW_THRESHOLD`` and the UW symbols are read when the correlator takes the
   burst's request. The C model takes them when an idle correlator would, one
   cycle after the request, so the model can differ for a switch that lands

@@ -103,25 +103,40 @@ traffic tests also compare stored samples, carrier recovery symbols, LLRs and
 decoder decisions burst by burst with the model.
 
 Tools: Verilator 5.052 with verilator_coverage, slang, Verible, Yosys 0.69 with
-read_slang, SymbiYosys with Yices, Python 3 with numpy, scipy and galois. `make synth` runs the OpenROAD flow's synthesis on
-ASAP7 outside CI (`FLOW_HOME` must point to the flow).
-It keeps the eleven units as modules of their own and maps them with the
-flow's area script of ABC. The whole design has not completed in one run on a
-shared machine, so every unit is also synthesized alone (`make
-synth-unit-UNIT`), and `make synth-assemble` joins the unit netlists with the
-top level (`make synth-glue`) for timing and the report. `make sta` then times the
-netlist in `SYN_WORK` at the slow corner with OpenSTA, and
-`scripts/synth_report.py` prints cells and area by unit, SRAM bits,
-multipliers, triplicated and other flip-flops, and the failing paths. Before
+read_slang, SymbiYosys with Yices, Python 3 with numpy, scipy and galois, and
+outside CI the OpenROAD flow (`FLOW_HOME` must point to it) and Icarus Verilog.
+
+`make synth` runs the OpenROAD flow's synthesis on ASAP7. The whole block in
+one run does not fit a shared machine of 23 GB, so `make synth` takes the eleven
+units through the flow's synthesis one after another, each alone (`make
+synth-netlist-UNIT`), synthesizes the top level with every unit a black box
+(`make synth-glue`), and joins the netlists (`make synth-assemble`). `make sta`
+then times the joined netlist at the slow corner with OpenSTA, and
+`scripts/synth_report.py` prints one table of the block by unit (commit of the
+unit's RTL, cells and area, SRAM macros and bits, multipliers wider than 8 by
+8, flip-flops inside the triplicated copies and outside them by class, worst
+slack), the requirement limits, and the worst paths, those between units
+among them. A unit's netlist can be taken from another run with
+`SYN_DIR_UNIT` and `SYN_COMMIT_UNIT`. `make synth-unit-UNIT` synthesizes and
+times one unit alone, with the block's port delays at its own ports. Before
 placement the reset net has no buffer tree, so paths from `i_rst_n` are left
-out and only setup paths into data pins are reported.
+out and only setup paths into data pins are timed.
 
 `make pnr` lays out the units named in `PNR_UNITS` one at a time, each alone
 at its full size, through the stock flow on ASAP7 from `syn/config.mk` and
-`syn/constraint.sdc`, and `scripts/pnr_report.py` prints routed nets, router
-DRC count, worst setup and hold slack at the WC and BC corners and area. It
-fails on a missing report or figure. Only the demapper has been started, and
-its run had not finished routing (`doc/known_issues.rst`).
+`syn/constraint.sdc`, because the block holds far more than 40,000 cells. The
+constraints give every port separate minimum and maximum input or output
+delays. `scripts/pnr_report.py` prints the routed nets, the nets left without
+a wire, the router's DRC count, the worst setup and hold slack at the WC and BC
+corners from the extracted parasitics, and the area, and it fails on a missing
+report or figure. `make gate-demapper` replays the demapper's ports, recorded
+in a top-level traffic test of the RTL (`GATE_TEST`, `top-qpsk_burst` by
+default), against the demapper's synthesized netlist in Icarus with the ASAP7
+cell models, starting from unknown values. It fails on any mismatching output,
+on an unknown control output after reset, and on a missing netlist or model.
+The demapper is the one unit laid out so far, alone at its full size (`make
+pnr-unit-demapper`, RTL of commit e7295da). Its figures are under Measured
+results, and the other ten units have not been laid out.
 
 ## Measured results
 
@@ -147,11 +162,11 @@ its run had not finished routing (`doc/known_issues.rst`).
 | RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.3 % of lines, 94.6 % of branches; 46 of 50 cover points hit, missed (commit b7b30a1) | make test COVERAGE=1, make coverage-check |
 | formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg proved by induction at 1 and 16 bits; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); the other three have no harness | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
-| multipliers wider than 8x8, coarse netlist of the synthesis run | at most 64 | 52 | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
-| SRAM bits, macros in the coarse netlist of the synthesis run | at most 1,600,000 | 1,594,752 in 80 macros | make synth SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000, commit b81041e (coarse netlist, mapping did not finish) |
-| clock, full design | 480 MHz on ASAP7 | not measured, the whole design has not completed synthesis | make synth, make synth-assemble |
-| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +93.2 ps (ingress); burst buffer failed by 875.5 ps from i_job_req and by up to 136.4 ps between its own registers | make synth-unit-UNIT for the eleven units, commit b200085 |
-| triplicated flip-flops, each unit alone | three times the voted width | met in all eleven units, 66,066 flip-flops for 22,022 voted bits | make synth-unit-UNIT for the eleven units, commit b200085 |
-| standard-cell area, eleven units alone | none | 123,742.2 um2 in 893,730 cells | make synth-unit-UNIT for the eleven units, commit b200085 |
-| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | met, worst setup slack +29.6 ps, no failing endpoint (commit 781b350) | make synth-unit-burst_buffer |
-| standard-cell area, burst buffer alone | none | 23,012.0 um2 in 170,680 cells (commit 781b350) | make synth-unit-burst_buffer |
+| SRAM bits, macros of the eleven units synthesized alone | at most 1,600,000 | 1,594,752 in 80 macros | make synth-unit-UNIT, commits in doc/architecture.rst |
+| multipliers wider than 8x8, coarse netlists of the eleven units synthesized alone | at most 64 | 53 | make synth-unit-UNIT, commits in doc/architecture.rst |
+| triplicated flip-flops, eleven units synthesized alone | three times the voted width | met in every unit, 55,713 flip-flops for 18,571 voted bits | make synth-unit-UNIT, commits in doc/architecture.rst |
+| standard-cell area, eleven units synthesized alone | none | 125,149.7 um2 in 927,139 cells | make synth-unit-UNIT, commits in doc/architecture.rst |
+| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in nine units, smallest worst slack +23.8 ps (burst buffer); missed between the port delays by ingress (-86.9 ps) and the burst detector (-43.0 ps) | make synth-unit-UNIT, commits in doc/architecture.rst |
+| clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | missed by 428.3 ps in a trial join (130 endpoints, all from the burst detector into control and o_prdata); the join of the final set did not run, see doc/known_issues.rst | make synth-assemble, make sta |
+| layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
+| demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles and 2,050 LLR beats (commit e7295da) | make gate-demapper |
