@@ -263,10 +263,11 @@ through the synthesis step of the OpenROAD flow on ASAP7 alone, flat, with the
 slang front end and the speed script of ABC (``make synth-netlist-<unit>``).
 ``make synth-glue`` then synthesizes the top level with every unit a black box,
 and ``make synth-assemble`` joins the twelve netlists into one netlist of
-``tnd_top``, so the paths between units are timed on real gates. The assembler
-checks every port width of a unit against the top level, because the units are
-built with their default parameters. Every run records the commit of the RTL it
-read, and the report gives it for each unit.
+``tnd_top``, so the paths between units are timed on real gates. A unit alone
+is built with the parameters that ``tnd_top`` gives it (``SYN_PARAMS_<unit>``
+in the Makefile, which only control needs), and the assembler checks every
+port width of a unit against the top level. Every run records the commit of
+the RTL it read, and the report gives it for each unit.
 
 ``make sta`` times the joined netlist with OpenSTA at the slow corner
 (``syn/sta.tcl``), and ``scripts/synth_report.py`` prints one table of the
@@ -329,7 +330,8 @@ In every unit the flip-flops inside the copies are exactly three times the
 width of the triplicated registers. The negative slacks of ingress (from
 ``i_s5_notch`` into the AGC's squares) and of the burst detector (from
 ``i_scrub_plan`` to ``o_scrub_evt``) are paths between the port delays of a
-unit alone. Joined with the notch bank, the ingress path has +500.6 ps.
+unit alone. In the trial join of ``doc/known_issues.rst`` the ingress path,
+driven by the notch bank's register, has +500.6 ps.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL after the split into stage

@@ -140,6 +140,8 @@ Checks not yet in CI
   built with the eleven protection sources that ``tnd_top`` gives it (its
   default is ten), and its run with them waited for a build slot past the end
   of the session, so ``make synth-assemble`` did not run on the final set.
+  The timing recovery netlist predates the later changes to its bias table
+  and job-start datapath, which have not been synthesized.
 * A trial join, with control at ten sources and the burst buffer of commit
   2c93a7a, was made with a copy of ``scripts/synth_assemble.py`` that skipped
   the port check for those two units, and timed with ``make sta``. It held

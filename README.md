@@ -117,7 +117,7 @@ unit's RTL, cells and area, SRAM macros and bits, multipliers wider than 8 by
 8, flip-flops inside the triplicated copies and outside them by class, worst
 slack), the requirement limits, and the worst paths, those between units
 among them. A unit's netlist can be taken from another run with
-`SYN_DIR_UNIT` and `SYN_COMMIT_UNIT`. `make synth-unit-UNIT` synthesizes and
+`SYN_DIR_<unit>` and `SYN_COMMIT_<unit>`. `make synth-unit-UNIT` synthesizes and
 times one unit alone, with the block's port delays at its own ports. Before
 placement the reset net has no buffer tree, so paths from `i_rst_n` are left
 out and only setup paths into data pins are timed.
@@ -132,8 +132,10 @@ corners from the extracted parasitics, and the area, and it fails on a missing
 report or figure. `make gate-demapper` replays the demapper's ports, recorded
 in a top-level traffic test of the RTL (`GATE_TEST`, `top-qpsk_burst` by
 default), against the demapper's synthesized netlist in Icarus with the ASAP7
-cell models, starting from unknown values. It fails on any mismatching output,
-on an unknown control output after reset, and on a missing netlist or model.
+cell models, starting from unknown values. From the release of reset every
+output is compared in every cycle, and the beat fields may be unknown only
+while no beat is valid. It fails on any mismatching output, on an unknown
+control output after reset, and on a missing netlist or model.
 The demapper is the one unit laid out so far, alone at its full size (`make
 pnr-unit-demapper`, RTL of commit e7295da). Its figures are under Measured
 results, and the other ten units have not been laid out.
