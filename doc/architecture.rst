@@ -304,15 +304,14 @@ synthesized alone (``make synth-unit-<unit>``) from the RTL of the commit in
 the second column, with the standard-cell area of the slow-corner libraries
 without the macros, the flip-flops inside the triplicated copies (TMR) and
 outside them (other), and the worst setup slack of the unit alone at 480 MHz
-before placement, with a third of the period outside each of its ports.
-Control was built with its default of ten protection sources, one fewer than
-``tnd_top`` gives it, so its netlist does not join the top level (see
-``doc/known_issues.rst``).
+before placement, with a third of the period outside each of its ports. The
+joined netlist of these units misses 480 MHz on two paths between units
+(``doc/known_issues.rst``).
 
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
-tnd_control           e7295da  46,686    6,944.9     8,013   143     +162.2      2 fakeregfile_32x46
+tnd_control           e7295da  46,701    6,951.5     8,013   143     +152.0      2 fakeregfile_32x46
 tnd_ingress           e7295da  17,448    2,492.8     1,794   592     -86.9       2 fakeregfile_32x46
 tnd_notch_bank        e7295da  88,003    11,975.4    6,822   1,308   +177.3      8 fakeregfile_32x46
 tnd_burst_detector    80fd123  201,537   28,214.9    19,356  10,555  -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
@@ -323,15 +322,16 @@ tnd_demapper          e7295da  23,345    2,805.3     21      1,139   +389.9     
 tnd_cw_assembly       e7295da  8,691     1,201.0     522     404     +312.6      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
 tnd_tpc_decoder       eaecfcf  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
 tnd_egress            e7295da  13,064    1,822.9     603     1,385   +218.8      2 fakeram7_128x64
-total                          927,139   125,149.7   55,713  65,278
+total                          927,154   125,156.3   55,713  65,278
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 
 In every unit the flip-flops inside the copies are exactly three times the
 width of the triplicated registers. The negative slacks of ingress (from
 ``i_s5_notch`` into the AGC's squares) and of the burst detector (from
 ``i_scrub_plan`` to ``o_scrub_evt``) are paths between the port delays of a
-unit alone. In the trial join of ``doc/known_issues.rst`` the ingress path,
-driven by the notch bank's register, has +500.6 ps.
+unit alone. In the joined netlist the ingress path, driven by the notch bank's
+register, has +500.6 ps, and the joined netlist also holds the 7 cells of the
+top level.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL after the split into stage

@@ -131,31 +131,21 @@ Checks not yet in CI
   keeps its line, whose statement also holds ``p8.ctx_abort``, so its old
   and new text were brought up to the line with the same fault. Row 13 left
   the table because its line is gone, and row 31 was drawn in its place.
-* ``make synth`` has not completed a join of the whole block. It runs the
-  eleven units through the flow alone and joins them with the top level, and
-  every unit has been synthesized that way (``doc/architecture.rst``,
-  Synthesis: 927,139 cells and 125,149.7 um2, 55,713 flip-flops in copies,
-  three times the voted width in every unit), nine from commit e7295da, the
-  burst detector from 80fd123 and the decoder from eaecfcf. Control must be
-  built with the eleven protection sources that ``tnd_top`` gives it (its
-  default is ten), and its run with them waited for a build slot past the end
-  of the session, so ``make synth-assemble`` did not run on the final set.
-  The timing recovery netlist predates the later changes to its bias table
-  and job-start datapath, which have not been synthesized.
-* A trial join, with control at ten sources and the burst buffer of commit
-  2c93a7a, was made with a copy of ``scripts/synth_assemble.py`` that skipped
-  the port check for those two units, and timed with ``make sta``. It held
-  922,004 cells, 80 SRAM macros with 1,594,752 bits (limit 1,600,000) and 53
-  multipliers wider than 8 by 8 (limit 64), with every copy as wide as its
-  register. It missed 480 MHz by 428.3 ps, and all 130 failing endpoints
-  start in the burst detector: a context RAM read through the SECDED check
-  and the detector's protection event into control's error counters
-  (-428.3 ps, 96 endpoints), and the detector's init counter through
-  control's read mux to ``o_prdata`` (-173.8 ps, 34 endpoints). Both were
-  handed to the detector's design with a register stage suggested and are
-  not fixed. Every other pair of units had a worst path of +271.9 ps or more.
-  Because control's ``i_prot`` bits were misaligned in that join, the first
-  figure must be checked again on the final set.
+* The whole block joined from its units (``make synth-assemble`` and ``make
+  sta``, units of commit e7295da, the burst detector of 80fd123 and the
+  decoder of eaecfcf) misses 480 MHz before placement by 347.5 ps, with 130
+  failing endpoints in two paths between units. From a read pointer copy of
+  the burst buffer's link key queue through its protection event into
+  control's error counter 19 the slack is -347.5 ps (96 endpoints), and from
+  the burst detector's init counter through control's read mux to
+  ``o_prdata`` it is -144.4 ps (34 endpoints). Both were handed to the
+  designers of the buffer and the detector with a register stage suggested,
+  and are not fixed. Every other pair of units has a worst path of +25.4 ps
+  or more (burst detector to control). The joined netlist holds 927,161
+  cells, 80 SRAM macros with 1,594,752 bits (limit 1,600,000) and 53
+  multipliers wider than 8 by 8 (limit 64), and every copy is as wide as its
+  register. The timing recovery netlist predates the later changes to its
+  bias table and job-start datapath, which have not been synthesized.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table and the LLR memory, whose words are read
   more than once, an error that is never read can be hidden by an earlier one
@@ -389,7 +379,8 @@ Weaknesses
   by 86.9 ps (``i_s5_notch`` into the AGC's squares, +500.6 ps once joined
   with the notch bank) and the burst detector by 43.0 ps (``i_scrub_plan`` to
   ``o_scrub_evt``, commit 80fd123). A path between two units is checked only
-  on the joined netlist (``make synth-assemble``), whose state is given above.
+  on the joined netlist (``make synth-assemble``), whose failing paths are
+  given above.
 * The decoder's 9,806 flip-flops outside the copies (commit b200085) have
   not been reduced, and ``make synth-unit-tpc_decoder`` has not been run
   since the result flag ``ctrl`` was added to the line tag. Only the Rin
