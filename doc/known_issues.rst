@@ -128,16 +128,21 @@ Checks not yet in CI
   allocator, job manager or order queue was built for a proof. These
   properties are checked in simulation only, by the concurrent assertions of
   the burst buffer and by the scoreboard.
-* ``make synth`` has not completed the whole design in one run. With the units
-  kept as modules, the flow's hierarchical option (``SYNTH_HIERARCHICAL=1
-  SYNTH_MINIMUM_KEEP_SIZE=5000``) and the area script of ABC, the run reached
-  technology mapping after 53 minutes on the shared machine, and the kernel's
-  out-of-memory killer stopped ABC 17 minutes into its first module (the burst
-  buffer, 101,679 nodes) when the machine ran out of memory. Its coarse
-  netlist holds 80 SRAM macros with 1,594,752 bits and 52 multipliers wider
-  than 8 by 8. The area, flip-flops and timing of the whole design are known
-  only as the sum of the units synthesized alone. ``make synth-assemble`` has
-  not been run to the end, so the paths between units are not timed.
+* The whole block joined from its units (``make synth-assemble`` and ``make
+  sta``, units of commit e7295da, the burst detector of 80fd123 and the
+  decoder of eaecfcf) misses 480 MHz before placement by 347.5 ps, with 130
+  failing endpoints in two paths between units. From a read pointer copy of
+  the burst buffer's link key queue through its protection event into
+  control's error counter 19 the slack is -347.5 ps (96 endpoints), and from
+  the burst detector's init counter through control's read mux to
+  ``o_prdata`` it is -144.4 ps (34 endpoints). Both were handed to the
+  designers of the buffer and the detector with a register stage suggested,
+  and are not fixed. Every other pair of units has a worst path of +25.4 ps
+  or more (burst detector to control). The joined netlist holds 927,161
+  cells, 80 SRAM macros with 1,594,752 bits (limit 1,600,000) and 53
+  multipliers wider than 8 by 8 (limit 64), and every copy is as wide as its
+  register. The timing recovery netlist predates the later changes to its
+  bias table and job-start datapath, which have not been synthesized.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
   (commit 9dfb4a6), the burst detector (commit 80fd123, see the report's
@@ -160,28 +165,32 @@ Checks not yet in CI
   8 cores and 85 on 2. ``scripts/run_tests.sh`` with the parallel builds,
   the stimulus cases written beside the top build and the longest tests
   first has run the unit tests only.
-* ``make pnr`` lays out one unit at a time through the stock flow
-  (``PNR_UNITS``, the demapper by default) and prints routed nets, router DRC
-  count, worst setup and hold slack at the WC and BC corners and area
-  (``scripts/pnr_report.py``). Only the demapper has been run, on commit
-  29d1ce4, and the run had not finished detailed routing when this list was
-  written. The other ten units have not been laid out, and no reduced size
-  of the design is defined.
+* Only the demapper has been laid out (``make pnr-unit-demapper``, RTL of
+  commit e7295da, alone at its full size). It met the release target: every
+  net routed, no router DRC violation, and setup and hold slack of +204.6 and
+  +51.8 ps at WC and +447.9 and +0.1 ps at BC. The other ten units have not
+  been laid out. The BC hold slack has no margin, because the flow repairs
+  hold to zero.
 * The concurrent assertion that compared the vote of ``tnd_tmr_reg`` with the
   majority word fired in ``top-tmr_units`` (``u_job_manager.u_eng_r``) on an
   upset planted through VPI, although the same test passed in an earlier run
   of the same RTL. The assertion was taken out, and its cause was not
   investigated.
-* The gate-level run of the netlist from unknown values in Icarus is not set
-  up, and no synthesized netlist has run a top-level traffic test.
+* Only the demapper's netlist has run at gate level (``make gate-demapper``
+  on the netlist of its layout). No netlist of another unit or of the whole
+  block has run a top-level test, and the replay covers one test
+  (``top-qpsk_burst``, 57,538 cycles after reset, 2,050 LLR beats).
 
 Targets not measured
 --------------------
 
-* Timing recovery has not been synthesized since the proportional gain
-  multiply, the start at the bias and the 46-bit bias table with its quadratic
-  interpolation were added, so the bias interpolation path and the gain
-  product (stage 10) are not timed.
+* Timing recovery was last synthesized alone at commit e7295da, with the
+  proportional gain multiply, the start at the bias and the 24-bit bias
+  table (``make synth-unit-timing_recovery``). It met 480 MHz before
+  placement with +403.3 ps and held 185,860 cells, 6,075 flip-flops in
+  copies and 17,341 outside them. The 46-bit bias table with its quadratic
+  interpolation and the shared job-start datapath came later and have not
+  been synthesized.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -416,16 +425,17 @@ Weaknesses
 * The decoder's pending counts saturate at 255 errors each, so a burst of
   more errors than that within the time they take to drain (one a cycle)
   is counted short.
-* Setup timing at 480 MHz is measured only before placement, at the slow
-  corner and without the reset net, whose buffer tree does not exist yet.
-  Hold, the reset net and the clock tree are not timed.
-  The other ten units meet 480 MHz alone, the smallest worst slack being
-  +93.2 ps in ingress (commit b200085), and the burst buffer misses it alone
-  by 87.0 ps on commit 40aa32d (``make synth-unit-burst_buffer``). The burst
-  detector alone at commit 80fd123 misses by 43.0 ps on a path from port to
-  port (see above). A unit alone sees the block's port delays at its own
-  ports, so a path between two units is checked only on the assembled netlist
-  (``make synth-assemble``).
+* Setup timing of the synthesized units is measured only before placement,
+  at the slow corner and without the reset net, whose buffer tree does not
+  exist yet. Hold, the reset net and the clock tree are timed only in the
+  demapper's layout. Alone, with a third of the period outside every port,
+  nine units meet 480 MHz and two miss it between their port delays: ingress
+  by 86.9 ps (``i_s5_notch`` into the AGC's squares, +500.6 ps once joined
+  with the notch bank) and the burst detector by 43.0 ps (``i_scrub_plan`` to
+  ``o_scrub_evt``, commit 80fd123). A path between two units is checked only
+  on the joined netlist (``make synth-assemble``), whose failing paths are
+  given above. The burst buffer alone misses by 87.0 ps at commit 40aa32d
+  (see above).
 * The decoder holds 11,206 flip-flops outside the copies (commit eaecfcf,
   ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
   the Rin store gained its check bits since. Only the second Rin store read
@@ -479,8 +489,8 @@ Weaknesses
   grew by 132.8 um2 (``doc/architecture.rst``). ``make synth-unit-ingress``
   has not been run on the new records.
 * The 512-bit queue decoder between the buffer port's symbol write queue and
-  the RAM stage register has not been synthesized since it was added, so
-  its timing at 480 MHz is not known. The 24-bit decoder between the Rin
+  the RAM stage register has been timed only in the burst buffer alone before
+  placement, at commit e7295da (+23.8 ps). The 24-bit decoder between the Rin
   store and the test-stage magnitude register of each decoder engine meets
   480 MHz with +722.3 ps (commit eaecfcf, from the netlist of ``make
   synth-unit-tpc_decoder``, before placement).
