@@ -478,7 +478,7 @@ commit request completing in the tick cycle             applied at that tick
 commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
 BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
-switch while a detection request waits its turn        the values of the cycle the correlator takes it
+switch while a detection request waits its turn         the values of the cycle the correlator takes it
 counter clear and increment in one cycle                clear wins
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged

@@ -61,7 +61,7 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        not been built or run yet, because the shared machine had no build
        slot free for the top testbench after it was written.
    * - top-dbe_plan0, top-dbe_plan1, top-dbe_plan0_seed2
-     - The dbe_ tests hold ``CNT_DBE`` and ``CNT_FATAL`` to exactly 1 for a
+     - The ``dbe_`` tests hold ``CNT_DBE`` and ``CNT_FATAL`` to exactly 1 for a
        control memory error, as the table of fatal errors in
        ``doc/interface.rst`` asks. The design reads a plan entry with a
        double-bit error at its fetch and again at its act and counts it at

@@ -23,7 +23,9 @@ A test is chosen with ``+test=NAME``; ``make top-NAME`` builds
 ``build/top/Vtb`` and runs it, and ``make test`` runs every name in
 ``dv/tb/tests.txt``.
 
+==================  ==============================================================================
 Model               Function
+==================  ==============================================================================
 tnd_apb_bfm         APB4 master: write, read, read with compare under a mask, expected PSLVERR,
                     PSTRB and PPROT (random on request), wait-state count, abort at reset
 tnd_chan_bfm        channelizer master without ready: per-carrier sample queues with a weighted
@@ -48,6 +50,7 @@ tnd_inject.cpp      finds the RAM model arrays and ``tnd_fifo`` entry arrays nam
                     register copies ``q_r`` of ``tnd_tmr_copy`` at run time (VPI) and flips one
                     bit of a word or of a copy; ``dv/tb/tb.vlt`` makes those variables public in
                     this build only
+==================  ==============================================================================
 
 The testbench keeps its own model of every register: the reset value, the
 defined bits, and the effect of RW, shadow, W1C and read-only accesses. Shadow
@@ -101,7 +104,9 @@ to the end of that cycle. With ``+model_trace=FILE`` the monitor writes the
 same events to a file, one line each, which ``build/model/model_run`` replays
 without the simulator.
 
+==============================  =======================================================================
 Line                            Event
+==============================  =======================================================================
 ``r CYCLE``                     reset released (the first cycle out of reset)
 ``w CYCLE ADDR DATA STRB``      APB write completed without PSLVERR, address, data and strobes in hex
 ``t CYCLE SLOT``                superframe tick with the slot count in hex
@@ -116,6 +121,7 @@ Line                            Event
 ``e CYCLE MEM WORD BITS``       the testbench planted a BITS-bit error in WORD of memory MEM (0 plan
                                 banks, word bank x 256 + entry; 1 carrier configuration, word bank x 32
                                 + carrier), seen by reads from CYCLE on
+==============================  =======================================================================
 
 Whether a window open gets a job, and whether a capture runs out of pages,
 depends on decoder timing and switch backpressure, which a transaction-level
@@ -218,11 +224,13 @@ four unit boundaries in ``tnd_top`` and hands each value to the model
 library, which compares it with the model's value of the same burst. Every
 test that compares records with the model sets the switch, except those that
 plant memory errors the model is not told of (scrub_repair, buffer_dbe and the
-sbe_ and dbe_ tests of other memories than the plan banks and the carrier
+``sbe_`` and ``dbe_`` tests of other memories than the plan banks and the carrier
 configuration), whose corrupt data shapes the values after it.
 ``+unit_compare`` sets it in any test.
 
+=========================  =====================================  =======================================
 Boundary                   Signals                                Compared with
+=========================  =====================================  =======================================
 stored samples             ``fe_wr`` (detector to buffer), the    the capture entries, word n holding
                            carrier from ``s1_entry`` 8 cycles     entries 32n to 32n + 31, I in the upper
                            before                                 byte
@@ -230,6 +238,7 @@ carrier recovery symbols   ``dm_sym`` with ``dm_sym_ready``       data symbols, 
 demapper LLRs              ``llr`` with ``llr_ready``             the LLR stream in transmission order
 decoder decisions          ``hd_rd_data`` two cycles after        the decoded matrix, tile bit 4r + c at
                            ``hd_rd_en``, job from ``dec_done``    (4 tile_row + r, 4 tile_col + c)
+=========================  =====================================  =======================================
 
 A burst is known by the job granted at its open, and its words by the
 carrier's newest granted capture. The first difference of a burst is reported
@@ -264,7 +273,9 @@ buffer-full close give headers of cause 2 and 1.
 Tests
 -----
 
+===================  ================================================================================
 Test                 Checks
+===================  ================================================================================
 reset_values         after reset and INIT_DONE every register reads its reset value, with no wait
                      state; again after random writes to every writable register, a switch and
                      a second reset; o_irq and o_sw_tvalid low; init within 2,048 cycles
@@ -665,6 +676,7 @@ tmr_units            tmr_traffic with the upsets dealt to the eleven units in tu
                      to CNT_TMR, pages and jobs all free. tmr_traffic draws from all 1,176
                      register copies, of which the demapper holds 3, so a run of 300 misses
                      the demapper about half the time
+===================  ================================================================================
 
 The memory of an sbe_ or dbe_ test is one of buffer_data, buffer_check, link,
 job, plan0, plan1, llr, extrinsic, payload, ccfg, ingress_ctx, notch_ctx,
@@ -675,41 +687,44 @@ flip bits only inside the codeword of each macro column (for example 216 of the
 Tests that fail stay in ``dv/tb/tests.txt`` and are listed in
 ``dv/known_failures.txt`` with the reason.
 
-Unit test     Checks
-tpc_decoder   decoded codewords and hard-decision tiles against a model of the decoder page;
-              back-to-back (64,57)^2 codewords at four iterations, random schedules, noise,
-              shortening, early stop, stalls, dbe flags, a reset in mid-codeword, the 256-cycle
-              clear before the first codeword, and one scrub pass over the idle RAM that repairs
-              a planted single-bit error and counts and leaves a double-bit error; then 48
-              codewords at high SNR, most of them stopping early, back to back with egress
-              at full rate, and some held at o_done, paused between tile rows or released
-              late; then 12 unshortened (64,57)^2 codewords at high SNR behind an egress
-              that pauses an odd number of cycles after every tile row, so each first
-              pass waits on egress between its lines. For every codeword the LLR tile
-              reads must number at least h and fewer than h + 1 times the tiles of the
-              matrix, h being the model's half-iterations
-notch_bank    the front-end pipeline entry by entry against a model, scrub tokens, residual tone
-              2,000 to 2,500 samples after an interferer starts, chirp suppression, a reset in
-              mid-traffic, and six tones with CONV_ENGAGE 250, just under the convergence
-              measure of a settled zero, so the rounding of the zero average decides the
-              engage sample
-cr_reader     the chain reader of carrier recovery on 70 bursts of 0 to 9 pilot blocks over random
-              page chains, with random request acceptance, read latency of 2 to 8 cycles and a
-              random issue stage: the words in the processing order with their first and last
-              entries, every page that holds an entry freed exactly once, every link read exactly
-              once and no voter disagreement
-burst_buffer  page bookkeeping, job order and drop runs against a model of the buffer page, with
-              capture, detector, timing and carrier clients; drop runs of one carrier requested
-              in consecutive cycles, with the records in use compared with the model's count;
-              in random traffic up to four timing
-              results report a broken page link, and each such burst gets a dropped header with
-              cause 6, is not handed to carrier recovery and has its symbol pages freed; lost
-              job-table events, key word errors and job-row errors between a close and the
-              timing result, each with one header of cause 6, all pages back after the reclaim
-              walk and the error pulses equal to the injected errors
-uw_correlator the request queue filled with 32 waiting requests and the spill queue behind it,
-              with single and double errors in request, tag and spill words; one result per
-              request to its job and carrier, results in order, exact error pulses
+=============  ====================================================================================
+Unit test      Checks
+=============  ====================================================================================
+tpc_decoder    decoded codewords and hard-decision tiles against a model of the decoder page;
+               back-to-back (64,57)^2 codewords at four iterations, random schedules, noise,
+               shortening, early stop, stalls, dbe flags, a reset in mid-codeword, the 256-cycle
+               clear before the first codeword, and one scrub pass over the idle RAM that repairs
+               a planted single-bit error and counts and leaves a double-bit error; then 48
+               codewords at high SNR, most of them stopping early, back to back with egress
+               at full rate, and some held at o_done, paused between tile rows or released
+               late; then 12 unshortened (64,57)^2 codewords at high SNR behind an egress
+               that pauses an odd number of cycles after every tile row, so each first
+               pass waits on egress between its lines. For every codeword the LLR tile
+               reads must number at least h and fewer than h + 1 times the tiles of the
+               matrix, h being the model's half-iterations
+notch_bank     the front-end pipeline entry by entry against a model, scrub tokens, residual tone
+               2,000 to 2,500 samples after an interferer starts, chirp suppression, a reset in
+               mid-traffic, and six tones with CONV_ENGAGE 250, just under the convergence
+               measure of a settled zero, so the rounding of the zero average decides the
+               engage sample
+cr_reader      the chain reader of carrier recovery on 70 bursts of 0 to 9 pilot blocks over random
+               page chains, with random request acceptance, read latency of 2 to 8 cycles and a
+               random issue stage: the words in the processing order with their first and last
+               entries, every page that holds an entry freed exactly once, every link read exactly
+               once and no voter disagreement
+burst_buffer   page bookkeeping, job order and drop runs against a model of the buffer page, with
+               capture, detector, timing and carrier clients; drop runs of one carrier requested
+               in consecutive cycles, with the records in use compared with the model's count;
+               in random traffic up to four timing
+               results report a broken page link, and each such burst gets a dropped header with
+               cause 6, is not handed to carrier recovery and has its symbol pages freed; lost
+               job-table events, key word errors and job-row errors between a close and the
+               timing result, each with one header of cause 6, all pages back after the reclaim
+               walk and the error pulses equal to the injected errors
+uw_correlator  the request queue filled with 32 waiting requests and the spill queue behind it,
+               with single and double errors in request, tag and spill words; one result per
+               request to its job and carrier, results in order, exact error pulses
+=============  ====================================================================================
 
 Timing-bias sweep
 -----------------
@@ -1050,7 +1065,7 @@ Not yet tested
   qdata tests plant one error each in the first words a queue takes after a
   short wait, not in a chosen field, so the lane, link flag, job and address
   bits are hit only where the test names them.
-* The sbe_ tests credit an error as read when CNT_SBE moves while it is
+* The ``sbe_`` tests credit an error as read when CNT_SBE moves while it is
   followed. In memories that are read more than once (job table, LLR
   memory) an earlier error read again can move the counter, so a single
   error that is never read can go unnoticed.
