@@ -678,7 +678,7 @@ tmr_units            tmr_traffic with the upsets dealt to the eleven units in tu
                      the demapper about half the time
 ===================  ================================================================================
 
-The memory of an sbe_ or dbe_ test is one of buffer_data, buffer_check, link,
+The memory of an ``sbe_`` or ``dbe_`` test is one of buffer_data, buffer_check, link,
 job, plan0, plan1, llr, extrinsic, payload, ccfg, ingress_ctx, notch_ctx,
 seq_ctx and staging. The tests find the RAM model arrays by instance name and
 flip bits only inside the codeword of each macro column (for example 216 of the
