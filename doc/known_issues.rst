@@ -60,13 +60,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        tick to carrier 20, which the sweep does not take. That version has
        not been built or run yet, because the shared machine had no build
        slot free for the top testbench after it was written.
-   * - top-dbe_plan0, top-dbe_plan1, top-dbe_plan0_seed2
-     - The ``dbe_`` tests hold ``CNT_DBE`` and ``CNT_FATAL`` to exactly 1 for a
-       control memory error, as the table of fatal errors in
-       ``doc/interface.rst`` asks. The design reads a plan entry with a
-       double-bit error at its fetch and again at its act and counts it at
-       both, so these tests read 2 and 2 (seen on the RTL of commit
-       e7295da). No branch holds a fix yet.
    * - top-sbe_symlink
      - The test holds ``CNT_SBE`` to the number of planted link errors that
        were read, because carrier recovery reads each link of a symbol chain
@@ -136,8 +129,12 @@ Checks not yet in CI
   control's error counter 19 the slack is -347.5 ps (96 endpoints), and from
   the burst detector's init counter through control's read mux to
   ``o_prdata`` it is -144.4 ps (34 endpoints). Both were handed to the
-  designers of the buffer and the detector with a register stage suggested,
-  and are not fixed. Every other pair of units has a worst path of +25.4 ps
+  designers of the buffer and the detector with a register stage suggested.
+  The buffer path is not fixed. Since commit 943da9e the detector's
+  ``o_init_done`` is the AND of two voted flags (the sequencer's, set in the
+  cycle its init count ends, and the plan store's clear walk flag), so the
+  init counter is off that path, but the detector has not been synthesized
+  again at that commit. Every other pair of units has a worst path of +25.4 ps
   or more (burst detector to control). The joined netlist holds 927,161
   cells, 80 SRAM macros with 1,594,752 bits (limit 1,600,000) and 53
   multipliers wider than 8 by 8 (limit 64), and every copy is as wide as its
@@ -245,6 +242,12 @@ Features not built
 Weaknesses
 ----------
 
+* A double-bit error in the sequencer's context C is counted, but the row is
+  used as read, so a carrier with an open capture can link, free or close
+  pages and jobs through corrupt pointers, and software must reset the
+  block (the table of fatal errors in ``doc/interface.rst``). Context A
+  restarts from its reset row instead and its capture is aborted. No test
+  plants an error in context C.
 * The sequencer's stage-9 output register holds context C, context S and the
   staging word in one copy between the stage-8 update and their write, and
   the write computes new check bits, so an upset there is stored as valid.
@@ -302,10 +305,6 @@ Weaknesses
   two hit records are compared on their plan fields only, and the carrier
   whose ingress context was reset is not enabled again, because the model
   would not know its reset context.
-* A plan entry with a double-bit error is read at its fetch and again at its
-  act in the next sample, so the error counts twice in ``CNT_DBE`` and
-  ``CNT_FATAL`` (``top-dbe_plan0`` reads 2). The tests require exactly one
-  and fail (see Failing tests).
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
@@ -407,7 +406,13 @@ Weaknesses
   the scrubber finds in a buffer word, page link or job row and a reader
   meets again, a symbol word written with an uncorrectable code (counted at
   the write queue and again when carrier recovery reads it), and an error in
-  a drop run record read at a join and again when egress seals the run. A
+  a drop run record read at a join and again when egress seals the run, and
+  a single-bit error in a plan entry, which the pipeline corrects at the
+  entry's fetch and again at its act (``top-sbe_plan0`` and
+  ``top-sbe_plan1`` accept a count above the number of errors read). A
+  plan entry fetched with a double-bit error in the last sample before a
+  tick is read again by the sweep after the tick and may count again there.
+  No test aims at that window. A
   job row is written back after a read that finds an error, and a page link
   written broken by a link write queue is not counted again by its reader.
 * Every APB read of a carrier configuration word with an error counts it

@@ -244,8 +244,10 @@ The check selects the bank from a register loaded at the read, so
 
 The index and the plan entry are read in the entry's bank. The pipeline reads
 the entry at pos only at a sample visit that fetches it or finds it due (the
-due test of the act without the sweep hold). Its errors are counted at the
-fetch and at the act. The sweep reads the plan in cycles without a pipeline
+due test of the act without the sweep hold). A double error is counted at the
+fetch that finds it, and the act counts one only when the entry's fcause is
+not 4, that is when the fetch read the entry clean. A single error is counted
+at both reads. The sweep reads the plan in cycles without a pipeline
 read, and the table bus and scrubber wait for both.
 
 Plan walk

@@ -120,6 +120,7 @@ module tnd_sequencer
   logic      [     LEN_W-1:0] geo_n_symbols;
 
   logic                       plan_used;
+  logic                       plan_dbe_new;
   job_req_t                   job_req_nxt;
   job_req_t                   pipe_req;
   job_req_t                   sweep_req;
@@ -620,12 +621,15 @@ module tnd_sequencer
   assign prot_nxt.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
                           || sweep_prot.tmr_err;
   assign plan_used = p3.fetch || p3_nxt.due;
+
+  // a plan double-bit error found at the fetch is not counted again at the act
+  assign plan_dbe_new = i_plan_dbe && (p3.fetch || (p3_nxt.due && (p3.a.fcause != FC_CTRL)));
   assign prot_nxt.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe_used
                           || (plan_used && i_plan_sbe) || sweep_prot.sbe;
   assign prot_nxt.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe_used
-                          || (plan_used && i_plan_dbe) || sweep_prot.dbe;
+                          || plan_dbe_new || sweep_prot.dbe;
   assign prot_nxt.fatal   = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe)
-                          || (plan_used && i_plan_dbe) || sweep_prot.fatal;
+                          || plan_dbe_new || sweep_prot.fatal;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
