@@ -408,8 +408,9 @@ Weaknesses
   the write queue and again when carrier recovery reads it), and an error in
   a drop run record read at a join and again when egress seals the run, and
   a single-bit error in a plan entry, which the pipeline corrects at the
-  entry's fetch and again at its act (``top-sbe_plan0`` and
-  ``top-sbe_plan1`` accept a count above the number of errors read). A
+  entry's fetch and again at its act (``top-sbe_plan0`` and ``top-sbe_plan1``
+  each read ``CNT_SBE`` 8 for 4 errors read on the RTL of commit 343b687,
+  and both accept a count above the number of errors read). A
   plan entry fetched with a double-bit error in the last sample before a
   tick is read again by the sweep after the tick and may count again there.
   No test aims at that window. A
