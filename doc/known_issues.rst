@@ -48,23 +48,14 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        but the standard error (0.0036 to 0.0059) is not a third of it. The
        cause is that of top-timing_bias_b. The +-0.24, +-0.25 and +-0.26
        points run in ``make test``.
-   * - top-not_reached
-     - The test predates the sweep of entries left at a tick. With the
-       headers of the sweep added to its plan (cause 10 in every superframe
-       without samples), every record matched the C model on the RTL of
-       commit e7295da, but carrier 17's job request for an entry that became
-       due while the sweep held the carrier came one sample (8 cycles)
-       earlier in the design than in the model. The specification leaves the
-       cycle of the release free, so the test now starts the entries of swept
-       carriers after the release and moves the window that opens before the
-       tick to carrier 20, which the sweep does not take. That version has
-       not been built or run yet, because the shared machine had no build
-       slot free for the top testbench after it was written.
-   * - top-sbe_symlink
-     - The test holds ``CNT_SBE`` to the number of planted link errors that
-       were read, because carrier recovery reads each link of a symbol chain
-       once (``doc/units/carrier.rst``). The RTL of this branch still reads
-       every link twice and counts 8 for 4 errors. The fix is on branch back.
+   * - top-qdata_uw_req
+     - A double-bit error in the data bits of a waiting UW correlator
+       request word. The design drops the hit burst with one header of
+       cause 6 and ``dbe`` and counts ``CNT_DBE`` and ``CNT_FATAL`` once, as
+       ``doc/interface.rst`` asks, but the C model is not told of the
+       planted error (Weaknesses), so the scoreboard's check of the unit
+       boundary expects the detection report at least 81 cycles after the
+       request, where the lost answer comes 2 cycles after it.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
@@ -212,10 +203,9 @@ Features not built
   ``top-dbe_symlink``, which check that every page is free after the drain.
   The unit testbench aims job-row errors at the window between a capture's
   close and timing recovery's result and plants lost events of every kind.
-  At the top level ``top-dbe_job_window`` (aiming one row error at that
-  window) and the ``top-qdata_ev_`` tests (one lost event of each kind) are
-  written but have not run (see Weaknesses). No test runs traffic during the
-  walk.
+  At the top level ``top-dbe_job_window`` aims one row error at that
+  window and the ``top-qdata_ev_`` tests lose one event of each kind, and
+  they pass. No test runs traffic during the walk.
 * The burst buffer alone misses 480 MHz by 87.0 ps (``make
   synth-unit-burst_buffer``, commit 40aa32d) on one path, from the read
   pointer of the capture-side free queue through the splice arbitration and
@@ -310,7 +300,7 @@ Weaknesses
   read of timing or carrier recovery) leaves the row's chain unknown, and
   its pages return only through the reclaim walk. ``top-dbe_job`` plants one
   error at a random time. ``top-dbe_job_window`` aims one at this window in
-  the multi_carrier case, but has not run yet.
+  the multi_carrier case and passes.
 * A double-bit error in an active carrier configuration word is repaired by
   rewriting the word as zero, which disables the carrier until software
   writes it again. ``top-dbe_ccfg_switch`` lands the switching tick in each
@@ -466,23 +456,22 @@ Weaknesses
   is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
   right and only the reporting is tested. ``top-queue_dbe_data`` flips data
   bits of a carrier recovery symbol and a word read request. The
-  ``top-qdata_`` tests, not yet run, flip data bits of other queues, but not
-  of the tags of timing recovery, after which the specification asks for a
-  reset.
+  ``top-qdata_`` tests flip data bits of the other queues, but not of the
+  tags of timing recovery, after which the specification asks for a reset.
 * A double-bit error in a queued buffer read request is answered through the
   word path and counted as fatal. If the request was a link read, timing or
   carrier recovery takes the response as a broken link and drops the burst
   with cause 6. ``top-qdata_rd_link_tr`` and ``top-qdata_rd_link_cr`` plant
   one in a link request, and ``top-qdata_rd_flag_tr`` flips the link flag of
-  a word request, but none of them has run yet.
+  a word request. All three pass.
 * The UW correlator's spill queue fills only when 32 requests wait, which no
   top-level test reaches, because the correlator keeps up with every carrier
   rate. Only the unit testbench (``make unit-uw_correlator``) fills it and
   plants errors in its words.
 * ``top-qdata_uw_req`` and ``top-qdata_uw_tag`` plant data-bit errors in
-  one UW correlator request word and one tag word under traffic, but have
-  not run yet, so the correlator's tag copies and ``lost`` results have run
-  at the top level only without an error. The C model
+  one UW correlator request word and one tag word under traffic.
+  ``top-qdata_uw_tag`` passes, and ``top-qdata_uw_req`` is a known failure
+  of the scoreboard (see Failing tests). The C model
   does not read ``lost``, so it would expect a not-detected header with
   ``dbe`` where the design drops the burst with cause 6, and the hit record,
   which carries ``dbe``, is compared with it on its plan fields only.
@@ -512,20 +501,10 @@ Weaknesses
 * ``top-not_reached`` was written before the sweep and fails (see Failing
   tests). Every other traffic test passes with the design's and the model's
   sweep.
-* The top-level tests ``top-qdata_rd_link_tr``, ``top-qdata_rd_link_cr``,
-  ``top-qdata_rd_flag_tr``, ``top-qdata_wr_addr``, ``top-qdata_link_wr``,
-  ``top-qdata_free``, ``top-qdata_ev_snap``, ``top-qdata_ev_close``,
-  ``top-qdata_ev_det``, ``top-qdata_ev_tr``, ``top-qdata_ev_cr``,
-  ``top-qdata_uw_req``, ``top-qdata_uw_tag`` and ``top-dbe_job_window``
-  (``dv/tb/tb_tests_queues.svh`` and ``dv/tb/tb_tests_faults.svh``,
-  described in ``doc/verification.rst``) pass Verilator's lint of the
-  testbench but have not been built or run yet, because the shared machine
-  had no build slot free for the top testbench after they were written. They
-  are not in ``dv/tb/tests.txt`` until they have run. The exact counts that
-  ``top-buffer_dbe``, ``top-link_abort``, ``top-dbe_link`` and
-  ``top-dbe_job`` now require are the counts their earlier versions printed
-  on the RTL of commit e7295da, not results of the present tests, and the
-  merged buffer RTL of this branch has not run any top-level test here.
+* The ``top-qdata_`` tests and ``top-dbe_job_window`` ran first on the merged
+  RTL of this landing, so the exact counts they and ``top-buffer_dbe``,
+  ``top-dbe_link`` and ``top-dbe_job`` require were taken from the
+  specification's counting rules and met there, not from an earlier run.
 * The cycle in which the sweep releases a carrier is not specified. The C
   model releases a carrier the cycle after the design's last drop request
   for it, and a carrier with nothing to sweep in the sweep's first cycle, so
