@@ -1057,8 +1057,6 @@ Not yet tested
   only. Which geometry a code entry read with a double-bit error gives is not
   specified, so the hit burst is held to its flags and status, not to a
   predicted record.
-* The qdata tests and dbe_job_window above are written but have not been
-  run, so they are not yet in ``dv/tb/tests.txt``.
 * Double-bit errors in the data bits of timing recovery's read tags and
   symbol word tags, after which the specification asks software to reset the
   block, and in the symbol write data queue of the buffer port. The
