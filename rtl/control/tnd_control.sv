@@ -86,6 +86,13 @@ module tnd_control
   logic                          tbl_scrub_done;
   logic       [     N_SCRUB-1:0] scrub_done;
   scrub_req_t [     N_SCRUB-1:0] scrub_req;
+  logic       [      N_INIT-1:0] init_done_r;
+  prot_evt_t  [      N_PROT-1:0] prot_r;
+  fe_evt_t                       fe_evt_r;
+  logic                          lost_header_r;
+  hdr_evt_t                      hdr_evt_r;
+  logic                          scrub_pass_r;
+  logic       [             5:0] input_tmr_err;
 
   // pprot is accepted and ignored
   logic                          unused_pprot;
@@ -115,12 +122,82 @@ module tnd_control
   );
 
   // table window from 0x4000
-  assign table_sel   = (req_addr[15:14] == 2'b01);
-  assign done        = table_sel ? tbl_done : req;
-  assign rdata       = table_sel ? tbl_rdata : reg_rdata;
-  assign err         = table_sel ? tbl_err : reg_err;
+  assign table_sel = (req_addr[15:14] == 2'b01);
+  assign done      = table_sel ? tbl_done : req;
+  assign rdata     = table_sel ? tbl_rdata : reg_rdata;
+  assign err       = table_sel ? tbl_err : reg_err;
 
-  assign units_ready = &i_init_done;
+  // Every flag and event from another unit is registered before it reaches a
+  // counter, the status word or the read data, so that a path between units
+  // ends here. Counters and status therefore move one cycle after the unit.
+  tnd_tmr_reg #(
+      .WIDTH(N_INIT)
+  ) u_init_done_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_init_done),
+      .o_q    (init_done_r),
+      .o_err  (input_tmr_err[0])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(prot_evt_t) * N_PROT)
+  ) u_prot_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_prot),
+      .o_q    (prot_r),
+      .o_err  (input_tmr_err[1])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(fe_evt_t))
+  ) u_fe_evt_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_fe_evt),
+      .o_q    (fe_evt_r),
+      .o_err  (input_tmr_err[2])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_lost_header_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_lost_header),
+      .o_q    (lost_header_r),
+      .o_err  (input_tmr_err[3])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(hdr_evt_t))
+  ) u_hdr_evt_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_hdr_evt),
+      .o_q    (hdr_evt_r),
+      .o_err  (input_tmr_err[4])
+  );
+
+  // the scrub pass comes from a unit's done flag through the scrubber
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_scrub_pass_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (scrub_pass),
+      .o_q    (scrub_pass_r),
+      .o_err  (input_tmr_err[5])
+  );
+
+  assign units_ready = &init_done_r;
 
   tnd_ctrl_regs #(
       .N_PROT(N_PROT)
@@ -143,14 +220,14 @@ module tnd_control
       .o_bank          (o_plan_bank),
       .o_cfg           (o_cfg),
       .i_init_done     (units_ready && tables_ready),
-      .i_prot          (i_prot),
-      .i_ctrl_tmr_err  (apb_tmr_err || tbl_tmr_err || scrub_tmr_err),
+      .i_prot          (prot_r),
+      .i_ctrl_tmr_err  (apb_tmr_err || tbl_tmr_err || scrub_tmr_err || (|input_tmr_err)),
       .i_ctrl_sbe      (tbl_sbe + 2'(tbl_scrub_sbe)),
       .i_ctrl_dbe      (tbl_dbe + 2'(tbl_scrub_dbe)),
-      .i_scrub_pass    (scrub_pass),
-      .i_fe_evt        (i_fe_evt),
-      .i_lost_header   (i_lost_header),
-      .i_hdr_evt       (i_hdr_evt),
+      .i_scrub_pass    (scrub_pass_r),
+      .i_fe_evt        (fe_evt_r),
+      .i_lost_header   (lost_header_r),
+      .i_hdr_evt       (hdr_evt_r),
       .o_irq           (o_irq)
   );
 
@@ -208,5 +285,16 @@ module tnd_control
     scrub_done          = i_scrub_done;
     scrub_done[SC_CCFG] = tbl_scrub_done;
   end
+
+`ifndef SYNTHESIS
+  a_events_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (prot_r == $past(
+      i_prot
+  )) && (hdr_evt_r == $past(
+      i_hdr_evt
+  )));
+`endif
 
 endmodule
