@@ -308,13 +308,19 @@ the second column, with the standard-cell area of the slow-corner libraries
 without the macros, the flip-flops inside the triplicated copies (TMR) and
 outside them (other), and the worst setup slack of the unit alone at 480 MHz
 before placement, with a third of the period outside each of its ports. The
-joined netlist of these units misses 480 MHz on two paths between units
+joined netlist of these units meets 480 MHz before placement with a worst
+setup slack of +105.8 ps, from ``i_pstrb`` through control to ``o_prdata``.
+Its worst path between units, +115.2 ps, runs from the burst buffer's link
+queue through its scrub done flag into control's scrubber, and the worst from
+the burst detector ends at control's register of the protection events
+(+640.3 ps). The report of the joined run
+fails on unclassed flip-flops of the burst buffer netlist
 (``doc/known_issues.rst``).
 
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
-tnd_control           e7295da  46,701    6,951.5     8,013   143     +152.0      2 fakeregfile_32x46
+tnd_control           011357a  47,932    7,147.7     8,208   182     +105.8      2 fakeregfile_32x46
 tnd_ingress           e7295da  17,448    2,492.8     1,794   592     -86.9       2 fakeregfile_32x46
 tnd_notch_bank        e7295da  88,003    11,975.4    6,822   1,308   +177.3      8 fakeregfile_32x46
 tnd_burst_detector    80fd123  201,537   28,214.9    19,356  10,555  -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
@@ -325,7 +331,7 @@ tnd_demapper          e7295da  23,345    2,805.3     21      1,139   +389.9     
 tnd_cw_assembly       e7295da  8,691     1,201.0     522     404     +312.6      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
 tnd_tpc_decoder       eaecfcf  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
 tnd_egress            e7295da  13,064    1,822.9     603     1,385   +218.8      2 fakeram7_128x64
-total                          927,154   125,156.3   55,713  65,278
+total                          928,385   125,352.5   55,908  65,317
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 
 In every unit the flip-flops inside the copies are exactly three times the

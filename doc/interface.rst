@@ -337,6 +337,16 @@ Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
 units report at once. When a clear and an increment meet in one cycle, the
 clear wins and that increment is lost.
 
+Control registers every event and flag it takes from another unit (the
+protection events, the front-end and header events, the lost-header flag, the
+scrub pass and the init-done flags) before it counts or reports it. A counter
+and an IRQ_STATUS bit therefore change at the end of the cycle after the one
+in which the unit reports the event, and a read in that cycle still returns
+the old value. The register stage neither loses nor doubles an event. A clear meets an increment
+when the unit reports the event in the cycle before the clear's access cycle.
+``STATUS.INIT_DONE`` is set, and channelizer beats are accepted, one cycle
+after the last unit has finished clearing.
+
 ===  ============  ===========================================
 Bit  Name          Set when
 ===  ============  ===========================================
@@ -479,7 +489,7 @@ commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
 BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
 switch while a detection request waits its turn         the values of the cycle the correlator takes it
-counter clear and increment in one cycle                clear wins
+event reported in the cycle before a counter clear      clear wins, that event is not counted
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
 carrier disabled by a switch during its capture         capture ended, one header with cause 7

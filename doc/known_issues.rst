@@ -129,19 +129,23 @@ Checks not yet in CI
   properties are checked in simulation only, by the concurrent assertions of
   the burst buffer and by the scoreboard.
 * The whole block joined from its units (``make synth-assemble`` and ``make
-  sta``, units of commit e7295da, the burst detector of 80fd123 and the
-  decoder of eaecfcf) misses 480 MHz before placement by 347.5 ps, with 130
-  failing endpoints in two paths between units. From a read pointer copy of
-  the burst buffer's link key queue through its protection event into
-  control's error counter 19 the slack is -347.5 ps (96 endpoints), and from
-  the burst detector's init counter through control's read mux to
-  ``o_prdata`` it is -144.4 ps (34 endpoints). Both were handed to the
-  designers of the buffer and the detector with a register stage suggested,
-  and are not fixed. Every other pair of units has a worst path of +25.4 ps
-  or more (burst detector to control). The joined netlist holds 927,161
-  cells, 80 SRAM macros with 1,594,752 bits (limit 1,600,000) and 53
-  multipliers wider than 8 by 8 (limit 64), and every copy is as wide as its
-  register. The timing recovery netlist predates the later changes to its
+  sta``, control of commit 011357a, the burst detector of 80fd123, the decoder
+  of eaecfcf and the other units of e7295da) meets 480 MHz before placement
+  with a worst setup slack of +105.8 ps (``i_pstrb`` through control to
+  ``o_prdata``) and no failing endpoint. The two paths that failed before
+  (-347.5 ps from the burst buffer's link key queue through its protection
+  event into a control error counter, -144.4 ps from the burst detector's
+  init counter through control's read mux to ``o_prdata``) no longer fail,
+  because control registers every event and flag it takes from another unit
+  before a counter, ``STATUS`` or the read mux. The worst path between units is +115.2 ps, from
+  the burst buffer's link queue through its scrub done flag into control's
+  scrubber. The report of that run still fails, because 141 registers of
+  ``u_burst_buffer.u_job_manager.u_free_jobs.mem`` in the burst buffer netlist
+  of e7295da match no line of ``syn/flop_classes.txt`` since the free-job
+  list became a register file. The burst buffer was not synthesized again for
+  this run. The joined netlist holds 928,392 cells, 80 SRAM macros with
+  1,594,752 bits (limit 1,600,000) and 53 multipliers wider than 8 by 8
+  (limit 64), and every copy is as wide as its register. The timing recovery netlist predates the later changes to its
   bias table and job-start datapath, which have not been synthesized.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
@@ -433,8 +437,8 @@ Weaknesses
   by 86.9 ps (``i_s5_notch`` into the AGC's squares, +500.6 ps once joined
   with the notch bank) and the burst detector by 43.0 ps (``i_scrub_plan`` to
   ``o_scrub_evt``, commit 80fd123). A path between two units is checked only
-  on the joined netlist (``make synth-assemble``), whose failing paths are
-  given above. The burst buffer alone misses by 87.0 ps at commit 40aa32d
+  on the joined netlist (``make synth-assemble``), whose result is given
+  above. The burst buffer alone misses by 87.0 ps at commit 40aa32d
   (see above).
 * The decoder holds 11,206 flip-flops outside the copies (commit eaecfcf,
   ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
