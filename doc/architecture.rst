@@ -439,17 +439,17 @@ link write queues, 2 x 8 x 28, and their   960     8 deep
 key words, 4 x 8 x 16
 symbol write queue, 2 x (523 + 18)         1,082   2 deep, one word in flight
 read request queues, 3 x 2 x 19            114     2 deep
-free-job output stage, 2 x 12              24      read ahead of the register file
+free-job FIFO, 128 x 12                    1,536   a macro would pass the SRAM budget
 data pipeline                              about   port read stages and responses (512-bit
                                            2,800   words), rows loaded for dispatch, event
                                                    payloads, merged row, order queue input
                                                    stages, scrub word, error counts
 =========================================  ======  ===========================================
 
-The free jobs (128 x 12 bits) moved from flops into one
-``fakeregfile_128x64`` behind the SECDED code at commit 9f2662b, with a
-two-word output stage so that a job is granted in the cycle of its request
-and a job released into an empty list can be granted in the next cycle.
+The free jobs (128 x 12 bits) were moved into one ``fakeregfile_128x64``
+at commit 9f2662b and moved back into flops later, because the macro's
+8,192 bits took the joined block to 1,602,944 SRAM bits, past the limit of
+1,600,000 (``make synth-assemble``, burst buffer of commit 40aa32d).
 The order queue links, the drop run records and the prefetch FIFO are read
 at more than one address a cycle, which no register file macro offers. The
 highest fill of each queue in ``make unit-burst_buffer`` (seed 1) is 5

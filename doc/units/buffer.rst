@@ -22,7 +22,6 @@ tnd_link_queues       link write and free queues, round-robin pick of the free q
 tnd_page_alloc        link RAM, free list, refill, client link reads, link scrub, init
 tnd_page_prefetch     64-entry prefetch FIFO of free pages, two heads
 tnd_job_events        event queues of the job table (snapshots, closes, results) and their key words
-tnd_free_jobs         free-job FIFO in a register file, two-word output stage
 tnd_job_merge         merge of one event into a row and the job's flags
 tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
 tnd_order_queue       order queue, open groups, carrier state
@@ -40,11 +39,10 @@ buffer data             2,560 x 512          20 fakeram7_256x256    1,310,720
 buffer check bits       2,560 x 11           10 fakeram_512x8       40,960
 page links              1,280 x (11 + 5)     6 fakeram_512x8        24,576
 job table               128 x (220 + 9)      4 fakeram7_128x64      32,768
-free jobs               128 x (7 + 5)        1 fakeregfile_128x64   8,192
 ======================  ===================  =====================  ==========
 
-Flop arrays with SECDED: the prefetch FIFO (64 x 16), the two-word output
-stage of the free-job FIFO (2 x 12), the order queue links (160 x 13), the
+Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
+(128 x 12), the order queue links (160 x 13), the
 drop run records (32 x 66, with registered copies of the record at the queue
 head for egress and of the record the next request reads), the link write and
 free queues (5 x 8 x 28 and 32 x 28, and two key copies of 8 x 16 for each

@@ -4,7 +4,6 @@ rtl/buffer/tnd_link_queues.sv
 rtl/buffer/tnd_page_alloc.sv
 rtl/buffer/tnd_buffer_port.sv
 rtl/buffer/tnd_buffer_scrub.sv
-rtl/buffer/tnd_free_jobs.sv
 rtl/buffer/tnd_job_events.sv
 rtl/buffer/tnd_job_merge.sv
 rtl/buffer/tnd_job_manager.sv

@@ -170,10 +170,12 @@ module tnd_job_manager
       .o_check(fj_check)
   );
 
-  // the free jobs sit in a register file macro, read ahead into two flop words
-  tnd_free_jobs #(
-      .WIDTH(FJ_W),
-      .DEPTH(N_JOBS)
+  // the free jobs stay in flops, because a register file macro would take the block past
+  // its SRAM budget
+  tnd_fifo #(
+      .WIDTH  (FJ_W),
+      .DEPTH  (N_JOBS),
+      .OUT_REG(1'b1)
   ) u_free_jobs (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
