@@ -473,7 +473,7 @@ double error in a job row                ``dbe`` and ``fatal``, the job is skipp
 double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``, the job is lost and a
                                          request in that cycle gets no job
 double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
-double error in a queued link write      ``dbe`` and ``fatal``, the link is written with two check bits inverted
+double error in a queued link write      ``dbe`` and ``fatal``, the link is written as the poison page
 double error in a queued free            entry dropped, ``dbe`` and ``fatal``, its pages wait for the reclaim walk
 double error in a queued snapshot,       ``dbe`` and ``fatal``, the event is applied to the job of its key word
 close or result                          as lost (see Key copies), its header has cause control memory and
@@ -496,10 +496,13 @@ request of the walk. A job row read by the engine for a merge or a dispatch
 read that finds an error is written back in the next port cycle, corrected
 or with a new code over the broken data, so a later read does not count it
 again. The egress read is not written back, because egress releases the job
-next. Each order queue link is counted when egress pops its node. A link read
-whose check bits differ from the code of its data in exactly the two bits
-that a broken link write inverts was counted at that write, so it is flagged
-to its reader without a count.
+next. Each order queue link is counted when egress pops its node. A link that
+reads as the poison page (2,047, which is not a page) without a double error
+was written broken and counted at that write, so it is flagged to its reader
+with ``dbe`` and not counted again. Every link read with a double error counts
+once and starts the reclaim walk. The broken link is not marked by inverted
+check bits, because a double error in two data bits (for example bits 1 and 2)
+gives the same difference and would then be taken for it.
 
 Reclaim walk
 ~~~~~~~~~~~~
@@ -536,8 +539,8 @@ flop FIFO with a SECDED code of its own, pushed and popped with the entry.
 The key is taken from the entry when its codeword has no double error, and
 otherwise from the first key word without one.
 
-When only the rest of a link write is lost, the link is written with two check
-bits inverted. When only the rest of an event is lost, the engine takes the
+When only the rest of a link write is lost, the link is written as the poison
+page (2,047) with a valid code. When only the rest of an event is lost, the engine takes the
 event in its turn as usual, with the job of the key, and merges it as lost:
 ``ctrl`` and ``skip`` are set, ``chain`` and ``go`` are cleared, and the row
 is written with status dropped, cause control memory and dbe = 1. In

@@ -56,6 +56,11 @@ module tnd_page_alloc
   localparam int PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int N_TMR = 7;
   localparam int IDLE_W = 6;
+  localparam logic [PAGE_W-1:0] POISON_PAGE = '1;
+
+  if (N_PAGES >= 2 ** PAGE_W) begin : g_poison_check
+    $error("POISON_PAGE must not be a page");
+  end
 
   typedef enum logic [3:0] {
     OP_NONE,
@@ -178,6 +183,8 @@ module tnd_page_alloc
   logic         [      PAGE_W-1:0] rd_next;
   logic                            rd_sbe;
   logic                            rd_dbe;
+  logic                            rd_poison;
+  logic                            rd_link_dbe;
   logic                            lrd_new_r;
 
   logic                            lrd_pend_r;
@@ -334,6 +341,8 @@ module tnd_page_alloc
       default: begin
       end
     endcase
+
+    if (ram_poison) ram_wnext = POISON_PAGE;
   end
 
   always_comb begin
@@ -353,8 +362,8 @@ module tnd_page_alloc
       .o_check(ram_wcheck)
   );
 
-  // a link write whose next page was lost is stored with two check bits
-  // inverted, so its reader sees a double error
+  // a link write whose next page was lost stores the unused page number
+  // POISON_PAGE with valid check bits, so its reader sees a double error
   assign ram_poison = ((op == OP_LWR_FE) && lwr_fe_poison) || ((op == OP_LWR_TR) && lwr_tr_poison);
 
   tnd_spram #(
@@ -366,25 +375,9 @@ module tnd_page_alloc
       .i_en   (ram_en && i_rst_n),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata({ram_wcheck ^ {(PAGE_CHECK_W - 2)'(0), ram_poison, ram_poison}, ram_wnext}),
+      .i_wdata({ram_wcheck, ram_wnext}),
       .o_rdata(ram_rdata)
   );
-
-  // a link written broken was counted when its write left the queue, so a read that
-  // finds exactly the inverted check bits flags the reader without counting again
-  logic [PAGE_CHECK_W-1:0] rd_check;
-  logic                    rd_poison;
-  logic                    rd_new_dbe;
-
-  tnd_secded_enc #(
-      .DATA_W(PAGE_W)
-  ) u_rd_enc (
-      .i_data (ram_rdata[PAGE_W-1:0]),
-      .o_check(rd_check)
-  );
-
-  assign rd_poison  = ((rd_check ^ ram_rdata[LINK_W-1:PAGE_W]) == PAGE_CHECK_W'(3));
-  assign rd_new_dbe = rd_dbe && !rd_poison;
 
   tnd_secded_dec #(
       .DATA_W(PAGE_W)
@@ -395,6 +388,12 @@ module tnd_page_alloc
       .o_sbe  (rd_sbe),
       .o_dbe  (rd_dbe)
   );
+
+  // a poisoned link was counted when its write left the queue, so its reader is
+  // flagged without counting again. Inverted check bits cannot mark it, because
+  // a double error in the data bits can give the same syndrome.
+  assign rd_poison = !rd_dbe && (rd_next == POISON_PAGE);
+  assign rd_link_dbe = rd_dbe || rd_poison;
 
   // a link write to the scrubbed page after its read wins over the
   // write-back, which would restore the old link
@@ -455,7 +454,7 @@ module tnd_page_alloc
     refill_busy_nxt = 1'b0;
 
     if (refill_busy_r) begin
-      if (rd_dbe) fl_empty_nxt = 1'b1;
+      if (rd_link_dbe) fl_empty_nxt = 1'b1;
       else fl_head_nxt = rd_next;
     end
 
@@ -466,7 +465,7 @@ module tnd_page_alloc
 
     if (op == OP_SPLICE) begin
       fl_tail_nxt = splice_tail;
-      if (fl_empty_r || (refill_busy_r && rd_dbe)) begin
+      if (fl_empty_r || (refill_busy_r && rd_link_dbe)) begin
         fl_head_nxt  = splice_head;
         fl_empty_nxt = 1'b0;
       end
@@ -648,8 +647,8 @@ module tnd_page_alloc
       lrd_valid_r <= '0;
       if (lrd_pend_r) lrd_valid_r[lrd_client_r] <= 1'b1;
       lrd_sbe_r <= lrd_pend_r && rd_sbe;
-      lrd_dbe_r <= lrd_pend_r && rd_dbe;
-      lrd_new_r <= lrd_pend_r && rd_new_dbe;
+      lrd_dbe_r <= lrd_pend_r && rd_link_dbe;
+      lrd_new_r <= lrd_pend_r && rd_dbe;
     end
   end
 
@@ -680,17 +679,17 @@ module tnd_page_alloc
         });
     o_prot.dbe = queue_dbe + count_ones({
           3'b000,
-          refill_busy_r && rd_new_dbe,
+          refill_busy_r && rd_dbe,
           lrd_new_r,
           pf_discard,
-          (scrub_state_r == SCRUB_CHECK) && rd_new_dbe
+          (scrub_state_r == SCRUB_CHECK) && rd_dbe
         });
     o_prot.fatal = queue_fatal + count_ones({
           3'b000,
-          refill_busy_r && rd_new_dbe,
+          refill_busy_r && rd_dbe,
           lrd_new_r,
           pf_discard,
-          (scrub_state_r == SCRUB_CHECK) && rd_new_dbe
+          (scrub_state_r == SCRUB_CHECK) && rd_dbe
         });
   end
 

@@ -1425,6 +1425,78 @@ module tb_burst_buffer;
     $display("link queue: a double error wrote the link as broken with one dbe and fatal pulse, and its read counted nothing more");
   endtask
 
+  // a double error in data bits 1 and 2 of a stored link gives the same
+  // syndrome as two inverted low check bits, so it must not pass for a link
+  // written broken: the read counts once and starts the reclaim walk
+  bit flip_client_read = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && flip_client_read && dut.u_page_alloc.lrd_pend_r) begin
+      logic [tnd_buffer_pkg::LINK_W-1:0] word;
+      word             = dut.u_page_alloc.ram_rdata;
+      word[1]          = ~word[1];
+      word[2]          = ~word[2];
+      flip_client_read = 1'b0;
+      force dut.u_page_alloc.ram_rdata = word;
+      @(negedge clk);
+      release dut.u_page_alloc.ram_rdata;
+    end
+  end
+
+  task automatic link_read_error();
+    int       page;
+    int       dbe0;
+    int       fatal0;
+    int       poison0;
+    bit       sbe;
+    bit       dbe;
+    link_wr_t l;
+    directed_pages = 1'b1;
+    @(negedge clk);
+    fe_page_req <= 1'b1;
+    @(posedge clk);
+    if (!fe_page_gnt) fail("link read case: page not granted");
+    page = int'(fe_page);
+    own_page(page, 1003);
+    @(negedge clk);
+    fe_page_req <= 1'b0;
+    l.valid = 1'b1;
+    l.page  = PAGE_W'(page);
+    l.next  = PAGE_W'(page);
+    fe_link_wr <= l;
+    @(negedge clk);
+    fe_link_wr <= '0;
+    repeat (8) @(posedge clk);
+    dbe0    = n_prot_dbe;
+    fatal0  = n_prot_fatal;
+    poison0 = poison_writes;
+    flip_client_read = 1'b1;
+    det_read_link(page, sbe, dbe);
+    repeat (4) @(posedge clk);
+    if (!dbe || sbe) fail($sformatf("link read with bits 1 and 2 flipped gave sbe %0d dbe %0d", sbe, dbe));
+    if (n_prot_dbe - dbe0 != 1 || n_prot_fatal - fatal0 != 1)
+      fail($sformatf("link read double error gave %0d dbe and %0d fatal pulses, expected 1 and 1",
+                     n_prot_dbe - dbe0, n_prot_fatal - fatal0));
+    if (poison_writes != poison0) fail("link read case wrote a broken link");
+    n_prot_dbe   = dbe0;
+    n_prot_fatal = fatal0;
+    begin
+      chain_free_t f;
+      f.valid = 1'b1;
+      f.head  = PAGE_W'(page);
+      f.tail  = PAGE_W'(page);
+      @(negedge clk);
+      fe_chain_free <= f;
+      free_model(page);
+      @(negedge clk);
+      fe_chain_free <= '0;
+    end
+    repeat (200) @(posedge clk);
+    check_free_pages();
+    directed_pages = 1'b0;
+    $display("link read: a data double error in a stored link was flagged and counted once");
+  endtask
+
   // a double error in a link of the free list loses the rest of the list at
   // the refill, and the reclaim walk returns it once the unit is idle
   // the refill read of the page returns two flipped bits
@@ -2241,6 +2313,7 @@ module tb_burst_buffer;
 
     aligned_pages();
     link_queue_error();
+    link_read_error();
     free_list_break();
     // every page must be grantable after the walk
     aligned_pages();
