@@ -406,6 +406,14 @@ Weaknesses
   No test aims at that window. A
   job row is written back after a read that finds an error, and a page link
   written broken by a link write queue is not counted again by its reader.
+* A buffer symbol word whose queued data has a double-bit error is written
+  with two check bits inverted, so that its reader sees ``dbe``. A real
+  double-bit error in a stored word can leave the same check pattern, so such
+  a word could be taken for the marked write. Page links had the same fault,
+  found by ``top-link_abort`` (a real link error was not counted and the
+  reclaim walk never started), and now mark a broken write with an unused
+  page number instead. The symbol word marking was not changed or tested for
+  it.
 * Every APB read of a carrier configuration word with an error counts it
   again, because only front-end reads write the word back. A word found with
   an error while another write-back is held counts at a later front-end
