@@ -308,39 +308,40 @@ the second column, with the standard-cell area of the slow-corner libraries
 without the macros, the flip-flops inside the triplicated copies (TMR) and
 outside them (other), and the worst setup slack of the unit alone at 480 MHz
 before placement, with a third of the period outside each of its ports. The
-joined netlist of these units meets 480 MHz before placement with a worst
-setup slack of +105.8 ps, from ``i_pstrb`` through control to ``o_prdata``.
-Its worst path between units, +115.2 ps, runs from the burst buffer's link
-queue through its scrub done flag into control's scrubber, and the worst from
-the burst detector ends at control's register of the protection events
-(+640.3 ps). The report of the joined run
-fails on unclassed flip-flops of the burst buffer netlist
-(``doc/known_issues.rst``).
+joined netlist of these units (``make synth-assemble`` and ``make sta``)
+meets 480 MHz before placement with a worst setup slack of +105.8 ps, from
+``i_pstrb`` through control to ``o_prdata``, and its report passes. Its worst
+path between units, +115.2 ps, runs from the burst buffer's link queue
+through its scrub done flag into control's scrubber. The joined netlist holds
+933,726 cells (the 7 of the top level included), 80 SRAM macros with
+1,594,752 bits and 53 multipliers wider than 8 by 8. The burst buffer and
+timing recovery netlists are of commit e7295da, before this landing's
+changes to the buffer (event key words, pending counts, the poison page
+link) and to the bias table of timing recovery, which have not been
+synthesized.
 
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 tnd_control           011357a  47,932    7,147.7     8,208   182     +105.8      2 fakeregfile_32x46
-tnd_ingress           e7295da  17,448    2,492.8     1,794   592     -86.9       2 fakeregfile_32x46
-tnd_notch_bank        e7295da  88,003    11,975.4    6,822   1,308   +177.3      8 fakeregfile_32x46
+tnd_ingress           04e4040  18,651    2,684.5     2,142   464     +81.5       2 fakeregfile_32x46
+tnd_notch_bank        5975704  89,244    12,108.2    6,849   1,229   +132.4      8 fakeregfile_32x46
 tnd_burst_detector    80fd123  201,537   28,214.9    19,356  10,555  -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
 tnd_burst_buffer      e7295da  179,095   24,074.2    7,254   17,331  +23.8       4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
 tnd_timing_recovery   e7295da  185,860   24,212.2    6,075   17,341  +403.3      none
-tnd_carrier_recovery  e7295da  58,706    7,728.9     2,892   3,874   +255.9      none
+tnd_carrier_recovery  04e4040  61,596    8,187.2     3,660   3,641   +290.1      none
 tnd_demapper          e7295da  23,345    2,805.3     21      1,139   +389.9      none
 tnd_cw_assembly       e7295da  8,691     1,201.0     522     404     +312.6      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
 tnd_tpc_decoder       eaecfcf  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
 tnd_egress            e7295da  13,064    1,822.9     603     1,385   +218.8      2 fakeram7_128x64
-total                          928,385   125,352.5   55,908  65,317
+total                          933,719   126,135.3   57,051  64,877
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================================
 
 In every unit the flip-flops inside the copies are exactly three times the
-width of the triplicated registers. The negative slacks of ingress (from
-``i_s5_notch`` into the AGC's squares) and of the burst detector (from
-``i_scrub_plan`` to ``o_scrub_evt``) are paths between the port delays of a
-unit alone. In the joined netlist the ingress path, driven by the notch bank's
-register, has +500.6 ps, and the joined netlist also holds the 7 cells of the
-top level.
+width of the triplicated registers. The negative slack of the burst
+detector (from ``i_scrub_plan`` to ``o_scrub_evt``) is a path between the
+port delays of a unit alone, which commit 943da9e cuts with a register. It
+has not been synthesized again since.
 
 The second burst detector row is the same make target at commit 80fd123, in
 which each stage record of the sequencer holds only the fields computed by

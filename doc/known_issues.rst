@@ -113,24 +113,22 @@ Checks not yet in CI
   properties are checked in simulation only, by the concurrent assertions of
   the burst buffer and by the scoreboard.
 * The whole block joined from its units (``make synth-assemble`` and ``make
-  sta``, control of commit 011357a, the burst detector of 80fd123, the decoder
-  of eaecfcf and the other units of e7295da) meets 480 MHz before placement
-  with a worst setup slack of +105.8 ps (``i_pstrb`` through control to
-  ``o_prdata``) and no failing endpoint. The two paths that failed before
-  (-347.5 ps from the burst buffer's link key queue through its protection
-  event into a control error counter, -144.4 ps from the burst detector's
-  init counter through control's read mux to ``o_prdata``) no longer fail,
-  because control registers every event and flag it takes from another unit
-  before a counter, ``STATUS`` or the read mux. The worst path between units is +115.2 ps, from
-  the burst buffer's link queue through its scrub done flag into control's
-  scrubber. The report of that run still fails, because 141 registers of
-  ``u_burst_buffer.u_job_manager.u_free_jobs.mem`` in the burst buffer netlist
-  of e7295da match no line of ``syn/flop_classes.txt`` since the free-job
-  list became a register file. The burst buffer was not synthesized again for
-  this run. The joined netlist holds 928,392 cells, 80 SRAM macros with
-  1,594,752 bits (limit 1,600,000) and 53 multipliers wider than 8 by 8
-  (limit 64), and every copy is as wide as its register. The timing recovery netlist predates the later changes to its
-  bias table and job-start datapath, which have not been synthesized.
+  sta``) meets 480 MHz before placement with a worst setup slack of +105.8 ps
+  (``i_pstrb`` through control to ``o_prdata``), no failing endpoint and a
+  passing report, but its netlists are of several commits (control 011357a,
+  ingress and carrier recovery 04e4040, notch bank 5975704, burst detector
+  80fd123, decoder eaecfcf, the other units e7295da, listed in
+  ``doc/architecture.rst``), so it is not the block as landed. The burst
+  buffer's key words, pending counts and poison page link, timing
+  recovery's quadratic bias table and job-start datapath and the burst
+  detector's registered protection events and plan scrub bank have not been
+  synthesized. The two paths that failed at first (-347.5 ps from the burst
+  buffer's link key queue through its protection event into a control error
+  counter, -144.4 ps from the burst detector's init counter through
+  control's read mux to ``o_prdata``) no longer fail, because control
+  registers every event and flag it takes from another unit. The worst path
+  between units is +115.2 ps, from the burst buffer's link queue through its
+  scrub done flag into control's scrubber.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
   (commit 9dfb4a6), the burst detector (commit 80fd123, see the report's
