@@ -157,6 +157,13 @@ Checks not yet in CI
   +51.8 ps at WC and +447.9 and +0.1 ps at BC. The other ten units have not
   been laid out. The BC hold slack has no margin, because the flow repairs
   hold to zero.
+* The concurrent assertion ``a_events_one_cycle`` of the control unit, which
+  required its registered unit events to equal the events of the cycle
+  before, fired in ``top-tmr_units``, ``top-tmr_traffic`` and
+  ``top-tmr_traffic_seed2`` (first CI run of the merged tree) after upsets
+  planted through VPI at a falling edge, and passed in every test without
+  upsets. It was taken out before the landing, and its cause was not
+  investigated. Which field differed is not known.
 * The concurrent assertion that compared the vote of ``tnd_tmr_reg`` with the
   majority word fired in ``top-tmr_units`` (``u_job_manager.u_eng_r``) on an
   upset planted through VPI, although the same test passed in an earlier run

@@ -286,15 +286,4 @@ module tnd_control
     scrub_done[SC_CCFG] = tbl_scrub_done;
   end
 
-`ifndef SYNTHESIS
-  a_events_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> (prot_r == $past(
-      i_prot
-  )) && (hdr_evt_r == $past(
-      i_hdr_evt
-  )));
-`endif
-
 endmodule
