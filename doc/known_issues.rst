@@ -87,22 +87,18 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
 Checks not yet in CI
 --------------------
 
-* ``make coverage`` runs in CI and fails while a cover point is never hit.
-  Four points were never hit in its last run. Causes 3 (plan overlap) and 4
-  (plan unsorted) are planned by ``top-plan_errors``, which failed in that
-  run (a failing test writes no coverage data) and passes now.
-  ``c_scrub_ccfg`` watched the scrub port of the carrier configuration in
-  ``tnd_top``, which the control unit ties to zero because it scrubs that
-  memory itself, so the point now takes the visit inside the control unit.
-  ``c_page_grant_run`` needs 32 captures that open on the same sample in
-  carrier order, which no test sent, and ``top-aligned_captures`` now sends
-  them. None of these changes has been run with coverage yet. The suite with
-  coverage on (``make test COVERAGE=1`` on commit b7b30a1, without the tests
-  that failed in that run) reached 98.3 % of the RTL's lines and 94.6 % of
-  its branches. The cover points of the test plan that are not yet written
-  as cover properties are listed in
-  ``doc/verification.rst`` (Cover points), and errors are covered per
-  protection source, not per memory.
+* ``make coverage`` runs in CI and fails below 90 % of lines or branches or
+  on a cover point never hit. In ``.ci/run`` on a clean clone of commit
+  b8834b6 the suite reached 98.9 % of the RTL's lines and 95.7 % of its
+  branches, and all 50 cover points were hit. The target failed in that run
+  only because ``top-tmr_units``, ``top-tmr_traffic`` and
+  ``top-tmr_traffic_seed2`` stopped on the control unit's assertion
+  ``a_events_one_cycle`` (Weaknesses) and left no coverage data. The
+  assertion was taken out after that run, and the three tests then passed
+  alone on the merged RTL, but the whole CI was not run again. The cover
+  points of the test plan that are not yet written as cover properties are
+  listed in ``doc/verification.rst`` (Cover points), and errors are covered
+  per protection source, not per memory.
 * ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
   checks ``tnd_fifo`` bounded from reset (24 cycles at depth 4, 16 cycles at
   depth 5 with a registered head), because the FIFO induction did not close.
@@ -145,12 +141,12 @@ Checks not yet in CI
   LLR memory now counts each error once (``doc/interface.rst``, Error
   counts of the back end and control), but the ``sbe_llr`` test has not been
   changed to an exact count.
-* ``.ci/run`` now runs ``make coverage`` instead of ``make test`` and every
-  row of ``make mutants``, but it has not been run as a whole. Its time is
-  estimated from its parts in ``README.md`` (Running), about 25 minutes on
-  8 cores and 85 on 2. ``scripts/run_tests.sh`` with the parallel builds,
-  the stimulus cases written beside the top build and the longest tests
-  first has run the unit tests only.
+* ``.ci/run`` runs ``make coverage`` instead of ``make test``, and every row
+  of ``make mutants``. On a clean clone of commit b8834b6 it took 33.8
+  minutes on 8 cores (187.4 processor minutes of user time). Lint, elab, the
+  four formal tasks and the planted faults passed (30 rows killed, none
+  survived, the copy passing its tests with no row selected). Its time on
+  two cores was not measured.
 * Only the demapper has been laid out (``make pnr-unit-demapper``, RTL of
   commit e7295da, alone at its full size). It met the release target: every
   net routed, no router DRC violation, and setup and hold slack of +204.6 and

@@ -105,9 +105,14 @@ process. Tests then start longest first, in the order of
 `dv/tb/test_seconds.txt`, which `make test-seconds` rewrites from the last
 full run. A test that is not listed there starts first.
 
-The figures below are processor time on this machine while other builds ran
-on it, so they are higher than on an idle one. The run of `.ci/run` as a
-whole has not been timed. `make test` prints the processor minutes of its
+`.ci/run` on a clean clone of commit b8834b6 took 33.8 minutes on this
+machine's 8 cores, with 187.4 processor minutes of user time and 4.0 of
+system time, beside a synthesis run at lower priority. Its test step printed
+71.4 processor minutes for the tests with coverage. On two cores the same
+work would take about 96 minutes of processor time a core, inside the
+two-hour limit, which was not measured. The figures below are processor time
+of the parts on this machine while other builds ran on it, so they are
+higher than on an idle one. `make test` prints the processor minutes of its
 builds, stimulus cases and tests at the end of every run.
 
 | Part | Processor minutes | Source |
@@ -211,7 +216,7 @@ results, and the other ten units have not been laid out.
 | chirp 10 dB above the burst, floating-point chain with an unquantized LMS notch at mu_shift 3 | burst decoded | CRC failed on all four bursts; all four decoded with the chirp 15 dB below the burst, and at +10 dB with the zero placed on the chirp | make chirp-float |
 | chirp 15 dB below the burst, top level | burst decoded | passed | make top-notch_chirp_weak |
 | Es/N0 estimate from the pilot blocks, bursts at random fractional start offsets, 10 to 30 dB | the carrier page's figures | up to 5.75 dB off at 10 dB and 11.0 dB read at 30 dB (8PSK), missed | make top-esn0_accuracy |
-| RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.3 % of lines, 94.6 % of branches; 46 of 50 cover points hit, missed (commit b7b30a1) | make test COVERAGE=1, make coverage-check |
+| RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.9 % of lines (4,447 of 4,496), 95.7 % of branches (1,700 of 1,776), 50 of 50 cover points hit (commit b8834b6, without top-tmr_units, top-tmr_traffic and top-tmr_traffic_seed2, see doc/known_issues.rst) | make coverage in .ci/run |
 | formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg proved by induction at 1 and 16 bits; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); the other three have no harness | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | SRAM bits, macros of the eleven units synthesized alone | at most 1,600,000 | 1,594,752 in 80 macros | make synth-unit-UNIT, commits in doc/architecture.rst |
