@@ -661,8 +661,8 @@ word before the rewrite cancels it, because the new word replaces the broken
 one.
 
 A double-bit error in a front-end carrier context (the ingress context, the
-notch context and context A of the sequencer) is found when a beat or token of
-the carrier reads it. The context restarts from its reset row, and the error
+notch context and contexts A and C of the sequencer) is found when a beat or
+token of the carrier reads it. The context restarts from its reset row, and the error
 counts once in ``CNT_DBE`` and ``CNT_FATAL``. The carrier's next sample closes
 its open capture with one dropped header of cause 6 and ``dbe`` set, and the
 capture's pages and job are freed. If that sample would open a capture
@@ -674,6 +674,14 @@ waiting for the carrier's samples after it is enabled again. A lost context A
 stops the carrier's plan walk until the next tick. The walk position is kept
 apart from context A, so its entries left in that superframe are dropped by
 the sweep after the tick with cause 9.
+
+Context C holds whether the capture has a job, whether it has stopped
+storing, whether its detection request has gone out and whether it is open,
+once more under a code of its own. A capture whose context C is lost is
+therefore closed with exactly the job and pages it owns, which are freed at
+once, and a detection result still due for it is dropped. A double-bit error
+in that second code alone counts once in ``CNT_DBE``, is not fatal and
+changes nothing else.
 
 A single-bit error corrected in the staging word of a carrier whose capture is
 open sets ``sbe`` in that burst's header, and a double-bit error sets ``dbe``.
@@ -837,9 +845,11 @@ ingress or notch context                    context restarts from its reset row,
                                             closed with one header of cause 6 and ``dbe``
 sequencer context A                         as above, and the carrier's walk stops until the next  by itself
                                             tick, whose sweep drops its entries left (cause 9)
-sequencer context C                         the row is used as read, so the carrier's capture may  software resets the
-                                            link, free or close pages and jobs with corrupt        block
-                                            pointers
+sequencer context C                         row restarts from its reset row, open capture closed   by itself
+                                            with one header of cause 6 and ``dbe``, its pages and
+                                            job freed
+sequencer context C, both codes of one row  the capture is taken to own no job, so its header and  software resets the
+                                            every later header wait                                block
 plan entry (pipeline, sweep or APB read)    entry dropped with one header of cause 6 and ``dbe``   by itself, and software
                                             when the pipeline or the sweep reads it                rewrites the entry
                                                                                                    with its next plan
@@ -919,6 +929,26 @@ link write, free and event queues      head counts at the discard. The entry and
                                        words of their own.
 UW correlator request, tag and spill   when the request leaves its queue, each word on its own
 words
+=====================================  ====================================================================
+
+Ingress and the notch bank each read one context word a cycle, so each finds
+at most one error a cycle. The burst detector keeps one pending count of each
+kind (at most 255) for the sequencer, the plan store and the correlator
+together, so errors that its reads find in the same cycle all count, one a
+cycle. The rules for the front end are as follows.
+
+=====================================  ====================================================================
+Memory                                 Counted
+=====================================  ====================================================================
+ingress and notch contexts,            at every read by a beat or a token
+sequencer context A
+sequencer context C                    at every read, the row and its second code each as a word of its own
+staging word                           at every read, except a read that comes before the write-back of an
+                                       earlier visit of the carrier that found the error
+plan entries                           at the fetch, and at the act only when the fetch found no error of
+                                       the same kind. The sweep's first read for a carrier does not count
+                                       when the carrier's last sample before the tick fetched that entry
+                                       with an error. Every table bus read counts.
 =====================================  ====================================================================
 
 Scrubber

@@ -233,12 +233,17 @@ Features not built
 Weaknesses
 ----------
 
-* A double-bit error in the sequencer's context C is counted, but the row is
-  used as read, so a carrier with an open capture can link, free or close
-  pages and jobs through corrupt pointers, and software must reset the
-  block (the table of fatal errors in ``doc/interface.rst``). Context A
-  restarts from its reset row instead and its capture is aborted. No test
-  plants an error in context C.
+* A double-bit error in the sequencer's context C restarts the row and aborts
+  the open capture with the job and pages that the row's second code says it
+  owns. No test plants an error in context C, so this path has not run in
+  simulation. Double-bit errors in both codes of one row leave the capture with
+  no job to close, and software must reset the block.
+* A sample that follows a scrub token of its carrier within eight cycles
+  reads the carrier's contexts before the token writes them back. When the
+  token found a double-bit error in the ingress or notch context or in
+  context A or C, the sample finds the same error and counts it a second time
+  in ``CNT_DBE`` and ``CNT_FATAL``. The outcome of the burst is not changed.
+  Only the staging word skips such a read.
 * The sequencer's stage-9 output register holds context C, context S and the
   staging word in one copy between the stage-8 update and their write, and
   the write computes new check bits, so an upset there is stored as valid.
@@ -385,26 +390,22 @@ Weaknesses
 * Data queues of at most four words have no code (``doc/architecture.rst``,
   Protection), so an upset there corrupts one data item without a flag.
 * A unit reports at most one single-bit and one double-bit error a cycle.
-  The burst buffer, the UW correlator and the decoder hold the rest in
-  pending counts, so their errors all count, and carrier recovery, codeword
-  assembly and egress have one counting source each. In the front-end units
-  two errors corrected by different memories or queues of one unit in the
-  same cycle still count once in ``CNT_SBE`` or ``CNT_DBE``, and the burst
-  detector merges the events of the sequencer, the plan store and the
-  correlator of one cycle into one.
+  The burst buffer, the burst detector, the UW correlator and the decoder
+  hold the rest in pending counts, and ingress, the notch bank, carrier
+  recovery, codeword assembly and egress have one counting source each.
+  The pending counts saturate (15 in the correlator, 255 in the others), so
+  more errors than that within a few cycles would lose the surplus. No test
+  finds more than one error of a kind in one cycle of the burst detector.
 * Some errors still count more than once: a double-bit error in a sample word
   read by both the UW correlator and timing recovery, a double-bit error that
   the scrubber finds in a buffer word, page link or job row and a reader
   meets again, a symbol word written with an uncorrectable code (counted at
   the write queue and again when carrier recovery reads it), and an error in
-  a drop run record read at a join and again when egress seals the run, and
-  a single-bit error in a plan entry, which the pipeline corrects at the
-  entry's fetch and again at its act (``top-sbe_plan0`` and ``top-sbe_plan1``
-  each read ``CNT_SBE`` 8 for 4 errors read on the RTL of commit 343b687,
-  and both accept a count above the number of errors read). A
-  plan entry fetched with a double-bit error in the last sample before a
-  tick is read again by the sweep after the tick and may count again there.
-  No test aims at that window. A
+  a drop run record read at a join and again when egress seals the run. A
+  single-bit error in a plan entry counts once at its fetch, and the act and
+  the sweep after a tick do not count it again. When the scrubber repairs the
+  entry between the fetch and the act and another single-bit error hits it
+  before the act, that second error is not counted. A
   job row is written back after a read that finds an error, and a page link
   written broken by a link write queue is not counted again by its reader.
 * A buffer symbol word whose queued data has a double-bit error is written

@@ -16,6 +16,7 @@ Module              Contents
 ==================  ==================================================================
 tnd_sequencer       contexts, stage records, burst settings, job request, outputs
 tnd_seq_walk        stages 1 to 3: restart, plan read, due and overlap tests
+tnd_seq_ctx_c       context C flip-flops, its two codes and the lost-row rule
 tnd_seq_capture     stages 7 and 8: job grant, pages, capture and abort rules
 tnd_seq_sweep       walk positions, sweep of the entries left after a tick
 tnd_plan_store      two plan banks, the per-carrier plan index, table bus access
@@ -119,13 +120,13 @@ Record        Stages   Bits   Fields added
 ============  =======  =====  ============================================================
 stage2_t      2        44     visit, sample, disabled, control error, carrier, restart,
                               bank, slot, spacing
-stage3_t      3        145    context A as corrected, lost A, index count, fetch, plan
+stage3_t      3        146    context A as corrected, lost A, index count, fetch, plan
                               address (restart leaves)
-stage4_t      4 to 6   270    plan entry, context C as corrected, due, open, plan error and
+stage4_t      4 to 6   272    plan entry, context C as corrected, due, open, plan error and
                               cause, capture flags, k, plan checks (disabled leaves)
-stage7_t      7        213    fetch cause, stale staging read (bank, slot, plan address,
+stage7_t      7        215    fetch cause, stale staging read (bank, slot, plan address,
                               plan checks and the unused plan fields leave)
-stage8_t      8        253    context S (job, head, current page), staging errors, job
+stage8_t      8        255    context S (job, head, current page), staging errors, job
                               grant and job, not-detected abort, page request
 sample8_t     8        560    staging ring word (512), sample, gain, notch state and
                               fractions, one copy
@@ -135,41 +136,43 @@ Context
 ~~~~~~~
 
 Each carrier has three context words. A is held in two ``fakeregfile_32x46``
-macros (83 data bits, 8 check bits), C in flip-flops (48 data bits, 7 check
+macros (84 data bits, 8 check bits), C in flip-flops (48 data bits, 7 check
 bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
-bits, 11 check bits).
+bits, 11 check bits). The row of C also holds job_ok, aborted, det_sent and
+live a second time, with 4 check bits of their own, so 63 bits in all.
 
-========  ====  =======  ==================================================================
-Field     Bits  Word     Meaning
-========  ====  =======  ==================================================================
-counter   24    A        samples of the carrier since the tick (value of this sample)
-bank      1     A        plan bank of the walk
-more      1     A        entries of the walk's bank remain (pos < count after the visit)
-flush     1     A        unused, written as 0
-pos       9     A        next plan entry of the carrier, relative to its first entry
-start     24    A        start of the fetched entry, or of the last acted entry
-ring_pos  5     A        ring position of this sample
-k         13    A        capture index of this sample (open), or gap since the last capture
-open      1     A        a capture is open
-fetched   1     A        entry ``pos`` has been fetched
-fcause    3     A        0 none, 1 invalid, 2 unsorted, 3 short, 4 control memory
-length    12    C        plan length of the open capture
-uw        2     C        UW index of the open capture
-step_off  13    C        entry offset of the step from start, 0 when no step
-page1     11    C        second page of the chain
-job_ok    1     C        the open capture has a job
-aborted   1     C        the capture stopped storing
-full      1     C        the abort was for want of a page
-spacing   1     C        spacing flag of the capture
-engaged   2     C        notch engaged bits at the open
-sbe, dbe  2     C        staging-word errors seen during the capture
-det_sent  1     C        the capture's detection request has gone out
-live      1     C        copy of open after a sample visit, kept by tokens and when context A is lost
-ring      512   staging  entries, position p in bits 16p+15:16p
-job       7     staging  job of the open capture
-head      11    staging  first page of the chain
-cur       11    staging  last page of the chain
-========  ====  =======  ==================================================================
+=========  ====  =======  ==================================================================
+Field      Bits  Word     Meaning
+=========  ====  =======  ==================================================================
+counter    24    A        samples of the carrier since the tick (value of this sample)
+bank       1     A        plan bank of the walk
+more       1     A        entries of the walk's bank remain (pos < count after the visit)
+flush      1     A        unused, written as 0
+pos        9     A        next plan entry of the carrier, relative to its first entry
+start      24    A        start of the fetched entry, or of the last acted entry
+ring_pos   5     A        ring position of this sample
+k          13    A        capture index of this sample (open), or gap since the last capture
+open       1     A        a capture is open
+fetched    1     A        entry ``pos`` has been fetched
+fetch_sbe  1     A        the fetch corrected a single error in entry ``pos``
+fcause     3     A        0 none, 1 invalid, 2 unsorted, 3 short, 4 control memory
+length     12    C        plan length of the open capture
+uw         2     C        UW index of the open capture
+step_off   13    C        entry offset of the step from start, 0 when no step
+page1      11    C        second page of the chain
+job_ok     1     C        the open capture has a job
+aborted    1     C        the capture stopped storing
+full       1     C        the abort was for want of a page
+spacing    1     C        spacing flag of the capture
+engaged    2     C        notch engaged bits at the open
+sbe, dbe   2     C        staging-word errors seen during the capture
+det_sent   1     C        the capture's detection request has gone out
+live       1     C        copy of open after a sample visit, kept by tokens and when context A is lost
+ring       512   staging  entries, position p in bits 16p+15:16p
+job        7     staging  job of the open capture
+head       11    staging  first page of the chain
+cur        11    staging  last page of the chain
+=========  ====  =======  ==================================================================
 
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -246,8 +249,8 @@ The index and the plan entry are read in the entry's bank. The pipeline reads
 the entry at pos only at a sample visit that fetches it or finds it due (the
 due test of the act without the sweep hold). A double error is counted at the
 fetch that finds it, and the act counts one only when the entry's fcause is
-not 4, that is when the fetch read the entry clean. A single error is counted
-at both reads. The sweep reads the plan in cycles without a pipeline
+not 4, that is when the fetch read the entry clean. In the same way a single
+error is counted at the fetch, and at the act only when fetch_sbe is 0. The sweep reads the plan in cycles without a pipeline
 read, and the table bus and scrubber wait for both.
 
 Plan walk
@@ -275,11 +278,14 @@ the visit, more = 1 when pos < count (pos after the act).
 Entries not reached
 ~~~~~~~~~~~~~~~~~~~
 
-The walk positions sit in ``tnd_seq_sweep``: for every carrier pos and more in
-triplicated registers, written in stage 8 by every sample visit whose context
+The walk positions sit in ``tnd_seq_sweep``: for every carrier pos, more and
+found in triplicated registers, written in stage 8 by every sample visit whose context
 A is not lost (pos is not all ones), and the restart flags as they stood in the
 tick cycle. A lost context A carries pos = 511, so the samples that follow it
-until the next restart leave the registers alone.
+until the next restart leave the registers alone. Found is set when entry pos
+has been fetched and the fetch found an error in it (fetch_sbe = 1 or fcause
+4). The sweep does not count an error in the entry it reads at that position,
+because the fetch has already counted it.
 
 A sweep starts eight cycles after each tick, once every sample of the ended
 superframe has passed stage 8, and holds every carrier from the tick on. In
@@ -494,6 +500,19 @@ does, but with cause ``CAUSE_CTRL_MEM`` and dbe = 1, and clears the flag. Tokens
 keep live as they read it, so a second token before the next sample does not
 hide the capture that context A lost.
 
+A double-bit error in context C found in stage 3 follows the same rule.
+``tnd_seq_ctx_c`` replaces the row by the reset row with job_ok, aborted,
+det_sent and live taken from their second code, and the error acts as a
+context error of that visit. Context A still holds open and k, and the
+staging word still holds job, head and cur, so the abort frees exactly the
+chain the capture owns and closes its job, and a detection request already
+sent is cancelled as above. The capture's length, page1, step, spacing and
+staging flags are lost, so its close reports none of them. The walk goes
+on, because context A is intact. A double-bit error
+in the second code alone leaves the row as read. When both codes of one row
+have a double-bit error, the capture is taken to own nothing, so its job is
+never closed and software must reset the block.
+
 Late results. An abort for want of a page, for a disabled carrier or for a
 context error can come after the capture's detection request and before its
 result. The request is marked in context C (det_sent, set by the visit at k =
@@ -651,12 +670,20 @@ stage records from stage 2 to stage 8 (see Stage records) are voted at every
 stage, and a disagreement also raises ``o_prot.tmr_err``. The staging word and
 the front-end sample data of stage 8 are kept in one copy. Contexts A and C,
 the staging word, the plan banks and the request queue carry SECDED codes.
-Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``. The
-sequencer registers its events, so they reach ``o_prot`` one cycle after the
-read or the disagreement that raised them, and ``o_init_done`` comes from a
-voted flag set in the cycle the initialization count ends.
-Double errors in A, C or the plan (pipeline or table bus reads) also pulse
-``o_prot.fatal``. Errors in the staging word are recorded on the capture
+Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
+Double errors in A, C or the plan (pipeline, sweep or table bus reads) also
+pulse ``o_prot.fatal``, and a double error in the second code of C alone does
+not. The sequencer registers the number of errors of each kind that its reads
+found in a cycle (A, C and its second code, the staging word, the plan read
+of the pipeline or the sweep). The burst detector adds them to the events of
+the plan store's table bus read and of the correlator. The first event of a
+kind in a cycle goes out on ``o_prot`` at once, and the rest wait in a
+pending count of 8 bits, saturating, in triplicated registers, which sends
+one a cycle. So every error found counts, one cycle after the read that
+found it when it is the only one. ``o_init_done`` comes from a voted flag
+set in the cycle the initialization count ends.
+
+Errors in the staging word are recorded on the capture
 (``job_close.sbe/dbe``). Read-response errors from the buffer are reported in
 ``o_det`` only.
 
@@ -669,7 +696,7 @@ Resource               Count
 multipliers (> 8 x 8)  1 (uw_threshold x E)
 fakeregfile_32x46      14 (context A: 2, staging: 12)
 fakeram_256x64         2 (plan banks)
-flip-flop arrays       context C 32 x 55, request queue 32 x 54, spill queue 4 x 18
+flip-flop arrays       context C 32 x 63, request queue 32 x 54, spill queue 4 x 18
 =====================  ============================================================
 
 Limits

@@ -3,6 +3,7 @@ rtl/detector/tnd_burst_geometry.sv
 rtl/detector/tnd_plan_store.sv
 rtl/detector/tnd_staging_ring.sv
 rtl/detector/tnd_seq_walk.sv
+rtl/detector/tnd_seq_ctx_c.sv
 rtl/detector/tnd_seq_capture.sv
 rtl/detector/tnd_seq_sweep.sv
 rtl/detector/tnd_sequencer.sv

@@ -1,5 +1,6 @@
 module tnd_burst_detector
   import tnd_pkg::*;
+  import tnd_seq_pkg::*;
 (
     input logic                                    i_clk,
     input logic                                    i_rst_n,
@@ -71,7 +72,7 @@ module tnd_burst_detector
   logic                         plan_hold_bank;
   det_req_t                     det_req;
   det_rsp_t                     det;
-  prot_evt_t                    seq_prot;
+  seq_prot_t                    seq_prot;
   prot_evt_t                    plan_prot;
   prot_evt_t                    corr_prot;
   logic                         plan_init_done;
@@ -168,12 +169,52 @@ module tnd_burst_detector
   );
 
 
-  assign o_init_done    = seq_init_done && plan_init_done;
+  assign o_init_done = seq_init_done && plan_init_done;
 
-  assign o_prot.tmr_err = seq_prot.tmr_err || plan_prot.tmr_err || corr_prot.tmr_err;
-  assign o_prot.sbe     = seq_prot.sbe || plan_prot.sbe || corr_prot.sbe;
-  assign o_prot.dbe     = seq_prot.dbe || plan_prot.dbe || corr_prot.dbe;
-  assign o_prot.fatal   = seq_prot.fatal || plan_prot.fatal || corr_prot.fatal;
+  // protection events: the first of a kind in a cycle goes out at once, and the rest wait
+  // in a pending count that leaves one a cycle, so every error reaches the counters
+  localparam int PEND_W = 8;
+  localparam int ADD_W = EVT_W + 1;
+
+  logic [ADD_W-1:0] sbe_add;
+  logic [ADD_W-1:0] dbe_add;
+  logic [ADD_W-1:0] fatal_add;
+  logic [PEND_W-1:0] sbe_pend_nxt, sbe_pend_r;
+  logic [PEND_W-1:0] dbe_pend_nxt, dbe_pend_r;
+  logic [PEND_W-1:0] fatal_pend_nxt, fatal_pend_r;
+  logic pend_err;
+
+  function automatic logic [PEND_W-1:0] pend_step(input logic [PEND_W-1:0] pend,
+                                                  input logic [ADD_W-1:0] add);
+    logic [PEND_W:0] sum;
+    sum = (PEND_W + 1)'(pend) + (PEND_W + 1)'(add);
+    sum = sum - (PEND_W + 1)'(sum != '0);
+    return sum[PEND_W] ? '1 : sum[PEND_W-1:0];
+  endfunction
+
+  assign sbe_add = ADD_W'(seq_prot.sbe) + ADD_W'(plan_prot.sbe) + ADD_W'(corr_prot.sbe);
+  assign dbe_add = ADD_W'(seq_prot.dbe) + ADD_W'(plan_prot.dbe) + ADD_W'(corr_prot.dbe);
+  assign fatal_add = ADD_W'(seq_prot.fatal) + ADD_W'(plan_prot.fatal) + ADD_W'(corr_prot.fatal);
+
+  assign sbe_pend_nxt = pend_step(sbe_pend_r, sbe_add);
+  assign dbe_pend_nxt = pend_step(dbe_pend_r, dbe_add);
+  assign fatal_pend_nxt = pend_step(fatal_pend_r, fatal_add);
+
+  tnd_tmr_reg #(
+      .WIDTH(3 * PEND_W)
+  ) u_pend_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({sbe_pend_nxt, dbe_pend_nxt, fatal_pend_nxt}),
+      .o_q    ({sbe_pend_r, dbe_pend_r, fatal_pend_r}),
+      .o_err  (pend_err)
+  );
+
+  assign o_prot.tmr_err = seq_prot.tmr_err || plan_prot.tmr_err || corr_prot.tmr_err || pend_err;
+  assign o_prot.sbe = (seq_prot.sbe != '0) || plan_prot.sbe || corr_prot.sbe || (sbe_pend_r != '0);
+  assign o_prot.dbe = (seq_prot.dbe != '0) || plan_prot.dbe || corr_prot.dbe || (dbe_pend_r != '0);
+  assign o_prot.fatal   = (seq_prot.fatal != '0) || plan_prot.fatal || corr_prot.fatal || (fatal_pend_r != '0);
 
   cfg_t unused_cfg;
   assign unused_cfg = i_cfg;

@@ -90,6 +90,7 @@ module tnd_seq_capture
     p7_nxt.closing = p7.closing;
     p7_nxt.dis_close = p7.dis_close;
     p7_nxt.fcause = p7.fcause;
+    p7_nxt.plan_sbe = p7.plan_sbe;
     p7_nxt.s = i_s_rd;
     p7_nxt.s_sbe = i_s_sbe && !p7.s_stale;
     p7_nxt.s_dbe = i_s_dbe && !p7.s_stale;
@@ -185,9 +186,10 @@ module tnd_seq_capture
       a_new.counter  = (p8.a.counter == '1) ? p8.a.counter : p8.a.counter + 1'b1;
       a_new.ring_pos = p8.a.ring_pos + 1'b1;
       if (p8.fetch) begin
-        a_new.start   = (p8.fcause == FC_CTRL) ? p8.a.start : p8.entry.start;
+        a_new.start = (p8.fcause == FC_CTRL) ? p8.a.start : p8.entry.start;
         a_new.fetched = 1'b1;
-        a_new.fcause  = p8.fcause;
+        a_new.fetch_sbe = p8.plan_sbe;
+        a_new.fcause = p8.fcause;
       end
       if (p8.due) begin
         a_new.pos     = p8.a.pos + 1'b1;

@@ -26,6 +26,7 @@ package tnd_seq_pkg;
     logic [K_W-1:0]        k;
     logic                  open;
     logic                  fetched;
+    logic                  fetch_sbe;
     logic [FCAUSE_W-1:0]   fcause;
   } ctx_a_t;
 
@@ -44,6 +45,14 @@ package tnd_seq_pkg;
     logic                det_sent;
     logic                live;
   } ctx_c_t;
+
+  // ownership bits of context c, kept again under a code of their own
+  typedef struct packed {
+    logic job_ok;
+    logic aborted;
+    logic det_sent;
+    logic live;
+  } ctx_own_t;
 
   typedef struct packed {
     logic [JOB_W-1:0]  job;
@@ -117,6 +126,7 @@ package tnd_seq_pkg;
     logic                  due;
     plan_entry_t           entry;
     ctx_c_t                c;
+    logic                  plan_sbe;
     logic                  plan_dbe;
     logic                  open_now;
     logic                  plan_err;
@@ -150,6 +160,7 @@ package tnd_seq_pkg;
     logic                  closing;
     logic                  dis_close;
     logic [FCAUSE_W-1:0]   fcause;
+    logic                  plan_sbe;
     logic                  s_stale;
   } stage7_t;
 
@@ -174,6 +185,7 @@ package tnd_seq_pkg;
     logic                  closing;
     logic                  dis_close;
     logic [FCAUSE_W-1:0]   fcause;
+    logic                  plan_sbe;
     ctx_s_t                s;
     logic                  s_sbe;
     logic                  s_dbe;
@@ -196,6 +208,16 @@ package tnd_seq_pkg;
     logic             valid;
     logic [JOB_W-1:0] job;
   } pend_abort_t;
+
+  // error counts of one cycle
+  localparam int EVT_W = 3;
+
+  typedef struct packed {
+    logic             tmr_err;
+    logic [EVT_W-1:0] sbe;
+    logic [EVT_W-1:0] dbe;
+    logic [EVT_W-1:0] fatal;
+  } seq_prot_t;
 
   // registered outputs of stage 9
   typedef struct packed {

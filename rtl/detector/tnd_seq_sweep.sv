@@ -13,6 +13,7 @@ module tnd_seq_sweep
     input logic [ CARRIER_W-1:0] i_walk_carrier,
     input logic [PLAN_CNT_W-1:0] i_walk_pos,
     input logic                  i_walk_more,
+    input logic                  i_walk_found,
 
     // carriers that may not act
     output logic [N_CARRIERS-1:0] o_hold,
@@ -41,13 +42,14 @@ module tnd_seq_sweep
 );
 
   localparam int WAIT_W = 4;
-  localparam int WALK_W = PLAN_CNT_W + 1;
+  localparam int WALK_W = PLAN_CNT_W + 2;
 
   typedef struct packed {
     logic                  valid;
     logic [CARRIER_W-1:0]  carrier;
     logic [PLAN_IDX_W-1:0] plan_idx;
     logic                  silent;
+    logic                  found;
   } read_t;
 
   typedef struct packed {
@@ -69,6 +71,7 @@ module tnd_seq_sweep
   logic [N_CARRIERS-1:0]                 walk_err;
   logic [N_CARRIERS-1:0][PLAN_CNT_W-1:0] walk_pos;
   logic [N_CARRIERS-1:0]                 walk_more;
+  logic [N_CARRIERS-1:0]                 walk_found;
   logic                                  snapshot;
   logic                                  running;
   logic [ CARRIER_W-1:0]                 carrier;
@@ -111,9 +114,10 @@ module tnd_seq_sweep
 
   // walk positions
   for (genvar c = 0; c < N_CARRIERS; c++) begin : g_walk
-    assign walk_pos[c]  = walk_q[c][WALK_W-1:1];
-    assign walk_more[c] = walk_q[c][0];
-    assign owed[c]      = silent_r[c] || walk_more[c];
+    assign walk_pos[c]   = walk_q[c][WALK_W-1:2];
+    assign walk_more[c]  = walk_q[c][1];
+    assign walk_found[c] = walk_q[c][0];
+    assign owed[c]       = silent_r[c] || walk_more[c];
 
     tnd_tmr_reg #(
         .WIDTH(WALK_W)
@@ -135,20 +139,20 @@ module tnd_seq_sweep
       if (i_walk_we && (i_walk_carrier == CARRIER_W'(c)) && !held_r[c]
           && !(snapshot && owed[c])) begin
         walk_we[c] = 1'b1;
-        walk_d[c]  = {i_walk_pos, i_walk_more};
+        walk_d[c]  = {i_walk_pos, i_walk_more, i_walk_found};
       end
       if (snapshot && silent_r[c]) begin
         walk_we[c] = 1'b1;
-        walk_d[c]  = {PLAN_CNT_W'(0), 1'b1};
+        walk_d[c]  = {PLAN_CNT_W'(0), 2'b10};
       end
     end
     if (start_read) begin
       walk_we[carrier] = 1'b1;
-      walk_d[carrier]  = {walk_pos[carrier] + 1'b1, 1'b1};
+      walk_d[carrier]  = {walk_pos[carrier] + 1'b1, 2'b10};
     end
     if (done_carrier) begin
       walk_we[carrier] = 1'b1;
-      walk_d[carrier]  = {PLAN_CNT_W'(0), 1'b1};
+      walk_d[carrier]  = {PLAN_CNT_W'(0), 2'b10};
     end
   end
 
@@ -196,6 +200,7 @@ module tnd_seq_sweep
     read_nxt.carrier  = carrier;
     read_nxt.plan_idx = o_rd_addr;
     read_nxt.silent   = silent_r[carrier];
+    read_nxt.found    = walk_found[carrier];
   end
 
   tnd_tmr_reg #(
@@ -252,9 +257,10 @@ module tnd_seq_sweep
   assign o_bank_hold_bank = bank_r;
 
   assign o_prot.tmr_err   = |tmr_err || |walk_err;
-  assign o_prot.sbe       = read_r.valid && i_plan_sbe;
-  assign o_prot.dbe       = read_r.valid && i_plan_dbe;
-  assign o_prot.fatal     = read_r.valid && i_plan_dbe;
+  // the entry fetched before the tick was counted by the pipeline
+  assign o_prot.sbe       = read_r.valid && !read_r.found && i_plan_sbe;
+  assign o_prot.dbe       = read_r.valid && !read_r.found && i_plan_dbe;
+  assign o_prot.fatal     = read_r.valid && !read_r.found && i_plan_dbe;
 
 `ifndef SYNTHESIS
   a_no_tick_in_sweep :

@@ -35,7 +35,9 @@ module tnd_seq_walk
     // stage 3
     input  stage3_t     i_p3,
     input  ctx_c_t      i_c_rd,
+    input  logic        i_c_lost,
     input  plan_entry_t i_plan_entry,
+    input  logic        i_plan_sbe,
     input  logic        i_plan_dbe,
     input  logic        i_s3_ctx_dbe,
     output stage4_t     o_p3_nxt,
@@ -172,8 +174,8 @@ module tnd_seq_walk
 
   // a context double-bit error aborts the open capture at the carrier's next sample, because
   // the write of a token is lost when a sample follows it closely; context c tells whether a
-  // capture is open once context a is lost
-  assign ctx_dbe_now = p3.a_lost || (p3.visit && i_s3_ctx_dbe);
+  // capture is open once context a is lost, and context a once context c is lost
+  assign ctx_dbe_now = p3.a_lost || (p3.visit && (i_s3_ctx_dbe || i_c_lost));
   assign held_now    = p3.a.open || i_c_rd.live;
 
   // a disabled visit takes the pending abort too, so the capture it closes keeps cause 6
@@ -219,6 +221,7 @@ module tnd_seq_walk
     p3_nxt.due = p3.sample && p3.a.fetched && !i_hold[p3.carrier]
                && ((p3.a.counter >= p3.a.start) || (p3.a.fcause == FC_CTRL));
     p3_nxt.entry = i_plan_entry;
+    p3_nxt.plan_sbe = i_plan_sbe;
     p3_nxt.plan_dbe = i_plan_dbe;
     p3_nxt.c = i_c_rd;
     p3_nxt.cause = CAUSE_NONE;

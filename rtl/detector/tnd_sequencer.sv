@@ -56,15 +56,13 @@ module tnd_sequencer
     input  det_rsp_t i_det,
     output det_rsp_t o_det,
 
-    output prot_evt_t o_prot,
+    output seq_prot_t o_prot,
     output logic      o_init_done
 );
   localparam int INIT_W = CARRIER_W + 1;
   localparam int A_W = $bits(ctx_a_t);
-  localparam int C_W = $bits(ctx_c_t);
   localparam int S_W = $bits(staging_t);
   localparam int A_CHECK_W = secded_check_w(A_W);
-  localparam int C_CHECK_W = secded_check_w(C_W);
 
   /* verilator lint_off UNUSEDSIGNAL */
   stage2_t p1, p2;
@@ -98,14 +96,13 @@ module tnd_sequencer
   logic        [    CARRIER_W-1:0] a_waddr;
   logic a_sbe, a_dbe;
 
-  logic   [C_W+C_CHECK_W-1:0] c_rd_row;
-  logic   [    C_CHECK_W-1:0] c_wr_check;
-  ctx_c_t                     c_rd;
-  ctx_c_t                     c_wr;
-  logic                       c_we;
-  logic   [    CARRIER_W-1:0] c_waddr;
+  ctx_c_t                 c_rd;
+  ctx_c_t                 c_wr;
+  logic                   c_we;
+  logic   [CARRIER_W-1:0] c_waddr;
+  logic                   c_lost;
   logic c_sbe, c_dbe;
-  logic                     c_rd_en_r;
+  logic own_sbe, own_dbe;
 
   staging_t                 s_rd;
   staging_t                 s_wr;
@@ -119,7 +116,8 @@ module tnd_sequencer
   logic      [     LEN_W-1:0] geo_n_data;
   logic      [     LEN_W-1:0] geo_n_symbols;
 
-  logic                       plan_used;
+  logic                       plan_sbe_new;
+  logic                       walk_found;
   logic                       plan_dbe_new;
   job_req_t                   job_req_nxt;
   job_req_t                   pipe_req;
@@ -139,8 +137,8 @@ module tnd_sequencer
   logic                       s_sbe_used;
   logic                       s_dbe_used;
   logic      [           8:2] pipe_err;
-  prot_evt_t                  prot_nxt;
-  prot_evt_t                  prot_r;
+  seq_prot_t                  prot_nxt;
+  seq_prot_t                  prot_r;
   sample8_t                   data8_r;
 
   out_t out_nxt, out_r;
@@ -250,7 +248,9 @@ module tnd_sequencer
       .o_p2_nxt      (p2_nxt),
       .i_p3          (p3),
       .i_c_rd        (c_rd),
+      .i_c_lost      (c_lost),
       .i_plan_entry  (i_plan_entry),
+      .i_plan_sbe    (i_plan_sbe),
       .i_plan_dbe    (i_plan_dbe),
       .i_s3_ctx_dbe  (i_s3_ctx_dbe),
       .o_p3_nxt      (p3_nxt),
@@ -290,36 +290,21 @@ module tnd_sequencer
   );
 
 
-  // context c: capture parameters and flags, flops
-  tnd_rf2p #(
-      .DEPTH(N_CARRIERS),
-      .WIDTH(C_W + C_CHECK_W),
-      .MACRO("flops")
-  ) u_ctx_c (
-      .i_clk  (i_clk),
-      .i_re   (p2.visit),
-      .i_raddr(p2.carrier),
-      .o_rdata(c_rd_row),
-      .i_we   (c_we),
-      .i_waddr(c_waddr),
-      .i_wdata({c_wr_check, c_wr})
-  );
-
-  tnd_secded_dec #(
-      .DATA_W(C_W)
-  ) u_c_dec (
-      .i_data (c_rd_row[C_W-1:0]),
-      .i_check(c_rd_row[C_W+C_CHECK_W-1:C_W]),
-      .o_data (c_rd),
-      .o_sbe  (c_sbe),
-      .o_dbe  (c_dbe)
-  );
-
-  tnd_secded_enc #(
-      .DATA_W(C_W)
-  ) u_c_enc (
-      .i_data (c_wr),
-      .o_check(c_wr_check)
+  // context c: capture parameters and flags
+  tnd_seq_ctx_c u_ctx_c (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_re     (p2.visit),
+      .i_raddr  (p2.carrier),
+      .o_c      (c_rd),
+      .o_lost   (c_lost),
+      .i_we     (c_we),
+      .i_waddr  (c_waddr),
+      .i_wdata  (c_wr),
+      .o_c_sbe  (c_sbe),
+      .o_c_dbe  (c_dbe),
+      .o_own_sbe(own_sbe),
+      .o_own_dbe(own_dbe)
   );
 
 
@@ -378,6 +363,7 @@ module tnd_sequencer
       .i_walk_carrier  (p8.carrier),
       .i_walk_pos      (a_new.pos),
       .i_walk_more     (a_new.more),
+      .i_walk_found    (walk_found),
       .o_hold          (hold),
       .o_idx_bank      (o_sweep_idx_bank),
       .o_idx_carrier   (o_sweep_idx_carrier),
@@ -499,6 +485,7 @@ module tnd_sequencer
     p7_in.k = p6.k;
     p7_in.closing = p6.closing;
     p7_in.dis_close = p6.dis_close;
+    p7_in.plan_sbe = p6.plan_sbe;
     p7_in.s_stale = s_stale;
     p7_in.fcause = fetch_cause(p6.plan_dbe, p6.invalid || geo_bad_code, p6.unsorted,
                                p6.entry.length < geo_n_symbols);
@@ -609,27 +596,23 @@ module tnd_sequencer
 
   assign data8 = data8_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c_rd_en_r <= 1'b0;
-    end else begin
-      c_rd_en_r <= p2.visit;
-    end
-  end
-
-  // protection events, registered so the decoders stay off the paths into control
-  assign prot_nxt.tmr_err  = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
-                          || sweep_prot.tmr_err;
-  assign plan_used = p3.fetch || p3_nxt.due;
-
-  // a plan double-bit error found at the fetch is not counted again at the act
+  // protection counts, registered so the decoders stay off the paths into control
+  // an entry error found at the fetch is not counted again at the act or by the sweep
+  assign plan_sbe_new = i_plan_sbe && (p3.fetch || (p3_nxt.due && !p3.a.fetch_sbe));
   assign plan_dbe_new = i_plan_dbe && (p3.fetch || (p3_nxt.due && (p3.a.fcause != FC_CTRL)));
-  assign prot_nxt.sbe     = (p2.visit && a_sbe) || (c_rd_en_r && c_sbe) || s_sbe_used
-                          || (plan_used && i_plan_sbe) || sweep_prot.sbe;
-  assign prot_nxt.dbe     = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe) || s_dbe_used
-                          || plan_dbe_new || sweep_prot.dbe;
-  assign prot_nxt.fatal   = (p2.visit && a_dbe) || (c_rd_en_r && c_dbe)
-                          || plan_dbe_new || sweep_prot.fatal;
+  assign walk_found = a_new.fetched && (a_new.fetch_sbe || (a_new.fcause == FC_CTRL));
+
+  always_comb begin
+    prot_nxt = '0;
+    prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
+                     || sweep_prot.tmr_err;
+    prot_nxt.sbe = EVT_W'(p2.visit && a_sbe) + EVT_W'(c_sbe) + EVT_W'(own_sbe) + EVT_W'(s_sbe_used)
+                 + EVT_W'(plan_sbe_new) + EVT_W'(sweep_prot.sbe);
+    prot_nxt.dbe = EVT_W'(p2.visit && a_dbe) + EVT_W'(c_dbe) + EVT_W'(own_dbe) + EVT_W'(s_dbe_used)
+                 + EVT_W'(plan_dbe_new) + EVT_W'(sweep_prot.dbe);
+    prot_nxt.fatal = EVT_W'(p2.visit && a_dbe) + EVT_W'(c_dbe) + EVT_W'(plan_dbe_new)
+                   + EVT_W'(sweep_prot.fatal);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

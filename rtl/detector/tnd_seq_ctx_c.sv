@@ -1,0 +1,140 @@
+module tnd_seq_ctx_c
+  import tnd_pkg::*;
+  import tnd_seq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // stage 2 read, row in stage 3
+    input  logic                   i_re,
+    input  logic   [CARRIER_W-1:0] i_raddr,
+    output ctx_c_t                 o_c,
+    output logic                   o_lost,
+
+    // stage 9 write
+    input logic                   i_we,
+    input logic   [CARRIER_W-1:0] i_waddr,
+    input ctx_c_t                 i_wdata,
+
+    output logic o_c_sbe,
+    output logic o_c_dbe,
+    output logic o_own_sbe,
+    output logic o_own_dbe
+);
+
+  localparam int C_W = $bits(ctx_c_t);
+  localparam int C_CHECK_W = secded_check_w(C_W);
+  localparam int OWN_W = $bits(ctx_own_t);
+  localparam int OWN_CHECK_W = secded_check_w(OWN_W);
+  localparam int ROW_W = C_W + C_CHECK_W + OWN_W + OWN_CHECK_W;
+
+  logic     [      ROW_W-1:0] rd_row;
+  logic     [  C_CHECK_W-1:0] wr_check;
+  logic     [OWN_CHECK_W-1:0] wr_own_check;
+  ctx_own_t                   wr_own;
+  ctx_c_t                     rd_c;
+  ctx_own_t                   rd_own;
+  logic                       c_sbe;
+  logic                       c_dbe;
+  logic                       own_sbe;
+  logic                       own_dbe;
+  logic                       c_rd_en_r;
+
+  // flops, one row per carrier
+  tnd_rf2p #(
+      .DEPTH(N_CARRIERS),
+      .WIDTH(ROW_W),
+      .MACRO("flops")
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_re),
+      .i_raddr(i_raddr),
+      .o_rdata(rd_row),
+      .i_we   (i_we),
+      .i_waddr(i_waddr),
+      .i_wdata({wr_own_check, wr_own, wr_check, i_wdata})
+  );
+
+  // encode
+  assign wr_own = '{
+          job_ok: i_wdata.job_ok,
+          aborted: i_wdata.aborted,
+          det_sent: i_wdata.det_sent,
+          live: i_wdata.live
+      };
+
+  tnd_secded_enc #(
+      .DATA_W(C_W)
+  ) u_enc (
+      .i_data (i_wdata),
+      .o_check(wr_check)
+  );
+
+  tnd_secded_enc #(
+      .DATA_W(OWN_W)
+  ) u_own_enc (
+      .i_data (wr_own),
+      .o_check(wr_own_check)
+  );
+
+  // decode
+  tnd_secded_dec #(
+      .DATA_W(C_W)
+  ) u_dec (
+      .i_data (rd_row[C_W-1:0]),
+      .i_check(rd_row[C_W+:C_CHECK_W]),
+      .o_data (rd_c),
+      .o_sbe  (c_sbe),
+      .o_dbe  (c_dbe)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(OWN_W)
+  ) u_own_dec (
+      .i_data (rd_row[C_W+C_CHECK_W+:OWN_W]),
+      .i_check(rd_row[ROW_W-1-:OWN_CHECK_W]),
+      .o_data (rd_own),
+      .o_sbe  (own_sbe),
+      .o_dbe  (own_dbe)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_rd_en_r <= 1'b0;
+    end else begin
+      c_rd_en_r <= i_re;
+    end
+  end
+
+  // a lost row restarts from the reset row, and the capture keeps what it owns from the
+  // second code, so the abort frees exactly the chain and job the capture holds
+  always_comb begin
+    o_c = rd_c;
+    if (c_dbe) begin
+      o_c = '0;
+      if (!own_dbe) begin
+        o_c.job_ok   = rd_own.job_ok;
+        o_c.aborted  = rd_own.aborted;
+        o_c.det_sent = rd_own.det_sent;
+        o_c.live     = rd_own.live;
+      end
+    end
+  end
+
+  assign o_lost    = c_rd_en_r && c_dbe;
+  assign o_c_sbe   = c_rd_en_r && c_sbe;
+  assign o_c_dbe   = c_rd_en_r && c_dbe;
+  assign o_own_sbe = c_rd_en_r && own_sbe;
+  assign o_own_dbe = c_rd_en_r && own_dbe;
+
+`ifndef SYNTHESIS
+  // the two codes carry the same ownership bits
+  a_own_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                    (c_rd_en_r && !c_sbe && !c_dbe && !own_sbe && !own_dbe)
+                    |-> (rd_own == ctx_own_t
+'{rd_c.job_ok, rd_c.aborted, rd_c.det_sent, rd_c.live}
+  ));
+`endif
+
+endmodule
