@@ -244,11 +244,15 @@ Weaknesses
   context A or C, the sample finds the same error and counts it a second time
   in ``CNT_DBE`` and ``CNT_FATAL``. The outcome of the burst is not changed.
   Only the staging word skips such a read.
-* The sequencer's stage-9 output register holds context C, context S and the
-  staging word in one copy between the stage-8 update and their write, and
-  the write computes new check bits, so an upset there is stored as valid.
-  The stage-8 register of the staging word and the front-end sample data is
-  one copy as well, with the same effect on one staged sample.
+* The stage-8 register of the sequencer's staging word and front-end sample
+  data is one copy, and the staging word's check bits are computed from it,
+  so an upset there changes one staged sample without a flag. The stage-9
+  register writes context C and the staging word with check bits computed in
+  stage 8, so an upset there is found at the next read, but its outputs to
+  the buffer and the correlator (word, link, free, close, snapshot and
+  detection request) are one copy and an upset there reaches them as valid.
+  The encoders of C and the staging word now sit in stage 8, behind the
+  page grant of the same cycle, and the unit has not been synthesized since.
 * The sweep of entries left at a tick holds the snapshot of one tick. A tick
   that comes while it runs is outside the specification and only an
   assertion reports it. The bound of 2,048 cycles is worked out from the

@@ -668,7 +668,13 @@ flags, correlator accumulators and CORDIC registers) is a ``tnd_tmr_reg``, and
 ``o_prot.tmr_err`` is the OR of their disagreement outputs. The sequencer's
 stage records from stage 2 to stage 8 (see Stage records) are voted at every
 stage, and a disagreement also raises ``o_prot.tmr_err``. The staging word and
-the front-end sample data of stage 8 are kept in one copy. Contexts A and C,
+the front-end sample data of stage 8 are kept in one copy. The stage-9
+register holds context C, the staging word and the outputs in one copy, but
+the check bits of C and of the staging word are computed in stage 8 and
+written with the row, and the write enables and the carrier are voted, so an
+upset of the row in stage 9 is found at the next read as an error. This costs
+42 flip-flops (26 check bits in one copy and 8 voted bits in place of 8 single
+ones) and moves the encoders of C and the staging word into stage 8. Contexts A and C,
 the staging word, the plan banks and the request queue carry SECDED codes.
 Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
 Double errors in A, C or the plan (pipeline, sweep or table bus reads) also

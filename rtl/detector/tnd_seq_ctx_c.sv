@@ -11,15 +11,21 @@ module tnd_seq_ctx_c
     output ctx_c_t                 o_c,
     output logic                   o_lost,
 
-    // stage 9 write
+    // code bits of a row, computed in stage 8
+    input  ctx_c_t                i_code_data,
+    output logic   [C_CODE_W-1:0] o_code,
+
+    // stage 9 write, with the code bits of stage 8
     input logic                   i_we,
     input logic   [CARRIER_W-1:0] i_waddr,
     input ctx_c_t                 i_wdata,
+    input logic   [ C_CODE_W-1:0] i_wcode,
 
     output logic o_c_sbe,
     output logic o_c_dbe,
     output logic o_own_sbe,
-    output logic o_own_dbe
+    output logic o_own_dbe,
+    output logic o_tmr_err
 );
 
   localparam int C_W = $bits(ctx_c_t);
@@ -52,21 +58,21 @@ module tnd_seq_ctx_c
       .o_rdata(rd_row),
       .i_we   (i_we),
       .i_waddr(i_waddr),
-      .i_wdata({wr_own_check, wr_own, wr_check, i_wdata})
+      .i_wdata({i_wcode, i_wdata})
   );
 
   // encode
   assign wr_own = '{
-          job_ok: i_wdata.job_ok,
-          aborted: i_wdata.aborted,
-          det_sent: i_wdata.det_sent,
-          live: i_wdata.live
+          job_ok: i_code_data.job_ok,
+          aborted: i_code_data.aborted,
+          det_sent: i_code_data.det_sent,
+          live: i_code_data.live
       };
 
   tnd_secded_enc #(
       .DATA_W(C_W)
   ) u_enc (
-      .i_data (i_wdata),
+      .i_data (i_code_data),
       .o_check(wr_check)
   );
 
@@ -76,6 +82,8 @@ module tnd_seq_ctx_c
       .i_data (wr_own),
       .o_check(wr_own_check)
   );
+
+  assign o_code = {wr_own_check, wr_own, wr_check};
 
   // decode
   tnd_secded_dec #(
@@ -98,13 +106,18 @@ module tnd_seq_ctx_c
       .o_dbe  (own_dbe)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c_rd_en_r <= 1'b0;
-    end else begin
-      c_rd_en_r <= i_re;
-    end
-  end
+  // the read strobe gates the loss and the error reports, so it is voted
+  tnd_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_c_rd_en_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_re),
+      .o_q    (c_rd_en_r),
+      .o_err  (o_tmr_err)
+  );
 
   // a lost row restarts from the reset row, and the capture keeps what it owns from the
   // second code, so the abort frees exactly the chain and job the capture holds

@@ -219,6 +219,24 @@ package tnd_seq_pkg;
     logic [EVT_W-1:0] fatal;
   } seq_prot_t;
 
+  // code bits of the context c row and the staging word, computed in stage 8
+  localparam int C_CODE_W = secded_check_w(
+      $bits(ctx_c_t)
+  ) + $bits(
+      ctx_own_t
+  ) + secded_check_w(
+      $bits(ctx_own_t)
+  );
+  localparam int S_CHECK_W = secded_check_w($bits(staging_t));
+
+  // stage 9 write control, voted
+  typedef struct packed {
+    logic                 c_we;
+    logic                 s_we;
+    logic                 s_err;
+    logic [CARRIER_W-1:0] carrier;
+  } wr_ctl_t;
+
   // registered outputs of stage 9
   typedef struct packed {
     logic                 c_we;

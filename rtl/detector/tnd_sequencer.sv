@@ -101,6 +101,7 @@ module tnd_sequencer
   logic                   c_we;
   logic   [CARRIER_W-1:0] c_waddr;
   logic                   c_lost;
+  logic                   ctx_c_tmr_err;
   logic c_sbe, c_dbe;
   logic own_sbe, own_dbe;
 
@@ -136,12 +137,20 @@ module tnd_sequencer
   logic                       s_stale;
   logic                       s_sbe_used;
   logic                       s_dbe_used;
-  logic      [           8:2] pipe_err;
+  logic      [           9:2] pipe_err;
   seq_prot_t                  prot_nxt;
   seq_prot_t                  prot_r;
   sample8_t                   data8_r;
 
-  out_t out_nxt, out_r;
+  out_t                       out_nxt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  out_t                       out_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wr_ctl_t wr_ctl_nxt, wr_ctl_r;
+  logic [C_CODE_W-1:0] c_code_nxt, c_code_r;
+  logic [S_CHECK_W-1:0] s_check_nxt, s_check_r;
+  logic [C_CODE_W-1:0] c_wcode;
+  logic [S_CHECK_W-1:0] s_wcheck;
   job_req_t job_req_r;
 
   // initialization walk
@@ -292,19 +301,23 @@ module tnd_sequencer
 
   // context c: capture parameters and flags
   tnd_seq_ctx_c u_ctx_c (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_re     (p2.visit),
-      .i_raddr  (p2.carrier),
-      .o_c      (c_rd),
-      .o_lost   (c_lost),
-      .i_we     (c_we),
-      .i_waddr  (c_waddr),
-      .i_wdata  (c_wr),
-      .o_c_sbe  (c_sbe),
-      .o_c_dbe  (c_dbe),
-      .o_own_sbe(own_sbe),
-      .o_own_dbe(own_dbe)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_re       (p2.visit),
+      .i_raddr    (p2.carrier),
+      .o_c        (c_rd),
+      .o_lost     (c_lost),
+      .i_we       (c_we),
+      .i_waddr    (c_waddr),
+      .i_wdata    (c_wr),
+      .i_wcode    (c_wcode),
+      .i_code_data(out_nxt.c),
+      .o_code     (c_code_nxt),
+      .o_c_sbe    (c_sbe),
+      .o_c_dbe    (c_dbe),
+      .o_own_sbe  (own_sbe),
+      .o_own_dbe  (own_dbe),
+      .o_tmr_err  (ctx_c_tmr_err)
   );
 
 
@@ -402,6 +415,9 @@ module tnd_sequencer
       .i_wr_en     (s_we),
       .i_wr_carrier(s_waddr),
       .i_wr_data   (s_wr),
+      .i_wr_check  (s_wcheck),
+      .i_code_data (out_nxt.s),
+      .o_code_check(s_check_nxt),
       .i_ring      (data8.ring),
       .i_insert    (p8.sample),
       .i_ring_pos  (p8.a.ring_pos),
@@ -447,12 +463,16 @@ module tnd_sequencer
   assign o_det_req = out_r.det_req;
   assign o_job_req = job_req_r;
 
-  assign c_we = !init_done || out_r.c_we;
-  assign c_waddr = init_done ? out_r.carrier : init_cnt_r[CARRIER_W-1:0];
+  // the rows take the check bits of stage 8, so an upset of the single-copy data in
+  // stage 9 is found at the next read instead of being stored as valid
+  assign c_we = !init_done || wr_ctl_r.c_we;
+  assign c_waddr = init_done ? wr_ctl_r.carrier : init_cnt_r[CARRIER_W-1:0];
   assign c_wr = init_done ? out_r.c : '0;
-  assign s_we = !init_done || out_r.s_we;
-  assign s_waddr = init_done ? out_r.carrier : init_cnt_r[CARRIER_W-1:0];
+  assign c_wcode = init_done ? c_code_r : '0;
+  assign s_we = !init_done || wr_ctl_r.s_we;
+  assign s_waddr = init_done ? wr_ctl_r.carrier : init_cnt_r[CARRIER_W-1:0];
   assign s_wr = init_done ? out_r.s : '0;
+  assign s_wcheck = init_done ? s_check_r : '0;
 
   // pipeline registers
   // a read that comes before the write-back of an earlier visit that found the error is
@@ -460,7 +480,7 @@ module tnd_sequencer
   assign s_stale = p6.visit
                  && ((p7.visit && (p7.carrier == p6.carrier) && (s_sbe_used || s_dbe_used))
                      || (p8.visit && (p8.carrier == p6.carrier) && (p8.s_sbe || p8.s_dbe))
-                     || (out_r.s_we && (out_r.carrier == p6.carrier) && out_r.s_err));
+                     || (wr_ctl_r.s_we && (wr_ctl_r.carrier == p6.carrier) && wr_ctl_r.s_err));
   assign s_sbe_used = s_sbe && !p7.s_stale;
   assign s_dbe_used = s_dbe && !p7.s_stale;
 
@@ -496,11 +516,33 @@ module tnd_sequencer
     if (!i_rst_n) begin
       out_r     <= '0;
       job_req_r <= '0;
+      c_code_r  <= '0;
+      s_check_r <= '0;
     end else begin
       out_r     <= out_nxt;
       job_req_r <= job_req_nxt;
+      c_code_r  <= c_code_nxt;
+      s_check_r <= s_check_nxt;
     end
   end
+
+  assign wr_ctl_nxt = '{
+          c_we: out_nxt.c_we,
+          s_we: out_nxt.s_we,
+          s_err: out_nxt.s_err,
+          carrier: out_nxt.carrier
+      };
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(wr_ctl_t))
+  ) u_wr_ctl_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (wr_ctl_nxt),
+      .o_q    (wr_ctl_r),
+      .o_err  (pipe_err[9])
+  );
 
   // stage records, voted at every stage
   tnd_tmr_reg #(
@@ -604,7 +646,7 @@ module tnd_sequencer
 
   always_comb begin
     prot_nxt = '0;
-    prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || |pipe_err
+    prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || ctx_c_tmr_err || |pipe_err
                      || sweep_prot.tmr_err;
     prot_nxt.sbe = EVT_W'(p2.visit && a_sbe) + EVT_W'(c_sbe) + EVT_W'(own_sbe) + EVT_W'(s_sbe_used)
                  + EVT_W'(plan_sbe_new) + EVT_W'(sweep_prot.sbe);

@@ -13,10 +13,15 @@ module tnd_staging_ring
     output logic                 o_rd_sbe,
     output logic                 o_rd_dbe,
 
+    // check bits of a word, computed a cycle before its write
+    input  logic [                DATA_W-1:0] i_code_data,
+    output logic [secded_check_w(DATA_W)-1:0] o_code_check,
+
     // write
-    input logic                 i_wr_en,
-    input logic [CARRIER_W-1:0] i_wr_carrier,
-    input logic [   DATA_W-1:0] i_wr_data,
+    input logic                              i_wr_en,
+    input logic [             CARRIER_W-1:0] i_wr_carrier,
+    input logic [                DATA_W-1:0] i_wr_data,
+    input logic [secded_check_w(DATA_W)-1:0] i_wr_check,
 
     // ring insert and word rotation, combinational
     input  logic   [WORD_W-1:0] i_ring,
@@ -32,17 +37,17 @@ module tnd_staging_ring
   localparam int ROW_W = DATA_W + CHECK_W;
   localparam int ENTRY_BITS = 2 * ENTRY_W;
 
-  logic [CHECK_W-1:0] wr_check;
-  logic [  ROW_W-1:0] rd_row;
-  logic               rd_en_r;
-  logic               rd_sbe;
-  logic               rd_dbe;
+
+  logic [ROW_W-1:0] rd_row;
+  logic             rd_en_r;
+  logic             rd_sbe;
+  logic             rd_dbe;
 
   tnd_secded_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .i_data (i_wr_data),
-      .o_check(wr_check)
+      .i_data (i_code_data),
+      .o_check(o_code_check)
   );
 
   tnd_rf2p #(
@@ -56,7 +61,7 @@ module tnd_staging_ring
       .o_rdata(rd_row),
       .i_we   (i_wr_en),
       .i_waddr(i_wr_carrier),
-      .i_wdata({wr_check, i_wr_data})
+      .i_wdata({i_wr_check, i_wr_data})
   );
 
   tnd_secded_dec #(
