@@ -251,8 +251,9 @@ Weaknesses
   stage 8, so an upset there is found at the next read, but its outputs to
   the buffer and the correlator (word, link, free, close, snapshot and
   detection request) are one copy and an upset there reaches them as valid.
-  The encoders of C and the staging word now sit in stage 8, behind the
-  page grant of the same cycle, and the unit has not been synthesized since.
+  The encoders of C and the staging word now sit in stage 8, after the
+  ring insert and the page grant of the same cycle, and the unit has not
+  been synthesized since.
 * The sweep of entries left at a tick holds the snapshot of one tick. A tick
   that comes while it runs is outside the specification and only an
   assertion reports it. The bound of 2,048 cycles is worked out from the

@@ -674,7 +674,10 @@ the check bits of C and of the staging word are computed in stage 8 and
 written with the row, and the write enables and the carrier are voted, so an
 upset of the row in stage 9 is found at the next read as an error. This costs
 42 flip-flops (26 check bits in one copy and 8 voted bits in place of 8 single
-ones) and moves the encoders of C and the staging word into stage 8. Contexts A and C,
+ones) and moves the encoders of C and the staging word into stage 8. The
+pages granted in stage 8 are encoded apart and added to the word's check bits,
+because the code is linear, so the grant does not pass through the whole
+encoder. Contexts A and C,
 the staging word, the plan banks and the request queue carry SECDED codes.
 Corrected errors pulse ``o_prot.sbe`` and double errors ``o_prot.dbe``.
 Double errors in A, C or the plan (pipeline, sweep or table bus reads) also

@@ -142,12 +142,18 @@ module tnd_seq_ctx_c
 
 `ifndef SYNTHESIS
   // the two codes carry the same ownership bits
+  ctx_own_t own_of_c;
+
+  assign own_of_c = '{
+          job_ok: rd_c.job_ok,
+          aborted: rd_c.aborted,
+          det_sent: rd_c.det_sent,
+          live: rd_c.live
+      };
+
   a_own_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                    (c_rd_en_r && !c_sbe && !c_dbe && !own_sbe && !own_dbe)
-                    |-> (rd_own == ctx_own_t
-'{rd_c.job_ok, rd_c.aborted, rd_c.det_sent, rd_c.live}
-  ));
+                    (c_rd_en_r && !c_sbe && !c_dbe && !own_sbe && !own_dbe) |-> (rd_own == own_of_c));
 `endif
 
 endmodule

@@ -151,6 +151,10 @@ module tnd_sequencer
   logic [S_CHECK_W-1:0] s_check_nxt, s_check_r;
   logic [C_CODE_W-1:0] c_wcode;
   logic [S_CHECK_W-1:0] s_wcheck;
+  staging_t s_code_base;
+  staging_t s_code_delta;
+  logic [S_CHECK_W-1:0] s_check_base;
+  logic [S_CHECK_W-1:0] s_check_delta;
   job_req_t job_req_r;
 
   // initialization walk
@@ -416,8 +420,8 @@ module tnd_sequencer
       .i_wr_carrier(s_waddr),
       .i_wr_data   (s_wr),
       .i_wr_check  (s_wcheck),
-      .i_code_data (out_nxt.s),
-      .o_code_check(s_check_nxt),
+      .i_code_data (s_code_base),
+      .o_code_check(s_check_base),
       .i_ring      (data8.ring),
       .i_insert    (p8.sample),
       .i_ring_pos  (p8.a.ring_pos),
@@ -525,6 +529,26 @@ module tnd_sequencer
       s_check_r <= s_check_nxt;
     end
   end
+
+  // the code is linear, so the pages granted in this cycle are encoded apart to keep the
+  // grant off the long path through the word's encoder
+  always_comb begin
+    s_code_base         = out_nxt.s;
+    s_code_base.s.head  = p8.s.head;
+    s_code_base.s.cur   = p8.s.cur;
+    s_code_delta        = '0;
+    s_code_delta.s.head = out_nxt.s.s.head ^ p8.s.head;
+    s_code_delta.s.cur  = out_nxt.s.s.cur ^ p8.s.cur;
+  end
+
+  tnd_secded_enc #(
+      .DATA_W($bits(staging_t))
+  ) u_s_delta_enc (
+      .i_data (s_code_delta),
+      .o_check(s_check_delta)
+  );
+
+  assign s_check_nxt = s_check_base ^ s_check_delta;
 
   assign wr_ctl_nxt = '{
           c_we: out_nxt.c_we,
@@ -638,12 +662,12 @@ module tnd_sequencer
 
   assign data8 = data8_r;
 
-  // protection counts, registered so the decoders stay off the paths into control
   // an entry error found at the fetch is not counted again at the act or by the sweep
   assign plan_sbe_new = i_plan_sbe && (p3.fetch || (p3_nxt.due && !p3.a.fetch_sbe));
   assign plan_dbe_new = i_plan_dbe && (p3.fetch || (p3_nxt.due && (p3.a.fcause != FC_CTRL)));
   assign walk_found = a_new.fetched && (a_new.fetch_sbe || (a_new.fcause == FC_CTRL));
 
+  // protection counts, registered so the decoders stay off the paths into control
   always_comb begin
     prot_nxt = '0;
     prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || ctx_c_tmr_err || |pipe_err

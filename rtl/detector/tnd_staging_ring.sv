@@ -37,7 +37,6 @@ module tnd_staging_ring
   localparam int ROW_W = DATA_W + CHECK_W;
   localparam int ENTRY_BITS = 2 * ENTRY_W;
 
-
   logic [ROW_W-1:0] rd_row;
   logic             rd_en_r;
   logic             rd_sbe;
