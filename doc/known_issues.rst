@@ -240,10 +240,10 @@ Weaknesses
   no job to close, and software must reset the block.
 * A sample that follows a scrub token of its carrier within eight cycles
   reads the carrier's contexts before the token writes them back. When the
-  token found a double-bit error in the ingress or notch context or in
-  context A or C, the sample finds the same error and counts it a second time
-  in ``CNT_DBE`` and ``CNT_FATAL``. The outcome of the burst is not changed.
-  Only the staging word skips such a read.
+  token found an error in the ingress or notch context or in context A or C,
+  the sample finds the same error and counts it a second time (in
+  ``CNT_SBE``, or in ``CNT_DBE`` and ``CNT_FATAL``). The outcome of the burst
+  is not changed. Only the staging word skips such a read.
 * The stage-8 register of the sequencer's staging word and front-end sample
   data is one copy, and the staging word's check bits are computed from it,
   so an upset there changes one staged sample without a flag. The stage-9
@@ -400,7 +400,7 @@ Weaknesses
   recovery, codeword assembly and egress have one counting source each.
   The pending counts saturate (15 in the correlator, 255 in the others), so
   more errors than that within a few cycles would lose the surplus. No test
-  finds more than one error of a kind in one cycle of the burst detector.
+  was written for the burst detector's pending counts.
 * Some errors still count more than once: a double-bit error in a sample word
   read by both the UW correlator and timing recovery, a double-bit error that
   the scrubber finds in a buffer word, page link or job row and a reader
