@@ -741,3 +741,10 @@ both copies of request 34. The testbench checks that every request other than
 not detected and come before the result of request 1, that request 2 is
 answered with ``lost`` and ``dbe``, that queued results keep their order, and
 that the pulses number exactly 2 single, 5 double and 2 fatal errors.
+
+``make unit-seq_ctx_c`` writes random context C rows through the write port
+with the check bits of the unflipped row and 0 to 4 bits of the row flipped,
+as an upset of the stage-9 register would leave them, and reads each row
+back. It checks the corrected row, the lost row (reset row with job_ok,
+aborted, det_sent and live from the second code, or the reset row when both
+codes are lost) and the exact number of error pulses and losses.
