@@ -235,8 +235,9 @@ Weaknesses
 
 * A double-bit error in the sequencer's context C restarts the row and aborts
   the open capture with the job and pages that the row's second code says it
-  owns. No test plants an error in context C, so this path has not run in
-  simulation. Double-bit errors in both codes of one row leave the capture with
+  owns. ``make unit-seq_ctx_c`` checks the row rules of ``tnd_seq_ctx_c``,
+  but no top-level test plants an error in context C, so the abort of a
+  capture after a lost row has not run in simulation. Double-bit errors in both codes of one row leave the capture with
   no job to close, and software must reset the block.
 * A sample that follows a scrub token of its carrier within eight cycles
   reads the carrier's contexts before the token writes them back. When the
