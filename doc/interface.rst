@@ -559,10 +559,6 @@ buffer free                  the free is dropped, and its pages are reclaimed wh
 job table event              the job of the entry's key word is dropped with one header of cause 6 and  yes
                              ``dbe``
 job table event key word     the event is applied as stored                                             no
-timing recovery read tag     the response goes with ``dbe`` set to the lane the stored tag names, and   yes
-                             that lane's burst carries ``dbe``
-timing recovery word tag     the symbol word is written to the stored address and counted for the       yes
-                             stored lane
 UW correlator request word   no buffer read, and the burst of the tag word's job ends with one dropped   yes
                              header of cause 6 and ``dbe``
 UW correlator request tag    the request is served from its request word, no header flag                no
@@ -585,6 +581,16 @@ decoded with ``dbe`` set. A link request with a double-bit error is answered
 as a broken link, and the burst ends with exactly one dropped header of cause
 6 with ``dbe`` set, as for a page link error below. Either request error
 counts once in ``CNT_DBE`` and once in ``CNT_FATAL``.
+
+Timing recovery keeps its read tags (lane, link flag and word slot) and the
+lane and address of every queued symbol word in triplicated queues. An upset
+there is masked and repaired like one in any state flip-flop and counts once
+in ``CNT_TMR``, and so are two bits flipped in one copy of a word. A response
+therefore always reaches the lane that asked for it, and a symbol word always
+goes to its own lane's page. The symbols of the queue have no code (four
+words). Sample
+words and links come back from the buffer with their own ``sbe`` and
+``dbe``, and a link read with ``dbe`` ends the burst as described below.
 
 Codeword assembly keeps ``first``, ``last``, job, code and ``n_bits`` of its
 two queued LLR beats in a triplicated queue beside the LLRs, which have no
@@ -611,10 +617,8 @@ request with a double-bit error in one copy is answered from the other with
 the request queue holds 32 requests. Double-bit errors in both words of one
 request leave no job to answer (see Fatal errors).
 
-After a fatal tag error of timing recovery the bursts in flight may be
-corrupt, and a lane can wait for a response that went elsewhere, so software
-should reset the block (see Fatal errors). The queues of the buffer and the
-correlator recover by themselves.
+The queues of timing recovery, the buffer and the correlator recover by
+themselves.
 A double-bit error in a page link read by timing recovery ends the sample
 chain at that page. The burst is aborted with one dropped header of cause 6
 and its symbol pages are freed. The pages behind the broken link cannot be
@@ -874,10 +878,6 @@ order queue link                            the jobs behind the link never leave
                                             later bursts are dropped with cause 2 or lose their    block
                                             header (``CNT_LOST``)
 drop run record                             its headers carry ``dbe``                              by itself
-timing recovery read tag                    response given to the lane the stored tag names, so    software resets the
-                                            the lane that asked can wait for ever                  block
-timing recovery word tag                    symbol word written to the stored address, which may   software resets the
-                                            belong to another burst                                block
 decoder settings memory                     codeword decoded with fixed settings, one header of    by itself
                                             cause 6 and ``dbe`` without payload
 ==========================================  =====================================================  ========================

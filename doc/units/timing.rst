@@ -46,7 +46,7 @@ o_link_wr            out  pulse: link of a symbol page behind the previous one
 o_page_free          out  pulse: free a sample page or the end of a sample chain
 o_rsp                out  pulse: job result
 i_tbus / o_tbus_rsp  in   table bus, table ``TBL_BIAS``
-o_prot               out  TMR disagreement, bias table and queue SECDED pulses, fatal
+o_prot               out  TMR disagreement, bias table SECDED pulses, fatal always 0
 o_init_done          out  1 from the first cycle after reset
 ===================  ===  ====================================================
 
@@ -456,13 +456,13 @@ drops the burst and frees its symbol chain from ``head`` to ``tail``. Word
 and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
 buffer counts its own SECDED events and raises the fatal status for a link.
 
-The read tags (16 x 4) and the lane and address of each symbol word
-(4 x 14) are held in ``tnd_ecc_fifo`` queues. A single-bit error is
-corrected and pulsed on ``o_prot.sbe``. A tag with a double-bit error is
-followed as stored and its response reaches the lane with ``dbe`` set. A
-symbol word whose lane and address have a double-bit error is written as
-stored. Both pulse ``o_prot.dbe`` and ``o_prot.fatal``, because the word may
-have reached the wrong lane or address.
+The read tags (16 x 4 bits: lane, link flag, word slot) and the lane and
+address of each queued symbol word (4 x 14 bits) are held in
+``tnd_tmr_fifo`` queues, whose words are triplicated and voted. An upset in
+one copy is masked and repaired in the next cycle and shows only on
+``o_prot.tmr_err``, so a response always reaches the lane that asked and a
+symbol word always goes to its own lane's page. The unit raises no
+``o_prot.fatal`` of its own.
 
 Reset and protection
 --------------------
@@ -470,7 +470,8 @@ Reset and protection
 Reset clears every lane to idle, the pipeline valid bits, the port registers
 and the bias table. ``o_job_ready`` is 0 during reset, and ``o_init_done`` is
 1 from the first cycle after it. Lane state, position, loop filter, page
-queues, issue slot, arbiter pointer and port registers are ``tnd_tmr_reg``.
+queues, issue slot, arbiter pointer, port registers, read tags and symbol
+word destinations are ``tnd_tmr_reg``.
 The sample words, symbol words and pipeline data are plain flops. Disagreements
 of all voters are ORed into ``o_prot.tmr_err``.
 
@@ -483,8 +484,9 @@ The unit has 18 multipliers wider than 8 x 8: three per interpolant
 products L x u (13 x 11) and Q x s (12 x 11), shared by the two notches. The
 product of the two gain codes is 8 x 8 bits. The constant factors of the Farrow
 coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
-bits of symbol words, 2,104 bits of write queue and 13,568 bits of bias table
-in flops, and no RAM macro. Each lane's triplicated state includes the 27-bit
+bits of symbol words, 2,048 bits of write queue data and 13,568 bits of bias
+table in flops, and no RAM macro. The read tags (64 bits) and the write queue
+destinations (56 bits) are held in three copies. Each lane's triplicated state includes the 27-bit
 displacement and the 30-bit offset sum.
 
 Synthesized alone with the ASAP7 flow (slow corner, before placement), before

@@ -15,8 +15,8 @@
   // the entry array of each queue as the injector names it
   function automatic string queue_array(input int q);
     case (q)
-      Q_TR_TAG:  return "u_timing_recovery.u_tag_queue.u_fifo.mem";
-      Q_TR_DEST: return "u_timing_recovery.u_word_dest.u_fifo.mem";
+      Q_TR_TAG:  return "u_timing_recovery.u_tag_queue.g_word";
+      Q_TR_DEST: return "u_timing_recovery.u_word_dest.g_word";
       Q_CR_TAG:  return "u_reader.u_tags.u_fifo.mem";
       Q_CR_SYM:  return "u_carrier_recovery.u_output.u_symbols.u_fifo.mem";
       Q_UW_REQ:  return "u_uw_correlator.u_queue.u_fifo.mem";
@@ -32,12 +32,12 @@
   function automatic void queue_state(input int q, output int count, output int head);
     case (q)
       Q_TR_TAG: begin
-        count = int'(u_dut.u_timing_recovery.u_tag_queue.u_fifo.count_r);
-        head  = int'(u_dut.u_timing_recovery.u_tag_queue.u_fifo.rd_ptr_r);
+        count = int'(u_dut.u_timing_recovery.u_tag_queue.ptr_r.count);
+        head  = int'(u_dut.u_timing_recovery.u_tag_queue.ptr_r.rd_ptr);
       end
       Q_TR_DEST: begin
-        count = int'(u_dut.u_timing_recovery.u_word_dest.u_fifo.count_r);
-        head  = int'(u_dut.u_timing_recovery.u_word_dest.u_fifo.rd_ptr_r);
+        count = int'(u_dut.u_timing_recovery.u_word_dest.ptr_r.count);
+        head  = int'(u_dut.u_timing_recovery.u_word_dest.ptr_r.rd_ptr);
       end
       Q_CR_TAG: begin
         count = int'(u_dut.u_carrier_recovery.u_reader.u_tags.ptr_r.count);
@@ -72,6 +72,17 @@
         head  = int'(u_dut.u_burst_buffer.u_port.u_wq_addr.u_fifo.rd_ptr_r);
       end
     endcase
+  endfunction
+
+  // one copy of one word of a triplicated queue, as a register vector
+  function automatic string queue_copy_path(input int q, input int word, input int copy);
+    string name;
+    int    n;
+    name = $sformatf("%s[%0d].u_word.g_copy[%0d].u_copy.q_r", queue_array(q), word, copy);
+    n    = tb_find_memories("q_r");
+    for (int k = 0; k < n; k++) if (has_text(tb_memory_path(k), name)) return tb_memory_path(k);
+    error($sformatf("no queue copy %s", name));
+    return "";
   endfunction
 
   function automatic string queue_path(input int q);
@@ -194,7 +205,6 @@
         wait (u_chan.playing === 1'b1);
         find_memories();
         fork
-          plant_queue_sbe(Q_TR_TAG, Q_TR_DEST, 2, planted);
           plant_queue_sbe(Q_CR_SYM, Q_CR_SYM, 2, planted);
           plant_queue_sbe(Q_UW_REQ, Q_UW_REQ, 2, planted);
           plant_queue_sbe(Q_RD_DET, Q_WR_ADDR, 2, planted);
@@ -217,8 +227,9 @@
     total = rin_planted;
     $display("  rin stores: %0d single-bit errors planted", rin_planted);
     foreach (planted[q]) begin
-      // the carrier recovery tags are triplicated and have no code
-      if (q == Q_CR_TAG) continue;
+      // the read tags and word destinations of timing and carrier recovery are
+      // triplicated and have no code
+      if (q == Q_CR_TAG || q == Q_TR_TAG || q == Q_TR_DEST) continue;
       $display("  %s: %0d single-bit errors planted", queue_array(q), planted[q]);
       check(planted[q] == 2, $sformatf("%s held data %0d times, expected 2", queue_array(q),
                                        planted[q]));
@@ -252,9 +263,11 @@
   endfunction
 
   // one double-bit error in each queue class during the multi-carrier case, each on a burst of
-  // its own: a timing recovery tag (tag class, fatal), a carrier recovery symbol and a decoder
-  // rin store group (data class) and a word read request of carrier recovery (request class, fatal);
-  // the four bursts alone carry dbe, the others match the C model
+  // its own: a carrier recovery symbol and a decoder rin store group (data class) and a word
+  // read request of carrier recovery (request class, fatal), and the two lane bits of a timing
+  // recovery tag flipped in one copy (tag class, masked by the vote); the three
+  // bursts of the coded queues alone carry dbe, the others, the tag's burst among them, decode
+  // and match the C model
   task automatic test_queue_dbe();
     int          victim[4];
     int          head;
@@ -266,6 +279,7 @@
     logic [31:0] fatal;
     logic [31:0] sbe;
     logic [31:0] irq_status;
+    logic [31:0] tmr;
     int          n_flagged;
     foreach (victim[k]) victim[k] = -1;
     u_sb.model_mem_flags = 1'b0;
@@ -278,14 +292,15 @@
         for (int c = 0; c < N_CARRIERS; c++)
           for (int k = 0; k < u_sb.exp_q[c].size(); k++) u_sb.exp_q[c][k].dbe = -1;
 
-        // tag class: the lane named by the head tag
-        path = queue_path(Q_TR_TAG);
+        // tag class: both lane bits of the head tag in copy 0
         wait_queue_word(Q_TR_TAG, 400_000, head);
         if (head >= 0) begin
           int lane;
-          lane = tb_get_bit(path, head, 3) * 2 + tb_get_bit(path, head, 2);
+          lane = int'(u_dut.u_timing_recovery.tag_out[3:2]);
           victim[0] = queue_lane_burst[lane];
-          plant_queue_dbe(Q_TR_TAG, head);
+          if (tb_flip_vector_bit(queue_copy_path(Q_TR_TAG, head, 0), 3) != 0
+              || tb_flip_vector_bit(queue_copy_path(Q_TR_TAG, head, 0), 2) != 0)
+            error("cannot flip the timing recovery tag copies");
           wait_queue_pop(Q_TR_TAG, head);
         end
 
@@ -353,8 +368,9 @@
       id = 1000 + int'(h[k].carrier) * 100;
       if (seen.exists(int'(h[k].carrier))) id += seen[int'(h[k].carrier)];
       seen[int'(h[k].carrier)] = id % 100 + 1;
-      hit = (id == victim[0]) || (id == victim[1]) || (id == victim[2]) || (id == victim[3]);
-      check(h[k].dbe === hit, $sformatf("burst %0d: dbe %b, planted on it %b", id, h[k].dbe, hit));
+      hit = (id == victim[1]) || (id == victim[2]) || (id == victim[3]);
+      check(h[k].dbe === hit, $sformatf("burst %0d: dbe %b, coded queue error planted on it %b", id,
+                                        h[k].dbe, hit));
       check(h[k].status != ST_DROPPED, $sformatf("burst %0d dropped", id));
       if (!hit)
         check(h[k].status == ST_DECODED, $sformatf("burst %0d status %0d, expected decoded", id,
@@ -364,13 +380,16 @@
     u_apb.read(A_CNT_DBE, dbe);
     u_apb.read(A_CNT_FATAL, fatal);
     u_apb.read(A_CNT_SBE, sbe);
+    u_apb.read(A_CNT_TMR, tmr);
     u_apb.read(A_IRQ_STATUS, irq_status);
-    check(dbe == 32'd4, $sformatf("CNT_DBE %0d after four double-bit errors", dbe));
-    check(fatal == 32'd2, $sformatf("CNT_FATAL %0d after one tag error and one read request error", fatal));
+    check(dbe == 32'd3, $sformatf("CNT_DBE %0d after three double-bit errors in coded queues", dbe));
+    check(fatal == 32'd1, $sformatf("CNT_FATAL %0d after one read request error", fatal));
     check(sbe == 32'd0, $sformatf("CNT_SBE %0d", sbe));
+    check(tmr == 32'd1, $sformatf("CNT_TMR %0d after two bits of one tag copy", tmr));
     check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
           $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
-    $display("  %0d headers with dbe, CNT_DBE %0d, CNT_FATAL %0d", n_flagged, dbe, fatal);
+    $display("  %0d headers with dbe, CNT_DBE %0d, CNT_FATAL %0d, CNT_TMR %0d", n_flagged, dbe, fatal,
+             tmr);
   endtask
 
   initial begin

@@ -247,7 +247,6 @@ module tnd_timing_recovery
   end
 
   logic rsp_slot;
-  logic rsp_dbe;
 
   // lanes
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -292,7 +291,7 @@ module tnd_timing_recovery
         .i_rsp_data  (i_rd.data),
         .i_rsp_next  (i_rd.next),
         .i_rsp_sbe   (i_rd.sbe),
-        .i_rsp_dbe   (rsp_dbe),
+        .i_rsp_dbe   (i_rd.dbe),
         .o_page_want (lane_page_want[l]),
         .o_page_first(lane_page_first[l]),
         .o_page_tail (lane_page_tail[l]),
@@ -309,8 +308,9 @@ module tnd_timing_recovery
     );
   end
 
-  // symbol word queue to the buffer; the lane and address carry a code of
-  // their own, the symbols none
+  // symbol word queue to the buffer
+  // the lane and address are kept in three copies, so no upset can send a word to
+  // another lane or page; the symbols have no code
   logic [DEST_W-1:0] wq_dest;
   logic [WORD_W-1:0] wq_word;
   logic [LANE_W-1:0] wq_lane;
@@ -319,9 +319,8 @@ module tnd_timing_recovery
   logic              wq_dest_err;
   logic              wq_dest_empty;
   logic              wq_dest_full;
-  logic              wq_dest_sbe;
-  logic              wq_dest_dbe;
   logic [       2:0] wq_count;
+  logic [       2:0] wq_dest_count;
 
   assign wq_pop = !wq_empty && i_wr_ready;
 
@@ -341,20 +340,20 @@ module tnd_timing_recovery
       .o_tmr_err(wq_err)
   );
 
-  tnd_ecc_fifo #(
+  tnd_tmr_fifo #(
       .WIDTH(DEST_W),
       .DEPTH(4)
   ) u_word_dest (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_clear  (1'b0),
       .i_push   (adv && out_complete),
       .i_data   ({sym_lane, lane_push_addr[sym_lane]}),
       .i_pop    (wq_pop),
       .o_data   (wq_dest),
       .o_empty  (wq_dest_empty),
       .o_full   (wq_dest_full),
-      .o_sbe    (wq_dest_sbe),
-      .o_dbe    (wq_dest_dbe),
+      .o_count  (wq_dest_count),
       .o_tmr_err(wq_dest_err)
   );
 
@@ -365,18 +364,16 @@ module tnd_timing_recovery
   assign o_wr.data  = wq_word;
 
   // sample and link reads, tagged in request order
+  // tags are kept in three copies, so a response always reaches the lane that asked
   logic              rd_load;
   logic [LANE_W-1:0] rd_lane;
   logic [ TAG_W-1:0] tag_out;
   logic              tag_empty;
   logic              tag_full;
+  logic [       4:0] tag_count;
   logic              tag_err;
-  logic              tag_sbe;
-  logic              tag_dbe;
   logic [LANE_W-1:0] rsp_lane;
   logic              rsp_is_link;
-  logic              queue_sbe_r;
-  logic              queue_dbe_r;
 
   assign rd_lane = pick(lane_rd_want, rr_r);
   assign rd_load = (!rd_r.valid || i_rd_ready) && (|lane_rd_want) && !tag_full;
@@ -394,38 +391,24 @@ module tnd_timing_recovery
 
   assign o_rd = rd_r;
 
-  tnd_ecc_fifo #(
+  tnd_tmr_fifo #(
       .WIDTH(TAG_W),
       .DEPTH(16)
   ) u_tag_queue (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_clear  (1'b0),
       .i_push   (rd_load),
       .i_data   ({rd_lane, lane_rd_link[rd_lane], lane_rd_slot[rd_lane]}),
       .i_pop    (i_rd.valid),
       .o_data   (tag_out),
       .o_empty  (tag_empty),
       .o_full   (tag_full),
-      .o_sbe    (tag_sbe),
-      .o_dbe    (tag_dbe),
+      .o_count  (tag_count),
       .o_tmr_err(tag_err)
   );
 
-  // a tag with a double-bit error is followed as read, the lane flags its
-  // burst, and the error is fatal since the word may have reached another
-  // lane; a symbol word's lane and address are treated the same way
   assign {rsp_lane, rsp_is_link, rsp_slot} = tag_out;
-  assign rsp_dbe = i_rd.dbe || tag_dbe;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_sbe_r <= 1'b0;
-      queue_dbe_r <= 1'b0;
-    end else begin
-      queue_sbe_r <= (i_rd.valid && tag_sbe) || (wq_pop && wq_dest_sbe);
-      queue_dbe_r <= (i_rd.valid && tag_dbe) || (wq_pop && wq_dest_dbe);
-    end
-  end
   assign rsp_word = (i_rd.valid && !rsp_is_link) ? lane_bit(rsp_lane) : '0;
   assign rsp_link = (i_rd.valid && rsp_is_link) ? lane_bit(rsp_lane) : '0;
 
@@ -463,9 +446,8 @@ module tnd_timing_recovery
   assign o_page_free = port_r.page_free;
   assign o_rsp       = port_r.rsp;
 
-  // the queue count is not needed, and the table raises no fatal error of its own
   logic unused_ok;
-  assign unused_ok      = ^{wq_count, start_prot.fatal, accept, idle_lane};
+  assign unused_ok      = ^{wq_count, wq_dest_count, tag_count, accept, idle_lane};
 
   // protection
   assign tmr_err[0]     = datapath_err;
@@ -474,9 +456,9 @@ module tnd_timing_recovery
   assign tmr_err[7]     = |lane_tmr_err;
 
   assign o_prot.tmr_err = (|tmr_err) || start_prot.tmr_err;
-  assign o_prot.sbe     = start_prot.sbe || queue_sbe_r;
-  assign o_prot.dbe     = start_prot.dbe || queue_dbe_r;
-  assign o_prot.fatal   = queue_dbe_r;
+  assign o_prot.sbe     = start_prot.sbe;
+  assign o_prot.dbe     = start_prot.dbe;
+  assign o_prot.fatal   = start_prot.fatal;
   assign o_init_done    = init_r;
 
 `ifndef SYNTHESIS
@@ -491,7 +473,7 @@ module tnd_timing_recovery
     end else begin
       if (accept) held_r[i_job.head] <= 1'b1;
       if (accept) tail_r[i_job.tail] <= 1'b1;
-      if (i_rd.valid && rsp_is_link && !rsp_dbe) held_r[i_rd.next] <= 1'b1;
+      if (i_rd.valid && rsp_is_link && !i_rd.dbe) held_r[i_rd.next] <= 1'b1;
       if (o_page_free.valid) held_r[o_page_free.head] <= 1'b0;
       if (o_page_free.valid) tail_r[o_page_free.tail] <= 1'b0;
     end
@@ -508,7 +490,7 @@ module tnd_timing_recovery
         && !held_r[o_page_free.tail]);
   a_link_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd.valid && rsp_is_link && !rsp_dbe |-> !held_r[i_rd.next]);
+    i_rd.valid && rsp_is_link && !i_rd.dbe |-> !held_r[i_rd.next]);
   a_head_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !held_r[i_job.head]);
 
