@@ -178,9 +178,9 @@ burst detector       UW correlator spill requests     4      12 + 6          SEC
 burst buffer         read requests, one a client      3 x 2  13 + 6          SECDED
 burst buffer         symbol write address             2      12 + 6          SECDED
 burst buffer         symbol write data                2      512 + 11        SECDED
-timing recovery      read tags                        16     4 + 4           SECDED
+timing recovery      read tags                        16     4               TMR
 timing recovery      symbol words to the buffer       4      512             none
-timing recovery      lane and address of those words  4      14 + 6          SECDED
+timing recovery      lane and address of those words  4      14              TMR
 carrier recovery     read tags                        8      12              TMR
 carrier recovery     returned words                   4      512             none
 carrier recovery     entry range of those words       4      10              TMR
@@ -199,10 +199,13 @@ queue, carries SECDED or is triplicated, and all the SECDED queues but the Rin
 store are ``tnd_ecc_fifo`` instances. The carrier recovery tags, word ranges and symbol
 flags and the framing fields of the assembly beats are triplicated because a
 double-bit error there would leave the unit unable to tell which cursor, word
-or symbol ends a burst. The symbol write queue of the buffer port keeps
-the address and the data under codes of their own, so a data word with a
-double-bit error is still written to its own address, with two check bits
-inverted, and its reader sees the error. The carrier recovery symbol queue
+or symbol ends a burst. The timing recovery tags and the lane and address of
+its symbol words are triplicated for the same reason, because a tag or
+address read with a double-bit error could send a response to the wrong lane
+or a symbol word to a page of another burst. The symbol write queue of the
+buffer port keeps the address and the data under codes of their own, so a
+data word with a double-bit error is still written to its own address, with
+two check bits inverted, and its reader sees the error. The carrier recovery symbol queue
 holds four words, but its words reach the decoder with no code after them,
 so it is protected as well. The sequencer's line tag delay is a shift
 register of three stages that moves every cycle and is treated as pipeline

@@ -179,7 +179,10 @@ Targets not measured
   placement with +403.3 ps and held 185,860 cells, 6,075 flip-flops in
   copies and 17,341 outside them. The 46-bit bias table with its quadratic
   interpolation and the shared job-start datapath came later and have not
-  been synthesized.
+  been synthesized, nor have the triplicated read tags and symbol word
+  destinations. Counted from the RTL, these hold 360 flip-flops in copies in
+  place of 210 outside them (the SECDED queue words and two event flags), and
+  the pointers are unchanged.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -455,18 +458,22 @@ Weaknesses
   holds beats and their ``dbe`` flag without a code. Neither is a request
   or tag queue, and neither was changed.
 * No test plants an error in the triplicated queues of carrier recovery or
-  codeword assembly. ``top-queue_sbe`` no longer plants in carrier
-  recovery's read tags, which have no code since they were triplicated.
-* A double-bit error in a read tag of timing recovery, the lane
-  and address of a timing recovery symbol word or a buffer symbol write
-  address is fatal, and the unit goes on with the word
-  as stored or drops it. If the error changed the lane, the link bit or
-  the job, a unit can stall or return pages it does not own until the block
-  is reset. ``top-queue_dbe`` flips check bits only, so the stored data stay
-  right and only the reporting is tested. ``top-queue_dbe_data`` flips data
-  bits of a carrier recovery symbol and a word read request. The
-  ``top-qdata_`` tests flip data bits of the other queues, but not of the
-  tags of timing recovery, after which the specification asks for a reset.
+  codeword assembly. ``top-queue_sbe`` no longer plants in the read tags of
+  carrier and timing recovery or in timing recovery's symbol word
+  destinations, which have no code since they were triplicated.
+  ``top-queue_dbe`` flips two bits of one copy of a timing recovery tag
+  word, and ``top-tmr_units`` upsets random copies of every unit. The
+  changed ``top-queue_dbe`` has not been run. Its first form, which flipped
+  one lane bit in each of two copies, stopped on ``a_masked`` (below), and
+  the top testbench was not built again before the landing.
+* A double-bit error in a buffer symbol write address is fatal, and the
+  write is dropped, so its burst is decoded from the word's earlier content
+  without a flag (``top-qdata_wr_addr``). Timing recovery's read tags and
+  the lane and address of its symbol words are triplicated. As in any
+  triplicated register, upsets in two copies of one word within a cycle are
+  outside what the voter masks (the simulation assertion ``a_masked`` of
+  ``tnd_tmr_reg`` fires), and when they hit the same bit the vote follows
+  them, so a response or a word can then go to the wrong lane or page.
 * A double-bit error in a queued buffer read request is answered through the
   word path and counted as fatal. If the request was a link read, timing or
   carrier recovery takes the response as a broken link and drops the burst
@@ -523,9 +530,8 @@ Weaknesses
   of the second or third word a queue takes, at bits 0 and 1 unless the test
   names others, so the field they hit (lane, link flag, job or address)
   follows the queue's word layout rather than a choice of the test. Errors
-  in the key words of the link write and event queues alone, in timing
-  recovery's tags and in the buffer port's symbol write data have no
-  top-level test, and ``top-qdata_wr_addr`` compares the records after its
+  in the key words of the link write and event queues alone and in the
+  buffer port's symbol write data have no top-level test, and ``top-qdata_wr_addr`` compares the records after its
   error with the plan and the terminal model's payload only, because the
   burst that loses the word carries no flag.
 * The C model takes job grants and buffer-full aborts from the detector's

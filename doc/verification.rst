@@ -459,18 +459,20 @@ buffer_dbe           the multi_carrier case with a double-bit error planted in t
                      dbe, CNT_DBE = 1 (carrier recovery reads the word once) and CNT_FATAL 0
 queue_sbe            the multi_carrier case with two single-bit errors planted, one at a time, in
                      the head word of each SECDED queue but the UW spill queue while it holds
-                     data (timing and carrier recovery tags, timing recovery symbol word lane
-                     and address, carrier recovery symbols, UW requests, the three read-request
+                     data (carrier recovery symbols, UW requests, the three read-request
                      queues, buffer symbol write data and address), and one in the rin store
                      of each of engines 0 and 1 right after a load: every record equal to the
-                     C model with no sbe or dbe flag, CNT_SBE equal to the 22 planted errors,
+                     C model with no sbe or dbe flag, CNT_SBE equal to the 16 planted errors,
                      CNT_DBE and CNT_FATAL 0
 queue_dbe            the multi_carrier case with two check bits flipped in a head word of the
-                     timing recovery tag queue, of the carrier recovery symbol queue and of
-                     carrier recovery's read-request queue, and in a rin store group of
-                     engine 1 after its load, each on a burst of its own: those four headers
-                     alone carry dbe and none is dropped, the other four match the C model,
-                     CNT_DBE = 4, CNT_FATAL = 1 (the tag), IRQ_STATUS.DBE and FATAL set
+                     carrier recovery symbol queue and of carrier recovery's read-request
+                     queue and in a rin store group of engine 1 after its load, and the two
+                     lane bits of the head word of timing recovery's tag queue flipped in
+                     copy 0, each on a burst of its own: the
+                     three headers of the coded queues alone carry dbe and none is dropped,
+                     the other five (the tag's burst among them) decode and match the C
+                     model, CNT_DBE = 3, CNT_FATAL = 1 (the request), CNT_TMR = 1,
+                     IRQ_STATUS.DBE and FATAL set
 queue_dbe_data       the multi_carrier case with two data bits flipped in a head word of the
                      carrier recovery symbol queue (one bit of I and one of Q) and in a word
                      read request of carrier recovery (the two lowest address bits), each on a
@@ -1057,9 +1059,9 @@ Not yet tested
   only. Which geometry a code entry read with a double-bit error gives is not
   specified, so the hit burst is held to its flags and status, not to a
   predicted record.
-* Double-bit errors in the data bits of timing recovery's read tags and
-  symbol word tags, after which the specification asks software to reset the
-  block, and in the symbol write data queue of the buffer port. The
+* Two upsets of the same bit in two copies of a word of timing recovery's
+  read tags or symbol word destinations, which the vote cannot mask, and
+  double-bit errors in the symbol write data queue of the buffer port. The
   qdata tests plant one error each in the first words a queue takes after a
   short wait, not in a chosen field, so the lane, link flag, job and address
   bits are hit only where the test names them.
