@@ -468,11 +468,10 @@ queue_dbe            the multi_carrier case with two check bits flipped in a hea
                      carrier recovery symbol queue and of carrier recovery's read-request
                      queue and in a rin store group of engine 1 after its load, and the two
                      lane bits of the head word of timing recovery's tag queue flipped in
-                     copy 0, each on a burst of its own: the
-                     three headers of the coded queues alone carry dbe and none is dropped,
-                     the other five (the tag's burst among them) decode and match the C
-                     model, CNT_DBE = 3, CNT_FATAL = 1 (the request), CNT_TMR = 1,
-                     IRQ_STATUS.DBE and FATAL set
+                     copy 0, each on a burst of its own: the three headers of the coded
+                     queues alone carry dbe and none is dropped, the other five (the tag's
+                     burst among them) decode and match the C model, CNT_DBE = 3,
+                     CNT_FATAL = 1 (the request), CNT_TMR = 1, IRQ_STATUS.DBE and FATAL set
 queue_dbe_data       the multi_carrier case with two data bits flipped in a head word of the
                      carrier recovery symbol queue (one bit of I and one of Q) and in a word
                      read request of carrier recovery (the two lowest address bits), each on a

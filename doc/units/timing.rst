@@ -486,8 +486,8 @@ product of the two gain codes is 8 x 8 bits. The constant factors of the Farrow
 coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
 bits of symbol words, 2,048 bits of write queue data and 13,568 bits of bias
 table in flops, and no RAM macro. The read tags (64 bits) and the write queue
-destinations (56 bits) are held in three copies. Each lane's triplicated state includes the 27-bit
-displacement and the 30-bit offset sum.
+destinations (56 bits) are held in three copies. Each lane's triplicated
+state includes the 27-bit displacement and the 30-bit offset sum.
 
 Synthesized alone with the ASAP7 flow (slow corner, before placement), before
 the offset average and the bias interpolation were added, the unit had about
