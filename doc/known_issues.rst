@@ -48,14 +48,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        but the standard error (0.0036 to 0.0059) is not a third of it. The
        cause is that of top-timing_bias_b. The +-0.24, +-0.25 and +-0.26
        points run in ``make test``.
-   * - top-qdata_uw_req
-     - A double-bit error in the data bits of a waiting UW correlator
-       request word. The design drops the hit burst with one header of
-       cause 6 and ``dbe`` and counts ``CNT_DBE`` and ``CNT_FATAL`` once, as
-       ``doc/interface.rst`` asks, but the C model is not told of the
-       planted error (Weaknesses), so the scoreboard's check of the unit
-       boundary expects the detection report at least 81 cycles after the
-       request, where the lost answer comes 2 cycles after it.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
@@ -268,10 +260,11 @@ Weaknesses
   the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
   walk's start. Whether timing and carrier recovery keep it at the top level
   has not been checked.
-* The C model is told only of errors planted in the plan banks and the
-  carrier configuration. In the tests that plant errors elsewhere (buffer
-  words, links, job table, LLR and extrinsic RAM, payload FIFO, contexts,
-  staging word, queues) a record with ``dbe`` is compared with the model on
+* The C model is told only of errors planted in the plan banks, the
+  carrier configuration and the UW correlator's request and tag words. In
+  the tests that plant errors elsewhere (buffer words, links, job table, LLR
+  and extrinsic RAM, payload FIFO, contexts, staging word, other queues) a
+  record with ``dbe`` is compared with the model on
   its plan fields only, a detection report with ``dbe`` on its carrier, job
   and order only, and ``sbe``, ``dbe`` and ``lost`` are not compared.
 * An entry fetched with a double-bit error is dropped at the carrier's next
@@ -478,12 +471,11 @@ Weaknesses
   rate. Only the unit testbench (``make unit-uw_correlator``) fills it and
   plants errors in its words.
 * ``top-qdata_uw_req`` and ``top-qdata_uw_tag`` plant data-bit errors in
-  one UW correlator request word and one tag word under traffic.
-  ``top-qdata_uw_tag`` passes, and ``top-qdata_uw_req`` is a known failure
-  of the scoreboard (see Failing tests). The C model
-  does not read ``lost``, so it would expect a not-detected header with
-  ``dbe`` where the design drops the burst with cause 6, and the hit record,
-  which carries ``dbe``, is compared with it on its plan fields only.
+  one UW correlator request word and one tag word under traffic. The model
+  places the error on its detection request that left the sequencer one
+  cycle before the queue wrote the word, which holds because the queue takes
+  a request in the cycle after the sequencer sends it. No test plants an
+  error in both words of one request or in a spilled request.
 * The stage records of ingress and the AGC hold only context in flight and
   were kept. In the notch bank the records of stages 3 to 8 no longer carry
   the engage fields, which travel in their own record, but they still carry
@@ -546,7 +538,8 @@ Weaknesses
   The tests that fill the job table (stall_jobs, order_random) require
   ``CNT_LOST`` = 0.
 * The unit-boundary comparison is off in the tests that plant memory errors
-  the model is not told of (scrub_repair, buffer_dbe and the ``sbe_`` and ``dbe_``
+  the model is not told of (scrub_repair, buffer_dbe, the ``qdata_`` tests
+  other than ``qdata_uw_req`` and ``qdata_uw_tag``, and the ``sbe_`` and ``dbe_``
   tests of other memories than the plan banks and the carrier
   configuration), because the corrupt data changes the values after it.
   Those tests compare records only.

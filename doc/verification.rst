@@ -115,13 +115,21 @@ Line                            Event
 ``j CYCLE C B P SLOT D G J``    job request of carrier C, bank B, plan index P, slot in hex, drop D,
                                 grant G and job J
 ``c CYCLE J A CAUSE``           capture close of job J with aborted flag A and cause
-``d CYCLE C J DET O F S E``     detection report of carrier C and job J: detected flag, offset, coarse
-                                frequency (decimal), sbe and dbe
+``d CYCLE C J DET O F S E L``   detection report of carrier C and job J: detected flag, offset, coarse
+                                frequency (decimal), sbe, dbe and lost (a trace without L reads 0)
 ``m CYCLE ON``                  the scoreboard's ``model_mem_flags`` switch changed to ON
-``e CYCLE MEM WORD BITS``       the testbench planted a BITS-bit error in WORD of memory MEM (0 plan
-                                banks, word bank x 256 + entry; 1 carrier configuration, word bank x 32
-                                + carrier), seen by reads from CYCLE on
+``e CYCLE MEM WORD BITS``       the testbench planted a BITS-bit error in WORD of memory MEM in CYCLE
+                                (table below)
 ==============================  =======================================================================
+
+===  ====================================  ================================================
+MEM  Memory                                WORD
+===  ====================================  ================================================
+0    plan banks                            bank x 256 + entry
+1    carrier configuration                 bank x 32 + carrier
+2    UW correlator request word            queue slot (the request written in CYCLE)
+3    UW correlator tag word                queue slot (the request written in CYCLE)
+===  ====================================  ================================================
 
 Whether a window open gets a job, and whether a capture runs out of pages,
 depends on decoder timing and switch backpressure, which a transaction-level
@@ -161,8 +169,11 @@ design is paired with the oldest waiting request of its carrier and job. Its
 detected flag, offset and coarse frequency must equal the model's, it must come
 at least 81 cycles after the request (the correlator streams the 160 entries
 two a cycle after the first word arrives), and with ``model_mem_flags`` set its
-``sbe`` and ``dbe`` must be clear. With the switch clear, a report with ``dbe``
-is held to its carrier, job and order only. Results leave in request order, so a report
+``sbe``, ``dbe`` and ``lost`` must be clear. With the switch clear, a report with ``dbe``
+is held to its carrier, job and order only. The report of a request whose
+request word has a planted double-bit error must carry detected = 0, zero
+offset and coarse frequency, ``lost`` and ``dbe``, and it may come in any cycle
+after the request, because the correlator answers it without buffer reads. Results leave in request order, so a report
 that passes an older waiting request is accepted only if that request's capture
 then closes with a cause (buffer full, disabled, control memory), whose abort
 cancels the result. A report after its job's close with a cause, a report
@@ -185,6 +196,14 @@ in flight included) drops the beat, closes the open capture at a visit two
 cycles later, as a disabled carrier would be closed, with cause 6 and ``dbe``,
 and reads as zero from then on. A table write of the word clears the error. A
 single-bit error in these memories is corrected and sets no header flag.
+
+The testbench tells the model of errors in the UW correlator's request and
+tag words in the same way. The error is placed on the model's detection
+request that left the sequencer one cycle before the word was written. A
+double-bit error in the request word turns that request's answer into the
+lost one above, and the burst's header becomes a drop of cause 6 with
+``dbe`` (figures zero, gain and notch state kept). An error in a tag word, or
+a single-bit error in a request word, changes no record.
 
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
@@ -211,9 +230,9 @@ and counted as resource drops. The test_traffic cases require none. The
 compared only while the scoreboard's ``model_mem_flags`` switch is set, which
 a test that injects memory errors clears. With the switch clear, a record that carries ``dbe`` is compared on
 its plan fields only, because the corrupt data shapes every figure after it.
-The tests that plant errors in the plan banks or the carrier configuration,
-which the model follows, set the switch again, so every record is compared in
-full, the hit burst included (apart from the plan fields of a broken plan
+The tests that plant errors in the plan banks, the carrier configuration or
+the UW correlator's words (``qdata_uw_req``, ``qdata_uw_tag``), which the
+model follows, set the switch again, so every record is compared in full, the hit burst included (apart from the plan fields of a broken plan
 entry, above).
 
 Unit boundaries

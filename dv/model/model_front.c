@@ -268,6 +268,16 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
     return;
   }
 
+  /* a lost answer frees the chain as for a burst not detected, and the header is the drop's */
+  if (tnd_m_sink_det_lost(sink, car->job)) {
+    burst->status = STATUS_DROPPED;
+    burst->cause = CAUSE_CONTROL;
+    burst->dbe = 1;
+    burst->detected = burst->offset = burst->coarse_freq = 0;
+    finish_capture(car, sink);
+    return;
+  }
+
   tnd_m_uw_detect(burst->ent_i, burst->ent_q, burst->set.uw_bits, burst->set.uw_threshold, &burst->detected,
                   &burst->offset, &burst->coarse_freq, NULL, NULL);
   burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;

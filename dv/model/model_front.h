@@ -87,6 +87,9 @@ void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst
 void tnd_m_sink_det_settings(tnd_m_sink_t *sink, const tnd_m_burst_t *burst);
 void tnd_m_sink_det_close(tnd_m_sink_t *sink, int job, int64_t cycle, int cause);
 
+/* 1 when the job's last detection request was lost to a request word error */
+int tnd_m_sink_det_lost(tnd_m_sink_t *sink, int job);
+
 
 void tnd_m_front_reset(tnd_m_front_t *front);
 

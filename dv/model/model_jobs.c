@@ -88,7 +88,38 @@ void tnd_m_facts_det_request(tnd_m_facts_t *facts, int64_t cycle, int carrier, i
   memcpy(request->ent_q, ent_q, TND_M_DET_WINDOW);
   request->waiting = 1;
   request->closed = 0;
+  request->lost = 0;
+  facts->det_lost[job] = 0;
   if (facts->det_state[job] != TND_M_DET_PASSED) facts->det_state[job] = TND_M_DET_NONE;
+
+  /* an error planted before the model ran this far */
+  for (int k = 0; k < facts->n_uw_faults; k++) {
+    if (facts->uw_fault[k] != cycle + TND_M_UW_QUEUE_WRITE) continue;
+    request->lost = 1;
+    facts->det_lost[job] = 1;
+    facts->uw_fault[k] = facts->uw_fault[--facts->n_uw_faults];
+    break;
+  }
+}
+
+void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle) {
+  if (!facts->follow) return;
+  for (int k = 0; k < facts->det_count; k++) {
+    tnd_m_det_request_t *request = det_at(facts, k);
+    if (!request->waiting || request->cycle + TND_M_UW_QUEUE_WRITE != cycle) continue;
+    request->lost = 1;
+    facts->det_lost[request->job] = 1;
+    return;
+  }
+  if (facts->n_uw_faults == TND_M_UW_FAULTS) {
+    mismatch(facts, "more than %d planted request word errors without a model request", TND_M_UW_FAULTS);
+    return;
+  }
+  facts->uw_fault[facts->n_uw_faults++] = cycle;
+}
+
+int tnd_m_facts_det_lost(const tnd_m_facts_t *facts, int job) {
+  return job >= 0 && facts->det_lost[job & (TND_M_JOBS - 1)];
 }
 
 void tnd_m_facts_det_settings(tnd_m_facts_t *facts, int job, int threshold, const uint64_t uw_bits[2]) {
@@ -123,8 +154,24 @@ static void det_pass(tnd_m_facts_t *facts, tnd_m_det_request_t *request) {
 }
 
 static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request, int64_t cycle, int detected,
-                        int offset, int coarse_freq, int sbe, int dbe) {
+                        int offset, int coarse_freq, int sbe, int dbe, int lost) {
   int model_detected, model_offset, model_freq;
+
+  /* a broken request word is answered in its turn without buffer reads, so no latency bound holds */
+  if (request->lost) {
+    if (detected || offset || coarse_freq || !lost || !dbe || sbe)
+      mismatch(facts,
+               "carrier %d: model detection report for plan %d bank %d job %d lost to a request word error, design "
+               "detected %d offset %d coarse_freq %d sbe %d dbe %d lost %d in cycle %" PRId64,
+               request->carrier, request->plan_idx, request->bank, request->job, detected, offset, coarse_freq, sbe,
+               dbe, lost, cycle);
+    return;
+  }
+  if (lost)
+    mismatch(facts,
+             "carrier %d: design detection report for plan %d bank %d job %d lost in cycle %" PRId64
+             ", no request word error was planted",
+             request->carrier, request->plan_idx, request->bank, request->job, cycle);
   tnd_m_uw_detect(request->ent_i, request->ent_q, request->uw_bits, request->threshold, &model_detected,
                   &model_offset, &model_freq, NULL, NULL);
   if (cycle < request->cycle + TND_M_DET_LATENCY)
@@ -150,7 +197,7 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
 /* results leave the correlator in request order, so the design's report pairs with the oldest waiting request
    of its job, and every older waiting request has been cancelled */
 static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
-                     int coarse_freq, int sbe, int dbe) {
+                     int coarse_freq, int sbe, int dbe, int lost) {
   /* the design's close of the job may be seen before the model has run it; a close from before the job's
      last grant belongs to an earlier capture */
   const tnd_m_close_fact_t *close = &facts->close[job];
@@ -186,7 +233,7 @@ static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, 
   for (int k = 0; k < found; k++)
     if (det_at(facts, k)->waiting) det_pass(facts, det_at(facts, k));
   tnd_m_det_request_t *request = det_at(facts, found);
-  det_compare(facts, request, cycle, detected, offset, coarse_freq, sbe, dbe);
+  det_compare(facts, request, cycle, detected, offset, coarse_freq, sbe, dbe, lost);
   request->waiting = 0;
   facts->det_state[job] = TND_M_DET_REPORTED;
   facts->paired++;
@@ -211,11 +258,11 @@ void tnd_m_facts_det_close(tnd_m_facts_t *facts, int job, int64_t cycle, int cau
 }
 
 void tnd_m_facts_report(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
-                        int coarse_freq, int sbe, int dbe) {
+                        int coarse_freq, int sbe, int dbe, int lost) {
   carrier &= 31;
   job &= TND_M_JOBS - 1;
   facts->reports++;
-  if (facts->follow) det_pair(facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe);
+  if (facts->follow) det_pair(facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe, lost);
   if (facts->report_count[carrier] == TND_M_REPORTS) {
     mismatch(facts, "carrier %d: more than %d detection reports ahead of the model", carrier, TND_M_REPORTS);
     return;
@@ -328,6 +375,16 @@ void tnd_m_facts_finish(tnd_m_facts_t *facts, int64_t before) {
       mismatch(facts, "job %d: design close in cycle %" PRId64 " has no model close", j, facts->close[j].cycle);
       facts->close[j].valid = 0;
     }
+
+  for (int k = 0; k < facts->n_uw_faults;) {
+    if (facts->uw_fault[k] >= before) {
+      k++;
+      continue;
+    }
+    mismatch(facts, "request word error planted in cycle %" PRId64 " matches no model detection request",
+             facts->uw_fault[k]);
+    facts->uw_fault[k] = facts->uw_fault[--facts->n_uw_faults];
+  }
 
   /* a capture that closed without an abort has had its report */
   for (int k = 0; k < facts->det_count; k++) {

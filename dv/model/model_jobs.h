@@ -10,6 +10,7 @@
 #define TND_M_REPORTS 64
 #define TND_M_DET_REQUESTS 128
 #define TND_M_DET_WINDOW 160
+#define TND_M_UW_FAULTS 16
 
 /* one job request and its answer, seen in the request's stage-7 cycle */
 typedef struct {
@@ -35,7 +36,7 @@ typedef struct {
   int threshold;
   uint64_t uw_bits[2];
   int8_t ent_i[TND_M_DET_WINDOW], ent_q[TND_M_DET_WINDOW];
-  int waiting, closed;
+  int waiting, closed, lost;
 } tnd_m_det_request_t;
 
 /* what became of a job's last request once it left the queue */
@@ -56,7 +57,12 @@ typedef struct {
   int det_head, det_count;
   tnd_m_det_request_t det_left[TND_M_JOBS];
   int det_state[TND_M_JOBS];
+  int det_lost[TND_M_JOBS];
   int mem_flags_off;
+
+  /* planted request word errors not yet matched with a model request, by the cycle of the queue write */
+  int64_t uw_fault[TND_M_UW_FAULTS];
+  int n_uw_faults;
 
   int64_t grants, refusals, reports, closes, paired;
   int errors, reported;
@@ -73,7 +79,7 @@ void tnd_m_facts_reset(tnd_m_facts_t *facts);
 void tnd_m_facts_job(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank, int plan_idx, int drop, int gnt,
                      int job);
 void tnd_m_facts_report(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
-                        int coarse_freq, int sbe, int dbe);
+                        int coarse_freq, int sbe, int dbe, int lost);
 void tnd_m_facts_close(tnd_m_facts_t *facts, int64_t cycle, int job, int aborted, int cause);
 
 /* the request the model makes in stage 7 against the one the design made; returns the grant */
@@ -103,6 +109,15 @@ void tnd_m_facts_det_settings(tnd_m_facts_t *facts, int job, int threshold, cons
 
 /* the close of a job as the model paired it; a close with a cause cancels a report still due */
 void tnd_m_facts_det_close(tnd_m_facts_t *facts, int job, int64_t cycle, int cause);
+
+/* the request word leaves the sequencer's stage-8 register and is written to the correlator queue this many
+   cycles later */
+#define TND_M_UW_QUEUE_WRITE 1
+
+/* a double-bit error planted in the request word the correlator queue wrote in the given cycle; that request is
+   answered without reads as lost and not detected, and its burst is dropped with cause 6 and dbe */
+void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle);
+int tnd_m_facts_det_lost(const tnd_m_facts_t *facts, int job);
 
 /* with memory flags off (tests that plant errors the model does not know) a report's sbe and dbe are not
    compared, and a report with dbe is held to its carrier, job and order only */

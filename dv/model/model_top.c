@@ -529,6 +529,10 @@ void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word
   model->stats.faults++;
   if (memory == TND_M_FAULT_PLAN) at = &model->plan_fault[(word >> 8) & 1][word & 255];
   if (memory == TND_M_FAULT_CCFG) at = &model->ccfg_fault[(word >> 5) & 1][word & 31];
+  if (memory == TND_M_FAULT_UW_REQ || memory == TND_M_FAULT_UW_TAG) {
+    if (memory == TND_M_FAULT_UW_REQ && n_bits == 2) tnd_m_facts_uw_fault(&model->facts, cycle);
+    return;
+  }
   if (!at) model->stats.faults_unknown++;
   if (at && n_bits == 2 && cycle < *at) *at = cycle;
 }
@@ -579,6 +583,8 @@ void tnd_m_sink_det_settings(tnd_m_sink_t *model, const tnd_m_burst_t *burst) {
 void tnd_m_sink_det_close(tnd_m_sink_t *model, int job, int64_t cycle, int cause) {
   tnd_m_facts_det_close(&model->facts, job, cycle, cause);
 }
+
+int tnd_m_sink_det_lost(tnd_m_sink_t *model, int job) { return tnd_m_facts_det_lost(&model->facts, job); }
 
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier) {
   tnd_m_model_sync(model);
@@ -638,8 +644,9 @@ void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause) {
   tnd_m_probe_close(job, aborted);
 }
 
-void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe) {
-  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe,
+                   int lost) {
+  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe, lost);
   tnd_m_probe_report(job, detected);
 }
 

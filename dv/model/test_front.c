@@ -122,7 +122,7 @@ static void give_facts(bench_t *b) {
     if (f->kind == FACT_JOB) tnd_m_facts_job(facts, f->cycle, f->carrier, 1, f->plan_idx, 0, f->gnt, f->job);
     if (f->kind == FACT_CLOSE) tnd_m_facts_close(facts, f->cycle, f->job, f->cause != 0, f->cause);
     if (f->kind == FACT_REPORT)
-      tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected, f->offset, f->coarse_freq, 0, 0);
+      tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected, f->offset, f->coarse_freq, 0, 0, 0);
   }
 }
 

@@ -122,10 +122,12 @@ void tnd_model_advance(int64_t cycle);
 void tnd_model_follow(int on);
 void tnd_model_job(int64_t cycle, int carrier, int bank, int plan_idx, int slot, int drop, int gnt, int job);
 void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause);
-void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe,
+                   int lost);
 
 /* DPI: whether reports' memory-error flags are compared, and an error the testbench planted (memory 0 plan,
-   word bank x 256 + entry; memory 1 carrier configuration, word bank x 32 + carrier) */
+   word bank x 256 + entry; memory 1 carrier configuration, word bank x 32 + carrier; memory 2 and 3 the UW
+   correlator's request and tag word written in that cycle) */
 void tnd_model_mem_flags(int on);
 void tnd_model_fault(int64_t cycle, int memory, int word, int n_bits);
 int tnd_model_boundary_errors(void);

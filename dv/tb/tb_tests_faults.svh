@@ -376,9 +376,9 @@
     path = fault_arrays[array].path;
     for (int b = 0; b < 2; b++) begin
       if (has_text(path, "u_plan_store") && has_text(path, $sformatf("g_bank[%0d]", b)))
-        u_model_mon.note_fault(0, 256 * b + word, n_bits);
+        u_model_mon.note_fault(FAULT_MODEL_PLAN, 256 * b + word, n_bits);
       if (has_text(path, "u_ccfg_ram") && has_text(path, $sformatf("g_ccfg[%0d]", b)))
-        u_model_mon.note_fault(1, 32 * b + word, n_bits);
+        u_model_mon.note_fault(FAULT_MODEL_CCFG, 32 * b + word, n_bits);
     end
   endfunction
 

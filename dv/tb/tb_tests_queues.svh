@@ -497,6 +497,7 @@
     int    fatal;
     bit    zero_figures;
     bit    model_off;
+    int    model_memory;
   } qdata_case_t;
 
   // the arrays of one queue class: each path holds every part
@@ -542,6 +543,7 @@
         end
         flip_mem_bit(paths[k], w, q.flip_lo);
         flip_mem_bit(paths[k], w, q.flip_hi);
+        if (q.model_memory >= 0) u_model_mon.note_fault(q.model_memory, w, 2);
         path = paths[k];
         word = w;
       end
@@ -563,7 +565,7 @@
   // arrays, the two data bits, a bit the word must hold, and the outcome of each test
   function automatic bit qdata_case(input string name, output qdata_case_t q, output string parts[$]);
     q = '{flip_lo: 0, flip_hi: 1, need_bit: -1, need_value: 0, skip: 1, n_dropped: 0,
-          n_flagged: 0, n_failed: 0, fatal: 1, zero_figures: 0, model_off: 0};
+          n_flagged: 0, n_failed: 0, fatal: 1, zero_figures: 0, model_off: 0, model_memory: -1};
     parts.delete();
     case (name)
       // link read of timing recovery, two address bits: answered with dbe, burst dropped
@@ -603,12 +605,14 @@
         parts = '{"u_uw_correlator.u_queue.u_fifo.mem"};
         q.skip = 2;
         q.n_dropped = 1;
+        q.model_memory = FAULT_MODEL_UW_REQ;
       end
       // detection tag word: served from the request word, counted only
       "qdata_uw_tag": begin
         parts = '{"u_uw_correlator.u_tag.u_fifo.mem"};
         q.skip = 2;
         q.fatal = 0;
+        q.model_memory = FAULT_MODEL_UW_TAG;
       end
       // a link write of the capture side: the link is written with an uncorrectable code, and the
       // burst whose chain holds it is dropped when timing recovery reads it
@@ -653,7 +657,10 @@
     logic [31:0] dropped;
     void'(qdata_case(name, q, parts));
     word = -1;
-    u_sb.model_mem_flags = 1'b0;
+
+    // the model is told of errors in the correlator's words, so those tests compare every record in
+    // full and the unit boundaries too
+    u_sb.model_mem_flags = q.model_memory >= 0;
     fork
       test_traffic("multi_carrier", 1'b0);
       begin

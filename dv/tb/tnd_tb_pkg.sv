@@ -62,4 +62,10 @@ package tnd_tb_pkg;
     string       name;
   endclass
 
+  // memories of planted errors as the C model numbers them
+  localparam int FAULT_MODEL_PLAN = 0;
+  localparam int FAULT_MODEL_CCFG = 1;
+  localparam int FAULT_MODEL_UW_REQ = 2;
+  localparam int FAULT_MODEL_UW_TAG = 3;
+
 endpackage
