@@ -130,9 +130,13 @@ Checks not yet in CI
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table, whose words are read more than once, an
   error that is never read can be hidden by an earlier one read again. The
-  LLR memory now counts each error once (``doc/interface.rst``, Error
-  counts of the back end and control), but the ``sbe_llr`` test has not been
-  changed to an exact count.
+  context and staging tests (``top-sbe_ingress_ctx``, ``top-sbe_notch_ctx``,
+  ``top-sbe_seq_ctx``, ``top-sbe_staging``) require ``CNT_SBE`` to equal the
+  number of errors read, because the visit that reads such a word writes it
+  back. The LLR memory now counts each error once (``doc/interface.rst``,
+  Error counts of the back end and control), but the ``sbe_llr`` test has
+  not been changed to an exact count, and the other ``sbe_`` tests still
+  accept a higher count.
 * ``.ci/run`` runs ``make coverage`` instead of ``make test``, and every row
   of ``make mutants``. On a clean clone of commit b8834b6 it took 33.8
   minutes on 8 cores (187.4 processor minutes of user time). Lint, elab, the
@@ -260,13 +264,17 @@ Weaknesses
   the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
   walk's start. Whether timing and carrier recovery keep it at the top level
   has not been checked.
-* The C model is told only of errors planted in the plan banks, the
-  carrier configuration and the UW correlator's request and tag words. In
-  the tests that plant errors elsewhere (buffer words, links, job table, LLR
-  and extrinsic RAM, payload FIFO, contexts, staging word, other queues) a
-  record with ``dbe`` is compared with the model on
-  its plan fields only, a detection report with ``dbe`` on its carrier, job
-  and order only, and ``sbe``, ``dbe`` and ``lost`` are not compared.
+* The C model is told of errors planted in the plan banks, the carrier
+  configuration, the UW correlator's request and tag words, the front-end
+  contexts and the staging word, but not of those in buffer words, links,
+  the job table, the LLR and extrinsic RAM, the payload FIFO and the other
+  queues. In the tests of those memories, and in ``top-dbe_staging``, whose
+  corrupt samples the model does not follow, a record with ``dbe`` is
+  compared with the model on its plan fields only, a detection report with
+  ``dbe`` on its carrier, job and order only, and ``sbe``, ``dbe`` and
+  ``lost`` are not compared. The model does not follow the reset row a
+  context restarts from after a double-bit error, so the ``dbe_`` context
+  tests plant the error in the last burst of a carrier.
 * An entry fetched with a double-bit error is dropped at the carrier's next
   sample, and the model pairs that drop request by cycle. The header's
   modulation, code and uw may come from the broken word, whose bit layout the
@@ -281,14 +289,13 @@ Weaknesses
   token cancelled for a sample in flight also reads the word, and the model
   counts that read as finding the error. The specification does not say
   whether such a read finds it.
-* In ``top-dbe_ingress_ctx``, ``top-dbe_notch_ctx``, ``top-dbe_seq_ctx`` and
-  ``top-dbe_seq_ctx_early`` the model is not told of the context error, so
-  the hit burst is held only to the specification (one dropped header of
-  cause 6 with ``dbe`` and its plan index), and its job request and close are
-  left out of the comparison with the model's. In ``top-dbe_ctx_disable`` the
-  two hit records are compared on their plan fields only, and the carrier
-  whose ingress context was reset is not enabled again, because the model
-  would not know its reset context.
+* In ``top-dbe_seq_ctx_early`` the hit burst is still held only to the
+  specification (one dropped header of cause 6 with ``dbe`` and its plan
+  index), and its job request and close are left out of the comparison with
+  the model's, although the model is now told of the error. In
+  ``top-dbe_ctx_disable`` the two hit records are compared on their plan
+  fields only, and the carrier whose ingress context was reset is not
+  enabled again, because the model would not know its reset context.
 * A double-bit error in a job-table row found between the capture's close
   and timing recovery's result (a late detection result, or the dispatch
   read of timing or carrier recovery) leaves the row's chain unknown, and
@@ -539,9 +546,9 @@ Weaknesses
   ``CNT_LOST`` = 0.
 * The unit-boundary comparison is off in the tests that plant memory errors
   the model is not told of (scrub_repair, buffer_dbe, the ``qdata_`` tests
-  other than ``qdata_uw_req`` and ``qdata_uw_tag``, and the ``sbe_`` and ``dbe_``
-  tests of other memories than the plan banks and the carrier
-  configuration), because the corrupt data changes the values after it.
-  Those tests compare records only.
+  other than ``qdata_uw_req`` and ``qdata_uw_tag``, ``top-dbe_staging`` and
+  the ``sbe_`` and ``dbe_`` tests of the buffer words, links, job table, LLR
+  and extrinsic RAM, payload FIFO and decoder settings), because the corrupt
+  data changes the values after it. Those tests compare records only.
 * Buffer sample entries hold I in the upper byte and symbol entries hold I in
   the lower byte. Both are documented, but the two formats differ.

@@ -129,6 +129,10 @@ MEM  Memory                                WORD
 1    carrier configuration                 bank x 32 + carrier
 2    UW correlator request word            queue slot (the request written in CYCLE)
 3    UW correlator tag word                queue slot (the request written in CYCLE)
+4    ingress context                       carrier
+5    notch context                         carrier
+6    sequencer context A                   carrier
+7    staging word                          carrier
 ===  ====================================  ================================================
 
 Whether a window open gets a job, and whether a capture runs out of pages,
@@ -197,13 +201,22 @@ cycles later, as a disabled carrier would be closed, with cause 6 and ``dbe``,
 and reads as zero from then on. A table write of the word clears the error. A
 single-bit error in these memories is corrected and sets no header flag.
 
-The testbench tells the model of errors in the UW correlator's request and
-tag words in the same way. The error is placed on the model's detection
-request that left the sequencer one cycle before the word was written. A
-double-bit error in the request word turns that request's answer into the
-lost one above, and the burst's header becomes a drop of cause 6 with
-``dbe`` (figures zero, gain and notch state kept). An error in a tag word, or
-a single-bit error in a request word, changes no record.
+The testbench tells the model of errors in the UW correlator's queue words,
+the front-end contexts and the staging word in the same way. An error in a
+request or tag word is placed on the model's detection request that left the
+sequencer one cycle before the word was written. A double-bit error in the
+request word turns that request's answer into the lost one above, and the
+burst's header becomes a drop of cause 6 with ``dbe`` (figures zero, gain and
+notch state kept). An error in a tag word, or a single-bit error in a request
+word, changes no record. An error in a context or staging word is read by the
+carrier's first visit whose read stage (stage 1 for the contexts, stage 6 for
+the staging word) lies in the cycle of the error or later. A double-bit context
+error ends the open capture at that sample, or at the carrier's next sample or
+disabled visit when a token finds it, with cause 6 and ``dbe``. A staging
+error found while a capture is open sets ``sbe`` or ``dbe`` in its header. A
+single-bit context error changes no record. The model does not follow the
+reset row a context restarts from, nor the samples a double-bit staging error
+corrupts.
 
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
@@ -230,10 +243,11 @@ and counted as resource drops. The test_traffic cases require none. The
 compared only while the scoreboard's ``model_mem_flags`` switch is set, which
 a test that injects memory errors clears. With the switch clear, a record that carries ``dbe`` is compared on
 its plan fields only, because the corrupt data shapes every figure after it.
-The tests that plant errors in the plan banks, the carrier configuration or
-the UW correlator's words (``qdata_uw_req``, ``qdata_uw_tag``), which the
-model follows, set the switch again, so every record is compared in full, the hit burst included (apart from the plan fields of a broken plan
-entry, above).
+The tests that plant errors the model follows (the ``sbe_`` and ``dbe_``
+tests of the plan banks, the carrier configuration and the three contexts,
+``sbe_staging``, ``qdata_uw_req`` and ``qdata_uw_tag``) set the switch again,
+so every record is compared in full, the hit burst included (apart from the
+plan fields of a broken plan entry, above).
 
 Unit boundaries
 ~~~~~~~~~~~~~~~
@@ -242,9 +256,8 @@ With the scoreboard's ``unit_compare`` switch, the scoreboard also probes
 four unit boundaries in ``tnd_top`` and hands each value to the model
 library, which compares it with the model's value of the same burst. Every
 test that compares records with the model sets the switch, except those that
-plant memory errors the model is not told of (scrub_repair, buffer_dbe and the
-``sbe_`` and ``dbe_`` tests of other memories than the plan banks and the carrier
-configuration), whose corrupt data shapes the values after it.
+plant memory errors the model does not follow (listed in
+``doc/known_issues.rst``), whose corrupt data shapes the values after it.
 ``+unit_compare`` sets it in any test.
 
 =========================  =====================================  =======================================

@@ -130,7 +130,8 @@ static void build_header(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod,
                 field((uint64_t)status, 24, 3) | field((uint64_t)(decoded ? 0 : burst->cause), 28, 4) |
                 field((uint64_t)(decoded ? back->iterations : 0), 32, 3) |
                 field((uint64_t)(decoded ? back->crc_ok : 0), 35, 1) | field((uint64_t)burst->step, 36, 1) |
-                field((uint64_t)burst->spacing, 37, 1) | field((uint64_t)burst->dbe, 39, 1) |
+                field((uint64_t)burst->spacing, 37, 1) | field((uint64_t)burst->sbe, 38, 1) |
+                field((uint64_t)burst->dbe, 39, 1) |
                 field((uint64_t)payload_bytes, 44, 12) |
                 field(HDR_MAGIC, 56, 8);
   rec->hdr[1] = field(burst->slot, 0, 32);

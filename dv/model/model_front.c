@@ -238,6 +238,7 @@ static void no_job_fields(tnd_m_carrier_t *car) {
   burst->gain = 0;
   burst->notch_state[0] = burst->notch_state[1] = 0;
   burst->detected = burst->offset = burst->coarse_freq = 0;
+  burst->sbe = 0;
   car->spacing = 0;
   car->step_off = 0;
 }
@@ -293,7 +294,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   tnd_m_burst_t *burst = &car->burst;
   uint32_t code_entry = view->code[entry_code(entry)];
   burst->step = burst->step_entry = burst->spacing = 0;
-  burst->dbe = 0;
+  burst->sbe = burst->dbe = 0;
   burst->gain = 0;
   burst->notch_state[0] = burst->notch_state[1] = 0;
   burst->notch_frac[0] = burst->notch_frac[1] = 0;
@@ -509,9 +510,13 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
 static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int cause) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
   tnd_m_burst_t *burst = &car->burst;
+
+  /* a context error a token found ends the capture first */
+  if (car->ctx_error_pending) cause = CAUSE_CONTROL;
+  car->ctx_error_pending = 0;
   burst->status = STATUS_DROPPED;
   burst->cause = cause;
-  burst->dbe = cause == CAUSE_CONTROL;
+  burst->dbe |= cause == CAUSE_CONTROL;
   if (!car->job_ok) {
     no_job_fields(car);
     burst->dbe = 0;
@@ -533,6 +538,23 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
 
 void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier) {
   if (front->carrier[carrier].open) end_capture(front, sink, cycle, carrier, CAUSE_CONTROL);
+}
+
+void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int token) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  if (token) {
+    car->ctx_error_pending = 1;
+    return;
+  }
+  car->ctx_error_pending = 0;
+  if (car->open) end_capture(front, sink, cycle, carrier, CAUSE_CONTROL);
+}
+
+void tnd_m_front_staging_error(tnd_m_front_t *front, int carrier, int n_bits) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  if (!car->open) return;
+  if (n_bits == 1) car->burst.sbe = 1;
+  else car->burst.dbe = 1;
 }
 
 void tnd_m_front_tick(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle) {

@@ -53,6 +53,7 @@ typedef struct {
   uint64_t sweep_entry[256];
   int64_t hold_until;
   int ticket;
+  int ctx_error_pending;
   int det_pending;
   int64_t det_due;
   tnd_m_burst_t burst;
@@ -101,6 +102,13 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
 /* a beat or token whose carrier configuration read found a double-bit error: the open capture ends as for a
    disabled carrier, with cause 6 and dbe */
 void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier);
+
+/* a visit of the carrier that reads its context (ingress, notch or sequencer A) with a double-bit error; the
+   sample that finds it, or the next one after a token, ends the open capture with cause 6 and dbe */
+void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int token);
+
+/* a visit of the carrier whose staging word read finds an error flags the capture it holds */
+void tnd_m_front_staging_error(tnd_m_front_t *front, int carrier, int n_bits);
 
 /* a tick seen in this cycle (two after the tick's own): every carrier restarts at its next sample visit, and
    the walk positions are kept for the sweep, which starts six cycles later in the bank of the view */

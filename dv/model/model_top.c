@@ -15,6 +15,12 @@
    detection report of a sample are seen up to eight cycles after the sample's stage 1; it must not run
    further behind, because the header of a plan error can leave egress 11 cycles after that stage 1 */
 #define LAG 8
+#define VISIT_FAULTS 8
+
+/* the contexts are read in stage 1 and the staging word in stage 6, and each is written back at most nine
+   stages after its read, so a visit whose read lies in the cycle of the error or later is the first to meet it */
+#define CTX_READ_STAGE 1
+#define STAGING_READ_STAGE 6
 #define TABLE_BASE 0x4000
 #define TABLE_END 0x7000
 
@@ -61,6 +67,13 @@ struct tnd_m_sink {
   int64_t plan_fault[2][256];
   int64_t ccfg_fault[2][TND_M_CARRIERS];
   int64_t bias[256];
+
+  /* planted errors in a carrier's contexts and staging word, waiting for the visit that reads them */
+  struct {
+    int64_t cycle;
+    int memory, n_bits;
+  } visit_fault[TND_M_CARRIERS][VISIT_FAULTS];
+  int n_visit_faults[TND_M_CARRIERS];
   uint32_t held_word;
   int bank, commit_pending;
   int64_t switch_cycle;
@@ -156,6 +169,7 @@ static void reset_model(tnd_m_model_t *model) {
   memcpy(model->shadow.reg, shadow_reset, sizeof(shadow_reset));
   memcpy(model->active.reg, shadow_reset, sizeof(shadow_reset));
   memset(model->plan_index, 0, sizeof(model->plan_index));
+  memset(model->n_visit_faults, 0, sizeof(model->n_visit_faults));
   for (int b = 0; b < 2; b++)
     for (int e = 0; e < 256; e++) model->plan_fault[b][e] = INT64_MAX;
   model->held_word = 0;
@@ -249,8 +263,31 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
   }
 }
 
+/* errors this visit reads; returns 1 when it meets a context error */
+static int visit_faults(tnd_m_model_t *model, int64_t cycle, const stage_entry_t *entry) {
+  int carrier = entry->carrier, broken = 0;
+  for (int k = 0; k < model->n_visit_faults[carrier];) {
+    int memory = model->visit_fault[carrier][k].memory, n_bits = model->visit_fault[carrier][k].n_bits;
+    int stage = memory == TND_M_FAULT_STAGING ? STAGING_READ_STAGE : CTX_READ_STAGE;
+    if (cycle + stage < model->visit_fault[carrier][k].cycle) {
+      k++;
+      continue;
+    }
+    if (memory == TND_M_FAULT_STAGING) tnd_m_front_staging_error(&model->front, carrier, n_bits);
+    else if (n_bits == 2) broken = 1;
+    model->visit_fault[carrier][k] = model->visit_fault[carrier][--model->n_visit_faults[carrier]];
+  }
+  return broken;
+}
+
 static void run_stage1(tnd_m_model_t *model, int64_t cycle) {
   stage_entry_t *entry = &model->stage[cycle & 3];
+  if (entry->valid && !entry->ccfg_error && model->n_visit_faults[entry->carrier] > 0 &&
+      visit_faults(model, cycle, entry))
+    tnd_m_front_ctx_error(&model->front, model, cycle, entry->carrier, entry->token);
+  else if (entry->valid && !entry->ccfg_error && !entry->token &&
+           model->front.carrier[entry->carrier].ctx_error_pending)
+    tnd_m_front_ctx_error(&model->front, model, cycle, entry->carrier, 0);
   if (entry->valid) {
     if (entry->ccfg_error) {
       tnd_m_front_ccfg_error(&model->front, model, cycle, entry->carrier);
@@ -531,6 +568,18 @@ void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word
   if (memory == TND_M_FAULT_CCFG) at = &model->ccfg_fault[(word >> 5) & 1][word & 31];
   if (memory == TND_M_FAULT_UW_REQ || memory == TND_M_FAULT_UW_TAG) {
     if (memory == TND_M_FAULT_UW_REQ && n_bits == 2) tnd_m_facts_uw_fault(&model->facts, cycle);
+    return;
+  }
+  if (memory >= TND_M_FAULT_INGRESS_CTX && memory <= TND_M_FAULT_STAGING) {
+    int carrier = word & 31;
+    if (model->n_visit_faults[carrier] == VISIT_FAULTS) {
+      model->stats.faults_unknown++;
+      return;
+    }
+    int k = model->n_visit_faults[carrier]++;
+    model->visit_fault[carrier][k].cycle = cycle;
+    model->visit_fault[carrier][k].memory = memory;
+    model->visit_fault[carrier][k].n_bits = n_bits;
     return;
   }
   if (!at) model->stats.faults_unknown++;

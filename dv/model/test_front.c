@@ -366,6 +366,43 @@ static void test_faults(bench_t *b) {
   }
 }
 
+/* mid-capture errors in the front-end words: a single-bit staging error flags the open capture with sbe, a
+   single-bit context error changes nothing, and a double-bit context error ends the capture at the next sample with
+   cause 6 and dbe, also with scrub tokens sent between the error and that sample */
+static void test_visit_faults(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(17, 100, 608, 0, 1), plan_entry(18, 100, 608, 0, 1), plan_entry(19, 100, 608, 0, 1),
+                     plan_entry(20, 100, 608, 0, 1)};
+  program(b, plan, 4, 0xFu << 17);
+  commit_tick(b, SLOT);
+  int carriers[] = {17, 18, 19, 20};
+  run(b, carriers, 4, 600);
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_STAGING, 17, 1);
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_NOTCH_CTX, 18, 1);
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_INGRESS_CTX, 19, 2);
+  run(b, carriers, 4, 100);
+  settle(b);
+  tnd_m_model_fault(b->model, b->cycle, TND_M_FAULT_SEQ_CTX, 20, 2);
+  write_reg(b, 0x010, 0x43 | 1u << 8 | 4u << 16);
+  b->cycle += 200;
+  write_reg(b, 0x010, 0x43);
+  run(b, carriers, 4, 900);
+  settle(b);
+
+  const int want[4][4] = {{2, 0, 1, 0}, {2, 0, 0, 0}, {3, 6, 0, 1}, {3, 6, 0, 1}};
+  for (int k = 0; k < 4; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 17 + k);
+    int sbe = item ? (int)((item->record.hdr[0] >> 38) & 1) : -1;
+    int dbe = item ? (int)((item->record.hdr[0] >> 39) & 1) : -1;
+    if (!item || item->status != want[k][0] || item->cause != want[k][1] || sbe != want[k][2] || dbe != want[k][3]) {
+      printf("FAIL front-end errors carrier %d: status %d cause %d sbe %d dbe %d, expected %d %d %d %d\n", 17 + k,
+             item ? item->status : -1, item ? item->cause : -1, sbe, dbe, want[k][0], want[k][1], want[k][2],
+             want[k][3]);
+      b->errors++;
+    }
+  }
+}
+
 /* two entries past the end of the superframe are dropped with cause 9 by the sweep after the tick, with the old
    bank and slot, ahead of the new superframe's entry */
 static void test_not_reached(bench_t *b) {
@@ -590,6 +627,7 @@ int main(void) {
   test_tick_edge(&bench, 1);
   test_disable(&bench);
   test_faults(&bench);
+  test_visit_faults(&bench);
   test_not_reached(&bench);
   test_silent_superframes(&bench);
   test_agc_base(&bench, 40, 92);

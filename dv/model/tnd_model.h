@@ -36,7 +36,7 @@ typedef struct {
   int status;
   int cause;
   int spacing, step, step_entry;
-  int dbe, loose;
+  int sbe, dbe, loose;
   int gain;
   int notch_state[2];
   int notch_frac[2];
@@ -127,7 +127,8 @@ void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset
 
 /* DPI: whether reports' memory-error flags are compared, and an error the testbench planted (memory 0 plan,
    word bank x 256 + entry; memory 1 carrier configuration, word bank x 32 + carrier; memory 2 and 3 the UW
-   correlator's request and tag word written in that cycle) */
+   correlator's request and tag word written in that cycle; memories 4 to 7 the ingress, notch and sequencer A
+   contexts and the staging word of the carrier given as word) */
 void tnd_model_mem_flags(int on);
 void tnd_model_fault(int64_t cycle, int memory, int word, int n_bits);
 int tnd_model_boundary_errors(void);

@@ -370,7 +370,8 @@
     fault_tell_model(array, word, n_bits);
   endfunction
 
-  // the C model takes errors in the plan banks and the carrier configuration from the planting itself
+  // the C model takes every planted error from the planting itself; front-end contexts and staging
+  // words are addressed by carrier
   function automatic void fault_tell_model(input int array, input int word, input int n_bits);
     string path;
     path = fault_arrays[array].path;
@@ -380,6 +381,10 @@
       if (has_text(path, "u_ccfg_ram") && has_text(path, $sformatf("g_ccfg[%0d]", b)))
         u_model_mon.note_fault(FAULT_MODEL_CCFG, 32 * b + word, n_bits);
     end
+    if (has_text(path, "u_ingress.u_ctx_ram")) u_model_mon.note_fault(FAULT_MODEL_INGRESS_CTX, word, n_bits);
+    if (has_text(path, "u_notch_bank.u_ctx_ram")) u_model_mon.note_fault(FAULT_MODEL_NOTCH_CTX, word, n_bits);
+    if (has_text(path, "u_sequencer.u_ctx_a")) u_model_mon.note_fault(FAULT_MODEL_SEQ_CTX, word, n_bits);
+    if (has_text(path, "u_sequencer.u_staging")) u_model_mon.note_fault(FAULT_MODEL_STAGING, word, n_bits);
   endfunction
 
   // wait until the counter at addr rises or the damaged word is written over; a word written over
@@ -432,9 +437,17 @@
     end
   endfunction
 
-  // memories whose planted errors the C model follows, so their tests compare every record with it
-  function automatic bit fault_model_knows(input string mem);
-    return mem == "plan0" || mem == "plan1" || mem == "ccfg";
+  // memories whose planted errors the C model follows, so their tests compare every record with it;
+  // a double-bit staging error corrupts the stored samples, which the model does not follow
+  function automatic bit fault_model_knows(input string mem, input int n_bits);
+    if (mem == "plan0" || mem == "plan1" || mem == "ccfg") return 1'b1;
+    if (mem == "ingress_ctx" || mem == "notch_ctx" || mem == "seq_ctx") return 1'b1;
+    return mem == "staging" && n_bits == 1;
+  endfunction
+
+  // memories whose errors count exactly once in CNT_SBE, because the reader writes the word back
+  function automatic bit fault_counted_once(input string mem);
+    return mem == "ingress_ctx" || mem == "notch_ctx" || mem == "seq_ctx" || mem == "staging";
   endfunction
 
   // single-bit errors at random live words, bits and cycles of one memory
@@ -452,13 +465,13 @@
     fault_counted = 0;
     fault_lost    = 0;
     fault_bank    = mem == "plan1" ? 1 : 0;
-    if (fault_model_knows(mem)) u_sb.unit_compare = 1'b1;
+    if (fault_model_knows(mem, 1)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
         fault_note_tick();
         fault_select(mem);
-        if (fault_model_knows(mem)) u_sb.model_mem_flags = 1'b1;
+        if (fault_model_knows(mem, 1)) u_sb.model_mem_flags = 1'b1;
         if (fault_fixed_words) fault_sbe_fixed(mem, n_wanted);
         else if (mem == "staging") fault_sbe_staging(n_wanted);
         else fault_sbe_written(n_wanted);
@@ -479,7 +492,11 @@
     check(fault_counted >= 2 && (fault_counted == n_wanted || fault_fixed_words == 1'b0),
           $sformatf("%0d of %0d single-bit errors were read (%0d planted, %0d not read)",
                     fault_counted, n_wanted, fault_planted, fault_lost));
-    check(sbe >= 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read", sbe, fault_counted));
+    if (fault_counted_once(mem))
+      check(sbe == 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read, each counts once", sbe,
+                                                 fault_counted));
+    else
+      check(sbe >= 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read", sbe, fault_counted));
     check(irq_status[IRQ_SBE] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without SBE", irq_status));
     check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
     if (fault_kind == FM_DATA)
@@ -610,7 +627,6 @@
     int          victim;
     int          want;
     bit          check_victim;
-    bit          skip_victim;
     bit          ctx_victim;
     longint      beats_at_flip;
     int          owned;
@@ -631,13 +647,12 @@
     victim        = -1;
     want          = -1;
     check_victim  = 1'b0;
-    skip_victim   = 1'b0;
     ctx_victim    = mem == "ingress_ctx" || mem == "notch_ctx" || mem == "seq_ctx";
     beats_at_flip = -1;
     fault_broken_page = -1;
     fault_behind      = -1;
     fault_cut_carrier = -1;
-    if (fault_model_knows(mem)) u_sb.unit_compare = 1'b1;
+    if (fault_model_knows(mem, 2)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
@@ -668,7 +683,7 @@
             want         = plan_list[victim].carrier;
             check_victim = 1'b1;
           end
-          if (fault_model_knows(mem)) u_sb.model_mem_flags = 1'b1;
+          if (fault_model_knows(mem, 2)) u_sb.model_mem_flags = 1'b1;
           if (mem != "plan0" && mem != "plan1") fault_wait_mid_capture(victim);
           $display("  victim: carrier %0d plan %0d%s", plan_list[victim].carrier, victim,
                    check_victim ? "" : " (timing only, the word is one just written)");
@@ -689,20 +704,15 @@
           fault_flip(array, word, 2, 0, fault_arrays[array].bits - 1);
           if (mem == "ccfg") beats_at_flip = u_chan.n_beats[plan_list[victim].carrier];
 
-          // the model knows no context error either; the burst whose capture holds the carrier's
-          // last sample and its next one is the victim
+          // the burst whose capture holds the carrier's last sample and its next one is the victim
           if (ctx_victim) begin
             longint n;
             n      = fault_samples_now(want);
             victim = fault_capture_at(want, n - 1);
             check(victim >= 0 && fault_capture_at(want, n) == victim,
                   $sformatf("carrier %0d: the error after sample %0d is not inside one capture", want, n - 1));
-            if (victim >= 0) begin
-              skip_victim = 1'b1;
-              u_sb.skip_burst(want, plan_list[victim].plan_idx, fault_bank);
-              $display("  open capture: carrier %0d plan %0d, sample %0d, job %0d", want,
-                       plan_list[victim].plan_idx, n - 1, u_sb.skip_job);
-            end
+            if (victim >= 0)
+              $display("  open capture: carrier %0d plan %0d, sample %0d", want, plan_list[victim].plan_idx, n - 1);
           end
           if (mem == "link") begin
             fault_broken_page = fault_link_page(array, word);
@@ -779,25 +789,21 @@
         check(n_dropped == 1, $sformatf("%0d dropped headers, expected exactly one", n_dropped));
         u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), 32'd1, '1, 1'b0, "CNT_CAUSE6");
         check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
-        if (skip_victim)
-          check(u_sb.n_skipped_records == 1, $sformatf("%0d records of carrier %0d plan %0d, expected one",
-                                                       u_sb.n_skipped_records, u_sb.skip_carrier,
-                                                       u_sb.skip_plan));
 
-        // the victim of a context error: one dropped header of cause 6 with dbe; no other record
-        // carries dbe, so every other one is compared with the model in full
+        // the victim of a context error: one dropped header of cause 6 with dbe and no other record
+        // with dbe, each compared with the model in full
         if (ctx_victim) begin
           int n_victim;
           n_victim = 0;
           foreach (h[k])
-            if (int'(h[k].carrier) == u_sb.skip_carrier && int'(h[k].plan_idx) == u_sb.skip_plan &&
-                int'(h[k].bank) == u_sb.skip_bank) begin
+            if (victim >= 0 && int'(h[k].carrier) == plan_list[victim].carrier &&
+                int'(h[k].plan_idx) == plan_list[victim].plan_idx && int'(h[k].bank) == fault_bank) begin
               n_victim++;
               check(h[k].status == ST_DROPPED && h[k].cause == CAUSE_CTRL_MEM && h[k].dbe === 1'b1,
                     $sformatf("victim carrier %0d plan %0d: status %0d cause %0d dbe %0d", h[k].carrier,
                               h[k].plan_idx, h[k].status, h[k].cause, h[k].dbe));
             end
-          check(skip_victim && n_victim == 1, $sformatf("%0d headers of the victim, expected one", n_victim));
+          check(n_victim == 1, $sformatf("%0d headers of the victim, expected one", n_victim));
           check(n_dbe_headers == 1, $sformatf("%0d headers with dbe, expected the victim's alone", n_dbe_headers));
           check(dbe == 1 && fatal == 1, $sformatf("CNT_DBE %0d CNT_FATAL %0d, expected 1 and 1", dbe, fatal));
         end

@@ -67,5 +67,9 @@ package tnd_tb_pkg;
   localparam int FAULT_MODEL_CCFG = 1;
   localparam int FAULT_MODEL_UW_REQ = 2;
   localparam int FAULT_MODEL_UW_TAG = 3;
+  localparam int FAULT_MODEL_INGRESS_CTX = 4;
+  localparam int FAULT_MODEL_NOTCH_CTX = 5;
+  localparam int FAULT_MODEL_SEQ_CTX = 6;
+  localparam int FAULT_MODEL_STAGING = 7;
 
 endpackage
