@@ -17,8 +17,8 @@
 #define LAG 8
 #define VISIT_FAULTS 8
 
-/* the contexts are read in stage 1 and the staging word in stage 6, and each is written back at most nine
-   stages after its read, so a visit whose read lies in the cycle of the error or later is the first to meet it */
+/* the contexts are read in stage 1 and the staging word in stage 6, and every visit writes the word back before
+   the carrier's next visit reads it, so the first visit whose read lies in the cycle of the error or later meets it */
 #define CTX_READ_STAGE 1
 #define STAGING_READ_STAGE 6
 #define TABLE_BASE 0x4000
