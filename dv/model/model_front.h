@@ -53,6 +53,7 @@ typedef struct {
   uint64_t sweep_entry[256];
   int64_t hold_until;
   int ticket;
+  int ctx_error_pending;
   int det_pending;
   int64_t det_due;
   tnd_m_burst_t burst;
@@ -87,6 +88,9 @@ void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst
 void tnd_m_sink_det_settings(tnd_m_sink_t *sink, const tnd_m_burst_t *burst);
 void tnd_m_sink_det_close(tnd_m_sink_t *sink, int job, int64_t cycle, int cause);
 
+/* 1 when the job's last detection request was lost to a request word error */
+int tnd_m_sink_det_lost(tnd_m_sink_t *sink, int job);
+
 
 void tnd_m_front_reset(tnd_m_front_t *front);
 
@@ -98,6 +102,13 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
 /* a beat or token whose carrier configuration read found a double-bit error: the open capture ends as for a
    disabled carrier, with cause 6 and dbe */
 void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier);
+
+/* a visit of the carrier that reads its context (ingress, notch or sequencer A) with a double-bit error; the
+   sample that finds it, or the next one after a token, ends the open capture with cause 6 and dbe */
+void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int token);
+
+/* a visit of the carrier whose staging word read finds an error flags the capture it holds */
+void tnd_m_front_staging_error(tnd_m_front_t *front, int carrier, int n_bits);
 
 /* a tick seen in this cycle (two after the tick's own): every carrier restarts at its next sample visit, and
    the walk positions are kept for the sweep, which starts six cycles later in the bank of the view */

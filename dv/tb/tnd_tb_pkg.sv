@@ -62,4 +62,14 @@ package tnd_tb_pkg;
     string       name;
   endclass
 
+  // memories of planted errors as the C model numbers them
+  localparam int FAULT_MODEL_PLAN = 0;
+  localparam int FAULT_MODEL_CCFG = 1;
+  localparam int FAULT_MODEL_UW_REQ = 2;
+  localparam int FAULT_MODEL_UW_TAG = 3;
+  localparam int FAULT_MODEL_INGRESS_CTX = 4;
+  localparam int FAULT_MODEL_NOTCH_CTX = 5;
+  localparam int FAULT_MODEL_SEQ_CTX = 6;
+  localparam int FAULT_MODEL_STAGING = 7;
+
 endpackage
