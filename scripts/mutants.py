@@ -7,15 +7,18 @@ run    plants every row behind a run-time select in one copy of the tree, builds
 check  applies every row to a copy of its file and reports, without building
 """
 import argparse
-import concurrent.futures
 import csv
+import heapq
 import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import threading
+import traceback
 
 TABLE = "dv/mutants/table.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status", "reason"]
@@ -274,24 +277,123 @@ def build_copy(rows, work):
     return refused
 
 
+# A top test fails once any of these lines is printed, because each one adds to the
+# error count that decides its result, and a unit test fails on any FAIL line. A run
+# is stopped at the first such line; its verdict is the one the whole run would give.
+FAILED_LINE = re.compile(r"^(FAIL\b|ERROR: (scoreboard|apb|switch) |ERROR: .* \(cycle \d+\)$)")
+
+
 def run_test(work, test, plusargs, limit):
-    """Runs one test of the copy; True when it passed, False when it failed, None on a time-out."""
+    """Runs one test of the copy: (True when it passed, False when it failed, None on a
+    time-out), the reason, the processor seconds and whether it was stopped at a failure."""
     command = ["make", "--no-print-directory", "-C", work, "run-" + test, "BUILD=build"]
     if plusargs:
         command.append("PLUSARGS=" + plusargs)
     # the runs of one test share its stimulus case
     env = dict(os.environ, TND_CASE_CACHE=os.path.abspath(os.path.join(work, "build", "case_cache")))
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=limit, env=env)
-    except subprocess.TimeoutExpired:
-        return None, "wall-clock time-out"
-    log = result.stdout + result.stderr
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", env=env, start_new_session=True)
+    timed_out = threading.Event()
+
+    def stop():
+        timed_out.set()
+        stop_group(process.pid)
+
+    timer = threading.Timer(limit, stop)
+    timer.start()
+    log = []
+    stopped = None
+    for text in process.stdout:
+        log.append(text)
+        if stopped is None and FAILED_LINE.match(text):
+            stopped = text.rstrip("\n")
+            stop_group(process.pid)
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    seconds = usage.ru_utime + usage.ru_stime
+    if timed_out.is_set():
+        return None, "wall-clock time-out", seconds, False
+    if stopped:
+        return False, stopped, seconds, True
+    log = "".join(log)
+    code = os.waitstatus_to_exitcode(status)
     first = re.search(r"^FAIL.*$", log, re.M)
-    passed = result.returncode == 0 and re.search(r"^PASS", log, re.M) and not first
+    passed = code == 0 and re.search(r"^PASS", log, re.M) and not first
     failed_assertion = re.search(r"Assertion failed in \S+", log)
     reason = first.group(0) if first else failed_assertion.group(0) if failed_assertion else \
-        f"exit status {result.returncode}"
-    return bool(passed), reason
+        f"exit status {code}"
+    return bool(passed), reason, seconds, False
+
+
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def timed_make(work, target, jobs):
+    """One build of the copy: its result and processor seconds."""
+    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, target, "BUILD=build", f"JOBS={jobs}"],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
+    output = process.stdout.read()
+    process.stdout.close()
+    _, status, usage = os.wait4(process.pid, 0)
+    return os.waitstatus_to_exitcode(status) == 0, output, usage.ru_utime + usage.ru_stime
+
+
+class LongestFirst:
+    """A fixed number of workers that always take the longest item ready."""
+
+    def __init__(self, workers):
+        self.ready = []
+        self.count = 0
+        self.pending = 0
+        self.condition = threading.Condition()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def add(self, seconds, action):
+        with self.condition:
+            heapq.heappush(self.ready, (-seconds, self.count, action))
+            self.count += 1
+            self.pending += 1
+            self.condition.notify()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.ready:
+                    self.condition.wait()
+                _, _, action = heapq.heappop(self.ready)
+            try:
+                action()
+            # a run that raises is reported below as one with no result
+            except Exception:
+                traceback.print_exc()
+            finally:
+                with self.condition:
+                    self.pending -= 1
+                    self.condition.notify_all()
+
+    def wait(self):
+        with self.condition:
+            while self.pending:
+                self.condition.wait()
+
+
+def expected_seconds(test):
+    """Seconds of a test from dv/tb/test_seconds.txt; an unlisted test is taken as long."""
+    path = os.path.join("dv", "tb", "test_seconds.txt")
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as f:
+            for line in f:
+                fields = line.split()
+                if len(fields) == 2 and fields[0] == test:
+                    return float(fields[1])
+    return 1000.0
 
 
 def check(units):
@@ -347,68 +449,111 @@ def run(units, work, jobs, ids=None, limit=3600):
     failed += len([r for r in rows if r["id"] in refused_ids])
     rows = [r for r in rows if r["id"] not in refused_ids]
 
-    # one build a testbench, the top one first and with every job because it is the longest
-    targets = sorted({"build-top" if r["test"].startswith("top-") else f"build/{r['test']}/Vtb" for r in rows},
-                     key=lambda t: t != "build-top")
-    built = {}
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, len(targets))) as pool:
-        results = pool.map(lambda t: subprocess.run(["make", "--no-print-directory", "-C", work, t, "BUILD=build",
-                                                     f"JOBS={jobs if t == 'build-top' else 1}"],
-                                                    capture_output=True, text=True), targets)
-        for target, result in zip(targets, results):
-            built[target] = result.returncode == 0
-            if not built[target]:
-                print(f"mutants: {target} of the copy does not build")
-                print(result.stdout[-3000:] + result.stderr[-3000:])
-
-    # the cases that make test of this tree has written are taken over once, and any other case
-    # is written by the first run of its test, with no row selected, for the rows after it
-    cache = os.path.abspath(os.path.join(work, "build", "case_cache"))
-    suite_cache = os.environ.get("TND_CASE_CACHE", os.path.join("build", "case_cache"))
-    os.makedirs(cache, exist_ok=True)
-    if os.path.isdir(suite_cache):
-        for name in os.listdir(suite_cache):
-            source = os.path.join(suite_cache, name)
-            if os.path.isdir(source) and name != "written" and not os.path.exists(os.path.join(cache, name)):
-                shutil.copytree(source, os.path.join(cache, name))
-
     def target_of(test):
         return "build-top" if test.startswith("top-") else f"build/{test}/Vtb"
 
-    # each test with no row selected must pass, then each row with its select
-    tests = sorted({r["test"] for r in rows})
-    work_items = [(test, None) for test in tests] + [(r["test"], r) for r in rows]
+    # the cases that make test of this tree has written are taken over once, and any other case
+    # is written by the run of its test with no row selected, before the rows of that test
+    cache = os.path.abspath(os.path.join(work, "build", "case_cache"))
+    suite_cache = os.environ.get("TND_CASE_CACHE", os.path.join("build", "case_cache"))
+    os.makedirs(cache, exist_ok=True)
 
-    def one(item):
-        test, row = item
-        if not built[target_of(test)]:
-            return item, None, "does not build"
-        plusargs = f"+mutant={row['id']}" if row else ""
-        outcome, reason = run_test(work, test, plusargs, limit)
-        return item, outcome, reason
+    def take_cases():
+        try:
+            names = os.listdir(suite_cache)
+        except OSError:
+            return
+        # a folder the suite is still writing has a temporary name and is left alone
+        for name in names:
+            source = os.path.join(suite_cache, name)
+            if name == "written" or name.startswith("tmp") or os.path.exists(os.path.join(cache, name)):
+                continue
+            try:
+                shutil.copytree(source, os.path.join(cache, name))
+            except OSError:
+                shutil.rmtree(os.path.join(cache, name), ignore_errors=True)
+
+    # Each testbench is built once, every build at the same time, the top one with every job
+    # and each unit one with one job. A test runs with no row selected as soon as its
+    # testbench is built, and the rows of a test after that run, longest test first.
+    tests = sorted({r["test"] for r in rows})
+    targets = sorted({target_of(t) for t in tests}, key=lambda t: t != "build-top")
+    lock = threading.Lock()
+    outcomes = []
+    seconds = {"build": 0.0, "run": 0.0}
+    stopped_runs = [0]
+    pool = LongestFirst(jobs)
+
+    def run_row(test, row):
+        outcome, reason, used, stopped = run_test(work, test, f"+mutant={row['id']}", limit)
+        with lock:
+            outcomes.append(((test, row), outcome, reason, used))
+            seconds["run"] += used
+            stopped_runs[0] += stopped
+
+    def run_clean(test):
+        outcome, reason, used, _ = run_test(work, test, "", limit)
+        with lock:
+            outcomes.append(((test, None), outcome, reason, used))
+            seconds["run"] += used
+        for row in rows:
+            if row["test"] == test:
+                pool.add(expected_seconds(test), lambda row=row: run_row(test, row))
+
+    def build(target):
+        ok, output, used = timed_make(work, target, jobs if target == "build-top" else 1)
+        with lock:
+            seconds["build"] += used
+            print(f"mutants: {target} of the copy {'built' if ok else 'does not build'}, "
+                  f"{used / 60:.1f} processor minutes", flush=True)
+            if not ok:
+                print(output[-6000:], flush=True)
+            take_cases()
+        for test in tests:
+            if target_of(test) != target:
+                continue
+            if ok:
+                pool.add(expected_seconds(test), lambda test=test: run_clean(test))
+            else:
+                with lock:
+                    outcomes.append(((test, None), None, "does not build", 0.0))
+                    outcomes.extend(((test, r), None, "does not build", 0.0) for r in rows if r["test"] == test)
+
+    builders = [threading.Thread(target=build, args=(t,)) for t in targets]
+    for thread in builders:
+        thread.start()
+    for thread in builders:
+        thread.join()
+    pool.wait()
+
+    done = {(test, row["id"] if row else None) for (test, row), _, _, _ in outcomes}
+    for test in tests:
+        if (test, None) not in done:
+            outcomes.append(((test, None), None, "no result", 0.0))
+    for row in rows:
+        if (row["test"], row["id"]) not in done:
+            outcomes.append(((row["test"], row), None, "no result", 0.0))
 
     killed = survived = unrun = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(one, [item for item in work_items if item[1] is None]))
-        outcomes += pool.map(one, [item for item in work_items if item[1] is not None])
-        for (test, row), outcome, reason in outcomes:
-            if row is None:
-                if outcome is True:
-                    print(f"copy with no row selected: {test} passed", flush=True)
-                else:
-                    print(f"copy with no row selected: {test} FAILED ({reason})", flush=True)
-                    failed += 1
-            elif outcome is None:
-                print(f"mutant {row['id']}: not run, {reason}", flush=True)
-                unrun += 1
-            elif outcome is False:
-                print(f"mutant {row['id']}: killed by {test} ({reason})", flush=True)
-                killed += 1
+    for (test, row), outcome, reason, used in sorted(outcomes, key=lambda o: (o[0][1] is not None, o[0][0],
+                                                                              int(o[0][1]["id"]) if o[0][1] else 0)):
+        if row is None:
+            if outcome is True:
+                print(f"copy with no row selected: {test} passed ({used:.0f} processor seconds)")
             else:
-                print(f"mutant {row['id']}: SURVIVED {test}, {row['file']}:{row['line']} ({row['kind']})",
-                      flush=True)
-                survived += 1
+                print(f"copy with no row selected: {test} FAILED ({reason})")
+                failed += 1
+        elif outcome is None:
+            print(f"mutant {row['id']}: not run, {reason}")
+            unrun += 1
+        elif outcome is False:
+            print(f"mutant {row['id']}: killed by {test} ({reason}, {used:.0f} processor seconds)")
+            killed += 1
+        else:
+            print(f"mutant {row['id']}: SURVIVED {test}, {row['file']}:{row['line']} ({row['kind']})")
+            survived += 1
+    print(f"mutants: {seconds['build'] / 60:.1f} processor minutes of builds, {seconds['run'] / 60:.1f} of runs, "
+          f"{stopped_runs[0]} runs stopped at their first failure")
     waived = [r["id"] for r in table if r["unit"] in units and r["status"] == "waived"]
     still_open = [r["id"] for r in table if r["unit"] in units and r["status"] == "open"]
     print(f"mutants: {killed} killed, {survived} survived, {unrun + failed} not run or failed, "
