@@ -21,13 +21,13 @@ TOP_TESTS := $(shell cat dv/tb/tests.txt 2>/dev/null | grep -v '^\#')
 SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 --output-groups 16 \
-             -CFLAGS -O1 -LDFLAGS -lm
+             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 -LDFLAGS -lm
 
 # line, branch and cover-property counts, one data file a test under $(BUILD)/coverage
 COVERAGE  ?= 0
 COV_DIR   := $(abspath $(BUILD))/coverage
 ifeq ($(COVERAGE),1)
-SIM_FLAGS += --coverage-line --coverage-user
+SIM_FLAGS += --coverage-line --coverage-user scripts/coverage.vlt
 COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 

@@ -818,7 +818,10 @@ Coverage
 ``make coverage`` runs ``make test COVERAGE=1`` and then ``make
 coverage-check``. With ``COVERAGE=1`` every testbench is built with
 Verilator's line and user coverage (``--coverage-line --coverage-user``), and
-each test writes its own data file, ``build/coverage/TEST.dat``. The check
+each test writes its own data file, ``build/coverage/TEST.dat``. Line and
+branch points are not built for ``dv/`` and ``rtl/macros/``
+(``scripts/coverage.vlt``), which the check leaves out anyway, so the
+testbench carries only its cover properties there. The check
 (``scripts/coverage.py``) merges the files with ``verilator_coverage``, writes
 ``build/coverage/merged.info`` for lcov viewers and prints lines and branches
 per RTL file and in total. Counts of one source point are summed over its
@@ -978,11 +981,21 @@ error or the wall-clock limit of the script is not a kill and fails the
 target. ``python3 scripts/mutants.py check`` applies every row to its file
 without building.
 
-The copy of the top testbench is built with every job of ``JOBS`` and the
-unit testbenches with one each. The copy takes over the stimulus cases that
-``make test`` has written in the tree (``build/case_cache``), every test runs
-with no row selected before any row runs, and each run copies its case, so a
-case is written at most once.
+Every testbench of the copy is built at the same time, the top testbench
+with every job of ``JOBS`` and each unit testbench with one. A test runs with
+no row selected as soon as its own testbench is built, and its rows follow
+that run. ``JOBS`` runs go at once, and the longest test by
+``dv/tb/test_seconds.txt`` is taken first. The copy takes over the stimulus
+cases that ``make test`` has written in the tree (``build/case_cache``), and
+the run with no row selected writes any other case before the rows copy it,
+so a case is written at most once.
+
+A run is stopped at the first line that already decides its failure: a
+``FAIL`` line, or in the top testbench an ``ERROR:`` line of the scoreboard,
+the APB or switch models or the testbench's own checks (those that end in the
+cycle number), because each of these adds to the error count that makes the
+test fail at its end. Other ``ERROR:`` lines, such as a case file that cannot
+be opened, do not stop a run. Every build and run prints its processor time.
 
 ``make mutants`` runs all 30 rows in CI. The 17 rows of the top-level tests
 first ran with ``python3 scripts/mutants.py run detector ingress timing
