@@ -146,7 +146,27 @@ Checks not yet in CI
   minutes on 8 cores (187.4 processor minutes of user time). Lint, elab, the
   four formal tasks and the planted faults passed (30 rows killed, none
   survived, the copy passing its tests with no row selected). Its time on
-  two cores was not measured.
+  two cores has not been measured, and the whole of ``.ci/run`` has not run
+  since the testbench build flags and the planted-fault schedule changed
+  (commits f8d7feb and 3b646ee), because the shared machine ran at a load
+  average of 13 to 26 on 8 cores and a top testbench build did not get a
+  build slot in time. The estimate in ``README.md`` (Running) is about 174
+  processor minutes, so at least 87 minutes on two cores, which leaves little
+  margin to CI's two-hour limit on a slower or shared machine.
+* The top testbench has not been built with the flags of commit f8d7feb
+  (slow C++ at ``-O0``, no line or branch points in ``dv/`` and
+  ``rtl/macros/``). Only ``make unit-tpc_decoder COVERAGE=1`` was built and
+  run with them. It passed and gave the same 402 RTL line and branch points
+  as before, with counts that differ slightly because the random initial
+  values of ``+verilator+rand+reset+2`` fall differently in the changed
+  model. That line coverage off keeps cover properties was checked on a
+  small Verilator example only, so the count of cover points in the first
+  full ``make coverage`` must be compared with the 50 of the last CI run.
+* The early stop of a planted-fault run at its first failure line and the
+  new schedule of ``make mutants`` ran on the two notch bank rows only
+  (``python3 scripts/mutants.py run notch --jobs 2``, both killed, the copy
+  passing ``unit-notch_bank`` with no row selected). The top-level rows have
+  not run with them, so the processor time they save is not known.
 * Only the demapper has been laid out (``make pnr-unit-demapper``, RTL of
   commit e7295da, alone at its full size). It met the release target: every
   net routed, no router DRC violation, and setup and hold slack of +204.6 and

@@ -92,8 +92,9 @@ make mutants   # every row of the planted-fault table against its own test
 test and then the C model's self-checks. With `COVERAGE=1` the testbenches
 carry line, branch and user coverage, and `make coverage-check` then requires
 90 % of RTL lines and branches and every cover point hit. Lint, elab, the
-proofs and the planted-fault copy need no test result, so `.ci/run` starts
-them beside the suite, on a quarter of the cores for the planted faults. A
+proofs and the planted faults need no test result, so `.ci/run` starts them
+beside the suite. The planted faults run on every core at `nice` 10, so they
+take the cores the suite leaves idle and the whole machine once it is done. A
 single test runs with `make top-NAME` or `make unit-NAME`, and `SEED` and
 `PLUSARGS` pass on to the simulation. `JOBS` sets the build and test
 parallelism (default: every core).
@@ -108,47 +109,64 @@ full run. A test that is not listed there starts first.
 `.ci/run` on a clean clone of commit b8834b6 took 33.8 minutes on this
 machine's 8 cores, with 187.4 processor minutes of user time and 4.0 of
 system time, beside a synthesis run at lower priority. Its test step printed
-71.4 processor minutes for the tests with coverage. On two cores the same
-work would take about 96 minutes of processor time a core, inside the
-two-hour limit, which was not measured. The figures below are processor time
-of the parts on this machine while other builds ran on it, so they are
-higher than on an idle one. `make test` prints the processor minutes of its
-builds, stimulus cases and tests at the end of every run.
+71.4 processor minutes for the tests with coverage. Its time on two cores has
+not been measured. `make test` prints the processor minutes of its builds,
+stimulus cases and tests at the end of every run, `make mutants` those of
+every build and run, and `.ci/run` the total of every step.
+
+The figures below are processor time on this machine while other builds and
+layout runs loaded it (a load average of 13 to 26 on 8 cores), so they are
+higher than on an idle one. The top testbench build with coverage of commit
+0b0e9a3 (`make build-top COVERAGE=1 JOBS=2`) ended after 8 of its 16 fast
+compile groups, when the wrapper that timed each compile was changed under
+it, so two of its slow groups were compiled alone from its sources.
 
 | Part | Processor minutes | Source |
 |---|---|---|
-| tests of `make test` without coverage, commit a8c9ec8 | 58.3 (sum of wall times with 8 tests at once) | last CI run, `build/logs/*.result` |
-| top testbench build without coverage | about 21 | last CI run |
+| Verilator pass of the top testbench with coverage, with the C model library | 2.5 | `make build-top COVERAGE=1 JOBS=2`, commit 0b0e9a3 |
+| Verilator run-time library and precompiled headers of that build | 1.5 | same |
+| one fast compile group of that build at `-O1` (16 groups of about 5.9 MB of C++) | 1.8 to 2.4, mean 2.1 over 8 groups | same |
+| slow compile group 0 of that build alone (1.0 MB) | 1.9 at `-O1`, 0.34 at `-O0` | the group compiled alone without the precompiled header |
+| slow compile group 13 of that build alone (6.8 MB, the coverage points of `tb_top`) | 8.8 at `-O1`, 0.64 at `-O0` | same |
+| decoder unit testbench with coverage, build | 3.0, and 2.8 with the flags of commit f8d7feb | `make unit-tpc_decoder COVERAGE=1 JOBS=1` |
+| tests of `make test` without coverage, commit a8c9ec8 | 58.3 (sum of wall times with 8 tests at once) | CI run of b8834b6, `build/logs/*.result` |
+| top testbench build without coverage | about 21 | same |
 | three unit testbench builds | 4.4 | `make test` of the unit tests |
-| stimulus case written inside a test, one process | 0.43 to 0.53 a case, about 0.35 of it the generator's galois self-check | `python3 dv/py/terminal.py CASE`, six cases |
 | all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
-| top-qpsk_burst with its case written, and with the case copied | 0.55 and 0.20 | the top testbench of the last CI run |
 | `make lint`, `make elab` | 0.7, 0.9 | |
-| `make formal` | 2.3 (wall seconds of the four tasks) | last CI run |
-| the 17 top-level planted-fault rows with the copy built with two jobs (two compile groups) | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
+| `make formal` | 2.3 (wall seconds of the four tasks) | CI run of b8834b6 |
+| the 17 top-level planted-fault rows with the copy built with two jobs | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
 
-Before these changes CI would have needed the suite twice (without and with
-coverage) and wrote each stimulus case again in every test that did not find
-it cached. The suite now runs once with coverage, the cases are written once
-by two processes beside the top build, and the planted-fault runs copy their
-cases. Coverage makes the tests about 1.6 times slower. From the parts above
-the estimate for `.ci/run` is about 110 processor minutes for the suite with
-coverage (about 23 for the top build, 4.4 for the unit builds, 6.8 for the
-cases and about 74 for the tests, 58.3 less at least 12 of case writing,
-times 1.6), about 45 for all 30 planted-fault rows, and 4 for lint, elab and
-formal, so about 160 processor minutes in all. That is about 25 minutes on
-8 cores and about 85 minutes on 2 cores, inside the two-hour limit.
+Verilator writes its run-once code (constructors, variable reset, the settle
+pass and the registration of every coverage point) to separate slow files.
+The testbenches compile these at `-O0` and the evaluation code at `-O1`,
+because the slow files of the coverage build are straight-line code that
+runs once a test and that `-O1` compiles 5.6 to 14 times slower than `-O0`. The 14 slow groups of the top build with coverage hold 12.1 MB of
+C++. At the rates measured above they cost about 19 processor minutes at
+`-O1` and about 2.5 at `-O0`, and the longest single compile of the build
+(group 13, 8.8 minutes) takes 0.64. With the 16 fast groups (about 34
+minutes), the Verilator pass and the library, the top build with coverage is
+about 40 processor minutes, against about 57 before. The line and
+branch points of `dv/` and `rtl/macros/` are no longer built. They were
+5,908 of the 28,906 coverage point registrations in the generated C++.
 
-C++ optimization was measured on one of the eight fast compile groups of the
-top testbench (the same group compiled alone) and on the unit testbenches.
-The group took 46 s at `-O0`, 206 s at `-O1` and 694 s at `-O2`. The unit
-testbenches built 28 % and 42 % faster at `-O0` but ran six and nine times
-slower (the decoder test 15.6 s against 2.5 s, the buffer test 25 s against
-2.8 s), and with `-O2` for the model code they built 19 % and 42 % slower and
-ran no faster. `-O1` is therefore kept. Verilator
-joins its C++ files into one group per build job by default, so a build with
-`JOBS=2` compiled two groups of half the model each, which held 2.9 GB. The
-group count is now fixed at 16.
+From these parts `.ci/run` needs about 174 processor minutes (the 191 of the
+run of b8834b6 less about 17 for the slow code of the top build with coverage
+and 1 for the unit builds), so at least 87 minutes on two cores. This leaves
+out what has not been measured: the slow code of the planted-fault copy,
+which carries no coverage, the coverage points no longer built in `dv/`, and
+the planted-fault runs stopped at their first failure.
+
+C++ optimization of the fast code was measured on one of the eight fast
+compile groups of an earlier top testbench (the same group compiled alone)
+and on the unit testbenches. The group took 46 s at `-O0`, 206 s at `-O1` and
+694 s at `-O2`. The unit testbenches built 28 % and 42 % faster at `-O0` but
+ran six and nine times slower (the decoder test 15.6 s against 2.5 s, the
+buffer test 25 s against 2.8 s), and with `-O2` for the model code they built
+19 % and 42 % slower and ran no faster. `-O1` is therefore kept for the fast
+code. Verilator joins its C++ files into one group per build job by default,
+so a build with `JOBS=2` compiled two groups of half the model each, which
+held 2.9 GB. The group count is fixed at 16.
 
 Top-level traffic tests compare every header field and payload beat with a
 bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
