@@ -294,10 +294,11 @@ def run_test(work, test, plusargs, limit):
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                errors="replace", env=env, start_new_session=True)
     timed_out = threading.Event()
+    killed_after = [0.0]
 
     def stop():
         timed_out.set()
-        stop_group(process.pid)
+        killed_after[0] = stop_group(process.pid)
 
     timer = threading.Timer(limit, stop)
     timer.start()
@@ -307,15 +308,15 @@ def run_test(work, test, plusargs, limit):
         log.append(text)
         if stopped is None and FAILED_LINE.match(text):
             stopped = text.rstrip("\n")
-            stop_group(process.pid)
+            killed_after[0] = stop_group(process.pid)
     process.stdout.close()
     _, status, usage = os.wait4(process.pid, 0)
     timer.cancel()
     seconds = usage.ru_utime + usage.ru_stime
     if timed_out.is_set():
-        return None, "wall-clock time-out", seconds, False
+        return None, "wall-clock time-out", killed_after[0], False
     if stopped:
-        return False, stopped, seconds, True
+        return False, stopped, killed_after[0], True
     log = "".join(log)
     code = os.waitstatus_to_exitcode(status)
     first = re.search(r"^FAIL.*$", log, re.M)
@@ -327,10 +328,29 @@ def run_test(work, test, plusargs, limit):
 
 
 def stop_group(pid):
+    """Kills a run's process group and returns the processor seconds it had used."""
+    seconds = group_seconds(pid)
     try:
         os.killpg(pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
+    return seconds
+
+
+def group_seconds(group):
+    # a killed parent never reaps its children, so their time is read from /proc before the kill
+    ticks = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8") as f:
+                fields = f.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            ticks += sum(int(value) for value in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
 
 
 def timed_make(work, target, jobs):
@@ -539,7 +559,7 @@ def run(units, work, jobs, ids=None, limit=3600):
                                                                               int(o[0][1]["id"]) if o[0][1] else 0)):
         if row is None:
             if outcome is True:
-                print(f"copy with no row selected: {test} passed ({used:.0f} processor seconds)")
+                print(f"copy with no row selected: {test} passed ({used:.1f} processor seconds)")
             else:
                 print(f"copy with no row selected: {test} FAILED ({reason})")
                 failed += 1
@@ -547,7 +567,7 @@ def run(units, work, jobs, ids=None, limit=3600):
             print(f"mutant {row['id']}: not run, {reason}")
             unrun += 1
         elif outcome is False:
-            print(f"mutant {row['id']}: killed by {test} ({reason}, {used:.0f} processor seconds)")
+            print(f"mutant {row['id']}: killed by {test} ({reason}, {used:.1f} processor seconds)")
             killed += 1
         else:
             print(f"mutant {row['id']}: SURVIVED {test}, {row['file']}:{row['line']} ({row['kind']})")
