@@ -163,10 +163,12 @@ Checks not yet in CI
   small Verilator example only, so the count of cover points in the first
   full ``make coverage`` must be compared with the 50 of the last CI run.
 * The early stop of a planted-fault run at its first failure line and the
-  new schedule of ``make mutants`` ran on the two notch bank rows only
-  (``python3 scripts/mutants.py run notch --jobs 2``, both killed, the copy
-  passing ``unit-notch_bank`` with no row selected). The top-level rows have
-  not run with them, so the processor time they save is not known.
+  new schedule of ``make mutants`` ran on the 13 rows of the unit
+  testbenches only (``python3 scripts/mutants.py run notch``, then ``run
+  buffer decoder``, with ``--jobs 2``). All 13 were killed with the first
+  failures listed in ``doc/verification.rst``, and the copy passed the three
+  unit testbenches with no row selected. The 17 top-level rows have not run
+  with them, so the processor time the early stop saves there is not known.
 * Only the demapper has been laid out (``make pnr-unit-demapper``, RTL of
   commit e7295da, alone at its full size). It met the release target: every
   net routed, no router DRC violation, and setup and hold slack of +204.6 and
