@@ -984,7 +984,7 @@ without building.
 Every testbench of the copy is built at the same time, the top testbench
 with every job of ``JOBS`` and each unit testbench with one. A test runs with
 no row selected as soon as its own testbench is built, and its rows follow
-that run. ``JOBS`` runs go at once, and the longest test by
+that run. At most ``JOBS`` runs go at once, and the longest test by
 ``dv/tb/test_seconds.txt`` is taken first. The copy takes over the stimulus
 cases that ``make test`` has written in the tree (``build/case_cache``), and
 the run with no row selected writes any other case before the rows copy it,
