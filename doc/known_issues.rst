@@ -153,15 +153,16 @@ Checks not yet in CI
   build slot in time. The estimate in ``README.md`` (Running) is about 174
   processor minutes, so at least 87 minutes on two cores, which leaves little
   margin to CI's two-hour limit on a slower or shared machine.
-* The top testbench has not been built with the flags of commit f8d7feb
-  (slow C++ at ``-O0``, no line or branch points in ``dv/`` and
-  ``rtl/macros/``). Only ``make unit-tpc_decoder COVERAGE=1`` was built and
-  run with them. It passed and gave the same 402 RTL line and branch points
-  as before, with counts that differ slightly because the random initial
-  values of ``+verilator+rand+reset+2`` fall differently in the changed
-  model. That line coverage off keeps cover properties was checked on a
-  small Verilator example only, so the count of cover points in the first
-  full ``make coverage`` must be compared with the 50 of the last CI run.
+* The top testbench has not been compiled or run with the flags of commit
+  f8d7feb (slow C++ at ``-O0``, no line or branch points in ``dv/`` and
+  ``rtl/macros/``). Its Verilator pass alone ran with them (``verilator
+  --cc`` with the coverage flags of the Makefile) and registered the same 50
+  cover points, all in ``tnd_cover.sv``, and the same line and branch points
+  in every RTL unit as the build of commit 0b0e9a3, with none in ``dv/`` or
+  ``rtl/macros/``. ``make unit-tpc_decoder COVERAGE=1`` was built and run
+  with them. It passed and gave the same 402 RTL line and branch points as
+  before, with counts that differ slightly because the random initial values
+  of ``+verilator+rand+reset+2`` fall differently in the changed model.
 * The early stop of a planted-fault run at its first failure line and the
   new schedule of ``make mutants`` ran on the 13 rows of the unit
   testbenches only (``python3 scripts/mutants.py run notch``, then ``run

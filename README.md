@@ -148,7 +148,9 @@ C++. At the rates measured above they cost about 19 processor minutes at
 minutes), the Verilator pass and the library, the top build with coverage is
 about 40 processor minutes, against about 57 before. The line and
 branch points of `dv/` and `rtl/macros/` are no longer built. They were
-5,908 of the 28,906 coverage point registrations in the generated C++.
+5,908 of the 28,906 coverage point registrations in the generated C++, which
+shrank from 132.8 MB to 122.2 MB (Verilator pass alone, 2.3 processor
+minutes).
 
 From these parts `.ci/run` needs about 174 processor minutes (the 191 of the
 run of b8834b6 less about 17 for the slow code of the top build with coverage
