@@ -152,7 +152,10 @@ Checks not yet in CI
   average of 13 to 26 on 8 cores and a top testbench build did not get a
   build slot in time. The estimate in ``README.md`` (Running) is about 174
   processor minutes, so at least 87 minutes on two cores, which leaves little
-  margin to CI's two-hour limit on a slower or shared machine.
+  margin to CI's two-hour limit on a slower or shared machine. On 8 cores the
+  top builds of the suite and of the planted-fault copy can now compile 16
+  groups at once, about 13 GB at the 0.81 GB measured for one group, and
+  that peak has not been measured.
 * The top testbench has not been compiled or run with the flags of commit
   f8d7feb (slow C++ at ``-O0``, no line or branch points in ``dv/`` and
   ``rtl/macros/``). Its Verilator pass alone ran with them (``verilator

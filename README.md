@@ -125,7 +125,7 @@ it, so two of its slow groups were compiled alone from its sources.
 |---|---|---|
 | Verilator pass of the top testbench with coverage, with the C model library | 2.5 | `make build-top COVERAGE=1 JOBS=2`, commit 0b0e9a3 |
 | Verilator run-time library and precompiled headers of that build | 1.5 | same |
-| one fast compile group of that build at `-O1` (16 groups of about 5.9 MB of C++) | 1.8 to 2.4, mean 2.1 over 8 groups | same |
+| one fast compile group of that build at `-O1` (16 groups of about 5.9 MB of C++) | 1.8 to 2.4, mean 2.1 over 8 groups, at most 0.81 GB each | same |
 | slow compile group 0 of that build alone (1.0 MB) | 1.9 at `-O1`, 0.34 at `-O0` | the group compiled alone without the precompiled header |
 | slow compile group 13 of that build alone (6.8 MB, the coverage points of `tb_top`) | 8.8 at `-O1`, 0.64 at `-O0` | same |
 | decoder unit testbench with coverage, build | 3.0, and 2.8 with the flags of commit f8d7feb | `make unit-tpc_decoder COVERAGE=1 JOBS=1` |
