@@ -129,25 +129,25 @@ it, so two of its slow groups were compiled alone from its sources.
 | slow compile group 0 of that build alone (1.0 MB) | 1.9 at `-O1`, 0.34 at `-O0` | the group compiled alone without the precompiled header |
 | slow compile group 13 of that build alone (6.8 MB, the coverage points of `tb_top`) | 8.8 at `-O1`, 0.64 at `-O0` | same |
 | decoder unit testbench with coverage, build | 3.0, and 2.8 with the flags of commit f8d7feb | `make unit-tpc_decoder COVERAGE=1 JOBS=1` |
-| tests of `make test` without coverage, commit a8c9ec8 | 58.3 (sum of wall times with 8 tests at once) | CI run of b8834b6, `build/logs/*.result` |
-| top testbench build without coverage | about 21 | same |
+| tests of `make test` without coverage, commit a8c9ec8 | 58.3 (sum of wall times with 8 tests at once) | an earlier CI run, `build/logs/*.result` |
+| top testbench build without coverage | about 21 | an earlier CI run |
 | three unit testbench builds | 4.4 | `make test` of the unit tests |
 | all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
 | `make lint`, `make elab` | 0.7, 0.9 | |
-| `make formal` | 2.3 (wall seconds of the four tasks) | CI run of b8834b6 |
+| `make formal` | 2.3 (wall seconds of the four tasks) | an earlier CI run |
 | the 17 top-level planted-fault rows with the copy built with two jobs | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
 
 Verilator writes its run-once code (constructors, variable reset, the settle
 pass and the registration of every coverage point) to separate slow files.
 The testbenches compile these at `-O0` and the evaluation code at `-O1`,
 because the slow files of the coverage build are straight-line code that
-runs once a test and that `-O1` compiles 5.6 to 14 times slower than `-O0`. The 14 slow groups of the top build with coverage hold 12.1 MB of
-C++. At the rates measured above they cost about 19 processor minutes at
+runs once a test and that `-O1` compiles 5.6 to 14 times slower than `-O0`.
+The 14 slow groups of the top build with coverage hold 12.1 MB of C++. At the rates measured above they cost about 19 processor minutes at
 `-O1` and about 2.5 at `-O0`, and the longest single compile of the build
 (group 13, 8.8 minutes) takes 0.64. With the 16 fast groups (about 34
 minutes), the Verilator pass and the library, the top build with coverage is
-about 40 processor minutes, against about 57 before. The line and
-branch points of `dv/` and `rtl/macros/` are no longer built. They were
+about 40 processor minutes, against about 57 before. The line and branch
+points of `dv/` and `rtl/macros/` are no longer built. They were
 5,908 of the 28,906 coverage point registrations in the generated C++, which
 shrank from 132.8 MB to 122.2 MB (Verilator pass alone, 2.3 processor
 minutes).
