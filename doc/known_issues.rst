@@ -99,15 +99,23 @@ Checks not yet in CI
   points of the test plan that are not yet written as cover properties are
   listed in ``doc/verification.rst`` (Cover points), and errors are covered
   per protection source, not per memory.
-* ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and
-  checks ``tnd_fifo`` bounded from reset (24 cycles at depth 4, 16 cycles at
-  depth 5 with a registered head), because the FIFO induction did not close.
-  Page ownership, header completeness and order, and progress of a job to
-  egress have no formal harness yet. The burst buffer takes its sizes from
-  ``tnd_pkg`` (1,280 pages, 128 jobs), and no smaller instance of the page
-  allocator, job manager or order queue was built for a proof. These
-  properties are checked in simulation only, by the concurrent assertions of
-  the burst buffer and by the scoreboard.
+* ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and of
+  the registers of ``tnd_tmr_fifo``, and checks ``tnd_fifo`` bounded from
+  reset (24 cycles at depth 4, 16 cycles at depth 5 with a registered head),
+  because the FIFO induction did not close. Page ownership is checked on
+  ``tnd_page_alloc`` alone at 3 pages, bounded at 17 cycles from reset, with
+  error-free stand-ins for the SECDED codes and without the reclaim walk,
+  because a longer bound did not finish in minutes and ``abc pdr`` did not
+  converge. The return of a freed page within a bound is not proved.
+* Header completeness and order and the progress of a job to egress have no
+  formal harness. The order queue, dispatch and drop runs take their port
+  widths, node numbering and row type from ``tnd_pkg`` and
+  ``tnd_buffer_pkg`` (``N_JOBS`` flag vectors, ``N_NODES`` links,
+  ``job_row_t``), so a small instance needs more than parameter lines.
+  Header order is checked in simulation by ``a_header_order`` and the
+  scoreboard. Progress to egress has no concurrent assertion either. It is
+  checked only at the end of a test, when the scoreboard reports every
+  planned burst that has no header.
 * The whole block joined from its units (``make synth-assemble`` and ``make
   sta``) meets 480 MHz before placement with a worst setup slack of +105.8 ps
   (``i_pstrb`` through control to ``o_prdata``), no failing endpoint and a

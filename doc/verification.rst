@@ -922,28 +922,42 @@ only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
 kept in helper registers.
 
-=======================  ==========================  ==================  ===================================
-Task                     Module and size             Depth               Property
-=======================  ==========================  ==================  ===================================
-``tmr_reg_bit``          ``tnd_tmr_reg``, 1 bit      proof (induction)   voter masking and repair
-``tmr_reg_word``         ``tnd_tmr_reg``, 16 bits    proof (induction)   voter masking and repair
-``fifo_depth4``          ``tnd_fifo``, 4 x 4 bits    bounded, 24 cycles  count, flags, and order and data
-                                                                         of a watched word
-``fifo_depth5_out_reg``  ``tnd_fifo``, 5 x 4 bits,   bounded, 16 cycles  as above
-                         registered head
-=======================  ==========================  ==================  ===================================
+======================  ==============================  ==================  ===================================
+Task                    Module and size                 Depth               Property
+======================  ==============================  ==================  ===================================
+``tmr_reg_bit``         ``tnd_tmr_reg``, 1 bit          proof (induction)   voter masking and repair
+``tmr_reg_word``        ``tnd_tmr_reg``, 16 bits        proof (induction)   voter masking and repair
+``tmr_fifo_depth3``     ``tnd_tmr_fifo``, 3 x 4 bits    proof (induction)   voter masking and repair of every
+                                                                            register in the FIFO
+``tmr_fifo_depth4``     ``tnd_tmr_fifo``, 4 x 4 bits    proof (induction)   as above
+``fifo_depth4``         ``tnd_fifo``, 4 x 4 bits        bounded, 24 cycles  count, flags, and order and data
+                                                                            of a watched word
+``fifo_depth5_out_reg`` ``tnd_fifo``, 5 x 4 bits,       bounded, 16 cycles  as above
+                        registered head
+``page_alloc_bmc``      ``tnd_page_alloc``, 3 pages,    bounded, 17 cycles  page ownership and the clear rule
+                        prefetch depth 2                                    of grants
+``page_alloc_cover``    as above                        cover, 13 cycles    reach of the bound
+======================  ==============================  ==================  ===================================
 
 The voter proof starts from any state in which at most one copy differs from
 the other two and then runs without upsets. It shows that the voted output
 equals the two agreeing copies, that every copy holds the reset value, the
 written value or the vote one cycle later, and that the error flag is clear
-from then on. In every simulation the concurrent assertions ``a_masked`` (two
-copies agree) and ``a_repaired`` (a disagreement lasts one cycle) of
-``tnd_tmr_reg`` check the same. The voted output is the bitwise majority by
-construction, so simulation does not check it again. A check that compared
-it with the majority word fired in ``top-tmr_units`` on an upset planted
-through VPI and was taken out. Its cause was not investigated, and it is
-listed in ``doc/known_issues.rst``.
+from then on. The proof was also run on two broken copies of
+``tnd_tmr_reg.sv``, one voting from a single copy and one loading the input
+instead of the vote, and failed on both. In every simulation the concurrent
+assertions ``a_masked`` (two copies agree) and ``a_repaired`` (a disagreement
+lasts one cycle) of ``tnd_tmr_reg`` check the same. The voted output is the
+bitwise majority by construction, so simulation does not check it again. A
+check that compared it with the majority word fired in ``top-tmr_units`` on
+an upset planted through VPI and was taken out. Its cause was not
+investigated, and it is listed in ``doc/known_issues.rst``.
+
+The ``tmr_fifo`` tasks read ``tnd_tmr_fifo`` with ``FORMAL`` defined, so every
+``tnd_tmr_reg`` inside it (the pointers and each word) starts with one copy
+upset or none, all at once, and carries the voter assertions while the FIFO
+drives its write enables and data. The FIFO reads only voted values, so its
+outputs are those of the FIFO without the upsets.
 
 The FIFO harness (``dv/formal/fifo_check.sv``) keeps its own count and
 follows one word, picked at any push, to its pop. The user rule (no push
@@ -952,10 +966,63 @@ assertions ``a_no_overflow`` and ``a_no_underflow`` in simulation. The
 induction of this harness did not close, because the memory contents are not
 tied to the pointers, so these tasks are bounded from reset.
 
-Page ownership, header completeness and order, and progress to egress have no
-proof yet (``doc/known_issues.rst``). Page ownership and header order are
-checked in simulation by the concurrent assertions of the burst buffer and
-by the scoreboard.
+Page allocator
+~~~~~~~~~~~~~~
+
+``dv/formal/page_alloc_check.sv`` builds ``tnd_page_alloc`` with 3 pages, a
+prefetch FIFO of 2 and link write and free queues of 3 entries, and plays
+the owners of the pages. Reset is applied in the first cycle only. The
+owners follow the client rules of the burst buffer:
+
+* a page is freed only while owned, and each owned page is freed once,
+* a free is one owned page, or two owned pages joined by a link write made
+  in an earlier cycle, on any of the four free inputs (several in one cycle),
+* a link write goes from an owned page to another owned page, once per page,
+* client link reads and scrub visits come at any time after
+  ``o_init_done``, to pages of the instance,
+* the buffer clear advances by one page in any cycle and is done after the
+  last page.
+
+The harness asserts that no page is granted before ``o_init_done``, that a
+granted page belongs to the instance, is not owned and is below the clear
+page unless the clear is done, and that the two grants of one cycle differ.
+A page handed to a second owner, or granted while an owner still holds it,
+fails the first of these.
+
+The bound is 17 cycles from reset. The ``page_alloc_cover`` task shows what
+it reaches: both grants in one cycle at cycle 8 (the end of the
+initialization), a free of a two-page chain at cycle 10, and a page granted
+again after its free at cycle 12, so every sequence up to about five cycles
+past the first reuse of a page is checked. One more cycle had not finished
+after several minutes with ``abc bmc3``, and ``abc pdr`` had not converged
+after six minutes.
+
+The SECDED encoder and decoder are replaced by error-free stand-ins
+(``dv/formal/secded_model.sv``), because their XOR trees slowed the solver
+and no word is corrupted in this harness. The link RAM macro is replaced by a
+model with the four words that the instance can address, which asserts that
+no other address is used. The module takes ``N_PAGES`` and
+``PREFETCH_DEPTH`` as parameters whose defaults are the ``tnd_pkg`` values.
+
+The task was also run on two broken copies of ``tnd_page_alloc.sv``: one
+giving timing recovery the oldest page even when the capture side takes it in
+the same cycle, and one that never marks the free list empty after its last
+page. Both failed (at cycles 8 and 12). Planted fault 23 (``tnd_page_prefetch``
+write pointer counting down) is not seen at this size, because with a
+prefetch depth of 2 counting down and counting up give the same pointer.
+A counterexample found by ``abc bmc3`` ends the task with ERROR rather than
+FAIL, because ``yosys-witness`` fails to convert its trace. The target fails
+either way, and the trace can be had by running the task with ``smtbmc``.
+
+This harness does not cover upsets and memory errors, the reclaim walk
+(``i_reclaim_req`` is held low), chains of more than two pages, a reset
+after the first cycle, or the return of every freed page to the prefetch
+FIFO within a bound. In every simulation, at the full size, the ownership
+shadow behind ``a_page_ownership`` checks the same rule and also the walk.
+
+Header completeness and order and the progress of a job to egress have no
+proof (``doc/known_issues.rst``). Header order is checked in simulation by
+``a_header_order`` of ``tnd_order_queue`` and by the scoreboard.
 
 Planted faults
 --------------

@@ -4,7 +4,12 @@ module tnd_page_alloc
 #(
     parameter int LWR_DEPTH = 8,
     parameter int FREE_DEPTH = 8,
-    parameter int FE_FREE_DEPTH = N_CARRIERS
+    parameter int FE_FREE_DEPTH = N_CARRIERS,
+    // these two shadow the package sizes so that a proof can shrink them
+    /* verilator lint_off VARHIDDEN */
+    parameter int N_PAGES = tnd_pkg::N_PAGES,
+    parameter int PREFETCH_DEPTH = tnd_pkg::PREFETCH_DEPTH
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -615,7 +620,9 @@ module tnd_page_alloc
     pf_pop = pf_discard ? 2'd1 : 2'(o_fe_page_gnt) + 2'(o_tr_page_gnt);
   end
 
-  tnd_page_prefetch u_prefetch (
+  tnd_page_prefetch #(
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (pf_push),
