@@ -917,10 +917,14 @@ Formal
 ------
 
 ``make formal`` runs every task of every ``dv/formal/*.sby`` with SymbiYosys,
-reading the RTL through ``read_slang`` with ``FORMAL`` defined. A task passes
+reading the RTL through ``read_slang``. ``read_slang`` defines ``SYNTHESIS``,
+so the concurrent assertions of the RTL are left out, and the voter tasks
+define ``FORMAL`` to take in the checks of ``tnd_tmr_reg``. A task passes
 only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
-kept in helper registers.
+kept in helper registers. ``make formal JOBS=2`` took 5 minutes of wall time
+(4.4 minutes of CPU time) on the shared machine under load, the two
+``tnd_fifo`` tasks being the longest.
 
 ======================  ==============================  ==================  ===================================
 Task                    Module and size                 Depth               Property
@@ -987,12 +991,12 @@ The harness asserts that no page is granted before ``o_init_done``, that a
 granted page belongs to the instance, is not owned and is below the clear
 page unless the clear is done, and that the two grants of one cycle differ.
 A page handed to a second owner, or granted while an owner still holds it,
-fails the first of these.
+fails the check that a granted page is not owned.
 
 The bound is 17 cycles from reset. The ``page_alloc_cover`` task shows what
 it reaches: both grants in one cycle at cycle 8 (the end of the
 initialization), a free of a two-page chain at cycle 10, and a page granted
-again after its free at cycle 12, so every sequence up to about five cycles
+again after its free at cycle 12, so every sequence up to four cycles
 past the first reuse of a page is checked. One more cycle had not finished
 after several minutes with ``abc bmc3``, and ``abc pdr`` had not converged
 after six minutes.
