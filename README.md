@@ -124,7 +124,7 @@ builds, stimulus cases and tests at the end of every run.
 | all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
 | top-qpsk_burst with its case written, and with the case copied | 0.55 and 0.20 | the top testbench of the last CI run |
 | `make lint`, `make elab` | 0.7, 0.9 | |
-| `make formal` | 2.3 (wall seconds of the four tasks) | last CI run |
+| `make formal` | 4.4 (eight tasks) | `make formal JOBS=2` on a loaded machine, commit 83e60b4 |
 | the 17 top-level planted-fault rows with the copy built with two jobs (two compile groups) | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
 
 Before these changes CI would have needed the suite twice (without and with
@@ -135,7 +135,7 @@ cases. Coverage makes the tests about 1.6 times slower. From the parts above
 the estimate for `.ci/run` is about 110 processor minutes for the suite with
 coverage (about 23 for the top build, 4.4 for the unit builds, 6.8 for the
 cases and about 74 for the tests, 58.3 less at least 12 of case writing,
-times 1.6), about 45 for all 30 planted-fault rows, and 4 for lint, elab and
+times 1.6), about 45 for all 30 planted-fault rows, and 6 for lint, elab and
 formal, so about 160 processor minutes in all. That is about 25 minutes on
 8 cores and about 85 minutes on 2 cores, inside the two-hour limit.
 
@@ -217,7 +217,7 @@ results, and the other ten units have not been laid out.
 | chirp 15 dB below the burst, top level | burst decoded | passed | make top-notch_chirp_weak |
 | Es/N0 estimate from the pilot blocks, bursts at random fractional start offsets, 10 to 30 dB | the carrier page's figures | up to 5.75 dB off at 10 dB and 11.0 dB read at 30 dB (8PSK), missed | make top-esn0_accuracy |
 | RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.9 % of lines (4,447 of 4,496), 95.7 % of branches (1,700 of 1,776), 50 of 50 cover points hit (commit b8834b6, without top-tmr_units, top-tmr_traffic and top-tmr_traffic_seed2, see doc/known_issues.rst) | make coverage in .ci/run |
-| formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg proved by induction at 1 and 16 bits; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); the other three have no harness | make formal |
+| formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg (1 and 16 bits) and of the registers of tnd_tmr_fifo (depth 3 and 4) proved by induction; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); page ownership checked on tnd_page_alloc at 3 pages for 17 cycles from reset, without errors or the reclaim walk; header completeness and order and progress have no harness, see doc/known_issues.rst | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | SRAM bits, macros of the eleven units synthesized alone | at most 1,600,000 | 1,594,752 in 80 macros | make synth-unit-UNIT, commits in doc/architecture.rst |
 | multipliers wider than 8x8, coarse netlists of the eleven units synthesized alone | at most 64 | 53 | make synth-unit-UNIT, commits in doc/architecture.rst |
