@@ -926,22 +926,25 @@ kept in helper registers. ``make formal JOBS=2`` took 5 minutes of wall time
 (4.4 minutes of CPU time) on the shared machine under load, the two
 ``tnd_fifo`` tasks being the longest.
 
-======================  ==============================  ==================  ===================================
-Task                    Module and size                 Depth               Property
-======================  ==============================  ==================  ===================================
-``tmr_reg_bit``         ``tnd_tmr_reg``, 1 bit          proof (induction)   voter masking and repair
-``tmr_reg_word``        ``tnd_tmr_reg``, 16 bits        proof (induction)   voter masking and repair
-``tmr_fifo_depth3``     ``tnd_tmr_fifo``, 3 x 4 bits    proof (induction)   voter masking and repair of every
-                                                                            register in the FIFO
-``tmr_fifo_depth4``     ``tnd_tmr_fifo``, 4 x 4 bits    proof (induction)   as above
-``fifo_depth4``         ``tnd_fifo``, 4 x 4 bits        bounded, 24 cycles  count, flags, and order and data
-                                                                            of a watched word
-``fifo_depth5_out_reg`` ``tnd_fifo``, 5 x 4 bits,       bounded, 16 cycles  as above
-                        registered head
-``page_alloc_bmc``      ``tnd_page_alloc``, 3 pages,    bounded, 17 cycles  page ownership and the clear rule
-                        prefetch depth 2                                    of grants
-``page_alloc_cover``    as above                        cover, 13 cycles    reach of the bound
-======================  ==============================  ==================  ===================================
+===========================  ============================  ==================  ==================================
+Task                         Module and size               Depth               Property
+===========================  ============================  ==================  ==================================
+``tmr_reg_bit``              ``tnd_tmr_reg``, 1 bit        proof (induction)   voter masking and repair
+``tmr_reg_word``             ``tnd_tmr_reg``, 16 bits      proof (induction)   voter masking and repair
+``tmr_fifo_depth3``          ``tnd_tmr_fifo``, 3 x 4 bits  proof (induction)   voter masking and repair of every
+                                                                               register in the FIFO
+``tmr_fifo_depth4``          ``tnd_tmr_fifo``, 4 x 4 bits  proof (induction)   as above
+``fifo_depth4``              ``tnd_fifo``, 4 x 4 bits      bounded, 24 cycles  count, flags, and order and data
+                                                                               of a watched word
+``fifo_depth5_out_reg``      ``tnd_fifo``, 5 x 4 bits,     bounded, 16 cycles  as above
+                             registered head
+``page_alloc_bmc``           ``tnd_page_alloc``, 3 pages,  bounded, 17 cycles  page ownership and the clear rule
+                             prefetch depth 2                                  of grants
+``page_alloc_cover``         as above                      cover, 13 cycles    reach of the bound
+``page_alloc_return``        ``tnd_page_alloc``, 2 pages,  bounded, 19 cycles  as ``page_alloc_bmc``, and a freed
+                             prefetch depth 2                                  page is granted again after a wait
+``page_alloc_return_cover``  as above                      cover, 18 cycles    reach of the bound
+===========================  ============================  ==================  ==================================
 
 The voter proof starts from any state in which at most one copy differs from
 the other two and then runs without upsets. It shows that the voted output
@@ -1018,10 +1021,20 @@ A counterexample found by ``abc bmc3`` ends the task with ERROR rather than
 FAIL, because ``yosys-witness`` fails to convert its trace. The target fails
 either way, and the trace can be had by running the task with ``smtbmc``.
 
+The ``page_alloc_return`` tasks build 2 pages and add one assertion. Once
+8 cycles have passed without a grant, free or link write, after the
+initialization and the clear, and while a page is not owned, a capture page
+request is granted, and so is a timing recovery request made alone. The wait
+is twice the page count plus four: a link write and a splice for each page,
+then the refill read, its list update, the push and the grant. With 2 pages
+the initialization ends at cycle 7, and the earliest request that can find a
+freed page after the wait comes at cycle 17 (``page_alloc_return_cover``),
+so the bound of 19 cycles checks this assertion in cycles 17 and 18 only. With
+a wait of one cycle the task fails, as it should.
+
 This harness does not cover upsets and memory errors, the reclaim walk
 (``i_reclaim_req`` is held low), chains of more than two pages, a reset
-after the first cycle, or the return of every freed page to the prefetch
-FIFO within a bound. In every simulation, at the full size, the ownership
+after the first cycle, or the return of freed pages at 3 pages and more. In every simulation, at the full size, the ownership
 shadow behind ``a_page_ownership`` checks the same rule and also the walk.
 
 Header completeness and order and the progress of a job to egress have no

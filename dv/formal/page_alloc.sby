@@ -1,19 +1,28 @@
 [tasks]
-bmc
-cover
+bmc three
+cover three
+return two
+return_cover two
 
 [options]
 bmc: mode bmc
 bmc: depth 17
 cover: mode cover
 cover: depth 13
+return: mode bmc
+return: depth 19
+return_cover: mode cover
+return_cover: depth 18
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
+return: abc bmc3
+return_cover: smtbmc yices
 
 [script]
-read_slang tnd_pkg.sv tnd_buffer_pkg.sv tnd_tmr_copy.sv tnd_tmr_reg.sv secded_model.sv tnd_fifo.sv tnd_ecc_fifo.sv tnd_spram.sv link_ram_model.sv tnd_page_prefetch.sv tnd_link_queues.sv tnd_page_alloc.sv page_alloc_check.sv --top page_alloc_check
+three: read_slang tnd_pkg.sv tnd_buffer_pkg.sv tnd_tmr_copy.sv tnd_tmr_reg.sv secded_model.sv tnd_fifo.sv tnd_ecc_fifo.sv tnd_spram.sv link_ram_model.sv tnd_page_prefetch.sv tnd_link_queues.sv tnd_page_alloc.sv page_alloc_check.sv --top page_alloc_check
+two: read_slang tnd_pkg.sv tnd_buffer_pkg.sv tnd_tmr_copy.sv tnd_tmr_reg.sv secded_model.sv tnd_fifo.sv tnd_ecc_fifo.sv tnd_spram.sv link_ram_model.sv tnd_page_prefetch.sv tnd_link_queues.sv tnd_page_alloc.sv page_alloc_check.sv --top page_alloc_check -G PAGES=2 -G RETURN_WAIT=8
 prep -top page_alloc_check
 
 [files]

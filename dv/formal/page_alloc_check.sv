@@ -3,7 +3,8 @@ module page_alloc_check
   import tnd_buffer_pkg::*;
 #(
     parameter int PAGES = 3,
-    parameter int PREFETCH = 2
+    parameter int PREFETCH = 2,
+    parameter int RETURN_WAIT = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,6 +27,7 @@ module page_alloc_check
 );
 
   localparam int N_FREE = 4;
+  localparam int WAIT_W = $clog2(RETURN_WAIT + 2);
   localparam int IDX_W = $clog2(PAGES);
 
   logic                         fe_gnt;
@@ -91,6 +93,8 @@ module page_alloc_check
   logic [PAGE_W-1:0] link_to[PAGES];
   chain_free_t free_in[N_FREE];
   link_wr_t link_in[2];
+  logic event_any;
+  logic [WAIT_W-1:0] calm;
 
   assign free_in[0] = i_fe_chain_free;
   assign free_in[1] = i_tr_page_free;
@@ -99,6 +103,11 @@ module page_alloc_check
   assign link_in[0] = i_fe_link_wr;
   assign link_in[1] = i_tr_link_wr;
 
+  always_comb begin
+    event_any = fe_gnt || tr_gnt || link_in[0].valid || link_in[1].valid;
+    for (int f = 0; f < N_FREE; f++) event_any = event_any || free_in[f].valid;
+  end
+
   always_ff @(posedge i_clk) begin
     first <= 1'b0;
     if (!i_rst_n) begin
@@ -106,6 +115,7 @@ module page_alloc_check
       linked     <= '0;
       freed      <= '0;
       clear_page <= '0;
+      calm       <= '0;
     end else begin
       for (int f = 0; f < N_FREE; f++) begin
         if (free_in[f].valid) begin
@@ -126,6 +136,7 @@ module page_alloc_check
       if (fe_gnt) owned[fe_page[IDX_W-1:0]] <= 1'b1;
       if (tr_gnt) owned[tr_page[IDX_W-1:0]] <= 1'b1;
       if (!clear_done && i_clear_step) clear_page <= clear_page + 1'b1;
+      calm <= event_any ? '0 : (int'(calm) > RETURN_WAIT) ? calm : calm + 1'b1;
     end
   end
 
@@ -188,6 +199,12 @@ module page_alloc_check
         assert (clear_done || tr_page < clear_page);
       end
       if (fe_gnt && tr_gnt) assert (fe_page != tr_page);
+
+      // a freed page can be granted again once the queues have drained
+      if ((RETURN_WAIT > 0) && (int'(calm) >= RETURN_WAIT) && init_done && clear_done && !(&owned)) begin
+        if (i_fe_page_req) assert (fe_gnt);
+        if (i_tr_page_req && !i_fe_page_req) assert (tr_gnt);
+      end
     end
   end
 
@@ -199,6 +216,13 @@ module page_alloc_check
       cover (tr_gnt && freed[tr_page[IDX_W-1:0]]);
       for (int f = 0; f < N_FREE; f++)
       cover (free_in[f].valid && free_in[f].head != free_in[f].tail);
+    end
+  end
+
+  if (RETURN_WAIT > 0) begin : g_return_reach
+    always_comb begin
+      if (!first && i_rst_n)
+        cover ((int'(calm) >= RETURN_WAIT) && fe_gnt && freed[fe_page[IDX_W-1:0]]);
     end
   end
 
