@@ -922,9 +922,9 @@ so the concurrent assertions of the RTL are left out, and the voter tasks
 define ``FORMAL`` to take in the checks of ``tnd_tmr_reg``. A task passes
 only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
-kept in helper registers. ``make formal JOBS=2`` took 5 minutes of wall time
-(4.4 minutes of CPU time) on the shared machine under load, the two
-``tnd_fifo`` tasks being the longest.
+kept in helper registers. ``make formal JOBS=2`` took 8.1 minutes of wall
+time and 6.7 minutes of CPU time on the shared machine at a load average of
+about 22 on 8 cores (commit a50dbd2).
 
 ===========================  ============================  ==================  ==================================
 Task                         Module and size               Depth               Property
@@ -1010,6 +1010,8 @@ and no word is corrupted in this harness. The link RAM macro is replaced by a
 model with the four words that the instance can address, which asserts that
 no other address is used. The module takes ``N_PAGES`` and
 ``PREFETCH_DEPTH`` as parameters whose defaults are the ``tnd_pkg`` values.
+At these defaults Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``)
+found the module equivalent to its version without the two parameters.
 
 The task was also run on two broken copies of ``tnd_page_alloc.sv``: one
 giving timing recovery the oldest page even when the capture side takes it in

@@ -124,7 +124,7 @@ builds, stimulus cases and tests at the end of every run.
 | all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
 | top-qpsk_burst with its case written, and with the case copied | 0.55 and 0.20 | the top testbench of the last CI run |
 | `make lint`, `make elab` | 0.7, 0.9 | |
-| `make formal` | 4.4 (eight tasks) | `make formal JOBS=2` on a loaded machine, commit 83e60b4 |
+| `make formal` | 6.7 (ten tasks, 8.1 minutes of wall time) | `make formal JOBS=2` on a loaded machine, commit a50dbd2 |
 | the 17 top-level planted-fault rows with the copy built with two jobs (two compile groups) | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
 
 Before these changes CI would have needed the suite twice (without and with
@@ -135,7 +135,7 @@ cases. Coverage makes the tests about 1.6 times slower. From the parts above
 the estimate for `.ci/run` is about 110 processor minutes for the suite with
 coverage (about 23 for the top build, 4.4 for the unit builds, 6.8 for the
 cases and about 74 for the tests, 58.3 less at least 12 of case writing,
-times 1.6), about 45 for all 30 planted-fault rows, and 6 for lint, elab and
+times 1.6), about 45 for all 30 planted-fault rows, and 8 for lint, elab and
 formal, so about 160 processor minutes in all. That is about 25 minutes on
 8 cores and about 85 minutes on 2 cores, inside the two-hour limit.
 
