@@ -107,7 +107,9 @@ Checks not yet in CI
   error-free stand-ins for the SECDED codes and without the reclaim walk,
   because a longer bound did not finish in minutes and ``abc pdr`` did not
   converge. The return of a freed page within 8 cycles is checked at 2
-  pages only, and only in cycles 17 and 18 of a 19-cycle bound.
+  pages only, and only in cycles 17 and 18 of a 19-cycle bound. This check
+  and the check of the clear rule of grants have no concurrent assertion in
+  the RTL, and only ownership has one (``a_page_ownership``).
 * Header completeness and order and the progress of a job to egress have no
   formal harness. The order queue, dispatch and drop runs take their port
   widths, node numbering and row type from ``tnd_pkg`` and
