@@ -114,7 +114,8 @@ Checks not yet in CI
   formal harness. The order queue, dispatch and drop runs take their port
   widths, node numbering and row type from ``tnd_pkg`` and
   ``tnd_buffer_pkg`` (``N_JOBS`` flag vectors, ``N_NODES`` links,
-  ``job_row_t``), so a small instance needs more than parameter lines.
+  ``job_row_t``), so a small instance needs more than parameter lines, and
+  no smaller piece of them has been given a harness.
   Header order is checked in simulation by ``a_header_order`` and the
   scoreboard. Progress to egress has no concurrent assertion either. It is
   checked only at the end of a test, when the scoreboard reports every
