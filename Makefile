@@ -31,8 +31,8 @@ SIM_FLAGS += --coverage-line --coverage-user
 COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
-.PHONY: all lint elab mults test test-seconds build-top regs model clean synth synth-glue synth-assemble sta gate-demapper \
-        run-gate-demapper fer notch-response bias-table esn0-sweep esn0-top timing-loop sweep-timing chirp-float mutants coverage \
+.PHONY: all lint elab mults test test-seconds build-top regs model clean synth synth-glue synth-assemble sta fer \
+        notch-response bias-table esn0-sweep esn0-top timing-loop sweep-timing chirp-float mutants coverage \
         coverage-check formal pnr
 
 all: lint elab test
@@ -216,41 +216,46 @@ pnr-unit-%:
 	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
 	  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" > $(PNR_WORK)$*/flow.log 2>&1 || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
 	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
-	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1 \
+	  || (tail -20 $(PNR_WORK)$*/logs/asap7/tnd_$*/base/7_corners.log; exit 1)
 	python3 scripts/pnr_report.py $(PNR_WORK)$* tnd_$*
 
-# gate-level replay of the demapper laid out alone, outside CI. The top
-# testbench runs GATE_TEST on the RTL with a recorder bound into the demapper,
-# and the recorded ports are replayed cycle by cycle against the synthesized
-# netlist of the layout in Icarus, with the ASAP7 cell models.
+# gate-level replay of a unit laid out alone, outside CI. The top testbench
+# runs GATE_TEST on the RTL with a recorder bound into every unit that has a
+# port table dv/gate/UNIT.ports, and the ports of the unit are replayed cycle
+# by cycle against the synthesized netlist of its layout in Icarus, with the
+# ASAP7 cell models and the macro models, from unknown values.
 GATE_TEST    ?= qpsk_burst
-GATE_NETLIST ?= $(PNR_WORK)demapper/results/asap7/tnd_demapper/base/1_2_yosys.v
+GATE_TABLES   = $(sort $(wildcard dv/gate/*.ports))
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
-GATE_DIR      = $(abspath $(BUILD))/gate-demapper
+GATE_MACROS   = $(shell cat $(MACRO_F))
+# the netlist of another layout with GATE_NETLIST_UNIT=path
+gate_netlist  = $(or $(GATE_NETLIST_$(1)),$(PNR_WORK)$(1)/results/asap7/tnd_$(1)/base/1_2_yosys.v)
 
 $(BUILD)/gate-top/Vtb: FORCE
 	@mkdir -p $(BUILD)/gate-top
+	@python3 scripts/gate_replay.py bind $(GATE_TABLES) > $(BUILD)/gate-top/gate_bind.sv
 	@$(MAKE) --no-print-directory -s -C dv/model BUILD=$(abspath $(BUILD))/model all > $(BUILD)/gate-top/model.log 2>&1 \
 	  || (tail -30 $(BUILD)/gate-top/model.log; exit 1)
 	@if [ $(MODEL_LIB) -nt $@ ]; then rm -f $@; fi
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/gate-top -o Vtb --top-module tb_top dv/tb/tb.vlt -f dv/tb/tb.f \
-	  dv/gate/tnd_gate_dump_demapper.sv $(MODEL_LIB) > $(BUILD)/gate-top/build.log 2>&1 \
+	  dv/gate/tnd_gate_dump.sv $(BUILD)/gate-top/gate_bind.sv $(MODEL_LIB) > $(BUILD)/gate-top/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/gate-top/build.log; exit 1)
 
-gate-demapper: $(BUILD)/gate-top/Vtb
-	@$(MAKE) --no-print-directory run-gate-demapper
+gate-%: $(BUILD)/gate-top/Vtb
+	@$(MAKE) --no-print-directory run-gate-$*
 
-run-gate-demapper:
-	@test -f "$(GATE_NETLIST)" || (echo "FAIL  no netlist $(GATE_NETLIST)"; exit 1)
+run-gate-%:
+	@test -f dv/gate/$*.ports || (echo "FAIL  no port table dv/gate/$*.ports"; exit 1)
+	@test -f "$(call gate_netlist,$*)" || (echo "FAIL  no netlist $(call gate_netlist,$*)"; exit 1)
 	@test -n "$(GATE_CELLS)" || (echo "FAIL  no ASAP7 cell models under FLOW_HOME"; exit 1)
-	@mkdir -p $(GATE_DIR)
+	@mkdir -p $(BUILD)/gate-$*
 	@cd $(BUILD)/gate-top && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$(GATE_TEST) \
-	  +root=$(CURDIR) +gate_dump=$(GATE_DIR)/ports.txt > $(GATE_DIR)/rtl.log 2>&1; \
-	  if ! grep -q "^PASS" $(GATE_DIR)/rtl.log || grep -q "^FAIL" $(GATE_DIR)/rtl.log; then \
-	    tail -20 $(GATE_DIR)/rtl.log; echo "FAIL  top-$(GATE_TEST) on the RTL"; exit 1; fi
-	@set -- $$(head -1 $(GATE_DIR)/ports.txt); \
-	  iverilog -g2005 -o $(GATE_DIR)/sim -DCFG_W=$$2 -DSYM_W=$$3 -DLLR_W=$$4 -DPROT_W=$$5 \
-	  dv/gate/tb_gate_demapper.v $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_DIR)/build.log 2>&1 \
-	  || (tail -20 $(GATE_DIR)/build.log; exit 1)
-	@vvp -n $(GATE_DIR)/sim +ports=$(GATE_DIR)/ports.txt > $(GATE_DIR)/gate.log 2>&1; tail -25 $(GATE_DIR)/gate.log; \
-	  grep -q "^PASS" $(GATE_DIR)/gate.log
+	  +root=$(CURDIR) +gate_$*=$(abspath $(BUILD))/gate-$*/ports.txt > $(abspath $(BUILD))/gate-$*/rtl.log 2>&1; \
+	  if ! grep -q "^PASS" $(abspath $(BUILD))/gate-$*/rtl.log || grep -q "^FAIL" $(abspath $(BUILD))/gate-$*/rtl.log; then \
+	    tail -20 $(abspath $(BUILD))/gate-$*/rtl.log; echo "FAIL  top-$(GATE_TEST) on the RTL"; exit 1; fi
+	@python3 scripts/gate_replay.py replay dv/gate/$*.ports $(call gate_netlist,$*) $(BUILD)/gate-$*/ports.txt $(BUILD)/gate-$*
+	@iverilog -g2012 -s tb_gate -I $(BUILD)/gate-$* -o $(BUILD)/gate-$*/sim dv/gate/tb_gate.v $(call gate_netlist,$*) \
+	  $(GATE_MACROS) $(GATE_CELLS) > $(BUILD)/gate-$*/build.log 2>&1 || (tail -20 $(BUILD)/gate-$*/build.log; exit 1)
+	@vvp -n $(BUILD)/gate-$*/sim +ports=$(BUILD)/gate-$*/ports.txt > $(BUILD)/gate-$*/gate.log 2>&1; \
+	  tail -40 $(BUILD)/gate-$*/gate.log; grep -q "^PASS" $(BUILD)/gate-$*/gate.log

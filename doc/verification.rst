@@ -1038,6 +1038,59 @@ fault in the double-error term of the capture link write queue. Applied by
 hand to that line, ``make unit-burst_buffer`` fails with "link queue double
 error gave 0 dbe and 1 fatal pulses, expected 1 and 1".
 
+Gate-level replay
+-----------------
+
+The netlist of a unit laid out alone is checked against the RTL in a
+top-level traffic test. ``make gate-UNIT`` builds the top testbench with a
+recorder (``dv/gate/tnd_gate_dump.sv``) bound into every unit that has a port
+table ``dv/gate/UNIT.ports``, runs ``GATE_TEST`` (``top-qpsk_burst`` by
+default) on the RTL and writes the unit's ports in every cycle. The trace is
+then replayed in Icarus against the unit's synthesized netlist
+(``1_2_yosys.v`` of its layout, or ``GATE_NETLIST_UNIT``) with the ASAP7
+cell models and the fakeram models of ``rtl/macros``. Every flip-flop and
+memory word of the netlist starts unknown, so the replay also shows that the
+unit leaves reset with its control outputs known. ``scripts/gate_replay.py``
+writes the recorder binds and the replay's instance and compare masks from
+the port tables, and it fails when the netlist's ports and widths differ
+from the table or from the widths the recorder wrote.
+
+Each output of the table has one of three checks.
+
+==============  =====================================================================
+Check           Rule from the release of reset on
+==============  =====================================================================
+control         every bit known and equal to the RTL in every cycle
+valid           the top bit is a control bit, the other bits are qualified by it
+PORT [N]        qualified by the one-bit port or valid bit PORT, N cycles earlier
+==============  =====================================================================
+
+A qualified bit must be known and equal while its qualifier is set in the
+RTL trace. At other times it may be unknown in the netlist, and a known bit
+must still equal the RTL. The replay fails on any such mismatch, on a
+trace that never leaves reset or holds no cycle with qualified data, on an
+unparsed trace line, and when a recorded valid flag is not the top bit of
+its port. The RTL run itself must end with PASS.
+
+========  =========================================  =======================================
+Unit      Qualified data                             Qualifier
+========  =========================================  =======================================
+demapper  ``o_llr`` fields                           ``o_llr.valid``
+ingress   ``o_s1_entry`` fields, ``o_s1_ccfg``       ``o_s1_entry.valid``
+ingress   ``o_s3_in_power``                          ``o_s1_entry.valid`` two cycles earlier
+ingress   ``o_s7_sample``, ``o_s7_gain``             ``o_s1_entry.valid`` six cycles earlier
+ingress   ``o_ccfg_raddr``                           ``o_ccfg_re``
+ingress   ``o_spacing`` carrier                      ``o_spacing.valid``
+egress    ``o_hd_rd_addr``                           ``o_hd_rd_en``
+egress    AXIS data, keep, last and user             ``o_axis_tvalid``
+egress    ``o_hdr_evt`` fields                       ``o_hdr_evt.valid``
+assembly  ``o_cw`` fields                            ``o_cw.valid``
+assembly  ``o_rd_data``, ``o_rd_sbe``, ``o_rd_dbe``  ``i_rd_en`` two cycles earlier
+========  =========================================  =======================================
+
+Every other output is a control output. The results are under Measured
+results in ``README.md``.
+
 Not yet tested
 --------------
 
