@@ -234,7 +234,9 @@ gate_netlist  = $(or $(GATE_NETLIST_$(1)),$(PNR_WORK)$(1)/results/asap7/tnd_$(1)
 
 $(BUILD)/gate-top/Vtb: FORCE
 	@mkdir -p $(BUILD)/gate-top
-	@python3 scripts/gate_replay.py bind $(GATE_TABLES) > $(BUILD)/gate-top/gate_bind.sv
+	@python3 scripts/gate_replay.py bind $(GATE_TABLES) > $(BUILD)/gate-top/gate_bind.new
+	@cmp -s $(BUILD)/gate-top/gate_bind.new $(BUILD)/gate-top/gate_bind.sv \
+	  || mv $(BUILD)/gate-top/gate_bind.new $(BUILD)/gate-top/gate_bind.sv
 	@$(MAKE) --no-print-directory -s -C dv/model BUILD=$(abspath $(BUILD))/model all > $(BUILD)/gate-top/model.log 2>&1 \
 	  || (tail -30 $(BUILD)/gate-top/model.log; exit 1)
 	@if [ $(MODEL_LIB) -nt $@ ]; then rm -f $@; fi

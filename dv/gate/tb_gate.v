@@ -8,26 +8,26 @@ module tb_gate;
 
   `include "gate_widths.vh"
 
-  reg  [ IN_W-1:0] in_r;
-  wire [OUT_W-1:0] out;
-  reg  [ IN_W-1:0] exp_in;
-  reg  [OUT_W-1:0] exp_out;
-  reg  [FLAG_W-1:0] exp_flag;
-  reg  [OUT_W-1:0] difference;
+  reg     [  IN_W-1:0] in_r;
+  wire    [ OUT_W-1:0] out;
+  reg     [  IN_W-1:0] exp_in;
+  reg     [ OUT_W-1:0] exp_out;
+  reg     [FLAG_W-1:0] exp_flag;
+  reg     [ OUT_W-1:0] difference;
 
-  integer file;
-  integer count;
-  integer cycle;
-  integer checked;
-  integer data_cycles;
-  integer idle_unknown;
-  integer errors;
-  integer bit_index;
-  reg     in_reset;
-  reg     released;
-  reg     cycle_bad;
-  reg [8*512-1:0] path;
-  reg [8*64-1:0]  header;
+  integer              file;
+  integer              count;
+  integer              cycle;
+  integer              checked;
+  integer              data_cycles;
+  integer              idle_unknown;
+  integer              errors;
+  integer              bit_index;
+  reg                  in_reset;
+  reg                  released;
+  reg                  cycle_bad;
+  reg     [ 8*512-1:0] path;
+  reg     [8*4096-1:0] header;
 
   // netlist instance and masks of the unit
   `include "gate_unit.vh"
@@ -63,9 +63,13 @@ module tb_gate;
       $finish;
     end
     count = $fgets(header, file);
+    if (count == 0) begin
+      $display("FAIL  %0s is empty", path);
+      $finish;
+    end
 
     // inputs after the falling edge, outputs checked just before the rising edge
-    while (!$feof(file)) begin
+    while ($feof(file) == 0) begin
       count = $fscanf(file, "%h %h %h %h\n", exp_rst_n, exp_in, exp_out, exp_flag);
       if (count != 4) begin
         $display("FAIL  unparsed line after cycle %0d of %0s", cycle, path);
@@ -118,8 +122,9 @@ module tb_gate;
     end else if (data_cycles == 0) begin
       $display("FAIL  the trace holds no cycle with qualified data");
     end else begin
-      $display("PASS  %0d cycles checked after reset, %0d with qualified data, %0d unknown data bits while idle",
-               checked, data_cycles, idle_unknown);
+      $display(
+          "PASS  %0d cycles checked after reset, %0d with qualified data, %0d unknown data bits while idle",
+          checked, data_cycles, idle_unknown);
     end
     $finish;
   end
