@@ -147,12 +147,30 @@ Checks not yet in CI
   four formal tasks and the planted faults passed (30 rows killed, none
   survived, the copy passing its tests with no row selected). Its time on
   two cores was not measured.
-* Only the demapper has been laid out (``make pnr-unit-demapper``, RTL of
+* Only the demapper has a finished layout (``make pnr-unit-demapper``, RTL of
   commit e7295da, alone at its full size). It met the release target: every
   net routed, no router DRC violation, and setup and hold slack of +204.6 and
-  +51.8 ps at WC and +447.9 and +0.1 ps at BC. The other ten units have not
-  been laid out. The BC hold slack has no margin, because the flow repairs
-  hold to zero.
+  +51.8 ps at WC and +447.9 and +0.1 ps at BC. The BC hold slack has no
+  margin, because the flow repairs hold to zero.
+* The layouts of ingress (17,377 cells and two fakeregfile_32x46 macros
+  after placement) and egress (13,026 cells and two fakeram7_128x64 macros),
+  each alone at its full size from the RTL of commit 0b0e9a3 (``make
+  pnr-unit-ingress``, ``make pnr-unit-egress``), were still in detailed
+  routing at the last commit, so their routed nets, DRC count and corner
+  slacks are not measured. After global routing the flow's own estimate
+  (``5_1_grt.json``) was +15.4 ps setup and +0.01 ps hold for egress, and
+  -12.6 ps setup and +0.09 ps hold for ingress. The two ingress endpoints
+  that miss are the AGC's s6 product and square registers, reached from
+  ``i_cfg`` and ``i_s5_notch`` through the multiplies in the cycle the port
+  delay leaves. The 20 ps minimum input delay against a clock tree of 215
+  to 245 ps makes the flow add about 400 ps of hold buffers on the same
+  input nets. No second ingress run (a setup margin in ``syn/config.mk``, or
+  a register in front of the multiplies) has been made, because both
+  layouts were still running at the last commit.
+  Codeword assembly, the other six units and the whole block have not been
+  laid out. Control (about 48,000 cells) and carrier recovery (about 62,000)
+  were not started, because each takes far longer than the time this work
+  had beside the other runs on the shared machine.
 * The concurrent assertion ``a_events_one_cycle`` of the control unit, which
   required its registered unit events to equal the events of the cycle
   before, fired in ``top-tmr_units``, ``top-tmr_traffic`` and
@@ -165,10 +183,25 @@ Checks not yet in CI
   upset planted through VPI, although the same test passed in an earlier run
   of the same RTL. The assertion was taken out, and its cause was not
   investigated.
-* Only the demapper's netlist has run at gate level (``make gate-demapper``
-  on the netlist of its layout). No netlist of another unit or of the whole
-  block has run a top-level test, and the replay covers one test
-  (``top-qpsk_burst``, 57,538 cycles after reset, 2,050 LLR beats).
+* ``make gate-ingress`` fails. In the replay of ``top-qpsk_burst`` against
+  the netlist of the ingress layout (commit 0b0e9a3) ``o_prot`` is partly
+  unknown after the release of reset, while the RTL gives 0. The unknown bit
+  can only be tmr_err, because the other three are gated by a stage valid
+  that is known. The replay counts 2,153 mismatching cycles of 57,538 and
+  prints the first ten (cycles 18 to 27 of the trace), which are all this
+  one. The other cycles were not examined. It comes from the compare of the three copies of the context in flight
+  (``ctx_diff``). The copies load the context RAM's read data, which is
+  unknown until an entry reads a written context, and a compare of three
+  equal unknown words is unknown in simulation. The netlist would load the
+  same word into all three copies, but the requirement asks for every
+  control output known after a reset from unknown values. Counting the
+  compare only for a valid stage is the proposed fix, which has been
+  neither made nor tried.
+* ``make gate-demapper`` and ``make gate-egress`` pass, each on
+  ``top-qpsk_burst`` alone (57,538 cycles after reset). The egress netlist
+  comes from a layout that had not finished routing, and the demapper's
+  from commit e7295da. No netlist of another unit or of the whole block has
+  run a top-level test. Codeword assembly has a port table but no netlist.
 
 Targets not measured
 --------------------

@@ -184,16 +184,27 @@ constraints give every port separate minimum and maximum input or output
 delays. `scripts/pnr_report.py` prints the routed nets, the nets left without
 a wire, the router's DRC count, the worst setup and hold slack at the WC and BC
 corners from the extracted parasitics, and the area, and it fails on a missing
-report or figure. `make gate-demapper` replays the demapper's ports, recorded
-in a top-level traffic test of the RTL (`GATE_TEST`, `top-qpsk_burst` by
-default), against the demapper's synthesized netlist in Icarus with the ASAP7
-cell models, starting from unknown values. From the release of reset every
-output is compared in every cycle, and the beat fields may be unknown only
-while no beat is valid. It fails on any mismatching output, on an unknown
-control output after reset, and on a missing netlist or model.
-The demapper is the one unit laid out so far, alone at its full size (`make
-pnr-unit-demapper`, RTL of commit e7295da). Its figures are under Measured
-results, and the other ten units have not been laid out.
+report or figure. `make pnr-unit-UNIT` lays out one unit.
+
+`make gate-UNIT` replays the ports of a unit that has a port table
+`dv/gate/UNIT.ports` (demapper, ingress, egress and cw_assembly today),
+recorded in a top-level traffic test of the RTL (`GATE_TEST`,
+`top-qpsk_burst` by default), against the unit's synthesized netlist from
+its layout in Icarus with the ASAP7 cell models, starting from unknown
+values. From the release of reset every output is compared in every cycle.
+Control outputs must be known, and a data field may be unknown only while
+its qualifier in the port table is clear. It fails on any mismatching
+output, on an unknown control output after reset, and on a missing netlist,
+table or model.
+`doc/verification.rst` (Gate-level replay) gives the rules of each unit.
+
+The demapper is the one unit with a finished layout, alone at its full size
+(`make pnr-unit-demapper`, RTL of commit e7295da). Ingress (17,377 cells and
+two fakeregfile_32x46 macros after placement) and egress (13,026 cells and
+two fakeram7_128x64 macros) were started alone at their full sizes from the
+RTL of commit 0b0e9a3 and were still routing at the last commit. Their
+estimates after global routing and the other units are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -226,6 +237,10 @@ results, and the other ten units have not been laid out.
 | clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +23.8 ps (burst buffer, commit e7295da); missed between the port delays by the burst detector (-43.0 ps, commit 80fd123) | make synth-unit-UNIT, commits in doc/architecture.rst |
 | clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +105.8 ps (`i_pstrb` to `o_prdata` through control), worst path between units +115.2 ps (burst buffer to control's scrubber), report passes; netlists of several commits, not the block as landed, see doc/known_issues.rst | make synth-assemble, make sta (commits per unit in doc/architecture.rst) |
 | layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
-| demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles and 2,050 LLR beats (commit e7295da) | make gate-demapper |
+| demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 2,050 with an LLR beat (netlist of commit e7295da, replay of commit dd3418d) | make gate-demapper |
+| layout of ingress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not finished, still routing; after global routing the flow estimated setup -12.6 ps and hold +0.09 ps (commit 0b0e9a3), see doc/known_issues.rst | make pnr-unit-ingress |
+| layout of egress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not finished, still routing; after global routing the flow estimated setup +15.4 ps and hold +0.01 ps (commit 0b0e9a3) | make pnr-unit-egress |
+| egress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 303 with qualified data (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-egress |
+| ingress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | missed, 2,153 of 57,538 cycles mismatch, the first ones with `o_prot` unknown after the release of reset while the RTL gives 0, see doc/known_issues.rst (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-ingress |
 | clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d) | make synth-unit-burst_buffer |
 | standard-cell area, burst buffer alone | none | 24,531.9 um2 in 180,126 cells (commit 40aa32d) | make synth-unit-burst_buffer |
