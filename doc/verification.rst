@@ -1072,21 +1072,21 @@ trace that never leaves reset or holds no cycle with qualified data, on an
 unparsed trace line, and when a recorded valid flag is not the top bit of
 its port. The RTL run itself must end with PASS.
 
-========  =========================================  =======================================
-Unit      Qualified data                             Qualifier
-========  =========================================  =======================================
-demapper  ``o_llr`` fields                           ``o_llr.valid``
-ingress   ``o_s1_entry`` fields, ``o_s1_ccfg``       ``o_s1_entry.valid``
-ingress   ``o_s3_in_power``                          ``o_s1_entry.valid`` two cycles earlier
-ingress   ``o_s7_sample``, ``o_s7_gain``             ``o_s1_entry.valid`` six cycles earlier
-ingress   ``o_ccfg_raddr``                           ``o_ccfg_re``
-ingress   ``o_spacing`` carrier                      ``o_spacing.valid``
-egress    ``o_hd_rd_addr``                           ``o_hd_rd_en``
-egress    AXIS data, keep, last and user             ``o_axis_tvalid``
-egress    ``o_hdr_evt`` fields                       ``o_hdr_evt.valid``
-assembly  ``o_cw`` fields                            ``o_cw.valid``
-assembly  ``o_rd_data``, ``o_rd_sbe``, ``o_rd_dbe``  ``i_rd_en`` two cycles earlier
-========  =========================================  =======================================
+===========  =========================================  =======================================
+Unit         Qualified data                             Qualifier
+===========  =========================================  =======================================
+demapper     ``o_llr`` fields                           ``o_llr.valid``
+ingress      ``o_s1_entry`` fields, ``o_s1_ccfg``       ``o_s1_entry.valid``
+ingress      ``o_s3_in_power``                          ``o_s1_entry.valid`` two cycles earlier
+ingress      ``o_s7_sample``, ``o_s7_gain``             ``o_s1_entry.valid`` six cycles earlier
+ingress      ``o_ccfg_raddr``                           ``o_ccfg_re``
+ingress      ``o_spacing`` carrier                      ``o_spacing.valid``
+egress       ``o_hd_rd_addr``                           ``o_hd_rd_en``
+egress       AXIS data, keep, last and user             ``o_axis_tvalid``
+egress       ``o_hdr_evt`` fields                       ``o_hdr_evt.valid``
+cw_assembly  ``o_cw`` fields                            ``o_cw.valid``
+cw_assembly  ``o_rd_data``, ``o_rd_sbe``, ``o_rd_dbe``  ``i_rd_en`` two cycles earlier
+===========  =========================================  =======================================
 
 Every other output is a control output. The results are under Measured
 results in ``README.md``.
