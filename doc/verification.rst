@@ -506,6 +506,42 @@ dbe_job_window       the multi_carrier case with a double-bit error planted in t
                      1, every page and job free after the drain; then a superframe of two
                      noise bursts of 2,240 symbols on each of the four carriers in the other
                      bank: a header each, CNT_CAUSE1 0, pages and jobs all free
+uw_queue_deep        the aligned_captures case, whose 32 detection requests reach the UW
+                     correlator in 32 consecutive cycles, so that 31 wait behind the one taken:
+                     a double-bit error in two data bits of the newest waiting request word, one
+                     in the tag word of the request before it and single-bit errors in both
+                     words of the request before that, which the correlator finds in one cycle,
+                     planted once the queue stops growing. The
+                     newest request is answered lost after every request ahead of it, and its
+                     burst alone is dropped with cause 6 and ``dbe`` and zero figures. The other
+                     63 decode without a flag, no result is not detected, CNT_SBE = 2, CNT_DBE
+                     = 2, CNT_FATAL = 1, CNT_DROPPED = CNT_CAUSE6 = 1, CNT_DECODED = 63, and
+                     every page and job is free after the drain. The deepest queue and the
+                     cycles a result under backlog are printed
+scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 0 and a
+                     double-bit error in a word that a burst reads after the scrubber has
+                     visited it. The visit alone raises CNT_DBE by one and CNT_FATAL by one in
+                     a control memory. At the end CNT_DBE = 2, CNT_FATAL = 2 for a control
+                     memory and 0 for a data memory, CNT_SBE = 0, and every page and job is
+                     free. The memories: buffer (two data bits of a symbol word that carrier
+                     recovery has not read, with the switch stalled: one header with ``dbe``,
+                     decoded), link (a symbol chain link not yet read: one drop with cause 6
+                     and ``dbe``), job (the row of a job with its timing result waiting for
+                     carrier recovery: one drop), xw (two check bits of an extrinsic and
+                     hard-decision word egress has still to read: one decoded header with
+                     ``dbe``), payload (two check bits of a payload FIFO beat not yet sent: one
+                     record with the error bit), llr (two check bits of an LLR word the
+                     decoder has not read: one decoded header with ``dbe``), plan (carrier 7's
+                     first entry in the shadow bank before the tick that makes it active: one
+                     drop with cause 6 and ``dbe``) and ccfg (carrier 18's configuration word
+                     in the same way: no sample taken, both its entries dropped with cause 10
+                     after a tick, and its beats counted in CNT_DISABLED). Every other header
+                     is decoded
+count_once_MEMORY    as scrub_read_MEMORY with the scrubber off and a single-bit error in a word
+                     that is read more than once: a symbol chain link (link), a job row read at
+                     carrier recovery's dispatch and its later updates (job), a plan entry read
+                     at fetch and at act (plan) and an LLR word read by every decoder pass
+                     (llr). Every burst decoded without ``dbe``, CNT_SBE = 1, CNT_DBE = 0
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
                      switch beat equal to the first run's, and each upset adding exactly one to

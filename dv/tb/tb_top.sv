@@ -229,6 +229,7 @@ module tb_top;
   `include "tb_tests_sweep.svh"
   `include "tb_tests_closure.svh"
   `include "tb_tests_reach.svh"
+  `include "tb_tests_guard.svh"
 
   initial begin
     string line;
