@@ -83,6 +83,40 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        lowers the pilot Es/N0 of these 20 dB bursts to about 5 dB, so for
        weak chirps it is more pessimistic than the design.
        ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
+   * - top-scrub_read_buffer
+     - A double-bit error in a symbol word that carrier recovery has not
+       read, with the switch stalled. On the RTL of 0b0e9a3 the scrubber's
+       one visit of the word raised ``CNT_DBE`` by 2, where the
+       specification counts the scrub read once (Error counting). The burst
+       that read the word later carried ``dbe`` as specified. Not run again
+       on the merged sequencer and timing recovery.
+   * - top-scrub_read_llr
+     - A double-bit error in two check bits of an LLR word that the decoder
+       has not read. On the RTL of 0b0e9a3 the scrub visit counted it and
+       the codeword's header carried ``dbe``, but the decoder's first-pass
+       read did not count it, so ``CNT_DBE`` read 1 where the specification
+       asks for 2.
+   * - top-scrub_read_link, top-scrub_read_plan
+     - On the RTL of 0b0e9a3 ``CNT_DBE`` and ``CNT_FATAL`` read 4 (link) and
+       6 (plan) with an earlier form of the tests, which expected 2 and
+       neither counted the scrubber's finds in later passes nor restored the
+       word after its reader. The plan entry was then also counted at the
+       fetch and at the act. The final tests have not run.
+   * - top-scrub_read_ccfg, top-scrub_read_xw
+     - The earlier forms failed in the testbench: control scrubs the
+       configuration inside the unit and raises no scrub request at the top,
+       and no extrinsic word was found waiting for egress. The final tests
+       have not run.
+   * - top-count_once_plan
+     - On the RTL of 0b0e9a3 ``CNT_SBE`` read 2 for one single-bit error in a
+       plan entry, counted at the fetch and again at the act. The sequencer
+       now counts it at the fetch only, but the test has not run on that
+       change.
+   * - top-ctx_c_dbe, top-ctx_c_second, top-ctx_c_sbe, top-tr_copy_upset
+     - Written for the sequencer's context C change and the triplicated tags
+       of timing recovery, which this branch merges, and not yet run,
+       because the top testbench could not be built again before the
+       landing. The test file parses without error in slang.
 
 Checks not yet in CI
 --------------------
@@ -478,10 +512,26 @@ Weaknesses
   with cause 6. ``top-qdata_rd_link_tr`` and ``top-qdata_rd_link_cr`` plant
   one in a link request, and ``top-qdata_rd_flag_tr`` flips the link flag of
   a word request. All three pass.
-* The UW correlator's spill queue fills only when 32 requests wait, which no
-  top-level test reaches, because the correlator keeps up with every carrier
-  rate. Only the unit testbench (``make unit-uw_correlator``) fills it and
-  plants errors in its words.
+* The tests of ``dv/tb/tb_tests_guard.svh`` ran on the RTL of 0b0e9a3 with an
+  earlier form of the file. ``top-uw_queue_deep`` (then without the
+  single-bit errors in both words of one request), ``top-scrub_read_job``,
+  ``top-scrub_read_payload``, ``top-count_once_link``, ``top-count_once_job``
+  and ``top-count_once_llr`` passed there. The final file restores planted
+  words after their reader, counts the scrubber's repeated finds, and adds
+  the context C and timing recovery tests. It was checked by slang only and
+  has not run on the merged sequencer and timing recovery.
+* The UW correlator's spill queue fills only when 32 requests wait, which the
+  top level cannot reach within the specification. A carrier has one open
+  capture and sends one request per capture, so 32 carriers send at most 32
+  requests at once, and the first is taken at once. A 33rd request needs a
+  second capture of one carrier, at least 2 x 65 + 32 = 162 samples after its
+  first (the shortest plan entry of the (32,26) code with 31 rows and columns
+  shortened), which is 1,296 cycles at the fastest rate of 30 Msym/s. The
+  correlator answers one waiting request every 99 cycles
+  (``make top-uw_queue_deep``), so 31 waiting requests is the deepest queue.
+  ``top-uw_queue_deep`` reaches it with the aligned_captures case and plants
+  its errors in the deepest requests. Only the unit testbench (``make
+  unit-uw_correlator``) fills the spill queue and plants errors in its words.
 * ``top-qdata_uw_req`` and ``top-qdata_uw_tag`` plant data-bit errors in
   one UW correlator request word and one tag word under traffic.
   ``top-qdata_uw_tag`` passes, and ``top-qdata_uw_req`` is a known failure

@@ -521,9 +521,14 @@ uw_queue_deep        the aligned_captures case, whose 32 detection requests reac
 scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 0 and a
                      double-bit error in a word that a burst reads after the scrubber has
                      visited it. The visit alone raises CNT_DBE by one and CNT_FATAL by one in
-                     a control memory. At the end CNT_DBE = 2, CNT_FATAL = 2 for a control
-                     memory and 0 for a data memory, CNT_SBE = 0, and every page and job is
-                     free. The memories: buffer (two data bits of a symbol word that carrier
+                     a control memory. The scrubber counts the unrepaired word again at every
+                     pass, so the test counts its finds (the scrub events of the unit, the
+                     visits of the word for the buffer and the links, and for the
+                     configuration the one find before the beats start) and
+                     restores a buffer, link, plan, extrinsic or LLR word once its reader has
+                     read it, unless a writer has replaced it. At the end CNT_DBE is the finds
+                     plus one for the reader, CNT_FATAL the same for a control memory and 0 for
+                     a data memory, CNT_SBE = 0, and every page and job is free. The memories: buffer (two data bits of a symbol word that carrier
                      recovery has not read, with the switch stalled: one header with ``dbe``,
                      decoded), link (a symbol chain link not yet read: one drop with cause 6
                      and ``dbe``), job (the row of a job with its timing result waiting for
@@ -542,6 +547,21 @@ count_once_MEMORY    as scrub_read_MEMORY with the scrubber off and a single-bit
                      carrier recovery's dispatch and its later updates (job), a plan entry read
                      at fetch and at act (plan) and an LLR word read by every decoder pass
                      (llr). Every burst decoded without ``dbe``, CNT_SBE = 1, CNT_DBE = 0
+ctx_c_MODE           the multi_carrier case with an error in the sequencer's context C row of
+                     carrier 18 in the middle of its first capture, planted again until a read
+                     counts it (a visit in flight writes back the row it read before the
+                     flip). dbe (two data bits of the first code): that burst alone dropped
+                     with cause 6, ``dbe`` and zero figures, the carrier's next burst and the
+                     other six decoded without a flag, CNT_DBE = CNT_FATAL = 1, IRQ_STATUS.FATAL
+                     set. second (two bits of the second code alone): every burst decoded,
+                     CNT_DBE = 1, CNT_FATAL = 0. sbe (one bit): every burst decoded, CNT_SBE =
+                     1. Every page and job is free after the drain
+tr_copy_upset        the multi_carrier case with three bits (lane and link flag) of copy 0 of
+                     timing recovery's head read tag and four bits (lane and address) of copy 2
+                     of its head symbol word destination flipped at different times: CNT_TMR
+                     rises by exactly one after each, every burst decoded and matching the C
+                     model, CNT_SBE = CNT_DBE = CNT_FATAL = 0, IRQ_STATUS.TMR set and FATAL
+                     clear, every page and job free after the drain
 tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
                      copy of a random triplicated register at a random bit and cycle: every
                      switch beat equal to the first run's, and each upset adding exactly one to

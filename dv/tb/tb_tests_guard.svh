@@ -361,9 +361,16 @@
           if (cycle - guard_llr_read_at > 3000)
             foreach (guard_llr_live[h, a])
               if (addr < 0 && guard_llr_live[h][a] && cycle - guard_llr_at[h][a] > 1000) addr = 256 * h + a;
+        // a decoded codeword that egress has not taken yet holds every word egress read for the
+        // last one of the same code, else egress stopped inside a codeword
         "xw":
-          if (cycle - guard_hd_read_at > 3000 && guard_hd_codewords >= 2)
-            foreach (guard_hd_prev[a]) if (addr < 0 && guard_hd_prev[a] && !guard_hd_cur[a]) addr = a;
+          if (cycle - guard_hd_read_at > 3000 && guard_hd_codewords >= 1) begin
+            if (u_dut.dec_done.valid === 1'b1 && u_dut.dec_done_ready !== 1'b1) begin
+              foreach (guard_hd_cur[a]) if (addr < 0 && a >= 64 && guard_hd_cur[a]) addr = a;
+            end else begin
+              foreach (guard_hd_prev[a]) if (addr < 0 && guard_hd_prev[a] && !guard_hd_cur[a]) addr = a;
+            end
+          end
         "payload": begin
           int live;
           live = int'(u_dut.u_egress.u_fifo.wr_q - u_dut.u_egress.u_fifo.rd_q);
@@ -407,9 +414,91 @@
         end
       endcase
     end
-    if (mem == "plan") u_model_mon.note_fault(0, addr, n_bits);
-    if (mem == "ccfg") u_model_mon.note_fault(1, addr, n_bits);
   endfunction
+
+  // Double-bit errors the scrubber found in the memory under test: its own events where the
+  // unit reports them apart (a visit of a busy word can end without a check), else the visits
+  // of the planted word while it held the error
+  bit guard_count_on = 1'b0;
+  int guard_found;
+  int guard_visit_which;
+  int guard_visit_addr;
+  bit guard_visit_match;
+  bit guard_visit_by_addr;
+
+  always @(posedge clk) begin
+    bit match;
+    match = guard_visit_addr >= 0 && u_dut.scrub[guard_visit_which].valid === 1'b1 &&
+            int'(u_dut.scrub[guard_visit_which].addr) == guard_visit_addr;
+    if (guard_count_on && rst_n === 1'b1) begin
+      if (guard_visit_by_addr) begin
+        if (match && !guard_visit_match) guard_found++;
+      end else if ((u_dut.scrub_job_evt.dbe | u_dut.scrub_plan_evt.dbe | u_dut.scrub_xw_evt.dbe |
+                    u_dut.scrub_payload_evt.dbe | u_dut.scrub_llr_evt.dbe) === 1'b1) begin
+        guard_found++;
+      end
+    end
+    guard_visit_match = match;
+  end
+
+  function automatic void guard_count_start(input string mem, input int addr);
+    guard_mem_t m;
+    m = guard_mem(mem);
+    guard_found         = 0;
+    guard_visit_which   = m.scrub;
+    guard_visit_addr    = addr;
+    guard_visit_match   = 1'b0;
+    guard_visit_by_addr = mem == "buffer" || mem == "link";
+    guard_count_on      = 1'b1;
+  endfunction
+
+  // the stored word as the injector sees it, to tell whether a writer has replaced it
+  function automatic logic [255:0] guard_image(input string mem, input int addr);
+    logic [255:0] w;
+    w = '0;
+    case (mem)
+      "buffer":
+        for (int b = 0; b < 256; b++)
+          w[b] = 1'(tb_get_bit(macro_path("u_port.u_data_ram", addr / 256, 0), addr % 256, b));
+      "link":
+        for (int b = 0; b < 16; b++)
+          w[b] = 1'(tb_get_bit(macro_path("u_link_ram", addr / 512, b / 8), addr % 512, b % 8));
+      "plan": w = scrub_word(scrub_ram("plan", addr / 256), addr % 256);
+      "xw":   w = scrub_word(scrub_ram("xw", 0), addr);
+      "llr":  w = scrub_word(scrub_ram("llr", addr / 256), addr % 256);
+      default: ;
+    endcase
+    return w;
+  endfunction
+
+  // The scrubber counts an unrepaired double error again at every pass, so once the reader has
+  // read the word it is restored, unless a writer has replaced it meanwhile.
+  function automatic void guard_restore(input string mem, input int addr, input int n_bits,
+                                        input logic [255:0] planted);
+    guard_count_on = 1'b0;
+    if (guard_image(mem, addr) === planted) guard_flip(mem, addr, n_bits);
+    else $display("  %s word %0d rewritten before the restore", mem, addr);
+  endfunction
+
+  // the reader's read of the planted word, and the cycles its data take to leave the ram
+  task automatic guard_wait_reader(input string mem, input int addr, input longint limit, output bit seen);
+    longint start;
+    start = cycle;
+    seen  = 1'b0;
+    while (!seen && cycle - start < limit) begin
+      @(posedge clk);
+      case (mem)
+        "buffer": seen = u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1 && u_dut.cr_rd.link === 1'b0 &&
+                         int'(u_dut.cr_rd.addr) == addr;
+        "link":   seen = u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1 && u_dut.cr_rd.link === 1'b1 &&
+                         int'(u_dut.cr_rd.addr) == addr;
+        "xw":     seen = u_dut.hd_rd_en === 1'b1 && int'(u_dut.hd_rd_addr) == addr;
+        "llr":    seen = u_dut.llr_rd_en === 1'b1 && 256 * int'(u_dut.llr_rd_half) + int'(u_dut.llr_rd_addr) == addr;
+        default:  seen = 1'b1;
+      endcase
+    end
+    wait_cycles((mem == "buffer" || mem == "link") ? 30 : 3);
+  endtask
 
   // the multi-carrier case with the error planted in the shadow plan or configuration bank after
   // the commit and before the beat file's tick makes it active; a tick after the last header
@@ -482,8 +571,21 @@
     u_apb.read(A_CNT_FATAL, fatal0);
     @(negedge clk);
     guard_flip(mem, addr, n_bits);
+    u_model_mon.note_fault(mem == "plan" ? 0 : 1, addr, n_bits);
     planted = 1'b1;
-    if (scrub_on) begin
+    guard_count_start(mem, addr);
+    if (scrub_on && mem == "ccfg") begin
+      // control scrubs the configuration inside the unit, so its find is seen in CNT_DBE alone;
+      // the beats start at once, far ahead of the word's visit in the next pass
+      guard_count_on = 1'b0;
+      start = cycle;
+      do begin
+        wait_cycles(20);
+        u_apb.read(A_CNT_DBE, value);
+      end while (value == dbe0 && cycle - start < 200_000);
+      guard_found = int'(value - dbe0);
+      check(guard_found == 1, $sformatf("ccfg: the scrubber found word %0d %0d times", addr, guard_found));
+    end else if (scrub_on) begin
       guard_wait_visit(m.scrub, addr, 200_000, seen);
       check(seen, $sformatf("%s: the scrubber did not visit word %0d", mem, addr));
       u_apb.read(n_bits == 1 ? A_CNT_SBE : A_CNT_DBE, value);
@@ -493,6 +595,19 @@
       check(value == fatal0 + 32'(m.control && n_bits == 2),
             $sformatf("%s: CNT_FATAL %0d after the scrub visit", mem, value));
     end
+
+    // the configuration word is rewritten by the front end's first read after the tick, and the
+    // plan entry is restored once its header is out
+    fork
+      if (mem != "ccfg") begin
+        logic [255:0] image;
+        int           left;
+        image = guard_image(mem, addr);
+        left  = u_sb.exp_q[plan_list[addr % 256].carrier].size();
+        while (u_sb.exp_q[plan_list[addr % 256].carrier].size() == left) @(posedge clk);
+        guard_restore(mem, addr, n_bits, image);
+      end
+    join_none
 
     u_switch.ready_percent = 60;
     u_chan.play_file({dir, "/beats.hex"}, n_lines);
@@ -543,6 +658,7 @@
           logic [31:0] sbe0;
           logic [31:0] dbe0;
           logic [31:0] fatal0;
+          logic [255:0] image;
           bit          seen;
           wait (u_chan.playing === 1'b1);
           find_memories();
@@ -559,20 +675,29 @@
             @(negedge clk);
             guard_flip(mem, addr, n_bits);
             planted = 1'b1;
+            image = guard_image(mem, addr);
+            guard_count_start(mem, addr);
             $display("  %s error planted in word %0d at cycle %0d", what, addr, cycle);
             if (scrub_on) begin
               guard_wait_visit(m.scrub, addr, 200_000, seen);
               check(seen, $sformatf("%s: the scrubber did not visit word %0d", what, addr));
-              u_apb.read(A_CNT_DBE, sbe0);
-              check(sbe0 == dbe0 + 32'd1, $sformatf("%s: the scrub visit of word %0d counted %0d", what, addr,
-                                                    sbe0 - dbe0));
-              u_apb.read(A_CNT_FATAL, sbe0);
-              check(sbe0 == fatal0 + 32'(m.control), $sformatf("%s: CNT_FATAL %0d after the scrub visit", what, sbe0));
+              u_apb.read(A_CNT_DBE, value);
+              check(value == dbe0 + 32'd1, $sformatf("%s: the scrub visit of word %0d counted %0d", what, addr,
+                                                     value - dbe0));
+              u_apb.read(A_CNT_FATAL, value);
+              check(value == fatal0 + 32'(m.control), $sformatf("%s: CNT_FATAL %0d after the scrub visit", what, value));
             end else begin
               wait_cycles(1000);
             end
           end
           u_switch.stall = 1'b0;
+
+          // the job row is written back by its reader and a payload beat is not checked once sent
+          if (addr >= 0 && (mem == "buffer" || mem == "link" || mem == "xw" || mem == "llr")) begin
+            guard_wait_reader(mem, addr, 400_000, seen);
+            check(seen, $sformatf("%s: word %0d never read", what, addr));
+            guard_restore(mem, addr, n_bits, image);
+          end
         end
       join
       guard_track = 1'b0;
@@ -631,10 +756,15 @@
     if (mem != "payload") check(err_records == 0, $sformatf("%s: %0d records with the error bit", what, err_records));
 
     // the scrubber's count and the reader's
-    if (n_bits == 2)
-      want = '{sbe: 0, dbe: 2, fatal: m.control ? 2 : 0, dropped: n_dropped,
+    guard_count_on = 1'b0;
+    if (n_bits == 2) begin
+      check(guard_found >= 1, $sformatf("%s: the scrubber found the error %0d times", what, guard_found));
+      want = '{sbe: 0, dbe: guard_found + 1, fatal: m.control ? guard_found + 1 : 0, dropped: n_dropped,
                cause6: (mem == "plan" || mem == "link" || mem == "job") ? 1 : 0};
-    else want = '{sbe: 1, dbe: 0, fatal: 0, dropped: 0, cause6: 0};
+      $display("  %s: found by the scrubber %0d times before its reader", what, guard_found);
+    end else begin
+      want = '{sbe: 1, dbe: 0, fatal: 0, dropped: 0, cause6: 0};
+    end
     guard_expect_counts(what, want);
     if (mem == "ccfg" && n_bits == 2) begin
       u_apb.read(A_CNT_DISABLED, value);
@@ -712,14 +842,14 @@
         // a visit in flight writes back the row it read before the flip, which erases the error
         // before any read finds it, so the flip is repeated until a read counts it
         while (!counted && tries < 20 && path != "") begin
-          logic [31:0] before;
-          u_apb.read(mode == "sbe" ? A_CNT_SBE : A_CNT_DBE, before);
+          logic [31:0] count0;
+          u_apb.read(mode == "sbe" ? A_CNT_SBE : A_CNT_DBE, count0);
           @(negedge clk);
           foreach (bits[b]) flip_mem_bit(path, GUARD_CTX_CARRIER, bits[b]);
           tries++;
           wait_cycles(200);
           u_apb.read(mode == "sbe" ? A_CNT_SBE : A_CNT_DBE, value);
-          counted = value != before;
+          counted = value != count0;
         end
         $display("  context C of carrier %0d, bits %p, counted after %0d flips", GUARD_CTX_CARRIER, bits, tries);
       end
@@ -761,6 +891,73 @@
     if (test_name == "ctx_c_dbe" || test_name == "ctx_c_second" || test_name == "ctx_c_sbe") begin
       test_claimed = 1'b1;
       test_ctx_c(test_name.substr(6, test_name.len() - 1));
+      test_done = 1'b1;
+    end
+  end
+
+  // several bits of one copy of a timing recovery read tag (lane and link flag) and of a symbol
+  // word destination (lane and address), each at the head of its queue: outvoted, repaired, one
+  // count each in CNT_TMR and no other effect
+  task automatic test_tr_copy_upset();
+    int          planted;
+    logic [31:0] tmr0;
+    logic [31:0] tmr1;
+    logic [31:0] irq_status;
+    guard_counts_t want;
+    planted = 0;
+    fork
+      test_traffic("multi_carrier", 1'b1);
+      begin
+        wait (u_chan.playing === 1'b1);
+        find_memories();
+        wait_cycles(3000);
+        for (int n = 0; n < 2; n++) begin
+          int    head;
+          int    q;
+          int    copy;
+          int    bits[$];
+          string path;
+          q    = (n == 0) ? Q_TR_TAG : Q_TR_DEST;
+          copy = (n == 0) ? 0 : 2;
+          if (n == 0) bits = '{3, 2, 1};
+          else bits = '{13, 12, 5, 0};
+          wait_queue_word(q, 400_000, head);
+          if (head < 0) continue;
+          path = queue_copy_path(q, head, copy);
+          if (path == "") continue;
+          u_apb.read(A_CNT_TMR, tmr0);
+          @(negedge clk);
+          foreach (bits[b]) begin
+            int rc;
+            rc = tb_flip_vector_bit(path, bits[b]);
+            check(rc == 0, $sformatf("cannot flip bit %0d of %s", bits[b], path));
+          end
+          planted++;
+          wait_cycles(16);
+          u_apb.read(A_CNT_TMR, tmr1);
+          check(tmr1 == tmr0 + 32'd1, $sformatf("%s: CNT_TMR rose by %0d after one upset", path, tmr1 - tmr0));
+          $display("  bits %p of copy %0d of %s word %0d: CNT_TMR %0d -> %0d", bits, copy, queue_array(q), head,
+                   tmr0, tmr1);
+          wait_cycles(2000);
+        end
+      end
+    join
+    check(planted == 2, $sformatf("%0d upsets planted, expected 2", planted));
+    want = '{sbe: 0, dbe: 0, fatal: 0, dropped: 0, cause6: 0};
+    guard_expect_counts("tr_copy_upset", want);
+    u_apb.expect_read(A_CNT_TMR, 32'd2, '1, 1'b0, "CNT_TMR after two upsets");
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_TMR] === 1'b1 && irq_status[IRQ_FATAL] === 1'b0,
+          $sformatf("IRQ_STATUS 0x%03h, expected TMR and no FATAL", irq_status));
+    wait_cycles(4000);
+    order_check_free("tr_copy_upset");
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "tr_copy_upset") begin
+      test_claimed = 1'b1;
+      test_tr_copy_upset();
       test_done = 1'b1;
     end
   end
