@@ -93,9 +93,13 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
    * - top-scrub_read_llr
      - A double-bit error in two check bits of an LLR word that the decoder
        has not read. On the RTL of 0b0e9a3 the scrub visit counted it and
-       the codeword's header carried ``dbe``, but the decoder's first-pass
-       read did not count it, so ``CNT_DBE`` read 1 where the specification
-       asks for 2.
+       the codeword's header carried ``dbe``, but the decoder did not count
+       its read, so ``CNT_DBE`` read 1 where a first-pass read makes 2. The
+       test picks a word that no decoder read has touched since assembly
+       wrote it, but it does not check that the decoder took the half after
+       the plant. If a first pass was held before reaching the word, the
+       read that found it belongs to a later pass, which does not count, and
+       the design is right.
    * - top-scrub_read_link, top-scrub_read_plan
      - On the RTL of 0b0e9a3 ``CNT_DBE`` and ``CNT_FATAL`` read 4 (link) and
        6 (plan) with an earlier form of the tests, which expected 2 and

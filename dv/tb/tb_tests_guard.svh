@@ -682,6 +682,7 @@
               guard_wait_visit(m.scrub, addr, 200_000, seen);
               check(seen, $sformatf("%s: the scrubber did not visit word %0d", what, addr));
               u_apb.read(A_CNT_DBE, value);
+              $display("  %s: scrub visit of word %0d ended by cycle %0d", what, addr, cycle);
               check(value == dbe0 + 32'd1, $sformatf("%s: the scrub visit of word %0d counted %0d", what, addr,
                                                      value - dbe0));
               u_apb.read(A_CNT_FATAL, value);
@@ -696,6 +697,7 @@
           if (addr >= 0 && (mem == "buffer" || mem == "link" || mem == "xw" || mem == "llr")) begin
             guard_wait_reader(mem, addr, 400_000, seen);
             check(seen, $sformatf("%s: word %0d never read", what, addr));
+            $display("  %s: word %0d read by its reader at cycle %0d", what, addr, cycle);
             guard_restore(mem, addr, n_bits, image);
           end
         end
