@@ -89,9 +89,9 @@
     end
   end
 
-  // The 32 aligned captures send their requests in 32 consecutive cycles and the first is taken at
+  // the 32 aligned captures send their requests in 32 consecutive cycles and the first is taken at
   // once, so 31 wait. A 33rd needs a second capture of one carrier, at least 162 samples later
-  // (2 x 65 + 32 for the shortest burst), while the correlator answers one request in about 104
+  // (2 x 65 + 32 for the shortest burst), while the correlator answers one request in about 100
   // cycles. The errors go into the deepest requests: a double-bit error in the data bits of the
   // newest request word, one in the tag word before it, and single-bit errors in both words of the
   // request before that, which the correlator finds in one cycle.
@@ -416,7 +416,7 @@
     end
   endfunction
 
-  // Double-bit errors the scrubber found in the memory under test: its own events where the
+  // double-bit errors the scrubber found in the memory under test: its own events where the
   // unit reports them apart (a visit of a busy word can end without a check), else the visits
   // of the planted word while it held the error
   bit guard_count_on = 1'b0;
@@ -471,7 +471,7 @@
     return w;
   endfunction
 
-  // The scrubber counts an unrepaired double error again at every pass, so once the reader has
+  // the scrubber counts an unrepaired double error again at every pass, so once the reader has
   // read the word it is restored, unless a writer has replaced it meanwhile.
   function automatic void guard_restore(input string mem, input int addr, input int n_bits,
                                         input logic [255:0] planted);
