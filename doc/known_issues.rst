@@ -84,43 +84,27 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        weak chirps it is more pessimistic than the design.
        ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
    * - top-scrub_read_buffer
-     - A double-bit error in a symbol word that carrier recovery has not
-       read, with the switch stalled. On the RTL of 0b0e9a3 the scrubber's
-       one visit of the word raised ``CNT_DBE`` by 2, where the
-       specification counts the scrub read once (Error counting). The burst
-       that read the word later carried ``dbe`` as specified. Not run again
-       on the merged sequencer and timing recovery.
+     - A double-bit error in a symbol word written by timing recovery, with
+       the switch stalled. On the merged tree (commit e6a4f1e) the
+       scrubber's first visit of the word raised ``CNT_DBE`` by 2, where the
+       specification counts a scrub read once (Error counting), and each of
+       16 later visits by 1. Carrier recovery never read the chosen word, so
+       the test's pick of a word that a burst reads later is wrong too.
    * - top-scrub_read_llr
-     - A double-bit error in two check bits of an LLR word that the decoder
-       has not read. On the RTL of 0b0e9a3 the scrub visit counted it and
-       the codeword's header carried ``dbe``, but the decoder did not count
-       its read, so ``CNT_DBE`` read 1 where a first-pass read makes 2. The
-       test picks a word that no decoder read has touched since assembly
-       wrote it, but it does not check that the decoder took the half after
-       the plant. If a first pass was held before reaching the word, the
-       read that found it belongs to a later pass, which does not count, and
-       the design is right.
-   * - top-scrub_read_link, top-scrub_read_plan
-     - On the RTL of 0b0e9a3 ``CNT_DBE`` and ``CNT_FATAL`` read 4 (link) and
-       6 (plan) with an earlier form of the tests, which expected 2 and
-       neither counted the scrubber's finds in later passes nor restored the
-       word after its reader. The plan entry was then also counted at the
-       fetch and at the act. The final tests have not run.
-   * - top-scrub_read_ccfg, top-scrub_read_xw
-     - The earlier forms failed in the testbench: control scrubs the
-       configuration inside the unit and raises no scrub request at the top,
-       and no extrinsic word was found waiting for egress. The final tests
-       have not run.
-   * - top-count_once_plan
-     - On the RTL of 0b0e9a3 ``CNT_SBE`` read 2 for one single-bit error in a
-       plan entry, counted at the fetch and again at the act. The sequencer
-       now counts it at the fetch only, but the test has not run on that
-       change.
-   * - top-ctx_c_dbe, top-ctx_c_second, top-ctx_c_sbe, top-tr_copy_upset
-     - Written for the sequencer's context C change and the triplicated tags
-       of timing recovery, which this branch merges, and not yet run,
-       because the top testbench could not be built again before the
-       landing. The test file parses without error in slang.
+     - A double-bit error in two check bits of an LLR word that no decoder
+       read had touched since assembly wrote it. The scrub visit raised
+       ``CNT_DBE`` but none of the scrub events the test watches, and the
+       decoder's read of the word (cycle 96,248, after the plant at 53,135
+       and the end of the visit at 77,902) flagged the header but did not
+       count, so ``CNT_DBE`` read 1 where a first-pass read makes 2. The test
+       does not check that the decoder took the half after the plant.
+   * - top-ctx_c_dbe
+     - The design meets every check of the test: one dropped header with
+       cause 6 and ``dbe`` for the hit burst, ``CNT_DBE`` = ``CNT_FATAL`` = 1
+       and every page and job free. The C model is not told of the context C
+       error, so it trains carrier 18's AGC gain on the hit capture, and the
+       carrier's next record differs from it (gain 91 against 93, and the
+       figures after it).
 
 Checks not yet in CI
 --------------------
@@ -516,14 +500,11 @@ Weaknesses
   with cause 6. ``top-qdata_rd_link_tr`` and ``top-qdata_rd_link_cr`` plant
   one in a link request, and ``top-qdata_rd_flag_tr`` flips the link flag of
   a word request. All three pass.
-* The tests of ``dv/tb/tb_tests_guard.svh`` ran on the RTL of 0b0e9a3 with an
-  earlier form of the file. ``top-uw_queue_deep`` (then without the
-  single-bit errors in both words of one request), ``top-scrub_read_job``,
-  ``top-scrub_read_payload``, ``top-count_once_link``, ``top-count_once_job``
-  and ``top-count_once_llr`` passed there. The final file restores planted
-  words after their reader, counts the scrubber's repeated finds, and adds
-  the context C and timing recovery tests. It was checked by slang only and
-  has not run on the merged sequencer and timing recovery.
+* The tests of ``dv/tb/tb_tests_guard.svh`` ran once each on the merged tree
+  of commit e6a4f1e, with stimulus cases written ahead of the runs. The
+  restore of a planted word after its reader and the count of the
+  scrubber's finds are the test's own, so a design that counts a second
+  read of a restored word would not be seen.
 * The UW correlator's spill queue fills only when 32 requests wait, which the
   top level cannot reach within the specification. A carrier has one open
   capture and sends one request per capture, so 32 carriers send at most 32
