@@ -75,6 +75,28 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        lowers the pilot Es/N0 of these 20 dB bursts to about 5 dB, so for
        weak chirps it is more pessimistic than the design.
        ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
+   * - top-scrub_read_buffer
+     - A double-bit error in a symbol word written by timing recovery, with
+       the switch stalled. On the merged tree (commit e6a4f1e) the
+       scrubber's first visit of the word raised ``CNT_DBE`` by 2, where the
+       specification counts a scrub read once (Error counting), and each of
+       16 later visits by 1. Carrier recovery never read the chosen word, so
+       the test's pick of a word that a burst reads later is wrong too.
+   * - top-scrub_read_llr
+     - A double-bit error in two check bits of an LLR word that no decoder
+       read had touched since assembly wrote it. The scrub visit raised
+       ``CNT_DBE`` but none of the scrub events the test watches, and the
+       decoder's read of the word (cycle 96,248, after the plant at 53,135
+       and the end of the visit at 77,902) flagged the header but did not
+       count, so ``CNT_DBE`` read 1 where a first-pass read makes 2. The test
+       does not check that the decoder took the half after the plant.
+   * - top-ctx_c_dbe
+     - The design meets every check of the test: one dropped header with
+       cause 6 and ``dbe`` for the hit burst, ``CNT_DBE`` = ``CNT_FATAL`` = 1
+       and every page and job free. The C model is not told of the context C
+       error, so it trains carrier 18's AGC gain on the hit capture, and the
+       carrier's next record differs from it (gain 91 against 93, and the
+       figures after it).
 
 Checks not yet in CI
 --------------------
@@ -558,10 +580,23 @@ Weaknesses
   with cause 6. ``top-qdata_rd_link_tr`` and ``top-qdata_rd_link_cr`` plant
   one in a link request, and ``top-qdata_rd_flag_tr`` flips the link flag of
   a word request. All three pass.
-* The UW correlator's spill queue fills only when 32 requests wait, which no
-  top-level test reaches, because the correlator keeps up with every carrier
-  rate. Only the unit testbench (``make unit-uw_correlator``) fills it and
-  plants errors in its words.
+* The tests of ``dv/tb/tb_tests_guard.svh`` ran once each on the merged tree
+  of commit e6a4f1e, with stimulus cases written ahead of the runs. The
+  restore of a planted word after its reader and the count of the
+  scrubber's finds are the test's own, so a design that counts a second
+  read of a restored word would not be seen.
+* The UW correlator's spill queue fills only when 32 requests wait, which the
+  top level cannot reach within the specification. A carrier has one open
+  capture and sends one request per capture, so 32 carriers send at most 32
+  requests at once, and the first is taken at once. A 33rd request needs a
+  second capture of one carrier, at least 2 x 65 + 32 = 162 samples after its
+  first (the shortest plan entry of the (32,26) code with 31 rows and columns
+  shortened), which is 1,296 cycles at the fastest rate of 30 Msym/s. The
+  correlator answers one waiting request every 99 cycles
+  (``make top-uw_queue_deep``), so 31 waiting requests is the deepest queue.
+  ``top-uw_queue_deep`` reaches it with the aligned_captures case and plants
+  its errors in the deepest requests. Only the unit testbench (``make
+  unit-uw_correlator``) fills the spill queue and plants errors in its words.
 * ``top-qdata_uw_req`` and ``top-qdata_uw_tag`` plant data-bit errors in
   one UW correlator request word and one tag word under traffic. The model
   places the error on its detection request that left the sequencer one
