@@ -257,9 +257,13 @@ module tnd_page_alloc
                          && (int'(pf_count) < PREFETCH_DEPTH);
   assign refill_urgent = refill_ok && (int'(pf_count) < URGENT);
 
+  // the scrub write-back goes first to keep the arbitration off the path of
+  // the scrub done flag
   always_comb begin
     if (!build_done_r) begin
       op = OP_INIT;
+    end else if (scrub_state_r == SCRUB_FIX) begin
+      op = OP_SCRUB_WB;
     end else if (!lwr_fe_empty && (lwr_tr_empty || !lwr_turn_r)) begin
       op = OP_LWR_FE;
     end else if (!lwr_tr_empty) begin
@@ -268,8 +272,6 @@ module tnd_page_alloc
       op = OP_SPLICE;
     end else if (refill_urgent) begin
       op = OP_REFILL;
-    end else if (scrub_state_r == SCRUB_FIX) begin
-      op = OP_SCRUB_WB;
     end else if (client_any) begin
       op = OP_CLIENT;
     end else if (append_valid_r && !append_held_r) begin
@@ -333,7 +335,7 @@ module tnd_page_alloc
         ram_wnext = append_page_r;
       end
       OP_SCRUB_WB: begin
-        ram_en    = !scrub_cancel_r && !scrub_hit;
+        ram_en    = !scrub_cancel_r;
         ram_we    = 1'b1;
         ram_addr  = scrub_page;
         ram_wnext = scrub_next_r;
@@ -396,7 +398,8 @@ module tnd_page_alloc
   assign rd_link_dbe = rd_dbe || rd_poison;
 
   // a link write to the scrubbed page after its read wins over the
-  // write-back, which would restore the old link
+  // write-back, which would restore the old link. A word with a single error
+  // always goes on to the write-back state, where the cancel drops the write.
   assign scrub_page = i_scrub.addr[PAGE_W-1:0];
   assign scrub_hit  = ((op == OP_LWR_FE) && (lwr_fe_page == scrub_page))
                       || ((op == OP_LWR_TR) && (lwr_tr_page == scrub_page))
@@ -413,7 +416,7 @@ module tnd_page_alloc
         if (op == OP_SCRUB_RD) scrub_state_nxt = SCRUB_CHECK;
       end
       SCRUB_CHECK: begin
-        if (rd_sbe && !scrub_hit) begin
+        if (rd_sbe) begin
           scrub_state_nxt = SCRUB_FIX;
         end else begin
           scrub_state_nxt = SCRUB_IDLE;
@@ -421,10 +424,8 @@ module tnd_page_alloc
         end
       end
       default: begin
-        if (op == OP_SCRUB_WB) begin
-          scrub_state_nxt = SCRUB_IDLE;
-          o_scrub_done    = 1'b1;
-        end
+        scrub_state_nxt = SCRUB_IDLE;
+        o_scrub_done    = 1'b1;
       end
     endcase
   end
