@@ -270,7 +270,7 @@ def read_classes(path):
         if len(fields) != 2 or fields[1] not in CLASSES:
             raise ReportError(f"{path}:{number}: expected 'register glob | class'")
         pattern = re.escape(fields[0]).replace(r"\*", ".*").replace("\\#", r"\d+").replace(r"\?", ".")
-        rules.append((re.compile(pattern), fields[1]))
+        rules.append((re.compile(pattern), fields[1], fields[0], number))
     return rules
 
 
@@ -424,6 +424,7 @@ def main():
     rules = read_classes(os.path.join(root, "syn", "flop_classes.txt"))
     by_class = defaultdict(lambda: defaultdict(int))
     unclassified = []
+    used = set()
     for unit, paths in flops_out.items():
         registers = defaultdict(int)
         for path in paths:
@@ -437,11 +438,20 @@ def main():
                 name = name.replace("<unnamed>", f"<unnamed after {feeders[path]}>")
             registers[name] += 1
         for name, count in registers.items():
-            found = next((cls for pattern, cls in rules if pattern.fullmatch(name)), None)
-            if found is None:
+            rule = next((rule for rule in rules if rule[0].fullmatch(name)), None)
+            if rule is None:
                 unclassified.append((unit, name, count))
                 found = "unclassified"
+            else:
+                used.add(rule[3])
+                found = rule[1]
             by_class[unit][found] += count
+
+    # a line that is the first match of no register is stale or shadowed by an
+    # earlier line, and a unit run checks only the lines of its own unit
+    own = "" if TOP == "tnd_top" else prefix + "."
+    unused = [(number, glob_text) for _, _, glob_text, number in rules
+              if glob_text.startswith(own) and number not in used]
 
     # SRAM macros and multipliers by unit
     macro_count = defaultdict(int)
@@ -596,6 +606,13 @@ def main():
         for unit, name, count in sorted(unclassified)[:60]:
             print(f"  {count:>6}  {unit:<18}{name}")
         failures.append(f"{len(unclassified)} registers outside the copies have no class")
+
+    if unused:
+        print()
+        print("Lines of syn/flop_classes.txt that are the first match of no register")
+        for number, glob_text in unused[:60]:
+            print(f"  {number:>6}  {glob_text}")
+        failures.append(f"{len(unused)} lines of syn/flop_classes.txt match no register")
 
     if failures:
         print("\nFAIL")
