@@ -134,10 +134,14 @@ Link scrub
 A scrubber visit of page link ``i_scrub_link.addr`` is the lowest-priority
 link RAM operation. It waits until no refill read is in flight, so its check
 in the next cycle does not meet a refill result. A single error is written
-back with a corrected codeword as an operation above client reads and refills.
-A link write or splice that writes the same link between the scrub read and
-the write-back cancels the write-back. A double error is counted as
-``o_prot.dbe`` and ``o_prot.fatal`` and the link is left as it is.
+back with a corrected codeword in the cycle after the check, ahead of every
+other operation, and the visit ends there. A link write, splice or reclaim
+append that writes the same link in the check cycle cancels the write-back.
+A visit without a single error ends in the check cycle. A double error is
+counted as ``o_prot.dbe`` and ``o_prot.fatal`` and the link is left as it is.
+``o_scrub_link_done`` depends on the scrub state and the check of the read
+word only and not on the choice of the operation, because that choice waits
+for the decoded heads of the free queues.
 
 Job row scrub
 ~~~~~~~~~~~~~
@@ -189,11 +193,11 @@ Link RAM operations
 The link RAM does one operation a cycle, chosen in this order:
 
 1. initialization write (until the list is built),
-2. a queued link write, capture side and timing side in turn when both wait,
-3. a queued free (capture chain, timing page, carrier page, chain of a job freed
+2. a scrub write-back,
+3. a queued link write, capture side and timing side in turn when both wait,
+4. a queued free (capture chain, timing page, carrier page, chain of a job freed
    by the buffer), in round-robin order,
-4. a refill read when the prefetch FIFO holds fewer than 32 pages,
-5. a scrub write-back,
+5. a refill read when the prefetch FIFO holds fewer than 32 pages,
 6. a client link read (detector, timing, carrier in round-robin order),
 7. a page appended by the reclaim walk,
 8. a refill read,
