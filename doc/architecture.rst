@@ -340,8 +340,28 @@ total                          933,719   126,135.3   57,051  64,877
 In every unit the flip-flops inside the copies are exactly three times the
 width of the triplicated registers. The negative slack of the burst
 detector (from ``i_scrub_plan`` to ``o_scrub_evt``) is a path between the
-port delays of a unit alone, which commit 943da9e cuts with a register. It
-has not been synthesized again since.
+port delays of a unit alone, which commit 943da9e cuts with a register.
+
+A new synthesis of every unit at commit 0b0e9a3 was started for one joined
+netlist of a single commit, but on the shared machine only the units below
+had finished when these figures were written, so the joined netlist above
+is still the one of several commits. Each row is ``make
+synth-unit-<unit>`` at the commit given.
+
+====================  =======  ========  ==========  ======  ======  ==========  ======================================
+Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
+====================  =======  ========  ==========  ======  ======  ==========  ======================================
+tnd_burst_detector    0b0e9a3  204,480   28,312.9    19,395  10,585  -26.9       2 fakeram_256x64, 14 fakeregfile_32x46
+tnd_tpc_decoder       0b0e9a3  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
+====================  =======  ========  ==========  ======  ======  ==========  ======================================
+
+The decoder's figures equal those of commit eaecfcf. In the burst detector
+the path from ``i_scrub_plan`` to ``o_scrub_evt`` is cut, and every
+flip-flop outside the copies matches a line of ``syn/flop_classes.txt``. Its
+one failing path runs from the read data of the sequencer's context A
+register file through the SECDED decoder to ``o_scrub_plan_done``, between
+the port delays of the unit alone. The detector holds one multiplier wider
+than 8 by 8 (``tnd_uw_cordic``).
 
 The second burst detector row is the same make target at commit 80fd123, in
 which each stage record of the sequencer holds only the fields computed by

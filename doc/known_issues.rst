@@ -124,12 +124,20 @@ Checks not yet in CI
   control's read mux to ``o_prdata``) no longer fail, because control
   registers every event and flag it takes from another unit. The worst path
   between units is +115.2 ps, from the burst buffer's link queue through its
-  scrub done flag into control's scrubber.
+  scrub done flag into control's scrubber. A synthesis of every unit at
+  commit 0b0e9a3 was started for a joined netlist of one commit, but only the
+  burst detector and the decoder had finished when this list was written
+  (``doc/architecture.rst``), so no joined netlist of one commit has been
+  timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
   by name, but only the burst buffer (commit 2c93a7a), codeword assembly
-  (commit 9dfb4a6), the burst detector (commit 80fd123, see the report's
-  failure below), the notch bank (commit 5975704) and the decoder (commit
-  eaecfcf) have been synthesized since their files were split. The classes
+  (commit 9dfb4a6), the burst detector (commit 0b0e9a3), the notch bank
+  (commit 5975704) and the decoder (commit 0b0e9a3) have been synthesized
+  since their files were split. The report also fails on a line that is the
+  first match of no register of the netlist, and a unit run checks the lines
+  of its own unit. The burst detector and the decoder pass that check at
+  0b0e9a3 after their stale and repeated lines were taken out, and the
+  other units have not been run with it. The classes
   of ``tnd_ingress_admit`` were written from the register names of a run at
   e7295da, and ingress has not been checked against a netlist since. The
   classes of the new registers of carrier recovery and the control unit have
@@ -207,12 +215,24 @@ Features not built
   At the top level ``top-dbe_job_window`` aims one row error at that
   window and the ``top-qdata_ev_`` tests lose one event of each kind, and
   they pass. No test runs traffic during the walk.
-* The burst buffer alone misses 480 MHz by 87.0 ps (``make
+* The burst buffer alone missed 480 MHz by 87.0 ps (``make
   synth-unit-burst_buffer``, commit 40aa32d) on one path, from the read
   pointer of the capture-side free queue through the splice arbitration and
-  the link scrub's cancel to ``o_scrub_link_done``. It met 480 MHz with
-  +42.7 ps at commit 2c93a7a. The path was not cut, because a registered
-  done would lengthen every link visit of the scrubber by a cycle.
+  the link scrub's cancel to ``o_scrub_link_done``. Commit 494efdb takes the
+  link scrub's write-back ahead of every other link RAM operation and sends
+  every word with a single error to the write-back state, where a link write
+  in the check cycle cancels the write, so the done flag no longer depends on
+  the arbitration. A visit without an error still ends in its check cycle
+  (``SCRUB_INTERVAL`` + 3 cycles), so the pass time of the specification is
+  unchanged. A visit that finds a single error ends no later than before,
+  and one whose write-back is cancelled ends one cycle later. The synthesis of
+  the buffer at 494efdb had not finished when this list was written, so the
+  new path has not been timed. Only ``make unit-burst_buffer`` (seeds 1 to
+  14), ``make lint`` and ``make elab`` have run on it, and they pass, but the
+  unit testbench does not drive the link scrub. ``top-qpsk_burst``,
+  ``top-scrub_repair``, ``top-scrub_job``, ``top-scrub_cancel``,
+  ``top-link_abort`` and ``top-dbe_link`` have not been run on it, because
+  the top testbench build did not get a build slot in time.
 * The top-level tests ``top-qpsk_burst``, ``top-link_abort``,
   ``top-dbe_job``, ``top-dbe_link``, ``top-queue_dbe``,
   ``top-queue_dbe_data`` and ``top-order_random_seed_2`` have not been run on
@@ -348,15 +368,15 @@ Weaknesses
   engage conditions, ``o_s5_notch`` and the capture flags from the sequencer
   are single copies, so an upset there can still be written back with valid
   check bits or change one engage decision or gain step of one carrier.
-* ``make synth-unit-burst_detector`` at commit 80fd123 fails its report. The
-  123 flip-flops of the UW correlator's accumulator, search, front slot and
-  tag and spill queues match no line of ``syn/flop_classes.txt``, and the
-  port-to-port path from ``i_scrub_plan`` to ``o_scrub_evt`` misses 480 MHz by
-  43.0 ps with the port delays of a unit alone. Commit 943da9e takes the
-  check's bank from a register and registers the sequencer's protection
-  events and init-done flag, which cuts that path and the paths from the
-  context decoders into control, but the unit has not been synthesized
-  again, so neither fix is timed.
+* ``make synth-unit-burst_detector`` at commit 0b0e9a3 fails its report on
+  one path. From the read data of the sequencer's context A register file
+  through its SECDED decoder to ``o_scrub_plan_done`` it misses 480 MHz by
+  26.9 ps with the port delays of a unit alone. The path from
+  ``i_scrub_plan`` to ``o_scrub_evt`` that failed at commit 80fd123 is cut,
+  and every flip-flop outside the copies now matches a line of
+  ``syn/flop_classes.txt``. The unit holds 204,480 cells, 28,312.9 um2,
+  19,395 flip-flops in copies (three times 6,465 voted bits) and 10,585
+  outside them.
 * The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
   check bits), the largest class of timing recovery's flip-flops. A
   ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
@@ -434,15 +454,14 @@ Weaknesses
   at the slow corner and without the reset net, whose buffer tree does not
   exist yet. Hold, the reset net and the clock tree are timed only in the
   demapper's layout. Alone, with a third of the period outside every port,
-  nine units meet 480 MHz and two miss it between their port delays: ingress
-  by 86.9 ps (``i_s5_notch`` into the AGC's squares, +500.6 ps once joined
-  with the notch bank) and the burst detector by 43.0 ps (``i_scrub_plan`` to
-  ``o_scrub_evt``, commit 80fd123). A path between two units is checked only
-  on the joined netlist (``make synth-assemble``), whose result is given
-  above. The burst buffer alone misses by 87.0 ps at commit 40aa32d
-  (see above).
-* The decoder holds 11,206 flip-flops outside the copies (commit eaecfcf,
-  ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
+  ingress misses 480 MHz by 86.9 ps between its port delays (``i_s5_notch``
+  into the AGC's squares, +500.6 ps once joined with the notch bank), and the
+  burst detector by 26.9 ps from its context A read to ``o_scrub_plan_done``
+  (commit 0b0e9a3, see above). A path between two units is checked only on
+  the joined netlist (``make synth-assemble``), whose result is given above.
+  The burst buffer alone missed by 87.0 ps at commit 40aa32d (see above).
+* The decoder holds 11,206 flip-flops outside the copies (commits eaecfcf and
+  0b0e9a3, ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
   the Rin store gained its check bits since. Only the second Rin store read
   of each engine was removed. The three Rin banks and the two trackers of
   each engine are what the three engine stages need at one vector a slot
