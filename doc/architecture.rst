@@ -352,10 +352,17 @@ synth-unit-<unit>`` at the commit given.
 Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================
 tnd_burst_detector    0b0e9a3  204,480   28,312.9    19,395  10,585  -26.9       2 fakeram_256x64, 14 fakeregfile_32x46
+tnd_burst_buffer      0b0e9a3  192,791   26,242.4    8,043   18,820  -6.5        4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
 tnd_tpc_decoder       0b0e9a3  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
 ====================  =======  ========  ==========  ======  ======  ==========  ======================================
 
-The decoder's figures equal those of commit eaecfcf. In the burst detector
+The decoder's figures equal those of commit eaecfcf. The burst buffer still
+misses on the path from the read pointer of the capture-side free queue to
+``o_scrub_link_done``, which commit 494efdb takes off the link RAM
+arbitration (``doc/units/buffer.rst``, Link scrub). At 494efdb the page
+allocator alone (``make synth-unit-page_alloc``) gives that port +739.4 ps
+with a third of the period outside it, and the whole buffer had not been
+synthesized again when these figures were written. In the burst detector
 the path from ``i_scrub_plan`` to ``o_scrub_evt`` is cut, and every
 flip-flop outside the copies matches a line of ``syn/flop_classes.txt``. Its
 one failing path runs from the read data of the sequencer's context A

@@ -126,7 +126,8 @@ Checks not yet in CI
   between units is +115.2 ps, from the burst buffer's link queue through its
   scrub done flag into control's scrubber. A synthesis of every unit at
   commit 0b0e9a3 was started for a joined netlist of one commit, but only the
-  burst detector and the decoder had finished when this list was written
+  burst detector, the burst buffer, the decoder and the top level had
+  finished when this list was written
   (``doc/architecture.rst``), so no joined netlist of one commit has been
   timed.
 * The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
@@ -222,7 +223,8 @@ Features not built
   link scrub's write-back ahead of every other link RAM operation and sends
   every word with a single error to the write-back state, where a link write
   in the check cycle cancels the write, so the done flag no longer depends on
-  the arbitration. A visit without an error still ends in its check cycle
+  the arbitration. At commit 0b0e9a3 the buffer alone still missed on that
+  path, by 6.5 ps. A visit without an error still ends in its check cycle
   (``SCRUB_INTERVAL`` + 3 cycles), so the pass time of the specification is
   unchanged. A visit that finds a single error ends no later than before,
   and one whose write-back is cancelled ends one cycle later. The page
