@@ -227,5 +227,5 @@ results, and the other ten units have not been laid out.
 | clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +105.8 ps (`i_pstrb` to `o_prdata` through control), worst path between units +115.2 ps (burst buffer to control's scrubber), report passes; netlists of several commits, not the block as landed, see doc/known_issues.rst | make synth-assemble, make sta (commits per unit in doc/architecture.rst) |
 | layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
 | demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles and 2,050 LLR beats (commit e7295da) | make gate-demapper |
-| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d); the path is restructured at commit 494efdb, where the page allocator alone gives `o_scrub_link_done` +739.4 ps (make synth-unit-page_alloc); the whole buffer is not yet timed with it, see doc/known_issues.rst | make synth-unit-burst_buffer |
+| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d), and -6.5 ps on the same path at commit 0b0e9a3; the path is restructured at commit 494efdb, where the page allocator alone gives `o_scrub_link_done` +739.4 ps (make synth-unit-page_alloc); the whole buffer is not yet timed with it, see doc/known_issues.rst | make synth-unit-burst_buffer |
 | standard-cell area, burst buffer alone | none | 24,531.9 um2 in 180,126 cells (commit 40aa32d) | make synth-unit-burst_buffer |
