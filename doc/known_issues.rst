@@ -229,12 +229,12 @@ Features not built
   unchanged. A visit that finds a single error ends no later than before,
   and one whose write-back is cancelled ends one cycle later. The page
   allocator synthesized alone at 494efdb (``make
-  synth-unit-page_alloc``, whose report fails only because the allocator has
-  no class lines of its own) gives ``o_scrub_done`` +739.4 ps with a third of
+  synth-unit-page_alloc``) gives ``o_scrub_done`` +739.4 ps with a third of
   the period outside the port, from the link RAM read through its SECDED
-  check. Its eight failing endpoints are ``o_prot`` bits from the free queue
-  read pointer (worst -81.3 ps), which inside the buffer end at a register
-  with no port delay. The synthesis of the whole buffer at 494efdb had not
+  check. Its report fails, because no class line names the allocator's
+  flip-flops at its own top and because of eight ``o_prot`` bits from the
+  free queue read pointer (worst -81.3 ps), which inside the buffer end at a
+  register with no port delay. The synthesis of the whole buffer at 494efdb had not
   finished when this list was written, so the buffer alone has not been
   timed with the change. Only ``make unit-burst_buffer`` (seeds 1 to
   14), ``make lint`` and ``make elab`` have run on it, and they pass, but the
