@@ -254,7 +254,7 @@ estimates after global routing and the other units are listed in
 | multipliers wider than 8x8, coarse netlists of the eleven units synthesized alone | at most 64 | 53 | make synth-unit-UNIT, commits in doc/architecture.rst |
 | triplicated flip-flops, eleven units synthesized alone | three times the voted width | met in every unit, 57,051 flip-flops for 19,017 voted bits | make synth-unit-UNIT, commits in doc/architecture.rst |
 | standard-cell area, eleven units synthesized alone | none | 126,135.3 um2 in 933,719 cells | make synth-unit-UNIT, commits in doc/architecture.rst |
-| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +23.8 ps (burst buffer, commit e7295da); missed between the port delays by the burst detector (-43.0 ps, commit 80fd123) | make synth-unit-UNIT, commits in doc/architecture.rst |
+| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +23.8 ps (burst buffer, commit e7295da); missed between the port delays by the burst detector (-43.0 ps at commit 80fd123, -26.9 ps at commit 0b0e9a3 on another path, context A read to `o_scrub_plan_done`) | make synth-unit-UNIT, commits in doc/architecture.rst |
 | clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +105.8 ps (`i_pstrb` to `o_prdata` through control), worst path between units +115.2 ps (burst buffer to control's scrubber), report passes; netlists of several commits, not the block as landed, see doc/known_issues.rst | make synth-assemble, make sta (commits per unit in doc/architecture.rst) |
 | layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
 | demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 2,050 with an LLR beat (netlist of commit e7295da, replay of commit dd3418d) | make gate-demapper |
@@ -262,5 +262,5 @@ estimates after global routing and the other units are listed in
 | layout of egress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not finished, still routing; after global routing the flow estimated setup +15.4 ps and hold +0.01 ps (commit 0b0e9a3) | make pnr-unit-egress |
 | egress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 303 with qualified data (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-egress |
 | ingress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | missed, 2,153 of 57,538 cycles mismatch, the first ones with `o_prot` unknown after the release of reset while the RTL gives 0, see doc/known_issues.rst (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-ingress |
-| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d) | make synth-unit-burst_buffer |
+| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d), and -6.5 ps on the same path at commit 0b0e9a3; the path is restructured at commit 494efdb, where the page allocator alone gives `o_scrub_link_done` +739.4 ps (make synth-unit-page_alloc); the whole buffer is not yet timed with it, see doc/known_issues.rst | make synth-unit-burst_buffer |
 | standard-cell area, burst buffer alone | none | 24,531.9 um2 in 180,126 cells (commit 40aa32d) | make synth-unit-burst_buffer |
