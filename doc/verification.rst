@@ -812,7 +812,7 @@ burst_buffer   page bookkeeping, job order and drop runs against a model of the 
                walk and the error pulses equal to the injected errors
 uw_correlator  the request queue filled with 32 waiting requests and the spill queue behind it,
                with single and double errors in request, tag and spill words; one result per
-                              request to its job and carrier, results in order, exact error pulses
+               request to its job and carrier, results in order, exact error pulses
 seq_ctx_c      400 writes and reads of the sequencer's context C rows with 0 to 4 bits flipped
                between the encode and the write: corrected rows, a lost row replaced by the reset
                row with the ownership bits of the second code, the reset row when both codes are
