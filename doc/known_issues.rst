@@ -357,9 +357,13 @@ Weaknesses
 * A double-bit error in the sequencer's context C restarts the row and aborts
   the open capture with the job and pages that the row's second code says it
   owns. ``make unit-seq_ctx_c`` checks the row rules of ``tnd_seq_ctx_c``,
-  but no top-level test plants an error in context C, so the abort of a
-  capture after a lost row has not run in simulation. Double-bit errors in both codes of one row leave the capture with
-  no job to close, and software must reset the block.
+  and ``top-ctx_c_dbe``, ``top-ctx_c_second`` and ``top-ctx_c_sbe`` plant
+  errors in one row of carrier 18 during its first capture. The design meets
+  every check of ``top-ctx_c_dbe`` (one dropped header of cause 6 with
+  ``dbe``, one count each, every page and job free), which fails only against
+  the C model (Failing tests). Each ran once, on seed 1. Double-bit errors in
+  both codes of one row leave the capture with no job to close, and software
+  must reset the block.
 * A sample that follows a scrub token of its carrier within eight cycles
   reads the carrier's contexts before the token writes them back. When the
   token found an error in the ingress or notch context or in context A or C,
