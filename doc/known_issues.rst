@@ -254,14 +254,18 @@ Checks not yet in CI
   can only be tmr_err, because the other three are gated by a stage valid
   that is known. The replay counts 2,153 mismatching cycles of 57,538 and
   prints the first ten (cycles 18 to 27 of the trace), which are all this
-  one. The other cycles were not examined. It comes from the compare of the three copies of the context in flight
+  one. The other cycles were not examined. It came from the compare of the three copies of the context in flight
   (``ctx_diff``). The copies load the context RAM's read data, which is
   unknown until an entry reads a written context, and a compare of three
   equal unknown words is unknown in simulation. The netlist would load the
   same word into all three copies, but the requirement asks for every
-  control output known after a reset from unknown values. Counting the
-  compare only for a valid stage is the proposed fix, which has been
-  neither made nor tried.
+  control output known after a reset from unknown values. Commit 9ebd6c9
+  counts the compare only for a valid stage. Its netlist (``make
+  synth-netlist-ingress``, without layout) still fails the replay with
+  2,152 mismatching cycles, but the first one moved from cycle 18 to cycle
+  28, again with ``o_prot`` unknown and ``o_s3_in_power`` and
+  ``o_s7_gain`` unknown, before ``o_init_done``. That source was not
+  found.
 * ``make gate-demapper`` and ``make gate-egress`` pass, each on
   ``top-qpsk_burst`` alone (57,538 cycles after reset). The egress netlist
   comes from a layout that had not finished routing, and the demapper's
