@@ -260,12 +260,13 @@ Checks not yet in CI
   equal unknown words is unknown in simulation. The netlist would load the
   same word into all three copies, but the requirement asks for every
   control output known after a reset from unknown values. Commit 9ebd6c9
-  counts the compare only for a valid stage. Its netlist (``make
-  synth-netlist-ingress``, without layout) still fails the replay with
-  2,152 mismatching cycles, but the first one moved from cycle 18 to cycle
-  28, again with ``o_prot`` unknown and ``o_s3_in_power`` and
-  ``o_s7_gain`` unknown, before ``o_init_done``. That source was not
-  found.
+  counted the compare only for a valid stage. Its netlist (``make
+  synth-netlist-ingress``, without layout) still failed the replay with
+  2,152 mismatching cycles, the first at cycle 28, again with ``o_prot``
+  unknown before ``o_init_done``, and that source was not found. The change
+  also left upsets of an idle stage's copies uncounted, so
+  ``top-pipeline_upset`` and ``top-tmr_traffic`` failed on it in ``.ci/run``,
+  and it was taken out again.
 * ``make gate-demapper`` and ``make gate-egress`` pass, each on
   ``top-qpsk_burst`` alone (57,538 cycles after reset). The egress netlist
   comes from a layout that had not finished routing, and the demapper's

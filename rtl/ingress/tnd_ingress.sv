@@ -206,14 +206,12 @@ module tnd_ingress
   end
 
   assign s3_ctx    = (ctx3_q[0] & ctx3_q[1]) | (ctx3_q[1] & ctx3_q[2]) | (ctx3_q[0] & ctx3_q[2]);
-  // an idle stage carries no context, so its copies are compared only while valid; this
-  // also keeps the flag known after reset, when the copies hold unread RAM data
-  assign ctx_diff[3] = valid_r[3] && ((ctx3_q[0] != ctx3_q[1]) || (ctx3_q[1] != ctx3_q[2]));
+  assign ctx_diff[3] = (ctx3_q[0] != ctx3_q[1]) || (ctx3_q[1] != ctx3_q[2]);
 
   for (genvar s = 4; s <= ST_LAST; s++) begin : g_pow_vote
     assign pow_v[s]    = (pow_q[0][s] & pow_q[1][s]) | (pow_q[1][s] & pow_q[2][s])
                        | (pow_q[0][s] & pow_q[2][s]);
-    assign ctx_diff[s] = valid_r[s] && ((pow_q[0][s] != pow_q[1][s]) || (pow_q[1][s] != pow_q[2][s]));
+    assign ctx_diff[s] = (pow_q[0][s] != pow_q[1][s]) || (pow_q[1][s] != pow_q[2][s]);
   end
 
   // stage 3 and 4: input power update
