@@ -217,21 +217,26 @@ Checks not yet in CI
   net routed, no router DRC violation, and setup and hold slack of +204.6 and
   +51.8 ps at WC and +447.9 and +0.1 ps at BC. The BC hold slack has no
   margin, because the flow repairs hold to zero.
-* The layouts of ingress (17,377 cells and two fakeregfile_32x46 macros
-  after placement) and egress (13,026 cells and two fakeram7_128x64 macros),
-  each alone at its full size from the RTL of commit 0b0e9a3 (``make
-  pnr-unit-ingress``, ``make pnr-unit-egress``), were still in detailed
-  routing at the last commit, so their routed nets, DRC count and corner
-  slacks are not measured. After global routing the flow's own estimate
-  (``5_1_grt.json``) was +15.4 ps setup and +0.01 ps hold for egress, and
-  -12.6 ps setup and +0.09 ps hold for ingress. The two ingress endpoints
-  that miss are the AGC's s6 product and square registers, reached from
-  ``i_cfg`` and ``i_s5_notch`` through the multiplies in the cycle the port
-  delay leaves. The 20 ps minimum input delay against a clock tree of 215
-  to 245 ps makes the flow add about 400 ps of hold buffers on the same
-  input nets. No second ingress run (a setup margin in ``syn/config.mk``, or
-  a register in front of the multiplies) has been made, because both
-  layouts were still running at the last commit.
+* The ingress layout (``make pnr-unit-ingress``, alone at its full size, RTL
+  of commit 0b0e9a3) misses the release target at the fast corner. Every one
+  of its 18,810 nets is routed with no router DRC violation, and the setup
+  and hold slack is +13.8 and +46.5 ps at WC and +368.2 and -11.8 ps at BC
+  (19,543 cells, 2,968.9 um2). Hold is repaired at the WC corner only, so
+  commit d7a0ad3 repairs it with a 25 ps margin (``HOLD_SLACK_MARGIN`` in
+  ``syn/config.mk``). The second run with it was started at the end of this
+  work and its figures are not known. The margin adds hold buffers, and the
+  WC setup slack of +13.8 ps is small: after global routing the first run
+  estimated -12.6 ps at the AGC's s6 product and square registers, reached
+  from ``i_cfg`` and ``i_s5_notch`` through the multiplies in the cycle the
+  port delay leaves, where the 20 ps minimum input delay against a clock
+  tree of 215 to 245 ps already made the flow add about 400 ps of hold
+  buffers on the same input nets. A register in front of the multiplies
+  would take these paths off the ports and was not built.
+* The egress layout of commit 0b0e9a3 (13,026 cells and two
+  fakeram7_128x64 macros) stopped in detailed routing, so its figures are
+  not measured. After global routing the flow estimated +15.4 ps setup and
+  +0.01 ps hold. A new run with the hold margin (commit d7a0ad3) follows
+  the second ingress run.
   Codeword assembly, the other six units and the whole block have not been
   laid out. Control (about 48,000 cells) and carrier recovery (about 62,000)
   were not started, because each takes far longer than the time this work

@@ -258,8 +258,8 @@ estimates after global routing and the other units are listed in
 | clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +105.8 ps (`i_pstrb` to `o_prdata` through control), worst path between units +115.2 ps (burst buffer to control's scrubber), report passes; netlists of several commits, not the block as landed, see doc/known_issues.rst | make synth-assemble, make sta (commits per unit in doc/architecture.rst) |
 | layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
 | demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 2,050 with an LLR beat (netlist of commit e7295da, replay of commit dd3418d) | make gate-demapper |
-| layout of ingress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not finished, still routing; after global routing the flow estimated setup -12.6 ps and hold +0.09 ps (commit 0b0e9a3), see doc/known_issues.rst | make pnr-unit-ingress |
-| layout of egress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not finished, still routing; after global routing the flow estimated setup +15.4 ps and hold +0.01 ps (commit 0b0e9a3) | make pnr-unit-egress |
+| layout of ingress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | missed at BC hold: 18,810 nets routed, 0 DRC, setup +13.8 ps and hold +46.5 ps at WC, setup +368.2 ps and hold -11.8 ps at BC, 19,543 cells, 2,968.9 um2 (commit 0b0e9a3); a second run with a 25 ps hold repair margin (commit d7a0ad3) had not finished, see doc/known_issues.rst | make pnr-unit-ingress |
+| layout of egress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not measured: the run of commit 0b0e9a3 stopped in detailed routing (after global routing the flow estimated setup +15.4 ps and hold +0.01 ps); a new run (commit d7a0ad3) follows the second ingress run | make pnr-unit-egress |
 | egress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 303 with qualified data (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-egress |
 | ingress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | missed, 2,153 of 57,538 cycles mismatch, the first ones with `o_prot` unknown after the release of reset while the RTL gives 0, see doc/known_issues.rst (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-ingress |
 | clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d), and -6.5 ps on the same path at commit 0b0e9a3; the path is restructured at commit 494efdb, where the page allocator alone gives `o_scrub_link_done` +739.4 ps (make synth-unit-page_alloc); the whole buffer is not yet timed with it, see doc/known_issues.rst | make synth-unit-burst_buffer |
