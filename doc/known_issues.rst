@@ -103,13 +103,8 @@ Checks not yet in CI
 
 * ``make coverage`` runs in CI and fails below 90 % of lines or branches or
   on a cover point never hit. In ``.ci/run`` on a clean clone of commit
-  b8834b6 the suite reached 98.9 % of the RTL's lines and 95.7 % of its
-  branches, and all 50 cover points were hit. The target failed in that run
-  only because ``top-tmr_units``, ``top-tmr_traffic`` and
-  ``top-tmr_traffic_seed2`` stopped on the control unit's assertion
-  ``a_events_one_cycle`` (Weaknesses) and left no coverage data. The
-  assertion was taken out after that run, and the three tests then passed
-  alone on the merged RTL, but the whole CI was not run again. The cover
+  5d9e7a5 the suite reached 99.0 % of the RTL's lines and 95.8 % of its
+  branches, and all 50 cover points were hit. The cover
   points of the test plan that are not yet written as cover properties are
   listed in ``doc/verification.rst`` (Cover points), and errors are covered
   per protection source, not per memory.
@@ -181,37 +176,18 @@ Checks not yet in CI
   not been changed to an exact count, and the other ``sbe_`` tests still
   accept a higher count.
 * ``.ci/run`` runs ``make coverage`` instead of ``make test``, and every row
-  of ``make mutants``. On a clean clone of commit b8834b6 it took 33.8
-  minutes on 8 cores (187.4 processor minutes of user time). Lint, elab, the
-  four formal tasks and the planted faults passed (30 rows killed, none
-  survived, the copy passing its tests with no row selected). Its time on
-  two cores has not been measured, and the whole of ``.ci/run`` has not run
-  since the testbench build flags and the planted-fault schedule changed
-  (commits f8d7feb and 3b646ee), because the shared machine ran at a load
-  average of 13 to 26 on 8 cores and a top testbench build did not get a
-  build slot in time. The estimate in ``README.md`` (Running) is about 174
-  processor minutes, so at least 87 minutes on two cores, which leaves little
+  of ``make mutants``. On a clean clone of commit 5d9e7a5, with the build
+  flags of commit f8d7feb and the planted-fault schedule of commit 3b646ee,
+  it passed in 38 minutes on 8 cores (182.1 processor minutes of user time),
+  while four synthesis runs and a layout shared the machine. Lint, elab, the
+  ten formal tasks and the planted faults passed (30 rows killed, none
+  survived, the copy passing its tests with no row selected, 26 runs stopped
+  at their first failure). Its time on two cores has not been measured. The
+  processor time alone is about 91 minutes on two cores, which leaves little
   margin to CI's two-hour limit on a slower or shared machine. On 8 cores the
-  top builds of the suite and of the planted-fault copy can now compile 16
+  top builds of the suite and of the planted-fault copy can compile 16
   groups at once, about 13 GB at the 0.81 GB measured for one group, and
   that peak has not been measured.
-* The top testbench has not been compiled or run with the flags of commit
-  f8d7feb (slow C++ at ``-O0``, no line or branch points in ``dv/`` and
-  ``rtl/macros/``). Its Verilator pass alone ran with them (``verilator
-  --cc`` with the coverage flags of the Makefile) and registered the same 50
-  cover points, all in ``tnd_cover.sv``, and the same line and branch points
-  in every RTL unit as the build of commit 0b0e9a3, with none in ``dv/`` or
-  ``rtl/macros/``. ``make unit-tpc_decoder COVERAGE=1`` was built and run
-  with them. It passed and gave the same 402 RTL line and branch points as
-  before, with counts that differ slightly because the random initial values
-  of ``+verilator+rand+reset+2`` fall differently in the changed model.
-* The early stop of a planted-fault run at its first failure line and the
-  new schedule of ``make mutants`` ran on the 13 rows of the unit
-  testbenches only (``python3 scripts/mutants.py run notch``, then ``run
-  buffer decoder``, with ``--jobs 2``). All 13 were killed with the first
-  failures listed in ``doc/verification.rst``, and the copy passed the three
-  unit testbenches with no row selected. The 17 top-level rows have not run
-  with them, so the processor time the early stop saves there is not known.
 * Only the demapper has a finished layout (``make pnr-unit-demapper``, RTL of
   commit e7295da, alone at its full size). It met the release target: every
   net routed, no router DRC violation, and setup and hold slack of +204.6 and

@@ -106,11 +106,12 @@ process. Tests then start longest first, in the order of
 `dv/tb/test_seconds.txt`, which `make test-seconds` rewrites from the last
 full run. A test that is not listed there starts first.
 
-`.ci/run` on a clean clone of commit b8834b6 took 33.8 minutes on this
-machine's 8 cores, with 187.4 processor minutes of user time and 4.0 of
-system time, beside a synthesis run at lower priority. Its test step printed
-71.4 processor minutes for the tests with coverage. Its time on two cores has
-not been measured. `make test` prints the processor minutes of its builds,
+`.ci/run` on a clean clone of commit 5d9e7a5 took 38 minutes on this
+machine's 8 cores, with 182.1 processor minutes of user time and 4.0 of
+system time, beside four synthesis runs and a layout run. Its planted-fault
+step took 38.9 processor minutes of builds and 10.0 of runs. Its time on two
+cores has not been measured, and the processor time alone puts it above 90
+minutes there. `make test` prints the processor minutes of its builds,
 stimulus cases and tests at the end of every run, `make mutants` those of
 every build and run, and `.ci/run` the total of every step.
 
