@@ -306,95 +306,82 @@ decode on the path from ``i_paddr`` to ``o_prdata`` the control unit missed
 480 MHz by 190 ps between the port delays.
 
 The table gives the netlists of the units as they were joined, each
-synthesized alone (``make synth-unit-<unit>``) from the RTL of the commit in
-the second column, with the standard-cell area of the slow-corner libraries
-without the macros, the flip-flops inside the triplicated copies (TMR) and
-outside them (other), and the worst setup slack of the unit alone at 480 MHz
-before placement, with a third of the period outside each of its ports. The
-joined netlist of these units (``make synth-assemble`` and ``make sta``)
-meets 480 MHz before placement with a worst setup slack of +105.8 ps, from
-``i_pstrb`` through control to ``o_prdata``, and its report passes. Its worst
-path between units, +115.2 ps, runs from the burst buffer's link queue
-through its scrub done flag into control's scrubber. The joined netlist holds
-933,726 cells (the 7 of the top level included), 80 SRAM macros with
-1,594,752 bits and 53 multipliers wider than 8 by 8. The burst buffer and
-timing recovery netlists are of commit e7295da, before this landing's
-changes to the buffer (event key words, pending counts, the poison page
-link) and to the bias table of timing recovery, which have not been
-synthesized.
+synthesized alone (``make synth-netlist-<unit>``) from the RTL of the commit
+in the second column, with the standard-cell area of the slow-corner
+libraries without the macros, the flip-flops inside the triplicated copies
+(TMR) and outside them (other), and the worst setup slack of the paths that
+end in the unit in the joined netlist at 480 MHz before placement. The RTL of
+every unit is the same at the three commits of the column as in the landed
+tree: commit 9067b01 differs from it only in ingress, whose netlist is of
+commit 5d9e7a5, and the decoder has not changed since commit 0b0e9a3. The
+joined netlist (``make synth-assemble`` and ``make sta``) therefore
+describes the block as it ships. It meets 480 MHz before placement with a
+worst setup slack of +38.4 ps, no failing endpoint, and its report passes.
+The worst path runs from the read data of the sequencer's context A
+register file through its SECDED decoder and the plan scrub's done flag
+into control's scrubber address register, and the worst path from a port
+is +105.8 ps, from ``i_pstrb`` through control to ``o_prdata``. The joined
+netlist holds 1,004,946 cells (the 7 of the top level included), 135,737.1
+um2 of standard cells, 80 SRAM macros with 1,594,752 bits and 56
+multipliers wider than 8 by 8, and its 58,317 flip-flops in copies are
+exactly three times the 19,439 bits of the triplicated registers.
 
-====================  =======  ========  ==========  ======  ======  ==========  ======================================================
-Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
-====================  =======  ========  ==========  ======  ======  ==========  ======================================================
-tnd_control           011357a  47,932    7,147.7     8,208   182     +105.8      2 fakeregfile_32x46
-tnd_ingress           04e4040  18,651    2,684.5     2,142   464     +81.5       2 fakeregfile_32x46
-tnd_notch_bank        5975704  89,244    12,108.2    6,849   1,229   +132.4      8 fakeregfile_32x46
-tnd_burst_detector    80fd123  201,537   28,214.9    19,356  10,555  -43.0       2 fakeram_256x64, 14 fakeregfile_32x46
-tnd_burst_buffer      e7295da  179,095   24,074.2    7,254   17,331  +23.8       4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
-tnd_timing_recovery   e7295da  185,860   24,212.2    6,075   17,341  +403.3      none
-tnd_carrier_recovery  04e4040  61,596    8,187.2     3,660   3,641   +290.1      none
-tnd_demapper          e7295da  23,345    2,805.3     21      1,139   +389.9      none
-tnd_cw_assembly       e7295da  8,691     1,201.0     522     404     +312.6      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
-tnd_tpc_decoder       eaecfcf  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
-tnd_egress            e7295da  13,064    1,822.9     603     1,385   +218.8      2 fakeram7_128x64
-total                          933,719   126,135.3   57,051  64,877
-====================  =======  ========  ==========  ======  ======  ==========  ======================================================
+====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
+Unit                  Commit   Cells       Area (um2)  TMR     Other   Slack (ps)  Macros
+====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
+tnd_control           9067b01  47,932      7,147.7     8,208   182     +38.4       2 fakeregfile_32x46
+tnd_ingress           5d9e7a5  18,651      2,684.5     2,142   464     +581.0      2 fakeregfile_32x46
+tnd_notch_bank        9067b01  89,314      12,119.0    6,849   1,243   +127.5      8 fakeregfile_32x46
+tnd_burst_detector    9067b01  206,865     28,608.1    19,626  10,742  +130.3      2 fakeram_256x64, 14 fakeregfile_32x46
+tnd_burst_buffer      9067b01  191,241     26,104.9    8,043   18,820  +178.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
+tnd_timing_recovery   9067b01  239,071     31,310.1    6,180   23,257  +438.0      none
+tnd_carrier_recovery  9067b01  61,596      8,187.2     3,660   3,641   +290.1      none
+tnd_demapper          9067b01  23,345      2,805.3     21      1,139   +558.5      none
+tnd_cw_assembly       9067b01  9,072       1,262.0     624     375     +915.7      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
+tnd_tpc_decoder       0b0e9a3  104,704     13,677.2    2,361   11,206  +526.5      4 fakeregfile_128x64
+tnd_egress            9067b01  13,148      1,830.4     603     1,385   +566.3      2 fakeram7_128x64
+total                          1,004,939   135,736.4   58,317  72,454
+====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
 
-In every unit the flip-flops inside the copies are exactly three times the
-width of the triplicated registers. The negative slack of the burst
-detector (from ``i_scrub_plan`` to ``o_scrub_evt``) is a path between the
-port delays of a unit alone, which commit 943da9e cuts with a register.
+The flip-flops outside the copies are 32,624 in data pipelines, 37,876 in
+flop memories behind SECDED and 1,954 in RAM models, and every one of them
+matches a line of ``syn/flop_classes.txt``. Timing recovery grew by 53,211
+cells since commit e7295da, with the 46-bit bias table and its job-start
+datapath and the triplicated tag and destination queues. Alone, with a
+third of the period outside each of its ports, the burst detector missed
+480 MHz by 26.9 ps at commit 0b0e9a3 (``make synth-unit-burst_detector``),
+from the context A read data through the SECDED decoder to
+``o_scrub_plan_done``, and the burst buffer by 6.5 ps, from the read pointer
+of the capture-side free queue to ``o_scrub_link_done``. Commit 494efdb takes
+that buffer path off the link RAM arbitration (``doc/units/buffer.rst``,
+Link scrub), and both paths end in control's registers once the units are
+joined, where they meet 480 MHz with +38.4 ps and more. The units alone at
+the commits of the table were not timed with the port delays again.
 
-A new synthesis of every unit at commit 0b0e9a3 was started for one joined
-netlist of a single commit, but on the shared machine only the units below
-had finished when these figures were written, so the joined netlist above
-is still the one of several commits. Each row is ``make
-synth-unit-<unit>`` at the commit given.
-
-====================  =======  ========  ==========  ======  ======  ==========  ======================================
-Unit                  Commit   Cells     Area (um2)  TMR     Other   Slack (ps)  Macros
-====================  =======  ========  ==========  ======  ======  ==========  ======================================
-tnd_burst_detector    0b0e9a3  204,480   28,312.9    19,395  10,585  -26.9       2 fakeram_256x64, 14 fakeregfile_32x46
-tnd_burst_buffer      0b0e9a3  192,791   26,242.4    8,043   18,820  -6.5        4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
-tnd_tpc_decoder       0b0e9a3  104,704   13,677.2    2,361   11,206  +233.3      4 fakeregfile_128x64
-====================  =======  ========  ==========  ======  ======  ==========  ======================================
-
-The decoder's figures equal those of commit eaecfcf. The burst buffer still
-misses on the path from the read pointer of the capture-side free queue to
-``o_scrub_link_done``, which commit 494efdb takes off the link RAM
-arbitration (``doc/units/buffer.rst``, Link scrub). At 494efdb the page
-allocator alone (``make synth-unit-page_alloc``) gives that port +739.4 ps
-with a third of the period outside it, and the whole buffer had not been
-synthesized again when these figures were written. In the burst detector
-the path from ``i_scrub_plan`` to ``o_scrub_evt`` is cut, and every
-flip-flop outside the copies matches a line of ``syn/flop_classes.txt``. Its
-one failing path runs from the read data of the sequencer's context A
-register file through the SECDED decoder to ``o_scrub_plan_done``, between
-the port delays of the unit alone. The detector holds one multiplier wider
-than 8 by 8 (``tnd_uw_cordic``).
-
-The second burst detector row is the same make target at commit 80fd123, in
-which each stage record of the sequencer holds only the fields computed by
-then and still read, and the staging word and the stage-8 sample data are kept
-in one copy (``doc/units/detector.rst``). It holds 33,523 fewer cells (14
+At commit 80fd123 (``make synth-unit-burst_detector``) each stage record of
+the sequencer holds only the fields computed by then and still read, and the
+staging word and the stage-8 sample data are kept in one copy
+(``doc/units/detector.rst``). Against commit b200085 the unit then held
+33,523 fewer cells (14
 percent), 6,743.0 um2 less area (19 percent) and 11,796 fewer flip-flops in
 copies, against 1,328 more outside them, 560 of which are the stage-8 sample
 record. Commits between b200085 and 80fd123 also changed the unit (the plan
 scrub and the sweep of entries left at a tick), and the unit was not
 synthesized at e7295da for this table, so the difference is not the records'
-alone. The worst path of the run is a port-to-port path from
+alone. The worst path of that run was a port-to-port path from
 ``i_scrub_plan``, which came with the plan scrub after b200085, to
-``o_scrub_evt``. It misses by 43.0 ps with the port delays of a unit
-synthesized alone. The report also fails on 123 flip-flops of the UW
-correlator that no line of ``syn/flop_classes.txt`` names.
+``o_scrub_evt``, which missed by 43.0 ps with the port delays of a unit
+synthesized alone, and its report failed on 123 flip-flops of the UW
+correlator that no line of ``syn/flop_classes.txt`` named. Both were
+removed by commit 0b0e9a3.
 
-The second notch bank row is ``make synth-unit-notch_bank`` at commit 5975704,
-in which the notch records of stages 3 to 8 leave out the engage fields and
-the entry control and carrier settings are voted at every stage. The same
+At commit 5975704 (``make synth-unit-notch_bank``) the notch records of
+stages 3 to 8 leave out the engage fields, and the entry control and carrier
+settings are voted at every stage. The same
 target at e7295da gave 88,003 cells, 11,975.4 um2, 6,822 flip-flops in copies
-and 1,308 outside them with +177.3 ps. The voted width grows by 9 bits to
-2,283, and the bank holds 1,241 cells and 132.8 um2 more. Its report
-passes.
+and 1,308 outside them with +177.3 ps. The voted width grew by 9 bits to
+2,283, and the bank held 1,241 cells and 132.8 um2 more. Its report
+passed.
 
 The registers of the notch bank outside the copies are listed below by
 class, with the widths declared in the RTL. Synthesis removes the bits that

@@ -129,42 +129,23 @@ Checks not yet in CI
   scoreboard. Progress to egress has no concurrent assertion either. It is
   checked only at the end of a test, when the scoreboard reports every
   planned burst that has no header.
-* The whole block joined from its units (``make synth-assemble`` and ``make
-  sta``) meets 480 MHz before placement with a worst setup slack of +105.8 ps
-  (``i_pstrb`` through control to ``o_prdata``), no failing endpoint and a
-  passing report, but its netlists are of several commits (control 011357a,
-  ingress and carrier recovery 04e4040, notch bank 5975704, burst detector
-  80fd123, decoder eaecfcf, the other units e7295da, listed in
-  ``doc/architecture.rst``), so it is not the block as landed. The burst
-  buffer's key words, pending counts and poison page link, timing
-  recovery's quadratic bias table and job-start datapath and the burst
-  detector's registered protection events and plan scrub bank have not been
-  synthesized. The two paths that failed at first (-347.5 ps from the burst
-  buffer's link key queue through its protection event into a control error
-  counter, -144.4 ps from the burst detector's init counter through
-  control's read mux to ``o_prdata``) no longer fail, because control
-  registers every event and flag it takes from another unit. The worst path
-  between units is +115.2 ps, from the burst buffer's link queue through its
-  scrub done flag into control's scrubber. A synthesis of every unit at
-  commit 0b0e9a3 was started for a joined netlist of one commit, but only the
-  burst detector, the burst buffer, the decoder and the top level had
-  finished when this list was written
-  (``doc/architecture.rst``), so no joined netlist of one commit has been
-  timed.
-* The flip-flop classes in ``syn/flop_classes.txt`` follow the split modules
-  by name, but only the burst buffer (commit 2c93a7a), codeword assembly
-  (commit 9dfb4a6), the burst detector (commit 0b0e9a3), the notch bank
-  (commit 5975704) and the decoder (commit 0b0e9a3) have been synthesized
-  since their files were split. The report also fails on a line that is the
-  first match of no register of the netlist, and a unit run checks the lines
-  of its own unit. The burst detector and the decoder pass that check at
-  0b0e9a3 after their stale and repeated lines were taken out, and the
-  other units have not been run with it. The classes
-  of ``tnd_ingress_admit`` were written from the register names of a run at
-  e7295da, and ingress has not been checked against a netlist since. The
-  classes of the new registers of carrier recovery and the control unit have
-  not been checked against a netlist. The other units were last checked
-  against gate netlists at commit b200085.
+* ``make synth`` runs outside CI. The joined netlist of the landed RTL (every
+  unit at commit 9067b01, except ingress at 5d9e7a5 and the decoder at
+  0b0e9a3, whose RTL is the same, ``doc/architecture.rst``) meets 480 MHz
+  before placement with a worst setup slack of +38.4 ps and no failing
+  endpoint (``make synth-assemble`` and ``make sta``), and its report passes
+  (1,594,752 SRAM bits, 56 multipliers wider than 8 by 8, flip-flops in
+  copies exactly three times the voted width, every flip-flop outside them
+  classed). Its worst path runs from the sequencer's context A read data
+  through the plan scrub's done flag into control's scrubber. The figure is
+  before placement, at the slow corner, on data pins only and without the
+  reset net.
+* The flip-flop classes in ``syn/flop_classes.txt`` were checked against
+  the joined netlist above. Every flip-flop outside the copies matches a
+  line, and every line is the first match of a register (20 stale lines were
+  taken out and nine registers of timing recovery's job-start datapath were
+  classed as data pipeline). A unit synthesized alone is checked on its own
+  lines only.
 * The ``sbe_`` tests count an error as read when CNT_SBE moves while it
   is followed, so in the job table, whose words are read more than once, an
   error that is never read can be hidden by an earlier one read again. The
@@ -257,16 +238,11 @@ Checks not yet in CI
 Targets not measured
 --------------------
 
-* Timing recovery was last synthesized alone at commit e7295da, with the
-  proportional gain multiply, the start at the bias and the 24-bit bias
-  table (``make synth-unit-timing_recovery``). It met 480 MHz before
-  placement with +403.3 ps and held 185,860 cells, 6,075 flip-flops in
-  copies and 17,341 outside them. The 46-bit bias table with its quadratic
-  interpolation and the shared job-start datapath came later and have not
-  been synthesized, nor have the triplicated read tags and symbol word
-  destinations. Counted from the RTL, these hold 360 flip-flops in copies in
-  place of 210 outside them (the SECDED queue words and two event flags), and
-  the pointers are unchanged.
+* Timing recovery with the 46-bit bias table, the job-start datapath and the
+  triplicated read tags and symbol word destinations (commit 9067b01) holds
+  239,071 cells, 6,180 flip-flops in copies and 23,257 outside them, and the
+  paths that end in it meet 480 MHz with +438.0 ps in the joined netlist. It
+  was not timed alone with the port delays at that commit.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -312,20 +288,14 @@ Features not built
   check. Its report fails, because no class line names the allocator's
   flip-flops at its own top and because of eight ``o_prot`` bits from the
   free queue read pointer (worst -81.3 ps), which inside the buffer end at a
-  register with no port delay. The synthesis of the whole buffer at 494efdb had not
-  finished when this list was written, so the buffer alone has not been
-  timed with the change. Only ``make unit-burst_buffer`` (seeds 1 to
-  14), ``make lint`` and ``make elab`` have run on it, and they pass, but the
-  unit testbench does not drive the link scrub. ``top-qpsk_burst``,
-  ``top-scrub_repair``, ``top-scrub_job``, ``top-scrub_cancel``,
-  ``top-link_abort`` and ``top-dbe_link`` have not been run on it, because
-  the top testbench build did not get a build slot in time.
-* The top-level tests ``top-qpsk_burst``, ``top-link_abort``,
-  ``top-dbe_job``, ``top-dbe_link``, ``top-queue_dbe``,
-  ``top-queue_dbe_data`` and ``top-order_random_seed_2`` have not been run on
-  the buffer and correlator changes of this landing (from commit 375c7aa on).
-  Only ``make unit-burst_buffer`` (seeds 1 to 14), ``make unit-uw_correlator``,
-  ``make lint`` and ``make elab`` were run on them.
+  register with no port delay. In the joined netlist of commit 9067b01 the
+  paths that end in the buffer meet 480 MHz with +178.5 ps and its scrub
+  done flags end in control's scrubber, but the buffer alone was not timed
+  with the port delays at that commit. ``make unit-burst_buffer`` (seeds 1 to
+  14) does not drive the link scrub. The top-level scrub and link tests
+  (``top-scrub_repair``, ``top-scrub_job``, ``top-link_abort``,
+  ``top-dbe_link`` and the others of ``make test``) passed on it in
+  ``.ci/run`` at commit 5d9e7a5.
 * The burst buffer's snapshot and close queues (32 x 47 and 32 x 59 bits)
   and its capture-side free queue (32 x 28) are held in flops, although
   ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
@@ -364,8 +334,8 @@ Weaknesses
   the buffer and the correlator (word, link, free, close, snapshot and
   detection request) are one copy and an upset there reaches them as valid.
   The encoders of C and the staging word now sit in stage 8, after the
-  ring insert and the page grant of the same cycle, and the unit has not
-  been synthesized since.
+  ring insert and the page grant of the same cycle, and meet 480 MHz in the
+  joined netlist (``make synth-assemble``, commit 9067b01).
 * The sweep of entries left at a tick holds the snapshot of one tick. A tick
   that comes while it runs is outside the specification and only an
   assertion reports it. The bound of 2,048 cycles is worked out from the
@@ -477,20 +447,17 @@ Weaknesses
 * ``make synth-unit-burst_detector`` at commit 0b0e9a3 fails its report on
   one path. From the read data of the sequencer's context A register file
   through its SECDED decoder to ``o_scrub_plan_done`` it misses 480 MHz by
-  26.9 ps with the port delays of a unit alone. The path from
-  ``i_scrub_plan`` to ``o_scrub_evt`` that failed at commit 80fd123 is cut,
-  and every flip-flop outside the copies now matches a line of
-  ``syn/flop_classes.txt``. The unit holds 204,480 cells, 28,312.9 um2,
-  19,395 flip-flops in copies (three times 6,465 voted bits) and 10,585
-  outside them.
+  26.9 ps with the port delays of a unit alone. Joined with control at commit
+  9067b01 the same path ends in the scrubber's address register with
+  +38.4 ps, the worst path of the block. The encoders of context C and the
+  staging word that moved into stage 8 meet 480 MHz there (+130.3 ps for the
+  paths that end in the detector).
 * The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
   check bits), the largest class of timing recovery's flip-flops. A
   ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
   notches read in two cycles, but it has not been built
   (``doc/architecture.rst``). No top-level test plants an error in the
   bias table.
-* The job-start datapath of the bias (square, two products, sum, rounding,
-  one notch a cycle) has not been synthesized.
 * The timing figures with a notch of the quadratic bias table were measured
   on the RTL of commit 39d503d, on a testbench built with the C model of the
   specification (``make top-timing_bias_*``, ``make sweep-timing``), and
@@ -627,11 +594,12 @@ Weaknesses
   every notch field to stage 8, because a scrub token writes back what it
   read. The entry control and the carrier settings of the front end moved
   into voted registers, which adds flip-flops in copies, so the notch bank
-  grew by 132.8 um2 (``doc/architecture.rst``). ``make synth-unit-ingress``
-  has not been run on the new records.
+  grew by 132.8 um2 (``doc/architecture.rst``).
 * The 512-bit queue decoder between the buffer port's symbol write queue and
-  the RAM stage register has been timed only in the burst buffer alone before
-  placement, at commit e7295da (+23.8 ps). The 24-bit decoder between the Rin
+  the RAM stage register was timed in the burst buffer alone before
+  placement at commit e7295da (+23.8 ps), and in the joined netlist of commit
+  9067b01 every path that ends in the buffer meets 480 MHz with +178.5 ps or
+  more. Neither is after placement. The 24-bit decoder between the Rin
   store and the test-stage magnitude register of each decoder engine meets
   480 MHz with +722.3 ps (commit eaecfcf, from the netlist of ``make
   synth-unit-tpc_decoder``, before placement).
