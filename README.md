@@ -251,17 +251,17 @@ estimates after global routing and the other units are listed in
 | RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.9 % of lines (4,447 of 4,496), 95.7 % of branches (1,700 of 1,776), 50 of 50 cover points hit (commit b8834b6, without top-tmr_units, top-tmr_traffic and top-tmr_traffic_seed2, see doc/known_issues.rst) | make coverage in .ci/run |
 | formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg (1 and 16 bits) and of the registers of tnd_tmr_fifo (depth 3 and 4) proved by induction; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); page ownership checked on tnd_page_alloc at 3 pages for 17 cycles from reset, without errors or the reclaim walk, and the return of a freed page within 8 cycles at 2 pages in cycles 17 and 18 only; header completeness and order and progress have no harness, see doc/known_issues.rst | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
-| SRAM bits, macros of the eleven units synthesized alone | at most 1,600,000 | 1,594,752 in 80 macros | make synth-unit-UNIT, commits in doc/architecture.rst |
-| multipliers wider than 8x8, coarse netlists of the eleven units synthesized alone | at most 64 | 53 | make synth-unit-UNIT, commits in doc/architecture.rst |
-| triplicated flip-flops, eleven units synthesized alone | three times the voted width | met in every unit, 57,051 flip-flops for 19,017 voted bits | make synth-unit-UNIT, commits in doc/architecture.rst |
-| standard-cell area, eleven units synthesized alone | none | 126,135.3 um2 in 933,719 cells | make synth-unit-UNIT, commits in doc/architecture.rst |
-| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | met in ten units, smallest worst slack +23.8 ps (burst buffer, commit e7295da); missed between the port delays by the burst detector (-43.0 ps at commit 80fd123, -26.9 ps at commit 0b0e9a3 on another path, context A read to `o_scrub_plan_done`) | make synth-unit-UNIT, commits in doc/architecture.rst |
-| clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +105.8 ps (`i_pstrb` to `o_prdata` through control), worst path between units +115.2 ps (burst buffer to control's scrubber), report passes; netlists of several commits, not the block as landed, see doc/known_issues.rst | make synth-assemble, make sta (commits per unit in doc/architecture.rst) |
+| SRAM bits, macros of the joined block | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble, landed RTL (commits per unit in doc/architecture.rst) |
+| multipliers wider than 8x8, coarse netlists of the eleven units | at most 64 | 56 | make synth-assemble, landed RTL |
+| triplicated flip-flops, joined block | three times the voted width | met in every unit, 58,317 flip-flops for 19,439 voted bits | make synth-assemble, landed RTL |
+| standard-cell area, joined block | none | 135,737.1 um2 in 1,004,946 cells | make synth-assemble, landed RTL |
+| clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | last measured alone: burst detector -26.9 ps and burst buffer -6.5 ps between the port delays at commit 0b0e9a3 (both paths end in control once joined); the others met at earlier commits (doc/architecture.rst) | make synth-unit-UNIT |
+| clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +38.4 ps (context A read through the plan scrub done flag into control's scrubber), no failing endpoint, report passes; the netlists are of the landed RTL (units at 9067b01, ingress 5d9e7a5, decoder 0b0e9a3, the same RTL) | make synth-assemble, make sta |
 | layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
 | demapper netlist of the layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 2,050 with an LLR beat (netlist of commit e7295da, replay of commit dd3418d) | make gate-demapper |
 | layout of ingress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | missed at BC hold: 18,810 nets routed, 0 DRC, setup +13.8 ps and hold +46.5 ps at WC, setup +368.2 ps and hold -11.8 ps at BC, 19,543 cells, 2,968.9 um2 (commit 0b0e9a3); a second run with a 25 ps hold repair margin (commit d7a0ad3) had not finished, see doc/known_issues.rst | make pnr-unit-ingress |
 | layout of egress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not measured: the run of commit 0b0e9a3 stopped in detailed routing (after global routing the flow estimated setup +15.4 ps and hold +0.01 ps); a new run (commit d7a0ad3) follows the second ingress run | make pnr-unit-egress |
 | egress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 303 with qualified data (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-egress |
 | ingress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | missed, 2,153 of 57,538 cycles mismatch, the first ones with `o_prot` unknown after the release of reset while the RTL gives 0, see doc/known_issues.rst (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-ingress |
-| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, worst setup slack -87.0 ps, one failing endpoint (commit 40aa32d), and -6.5 ps on the same path at commit 0b0e9a3; the path is restructured at commit 494efdb, where the page allocator alone gives `o_scrub_link_done` +739.4 ps (make synth-unit-page_alloc); the whole buffer is not yet timed with it, see doc/known_issues.rst | make synth-unit-burst_buffer |
+| clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, -87.0 ps at commit 40aa32d and -6.5 ps on the same path at commit 0b0e9a3; restructured at commit 494efdb (page allocator alone +739.4 ps at `o_scrub_link_done`, make synth-unit-page_alloc); not timed alone since, +178.5 ps for the paths ending in it in the joined netlist | make synth-unit-burst_buffer |
 | standard-cell area, burst buffer alone | none | 24,531.9 um2 in 180,126 cells (commit 40aa32d) | make synth-unit-burst_buffer |
