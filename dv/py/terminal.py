@@ -2,6 +2,7 @@
 """Terminal and channel model for the top-level testbench."""
 
 import argparse
+import bisect
 import glob
 import hashlib
 import os
@@ -115,19 +116,33 @@ def interleave(carriers, rng, load=0.9, lead=0):
 
     Returns a list of (carrier, sample index) or None for an idle cycle.
     """
+    order = [c.index for c in carriers]
     pos = {c.index: 0 for c in carriers}
     last = {c.index: -MIN_SPACING for c in carriers}
+    size = {c.index: len(c.samples) for c in carriers}
+    weight = {c.index: c.weight for c in carriers}
+    remaining = sum(1 for k in order if size[k] > 0)
+    # The pick repeats the arithmetic of Generator.choice with p (cumulative sum, normalized,
+    # one uniform draw, search from the right), so the draws and the schedule stay the same
+    # while the sums are computed once for each set of candidates.
+    cdfs = {}
     sched = []
     cycle = 0
-    while any(pos[c.index] < len(c.samples) for c in carriers):
-        cand = [c for c in carriers
-                if pos[c.index] < len(c.samples) and cycle - last[c.index] >= MIN_SPACING]
+    while remaining:
+        cand = tuple(k for k in order if pos[k] < size[k] and cycle - last[k] >= MIN_SPACING)
         if cand and rng.random() < load:
-            w = np.array([c.weight for c in cand], dtype=float)
-            c = cand[rng.choice(len(cand), p=w / w.sum())]
-            sched.append((c.index, pos[c.index]))
-            pos[c.index] += 1
-            last[c.index] = cycle
+            cdf = cdfs.get(cand)
+            if cdf is None:
+                w = np.array([weight[k] for k in cand], dtype=float)
+                cdf = (w / w.sum()).cumsum()
+                cdf /= cdf[-1]
+                cdf = cdfs[cand] = cdf.tolist()
+            k = cand[bisect.bisect_right(cdf, rng.random())]
+            sched.append((k, pos[k]))
+            pos[k] += 1
+            last[k] = cycle
+            if pos[k] == size[k]:
+                remaining -= 1
         else:
             sched.append(None)
         cycle += 1
@@ -568,15 +583,14 @@ def main():
     for name in names:
         seed, spec = case(name)
         case_dir, fmt, plan = build_case(name, args.out, seed, spec)
-        # the written samples must decode with an ideal receiver, or the case is wrong
-        checks = demod_check(case_dir, fmt, plan)
         # bursts under an interferer need the notch, which the ideal receiver does not have, and
         # bursts at low Es/N0 need the decoder
         dirty = {c["carrier"] for c in spec["carriers"]
                  if "cw" in c or "chirp" in c or c.get("esn0", 30.0) < 15.0}
         # the ideal receiver samples on the symbol, so bursts sent off it are left to the block
         dirty |= {c["carrier"] for c in spec["carriers"] if any(abs(b.get("delay", 0.0)) > 0.05 for b in c["bursts"])}
-        checks = [None if p["carrier"] in dirty else c for p, c in zip(plan, checks)]
+        # the written samples must decode with an ideal receiver, or the case is wrong
+        checks = demod_check(case_dir, fmt, plan, skip=dirty)
         # a burst sent with a wrong CRC must fail the ideal receiver's check
         if any(p.get("bad_crc") and c is True for p, c in zip(plan, checks)):
             print("a wrong CRC passes the ideal receiver on", case_dir)
@@ -630,11 +644,16 @@ def store_cached(name, case_dir):
 
 
 
-def demod_check(case_dir, fmt, plan):
-    """Ideal receiver on the written samples: UW phase, hard decisions, deinterleave, CRC."""
+def demod_check(case_dir, fmt, plan, skip=()):
+    """Ideal receiver on the written samples: UW phase, hard decisions, deinterleave, CRC.
+
+    Bursts of the carriers in skip are not received and give None."""
     from burst import CODE_LONG, CODE_SHORT, crc32_bits, interleaver_order, uw_symbols, MOD_BITS
     results = []
     for p in plan:
+        if p["carrier"] in skip:
+            results.append(None)
+            continue
         path = os.path.join(case_dir, "carrier%02d.hex" % p["carrier"])
         iq = np.loadtxt(path, converters={0: lambda s: int(s, 16), 1: lambda s: int(s, 16)}, dtype=int)
         iq = np.where(iq >= 2048, iq - 4096, iq)
