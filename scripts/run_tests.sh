@@ -36,11 +36,11 @@ pids=()
 if [ -n "$top" ]; then
   timed build-top make --no-print-directory build-top JOBS="$jobs" &
   pids+=($!)
-  # two processes at most, because each one first runs the generator's self-check (half a
-  # minute of processor time) and then writes its cases one after the other
+  # Two processes at most, and one on two cores, because each one first runs the generator's
+  # self-check (half a minute of processor time) and then writes its cases one after the other.
   cases=$( (cd dv/py && python3 -c 'import terminal; print("\n".join(sorted(terminal.CASES)))'); \
     printf '%s\n' $top | grep '^timing_point_')
-  writers=$(( jobs < 2 ? 1 : 2 ))
+  writers=$(( jobs <= 2 ? 1 : 2 ))
   for w in $(seq 1 $writers); do
     share=$(printf '%s\n' $cases | awk -v w="$w" -v n="$writers" 'NR % n == w % n')
     echo "cases-$w" >> "$logs/cases.list"
