@@ -103,7 +103,7 @@ Checks not yet in CI
 
 * ``make coverage`` runs in CI and fails below 90 % of lines or branches or
   on a cover point never hit. In ``.ci/run`` on a clean clone of commit
-  5d9e7a5 the suite reached 99.0 % of the RTL's lines and 95.8 % of its
+  10a3728 the suite reached 99.0 % of the RTL's lines and 95.8 % of its
   branches, and all 50 cover points were hit. The cover
   points of the test plan that are not yet written as cover properties are
   listed in ``doc/verification.rst`` (Cover points), and errors are covered
@@ -157,15 +157,12 @@ Checks not yet in CI
   not been changed to an exact count, and the other ``sbe_`` tests still
   accept a higher count.
 * ``.ci/run`` runs ``make coverage`` instead of ``make test``, and every row
-  of ``make mutants``. On a clean clone of commit 5d9e7a5, with the build
-  flags of commit f8d7feb and the planted-fault schedule of commit 3b646ee,
-  it passed in 38 minutes on 8 cores (182.1 processor minutes of user time),
-  while four synthesis runs and a layout shared the machine. Lint, elab, the
-  ten formal tasks and the planted faults passed (30 rows killed, none
-  survived, the copy passing its tests with no row selected, 26 runs stopped
-  at their first failure). Its time on two cores has not been measured. The
-  processor time alone is about 91 minutes on two cores, which leaves little
-  margin to CI's two-hour limit on a slower or shared machine. On 8 cores the
+  of ``make mutants``. Confined to two cores (``taskset -c 0,1 .ci/run`` on a
+  clean clone of commit 10a3728) it passed in 66.6 minutes, over the one-hour
+  target, with 128.2 processor minutes, so no schedule on two cores can meet
+  the target without less processor time. The two top testbench builds (the
+  suite's with coverage and the planted-fault copy's) and the tests make up
+  three quarters of it (``doc/verification.rst``, CI time). On 8 cores the
   top builds of the suite and of the planted-fault copy can compile 16
   groups at once, about 13 GB at the 0.81 GB measured for one group, and
   that peak has not been measured.

@@ -1230,6 +1230,127 @@ fault in the double-error term of the capture link write queue. Applied by
 hand to that line, ``make unit-burst_buffer`` fails with "link queue double
 error gave 0 dbe and 1 fatal pulses, expected 1 and 1".
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs the system packages that are missing with apt and the
+Python packages of ``dv/requirements.txt`` with pip, checks that every tool is
+present and runs ``make lint``, ``make elab``, ``make coverage`` (``make test
+COVERAGE=1``, then ``make coverage-check``), ``make formal`` and every row of
+``make mutants``. An empty or read-only ``HOME`` is replaced by
+``/tmp/ci_home``, because pip and the tools write below it. At the end it
+prints the wall and processor minutes of each step and the processor time of
+the whole run.
+
+Lint, elab, the proofs and the planted faults need no test result, so they
+run beside the suite. The planted faults get every core at ``nice`` 10, so
+they take what the suite leaves idle (its single-threaded Verilator pass, its
+last long tests) and the whole machine once it is done. Lint, elab and the
+proofs keep the normal priority, because every proof task has a wall-clock
+limit of 1,800 s (``FORMAL_LIMIT``).
+
+``make test`` starts the top testbench build first with every job. The unit
+testbench builds and the stimulus cases of the top tests are made beside it.
+The cases are written by two processes, or by one on two cores, because the
+generator checks its encoders against galois once a process (about 25
+processor seconds, most of it numba compiling galois). Tests then start
+longest first, in the order of ``dv/tb/test_seconds.txt``, which ``make
+test-seconds`` rewrites from the last full run, and a test that is not listed
+there starts first. The planted-fault copy takes over the cases the suite has
+written, so every case is written once in a run.
+
+The generator draws the beat schedule of a case one cycle at a time. It
+repeats the arithmetic of numpy's ``Generator.choice`` once for each set of
+candidate carriers instead of calling it every cycle, which gives the same
+draws and the same files. The ideal-receiver check of a case is not run on
+the carriers whose result it does not use (an interferer, Es/N0 under 15 dB
+or a burst sent off the symbol).
+
+Build flags
+~~~~~~~~~~~
+
+Verilator joins its C++ files into as many groups as it has build jobs unless
+told otherwise, so the group count is fixed at 16 to keep every compile small
+whatever ``JOBS`` is. A build with ``JOBS=2`` and the default grouping
+compiled two groups of half the model each, which held 2.9 GB.
+
+Verilator writes its run-once code (constructors, variable reset, the settle
+pass and the registration of every coverage point) to separate slow files.
+The testbenches compile these at ``-O0`` and the evaluation code at ``-O1``.
+The slow files of the coverage build are straight-line code that runs once a
+test, and ``-O1`` compiled them 5.6 to 14 times slower than ``-O0`` (group 13
+of the top testbench with coverage, the coverage points of ``tb_top``, took
+8.8 processor minutes at ``-O1`` and 0.64 at ``-O0``). The line and branch
+points of ``dv/`` and ``rtl/macros/`` are not built (``scripts/coverage.vlt``).
+
+For the evaluation code, one fast group of an earlier top testbench took 46 s
+at ``-O0``, 206 s at ``-O1`` and 694 s at ``-O2``. The unit testbenches built
+28 % and 42 % faster at ``-O0`` but ran six and nine times slower (the decoder
+test 15.6 s against 2.5 s, the buffer test 25 s against 2.8 s), so ``-O1`` is
+kept.
+
+The C++ compiler is g++. Clang (clang++-14) was compared with it at ``-O1``,
+with the flags of the Makefile, on the top testbench with coverage and on the
+decoder unit testbench with coverage. Processor times were taken on the
+shared machine under load.
+
+==================================================  =========  ===========
+Part                                                g++ 12     clang++-14
+==================================================  =========  ===========
+top testbench, fast group 3 (6.0 MB of C++)         81 s       over 127 s
+top testbench, file ``Vtb_top_tb_top__38.cpp``      14.7 s     27.8 s
+top testbench, file ``Vtb_top_tb_top__193.cpp``     4.2 s      4.2 s
+decoder unit testbench, whole build                 95 s       106 s
+decoder unit test, run                              2.2 s      1.9 s
+==================================================  =========  ===========
+
+The clang compile of group 3 was stopped at 127 s. Clang ran the unit test
+15 % faster, but every CI run compiles two top testbenches, whose fast groups
+took clang at least half as long again, so g++ is kept.
+
+CI time
+~~~~~~~
+
+``taskset -c 0,1 .ci/run`` on a clean clone of commit 10a3728, run with
+``env -i HOME= PATH=$PATH TERM=dumb``, passed in 66.6 minutes with 128.2
+processor minutes (124.9 user and 3.3 system). Cores 0 and 1 carried no other
+work, while the other six cores of the machine ran other builds and a layout. Coverage reached 99.0 % of lines (4,479 of 4,525) and
+95.8 % of branches (1,706 of 1,780), with 50 of 50 cover points hit. The ten
+proof tasks passed, and the planted faults killed all 30 rows (26 runs
+stopped at their first failure) with every test of the copy passing with no
+row selected. The resident memory of the run's processes, sampled every 10 to
+25 s, peaked at 4.1 GB.
+
+=============================================  ============  =================
+Step                                           Wall minutes  Processor minutes
+=============================================  ============  =================
+``make lint``                                  3.4           0.5
+``make elab``                                  3.1           0.8
+``make coverage``                              56.2          94.1
+top testbench build with coverage              21.8          21.7
+six unit testbench builds with coverage                      6.7
+stimulus cases, 31 in one process              10.6          2.9
+145 tests (139 top, 6 unit)                                  56.5
+``make formal``, ten tasks                     10.6          4.8
+``make mutants``                               66.6          34.1
+top testbench build of the copy                              21.3
+three unit testbench builds of the copy                      4.4
+41 runs of the copy (11 clean, 30 rows)                      8.9
+whole run                                      66.6          128.2
+=============================================  ============  =================
+
+The rows below ``make coverage`` and ``make mutants`` are parts of that step.
+
+The run is 6.6 minutes over the hour. Half its processor time is already
+64.1 minutes, so no schedule on two cores can bring it under an hour, and the
+two top testbench builds (43 processor minutes) and the tests (56.5) are
+three quarters of it. The suite ended after 56 minutes, and the planted
+faults, which ran at the lower priority, needed 10.4 minutes more to build
+the copy's top testbench and run the rows. The longest tests were
+``top-empty_slots`` (2.3 processor minutes), ``top-dbe_stall_full`` and
+``top-throughput`` (1.7 each), ``top-scrub_read_buffer`` (1.2) and the three
+known-failing timing points and ``top-timing_bias_b`` (1.0 to 1.1 each).
+
 Gate-level replay
 -----------------
 

@@ -91,85 +91,17 @@ make mutants   # every row of the planted-fault table against its own test
 `make test` builds the unit testbenches and the top testbench, runs every
 test and then the C model's self-checks. With `COVERAGE=1` the testbenches
 carry line, branch and user coverage, and `make coverage-check` then requires
-90 % of RTL lines and branches and every cover point hit. Lint, elab, the
-proofs and the planted faults need no test result, so `.ci/run` starts them
-beside the suite. The planted faults run on every core at `nice` 10, so they
-take the cores the suite leaves idle and the whole machine once it is done. A
-single test runs with `make top-NAME` or `make unit-NAME`, and `SEED` and
-`PLUSARGS` pass on to the simulation. `JOBS` sets the build and test
-parallelism (default: every core).
+90 % of RTL lines and branches and every cover point hit. A single test runs
+with `make top-NAME` or `make unit-NAME`, and `SEED` and `PLUSARGS` pass on to
+the simulation. `JOBS` sets the build and test parallelism (default: every
+core).
 
-The top testbench build is started first, and the unit builds and the
-stimulus cases of the top tests are written beside it, the cases by two
-processes because the generator checks its encoders against galois once per
-process. Tests then start longest first, in the order of
-`dv/tb/test_seconds.txt`, which `make test-seconds` rewrites from the last
-full run. A test that is not listed there starts first.
-
-`.ci/run` on a clean clone of commit 5d9e7a5 took 38 minutes on this
-machine's 8 cores, with 182.1 processor minutes of user time and 4.0 of
-system time, beside four synthesis runs and a layout run. Its planted-fault
-step took 38.9 processor minutes of builds and 10.0 of runs. Its time on two
-cores has not been measured, and the processor time alone puts it above 90
-minutes there. `make test` prints the processor minutes of its builds,
-stimulus cases and tests at the end of every run, `make mutants` those of
-every build and run, and `.ci/run` the total of every step.
-
-The figures below are processor time on this machine while other builds and
-layout runs loaded it (a load average of 13 to 26 on 8 cores), so they are
-higher than on an idle one. The top testbench build with coverage of commit
-0b0e9a3 (`make build-top COVERAGE=1 JOBS=2`) ended after 8 of its 16 fast
-compile groups, when the wrapper that timed each compile was changed under
-it, so two of its slow groups were compiled alone from its sources.
-
-| Part | Processor minutes | Source |
-|---|---|---|
-| Verilator pass of the top testbench with coverage, with the C model library | 2.5 | `make build-top COVERAGE=1 JOBS=2`, commit 0b0e9a3 |
-| Verilator run-time library and precompiled headers of that build | 1.5 | same |
-| one fast compile group of that build at `-O1` (16 groups of about 5.9 MB of C++) | 1.8 to 2.4, mean 2.1 over 8 groups, at most 0.81 GB each | same |
-| slow compile group 0 of that build alone (1.0 MB) | 1.9 at `-O1`, 0.34 at `-O0` | the group compiled alone without the precompiled header |
-| slow compile group 13 of that build alone (6.8 MB, the coverage points of `tb_top`) | 8.8 at `-O1`, 0.64 at `-O0` | same |
-| decoder unit testbench with coverage, build | 3.0, and 2.8 with the flags of commit f8d7feb | `make unit-tpc_decoder COVERAGE=1 JOBS=1` |
-| tests of `make test` without coverage, commit a8c9ec8 | 58.3 (sum of wall times with 8 tests at once) | an earlier CI run, `build/logs/*.result` |
-| top testbench build without coverage | about 21 | an earlier CI run |
-| three unit testbench builds | 4.4 | `make test` of the unit tests |
-| all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
-| `make lint`, `make elab` | 0.7, 0.9 | |
-| `make formal` | 6.7 (ten tasks, 8.1 minutes of wall time) | `make formal JOBS=2` on a loaded machine, commit a50dbd2 |
-| the 17 top-level planted-fault rows with the copy built with two jobs | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
-
-Verilator writes its run-once code (constructors, variable reset, the settle
-pass and the registration of every coverage point) to separate slow files.
-The testbenches compile these at `-O0` and the evaluation code at `-O1`,
-because the slow files of the coverage build are straight-line code that
-runs once a test and that `-O1` compiles 5.6 to 14 times slower than `-O0`.
-The 14 slow groups of the top build with coverage hold 12.1 MB of C++. At the rates measured above they cost about 19 processor minutes at
-`-O1` and about 2.5 at `-O0`, and the longest single compile of the build
-(group 13, 8.8 minutes) takes 0.64. With the 16 fast groups (about 34
-minutes), the Verilator pass and the library, the top build with coverage is
-about 40 processor minutes, against about 57 before. The line and branch
-points of `dv/` and `rtl/macros/` are no longer built. They were
-5,908 of the 28,906 coverage point registrations in the generated C++, which
-shrank from 132.8 MB to 122.2 MB (Verilator pass alone, 2.3 processor
-minutes).
-
-From these parts `.ci/run` needs about 174 processor minutes (the 191 of the
-run of b8834b6 less about 17 for the slow code of the top build with coverage
-and 1 for the unit builds), so at least 87 minutes on two cores. This leaves
-out what has not been measured: the slow code of the planted-fault copy,
-which carries no coverage, the coverage points no longer built in `dv/`, and
-the planted-fault runs stopped at their first failure.
-
-C++ optimization of the fast code was measured on one of the eight fast
-compile groups of an earlier top testbench (the same group compiled alone)
-and on the unit testbenches. The group took 46 s at `-O0`, 206 s at `-O1` and
-694 s at `-O2`. The unit testbenches built 28 % and 42 % faster at `-O0` but
-ran six and nine times slower (the decoder test 15.6 s against 2.5 s, the
-buffer test 25 s against 2.8 s), and with `-O2` for the model code they built
-19 % and 42 % slower and ran no faster. `-O1` is therefore kept for the fast
-code. Verilator joins its C++ files into one group per build job by default,
-so a build with `JOBS=2` compiled two groups of half the model each, which
-held 2.9 GB. The group count is fixed at 16.
+`.ci/run` runs lint, elab, the proofs and the planted faults beside the suite
+and prints the wall and processor minutes of each step. Confined to two cores
+(`taskset -c 0,1 .ci/run` on a clean clone of commit 10a3728) it passed in
+66.6 minutes with 128.2 processor minutes, over the one-hour target.
+`doc/verification.rst` (Continuous integration) gives the schedule, the build
+flags and the time of each step.
 
 Top-level traffic tests compare every header field and payload beat with a
 bit-accurate C model of the whole block (`dv/model`), fed through DPI with the
@@ -248,7 +180,7 @@ estimates after global routing and the other units are listed in
 | chirp 10 dB above the burst, floating-point chain with an unquantized LMS notch at mu_shift 3 | burst decoded | CRC failed on all four bursts; all four decoded with the chirp 15 dB below the burst, and at +10 dB with the zero placed on the chirp | make chirp-float |
 | chirp 15 dB below the burst, top level | burst decoded | passed | make top-notch_chirp_weak |
 | Es/N0 estimate from the pilot blocks, bursts at random fractional start offsets, 10 to 30 dB | the carrier page's figures | up to 5.75 dB off at 10 dB and 11.0 dB read at 30 dB (8PSK), missed | make top-esn0_accuracy |
-| RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.9 % of lines (4,447 of 4,496), 95.7 % of branches (1,700 of 1,776), 50 of 50 cover points hit (commit b8834b6, without top-tmr_units, top-tmr_traffic and top-tmr_traffic_seed2, see doc/known_issues.rst) | make coverage in .ci/run |
+| RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 99.0 % of lines (4,479 of 4,525), 95.8 % of branches (1,706 of 1,780), 50 of 50 cover points hit (commit 10a3728, `taskset -c 0,1 .ci/run`) | make coverage in .ci/run |
 | formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg (1 and 16 bits) and of the registers of tnd_tmr_fifo (depth 3 and 4) proved by induction; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); page ownership checked on tnd_page_alloc at 3 pages for 17 cycles from reset, without errors or the reclaim walk, and the return of a freed page within 8 cycles at 2 pages in cycles 17 and 18 only; header completeness and order and progress have no harness, see doc/known_issues.rst | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | SRAM bits, macros of the joined block | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble, landed RTL (commits per unit in doc/architecture.rst) |
