@@ -179,8 +179,8 @@ burst buffer         read requests, one a client      3 x 2  13 + 6          SEC
 burst buffer         symbol write address             2      12 + 6          SECDED
 burst buffer         symbol write data                2      512 + 11        SECDED
 timing recovery      read tags                        16     4               TMR
-timing recovery      symbol words to the buffer       4      512             none
-timing recovery      lane and address of those words  4      14              TMR
+timing recovery      symbol words to the buffer       2      512             none
+timing recovery      lane and address of those words  2      14              TMR
 carrier recovery     read tags                        8      12              TMR
 carrier recovery     returned words                   4      512             none
 carrier recovery     entry range of those words       4      10              TMR

@@ -65,7 +65,7 @@ pipeline moves. In its slot a running lane issues the next symbol if the
 samples of its window are held. If they are not, the whole pipeline stalls
 for that cycle and the slot stays, except before the lane's first symbol, when
 the slot passes with no symbol. The pipeline also stalls when a symbol that
-completes a word cannot be queued (no symbol page yet, or the four-word write
+completes a word cannot be queued (no symbol page yet, or the two-word write
 queue is full). A stall stops every stage and every lane at once, so the
 results never depend on read latency, grants or backpressure. An idle lane's
 slot passes with no symbol.
@@ -457,7 +457,7 @@ and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
 buffer counts its own SECDED events and raises the fatal status for a link.
 
 The read tags (16 x 4 bits: lane, link flag, word slot) and the lane and
-address of each queued symbol word (4 x 14 bits) are held in
+address of each queued symbol word (2 x 14 bits) are held in
 ``tnd_tmr_fifo`` queues, whose words are triplicated and voted. An upset in
 one copy is masked and repaired in the next cycle and shows only on
 ``o_prot.tmr_err``, so a response always reaches the lane that asked and a
@@ -484,9 +484,9 @@ The unit has 18 multipliers wider than 8 x 8: three per interpolant
 products L x u (13 x 11) and Q x s (12 x 11), shared by the two notches. The
 product of the two gain codes is 8 x 8 bits. The constant factors of the Farrow
 coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
-bits of symbol words, 2,048 bits of write queue data and 13,568 bits of bias
+bits of symbol words, 1,024 bits of write queue data and 13,568 bits of bias
 table in flops, and no RAM macro. The read tags (64 bits) and the write queue
-destinations (56 bits) are held in three copies. Each lane's triplicated
+destinations (28 bits) are held in three copies. Each lane's triplicated
 state includes the 27-bit displacement and the 30-bit offset sum.
 
 Synthesized alone with the ASAP7 flow (slow corner, before placement), before

@@ -37,6 +37,9 @@ module tnd_timing_recovery
   localparam int N_ST = ST_LOOP;
   localparam int TAG_W = LANE_W + 2;
   localparam int DEST_W = LANE_W + WORD_ADDR_W;
+  // the four lanes complete a word every 32 cycles at most, so two words are enough
+  localparam int WQ_DEPTH = 2;
+  localparam int WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
 
   // per-lane signals
   logic    [LANES-1:0]                  lane_idle;
@@ -311,22 +314,22 @@ module tnd_timing_recovery
   // symbol word queue to the buffer
   // the lane and address are kept in three copies, so no upset can send a word to
   // another lane or page; the symbols have no code
-  logic [DEST_W-1:0] wq_dest;
-  logic [WORD_W-1:0] wq_word;
-  logic [LANE_W-1:0] wq_lane;
-  logic              wq_pop;
-  logic              wq_err;
-  logic              wq_dest_err;
-  logic              wq_dest_empty;
-  logic              wq_dest_full;
-  logic [       2:0] wq_count;
-  logic [       2:0] wq_dest_count;
+  logic [    DEST_W-1:0] wq_dest;
+  logic [    WORD_W-1:0] wq_word;
+  logic [    LANE_W-1:0] wq_lane;
+  logic                  wq_pop;
+  logic                  wq_err;
+  logic                  wq_dest_err;
+  logic                  wq_dest_empty;
+  logic                  wq_dest_full;
+  logic [WQ_COUNT_W-1:0] wq_count;
+  logic [WQ_COUNT_W-1:0] wq_dest_count;
 
   assign wq_pop = !wq_empty && i_wr_ready;
 
   tnd_fifo #(
       .WIDTH(WORD_W),
-      .DEPTH(4)
+      .DEPTH(WQ_DEPTH)
   ) u_word_queue (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -342,7 +345,7 @@ module tnd_timing_recovery
 
   tnd_tmr_fifo #(
       .WIDTH(DEST_W),
-      .DEPTH(4)
+      .DEPTH(WQ_DEPTH)
   ) u_word_dest (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
