@@ -391,8 +391,9 @@ symbol. It reports 0.00084 symbol for ``ksel`` 0 (at +0.2512 cycle per
 sample), 0.00039 for ``ksel`` 1, 0.00018 for ``ksel`` 2 and 0.00008 for
 ``ksel`` 3.
 
-The cycle after the take reads the entries of both notches, one on each read
-port. One datapath serves both notches, notch 1 a cycle behind notch 0: the
+The table has one read port. The cycle after the take reads the entry of notch
+0 and the next cycle that of notch 1. One datapath serves both notches, notch 1
+a cycle behind notch 0: the
 square s, the products L x u and Q x s, the sum L x u + Q x s + 1024 and b_n
 each take a cycle, and the last cycle adds b_0 and b_1 and rounds. B and G
 reach the lane in the sixth cycle after the take, and the lane issues no
@@ -408,15 +409,15 @@ any     other table id: ignored, no ``ack``
 ======  =========================================================================
 
 ``i_tbus.valid`` is a one-cycle request, and the next comes after the ack. A
-request during the cycle of a job's bias read is served after it, so the ack
-comes one or two cycles after the request. A job read corrects a single error
+request during the two cycles of a job's bias read is served after them, so
+the ack comes one to three cycles after the request. A job read corrects a single error
 in either of its two entries, and a double error sets ``dbe`` in the job's
 result, whether or not the notch is engaged.
 
 With ``scrub_enable`` = 1 the table is scrubbed one entry at a time, an entry
-every ``scrub_interval`` + 1 cycles at most, in address order. A corrected
-entry is written back in the next cycle, unless the bus writes that entry in
-the read cycle or writes any entry in the write-back cycle. Every single and
+every ``scrub_interval`` + 1 cycles at most, in address order, in read cycles
+that no job read and no bus request takes. A corrected entry is written back
+in the next cycle, unless the bus writes any entry in that cycle. Every single and
 double error found by a job read, a bus read or the scrub is a pulse on
 ``o_prot.sbe`` or ``o_prot.dbe``.
 

@@ -39,27 +39,38 @@ module tnd_bias_table
   pend_t pend_nxt, pend_r;
   logic [ADDR_W-1:0] scrub_addr_nxt, scrub_addr_r;
   logic [7:0] scrub_wait_nxt, scrub_wait_r;
-  logic [        3:0] tmr_err;
+  logic               look_next_r;
+  logic [        4:0] tmr_err;
 
+  logic               look;
   logic               serve;
   logic               in_range;
-  logic [ ADDR_W-1:0] addr_a;
-  logic [ ADDR_W-1:0] addr_b;
-  logic [  ROW_W-1:0] row_a;
-  logic [  ROW_W-1:0] row_b;
-  logic [ BIAS_W-1:0] data_a;
-  logic [ BIAS_W-1:0] data_b;
-  logic               sbe_a;
-  logic               dbe_a;
-  logic               sbe_b;
-  logic               dbe_b;
+  logic [ ADDR_W-1:0] addr;
+  logic [  ROW_W-1:0] row;
+  logic [ BIAS_W-1:0] data;
+  logic               sbe;
+  logic               dbe;
   logic               scrub;
   logic               scrub_fix;
   logic               tbus_we;
+  logic [ BIAS_W-1:0] wdata;
   logic [CHECK_W-1:0] wcheck;
-  logic [CHECK_W-1:0] fix_check;
 
-  // table bus request, held one cycle at most behind a lookup
+  // the second notch is read in the cycle after the first
+  assign look = i_look || look_next_r;
+
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_look_next_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_look),
+      .o_q    (look_next_r),
+      .o_err  (tmr_err[4])
+  );
+
+  // table bus request, held while a lookup has the read port
   always_comb begin
     pend_nxt = pend_r;
     if (serve) pend_nxt.valid = 1'b0;
@@ -71,12 +82,12 @@ module tnd_bias_table
     end
   end
 
-  assign serve    = pend_r.valid && !i_look;
+  assign serve    = pend_r.valid && !look;
   assign in_range = (pend_r.addr < TBL_ADDR_W'(DEPTH));
   assign tbus_we  = serve && pend_r.write && in_range;
 
-  // scrub walk on port b, paced by the scrub interval
-  assign scrub = !i_look && i_scrub_enable && (scrub_wait_r >= i_scrub_interval);
+  // scrub walk in read cycles left by lookups and the bus, paced by the scrub interval
+  assign scrub = !look && !pend_r.valid && i_scrub_enable && (scrub_wait_r >= i_scrub_interval);
 
   always_comb begin
     scrub_addr_nxt = scrub ? scrub_addr_r + 1'b1 : scrub_addr_r;
@@ -118,47 +129,30 @@ module tnd_bias_table
       .o_err  (tmr_err[2])
   );
 
-  // two read ports
-  assign addr_a = i_look ? i_look_addr[0] : pend_r.addr[ADDR_W-1:0];
-  assign addr_b = i_look ? i_look_addr[1] : scrub_addr_r;
-  assign row_a  = mem[addr_a];
-  assign row_b  = mem[addr_b];
+  // one read port: lookup, then bus, then scrub
+  always_comb begin
+    if (i_look) addr = i_look_addr[0];
+    else if (look_next_r) addr = i_look_addr[1];
+    else if (pend_r.valid) addr = pend_r.addr[ADDR_W-1:0];
+    else addr = scrub_addr_r;
+  end
+
+  assign row = mem[addr];
 
   tnd_secded_dec #(
       .DATA_W(BIAS_W)
-  ) u_dec_a (
-      .i_data (row_a[BIAS_W-1:0]),
-      .i_check(row_a[ROW_W-1:BIAS_W]),
-      .o_data (data_a),
-      .o_sbe  (sbe_a),
-      .o_dbe  (dbe_a)
+  ) u_dec (
+      .i_data (row[BIAS_W-1:0]),
+      .i_check(row[ROW_W-1:BIAS_W]),
+      .o_data (data),
+      .o_sbe  (sbe),
+      .o_dbe  (dbe)
   );
 
-  tnd_secded_dec #(
-      .DATA_W(BIAS_W)
-  ) u_dec_b (
-      .i_data (row_b[BIAS_W-1:0]),
-      .i_check(row_b[ROW_W-1:BIAS_W]),
-      .o_data (data_b),
-      .o_sbe  (sbe_b),
-      .o_dbe  (dbe_b)
-  );
-
-  tnd_secded_enc #(
-      .DATA_W(BIAS_W)
-  ) u_enc_w (
-      .i_data (pend_r.wdata),
-      .o_check(wcheck)
-  );
-
-  // a corrected scrub read is written back in the next cycle; a bus write to
-  // that entry in either cycle, or any bus write in the second, cancels it
-  logic              fix_nxt;
+  // a corrected scrub read is written back in the next cycle, unless the bus writes then
   logic              fix_r;
   logic [ADDR_W-1:0] fix_addr_r;
   logic [BIAS_W-1:0] fix_data_r;
-
-  assign fix_nxt = scrub && sbe_b && !(tbus_we && (pend_r.addr[ADDR_W-1:0] == scrub_addr_r));
 
   tnd_tmr_reg #(
       .WIDTH(1)
@@ -166,33 +160,34 @@ module tnd_bias_table
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (fix_nxt),
+      .i_d    (scrub && sbe),
       .o_q    (fix_r),
       .o_err  (tmr_err[3])
   );
 
   always_ff @(posedge i_clk) begin
     fix_addr_r <= scrub_addr_r;
-    fix_data_r <= data_b;
+    fix_data_r <= data;
   end
+
+  assign scrub_fix = fix_r && !tbus_we;
+  assign wdata     = tbus_we ? pend_r.wdata : fix_data_r;
 
   tnd_secded_enc #(
       .DATA_W(BIAS_W)
-  ) u_enc_fix (
-      .i_data (fix_data_r),
-      .o_check(fix_check)
+  ) u_enc (
+      .i_data (wdata),
+      .o_check(wcheck)
   );
-
-  assign scrub_fix = fix_r && !tbus_we;
 
   // storage, cleared by reset so it holds valid code words
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < DEPTH; k++) mem[k] <= '0;
     end else if (tbus_we) begin
-      mem[pend_r.addr[ADDR_W-1:0]] <= {wcheck, pend_r.wdata};
+      mem[pend_r.addr[ADDR_W-1:0]] <= {wcheck, wdata};
     end else if (scrub_fix) begin
-      mem[fix_addr_r] <= {fix_check, fix_data_r};
+      mem[fix_addr_r] <= {wcheck, wdata};
     end
   end
 
@@ -220,16 +215,17 @@ module tnd_bias_table
     end else begin
       ack_r      <= serve;
       err_r      <= serve && !in_range;
-      look_sbe_r <= i_look && (sbe_a || sbe_b);
-      look_dbe_r <= i_look && (dbe_a || dbe_b);
-      sbe_r      <= ((i_look || read_a) && sbe_a) || ((i_look || scrub) && sbe_b);
-      dbe_r      <= ((i_look || read_a) && dbe_a) || ((i_look || scrub) && dbe_b);
+      look_sbe_r <= look && sbe;
+      look_dbe_r <= look && dbe;
+      sbe_r      <= (look || read_a || scrub) && sbe;
+      dbe_r      <= (look || read_a || scrub) && dbe;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rdata_r <= read_a ? data_a : '0;
-    if (i_look) look_data_r <= {data_b, data_a};
+    rdata_r <= read_a ? data : '0;
+    if (i_look) look_data_r[0] <= data;
+    if (look_next_r) look_data_r[1] <= data;
   end
 
   assign o_tbus_rsp.ack   = ack_r;
@@ -249,6 +245,8 @@ module tnd_bias_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r);
   a_ack_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r.valid |-> ##[1:3] ack_r);
+  a_look_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look |-> !look_next_r);
   a_err_with_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_r |-> ack_r);
   a_no_write_race :

@@ -111,10 +111,10 @@ module tnd_tr_start
       start_nxt.notch_frac = i_job.snap.notch_frac;
       start_nxt.dbe        = 1'b0;
     end
-    if (start_r.s[2]) start_nxt.dbe = start_r.dbe || look_dbe;
+    if (start_r.s[2] || start_r.s[3]) start_nxt.dbe = start_r.dbe || look_dbe;
   end
 
-  // entries of both notches in one read, in the cycle after the take
+  // entry of notch 0 read in the cycle after the take, notch 1 in the next
   assign look_addr[0] = {start_r.notch[0].ksel, start_r.notch[0].bin};
   assign look_addr[1] = {start_r.notch[1].ksel, start_r.notch[1].bin};
 
@@ -153,7 +153,7 @@ module tnd_tr_start
 
   // job bias in 2^-12 symbol, rounded; gain clamped to its field
   always_ff @(posedge i_clk) begin
-    if (start_r.s[2]) begin
+    if (start_r.s[3]) begin
       gain_r <= (gain_full > (2 * GAIN_CODE_W + 1)'(2 ** LOOP_GAIN_W - 1)) ? '1 : LOOP_GAIN_W'(gain_full);
     end
     if (start_r.s[5]) begin
