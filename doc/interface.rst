@@ -393,7 +393,7 @@ Table  Name        Entries  Owner           Entry format
 1      PLAN_INDEX  32       burst detector  ``plan_index_t`` of a carrier: 7:0 first entry, 16:8 count
 2      CODE        8        control         ``code_entry_t``: 5:0 short_cols, 11:6 short_rows, 12 long_code ((64,57) when set)
 3      UW          8        control         entry 2u holds symbols 0 to 31 of UW u, entry 2u+1 symbols 32 to 63; symbol m in bits 2m+1:2m (bit 0 I negative, bit 1 Q negative)
-4      BIAS        256      timing          entry {ksel, bin}: bias over the bin as a quadratic, 12:0 E, 25:13 L, 37:26 Q (2^-14 symbol), 45:38 loop gain code
+4      BIAS        128      timing          entry {ksel, bin} for bins 0 to 31: bias over the bin as a quadratic, 12:0 E, 25:13 L, 37:26 Q (2^-14 symbol), 45:38 loop gain code
 5      CCFG        32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
 =====  ==========  =======  ==============  =================================================================================================================================================
 
@@ -401,7 +401,9 @@ PLAN, PLAN_INDEX, CODE, UW and CCFG are shadow tables. Software writes and
 reads the shadow copy. At the tick that applies a commit the shadow and active
 copies of PLAN, PLAN_INDEX and CCFG swap banks, so the new shadow holds the
 configuration that was active before. CODE and UW are copied from shadow to
-active at that tick. BIAS has one copy and a write takes effect at once.
+active at that tick. BIAS has one copy and a write takes effect at once. A
+notch in bin 32 to 63 reads the entry of bin 63 - bin at the mirrored fraction
+(``doc/units/timing.rst``, Bias table).
 
 A plan bank lists each carrier's bursts in order of start. The index gives,
 per carrier, the first entry and the number of entries of that carrier in the

@@ -452,11 +452,10 @@ Weaknesses
   +38.4 ps, the worst path of the block. The encoders of context C and the
   staging word that moved into stage 8 meet 480 MHz there (+130.3 ps for the
   paths that end in the detector).
-* The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
-  check bits), the largest class of timing recovery's flip-flops. A
-  ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
-  notches read in two cycles, but it has not been built
-  (``doc/architecture.rst``). No top-level test plants an error in the
+* The bias table holds 6,784 bits in flops (128 entries of 46 data and 7
+  check bits). No macro set fits the 5,248 SRAM bits left below the limit of
+  1,600,000: the table needs 6 ``fakeram7_64x21`` (8,064 bits) or a
+  ``fakeram_256x64`` (16,384 bits). No top-level test plants an error in the
   bias table.
 * The timing figures with a notch of the quadratic bias table were measured
   on the RTL of commit 39d503d, on a testbench built with the C model of the

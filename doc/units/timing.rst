@@ -325,13 +325,13 @@ with the notch bias B below. A late burst gives a positive offset.
 Bias table
 ----------
 
-The table holds 256 entries of 46 bits, address 64 x ``ksel`` + ``bin``,
+The table holds 128 entries of 46 bits, address 32 x ``ksel`` + ``bin``,
 filled by software from the floating-point model of the Gardner S-curve of the
 notched pulse (``make bias-table`` writes ``dv/tests/cases/bias_table.hex``).
 Entry {ksel, bin} describes a notch with contraction ``ksel`` whose zero lies
-in frequency bin ``bin``, from bin / 64 to (bin + 1) / 64 cycle per sample.
-It holds the bias over the bin as a quadratic in the position within the bin,
-and the loop gain code of the bin:
+in frequency bin ``bin`` (0 to 31), from bin / 64 to (bin + 1) / 64 cycle per
+sample. It holds the bias over the bin as a quadratic in the position within
+the bin, and the loop gain code of the bin:
 
 =====  ========  ===============================================================
 Bits   Field     Meaning
@@ -345,10 +345,15 @@ Bits   Field     Meaning
 Each entry is stored with a 7-bit SECDED code in flops and reset to 0, which
 reads as zero bias and unity gain.
 
-The snapshot gives each notch's fraction f = ``snap.notch_frac[n]``, the ten
-bits theta[17:8] below the bin (0 to 1,023). The bias of notch n is the
-quadratic at the middle of the fraction's cell, t = (2f + 1) / 2048 of the way
-through the bin. With E, L and Q of T[64 x ksel + bin] of that notch:
+The snapshot gives each notch's bin b (0 to 63) and fraction f =
+``snap.notch_frac[n]``, the ten bits theta[17:8] below the bin (0 to 1,023).
+A notch at -x cycle per sample has the same S-curve, and so the same bias and
+gain, as a notch at +x, because the Gardner detector does not change when the
+channel and the symbols are conjugated. A notch in bin b of 32 or above
+therefore reads entry {ksel, 63 - b} at fraction 1,023 - f, the mirror image
+of its position. The bias of notch n is the quadratic at the middle of the
+fraction's cell, t = (2f + 1) / 2048 of the way through the bin. With E, L
+and Q of T[32 x ksel + b] of that notch, and b and f mirrored as above:
 
   u = 2f + 1 (11 bits)
 
@@ -371,9 +376,10 @@ The gain of the job is
 with g'_n the gain code of notch n's entry when ``snap.notch[n].engaged``,
 and 0 otherwise. The gain code is not interpolated over the bin.
 
-The table generator fits E, L and Q of each bin to the S-curve zero at 33
-points across the bin (t = 0, 1/32 to 1), choosing the integer values with the
-least largest error of b_n as timing recovery forms it. The bins are not
+The table generator fits E, L and Q of each bin of the lower half to the
+S-curve zero at 33 points across the bin (t = 0, 1/32 to 1), choosing the
+integer values with the least largest error of b_n as timing recovery forms
+it. The bins are not
 forced to meet at their edges, because a quadratic through both edges is off
 the S-curve by up to 0.0011 symbol in the two bins on either side of +-0.25
 cycle per sample (``ksel`` 0), where the bias swings from -0.125 to +0.125
@@ -385,11 +391,11 @@ loop bandwidth next to the band edge but multiplies the detector noise by the
 same factor, which made the strobe slip there (see Loop filter).
 
 ``make bias-table`` checks the interpolated table against the S-curve zero of
-the ``scipy.signal.freqz`` response at 65 points of every bin, each against
-the cell that starts and the cell that ends there, and fails above 0.001
-symbol. It reports 0.00084 symbol for ``ksel`` 0 (at +0.2512 cycle per
-sample), 0.00039 for ``ksel`` 1, 0.00018 for ``ksel`` 2 and 0.00008 for
-``ksel`` 3.
+the ``scipy.signal.freqz`` response at 65 points of every bin of both halves,
+each against the cell that starts and the cell that ends there as the unit
+reads it, and fails above 0.001 symbol. It reports 0.00084 symbol for
+``ksel`` 0 (at +0.2512 cycle per sample), 0.00038 for ``ksel`` 1, 0.00018 for
+``ksel`` 2 and 0.00008 for ``ksel`` 3.
 
 The table has one read port. The cycle after the take reads the entry of notch
 0 and the next cycle that of notch 1. One datapath serves both notches, notch 1
@@ -402,9 +408,9 @@ symbol before that cycle.
 ======  =========================================================================
 Access  Result
 ======  =========================================================================
-write   address below 256: ``wdata[45:0]`` written; ``ack`` one cycle after the request
-read    address below 256: ``rdata[45:0]`` = entry, upper bits 0; ``ack`` with it
-any     address 256 or above: ``ack`` with ``err`` = 1, no effect
+write   address below 128: ``wdata[45:0]`` written; ``ack`` one cycle after the request
+read    address below 128: ``rdata[45:0]`` = entry, upper bits 0; ``ack`` with it
+any     address 128 or above: ``ack`` with ``err`` = 1, no effect
 any     other table id: ignored, no ``ack``
 ======  =========================================================================
 
@@ -485,7 +491,7 @@ The unit has 18 multipliers wider than 8 x 8: three per interpolant
 products L x u (13 x 11) and Q x s (12 x 11), shared by the two notches. The
 product of the two gain codes is 8 x 8 bits. The constant factors of the Farrow
 coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
-bits of symbol words, 1,024 bits of write queue data and 13,568 bits of bias
+bits of symbol words, 1,024 bits of write queue data and 6,784 bits of bias
 table in flops, and no RAM macro. The read tags (64 bits) and the write queue
 destinations (28 bits) are held in three copies. Each lane's triplicated
 state includes the 27-bit displacement and the 30-bit offset sum.

@@ -132,7 +132,7 @@ static void program_plan(feed_t *feed, const case_t *cs) {
   }
 }
 
-/* BIAS table from a hex file of 256 entries, comment lines starting with // */
+/* BIAS table from a hex file of 128 entries, comment lines starting with // */
 static int feed_bias(feed_t *feed) {
   char line[256];
   FILE *f = fopen(feed->bias_path, "r");
@@ -144,7 +144,7 @@ static int feed_bias(feed_t *feed) {
   while (fgets(line, sizeof(line), f)) {
     unsigned long long value;
     if (!strncmp(line, "//", 2)) continue;
-    if (sscanf(line, "%llx", &value) != 1 || n >= 256) {
+    if (sscanf(line, "%llx", &value) != 1 || n >= 128) {
       fprintf(stderr, "model_run: cannot parse in %s: %s", feed->bias_path, line);
       fclose(f);
       return 0;
@@ -152,8 +152,8 @@ static int feed_bias(feed_t *feed) {
     feed_table(feed, 4, n++, value);
   }
   fclose(f);
-  if (n != 256) fprintf(stderr, "model_run: %s has %d entries, 256 needed\n", feed->bias_path, n);
-  return n == 256;
+  if (n != 128) fprintf(stderr, "model_run: %s has %d entries, 128 needed\n", feed->bias_path, n);
+  return n == 128;
 }
 
 /* the register and table sequence of the traffic tests, then the beat file */

@@ -59,9 +59,14 @@ static int64_t entry_field(int64_t entry, int low, int width) {
   return v >= ((int64_t)1 << (width - 1)) ? v - ((int64_t)1 << width) : v;
 }
 
+/* entries hold bins 0 to 31; a notch at -f has the bias of one at +f, so bin b of the upper half reads entry
+   {ksel, 63 - b} at fraction 1023 - f */
+static int bias_address(int ksel, int bin) { return 32 * ksel + (bin < 32 ? bin : 63 - bin); }
+
 /* the quadratic at the middle of the cell of the 10-bit fraction, t = (2f + 1) / 2048 */
 static int64_t notch_bias(const int64_t bias_table[256], int ksel, int bin, int frac) {
-  int64_t entry = bias_table[64 * ksel + bin];
+  int64_t entry = bias_table[bias_address(ksel, bin)];
+  if (bin >= 32) frac = 1023 - frac;
   int64_t u = 2 * frac + 1;
   int64_t s = (u * u) >> 11;
   int64_t linear = entry_field(entry, 13, 13) * u;
@@ -84,7 +89,7 @@ int tnd_m_timing_gain(const int notch_state[2], const int64_t bias_table[256]) {
   int factor[2];
   for (int n = 0; n < 2; n++) {
     int state = notch_state[n];
-    int g = ((state >> 8) & 1) ? (int)((bias_table[64 * ((state >> 6) & 3) + (state & 63)] >> 38) & 0xFF) : 0;
+    int g = ((state >> 8) & 1) ? (int)((bias_table[bias_address((state >> 6) & 3, state & 63)] >> 38) & 0xFF) : 0;
     factor[n] = 32 + g;
   }
   int gain = (factor[0] * factor[1]) >> 5;

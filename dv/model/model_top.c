@@ -426,7 +426,7 @@ static void table_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint
     case 1: if (entry < 32) model->plan_index[shadow][entry] = (uint32_t)(value & 0x1FFFF); break;
     case 2: if (entry < 8) model->shadow.code[entry] = (uint32_t)(value & 0x1FFF); break;
     case 3: if (entry < 8) model->shadow.uw[entry] = value; break;
-    case 4: model->bias[entry] = (int64_t)(value & 0x3FFFFFFFFFFFull); break;
+    case 4: if (entry < 128) model->bias[entry] = (int64_t)(value & 0x3FFFFFFFFFFFull); break;
     case 5:
       if (entry < 32) {
         model->ccfg[shadow][entry] = (uint32_t)(value & 0x7FFFFFF);

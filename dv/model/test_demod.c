@@ -207,10 +207,10 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   static int32_t displacement[TND_M_MAX_SYMBOLS];
   int offset;
   memset(table, 0, sizeof table);
-  /* entries 15, 16 and 208 of the generated table */
+  /* entries 15, 16 and 112 of the generated table */
   table[15] = 0x08da182e1805;
   table[16] = 0x0925f1cf6005;
-  table[64 * 3 + 16] = 0x013f1c2b7fff;
+  table[32 * 3 + 16] = 0x013f1c2b7fff;
   with_notch = *b;
 
   /* E -2043, L 368, Q 1670 at f 1023: u 2047, s 2046, -2043 + floor((753296 + 3416820 + 1024) / 2048) = -7,
@@ -235,10 +235,11 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   check(bias == 41, x->name, "bias of two engaged notches", bias, 41);
   check(gain == 76, x->name, "gain of two engaged notches", gain, 76);
 
-  /* least fields at f 1023: -1 + floor((-8384512 - 4190208 + 1024) / 2048) = -6141, B = floor(-6139 / 4) */
-  table[64 * 1 + 63] = bias_entry(-1, -4096, -2048, 0);
+  /* least fields in bin 0, read by bin 63 at f 0 as bin 0 at f 1023: -1 + floor((-8384512 - 4190208 + 1024) / 2048)
+     = -6141, B = floor(-6139 / 4) */
+  table[32 * 1] = bias_entry(-1, -4096, -2048, 0);
   with_notch.notch_state[0] = 0x100 | (1 << 6) | 63;
-  with_notch.notch_frac[0] = 1023;
+  with_notch.notch_frac[0] = 0;
   with_notch.notch_state[1] = 0;
   bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
   tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
@@ -247,9 +248,10 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
 
   /* greatest fields on both notches: 4095 + floor((8382465 + 4188162 + 1024) / 2048) = 10233 each, B = 5117 starts
      at 2 x 2047, and (287 x 287) >> 5 saturates at 511 */
-  table[64 * 2 + 5] = bias_entry(4095, 4095, 2047, 255);
-  table[64 * 3 + 9] = bias_entry(4095, 4095, 2047, 255);
+  table[32 * 2 + 5] = bias_entry(4095, 4095, 2047, 255);
+  table[32 * 3 + 9] = bias_entry(4095, 4095, 2047, 255);
   with_notch.notch_state[0] = 0x100 | (2 << 6) | 5;
+  with_notch.notch_frac[0] = 1023;
   with_notch.notch_state[1] = 0x100 | (3 << 6) | 9;
   with_notch.notch_frac[1] = 1023;
   bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
@@ -260,7 +262,7 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   check(displacement[0] == 4094, x->name, "start bias saturated", displacement[0], 4094);
 
   /* f 0 has u 1 and s 0: 100 + floor((-2000 + 1024) / 2048) = 99, B = floor(101 / 4) */
-  table[64 * 2 + 5] = bias_entry(100, -2000, 1000, 16);
+  table[32 * 2 + 5] = bias_entry(100, -2000, 1000, 16);
   with_notch.notch_frac[0] = 0;
   with_notch.notch_state[1] = 0;
   bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);

@@ -56,7 +56,7 @@
   localparam int T_UW         = 3;
   localparam int T_BIAS       = 4;
   localparam int T_CCFG       = 5;
-  localparam int TABLE_ENTRIES[6] = '{256, 32, 8, 8, 256, 32};
+  localparam int TABLE_ENTRIES[6] = '{256, 32, 8, 8, 128, 32};
   localparam logic [63:0] TABLE_MASK[6] = '{
     64'h0000_FFFF_FFFF_FFFF,
     64'h0000_0000_0001_FFFF,

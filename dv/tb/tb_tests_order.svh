@@ -471,7 +471,7 @@
       join_none
     end
 
-    // bias of 400 (0.1 symbol) for every bin of ksel 0, written once the first window has opened
+    // bias of 400 (0.1 symbol) for every entry of ksel 0, written once the first window has opened
     // and long before the first capture closes
     if (mode == OT_BIAS) begin
       fork
@@ -487,7 +487,7 @@
               if (u_dut.u_burst_detector.u_sequencer.o_job_close.valid) n_closed++;
             end
           join_none
-          for (int b = 0; b < 64; b++) tbl_write(T_BIAS, b, 64'd1600);
+          for (int b = 0; b < 32; b++) tbl_write(T_BIAS, b, 64'd1600);
           check(n_closed == 0, $sformatf("%0d captures closed before the BIAS writes completed", n_closed));
         end
       join_none

@@ -137,7 +137,7 @@
       n++;
     end
     $fclose(fd);
-    check(n == 256, $sformatf("bias table has %0d entries", n));
+    check(n == 128, $sformatf("bias table has %0d entries", n));
   endtask
 
   // one case of the terminal model through the block, every burst checked against its expectation

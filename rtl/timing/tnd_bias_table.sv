@@ -1,8 +1,9 @@
 module tnd_bias_table
   import tnd_pkg::*;
+  import tnd_tr_pkg::*;
 #(
-    parameter int BIAS_W  = 16,
-    parameter int DEPTH   = 4 * 64,
+    parameter int BIAS_W  = TABLE_W,
+    parameter int DEPTH   = BIAS_DEPTH,
     parameter int ADDR_W  = $clog2(DEPTH),
     parameter int CHECK_W = secded_check_w(BIAS_W)
 ) (

@@ -52,6 +52,25 @@ package tnd_tr_pkg;
   localparam int GAIN_CODE_LSB = COEF_Q_LSB + COEF_Q_W;
   localparam int TABLE_W = GAIN_CODE_LSB + GAIN_CODE_W;
 
+  // a notch at -f has the bias of one at +f, so the table holds the bins of the lower
+  // half and a bin of the upper half reads its mirror at the mirrored fraction
+  localparam int BIAS_BIN_W = NOTCH_BIN_W - 1;
+  localparam int BIAS_BINS = 1 << BIAS_BIN_W;
+  localparam int BIAS_ADDR_W = KSEL_W + BIAS_BIN_W;
+  localparam int BIAS_DEPTH = 1 << BIAS_ADDR_W;
+
+  typedef logic [BIAS_ADDR_W-1:0] bias_addr_t;
+
+  function automatic bias_addr_t bias_addr(input logic [KSEL_W-1:0] ksel,
+                                           input logic [NOTCH_BIN_W-1:0] bin);
+    return {ksel, (bin < NOTCH_BIN_W'(BIAS_BINS)) ? bin[BIAS_BIN_W-1:0] : ~bin[BIAS_BIN_W-1:0]};
+  endfunction
+
+  function automatic logic [NOTCH_FRAC_W-1:0] bias_frac(input logic [NOTCH_BIN_W-1:0] bin,
+                                                        input logic [NOTCH_FRAC_W-1:0] frac);
+    return (bin < NOTCH_BIN_W'(BIAS_BINS)) ? frac : ~frac;
+  endfunction
+
   // position in the bin, u = 2f + 1, and its square in the same scale
   localparam int POINT_W = NOTCH_FRAC_W + 1;
   localparam int LIN_PROD_W = COEF_L_W + POINT_W;

@@ -63,7 +63,7 @@ module tnd_tr_start
   logic                                        any_idle;
   logic        [      LANE_W-1:0]              idle_lane;
   logic                                        accept;
-  logic        [             1:0][        7:0] look_addr;
+  bias_addr_t  [             1:0]              look_addr;
   logic        [             1:0][TABLE_W-1:0] look_data;
   logic                                        look_sbe;
   logic                                        look_dbe;
@@ -115,8 +115,8 @@ module tnd_tr_start
   end
 
   // entry of notch 0 read in the cycle after the take, notch 1 in the next
-  assign look_addr[0] = {start_r.notch[0].ksel, start_r.notch[0].bin};
-  assign look_addr[1] = {start_r.notch[1].ksel, start_r.notch[1].bin};
+  assign look_addr[0] = bias_addr(start_r.notch[0].ksel, start_r.notch[0].bin);
+  assign look_addr[1] = bias_addr(start_r.notch[1].ksel, start_r.notch[1].bin);
 
   // (32 + g0)(32 + g1) / 32 = 32 + g0 + g1 + g0 g1 / 32, so the product is 8 by 8
   assign code0 = start_r.notch[0].engaged ? look_data[0][TABLE_W-1:GAIN_CODE_LSB] : '0;
@@ -127,8 +127,8 @@ module tnd_tr_start
 
   // bias of each notch: u = 2f + 1, s = u^2 >> 11, E + ((L u + Q s + 1024) >> 11); one datapath
   // serves both notches, notch 1 a cycle behind notch 0
-  assign point[0] = {start_r.notch_frac[0], 1'b1};
-  assign point[1] = {start_r.notch_frac[1], 1'b1};
+  assign point[0] = {bias_frac(start_r.notch[0].bin, start_r.notch_frac[0]), 1'b1};
+  assign point[1] = {bias_frac(start_r.notch[1].bin, start_r.notch_frac[1]), 1'b1};
   assign sq_point = point[start_r.s[2]];
   assign square = POINT_W'(((2 * POINT_W)'(sq_point) * (2 * POINT_W)'(sq_point)) >> POINT_W);
   assign prod_point = point[start_r.s[3]];
