@@ -344,12 +344,24 @@ def main():
     reg_width = {}
     unknown = set()
     driven = {}
+    # instances kept by a hierarchical run (SYNTH_HIERARCHICAL=1), register copies aside
+    kept = set()
+    by_instance = defaultdict(lambda: [0, 0.0, 0, 0])
+
+    def owner(path):
+        parts = path.split(".")
+        for k in range(len(parts) - 1, 0, -1):
+            if ".".join(parts[:k]) in kept:
+                return ".".join(parts[:k])
+        return parts[0]
 
     def visit(cell_type, path, is_module, copy, key):
         unit = unit_of(path)
         if is_module:
             path = path[:-1]
             base = base_module(cell_type)
+            if base not in (COPY_MODULE, REG_MODULE):
+                kept.add(path)
             if base == COPY_MODULE:
                 copy_flops[path] = 0
                 copy_width[path] = ports[cell_type].get("o_q")
@@ -364,7 +376,11 @@ def main():
             return
         cells[unit] += 1
         cell_area[unit] += area[cell_type]
+        tally = by_instance[owner(path)]
+        tally[0] += 1
+        tally[1] += area[cell_type]
         if cell_type in sequential:
+            tally[2 if copy is not None else 3] += 1
             if copy is not None:
                 copy_flops[copy] += 1
                 flops_in[unit] += 1
@@ -403,7 +419,8 @@ def main():
         voted[unit_of(reg)] += width
         if sorted(copies) != [0, 1, 2] or any(count != width for count, _ in copies.values()):
             bad.append((reg, width, {index: count for index, (count, _) in copies.items()}))
-    missing = sorted(set(reg_width) - set(groups))
+    # a register kept as a module holds its copies below it
+    missing = sorted(reg for reg in reg_width if not any(group.startswith(reg + ".") for group in groups))
     if not groups:
         failures.append("no triplicated register found in the netlist")
 
@@ -516,6 +533,13 @@ def main():
     print("the triplicated copies, voted is the width of their registers, and the four columns")
     print("after it are the flip-flops outside the copies by class (syn/flop_classes.txt).")
     print("Slack is the worst setup slack of the paths ending in the unit, total for the block.")
+
+    if TOP != "tnd_top" and len(by_instance) > 1:
+        print()
+        print("Kept instances, each without the kept instances below it")
+        print(f"  {'instance':<48}{'cells':>10}{'area um2':>12}{'TMR flops':>11}{'other':>9}")
+        for name, (count, size, inside_copies, outside) in sorted(by_instance.items()):
+            print(f"  {short(name):<48}{count:>10,}{size:>12,.1f}{inside_copies:>11,}{outside:>9,}")
 
     # limits
     total_bits = sum(macro_bits.values())
