@@ -334,20 +334,27 @@ tnd_ingress           5d9e7a5  18,651      2,684.5     2,142   464     +581.0   
 tnd_notch_bank        9067b01  89,314      12,119.0    6,849   1,243   +127.5      8 fakeregfile_32x46
 tnd_burst_detector    9067b01  206,865     28,608.1    19,626  10,742  +130.3      2 fakeram_256x64, 14 fakeregfile_32x46
 tnd_burst_buffer      9067b01  191,241     26,104.9    8,043   18,820  +178.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
-tnd_timing_recovery   9067b01  239,071     31,310.1    6,180   23,257  +438.0      none
+tnd_timing_recovery   6b59f9b  160,127     21,650.9    6,078   15,448  +397.4      none
 tnd_carrier_recovery  9067b01  61,596      8,187.2     3,660   3,641   +290.1      none
 tnd_demapper          9067b01  23,345      2,805.3     21      1,139   +558.5      none
 tnd_cw_assembly       9067b01  9,072       1,262.0     624     375     +915.7      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
 tnd_tpc_decoder       0b0e9a3  104,704     13,677.2    2,361   11,206  +526.5      4 fakeregfile_128x64
 tnd_egress            9067b01  13,148      1,830.4     603     1,385   +566.3      2 fakeram7_128x64
-total                          1,004,939   135,736.4   58,317  72,454
+total                          925,995     126,077.2   58,215  64,645
 ====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
 
-The flip-flops outside the copies are 32,624 in data pipelines, 37,876 in
-flop memories behind SECDED and 1,954 in RAM models, and every one of them
-matches a line of ``syn/flop_classes.txt``. Timing recovery grew by 53,211
-cells since commit e7295da, with the 46-bit bias table and its job-start
-datapath and the triplicated tag and destination queues. Alone, with a
+The timing recovery row is of the unit alone at commit 6b59f9b (``make
+synth-unit-timing_recovery``), and its slack is that of the unit alone with
+the port delays, because the block has not been joined again since. The
+joined run above held timing recovery of commit 9067b01 with 239,071 cells,
+31,310.1 um2, 6,180 flip-flops in copies and 23,257 outside them, and +438.0
+ps for the paths that end in it. The total row adds up the rows as they
+stand. In the joined run, the flip-flops outside the copies were 32,624 in
+data pipelines, 37,876 in flop memories behind SECDED and 1,954 in RAM
+models, and every one of them matched a line of ``syn/flop_classes.txt``.
+The bias table and symbol write queue cut at commit 6b59f9b (below) took
+78,944 cells, 9,659.2 um2 and 7,809 flip-flops outside the copies from timing
+recovery, whose report alone passes. Alone, with a
 third of the period outside each of its ports, the burst detector missed
 480 MHz by 26.9 ps at commit 0b0e9a3 (``make synth-unit-burst_detector``),
 from the context A read data through the SECDED decoder to
@@ -410,29 +417,75 @@ synth-unit-burst_buffer``, commit 781b350) holds 170,680 cells and 23,012.0
 um2, 6,996 flip-flops in copies and 16,814 outside them, and meets 480 MHz
 with a worst setup slack of +29.6 ps.
 
-Timing recovery held 15,179 flip-flops outside the copies at commit b200085
-(``make synth-unit-timing_recovery``). The classes below are counted from the
-register widths of the present RTL, with the bias table at 46 data bits an
-entry.
+Timing recovery was synthesized with its submodules kept, by ``make
+synth-unit-timing_recovery SYNTH_HIERARCHICAL=1``. The variable is given on
+the command line and reaches the flow, which keeps every module above the
+platform's threshold of 1,000 gate equivalents, and the report then lists the
+kept instances. Below, before is the RTL of commit d2cb77a (the timing RTL of
+9067b01) and after is commit 6b59f9b, with the area in um2 and the
+flip-flops inside the copies (TMR) and outside them (other). Each row leaves
+out the kept instances listed separately, and the Farrow and lane rows add
+up their four instances. A kept boundary stops optimization across it, so the
+totals differ a little from the flat run of the joined table.
+
+===============================  ============  ===========  ===========  ==========  ==========  =========  ============  ===========
+Instance                         Cells before  Cells after  Area before  Area after  TMR before  TMR after  Other before  Other after
+===============================  ============  ===========  ===========  ==========  ==========  =========  ============  ===========
+bias table (``tnd_bias_table``)  107,000       46,203       14,260.4     6,544.1     231         231        13,766        6,981
+job start (``tnd_tr_start``)     4,595         4,612        580.3        585.4       141         141        137           137
+datapath (``tnd_tr_datapath``)   17,955        17,961       1,803.3      1,798.6     204         204        270           270
+Farrow interpolators, 4          19,272        19,272       2,398.8      2,398.8     0           0          1,076         1,076
+Gardner detector                 1,717         1,717        203.4        203.4       0           0          53            53
+lane control, 4                  69,430        69,430       9,754.0      9,754.0     4,788       4,788      6,144         6,144
+symbol word queue                10,379        4,629        1,499.7      710.0       21          12         2,048         1,024
+read tag queue                   1,406         1,402        194.9        196.4       231         231        0             0
+unit level, word destinations    7,093         6,503        835.5        749.4       564         471        0             0
+total                            238,847       171,729      31,530.2     22,940.1    6,180       6,078      23,494        15,685
+===============================  ============  ===========  ===========  ==========  ==========  =========  ============  ===========
+
+Both runs meet 480 MHz before placement with the port delays of a unit
+alone, with a worst setup slack of +408.4 ps before and +421.5 ps after, and
+both reports pass. The report of the before run first failed its check of
+the triplicated registers, because the four lane registers were kept as
+modules with their copies inside, and it passes when read again with the
+report script of commit 6c31747, which looks for the copies below such a
+register. The unit needs one symbol a cycle, which takes the four
+interpolants of one symbol and one Gardner detector every cycle, so the
+datapath is built once. Three parts exceeded what the rates need and were
+cut:
+
+* The bias table is read only at a job start. It had two read ports, one a
+  notch, and now has one, which reads notch 1 in the cycle after notch 0, so
+  one 53-bit read multiplexer and one SECDED decoder are gone. Bus and scrub
+  reads wait for the lookup.
+* A notch at -f has the bias and gain of a notch at +f, so the table holds
+  the 32 bins of the lower half (128 entries instead of 256) and a notch in
+  the upper half reads the mirrored entry at the mirrored fraction
+  (``doc/units/timing.rst``, Bias table). The interpolated table stays
+  within 0.00084 symbol of the S-curve (``make bias-table``).
+* The symbol write queue held four words, while the four lanes complete a
+  word every 32 cycles at most. It holds two.
+
+The flip-flops outside the copies by class are counted below from the
+register widths of the RTL at commit 6b59f9b.
 
 ======================================  ======  =====================================
 Class                                   Bits    Use
 ======================================  ======  =====================================
-bias table, 256 x (46 + 7 check)        13,568  read at a job start only
+bias table, 128 x (46 + 7 check)        6,784   read at a job start only
 sample words, 4 lanes x 2 x 512         4,096   interpolator window
-symbol word queue, 4 x 512              2,048   words waiting for the buffer
 symbol word assembly, 4 lanes x 512     2,048   one word a lane
+symbol word queue, 2 x 512              1,024   words waiting for the buffer
 bias arithmetic of the job start        276     products and sums, one job at a time
-word queue lane and address, 4 x 20     80      with SECDED
-read tag queue, 16 x 8                  128     with SECDED
 ======================================  ======  =====================================
 
-The pipeline and port registers make up the rest, 1,147 bits at commit
-b200085. The bias table is the largest class and is read in one cycle of every
-job start, so a RAM behind the SECDED wrapper (a ``fakeram_256x64`` macro, one
-entry of 53 bits a word) would serve it, with the two notches read in two
-cycles. The write queue is four words deep while a lane completes a word at
-most every 128 cycles. Neither has been changed yet.
+The lanes are now the largest part, 69,430 cells, although only one lane
+issues, writes a symbol or updates its loop in a cycle. Each lane holds its
+own loop filter, offset average and start arithmetic next to its state, and
+its own merge of the last symbol into the 512-bit word. Moving that
+arithmetic into the shared pipeline, with only the state left in the lanes,
+has not been done. A RAM for the bias table does not fit the SRAM limit
+(``doc/known_issues.rst``).
 
 The flip-flops of the burst buffer outside the copies hold the classes
 below, counted from the register widths of the RTL at commit 462d82c (each

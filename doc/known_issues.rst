@@ -238,11 +238,11 @@ Checks not yet in CI
 Targets not measured
 --------------------
 
-* Timing recovery with the 46-bit bias table, the job-start datapath and the
-  triplicated read tags and symbol word destinations (commit 9067b01) holds
-  239,071 cells, 6,180 flip-flops in copies and 23,257 outside them, and the
-  paths that end in it meet 480 MHz with +438.0 ps in the joined netlist. It
-  was not timed alone with the port delays at that commit.
+* Timing recovery alone at commit 6b59f9b (``make
+  synth-unit-timing_recovery``) holds 160,127 cells, 6,078 flip-flops in
+  copies and 15,448 outside them, and meets 480 MHz with +397.4 ps between
+  the port delays. The block has not been joined again with it, so the
+  joined figures are still those of commit 9067b01.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only

@@ -496,8 +496,8 @@ table in flops, and no RAM macro. The read tags (64 bits) and the write queue
 destinations (28 bits) are held in three copies. Each lane's triplicated
 state includes the 27-bit displacement and the 30-bit offset sum.
 
-Synthesized alone with the ASAP7 flow (slow corner, before placement), before
-the offset average and the bias interpolation were added, the unit had about
-139,000 cells and 17,600 square micrometres, and its worst
-register-to-register path had 0.54 ns of slack at 480 MHz. No placement or
-routing has been run.
+Synthesized alone at commit 6b59f9b (``make synth-unit-timing_recovery``,
+slow corner, before placement), the unit has 160,127 cells and 21,650.9 um2
+of standard cells, and its worst setup path has +397.4 ps of slack at 480
+MHz with the port delays. ``doc/architecture.rst`` gives the figures by
+submodule. No placement or routing has been run.

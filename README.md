@@ -255,6 +255,7 @@ estimates after global routing and the other units are listed in
 | multipliers wider than 8x8, coarse netlists of the eleven units | at most 64 | 56 | make synth-assemble, landed RTL |
 | triplicated flip-flops, joined block | three times the voted width | met in every unit, 58,317 flip-flops for 19,439 voted bits | make synth-assemble, landed RTL |
 | standard-cell area, joined block | none | 135,737.1 um2 in 1,004,946 cells | make synth-assemble, landed RTL |
+| standard-cell area and clock, timing recovery alone | 480 MHz on ASAP7, area none | met, +397.4 ps between the port delays; 21,650.9 um2 in 160,127 cells, 6,078 flip-flops in copies and 15,448 outside (commit 6b59f9b), against 31,310.1 um2 in 239,071 cells in the joined block above; the units' rows in doc/architecture.rst then add up to 126,077.2 um2 in 925,995 cells, not joined again | make synth-unit-timing_recovery |
 | clock, each unit alone, slow corner before placement | 480 MHz on ASAP7 | last measured alone: burst detector -26.9 ps and burst buffer -6.5 ps between the port delays at commit 0b0e9a3 (both paths end in control once joined); the others met at earlier commits (doc/architecture.rst) | make synth-unit-UNIT |
 | clock, whole block joined, slow corner before placement | 480 MHz on ASAP7 | met before placement, worst setup slack +38.4 ps (context A read through the plan scrub done flag into control's scrubber), no failing endpoint, report passes; the netlists are of the landed RTL (units at 9067b01, ingress 5d9e7a5, decoder 0b0e9a3, the same RTL) | make synth-assemble, make sta |
 | layout of the demapper alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | met: 22,952 nets routed, 0 DRC, setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (WC / BC), 23,870 cells in 2,836.6 um2 (commit e7295da) | make pnr-unit-demapper |
