@@ -235,11 +235,11 @@ Checks not yet in CI
 Targets not measured
 --------------------
 
-* Timing recovery with the 46-bit bias table, the job-start datapath and the
-  triplicated read tags and symbol word destinations (commit 9067b01) holds
-  239,071 cells, 6,180 flip-flops in copies and 23,257 outside them, and the
-  paths that end in it meet 480 MHz with +438.0 ps in the joined netlist. It
-  was not timed alone with the port delays at that commit.
+* Timing recovery alone at commit 6b59f9b (``make
+  synth-unit-timing_recovery``) holds 160,127 cells, 6,078 flip-flops in
+  copies and 15,448 outside them, and meets 480 MHz with +397.4 ps between
+  the port delays. The block has not been joined again with it, so the
+  joined figures are still those of commit 9067b01.
 
 * Accuracy: ``make fer`` measures the frame error rate gap between the fixed
   and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
@@ -449,11 +449,10 @@ Weaknesses
   +38.4 ps, the worst path of the block. The encoders of context C and the
   staging word that moved into stage 8 meet 480 MHz there (+130.3 ps for the
   paths that end in the detector).
-* The bias table holds 13,568 bits in flops (256 entries of 46 data and 7
-  check bits), the largest class of timing recovery's flip-flops. A
-  ``fakeram_256x64`` behind the SECDED wrapper would hold it, with the two
-  notches read in two cycles, but it has not been built
-  (``doc/architecture.rst``). No top-level test plants an error in the
+* The bias table holds 6,784 bits in flops (128 entries of 46 data and 7
+  check bits). No macro set fits the 5,248 SRAM bits left below the limit of
+  1,600,000: the table needs 6 ``fakeram7_64x21`` (8,064 bits) or a
+  ``fakeram_256x64`` (16,384 bits). No top-level test plants an error in the
   bias table.
 * The timing figures with a notch of the quadratic bias table were measured
   on the RTL of commit 39d503d, on a testbench built with the C model of the

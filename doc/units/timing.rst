@@ -65,7 +65,7 @@ pipeline moves. In its slot a running lane issues the next symbol if the
 samples of its window are held. If they are not, the whole pipeline stalls
 for that cycle and the slot stays, except before the lane's first symbol, when
 the slot passes with no symbol. The pipeline also stalls when a symbol that
-completes a word cannot be queued (no symbol page yet, or the four-word write
+completes a word cannot be queued (no symbol page yet, or the two-word write
 queue is full). A stall stops every stage and every lane at once, so the
 results never depend on read latency, grants or backpressure. An idle lane's
 slot passes with no symbol.
@@ -325,13 +325,13 @@ with the notch bias B below. A late burst gives a positive offset.
 Bias table
 ----------
 
-The table holds 256 entries of 46 bits, address 64 x ``ksel`` + ``bin``,
+The table holds 128 entries of 46 bits, address 32 x ``ksel`` + ``bin``,
 filled by software from the floating-point model of the Gardner S-curve of the
 notched pulse (``make bias-table`` writes ``dv/tests/cases/bias_table.hex``).
 Entry {ksel, bin} describes a notch with contraction ``ksel`` whose zero lies
-in frequency bin ``bin``, from bin / 64 to (bin + 1) / 64 cycle per sample.
-It holds the bias over the bin as a quadratic in the position within the bin,
-and the loop gain code of the bin:
+in frequency bin ``bin`` (0 to 31), from bin / 64 to (bin + 1) / 64 cycle per
+sample. It holds the bias over the bin as a quadratic in the position within
+the bin, and the loop gain code of the bin:
 
 =====  ========  ===============================================================
 Bits   Field     Meaning
@@ -345,10 +345,15 @@ Bits   Field     Meaning
 Each entry is stored with a 7-bit SECDED code in flops and reset to 0, which
 reads as zero bias and unity gain.
 
-The snapshot gives each notch's fraction f = ``snap.notch_frac[n]``, the ten
-bits theta[17:8] below the bin (0 to 1,023). The bias of notch n is the
-quadratic at the middle of the fraction's cell, t = (2f + 1) / 2048 of the way
-through the bin. With E, L and Q of T[64 x ksel + bin] of that notch:
+The snapshot gives each notch's bin b (0 to 63) and fraction f =
+``snap.notch_frac[n]``, the ten bits theta[17:8] below the bin (0 to 1,023).
+A notch at -x cycle per sample has the same S-curve, and so the same bias and
+gain, as a notch at +x, because the Gardner detector does not change when the
+channel and the symbols are conjugated. A notch in bin b of 32 or above
+therefore reads entry {ksel, 63 - b} at fraction 1,023 - f, the mirror image
+of its position. The bias of notch n is the quadratic at the middle of the
+fraction's cell, t = (2f + 1) / 2048 of the way through the bin. With E, L
+and Q of T[32 x ksel + b] of that notch, and b and f mirrored as above:
 
   u = 2f + 1 (11 bits)
 
@@ -371,9 +376,10 @@ The gain of the job is
 with g'_n the gain code of notch n's entry when ``snap.notch[n].engaged``,
 and 0 otherwise. The gain code is not interpolated over the bin.
 
-The table generator fits E, L and Q of each bin to the S-curve zero at 33
-points across the bin (t = 0, 1/32 to 1), choosing the integer values with the
-least largest error of b_n as timing recovery forms it. The bins are not
+The table generator fits E, L and Q of each bin of the lower half to the
+S-curve zero at 33 points across the bin (t = 0, 1/32 to 1), choosing the
+integer values with the least largest error of b_n as timing recovery forms
+it. The bins are not
 forced to meet at their edges, because a quadratic through both edges is off
 the S-curve by up to 0.0011 symbol in the two bins on either side of +-0.25
 cycle per sample (``ksel`` 0), where the bias swings from -0.125 to +0.125
@@ -385,14 +391,15 @@ loop bandwidth next to the band edge but multiplies the detector noise by the
 same factor, which made the strobe slip there (see Loop filter).
 
 ``make bias-table`` checks the interpolated table against the S-curve zero of
-the ``scipy.signal.freqz`` response at 65 points of every bin, each against
-the cell that starts and the cell that ends there, and fails above 0.001
-symbol. It reports 0.00084 symbol for ``ksel`` 0 (at +0.2512 cycle per
-sample), 0.00039 for ``ksel`` 1, 0.00018 for ``ksel`` 2 and 0.00008 for
-``ksel`` 3.
+the ``scipy.signal.freqz`` response at 65 points of every bin of both halves,
+each against the cell that starts and the cell that ends there as the unit
+reads it, and fails above 0.001 symbol. It reports 0.00084 symbol for
+``ksel`` 0 (at +0.2512 cycle per sample), 0.00038 for ``ksel`` 1, 0.00018 for
+``ksel`` 2 and 0.00008 for ``ksel`` 3.
 
-The cycle after the take reads the entries of both notches, one on each read
-port. One datapath serves both notches, notch 1 a cycle behind notch 0: the
+The table has one read port. The cycle after the take reads the entry of notch
+0 and the next cycle that of notch 1. One datapath serves both notches, notch 1
+a cycle behind notch 0: the
 square s, the products L x u and Q x s, the sum L x u + Q x s + 1024 and b_n
 each take a cycle, and the last cycle adds b_0 and b_1 and rounds. B and G
 reach the lane in the sixth cycle after the take, and the lane issues no
@@ -401,22 +408,22 @@ symbol before that cycle.
 ======  =========================================================================
 Access  Result
 ======  =========================================================================
-write   address below 256: ``wdata[45:0]`` written; ``ack`` one cycle after the request
-read    address below 256: ``rdata[45:0]`` = entry, upper bits 0; ``ack`` with it
-any     address 256 or above: ``ack`` with ``err`` = 1, no effect
+write   address below 128: ``wdata[45:0]`` written; ``ack`` one cycle after the request
+read    address below 128: ``rdata[45:0]`` = entry, upper bits 0; ``ack`` with it
+any     address 128 or above: ``ack`` with ``err`` = 1, no effect
 any     other table id: ignored, no ``ack``
 ======  =========================================================================
 
 ``i_tbus.valid`` is a one-cycle request, and the next comes after the ack. A
-request during the cycle of a job's bias read is served after it, so the ack
-comes one or two cycles after the request. A job read corrects a single error
+request during the two cycles of a job's bias read is served after them, so
+the ack comes one to three cycles after the request. A job read corrects a single error
 in either of its two entries, and a double error sets ``dbe`` in the job's
 result, whether or not the notch is engaged.
 
 With ``scrub_enable`` = 1 the table is scrubbed one entry at a time, an entry
-every ``scrub_interval`` + 1 cycles at most, in address order. A corrected
-entry is written back in the next cycle, unless the bus writes that entry in
-the read cycle or writes any entry in the write-back cycle. Every single and
+every ``scrub_interval`` + 1 cycles at most, in address order, in read cycles
+that no job read and no bus request takes. A corrected entry is written back
+in the next cycle, unless the bus writes any entry in that cycle. Every single and
 double error found by a job read, a bus read or the scrub is a pulse on
 ``o_prot.sbe`` or ``o_prot.dbe``.
 
@@ -457,7 +464,7 @@ and link reads with ``sbe`` or ``dbe`` set the result flags only, because the
 buffer counts its own SECDED events and raises the fatal status for a link.
 
 The read tags (16 x 4 bits: lane, link flag, word slot) and the lane and
-address of each queued symbol word (4 x 14 bits) are held in
+address of each queued symbol word (2 x 14 bits) are held in
 ``tnd_tmr_fifo`` queues, whose words are triplicated and voted. An upset in
 one copy is masked and repaired in the next cycle and shows only on
 ``o_prot.tmr_err``, so a response always reaches the lane that asked and a
@@ -484,13 +491,13 @@ The unit has 18 multipliers wider than 8 x 8: three per interpolant
 products L x u (13 x 11) and Q x s (12 x 11), shared by the two notches. The
 product of the two gain codes is 8 x 8 bits. The constant factors of the Farrow
 coefficients are shifts and adds. It holds 4,096 bits of sample words, 2,048
-bits of symbol words, 2,048 bits of write queue data and 13,568 bits of bias
+bits of symbol words, 1,024 bits of write queue data and 6,784 bits of bias
 table in flops, and no RAM macro. The read tags (64 bits) and the write queue
-destinations (56 bits) are held in three copies. Each lane's triplicated
+destinations (28 bits) are held in three copies. Each lane's triplicated
 state includes the 27-bit displacement and the 30-bit offset sum.
 
-Synthesized alone with the ASAP7 flow (slow corner, before placement), before
-the offset average and the bias interpolation were added, the unit had about
-139,000 cells and 17,600 square micrometres, and its worst
-register-to-register path had 0.54 ns of slack at 480 MHz. No placement or
-routing has been run.
+Synthesized alone at commit 6b59f9b (``make synth-unit-timing_recovery``,
+slow corner, before placement), the unit has 160,127 cells and 21,650.9 um2
+of standard cells, and its worst setup path has +397.4 ps of slack at 480
+MHz with the port delays. ``doc/architecture.rst`` gives the figures by
+submodule. No placement or routing has been run.
