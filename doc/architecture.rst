@@ -177,6 +177,7 @@ burst detector       UW correlator requests           32     47 + 7          SEC
 burst detector       UW correlator spill requests     4      12 + 6          SECDED
 burst buffer         read requests, one a client      3 x 2  13 + 6          SECDED
 burst buffer         symbol write address             2      12 + 6          SECDED
+burst buffer         key copy of that address         2      12 + 6          SECDED
 burst buffer         symbol write data                2      512 + 11        SECDED
 timing recovery      read tags                        16     4               TMR
 timing recovery      symbol words to the buffer       4      512             none
@@ -203,9 +204,10 @@ or symbol ends a burst. The timing recovery tags and the lane and address of
 its symbol words are triplicated for the same reason, because a tag or
 address read with a double-bit error could send a response to the wrong lane
 or a symbol word to a page of another burst. The symbol write queue of the
-buffer port keeps the address and the data under codes of their own, so a
-data word with a double-bit error is still written to its own address, with
-two check bits inverted, and its reader sees the error. The carrier recovery symbol queue
+buffer port keeps the address, a key copy of it and the data under codes of
+their own, so a word whose data or address has a double-bit error is still
+written to its own address, marked by a check pattern that no single or
+double error gives, and its reader sees the error. The carrier recovery symbol queue
 holds four words, but its words reach the decoder with no code after them,
 so it is protected as well. The sequencer's line tag delay is a shift
 register of three stages that moves every cycle and is treated as pipeline

@@ -548,11 +548,12 @@ Queue                        Outcome of a double-bit error                      
 ===========================  =========================================================================  =====
 carrier recovery symbols     the burst's header carries ``dbe``                                         no
 decoder Rin store            the codeword's header carries ``dbe``                                      no
-buffer symbol write data     the word is written with an uncorrectable code, and the burst that reads   no
-                             it carries ``dbe``
+buffer symbol write data     the word is written marked, and the burst that reads it carries ``dbe``    no
 buffer read request          the client gets an uncorrectable response in place of the word or link it  yes
                              asked for, and its burst carries ``dbe``
-buffer symbol write address  the write is dropped                                                       yes
+buffer symbol write address  the word is written marked to the address of its key word, and the burst   no
+                             that reads it carries ``dbe``
+buffer symbol write key      the word is written as stored, no header flag                              no
 buffer link write            the link is written with an uncorrectable code, so the burst that reads    yes
                              it is dropped with cause 6 (see Burst buffer errors)
 buffer free                  the free is dropped, and its pages are reclaimed when the buffer is idle   yes
@@ -812,6 +813,26 @@ that result is never freed while the result is on its way. An entry with
 double-bit errors in the entry and in every key word is discarded (see Fatal
 errors).
 
+An entry of the symbol write queue holds its word address in one more key
+word with a code of its own. A symbol word whose queued data or address has a
+double-bit error is still written, to the address of the entry or, when that
+is lost, of the key word, and it is written marked: check bits 8, 9 and 10
+(the overall parity bit) are inverted. A read of a marked word finds odd
+parity and syndrome 768. The Hamming positions in use are 1 to 522, so a
+written word with a single-bit error gives odd parity and a syndrome of at
+most 522, and one with a double-bit error gives even parity. No written word
+with one or two bit errors therefore reads as marked. A marked word hit by a
+further bit error reads as an ordinary double-bit error and counts at that
+read. The reader takes a
+marked word as uncorrectable with the data bits as stored and flags its burst
+with ``dbe``. The burst is decoded as usual, from the right data when only the
+address was lost. The error counts once in ``CNT_DBE``, when the write leaves
+the queue, and is not fatal. Neither the reader nor the scrubber counts the
+mark again, and the scrubber does not rewrite a marked word. A double-bit
+error in the key word alone counts once in ``CNT_DBE`` and the word is written
+as stored. When the address and its key word are both lost, the write is
+dropped and counted as fatal (see Fatal errors).
+
 Every fatal error of the buffer is listed with the others under Fatal errors.
 
 The decoder settings memory of codeword assembly holds the decoder settings
@@ -880,8 +901,8 @@ link write queue and both key words         link not written, the chain's reader
                                             link                                                   block
 free queue                                  pages reclaimed                                        by itself
 buffer read request                         burst flagged (word) or dropped with cause 6 (link)    by itself
-buffer symbol write address                 symbol word not written, the burst is decoded from     by itself
-                                            the word's earlier content
+buffer symbol write address and key word    symbol word not written, the burst is decoded from     by itself
+                                            the word's earlier content without a flag
 free-job FIFO head                          one job lost, 127 jobs remain                          software resets the
                                                                                                    block when convenient
 order queue link                            the jobs behind the link never leave the queue, and    software resets the
@@ -913,7 +934,8 @@ and queues of these two units are as follows.
 Memory or queue                        Counted
 =====================================  ====================================================================
 buffer data and check words            at every read by the correlator, timing or carrier recovery and the
-                                       scrubber
+                                       scrubber, except a marked symbol word, which counted when its write
+                                       left the queue
 page links                             at every read (refill, timing or carrier recovery, scrubber), except
                                        a link written with an uncorrectable code by a link write queue,
                                        which counted when its write left the queue

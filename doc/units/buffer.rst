@@ -50,11 +50,10 @@ link write queue) and the event queues of the job table (snapshots and closes
 32 deep, results 4 deep) with a key word for each entry (7 bits, 8 for a close
 and 12 for a detector result, each with its own check bits), and the port's
 queues: the read requests of each client (2 x 13) and the symbol writes, whose
-address (2 x 12) and data (2 x 512) carry codes of their own. A request with a
-double-bit error takes the word path and is answered with ``dbe``. A symbol
-word with a double-bit error is written with two check bits inverted, so its
-reader sees ``dbe``, and one whose address has a double-bit error is dropped
-and reported as fatal. The queues are ``tnd_ecc_fifo`` instances
+address (2 x 12), key copy of the address (2 x 12) and data (2 x 512) carry
+codes of their own. A request with a double-bit error takes the word path and
+is answered with ``dbe``. A symbol word whose data or address has a double-bit
+error is written marked (see Errors). The queues are ``tnd_ecc_fifo`` instances
 (``rtl/common``). Triplicated state includes ten flags for each job (1,280
 bits), the state of each carrier (32 x 22 bits) and three flags for each run
 record. The unit has no multiplier.
@@ -126,7 +125,8 @@ read may be outstanding.
 issues the read, and on a single error issues the write-back of the corrected
 word, then answers ``o_scrub_word_done``. A read without a single error ends
 the visit at once. A double error is counted through ``o_prot.dbe`` and the
-word is left as it is, so a reader later flags its burst.
+word is left as it is, so a reader later flags its burst. A marked word is
+neither counted nor written back.
 
 Link scrub
 ~~~~~~~~~~
@@ -456,6 +456,11 @@ Case                                     Action
 =======================================  ==========================================================
 single error (any RAM or flop array)     corrected, ``o_prot.sbe``
 double error in a buffer word            flagged on the response, ``o_prot.dbe``
+marked buffer word                       flagged on the response, not counted
+double error in queued symbol data       written marked, ``o_prot.dbe``
+double error in a symbol write address   written marked to the key's address, ``o_prot.dbe``
+double error in a symbol write key       written as stored, ``o_prot.dbe``
+double error in an address and its key   write dropped, ``o_prot.dbe`` for each and ``fatal``
 double error in a link read by a client  flagged on the response, ``o_prot.dbe`` and ``fatal``
 timing result with ``ctrl`` set          the job is skipped by carrier recovery, its symbol chain is freed
                                          at the merge and its header is dropped with cause control memory
@@ -505,6 +510,19 @@ with ``dbe`` and not counted again. Every link read with a double error counts
 once and starts the reclaim walk. The broken link is not marked by inverted
 check bits, because a double error in two data bits (for example bits 1 and 2)
 gives the same difference and would then be taken for it.
+
+A symbol word has no spare value, so its mark is a check pattern instead. A
+marked word is written with check bits 8, 9 and 10 inverted (``WORD_MARK``,
+0x700), and the port finds it by its syndrome, 768 with odd parity. The
+positions of the 512 data bits and 10 Hamming check bits are 1 to 522, so one
+flipped bit of a written word gives odd parity with a syndrome of at most 522
+and two give even parity. The mark is three flips away from every codeword
+and no single or double error can give it. The decoder alone would take it
+for a single error at a missing position and report ``sbe`` without a
+correction, so the port overrides it: a marked word is answered with ``dbe``
+and the data bits as stored, and counts nothing. The address of a queued
+symbol write is kept once more in a key word, so a word whose address entry is
+lost is written marked to the key's address, with its data intact.
 
 Reclaim walk
 ~~~~~~~~~~~~

@@ -51,7 +51,11 @@ module tnd_buffer_port
   localparam int DC_SCRUB = 4;
   localparam int REQ_W = 1 + WORD_ADDR_W;
   localparam int WR_W = WORD_ADDR_W + WORD_W;
-  localparam int N_TMR = 8;
+  localparam int N_TMR = 9;
+
+  // a marked word is read with syndrome 768 and odd parity, which no data or
+  // check bit position gives, so it lies three flips away from every codeword
+  localparam logic [WORD_CHECK_W-1:0] WORD_MARK = WORD_CHECK_W'(11'b111_0000_0000);
 
   logic [       N_TMR-1:0]                  tmr_err;
 
@@ -75,6 +79,12 @@ module tnd_buffer_port
   logic                                     wq_addr_dbe;
   logic                                     wq_addr_empty;
   logic                                     wq_addr_full;
+  logic [ WORD_ADDR_W-1:0]                  wq_key;
+  logic                                     wq_key_sbe;
+  logic                                     wq_key_dbe;
+  logic                                     wq_key_empty;
+  logic                                     wq_key_full;
+  logic                                     wq_lost;
 
   // arbitration
   logic [      N_DATA-1:0]                  want;
@@ -127,6 +137,10 @@ module tnd_buffer_port
   logic [      WORD_W-1:0]                  dec_data;
   logic                                     dec_sbe;
   logic                                     dec_dbe;
+  logic [WORD_CHECK_W-1:0]                  rd_check;
+  logic                                     rd_marked;
+  logic                                     rd_sbe;
+  logic                                     rd_dbe;
 
   logic [N_RD_CLIENTS-1:0]                  rsp_valid_r;
   logic [N_RD_CLIENTS-1:0]                  rsp_sbe_r;
@@ -136,6 +150,7 @@ module tnd_buffer_port
   logic [      PAGE_W-1:0]                  rsp_next_r;
   logic                                     prot_sbe_r;
   logic                                     prot_dbe_r;
+  logic                                     scrub_dbe_r;
   logic [      PCNT_W-1:0]                  queue_sbe_r;
   logic [      PCNT_W-1:0]                  queue_dbe_r;
   logic [      PCNT_W-1:0]                  queue_fatal_r;
@@ -171,7 +186,7 @@ module tnd_buffer_port
   assign unused_scrub_link = i_scrub_rd.link;
 
   // symbol writes: address and data carry codes of their own, so a data
-  // error is written on as an uncorrectable word at the right address
+  // error is written on as a marked word at the right address
   tnd_ecc_fifo #(
       .WIDTH(WORD_W),
       .DEPTH(WR_DEPTH)
@@ -206,6 +221,26 @@ module tnd_buffer_port
       .o_tmr_err(tmr_err[7])
   );
 
+  // the address is kept once more under a code of its own, so a word whose
+  // address entry is lost still reaches its page and is written marked there
+  tnd_ecc_fifo #(
+      .WIDTH(WORD_ADDR_W),
+      .DEPTH(WR_DEPTH)
+  ) u_wq_key (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (i_tr_wr.valid && o_tr_wr_ready),
+      .i_data   (i_tr_wr.addr),
+      .i_pop    (wq_pop),
+      .o_data   (wq_key),
+      .o_empty  (wq_key_empty),
+      .o_full   (wq_key_full),
+      .o_sbe    (wq_key_sbe),
+      .o_dbe    (wq_key_dbe),
+      .o_tmr_err(tmr_err[8])
+  );
+
+  assign wq_lost       = wq_addr_dbe && wq_key_dbe;
   assign o_tr_wr_ready = i_enable && !wq_full;
   assign o_tr_wr_idle  = wq_empty;
 
@@ -271,12 +306,13 @@ module tnd_buffer_port
         op_addr    = rq_addr[sel[1:0]];
         op_bad_req = rq_dbe[sel[1:0]];
       end else if (int'(sel) == DC_TRWR) begin
-        // a write whose address is uncorrectable is dropped
-        op_valid  = !wq_addr_dbe;
+        // a lost address takes the key's, and the word is marked so that its
+        // burst carries the error; with both lost the write is dropped
+        op_valid  = !wq_lost;
         op_we     = 1'b1;
-        op_addr   = wq_data[WR_W-1:WORD_W];
+        op_addr   = wq_addr_dbe ? wq_key : wq_data[WR_W-1:WORD_W];
         op_wdata  = wq_data[WORD_W-1:0];
-        op_poison = wq_data_dbe;
+        op_poison = wq_data_dbe || wq_addr_dbe;
       end else if (scrub_is_wb) begin
         op_valid = !scrub_wb_drop;
         op_we    = 1'b1;
@@ -400,7 +436,7 @@ module tnd_buffer_port
       .o_rdata(ram_rdata)
   );
 
-  // two hamming check bits inverted mark a poisoned word
+  // marked words
   tnd_spram #(
       .DEPTH(BUF_WORDS),
       .WIDTH(WORD_CHECK_W),
@@ -410,7 +446,7 @@ module tnd_buffer_port
       .i_en   (s1_valid_r && i_rst_n),
       .i_we   (s1_we_r),
       .i_addr (s1_addr_r),
-      .i_wdata(s1_check ^ WORD_CHECK_W'({s1_poison_r, s1_poison_r})),
+      .i_wdata(s1_poison_r ? s1_check ^ WORD_MARK : s1_check),
       .o_rdata(ram_rcheck)
   );
 
@@ -424,6 +460,20 @@ module tnd_buffer_port
       .o_dbe  (dec_dbe)
   );
 
+  // the decoder takes a marked word for a single error at a position that
+  // does not exist, so the mark is found by its syndrome and was counted
+  // when its write left the queue
+  tnd_secded_enc #(
+      .DATA_W(WORD_W)
+  ) u_rd_enc (
+      .i_data (ram_rdata),
+      .o_check(rd_check)
+  );
+
+  assign rd_marked = (rd_check ^ ram_rcheck) == WORD_MARK;
+  assign rd_sbe    = dec_sbe && !rd_marked;
+  assign rd_dbe    = dec_dbe || rd_marked;
+
   // responses three cycles after the grant on either path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -431,6 +481,7 @@ module tnd_buffer_port
       scrub_rsp_valid_r <= 1'b0;
       prot_sbe_r        <= 1'b0;
       prot_dbe_r        <= 1'b0;
+      scrub_dbe_r       <= 1'b0;
       queue_sbe_r       <= '0;
       queue_dbe_r       <= '0;
       queue_fatal_r     <= '0;
@@ -439,15 +490,28 @@ module tnd_buffer_port
         rsp_valid_r[c] <= i_lrd_valid[c] || (s2_valid_r && (int'(s2_client_r) == c));
       end
       scrub_rsp_valid_r <= s2_valid_r && (int'(s2_client_r) == DC_SCRUB);
-      prot_sbe_r <= s2_valid_r && dec_sbe;
+      prot_sbe_r <= s2_valid_r && rd_sbe;
       prot_dbe_r <= s2_valid_r && dec_dbe;
+      scrub_dbe_r <= s2_valid_r && rd_dbe;
       queue_sbe_r <= count_ones(
-          {2'b00, rq_pop & rq_sbe, wq_pop && wq_data_sbe, wq_pop && wq_addr_sbe}
+          {
+            1'b0,
+            rq_pop & rq_sbe,
+            wq_pop && wq_data_sbe,
+            wq_pop && wq_addr_sbe,
+            wq_pop && wq_key_sbe
+          }
       );
       queue_dbe_r <= count_ones(
-          {2'b00, rq_pop & rq_dbe, wq_pop && wq_data_dbe, wq_pop && wq_addr_dbe}
+          {
+            1'b0,
+            rq_pop & rq_dbe,
+            wq_pop && wq_data_dbe,
+            wq_pop && wq_addr_dbe,
+            wq_pop && wq_key_dbe
+          }
       );
-      queue_fatal_r <= count_ones({3'b000, rq_pop & rq_dbe, wq_pop && wq_addr_dbe});
+      queue_fatal_r <= count_ones({3'b000, rq_pop & rq_dbe, wq_pop && wq_lost});
     end
   end
 
@@ -455,8 +519,8 @@ module tnd_buffer_port
     rsp_data_r <= dec_data;
     rsp_next_r <= i_lrd_next;
     for (int c = 0; c < N_RD_CLIENTS; c++) begin
-      rsp_sbe_r[c] <= i_lrd_valid[c] ? i_lrd_sbe : dec_sbe;
-      rsp_dbe_r[c] <= i_lrd_valid[c] ? i_lrd_dbe : (dec_dbe || s2_bad_req_r);
+      rsp_sbe_r[c] <= i_lrd_valid[c] ? i_lrd_sbe : rd_sbe;
+      rsp_dbe_r[c] <= i_lrd_valid[c] ? i_lrd_dbe : (rd_dbe || s2_bad_req_r);
     end
   end
 
@@ -472,10 +536,10 @@ module tnd_buffer_port
     o_scrub_rd.data  = rsp_data_r;
     o_scrub_rd.next  = '0;
     o_scrub_rd.sbe   = scrub_rsp_valid_r && prot_sbe_r;
-    o_scrub_rd.dbe   = scrub_rsp_valid_r && prot_dbe_r;
+    o_scrub_rd.dbe   = scrub_rsp_valid_r && scrub_dbe_r;
   end
 
-  // data and request errors are flagged to the reader; a lost write address is fatal
+  // data and request errors are flagged to the reader; a write with both addresses lost is fatal
   always_comb begin
     o_prot         = '0;
     o_prot.tmr_err = |tmr_err;
@@ -508,7 +572,8 @@ module tnd_buffer_port
   ));
   a_wq_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (wq_empty == wq_addr_empty) && (wq_full == wq_addr_full));
+      (wq_empty == wq_addr_empty) && (wq_full == wq_addr_full)
+      && (wq_empty == wq_key_empty) && (wq_full == wq_key_full));
   a_wq_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_pop |-> !wq_empty);
   a_clear_ahead :

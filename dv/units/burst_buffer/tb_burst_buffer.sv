@@ -1646,6 +1646,144 @@ module tb_burst_buffer;
     if (!functional_write && got !== ~d1) fail("scrub write-back did not land");
   endtask
 
+  // symbol write queue: a double error in the address entry or the data writes
+  // the word marked, which its reader sees as dbe and which counts once, at the
+  // queue; both address words lost drop the write as fatal. a real double error
+  // in check bits 0 and 1, the pattern of the former mark, counts at the read
+  bit flip_check_read = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && flip_check_read && dut.u_port.s2_valid_r && int'(dut.u_port.s2_client_r) == tnd_buffer_pkg::CL_DET) begin
+      logic [tnd_buffer_pkg::WORD_CHECK_W-1:0] check;
+      check           = dut.u_port.ram_rcheck;
+      check[1:0]      = ~check[1:0];
+      flip_check_read = 1'b0;
+      force dut.u_port.ram_rcheck = check;
+      @(negedge clk);
+      release dut.u_port.ram_rcheck;
+    end
+  end
+
+  task automatic det_read_flags(input int addr, output logic [WORD_W-1:0] data, output bit sbe,
+                                output bit dbe);
+    buf_rd_req_t r;
+    bit          taken;
+    r       = '0;
+    r.valid = 1'b1;
+    r.addr  = WORD_ADDR_W'(addr);
+    @(negedge clk);
+    det_rd <= r;
+    taken = 1'b0;
+    while (!taken) begin
+      #0;
+      taken = det_rd_ready;
+      @(negedge clk);
+    end
+    det_rd <= '0;
+    while (!det_rd_rsp.valid) @(negedge clk);
+    data = det_rd_rsp.data;
+    sbe  = det_rd_rsp.sbe;
+    dbe  = det_rd_rsp.dbe;
+    @(negedge clk);
+  endtask
+
+  task automatic symbol_write_error(input int addr, input string mode);
+    logic [WORD_W-1:0] old_data;
+    logic [WORD_W-1:0] new_data;
+    logic [WORD_W-1:0] want;
+    logic [WORD_W-1:0] got;
+    buf_wr_t           w;
+    bit                sbe;
+    bit                dbe;
+    bit                want_dbe;
+    int                dbe0;
+    int                fatal0;
+    int                want_count;
+    old_data = rand_word();
+    new_data = rand_word();
+    w.valid  = 1'b1;
+    w.addr   = WORD_ADDR_W'(addr);
+    w.data   = old_data;
+    @(negedge clk);
+    fe_wr <= w;
+    @(negedge clk);
+    fe_wr <= '0;
+    repeat (8) @(posedge clk);
+    dbe0   = n_prot_dbe;
+    fatal0 = n_prot_fatal;
+
+    w.data = new_data;
+    @(negedge clk);
+    tr_wr <= w;
+    while (1) begin
+      bit taken;
+      #0;
+      taken = tr_wr_ready;
+      @(negedge clk);
+      if (taken) break;
+    end
+    tr_wr <= '0;
+
+    // two bits of every entry, so the one just pushed is hit wherever it sits
+    foreach (dut.u_port.u_wq_addr.u_fifo.mem[k]) begin
+      if (mode == "address" || mode == "both") begin
+        dut.u_port.u_wq_addr.u_fifo.mem[k][0] = !dut.u_port.u_wq_addr.u_fifo.mem[k][0];
+        dut.u_port.u_wq_addr.u_fifo.mem[k][1] = !dut.u_port.u_wq_addr.u_fifo.mem[k][1];
+      end
+      if (mode == "both") begin
+        dut.u_port.u_wq_key.u_fifo.mem[k][0] = !dut.u_port.u_wq_key.u_fifo.mem[k][0];
+        dut.u_port.u_wq_key.u_fifo.mem[k][1] = !dut.u_port.u_wq_key.u_fifo.mem[k][1];
+      end
+      if (mode == "data") begin
+        dut.u_port.u_wq.u_fifo.mem[k][0] = !dut.u_port.u_wq.u_fifo.mem[k][0];
+        dut.u_port.u_wq.u_fifo.mem[k][1] = !dut.u_port.u_wq.u_fifo.mem[k][1];
+      end
+    end
+    repeat (8) @(posedge clk);
+    flip_check_read = mode == "pattern";
+
+    case (mode)
+      "address": begin
+        want       = new_data;
+        want_dbe   = 1'b1;
+        want_count = 1;
+      end
+      "data": begin
+        want       = new_data ^ WORD_W'(3);
+        want_dbe   = 1'b1;
+        want_count = 1;
+      end
+      "both": begin
+        want       = old_data;
+        want_dbe   = 1'b0;
+        want_count = 2;
+      end
+      default: begin
+        want       = new_data;
+        want_dbe   = 1'b1;
+        want_count = 1;
+      end
+    endcase
+
+    det_read_flags(addr, got, sbe, dbe);
+    repeat (8) @(posedge clk);
+    if (got !== want || sbe || dbe !== want_dbe)
+      fail($sformatf("symbol write %s: word read with sbe %0d dbe %0d and %s data", mode, sbe, dbe,
+                     (got === want) ? "the expected" : "other"));
+    if (n_prot_dbe - dbe0 != want_count || n_prot_fatal - fatal0 != int'(mode == "both"))
+      fail($sformatf("symbol write %s: %0d dbe and %0d fatal pulses, expected %0d and %0d", mode,
+                     n_prot_dbe - dbe0, n_prot_fatal - fatal0, want_count, int'(mode == "both")));
+
+    // the mark is not counted again
+    det_read_flags(addr, got, sbe, dbe);
+    repeat (8) @(posedge clk);
+    if (n_prot_dbe - dbe0 != want_count || dbe !== (mode == "address" || mode == "data"))
+      fail($sformatf("symbol write %s: a second read gave dbe %0d and %0d dbe pulses in all", mode, dbe,
+                     n_prot_dbe - dbe0));
+    n_prot_dbe   = dbe0;
+    n_prot_fatal = fatal0;
+  endtask
+
   // directed: drop runs across a tick
   task automatic issue_request(input int c);
     directed_carrier = c;
@@ -2323,6 +2461,16 @@ module tb_burst_buffer;
     scrub_case(102, 1'b0);
     directed_pages = 1'b0;
     $display("scrubber slot: write-back cancelled after a capture write, kept without one");
+
+    directed_pages = 1'b1;
+    symbol_write_error(104, "address");
+    symbol_write_error(106, "data");
+    symbol_write_error(108, "pattern");
+    symbol_write_error(110, "both");
+    wait_reclaim();
+    directed_pages = 1'b0;
+    check_free_pages();
+    $display("symbol writes: marked words flagged and counted once, a lost write counted as fatal");
 
     drop_runs();
     check_free_pages();
