@@ -487,23 +487,14 @@ Weaknesses
 * Some errors still count more than once: a double-bit error in a sample word
   read by both the UW correlator and timing recovery, a double-bit error that
   the scrubber finds in a buffer word, page link or job row and a reader
-  meets again, a symbol word written with an uncorrectable code (counted at
-  the write queue and again when carrier recovery reads it), and an error in
-  a drop run record read at a join and again when egress seals the run. A
+  meets again, and an error in a drop run record read at a join and again
+  when egress seals the run. A
   single-bit error in a plan entry counts once at its fetch, and the act and
   the sweep after a tick do not count it again. When the scrubber repairs the
   entry between the fetch and the act and another single-bit error hits it
   before the act, that second error is not counted. A
   job row is written back after a read that finds an error, and a page link
   written broken by a link write queue is not counted again by its reader.
-* A buffer symbol word whose queued data has a double-bit error is written
-  with two check bits inverted, so that its reader sees ``dbe``. A real
-  double-bit error in a stored word can leave the same check pattern, so such
-  a word could be taken for the marked write. Page links had the same fault,
-  found by ``top-link_abort`` (a real link error was not counted and the
-  reclaim walk never started), and now mark a broken write with an unused
-  page number instead. The symbol word marking was not changed or tested for
-  it.
 * Every APB read of a carrier configuration word with an error counts it
   again, because only front-end reads write the word back. A word found with
   an error while another write-back is held counts at a later front-end
@@ -551,9 +542,10 @@ Weaknesses
   changed ``top-queue_dbe`` has not been run. Its first form, which flipped
   one lane bit in each of two copies, stopped on ``a_masked`` (below), and
   the top testbench was not built again before the landing.
-* A double-bit error in a buffer symbol write address is fatal, and the
-  write is dropped, so its burst is decoded from the word's earlier content
-  without a flag (``top-qdata_wr_addr``). Timing recovery's read tags and
+* A buffer symbol write whose address and key word both have a double-bit
+  error is dropped, so its burst is decoded from the word's earlier content
+  without a flag. Neither word then gives the page, and the port's queue does
+  not hold the job, so no burst can be flagged. Timing recovery's read tags and
   the lane and address of its symbol words are triplicated. As in any
   triplicated register, upsets in two copies of one word within a cycle are
   outside what the voter masks (the simulation assertion ``a_masked`` of
@@ -628,10 +620,10 @@ Weaknesses
   of the second or third word a queue takes, at bits 0 and 1 unless the test
   names others, so the field they hit (lane, link flag, job or address)
   follows the queue's word layout rather than a choice of the test. Errors
-  in the key words of the link write and event queues alone and in the
-  buffer port's symbol write data have no top-level test, and ``top-qdata_wr_addr`` compares the records after its
-  error with the plan and the terminal model's payload only, because the
-  burst that loses the word carries no flag.
+  in the key words of the link write, event and symbol write queues alone
+  have no top-level test, and ``top-qdata_wr_data`` compares the records
+  after its error with the plan and the terminal model's payload only,
+  because the broken symbol data change the figures of its burst.
 * The C model takes job grants and buffer-full aborts from the detector's
   ports in ``tnd_top`` rather than predicting them, because they depend on
   decoder timing and switch backpressure. It pairs every job request, close
@@ -651,7 +643,7 @@ Weaknesses
   ``CNT_LOST`` = 0.
 * The unit-boundary comparison is off in the tests that plant memory errors
   the model is not told of (scrub_repair, buffer_dbe, the ``qdata_`` tests
-  other than ``qdata_uw_req`` and ``qdata_uw_tag``, ``top-dbe_staging`` and
+  other than ``qdata_uw_req``, ``qdata_uw_tag`` and ``qdata_wr_addr``, ``top-dbe_staging`` and
   the ``sbe_`` and ``dbe_`` tests of the buffer words, links, job table, LLR
   and extrinsic RAM, payload FIFO and decoder settings), because the corrupt
   data changes the values after it. Those tests compare records only.

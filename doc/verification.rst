@@ -523,9 +523,11 @@ qdata_QUEUE          the multi_carrier case with two data bits flipped in the ne
                      drop, for carrier recovery with zero timing offset, frequency offset and
                      Es/N0), rd_flag_tr (a word read request of timing recovery with its link
                      flag flipped: one header with ``dbe``, no drop), wr_addr (a symbol write
-                     address: no drop, at most one burst not decoded, and the records after
-                     the error held to the plan and the terminal model's payload only, because
-                     the burst that loses the word carries no flag), link_wr (a link write
+                     address: the word's burst alone decoded with ``dbe``, the C model told of
+                     the error through the word's job, not fatal), wr_data (symbol write
+                     data: the word's burst alone carries ``dbe``, not fatal, and the records
+                     after the error held to the plan, because the broken data change the
+                     burst's figures), link_wr (a link write
                      of the capture side, one bit of the page and one of the next page: one
                      drop), free (a queued free of any source: no header changed), ev_snap,
                      ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
@@ -1304,7 +1306,7 @@ Not yet tested
   predicted record.
 * Two upsets of the same bit in two copies of a word of timing recovery's
   read tags or symbol word destinations, which the vote cannot mask, and
-  double-bit errors in the symbol write data queue of the buffer port. The
+  double-bit errors in the key word of the buffer port's symbol write queue. The
   qdata tests plant one error each in the first words a queue takes after a
   short wait, not in a chosen field, so the lane, link flag, job and address
   bits are hit only where the test names them.

@@ -97,6 +97,7 @@ struct tnd_m_sink {
   int sweep_ptr, sweep_left;
 
   tnd_m_stats_t stats;
+  int64_t finished;
   tnd_m_facts_t facts;
   tnd_m_front_t front;
   queue_t queue[TND_M_CARRIERS];
@@ -124,6 +125,8 @@ int tnd_m_sink_reserve(tnd_m_sink_t *model, int carrier) {
 void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   tnd_m_item_t *item = &model->queue[ticket >> 24].items[ticket & 0xFFFFFF];
   item->ready = 1;
+  item->job = burst->job;
+  item->order = model->finished++;
   item->carrier = burst->carrier;
   item->bank = burst->bank;
   item->plan_idx = burst->plan_idx;
@@ -190,6 +193,7 @@ static void reset_model(tnd_m_model_t *model) {
   for (int c = 0; c < TND_M_CARRIERS; c++) model->last_sample_take[c] = model->last_entry_stage1[c] = INT64_MIN / 2;
   model->scrub_ptr = 0;
   model->idle_count = 0;
+  model->finished = 0;
   model->sweep_ptr = model->sweep_left = 0;
   memset(&model->stats, 0, sizeof(model->stats));
   memset(&model->current, 0, sizeof(model->current));
@@ -559,6 +563,23 @@ void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t
   push_event(model, cycle, EVENT_BEAT, (uint32_t)carrier, tdata, 0);
 }
 
+/* a symbol word is written after its capture closed, so the burst's record is already queued: the newest
+   record of the job gets dbe, because the word reaches its page marked */
+static void mark_symbol_word(tnd_m_model_t *model, int job) {
+  tnd_m_item_t *newest = NULL;
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    queue_t *q = &model->queue[c];
+    for (int k = q->head; k < q->count; k++)
+      if (q->items[k].ready && q->items[k].job == job && (!newest || q->items[k].order > newest->order))
+        newest = &q->items[k];
+  }
+  if (!newest) {
+    model->stats.faults_unknown++;
+    return;
+  }
+  newest->record.hdr[0] |= (uint64_t)1 << 39;
+}
+
 /* the model runs behind its inputs, so an error is recorded with its cycle at once and every read from that
    cycle on sees it; a single-bit error is corrected on read and flags no header in these memories */
 void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits) {
@@ -568,6 +589,10 @@ void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word
   if (memory == TND_M_FAULT_CCFG) at = &model->ccfg_fault[(word >> 5) & 1][word & 31];
   if (memory == TND_M_FAULT_UW_REQ || memory == TND_M_FAULT_UW_TAG) {
     if (memory == TND_M_FAULT_UW_REQ && n_bits == 2) tnd_m_facts_uw_fault(&model->facts, cycle);
+    return;
+  }
+  if (memory == TND_M_FAULT_SYM_WORD) {
+    if (n_bits == 2) mark_symbol_word(model, word);
     return;
   }
   if (memory >= TND_M_FAULT_INGRESS_CTX && memory <= TND_M_FAULT_STAGING) {

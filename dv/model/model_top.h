@@ -9,6 +9,8 @@
 /* one expected record with the front-end figures it came from */
 typedef struct {
   int ready;
+  int job;
+  int64_t order;
   int carrier, bank, plan_idx;
   uint32_t slot;
   int start, length, modulation, code, uw, n_symbols;
@@ -37,9 +39,10 @@ void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle);
 
 /* an error planted by the testbench in a word of a plan bank (bank x 256 + entry) or of the carrier
    configuration (bank x 32 + carrier), visible to reads from the given cycle on, or in the UW correlator's
-   request or tag word written in the given cycle (word is the queue slot, not used) */
+   request or tag word written in the given cycle (word is the queue slot, not used), or in the address of a
+   queued symbol word of a job (word is the job), whose burst then carries dbe */
 enum { TND_M_FAULT_PLAN, TND_M_FAULT_CCFG, TND_M_FAULT_UW_REQ, TND_M_FAULT_UW_TAG, TND_M_FAULT_INGRESS_CTX,
-       TND_M_FAULT_NOTCH_CTX, TND_M_FAULT_SEQ_CTX, TND_M_FAULT_STAGING };
+       TND_M_FAULT_NOTCH_CTX, TND_M_FAULT_SEQ_CTX, TND_M_FAULT_STAGING, TND_M_FAULT_SYM_WORD };
 void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits);
 void tnd_m_model_sync(tnd_m_model_t *model);
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier);

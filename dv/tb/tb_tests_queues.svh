@@ -100,8 +100,10 @@
   // burst 1000 + 100 x carrier + k is the k-th of its carrier, counted as timing recovery
   // takes them (plan order)
   int queue_lane_burst[N_TR_LANES];
+  int queue_lane_job[N_TR_LANES];
   int queue_job_burst[int];
   int queue_taken[N_CARRIERS];
+  int queue_wr_job;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
@@ -111,8 +113,15 @@
       id = 1000 + int'(u_dut.tr_job.carrier) * 100 + queue_taken[int'(u_dut.tr_job.carrier)];
       queue_taken[int'(u_dut.tr_job.carrier)]++;
       queue_lane_burst[int'(u_dut.u_timing_recovery.idle_lane)] = id;
+      queue_lane_job[int'(u_dut.u_timing_recovery.idle_lane)] = int'(u_dut.tr_job.job);
       queue_job_burst[int'(u_dut.tr_job.job)] = id;
     end
+  end
+
+  // the job of the symbol word that the buffer's write queue took last
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && u_dut.tr_wr.valid === 1'b1 && u_dut.tr_wr_ready === 1'b1)
+      queue_wr_job = queue_lane_job[int'(u_dut.u_timing_recovery.wq_lane)];
   end
 
   // the rin store group of a decoder engine that the next load of the given group writes,
@@ -517,7 +526,10 @@
     bit    zero_figures;
     bit    model_off;
     int    model_memory;
+    bit    symbol_word;
   } qdata_case_t;
+
+  int qdata_victim;
 
   // the arrays of one queue class: each path holds every part
   function automatic void qdata_paths(input string parts[$], ref string paths[$]);
@@ -562,7 +574,9 @@
         end
         flip_mem_bit(paths[k], w, q.flip_lo);
         flip_mem_bit(paths[k], w, q.flip_hi);
-        if (q.model_memory >= 0) u_model_mon.note_fault(q.model_memory, w, 2);
+        if (q.model_memory == FAULT_MODEL_SYM_WORD) u_model_mon.note_fault(q.model_memory, queue_wr_job, 2);
+        else if (q.model_memory >= 0) u_model_mon.note_fault(q.model_memory, w, 2);
+        if (q.symbol_word) qdata_victim = queue_job_burst[queue_wr_job];
         path = paths[k];
         word = w;
       end
@@ -584,7 +598,8 @@
   // arrays, the two data bits, a bit the word must hold, and the outcome of each test
   function automatic bit qdata_case(input string name, output qdata_case_t q, output string parts[$]);
     q = '{flip_lo: 0, flip_hi: 1, need_bit: -1, need_value: 0, skip: 1, n_dropped: 0,
-          n_flagged: 0, n_failed: 0, fatal: 1, zero_figures: 0, model_off: 0, model_memory: -1};
+          n_flagged: 0, n_failed: 0, fatal: 1, zero_figures: 0, model_off: 0, model_memory: -1,
+          symbol_word: 0};
     parts.delete();
     case (name)
       // link read of timing recovery, two address bits: answered with dbe, burst dropped
@@ -612,12 +627,23 @@
         q.flip_hi = WORD_ADDR_W;
         q.n_flagged = 1;
       end
-      // symbol write address: the word is not written and its burst, which carries no flag, may fail
-      // its CRC, so the records after the error are held to the plan and the terminal model's payload
+      // symbol write address: the word goes to the address of the key word, marked, so its burst
+      // decodes with dbe, which the model is told of through the job of the word
       "qdata_wr_addr": begin
         parts = '{"u_port.u_wq_addr.u_fifo.mem"};
-        q.n_failed = 1;
+        q.n_flagged = 1;
+        q.fatal = 0;
+        q.model_memory = FAULT_MODEL_SYM_WORD;
+        q.symbol_word = 1;
+      end
+      // symbol write data: the word is written marked with its broken data, so its burst carries dbe
+      // and may fail its CRC, and the records after the error are held to the plan
+      "qdata_wr_data": begin
+        parts = '{"u_port.u_wq.u_fifo.mem"};
+        q.n_flagged = 1;
+        q.fatal = 0;
         q.model_off = 1;
+        q.symbol_word = 1;
       end
       // detection request word: answered without reads as lost, one drop
       "qdata_uw_req": begin
@@ -670,15 +696,17 @@
     int          n_dropped;
     int          n_flagged;
     int          n_failed;
+    int          seen[int];
     logic [31:0] dbe;
     logic [31:0] fatal;
     logic [31:0] sbe;
     logic [31:0] dropped;
     void'(qdata_case(name, q, parts));
     word = -1;
+    qdata_victim = -1;
 
-    // the model is told of errors in the correlator's words, so those tests compare every record in
-    // full and the unit boundaries too
+    // the model is told of errors in the correlator's words and the symbol write addresses, so those
+    // tests compare every record in full and the unit boundaries too
     u_sb.model_mem_flags = q.model_memory >= 0;
     fork
       test_traffic("multi_carrier", 1'b0);
@@ -710,6 +738,13 @@
     n_flagged = 0;
     n_failed  = 0;
     foreach (h[k]) begin
+      int id;
+      id = 1000 + int'(h[k].carrier) * 100;
+      if (seen.exists(int'(h[k].carrier))) id += seen[int'(h[k].carrier)];
+      seen[int'(h[k].carrier)] = id % 100 + 1;
+      if (q.symbol_word)
+        check(h[k].dbe === (id == qdata_victim), $sformatf("burst %0d: dbe %b, its symbol word was hit %b", id,
+                                                           h[k].dbe, id == qdata_victim));
       if (h[k].status == ST_DROPPED) begin
         check(h[k].cause == CAUSE_CTRL_MEM && h[k].dbe === 1'b1 && h[k].lost === 1'b0,
               $sformatf("carrier %0d plan %0d dropped with cause %0d dbe %b lost %b", h[k].carrier,

@@ -71,5 +71,6 @@ package tnd_tb_pkg;
   localparam int FAULT_MODEL_NOTCH_CTX = 5;
   localparam int FAULT_MODEL_SEQ_CTX = 6;
   localparam int FAULT_MODEL_STAGING = 7;
+  localparam int FAULT_MODEL_SYM_WORD = 8;
 
 endpackage
