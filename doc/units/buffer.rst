@@ -617,7 +617,11 @@ and one ``fatal`` pulse, and one write of that page with a broken code), a
 double error in a free list link read by a refill (one ``dbe`` and one
 ``fatal`` pulse, then a reclaim walk after which the free list and the
 prefetch FIFO hold all 1,280 pages and 64 page requests on 32 cycles are all
-granted), a read of that broken link, which is flagged and counts nothing more, and a reset
+granted), a read of that broken link, which is flagged and counts nothing more, double
+errors in a queued symbol write's address, data and both address words
+(the word read back marked with ``dbe`` and counted once at the queue, or
+left as it was with two ``dbe`` pulses and one ``fatal``), a read of a symbol
+word with check bits 0 and 1 inverted (counted at the read), and a reset
 in the middle of traffic followed by requests in the first cycle after it. Every check of the free pages first waits for a
 requested walk to end. During the first random phase the
 testbench flips one or two bits of job rows read for headers and of buffer
