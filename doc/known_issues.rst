@@ -75,13 +75,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        lowers the pilot Es/N0 of these 20 dB bursts to about 5 dB, so for
        weak chirps it is more pessimistic than the design.
        ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
-   * - top-scrub_read_buffer
-     - A double-bit error in a symbol word written by timing recovery, with
-       the switch stalled. On the merged tree (commit e6a4f1e) the
-       scrubber's first visit of the word raised ``CNT_DBE`` by 2, where the
-       specification counts a scrub read once (Error counting), and each of
-       16 later visits by 1. Carrier recovery never read the chosen word, so
-       the test's pick of a word that a burst reads later is wrong too.
    * - top-scrub_read_llr
      - A double-bit error in two check bits of an LLR word that no decoder
        read had touched since assembly wrote it. The scrub visit raised

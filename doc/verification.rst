@@ -563,11 +563,12 @@ scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 
                      restores a buffer, link, plan, extrinsic or LLR word once its reader has
                      read it, unless a writer has replaced it. At the end CNT_DBE is the finds
                      plus one for the reader, CNT_FATAL the same for a control memory and 0 for
-                     a data memory, CNT_SBE = 0, and every page and job is free. The memories: buffer (two data bits of a symbol word that carrier
-                     recovery has not read, with the switch stalled: one header with ``dbe``,
-                     decoded), link (a symbol chain link not yet read: one drop with cause 6
-                     and ``dbe``), job (the row of a job with its timing result waiting for
-                     carrier recovery: one drop), xw (two check bits of an extrinsic and
+                     a data memory, CNT_SBE = 0, and every page and job is free. The
+                     memories: buffer (two data bits of word 0 of the head page of the job
+                     that waits for carrier recovery once its reads have stopped behind the
+                     stalled switch: one header with ``dbe``, decoded), link (a symbol chain
+                     link not yet read: one drop with cause 6 and ``dbe``), job (the row of a
+                     job with its timing result waiting for carrier recovery: one drop), xw (two check bits of an extrinsic and
                      hard-decision word egress has still to read: one decoded header with
                      ``dbe``), payload (two check bits of a payload FIFO beat not yet sent: one
                      record with the error bit), llr (two check bits of an LLR word the
@@ -577,6 +578,10 @@ scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 
                      in the same way: no sample taken, both its entries dropped with cause 10
                      after a tick, and its beats counted in CNT_DISABLED). Every other header
                      is decoded
+dbe_buffer_pattern   as scrub_read_buffer with the scrubber off and check bits 0 and 1 of the
+                     word inverted, the pattern with which the port once marked a broken
+                     symbol write: one decoded header with ``dbe``, the other seven decoded
+                     without it, CNT_DBE = 1 (the reader's count), CNT_FATAL = 0
 count_once_MEMORY    as scrub_read_MEMORY with the scrubber off and a single-bit error in a word
                      that is read more than once: a symbol chain link (link), a job row read at
                      carrier recovery's dispatch and its later updates (job), a plan entry read

@@ -238,8 +238,6 @@
   // words the next reader has not read yet
 
   bit     guard_track = 1'b0;
-  bit     guard_sym_live[BUF_WORDS];
-  longint guard_sym_at[BUF_WORDS];
   bit     guard_link_live[N_PAGES];
   longint guard_link_at[N_PAGES];
   bit     guard_tr_done[N_JOBS];
@@ -255,7 +253,6 @@
   longint guard_hd_read_at;
 
   function automatic void guard_track_reset();
-    foreach (guard_sym_live[w]) guard_sym_live[w] = 1'b0;
     foreach (guard_link_live[p]) guard_link_live[p] = 1'b0;
     foreach (guard_tr_done[j]) guard_tr_done[j] = 1'b0;
     foreach (guard_llr_live[h, a]) guard_llr_live[h][a] = 1'b0;
@@ -272,10 +269,6 @@
 
   always @(posedge clk) begin
     if (guard_track && rst_n === 1'b1) begin
-      if (u_dut.tr_wr.valid === 1'b1 && u_dut.tr_wr_ready === 1'b1) begin
-        guard_sym_live[int'(u_dut.tr_wr.addr)] = 1'b1;
-        guard_sym_at[int'(u_dut.tr_wr.addr)]   = cycle;
-      end
       if (u_dut.tr_link_wr.valid === 1'b1) begin
         guard_link_live[int'(u_dut.tr_link_wr.page)] = 1'b1;
         guard_link_at[int'(u_dut.tr_link_wr.page)]   = cycle;
@@ -283,7 +276,6 @@
       if (u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1) begin
         guard_cr_read_at = cycle;
         if (u_dut.cr_rd.link === 1'b1) guard_link_live[int'(u_dut.cr_rd.addr) % N_PAGES] = 1'b0;
-        else guard_sym_live[int'(u_dut.cr_rd.addr)] = 1'b0;
       end
       if (u_dut.tr_rsp.valid === 1'b1) begin
         guard_tr_done[int'(u_dut.tr_rsp.job)] = 1'b1;
@@ -345,10 +337,12 @@
     while (addr < 0 && cycle - start < limit) begin
       wait_cycles(100);
       case (mem)
-        "buffer":
-          if (cycle - guard_cr_read_at > 3000)
-            foreach (guard_sym_live[w])
-              if (addr < 0 && guard_sym_live[w] && cycle - guard_sym_at[w] > 1000) addr = w;
+        // carrier recovery starts a burst with its unique word, entries 0 to 31 of the chain in
+        // word 0 of the head page, so the job offered to it and refused since its reads stopped
+        // is the one that reads that word next
+        "buffer", "pattern":
+          if (cycle - guard_cr_read_at > 3000 && u_dut.cr_job.valid === 1'b1 && u_dut.cr_job_ready !== 1'b1)
+            addr = 2 * int'(u_dut.cr_job.head);
         "link":
           if (cycle - guard_cr_read_at > 3000)
             foreach (guard_link_live[p])
@@ -384,12 +378,14 @@
 
   // n_bits errors in the word a reader meets later: two data bits for the buffer word, the
   // link, the job row, the plan entry and the configuration word, and two check bits where the
-  // data must stay right for the burst to decode (llr, extrinsic and payload words)
+  // data must stay right for the burst to decode (llr, extrinsic and payload words); the pattern
+  // case inverts the two low check bits of a buffer word, as the port once marked a broken write
   function automatic void guard_flip(input string mem, input int addr, input int n_bits);
     scrub_ram_t r;
     for (int b = 0; b < n_bits; b++) begin
       case (mem)
         "buffer": flip_buffer_bit(addr, b);
+        "pattern": flip_mem_bit(macro_path("u_port.u_check_ram", addr / 512, 0), addr % 512, b);
         "link":   flip_link_bit(addr, b);
         "ccfg":   flip_ccfg_bit(addr / N_CARRIERS, addr % N_CARRIERS, 1 + b);
         "job": begin
@@ -448,7 +444,7 @@
     guard_visit_which   = m.scrub;
     guard_visit_addr    = addr;
     guard_visit_match   = 1'b0;
-    guard_visit_by_addr = mem == "buffer" || mem == "link";
+    guard_visit_by_addr = mem == "buffer" || mem == "pattern" || mem == "link";
     guard_count_on      = 1'b1;
   endfunction
 
@@ -460,6 +456,9 @@
       "buffer":
         for (int b = 0; b < 256; b++)
           w[b] = 1'(tb_get_bit(macro_path("u_port.u_data_ram", addr / 256, 0), addr % 256, b));
+      "pattern":
+        for (int b = 0; b < 8; b++)
+          w[b] = 1'(tb_get_bit(macro_path("u_port.u_check_ram", addr / 512, 0), addr % 512, b));
       "link":
         for (int b = 0; b < 16; b++)
           w[b] = 1'(tb_get_bit(macro_path("u_link_ram", addr / 512, b / 8), addr % 512, b % 8));
@@ -488,8 +487,9 @@
     while (!seen && cycle - start < limit) begin
       @(posedge clk);
       case (mem)
-        "buffer": seen = u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1 && u_dut.cr_rd.link === 1'b0 &&
-                         int'(u_dut.cr_rd.addr) == addr;
+        "buffer", "pattern":
+          seen = u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1 && u_dut.cr_rd.link === 1'b0 &&
+                 int'(u_dut.cr_rd.addr) == addr;
         "link":   seen = u_dut.cr_rd.valid === 1'b1 && u_dut.cr_rd_ready === 1'b1 && u_dut.cr_rd.link === 1'b1 &&
                          int'(u_dut.cr_rd.addr) == addr;
         "xw":     seen = u_dut.hd_rd_en === 1'b1 && int'(u_dut.hd_rd_addr) == addr;
@@ -497,7 +497,7 @@
         default:  seen = 1'b1;
       endcase
     end
-    wait_cycles((mem == "buffer" || mem == "link") ? 30 : 3);
+    wait_cycles((mem == "buffer" || mem == "pattern" || mem == "link") ? 30 : 3);
   endtask
 
   // the multi-carrier case with the error planted in the shadow plan or configuration bank after
@@ -694,7 +694,7 @@
           u_switch.stall = 1'b0;
 
           // the job row is written back by its reader and a payload beat is not checked once sent
-          if (addr >= 0 && (mem == "buffer" || mem == "link" || mem == "xw" || mem == "llr")) begin
+          if (addr >= 0 && (mem == "buffer" || mem == "pattern" || mem == "link" || mem == "xw" || mem == "llr")) begin
             guard_wait_reader(mem, addr, 400_000, seen);
             check(seen, $sformatf("%s: word %0d never read", what, addr));
             $display("  %s: word %0d read by its reader at cycle %0d", what, addr, cycle);
@@ -760,7 +760,7 @@
     // the scrubber's count and the reader's
     guard_count_on = 1'b0;
     if (n_bits == 2) begin
-      check(guard_found >= 1, $sformatf("%s: the scrubber found the error %0d times", what, guard_found));
+      if (scrub_on) check(guard_found >= 1, $sformatf("%s: the scrubber found the error %0d times", what, guard_found));
       want = '{sbe: 0, dbe: guard_found + 1, fatal: m.control ? guard_found + 1 : 0, dropped: n_dropped,
                cause6: (mem == "plan" || mem == "link" || mem == "job") ? 1 : 0};
       $display("  %s: found by the scrubber %0d times before its reader", what, guard_found);
@@ -788,6 +788,17 @@
         test_guard_read(mem, 2, 1'b1);
         test_done = 1'b1;
       end
+    end
+  end
+
+  // a real double-bit error in a symbol word with the check pattern that once marked a broken
+  // symbol write: the reader counts it and its burst carries dbe
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_buffer_pattern") begin
+      test_claimed = 1'b1;
+      test_guard_read("pattern", 2, 1'b0);
+      test_done = 1'b1;
     end
   end
 
