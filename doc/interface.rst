@@ -823,15 +823,17 @@ written word with a single-bit error gives odd parity and a syndrome of at
 most 522, and one with a double-bit error gives even parity. No written word
 with one or two bit errors therefore reads as marked. A marked word hit by a
 further bit error reads as an ordinary double-bit error and counts at that
-read. The reader takes a
-marked word as uncorrectable with the data bits as stored and flags its burst
-with ``dbe``. The burst is decoded as usual, from the right data when only the
-address was lost. The error counts once in ``CNT_DBE``, when the write leaves
-the queue, and is not fatal. Neither the reader nor the scrubber counts the
-mark again, and the scrubber does not rewrite a marked word. A double-bit
-error in the key word alone counts once in ``CNT_DBE`` and the word is written
-as stored. When the address and its key word are both lost, the write is
-dropped and counted as fatal (see Fatal errors).
+read.
+
+The reader takes a marked word as uncorrectable with the data bits as stored
+and flags its burst with ``dbe``. The burst is decoded as usual, from the
+right data when only the address was lost. The error counts once in
+``CNT_DBE``, when the write leaves the queue, and is not fatal. Neither the
+reader nor the scrubber counts the mark again, and the scrubber does not
+rewrite a marked word. A double-bit error in the key word alone counts once in
+``CNT_DBE`` and the word is written as stored. When the address and its key
+word are both lost, the write is dropped, each word counts once in
+``CNT_DBE`` and the error counts once in ``CNT_FATAL`` (see Fatal errors).
 
 Every fatal error of the buffer is listed with the others under Fatal errors.
 
