@@ -150,7 +150,6 @@ module tnd_buffer_port
   logic [      PAGE_W-1:0]                  rsp_next_r;
   logic                                     prot_sbe_r;
   logic                                     prot_dbe_r;
-  logic                                     scrub_dbe_r;
   logic [      PCNT_W-1:0]                  queue_sbe_r;
   logic [      PCNT_W-1:0]                  queue_dbe_r;
   logic [      PCNT_W-1:0]                  queue_fatal_r;
@@ -481,7 +480,6 @@ module tnd_buffer_port
       scrub_rsp_valid_r <= 1'b0;
       prot_sbe_r        <= 1'b0;
       prot_dbe_r        <= 1'b0;
-      scrub_dbe_r       <= 1'b0;
       queue_sbe_r       <= '0;
       queue_dbe_r       <= '0;
       queue_fatal_r     <= '0;
@@ -492,7 +490,6 @@ module tnd_buffer_port
       scrub_rsp_valid_r <= s2_valid_r && (int'(s2_client_r) == DC_SCRUB);
       prot_sbe_r <= s2_valid_r && rd_sbe;
       prot_dbe_r <= s2_valid_r && dec_dbe;
-      scrub_dbe_r <= s2_valid_r && rd_dbe;
       queue_sbe_r <= count_ones(
           {
             1'b0,
@@ -536,7 +533,7 @@ module tnd_buffer_port
     o_scrub_rd.data  = rsp_data_r;
     o_scrub_rd.next  = '0;
     o_scrub_rd.sbe   = scrub_rsp_valid_r && prot_sbe_r;
-    o_scrub_rd.dbe   = scrub_rsp_valid_r && scrub_dbe_r;
+    o_scrub_rd.dbe   = scrub_rsp_valid_r && prot_dbe_r;
   end
 
   // data and request errors are flagged to the reader; a write with both addresses lost is fatal
