@@ -511,8 +511,9 @@ once and starts the reclaim walk. The broken link is not marked by inverted
 check bits, because a double error in two data bits (for example bits 1 and 2)
 gives the same difference and would then be taken for it.
 
-A symbol word has no spare value, so its mark is a check pattern instead. A
-marked word is written with check bits 8, 9 and 10 inverted (``WORD_MARK``,
+A symbol word has no spare data value, and a flag in a spare bit of the check
+macros would be set or cleared by a single upset, so its mark is a check
+pattern instead. A marked word is written with check bits 8, 9 and 10 inverted (``WORD_MARK``,
 0x700), and the port finds it by its syndrome, 768 with odd parity. The
 positions of the 512 data bits and 10 Hamming check bits are 1 to 522, so one
 flipped bit of a written word gives odd parity with a syndrome of at most 522
