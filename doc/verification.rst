@@ -523,9 +523,11 @@ qdata_QUEUE          the multi_carrier case with two data bits flipped in the ne
                      drop, for carrier recovery with zero timing offset, frequency offset and
                      Es/N0), rd_flag_tr (a word read request of timing recovery with its link
                      flag flipped: one header with ``dbe``, no drop), wr_addr (a symbol write
-                     address: no drop, at most one burst not decoded, and the records after
-                     the error held to the plan and the terminal model's payload only, because
-                     the burst that loses the word carries no flag), link_wr (a link write
+                     address: the word's burst alone decoded with ``dbe``, the C model told of
+                     the error through the word's job, not fatal), wr_data (symbol write
+                     data: the word's burst alone carries ``dbe``, not fatal, and the records
+                     after the error held to the plan, because the broken data change the
+                     burst's figures), link_wr (a link write
                      of the capture side, one bit of the page and one of the next page: one
                      drop), free (a queued free of any source: no header changed), ev_snap,
                      ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
@@ -561,11 +563,12 @@ scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 
                      restores a buffer, link, plan, extrinsic or LLR word once its reader has
                      read it, unless a writer has replaced it. At the end CNT_DBE is the finds
                      plus one for the reader, CNT_FATAL the same for a control memory and 0 for
-                     a data memory, CNT_SBE = 0, and every page and job is free. The memories: buffer (two data bits of a symbol word that carrier
-                     recovery has not read, with the switch stalled: one header with ``dbe``,
-                     decoded), link (a symbol chain link not yet read: one drop with cause 6
-                     and ``dbe``), job (the row of a job with its timing result waiting for
-                     carrier recovery: one drop), xw (two check bits of an extrinsic and
+                     a data memory, CNT_SBE = 0, and every page and job is free. The
+                     memories: buffer (two data bits of word 0 of the head page of the job
+                     that waits for carrier recovery once its reads have stopped behind the
+                     stalled switch: one header with ``dbe``, decoded), link (a symbol chain
+                     link not yet read: one drop with cause 6 and ``dbe``), job (the row of a
+                     job with its timing result waiting for carrier recovery: one drop), xw (two check bits of an extrinsic and
                      hard-decision word egress has still to read: one decoded header with
                      ``dbe``), payload (two check bits of a payload FIFO beat not yet sent: one
                      record with the error bit), llr (two check bits of an LLR word the
@@ -575,6 +578,10 @@ scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 
                      in the same way: no sample taken, both its entries dropped with cause 10
                      after a tick, and its beats counted in CNT_DISABLED). Every other header
                      is decoded
+dbe_buffer_pattern   as scrub_read_buffer with the scrubber off and check bits 0 and 1 of the
+                     word inverted, the pattern with which the port once marked a broken
+                     symbol write: one decoded header with ``dbe``, the other seven decoded
+                     without it, CNT_DBE = 1 (the reader's count), CNT_FATAL = 0
 count_once_MEMORY    as scrub_read_MEMORY with the scrubber off and a single-bit error in a word
                      that is read more than once: a symbol chain link (link), a job row read at
                      carrier recovery's dispatch and its later updates (job), a plan entry read
@@ -1425,7 +1432,7 @@ Not yet tested
   predicted record.
 * Two upsets of the same bit in two copies of a word of timing recovery's
   read tags or symbol word destinations, which the vote cannot mask, and
-  double-bit errors in the symbol write data queue of the buffer port. The
+  double-bit errors in the key word of the buffer port's symbol write queue. The
   qdata tests plant one error each in the first words a queue takes after a
   short wait, not in a chosen field, so the lane, link flag, job and address
   bits are hit only where the test names them.
