@@ -246,7 +246,7 @@ buffer data            2,560 x 512                     20 fakeram7_256x256      
 buffer check bits      2,560 x 11                      10 fakeram_512x8                      40,960
 write-combine staging  32 x 552, 1R1W (541 data bits)  12 fakeregfile_32x46                  17,664
 page links             1,280 x 16                      6 fakeram_512x8                       24,576
-job table              128 x 216                       4 fakeram7_128x64                     32,768
+job table              128 x 224                       4 fakeram7_128x64                     32,768
 carrier contexts       32 x <= 552, 1R1W               12 fakeregfile_32x46                  17,664
 carrier configuration  2 banks x 32 x 46, 1R1W         2 fakeregfile_32x46                   2,944
 time plan              2 banks x 256 x 55              2 fakeram_256x64                      32,768

@@ -230,7 +230,7 @@ Jobs
 A job is granted at the window open: ``o_job_rsp.gnt`` = ``i_job_req.valid``
 and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry,
 in the same cycle. A job is freed when egress accepts its ``eg_job``. The row
-of the job table holds one SECDED codeword of 207 data bits:
+of the job table holds one SECDED codeword of 215 data bits:
 
 ================  ====  =========================================================
 Field             Bits  Contents
@@ -251,6 +251,7 @@ spacing           1     from the close
 head              11    sample chain head from the close, then the symbol chain head
 tail              11    sample chain tail from the close
 short_field       8     detector offset, then Es/N0
+uw_frac           8     UW peak fraction from the detection result
 freq              16    coarse frequency, then the carrier recovery frequency offset
 ================  ====  =========================================================
 

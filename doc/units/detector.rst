@@ -628,6 +628,25 @@ window of zero samples is never detected, whatever the threshold. For a clean on
 burst whose UW fills the window, M is about 63 and E about 160 times the
 sample power, so the ratio 256 M / E is about 100.
 
+Peak fraction
+~~~~~~~~~~~~~
+
+A parabola through M[d* - 1], M[d*] and M[d* + 1] places the peak between
+the offsets, which lets timing recovery start within a few hundredths of a
+symbol instead of up to half a sample. With lo = M[d* - 1] and hi = M[d* + 1]
+the fraction in 2^-8 sample is
+
+  q = floor(128 x abs(hi - lo) / (2 M[d*] - lo - hi))
+
+  frac = -min(q, 127) when hi < lo, else min(q, 127)
+
+so -127 <= frac <= 127. The peak at d = 0 or d = 32 has one neighbour, and
+frac is 0 there. The denominator is at least 1 because M[d*] is above every
+earlier magnitude and not below any later one. The search keeps the magnitude
+of the candidate before a new best and takes the next one after it, and the
+quotient comes from an 8-cycle restoring division (one quotient bit a cycle,
+no divider) that runs beside the CORDIC and ends 5 cycles before it.
+
 Coarse frequency
 ~~~~~~~~~~~~~~~~
 
@@ -646,8 +665,9 @@ A[i] = round(2^16 atan(2^-i) / 2 pi) = 8192, 4836, 2555, 1297, 651, 326, 163,
 Result
 ~~~~~~
 
-``o_det``: job, carrier, detected, offset = d* - 16, coarse_freq, and sbe and
-dbe ORed over the five read responses. Correlated results leave in request
+``o_det``: job, carrier, detected, offset = d* - 16, frac, coarse_freq, and
+sbe and dbe ORed over the five read responses. A lost or spilled answer has
+frac 0. Correlated results leave in request
 order; spilled answers may overtake them. A result with detected = 0 also sets
 the carrier's pending abort. A result of a cancelled job (see Late results)
 is dropped.

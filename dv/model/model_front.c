@@ -148,8 +148,19 @@ static int agc_scale(int x, int gain) {
   return (int)clamp64(y, -127, 127);
 }
 
+/* parabola through the peak and its neighbours, (hi - lo) / (2 (2 peak - lo - hi)) sample in 2^-8 sample,
+   truncated towards zero and held to +-127; 0 at the first and last offset */
+static int peak_fraction(const int64_t *magnitude, int d) {
+  if (d == 0 || d == TND_M_OFFSETS - 1) return 0;
+  int64_t lo = magnitude[d - 1], hi = magnitude[d + 1];
+  int64_t den = 2 * magnitude[d] - lo - hi;
+  int64_t q = (hi > lo ? hi - lo : lo - hi) * 128 / den;
+  if (q > 127) q = 127;
+  return (int)(hi < lo ? -q : q);
+}
+
 void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw_bits[2], int threshold,
-                     int *detected, int *offset, int *coarse_freq, int64_t *peak, int64_t *energy) {
+                     int *detected, int *offset, int *frac, int *coarse_freq, int64_t *peak, int64_t *energy) {
   int64_t yr[TND_M_DET_ENTRIES], yi[TND_M_DET_ENTRIES];
   int64_t window = 0;
   for (int n = 0; n < TND_M_DET_ENTRIES; n++) window += ent_i[n] * ent_i[n] + ent_q[n] * ent_q[n];
@@ -166,6 +177,7 @@ void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw
 
   /* correlation and peak */
   int64_t best = -1, best_r = 0, best_i = 0;
+  int64_t magnitude_of[TND_M_OFFSETS];
   int best_d = 0;
   for (int d = 0; d < TND_M_OFFSETS; d++) {
     int64_t cr = 0, ci = 0;
@@ -181,6 +193,7 @@ void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw
     int64_t a = abs64(cr), b = abs64(ci);
     int64_t hi = a > b ? a : b, lo = a > b ? b : a;
     int64_t magnitude = hi + (lo >> 2) + (lo >> 3);
+    magnitude_of[d] = magnitude;
     if (magnitude > best) {
       best = magnitude;
       best_d = d;
@@ -213,6 +226,7 @@ void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw
 
   *detected = window > 0 && 256 * best >= (int64_t)threshold * window;
   *offset = best_d - 16;
+  *frac = peak_fraction(magnitude_of, best_d);
   *coarse_freq = z >= 32768 ? (int)z - 65536 : (int)z;
   if (peak) *peak = best;
   if (energy) *energy = window;
@@ -237,7 +251,7 @@ static void no_job_fields(tnd_m_carrier_t *car) {
   burst->cause = CAUSE_NO_JOB;
   burst->gain = 0;
   burst->notch_state[0] = burst->notch_state[1] = 0;
-  burst->detected = burst->offset = burst->coarse_freq = 0;
+  burst->detected = burst->offset = burst->frac = burst->coarse_freq = 0;
   burst->sbe = 0;
   car->spacing = 0;
   car->step_off = 0;
@@ -274,13 +288,13 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
     burst->status = STATUS_DROPPED;
     burst->cause = CAUSE_CONTROL;
     burst->dbe = 1;
-    burst->detected = burst->offset = burst->coarse_freq = 0;
+    burst->detected = burst->offset = burst->frac = burst->coarse_freq = 0;
     finish_capture(car, sink);
     return;
   }
 
   tnd_m_uw_detect(burst->ent_i, burst->ent_q, burst->set.uw_bits, burst->set.uw_threshold, &burst->detected,
-                  &burst->offset, &burst->coarse_freq, NULL, NULL);
+                  &burst->offset, &burst->frac, &burst->coarse_freq, NULL, NULL);
   burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;
   burst->cause = 0;
 
@@ -298,7 +312,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   burst->gain = 0;
   burst->notch_state[0] = burst->notch_state[1] = 0;
   burst->notch_frac[0] = burst->notch_frac[1] = 0;
-  burst->detected = burst->offset = burst->coarse_freq = 0;
+  burst->detected = burst->offset = burst->frac = burst->coarse_freq = 0;
   burst->status = STATUS_DECODED;
   burst->cause = 0;
   plan_fields(burst, view->bank, view->slot, carrier, plan_idx, entry);
@@ -322,7 +336,7 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   tnd_m_burst_t *burst = &front->drop;
   memset(burst, 0, offsetof(tnd_m_burst_t, ent_i));
   memset(&burst->set, 0, sizeof(burst->set));
-  burst->detected = burst->offset = burst->coarse_freq = 0;
+  burst->detected = burst->offset = burst->frac = burst->coarse_freq = 0;
   plan_fields(burst, bank, slot, carrier, plan_idx, entry);
   burst->status = STATUS_DROPPED;
   burst->job = -1;

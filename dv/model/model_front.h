@@ -126,7 +126,7 @@ void tnd_m_front_switch(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
 /* helpers usable on their own */
 int tnd_m_geometry(uint32_t code_entry, int modulation, int *n_data, int *n_symbols);
 void tnd_m_uw_detect(const int8_t *ent_i, const int8_t *ent_q, const uint64_t uw_bits[2], int threshold,
-                     int *detected, int *offset, int *coarse_freq, int64_t *peak, int64_t *energy);
+                     int *detected, int *offset, int *frac, int *coarse_freq, int64_t *peak, int64_t *energy);
 int tnd_m_agc_log(int64_t value);
 int64_t tnd_m_floor_shift(int64_t value, int shift);
 

@@ -154,12 +154,12 @@ static void det_pass(tnd_m_facts_t *facts, tnd_m_det_request_t *request) {
 }
 
 static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request, int64_t cycle, int detected,
-                        int offset, int coarse_freq, int sbe, int dbe, int lost) {
-  int model_detected, model_offset, model_freq;
+                        int offset, int frac, int coarse_freq, int sbe, int dbe, int lost) {
+  int model_detected, model_offset, model_frac, model_freq;
 
   /* a broken request word is answered in its turn without buffer reads, so no latency bound holds */
   if (request->lost) {
-    if (detected || offset || coarse_freq || !lost || !dbe || sbe)
+    if (detected || offset || frac || coarse_freq || !lost || !dbe || sbe)
       mismatch(facts,
                "carrier %d: model detection report for plan %d bank %d job %d lost to a request word error, design "
                "detected %d offset %d coarse_freq %d sbe %d dbe %d lost %d in cycle %" PRId64,
@@ -173,7 +173,7 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
              ", no request word error was planted",
              request->carrier, request->plan_idx, request->bank, request->job, cycle);
   tnd_m_uw_detect(request->ent_i, request->ent_q, request->uw_bits, request->threshold, &model_detected,
-                  &model_offset, &model_freq, NULL, NULL);
+                  &model_offset, &model_frac, &model_freq, NULL, NULL);
   if (cycle < request->cycle + TND_M_DET_LATENCY)
     mismatch(facts,
              "carrier %d: design detection report for plan %d bank %d job %d in cycle %" PRId64
@@ -181,12 +181,12 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
              request->carrier, request->plan_idx, request->bank, request->job, cycle, cycle - request->cycle,
              TND_M_DET_LATENCY);
   if (facts->mem_flags_off && dbe) return;
-  if (detected != model_detected || offset != model_offset || coarse_freq != model_freq)
+  if (detected != model_detected || offset != model_offset || frac != model_frac || coarse_freq != model_freq)
     mismatch(facts,
-             "carrier %d: model detection report for plan %d bank %d job %d: detected %d offset %d coarse_freq %d, "
-             "design detected %d offset %d coarse_freq %d in cycle %" PRId64,
+             "carrier %d: model detection report for plan %d bank %d job %d: detected %d offset %d frac %d "
+             "coarse_freq %d, design detected %d offset %d frac %d coarse_freq %d in cycle %" PRId64,
              request->carrier, request->plan_idx, request->bank, request->job, model_detected, model_offset,
-             model_freq, detected, offset, coarse_freq, cycle);
+             model_frac, model_freq, detected, offset, frac, coarse_freq, cycle);
   if (!facts->mem_flags_off && (sbe || dbe))
     mismatch(facts,
              "carrier %d: model detection report for plan %d bank %d job %d without memory errors, design sbe %d "
@@ -196,7 +196,7 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
 
 /* results leave the correlator in request order, so the design's report pairs with the oldest waiting request
    of its job, and every older waiting request has been cancelled */
-static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
+static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset, int frac,
                      int coarse_freq, int sbe, int dbe, int lost) {
   /* the design's close of the job may be seen before the model has run it; a close from before the job's
      last grant belongs to an earlier capture */
@@ -233,7 +233,7 @@ static void det_pair(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, 
   for (int k = 0; k < found; k++)
     if (det_at(facts, k)->waiting) det_pass(facts, det_at(facts, k));
   tnd_m_det_request_t *request = det_at(facts, found);
-  det_compare(facts, request, cycle, detected, offset, coarse_freq, sbe, dbe, lost);
+  det_compare(facts, request, cycle, detected, offset, frac, coarse_freq, sbe, dbe, lost);
   request->waiting = 0;
   facts->det_state[job] = TND_M_DET_REPORTED;
   facts->paired++;
@@ -258,11 +258,11 @@ void tnd_m_facts_det_close(tnd_m_facts_t *facts, int job, int64_t cycle, int cau
 }
 
 void tnd_m_facts_report(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
-                        int coarse_freq, int sbe, int dbe, int lost) {
+                        int frac, int coarse_freq, int sbe, int dbe, int lost) {
   carrier &= 31;
   job &= TND_M_JOBS - 1;
   facts->reports++;
-  if (facts->follow) det_pair(facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe, lost);
+  if (facts->follow) det_pair(facts, cycle, carrier, job, detected, offset, frac, coarse_freq, sbe, dbe, lost);
   if (facts->report_count[carrier] == TND_M_REPORTS) {
     mismatch(facts, "carrier %d: more than %d detection reports ahead of the model", carrier, TND_M_REPORTS);
     return;

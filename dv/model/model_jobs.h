@@ -79,7 +79,7 @@ void tnd_m_facts_reset(tnd_m_facts_t *facts);
 void tnd_m_facts_job(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank, int plan_idx, int drop, int gnt,
                      int job);
 void tnd_m_facts_report(tnd_m_facts_t *facts, int64_t cycle, int carrier, int job, int detected, int offset,
-                        int coarse_freq, int sbe, int dbe, int lost);
+                        int frac, int coarse_freq, int sbe, int dbe, int lost);
 void tnd_m_facts_close(tnd_m_facts_t *facts, int64_t cycle, int job, int aborted, int cause);
 
 /* the request the model makes in stage 7 against the one the design made; returns the grant */

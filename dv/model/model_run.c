@@ -252,12 +252,12 @@ static int feed_trace(tnd_m_model_t *model, const char *path) {
       if (sscanf(line, " c %*d %d %d %d", &job, &aborted, &cause) != 3) goto bad;
       tnd_m_facts_close(tnd_m_model_facts(model), cycle, job, aborted, cause);
     } else if (kind == 'd') {
-      int carrier, job, detected, offset, coarse_freq, sbe, dbe, lost = 0;
-      if (sscanf(line, " d %*d %d %d %d %d %d %d %d %d", &carrier, &job, &detected, &offset, &coarse_freq, &sbe, &dbe,
-                 &lost) < 7)
+      int carrier, job, detected, offset, coarse_freq, sbe, dbe, lost = 0, frac = 0;
+      if (sscanf(line, " d %*d %d %d %d %d %d %d %d %d %d", &carrier, &job, &detected, &offset, &coarse_freq, &sbe,
+                 &dbe, &lost, &frac) < 7)
         goto bad;
-      tnd_m_facts_report(tnd_m_model_facts(model), cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe,
-                         lost);
+      tnd_m_facts_report(tnd_m_model_facts(model), cycle, carrier, job, detected, offset, frac, coarse_freq, sbe,
+                         dbe, lost);
     } else if (kind == 'm') {
       int on;
       if (sscanf(line, " m %*d %d", &on) != 1) goto bad;

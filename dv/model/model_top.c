@@ -144,6 +144,7 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   item->notch_state[1] = burst->notch_state[1];
   item->detected = burst->detected;
   item->offset = burst->offset;
+  item->frac = burst->frac;
   item->coarse_freq = burst->coarse_freq;
   item->loose = burst->loose;
 #ifndef TND_M_FRONT_ONLY
@@ -693,9 +694,9 @@ void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause) {
   tnd_m_probe_close(job, aborted);
 }
 
-void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe,
-                   int lost) {
-  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected, offset, coarse_freq, sbe, dbe, lost);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int frac, int coarse_freq, int sbe,
+                   int dbe, int lost) {
+  tnd_m_facts_report(&dpi()->facts, cycle, carrier, job, detected, offset, frac, coarse_freq, sbe, dbe, lost);
   tnd_m_probe_report(job, detected);
 }
 

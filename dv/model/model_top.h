@@ -14,7 +14,7 @@ typedef struct {
   int start, length, modulation, code, uw, n_symbols;
   int status, cause, spacing, step, step_entry, gain;
   int notch_state[2];
-  int detected, offset, coarse_freq;
+  int detected, offset, frac, coarse_freq;
   int loose;
   tnd_m_record_t record;
 } tnd_m_item_t;

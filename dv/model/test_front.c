@@ -14,7 +14,7 @@ enum { NOISE, UW_BURST, SILENT };
 /* a fact of the unit boundary, given to the model in its cycle */
 typedef struct {
   int64_t cycle;
-  int kind, carrier, plan_idx, gnt, job, detected, cause, offset, coarse_freq;
+  int kind, carrier, plan_idx, gnt, job, detected, cause, offset, coarse_freq, frac;
 } fact_t;
 
 enum { FACT_JOB, FACT_CLOSE, FACT_REPORT };
@@ -122,7 +122,8 @@ static void give_facts(bench_t *b) {
     if (f->kind == FACT_JOB) tnd_m_facts_job(facts, f->cycle, f->carrier, 1, f->plan_idx, 0, f->gnt, f->job);
     if (f->kind == FACT_CLOSE) tnd_m_facts_close(facts, f->cycle, f->job, f->cause != 0, f->cause);
     if (f->kind == FACT_REPORT)
-      tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected, f->offset, f->coarse_freq, 0, 0, 0);
+      tnd_m_facts_report(facts, f->cycle, f->carrier, f->job, f->detected, f->offset, f->frac, f->coarse_freq, 0, 0,
+                         0);
   }
 }
 
@@ -518,7 +519,7 @@ enum { REPORT_RIGHT, REPORT_WRONG_OFFSET, REPORT_WRONG_FREQ, REPORT_NONE, REPORT
 
 typedef struct {
   int gnt_a, cause_a, report_sample, report_late, kind;
-  int offset[2], coarse_freq[2];
+  int offset[2], coarse_freq[2], frac[2];
 } follow_t;
 
 static int run_follow(bench_t *b, const follow_t *f, tnd_m_item_t *items, int *n_items, char *first, size_t size) {
@@ -535,12 +536,12 @@ static int run_follow(bench_t *b, const follow_t *f, tnd_m_item_t *items, int *n
   int offset_a = f->offset[0] + (f->kind == REPORT_WRONG_OFFSET);
   int freq_a = f->coarse_freq[0] + (f->kind == REPORT_WRONG_FREQ);
   fact_t list[] = {
-      {stage1_of(t0, 300) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 0, f->gnt_a, 5, 0, 0, 0, 0},
-      {stage1_of(t0, 1531) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 0, 1, 5, 0, f->cause_a, 0, 0},
-      {report_a, FACT_REPORT, 15, 0, 1, 5, 1, 0, offset_a, freq_a},
-      {stage1_of(t0, 1700) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 1, 1, 6, 0, 0, 0, 0},
-      {stage1_of(t0, 1864), FACT_REPORT, 15, 1, 1, 6, 0, 0, f->offset[1], f->coarse_freq[1]},
-      {stage1_of(t0, 2931) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 1, 1, 6, 0, 0, 0, 0},
+      {stage1_of(t0, 300) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 0, f->gnt_a, 5, 0, 0, 0, 0, 0},
+      {stage1_of(t0, 1531) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 0, 1, 5, 0, f->cause_a, 0, 0, 0},
+      {report_a, FACT_REPORT, 15, 0, 1, 5, 1, 0, offset_a, freq_a, f->frac[0]},
+      {stage1_of(t0, 1700) + TND_M_REQUEST_STAGE, FACT_JOB, 15, 1, 1, 6, 0, 0, 0, 0, 0},
+      {stage1_of(t0, 1864), FACT_REPORT, 15, 1, 1, 6, 0, 0, f->offset[1], f->coarse_freq[1], f->frac[1]},
+      {stage1_of(t0, 2931) + TND_M_CLOSE_STAGE, FACT_CLOSE, 15, 1, 1, 6, 0, 0, 0, 0, 0},
   };
   int n = (int)(sizeof(list) / sizeof(list[0]));
   b->n_facts = b->next_fact = 0;
@@ -575,13 +576,14 @@ static int run_follow(bench_t *b, const follow_t *f, tnd_m_item_t *items, int *n
    the case asks for one, and must see exactly the boundary mismatch named */
 static void follow_case(bench_t *b, const char *name, int gnt_a, int cause_a, int report_sample, int report_late,
                         int kind, int status_a, int gain_b, const char *mismatch) {
-  follow_t f = {gnt_a, cause_a, report_sample, report_late, kind, {0, 0}, {0, 0}};
+  follow_t f = {gnt_a, cause_a, report_sample, report_late, kind, {0, 0}, {0, 0}, {0, 0}};
   tnd_m_item_t items[2];
   int n_items;
   char first[256];
   run_follow(b, &f, items, &n_items, first, sizeof(first));
   for (int k = 0; k < 2 && k < n_items; k++) {
     f.offset[k] = items[k].offset;
+    f.frac[k] = items[k].frac;
     f.coarse_freq[k] = items[k].coarse_freq;
   }
   int errors = run_follow(b, &f, items, &n_items, first, sizeof(first));

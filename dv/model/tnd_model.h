@@ -45,7 +45,7 @@ typedef struct {
   int8_t ent_i[TND_M_MAX_ENTRIES];
   int8_t ent_q[TND_M_MAX_ENTRIES];
 
-  int detected, offset, coarse_freq;
+  int detected, offset, frac, coarse_freq;
 
   /* job granted at the open, -1 when the model predicts alone or none was granted */
   int job;
@@ -122,8 +122,8 @@ void tnd_model_advance(int64_t cycle);
 void tnd_model_follow(int on);
 void tnd_model_job(int64_t cycle, int carrier, int bank, int plan_idx, int slot, int drop, int gnt, int job);
 void tnd_model_job_close(int64_t cycle, int job, int aborted, int cause);
-void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int coarse_freq, int sbe, int dbe,
-                   int lost);
+void tnd_model_det(int64_t cycle, int carrier, int job, int detected, int offset, int frac, int coarse_freq, int sbe,
+                   int dbe, int lost);
 
 /* DPI: whether reports' memory-error flags are compared, and an error the testbench planted (memory 0 plan,
    word bank x 256 + entry; memory 1 carrier configuration, word bank x 32 + carrier; memory 2 and 3 the UW

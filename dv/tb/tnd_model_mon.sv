@@ -33,8 +33,9 @@ module tnd_model_mon
   import "DPI-C" function void tnd_model_job_close(input longint cycle, input int job, input int aborted,
                                                    input int cause);
   import "DPI-C" function void tnd_model_det(input longint cycle, input int carrier, input int job,
-                                             input int detected, input int offset, input int coarse_freq,
-                                             input int sbe, input int dbe, input int lost);
+                                             input int detected, input int offset, input int frac,
+                                             input int coarse_freq, input int sbe, input int dbe,
+                                             input int lost);
   import "DPI-C" function void tnd_model_mem_flags(input int on);
   import "DPI-C" function void tnd_model_fault(input longint cycle, input int memory, input int word,
                                                input int n_bits);
@@ -142,14 +143,16 @@ module tnd_model_mon
     end
     if (report.valid === 1'b1) begin
       int offset;
+      int frac;
       int coarse_freq;
       offset      = int'($signed(report.offset));
+      frac        = int'($signed(report.frac));
       coarse_freq = int'($signed(report.coarse_freq));
-      tnd_model_det(cycle, int'(report.carrier), int'(report.job), int'(report.detected), offset, coarse_freq,
-                    int'(report.sbe), int'(report.dbe), int'(report.lost));
+      tnd_model_det(cycle, int'(report.carrier), int'(report.job), int'(report.detected), offset, frac,
+                    coarse_freq, int'(report.sbe), int'(report.dbe), int'(report.lost));
       if (trace_fd != 0)
-        $fdisplay(trace_fd, "d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, report.carrier, report.job,
-                  report.detected, offset, coarse_freq, report.sbe, report.dbe, report.lost);
+        $fdisplay(trace_fd, "d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, report.carrier, report.job,
+                  report.detected, offset, coarse_freq, report.sbe, report.dbe, report.lost, frac);
     end
   endtask
 

@@ -29,6 +29,7 @@ package tnd_buffer_pkg;
     logic [PAGE_W-1:0]     head;
     logic [PAGE_W-1:0]     tail;
     logic [ESN0_W-1:0]     short_field;
+    logic [UW_FRAC_W-1:0]  uw_frac;
     logic [FREQ_W-1:0]     freq;
   } job_row_t;
 

@@ -82,6 +82,7 @@ module tnd_job_merge
         // a late result for a job freed and granted again is ignored
         if (det_match && !i_flags[FL_DET]) begin
           o_row.short_field = ESN0_W'(i_det.offset);
+          o_row.uw_frac     = i_det.frac;
           o_row.freq        = i_det.coarse_freq;
           o_row.sbe         = i_row.sbe || i_det.sbe;
           o_row.dbe         = i_row.dbe || i_det.dbe;

@@ -189,6 +189,7 @@ module tnd_order_dispatch
     tr_load.head        = i_row.head;
     tr_load.tail        = i_row.tail;
     tr_load.offset      = i_row.short_field[OFFSET_W-1:0];
+    tr_load.frac        = i_row.uw_frac;
     tr_load.coarse_freq = i_row.freq;
     tr_load.snap        = i_row.snap;
     tr_load.kp_shift    = i_row.cfg.tr_kp_shift;

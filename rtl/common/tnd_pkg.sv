@@ -343,6 +343,7 @@ package tnd_pkg;
 
   // uw detection
   localparam int OFFSET_W = 6;
+  localparam int UW_FRAC_W = 8;
   localparam int FREQ_W = 16;
 
   typedef struct packed {
@@ -354,34 +355,36 @@ package tnd_pkg;
   } det_req_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic [JOB_W-1:0]           job;
-    logic [CARRIER_W-1:0]       carrier;
-    logic                       detected;
-    logic signed [OFFSET_W-1:0] offset;
-    logic signed [FREQ_W-1:0]   coarse_freq;
-    logic                       sbe;
-    logic                       dbe;
-    logic                       lost;
+    logic                        valid;
+    logic [JOB_W-1:0]            job;
+    logic [CARRIER_W-1:0]        carrier;
+    logic                        detected;
+    logic signed [OFFSET_W-1:0]  offset;
+    logic signed [UW_FRAC_W-1:0] frac;
+    logic signed [FREQ_W-1:0]    coarse_freq;
+    logic                        sbe;
+    logic                        dbe;
+    logic                        lost;
   } det_rsp_t;
 
   // timing recovery
   localparam int TOFF_W = 16;
 
   typedef struct packed {
-    logic                       valid;
-    logic [JOB_W-1:0]           job;
-    logic [CARRIER_W-1:0]       carrier;
-    mod_e                       modulation;
-    logic [CODE_W-1:0]          code;
-    logic [LEN_W-1:0]           n_symbols;
-    logic [PAGE_W-1:0]          head;
-    logic [PAGE_W-1:0]          tail;
-    logic signed [OFFSET_W-1:0] offset;
-    logic signed [FREQ_W-1:0]   coarse_freq;
-    fe_snap_t                   snap;
-    logic [3:0]                 kp_shift;
-    logic [3:0]                 ki_shift;
+    logic                        valid;
+    logic [JOB_W-1:0]            job;
+    logic [CARRIER_W-1:0]        carrier;
+    mod_e                        modulation;
+    logic [CODE_W-1:0]           code;
+    logic [LEN_W-1:0]            n_symbols;
+    logic [PAGE_W-1:0]           head;
+    logic [PAGE_W-1:0]           tail;
+    logic signed [OFFSET_W-1:0]  offset;
+    logic signed [UW_FRAC_W-1:0] frac;
+    logic signed [FREQ_W-1:0]    coarse_freq;
+    fe_snap_t                    snap;
+    logic [3:0]                  kp_shift;
+    logic [3:0]                  ki_shift;
   } tr_job_t;
 
   // ctrl: a page link read for the burst had an uncorrectable error

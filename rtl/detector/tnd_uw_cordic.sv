@@ -19,6 +19,8 @@ module tnd_uw_cordic
     input  logic signed [    ACC_W-1:0] i_re,
     input  logic signed [    ACC_W-1:0] i_im,
     input  logic        [      D_W-1:0] i_d,
+    input  logic signed [UW_FRAC_W-1:0] i_frac,
+    input  logic                        i_frac_busy,
     input  logic                        i_lost_valid,
     input  logic        [    JOB_W-1:0] i_lost_job,
     input  logic        [CARRIER_W-1:0] i_lost_carrier,
@@ -123,6 +125,7 @@ module tnd_uw_cordic
         // a window of zero samples meets any threshold, so it is rejected on its own
         det_nxt.detected    = (level >= limit_r) && !state_r.silent;
         det_nxt.offset      = OFFSET_W'(state_r.d) - OFFSET_W'(WINDOW_HALF);
+        det_nxt.frac        = i_frac;
         det_nxt.coarse_freq = state_nxt.z;
         det_nxt.sbe         = state_r.sbe;
         det_nxt.dbe         = state_r.dbe;
@@ -197,6 +200,9 @@ module tnd_uw_cordic
   a_lost_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                     i_lost_valid |-> (!state_r.busy && !i_start));
+  a_frac_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r.busy && (state_r.iter == CORDIC_ITER_W'(N_ITER - 1)) |-> !i_frac_busy);
   a_spill_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spill_taken |-> i_spill_valid);
 `endif

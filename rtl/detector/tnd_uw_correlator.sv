@@ -165,12 +165,14 @@ module tnd_uw_correlator
 
   // peak search
 
-  logic  search_run;
-  logic  search_busy;
-  logic  cordic_busy;
-  logic  back_start;
+  logic search_run;
+  logic search_busy;
+  logic cordic_busy;
+  logic back_start;
   meta_t meta;
   best_t best;
+  logic signed [UW_FRAC_W-1:0] frac;
+  logic frac_busy;
 
   tnd_uw_search u_search (
       .i_clk        (i_clk),
@@ -187,6 +189,8 @@ module tnd_uw_correlator
       .o_start      (back_start),
       .o_meta       (meta),
       .o_best       (best),
+      .o_frac       (frac),
+      .o_frac_busy  (frac_busy),
       .o_tmr_err    (tmr_err[2])
   );
 
@@ -204,6 +208,8 @@ module tnd_uw_correlator
       .i_re           (best.re),
       .i_im           (best.im),
       .i_d            (best.d),
+      .i_frac         (frac),
+      .i_frac_busy    (frac_busy),
       .i_lost_valid   (lost_take && !tag_dbe),
       .i_lost_job     (tag_out[CARRIER_W+:JOB_W]),
       .i_lost_carrier (tag_out[CARRIER_W-1:0]),
@@ -218,6 +224,10 @@ module tnd_uw_correlator
   );
 
   assign unit_busy = front_busy || search_busy || cordic_busy;
+
+  // the neighbours of the peak are used by the search alone
+  logic unused_ok;
+  assign unused_ok = ^{best.mag_lo, best.mag_hi, best.hi_wait};
 
   // protection events: every word read with an error counts, and a cycle that finds more
   // than one of a kind leaves the rest in a pending count, one a cycle

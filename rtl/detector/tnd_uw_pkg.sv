@@ -39,12 +39,30 @@ package tnd_uw_pkg;
     logic [ENERGY_W-1:0]  energy;
   } meta_t;
 
+  // the peak and the magnitudes of the offsets either side of it
   typedef struct packed {
     logic [MAG_W-1:0]        mag;
     logic signed [ACC_W-1:0] re;
     logic signed [ACC_W-1:0] im;
     logic [D_W-1:0]          d;
+    logic [MAG_W-1:0]        mag_lo;
+    logic [MAG_W-1:0]        mag_hi;
+    logic                    hi_wait;
   } best_t;
+
+  // parabola through the peak and its neighbours, one quotient bit a cycle
+  localparam int QUOT_W = UW_FRAC_W;
+  localparam int DIV_W = MAG_W + 3;
+  localparam int DIV_ITER_W = $clog2(QUOT_W + 1);
+
+  typedef struct packed {
+    logic                  busy;
+    logic [DIV_ITER_W-1:0] iter;
+    logic                  neg;
+    logic [DIV_W-1:0]      rem;
+    logic [DIV_W-1:0]      den;
+    logic [QUOT_W-1:0]     quot;
+  } div_t;
 
   typedef struct packed {
     logic       valid;
