@@ -28,6 +28,7 @@ int tnd_m_farrow(int a, int b, int c, int d, int mu);
 int tnd_m_gardner(int yi, int yq, int prev_i, int prev_q, int mid_i, int mid_q);
 int tnd_m_timing_bias(const int notch_state[2], const int notch_frac[2], const int64_t bias_table[256]);
 int tnd_m_timing_gain(const int notch_state[2], const int64_t bias_table[256]);
+int tnd_m_timing_delay(const int notch_state[2]);
 int tnd_m_timing_window(int n_symbols);
 void tnd_m_timing(const tnd_m_burst_t *burst, const int64_t bias_table[256], int8_t *sym_i, int8_t *sym_q,
                   int *timing_offset, int32_t *displacement);

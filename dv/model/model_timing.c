@@ -1,4 +1,5 @@
 #include "model_demod.h"
+#include "tr_delay_table.h"
 
 #define LOOP_DELAY 3
 
@@ -91,6 +92,18 @@ int tnd_m_timing_gain(const int notch_state[2], const int64_t bias_table[256]) {
   return gain > 511 ? 511 : gain;
 }
 
+/* uw peak delay of the engaged notches in 2^-11 symbol; bin 63 - b shares the entry of bin b */
+int tnd_m_timing_delay(const int notch_state[2]) {
+  int delay = 0;
+  for (int n = 0; n < 2; n++) {
+    int state = notch_state[n];
+    if (!((state >> 8) & 1)) continue;
+    int bin = state & 63;
+    delay += tr_peak_delay[32 * ((state >> 6) & 3) + (bin < 32 ? bin : 63 - bin)];
+  }
+  return delay;
+}
+
 /* m of the averaging window, W = 2^m symbols at the end of the burst */
 int tnd_m_timing_window(int n_symbols) {
   int e = 0;
@@ -110,10 +123,11 @@ void tnd_m_timing(const tnd_m_burst_t *burst, const int64_t bias_table[256], int
   loop_t loop = {burst->set.tr_kp_shift, burst->set.tr_ki_shift, tnd_m_timing_gain(burst->notch_state, bias_table), 0};
   int64_t v_hist[LOOP_DELAY] = {0, 0, 0};
 
-  /* first strobe on the notch bias, where the loop settles */
+  /* first strobe on the uw peak less the notches' peak delay, moved to the notch bias where the loop settles,
+     and kept within the correlator's offsets */
   int64_t start = (int64_t)(16 + burst->offset) * 4096;
-  int64_t p = start + 2 * tnd_m_sat(bias, -2048, 2047);
-  if (p < 0) p = 0;
+  int64_t p = start + 2 * tnd_m_sat(bias, -2048, 2047) + 16 * burst->frac - 4 * tnd_m_timing_delay(burst->notch_state);
+  p = tnd_m_sat(p, 0, 32 * 4096);
   int m = tnd_m_timing_window(burst->n_symbols);
   int first_averaged = burst->n_symbols - (1 << m);
   int64_t sum = 0;

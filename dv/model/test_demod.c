@@ -195,7 +195,8 @@ static void check_dd_loop(const tnd_m_burst_t *b, const expect_t *x, const int64
 
 /* notch bias: the quadratic of the notch's own entry at the middle of the cell of its 10-bit fraction, the sum of
    both notches divided by 4 with rounding, nothing from a released notch; the gain code of each engaged notch scales
-   the proportional path, and the first strobe sits at twice the bias */
+   the proportional path, and the first strobe sits at twice the bias, moved by the uw peak fraction less the peak
+   delay of the engaged notches and kept within the correlator's offsets */
 static int64_t bias_entry(int e, int l, int q, int g) {
   return (int64_t)g << 38 | (int64_t)(q & 0xFFF) << 26 | (int64_t)(l & 0x1FFF) << 13 | (int64_t)(e & 0x1FFF);
 }
@@ -212,6 +213,7 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   table[16] = 0x0925f1cf6005;
   table[64 * 3 + 16] = 0x013f1c2b7fff;
   with_notch = *b;
+  with_notch.frac = 0;
 
   /* E -2043, L 368, Q 1670 at f 1023: u 2047, s 2046, -2043 + floor((753296 + 3416820 + 1024) / 2048) = -7,
      B = floor(-5 / 4); gain code 35 */
@@ -223,8 +225,34 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   int gain = tnd_m_timing_gain(with_notch.notch_state, table);
   check(bias == -2, x->name, "bias of one notch, second released", bias, -2);
   check(gain == 67, x->name, "gain, second notch released", gain, 67);
+  int delay = tnd_m_timing_delay(with_notch.notch_state);
+  check(delay == 202, x->name, "peak delay of ksel 0 bin 15", delay, 202);
   tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
-  check(displacement[0] == -4, x->name, "first strobe at twice the bias", displacement[0], -4);
+  check(displacement[0] == -4 - 4 * 202, x->name, "first strobe at twice the bias less the delay", displacement[0],
+        -812);
+
+  /* fraction 127 of a sample adds 2032, -128 takes 2048 */
+  with_notch.frac = 127;
+  tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
+  check(displacement[0] == -812 + 2032, x->name, "first strobe after the peak fraction", displacement[0], 1220);
+  with_notch.frac = -128;
+  tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
+  check(displacement[0] == -812 - 2048, x->name, "first strobe before the peak fraction", displacement[0], -2860);
+
+  /* a start beyond either end of the offsets is held at the end */
+  int saved_offset = with_notch.offset;
+  with_notch.offset = -16;
+  tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
+  check(displacement[0] == 0, x->name, "start held at the first offset", displacement[0], 0);
+  with_notch.offset = 16;
+  with_notch.frac = 0;
+  with_notch.notch_state[0] = 0x100;
+  with_notch.notch_frac[0] = 0;
+  tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
+  check(displacement[0] == 0, x->name, "start held at the last offset", displacement[0], 0);
+  with_notch.offset = saved_offset;
+  with_notch.notch_state[0] = 0x100 | 15;
+  with_notch.notch_frac[0] = 1023;
 
   /* bin 16 at f 0 gives 7, ksel 3 bin 16 at f 512 gives 158, B = floor(167 / 4); (68 x 36) >> 5 = 76 */
   with_notch.notch_state[0] = 0x100 | 16;
@@ -243,7 +271,9 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   bias = tnd_m_timing_bias(with_notch.notch_state, with_notch.notch_frac, table);
   tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
   check(bias == -1535, x->name, "bias of the least entry", bias, -1535);
-  check(displacement[0] == -3070, x->name, "first strobe below the start", displacement[0], -3070);
+  delay = tnd_m_timing_delay(with_notch.notch_state);
+  check(delay == -141, x->name, "peak delay of ksel 1 bin 63, as bin 0", delay, -141);
+  check(displacement[0] == -3070 + 564, x->name, "first strobe below the start", displacement[0], -2506);
 
   /* greatest fields on both notches: 4095 + floor((8382465 + 4188162 + 1024) / 2048) = 10233 each, B = 5117 starts
      at 2 x 2047, and (287 x 287) >> 5 saturates at 511 */
@@ -257,7 +287,9 @@ static void check_bias(const tnd_m_burst_t *b, const expect_t *x) {
   tnd_m_timing(&with_notch, table, sym_i, sym_q, &offset, displacement);
   check(bias == 5117, x->name, "bias of the greatest entries", bias, 5117);
   check(gain == 511, x->name, "gain saturated", gain, 511);
-  check(displacement[0] == 4094, x->name, "start bias saturated", displacement[0], 4094);
+  delay = tnd_m_timing_delay(with_notch.notch_state);
+  check(delay == -60 - 16, x->name, "peak delay of two notches", delay, -76);
+  check(displacement[0] == 4094 + 304, x->name, "start bias saturated", displacement[0], 4398);
 
   /* f 0 has u 1 and s 0: 100 + floor((-2000 + 1024) / 2048) = 99, B = floor(101 / 4) */
   table[64 * 2 + 5] = bias_entry(100, -2000, 1000, 16);

@@ -1,4 +1,5 @@
 rtl/timing/tnd_tr_pkg.sv
+rtl/timing/tnd_tr_delay_pkg.sv
 rtl/timing/tnd_farrow.sv
 rtl/timing/tnd_gardner.sv
 rtl/timing/tnd_bias_table.sv

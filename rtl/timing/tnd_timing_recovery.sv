@@ -157,6 +157,7 @@ module tnd_timing_recovery
   logic        [     LANE_W-1:0] idle_lane;
   logic signed [ BIAS_SUM_W-1:0] bias_sum;
   logic        [LOOP_GAIN_W-1:0] gain;
+  logic signed [JOB_DELAY_W-1:0] delay;
   logic                          bias_dbe;
   prot_evt_t                     start_prot;
 
@@ -175,6 +176,7 @@ module tnd_timing_recovery
       .o_bias_valid    (bias_valid),
       .o_bias_sum      (bias_sum),
       .o_gain          (gain),
+      .o_delay         (delay),
       .o_bias_dbe      (bias_dbe),
       .i_tbus          (i_tbus),
       .o_tbus_rsp      (o_tbus_rsp),
@@ -257,6 +259,7 @@ module tnd_timing_recovery
         .i_job       (i_job),
         .i_bias_valid(bias_valid[l]),
         .i_bias_sum  (bias_sum),
+        .i_delay     (delay),
         .i_bias_dbe  (bias_dbe),
         .o_idle      (lane_idle[l]),
         .o_run       (lane_run[l]),

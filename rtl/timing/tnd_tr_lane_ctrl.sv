@@ -6,15 +6,16 @@ module tnd_tr_lane_ctrl
     input logic i_rst_n,
 
     // job start and bias
-    input  logic                         i_start,
+    input  logic                          i_start,
     /* verilator lint_off UNUSEDSIGNAL */
     // carrier, modulation, code and snapshot are used elsewhere in the unit
-    input  tr_job_t                      i_job,
+    input  tr_job_t                       i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         i_bias_valid,
-    input  logic signed [BIAS_SUM_W-1:0] i_bias_sum,
-    input  logic                         i_bias_dbe,
-    output logic                         o_idle,
+    input  logic                          i_bias_valid,
+    input  logic signed [ BIAS_SUM_W-1:0] i_bias_sum,
+    input  logic signed [JOB_DELAY_W-1:0] i_delay,
+    input  logic                          i_bias_dbe,
+    output logic                          o_idle,
 
     // symbol issue
     output logic                o_run,
@@ -87,46 +88,47 @@ module tnd_tr_lane_ctrl
   } lane_state_e;
 
   typedef struct packed {
-    lane_state_e                state;
-    logic [JOB_W-1:0]           job;
-    logic [LEN_W-1:0]           n_symbols;
-    logic [SAMPLE_W-1:0]        ent_limit;
-    logic signed [OFFSET_W-1:0] offset;
-    logic signed [BASE_W-1:0]   base;
-    logic [LEN_W-1:0]           k;
-    logic [POS_W-1:0]           pos;
-    logic signed [V_W-1:0]      v;
-    logic signed [INTEG_W-1:0]  integ;
-    logic signed [DRIFT_W-1:0]  drift;
-    logic signed [ACC_W-1:0]    acc;
-    logic [AVG_SHIFT_W-1:0]     avg_shift;
-    logic [LEN_W-1:0]           win_start;
-    entry_t                     prev;
-    logic                       sym_ok;
-    logic [WIDX_W-1:0]          wbase;
-    logic [WIDX_W-1:0]          wreq;
-    logic [1:0]                 wvalid;
-    logic [1:0]                 wpend;
-    logic [2:0][PAGE_W-1:0]     pq;
-    logic [1:0]                 pq_n;
-    logic [PIDX_W-1:0]          page_base;
-    logic                       link_pend;
-    logic                       free_pend;
-    logic [PAGE_W-1:0]          free_page;
-    logic [PAGE_W-1:0]          free_tail;
-    logic [PAGE_W-1:0]          link_page;
-    logic [PAGE_W-1:0]          chain_tail;
-    logic [OWORD_W-1:0]         out_word;
-    logic [PIDX_W-1:0]          alloc_idx;
-    logic [1:0][PAGE_W-1:0]     opg;
-    logic [1:0]                 opg_valid;
-    logic [PAGE_W-1:0]          out_head;
-    logic [PAGE_W-1:0]          out_tail;
-    logic [2:0]                 in_fifo;
-    logic                       tail_done;
-    logic                       sbe;
-    logic                       dbe;
-    logic                       link_dbe;
+    lane_state_e                 state;
+    logic [JOB_W-1:0]            job;
+    logic [LEN_W-1:0]            n_symbols;
+    logic [SAMPLE_W-1:0]         ent_limit;
+    logic signed [OFFSET_W-1:0]  offset;
+    logic signed [UW_FRAC_W-1:0] frac;
+    logic signed [BASE_W-1:0]    base;
+    logic [LEN_W-1:0]            k;
+    logic [POS_W-1:0]            pos;
+    logic signed [V_W-1:0]       v;
+    logic signed [INTEG_W-1:0]   integ;
+    logic signed [DRIFT_W-1:0]   drift;
+    logic signed [ACC_W-1:0]     acc;
+    logic [AVG_SHIFT_W-1:0]      avg_shift;
+    logic [LEN_W-1:0]            win_start;
+    entry_t                      prev;
+    logic                        sym_ok;
+    logic [WIDX_W-1:0]           wbase;
+    logic [WIDX_W-1:0]           wreq;
+    logic [1:0]                  wvalid;
+    logic [1:0]                  wpend;
+    logic [2:0][PAGE_W-1:0]      pq;
+    logic [1:0]                  pq_n;
+    logic [PIDX_W-1:0]           page_base;
+    logic                        link_pend;
+    logic                        free_pend;
+    logic [PAGE_W-1:0]           free_page;
+    logic [PAGE_W-1:0]           free_tail;
+    logic [PAGE_W-1:0]           link_page;
+    logic [PAGE_W-1:0]           chain_tail;
+    logic [OWORD_W-1:0]          out_word;
+    logic [PIDX_W-1:0]           alloc_idx;
+    logic [1:0][PAGE_W-1:0]      opg;
+    logic [1:0]                  opg_valid;
+    logic [PAGE_W-1:0]           out_head;
+    logic [PAGE_W-1:0]           out_tail;
+    logic [2:0]                  in_fifo;
+    logic                        tail_done;
+    logic                        sbe;
+    logic                        dbe;
+    logic                        link_dbe;
   } lane_t;
 
   lane_t lane_nxt, lane_r;
@@ -275,15 +277,18 @@ module tnd_tr_lane_ctrl
 
   assign start_sample = (OFFSET_W + 2)'(WINDOW_HALF) + (OFFSET_W + 2)'(i_job.offset);
 
-  // the first strobe goes where the notched S-curve has its zero, twice the job bias in samples
+  // the first strobe goes to the uw peak, less the peak delay of the notches, plus twice the job
+  // bias where the notched S-curve has its zero, all in 2^-12 sample
   always_comb begin
     if (i_bias_sum > BIAS_SUM_W'(2 ** (START_BIAS_W - 1) - 1))
       bias_start = START_BIAS_W'(2 ** (START_BIAS_W - 1) - 1);
     else if (i_bias_sum < -BIAS_SUM_W'(2 ** (START_BIAS_W - 1)))
       bias_start = START_BIAS_W'(-(2 ** (START_BIAS_W - 1)));
     else bias_start = START_BIAS_W'(i_bias_sum);
-    first_pos = DRIFT_W'(lane_r.pos) + (DRIFT_W'(bias_start) <<< 1);
+    first_pos = DRIFT_W'(lane_r.pos) + (DRIFT_W'(bias_start) <<< 1)
+              + (DRIFT_W'(lane_r.frac) <<< UW_FRAC_SHIFT) - (DRIFT_W'(i_delay) <<< DELAY_SHIFT);
     if (first_pos < 0) first_pos = '0;
+    if (first_pos > DRIFT_W'(START_MAX)) first_pos = DRIFT_W'(START_MAX);
   end
 
   // next state
@@ -403,6 +408,7 @@ module tnd_tr_lane_ctrl
       lane_nxt.n_symbols  = i_job.n_symbols;
       lane_nxt.ent_limit  = (SAMPLE_W'(i_job.n_symbols) << 1) + SAMPLE_W'(2 * WINDOW_HALF);
       lane_nxt.offset     = i_job.offset;
+      lane_nxt.frac       = i_job.frac;
       lane_nxt.pos        = POS_W'(start_sample) << FRAC_W;
       lane_nxt.pq[0]      = i_job.head;
       lane_nxt.chain_tail = i_job.tail;

@@ -34,6 +34,13 @@ package tnd_tr_pkg;
   // first strobe moved by twice the job bias, the bias clamped to half a symbol
   localparam int START_BIAS_W = FRAC_W;
 
+  // first strobe also moved by the uw peak fraction (2^-8 sample) less the peak delay of the
+  // notches (2^-11 symbol), and kept within the 33 offsets of the correlator
+  localparam int JOB_DELAY_W = 11;
+  localparam int UW_FRAC_SHIFT = FRAC_W - UW_FRAC_W;
+  localparam int DELAY_SHIFT = 2;
+  localparam int START_MAX = 2 * WINDOW_HALF << FRAC_W;
+
   // timing offset, averaged over a power-of-two window at the end of the burst
   localparam int DRIFT_W = POS_W + 1;
   localparam int DRIFT_CLAMP_W = 18;

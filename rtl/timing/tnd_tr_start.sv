@@ -1,6 +1,7 @@
 module tnd_tr_start
   import tnd_pkg::*;
   import tnd_tr_pkg::*;
+  import tnd_tr_delay_pkg::*;
 #(
     parameter int LANES  = N_TR_LANES,
     parameter int LANE_W = $clog2(LANES)
@@ -28,6 +29,7 @@ module tnd_tr_start
     output logic        [      LANES-1:0] o_bias_valid,
     output logic signed [ BIAS_SUM_W-1:0] o_bias_sum,
     output logic        [LOOP_GAIN_W-1:0] o_gain,
+    output logic signed [JOB_DELAY_W-1:0] o_delay,
     output logic                          o_bias_dbe,
 
     // table bus
@@ -151,6 +153,26 @@ module tnd_tr_start
     if (start_r.s[4]) notch_bias0_r <= start_r.notch[0].engaged ? notch_bias : '0;
   end
 
+  // uw peak delay of each engaged notch, notch 0 in the cycle after the take and notch 1 in the
+  // next; the table holds bins 0 to 31, and bin 63 - b has the delay of bin b
+  logic                          delay_sel;
+  logic        [NOTCH_BIN_W-1:0] delay_bin;
+  logic        [NOTCH_BIN_W-2:0] delay_fold;
+  logic signed [    DELAY_W-1:0] delay_entry;
+  logic signed [    DELAY_W-1:0] delay0_r;
+  logic signed [JOB_DELAY_W-1:0] delay_r;
+
+  assign delay_sel = start_r.s[2];
+  assign delay_bin = start_r.notch[delay_sel].bin;
+  assign delay_fold = delay_bin[NOTCH_BIN_W-1] ? ~delay_bin[NOTCH_BIN_W-2:0] : delay_bin[NOTCH_BIN_W-2:0];
+  assign delay_entry = start_r.notch[delay_sel].engaged
+                     ? PEAK_DELAY[{start_r.notch[delay_sel].ksel, delay_fold}] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (start_r.s[1]) delay0_r <= delay_entry;
+    if (start_r.s[2]) delay_r <= JOB_DELAY_W'(delay0_r) + JOB_DELAY_W'(delay_entry);
+  end
+
   // job bias in 2^-12 symbol, rounded; gain clamped to its field
   always_ff @(posedge i_clk) begin
     if (start_r.s[2]) begin
@@ -166,6 +188,7 @@ module tnd_tr_start
   assign o_bias_valid = start_r.s[START_CYCLES] ? (LANES'(1) << start_r.lane) : '0;
   assign o_bias_sum   = bias_sum_r;
   assign o_gain       = gain_r;
+  assign o_delay      = delay_r;
   assign o_bias_dbe   = start_r.dbe;
 
   prot_evt_t table_prot;
