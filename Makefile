@@ -34,7 +34,7 @@ COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
 .PHONY: all lint elab mults test test-seconds build-top regs model clean synth synth-glue synth-assemble sta fer \
-        notch-response bias-table esn0-sweep esn0-top timing-loop sweep-timing chirp-float mutants coverage \
+        notch-response bias-table delay-table esn0-sweep esn0-top timing-loop sweep-timing sweep-timing-model chirp-float mutants coverage \
         coverage-check formal pnr
 
 all: lint elab test
@@ -195,10 +195,24 @@ chirp-float:
 	cd dv/py && python3 chirp_float.py --notch ideal lms --amplitude $(CHIRP_AMPLITUDES)
 
 # timing-bias sweep over the notch frequency at the top level, outside CI; SWEEP_POINTS picks
-# frequencies from 0 to 0.5 cycle per sample, each run on both sides of centre
+# frequencies from 0 to 0.5 cycle per sample, each run on both sides of centre, SWEEP_KSEL the
+# contraction factors and SWEEP_LENGTH the burst lengths (530 or 2240 symbols)
 SWEEP_POINTS ?=
+SWEEP_KSEL   ?= 0
+SWEEP_LENGTH ?= 530
 sweep-timing: build-top
-	@python3 scripts/sweep_timing.py --build $(BUILD) --jobs $(JOBS) $(SWEEP_POINTS)
+	@python3 scripts/sweep_timing.py --build $(BUILD) --jobs $(JOBS) --ksel $(SWEEP_KSEL) \
+	  --length $(SWEEP_LENGTH) -- $(SWEEP_POINTS)
+
+# the same sweep on the C model's case runner
+sweep-timing-model:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/model_run
+	@python3 scripts/sweep_timing.py --model --build $(BUILD) --jobs $(JOBS) --ksel $(SWEEP_KSEL) \
+	  --length $(SWEEP_LENGTH) -- $(SWEEP_POINTS)
+
+# uw peak delay table of timing recovery, written to the RTL package and the C model header
+delay-table:
+	cd dv/py && python3 delay_table.py
 
 # planted faults, each against its own test in one copy of the tree that carries them all;
 # MUTANT_UNITS picks the units whose rows run (default every unit)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Timing-bias sweep of the top testbench over the notch frequency."""
+"""Timing-bias sweep over the notch frequency, on the top testbench or on the C model's case runner."""
 
 import argparse
 import os
@@ -21,12 +21,70 @@ def field(freq):
     return "%s%03d" % ("m" if freq < 0 else "p", round(abs(freq) * 1000))
 
 
-def test_names(points):
+def test_names(points, ksel=0, long=False):
     # both sides of centre share a run, 13 carriers each
+    prefix = "timing_point_" + ("k%d_" % ksel if ksel else "") + ("long_" if long else "")
     names = []
     for f in points:
-        names.append("timing_point_" + (field(0.0) if f == 0 else field(-f) + "_" + field(f)))
+        names.append(prefix + (field(0.0) if f == 0 else field(-f) + "_" + field(f)))
     return names
+
+
+def setting(name):
+    """ksel and burst length of a point's run"""
+    fields = name.split("_")[2:]
+    ksel = int(fields[0][1]) if fields[0][0] == "k" else 0
+    return ksel, 2240 if "long" in fields else 530
+
+
+def run_model(name, build, logs):
+    """Writes the case, runs the C model's case runner on it and prints the points as the testbench does."""
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    cases = os.path.abspath(os.path.join(build, "top", "cases"))
+    log = os.path.join(logs, name + ".log")
+    with open(log, "w") as out:
+        if not os.path.isfile(os.path.join(cases, name, "expect.txt")):
+            rc = subprocess.call([sys.executable, "terminal.py", "--out", cases, name], cwd=os.path.join(root, "dv", "py"),
+                                 stdout=out, stderr=subprocess.STDOUT)
+            if rc:
+                return name, rc, log
+        result = subprocess.run([os.path.join(build, "model", "model_run"), "-b",
+                                 os.path.join(root, "dv", "tests", "cases", "bias_table.hex"), "-t", "3", "13", "-c",
+                                 os.path.join(cases, name)], capture_output=True, text=True)
+        out.write(result.stdout)
+        out.write(result.stderr)
+        out.write(model_points(name, os.path.join(cases, name), result.stdout))
+    return name, 0, log
+
+
+def model_points(name, case, text):
+    """Point lines from the records' timing offsets against the true delays of expect.txt."""
+    timing = {}
+    for line in text.splitlines():
+        m = re.match(r"^carrier\s+\d+ bank \d+ plan\s+(\d+) .* status (\w+) .* timing (-?\d+) ", line)
+        if m:
+            timing[int(m.group(1))] = (m.group(2), int(m.group(3)))
+    with open(os.path.join(case, "expect.txt")) as f:
+        expect = [[int(v) for v in line.split()] for line in f]
+    fields = name[len("timing_point_"):].split("_")
+    freqs = [(-1 if x[0] == "m" else 1) * int(x[1:]) / 1000 for x in fields if len(x) == 4 and x[0] in "mp"]
+    lines = []
+    for g, freq in enumerate(freqs):
+        errs, crc = [], 0
+        for k, e in enumerate(expect):
+            if e[5] != g or k not in timing or timing[k][0] not in ("decoded", "crc_fail"):
+                continue
+            errs.append((timing[k][1] - e[4]) / 4096.0)
+            crc += timing[k][0] == "crc_fail"
+        n = len(errs)
+        mean = sum(errs) / n if n else float("nan")
+        sd = (sum((x - mean) ** 2 for x in errs) / (n - 1)) ** 0.5 if n > 1 else float("nan")
+        se = sd / n ** 0.5 if n > 1 else float("nan")
+        met = n >= 100 and abs(mean) < 0.01 and se < 0.01 / 3
+        slips = sum(abs(x) >= 0.5 for x in errs)
+        lines.append("  timing point %.3f bursts %d mean %.5f se %.5f sd %.5f slips %d crc %d %s\n"
+                     % (freq, n, mean, se, sd, slips, crc, "met" if met else "miss"))
+    return "".join(lines)
 
 
 def run(name, build, logs):
@@ -41,16 +99,22 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default="build")
     ap.add_argument("--jobs", type=int, default=2)
+    ap.add_argument("--model", action="store_true", help="the C model's case runner instead of the testbench")
+    ap.add_argument("--ksel", type=int, nargs="*", default=[0], help="contraction factors, 0 to 3")
+    ap.add_argument("--length", type=int, nargs="*", default=[530], help="burst lengths, 530 or 2240 symbols")
     ap.add_argument("points", nargs="*", type=float, help="notch frequencies from 0 to 0.5 cycle per sample")
     args = ap.parse_args()
     points = args.points or DEFAULT_POINTS
-    logs = os.path.join(args.build, "logs", "sweep")
+    logs = os.path.join(args.build, "logs", "sweep-model" if args.model else "sweep")
     os.makedirs(logs, exist_ok=True)
+    names = [n for k in args.ksel for length in args.length for n in test_names(points, k, length > 530)]
+    runner = run_model if args.model else run
 
     rows = {}
     failed = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, rc, log in pool.map(lambda n: run(n, args.build, logs), test_names(points)):
+        for name, rc, log in pool.map(lambda n: runner(n, args.build, logs), names):
+            ksel, length = setting(name)
             found = 0
             with open(log) as f:
                 text = f.read()
@@ -58,13 +122,14 @@ def main():
                 m = LINE.match(line)
                 if m:
                     freq = float(m.group(1))
-                    if freq in rows:
+                    key = (ksel, length, freq)
+                    if key in rows:
                         failed.append("%s: point %.3f printed twice" % (name, freq))
-                    rows[freq] = m.groups()[1:]
+                    rows[key] = m.groups()[1:]
                     found += 1
                 elif "timing point" in line:
                     failed.append("%s: unparsed line '%s' in %s" % (name, line.strip(), log))
-            expected = 1 if name.count("_") == 2 else 2
+            expected = 1 if name.endswith(field(0.0)) else 2
             # a run that crashed or printed fewer points than it holds fails the sweep
             if found != expected:
                 failed.append("%s: %d of %d points in %s" % (name, found, expected, log))
@@ -75,20 +140,23 @@ def main():
             elif "watchdog" in text or (rc != 0 and not re.search(r"^FAIL ", text, re.M)):
                 failed.append("%s: exit %d without a test verdict, see %s" % (name, rc, log))
 
-    for f in points:
-        for side in ([f] if f == 0 else [-f, f]):
-            if not any(abs(side - freq) < 5e-4 for freq in rows):
-                failed.append("point %.3f did not run" % side)
-    for freq, row in rows.items():
+    for name in names:
+        ksel, length = setting(name)
+        for f in points:
+            for side in ([f] if f == 0 else [-f, f]):
+                if not any(abs(side - freq) < 5e-4 and (k, n) == (ksel, length) for k, n, freq in rows):
+                    failed.append("point %.3f ksel %d length %d did not run" % (side, ksel, length))
+    for (ksel, length, freq), row in rows.items():
         if int(row[0]) < 100:
-            failed.append("point %.3f: %s bursts, 100 needed" % (freq, row[0]))
+            failed.append("point %.3f ksel %d length %d: %s bursts, 100 needed" % (freq, ksel, length, row[0]))
 
-    print("%8s %7s %9s %8s %8s %6s %4s  %s" % ("notch", "bursts", "mean", "se", "sd", "slips", "crc", "result"))
+    print("%4s %6s %8s %7s %9s %8s %8s %6s %4s  %s" % ("ksel", "length", "notch", "bursts", "mean", "se", "sd", "slips",
+                                                       "crc", "result"))
     misses = 0
-    for freq in sorted(rows):
-        n, mean, se, sd, slips, crc, verdict = rows[freq]
+    for key in sorted(rows):
+        n, mean, se, sd, slips, crc, verdict = rows[key]
         misses += verdict != "met"
-        print("%8.3f %7s %9s %8s %8s %6s %4s  %s" % (freq, n, mean, se, sd, slips, crc, verdict))
+        print("%4d %6d %8.3f %7s %9s %8s %8s %6s %4s  %s" % (key + (n, mean, se, sd, slips, crc, verdict)))
     print("mean and se in symbols; a point is met when |mean| < 0.01 and se < 0.01 / 3 over at least 100 bursts")
     for line in failed:
         print("FAIL", line)

@@ -11,7 +11,7 @@ import zlib
 
 import numpy as np
 
-from burst import Burst, BurstFormat, check_against_galois
+from burst import CODE_LONG, CODE_SHORT, Burst, BurstFormat, check_against_galois, n_symbols_for
 
 SPS = 2
 ROLLOFF = 0.25
@@ -424,20 +424,25 @@ def throughput_spec():
     return {"tdm": tdm, "carriers": carriers}
 
 
-def bias_spec(freqs, seed):
-    """CW 30 dB above the burst at each frequency on 13 carriers, eight QPSK bursts each at 10 dB Es/N0."""
+def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8):
+    """CW 30 dB above the burst at each frequency on 13 carriers, QPSK bursts at 10 dB Es/N0.
+
+    Code 4 gives bursts of 530 symbols, code 0 of 2,240 (the longest QPSK burst of the code table)."""
     rng = np.random.default_rng(seed)
+    long_code, rows, cols = BurstFormat().codes[code]
+    length = 2 * n_symbols_for(0, (CODE_LONG if long_code else CODE_SHORT).N, rows, cols)[0]
+    spacing = length + 100
     carriers = []
     for g, f in enumerate(freqs):
         for j in range(13):
             c = 13 * g + j
-            carriers.append({"carrier": c, "samples": 12400, "esn0": 10.0, "amplitude": 40.0,
-                             "cw": (1265.0, f), "ccfg": NOTCH_CCFG,
-                             "bursts": [{"start": 2600 + 1160 * k, "mod": 0, "code": 4, "uw": (c + k) % 4,
+            carriers.append({"carrier": c, "samples": 2600 + spacing * n_bursts + 520, "esn0": 10.0,
+                             "amplitude": 40.0, "cw": (1265.0, f), "ccfg": (1, ksel) + NOTCH_CCFG[2:],
+                             "bursts": [{"start": 2600 + spacing * k, "mod": 0, "code": code, "uw": (c + k) % 4,
                                          "amplitude": 40.0, "delay": float(rng.uniform(-0.5, 0.5)),
                                          "expect": {"engaged": 1, "bin": int(round(f * 64)) % 64,
                                                     "status": 0b0011, "step": -1, "group": g}}
-                                        for k in range(8)]})
+                                        for k in range(n_bursts)]})
     return {"carriers": carriers}
 
 
@@ -520,6 +525,17 @@ CASES["notch_chirp_weak"] = (33, {"carriers": [
      "bursts": [notch_burst(2436 + 2000 * k, {"status": 0b0001, "step": -1}, k) for k in range(2)]}
     for c in (9, 26)]})
 
+# bursts 8 symbols early or late, so the UW peak lies at the first or the last of the 33 offsets or next to
+# it, under a notch whose peak delay and bias move the start towards that end; shifts are per carrier
+CASES["uw_edge_offsets"] = (35, {"carriers": [
+    {"carrier": c, "samples": 5440, "esn0": 20.0, "amplitude": 40.0, "cw": (1265.0, f), "ccfg": NOTCH_CCFG,
+     "bursts": [{"start": 2600 + 1160 * k, "mod": 0, "code": 4, "uw": (c + k) % 4, "amplitude": 40.0,
+                 "shift": shift, "delay": delay,
+                 "expect": {"engaged": 1, "bin": int(round(f * 64)) % 64, "status": 0b0001, "step": -1}}
+                for k, delay in enumerate(delays)]}
+    for c, f, shift, delays in ((6, 0.24, -8, (-0.2, 0.2)), (19, -0.24, -8, (0.2, -0.2)),
+                                (9, 0.0, 8, (0.2, -0.2)), (24, 0.0, 8, (-0.2, 0.2)))]})
+
 ESN0_CONFIGS = ((0, 4), (1, 4), (2, 1), (2, 4))
 # notches off, agc target 32; the first capture of a carrier opens with agc_init_gain, and 117 (not the
 # default 90, which suits rms 400) puts these rms 40 bursts at the target
@@ -539,9 +555,23 @@ POINT_PREFIX = "timing_point_"
 
 
 def point_case(name):
-    """Case of a timing sweep point, timing_point_m240_p240 for notches at -0.24 and +0.24 cycle per sample."""
+    """Case of a timing sweep point: timing_point_m240_p240 for notches at -0.24 and +0.24 cycle per sample.
+
+    Fields before the frequencies: k1 to k3 set the contraction ksel (0 without), long gives bursts of 2,240
+    symbols instead of 530, and b1 to b7 the bursts a carrier instead of 8 (timing_point_k2_long_b2_m250_p250)."""
     fields = name[len(POINT_PREFIX):].split("_")
-    if not name.startswith(POINT_PREFIX) or not 1 <= len(fields) <= 2:
+    if not name.startswith(POINT_PREFIX):
+        raise KeyError(name)
+    ksel, code = 0, 4
+    if fields and len(fields[0]) == 2 and fields[0][0] == "k" and fields[0][1] in "123":
+        ksel = int(fields.pop(0)[1])
+    if fields and fields[0] == "long":
+        code = 0
+        fields.pop(0)
+    n_bursts = 8
+    if fields and len(fields[0]) == 2 and fields[0][0] == "b" and fields[0][1] in "1234567":
+        n_bursts = int(fields.pop(0)[1])
+    if not 1 <= len(fields) <= 2:
         raise KeyError(name)
     freqs = []
     for field in fields:
@@ -549,7 +579,7 @@ def point_case(name):
             raise KeyError(name)
         freqs.append((-1 if field[0] == "m" else 1) * int(field[1:]) / 1000)
     seed = zlib.crc32(name.encode()) & 0xffff
-    return seed, bias_spec(tuple(freqs), seed)
+    return seed, bias_spec(tuple(freqs), seed, ksel, code, n_bursts)
 
 
 def case(name):

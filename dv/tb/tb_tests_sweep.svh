@@ -1,4 +1,6 @@
-  // timing_point_<s><fff>[_<s><fff>]: a notch at each frequency, s is m or p, fff in 1/1000 cycle per sample
+  // timing_point_[k<n>_][long_][b<n>_]<s><fff>[_<s><fff>]: a notch at each frequency, s is m or p, fff in
+  // 1/1000 cycle per sample; k1 to k3 set the contraction, long the 2,240-symbol bursts and b1 to b7 the
+  // bursts a carrier (8 without it), all taken from the case
   localparam string SWEEP_PREFIX = "timing_point_";
 
   function automatic bit sweep_frequencies(input string name, output real freqs[$]);
@@ -9,6 +11,13 @@
     if (name.len() <= SWEEP_PREFIX.len() || name.substr(0, SWEEP_PREFIX.len() - 1) != SWEEP_PREFIX)
       return 1'b0;
     pos = SWEEP_PREFIX.len();
+    if (pos + 2 < name.len() && name[pos] == "k" && name[pos+1] >= "1" && name[pos+1] <= "3"
+        && name[pos+2] == "_")
+      pos += 3;
+    if (pos + 4 < name.len() && name.substr(pos, pos + 4) == "long_") pos += 5;
+    if (pos + 2 < name.len() && name[pos] == "b" && name[pos+1] >= "1" && name[pos+1] <= "7"
+        && name[pos+2] == "_")
+      pos += 3;
     while (pos + 3 < name.len()) begin
       digits = name.substr(pos + 1, pos + 3);
       if (name[pos] != "m" && name[pos] != "p") return 1'b0;
