@@ -334,6 +334,16 @@
     end
   end
 
+  // bursts whose UW peak lies at either end of the correlator's offsets, against the C model
+  initial begin
+    wait (test_started);
+    if (test_name == "uw_edge_offsets") begin
+      test_claimed = 1'b1;
+      perf_traffic("uw_edge_offsets", 100, 600_000, 1'b1);
+      test_done = 1'b1;
+    end
+  end
+
   initial begin
     wait (test_started);
     if (test_name == "notch_center") begin
