@@ -193,3 +193,35 @@ Second review
        cycle after the scrubber's read of it, with a single-bit error planted
        there, and checks that the capture write stays. ``make
        unit-burst_buffer`` drives the scrub client slot directly.
+
+Review of the fractional timing start
+-------------------------------------
+
+A later reading of the start of timing recovery from the UW peak fraction
+(``doc/units/timing.rst``, Position and window) and of a second pair of loop
+shifts for the averaging window added case R16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R16
+     - A UW peak at the first or last of the 33 correlator offsets has one
+       neighbour, so a parabola through it would give a fraction about 0.22
+       symbol wrong and could place the first strobe outside the capture
+       window. Loop shifts changed at a fixed symbol count could freeze a
+       loop still pulling in into the averaged offset.
+     - medium
+     - The fraction is 0 at offsets 0 and 32, and the first strobe is held
+       within the offsets after the peak delay and bias are applied. The
+       second pair of shifts was weighed from the start of the averaging
+       window and not built, because it raised the standard error.
+     - ``make top-uw_edge_offsets`` (bursts 8 symbols early and late under
+       notches at +-0.24 and at centre, peaks on and next to both ends,
+       every record and unit boundary against the C model), ``make
+       sweep-timing-model`` and ``make sweep-timing``.

@@ -326,8 +326,8 @@ shift in use is at least 2 ``CR_KP_SHIFT`` + 1 (no integral term when that is
 above 15), so the loop is stable for every value.
 
 ``TR_KP_SHIFT`` and ``TR_KI_SHIFT`` reset to 3 and 13. At an ``agc_target`` of
-32 these hold QPSK, 8PSK and 16APSK bursts in lock and pull in the detector's
-half-sample offset well before the second half of a burst, where the timing
+32 these hold QPSK, 8PSK and 16APSK bursts in lock and pull in what remains
+of the start error well before the second half of a burst, where the timing
 offset is averaged (doc/units/timing.rst). With ``TR_KI_SHIFT`` 11 the loop
 is underdamped and the averaged offset spreads further. Zero in either field
 is the largest gain, not an off setting.
@@ -513,15 +513,24 @@ The Gardner detector of timing recovery takes its error from the two edges of
 the signal band (+-0.25 cycle per sample). A ``ksel`` 0 notch within 0.03
 cycle per sample of an edge removes much of it, and the slope of the
 detector's S-curve falls to a fifth of the clean one at equal signal power.
-Timing recovery starts the loop at the tabulated bias and raises its
-proportional gain by the table's gain code, the square root of the lost slope,
-but the detector noise does not fall with the slope. Next to the edge the
-timing offset of a burst then spreads by 0.04 to 0.09 symbol rms at 10 dB
-Es/N0 with a CW interferer 30 dB above the burst, against the 0.034 symbol a
-standard error of a third of the target over 104 bursts allows, and the mean
-keeps part of the UW detector's start offset and the adaptive notch's
-departure from the S-curve theory (``doc/units/timing.rst``, Loop filter).
-The target still applies, and the miss is listed in ``doc/known_issues.rst``.
+Timing recovery starts the loop from the UW peak less the notch's peak delay,
+at the tabulated bias, and raises its proportional gain by the table's gain
+code, but the detector noise does not fall with the slope, and the loop
+settles up to 0.035 symbol from the tabulated bias there
+(``doc/units/timing.rst``, Loop filter).
+
+With a CW interferer 30 dB above the burst at 10 dB Es/N0, the reported
+timing offset meets the target (mean under 1 % of a symbol, standard error
+under a third of it over 104 bursts) for a ``ksel`` 0 notch whose zero lies
+within +-0.21 cycle per sample of the carrier centre, or at +-0.29, +-0.30,
+-0.31 and +0.40, for 530-symbol bursts (the points measured). It is missed at
+all but one or two of the points measured from 0.22 to 0.28 cycle per sample
+on either side with ``ksel`` 0, 1 or 2, and at every such point with
+``ksel`` 3, where the narrow notch leaves enough of the interferer that
+most bursts fail their CRC. Bursts of 2,240 symbols with ``ksel`` 0 meet it
+at +-0.1 cycle per sample and miss it from 0.22 to 0.26 on both sides. Other
+settings have not been measured. The target still applies, and the misses are listed in
+``doc/known_issues.rst``.
 
 Protection
 ----------

@@ -824,60 +824,46 @@ Timing-bias sweep
 
 ``make sweep-timing`` runs the timing_point tests over the notch frequency
 outside CI, both signs of a frequency in one run, and prints one row per
-frequency with the result of the target check of timing_bias_a. The default
-points are 0, 0.05, 0.1, 0.15, 0.2, 0.22 to 0.28 in steps of 0.01, 0.3, 0.35 and 0.4
-cycle per sample on both sides of the centre, and ``SWEEP_POINTS`` picks others.
-The sweep fails when a requested point has no row, when a row has fewer than
-100 bursts, when a line that names a timing point cannot be parsed, or when a
-run ends with an error other than the mean and standard error checks of its
-points (a crash, a watchdog, a model mismatch). The logs are kept in
-``build/logs/sweep``.
+contraction, burst length and frequency with the result of the target check
+of timing_bias_a. The default points are 0, 0.05, 0.1, 0.15, 0.2, 0.22 to
+0.28 in steps of 0.01, 0.3, 0.35 and 0.4 cycle per sample on both sides of
+the centre, and ``SWEEP_POINTS`` picks others. ``SWEEP_KSEL`` picks the
+contraction factors (0 by default) and ``SWEEP_LENGTH`` the burst lengths,
+530 (code 4, the default) or 2240 symbols (code 0, the longest QPSK burst of
+the code table, whose averaging window of 1,024 symbols is that of a
+2,560-symbol burst). ``make sweep-timing-model`` runs the same cases through
+the C model's case runner (``build/model/model_run -c`` with the bias table
+and loop shifts 3 and 13) instead of the testbench, which takes about a
+second a case once the case is written. The sweep fails when a requested
+point has no row, when a row has fewer than 100 bursts, when a line that
+names a timing point cannot be parsed, or when a run ends with an error
+other than the mean and standard error checks of its points (a crash, a
+watchdog, a model mismatch). The logs are kept in ``build/logs/sweep`` and
+``build/logs/sweep-model``.
 
-The table below was measured with ``make sweep-timing`` on the testbench built
-from commit a95b1a0, in two runs (``SWEEP_POINTS`` of 0.21 to 0.29 in steps
-of 0.01, then the default points outside that range). Notch is the CW and
-notch frequency in cycle per sample, mean, standard error (SE) and spread are
-the reported less the true timing offset in symbols, and CRC counts the
-bursts of the point that failed their CRC. The model and the RTL agreed on
-every header of every run.
+The table below gives the band-edge points of ``make sweep-timing-model`` at
+commit a4e37b9, 104 bursts a point with a CW 30 dB above the burst at 10 dB
+Es/N0, 0.22 to 0.28 cycle per sample on both sides (fourteen points a row).
+Mean and standard error (SE) are of the reported less the true timing offset
+in symbols. A point meets the target when the mean is under 0.01 and the SE
+under 0.0033.
 
-=======  ======  =========  =======  =======  =====  ===  ======
-Notch    Bursts  Mean       SE       Spread   Slips  CRC  Target
-=======  ======  =========  =======  =======  =====  ===  ======
--0.40    104     +0.0043    0.0022   0.0223   0      0    met
--0.35    104     +0.0024    0.0024   0.0247   0      0    met
--0.30    104     +0.0078    0.0026   0.0264   0      0    met
--0.29    104     +0.0060    0.0031   0.0318   0      0    met
--0.28    104     +0.0034    0.0037   0.0374   0      1    miss
--0.27    104     +0.0144    0.0042   0.0428   0      1    miss
--0.26    104     +0.0261    0.0053   0.0538   0      1    miss
--0.25    104     +0.0069    0.0088   0.0901   1      3    miss
--0.24    104     -0.0062    0.0059   0.0601   0      13   miss
--0.23    104     -0.0059    0.0036   0.0363   0      23   miss
--0.22    104     -0.0059    0.0027   0.0272   0      32   met
--0.21    104     -0.0056    0.0025   0.0259   0      38   met
--0.20    104     -0.0050    0.0024   0.0241   0      32   met
--0.15    104     -0.0024    0.0021   0.0218   0      13   met
--0.10    104     +0.0003    0.0020   0.0207   0      14   met
--0.05    104     -0.0007    0.0019   0.0195   0      12   met
-0        104     -0.0037    0.0022   0.0228   0      19   met
-+0.05    104     -0.0002    0.0023   0.0236   0      21   met
-+0.10    104     -0.0024    0.0022   0.0222   0      27   met
-+0.15    104     -0.0039    0.0021   0.0218   0      13   met
-+0.20    104     -0.0043    0.0019   0.0198   0      17   met
-+0.21    104     -0.0029    0.0025   0.0253   0      20   met
-+0.22    104     -0.0088    0.0026   0.0263   0      31   met
-+0.23    104     -0.0066    0.0042   0.0432   0      23   miss
-+0.24    104     -0.0036    0.0059   0.0597   0      12   miss
-+0.25    104     +0.0117    0.0083   0.0849   0      0    miss
-+0.26    104     +0.0224    0.0064   0.0657   0      0    miss
-+0.27    104     +0.0109    0.0041   0.0420   0      0    miss
-+0.28    104     +0.0067    0.0031   0.0312   0      0    met
-+0.29    104     +0.0027    0.0032   0.0322   0      0    met
-+0.30    104     +0.0053    0.0027   0.0273   0      1    met
-+0.35    104     +0.0013    0.0025   0.0256   0      0    met
-+0.40    104     +0.0010    0.0021   0.0210   0      0    met
-=======  ======  =========  =======  =======  =====  ===  ======
+======  ======  ===========  =============================  ============================  =======
+ksel    Length  Points met   Worst mean                     Worst SE                      Slips
+======  ======  ===========  =============================  ============================  =======
+0       530     2 of 14      -0.0180 (+0.24)                0.0073 (+0.25)                0
+0       2240    2 of 14      -0.0347 (-0.24)                0.0063 (-0.25)                0
+1       530     1 of 12      +0.0176 (-0.26)                0.0066 (+0.26)                0
+1       2240    1 of 14      -0.0214 (+0.23)                0.0102 (+0.28)                1
+2       530     0 of 14      -0.0204 (+0.23)                0.0121 (-0.27)                3
+3       530     0 of 14      +0.0476 (-0.28)                0.0284 (-0.28)                43
+======  ======  ===========  =============================  ============================  =======
+
+The ksel 1 row at 530 symbols lacks +-0.28. The 2,240-symbol runs of ksel 2
+and 3 were not made. With ksel 3 the notch leaves enough of the interferer
+that 96 to 104 bursts of every point fail their CRC, and the spread reaches
+0.29 symbol. Away from the edge the 2,240-symbol bursts of ksel 0 at +-0.1
+meet the target (mean -0.0011 and -0.0013, SE 0.0017 and 0.0021).
 
 Es/N0 of the whole block
 ------------------------
