@@ -424,10 +424,11 @@ def throughput_spec():
     return {"tdm": tdm, "carriers": carriers}
 
 
-def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8):
+def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8, stagger=False):
     """CW 30 dB above the burst at each frequency on 13 carriers, QPSK bursts at 10 dB Es/N0.
 
-    Code 4 gives bursts of 530 symbols, code 0 of 2,240 (the longest QPSK burst of the code table)."""
+    Code 4 gives bursts of 530 symbols, code 0 of 2,240 (the longest QPSK burst of the code table). With
+    stagger the odd carriers send after the even ones, so that at most 13 captures are open at once."""
     rng = np.random.default_rng(seed)
     long_code, rows, cols = BurstFormat().codes[code]
     length = 2 * n_symbols_for(0, (CODE_LONG if long_code else CODE_SHORT).N, rows, cols)[0]
@@ -436,9 +437,11 @@ def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8):
     for g, f in enumerate(freqs):
         for j in range(13):
             c = 13 * g + j
-            carriers.append({"carrier": c, "samples": 2600 + spacing * n_bursts + 520, "esn0": 10.0,
-                             "amplitude": 40.0, "cw": (1265.0, f), "ccfg": (1, ksel) + NOTCH_CCFG[2:],
-                             "bursts": [{"start": 2600 + spacing * k, "mod": 0, "code": code, "uw": (c + k) % 4,
+            later = spacing * n_bursts * (c % 2) if stagger else 0
+            carriers.append({"carrier": c, "samples": 2600 + spacing * n_bursts * (2 if stagger else 1) + 520,
+                             "esn0": 10.0, "amplitude": 40.0, "cw": (1265.0, f), "ccfg": (1, ksel) + NOTCH_CCFG[2:],
+                             "bursts": [{"start": 2600 + later + spacing * k, "mod": 0, "code": code,
+                                         "uw": (c + k) % 4,
                                          "amplitude": 40.0, "delay": float(rng.uniform(-0.5, 0.5)),
                                          "expect": {"engaged": 1, "bin": int(round(f * 64)) % 64,
                                                     "status": 0b0011, "step": -1, "group": g}}
@@ -558,7 +561,8 @@ def point_case(name):
     """Case of a timing sweep point: timing_point_m240_p240 for notches at -0.24 and +0.24 cycle per sample.
 
     Fields before the frequencies: k1 to k3 set the contraction ksel (0 without), long gives bursts of 2,240
-    symbols instead of 530, and b1 to b7 the bursts a carrier instead of 8 (timing_point_k2_long_b2_m250_p250)."""
+    symbols instead of 530, and b1 to b7 the bursts a carrier instead of 8, sent by the odd carriers after the
+    even ones so that 2,240-symbol captures fit the buffer (timing_point_k2_long_b2_m250_p250)."""
     fields = name[len(POINT_PREFIX):].split("_")
     if not name.startswith(POINT_PREFIX):
         raise KeyError(name)
@@ -579,7 +583,7 @@ def point_case(name):
             raise KeyError(name)
         freqs.append((-1 if field[0] == "m" else 1) * int(field[1:]) / 1000)
     seed = zlib.crc32(name.encode()) & 0xffff
-    return seed, bias_spec(tuple(freqs), seed, ksel, code, n_bursts)
+    return seed, bias_spec(tuple(freqs), seed, ksel, code, n_bursts, stagger=n_bursts < 8)
 
 
 def case(name):
