@@ -238,8 +238,9 @@ estimates after global routing and the other units are listed in
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
 | SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
-| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.19 % at 0, -0.02 % at 0.1, -0.25 % at -0.17, +0.20 % at -0.31, -0.48 % at 0.4 cycle per sample (standard error 0.20 % to 0.32 %); -0.22 % at 0.24 with a standard error of 0.63 %, missed, see doc/known_issues.rst (RTL of commit 39d503d; the 0 to 0.1 and -0.31 to 0.4 figures from the C model on the same cases, which agreed with the RTL on every header) | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
-| timing bias over the notch frequency, -0.40 to +0.40 cycle per sample, 104 bursts a point at 10 dB Es/N0 | under 1 % of a symbol, standard error under a third of it | RTL of commit 39d503d: met from 0 to +-0.22, at +-0.29 to +-0.40 and at +0.28; missed from 0.23 to 0.27 on both sides and at -0.28. Mean within 1 % at +-0.23, +-0.24, -0.25 and -0.28 but standard error 0.36 % to 0.88 %; worst mean +2.6 % and +2.2 % at -0.26 and +0.26, worst standard error 0.88 % at -0.25 (one slip), see doc/known_issues.rst | make sweep-timing (points ±0.24 and ±0.25 also in make test) |
+| timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.23 % at 0, -0.02 % at 0.1, -0.18 % at -0.17, +0.07 % at -0.31, -0.51 % at 0.4 cycle per sample (standard error 0.21 % to 0.32 %); -1.37 % at 0.24 with a standard error of 0.54 %, missed, see doc/known_issues.rst (RTL of commit 5e2bfb1, the loop started from the UW peak fraction; the C model gave the same figures) | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
+| timing bias over the notch frequency, 104 bursts a point at 10 dB Es/N0, by contraction ksel and burst length | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met at every point measured within +-0.21 (0, 0.1, -0.17, +-0.20, +-0.21), at -0.22, +0.28, +-0.29, +-0.30, -0.31 and 0.4, missed at the other points from 0.22 to 0.28 (worst mean -1.80 % at +0.24, worst standard error 0.73 % at +0.25); 2,240 symbols: met at +-0.1, missed from 0.22 to 0.26 (worst mean -3.5 % at -0.24). ksel 1 and 2 miss at all but one point from 0.22 to 0.28 (worst mean +1.8 % and -2.0 %, worst standard error 1.0 % and 1.2 %), ksel 3 at every one (most bursts fail their CRC). C model of commit a4e37b9; the RTL of commit 5e2bfb1 gave the same figures at +-0.24, +-0.25 and +-0.26. See doc/verification.rst and doc/known_issues.rst | make sweep-timing-model, make sweep-timing (points +-0.24 to +-0.26 and two 2,240-symbol points also in make test) |
+| UW peak at the first and last of the 33 offsets, under notches at +-0.24 and at centre | fraction 0, start held within the offsets, records equal to the C model | passed: 8 of 8 bursts decoded, detection reports (offset, fraction) and records equal to the C model, peaks at offsets 0, 1, 31 and 32 (RTL of commit 5e2bfb1) | make top-uw_edge_offsets |
 | interpolated bias table against the S-curve of the notched pulse, across each whole bin | within 0.1 % of a symbol | 0.084 % (ksel 0, at +0.2512 cycle per sample), 0.039 %, 0.018 % and 0.008 % for ksel 1 to 3, at 65 points a bin | make bias-table |
 | timing loop at its reset shifts (3 and 13), QPSK, 8PSK and 16APSK at 14 to 30 dB Es/N0 | in lock, bursts decoded | every burst decoded and every header equal to the C model | make top-mixed_modcod, top-dd_loop_reset, top-agc_alternate, top-throughput |
 | CW 30 dB above the signal at carrier centre and at 40 % from it, top level | notch engaged, burst decoded | passed | make top-notch_center, top-notch_cw_edge |
