@@ -19,35 +19,36 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
      - Reason
    * - top-timing_bias_b
      - With the notch at 0.24 cycle per sample (ksel 0), next to the band
-       edge, the mean error is -0.22 % of a symbol but its standard error
-       is 0.63 % (spread 0.064 symbol rms a burst, 104 bursts), against a
-       third of the 1 % target. The -0.17 cycle per sample half meets the
-       target (-0.25 %, standard error 0.22 %). These figures were measured
-       on the RTL of commit 39d503d with the C model of the specification
-       agreeing on every header (``make top-timing_bias_b``). Two designs
-       were measured: the gain that restores the slope with a 3-bit notch
-       fraction (-2.4 %, standard error 1.0 %, earlier RTL) and the
-       square-root gain with the quadratic bias table over a 10-bit
-       fraction. Near the band edge the notch removes one edge of the signal
-       band, from which the Gardner S-curve is made, so its slope falls to a
-       fifth while the detector noise stays. Even the detector's mean error
-       over the whole burst at the true timing spreads by more than the 0.034
-       symbol a burst that the standard error needs (``doc/units/timing.rst``,
-       Loop filter), so the spread of a burst's
-       averaged offset stays far above what a standard error of a third of
-       the target over 100 bursts needs. See Limits in ``doc/interface.rst``.
+       edge, the mean error is -1.37 % of a symbol and its standard error
+       0.54 % (104 bursts), against the 1 % target and a third of it. The
+       -0.17 cycle per sample half meets the target (-0.18 %, standard
+       error 0.22 %). These figures are of the RTL of commit 5e2bfb1 with the
+       C model agreeing on every header (``make top-timing_bias_b``), the
+       loop started from the UW peak fraction less the notch's peak delay.
+       Near the band edge the notch removes one edge of the signal band,
+       from which the Gardner S-curve is made, so its slope falls to a fifth
+       while the detector noise stays, and the loop settles 0.009 to 0.035
+       symbol from the tabulated bias (``doc/units/timing.rst``, Loop
+       filter). See Limits in ``doc/interface.rst``.
    * - top-timing_point_m240_p240, top-timing_point_m250_p250,
        top-timing_point_m260_p260
-     - Points of the timing sweep (``make sweep-timing``, 104 bursts a
-       frequency at 10 dB Es/N0, RTL of commit a95b1a0, table in
-       ``doc/verification.rst``). The target holds from 0 to +-0.22 and at
-       +-0.29 cycle per sample and is missed from 0.23 to 0.27 on both sides
-       and at -0.28. The mean is worst at +-0.26 (+0.026 and +0.022 symbol)
-       and the standard error at +-0.25 (0.0088 and 0.0083 symbol, one slip
-       at -0.25). At +-0.23 and +-0.24 and at -0.28 the mean meets the target,
-       but the standard error (0.0036 to 0.0059) is not a third of it. The
-       cause is that of top-timing_bias_b. The +-0.24, +-0.25 and +-0.26
-       points run in ``make test``.
+     - Points of the timing sweep that run in ``make test`` (104 bursts a
+       frequency at 10 dB Es/N0, ksel 0, 530 symbols, RTL of commit 5e2bfb1,
+       the same figures as the C model). The mean is -0.0180 and -0.0180
+       symbol at -0.24 and +0.24, -0.0050 and -0.0088 at -0.25 and +0.25 and
+       +0.0121 and +0.0058 at -0.26 and +0.26 cycle per sample, with
+       standard errors of 0.0051 and 0.0050, 0.0067 and 0.0073, and 0.0056
+       and 0.0057. Cause as top-timing_bias_b.
+   * - top-timing_point_long_b2_m240_p240
+     - The worst mean of the sweep, ksel 0 with 2,240-symbol bursts at
+       +-0.24 cycle per sample (C model -0.035 and -0.031 symbol over 104
+       bursts). The test runs 26 bursts a side, so it also fails the count
+       of 100: RTL of commit 5e2bfb1 @L24@.
+   * - top-timing_point_k1_long_b2_m230_p230
+     - The worst mean of ksel 1 with 2,240-symbol bursts, at +-0.23 cycle
+       per sample (C model -0.020 and -0.021 symbol over 104 bursts). The
+       test runs 26 bursts a side, so it also fails the count of 100: RTL
+       of commit 5e2bfb1 @K23@.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
@@ -458,7 +459,23 @@ Weaknesses
   notches read in two cycles, but it has not been built
   (``doc/architecture.rst``). No top-level test plants an error in the
   bias table.
-* The timing figures with a notch of the quadratic bias table were measured
+* The timing-bias target (mean under 1 % of a symbol, standard error under a
+  third of it) is missed next to the band edge for every contraction and
+  both burst lengths measured, 104 bursts a point at 10 dB Es/N0 with a CW
+  30 dB above the burst (``make sweep-timing-model``, commit a4e37b9, 0.22
+  to 0.28 cycle per sample on both sides, table in ``doc/verification.rst``).
+  The point closest to the target in each set is, as mean and standard error
+  in symbols: ksel 0 at 530 symbols -0.0100 and 0.0025 (+0.22), at 2,240
+  symbols +0.0105 and 0.0025 (+0.28); ksel 1 at 530 symbols -0.0096 and
+  0.0034 (-0.23), at 2,240 symbols +0.0118 and 0.0037 (+0.27); ksel 2 at
+  530 symbols -0.0111 and 0.0027 (+0.22); ksel 3 at 530 symbols -0.0105 and
+  0.0055 (-0.23). Over the missed points of a set the mean reaches 0.018
+  (ksel 0, 530), 0.035 (ksel 0, 2,240), 0.018 (ksel 1, 530), 0.021
+  (ksel 1, 2,240), 0.020 (ksel 2) and 0.048 symbol (ksel 3), and the
+  standard error 0.0073, 0.0063, 0.0066, 0.0102, 0.0121 and 0.0284. The
+  2,240-symbol runs of ksel 2 and 3 were not made.
+* The timing figures of the RTL before the start from the UW peak fraction,
+  with a notch of the quadratic bias table, were measured
   on the RTL of commit 39d503d, on a testbench built with the C model of the
   specification (``make top-timing_bias_*``, ``make sweep-timing``), and
   matched the figures of the model run alone on the same cases. The later

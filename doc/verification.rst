@@ -859,7 +859,12 @@ ksel    Length  Points met   Worst mean                     Worst SE            
 3       530     0 of 14      +0.0476 (-0.28)                0.0284 (-0.28)                43
 ======  ======  ===========  =============================  ============================  =======
 
-The ksel 1 row at 530 symbols lacks +-0.28. The 2,240-symbol runs of ksel 2
+A 2,240-symbol point of eight bursts a carrier opens 26 captures of 71 pages
+at once, more than the 1,280 pages of the buffer, so the testbench drops
+bursts there and those points run on the case runner only, which does not
+model the buffer's size. The points of ``make test`` with fewer bursts a
+carrier send the odd carriers after the even ones. The ksel 1 row at 530
+symbols lacks +-0.28. The 2,240-symbol runs of ksel 2
 and 3 were not made. With ksel 3 the notch leaves enough of the interferer
 that 96 to 104 bursts of every point fail their CRC, and the spread reaches
 0.29 symbol. Away from the edge the 2,240-symbol bursts of ksel 0 at +-0.1
