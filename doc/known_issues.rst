@@ -43,12 +43,16 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
      - The worst mean of the sweep, ksel 0 with 2,240-symbol bursts at
        +-0.24 cycle per sample (C model -0.035 and -0.031 symbol over 104
        bursts). The test runs 26 bursts a side, so it also fails the count
-       of 100: RTL of commit 5e2bfb1 @L24@.
+       of 100. The RTL of commit 5e2bfb1 on the case of commit fb3303c gave
+       -0.0399 and -0.0284 symbol (standard error 0.0063 and 0.0087), every
+       record equal to the C model.
    * - top-timing_point_k1_long_b2_m230_p230
      - The worst mean of ksel 1 with 2,240-symbol bursts, at +-0.23 cycle
        per sample (C model -0.020 and -0.021 symbol over 104 bursts). The
-       test runs 26 bursts a side, so it also fails the count of 100: RTL
-       of commit 5e2bfb1 @K23@.
+       test runs 26 bursts a side, so it also fails the count of 100. The
+       RTL of commit 5e2bfb1 on the case of commit fb3303c gave -0.0113 and
+       -0.0222 symbol (standard error 0.0048 and 0.0053), every record equal
+       to the C model.
    * - top-notch_chirp
      - A chirp 10 dB above the burst, sweeping 80 % of the band once per
        1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
