@@ -119,16 +119,20 @@ Checks not yet in CI
   pages only, and only in cycles 17 and 18 of a 19-cycle bound. This check
   and the check of the clear rule of grants have no concurrent assertion in
   the RTL, and only ownership has one (``a_page_ownership``).
-* Header completeness and order and the progress of a job to egress have no
-  formal harness. The order queue, dispatch and drop runs take their port
-  widths, node numbering and row type from ``tnd_pkg`` and
-  ``tnd_buffer_pkg`` (``N_JOBS`` flag vectors, ``N_NODES`` links,
-  ``job_row_t``), so a small instance needs more than parameter lines, and
-  no smaller piece of them has been given a harness.
-  Header order is checked in simulation by ``a_header_order`` and the
-  scoreboard. Progress to egress has no concurrent assertion either. It is
-  checked only at the end of a test, when the scoreboard reports every
-  planned burst that has no header.
+* Header completeness and order and the progress of the order queue head
+  are checked formally only bounded, 10 cycles from reset, on
+  ``tnd_order_queue`` with its dispatch and drop runs at full size, with two
+  carriers (0 and 31), four job numbers, plan indices 0 to 7 and two slots
+  exercised, and without memory errors. Cycle 9 alone took about a minute
+  and each further cycle several times longer, so the bound covers only the
+  first few headers of each carrier, no job that went to carrier recovery,
+  and no exhaustion of the run records. A node that never reaches the head
+  is not seen unless a later header of its carrier leaves within the bound.
+  Progress is checked from the cycle the head is ready for egress, with the
+  switch ready and the egress row read granted at once, and it has no
+  concurrent assertion in the RTL. Header order is also checked in every
+  simulation by ``a_header_order`` and the scoreboard, and the scoreboard
+  reports every planned burst without a header at the end of a test.
 * ``make synth`` runs outside CI. The joined netlist of the landed RTL (every
   unit at commit 9067b01, except ingress at 5d9e7a5 and the decoder at
   0b0e9a3, whose RTL is the same, ``doc/architecture.rst``) meets 480 MHz

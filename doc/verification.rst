@@ -1040,6 +1040,11 @@ Task                         Module and size               Depth               P
 ``page_alloc_return``        ``tnd_page_alloc``, 2 pages,  bounded, 19 cycles  as ``page_alloc_bmc``, and a freed
                              prefetch depth 2                                  page is granted again after a wait
 ``page_alloc_return_cover``  as above                      cover, 18 cycles    reach of the bound
+``order_queue_bmc``          ``tnd_order_queue`` with      bounded, 10 cycles  header order and completeness of
+                             dispatch and drop runs, full                      each carrier, release of busy
+                             size, 2 carriers and 4 jobs                       jobs, progress of the queue head
+                             exercised
+``order_queue_cover``        as above                      cover, 10 cycles    reach of the bound
 ===========================  ============================  ==================  ==================================
 
 The voter proof starts from any state in which at most one copy differs from
@@ -1135,9 +1140,93 @@ This harness does not cover upsets and memory errors, the reclaim walk
 after the first cycle, or the return of freed pages at 3 pages and more. In every simulation, at the full size, the ownership
 shadow behind ``a_page_ownership`` checks the same rule and also the walk.
 
-Header completeness and order and the progress of a job to egress have no
-proof (``doc/known_issues.rst``). Header order is checked in simulation by
-``a_header_order`` of ``tnd_order_queue`` and by the scoreboard.
+Order queue
+~~~~~~~~~~~
+
+``dv/formal/order_queue_check.sv`` builds ``tnd_order_queue`` with its
+dispatch and drop run records at the sizes of ``tnd_pkg`` and
+``tnd_buffer_pkg`` (32 carriers, 128 jobs, 32 run records, 160 nodes) and
+plays the sequencer, the job manager and the three consumers. The harness
+drives the request carrier, the granted and closed job numbers, the plan
+index, the slot and the format from narrow inputs, so only these values
+occur:
+
+=========================  ==============================================
+Field                      Values
+=========================  ==============================================
+carrier                    0 and 31
+job number (grant, close)  0, 1, 126 and 127
+plan_idx                   0 to 7
+slot                       0 and 1
+modulation, code, uw       QPSK or 8PSK, code 0 or 1, uw 0
+bank, drop                 free
+=========================  ==============================================
+
+Every other field of the request, close and row is free. The job flags of
+the four jobs are free inputs within the rules below, and those of the other
+jobs are held low, because no node of theirs can enter the queue. Reset is
+applied in the first cycle only, and ``i_init_done`` is high from then on.
+The harness follows the client rules of the burst buffer:
+
+* a job is granted only with a request and only while it is not in use (from
+  its grant to its release),
+* a close names its carrier's open job, and a request with ``drop`` = 0 comes
+  only on a carrier without an open job or with the close of that job in the
+  same cycle,
+* a job's flags are low until its grant and, except ``det_wait``, stay set
+  until its release, ``closed`` and ``det_wait`` rise only after its close or
+  its drop request, ``tr`` only after its dispatch to timing recovery,
+  ``crd`` only after its dispatch to carrier recovery, and ``cr`` only with
+  ``crd``,
+* ``i_tr_done`` comes only while a job is in timing recovery,
+* the job table grants one row read at a time, to a reader that asks, and
+  answers it in the next cycle with the row of the granted job (carrier,
+  bank, plan index and slot of its request), without a double error.
+
+The ticks and the three ready inputs are free.
+
+Header order and completeness are checked against the requests of each
+carrier. The harness counts the requests and the accepted ``eg_job`` headers
+of each carrier and follows one watched burst, picked as a free bank, plan
+index and slot of one of the two carriers and assumed to occur at most once
+on it. When the header at the watched burst's position in its carrier's
+request order leaves, it must carry the watched bank, plan index and slot,
+and a header that carries them must leave at that position. A header must
+have a carrier of the two, a request of that carrier not yet answered, and
+a plan index and slot in the ranges above. Because the watched burst is any burst, the
+headers of each carrier are a prefix of its requests in order, with no
+header repeated or skipped. A release must name one of the four jobs while
+it is in use and closed.
+
+Progress is checked at the queue head. A head is ready for egress when it is
+a run node, when egress has started on it, or when it is a job that
+``eg_ready_job`` allows (both cursors past it, closed, no detector result
+awaited, and skipped or with its carrier result). While the head is ready,
+``i_eg_job_ready`` is high and the job table grants the egress row read in
+the cycle it is asked, a job leaves by its third such cycle and a run node
+of ``count`` headers by cycle ``count`` + 1, and the head does not change
+before it leaves. These checks read the queue head, the egress state and the
+run record through hierarchical references. The RTL has no concurrent
+assertion for progress. Header order is also checked in every simulation by
+``a_header_order`` and by the scoreboard.
+
+The bound is 10 cycles from reset, with ``abc bmc3``. The
+``order_queue_cover`` task shows what it reaches: a run node leaving after
+two served cycles at cycle 6, a job leaving after its three cycles at cycle
+7, the watched burst leaving as the third header of its carrier from a drop
+run at cycle 8 and from a job at cycle 9. The earliest header of a request
+comes four cycles after it, so the bound checks the headers of requests made
+up to cycle 5, a few headers for each carrier, and no job that went to
+carrier recovery. Cycle 9 alone took 50 to 80 seconds on the shared machine,
+and the time per cycle grew three- to fivefold from cycle 7 on, so a longer
+bound would not finish within the five minutes a task may take.
+
+This harness does not cover upsets and memory errors, the exhaustion of the
+32 run records (``o_lost_header``, which needs 32 open runs and so more
+cycles than the bound), a reset after the first cycle, more than two
+carriers or four job numbers, or a node that never reaches the head. A node
+lost from the list is seen only when a later header of its carrier leaves
+within the bound.
 
 Planted faults
 --------------

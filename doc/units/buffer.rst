@@ -624,5 +624,6 @@ walk returned is later freed by an owner from before the walk.
 With seed 1 the run covers about 2,800 bursts: about 1,800 decoded, 280 not
 detected, 180 out of pages, 80 without a job, 430 plan errors and a few whose
 header was lost after all run records were in use, and it passes. Seeds 2
-to 13 pass as well (``make unit-burst_buffer SEED=n``). No formal proof has been run yet. The properties it would
-prove exist as the concurrent assertions above.
+to 13 pass as well (``make unit-burst_buffer SEED=n``). Page ownership and header
+order are also checked formally, bounded from reset (``doc/verification.rst``,
+Formal).

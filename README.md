@@ -249,7 +249,7 @@ estimates after global routing and the other units are listed in
 | chirp 15 dB below the burst, top level | burst decoded | passed | make top-notch_chirp_weak |
 | Es/N0 estimate from the pilot blocks, bursts at random fractional start offsets, 10 to 30 dB | the carrier page's figures | up to 5.75 dB off at 10 dB and 11.0 dB read at 30 dB (8PSK), missed | make top-esn0_accuracy |
 | RTL coverage of the suite (tests that failed in the run left out) | 90 % of lines and of branches, every cover point | 98.9 % of lines (4,447 of 4,496), 95.7 % of branches (1,700 of 1,776), 50 of 50 cover points hit (commit b8834b6, without top-tmr_units, top-tmr_traffic and top-tmr_traffic_seed2, see doc/known_issues.rst) | make coverage in .ci/run |
-| formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg (1 and 16 bits) and of the registers of tnd_tmr_fifo (depth 3 and 4) proved by induction; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); page ownership checked on tnd_page_alloc at 3 pages for 17 cycles from reset, without errors or the reclaim walk, and the return of a freed page within 8 cycles at 2 pages in cycles 17 and 18 only; header completeness and order and progress have no harness, see doc/known_issues.rst | make formal |
+| formal proofs | voter masking, page ownership, header completeness and order, progress | voter masking and repair of tnd_tmr_reg (1 and 16 bits) and of the registers of tnd_tmr_fifo (depth 3 and 4) proved by induction; tnd_fifo checked from reset for 24 cycles (depth 4) and 16 cycles (depth 5); page ownership checked on tnd_page_alloc at 3 pages for 17 cycles from reset, without errors or the reclaim walk, and the return of a freed page within 8 cycles at 2 pages in cycles 17 and 18 only; header order and completeness and progress of the queue head checked on tnd_order_queue at full size for 10 cycles from reset, with 2 carriers and 4 jobs exercised, see doc/known_issues.rst | make formal |
 | CW switched on inside back-to-back captures | later bursts engaged and decoded | passed | make top-notch_cw_switch |
 | SRAM bits, macros of the joined block | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble, landed RTL (commits per unit in doc/architecture.rst) |
 | multipliers wider than 8x8, coarse netlists of the eleven units | at most 64 | 56 | make synth-assemble, landed RTL |
