@@ -123,10 +123,12 @@ Checks not yet in CI
   are checked formally only bounded, 10 cycles from reset, on
   ``tnd_order_queue`` with its dispatch and drop runs at full size, with two
   carriers (0 and 31), four job numbers, plan indices 0 to 7 and two slots
-  exercised, and without memory errors. Cycle 9 alone took about a minute
-  and each further cycle several times longer, so the bound covers only the
-  first few headers of each carrier, no job that went to carrier recovery,
-  and no exhaustion of the run records. A node that never reaches the head
+  exercised, and without memory errors. The task reaches cycle 9 in about
+  half a minute, and cycle 10 did not finish in two and a half minutes more,
+  so the bound covers only the first few headers of each carrier, no job
+  that went to carrier recovery, and no exhaustion of the run records. A
+  fault that lets a second entry deferred behind an open job overwrite the
+  link to the first passes the task for the same reason. A node that never reaches the head
   is not seen unless a later header of its carrier leaves within the bound.
   Progress is checked from the cycle the head is ready for egress, with the
   switch ready and the egress row read granted at once, and it has no

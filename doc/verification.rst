@@ -1018,9 +1018,10 @@ so the concurrent assertions of the RTL are left out, and the voter tasks
 define ``FORMAL`` to take in the checks of ``tnd_tmr_reg``. A task passes
 only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
-kept in helper registers. ``make formal JOBS=2`` took 8.1 minutes of wall
-time and 6.7 minutes of CPU time on the shared machine at a load average of
-about 22 on 8 cores (commit a50dbd2).
+kept in helper registers. With the two order queue tasks, ``make formal
+JOBS=1`` took 6.3 minutes of wall time and 4.7 minutes of CPU time on the
+shared machine at a load average of about 25 on 8 cores, of which the order
+queue tasks took 39 and 19 seconds. It has not been timed on two cores.
 
 ===========================  ============================  ==================  ==================================
 Task                         Module and size               Depth               Property
@@ -1210,16 +1211,26 @@ run record through hierarchical references. The RTL has no concurrent
 assertion for progress. Header order is also checked in every simulation by
 ``a_header_order`` and by the scoreboard.
 
-The bound is 10 cycles from reset, with ``abc bmc3``. The
+The bound is 10 cycles from reset. The
 ``order_queue_cover`` task shows what it reaches: a run node leaving after
 two served cycles at cycle 6, a job leaving after its three cycles at cycle
 7, the watched burst leaving as the third header of its carrier from a drop
 run at cycle 8 and from a job at cycle 9. The earliest header of a request
 comes four cycles after it, so the bound checks the headers of requests made
 up to cycle 5, a few headers for each carrier, and no job that went to
-carrier recovery. Cycle 9 alone took 50 to 80 seconds on the shared machine,
-and the time per cycle grew three- to fivefold from cycle 7 on, so a longer
-bound would not finish within the five minutes a task may take.
+carrier recovery. With ``smtbmc yices`` the task reached cycle 9 in
+31 seconds on the shared machine, and cycle 10 had not finished after
+another two and a half minutes. ``abc bmc3`` took 92 seconds for the same
+bound, and the time per cycle grew three- to fivefold from cycle 7 on with
+either engine, so a longer bound would not finish within the five minutes a
+task may take.
+
+The task was run on broken copies of the RTL and the harness. Drop run
+headers that all carry the record's first plan index fail at cycle 6, and a
+progress bound of two cycles for a job instead of three fails at cycle 7. A
+carrier state that does not advance its open group's tail, so that a second
+entry deferred behind an open job overwrites the link to the first, passes,
+because the headers of the deferred entries would leave after cycle 9.
 
 This harness does not cover upsets and memory errors, the exhaustion of the
 32 run records (``o_lost_header``, which needs 32 open runs and so more

@@ -135,7 +135,7 @@ it, so two of its slow groups were compiled alone from its sources.
 | three unit testbench builds | 4.4 | `make test` of the unit tests |
 | all 31 stimulus cases in one process | 6.8 | `python3 dv/py/terminal.py` with every case |
 | `make lint`, `make elab` | 0.7, 0.9 | |
-| `make formal` | 6.7 (ten tasks, 8.1 minutes of wall time) | `make formal JOBS=2` on a loaded machine, commit a50dbd2 |
+| `make formal` | 4.7 (twelve tasks, 6.3 minutes of wall time) | `make formal JOBS=1` on a loaded machine (load average about 25 on 8 cores), with the order queue tasks |
 | the 17 top-level planted-fault rows with the copy built with two jobs | 45.6, peak memory 2.9 GB | `make mutants MUTANT_UNITS="detector ingress timing carrier assembly demapper egress control" JOBS=2` |
 
 Verilator writes its run-once code (constructors, variable reset, the settle
