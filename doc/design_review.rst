@@ -193,3 +193,71 @@ Second review
        cycle after the scrubber's read of it, with a single-bit error planted
        there, and checks that the capture write stays. ``make
        unit-burst_buffer`` drives the scrub client slot directly.
+
+Review of the job watchdogs
+---------------------------
+
+The change that lets the block recover by itself from a job that waits for
+ever was reviewed in the same way before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R12
+     - A progress bound on each job drops legal bursts. Thirty-two bursts
+       that close in one sample period wait about 35,000 cycles behind the
+       four timing lanes and the decoder, and a backlog after a long switch
+       stall waits far longer, with the switch ready.
+     - high
+     - One watchdog on each consumer cursor (timing, carrier, egress head)
+       counts only while its cursor waits on an event of the job it stands
+       on, with that event's worst case as its bound. Waits for other jobs,
+       pages or the switch are not counted.
+     - ``make top-throughput`` and ``make top-stall_jobs`` report the
+       ``WDOG_PEAK`` registers, which must stay below the bounds, and a cover
+       point marks the largest count seen.
+   * - R13
+     - A close bound fires while the sequencer still owns a capture (a
+       2,560-symbol burst at 1.875 Msym/s lasts about 660,000 cycles, or the
+       carrier stops being served). The job is granted again, the reclaim
+       walk frees pages still being written and the late close merges into
+       the new burst.
+     - high
+     - Only the sequencer ends a capture: a carrier that takes no sample
+       from one tick to the next has its capture closed at its visit after
+       the tick, with cause 10. The watchdogs count only after the order
+       queue has the close. Every event carries the job's generation bit,
+       and the merge discards an event of another generation and counts it
+       in ``CNT_STALE``.
+     - ``make top-hang_unserved_carrier`` (a carrier left unserved in the
+       middle of a capture) and ``make top-hang_late_event`` (an event
+       delivered after its job was ended), with the page ownership assertion
+       on throughout.
+   * - R14
+     - A job ended by a bound is freed while its node is still in the order
+       queue. Its number is granted again and the new close overwrites the
+       node's link, so later headers never leave and their pages stay held.
+     - high
+     - The ended job takes the lost-event path: one dropped header of cause
+       11 at its place in the order queue. Its row and the chain the buffer
+       holds for it are freed only when egress takes that header.
+     - ``make top-hang_event`` and ``make top-hang_uw_req`` (double-bit
+       errors in an event and its key word, and in both words of a
+       correlator request, with egress stalled), checking one header per
+       planned burst in order and every page and job free after the drain.
+   * - R15
+     - A lost link write is not a wait. The page keeps its old free-list
+       successor, which another capture may own, so timing recovery reads
+       the other burst's samples and frees a page twice.
+     - high
+     - Each page's link is written with the poison page when the page
+       leaves the free list, inside the link RAM's port budget, so a lost
+       link write reads as a broken link and takes the cause-6 path.
+     - ``make top-hang_link_write`` (a link write and both key words lost
+       under traffic, page ownership checked throughout).

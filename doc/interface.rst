@@ -168,7 +168,9 @@ Cause  Name              Meaning
 7      carrier disabled  the carrier was disabled during the capture
 8      plan invalid      modulation 3, an unusable code table entry, or a length above 2,560 symbols
 9      not reached       the superframe ended before the sample at the entry's start
-10     no sample         the carrier took no sample in the entry's superframe
+10     no sample         the carrier took no sample in the entry's superframe, or none from one tick
+                         to the next while its capture was open
+11     stalled           the job waited on one of its own events past a watchdog bound (see Watchdogs)
 =====  ================  ===========================================================================
 
 Every entry of the active plan yields one header. An entry that has not
@@ -176,6 +178,7 @@ acted when its superframe ends is dropped after the tick with cause 9 when its
 carrier took at least one sample in that superframe, and with cause 10 when
 the carrier took none (it was disabled, or the channelizer did not serve it).
 Causes 9 and 10 have no counter of their own and count in ``CNT_DROPPED``.
+Cause 11 counts in ``CNT_STALLED``.
 
 Burst format
 ------------
@@ -315,6 +318,11 @@ Address  Name              Access  Reset       Fields
 0x0C4    CNT_DISABLED      RO      0           beats of disabled carriers
 0x0C8    CNT_LOST          RO      0           dropped bursts without a header (saturated drop runs)
 0x0CC    CNT_SCRUB_PASS    RO      0           completed scrubber passes over every scrubbed memory
+0x0D0    CNT_STALLED       RO      0           dropped headers with cause 11
+0x0D4    CNT_STALE         RO      0           job events discarded for a generation that is not the job's
+0x0D8    WDOG_PEAK_TR      RO      0           largest count of the timing watchdog
+0x0DC    WDOG_PEAK_CR      RO      0           largest count of the carrier watchdog
+0x0E0    WDOG_PEAK_EG      RO      0           largest count of the egress watchdog
 0x0FC    CNT_CLEAR         WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
 0x110    CTRL_ACTIVE       RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
 =======  ================  ======  ==========  ==================================================================================================================
@@ -332,7 +340,10 @@ offset is averaged (doc/units/timing.rst). With ``TR_KI_SHIFT`` 11 the loop
 is underdamped and the averaged offset spreads further. Zero in either field
 is the largest gain, not an off setting.
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. ``CNT_SBE``, ``CNT_DBE``,
+Counters are 32 bits and saturate at 0xFFFFFFFF. The three ``WDOG_PEAK``
+registers hold the largest value that the watchdog's count has taken since
+reset or their clear (see Watchdogs) and are cleared through ``CNT_CLEAR``
+like the counters. ``CNT_SBE``, ``CNT_DBE``,
 ``CNT_TMR`` and ``CNT_FATAL`` can step by more than one in a cycle when several
 units report at once. When a clear and an increment meet in one cycle, the
 clear wins and that increment is lost.
@@ -429,6 +440,14 @@ beat, whether scrubbing is enabled or not. A capture whose carrier the switch
 disables ends at that visit with one header of cause 7, so its pages and job
 are freed within 40 cycles without a beat after the tick.
 
+A capture whose carrier stays enabled but takes no sample from one tick to
+the next (the channelizer stopped serving it) ends in the same way at the
+carrier's first visit after the second tick, with one header of cause 10 and
+its pages and job freed. A sample of the carrier after that tick and before
+the visit keeps the capture open. The sequencer is the only unit that ends an
+open capture, so no page of a capture is freed while the capture can still
+write it.
+
 The settings that shape one burst's processing are copied into its job at the
 window open, with the plan entry, and every unit reads the job's copy:
 
@@ -493,6 +512,7 @@ event reported in the cycle before a counter clear      clear wins, that event i
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
 carrier disabled by a switch during its capture         capture ended, one header with cause 7
+carrier not served from one tick to the next            open capture ended at the visit, cause 10
 context error found, then the carrier disabled          capture ended at the switch, cause 6 and ``dbe``
 ======================================================  ==================================================
 
@@ -814,6 +834,118 @@ errors).
 
 Every fatal error of the buffer is listed with the others under Fatal errors.
 
+Watchdogs
+~~~~~~~~~
+
+A job whose own event never arrives (a snapshot, close or result discarded
+with its key word, or a detection request lost in both of its words) would
+hold a cursor of the burst buffer, and with it every later header of the
+block. The buffer therefore keeps one watchdog on each of its three consumer
+cursors: the timing cursor, the carrier cursor and the egress head
+(``doc/units/buffer.rst``, Dispatch). A watchdog counts only while its cursor
+waits on an event of the job it stands on. Cursors reach a job only after its
+close has reached the order queue, so no watchdog counts while the sequencer
+still owns the capture. Waits for other jobs, for a unit busy with an earlier
+job, for a free page or for the switch are not counted, so a backlog of any
+length reaches no bound.
+
+========  ====================================================================  =============  ==========
+Cursor    Counts in a cycle in which                                            Worst case     Bound
+========  ====================================================================  =============  ==========
+timing    the timing cursor is on a job that is not skipped and lacks its       3,700 cycles   16,384
+          close or its detection result
+carrier   the carrier cursor is on a job that is not skipped, that timing       21,000 cycles  65,536
+          recovery has taken and whose timing result is missing. The count
+          holds, neither counting nor restarting, in a cycle in which a page
+          request of timing recovery is refused.
+egress    the queue head is a job that both cursors have passed, egress is      10,200 cycles  65,536
+          idle (ready for a descriptor and holding no codeword), and the job
+          lacks the detection result of its normal close, or, when carrier
+          recovery had it, its carrier result
+========  ====================================================================  =============  ==========
+
+The count restarts from 0 whenever its condition is false. The job is ended
+in the cycle after the count reaches the bound minus one with the condition
+still true, that is after the bound's number of counted cycles.
+
+The worst cases are those of one event of one job:
+
+* Timing: the close is merged behind at most 31 closes, 32 snapshots and 12
+  results at three cycles each, within 400 cycles. The detection request
+  goes out before the close, at the capture's 160th entry, and waits behind
+  at most 32 others in the correlator, which serves one every 99 cycles, so
+  the result is merged within 33 x 99 + 400 = 3,667 cycles of the close. The
+  bound leaves a factor of four for correlator reads that wait for the
+  buffer port.
+* Carrier: a lane issues a symbol in every fourth pipeline cycle, so a job
+  of at most 2,560 symbols takes 10,240 pipeline cycles and 6 to start. The
+  pipeline stalls for sample words and symbol writes, which the buffer port
+  serves at least once in five cycles and which hold 16 symbols of a lane
+  and 32 symbols, so stalls at most double the time. The result then waits
+  for the timing side's write queues and the engine, within 400 cycles.
+  Refused page requests are left out because pages come back only as jobs
+  leave through egress.
+* Egress: the count runs only while egress is idle, so the decoder holds no
+  codeword of an earlier job. Carrier recovery takes at most 2,620 slots for
+  a burst of 2,560 symbols and waits at most for one decode (2,200 cycles)
+  for room towards the demapper. Reads and the demapper at most double the
+  slots, which gives 2 x 2,620 + 2 x 2,200 + 400 = 10,040 cycles. A
+  detection result comes within the timing figure above.
+
+At the bound the job is ended as a job with a lost event is. Both cursors
+skip it, it counts as closed and detected, and a job that carrier recovery
+had counts as complete. Its header leaves at its place in the order queue,
+with status dropped, cause 11, ``sbe`` and ``dbe`` as collected so far, zero
+``timing_offset``, ``freq_offset`` and ``esn0``, and ``payload`` = 1 when
+carrier recovery had the job (egress then reads its codeword and discards
+it). A job that also has a control memory error gets cause 6 and ``dbe``
+instead. The job row and the sample chain that the buffer holds for the job
+are freed only when egress takes that header, so the job number is not
+granted again while its node is still queued. Pages that no owner can name
+(the chain of a lost close or timing result) are returned by the reclaim
+walk, which every ending requests.
+
+The ending counts no error. The loss behind it counted in ``CNT_DBE`` and
+``CNT_FATAL`` when its entry was discarded, and the header counts in
+``CNT_DROPPED`` and ``CNT_STALLED``. ``WDOG_PEAK_TR``, ``WDOG_PEAK_CR`` and
+``WDOG_PEAK_EG`` hold the largest count each watchdog has taken (0 to the
+bound minus one). Normal traffic, the throughput case and switch stalls of
+any length included, must keep each below its bound.
+
+Each job has a generation bit, 0 after reset. It is inverted when egress
+takes the header of a job that a watchdog ended, and every other use of the
+job keeps it. The grant gives the bit with the job, and every event of the
+job carries it back: the sequencer sends it with the snapshot, the close and
+the detection request, the correlator returns it with the detection result,
+and timing and carrier recovery return the bit of the dispatched job with
+their results. The buffer merges an event only when its bit equals the
+job's. An event with the other bit belongs to a use that a watchdog ended.
+It is discarded without any effect and counts once in ``CNT_STALE`` when the
+engine takes it from its queue, and it is not a memory error. Pages it names
+are left to the reclaim walk. An event whose entry had a double-bit error
+takes its bit from the entry's key word.
+
+Every page's link is written with the poison page (2,047, with a valid code)
+when the page leaves the free list for the prefetch FIFO, before it can be
+granted. Its owner overwrites the link when it links the next page of its
+chain, and the last page of a chain keeps the poison, which no reader
+follows. A link write lost with both of its key words therefore leaves the
+poison, and the chain's reader sees a broken link and drops the burst with
+cause 6 (Burst buffer errors), where it would otherwise follow the page's
+old free-list successor into another burst. The loss counted at its discard,
+so the read counts nothing more.
+
+The link RAM does one operation a cycle. A page costs at most four of them
+from one grant to the next: the refill read and the poison write when it
+leaves the free list, its owner's link write and one read of that link,
+plus a share of one free per chain. At the block's peak rates, one capture
+entry a cycle (a page every 64 cycles) and 240 Msym/s of symbols (a page
+every 128 cycles), that is under 0.07 operations a cycle, beside the
+scrubber's one operation a visit. The poison write ranks above queued link
+writes, so it lands before the owner's link write, and a refill issues no
+read while a poison write waits, so the refill still delivers one page
+every second cycle at most.
+
 The decoder settings memory of codeword assembly holds the decoder settings
 and code entry that a job copied at its window open (see Shadow switching).
 It is a control memory of the job. A row is read when the job's codeword
@@ -863,8 +995,8 @@ carrier configuration (front-end read)      carrier disabled, its open capture c
 carrier configuration (APB or scrub read)   counted, the word stays until the front end reads it   as above
 UW correlator request word                  the job gets detected = 0 and ``lost``, one header of  by itself
                                             cause 6 and ``dbe``
-UW correlator request and tag word, or      no result for the job, so its header and every later   software resets the
-both spill copies                           header wait                                            block
+UW correlator request and tag word, or      no result for the job, which the timing or egress      by itself
+both spill copies                           watchdog ends with one header of cause 11
 page link read by timing or carrier         burst dropped with cause 6, chain behind the link      by itself
 recovery                                    reclaimed
 page link read by a refill                  rest of the free list reclaimed, pages may be          by itself
@@ -873,11 +1005,12 @@ prefetch FIFO head                          page discarded and reclaimed        
 page link found by the scrubber             counted, the link is left to its reader                by itself
 job table row                               burst dropped with cause 6, chain freed or reclaimed   by itself
 job table event                             burst dropped with cause 6, chain freed or reclaimed   by itself
-job table event and its key word            entry discarded, the job's header and every later      software resets the
-                                            header of the block wait                               block
+job table event and its key word            entry discarded, the job is ended by the watchdog of   by itself
+                                            the cursor that waits on it, one header of cause 11,
+                                            pages reclaimed
 link write queue                            burst dropped with cause 6 when its chain is read      by itself
-link write queue and both key words         link not written, the chain's reader follows the old   software resets the
-                                            link                                                   block
+link write queue and both key words         link left as the poison page written at the refill,    by itself
+                                            burst dropped with cause 6 when its chain is read
 free queue                                  pages reclaimed                                        by itself
 buffer read request                         burst flagged (word) or dropped with cause 6 (link)    by itself
 buffer symbol write address                 symbol word not written, the burst is decoded from     by itself
@@ -894,8 +1027,9 @@ decoder settings memory                     codeword decoded with fixed settings
 
 No other error stops a unit. After a free-job FIFO or order queue error the
 count of jobs in use never returns to zero, so the buffer no longer reclaims
-pages either. Double-bit errors in two words that hold the same key are the
-only errors of the buffer and the correlator that need a reset.
+pages either. Double-bit errors in two words that hold the same key leave the
+buffer and the correlator going by themselves, through the watchdogs and the
+poison link (Watchdogs).
 
 Error counting
 ~~~~~~~~~~~~~~
@@ -915,8 +1049,8 @@ Memory or queue                        Counted
 buffer data and check words            at every read by the correlator, timing or carrier recovery and the
                                        scrubber
 page links                             at every read (refill, timing or carrier recovery, scrubber), except
-                                       a link written with an uncorrectable code by a link write queue,
-                                       which counted when its write left the queue
+                                       a link that reads as the poison page, which counted when its link
+                                       write left the queue or was discarded
 job table rows                         at the read that finds the error. The buffer then writes the row
                                        back (corrected, or with a new code over the broken data), except
                                        after the egress read, which is the last read of the job

@@ -26,6 +26,7 @@ tnd_job_merge         merge of one event into a row and the job's flags
 tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
 tnd_order_queue       order queue, open groups, carrier state
 tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers
+tnd_job_watchdog      watchdogs of the timing cursor, the carrier cursor and the egress head
 tnd_drop_runs         drop run records, joining, lost headers
 ====================  ==================================================================
 
@@ -48,7 +49,8 @@ head for egress and of the record the next request reads), the link write and
 free queues (5 x 8 x 28 and 32 x 28, and two key copies of 8 x 16 for each
 link write queue) and the event queues of the job table (snapshots and closes
 32 deep, results 4 deep) with a key word for each entry (7 bits, 8 for a close
-and 12 for a detector result, each with its own check bits), and the port's
+and 12 for a detector result, one more for the generation bit, each with
+its own check bits), and the port's
 queues: the read requests of each client (2 x 13) and the symbol writes, whose
 address (2 x 12) and data (2 x 512) carry codes of their own. A request with a
 double-bit error takes the word path and is answered with ``dbe``. A symbol
@@ -194,14 +196,24 @@ The link RAM does one operation a cycle, chosen in this order:
 
 1. initialization write (until the list is built),
 2. a scrub write-back,
-3. a queued link write, capture side and timing side in turn when both wait,
-4. a queued free (capture chain, timing page, carrier page, chain of a job freed
+3. the poison write of the page that the last refill read took,
+4. a queued link write, capture side and timing side in turn when both wait,
+5. a queued free (capture chain, timing page, carrier page, chain of a job freed
    by the buffer), in round-robin order,
-5. a refill read when the prefetch FIFO holds fewer than 32 pages,
-6. a client link read (detector, timing, carrier in round-robin order),
-7. a page appended by the reclaim walk,
-8. a refill read,
-9. a scrub read.
+6. a refill read when the prefetch FIFO holds fewer than 32 pages,
+7. a client link read (detector, timing, carrier in round-robin order),
+8. a page appended by the reclaim walk,
+9. a refill read,
+10. a scrub read.
+
+A refill read of the list head returns the next page of the list, and the
+page it read leaves the list. Its link is then written with the poison page
+(2,047 with a valid code), and the page enters the prefetch FIFO in the cycle
+of that write, so no page is granted before its poison write and every
+owner's link write comes after it. A refill read is issued only while no
+poison write waits. A granted page's link therefore reads as broken until
+its owner links the next page of the chain. A scrub write-back of the link
+in the check cycle of the poison write is cancelled as for a link write.
 
 Link writes go first, so a refill or client read of a page always sees every
 link write presented before the read was accepted. Link writes and frees are
@@ -228,8 +240,8 @@ Jobs
 ----
 
 A job is granted at the window open: ``o_job_rsp.gnt`` = ``i_job_req.valid``
-and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry,
-in the same cycle. A job is freed when egress accepts its ``eg_job``. The row
+and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry
+and ``o_job_rsp.gen`` that job's generation bit, in the same cycle. A job is freed when egress accepts its ``eg_job``. The row
 of the job table holds one SECDED codeword of 207 data bits:
 
 ================  ====  =========================================================
@@ -291,7 +303,17 @@ crd         the dispatch to carrier recovery
 ctrl        a double error in the job's row, a lost event, or a timing or
             carrier result with ``ctrl`` set
 due         a close with aborted = 0 and no cause (also a lost one)
+stall       a watchdog bound (see Watchdogs), with closed, det, skip and,
+            when ``crd`` is set, ``cr``
+gen         the generation bit, inverted when egress takes the header of a
+            job with ``stall`` set
 ==========  ============================================================
+
+Every flag but ``gen`` is cleared at the grant. Every snapshot, close and
+result carries the generation bit its job had at the grant or dispatch, and
+the engine merges an entry only when that bit equals ``gen`` of its job. An
+entry with the other bit is popped without a merge and pulses ``o_stale``.
+An entry with a double-bit error takes the bit from its key word.
 
 Closes and results set the header status as follows:
 
@@ -379,8 +401,40 @@ Three cursors walk the queue:
   the result is still on its way.
 
 ``o_tr_job``, ``o_cr_job`` and ``o_eg_job`` hold their payload while valid and
-not ready. A job node leaves the queue and its job is freed when egress
-accepts its ``eg_job``.
+not ready. ``o_tr_job`` and ``o_cr_job`` carry the job's generation bit. A
+job node leaves the queue and its job is freed when egress accepts its
+``eg_job``.
+
+Watchdogs
+~~~~~~~~~
+
+``tnd_job_watchdog`` keeps one 16-bit count for each cursor, with the
+counting conditions and bounds of the interface specification (Watchdogs):
+
+========  ============================================================  ======
+Cursor    Counts while                                                  Bound
+========  ============================================================  ======
+timing    on a job, not ``skip``, and not both ``closed`` and ``det``   16,384
+carrier   on a job, not ``skip``, not ``tr``, and the timing cursor     65,536
+          not on it. Holds while ``i_tr_page_req`` is refused.
+egress    head is a job, both cursors past it, ``i_eg_idle``, and       65,536
+          ``det_wait``, or ``crd`` without ``cr``
+========  ============================================================  ======
+
+A count restarts at 0 in a cycle without its condition. When a count reaches
+the bound minus one with its condition true, the job's ``stall`` flag is set
+with ``closed``, ``det`` and ``skip``, and ``cr`` when ``crd`` is set, and
+``chain``, ``go`` and ``due`` are left as they are. The conditions then turn
+false, so one job is ended once. The job row is not written. Every ending
+also sets the reclaim request, which the walk takes only when every job is
+free and no job is in timing recovery.
+
+When egress takes the header of a job with ``stall`` set, the job's
+generation bit is inverted, and if ``chain`` is set and the egress row read
+found no double error, the chain from the row's head to its tail is freed
+through the queue of chains freed by the buffer. The job is then freed as
+usual. ``o_wdog_count`` gives the three counts to control, which keeps the
+largest of each.
 
 Headers
 ~~~~~~~
@@ -394,7 +448,7 @@ plan_idx            from the row                             first + k
 slot                from the row                             from the record
 modulation, code    from the row                             from the record
 uw                  from the row                             from the record
-status, cause       from the row (control error: see below)  dropped, no job
+status, cause       from the row (errors, stall: see below)  dropped, no job
 payload             1 if dispatched to carrier recovery      0
 snap, step          from the row                             0
 spacing             from the row                             0
@@ -403,6 +457,13 @@ freq_offset, esn0   after the carrier result, else 0         0
 sbe, dbe            from the row                             dbe: record double error
 lost                0                                        see drop runs
 ==================  =======================================  ==========================
+
+A job with ``ctrl`` set, or whose egress row read finds a double error, is
+sent with status dropped, cause control memory, ``dbe`` = 1 and zero
+``timing_offset``, ``freq_offset`` and ``esn0``. Otherwise a job with
+``stall`` set is sent with status dropped, cause stalled (11), zero
+``timing_offset``, ``freq_offset`` and ``esn0``, and ``sbe`` and ``dbe`` from
+the row.
 
 Drop runs
 ---------
@@ -481,7 +542,7 @@ double error in a queued snapshot,       ``dbe`` and ``fatal``, the event is app
 close or result                          as lost (see Key copies), its header has cause control memory and
                                          dbe = 1
 double error in an event's key word      ``dbe``, the event is applied as stored
-double error in an event and its key     entry discarded, ``dbe`` and ``fatal``, the job waits (reset needed)
+double error in an event and its key     entry discarded, ``dbe`` and ``fatal``, the job is ended by a watchdog
 double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
 double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
 =======================================  ==========================================================
@@ -535,8 +596,8 @@ Key copies
 ~~~~~~~~~~
 
 Each link write queue keeps the page of every entry in two key words, and
-each event queue of the job table keeps the job of every entry (the job and
-carrier for a detector result) in one key word. Every key word is a separate
+each event queue of the job table keeps the job and generation bit of every
+entry (and the carrier for a detector result) in one key word. Every key word is a separate
 flop FIFO with a SECDED code of its own, pushed and popped with the entry.
 The key is taken from the entry when its codeword has no double error, and
 otherwise from the first key word without one.
@@ -560,7 +621,8 @@ addition:
 A lost snapshot changes nothing else, and the job's close then frees the
 sample chain because ``skip`` is set. The fatal pulse of a lost event also
 requests the reclaim walk. An entry whose key words are all lost as well is
-popped without a merge.
+popped without a merge, and the watchdog of the cursor that waits on it
+ends the job.
 
 Rules for the clients
 ---------------------
