@@ -860,8 +860,8 @@ carrier   the carrier cursor is on a job that is not skipped, that timing       
           request of timing recovery is refused.
 egress    the queue head is a job that both cursors have passed, egress is      10,200 cycles  65,536
           idle (ready for a descriptor and holding no codeword), and the job
-          lacks the detection result of its normal close, or, when carrier
-          recovery had it, its carrier result
+          lacks its close, the detection result of its normal close, or,
+          when carrier recovery had it, its carrier result
 ========  ====================================================================  =============  ==========
 
 The count restarts from 0 whenever its condition is false. The job is ended
@@ -919,15 +919,17 @@ job carries it back: the sequencer sends it with the snapshot, the close and
 the detection request, the correlator returns it with the detection result,
 and timing and carrier recovery return the bit of the dispatched job with
 their results. The buffer merges an event only when its bit equals the
-job's. An event with the other bit belongs to a use that a watchdog ended.
-It is discarded without any effect and counts once in ``CNT_STALE`` when the
+job's and no watchdog has ended the job. An event with the other bit belongs
+to a use that a watchdog ended, and an event that arrives between the ending
+and the release of its job comes too late as well. Such an event is
+discarded without any effect and counts once in ``CNT_STALE`` when the
 engine takes it from its queue, and it is not a memory error. Pages it names
 are left to the reclaim walk. An event whose entry had a double-bit error
 takes its bit from the entry's key word.
 
 Every page's link is written with the poison page (2,047, with a valid code)
-when the page leaves the free list for the prefetch FIFO, before it can be
-granted. Its owner overwrites the link when it links the next page of its
+as the page leaves the free list for the prefetch FIFO, before its owner can
+link it. Its owner overwrites the link when it links the next page of its
 chain, and the last page of a chain keeps the poison, which no reader
 follows. A link write lost with both of its key words therefore leaves the
 poison, and the chain's reader sees a broken link and drops the burst with
@@ -944,7 +946,7 @@ every 128 cycles), that is under 0.07 operations a cycle, beside the
 scrubber's one operation a visit. The poison write ranks above queued link
 writes, so it lands before the owner's link write, and a refill issues no
 read while a poison write waits, so the refill still delivers one page
-every second cycle at most.
+every second cycle at most and initialization takes as long as before.
 
 The decoder settings memory of codeword assembly holds the decoder settings
 and code entry that a job copied at its window open (see Shadow switching).

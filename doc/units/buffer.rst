@@ -207,10 +207,13 @@ The link RAM does one operation a cycle, chosen in this order:
 10. a scrub read.
 
 A refill read of the list head returns the next page of the list, and the
-page it read leaves the list. Its link is then written with the poison page
-(2,047 with a valid code), and the page enters the prefetch FIFO in the cycle
-of that write, so no page is granted before its poison write and every
-owner's link write comes after it. A refill read is issued only while no
+page it read leaves the list for the prefetch FIFO in the cycle of the read.
+Its link is written with the poison page (2,047 with a valid code) in the
+next cycle without an initialization write or a scrub write-back. A page is
+granted at the earliest in the cycle after its refill read, and its owner's
+first link write of it follows a later grant and waits in a queue, so it is
+issued at least three cycles after the refill read and after the poison
+write (an assertion checks this). A refill read is issued only while no
 poison write waits. A granted page's link therefore reads as broken until
 its owner links the next page of the chain. A scrub write-back of the link
 in the check cycle of the poison write is cancelled as for a link write.
@@ -311,8 +314,10 @@ gen         the generation bit, inverted when egress takes the header of a
 
 Every flag but ``gen`` is cleared at the grant. Every snapshot, close and
 result carries the generation bit its job had at the grant or dispatch, and
-the engine merges an entry only when that bit equals ``gen`` of its job. An
-entry with the other bit is popped without a merge and pulses ``o_stale``.
+the engine merges an entry only when that bit equals ``gen`` of its job and
+``stall`` is clear. Any other entry is taken as a plain read of the row (a
+row error is counted and written back as for a read) and pulses
+``o_stale``.
 An entry with a double-bit error takes the bit from its key word.
 
 Closes and results set the header status as follows:
@@ -418,7 +423,7 @@ timing    on a job, not ``skip``, and not both ``closed`` and ``det``   16,384
 carrier   on a job, not ``skip``, not ``tr``, and the timing cursor     65,536
           not on it. Holds while ``i_tr_page_req`` is refused.
 egress    head is a job, both cursors past it, ``i_eg_idle``, and       65,536
-          ``det_wait``, or ``crd`` without ``cr``
+          not ``closed``, ``det_wait``, or ``crd`` without ``cr``
 ========  ============================================================  ======
 
 A count restarts at 0 in a cycle without its condition. When a count reaches

@@ -9,5 +9,6 @@ rtl/buffer/tnd_job_merge.sv
 rtl/buffer/tnd_job_manager.sv
 rtl/buffer/tnd_drop_runs.sv
 rtl/buffer/tnd_order_dispatch.sv
+rtl/buffer/tnd_job_watchdog.sv
 rtl/buffer/tnd_order_queue.sv
 rtl/buffer/tnd_burst_buffer.sv

@@ -82,7 +82,16 @@ package tnd_buffer_pkg;
   localparam int FL_CRD = 7;  // handed to carrier recovery
   localparam int FL_CTRL = 8;  // control memory error
   localparam int FL_DUE = 9;  // closed normally, so a detector result will come
-  localparam int N_FLAGS = 10;
+  localparam int FL_STALL = 10;  // ended by a watchdog
+  localparam int FL_GEN = 11;  // generation, kept across uses
+  localparam int N_FLAGS = 12;
+
+  // watchdogs of the timing cursor, the carrier cursor and the egress head
+  localparam int N_WDOGS = 3;
+  localparam int WD_TR = 0;
+  localparam int WD_CR = 1;
+  localparam int WD_EG = 2;
+  localparam int WDOG_W = 16;
 
   // row operations of the job table engine
   typedef enum logic [2:0] {

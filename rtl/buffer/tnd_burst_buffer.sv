@@ -54,6 +54,11 @@ module tnd_burst_buffer
     // egress, headers in order
     output eg_job_t o_eg_job,
     input  logic    i_eg_job_ready,
+    input  logic    i_eg_idle,
+
+    // watchdog counts and events of ended jobs
+    output logic [N_WDOGS-1:0][WDOG_W-1:0] o_wdog_count,
+    output logic                           o_stale,
 
     output logic o_lost_header,
 
@@ -133,6 +138,16 @@ module tnd_burst_buffer
   logic        [       N_JOBS-1:0]             f_crd;
   logic        [       N_JOBS-1:0]             f_ctrl;
   logic        [       N_JOBS-1:0]             f_det_wait;
+  logic        [       N_JOBS-1:0]             f_det;
+  logic        [       N_JOBS-1:0]             f_stall;
+  logic        [       N_JOBS-1:0]             f_gen;
+  chain_free_t                                 release_chain;
+  logic                                        stall;
+  logic        [        JOB_W-1:0]             stall_job;
+  logic                                        stale;
+  logic                                        stall_r;
+  logic                                        stale_r;
+  logic                                        event_err;
 
   logic                                        unused_inputs;
 
@@ -224,7 +239,7 @@ module tnd_burst_buffer
       .i_clear_done    (clear_done),
       .i_scrub         (i_scrub_link),
       .o_scrub_done    (o_scrub_link_done),
-      .i_reclaim_req   (reclaim_req),
+      .i_reclaim_req   (reclaim_req || stall_r),
       .i_unit_idle     (job_idle && tr_idle),
       .o_tr_link_idle  (tr_link_idle),
       .o_prot          (alloc_prot),
@@ -256,6 +271,9 @@ module tnd_burst_buffer
       .i_cr_disp_job(cr_disp_job),
       .i_release    (release_job),
       .i_release_job(release_num),
+      .i_release_chain(release_chain),
+      .i_stall      (stall),
+      .i_stall_job  (stall_job),
       .o_f_closed   (f_closed),
       .o_f_go       (f_go),
       .o_f_skip     (f_skip),
@@ -264,7 +282,11 @@ module tnd_burst_buffer
       .o_f_crd      (f_crd),
       .o_f_ctrl     (f_ctrl),
       .o_f_det_wait (f_det_wait),
+      .o_f_det      (f_det),
+      .o_f_stall    (f_stall),
+      .o_f_gen      (f_gen),
       .o_chain_free (job_chain_free),
+      .o_stale      (stale),
       .i_scrub      (i_scrub_job),
       .o_scrub_done (o_scrub_job_done),
       .o_scrub_evt  (o_scrub_evt),
@@ -291,6 +313,14 @@ module tnd_burst_buffer
       .i_f_crd       (f_crd),
       .i_f_ctrl      (f_ctrl),
       .i_f_det_wait  (f_det_wait),
+      .i_f_det       (f_det),
+      .i_f_stall     (f_stall),
+      .i_f_gen       (f_gen),
+      .i_eg_idle     (i_eg_idle),
+      .i_tr_page_refused(i_tr_page_req && !o_tr_page_gnt),
+      .o_stall       (stall),
+      .o_stall_job   (stall_job),
+      .o_wdog_count  (o_wdog_count),
       .o_row_req     (row_req),
       .o_row_job     (row_job),
       .i_row_gnt     (row_gnt),
@@ -309,6 +339,7 @@ module tnd_burst_buffer
       .o_cr_disp_job (cr_disp_job),
       .o_release     (release_job),
       .o_release_job (release_num),
+      .o_release_chain(release_chain),
       .o_lost_header (o_lost_header),
       .o_tr_idle     (tr_idle),
       .o_prot        (queue_prot)
@@ -367,12 +398,27 @@ module tnd_burst_buffer
 
   assign reclaim_req = (fatal_pend_r != '0);
 
+  // an ending asks for the reclaim walk, and a discarded event reaches control, each
+  // through a register
+  tnd_tmr_reg #(
+      .WIDTH(2)
+  ) u_event_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({stall, stale}),
+      .o_q    ({stall_r, stale_r}),
+      .o_err  (event_err)
+  );
+
+  assign o_stale = stale_r;
+
   always_comb begin
     o_prot = '0;
     o_prot.sbe = (sbe_pend_r != '0);
     o_prot.dbe = (dbe_pend_r != '0);
     o_prot.fatal = (fatal_pend_r != '0);
-    o_prot.tmr_err = count_err || pend_err || scrub_tmr_err || count_r[0].tmr_err
+    o_prot.tmr_err = count_err || pend_err || scrub_tmr_err || event_err || count_r[0].tmr_err
                      || count_r[1].tmr_err || count_r[2].tmr_err || count_r[3].tmr_err;
   end
 

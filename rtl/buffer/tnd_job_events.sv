@@ -35,9 +35,40 @@ module tnd_job_events
   localparam int Q_DET = 2;
   localparam int Q_TR = 3;
   localparam int Q_CR = 4;
-  localparam int KEY_W = JOB_W + CARRIER_W;
+  localparam int KEY_W = 2 + JOB_W + CARRIER_W;
 
-  typedef logic [KEY_W-1:0] key_t;
+  // generation, normal close, job and carrier; each queue stores only its own fields
+  typedef struct packed {
+    logic                 gen;
+    logic                 normal;
+    logic [JOB_W-1:0]     job;
+    logic [CARRIER_W-1:0] carrier;
+  } key_t;
+
+  function automatic int key_width(input int q);
+    if (q == Q_DET) return 1 + JOB_W + CARRIER_W;
+    if (q == Q_CLOSE) return 2 + JOB_W;
+    return 1 + JOB_W;
+  endfunction
+
+  function automatic logic [KEY_W-1:0] key_pack(input int q, input key_t key);
+    if (q == Q_DET) return KEY_W'({key.gen, key.job, key.carrier});
+    if (q == Q_CLOSE) return KEY_W'({key.gen, key.normal, key.job});
+    return KEY_W'({key.gen, key.job});
+  endfunction
+
+  function automatic key_t key_unpack(input int q, input logic [KEY_W-1:0] word);
+    key_t key;
+    key = '0;
+    if (q == Q_DET) begin
+      {key.gen, key.job, key.carrier} = word[1+JOB_W+CARRIER_W-1:0];
+    end else if (q == Q_CLOSE) begin
+      {key.gen, key.normal, key.job} = word[2+JOB_W-1:0];
+    end else begin
+      {key.gen, key.job} = word[1+JOB_W-1:0];
+    end
+    return key;
+  endfunction
 
   logic       [2*N_QUEUES-1:0] tmr_err;
   logic       [  N_QUEUES-1:0] push;
@@ -67,21 +98,27 @@ module tnd_job_events
   assign push[Q_TR] = i_tr.valid && i_ready;
   assign push[Q_CR] = i_cr.valid && i_ready;
 
-  assign key_in[Q_SNAP] = KEY_W'(i_job_snap.job);
-  assign key_in[Q_CLOSE] = KEY_W'({
-    !i_job_close.aborted && (i_job_close.cause == CAUSE_NONE), i_job_close.job
-  });
-  assign key_in[Q_DET] = {i_det.job, i_det.carrier};
-  assign key_in[Q_TR] = KEY_W'(i_tr.job);
-  assign key_in[Q_CR] = KEY_W'(i_cr.job);
+  assign key_in[Q_SNAP] = '{gen: i_job_snap.gen, normal: 1'b0, job: i_job_snap.job, carrier: '0};
+  assign key_in[Q_CLOSE] = '{
+          gen: i_job_close.gen,
+          normal: !i_job_close.aborted && (i_job_close.cause == CAUSE_NONE),
+          job: i_job_close.job,
+          carrier: '0
+      };
+  assign key_in[Q_DET] = '{gen: i_det.gen, normal: 1'b0, job: i_det.job, carrier: i_det.carrier};
+  assign key_in[Q_TR] = '{gen: i_tr.gen, normal: 1'b0, job: i_tr.job, carrier: '0};
+  assign key_in[Q_CR] = '{gen: i_cr.gen, normal: 1'b0, job: i_cr.job, carrier: '0};
 
-  assign entry_key[Q_SNAP] = KEY_W'(snap_q.job);
-  assign entry_key[Q_CLOSE] = KEY_W'({
-    !close_q.aborted && (close_q.cause == CAUSE_NONE), close_q.job
-  });
-  assign entry_key[Q_DET] = {det_q.job, det_q.carrier};
-  assign entry_key[Q_TR] = KEY_W'(tr_q.job);
-  assign entry_key[Q_CR] = KEY_W'(cr_q.job);
+  assign entry_key[Q_SNAP] = '{gen: snap_q.gen, normal: 1'b0, job: snap_q.job, carrier: '0};
+  assign entry_key[Q_CLOSE] = '{
+          gen: close_q.gen,
+          normal: !close_q.aborted && (close_q.cause == CAUSE_NONE),
+          job: close_q.job,
+          carrier: '0
+      };
+  assign entry_key[Q_DET] = '{gen: det_q.gen, normal: 1'b0, job: det_q.job, carrier: det_q.carrier};
+  assign entry_key[Q_TR] = '{gen: tr_q.gen, normal: 1'b0, job: tr_q.job, carrier: '0};
+  assign entry_key[Q_CR] = '{gen: cr_q.gen, normal: 1'b0, job: cr_q.job, carrier: '0};
 
   // event entries
   tnd_ecc_fifo #(
@@ -169,10 +206,14 @@ module tnd_job_events
       .o_tmr_err(tmr_err[Q_CR])
   );
 
-  // key words, the job (and carrier of a detector result) under a code of their own
+  // key words, the job and its generation (and carrier of a detector result) under a code
+  // of their own
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_key
-    localparam int WIDTH = (q == Q_DET) ? KEY_W : (q == Q_CLOSE) ? JOB_W + 1 : JOB_W;
+    localparam int WIDTH = key_width(q);
     logic [WIDTH-1:0] word;
+    logic [KEY_W-1:0] packed_key;
+
+    assign packed_key = key_pack(q, key_in[q]);
 
     tnd_ecc_fifo #(
         .WIDTH(WIDTH),
@@ -181,7 +222,7 @@ module tnd_job_events
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_push   (push[q]),
-        .i_data   (key_in[q][WIDTH-1:0]),
+        .i_data   (packed_key[WIDTH-1:0]),
         .i_pop    (pop[q]),
         .o_data   (word),
         .o_empty  (key_empty[q]),
@@ -191,7 +232,7 @@ module tnd_job_events
         .o_tmr_err(tmr_err[N_QUEUES+q])
     );
 
-    assign key_out[q] = KEY_W'(word);
+    assign key_out[q] = key_unpack(q, KEY_W'(word));
     assign key[q]     = entry_dbe[q] ? key_out[q] : entry_key[q];
   end
 
@@ -202,21 +243,26 @@ module tnd_job_events
   // the key replaces the entry's own job and carrier
   always_comb begin
     o_snap      = snap_q;
-    o_snap.job  = key[Q_SNAP][JOB_W-1:0];
+    o_snap.job  = key[Q_SNAP].job;
+    o_snap.gen  = key[Q_SNAP].gen;
     o_close     = close_q;
-    o_close.job = key[Q_CLOSE][JOB_W-1:0];
+    o_close.job = key[Q_CLOSE].job;
+    o_close.gen = key[Q_CLOSE].gen;
     // a lost close keeps only whether it was normal
     if (entry_dbe[Q_CLOSE]) begin
-      o_close.aborted = !key[Q_CLOSE][JOB_W];
+      o_close.aborted = !key[Q_CLOSE].normal;
       o_close.cause   = CAUSE_NONE;
     end
     o_det         = det_q;
-    o_det.job     = key[Q_DET][CARRIER_W+:JOB_W];
-    o_det.carrier = key[Q_DET][CARRIER_W-1:0];
+    o_det.job     = key[Q_DET].job;
+    o_det.gen     = key[Q_DET].gen;
+    o_det.carrier = key[Q_DET].carrier;
     o_tr          = tr_q;
-    o_tr.job      = key[Q_TR][JOB_W-1:0];
+    o_tr.job      = key[Q_TR].job;
+    o_tr.gen      = key[Q_TR].gen;
     o_cr          = cr_q;
-    o_cr.job      = key[Q_CR][JOB_W-1:0];
+    o_cr.job      = key[Q_CR].job;
+    o_cr.gen      = key[Q_CR].gen;
   end
 
   // errors count when the entry leaves

@@ -34,8 +34,13 @@ module tnd_job_manager
     input logic [JOB_W-1:0] i_tr_disp_job,
     input logic             i_cr_disp,
     input logic [JOB_W-1:0] i_cr_disp_job,
-    input logic             i_release,
-    input logic [JOB_W-1:0] i_release_job,
+    input logic                i_release,
+    input logic    [JOB_W-1:0] i_release_job,
+    input chain_free_t         i_release_chain,
+
+    // jobs ended by a watchdog
+    input logic             i_stall,
+    input logic [JOB_W-1:0] i_stall_job,
 
     // job state seen by the order queue
     output logic [N_JOBS-1:0] o_f_closed,
@@ -46,8 +51,12 @@ module tnd_job_manager
     output logic [N_JOBS-1:0] o_f_crd,
     output logic [N_JOBS-1:0] o_f_ctrl,
     output logic [N_JOBS-1:0] o_f_det_wait,
+    output logic [N_JOBS-1:0] o_f_det,
+    output logic [N_JOBS-1:0] o_f_stall,
+    output logic [N_JOBS-1:0] o_f_gen,
 
     output chain_free_t o_chain_free,
+    output logic        o_stale,
 
     // scrub visit of one row
     input  scrub_req_t i_scrub,
@@ -61,7 +70,7 @@ module tnd_job_manager
 
   localparam int FJ_CHECK_W = secded_check_w(JOB_W);
   localparam int FJ_W = JOB_W + FJ_CHECK_W;
-  localparam int N_TMR = 4;
+  localparam int N_TMR = 5;
 
   typedef enum logic [1:0] {
     E_IDLE,
@@ -114,6 +123,9 @@ module tnd_job_manager
   logic                                          lost_nxt;
   logic       [           JOB_W-1:0]             job_r;
   logic       [           JOB_W-1:0]             job_nxt;
+  logic                                          ev_gen;
+  logic                                          stale;
+  eng_op_e                                       op_eff;
   logic       [                 1:0]             reader_r;
   logic       [                 1:0]             reader_nxt;
   logic       [                 1:0]             rd_turn_r;
@@ -151,6 +163,9 @@ module tnd_job_manager
   logic                                          free_chain;
   logic       [          PAGE_W-1:0]             free_head;
   logic       [          PAGE_W-1:0]             free_tail;
+  logic                                          rel_free;
+  chain_free_t                                   rel_pend_r;
+  chain_free_t                                   rel_pend_nxt;
 
   // scrub visit
   logic                                          scrub_rd;
@@ -207,6 +222,7 @@ module tnd_job_manager
   assign fj_discard    = init_done_r && !fj_empty && fj_dbe;
   assign o_job_rsp.gnt = ready && i_job_req.valid && !fj_empty && !fj_dbe;
   assign o_job_rsp.job = fj_job;
+  assign o_job_rsp.gen = flags_r[FL_GEN][fj_job];
   assign alloc         = o_job_rsp.gnt;
   assign fj_pop        = alloc || fj_discard;
 
@@ -336,7 +352,8 @@ module tnd_job_manager
         // a dispatch read that finds an error writes the row back, so the next read
         // does not count it again; egress reads last and releases the job, so it never does
         state_nxt = E_WRITE;
-        if ((op_r == OP_READ) && (!(row_sbe || row_dbe) || (reader_r == 2'(RR_EG)))) begin
+        if ((op_eff == OP_READ) && (!(row_sbe || row_dbe)
+                                    || ((op_r == OP_READ) && (reader_r == 2'(RR_EG))))) begin
           state_nxt = E_IDLE;
         end
       end
@@ -471,11 +488,28 @@ module tnd_job_manager
     for (int f = 0; f < N_FLAGS; f++) mflags[f] = flags_r[f][job_r];
   end
 
+  // an event of an earlier use of the job, or of a use a watchdog has ended, is taken
+  // as a plain read of the row
+  always_comb begin
+    unique case (op_r)
+      OP_SNAP:  ev_gen = ev_snap_r.gen;
+      OP_CLOSE: ev_gen = ev_close_r.gen;
+      OP_DET:   ev_gen = ev_det_r.gen;
+      OP_TR:    ev_gen = ev_tr_r.gen;
+      OP_CR:    ev_gen = ev_cr_r.gen;
+      default:  ev_gen = mflags[FL_GEN];
+    endcase
+  end
+
+  assign stale   = (op_r != OP_READ) && ((ev_gen != mflags[FL_GEN]) || mflags[FL_STALL]);
+  assign op_eff  = stale ? OP_READ : op_r;
+  assign o_stale = merging && stale;
+
   tnd_job_merge u_merge (
-      .i_op        (op_r),
+      .i_op        (op_eff),
       .i_row       (row_dec),
       .i_row_dbe   (row_dbe),
-      .i_lost      (lost_r),
+      .i_lost      (lost_r && !stale),
       .i_flags     (mflags),
       .i_snap      (ev_snap_r),
       .i_close     (ev_close_r),
@@ -493,22 +527,41 @@ module tnd_job_manager
     if (merging) merged_r <= merged;
   end
 
-  // flag vectors
+  // flag vectors; the generation survives the release and the grant, and turns over
+  // after a use that a watchdog ended
   always_comb begin
     flags_nxt = flags_r;
     if (i_release) begin
-      for (int f = 0; f < N_FLAGS; f++) flags_nxt[f][i_release_job] = 1'b0;
+      for (int f = 0; f < N_FLAGS; f++) begin
+        if (f != FL_GEN) flags_nxt[f][i_release_job] = 1'b0;
+      end
+      if (flags_r[FL_STALL][i_release_job]) begin
+        flags_nxt[FL_GEN][i_release_job] = !flags_r[FL_GEN][i_release_job];
+      end
     end
     if (alloc) begin
-      for (int f = 0; f < N_FLAGS; f++) flags_nxt[f][o_job_rsp.job] = 1'b0;
+      for (int f = 0; f < N_FLAGS; f++) begin
+        if (f != FL_GEN) flags_nxt[f][o_job_rsp.job] = 1'b0;
+      end
       flags_nxt[FL_CLOSED][o_job_rsp.job] = i_job_req.drop;
       flags_nxt[FL_SKIP][o_job_rsp.job]   = i_job_req.drop;
     end
     if (merging) begin
-      for (int f = 0; f < N_FLAGS; f++) flags_nxt[f][job_r] = mflags_nxt[f];
+      for (int f = 0; f < N_FLAGS; f++) begin
+        if (f != FL_GEN) flags_nxt[f][job_r] = mflags_nxt[f];
+      end
     end
     if (i_tr_disp) flags_nxt[FL_CHAIN][i_tr_disp_job] = 1'b0;
     if (i_cr_disp) flags_nxt[FL_CRD][i_cr_disp_job] = 1'b1;
+
+    // a watchdog ending, on top of any merge of the same job in this cycle
+    if (i_stall) begin
+      flags_nxt[FL_STALL][i_stall_job]  = 1'b1;
+      flags_nxt[FL_CLOSED][i_stall_job] = 1'b1;
+      flags_nxt[FL_DET][i_stall_job]    = 1'b1;
+      flags_nxt[FL_SKIP][i_stall_job]   = 1'b1;
+      if (flags_r[FL_CRD][i_stall_job]) flags_nxt[FL_CR][i_stall_job] = 1'b1;
+    end
   end
 
   tnd_tmr_reg #(
@@ -533,6 +586,9 @@ module tnd_job_manager
   // a job closed normally is released only after its detector result, so a job skipped
   // for an error before that result never takes a result meant for an earlier burst
   assign o_f_det_wait = flags_r[FL_DUE] & ~flags_r[FL_DET];
+  assign o_f_det      = flags_r[FL_DET];
+  assign o_f_stall    = flags_r[FL_STALL];
+  assign o_f_gen      = flags_r[FL_GEN];
 
   // row reads
   always_comb begin
@@ -542,9 +598,34 @@ module tnd_job_manager
   assign o_row              = row_dec;
   assign o_row_dbe          = row_dbe;
 
-  assign o_chain_free.valid = merging && free_chain;
-  assign o_chain_free.head  = free_head;
-  assign o_chain_free.tail  = free_tail;
+  // the chain of an ended job waits for a cycle without a merge that frees a chain;
+  // releases come at least three cycles apart, so one waiting chain is enough
+  assign rel_free = i_release && i_release_chain.valid && flags_r[FL_STALL][i_release_job]
+                    && flags_r[FL_CHAIN][i_release_job];
+
+  always_comb begin
+    rel_pend_nxt = rel_pend_r;
+    if (!(merging && free_chain)) rel_pend_nxt.valid = 1'b0;
+    if (rel_free) rel_pend_nxt = i_release_chain;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(chain_free_t))
+  ) u_rel_pend_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (rel_pend_nxt),
+      .o_q    (rel_pend_r),
+      .o_err  (tmr_err[4])
+  );
+
+  always_comb begin
+    o_chain_free.valid = merging && free_chain;
+    o_chain_free.head  = free_head;
+    o_chain_free.tail  = free_tail;
+    if (!(merging && free_chain)) o_chain_free = rel_pend_r;
+  end
 
   // a row is checked once per read and every read that finds an error writes the row
   // back, so each error counts once
@@ -577,24 +658,29 @@ module tnd_job_manager
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> busy_r[i_release_job]);
   a_snap_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_job_snap.valid && ready |-> busy_r[i_job_snap.job]);
+      i_job_snap.valid && ready |-> busy_r[i_job_snap.job]
+      || (i_job_snap.gen != flags_r[FL_GEN][i_job_snap.job]));
   a_close_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_job_close.valid && ready |-> busy_r[i_job_close.job]);
+      i_job_close.valid && ready |-> busy_r[i_job_close.job]
+      || (i_job_close.gen != flags_r[FL_GEN][i_job_close.job]));
   a_det_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det.valid && ready |-> busy_r[i_det.job]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_det.valid && ready |-> busy_r[i_det.job] || (i_det.gen != flags_r[FL_GEN][i_det.job]));
   a_tr_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tr.valid && ready |-> busy_r[i_tr.job]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tr.valid && ready |-> busy_r[i_tr.job] || (i_tr.gen != flags_r[FL_GEN][i_tr.job]));
   a_cr_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cr.valid && ready |-> busy_r[i_cr.job]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cr.valid && ready |-> busy_r[i_cr.job] || (i_cr.gen != flags_r[FL_GEN][i_cr.job]));
   a_cr_result_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merging && (op_r == OP_CR) |-> mflags[FL_CRD] && !mflags[FL_CR]);
+      merging && (op_eff == OP_CR) |-> mflags[FL_CRD] && !mflags[FL_CR]);
   a_eg_after_cr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_row_gnt[RR_EG] && flags_r[FL_CRD][i_row_job[RR_EG]] |-> flags_r[FL_CR][i_row_job[RR_EG]]);
   a_merge_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) merging |-> busy_r[job_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merging && !stale |-> busy_r[job_r]);
   a_gnt_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_rsp.gnt |-> i_job_req.valid);
   a_fj_room :
@@ -611,6 +697,12 @@ module tnd_job_manager
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cr.valid && ready |-> !evq_full[4]);
   a_no_grant_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ready |-> !o_job_rsp.gnt);
+  a_release_pend_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_free |-> !rel_pend_r.valid
+                   || !(merging && free_chain));
+  a_stall_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stall |-> busy_r[i_stall_job]
+                   && !flags_r[FL_STALL][i_stall_job]);
   a_job_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_done_r |-> int'(unused_fj_count) + $countones(

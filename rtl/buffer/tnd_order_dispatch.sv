@@ -31,6 +31,8 @@ module tnd_order_dispatch
     input logic [N_JOBS-1:0] i_f_crd,
     input logic [N_JOBS-1:0] i_f_ctrl,
     input logic [N_JOBS-1:0] i_f_det_wait,
+    input logic [N_JOBS-1:0] i_f_stall,
+    input logic [N_JOBS-1:0] i_f_gen,
 
     // job table reads
     output logic     [N_ROW_READERS-1:0]            o_row_req,
@@ -54,6 +56,7 @@ module tnd_order_dispatch
     output logic [JOB_W-1:0] o_cr_disp_job,
     output logic             o_release,
     output logic [JOB_W-1:0] o_release_job,
+    output chain_free_t      o_release_chain,
     output logic             o_tr_idle,
     output logic             o_tmr_err
 );
@@ -109,6 +112,7 @@ module tnd_order_dispatch
   tr_job_t                      tr_load;
   cr_job_t                      cr_load;
   eg_job_t                      eg_load;
+  chain_free_t                  eg_chain_r;
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
@@ -182,6 +186,7 @@ module tnd_order_dispatch
     tr_load             = '0;
     tr_load.valid       = 1'b1;
     tr_load.job         = tr_job_num;
+    tr_load.gen         = i_f_gen[tr_job_num];
     tr_load.carrier     = i_row.carrier;
     tr_load.modulation  = i_row.modulation;
     tr_load.code        = i_row.code;
@@ -243,6 +248,7 @@ module tnd_order_dispatch
     cr_load             = '0;
     cr_load.valid       = 1'b1;
     cr_load.job         = cr_job_num;
+    cr_load.gen         = i_f_gen[cr_job_num];
     cr_load.modulation  = i_row.modulation;
     cr_load.code        = i_row.code;
     cr_load.uw          = i_row.uw;
@@ -352,12 +358,26 @@ module tnd_order_dispatch
       eg_load.timing_offset = '0;
       eg_load.freq_offset   = '0;
       eg_load.esn0          = '0;
+    end else if (i_f_stall[eg_job_num]) begin
+      eg_load.status        = ST_DROPPED;
+      eg_load.cause         = CAUSE_STALLED;
+      eg_load.timing_offset = '0;
+      eg_load.freq_offset   = '0;
+      eg_load.esn0          = '0;
     end
   end
 
+  // the chain of a job ended by a watchdog goes back with its release, if the row is good
   always_ff @(posedge i_clk) begin
-    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) eg_job_r <= eg_load;
+    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) begin
+      eg_job_r         <= eg_load;
+      eg_chain_r.valid <= !i_row_dbe;
+      eg_chain_r.head  <= i_row.head;
+      eg_chain_r.tail  <= i_row.tail;
+    end
   end
+
+  assign o_release_chain = eg_chain_r;
 
   always_comb begin
     eg_run_hdr            = '0;

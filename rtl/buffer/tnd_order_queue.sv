@@ -22,6 +22,16 @@ module tnd_order_queue
     input logic [N_JOBS-1:0] i_f_crd,
     input logic [N_JOBS-1:0] i_f_ctrl,
     input logic [N_JOBS-1:0] i_f_det_wait,
+    input logic [N_JOBS-1:0] i_f_det,
+    input logic [N_JOBS-1:0] i_f_stall,
+    input logic [N_JOBS-1:0] i_f_gen,
+
+    // watchdogs
+    input  logic                           i_eg_idle,
+    input  logic                           i_tr_page_refused,
+    output logic                           o_stall,
+    output logic [ JOB_W-1:0]              o_stall_job,
+    output logic [N_WDOGS-1:0][WDOG_W-1:0] o_wdog_count,
 
     // job table reads
     output logic     [N_ROW_READERS-1:0]            o_row_req,
@@ -45,6 +55,7 @@ module tnd_order_queue
     output logic [JOB_W-1:0] o_cr_disp_job,
     output logic             o_release,
     output logic [JOB_W-1:0] o_release_job,
+    output chain_free_t      o_release_chain,
 
     output logic      o_tr_idle,
     output logic      o_lost_header,
@@ -54,7 +65,7 @@ module tnd_order_queue
   localparam int NEXT_CHECK_W = secded_check_w(NODE_W);
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
   localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
-  localparam int N_TMR = 7;
+  localparam int N_TMR = 8;
 
   typedef struct packed {
     logic              open;
@@ -474,6 +485,8 @@ module tnd_order_queue
       .i_f_crd       (i_f_crd),
       .i_f_ctrl      (i_f_ctrl),
       .i_f_det_wait  (i_f_det_wait),
+      .i_f_stall     (i_f_stall),
+      .i_f_gen       (i_f_gen),
       .o_row_req     (o_row_req),
       .o_row_job     (o_row_job),
       .i_row_gnt     (i_row_gnt),
@@ -491,9 +504,34 @@ module tnd_order_queue
       .o_cr_disp     (o_cr_disp),
       .o_cr_disp_job (o_cr_disp_job),
       .o_release     (o_release),
-      .o_release_job (o_release_job),
+      .o_release_job  (o_release_job),
+      .o_release_chain(o_release_chain),
       .o_tr_idle     (o_tr_idle),
       .o_tmr_err     (tmr_err[3])
+  );
+
+  tnd_job_watchdog u_watchdog (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_q_empty        (q_empty_r),
+      .i_q_head         (q_head_r),
+      .i_tr_valid       (tr_valid_r),
+      .i_tr_node        (tr_node_r),
+      .i_cr_valid       (cr_valid_r),
+      .i_cr_node        (cr_node_r),
+      .i_f_closed       (i_f_closed),
+      .i_f_det          (i_f_det),
+      .i_f_skip         (i_f_skip),
+      .i_f_tr           (i_f_tr),
+      .i_f_cr           (i_f_cr),
+      .i_f_crd          (i_f_crd),
+      .i_f_det_wait     (i_f_det_wait),
+      .i_eg_idle        (i_eg_idle),
+      .i_tr_page_refused(i_tr_page_refused),
+      .o_stall          (o_stall),
+      .o_stall_job      (o_stall_job),
+      .o_count          (o_wdog_count),
+      .o_tmr_err        (tmr_err[7])
   );
 
   assign eg_run = q_head_r[RUN_W-1:0];

@@ -59,7 +59,7 @@ module tnd_page_alloc
   localparam int N_FREE = 4;
   localparam int URGENT = PREFETCH_DEPTH / 2;
   localparam int PF_CNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int N_TMR = 7;
+  localparam int N_TMR = 8;
   localparam int IDLE_W = 6;
   localparam logic [PAGE_W-1:0] POISON_PAGE = '1;
 
@@ -77,7 +77,8 @@ module tnd_page_alloc
     OP_CLIENT,
     OP_SCRUB_RD,
     OP_SCRUB_WB,
-    OP_RECLAIM
+    OP_RECLAIM,
+    OP_POISON
   } link_op_e;
 
   logic [ N_TMR-1:0] tmr_err;
@@ -99,6 +100,10 @@ module tnd_page_alloc
   logic              fl_empty_nxt;
   logic              refill_busy_r;
   logic              refill_busy_nxt;
+  logic              poison_pend_r;
+  logic              poison_pend_nxt;
+  logic [PAGE_W-1:0] poison_page_r;
+  logic [PAGE_W-1:0] poison_page_nxt;
 
   // queue heads
   logic [PAGE_W-1:0] lwr_fe_page;
@@ -258,8 +263,8 @@ module tnd_page_alloc
 
   // one link ram operation a cycle; link writes go first so that every
   // later refill or client read of that page sees them
-  assign refill_ok     = build_done_r && !fl_empty_r && !refill_busy_r && !walk_r
-                         && (int'(pf_count) < PREFETCH_DEPTH);
+  assign refill_ok     = build_done_r && !fl_empty_r && !refill_busy_r && !poison_pend_r
+                         && !walk_r && (int'(pf_count) < PREFETCH_DEPTH);
   assign refill_urgent = refill_ok && (int'(pf_count) < URGENT);
 
   // the scrub write-back goes first to keep the arbitration off the path of
@@ -269,6 +274,8 @@ module tnd_page_alloc
       op = OP_INIT;
     end else if (scrub_state_r == SCRUB_FIX) begin
       op = OP_SCRUB_WB;
+    end else if (poison_pend_r) begin
+      op = OP_POISON;
     end else if (!lwr_fe_empty && (lwr_tr_empty || !lwr_turn_r)) begin
       op = OP_LWR_FE;
     end else if (!lwr_tr_empty) begin
@@ -345,6 +352,12 @@ module tnd_page_alloc
         ram_addr  = scrub_page;
         ram_wnext = scrub_next_r;
       end
+      OP_POISON: begin
+        ram_en    = 1'b1;
+        ram_we    = 1'b1;
+        ram_addr  = poison_page_r;
+        ram_wnext = POISON_PAGE;
+      end
       default: begin
       end
     endcase
@@ -406,7 +419,8 @@ module tnd_page_alloc
   // write-back, which would restore the old link. A word with a single error
   // always goes on to the write-back state, where the cancel drops the write.
   assign scrub_page = i_scrub.addr[PAGE_W-1:0];
-  assign scrub_hit  = ((op == OP_LWR_FE) && (lwr_fe_page == scrub_page))
+  assign scrub_hit  = ((op == OP_POISON) && (poison_page_r == scrub_page))
+                      || ((op == OP_LWR_FE) && (lwr_fe_page == scrub_page))
                       || ((op == OP_LWR_TR) && (lwr_tr_page == scrub_page))
                       || (((op == OP_SPLICE) || (op == OP_RECLAIM)) && !fl_empty_r
                           && (fl_tail_r == scrub_page));
@@ -489,12 +503,30 @@ module tnd_page_alloc
     if (walk_start) fl_empty_nxt = 1'b1;
   end
 
+  // a page that a refill takes is written with the poison link in the next free cycle,
+  // ahead of every queued link write. Its owner's first link write comes at least three
+  // cycles after the grant, so the poison always lands first, and a link write lost with
+  // its keys leaves the poison rather than the page's old free-list successor
+  assign poison_pend_nxt = (op == OP_REFILL) || (poison_pend_r && (op != OP_POISON));
+  assign poison_page_nxt = (op == OP_REFILL) ? fl_head_r : poison_page_r;
+
+  tnd_tmr_reg #(
+      .WIDTH(1 + PAGE_W)
+  ) u_poison_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({poison_pend_nxt, poison_page_nxt}),
+      .o_q    ({poison_pend_r, poison_page_r}),
+      .o_err  (tmr_err[7])
+  );
+
   // reclaim walk
   // every fatal error may have lost pages. once the unit is idle every page
   // outside the prefetch fifo is free or lost, so all of them are appended
   // to a new list and the prefetch entries are left where they are.
   assign idle = i_unit_idle && init_done_r && i_clear_done && lwr_fe_empty && lwr_tr_empty
-                && !free_any && !refill_busy_r;
+                && !free_any && !refill_busy_r && !poison_pend_r;
   assign idle_count_nxt = !idle ? '0 : (&idle_count_r) ? idle_count_r : idle_count_r + 1'b1;
   assign walk_start = reclaim_req_r && !walk_r && idle && (&idle_count_r) && (op != OP_REFILL);
   assign reclaim_req_nxt = (reclaim_req_r && !walk_start) || i_reclaim_req;
@@ -795,6 +827,11 @@ module tnd_page_alloc
   end
 
   /* verilator lint_on BLKSEQ */
+
+  a_poison_before_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      poison_pend_r |-> !(!lwr_fe_empty && (lwr_fe_page == poison_page_r))
+      && !(!lwr_tr_empty && (lwr_tr_page == poison_page_r)));
 
   a_no_refill_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !pf_push);

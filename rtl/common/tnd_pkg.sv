@@ -111,7 +111,8 @@ package tnd_pkg;
     CAUSE_DISABLED      = 4'd7,
     CAUSE_PLAN_BAD      = 4'd8,
     CAUSE_NOT_REACHED   = 4'd9,
-    CAUSE_NO_SAMPLE     = 4'd10
+    CAUSE_NO_SAMPLE     = 4'd10,
+    CAUSE_STALLED       = 4'd11
   } drop_cause_e;
 
   localparam int N_CAUSES = 9;
@@ -319,17 +320,20 @@ package tnd_pkg;
   typedef struct packed {
     logic             gnt;
     logic [JOB_W-1:0] job;
+    logic             gen;
   } job_rsp_t;
 
   typedef struct packed {
     logic             valid;
     logic [JOB_W-1:0] job;
+    logic             gen;
     fe_snap_t         snap;
   } job_snap_t;
 
   typedef struct packed {
     logic              valid;
     logic [JOB_W-1:0]  job;
+    logic              gen;
     logic              aborted;
     drop_cause_e       cause;
     logic [PAGE_W-1:0] head;
@@ -348,6 +352,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                   valid;
     logic [JOB_W-1:0]       job;
+    logic                   gen;
     logic [CARRIER_W-1:0]   carrier;
     logic [UW_IDX_W-1:0]    uw;
     logic [2:0][PAGE_W-1:0] page;
@@ -356,6 +361,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                       valid;
     logic [JOB_W-1:0]           job;
+    logic                       gen;
     logic [CARRIER_W-1:0]       carrier;
     logic                       detected;
     logic signed [OFFSET_W-1:0] offset;
@@ -371,6 +377,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                       valid;
     logic [JOB_W-1:0]           job;
+    logic                       gen;
     logic [CARRIER_W-1:0]       carrier;
     mod_e                       modulation;
     logic [CODE_W-1:0]          code;
@@ -388,6 +395,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                     valid;
     logic [JOB_W-1:0]         job;
+    logic                     gen;
     logic [PAGE_W-1:0]        head;
     logic [PAGE_W-1:0]        tail;
     logic signed [TOFF_W-1:0] timing_offset;
@@ -403,6 +411,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                     valid;
     logic [JOB_W-1:0]         job;
+    logic                     gen;
     mod_e                     modulation;
     logic [CODE_W-1:0]        code;
     logic [UW_IDX_W-1:0]      uw;
@@ -418,6 +427,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                     valid;
     logic [JOB_W-1:0]         job;
+    logic                     gen;
     logic [ESN0_W-1:0]        esn0;
     logic signed [FREQ_W-1:0] freq_offset;
     logic                     sbe;
