@@ -87,11 +87,9 @@ package tnd_buffer_pkg;
   localparam int N_FLAGS = 12;
 
   // watchdogs of the timing cursor, the carrier cursor and the egress head
-  localparam int N_WDOGS = 3;
   localparam int WD_TR = 0;
   localparam int WD_CR = 1;
   localparam int WD_EG = 2;
-  localparam int WDOG_W = 16;
 
   // row operations of the job table engine
   typedef enum logic [2:0] {

@@ -35,7 +35,7 @@ module tnd_job_events
   localparam int Q_DET = 2;
   localparam int Q_TR = 3;
   localparam int Q_CR = 4;
-  localparam int KEY_W = 2 + JOB_W + CARRIER_W;
+  localparam int KEY_W = 1 + JOB_W + CARRIER_W;
 
   // generation, normal close, job and carrier; each queue stores only its own fields
   typedef struct packed {
@@ -98,14 +98,24 @@ module tnd_job_events
   assign push[Q_TR] = i_tr.valid && i_ready;
   assign push[Q_CR] = i_cr.valid && i_ready;
 
-  assign key_in[Q_SNAP] = '{gen: i_job_snap.gen, normal: 1'b0, job: i_job_snap.job, carrier: '0};
+  assign key_in[Q_SNAP] = '{
+          gen: i_job_snap.gen,
+          normal: 1'b0,
+          job: i_job_snap.job,
+          carrier: '0
+      };
   assign key_in[Q_CLOSE] = '{
           gen: i_job_close.gen,
           normal: !i_job_close.aborted && (i_job_close.cause == CAUSE_NONE),
           job: i_job_close.job,
           carrier: '0
       };
-  assign key_in[Q_DET] = '{gen: i_det.gen, normal: 1'b0, job: i_det.job, carrier: i_det.carrier};
+  assign key_in[Q_DET] = '{
+          gen: i_det.gen,
+          normal: 1'b0,
+          job: i_det.job,
+          carrier: i_det.carrier
+      };
   assign key_in[Q_TR] = '{gen: i_tr.gen, normal: 1'b0, job: i_tr.job, carrier: '0};
   assign key_in[Q_CR] = '{gen: i_cr.gen, normal: 1'b0, job: i_cr.job, carrier: '0};
 
@@ -116,7 +126,12 @@ module tnd_job_events
           job: close_q.job,
           carrier: '0
       };
-  assign entry_key[Q_DET] = '{gen: det_q.gen, normal: 1'b0, job: det_q.job, carrier: det_q.carrier};
+  assign entry_key[Q_DET] = '{
+          gen: det_q.gen,
+          normal: 1'b0,
+          job: det_q.job,
+          carrier: det_q.carrier
+      };
   assign entry_key[Q_TR] = '{gen: tr_q.gen, normal: 1'b0, job: tr_q.job, carrier: '0};
   assign entry_key[Q_CR] = '{gen: cr_q.gen, normal: 1'b0, job: cr_q.job, carrier: '0};
 
@@ -211,9 +226,9 @@ module tnd_job_events
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_key
     localparam int WIDTH = key_width(q);
     logic [WIDTH-1:0] word;
-    logic [KEY_W-1:0] packed_key;
+    logic [WIDTH-1:0] packed_key;
 
-    assign packed_key = key_pack(q, key_in[q]);
+    assign packed_key = WIDTH'(key_pack(q, key_in[q]));
 
     tnd_ecc_fifo #(
         .WIDTH(WIDTH),
@@ -222,7 +237,7 @@ module tnd_job_events
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_push   (push[q]),
-        .i_data   (packed_key[WIDTH-1:0]),
+        .i_data   (packed_key),
         .i_pop    (pop[q]),
         .o_data   (word),
         .o_empty  (key_empty[q]),

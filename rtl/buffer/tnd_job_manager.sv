@@ -30,13 +30,13 @@ module tnd_job_manager
     output logic                                    o_row_dbe,
 
     // dispatch and release of jobs
-    input logic             i_tr_disp,
-    input logic [JOB_W-1:0] i_tr_disp_job,
-    input logic             i_cr_disp,
-    input logic [JOB_W-1:0] i_cr_disp_job,
-    input logic                i_release,
-    input logic    [JOB_W-1:0] i_release_job,
-    input chain_free_t         i_release_chain,
+    input logic                    i_tr_disp,
+    input logic        [JOB_W-1:0] i_tr_disp_job,
+    input logic                    i_cr_disp,
+    input logic        [JOB_W-1:0] i_cr_disp_job,
+    input logic                    i_release,
+    input logic        [JOB_W-1:0] i_release_job,
+    input chain_free_t             i_release_chain,
 
     // jobs ended by a watchdog
     input logic             i_stall,
@@ -78,101 +78,101 @@ module tnd_job_manager
     E_WRITE
   } eng_state_e;
 
-  logic       [           N_TMR-1:0]             tmr_err;
+  logic        [           N_TMR-1:0]             tmr_err;
 
   // init and free jobs
-  logic       [           JOB_W-1:0]             init_job_r;
-  logic       [           JOB_W-1:0]             init_job_nxt;
-  logic                                          init_done_r;
-  logic                                          init_done_nxt;
-  logic       [      FJ_CHECK_W-1:0]             fj_check;
-  logic       [            FJ_W-1:0]             fj_head;
-  logic       [           JOB_W-1:0]             fj_job;
-  logic                                          fj_sbe;
-  logic                                          fj_dbe;
-  logic                                          fj_empty;
-  logic                                          fj_full;
-  logic                                          fj_push;
-  logic       [           JOB_W-1:0]             fj_push_job;
-  logic                                          fj_pop;
-  logic                                          fj_discard;
-  logic       [$clog2(N_JOBS+1)-1:0]             unused_fj_count;
+  logic        [           JOB_W-1:0]             init_job_r;
+  logic        [           JOB_W-1:0]             init_job_nxt;
+  logic                                           init_done_r;
+  logic                                           init_done_nxt;
+  logic        [      FJ_CHECK_W-1:0]             fj_check;
+  logic        [            FJ_W-1:0]             fj_head;
+  logic        [           JOB_W-1:0]             fj_job;
+  logic                                           fj_sbe;
+  logic                                           fj_dbe;
+  logic                                           fj_empty;
+  logic                                           fj_full;
+  logic                                           fj_push;
+  logic        [           JOB_W-1:0]             fj_push_job;
+  logic                                           fj_pop;
+  logic                                           fj_discard;
+  logic        [$clog2(N_JOBS+1)-1:0]             unused_fj_count;
 
   // event queues
-  job_snap_t                                     snap_q;
-  job_close_t                                    close_q;
-  det_rsp_t                                      det_q;
-  tr_rsp_t                                       tr_q;
-  cr_rsp_t                                       cr_q;
-  logic       [                 4:0]             evq_empty;
-  logic       [                 4:0]             evq_full;
-  logic       [                 4:0]             evq_pop;
+  job_snap_t                                      snap_q;
+  job_close_t                                     close_q;
+  det_rsp_t                                       det_q;
+  tr_rsp_t                                        tr_q;
+  cr_rsp_t                                        cr_q;
+  logic        [                 4:0]             evq_empty;
+  logic        [                 4:0]             evq_full;
+  logic        [                 4:0]             evq_pop;
 
   // a queued event whose data are lost is merged as a control memory error
-  logic       [                 4:0]             evq_lost;
-  logic       [                 4:0]             evq_sbe;
-  logic       [                 4:0]             evq_dbe;
-  logic       [                 4:0]             evq_fatal;
+  logic        [                 4:0]             evq_lost;
+  logic        [                 4:0]             evq_sbe;
+  logic        [                 4:0]             evq_dbe;
+  logic        [                 4:0]             evq_fatal;
 
   // engine
-  eng_state_e                                    state_r;
-  eng_state_e                                    state_nxt;
-  eng_op_e                                       op_r;
-  eng_op_e                                       op_nxt;
-  logic                                          lost_r;
-  logic                                          lost_nxt;
-  logic       [           JOB_W-1:0]             job_r;
-  logic       [           JOB_W-1:0]             job_nxt;
-  logic                                          ev_gen;
-  logic                                          stale;
-  eng_op_e                                       op_eff;
-  logic       [                 1:0]             reader_r;
-  logic       [                 1:0]             reader_nxt;
-  logic       [                 1:0]             rd_turn_r;
-  logic       [                 1:0]             rd_turn_nxt;
-  logic       [                 1:0]             rd_sel;
-  logic                                          rd_any;
-  logic                                          start;
+  eng_state_e                                     state_r;
+  eng_state_e                                     state_nxt;
+  eng_op_e                                        op_r;
+  eng_op_e                                        op_nxt;
+  logic                                           lost_r;
+  logic                                           lost_nxt;
+  logic        [           JOB_W-1:0]             job_r;
+  logic        [           JOB_W-1:0]             job_nxt;
+  logic                                           ev_gen;
+  logic                                           stale;
+  eng_op_e                                        op_eff;
+  logic        [                 1:0]             reader_r;
+  logic        [                 1:0]             reader_nxt;
+  logic        [                 1:0]             rd_turn_r;
+  logic        [                 1:0]             rd_turn_nxt;
+  logic        [                 1:0]             rd_sel;
+  logic                                           rd_any;
+  logic                                           start;
 
-  job_snap_t                                     ev_snap_r;
-  job_close_t                                    ev_close_r;
-  det_rsp_t                                      ev_det_r;
-  tr_rsp_t                                       ev_tr_r;
-  cr_rsp_t                                       ev_cr_r;
+  job_snap_t                                      ev_snap_r;
+  job_close_t                                     ev_close_r;
+  det_rsp_t                                       ev_det_r;
+  tr_rsp_t                                        ev_tr_r;
+  cr_rsp_t                                        ev_cr_r;
 
-  logic                                          alloc;
-  job_row_t                                      alloc_row;
-  logic                                          ram_en;
-  logic                                          ram_we;
-  logic       [           JOB_W-1:0]             ram_addr;
-  logic       [      JOB_DATA_W-1:0]             ram_wdata;
-  logic       [     JOB_CHECK_W-1:0]             ram_wcheck;
-  logic       [       JOB_ROW_W-1:0]             ram_rdata;
-  job_row_t                                      row_dec;
-  logic                                          row_sbe;
-  logic                                          row_dbe;
-  job_row_t                                      merged;
-  job_row_t                                      merged_r;
+  logic                                           alloc;
+  job_row_t                                       alloc_row;
+  logic                                           ram_en;
+  logic                                           ram_we;
+  logic        [           JOB_W-1:0]             ram_addr;
+  logic        [      JOB_DATA_W-1:0]             ram_wdata;
+  logic        [     JOB_CHECK_W-1:0]             ram_wcheck;
+  logic        [       JOB_ROW_W-1:0]             ram_rdata;
+  job_row_t                                       row_dec;
+  logic                                           row_sbe;
+  logic                                           row_dbe;
+  job_row_t                                       merged;
+  job_row_t                                       merged_r;
 
   // flags
-  logic       [         N_FLAGS-1:0][N_JOBS-1:0] flags_r;
-  logic       [         N_FLAGS-1:0][N_JOBS-1:0] flags_nxt;
-  logic       [         N_FLAGS-1:0]             mflags;
-  logic       [         N_FLAGS-1:0]             mflags_nxt;
-  logic                                          merging;
-  logic                                          free_chain;
-  logic       [          PAGE_W-1:0]             free_head;
-  logic       [          PAGE_W-1:0]             free_tail;
-  logic                                          rel_free;
-  chain_free_t                                   rel_pend_r;
-  chain_free_t                                   rel_pend_nxt;
+  logic        [         N_FLAGS-1:0][N_JOBS-1:0] flags_r;
+  logic        [         N_FLAGS-1:0][N_JOBS-1:0] flags_nxt;
+  logic        [         N_FLAGS-1:0]             mflags;
+  logic        [         N_FLAGS-1:0]             mflags_nxt;
+  logic                                           merging;
+  logic                                           free_chain;
+  logic        [          PAGE_W-1:0]             free_head;
+  logic        [          PAGE_W-1:0]             free_tail;
+  logic                                           rel_free;
+  chain_free_t                                    rel_pend_r;
+  chain_free_t                                    rel_pend_nxt;
 
   // scrub visit
-  logic                                          scrub_rd;
-  logic                                          scrub_wb;
-  logic       [           JOB_W-1:0]             scrub_job;
-  job_row_t                                      scrub_data;
-  logic                                          scrub_hit;
+  logic                                           scrub_rd;
+  logic                                           scrub_wb;
+  logic        [           JOB_W-1:0]             scrub_job;
+  job_row_t                                       scrub_data;
+  logic                                           scrub_hit;
 
   // free-job fifo, filled during init and on every release
   assign fj_push     = !init_done_r || i_release;
@@ -595,8 +595,8 @@ module tnd_job_manager
     o_row_valid = '0;
     if (merging && (op_r == OP_READ)) o_row_valid[reader_r] = 1'b1;
   end
-  assign o_row              = row_dec;
-  assign o_row_dbe          = row_dbe;
+  assign o_row = row_dec;
+  assign o_row_dbe = row_dbe;
 
   // the chain of an ended job waits for a cycle without a merge that frees a chain;
   // releases come at least three cycles apart, so one waiting chain is enough

@@ -23,7 +23,8 @@ module tnd_job_merge
   // the job number of an event travels with the engine
   logic unused_ev;
   assign unused_ev = ^{i_snap.valid, i_snap.job, i_close.valid, i_close.job, i_det.valid, i_det.job,
-                       i_tr.valid, i_tr.job, i_cr.valid, i_cr.job};
+                       i_tr.valid, i_tr.job, i_cr.valid, i_cr.job, i_snap.gen, i_close.gen,
+                       i_det.gen, i_tr.gen, i_cr.gen};
 
   // a job with a control error may hold a broken carrier, and it is not granted again
   // before its result arrives, so it takes the result whatever the carrier

@@ -50,15 +50,15 @@ module tnd_order_dispatch
     output eg_job_t o_eg_job,
     input  logic    i_eg_job_ready,
 
-    output logic             o_tr_disp,
-    output logic [JOB_W-1:0] o_tr_disp_job,
-    output logic             o_cr_disp,
-    output logic [JOB_W-1:0] o_cr_disp_job,
-    output logic             o_release,
-    output logic [JOB_W-1:0] o_release_job,
-    output chain_free_t      o_release_chain,
-    output logic             o_tr_idle,
-    output logic             o_tmr_err
+    output logic                    o_tr_disp,
+    output logic        [JOB_W-1:0] o_tr_disp_job,
+    output logic                    o_cr_disp,
+    output logic        [JOB_W-1:0] o_cr_disp_job,
+    output logic                    o_release,
+    output logic        [JOB_W-1:0] o_release_job,
+    output chain_free_t             o_release_chain,
+    output logic                    o_tr_idle,
+    output logic                    o_tmr_err
 );
 
   localparam int TR_OUT_W = 3;

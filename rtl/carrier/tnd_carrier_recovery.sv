@@ -313,6 +313,7 @@ module tnd_carrier_recovery
         if (reader_start) begin
           ctrl_nxt.state         = M_SETUP;
           ctrl_nxt.job           = i_job.job;
+          ctrl_nxt.gen           = i_job.gen;
           ctrl_nxt.modulation    = i_job.modulation;
           ctrl_nxt.code          = i_job.code;
           ctrl_nxt.uw            = i_job.uw;
@@ -563,6 +564,7 @@ module tnd_carrier_recovery
     freq               = ctrl_r.f_use + ctrl_r.dd_freq + PHASE_W'(128);
     rsp_in             = '0;
     rsp_in.job         = ctrl_r.job;
+    rsp_in.gen         = ctrl_r.gen;
     rsp_in.esn0        = esn0;
     rsp_in.freq_offset = freq[PHASE_W-1:8];
     rsp_in.sbe         = reader_sbe;

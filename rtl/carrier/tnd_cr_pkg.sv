@@ -231,6 +231,7 @@ package tnd_cr_pkg;
   typedef struct packed {
     main_state_e               state;
     logic [JOB_W-1:0]          job;
+    logic                      gen;
     mod_e                      modulation;
     logic [CODE_W-1:0]         code;
     logic [UW_IDX_W-1:0]       uw;

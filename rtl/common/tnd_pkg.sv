@@ -44,6 +44,8 @@ package tnd_pkg;
   localparam int JOB_W = 7;
   localparam int N_TR_LANES = 4;
   localparam int DROP_RUN_W = 4;
+  localparam int N_WDOGS = 3;
+  localparam int WDOG_W = 16;
 
   // soft decisions and codes
   localparam int LLR_W = 5;

@@ -48,54 +48,58 @@ module tnd_control
     input  tbus_rsp_t i_tr_tbus,
 
     // status from the units
-    input logic      [N_INIT-1:0] i_init_done,
-    input prot_evt_t [N_PROT-1:0] i_prot,
-    input fe_evt_t                i_fe_evt,
-    input logic                   i_lost_header,
-    input hdr_evt_t               i_hdr_evt,
+    input logic      [ N_INIT-1:0]             i_init_done,
+    input prot_evt_t [ N_PROT-1:0]             i_prot,
+    input fe_evt_t                             i_fe_evt,
+    input logic                                i_lost_header,
+    input hdr_evt_t                            i_hdr_evt,
+    input logic                                i_stale,
+    input logic      [N_WDOGS-1:0][WDOG_W-1:0] i_wdog_count,
 
     output logic o_irq
 );
 
-  logic                          req;
-  logic                          req_write;
-  logic       [  APB_ADDR_W-1:0] req_addr;
-  logic       [  APB_DATA_W-1:0] req_wdata;
-  logic       [APB_DATA_W/8-1:0] req_strb;
-  logic                          table_sel;
-  logic                          done;
-  logic       [  APB_DATA_W-1:0] rdata;
-  logic                          err;
-  logic       [  APB_DATA_W-1:0] reg_rdata;
-  logic                          reg_err;
-  logic                          tbl_done;
-  logic       [  APB_DATA_W-1:0] tbl_rdata;
-  logic                          tbl_err;
-  logic                          commit;
-  logic                          commit_pending;
-  logic                          units_ready;
-  logic                          tables_ready;
-  logic                          apb_tmr_err;
-  logic                          tbl_tmr_err;
-  logic       [             1:0] tbl_sbe;
-  logic       [             1:0] tbl_dbe;
-  logic                          tbl_scrub_sbe;
-  logic                          tbl_scrub_dbe;
-  logic                          scrub_tmr_err;
-  logic                          scrub_pass;
-  logic                          tbl_scrub_done;
-  logic       [     N_SCRUB-1:0] scrub_done;
-  scrub_req_t [     N_SCRUB-1:0] scrub_req;
-  logic       [      N_INIT-1:0] init_done_r;
-  prot_evt_t  [      N_PROT-1:0] prot_r;
-  fe_evt_t                       fe_evt_r;
-  logic                          lost_header_r;
-  hdr_evt_t                      hdr_evt_r;
-  logic                          scrub_pass_r;
-  logic       [             5:0] input_tmr_err;
+  logic                                      req;
+  logic                                      req_write;
+  logic       [  APB_ADDR_W-1:0]             req_addr;
+  logic       [  APB_DATA_W-1:0]             req_wdata;
+  logic       [APB_DATA_W/8-1:0]             req_strb;
+  logic                                      table_sel;
+  logic                                      done;
+  logic       [  APB_DATA_W-1:0]             rdata;
+  logic                                      err;
+  logic       [  APB_DATA_W-1:0]             reg_rdata;
+  logic                                      reg_err;
+  logic                                      tbl_done;
+  logic       [  APB_DATA_W-1:0]             tbl_rdata;
+  logic                                      tbl_err;
+  logic                                      commit;
+  logic                                      commit_pending;
+  logic                                      units_ready;
+  logic                                      tables_ready;
+  logic                                      apb_tmr_err;
+  logic                                      tbl_tmr_err;
+  logic       [             1:0]             tbl_sbe;
+  logic       [             1:0]             tbl_dbe;
+  logic                                      tbl_scrub_sbe;
+  logic                                      tbl_scrub_dbe;
+  logic                                      scrub_tmr_err;
+  logic                                      scrub_pass;
+  logic                                      tbl_scrub_done;
+  logic       [     N_SCRUB-1:0]             scrub_done;
+  scrub_req_t [     N_SCRUB-1:0]             scrub_req;
+  logic       [      N_INIT-1:0]             init_done_r;
+  prot_evt_t  [      N_PROT-1:0]             prot_r;
+  fe_evt_t                                   fe_evt_r;
+  logic                                      lost_header_r;
+  hdr_evt_t                                  hdr_evt_r;
+  logic                                      scrub_pass_r;
+  logic       [             6:0]             input_tmr_err;
+  logic                                      stale_r;
+  logic       [     N_WDOGS-1:0][WDOG_W-1:0] wdog_count_r;
 
   // pprot is accepted and ignored
-  logic                          unused_pprot;
+  logic                                      unused_pprot;
   assign unused_pprot = ^i_pprot;
 
   tnd_apb_slave u_apb_slave (
@@ -197,6 +201,17 @@ module tnd_control
       .o_err  (input_tmr_err[5])
   );
 
+  tnd_tmr_reg #(
+      .WIDTH(1 + N_WDOGS * WDOG_W)
+  ) u_wdog_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({i_stale, i_wdog_count}),
+      .o_q    ({stale_r, wdog_count_r}),
+      .o_err  (input_tmr_err[6])
+  );
+
   assign units_ready = &init_done_r;
 
   tnd_ctrl_regs #(
@@ -228,6 +243,8 @@ module tnd_control
       .i_fe_evt        (fe_evt_r),
       .i_lost_header   (lost_header_r),
       .i_hdr_evt       (hdr_evt_r),
+      .i_stale         (stale_r),
+      .i_wdog_count    (wdog_count_r),
       .o_irq           (o_irq)
   );
 

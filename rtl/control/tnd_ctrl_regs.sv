@@ -24,16 +24,18 @@ module tnd_ctrl_regs
     output logic              o_bank,
     output cfg_t              o_cfg,
 
-    input  logic                   i_init_done,
-    input  prot_evt_t [N_PROT-1:0] i_prot,
-    input  logic                   i_ctrl_tmr_err,
-    input  logic      [       1:0] i_ctrl_sbe,
-    input  logic      [       1:0] i_ctrl_dbe,
-    input  logic                   i_scrub_pass,
-    input  fe_evt_t                i_fe_evt,
-    input  logic                   i_lost_header,
-    input  hdr_evt_t               i_hdr_evt,
-    output logic                   o_irq
+    input  logic                                i_init_done,
+    input  prot_evt_t [ N_PROT-1:0]             i_prot,
+    input  logic                                i_ctrl_tmr_err,
+    input  logic      [        1:0]             i_ctrl_sbe,
+    input  logic      [        1:0]             i_ctrl_dbe,
+    input  logic                                i_scrub_pass,
+    input  fe_evt_t                             i_fe_evt,
+    input  logic                                i_lost_header,
+    input  hdr_evt_t                            i_hdr_evt,
+    input  logic                                i_stale,
+    input  logic      [N_WDOGS-1:0][WDOG_W-1:0] i_wdog_count,
+    output logic                                o_irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h544E_4401;
@@ -50,7 +52,7 @@ module tnd_ctrl_regs
   localparam int A_ACTIVE = 'h110;
 
   localparam int N_SHADOW = 8;
-  localparam int N_CNT = 20;
+  localparam int N_CNT = 25;
   localparam int N_IRQ = 10;
 
   // writable bits of each shadowed register
@@ -90,6 +92,9 @@ module tnd_ctrl_regs
   localparam int C_DISABLED = 17;
   localparam int C_LOST = 18;
   localparam int C_SCRUB_PASS = 19;
+  localparam int C_STALLED = 20;
+  localparam int C_STALE = 21;
+  localparam int C_WDOG_PEAK = 22;
 
   // read sources, one select bit each
   localparam int R_ID = 0;
@@ -390,15 +395,28 @@ module tnd_ctrl_regs
     counter_inc[C_DISABLED]   = 6'(i_fe_evt.disabled);
     counter_inc[C_LOST]       = 6'(i_lost_header);
     counter_inc[C_SCRUB_PASS] = 6'(i_scrub_pass);
+    counter_inc[C_STALLED]    = 6'(i_hdr_evt.valid && (i_hdr_evt.cause == CAUSE_STALLED));
+    counter_inc[C_STALE]      = 6'(i_stale);
   end
 
   for (genvar c = 0; c < N_CNT; c++) begin : g_counter
-    logic [32:0] sum;
+    logic [31:0] step;
 
     assign counter_clear[c] = wr && (offset == 12'(A_CNT_CLEAR))
                             && i_req_strb[c / 8] && i_req_wdata[c];
-    assign sum = {1'b0, counter_r[c]} + 33'(counter_inc[c]);
-    assign counter_nxt[c] = counter_clear[c] ? '0 : (sum[32] ? '1 : sum[31:0]);
+
+    // the watchdog registers keep the largest count seen
+    if (c >= C_WDOG_PEAK) begin : g_peak
+      logic [31:0] seen;
+      assign seen = 32'(i_wdog_count[c-C_WDOG_PEAK]);
+      assign step = (seen > counter_r[c]) ? seen : counter_r[c];
+    end else begin : g_sum
+      logic [32:0] sum;
+      assign sum  = {1'b0, counter_r[c]} + 33'(counter_inc[c]);
+      assign step = sum[32] ? '1 : sum[31:0];
+    end
+
+    assign counter_nxt[c] = counter_clear[c] ? '0 : step;
 
     tnd_tmr_reg #(
         .WIDTH(32)

@@ -13,6 +13,10 @@ module tnd_seq_capture
     input  job_rsp_t i_job_rsp,
     output stage8_t  o_p7_nxt,
 
+    // carriers that took no sample since the tick before the last one
+    input logic                  i_tick,
+    input logic [N_CARRIERS-1:0] i_silent,
+
     // detection results
     input  det_rsp_t i_det,
     output det_rsp_t o_det,
@@ -45,7 +49,12 @@ module tnd_seq_capture
   logic           det_cancel;
   logic           det_out;
   logic           cancel_set;
-  logic     [3:0] tmr_err;
+  logic     [4:0] tmr_err;
+  logic [N_CARRIERS-1:0] gen_nxt, gen_r;
+  logic [N_CARRIERS-1:0] idle_nxt, idle_r;
+  logic unserved;
+  logic end_close;
+  logic det_gen_ok;
   logic [N_CARRIERS-1:0] stage_sbe_nxt, stage_sbe_r;
   logic [N_CARRIERS-1:0] stage_dbe_nxt, stage_dbe_r;
   logic                   stage_set;
@@ -98,17 +107,48 @@ module tnd_seq_capture
     p7_nxt.job = i_job_rsp.job;
     p7_nxt.abort_nd     = p7.sample && p7.a.open && !p7.ctx_abort && p7.c.job_ok && !p7.c.aborted
                         && pend_ab_r[p7.carrier].valid
-                        && (pend_ab_r[p7.carrier].job == p7_nxt.s.job);
+                        && (pend_ab_r[p7.carrier].job == p7_nxt.s.job)
+                        && (pend_ab_r[p7.carrier].gen == gen_r[p7.carrier]);
     p7_nxt.need_page    = p7_nxt.job_gnt
                         || (p7.sample && p7.a.open && !p7.ctx_abort && p7.c.job_ok && !p7.c.aborted
                             && !p7_nxt.abort_nd && (p7.k >= K_W'(PAGE_ENTRIES))
                             && (p7.k[5:0] == '0));
   end
 
+  // generation of each carrier's job, taken at the grant
+  always_comb begin
+    gen_nxt = gen_r;
+    if (p7_nxt.job_gnt) gen_nxt[p7.carrier] = i_job_rsp.gen;
+  end
+
+  // carriers left unserved for a whole superframe; a sample clears the mark, and the
+  // first visit after the tick ends an open capture
+  always_comb begin
+    idle_nxt = idle_r;
+    if (p8.visit) idle_nxt[p8.carrier] = 1'b0;
+    if (i_tick) idle_nxt = i_silent;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(2 * N_CARRIERS)
+  ) u_gen_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({gen_nxt, idle_nxt}),
+      .o_q    ({gen_r, idle_r}),
+      .o_err  (tmr_err[4])
+  );
+
+  assign unserved  = p8.visit && !p8.sample && p8.held && idle_r[p8.carrier] && !p8.dis_close
+                   && !p8.ctx_abort;
+  assign end_close = p8.dis_close || unserved;
+
   // a result still due for a capture aborted after its request is dropped here, so
   // the buffer never sees a result after an aborted close
   assign det_cancel = i_det.valid && cancel_r[i_det.carrier].valid
-                    && (cancel_r[i_det.carrier].job == i_det.job);
+                    && (cancel_r[i_det.carrier].job == i_det.job)
+                    && (cancel_r[i_det.carrier].gen == i_det.gen);
 
   always_comb begin
     det       = i_det;
@@ -124,11 +164,13 @@ module tnd_seq_capture
     if (det.valid) begin
       seen_nxt[det.carrier].valid = 1'b1;
       seen_nxt[det.carrier].job   = det.job;
+      seen_nxt[det.carrier].gen   = det.gen;
     end
     if (p8.open_now) seen_nxt[p8.carrier].valid = 1'b0;
     if (cancel_set) begin
       cancel_nxt[p8.carrier].valid = 1'b1;
       cancel_nxt[p8.carrier].job   = p8.s.job;
+      cancel_nxt[p8.carrier].gen   = gen_r[p8.carrier];
     end
   end
 
@@ -162,6 +204,7 @@ module tnd_seq_capture
     if (det.valid && !det.detected) begin
       pend_ab_nxt[det.carrier].valid = 1'b1;
       pend_ab_nxt[det.carrier].job   = det.job;
+      pend_ab_nxt[det.carrier].gen   = det.gen;
     end
   end
 
@@ -206,7 +249,7 @@ module tnd_seq_capture
         a_new.k = (p8.a.k >= K_W'(GAP_MAX)) ? K_W'(GAP_MAX) : p8.a.k + 1'b1;
       end
     end
-    if (p8.dis_close || p8.ctx_abort) begin
+    if (end_close || p8.ctx_abort) begin
       a_new.open = 1'b0;
       a_new.k    = K_W'(1);
     end
@@ -219,10 +262,13 @@ module tnd_seq_capture
   // abort of a capture whose detection request is out and not yet answered; context c keeps
   // the request's mark, because k is gone once context a is lost
   assign det_req_now = p8.in_cap && !p8.open_now && storing_now && (p8.k == K_W'(DET_K));
+  assign det_gen_ok = (det.gen == gen_r[p8.carrier]);
   assign det_out = p8.c.det_sent
-                 && !(seen_r[p8.carrier].valid && (seen_r[p8.carrier].job == p8.s.job))
-                 && !(det.valid && (det.carrier == p8.carrier) && (det.job == p8.s.job));
-  assign cancel_set = det_out && (page_fail_mid || ((p8.dis_close || p8.ctx_abort) && storing_mid));
+                 && !(seen_r[p8.carrier].valid && (seen_r[p8.carrier].job == p8.s.job)
+                      && (seen_r[p8.carrier].gen == gen_r[p8.carrier]))
+                 && !(det.valid && (det.carrier == p8.carrier) && (det.job == p8.s.job)
+                      && det_gen_ok);
+  assign cancel_set = det_out && (page_fail_mid || ((end_close || p8.ctx_abort) && storing_mid));
   assign storing_now = p8.open_now ? page_gnt : (storing_mid && !page_fail_mid);
   assign word_page = page_gnt ? i_page : p8.s.cur;
   assign engaged_now = {data8.notch[1].engaged, data8.notch[0].engaged};
@@ -259,20 +305,19 @@ module tnd_seq_capture
     end
 
     // a token leaves the capture as it is, also when an earlier token has lost context a
-    if ((p8.a_lost || !p8.sample) && !p8.ctx_abort && !p8.dis_close) c_new.live = p8.c.live;
+    if ((p8.a_lost || !p8.sample) && !p8.ctx_abort && !end_close) c_new.live = p8.c.live;
     else c_new.live = a_new.open;
   end
 
   // staging errors found by a token wait for the carrier's next sample, because a sample
   // that follows the token closely has read context c before the token wrote it
-  assign stage_set = !p8.sample && p8.held && !p8.dis_close && !p8.ctx_abort
-                   && (p8.s_sbe || p8.s_dbe);
-  assign stage_take = (p8.sample || p8.dis_close) && !p8.open_now;
+  assign stage_set = !p8.sample && p8.held && !end_close && !p8.ctx_abort && (p8.s_sbe || p8.s_dbe);
+  assign stage_take = (p8.sample || end_close) && !p8.open_now;
 
   always_comb begin
     stage_sbe_nxt = stage_sbe_r;
     stage_dbe_nxt = stage_dbe_r;
-    if (p8.sample || p8.dis_close) begin
+    if (p8.sample || end_close) begin
       stage_sbe_nxt[p8.carrier] = 1'b0;
       stage_dbe_nxt[p8.carrier] = 1'b0;
     end
@@ -319,30 +364,34 @@ module tnd_seq_capture
     out_nxt.link_wr.next = i_page;
 
     out_nxt.chain_free.valid = p8.abort_nd || page_fail_mid
-                             || ((p8.dis_close || p8.ctx_abort) && storing_mid);
+                             || ((end_close || p8.ctx_abort) && storing_mid);
     out_nxt.chain_free.head = p8.s.head;
     out_nxt.chain_free.tail = p8.s.cur;
 
     out_nxt.job_snap.valid = p8.in_cap && !p8.open_now && p8.c.job_ok && (p8.k == K_W'(SNAP_K));
     out_nxt.job_snap.job = p8.s.job;
+    out_nxt.job_snap.gen = gen_r[p8.carrier];
     out_nxt.job_snap.snap.notch = data8.notch;
     out_nxt.job_snap.snap.notch_frac = data8.notch_frac;
     out_nxt.job_snap.snap.gain = data8.gain;
 
     out_nxt.det_req.valid = det_req_now;
     out_nxt.det_req.job = p8.s.job;
+    out_nxt.det_req.gen = gen_r[p8.carrier];
     out_nxt.det_req.carrier = p8.carrier;
     out_nxt.det_req.uw = p8.c.uw;
     out_nxt.det_req.page[0] = p8.s.head;
     out_nxt.det_req.page[1] = p8.c.page1;
     out_nxt.det_req.page[2] = p8.s.cur;
 
-    out_nxt.job_close.valid = (p8.closing || p8.dis_close || p8.ctx_abort) && p8.c.job_ok;
+    out_nxt.job_close.valid = (p8.closing || end_close || p8.ctx_abort) && p8.c.job_ok;
     out_nxt.job_close.job = p8.s.job;
-    out_nxt.job_close.aborted = c_new.aborted || p8.dis_close || p8.ctx_abort;
+    out_nxt.job_close.gen = gen_r[p8.carrier];
+    out_nxt.job_close.aborted = c_new.aborted || end_close || p8.ctx_abort;
     out_nxt.job_close.cause       = ((p8.dis_close && p8.ctrl_dbe) || p8.ctx_abort) ? CAUSE_CTRL_MEM
                                   : c_new.full ? CAUSE_BUF_FULL
-                                  : p8.dis_close ? CAUSE_DISABLED : CAUSE_NONE;
+                                  : p8.dis_close ? CAUSE_DISABLED
+                                  : unserved ? CAUSE_NO_SAMPLE : CAUSE_NONE;
     out_nxt.job_close.head = out_nxt.job_close.aborted ? '0 : p8.s.head;
     out_nxt.job_close.tail = out_nxt.job_close.aborted ? '0 : word_page;
     out_nxt.job_close.spacing = c_new.spacing;

@@ -207,6 +207,7 @@ package tnd_seq_pkg;
   typedef struct packed {
     logic             valid;
     logic [JOB_W-1:0] job;
+    logic             gen;
   } pend_abort_t;
 
   // error counts of one cycle

@@ -440,6 +440,8 @@ module tnd_sequencer
       .i_s_dbe   (s_dbe),
       .i_job_rsp (i_job_rsp),
       .o_p7_nxt  (p7_nxt),
+      .i_tick    (i_tick),
+      .i_silent  (silent),
       .i_det     (i_det),
       .o_det     (o_det),
       .i_p8      (p8),

@@ -11,6 +11,7 @@ module tnd_uw_cordic
     input  logic                        i_start,
     input  logic        [          7:0] i_uw_threshold,
     input  logic        [    JOB_W-1:0] i_job,
+    input  logic                        i_gen,
     input  logic        [CARRIER_W-1:0] i_carrier,
     input  logic                        i_sbe,
     input  logic                        i_dbe,
@@ -21,9 +22,11 @@ module tnd_uw_cordic
     input  logic        [      D_W-1:0] i_d,
     input  logic                        i_lost_valid,
     input  logic        [    JOB_W-1:0] i_lost_job,
+    input  logic                        i_lost_gen,
     input  logic        [CARRIER_W-1:0] i_lost_carrier,
     input  logic                        i_spill_valid,
     input  logic        [    JOB_W-1:0] i_spill_job,
+    input  logic                        i_spill_gen,
     input  logic        [CARRIER_W-1:0] i_spill_carrier,
     input  logic                        i_spill_dbe,
     output logic                        o_spill_taken,
@@ -64,6 +67,7 @@ module tnd_uw_cordic
     logic [MAG_W-1:0]         mag;
     logic [D_W-1:0]           d;
     logic [JOB_W-1:0]         job;
+    logic                     gen;
     logic [CARRIER_W-1:0]     carrier;
     logic                     sbe;
     logic                     dbe;
@@ -100,6 +104,7 @@ module tnd_uw_cordic
       state_nxt.mag     = i_mag;
       state_nxt.d       = i_d;
       state_nxt.job     = i_job;
+      state_nxt.gen     = i_gen;
       state_nxt.carrier = i_carrier;
       state_nxt.sbe     = i_sbe;
       state_nxt.dbe     = i_dbe;
@@ -119,6 +124,7 @@ module tnd_uw_cordic
         state_nxt.busy      = 1'b0;
         det_nxt.valid       = 1'b1;
         det_nxt.job         = state_r.job;
+        det_nxt.gen         = state_r.gen;
         det_nxt.carrier     = state_r.carrier;
         // a window of zero samples meets any threshold, so it is rejected on its own
         det_nxt.detected    = (level >= limit_r) && !state_r.silent;
@@ -134,6 +140,7 @@ module tnd_uw_cordic
     if (i_lost_valid) begin
       det_nxt.valid   = 1'b1;
       det_nxt.job     = i_lost_job;
+      det_nxt.gen     = i_lost_gen;
       det_nxt.carrier = i_lost_carrier;
       det_nxt.dbe     = 1'b1;
       det_nxt.lost    = 1'b1;
@@ -144,6 +151,7 @@ module tnd_uw_cordic
       o_spill_taken   = 1'b1;
       det_nxt.valid   = 1'b1;
       det_nxt.job     = i_spill_job;
+      det_nxt.gen     = i_spill_gen;
       det_nxt.carrier = i_spill_carrier;
       det_nxt.dbe     = i_spill_dbe;
     end

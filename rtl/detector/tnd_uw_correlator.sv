@@ -19,8 +19,8 @@ module tnd_uw_correlator
     output prot_evt_t o_prot
 );
 
-  localparam int REQ_W = JOB_W + CARRIER_W + UW_IDX_W + 3 * PAGE_W;
-  localparam int TAG_W = JOB_W + CARRIER_W;
+  localparam int REQ_W = 1 + JOB_W + CARRIER_W + UW_IDX_W + 3 * PAGE_W;
+  localparam int TAG_W = 1 + JOB_W + CARRIER_W;
   localparam int SPILL_DEPTH = 4;
   localparam int PEND_W = 4;
 
@@ -49,7 +49,7 @@ module tnd_uw_correlator
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (i_req.valid && !q_full),
-      .i_data   ({i_req.job, i_req.carrier, i_req.uw, i_req.page}),
+      .i_data   ({i_req.gen, i_req.job, i_req.carrier, i_req.uw, i_req.page}),
       .i_pop    (q_pop),
       .o_data   (q_req),
       .o_empty  (q_empty),
@@ -66,7 +66,7 @@ module tnd_uw_correlator
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (i_req.valid && !q_full),
-      .i_data   ({i_req.job, i_req.carrier}),
+      .i_data   ({i_req.gen, i_req.job, i_req.carrier}),
       .i_pop    (q_pop),
       .o_data   (tag_out),
       .o_empty  (tag_empty),
@@ -100,7 +100,7 @@ module tnd_uw_correlator
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_push   (i_req.valid && q_full && !spill_full[0]),
-        .i_data   ({i_req.job, i_req.carrier}),
+        .i_data   ({i_req.gen, i_req.job, i_req.carrier}),
         .i_pop    (spill_pop),
         .o_data   (spill_out[c]),
         .o_empty  (spill_empty[c]),
@@ -196,6 +196,7 @@ module tnd_uw_correlator
       .i_start        (back_start),
       .i_uw_threshold (meta.threshold),
       .i_job          (meta.job),
+      .i_gen          (meta.gen),
       .i_carrier      (meta.carrier),
       .i_sbe          (meta.sbe),
       .i_dbe          (meta.dbe),
@@ -206,9 +207,11 @@ module tnd_uw_correlator
       .i_d            (best.d),
       .i_lost_valid   (lost_take && !tag_dbe),
       .i_lost_job     (tag_out[CARRIER_W+:JOB_W]),
+      .i_lost_gen     (tag_out[CARRIER_W+JOB_W]),
       .i_lost_carrier (tag_out[CARRIER_W-1:0]),
       .i_spill_valid  (!spill_empty[0] && !spill_drop),
       .i_spill_job    (spill_tag[CARRIER_W+:JOB_W]),
+      .i_spill_gen    (spill_tag[CARRIER_W+JOB_W]),
       .i_spill_carrier(spill_tag[CARRIER_W-1:0]),
       .i_spill_dbe    (|spill_dbe),
       .o_spill_taken  (spill_taken),

@@ -81,6 +81,7 @@ module tnd_uw_front
     if (o_pop) begin
       state_nxt           = F_RUN;
       front_nxt.job       = i_req.job;
+      front_nxt.gen       = i_req.gen;
       front_nxt.carrier   = i_req.carrier;
       front_nxt.uw_bits   = i_uw_table[i_req.uw];
       front_nxt.threshold = i_uw_threshold;
@@ -205,6 +206,7 @@ module tnd_uw_front
     o_meta_we        = pair_go && (pair_r == PAIR_W'(N_PAIRS - 1));
     o_meta           = '0;
     o_meta.job       = front_r.job;
+    o_meta.gen       = front_r.gen;
     o_meta.carrier   = front_r.carrier;
     o_meta.sbe       = front_nxt.sbe;
     o_meta.dbe       = front_nxt.dbe;

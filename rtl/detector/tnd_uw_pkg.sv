@@ -14,6 +14,7 @@ package tnd_uw_pkg;
   localparam int D_W = $clog2(N_OFFSETS + 1);
 
   typedef struct packed {
+    logic                   gen;
     logic [JOB_W-1:0]       job;
     logic [CARRIER_W-1:0]   carrier;
     logic [UW_IDX_W-1:0]    uw;
@@ -21,6 +22,7 @@ package tnd_uw_pkg;
   } req_t;
 
   typedef struct packed {
+    logic                   gen;
     logic [JOB_W-1:0]       job;
     logic [CARRIER_W-1:0]   carrier;
     logic [2*UW_LEN-1:0]    uw_bits;
@@ -31,6 +33,7 @@ package tnd_uw_pkg;
   } front_t;
 
   typedef struct packed {
+    logic                 gen;
     logic [JOB_W-1:0]     job;
     logic [CARRIER_W-1:0] carrier;
     logic                 sbe;

@@ -8,6 +8,7 @@ module tnd_eg_front
 
     input  eg_job_t   i_job,
     output logic      o_job_ready,
+    output logic      o_idle,
     input  dec_done_t i_done,
     output logic      o_done_ready,
 
@@ -173,6 +174,7 @@ module tnd_eg_front
   assign take_done    = i_run && (state_q == F_DONE) && i_done.valid;
 
   assign o_job_ready  = take_job;
+  assign o_idle       = i_run && (state_q == F_IDLE);
   assign o_done_ready = take_done;
 
   assign crc_ok       = (crc_q == CRC_RESIDUE);

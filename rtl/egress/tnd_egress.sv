@@ -8,6 +8,7 @@ module tnd_egress
     // header descriptors in job order
     input  eg_job_t i_job,
     output logic    o_job_ready,
+    output logic    o_idle,
 
     // decoded codewords
     input  dec_done_t                   i_done,
@@ -65,6 +66,7 @@ module tnd_egress
       .i_run       (o_init_done),
       .i_job       (i_job),
       .o_job_ready (o_job_ready),
+      .o_idle      (o_idle),
       .i_done      (i_done),
       .o_done_ready(o_done_ready),
       .o_hd_rd_en  (o_hd_rd_en),

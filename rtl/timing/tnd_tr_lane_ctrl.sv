@@ -89,6 +89,7 @@ module tnd_tr_lane_ctrl
   typedef struct packed {
     lane_state_e                state;
     logic [JOB_W-1:0]           job;
+    logic                       gen;
     logic [LEN_W-1:0]           n_symbols;
     logic [SAMPLE_W-1:0]        ent_limit;
     logic signed [OFFSET_W-1:0] offset;
@@ -400,6 +401,7 @@ module tnd_tr_lane_ctrl
       lane_nxt            = '0;
       lane_nxt.state      = LANE_START;
       lane_nxt.job        = i_job.job;
+      lane_nxt.gen        = i_job.gen;
       lane_nxt.n_symbols  = i_job.n_symbols;
       lane_nxt.ent_limit  = (SAMPLE_W'(i_job.n_symbols) << 1) + SAMPLE_W'(2 * WINDOW_HALF);
       lane_nxt.offset     = i_job.offset;
@@ -457,6 +459,7 @@ module tnd_tr_lane_ctrl
   assign o_rsp_want = (lane_r.state == LANE_REPORT);
   assign o_rsp.valid = 1'b1;
   assign o_rsp.job = lane_r.job;
+  assign o_rsp.gen = lane_r.gen;
   assign o_rsp.head = lane_r.out_head;
   assign o_rsp.tail = lane_r.out_tail;
   assign o_rsp.ctrl = lane_r.link_dbe;

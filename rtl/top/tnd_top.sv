@@ -161,6 +161,9 @@ module tnd_top
 
   eg_job_t                                           eg_job;
   logic                                              eg_job_ready;
+  logic                                              eg_idle;
+  logic                                              stale;
+  logic          [    N_WDOGS-1:0][      WDOG_W-1:0] wdog_count;
 
   scrub_req_t    [    N_SCRUB-1:0]                   scrub;
   logic          [    N_SCRUB-1:0]                   scrub_done;
@@ -217,6 +220,8 @@ module tnd_top
       .i_fe_evt     (fe_evt),
       .i_lost_header(lost_header),
       .i_hdr_evt    (hdr_evt),
+      .i_stale      (stale),
+      .i_wdog_count (wdog_count),
       .o_irq        (o_irq)
   );
 
@@ -351,6 +356,9 @@ module tnd_top
       .i_cr             (cr_rsp),
       .o_eg_job         (eg_job),
       .i_eg_job_ready   (eg_job_ready),
+      .i_eg_idle        (eg_idle),
+      .o_wdog_count     (wdog_count),
+      .o_stale          (stale),
       .o_lost_header    (lost_header),
       .i_scrub_word     (scrub[SC_BUFFER]),
       .o_scrub_word_done(scrub_done[SC_BUFFER]),
@@ -481,6 +489,7 @@ module tnd_top
       .i_cfg        (cfg),
       .i_job        (eg_job),
       .o_job_ready  (eg_job_ready),
+      .o_idle       (eg_idle),
       .i_done       (dec_done),
       .o_done_ready (dec_done_ready),
       .o_hd_rd_en   (hd_rd_en),
