@@ -126,9 +126,10 @@ Checks not yet in CI
   ``job_row_t``), so a small instance needs more than parameter lines, and
   no smaller piece of them has been given a harness.
   Header order is checked in simulation by ``a_header_order`` and the
-  scoreboard. Progress to egress has no concurrent assertion either. It is
-  checked only at the end of a test, when the scoreboard reports every
-  planned burst that has no header.
+  scoreboard. Progress is checked in simulation by ``a_bound`` of
+  ``tnd_job_watchdog`` (a job a cursor waits on leaves that wait in the cycle
+  after its bound) and at the end of a test, when the scoreboard reports
+  every planned burst that has no header. Neither has a formal proof.
 * ``make synth`` runs outside CI. The joined netlist of the landed RTL (every
   unit at commit 9067b01, except ingress at 5d9e7a5 and the decoder at
   0b0e9a3, whose RTL is the same, ``doc/architecture.rst``) meets 480 MHz
@@ -301,11 +302,6 @@ Features not built
   ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
   the worst case of 32 carriers closing in consecutive cycles, which no test
   reaches (``make unit-burst_buffer`` fills at most 5 of them).
-* Double-bit errors in an event of the burst buffer's job table and in its
-  key word, in a link write and both its key words, or in both words of a UW
-  correlator request leave no job to act on. The entry is discarded and the
-  error is fatal, but the job waits for ever, and with it every later header
-  of the block, until software resets the block.
 
 Weaknesses
 ----------

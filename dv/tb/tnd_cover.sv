@@ -23,10 +23,14 @@ module tnd_cover
     input job_rsp_t                            i_job_rsp,
     input job_close_t                          i_job_close,
     input logic                                i_fe_page_req,
-    input logic                                i_fe_page_gnt
+    input logic                                i_fe_page_gnt,
+    input logic        [       N_WDOGS-1:0][WDOG_W-1:0] i_wdog_count
 );
 
   localparam int RUN_W = 6;
+  localparam int WDOG_TR_SEEN = 256;
+  localparam int WDOG_CR_SEEN = 4096;
+  localparam int WDOG_EG_SEEN = 1024;
 
   // protection sources, numbered as in tnd_top
   localparam int P_INGRESS = 0;
@@ -157,6 +161,28 @@ module tnd_cover
   `TND_COVER(c_payload_dbe_beat, i_sw_tvalid && i_sw_tready && i_sw_tuser[1])
   `TND_COVER(c_pipeline_upset, front_upset)
 
+  // the largest watchdog counts of the run, reported at its end
+  logic [N_WDOGS-1:0][WDOG_W-1:0] wdog_peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdog_peak_r <= '0;
+    end else begin
+      for (int w = 0; w < N_WDOGS; w++) begin
+        if (i_wdog_count[w] > wdog_peak_r[w]) wdog_peak_r[w] <= i_wdog_count[w];
+      end
+    end
+  end
+
+  final
+    $display("watchdog peaks: timing %0d of 16384, carrier %0d of 65536, egress %0d of 65536",
+             wdog_peak_r[0], wdog_peak_r[1], wdog_peak_r[2]);
+
+  // the largest watchdog counts that normal traffic reaches, far below the bounds
+  `TND_COVER(c_wdog_timing_margin, i_wdog_count[0] >= WDOG_W'(WDOG_TR_SEEN))
+  `TND_COVER(c_wdog_carrier_margin, i_wdog_count[1] >= WDOG_W'(WDOG_CR_SEEN))
+  `TND_COVER(c_wdog_egress_margin, i_wdog_count[2] >= WDOG_W'(WDOG_EG_SEEN))
+
 endmodule
 
 `undef TND_COVER
@@ -181,5 +207,6 @@ bind tnd_top tnd_cover #(
     .i_job_rsp    (job_rsp),
     .i_job_close  (job_close),
     .i_fe_page_req(fe_page_req),
-    .i_fe_page_gnt(fe_page_gnt)
+    .i_fe_page_gnt(fe_page_gnt),
+    .i_wdog_count (wdog_count)
 );

@@ -34,7 +34,9 @@ what is missing, failing or not yet measured.
 - Paged burst buffer (1,280 pages of 64 entries) with a prefetching free-page
   allocator, a 128-entry job table, the order queue that keeps headers in plan
   order within a carrier, drop runs, and a reclaim walk that returns pages
-  lost to a memory error once the buffer is idle.
+  lost to a memory error once the buffer is idle, and one watchdog on each
+  of its consumer cursors that ends a job whose own event was lost, with a
+  job generation bit that discards the events of an ended job.
 - Timing recovery with four interleaved lanes (cubic Farrow, Gardner, PI loop)
   and notch-bias compensation from a table, whose entries also scale the
   loop's proportional gain by the slope of the notched S-curve.
