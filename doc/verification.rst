@@ -133,6 +133,8 @@ MEM  Memory                                WORD
 5    notch context                         carrier
 6    sequencer context A                   carrier
 7    staging word                          carrier
+8    job-table event and its key word      the job the key word held
+9    capture link write and its key words  the carrier whose capture filled the page
 ===  ====================================  ================================================
 
 Whether a window open gets a job, and whether a capture runs out of pages,
@@ -217,6 +219,26 @@ error found while a capture is open sets ``sbe`` or ``dbe`` in its header. A
 single-bit context error changes no record. The model does not follow the
 reset row a context restarts from, nor the samples a double-bit staging error
 corrupts.
+
+Errors that leave a job waiting for one of its own events are told in the
+same way. Double-bit errors in both the request and the tag word of one
+detection request leave the request without a report, so no report may come
+for it, and the burst's header becomes a drop of cause 11 with the flags
+collected so far (``sbe`` and ``dbe`` of the capture, zero figures, gain and
+notch state kept). An event lost with its key word (memory 8) ends its job
+with the same cause 11 header. The job is the one its key word held before
+the flip, and the testbench checks it against the job of the last close or
+detection report at the buffer's port. A capture link write lost with both
+key words (memory 9) leaves the poison link, so a detected burst of that
+carrier is dropped with cause 6, ``dbe`` and zero figures. The queue word
+does not say which capture filled the page, so the testbench takes the
+carrier from the capture words written into the page (``fe_wr``, with the
+carrier of the stage-1 entry 8 cycles before), as it takes the grants from the
+ports. An error told while the capture is open takes effect at its close, and
+one told later turns the job's record, made already and not yet compared, into
+that drop. A capture whose carrier takes no sample from one tick to the next
+ends at the carrier's first visit after the second tick with cause 10, unless
+a sample comes first.
 
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
@@ -392,7 +414,8 @@ throughput           200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carrie
                      cycle), first bursts of all carriers starting in the same cycle, four
                      iterations with early stop off, timing loop shifts 3 and 13, 60 % switch ready:
                      every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
-                     peak jobs in use and the decoder busy fraction
+                     peak jobs in use and the decoder busy fraction; each WDOG_PEAK register
+                     printed and below its bound
 aligned_captures     two QPSK bursts of a shortened (32,26)^2 code on each of the 32 carriers at
                      30 dB Es/N0, every carrier taking one beat in 32 in carrier order, so all
                      32 captures open on the same sample and ask for their pages on 32
@@ -610,7 +633,8 @@ not_reached          entries of carriers 3 and 17 past the 2,000 samples of thei
 stall_jobs           egress stalled through three superframes of twelve noise bursts on each of
                      eight carriers, released inside the third: one header per burst in order
                      with its superframe's slot, bursts without a job counted in CNT_CAUSE2,
-                     CNT_LOST = 0, pages and jobs all free; every record against the C model
+                     CNT_LOST = 0, pages and jobs all free; every record against the C model;
+                     each WDOG_PEAK register printed and below its bound
 crc_rewind           bursts sent with a wrong CRC between good ones on carriers 6 and 13:
                      header-only CRC-failed records, and the next bursts' payloads intact
 settings_switch      a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose captures straddle a
@@ -766,6 +790,53 @@ tmr_units            tmr_traffic with the upsets dealt to the eleven units in tu
                      register copies, of which the demapper holds 3, so a run of 300 misses
                      the demapper about half the time
 ===================  ================================================================================
+
+The tests of the buffer's watchdogs (doc/interface.rst, Watchdogs) plant the
+errors that leave a job waiting for one of its own events, and tell the C model
+of each one, so every record is compared with it, the ended burst included.
+Each test stalls the switch from the first beat until 32,768 cycles after the
+error, so the job is ended while later headers wait behind it, and checks one
+header per planned burst in order and every page and job free 4,000 cycles
+after the drain, once the reclaim walk has run.
+
+=====================  ==============================================================================
+Test                   Checks
+=====================  ==============================================================================
+hang_event             the multi_carrier case with two data bits flipped in the third detection
+                       result written to its event queue and two in its key word (another event
+                       with ``+hang_event=snap``, ``close``, ``tr`` or ``cr``): that job alone
+                       ends with one dropped header of cause 11 without ``dbe``, the other seven
+                       decoded; CNT_DBE = 2, CNT_FATAL = CNT_STALLED = CNT_DROPPED = 1,
+                       CNT_STALE = 0, WDOG_PEAK_TR = 16,383 and the other peaks below their
+                       bounds
+hang_uw_req            as hang_event with two data bits flipped in both the request word and the
+                       tag word of the third detection request: no report for that request, one
+                       dropped header of cause 11 without ``dbe``, CNT_DBE = 2, CNT_FATAL =
+                       CNT_STALLED = 1, WDOG_PEAK_TR = 16,383
+hang_link_write        as hang_event with one page bit and one next-page bit flipped in the
+                       second capture link write and two bits in each of its two key words: the
+                       burst of the carrier that filled the page (known from the capture words
+                       written into it) dropped with cause 6, ``dbe`` and zero figures, CNT_DBE
+                       = 3, CNT_FATAL = CNT_CAUSE6 = CNT_DROPPED = 1, CNT_STALLED = 0, no
+                       watchdog at its bound; the stored samples and symbols of every other
+                       burst equal to the model's, so no burst reads another's samples
+hang_unserved_carrier  noise captures of 2,240 symbols on carriers 6, 9 and 20 from sample 500,
+                       a switch to an empty plan bank at sample 2,600, then carrier 9 left
+                       without a beat until a second tick while the other two end their
+                       captures, then every carrier served again: no header of carrier 9 before
+                       the second tick, then exactly one, dropped with cause 10, the other two
+                       not dropped, CNT_DROPPED = 1, CNT_DISABLED = 0, no watchdog at its
+                       bound, no switch stall
+hang_late_event        the plan of stall_jobs over three superframes at 60 % switch ready, no
+                       stall: the fifth close written to its event queue is lost with its key
+                       word, and the timing watchdog ends its job (cause 11). Once the job is
+                       granted again, the close of its new use is replaced in the queue by the
+                       raw entry and key word of the lost close, which carry the old generation
+                       bit. The old close must be discarded and counted, so the new use gets
+                       no close and is ended with cause 11 too, where a merged old close would
+                       have given it a normal header. CNT_STALLED = 2, CNT_STALE = 1, CNT_DBE =
+                       2, CNT_FATAL = 1, WDOG_PEAK_TR = 16,383
+=====================  ==============================================================================
 
 The memory of an ``sbe_`` or ``dbe_`` test is one of buffer_data, buffer_check, link,
 job, plan0, plan1, llr, extrinsic, payload, ccfg, ingress_ctx, notch_ctx,
@@ -1318,5 +1389,5 @@ Not yet tested
 * The C model takes job grants and buffer-full aborts from the design's
   detector ports rather than predicting them, so these are checked for
   consistency with the plan and the model's own requests only. It predicts
-  memory-error flags only for errors planted in the plan banks and the
-  carrier configuration.
+  memory-error flags only for errors planted in the plan banks, the
+  carrier configuration and the losses of the watchdog tests.

@@ -11,7 +11,7 @@
 enum { FCAUSE_NONE, FCAUSE_INVALID, FCAUSE_UNSORTED, FCAUSE_SHORT, FCAUSE_CONTROL };
 enum { STATUS_DECODED = 0, STATUS_NOT_DETECTED = 2, STATUS_DROPPED = 3 };
 enum { CAUSE_BUF_FULL = 1, CAUSE_NO_JOB = 2, CAUSE_OVERLAP = 3, CAUSE_UNSORTED = 4, CAUSE_SHORT = 5, CAUSE_CONTROL = 6, CAUSE_DISABLED = 7,
-       CAUSE_INVALID = 8, CAUSE_NOT_REACHED = 9, CAUSE_NO_SAMPLE = 10 };
+       CAUSE_INVALID = 8, CAUSE_NOT_REACHED = 9, CAUSE_NO_SAMPLE = 10, CAUSE_STALLED = 11 };
 
 static const int cordic_angle[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 
@@ -226,6 +226,7 @@ static void finish_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink) {
   tnd_m_sink_finish(sink, car->ticket, burst);
   car->ticket = -1;
   car->open = 0;
+  car->unserved = 0;
   car->det_pending = 0;
   car->k = 1;
 }
@@ -279,10 +280,29 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
     return;
   }
 
+  /* no answer at all: the timing watchdog ends the job, and the header keeps the flags collected so far */
+  if (tnd_m_sink_det_lost(sink, car->job) == TND_M_DET_UNANSWERED) {
+    burst->status = STATUS_DROPPED;
+    burst->cause = CAUSE_STALLED;
+    burst->detected = burst->offset = burst->coarse_freq = 0;
+    finish_capture(car, sink);
+    return;
+  }
+
   tnd_m_uw_detect(burst->ent_i, burst->ent_q, burst->set.uw_bits, burst->set.uw_threshold, &burst->detected,
                   &burst->offset, &burst->coarse_freq, NULL, NULL);
   burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;
   burst->cause = 0;
+
+  /* timing recovery walks the chain of a detected burst only, and meets the poison page there */
+  if (car->link_lost && burst->detected) {
+    burst->status = STATUS_DROPPED;
+    burst->cause = CAUSE_CONTROL;
+    burst->dbe = 1;
+  } else if (car->stalled) {
+    burst->status = STATUS_DROPPED;
+    burst->cause = CAUSE_STALLED;
+  }
 
   /* alone, the model lets the correlator report before the close, so the next sample commits */
   if (burst->detected && !tnd_m_sink_follows(sink)) car->det = 1;
@@ -314,6 +334,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   car->spacing = 0;
   car->snapped = 0;
   car->det_pending = 0;
+  car->stalled = car->link_lost = car->unserved = 0;
 }
 
 static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int bank, uint32_t slot, int carrier,
@@ -351,9 +372,10 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   const uint32_t *reg = view->reg;
   front->n_samples++;
 
-  /* superframe restart and sample count */
+  /* superframe restart and sample count; a sample keeps an unserved capture open */
   if (car->restart) restart(car, view);
   car->restart = 0;
+  car->unserved = 0;
   int counter = car->counter;
   if (car->counter < COUNTER_MAX) car->counter++;
   int spacing = car->spacing_pending;
@@ -532,8 +554,9 @@ static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle,
 void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
   front->n_tokens++;
-  if ((ccfg & 1) || !car->open) return;
-  end_capture(front, sink, cycle, carrier, CAUSE_DISABLED);
+  if (!car->open) return;
+  if (!(ccfg & 1)) end_capture(front, sink, cycle, carrier, CAUSE_DISABLED);
+  else if (car->unserved) end_capture(front, sink, cycle, carrier, CAUSE_NO_SAMPLE);
 }
 
 void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier) {
@@ -550,6 +573,23 @@ void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cyc
   if (car->open) end_capture(front, sink, cycle, carrier, CAUSE_CONTROL);
 }
 
+int tnd_m_front_stall_job(tnd_m_front_t *front, int job) {
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    tnd_m_carrier_t *car = &front->carrier[c];
+    if (!car->open || !car->job_ok || car->job != job) continue;
+    car->stalled = 1;
+    return 1;
+  }
+  return 0;
+}
+
+int tnd_m_front_link_lost(tnd_m_front_t *front, int carrier) {
+  tnd_m_carrier_t *car = &front->carrier[carrier & (TND_M_CARRIERS - 1)];
+  if (!car->open || !car->job_ok) return 0;
+  car->link_lost = 1;
+  return 1;
+}
+
 void tnd_m_front_staging_error(tnd_m_front_t *front, int carrier, int n_bits) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
   if (!car->open) return;
@@ -564,6 +604,7 @@ void tnd_m_front_tick(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view
   /* a flag still set means no sample since the previous tick */
   for (int c = 0; c < TND_M_CARRIERS; c++) {
     tnd_m_carrier_t *car = &front->carrier[c];
+    if (car->open && car->restart) car->unserved = 1;
     car->sweep_cause = car->restart ? CAUSE_NO_SAMPLE : (car->more ? CAUSE_NOT_REACHED : 0);
     car->sweep_first = car->restart ? 0 : car->pos;
     car->sweep_done = car->sweep_count = 0;

@@ -54,6 +54,10 @@ typedef struct {
   int64_t hold_until;
   int ticket;
   int ctx_error_pending;
+
+  /* the open capture's job ended by a watchdog, a link of its chain left as the poison page, and no sample
+     from one tick to the next (ended at the carrier's first visit after the second tick) */
+  int stalled, link_lost, unserved;
   int det_pending;
   int64_t det_due;
   tnd_m_burst_t burst;
@@ -109,6 +113,12 @@ void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cyc
 
 /* a visit of the carrier whose staging word read finds an error flags the capture it holds */
 void tnd_m_front_staging_error(tnd_m_front_t *front, int carrier, int n_bits);
+
+/* the open capture of the carrier whose job a watchdog ends (cause 11), or whose chain holds a link lost with its
+   key words (cause 6 and dbe when timing recovery reads it); returns 0 when no capture of the job or carrier is
+   open */
+int tnd_m_front_stall_job(tnd_m_front_t *front, int job);
+int tnd_m_front_link_lost(tnd_m_front_t *front, int carrier);
 
 /* a tick seen in this cycle (two after the tick's own): every carrier restarts at its next sample visit, and
    the walk positions are kept for the sweep, which starts six cycles later in the bank of the view */

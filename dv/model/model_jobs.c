@@ -66,6 +66,17 @@ static void det_drop_settled(tnd_m_facts_t *facts) {
   }
 }
 
+/* a request whose request and tag words are both lost gets no answer, so it waits for no report */
+static void uw_words_lost(tnd_m_facts_t *facts, tnd_m_det_request_t *request, int words) {
+  request->lost |= words;
+  if (request->lost == 3) {
+    request->waiting = 0;
+    facts->det_lost[request->job] = TND_M_DET_UNANSWERED;
+  } else if (request->lost & 1) {
+    facts->det_lost[request->job] = TND_M_DET_LOST;
+  }
+}
+
 void tnd_m_facts_det_request(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank, int plan_idx, int job,
                              const int8_t *ent_i, const int8_t *ent_q, int threshold, const uint64_t uw_bits[2]) {
   if (!facts->follow || job < 0) return;
@@ -92,34 +103,38 @@ void tnd_m_facts_det_request(tnd_m_facts_t *facts, int64_t cycle, int carrier, i
   facts->det_lost[job] = 0;
   if (facts->det_state[job] != TND_M_DET_PASSED) facts->det_state[job] = TND_M_DET_NONE;
 
-  /* an error planted before the model ran this far */
-  for (int k = 0; k < facts->n_uw_faults; k++) {
-    if (facts->uw_fault[k] != cycle + TND_M_UW_QUEUE_WRITE) continue;
-    request->lost = 1;
-    facts->det_lost[job] = 1;
-    facts->uw_fault[k] = facts->uw_fault[--facts->n_uw_faults];
-    break;
+  /* errors planted before the model ran this far */
+  for (int k = 0; k < facts->n_uw_faults;) {
+    if (facts->uw_fault[k] != cycle + TND_M_UW_QUEUE_WRITE) {
+      k++;
+      continue;
+    }
+    uw_words_lost(facts, request, facts->uw_fault_words[k]);
+    facts->n_uw_faults--;
+    facts->uw_fault[k] = facts->uw_fault[facts->n_uw_faults];
+    facts->uw_fault_words[k] = facts->uw_fault_words[facts->n_uw_faults];
   }
 }
 
-void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle) {
+void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle, int words) {
   if (!facts->follow) return;
   for (int k = 0; k < facts->det_count; k++) {
     tnd_m_det_request_t *request = det_at(facts, k);
-    if (!request->waiting || request->cycle + TND_M_UW_QUEUE_WRITE != cycle) continue;
-    request->lost = 1;
-    facts->det_lost[request->job] = 1;
+    if (request->cycle + TND_M_UW_QUEUE_WRITE != cycle) continue;
+    if (!request->waiting) continue;
+    uw_words_lost(facts, request, words);
     return;
   }
   if (facts->n_uw_faults == TND_M_UW_FAULTS) {
     mismatch(facts, "more than %d planted request word errors without a model request", TND_M_UW_FAULTS);
     return;
   }
-  facts->uw_fault[facts->n_uw_faults++] = cycle;
+  facts->uw_fault[facts->n_uw_faults] = cycle;
+  facts->uw_fault_words[facts->n_uw_faults++] = words;
 }
 
 int tnd_m_facts_det_lost(const tnd_m_facts_t *facts, int job) {
-  return job >= 0 && facts->det_lost[job & (TND_M_JOBS - 1)];
+  return job >= 0 ? facts->det_lost[job & (TND_M_JOBS - 1)] : TND_M_DET_ANSWERED;
 }
 
 void tnd_m_facts_det_settings(tnd_m_facts_t *facts, int job, int threshold, const uint64_t uw_bits[2]) {
@@ -158,7 +173,7 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
   int model_detected, model_offset, model_freq;
 
   /* a broken request word is answered in its turn without buffer reads, so no latency bound holds */
-  if (request->lost) {
+  if (request->lost & 1) {
     if (detected || offset || coarse_freq || !lost || !dbe || sbe)
       mismatch(facts,
                "carrier %d: model detection report for plan %d bank %d job %d lost to a request word error, design "

@@ -60,8 +60,10 @@ typedef struct {
   int det_lost[TND_M_JOBS];
   int mem_flags_off;
 
-  /* planted request word errors not yet matched with a model request, by the cycle of the queue write */
+  /* planted request and tag word errors not yet matched with a model request, by the cycle of the queue write,
+     with the words hit (bit 0 request, bit 1 tag) */
   int64_t uw_fault[TND_M_UW_FAULTS];
+  int uw_fault_words[TND_M_UW_FAULTS];
   int n_uw_faults;
 
   int64_t grants, refusals, reports, closes, paired;
@@ -114,9 +116,14 @@ void tnd_m_facts_det_close(tnd_m_facts_t *facts, int job, int64_t cycle, int cau
    cycles later */
 #define TND_M_UW_QUEUE_WRITE 1
 
-/* a double-bit error planted in the request word the correlator queue wrote in the given cycle; that request is
-   answered without reads as lost and not detected, and its burst is dropped with cause 6 and dbe */
-void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle);
+/* a double-bit error planted in the request word (words 1) or the tag word (words 2) the correlator queue wrote in
+   the given cycle. A request word alone is answered without reads as lost and not detected, and its burst is
+   dropped with cause 6 and dbe. Both words leave no answer at all, and the timing watchdog ends the burst with
+   cause 11 */
+void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle, int words);
+
+/* what the job's detection request came to: 0 answered, 1 answered as lost, 2 never answered */
+enum { TND_M_DET_ANSWERED, TND_M_DET_LOST, TND_M_DET_UNANSWERED };
 int tnd_m_facts_det_lost(const tnd_m_facts_t *facts, int job);
 
 /* with memory flags off (tests that plant errors the model does not know) a report's sbe and dbe are not

@@ -146,6 +146,7 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   item->offset = burst->offset;
   item->coarse_freq = burst->coarse_freq;
   item->loose = burst->loose;
+  item->job = burst->job;
 #ifndef TND_M_FRONT_ONLY
   memset(&model->demod, 0, sizeof(model->demod));
   if (burst->status == 0) tnd_m_demod(burst, model->bias, &model->demod);
@@ -559,6 +560,47 @@ void tnd_m_model_beat(tnd_m_model_t *model, int64_t cycle, int carrier, uint32_t
   push_event(model, cycle, EVENT_BEAT, (uint32_t)carrier, tdata, 0);
 }
 
+/* a record already made becomes a header-only drop, whose header keeps the plan fields, gain, notch state and
+   flags, and gives zero figures and iterations */
+static void redo_as_drop(tnd_m_item_t *item, int cause, int dbe) {
+  tnd_m_record_t *record = &item->record;
+  uint64_t mask = (0x7ull << 24) | (0xFull << 28) | (0xFull << 32) | (0xFFFull << 44);
+  record->hdr[0] = (record->hdr[0] & ~mask) | (3ull << 24) | ((uint64_t)cause << 28);
+  if (dbe) record->hdr[0] |= 1ull << 39;
+  record->hdr[2] &= ~0xFFFFFFFFFFull;
+  record->n_beats = 0;
+  record->last_keep = 0xFF;
+  item->status = 3;
+  item->cause = cause;
+}
+
+/* a job's event lost with its key word ends the job at a watchdog bound, and a capture link write lost with its
+   key words leaves the poison page for timing recovery to read; the open capture takes the fault at its close, and
+   a record already made is changed in its queue. A drop already made stays as it is, because a control memory
+   error keeps cause 6 and an aborted capture is skipped by the cursors */
+static void late_fault(tnd_m_model_t *model, int memory, int word) {
+  if (memory == TND_M_FAULT_JOB_EVENT && tnd_m_front_stall_job(&model->front, word & (TND_M_JOBS - 1))) return;
+  if (memory == TND_M_FAULT_LINK_WRITE && tnd_m_front_link_lost(&model->front, word)) return;
+  tnd_m_item_t *found = NULL;
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    queue_t *q = &model->queue[c];
+    if (memory == TND_M_FAULT_LINK_WRITE && c != (word & 31)) continue;
+    for (int k = q->head; k < q->count; k++) {
+      tnd_m_item_t *item = &q->items[k];
+      if (!item->ready || item->job < 0) continue;
+      if (memory == TND_M_FAULT_JOB_EVENT && item->job != (word & (TND_M_JOBS - 1))) continue;
+      found = item;
+    }
+  }
+  if (!found) {
+    model->stats.faults_unknown++;
+    return;
+  }
+  if (found->status == 3) return;
+  if (memory == TND_M_FAULT_JOB_EVENT) redo_as_drop(found, 11, 0);
+  else if (found->status != 2) redo_as_drop(found, 6, 1);
+}
+
 /* the model runs behind its inputs, so an error is recorded with its cycle at once and every read from that
    cycle on sees it; a single-bit error is corrected on read and flags no header in these memories */
 void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits) {
@@ -567,7 +609,11 @@ void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word
   if (memory == TND_M_FAULT_PLAN) at = &model->plan_fault[(word >> 8) & 1][word & 255];
   if (memory == TND_M_FAULT_CCFG) at = &model->ccfg_fault[(word >> 5) & 1][word & 31];
   if (memory == TND_M_FAULT_UW_REQ || memory == TND_M_FAULT_UW_TAG) {
-    if (memory == TND_M_FAULT_UW_REQ && n_bits == 2) tnd_m_facts_uw_fault(&model->facts, cycle);
+    if (n_bits == 2) tnd_m_facts_uw_fault(&model->facts, cycle, memory == TND_M_FAULT_UW_REQ ? 1 : 2);
+    return;
+  }
+  if (memory == TND_M_FAULT_JOB_EVENT || memory == TND_M_FAULT_LINK_WRITE) {
+    late_fault(model, memory, word);
     return;
   }
   if (memory >= TND_M_FAULT_INGRESS_CTX && memory <= TND_M_FAULT_STAGING) {

@@ -16,6 +16,7 @@ typedef struct {
   int notch_state[2];
   int detected, offset, coarse_freq;
   int loose;
+  int job;
   tnd_m_record_t record;
 } tnd_m_item_t;
 
@@ -37,9 +38,12 @@ void tnd_m_model_advance(tnd_m_model_t *model, int64_t cycle);
 
 /* an error planted by the testbench in a word of a plan bank (bank x 256 + entry) or of the carrier
    configuration (bank x 32 + carrier), visible to reads from the given cycle on, or in the UW correlator's
-   request or tag word written in the given cycle (word is the queue slot, not used) */
+   request or tag word written in the given cycle (word is the queue slot, not used); a job-table event lost
+   with its key word (word is the job the key named), and a capture link write lost with both key words (word is
+   the carrier whose open capture wrote it) */
 enum { TND_M_FAULT_PLAN, TND_M_FAULT_CCFG, TND_M_FAULT_UW_REQ, TND_M_FAULT_UW_TAG, TND_M_FAULT_INGRESS_CTX,
-       TND_M_FAULT_NOTCH_CTX, TND_M_FAULT_SEQ_CTX, TND_M_FAULT_STAGING };
+       TND_M_FAULT_NOTCH_CTX, TND_M_FAULT_SEQ_CTX, TND_M_FAULT_STAGING, TND_M_FAULT_JOB_EVENT,
+       TND_M_FAULT_LINK_WRITE };
 void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits);
 void tnd_m_model_sync(tnd_m_model_t *model);
 int tnd_m_model_pending(tnd_m_model_t *model, int carrier);

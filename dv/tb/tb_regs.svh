@@ -25,6 +25,11 @@
   localparam logic [15:0] A_CNT_DISABLED = 16'h00C4;
   localparam logic [15:0] A_CNT_LOST    = 16'h00C8;
   localparam logic [15:0] A_CNT_SCRUB_PASS = 16'h00CC;
+  localparam logic [15:0] A_CNT_STALLED = 16'h00D0;
+  localparam logic [15:0] A_CNT_STALE   = 16'h00D4;
+  localparam logic [15:0] A_WDOG_PEAK_TR = 16'h00D8;
+  localparam logic [15:0] A_WDOG_PEAK_CR = 16'h00DC;
+  localparam logic [15:0] A_WDOG_PEAK_EG = 16'h00E0;
   localparam logic [15:0] A_CNT_CLEAR   = 16'h00FC;
   localparam logic [15:0] ACTIVE_OFFSET = 16'h0100;
   localparam logic [15:0] A_CTRL_ACTIVE_ADDR = A_CTRL + ACTIVE_OFFSET;
@@ -128,7 +133,12 @@
     add_reg(A_CNT_DISABLED, "CNT_DISABLED", REG_RO, 32'h0, '1);
     add_reg(A_CNT_LOST, "CNT_LOST", REG_RO, 32'h0, '1);
     add_reg(A_CNT_SCRUB_PASS, "CNT_SCRUB_PASS", REG_RO, 32'h0, '1);
-    add_reg(A_CNT_CLEAR, "CNT_CLEAR", REG_WO, 32'h0, 32'h000F_FFFF);
+    add_reg(A_CNT_STALLED, "CNT_STALLED", REG_RO, 32'h0, '1);
+    add_reg(A_CNT_STALE, "CNT_STALE", REG_RO, 32'h0, '1);
+    add_reg(A_WDOG_PEAK_TR, "WDOG_PEAK_TR", REG_RO, 32'h0, '1);
+    add_reg(A_WDOG_PEAK_CR, "WDOG_PEAK_CR", REG_RO, 32'h0, '1);
+    add_reg(A_WDOG_PEAK_EG, "WDOG_PEAK_EG", REG_RO, 32'h0, '1);
+    add_reg(A_CNT_CLEAR, "CNT_CLEAR", REG_WO, 32'h0, 32'h01FF_FFFF);
     add_reg(A_CTRL + ACTIVE_OFFSET, "CTRL_ACTIVE", REG_RO, CTRL_RESET, 32'h00FF_0173);
     add_reg(A_DETECT + ACTIVE_OFFSET, "DETECT_ACTIVE", REG_RO, 32'h0, 32'h0000_FFFF);
     add_reg(A_NOTCH + ACTIVE_OFFSET, "NOTCH_ACTIVE", REG_RO, 32'h0, 32'hFFFF_FFFF);

@@ -315,6 +315,7 @@
     u_apb.read(A_CNT_LOST, data);
     check(data == 32'd0, $sformatf("CNT_LOST %0d", data));
     order_check_free("stall_jobs");
+    hang_expect_peaks("stall_jobs", "");
     $display("  %0d headers", u_sb.n_headers);
   endtask
 

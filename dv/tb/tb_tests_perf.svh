@@ -255,6 +255,7 @@
              perf_window_end - perf_window_start);
     $display("  throughput: peak buffer pages %0d of %0d, peak jobs in use %0d of %0d, decoder busy %.3f",
              perf_pages_peak, N_PAGES, perf_jobs_peak, N_JOBS, busy);
+    hang_expect_peaks("throughput", "");
   endtask
 
   // mean of reported minus true offset per interferer frequency, target 1 % of a symbol

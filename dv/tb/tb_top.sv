@@ -230,6 +230,7 @@ module tb_top;
   `include "tb_tests_closure.svh"
   `include "tb_tests_reach.svh"
   `include "tb_tests_guard.svh"
+  `include "tb_tests_hang.svh"
 
   initial begin
     string line;

@@ -71,5 +71,7 @@ package tnd_tb_pkg;
   localparam int FAULT_MODEL_NOTCH_CTX = 5;
   localparam int FAULT_MODEL_SEQ_CTX = 6;
   localparam int FAULT_MODEL_STAGING = 7;
+  localparam int FAULT_MODEL_JOB_EVENT = 8;
+  localparam int FAULT_MODEL_LINK_WRITE = 9;
 
 endpackage
