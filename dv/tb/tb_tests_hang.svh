@@ -483,6 +483,7 @@
     logic [63:0] entry_saved;
     logic [63:0] key_saved;
     bit          replayed;
+    bit          traffic_done;
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
@@ -515,17 +516,21 @@
     replayed = 1'b0;
     u_switch.ready_percent = 60;
     u_chan.noise_amp = 200;
+    traffic_done = 1'b0;
     fork
-      for (int sf = 0; sf < 3; sf++) begin
-        slot = u_timing.next_slot;
-        if (sf == 0) slot = slot - 1;
-        foreach (carriers[k])
-          for (int b = 0; b < 12; b++) begin
-            e = order_entry(carriers[k], 100 + 450 * b + 3 * k, 192, 0, 1, k % 4);
-            u_sb.expect_burst(order_expect(carriers[k], 1, 12 * k + b, slot, e, 4'b1110, -1, "late"));
-          end
-        if (sf > 0) u_timing.tick();
-        order_noise(carriers, 5600);
+      begin
+        for (int sf = 0; sf < 3; sf++) begin
+          slot = u_timing.next_slot;
+          if (sf == 0) slot = slot - 1;
+          foreach (carriers[k])
+            for (int b = 0; b < 12; b++) begin
+              e = order_entry(carriers[k], 100 + 450 * b + 3 * k, 192, 0, 1, k % 4);
+              u_sb.expect_burst(order_expect(carriers[k], 1, 12 * k + b, slot, e, 4'b1110, -1, "late"));
+            end
+          if (sf > 0) u_timing.tick();
+          order_noise(carriers, 5600);
+        end
+        traffic_done = 1'b1;
       end
       begin
         find_memories();
@@ -536,11 +541,13 @@
           int    word;
           int    key_word[$];
           first_grants = hang_job_grants[job];
-          wait (hang_job_grants[job] > first_grants);
+          while (hang_job_grants[job] == first_grants && !traffic_done) wait_cycles(16);
+          if (hang_job_grants[job] == first_grants)
+            error($sformatf("job %0d not granted again while the beats lasted", job));
           $display("  job %0d granted again to carrier %0d plan %0d at cycle %0d", job, hang_job_carrier[job],
                    hang_job_plan[job], cycle);
           void'(hang_event_queue("close", entry, key));
-          while (!replayed) begin
+          while (!replayed && hang_job_grants[job] > first_grants) begin
             hang_next_entry(entry, '{key}, 400_000, word, key_word);
             if (word < 0) break;
             if (key_word[0] < 0 || hang_key_job(key, key_word[0], "close") != job) continue;
