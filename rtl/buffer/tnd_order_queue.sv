@@ -22,6 +22,16 @@ module tnd_order_queue
     input logic [N_JOBS-1:0] i_f_crd,
     input logic [N_JOBS-1:0] i_f_ctrl,
     input logic [N_JOBS-1:0] i_f_det_wait,
+    input logic [N_JOBS-1:0] i_f_det,
+    input logic [N_JOBS-1:0] i_f_stall,
+    input logic [N_JOBS-1:0] i_f_gen,
+
+    // watchdogs
+    input  logic                           i_eg_idle,
+    input  logic                           i_tr_page_refused,
+    output logic                           o_stall,
+    output logic [  JOB_W-1:0]             o_stall_job,
+    output logic [N_WDOGS-1:0][WDOG_W-1:0] o_wdog_count,
 
     // job table reads
     output logic     [N_ROW_READERS-1:0]            o_row_req,
@@ -39,12 +49,13 @@ module tnd_order_queue
     output eg_job_t o_eg_job,
     input  logic    i_eg_job_ready,
 
-    output logic             o_tr_disp,
-    output logic [JOB_W-1:0] o_tr_disp_job,
-    output logic             o_cr_disp,
-    output logic [JOB_W-1:0] o_cr_disp_job,
-    output logic             o_release,
-    output logic [JOB_W-1:0] o_release_job,
+    output logic                    o_tr_disp,
+    output logic        [JOB_W-1:0] o_tr_disp_job,
+    output logic                    o_cr_disp,
+    output logic        [JOB_W-1:0] o_cr_disp_job,
+    output logic                    o_release,
+    output logic        [JOB_W-1:0] o_release_job,
+    output chain_free_t             o_release_chain,
 
     output logic      o_tr_idle,
     output logic      o_lost_header,
@@ -54,7 +65,7 @@ module tnd_order_queue
   localparam int NEXT_CHECK_W = secded_check_w(NODE_W);
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
   localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
-  localparam int N_TMR = 7;
+  localparam int N_TMR = 8;
 
   typedef struct packed {
     logic              open;
@@ -151,7 +162,8 @@ module tnd_order_queue
                            s2_close_r.aborted, s2_close_r.cause, s2_close_r.head, s2_close_r.tail,
                            s2_close_r.spacing, s2_close_r.step, s2_close_r.step_offset,
                            s2_close_r.sbe, s2_close_r.dbe, req_cs.job,
-                           s2_req_r.valid, s2_rsp_r.gnt, s2_close_r.valid};
+                           s2_req_r.valid, s2_rsp_r.gnt, s2_close_r.valid, s2_rsp_r.gen,
+                           s2_close_r.gen};
 
   function automatic logic [NODE_W-1:0] run_node(input logic [RUN_W-1:0] run);
     return {1'b1, (NODE_W - 1 - RUN_W)'(0), run};
@@ -450,50 +462,77 @@ module tnd_order_queue
 
   // dispatch to timing recovery, carrier recovery and egress
   tnd_order_dispatch u_dispatch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tr_done     (i_tr_done),
-      .i_q_empty     (q_empty_r),
-      .i_q_head      (q_head_r),
-      .i_tr_valid    (tr_valid_r),
-      .i_tr_node     (tr_node_r),
-      .i_cr_valid    (cr_valid_r),
-      .i_cr_node     (cr_node_r),
-      .i_eg_rec      (eg_rec),
-      .i_eg_rec_dbe  (eg_rec_dbe),
-      .o_tr_adv      (tr_adv),
-      .o_cr_adv      (cr_adv),
-      .o_pop         (pop),
-      .o_eg_seal     (eg_seal),
-      .o_eg_run_done (eg_run_done),
-      .i_f_closed    (i_f_closed),
-      .i_f_go        (i_f_go),
-      .i_f_skip      (i_f_skip),
-      .i_f_tr        (i_f_tr),
-      .i_f_cr        (i_f_cr),
-      .i_f_crd       (i_f_crd),
-      .i_f_ctrl      (i_f_ctrl),
-      .i_f_det_wait  (i_f_det_wait),
-      .o_row_req     (o_row_req),
-      .o_row_job     (o_row_job),
-      .i_row_gnt     (i_row_gnt),
-      .i_row_valid   (i_row_valid),
-      .i_row         (i_row),
-      .i_row_dbe     (i_row_dbe),
-      .o_tr_job      (o_tr_job),
-      .i_tr_job_ready(i_tr_job_ready),
-      .o_cr_job      (o_cr_job),
-      .i_cr_job_ready(i_cr_job_ready),
-      .o_eg_job      (o_eg_job),
-      .i_eg_job_ready(i_eg_job_ready),
-      .o_tr_disp     (o_tr_disp),
-      .o_tr_disp_job (o_tr_disp_job),
-      .o_cr_disp     (o_cr_disp),
-      .o_cr_disp_job (o_cr_disp_job),
-      .o_release     (o_release),
-      .o_release_job (o_release_job),
-      .o_tr_idle     (o_tr_idle),
-      .o_tmr_err     (tmr_err[3])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tr_done      (i_tr_done),
+      .i_q_empty      (q_empty_r),
+      .i_q_head       (q_head_r),
+      .i_tr_valid     (tr_valid_r),
+      .i_tr_node      (tr_node_r),
+      .i_cr_valid     (cr_valid_r),
+      .i_cr_node      (cr_node_r),
+      .i_eg_rec       (eg_rec),
+      .i_eg_rec_dbe   (eg_rec_dbe),
+      .o_tr_adv       (tr_adv),
+      .o_cr_adv       (cr_adv),
+      .o_pop          (pop),
+      .o_eg_seal      (eg_seal),
+      .o_eg_run_done  (eg_run_done),
+      .i_f_closed     (i_f_closed),
+      .i_f_go         (i_f_go),
+      .i_f_skip       (i_f_skip),
+      .i_f_tr         (i_f_tr),
+      .i_f_cr         (i_f_cr),
+      .i_f_crd        (i_f_crd),
+      .i_f_ctrl       (i_f_ctrl),
+      .i_f_det_wait   (i_f_det_wait),
+      .i_f_stall      (i_f_stall),
+      .i_f_gen        (i_f_gen),
+      .o_row_req      (o_row_req),
+      .o_row_job      (o_row_job),
+      .i_row_gnt      (i_row_gnt),
+      .i_row_valid    (i_row_valid),
+      .i_row          (i_row),
+      .i_row_dbe      (i_row_dbe),
+      .o_tr_job       (o_tr_job),
+      .i_tr_job_ready (i_tr_job_ready),
+      .o_cr_job       (o_cr_job),
+      .i_cr_job_ready (i_cr_job_ready),
+      .o_eg_job       (o_eg_job),
+      .i_eg_job_ready (i_eg_job_ready),
+      .o_tr_disp      (o_tr_disp),
+      .o_tr_disp_job  (o_tr_disp_job),
+      .o_cr_disp      (o_cr_disp),
+      .o_cr_disp_job  (o_cr_disp_job),
+      .o_release      (o_release),
+      .o_release_job  (o_release_job),
+      .o_release_chain(o_release_chain),
+      .o_tr_idle      (o_tr_idle),
+      .o_tmr_err      (tmr_err[3])
+  );
+
+  tnd_job_watchdog u_watchdog (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_q_empty        (q_empty_r),
+      .i_q_head         (q_head_r),
+      .i_tr_valid       (tr_valid_r),
+      .i_tr_node        (tr_node_r),
+      .i_cr_valid       (cr_valid_r),
+      .i_cr_node        (cr_node_r),
+      .i_f_closed       (i_f_closed),
+      .i_f_det          (i_f_det),
+      .i_f_skip         (i_f_skip),
+      .i_f_tr           (i_f_tr),
+      .i_f_cr           (i_f_cr),
+      .i_f_crd          (i_f_crd),
+      .i_f_det_wait     (i_f_det_wait),
+      .i_eg_idle        (i_eg_idle),
+      .i_tr_page_refused(i_tr_page_refused),
+      .o_stall          (o_stall),
+      .o_stall_job      (o_stall_job),
+      .o_count          (o_wdog_count),
+      .o_tmr_err        (tmr_err[7])
   );
 
   assign eg_run = q_head_r[RUN_W-1:0];
