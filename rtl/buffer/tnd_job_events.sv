@@ -25,6 +25,7 @@ module tnd_job_events
     output logic       [4:0] o_lost,
     output logic       [4:0] o_sbe,
     output logic       [4:0] o_dbe,
+    output logic       [4:0] o_drop,
     output logic       [4:0] o_fatal,
     output logic             o_tmr_err
 );
@@ -280,11 +281,12 @@ module tnd_job_events
     o_cr.gen      = key[Q_CR].gen;
   end
 
-  // errors count when the entry leaves
+  // errors count when the entry leaves, and a dropped entry counts its key word as well
   assign o_empty   = raw_empty | drop;
   assign o_lost    = entry_dbe & ~key_dbe;
   assign o_sbe     = i_pop & (entry_sbe | key_sbe);
   assign o_dbe     = (i_pop & (entry_dbe | key_dbe)) | drop;
+  assign o_drop    = drop;
   assign o_fatal   = (i_pop & entry_dbe) | drop;
   assign o_tmr_err = |tmr_err;
 

@@ -112,6 +112,7 @@ module tnd_job_manager
   logic        [                 4:0]             evq_lost;
   logic        [                 4:0]             evq_sbe;
   logic        [                 4:0]             evq_dbe;
+  logic        [                 4:0]             evq_drop;
   logic        [                 4:0]             evq_fatal;
 
   // engine
@@ -271,6 +272,7 @@ module tnd_job_manager
       .o_lost     (evq_lost),
       .o_sbe      (evq_sbe),
       .o_dbe      (evq_dbe),
+      .o_drop     (evq_drop),
       .o_fatal    (evq_fatal),
       .o_tmr_err  (tmr_err[1])
   );
@@ -633,7 +635,8 @@ module tnd_job_manager
     o_prot = '0;
     o_prot.tmr_err = |tmr_err;
     o_prot.sbe = PCNT_W'(merging && row_sbe) + PCNT_W'(alloc && fj_sbe) + count_ones(7'(evq_sbe));
-    o_prot.dbe = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_dbe));
+    o_prot.dbe = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_dbe)) +
+        count_ones(7'(evq_drop));
     o_prot.fatal = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_fatal));
   end
 
