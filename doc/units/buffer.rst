@@ -693,3 +693,12 @@ detected, 180 out of pages, 80 without a job, 430 plan errors and a few whose
 header was lost after all run records were in use, and it passes. Seeds 2
 to 13 pass as well (``make unit-burst_buffer SEED=n``). No formal proof has been run yet. The properties it would
 prove exist as the concurrent assertions above.
+
+The unit testbench's models never lose an event together with its key word,
+so no watchdog ends a job there and every event carries generation 0. The
+watchdogs, the generation bit, the poison link and the end of an unserved
+capture are tested at the top level (``doc/verification.rst``, the
+``top-hang_`` tests), with ``a_bound`` (a job that a cursor waits on leaves
+that wait in the cycle after its bound), ``a_stall_busy``,
+``a_poison_before_link`` (no owner's link write of a page before its poison
+write) and ``a_page_ownership`` on throughout.
