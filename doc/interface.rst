@@ -858,10 +858,11 @@ carrier   the carrier cursor is on a job that is not skipped, that timing       
           recovery has taken and whose timing result is missing. The count
           holds, neither counting nor restarting, in a cycle in which a page
           request of timing recovery is refused.
-egress    the queue head is a job that both cursors have passed, egress is      10,200 cycles  65,536
+egress    the queue head is a job that both cursors have passed, egress is      3,700 cycles   16,384
           idle (ready for a descriptor and holding no codeword), and the job
-          lacks its close, the detection result of its normal close, or,
-          when carrier recovery had it, its carrier result
+          lacks its close or the detection result of its normal close
+egress    as above, and the job lacks the carrier result of its dispatch to     10,200 cycles  65,536
+          carrier recovery
 ========  ====================================================================  =============  ==========
 
 The count restarts from 0 whenever its condition is false. The job is ended
@@ -886,11 +887,13 @@ The worst cases are those of one event of one job:
   Refused page requests are left out because pages come back only as jobs
   leave through egress.
 * Egress: the count runs only while egress is idle, so the decoder holds no
-  codeword of an earlier job. Carrier recovery takes at most 2,620 slots for
-  a burst of 2,560 symbols and waits at most for one decode (2,200 cycles)
-  for room towards the demapper. Reads and the demapper at most double the
-  slots, which gives 2 x 2,620 + 2 x 2,200 + 400 = 10,040 cycles. A
-  detection result comes within the timing figure above.
+  codeword of an earlier job. A close or detection result comes within the
+  timing figure above, and the egress watchdog takes the timing bound for
+  them. Carrier recovery takes at most 2,620 slots for a burst of 2,560
+  symbols and waits at most for one decode (2,200 cycles) for room towards
+  the demapper. Reads and the demapper at most double the slots, which
+  gives 2 x 2,620 + 2 x 2,200 + 400 = 10,040 cycles for the carrier
+  result. The count of the egress watchdog is one count for both waits.
 
 At the bound the job is ended as a job with a lost event is. Both cursors
 skip it, it counts as closed and detected, and a job that carrier recovery

@@ -422,8 +422,10 @@ Cursor    Counts while                                                  Bound
 timing    on a job, not ``skip``, and not both ``closed`` and ``det``   16,384
 carrier   on a job, not ``skip``, not ``tr``, and the timing cursor     65,536
           not on it. Holds while ``i_tr_page_req`` is refused.
+egress    head is a job, both cursors past it, ``i_eg_idle``, and       16,384
+          not ``closed`` or ``det_wait``
 egress    head is a job, both cursors past it, ``i_eg_idle``, and       65,536
-          not ``closed``, ``det_wait``, or ``crd`` without ``cr``
+          ``crd`` without ``cr``
 ========  ============================================================  ======
 
 A count restarts at 0 in a cycle without its condition. When a count reaches

@@ -2,9 +2,10 @@ module tnd_job_watchdog
   import tnd_pkg::*;
   import tnd_buffer_pkg::*;
 #(
-    parameter int TR_BOUND = 16384,
-    parameter int CR_BOUND = 65536,
-    parameter int EG_BOUND = 65536
+    parameter int TR_BOUND       = 16384,
+    parameter int CR_BOUND       = 65536,
+    parameter int EG_BOUND       = 65536,
+    parameter int EG_EVENT_BOUND = 16384
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,32 +46,42 @@ module tnd_job_watchdog
   logic [N_WDOGS-1:0]             hold;
   logic [N_WDOGS-1:0]             fire;
   logic [N_WDOGS-1:0][ JOB_W-1:0] job;
-
-  function automatic logic is_run(input logic [NODE_W-1:0] node);
-    return node[NODE_W-1];
-  endfunction
+  logic [N_WDOGS-1:0][WDOG_W-1:0] last;
+  logic [N_WDOGS-1:0]             on_job;
+  logic                           tr_here;
+  logic                           cr_here;
+  logic                           eg_event;
+  logic                           eg_result;
 
   assign job[WD_TR] = i_tr_node[JOB_W-1:0];
   assign job[WD_CR] = i_cr_node[JOB_W-1:0];
   assign job[WD_EG] = i_q_head[JOB_W-1:0];
 
+  // run nodes sit above the jobs
+  assign on_job[WD_TR] = i_tr_valid && !i_tr_node[NODE_W-1];
+  assign on_job[WD_CR] = i_cr_valid && !i_cr_node[NODE_W-1];
+  assign on_job[WD_EG] = !i_q_empty && !i_q_head[NODE_W-1];
+
   // timing cursor on a job that still lacks its close or its detection result
-  assign wait_own[WD_TR] = i_tr_valid && !is_run(
-      i_tr_node
-  ) && !i_f_skip[job[WD_TR]] && !(i_f_closed[job[WD_TR]] && i_f_det[job[WD_TR]]);
+  assign wait_own[WD_TR] = on_job[WD_TR] && !i_f_skip[job[WD_TR]]
+                           && !(i_f_closed[job[WD_TR]] && i_f_det[job[WD_TR]]);
 
   // carrier cursor on a job that timing recovery has and has not answered
-  assign wait_own[WD_CR] = i_cr_valid && !is_run(
-      i_cr_node
-  ) && !i_f_skip[job[WD_CR]] && !i_f_tr[job[WD_CR]] && !(i_tr_valid && (i_tr_node == i_cr_node));
+  assign wait_own[WD_CR] = on_job[WD_CR] && !i_f_skip[job[WD_CR]] && !i_f_tr[job[WD_CR]]
+                           && !(i_tr_valid && (i_tr_node == i_cr_node));
 
-  // egress idle at a head job that both cursors have passed and that lacks an event
-  assign wait_own[WD_EG] = !i_q_empty && !is_run(
-      i_q_head
-  ) && i_eg_idle && !(i_tr_valid && (i_tr_node == i_q_head)) &&
-      !(i_cr_valid && (i_cr_node == i_q_head)) &&
-      (!i_f_closed[job[WD_EG]] || i_f_det_wait[job[WD_EG]] ||
-       (i_f_crd[job[WD_EG]] && !i_f_cr[job[WD_EG]]));
+  // egress idle at a head job that both cursors have passed and that lacks an event; a close
+  // or detection result takes the timing bound, a carrier result the longer one
+  assign tr_here = i_tr_valid && (i_tr_node == i_q_head);
+  assign cr_here = i_cr_valid && (i_cr_node == i_q_head);
+  assign eg_event = !i_f_closed[job[WD_EG]] || i_f_det_wait[job[WD_EG]];
+  assign eg_result = i_f_crd[job[WD_EG]] && !i_f_cr[job[WD_EG]];
+  assign wait_own[WD_EG] = on_job[WD_EG] && i_eg_idle && !tr_here && !cr_here
+                           && (eg_event || eg_result);
+
+  assign last[WD_TR] = LAST[WD_TR];
+  assign last[WD_CR] = LAST[WD_CR];
+  assign last[WD_EG] = eg_event ? WDOG_W'(EG_EVENT_BOUND - 1) : LAST[WD_EG];
 
   // a refused page stalls every timing lane, and pages come back only through egress
   assign hold[WD_TR] = 1'b0;
@@ -82,14 +93,14 @@ module tnd_job_watchdog
     o_stall     = 1'b0;
     o_stall_job = job[WD_TR];
     for (int w = 0; w < N_WDOGS; w++) begin
-      fire[w] = wait_own[w] && !hold[w] && (count_r[w] == LAST[w]);
+      fire[w] = wait_own[w] && !hold[w] && (count_r[w] >= last[w]);
       if (fire[w] && !o_stall) begin
         o_stall     = 1'b1;
         o_stall_job = job[w];
       end
       if (!wait_own[w]) begin
         count_nxt[w] = '0;
-      end else if (hold[w] || (count_r[w] == LAST[w])) begin
+      end else if (hold[w] || (count_r[w] >= last[w])) begin
         count_nxt[w] = count_r[w];
       end else begin
         count_nxt[w] = count_r[w] + 1'b1;
@@ -115,7 +126,7 @@ module tnd_job_watchdog
   for (genvar w = 0; w < N_WDOGS; w++) begin : g_progress
     a_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (count_r[w] == LAST[w]) && wait_own[w] && !hold[w] && (fire == (N_WDOGS)'(1 << w))
+        (count_r[w] >= last[w]) && wait_own[w] && !hold[w] && (fire == (N_WDOGS)'(1 << w))
         |=> !wait_own[w] || (job[w] != $past(
         job[w]
     )));
