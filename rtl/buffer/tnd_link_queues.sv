@@ -157,7 +157,7 @@ module tnd_link_queues
   // the page of every link write is kept twice more, each copy with a code of
   // its own, so a double error in the entry leaves a readable page and the
   // link can be written as broken instead of left stale
-  for (genvar k = 0; k < 2; k++) begin : g_key
+  for (genvar k = 0; k < 2; k++) begin : g_lwr_fe_key
     tnd_ecc_fifo #(
         .WIDTH(PAGE_W),
         .DEPTH(LWR_DEPTH)
@@ -174,7 +174,9 @@ module tnd_link_queues
         .o_dbe    (fe_key_dbe[k]),
         .o_tmr_err(tmr_err[7+k])
     );
+  end
 
+  for (genvar k = 0; k < 2; k++) begin : g_lwr_tr_key
     tnd_ecc_fifo #(
         .WIDTH(PAGE_W),
         .DEPTH(LWR_DEPTH)

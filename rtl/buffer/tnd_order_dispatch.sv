@@ -113,6 +113,8 @@ module tnd_order_dispatch
   cr_job_t                      cr_load;
   eg_job_t                      eg_load;
   chain_free_t                  eg_chain_r;
+  logic                         disp_err;
+  logic                         chain_err;
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
@@ -141,8 +143,10 @@ module tnd_order_dispatch
       .i_we   (1'b1),
       .i_d    ({tr_out_nxt, run_k_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
       .o_q    ({tr_out_r, run_k_r, tr_st_r, cr_st_r, eg_st_r}),
-      .o_err  (o_tmr_err)
+      .o_err  (disp_err)
   );
+
+  assign o_tmr_err  = disp_err || chain_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -367,15 +371,21 @@ module tnd_order_dispatch
     end
   end
 
-  // the chain of a job ended by a watchdog goes back with its release, if the row is good
   always_ff @(posedge i_clk) begin
-    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) begin
-      eg_job_r         <= eg_load;
-      eg_chain_r.valid <= !i_row_dbe;
-      eg_chain_r.head  <= i_row.head;
-      eg_chain_r.tail  <= i_row.tail;
-    end
+    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) eg_job_r <= eg_load;
   end
+
+  // the chain of a job ended by a watchdog goes back with its release, if the row is good
+  tnd_tmr_reg #(
+      .WIDTH($bits(chain_free_t))
+  ) u_eg_chain_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]),
+      .i_d    ({!i_row_dbe, i_row.head, i_row.tail}),
+      .o_q    (eg_chain_r),
+      .o_err  (chain_err)
+  );
 
   assign o_release_chain = eg_chain_r;
 
