@@ -306,6 +306,23 @@ Features not built
 Weaknesses
 ----------
 
+* The watchdog bounds of the burst buffer rest on the worst cases derived
+  in the interface specification (Watchdogs), not on runs that come near
+  them. In ``top-throughput`` the largest counts are 0 (timing), 4,639
+  (carrier) and 1,396 (egress), and in ``top-stall_jobs`` 0, 797 and 0. The
+  cover points of ``dv/tb/tnd_cover.sv`` mark a carrier count of 4,096 and
+  an egress count of 1,024, which the throughput case reaches, and a timing
+  count of 256, which only the ``top-hang_`` tests reach, because in normal
+  traffic the detection result comes before the close. No test delays the
+  correlator or the timing lanes towards a bound without a loss.
+* The pages of a job ended by a watchdog that the buffer cannot name (the
+  chain of a lost close or timing result) wait for the reclaim walk, which
+  needs the buffer idle for 64 cycles, so under unbroken traffic they stay
+  out of use, as after the other control memory errors.
+* The watchdogs, the generation bit and the poison write have no formal
+  proof. ``a_bound``, ``a_stall_busy`` and ``a_poison_before_link`` run in
+  simulation only.
+
 * A double-bit error in the sequencer's context C restarts the row and aborts
   the open capture with the job and pages that the row's second code says it
   owns. ``make unit-seq_ctx_c`` checks the row rules of ``tnd_seq_ctx_c``,
