@@ -98,6 +98,29 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        carrier's next record differs from it (gain 91 against 93, and the
        figures after it).
 
+   * - top-hang_uw_req
+     - Both words of a correlator request are lost. The design ends the
+       job at the timing bound with one header of cause 11 and ``dbe`` = 0,
+       as the interface specification (Watchdogs) says, and the test's own
+       checks pass, but the C model gives cause 6 and ``dbe`` = 1, so the
+       record comparison fails (commit a0c8eaf). The model is to follow the
+       specification.
+   * - top-hang_link_write
+     - The test looks for the key queues of the capture link writes under
+       ``g_lwr_fe_key``, which the RTL of commit a0c8eaf named ``g_key``, so
+       no error was planted. Commit c444c15 gives the queues that name. The
+       test has not been run on it, because the top testbench build did not
+       finish in time.
+   * - top-hang_late_event
+     - The job's second use was found not detected before its replaced
+       close, so the egress watchdog, not the timing one, ended it, after
+       65,536 cycles in which five bursts found no job or page, and
+       ``CNT_DROPPED`` was 7 against the test's 2 (commit a0c8eaf). Commit
+       daadc5d gives the egress watchdog the timing bound of 16,384 cycles
+       while the job lacks its close or detection result. It has not been
+       run, and the test's exact ``CNT_DROPPED`` assumes no drop for want of
+       resources during the wait, which the specification does not promise.
+
 Checks not yet in CI
 --------------------
 
