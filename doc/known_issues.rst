@@ -96,6 +96,29 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        carrier's next record differs from it (gain 91 against 93, and the
        figures after it).
 
+   * - top-hang_uw_req
+     - Both words of a correlator request are lost. The design ends the
+       job at the timing bound with one header of cause 11 and ``dbe`` = 0,
+       as the interface specification (Watchdogs) says, and the test's own
+       checks pass, but the C model gives cause 6 and ``dbe`` = 1, so the
+       record comparison fails (commit a0c8eaf). The model is to follow the
+       specification.
+   * - top-hang_link_write
+     - The test looks for the key queues of the capture link writes under
+       ``g_lwr_fe_key``, which the RTL of commit a0c8eaf named ``g_key``, so
+       no error was planted. Commit c444c15 gives the queues that name. The
+       test has not been run on it, because the top testbench build did not
+       finish in time.
+   * - top-hang_late_event
+     - The job's second use was found not detected before its replaced
+       close, so the egress watchdog, not the timing one, ended it, after
+       65,536 cycles in which five bursts found no job or page, and
+       ``CNT_DROPPED`` was 7 against the test's 2 (commit a0c8eaf). Commit
+       daadc5d gives the egress watchdog the timing bound of 16,384 cycles
+       while the job lacks its close or detection result. It has not been
+       run, and the test's exact ``CNT_DROPPED`` assumes no drop for want of
+       resources during the wait, which the specification does not promise.
+
 Checks not yet in CI
 --------------------
 
@@ -129,8 +152,9 @@ Checks not yet in CI
   link to the first passes the task for the same reason. A node that never reaches the head
   is not seen unless a later header of its carrier leaves within the bound.
   Progress is checked from the cycle the head is ready for egress, with the
-  switch ready and the egress row read granted at once, and it has no
-  concurrent assertion in the RTL. Header order is also checked in every
+  switch ready and the egress row read granted at once. In simulation the
+  concurrent assertion ``a_bound`` of ``tnd_job_watchdog`` checks the
+  watchdogs' own bound, not the progress of the head. Header order is also checked in every
   simulation by ``a_header_order`` and the scoreboard, and the scoreboard
   reports every planned burst without a header at the end of a test.
 * ``make synth`` runs outside CI. The joined netlist of the landed RTL (every
@@ -302,14 +326,26 @@ Features not built
   ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
   the worst case of 32 carriers closing in consecutive cycles, which no test
   reaches (``make unit-burst_buffer`` fills at most 5 of them).
-* Double-bit errors in an event of the burst buffer's job table and in its
-  key word, in a link write and both its key words, or in both words of a UW
-  correlator request leave no job to act on. The entry is discarded and the
-  error is fatal, but the job waits for ever, and with it every later header
-  of the block, until software resets the block.
 
 Weaknesses
 ----------
+
+* The watchdog bounds of the burst buffer rest on the worst cases derived
+  in the interface specification (Watchdogs), not on runs that come near
+  them. In ``top-throughput`` the largest counts are 0 (timing), 4,639
+  (carrier) and 1,396 (egress), and in ``top-stall_jobs`` 0, 797 and 0. The
+  cover points of ``dv/tb/tnd_cover.sv`` mark a carrier count of 4,096 and
+  an egress count of 1,024, which the throughput case reaches, and a timing
+  count of 256, which only the ``top-hang_`` tests reach, because in normal
+  traffic the detection result comes before the close. No test delays the
+  correlator or the timing lanes towards a bound without a loss.
+* The pages of a job ended by a watchdog that the buffer cannot name (the
+  chain of a lost close or timing result) wait for the reclaim walk, which
+  needs the buffer idle for 64 cycles, so under unbroken traffic they stay
+  out of use, as after the other control memory errors.
+* The watchdogs, the generation bit and the poison write have no formal
+  proof. ``a_bound``, ``a_stall_busy`` and ``a_poison_before_link`` run in
+  simulation only.
 
 * A double-bit error in the sequencer's context C restarts the row and aborts
   the open capture with the job and pages that the row's second code says it

@@ -72,5 +72,7 @@ package tnd_tb_pkg;
   localparam int FAULT_MODEL_SEQ_CTX = 6;
   localparam int FAULT_MODEL_STAGING = 7;
   localparam int FAULT_MODEL_SYM_WORD = 8;
+  localparam int FAULT_MODEL_JOB_EVENT = 9;
+  localparam int FAULT_MODEL_LINK_WRITE = 10;
 
 endpackage

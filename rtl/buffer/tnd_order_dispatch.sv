@@ -31,6 +31,8 @@ module tnd_order_dispatch
     input logic [N_JOBS-1:0] i_f_crd,
     input logic [N_JOBS-1:0] i_f_ctrl,
     input logic [N_JOBS-1:0] i_f_det_wait,
+    input logic [N_JOBS-1:0] i_f_stall,
+    input logic [N_JOBS-1:0] i_f_gen,
 
     // job table reads
     output logic     [N_ROW_READERS-1:0]            o_row_req,
@@ -48,14 +50,15 @@ module tnd_order_dispatch
     output eg_job_t o_eg_job,
     input  logic    i_eg_job_ready,
 
-    output logic             o_tr_disp,
-    output logic [JOB_W-1:0] o_tr_disp_job,
-    output logic             o_cr_disp,
-    output logic [JOB_W-1:0] o_cr_disp_job,
-    output logic             o_release,
-    output logic [JOB_W-1:0] o_release_job,
-    output logic             o_tr_idle,
-    output logic             o_tmr_err
+    output logic                    o_tr_disp,
+    output logic        [JOB_W-1:0] o_tr_disp_job,
+    output logic                    o_cr_disp,
+    output logic        [JOB_W-1:0] o_cr_disp_job,
+    output logic                    o_release,
+    output logic        [JOB_W-1:0] o_release_job,
+    output chain_free_t             o_release_chain,
+    output logic                    o_tr_idle,
+    output logic                    o_tmr_err
 );
 
   localparam int TR_OUT_W = 3;
@@ -109,6 +112,9 @@ module tnd_order_dispatch
   tr_job_t                      tr_load;
   cr_job_t                      cr_load;
   eg_job_t                      eg_load;
+  chain_free_t                  eg_chain_r;
+  logic                         disp_err;
+  logic                         chain_err;
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
@@ -137,8 +143,10 @@ module tnd_order_dispatch
       .i_we   (1'b1),
       .i_d    ({tr_out_nxt, run_k_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
       .o_q    ({tr_out_r, run_k_r, tr_st_r, cr_st_r, eg_st_r}),
-      .o_err  (o_tmr_err)
+      .o_err  (disp_err)
   );
+
+  assign o_tmr_err  = disp_err || chain_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -182,6 +190,7 @@ module tnd_order_dispatch
     tr_load             = '0;
     tr_load.valid       = 1'b1;
     tr_load.job         = tr_job_num;
+    tr_load.gen         = i_f_gen[tr_job_num];
     tr_load.carrier     = i_row.carrier;
     tr_load.modulation  = i_row.modulation;
     tr_load.code        = i_row.code;
@@ -244,6 +253,7 @@ module tnd_order_dispatch
     cr_load             = '0;
     cr_load.valid       = 1'b1;
     cr_load.job         = cr_job_num;
+    cr_load.gen         = i_f_gen[cr_job_num];
     cr_load.modulation  = i_row.modulation;
     cr_load.code        = i_row.code;
     cr_load.uw          = i_row.uw;
@@ -353,12 +363,32 @@ module tnd_order_dispatch
       eg_load.timing_offset = '0;
       eg_load.freq_offset   = '0;
       eg_load.esn0          = '0;
+    end else if (i_f_stall[eg_job_num]) begin
+      eg_load.status        = ST_DROPPED;
+      eg_load.cause         = CAUSE_STALLED;
+      eg_load.timing_offset = '0;
+      eg_load.freq_offset   = '0;
+      eg_load.esn0          = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) eg_job_r <= eg_load;
   end
+
+  // the chain of a job ended by a watchdog goes back with its release, if the row is good
+  tnd_tmr_reg #(
+      .WIDTH($bits(chain_free_t))
+  ) u_eg_chain_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]),
+      .i_d    ({!i_row_dbe, i_row.head, i_row.tail}),
+      .o_q    (eg_chain_r),
+      .o_err  (chain_err)
+  );
+
+  assign o_release_chain = eg_chain_r;
 
   always_comb begin
     eg_run_hdr            = '0;

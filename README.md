@@ -34,7 +34,9 @@ what is missing, failing or not yet measured.
 - Paged burst buffer (1,280 pages of 64 entries) with a prefetching free-page
   allocator, a 128-entry job table, the order queue that keeps headers in plan
   order within a carrier, drop runs, and a reclaim walk that returns pages
-  lost to a memory error once the buffer is idle.
+  lost to a memory error once the buffer is idle, and one watchdog on each
+  of its consumer cursors that ends a job whose own event was lost, with a
+  job generation bit that discards the events of an ended job.
 - Timing recovery with four interleaved lanes (cubic Farrow, Gardner, PI loop)
   and notch-bias compensation from a table, whose entries also scale the
   loop's proportional gain by the slope of the notched S-curve.
@@ -170,6 +172,7 @@ estimates after global routing and the other units are listed in
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
 | SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
+| watchdog counts in normal traffic, 200-burst throughput case and egress stalled for three superframes | every count below its bound | largest counts: timing 0 of 16,384, carrier 4,639 of 65,536, egress 1,396 of 65,536 (throughput); 0, 797 and 0 (stall_jobs); RTL of commit a0c8eaf with the hang tests merged | make top-throughput, top-stall_jobs |
 | timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.23 % at 0, -0.02 % at 0.1, -0.18 % at -0.17, +0.07 % at -0.31, -0.51 % at 0.4 cycle per sample (standard error 0.21 % to 0.32 %); -1.37 % at 0.24 with a standard error of 0.54 %, missed, see doc/known_issues.rst (RTL of commit 5e2bfb1, the loop started from the UW peak fraction; the C model gave the same figures) | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
 | timing bias over the notch frequency, 104 bursts a point at 10 dB Es/N0, by contraction ksel and burst length | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met at every point measured within +-0.21 (0, 0.1, -0.17, +-0.20, +-0.21), at -0.22, +0.28, +-0.29, +-0.30, -0.31 and 0.4, missed at the other points from 0.22 to 0.28 (worst mean -1.80 % at +0.24, worst standard error 0.73 % at +0.25); 2,240 symbols: met at +-0.1, missed from 0.22 to 0.26 (worst mean -3.5 % at -0.24). ksel 1 and 2 miss at all but one point from 0.22 to 0.28 (worst mean +1.8 % and -2.0 %, worst standard error 1.0 % and 1.2 %), ksel 3 at every one (most bursts fail their CRC). C model of commit a4e37b9; the RTL of commit 5e2bfb1 gave the same figures at +-0.24, +-0.25 and +-0.26. See doc/verification.rst and doc/known_issues.rst | make sweep-timing-model, make sweep-timing (points +-0.24 to +-0.26 and two 2,240-symbol points also in make test) |
 | UW peak at the first and last of the 33 offsets, under notches at +-0.24 and at centre | fraction 0, start held within the offsets, records equal to the C model | passed: 8 of 8 bursts decoded, detection reports (offset, fraction) and records equal to the C model, peaks at offsets 0, 1, 31 and 32 (RTL of commit 5e2bfb1) | make top-uw_edge_offsets |
