@@ -808,7 +808,8 @@ hang_event             the multi_carrier case with two data bits flipped in the 
                        ends with one dropped header of cause 11 without ``dbe``, the other seven
                        decoded; CNT_DBE = 2, CNT_FATAL = CNT_STALLED = CNT_DROPPED = 1,
                        CNT_STALE = 0, WDOG_PEAK_TR = 16,383 and the other peaks below their
-                       bounds
+                       bounds. Every test of this table also reads the WDOG_PEAK registers
+                       against the largest counts seen at the buffer's ``o_wdog_count``
 hang_uw_req            as hang_event with two data bits flipped in both the request word and the
                        tag word of the third detection request: no report for that request, one
                        dropped header of cause 11 without ``dbe``, CNT_DBE = 2, CNT_FATAL =
@@ -829,13 +830,15 @@ hang_unserved_carrier  noise captures of 2,240 symbols on carriers 6, 9 and 20 f
                        bound, no switch stall
 hang_late_event        the plan of stall_jobs over three superframes at 60 % switch ready, no
                        stall: the fifth close written to its event queue is lost with its key
-                       word, and the timing watchdog ends its job (cause 11). Once the job is
-                       granted again, the close of its new use is replaced in the queue by the
-                       raw entry and key word of the lost close, which carry the old generation
-                       bit. The old close must be discarded and counted, so the new use gets
-                       no close and is ended with cause 11 too, where a merged old close would
-                       have given it a normal header. CNT_STALLED = 2, CNT_STALE = 1, CNT_DBE =
-                       2, CNT_FATAL = 1, WDOG_PEAK_TR = 16,383
+                       word, and a watchdog ends its job (cause 11). Once the job is granted
+                       again, the close of its new use is replaced in the queue by the raw entry
+                       and key word of the lost close, which carry the old generation bit. The
+                       old close must be discarded and counted, so the new use gets no close and
+                       is ended with cause 11 too, where a merged old close would have given it
+                       a normal header. While an ended job holds the egress head, later windows
+                       may find no job (cause 2, taken from the grants). CNT_STALLED = 2,
+                       CNT_STALE = 1, CNT_DBE = 2, CNT_FATAL = 1, CNT_DROPPED = 2 plus the
+                       cause 1 and 2 drops, a watchdog peak at its bound minus one
 =====================  ==============================================================================
 
 The memory of an ``sbe_`` or ``dbe_`` test is one of buffer_data, buffer_check, link,
@@ -1062,6 +1065,10 @@ Point                           Condition
 ``c_page_grant_run``            capture page grants on 32 consecutive cycles (R8)
 ``c_payload_dbe_beat``          a beat with the uncorrectable-error bit of TUSER (R10)
 ``c_pipeline_upset``            a register upset reported by ingress, notch bank or detector (D4)
+``c_wdog_carrier_peak``         the carrier watchdog's count at 4,600, about its largest in
+                                top-throughput (4,639 of its bound of 65,536) (R12)
+``c_wdog_egress_peak``          the egress watchdog's count at 1,300, about its largest in
+                                top-throughput (1,396 of 65,536) (R12)
 ==============================  ==================================================================
 
 Each point is a cover property of its own. Verilator merges the points of a

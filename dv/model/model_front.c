@@ -271,7 +271,7 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
   }
 
   /* a lost answer frees the chain as for a burst not detected, and the header is the drop's */
-  if (tnd_m_sink_det_lost(sink, car->job)) {
+  if (tnd_m_sink_det_lost(sink, car->job) == TND_M_DET_LOST) {
     burst->status = STATUS_DROPPED;
     burst->cause = CAUSE_CONTROL;
     burst->dbe = 1;

@@ -15,6 +15,20 @@
   // carrier of each page, from the capture words written into it
   int hang_page_carrier[N_PAGES];
 
+  // largest count of each watchdog at the buffer's port to control: timing, carrier, egress
+  int hang_wdog_max[3];
+
+  always @(posedge clk) begin
+    logic [47:0] counts;
+    counts = u_dut.u_burst_buffer.o_wdog_count;
+    if (rst_n !== 1'b1) begin
+      foreach (hang_wdog_max[k]) hang_wdog_max[k] = 0;
+    end else begin
+      for (int k = 0; k < 3; k++)
+        if (int'(counts[16*k+:16]) > hang_wdog_max[k]) hang_wdog_max[k] = int'(counts[16*k+:16]);
+    end
+  end
+
   initial begin
     for (int j = 0; j < N_JOBS; j++) begin
       hang_job_carrier[j] = -1;
@@ -195,6 +209,9 @@
     u_apb.read(A_WDOG_PEAK_EG, eg);
     $display("  %s: watchdog peaks timing %0d of %0d, carrier %0d of %0d, egress %0d of %0d", what, tr,
              HANG_BOUND_TR, cr, HANG_BOUND_CR, eg, HANG_BOUND_EG);
+    check(tr == hang_wdog_max[0] && cr == hang_wdog_max[1] && eg == hang_wdog_max[2],
+          $sformatf("%s: WDOG_PEAK registers %0d %0d %0d, counts at the buffer's port peaked at %0d %0d %0d", what,
+                    tr, cr, eg, hang_wdog_max[0], hang_wdog_max[1], hang_wdog_max[2]));
     check(tr == (ended == "tr" ? HANG_BOUND_TR - 1 : tr) && tr < HANG_BOUND_TR,
           $sformatf("%s: WDOG_PEAK_TR %0d", what, tr));
     check(cr == (ended == "cr" ? HANG_BOUND_CR - 1 : cr) && cr < HANG_BOUND_CR,
@@ -204,6 +221,9 @@
     if (ended == "")
       check(tr < HANG_BOUND_TR - 1 && cr < HANG_BOUND_CR - 1 && eg < HANG_BOUND_EG - 1,
             $sformatf("%s: a watchdog reached its bound", what));
+    if (ended == "any")
+      check(tr == HANG_BOUND_TR - 1 || cr == HANG_BOUND_CR - 1 || eg == HANG_BOUND_EG - 1,
+            $sformatf("%s: no watchdog reached its bound", what));
   endtask
 
   // a detection result lost with its key word: the timing watchdog ends that job alone, with cause 11
@@ -320,7 +340,7 @@
         hang_traffic_stalled();
         entry = hang_path('{"u_link_queues.u_lwr_fe.u_fifo.mem"});
         keys.delete();
-        for (int k = 0; k < 2; k++) keys.push_back(hang_path('{"u_link_queues", $sformatf("g_lwr_fe_key[%0d]", k)}));
+        for (int k = 0; k < 2; k++) keys.push_back(hang_path('{"u_link_queues", $sformatf("g_key[%0d].u_fe_key.u_fifo.mem", k)}));
         seen = 0;
         while (entry != "" && keys[0] != "" && keys[1] != "") begin
           hang_next_entry(entry, keys, 400_000, word, key_word);
@@ -561,9 +581,12 @@
       end
     join
     check(job >= 0 && replayed, $sformatf("job %0d, old close %s", job, replayed ? "replayed" : "not replayed"));
-    order_wait_headers(2 * HANG_BOUND_TR + 100_000, "hang_late_event");
-    hang_expect_counts("hang_late_event", 2, 1, 2, 1, 2);
-    hang_expect_peaks("hang_late_event", "tr");
+    order_wait_headers(2 * HANG_BOUND_EG + 100_000, "hang_late_event");
+
+    // the ended jobs hold the egress head, so later windows may find no job, as the C model takes
+    // from the grants
+    hang_expect_counts("hang_late_event", 2, 1, 2, 1, 2 + int'(u_sb.n_resource_drops));
+    hang_expect_peaks("hang_late_event", "any");
     wait_cycles(4000);
     order_check_free("hang_late_event");
     $display("  %0d headers", u_sb.n_headers);

@@ -23,7 +23,8 @@ module tnd_cover
     input job_rsp_t                            i_job_rsp,
     input job_close_t                          i_job_close,
     input logic                                i_fe_page_req,
-    input logic                                i_fe_page_gnt
+    input logic                                i_fe_page_gnt,
+    input logic        [              47:0]    i_wdog_count
 );
 
   localparam int RUN_W = 6;
@@ -157,6 +158,10 @@ module tnd_cover
   `TND_COVER(c_payload_dbe_beat, i_sw_tvalid && i_sw_tready && i_sw_tuser[1])
   `TND_COVER(c_pipeline_upset, front_upset)
 
+  // deepest waits of normal traffic, as top-throughput reaches them
+  `TND_COVER(c_wdog_carrier_peak, i_wdog_count[31:16] >= 16'd4600)
+  `TND_COVER(c_wdog_egress_peak, i_wdog_count[47:32] >= 16'd1300)
+
 endmodule
 
 `undef TND_COVER
@@ -181,5 +186,6 @@ bind tnd_top tnd_cover #(
     .i_job_rsp    (job_rsp),
     .i_job_close  (job_close),
     .i_fe_page_req(fe_page_req),
-    .i_fe_page_gnt(fe_page_gnt)
+    .i_fe_page_gnt(fe_page_gnt),
+    .i_wdog_count (u_burst_buffer.o_wdog_count)
 );

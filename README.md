@@ -238,6 +238,7 @@ estimates after global routing and the other units are listed in
 | multipliers wider than 8x8, elaborated RTL after width reduction | at most 64 | 52 | make mults |
 | SRAM bits | at most 1,600,000 | 1,594,752 planned after the job row grew to 207 data bits | none |
 | throughput, 200 16APSK (64,57)^2 bursts on 32 carriers at 240 Msym/s, four full iterations, 60 % switch ready | no drop | 200 of 200 decoded with correct payloads, no drop; peak 1,150 of 1,280 pages, 40 of 128 jobs, decoder busy 77 % | make top-throughput |
+| largest watchdog count in normal traffic (timing, carrier, egress) | below each bound (16,384, 65,536, 65,536) | throughput: 0, 4,639 and 1,396; stall_jobs (egress stalled through three superframes): 0, 797 and 0 | make top-throughput, top-stall_jobs |
 | timing bias with the notch engaged and compensated, 10 dB Es/N0, 104 bursts a frequency, loop shifts at reset | under 1 % of a symbol | -0.19 % at 0, -0.02 % at 0.1, -0.25 % at -0.17, +0.20 % at -0.31, -0.48 % at 0.4 cycle per sample (standard error 0.20 % to 0.32 %); -0.22 % at 0.24 with a standard error of 0.63 %, missed, see doc/known_issues.rst (RTL of commit 39d503d; the 0 to 0.1 and -0.31 to 0.4 figures from the C model on the same cases, which agreed with the RTL on every header) | make top-timing_bias_a, top-timing_bias_b, top-timing_bias_c |
 | timing bias over the notch frequency, -0.40 to +0.40 cycle per sample, 104 bursts a point at 10 dB Es/N0 | under 1 % of a symbol, standard error under a third of it | RTL of commit 39d503d: met from 0 to +-0.22, at +-0.29 to +-0.40 and at +0.28; missed from 0.23 to 0.27 on both sides and at -0.28. Mean within 1 % at +-0.23, +-0.24, -0.25 and -0.28 but standard error 0.36 % to 0.88 %; worst mean +2.6 % and +2.2 % at -0.26 and +0.26, worst standard error 0.88 % at -0.25 (one slip), see doc/known_issues.rst | make sweep-timing (points ±0.24 and ±0.25 also in make test) |
 | interpolated bias table against the S-curve of the notched pulse, across each whole bin | within 0.1 % of a symbol | 0.084 % (ksel 0, at +0.2512 cycle per sample), 0.039 %, 0.018 % and 0.008 % for ksel 1 to 3, at 65 points a bin | make bias-table |
