@@ -1065,9 +1065,9 @@ Point                           Condition
 ``c_page_grant_run``            capture page grants on 32 consecutive cycles (R8)
 ``c_payload_dbe_beat``          a beat with the uncorrectable-error bit of TUSER (R10)
 ``c_pipeline_upset``            a register upset reported by ingress, notch bank or detector (D4)
-``c_wdog_carrier_peak``         the carrier watchdog's count at 4,600, about its largest in
+``c_wdog_carrier_margin``       the carrier watchdog's count at 4,600, about its largest in
                                 top-throughput (4,639 of its bound of 65,536) (R12)
-``c_wdog_egress_peak``          the egress watchdog's count at 1,300, about its largest in
+``c_wdog_egress_margin``        the egress watchdog's count at 1,300, about its largest in
                                 top-throughput (1,396 of 65,536) (R12)
 ==============================  ==================================================================
 

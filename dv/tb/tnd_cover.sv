@@ -24,10 +24,13 @@ module tnd_cover
     input job_close_t                          i_job_close,
     input logic                                i_fe_page_req,
     input logic                                i_fe_page_gnt,
-    input logic        [              47:0]    i_wdog_count
+    input logic        [       N_WDOGS-1:0][WDOG_W-1:0] i_wdog_count
 );
 
   localparam int RUN_W = 6;
+  // largest counts of top-throughput (4,639 and 1,396); the timing watchdog never counts there
+  localparam int WDOG_CR_SEEN = 4600;
+  localparam int WDOG_EG_SEEN = 1300;
 
   // protection sources, numbered as in tnd_top
   localparam int P_INGRESS = 0;
@@ -158,9 +161,26 @@ module tnd_cover
   `TND_COVER(c_payload_dbe_beat, i_sw_tvalid && i_sw_tready && i_sw_tuser[1])
   `TND_COVER(c_pipeline_upset, front_upset)
 
-  // deepest waits of normal traffic, as top-throughput reaches them
-  `TND_COVER(c_wdog_carrier_peak, i_wdog_count[31:16] >= 16'd4600)
-  `TND_COVER(c_wdog_egress_peak, i_wdog_count[47:32] >= 16'd1300)
+  // the largest watchdog counts of the run, reported at its end
+  logic [N_WDOGS-1:0][WDOG_W-1:0] wdog_peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdog_peak_r <= '0;
+    end else begin
+      for (int w = 0; w < N_WDOGS; w++) begin
+        if (i_wdog_count[w] > wdog_peak_r[w]) wdog_peak_r[w] <= i_wdog_count[w];
+      end
+    end
+  end
+
+  final
+    $display("watchdog peaks: timing %0d of 16384, carrier %0d of 65536, egress %0d of 65536",
+             wdog_peak_r[0], wdog_peak_r[1], wdog_peak_r[2]);
+
+  // the largest watchdog counts that normal traffic reaches, far below the bounds
+  `TND_COVER(c_wdog_carrier_margin, i_wdog_count[1] >= WDOG_W'(WDOG_CR_SEEN))
+  `TND_COVER(c_wdog_egress_margin, i_wdog_count[2] >= WDOG_W'(WDOG_EG_SEEN))
 
 endmodule
 
@@ -187,5 +207,5 @@ bind tnd_top tnd_cover #(
     .i_job_close  (job_close),
     .i_fe_page_req(fe_page_req),
     .i_fe_page_gnt(fe_page_gnt),
-    .i_wdog_count (u_burst_buffer.o_wdog_count)
+    .i_wdog_count (wdog_count)
 );
