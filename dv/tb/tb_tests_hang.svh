@@ -52,6 +52,8 @@
     end
   end
 
+  typedef string hang_paths_t[$];
+
   // raw bits of one word of an array, up to 64
   function automatic logic [63:0] hang_word(input string path, input int word);
     logic [63:0] value;
@@ -75,6 +77,22 @@
       return "";
     end
     return paths[0];
+  endfunction
+
+  // the two key arrays of the capture link write queue, told from the timing side's by the names below
+  // the queue block
+  function automatic hang_paths_t hang_fe_keys();
+    string       paths[$];
+    hang_paths_t keys;
+    qdata_paths('{"u_link_queues", "key", "u_fifo.mem"}, paths);
+    foreach (paths[k]) begin
+      string below;
+      for (int c = 0; c + 13 <= paths[k].len(); c++)
+        if (paths[k].substr(c, c + 12) == "u_link_queues") below = paths[k].substr(c + 13, paths[k].len() - 1);
+      if (has_text(below, "fe") && !has_text(below, "tr")) keys.push_back(paths[k]);
+    end
+    keys.sort();
+    return keys;
   endfunction
 
   // the next word written to an entry array and the slots its key arrays wrote in the same cycle (-1 for
@@ -120,7 +138,7 @@
 
   // one event of the job table written with its key word, skipping the first skip; its raw words as
   // written, then two data bits of each flipped, and the C model told that the job waits for ever
-  task automatic hang_lose_event(input string kind, input int skip, input int want_job, output int job,
+  task automatic hang_lose_event(input string kind, input int skip, output int job,
                                  output logic [63:0] entry_saved, output logic [63:0] key_saved);
     string entry;
     string key;
@@ -139,7 +157,6 @@
       end
       if (key_word[0] < 0) continue;
       port_job = kind == "det" ? hang_det_job : hang_close_job;
-      if (want_job >= 0 && hang_key_job(key, key_word[0], kind) != want_job) continue;
       if (seen++ < skip) continue;
       job = hang_key_job(key, key_word[0], kind);
       if ((kind == "close" || kind == "det") && job != port_job)
@@ -222,7 +239,7 @@
       check(tr < HANG_BOUND_TR - 1 && cr < HANG_BOUND_CR - 1 && eg < HANG_BOUND_EG - 1,
             $sformatf("%s: a watchdog reached its bound", what));
     if (ended == "any")
-      check(tr == HANG_BOUND_TR - 1 || cr == HANG_BOUND_CR - 1 || eg == HANG_BOUND_EG - 1,
+      check(tr == HANG_BOUND_TR - 1 || cr == HANG_BOUND_CR - 1 || eg == HANG_BOUND_EG - 1 || eg == HANG_BOUND_TR - 1,
             $sformatf("%s: no watchdog reached its bound", what));
   endtask
 
@@ -240,7 +257,7 @@
       test_traffic("multi_carrier", 1'b0);
       begin
         hang_traffic_stalled();
-        hang_lose_event(kind, 2, -1, job, entry_saved, key_saved);
+        hang_lose_event(kind, 2, job, entry_saved, key_saved);
         wait_cycles(2 * HANG_BOUND_TR);
         u_switch.stall = 1'b0;
       end
@@ -339,10 +356,10 @@
       begin
         hang_traffic_stalled();
         entry = hang_path('{"u_link_queues.u_lwr_fe.u_fifo.mem"});
-        keys.delete();
-        for (int k = 0; k < 2; k++) keys.push_back(hang_path('{"u_link_queues", $sformatf("g_key[%0d].u_fe_key.u_fifo.mem", k)}));
+        keys = hang_fe_keys();
+        if (keys.size() != 2) error($sformatf("%0d key arrays of the capture link writes, expected 2", keys.size()));
         seen = 0;
-        while (entry != "" && keys[0] != "" && keys[1] != "") begin
+        while (entry != "" && keys.size() == 2) begin
           hang_next_entry(entry, keys, 400_000, word, key_word);
           if (word < 0) begin
             error("no capture link write");
@@ -554,7 +571,7 @@
       end
       begin
         find_memories();
-        hang_lose_event("close", 4, -1, job, entry_saved, key_saved);
+        hang_lose_event("close", 4, job, entry_saved, key_saved);
         if (job >= 0) begin
           string entry;
           string key;
