@@ -97,6 +97,14 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        error, so it trains carrier 18's AGC gain on the hit capture, and the
        carrier's next record differs from it (gain 91 against 93, and the
        figures after it).
+   * - top-hang_link_write
+     - A capture link write whose entry and both key words hold double-bit
+       errors leaves the poison link as specified. The burst of the carrier
+       that filled the page is dropped with cause 6, ``dbe`` and zero
+       figures, every record equals the C model's and every page and job is
+       free after the reclaim walk. ``CNT_DBE`` rises by 1 where the entry
+       and each key word count as words of their own (``doc/interface.rst``,
+       Error counting), so 3 is expected (RTL of commit 8d438e8).
 
 Checks not yet in CI
 --------------------
@@ -310,11 +318,15 @@ Weaknesses
   in the interface specification (Watchdogs), not on runs that come near
   them. In ``top-throughput`` the largest counts are 0 (timing), 4,639
   (carrier) and 1,396 (egress), and in ``top-stall_jobs`` 0, 797 and 0. The
-  cover points of ``dv/tb/tnd_cover.sv`` mark a carrier count of 4,096 and
-  an egress count of 1,024, which the throughput case reaches, and a timing
-  count of 256, which only the ``top-hang_`` tests reach, because in normal
-  traffic the detection result comes before the close. No test delays the
-  correlator or the timing lanes towards a bound without a loss.
+  cover points of ``dv/tb/tnd_cover.sv`` mark a carrier count of 4,600 and
+  an egress count of 1,300, about the largest the throughput case reaches.
+  The timing watchdog has no such point, because in normal traffic the
+  detection result comes before the close and its count stays 0. No test
+  delays the correlator or the timing lanes towards a bound without a loss.
+* The ``top-hang_`` tests were last run on the RTL of commit 8d438e8. The
+  egress bound of 16,384 for a missing close or detection result (commit
+  daadc5d) and the renamed link write key queues (commit c444c15) have not
+  been run with them.
 * The pages of a job ended by a watchdog that the buffer cannot name (the
   chain of a lost close or timing result) wait for the reclaim walk, which
   needs the buffer idle for 64 cycles, so under unbroken traffic they stay
