@@ -326,7 +326,9 @@ Weaknesses
 * The ``top-hang_`` tests were last run on the RTL of commit 8d438e8. The
   egress bound of 16,384 for a missing close or detection result (commit
   daadc5d) and the renamed link write key queues (commit c444c15) have not
-  been run with them.
+  been run with them. ``top-apb_errors`` failed on that RTL because it read
+  0x0D0, now ``CNT_STALLED``, as an unmapped address. It now reads 0x0E4 and
+  has not been run since.
 * The pages of a job ended by a watchdog that the buffer cannot name (the
   chain of a lost close or timing result) wait for the reclaim walk, which
   needs the buffer idle for 64 cycles, so under unbroken traffic they stay
