@@ -133,8 +133,9 @@ MEM  Memory                                WORD
 5    notch context                         carrier
 6    sequencer context A                   carrier
 7    staging word                          carrier
-8    job-table event and its key word      the job the key word held
-9    capture link write and its key words  the carrier whose capture filled the page
+8    buffer symbol word address            the job whose word it was
+9    job-table event and its key word      the job the key word held
+10   capture link write and its key words  the carrier whose capture filled the page
 ===  ====================================  ================================================
 
 Whether a window open gets a job, and whether a capture runs out of pages,
@@ -225,11 +226,11 @@ same way. Double-bit errors in both the request and the tag word of one
 detection request leave the request without a report, so no report may come
 for it, and the burst's header becomes a drop of cause 11 with the flags
 collected so far (``sbe`` and ``dbe`` of the capture, zero figures, gain and
-notch state kept). An event lost with its key word (memory 8) ends its job
+notch state kept). An event lost with its key word (memory 9) ends its job
 with the same cause 11 header. The job is the one its key word held before
 the flip, and the testbench checks it against the job of the last close or
 detection report at the buffer's port. A capture link write lost with both
-key words (memory 9) leaves the poison link, so a detected burst of that
+key words (memory 10) leaves the poison link, so a detected burst of that
 carrier is dropped with cause 6, ``dbe`` and zero figures. The queue word
 does not say which capture filled the page, so the testbench takes the
 carrier from the capture words written into the page (``fe_wr``, with the
