@@ -86,6 +86,10 @@ module tnd_link_queues
   logic                                 tr_head_sbe;
   logic                                 tr_head_dbe;
   logic                                 fe_key_lost;
+  logic        [       1:0]             fe_sbe_more;
+  logic        [       1:0]             fe_dbe_more;
+  logic        [       1:0]             tr_sbe_more;
+  logic        [       1:0]             tr_dbe_more;
   logic                                 tr_key_lost;
   logic        [       3:0]             unused_key_empty;
   logic        [       3:0]             unused_key_full;
@@ -256,9 +260,23 @@ module tnd_link_queues
   assign o_splice_head = splice_head;
   assign o_splice_tail = splice_tail;
 
+  // second and third broken word of one link write, so every word counts once
+  assign fe_sbe_more = {2{lwr_fe_pop}} & {fe_head_sbe && fe_key_sbe[0], fe_key_sbe[1] && (fe_head_sbe || fe_key_sbe[0])};
+  assign fe_dbe_more = {2{lwr_fe_pop}} & {fe_head_dbe && fe_key_dbe[0], fe_key_dbe[1] && (fe_head_dbe || fe_key_dbe[0])};
+  assign tr_sbe_more = {2{lwr_tr_pop}} & {tr_head_sbe && tr_key_sbe[0], tr_key_sbe[1] && (tr_head_sbe || tr_key_sbe[0])};
+  assign tr_dbe_more = {2{lwr_tr_pop}} & {tr_head_dbe && tr_key_dbe[0], tr_key_dbe[1] && (tr_head_dbe || tr_key_dbe[0])};
+
   // a key word alone is not fatal, the entry's own word and a free are
-  assign o_sbe = count_ones({1'b0, lwr_fe_sbe, lwr_tr_sbe, free_pop & free_sbe});
-  assign o_dbe = count_ones({1'b0, lwr_fe_dbe, lwr_tr_dbe, free_dbe});
+  assign o_sbe = count_ones(
+      {1'b0, lwr_fe_sbe, lwr_tr_sbe, free_pop & free_sbe}
+  ) + count_ones(
+      {3'b0, fe_sbe_more, tr_sbe_more}
+  );
+  assign o_dbe = count_ones(
+      {1'b0, lwr_fe_dbe, lwr_tr_dbe, free_dbe}
+  ) + count_ones(
+      {3'b0, fe_dbe_more, tr_dbe_more}
+  );
   assign o_fatal = count_ones(
       {1'b0, lwr_fe_pop && fe_head_dbe, lwr_tr_pop && tr_head_dbe, free_dbe}
   );
