@@ -510,6 +510,15 @@ the notch bank. The input sample of the entry (I and Q) is data and travels in
 one copy. A single upset in one copy is masked, and the disagreement lasts
 exactly one cycle, so it raises ``o_prot.tmr_err`` for exactly one cycle.
 
+The stage-3 copies load the corrected word of ``tnd_ctx_ram`` in every cycle,
+whether the stage holds an entry or not, so an upset of an idle stage is
+counted like any other. In a cycle whose stage 2 follows no read the wrapper
+gives the reset row instead of the macro's output, which is unknown after
+reset until the first read of a written row. The copies then hold known,
+equal values from the release of reset on, and ``o_prot`` is known in every
+cycle. The read strobe of stage 2 is a voted register of the wrapper, and its
+disagreement is counted with that of the initialization counter.
+
 The intermediate results of the arithmetic (products, differences, squares
 and the values inside the adaptation and power steps) are single copies. An
 upset there is written back with valid check bits. The adaptation works such

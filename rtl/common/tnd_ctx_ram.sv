@@ -36,6 +36,7 @@ module tnd_ctx_ram
 
   logic [INIT_W-1:0] init_count;
   logic              init_done;
+  logic              init_err;
 
   assign init_done = init_count[INIT_W-1];
 
@@ -47,7 +48,7 @@ module tnd_ctx_ram
       .i_we   (!init_done),
       .i_d    (init_count + INIT_W'(1)),
       .o_q    (init_count),
-      .o_err  (o_tmr_err)
+      .o_err  (init_err)
   );
 
   // memory
@@ -77,6 +78,20 @@ module tnd_ctx_ram
 
   // read and correction
 
+  logic s2_read;
+  logic read_err;
+
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_s2_read_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_re),
+      .o_q    (s2_read),
+      .o_err  (read_err)
+  );
+
   tnd_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec (
@@ -87,7 +102,9 @@ module tnd_ctx_ram
       .o_dbe  (read_dbe)
   );
 
-  assign o_s2_data  = read_dbe ? RESET_VALUE : read_data;
+  // a stage without a read gives the reset row, because the macro holds unknown data until
+  // its first read and the triplicated copies that load this word must stay known after reset
+  assign o_s2_data  = (!s2_read || read_dbe) ? RESET_VALUE : read_data;
   assign o_s2_dbe   = read_dbe;
 
   // write back and init
@@ -126,6 +143,7 @@ module tnd_ctx_ram
   assign ram_wdata   = {token_write ? carried_check[WRITE_STAGE] : write_check, write_data};
 
   assign o_init_done = init_done;
+  assign o_tmr_err   = init_err || read_err;
 
 `ifndef SYNTHESIS
   a_no_read_in_init :
