@@ -667,8 +667,14 @@ Every state register (FSMs, counters, pointers, flags, plan index, pending
 flags, correlator accumulators and CORDIC registers) is a ``tnd_tmr_reg``, and
 ``o_prot.tmr_err`` is the OR of their disagreement outputs. The sequencer's
 stage records from stage 2 to stage 8 (see Stage records) are voted at every
-stage, and a disagreement also raises ``o_prot.tmr_err``. The staging word and
-the front-end sample data of stage 8 are kept in one copy. The stage-9
+stage, and a disagreement also raises ``o_prot.tmr_err``. A record takes the
+corrected read of context A, context C, context S or the plan entry only in
+the cycle after a read of it, and the reset row (the cleared entry for the
+plan) in any other cycle. The macros and the flops of context C hold unknown
+data after reset until their first read, so the copies are known and equal
+from the release of reset on. The strobes that select the read are voted: the
+visit flags of the stage records for A and S, and read strobes of their own
+for C and the plan. The staging ring word and the front-end sample data of stage 8 are kept in one copy. The stage-9
 register holds context C, the staging word and the outputs in one copy, but
 the check bits of C and of the staging word are computed in stage 8 and
 written with the row, and the write enables and the carrier are voted, so an

@@ -66,7 +66,7 @@ module tnd_plan_store
   logic [2:0] state_q;
   tb_req_t req_nxt, req_r;
   tbus_rsp_t rsp_nxt, rsp_r;
-  logic        [             4:0] tmr_err;
+  logic        [             5:0] tmr_err;
   logic        [     N_INDEX-1:0] idx_err;
   plan_index_t                    idx_q           [N_INDEX];
   logic        [     N_INDEX-1:0] idx_we;
@@ -86,6 +86,7 @@ module tnd_plan_store
   logic        [PLAN_ENTRY_W-1:0] tb_entry;
   logic                           tb_sbe;
   logic                           tb_dbe;
+  logic        [PLAN_ENTRY_W-1:0] pipe_entry;
   logic                           pipe_sbe;
   logic                           pipe_dbe;
   logic                           tb_access;
@@ -278,12 +279,19 @@ module tnd_plan_store
     );
   end
 
+  // the read strobe selects the entry the sequencer's stage records load, so it is voted
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_rd_en_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_rd_en),
+      .o_q    (rd_en_r),
+      .o_err  (tmr_err[5])
+  );
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_en_r <= 1'b0;
-    end else begin
-      rd_en_r <= i_rd_en;
-    end
     if (i_rd_en) rd_bank_r <= i_rd_bank;
     if (scrub_rd) scrub_rd_bank_r <= scrub_bank;
   end
@@ -296,16 +304,19 @@ module tnd_plan_store
   ) u_pipe_dec (
       .i_data (pipe_row[PLAN_ENTRY_W-1:0]),
       .i_check(pipe_row[ROW_W-1:PLAN_ENTRY_W]),
-      .o_data (o_rd_entry),
+      .o_data (pipe_entry),
       .o_sbe  (pipe_sbe),
       .o_dbe  (pipe_dbe)
   );
 
+  // a cycle without a read gives the cleared entry, because the macro output and the bank
+  // select are unknown until the first read
+  assign o_rd_entry = rd_en_r ? pipe_entry : '0;
   assign o_rd_sbe = rd_en_r && pipe_sbe;
   assign o_rd_dbe = rd_en_r && pipe_dbe;
 
   // table bus read correction
-  assign tb_row   = ram_rdata[req_r.bank];
+  assign tb_row = ram_rdata[req_r.bank];
 
   tnd_secded_dec #(
       .DATA_W(PLAN_ENTRY_W)

@@ -91,7 +91,7 @@ module tnd_seq_capture
     p7_nxt.dis_close = p7.dis_close;
     p7_nxt.fcause = p7.fcause;
     p7_nxt.plan_sbe = p7.plan_sbe;
-    p7_nxt.s = i_s_rd;
+    p7_nxt.s = p7.visit ? i_s_rd : '0;
     p7_nxt.s_sbe = i_s_sbe && !p7.s_stale;
     p7_nxt.s_dbe = i_s_dbe && !p7.s_stale;
     p7_nxt.job_gnt = p7.open_now && i_job_rsp.gnt;

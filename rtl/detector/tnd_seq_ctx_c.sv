@@ -120,10 +120,13 @@ module tnd_seq_ctx_c
   );
 
   // a lost row restarts from the reset row, and the capture keeps what it owns from the
-  // second code, so the abort frees exactly the chain and job the capture holds
+  // second code, so the abort frees exactly the chain and job the capture holds. Without a
+  // read the row is the reset row too, so the stage records never load unwritten flops.
   always_comb begin
     o_c = rd_c;
-    if (c_dbe) begin
+    if (!c_rd_en_r) begin
+      o_c = '0;
+    end else if (c_dbe) begin
       o_c = '0;
       if (!own_dbe) begin
         o_c.job_ok   = rd_own.job_ok;

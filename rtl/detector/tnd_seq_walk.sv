@@ -125,7 +125,9 @@ module tnd_seq_walk
   );
 
   // stage 2: restart and plan read
-  assign a_base = (p2.visit && i_a_dbe) ? A_LOST : i_a_rd;
+  // a stage without a read takes the reset row, because the macro holds unknown data until
+  // its first read and the stage records are triplicated and compared
+  assign a_base = !p2.visit ? A_INIT : (i_a_dbe ? A_LOST : i_a_rd);
 
   always_comb begin
     a_norm      = a_base;
