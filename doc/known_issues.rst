@@ -181,7 +181,8 @@ Checks not yet in CI
   (19,543 cells, 2,968.9 um2). Hold is repaired at the WC corner only, so
   commit d7a0ad3 repairs it with a 25 ps margin (``HOLD_SLACK_MARGIN`` in
   ``syn/config.mk``). The second run with it was started at the end of this
-  work and its figures are not known. The margin adds hold buffers, and the
+  work and its figures are not known. A third run, of commit 6680e28, was
+  started after it and had not finished at the last commit either. The margin adds hold buffers, and the
   WC setup slack of +13.8 ps is small: after global routing the first run
   estimated -12.6 ps at the AGC's s6 product and square registers, reached
   from ``i_cfg`` and ``i_s5_notch`` through the multiplies in the cycle the
@@ -210,25 +211,25 @@ Checks not yet in CI
   upset planted through VPI, although the same test passed in an earlier run
   of the same RTL. The assertion was taken out, and its cause was not
   investigated.
-* ``make gate-ingress`` fails. In the replay of ``top-qpsk_burst`` against
-  the netlist of the ingress layout (commit 0b0e9a3) ``o_prot`` is partly
-  unknown after the release of reset, while the RTL gives 0. The unknown bit
-  can only be tmr_err, because the other three are gated by a stage valid
-  that is known. The replay counts 2,153 mismatching cycles of 57,538 and
-  prints the first ten (cycles 18 to 27 of the trace), which are all this
-  one. The other cycles were not examined. It came from the compare of the three copies of the context in flight
-  (``ctx_diff``). The copies load the context RAM's read data, which is
-  unknown until an entry reads a written context, and a compare of three
-  equal unknown words is unknown in simulation. The netlist would load the
-  same word into all three copies, but the requirement asks for every
-  control output known after a reset from unknown values. Commit 9ebd6c9
-  counted the compare only for a valid stage. Its netlist (``make
-  synth-netlist-ingress``, without layout) still failed the replay with
-  2,152 mismatching cycles, the first at cycle 28, again with ``o_prot``
-  unknown before ``o_init_done``, and that source was not found. The change
-  also left upsets of an idle stage's copies uncounted, so
-  ``top-pipeline_upset`` and ``top-tmr_traffic`` failed on it in ``.ci/run``,
-  and it was taken out again.
+* ``make gate-ingress`` has not been run to the end on the current RTL. In
+  the replay of ``top-qpsk_burst`` against the netlist of commit 0b0e9a3,
+  ``o_prot.tmr_err`` was unknown from cycle 18 of the trace, two cycles
+  after the release of reset, while the RTL gives 0 (2,153 of 57,538 cycles
+  mismatched). An Icarus run of the netlist of commit d2cb77a from unknown
+  values, with the fan-in of that bit traced back, found the unknown in the
+  compares of three groups of copies: the stage-3 context, the power
+  estimates of stages 4 to 8 and the AGC control fields of stages 4 to 8.
+  Every one of them loads the corrected read data of the context RAM,
+  directly or through the stage before, and the macro model holds that data
+  unknown until the first read of a written row. The valid-gated compare of
+  commit 9ebd6c9 left the AGC's compare as it was, which is why its netlist
+  still failed. From commit b8f8eff the context RAM gives its reset row in a
+  cycle without a read, and the netlist of commit 6680e28 (``make
+  synth-netlist-ingress``) left reset with ``o_prot`` known in the same run.
+  Its replay (``make gate-ingress`` with ``GATE_NETLIST_ingress``, trace of
+  commit b5feb65, on which ``top-qpsk_burst`` passed) was still running at
+  the last commit. The same simulation run on the first 4,984 cycles after
+  reset of that trace (194 of them with qualified data) found no mismatch.
 * ``make gate-demapper`` and ``make gate-egress`` pass, each on
   ``top-qpsk_burst`` alone (57,538 cycles after reset). The egress netlist
   comes from a layout that had not finished routing, and the demapper's
