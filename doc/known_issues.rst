@@ -211,9 +211,8 @@ Checks not yet in CI
   upset planted through VPI, although the same test passed in an earlier run
   of the same RTL. The assertion was taken out, and its cause was not
   investigated.
-* ``make gate-ingress`` has not been run to the end on the current RTL. In
-  the replay of ``top-qpsk_burst`` against the netlist of commit 0b0e9a3,
-  ``o_prot.tmr_err`` was unknown from cycle 18 of the trace, two cycles
+* ``make gate-ingress`` failed before commit b8f8eff. In the replay of
+  ``top-qpsk_burst`` against the netlist of commit 0b0e9a3, ``o_prot.tmr_err`` was unknown from cycle 18 of the trace, two cycles
   after the release of reset, while the RTL gives 0 (2,153 of 57,538 cycles
   mismatched). An Icarus run of the netlist of commit d2cb77a from unknown
   values, with the fan-in of that bit traced back, found the unknown in the
@@ -227,9 +226,9 @@ Checks not yet in CI
   cycle without a read, and the netlist of commit 6680e28 (``make
   synth-netlist-ingress``) left reset with ``o_prot`` known in the same run.
   Its replay (``make gate-ingress`` with ``GATE_NETLIST_ingress``, trace of
-  commit b5feb65, on which ``top-qpsk_burst`` passed) was still running at
-  the last commit. The same simulation run on the first 4,984 cycles after
-  reset of that trace (194 of them with qualified data) found no mismatch.
+  commit b5feb65) passes with no mismatch in 57,538 cycles after reset,
+  18,907 of them with qualified data. The layout of that RTL has not finished, so the
+  replay of the netlist of a finished ingress layout has not been run.
 * ``make gate-demapper`` and ``make gate-egress`` pass, each on
   ``top-qpsk_burst`` alone (57,538 cycles after reset). The egress netlist
   comes from a layout that had not finished routing, and the demapper's

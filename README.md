@@ -262,6 +262,6 @@ estimates after global routing and the other units are listed in
 | layout of ingress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | missed at BC hold: 18,810 nets routed, 0 DRC, setup +13.8 ps and hold +46.5 ps at WC, setup +368.2 ps and hold -11.8 ps at BC, 19,543 cells, 2,968.9 um2 (commit 0b0e9a3); a second run with a 25 ps hold repair margin (commit d7a0ad3) had not finished, see doc/known_issues.rst | make pnr-unit-ingress |
 | layout of egress alone, WC and BC corners | every net routed, no DRC, no negative setup or hold slack at 480 MHz | not measured: the run of commit 0b0e9a3 stopped in detailed routing (after global routing the flow estimated setup +15.4 ps and hold +0.01 ps); a new run (commit d7a0ad3) follows the second ingress run | make pnr-unit-egress |
 | egress netlist of its layout against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 303 with qualified data (netlist of commit 0b0e9a3 from the unfinished layout, replay of commit dd3418d) | make gate-egress |
-| ingress netlist against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | not measured to the end: the replay of the netlist of commit 6680e28 (`make synth-netlist-ingress`, before layout) against the trace of commit b5feb65 had not finished at the last commit, while the same simulation run on the first 4,984 cycles after reset of that trace (194 with qualified data) found no mismatch. The netlist of commit 0b0e9a3 missed with 2,153 of 57,538 cycles, the first ones with `o_prot` unknown after the release of reset, see doc/known_issues.rst | make gate-ingress |
+| ingress netlist against its RTL ports in a traffic test, from unknown values in Icarus | every output equal, control outputs known after reset | met on top-qpsk_burst, 57,538 cycles after reset, 18,907 with qualified data (netlist of `make synth-netlist-ingress` at commit 6680e28, before layout, replay and trace of commit b5feb65). The netlist of commit 0b0e9a3 missed with 2,153 of 57,538 cycles, the first ones with `o_prot` unknown after the release of reset, see doc/known_issues.rst | make gate-ingress |
 | clock, burst buffer alone, slow corner before placement | 480 MHz on ASAP7 | missed, -87.0 ps at commit 40aa32d and -6.5 ps on the same path at commit 0b0e9a3; restructured at commit 494efdb (page allocator alone +739.4 ps at `o_scrub_link_done`, make synth-unit-page_alloc); not timed alone since, +178.5 ps for the paths ending in it in the joined netlist | make synth-unit-burst_buffer |
 | standard-cell area, burst buffer alone | none | 24,531.9 um2 in 180,126 cells (commit 40aa32d) | make synth-unit-burst_buffer |
