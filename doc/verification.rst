@@ -52,6 +52,16 @@ tnd_inject.cpp      finds the RAM model arrays and ``tnd_fifo`` entry arrays nam
                     this build only
 ==================  ==============================================================================
 
+An upset is planted in a register copy just after a falling edge by
+``upset_copy_bit`` (``dv/tb/tb_top.sv``), which then lets 0.1 ns pass before
+the test goes on. Verilator treats a public variable as a primary input and
+settles the logic it feeds only at the start of the next time step, after it
+has taken the sampled values of the concurrent assertions. Without a time
+step of its own, the next rising edge sampled the error flag fed by the hit
+copy before it had settled, while the flip-flops loaded the settled flag, so
+``a_events_one_cycle`` of the control unit saw the registered ``tmr_err`` of
+the hit unit without the sampled input of the cycle before.
+
 The testbench keeps its own model of every register: the reset value, the
 defined bits, and the effect of RW, shadow, W1C and read-only accesses. Shadow
 registers are copied to their active model at a tick that follows a commit.

@@ -1341,6 +1341,7 @@
     logic [31:0] irq_status;
     int          n;
     int          width;
+    int          status;
     n = tb_find_memories("q_r");
     for (int k = 0; k < n; k++) copies.push_back(tb_memory_path(k));
     check(copies.size() > 0, "no register copy q_r reachable");
@@ -1360,7 +1361,8 @@
         while (u_chan.n_beats[3] < base + 64 + 1700) wait_cycles(1);
         u_apb.expect_read(A_CNT_TMR, 32'h0, '1, 1'b0, "CNT_TMR before the upset");
         @(negedge clk);
-        if (tb_flip_vector_bit(target, 0) != 0) error($sformatf("cannot flip %s", target));
+        upset_copy_bit(target, 0, status);
+        if (status != 0) error($sformatf("cannot flip %s", target));
       end
     join
     u_apb.read(A_CNT_TMR, count);

@@ -1082,6 +1082,7 @@
           int    pick;
           int    bit_index;
           int    c;
+          int    status;
           wait_cycles(1 + longint'($urandom_range(32'(2 * gap - 1))));
           u    = k % units.size();
           pick = $urandom_range(copies.size() - 1);
@@ -1091,7 +1092,8 @@
             if (unit_of[(pick + j) % copies.size()] == u) c = (pick + j) % copies.size();
           bit_index = $urandom_range(tb_vector_bits(copies[c]) - 1);
           @(negedge clk);
-          if (tb_flip_vector_bit(copies[c], bit_index) != 0) error($sformatf("cannot flip %s", copies[c]));
+          upset_copy_bit(copies[c], bit_index, status);
+          if (status != 0) error($sformatf("cannot flip %s", copies[c]));
           else begin
             done_upsets++;
             per_unit[u]++;

@@ -931,7 +931,7 @@
           @(negedge clk);
           foreach (bits[b]) begin
             int rc;
-            rc = tb_flip_vector_bit(path, bits[b]);
+            upset_copy_bit(path, bits[b], rc);
             check(rc == 0, $sformatf("cannot flip bit %0d of %s", bits[b], path));
           end
           planted++;

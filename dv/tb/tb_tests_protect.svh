@@ -199,12 +199,14 @@
           string target;
           int    width;
           int    bit_index;
+          int    status;
           wait_cycles(1 + longint'($urandom_range(32'(2 * gap - 1))));
           target    = copies[$urandom_range(copies.size() - 1)];
           width     = tb_vector_bits(target);
           bit_index = $urandom_range(width - 1);
           @(negedge clk);
-          if (tb_flip_vector_bit(target, bit_index) != 0) error($sformatf("cannot flip %s", target));
+          upset_copy_bit(target, bit_index, status);
+          if (status != 0) error($sformatf("cannot flip %s", target));
           else done_upsets++;
           // each upset must add exactly one to the voter counter
           wait_cycles(16);

@@ -296,11 +296,13 @@
         wait_queue_word(Q_TR_TAG, 400_000, head);
         if (head >= 0) begin
           int lane;
+          int status_high;
+          int status_low;
           lane = int'(u_dut.u_timing_recovery.tag_out[3:2]);
           victim[0] = queue_lane_burst[lane];
-          if (tb_flip_vector_bit(queue_copy_path(Q_TR_TAG, head, 0), 3) != 0
-              || tb_flip_vector_bit(queue_copy_path(Q_TR_TAG, head, 0), 2) != 0)
-            error("cannot flip the timing recovery tag copies");
+          upset_copy_bit(queue_copy_path(Q_TR_TAG, head, 0), 3, status_high);
+          upset_copy_bit(queue_copy_path(Q_TR_TAG, head, 0), 2, status_low);
+          if (status_high != 0 || status_low != 0) error("cannot flip the timing recovery tag copies");
           wait_queue_pop(Q_TR_TAG, head);
         end
 

@@ -70,6 +70,7 @@
     int          n_upsets;
     int          width;
     int          flip_bit;
+    int          status;
     n = tb_find_memories("q_r");
     for (int k = 0; k < n; k++) begin
       target = tb_memory_path(k);
@@ -101,7 +102,8 @@
           width = tb_vector_bits(target);
           flip_bit = $urandom_range(0, width - 1);
           @(negedge clk);
-          if (tb_flip_vector_bit(target, flip_bit) != 0) error($sformatf("cannot flip %s", target));
+          upset_copy_bit(target, flip_bit, status);
+          if (status != 0) error($sformatf("cannot flip %s", target));
           else n_upsets++;
         end
       end

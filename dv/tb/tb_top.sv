@@ -202,6 +202,15 @@ module tb_top;
   import "DPI-C" context function int tb_find_memories(input string name);
   import "DPI-C" context function string tb_memory_path(input int index);
 
+  // The simulator treats a public register as a primary input and settles the logic it feeds only
+  // at the start of the next time step, after sampling the operands of the concurrent assertions.
+  // An upset is therefore given a time step of its own before the next rising edge, so that the
+  // edge samples the settled logic as the flops take it.
+  task automatic upset_copy_bit(input string path, input int bit_index, output int status);
+    status = tb_flip_vector_bit(path, bit_index);
+    #0.1ns;
+  endtask
+
   string memories[$];
 
   function automatic void find_memories();
