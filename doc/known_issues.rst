@@ -198,18 +198,22 @@ Checks not yet in CI
   laid out. Control (about 48,000 cells) and carrier recovery (about 62,000)
   were not started, because each takes far longer than the time this work
   had beside the other runs on the shared machine.
-* The concurrent assertion ``a_events_one_cycle`` of the control unit, which
-  required its registered unit events to equal the events of the cycle
-  before, fired in ``top-tmr_units``, ``top-tmr_traffic`` and
-  ``top-tmr_traffic_seed2`` (first CI run of the merged tree) after upsets
-  planted through VPI at a falling edge, and passed in every test without
-  upsets. It was taken out before the landing, and its cause was not
-  investigated. Which field differed is not known.
-* The concurrent assertion that compared the vote of ``tnd_tmr_reg`` with the
-  majority word fired in ``top-tmr_units`` (``u_job_manager.u_eng_r``) on an
-  upset planted through VPI, although the same test passed in an earlier run
-  of the same RTL. The assertion was taken out, and its cause was not
-  investigated.
+* ``a_vote`` of ``tnd_tmr_reg`` (the voted output equals the majority word
+  when two copies agree) once fired in ``top-tmr_units`` on
+  ``u_job_manager.u_eng_r`` in a CI run whose build and log were not kept.
+  It has not fired since it was put back, in ``top-tmr_units``,
+  ``top-tmr_traffic``, ``top-tmr_traffic_seed2``, ``top-tmr_upset`` and
+  ``top-pipeline_upset``, nor in the first three with upsets planted without
+  the time step that ``upset_copy_bit`` now gives them. With one copy upset
+  the vote and the majority word are the same word, so the two can differ
+  only when the sampled output and the sampled copies come from different
+  evaluations of the copies, as the unsettled upsets did. The coverage build
+  that CI runs orders its evaluation differently and has not been run with
+  the assertion, so the earlier failure is not reproduced.
+* ``top-queue_dbe`` and ``top-tr_copy_upset`` stopped on the control unit's
+  ``a_events_one_cycle`` while they still flipped register copies without a
+  time step after the flip (``doc/verification.rst``, Testbench). They plant
+  through ``upset_copy_bit`` now, but have not been run since.
 * ``make gate-ingress`` fails. In the replay of ``top-qpsk_burst`` against
   the netlist of the ingress layout (commit 0b0e9a3) ``o_prot`` is partly
   unknown after the release of reset, while the RTL gives 0. The unknown bit

@@ -1059,12 +1059,9 @@ written value or the vote one cycle later, and that the error flag is clear
 from then on. The proof was also run on two broken copies of
 ``tnd_tmr_reg.sv``, one voting from a single copy and one loading the input
 instead of the vote, and failed on both. In every simulation the concurrent
-assertions ``a_masked`` (two copies agree) and ``a_repaired`` (a disagreement
-lasts one cycle) of ``tnd_tmr_reg`` check the same. The voted output is the
-bitwise majority by construction, so simulation does not check it again. A
-check that compared it with the majority word fired in ``top-tmr_units`` on
-an upset planted through VPI and was taken out. Its cause was not
-investigated, and it is listed in ``doc/known_issues.rst``.
+assertions ``a_masked`` (two copies agree), ``a_vote`` (the voted output
+equals the majority word when two copies agree) and ``a_repaired`` (a
+disagreement lasts one cycle) of ``tnd_tmr_reg`` check the same.
 
 The ``tmr_fifo`` tasks read ``tnd_tmr_fifo`` with ``FORMAL`` defined, so every
 ``tnd_tmr_reg`` inside it (the pointers and each word) starts with one copy

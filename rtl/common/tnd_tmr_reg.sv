@@ -34,9 +34,11 @@ module tnd_tmr_reg #(
   assign o_err = (copy_q[0] != copy_q[1]) || (copy_q[1] != copy_q[2]);
 
   // checks only
-  logic two_agree;
+  logic             two_agree;
+  logic [WIDTH-1:0] majority;
 
   assign two_agree = (copy_q[0] == copy_q[1]) || (copy_q[1] == copy_q[2]) || (copy_q[0] == copy_q[2]);
+  assign majority = (copy_q[0] == copy_q[1]) ? copy_q[0] : copy_q[2];
 
 `ifndef SYNTHESIS
   // a single upset is masked: the vote never follows a lone copy
@@ -46,6 +48,10 @@ module tnd_tmr_reg #(
   a_masked :
   assert property (p_masked);
 
+  // the vote equals the two agreeing copies
+  a_vote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) two_agree |-> (o_q == majority));
+
   // an upset copy reloads from the vote at the next edge
   a_repaired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err |=> !o_err);
@@ -53,11 +59,8 @@ module tnd_tmr_reg #(
 
 `ifdef FORMAL
   // the proof starts from any state with at most one copy upset, then runs clean
-  logic [WIDTH-1:0] majority;
   logic             formal_first = 1'b1;
   logic [WIDTH-1:0] formal_next_q;
-
-  assign majority = (copy_q[0] == copy_q[1]) ? copy_q[0] : copy_q[2];
 
   always_ff @(posedge i_clk) begin
     formal_first  <= 1'b0;

@@ -286,4 +286,16 @@ module tnd_control
     scrub_done[SC_CCFG] = tbl_scrub_done;
   end
 
+`ifndef SYNTHESIS
+  // unit events reach the counters one cycle late and unchanged
+  a_events_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (prot_r == $past(
+      i_prot
+  )) && (hdr_evt_r == $past(
+      i_hdr_evt
+  )));
+`endif
+
 endmodule
