@@ -202,18 +202,15 @@ Checks not yet in CI
   when two copies agree) once fired in ``top-tmr_units`` on
   ``u_job_manager.u_eng_r`` in a CI run whose build and log were not kept.
   It has not fired since it was put back, in ``top-tmr_units``,
-  ``top-tmr_traffic``, ``top-tmr_traffic_seed2``, ``top-tmr_upset`` and
-  ``top-pipeline_upset``, nor in the first three with upsets planted without
+  ``top-tmr_traffic``, ``top-tmr_traffic_seed2``, ``top-tmr_upset``,
+  ``top-pipeline_upset``, ``top-queue_dbe`` and ``top-tr_copy_upset``, nor
+  in the first three with upsets planted without
   the time step that ``upset_copy_bit`` now gives them. With one copy upset
   the vote and the majority word are the same word, so the two can differ
   only when the sampled output and the sampled copies come from different
   evaluations of the copies, as the unsettled upsets did. The coverage build
   that CI runs orders its evaluation differently and has not been run with
   the assertion, so the earlier failure is not reproduced.
-* ``top-queue_dbe`` and ``top-tr_copy_upset`` stopped on the control unit's
-  ``a_events_one_cycle`` while they still flipped register copies without a
-  time step after the flip (``doc/verification.rst``, Testbench). They plant
-  through ``upset_copy_bit`` now, but have not been run since.
 * ``make gate-ingress`` fails. In the replay of ``top-qpsk_burst`` against
   the netlist of the ingress layout (commit 0b0e9a3) ``o_prot`` is partly
   unknown after the release of reset, while the RTL gives 0. The unknown bit
