@@ -52,6 +52,16 @@ tnd_inject.cpp      finds the RAM model arrays and ``tnd_fifo`` entry arrays nam
                     this build only
 ==================  ==============================================================================
 
+An upset is planted in a register copy just after a falling edge by
+``upset_copy_bit`` (``dv/tb/tb_top.sv``), which then lets 0.1 ns pass before
+the test goes on. Verilator treats a public variable as a primary input and
+settles the logic it feeds only at the start of the next time step, after it
+has taken the sampled values of the concurrent assertions. Without a time
+step of its own, the next rising edge sampled the error flag fed by the hit
+copy before it had settled, while the flip-flops loaded the settled flag, so
+``a_events_one_cycle`` of the control unit saw the registered ``tmr_err`` of
+the hit unit without the sampled input of the cycle before.
+
 The testbench keeps its own model of every register: the reset value, the
 defined bits, and the effect of RW, shadow, W1C and read-only accesses. Shadow
 registers are copied to their active model at a tick that follows a commit.
@@ -1132,12 +1142,9 @@ written value or the vote one cycle later, and that the error flag is clear
 from then on. The proof was also run on two broken copies of
 ``tnd_tmr_reg.sv``, one voting from a single copy and one loading the input
 instead of the vote, and failed on both. In every simulation the concurrent
-assertions ``a_masked`` (two copies agree) and ``a_repaired`` (a disagreement
-lasts one cycle) of ``tnd_tmr_reg`` check the same. The voted output is the
-bitwise majority by construction, so simulation does not check it again. A
-check that compared it with the majority word fired in ``top-tmr_units`` on
-an upset planted through VPI and was taken out. Its cause was not
-investigated, and it is listed in ``doc/known_issues.rst``.
+assertions ``a_masked`` (two copies agree), ``a_vote`` (the voted output
+equals the majority word when two copies agree) and ``a_repaired`` (a
+disagreement lasts one cycle) of ``tnd_tmr_reg`` check the same.
 
 The ``tmr_fifo`` tasks read ``tnd_tmr_fifo`` with ``FORMAL`` defined, so every
 ``tnd_tmr_reg`` inside it (the pointers and each word) starts with one copy
