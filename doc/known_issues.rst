@@ -95,14 +95,6 @@ The runner reads ``dv/known_failures.txt`` so that these tests run in every
        error, so it trains carrier 18's AGC gain on the hit capture, and the
        carrier's next record differs from it (gain 91 against 93, and the
        figures after it).
-   * - top-hang_link_write
-     - A capture link write whose entry and both key words hold double-bit
-       errors leaves the poison link as specified. The burst of the carrier
-       that filled the page is dropped with cause 6, ``dbe`` and zero
-       figures, every record equals the C model's and every page and job is
-       free after the reclaim walk. ``CNT_DBE`` rises by 1 where the entry
-       and each key word count as words of their own (``doc/interface.rst``,
-       Error counting), so 3 is expected (RTL of commit 8d438e8).
 
 Checks not yet in CI
 --------------------
