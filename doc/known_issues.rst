@@ -1,687 +1,241 @@
 Known issues
 ============
 
-This list holds every failing test, missed or unmeasured target, feature not
-yet built and weakness found so far, one line and a reason each. A release
-has none of the failures or missing features below.
+Every failing test, missed or unmeasured target, feature not built and
+weakness known today is listed here with its reason.
 
 Failing tests
 -------------
 
-The runner reads ``dv/known_failures.txt`` so that these tests run in every
-``make test`` without failing it.
+The runner reads ``dv/known_failures.txt``, so these tests run in every
+``make test`` without failing it. Timing figures are of the RTL of commit
+5e2bfb1, whose records equal the C model's. A timing point must give a
+mean under 0.01 symbol and a standard error (SE) under a third of it, and
+the timing_point tests miss it for the cause given for top-timing_bias_b.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 30 70
 
    * - Test
      - Reason
    * - top-timing_bias_b
-     - With the notch at 0.24 cycle per sample (ksel 0), next to the band
-       edge, the mean error is -1.37 % of a symbol and its standard error
-       0.54 % (104 bursts), against the 1 % target and a third of it. The
-       -0.17 cycle per sample half meets the target (-0.18 %, standard
-       error 0.22 %). These figures are of the RTL of commit 5e2bfb1 with the
-       C model agreeing on every header (``make top-timing_bias_b``), the
-       loop started from the UW peak fraction less the notch's peak delay.
-       Near the band edge the notch removes one edge of the signal band,
-       from which the Gardner S-curve is made, so its slope falls to a fifth
-       while the detector noise stays, and the loop settles 0.009 to 0.035
-       symbol from the tabulated bias (``doc/units/timing.rst``, Loop
-       filter). See Limits in ``doc/interface.rst``.
-   * - top-timing_point_m240_p240, top-timing_point_m250_p250,
-       top-timing_point_m260_p260
-     - Points of the timing sweep that run in ``make test`` (104 bursts a
-       frequency at 10 dB Es/N0, ksel 0, 530 symbols, RTL of commit 5e2bfb1,
-       the same figures as the C model). The mean is -0.0180 and -0.0180
-       symbol at -0.24 and +0.24, -0.0050 and -0.0088 at -0.25 and +0.25 and
-       +0.0121 and +0.0058 at -0.26 and +0.26 cycle per sample, with
-       standard errors of 0.0051 and 0.0050, 0.0067 and 0.0073, and 0.0056
-       and 0.0057. Cause as top-timing_bias_b.
+     - With the notch at 0.24 cycle per sample (ksel 0) the mean is -1.37 %
+       of a symbol and the SE 0.54 % over 104 bursts. Near the band edge the
+       Gardner slope falls to a fifth while its noise stays
+       (``doc/interface.rst``, Limits, and ``doc/units/timing.rst``, Loop
+       filter).
+   * - top-timing_point_m240_p240
+     - Mean -0.0180 symbol at both -0.24 and +0.24 cycle per sample, SE
+       0.0051 and 0.0050.
+   * - top-timing_point_m250_p250
+     - The worst SE of the ksel 0 sweep at 530 symbols, 0.0067 and 0.0073 at
+       -0.25 and +0.25 (mean -0.0050 and -0.0088).
+   * - top-timing_point_m260_p260
+     - Mean +0.0121 and +0.0058 symbol at -0.26 and +0.26, SE 0.0056 and
+       0.0057.
    * - top-timing_point_long_b2_m240_p240
-     - The worst mean of the sweep, ksel 0 with 2,240-symbol bursts at
-       +-0.24 cycle per sample (C model -0.035 and -0.031 symbol over 104
-       bursts). The test runs 26 bursts a side, so it also fails the count
-       of 100. The RTL of commit 5e2bfb1 on the case of commit fb3303c gave
-       -0.0399 and -0.0284 symbol (standard error 0.0063 and 0.0087), every
-       record equal to the C model.
+     - The worst mean of the sweep, ksel 0 with 2,240-symbol bursts at +-0.24
+       (C model -0.035 and -0.031 symbol over 104 bursts, RTL -0.0399 and
+       -0.0284 with SE 0.0063 and 0.0087 on the case of commit fb3303c). The
+       test runs 26 bursts a side, so it also fails the count of 100.
    * - top-timing_point_k1_long_b2_m230_p230
-     - The worst mean of ksel 1 with 2,240-symbol bursts, at +-0.23 cycle
-       per sample (C model -0.020 and -0.021 symbol over 104 bursts). The
-       test runs 26 bursts a side, so it also fails the count of 100. The
-       RTL of commit 5e2bfb1 on the case of commit fb3303c gave -0.0113 and
-       -0.0222 symbol (standard error 0.0048 and 0.0053), every record equal
-       to the C model.
+     - The worst mean of ksel 1 with 2,240-symbol bursts, at +-0.23 (C model
+       -0.020 and -0.021 symbol, RTL -0.0113 and -0.0222 with SE 0.0048 and
+       0.0053 on the case of commit fb3303c). It also fails the count of 100.
    * - top-notch_chirp
-     - A chirp 10 dB above the burst, sweeping 80 % of the band once per
-       1,000 samples, ends every burst CRC failed. With mu_shift 3 the notch
-       engages and follows the chirp, and the UW is found, but the notch
-       zero sweeps through the carrier band during the burst. As it passes
-       a frequency the one-pole notch turns the phase there by up to a
-       quarter turn either way within about 50 samples (ksel 0), so the
-       unique word, the pilots and the Gardner bias see a channel that
-       changes within the burst. The four headers report Es/N0 from -5.5 to
-       +1.25 dB against 20 dB sent, and one a frequency offset of 1,872.
-       The cause is described under Limits in
-       ``doc/interface.rst``. Contractions ksel 1 to 3 and mu_shift 4 and 5
-       were tried in the C model only, and each lost the UW or decoded no
-       burst. The floating-point chain (``make chirp-float``) fails in the
-       same way with an unquantized LMS notch. At mu_shift 3, 4 and 5 every
-       burst failed with the chirp 10 dB above the burst, and at mu_shift 3
-       every burst failed at 0 and +5 dB, two of four decoded at -10 dB and
-       all four at -15 and -20 dB. With
-       the zero placed on the chirp's own frequency instead, the same chain
-       decoded all four bursts at +10 dB with a pilot Es/N0 of 11.5 to
-       13.8 dB. The phase turn of a passing zero is therefore tolerated,
-       and the loss comes from the jitter of the LMS zero at the step
-       needed to follow the chirp. The floating-point notch is applied from
-       the first sample and never released, and with no chirp at all it
-       lowers the pilot Es/N0 of these 20 dB bursts to about 5 dB, so for
-       weak chirps it is more pessimistic than the design.
-       ``top-notch_chirp_weak`` holds the case at -15 dB (see below).
+     - A chirp 10 dB above the burst ends every burst CRC failed (header
+       Es/N0 -5.5 to +1.25 dB against 20 dB sent). The notch follows the
+       chirp, but its zero sweeps through the carrier band during the burst
+       (``doc/interface.rst``, Limits, and ``doc/verification.rst``, Chirp
+       through the floating-point chain).
    * - top-scrub_read_llr
-     - A double-bit error in two check bits of an LLR word that no decoder
-       read had touched since assembly wrote it. The scrub visit raised
-       ``CNT_DBE`` but none of the scrub events the test watches, and the
-       decoder's read of the word (cycle 96,248, after the plant at 53,135
-       and the end of the visit at 77,902) flagged the header but did not
-       count, so ``CNT_DBE`` read 1 where a first-pass read makes 2. The test
-       does not check that the decoder took the half after the plant.
+     - A double-bit error planted in two check bits of an unread LLR word
+       raised ``CNT_DBE`` at the scrub visit, but none of the scrub events
+       the test watches, and the decoder's later read (cycle 96,248) did not
+       count it, so ``CNT_DBE`` read 1 where 2 is expected.
    * - top-ctx_c_dbe
-     - The design meets every check of the test: one dropped header with
-       cause 6 and ``dbe`` for the hit burst, ``CNT_DBE`` = ``CNT_FATAL`` = 1
-       and every page and job free. The C model is not told of the context C
-       error, so it trains carrier 18's AGC gain on the hit capture, and the
-       carrier's next record differs from it (gain 91 against 93, and the
-       figures after it).
+     - The design meets every check (one drop of cause 6 with ``dbe``,
+       ``CNT_DBE`` = ``CNT_FATAL`` = 1, every page and job free). The C model
+       is not told of the context C error and trains carrier 18's gain on the
+       hit capture, so the carrier's next record differs (gain 91 against 93).
 
-Checks not yet in CI
---------------------
+Missed targets
+--------------
 
-* ``make coverage`` runs in CI and fails below 90 % of lines or branches or
-  on a cover point never hit. In ``.ci/run`` on a clean clone of commit
-  10a3728 the suite reached 99.0 % of the RTL's lines and 95.8 % of its
-  branches, and all 50 cover points were hit. The cover
-  points of the test plan that are not yet written as cover properties are
-  listed in ``doc/verification.rst`` (Cover points), and errors are covered
-  per protection source, not per memory.
-* ``make formal`` proves voter masking and repair of ``tnd_tmr_reg`` and of
-  the registers of ``tnd_tmr_fifo``, and checks ``tnd_fifo`` bounded from
-  reset (24 cycles at depth 4, 16 cycles at depth 5 with a registered head),
-  because the FIFO induction did not close. Page ownership is checked on
-  ``tnd_page_alloc`` alone at 3 pages, bounded at 17 cycles from reset, with
-  error-free stand-ins for the SECDED codes and without the reclaim walk,
-  because a longer bound did not finish in minutes and ``abc pdr`` did not
-  converge. The return of a freed page within 8 cycles is checked at 2
-  pages only, and only in cycles 17 and 18 of a 19-cycle bound. This check
-  and the check of the clear rule of grants have no concurrent assertion in
-  the RTL, and only ownership has one (``a_page_ownership``).
-* Header completeness and order and the progress of the order queue head
-  are checked formally only bounded, 10 cycles from reset, on
-  ``tnd_order_queue`` with its dispatch and drop runs at full size, with two
-  carriers (0 and 31), four job numbers, plan indices 0 to 7 and two slots
-  exercised, and without memory errors. The task reaches cycle 9 in about
-  half a minute, and cycle 10 did not finish in two and a half minutes more,
-  so the bound covers only the first few headers of each carrier, no job
-  that went to carrier recovery, and no exhaustion of the run records. A
-  fault that lets a second entry deferred behind an open job overwrite the
-  link to the first passes the task for the same reason. A node that never reaches the head
-  is not seen unless a later header of its carrier leaves within the bound.
-  Progress is checked from the cycle the head is ready for egress, with the
-  switch ready and the egress row read granted at once. In simulation the
-  concurrent assertion ``a_bound`` of ``tnd_job_watchdog`` checks the
-  watchdogs' own bound, not the progress of the head. Header order is also checked in every
-  simulation by ``a_header_order`` and the scoreboard, and the scoreboard
-  reports every planned burst without a header at the end of a test.
-* ``make synth`` runs outside CI. The joined netlist of the landed RTL (every
-  unit at commit 9067b01, except ingress at 5d9e7a5 and the decoder at
-  0b0e9a3, whose RTL is the same, ``doc/architecture.rst``) meets 480 MHz
-  before placement with a worst setup slack of +38.4 ps and no failing
-  endpoint (``make synth-assemble`` and ``make sta``), and its report passes
-  (1,594,752 SRAM bits, 56 multipliers wider than 8 by 8, flip-flops in
-  copies exactly three times the voted width, every flip-flop outside them
-  classed). Its worst path runs from the sequencer's context A read data
-  through the plan scrub's done flag into control's scrubber. The figure is
-  before placement, at the slow corner, on data pins only and without the
-  reset net.
-* The flip-flop classes in ``syn/flop_classes.txt`` were checked against
-  the joined netlist above. Every flip-flop outside the copies matches a
-  line, and every line is the first match of a register (20 stale lines were
-  taken out and nine registers of timing recovery's job-start datapath were
-  classed as data pipeline). A unit synthesized alone is checked on its own
-  lines only.
-* The ``sbe_`` tests count an error as read when CNT_SBE moves while it
-  is followed, so in the job table, whose words are read more than once, an
-  error that is never read can be hidden by an earlier one read again. The
-  context and staging tests (``top-sbe_ingress_ctx``, ``top-sbe_notch_ctx``,
-  ``top-sbe_seq_ctx``, ``top-sbe_staging``) require ``CNT_SBE`` to equal the
-  number of errors read, because the visit that reads such a word writes it
-  back. The LLR memory now counts each error once (``doc/interface.rst``,
-  Error counts of the back end and control), but the ``sbe_llr`` test has
-  not been changed to an exact count, and the other ``sbe_`` tests still
-  accept a higher count.
-* ``.ci/run`` runs ``make coverage`` instead of ``make test``, and every row
-  of ``make mutants``. Confined to two cores (``taskset -c 0,1 .ci/run`` on a
-  clean clone of commit 10a3728) it passed in 66.6 minutes, over the one-hour
-  target, with 128.2 processor minutes, so no schedule on two cores can meet
-  the target without less processor time. The two top testbench builds (the
-  suite's with coverage and the planted-fault copy's) and the tests make up
-  three quarters of it (``doc/verification.rst``, CI time). On 8 cores the
-  top builds of the suite and of the planted-fault copy can compile 16
-  groups at once, about 13 GB at the 0.81 GB measured for one group, and
-  that peak has not been measured.
-* Only the demapper has a finished layout (``make pnr-unit-demapper``, RTL of
-  commit e7295da, alone at its full size). It met the release target: every
-  net routed, no router DRC violation, and setup and hold slack of +204.6 and
-  +51.8 ps at WC and +447.9 and +0.1 ps at BC. The BC hold slack has no
-  margin, because the flow repairs hold to zero.
-* The ingress layout (``make pnr-unit-ingress``, alone at its full size, RTL
-  of commit 0b0e9a3) misses the release target at the fast corner. Every one
-  of its 18,810 nets is routed with no router DRC violation, and the setup
-  and hold slack is +13.8 and +46.5 ps at WC and +368.2 and -11.8 ps at BC
-  (19,543 cells, 2,968.9 um2). Hold is repaired at the WC corner only, so
-  commit d7a0ad3 repairs it with a 25 ps margin (``HOLD_SLACK_MARGIN`` in
-  ``syn/config.mk``). The second run with it was started at the end of this
-  work and its figures are not known. A third run, of commit 6680e28, was
-  started after it and had not finished at the last commit either. The margin adds hold buffers, and the
-  WC setup slack of +13.8 ps is small: after global routing the first run
-  estimated -12.6 ps at the AGC's s6 product and square registers, reached
-  from ``i_cfg`` and ``i_s5_notch`` through the multiplies in the cycle the
-  port delay leaves, where the 20 ps minimum input delay against a clock
-  tree of 215 to 245 ps already made the flow add about 400 ps of hold
-  buffers on the same input nets. A register in front of the multiplies
-  would take these paths off the ports and was not built.
-* The egress layout of commit 0b0e9a3 (13,026 cells and two
-  fakeram7_128x64 macros) stopped in detailed routing, so its figures are
-  not measured. After global routing the flow estimated +15.4 ps setup and
-  +0.01 ps hold. A new run with the hold margin (commit d7a0ad3) follows
-  the second ingress run.
-  Codeword assembly, the other six units and the whole block have not been
-  laid out. Control (about 48,000 cells) and carrier recovery (about 62,000)
-  were not started, because each takes far longer than the time this work
-  had beside the other runs on the shared machine.
-* ``a_vote`` of ``tnd_tmr_reg`` (the voted output equals the majority word
-  when two copies agree) once fired in ``top-tmr_units`` on
-  ``u_job_manager.u_eng_r`` in a CI run whose build and log were not kept.
-  It has not fired since it was put back, in ``top-tmr_units``,
-  ``top-tmr_traffic``, ``top-tmr_traffic_seed2``, ``top-tmr_upset``,
-  ``top-pipeline_upset``, ``top-queue_dbe`` and ``top-tr_copy_upset``, nor
-  in the first three with upsets planted without
-  the time step that ``upset_copy_bit`` now gives them. With one copy upset
-  the vote and the majority word are the same word, so the two can differ
-  only when the sampled output and the sampled copies come from different
-  evaluations of the copies, as the unsettled upsets did. The coverage build
-  that CI runs orders its evaluation differently and has not been run with
-  the assertion, so the earlier failure is not reproduced.
-* ``make gate-ingress`` failed before commit b8f8eff. In the replay of
-  ``top-qpsk_burst`` against the netlist of commit 0b0e9a3, ``o_prot.tmr_err`` was unknown from cycle 18 of the trace, two cycles
-  after the release of reset, while the RTL gives 0 (2,153 of 57,538 cycles
-  mismatched). An Icarus run of the netlist of commit d2cb77a from unknown
-  values, with the fan-in of that bit traced back, found the unknown in the
-  compares of three groups of copies: the stage-3 context, the power
-  estimates of stages 4 to 8 and the AGC control fields of stages 4 to 8.
-  Every one of them loads the corrected read data of the context RAM,
-  directly or through the stage before, and the macro model holds that data
-  unknown until the first read of a written row. The valid-gated compare of
-  commit 9ebd6c9 left the AGC's compare as it was, which is why its netlist
-  still failed. From commit b8f8eff the context RAM gives its reset row in a
-  cycle without a read, and the netlist of commit 6680e28 (``make
-  synth-netlist-ingress``) left reset with ``o_prot`` known in the same run.
-  Its replay (``make gate-ingress`` with ``GATE_NETLIST_ingress``, trace of
-  commit b5feb65) passes with no mismatch in 57,538 cycles after reset,
-  18,907 of them with qualified data. The layout of that RTL has not finished, so the
-  replay of the netlist of a finished ingress layout has not been run.
-* ``make gate-demapper`` and ``make gate-egress`` pass, each on
-  ``top-qpsk_burst`` alone (57,538 cycles after reset). The egress netlist
-  comes from a layout that had not finished routing, and the demapper's
-  from commit e7295da. No netlist of another unit or of the whole block has
-  run a top-level test. Codeword assembly has a port table but no netlist.
+* The timing-bias target is missed at most points from 0.22 to 0.28 cycle
+  per sample for every ksel and burst length measured, with worst means of
+  0.018 to 0.048 symbol and SEs of 0.0063 to 0.0284 (``make
+  sweep-timing-model``, commit a4e37b9, ``doc/verification.rst``,
+  Timing-bias sweep).
+* A chirp that sweeps the notch zero through the carrier band is not served,
+  so the requirement that such a burst decode is not met (top-notch_chirp).
+  A chirp 15 dB below the burst decodes (``top-notch_chirp_weak``). In the
+  floating-point chain (``make chirp-float``) the loss follows the jitter of
+  the LMS zero, and a zero set on the chirp's frequency decodes every burst.
+* CI on two cores takes 66.6 minutes against one hour (``.ci/run``, commit
+  10a3728, ``doc/verification.rst``, CI time).
+* The ingress layout (``make pnr-unit-ingress``, commit 0b0e9a3) misses BC
+  hold by 11.8 ps (WC setup +13.8 ps). The later runs with
+  ``HOLD_SLACK_MARGIN`` (commit d7a0ad3) and of commit 6680e28 have no
+  figures yet.
+* With the port delays of a unit alone, at commit 0b0e9a3, ingress misses
+  480 MHz by 86.9 ps, the burst detector by 26.9 ps and the burst buffer by
+  6.5 ps. Joined, these paths meet it (``doc/architecture.rst``, Synthesis).
+* The page allocator alone (commit 494efdb) fails its report on unclassed
+  flip-flops and on ``o_prot`` paths of -81.3 ps that inside the buffer end
+  at a register. A unit alone is checked only against its own class lines.
 
-Targets not measured
---------------------
+Not yet measured or not yet built
+---------------------------------
 
-* Timing recovery alone at commit 6b59f9b (``make
-  synth-unit-timing_recovery``) holds 160,127 cells, 6,078 flip-flops in
-  copies and 15,448 outside them, and meets 480 MHz with +397.4 ps between
-  the port delays. The block has not been joined again with it, so the
-  joined figures are still those of commit 9067b01.
-
-* Accuracy: ``make fer`` measures the frame error rate gap between the fixed
-  and floating-point decoders at 0.02 dB at 1e-2, outside CI and with only
-  800 frames a point (about 15 frame errors near 1e-2).
-* Notch: suppression and chirp depth in decibels are measured only by ``make
-  unit-notch_bank`` on the notch bank's own output. The top-level notch tests
-  check the header notch state and the decode result.
-
-Features not built
-------------------
-
-* Front-end contexts are rewritten by scrub tokens outside the scrubber's
-  pass, and ``CNT_SCRUB_PASS`` does not show whether every context has had
-  a token. Tokens go only into cycles without a beat, so under full input
-  load the contexts are not scrubbed at all, and no test measures how often
-  a token is skipped because its carrier is in the pipeline.
-* The decoder settings memory of codeword assembly is neither cleared nor
-  scrubbed. A row is read only after its job's grant has written it, so an
-  error there is found when the codeword is handed to the decoder.
-* The reclaim walk of the burst buffer runs in ``make unit-burst_buffer``
-  and in the top-level tests ``top-link_abort``, ``top-dbe_link`` and
-  ``top-dbe_symlink``, which check that every page is free after the drain.
-  The unit testbench aims job-row errors at the window between a capture's
-  close and timing recovery's result and plants lost events of every kind.
-  At the top level ``top-dbe_job_window`` aims one row error at that
-  window and the ``top-qdata_ev_`` tests lose one event of each kind, and
-  they pass. No test runs traffic during the walk.
-* The burst buffer alone missed 480 MHz by 87.0 ps (``make
-  synth-unit-burst_buffer``, commit 40aa32d) on one path, from the read
-  pointer of the capture-side free queue through the splice arbitration and
-  the link scrub's cancel to ``o_scrub_link_done``. Commit 494efdb takes the
-  link scrub's write-back ahead of every other link RAM operation and sends
-  every word with a single error to the write-back state, where a link write
-  in the check cycle cancels the write, so the done flag no longer depends on
-  the arbitration. At commit 0b0e9a3 the buffer alone still missed on that
-  path, by 6.5 ps. A visit without an error still ends in its check cycle
-  (``SCRUB_INTERVAL`` + 3 cycles), so the pass time of the specification is
-  unchanged. A visit that finds a single error ends no later than before,
-  and one whose write-back is cancelled ends one cycle later. The page
-  allocator synthesized alone at 494efdb (``make
-  synth-unit-page_alloc``) gives ``o_scrub_done`` +739.4 ps with a third of
-  the period outside the port, from the link RAM read through its SECDED
-  check. Its report fails, because no class line names the allocator's
-  flip-flops at its own top and because of eight ``o_prot`` bits from the
-  free queue read pointer (worst -81.3 ps), which inside the buffer end at a
-  register with no port delay. In the joined netlist of commit 9067b01 the
-  paths that end in the buffer meet 480 MHz with +178.5 ps and its scrub
-  done flags end in control's scrubber, but the buffer alone was not timed
-  with the port delays at that commit. ``make unit-burst_buffer`` (seeds 1 to
-  14) does not drive the link scrub. The top-level scrub and link tests
-  (``top-scrub_repair``, ``top-scrub_job``, ``top-link_abort``,
-  ``top-dbe_link`` and the others of ``make test``) passed on it in
-  ``.ci/run`` at commit 5d9e7a5.
-* The burst buffer's snapshot and close queues (32 x 47 and 32 x 59 bits)
-  and its capture-side free queue (32 x 28) are held in flops, although
-  ``fakeregfile_32x46`` wrappers would hold them. Their depth of 32 follows
-  the worst case of 32 carriers closing in consecutive cycles, which no test
-  reaches (``make unit-burst_buffer`` fills at most 5 of them).
+* Block timing is known only before placement, where the joined netlist of
+  commit 9067b01 meets 480 MHz with +38.4 ps (``make synth-assemble``, ``make
+  sta``, ``doc/architecture.rst``, Synthesis). Timing recovery at commit
+  6b59f9b has not been joined again.
+* Only the demapper has a finished layout (``make pnr-unit-demapper``, commit
+  e7295da), whose BC hold slack of +0.1 ps has no margin. The egress layout
+  stopped in detailed routing, and no other unit or the block is laid out.
+* Gate-level replays of ``top-qpsk_burst`` pass for the ingress netlist of
+  commit 6680e28 (not of a finished layout), the demapper and the egress of
+  an unfinished layout (``make gate-UNIT``). No other netlist has run a test.
+* The 0.02 dB gap of the fixed-point decoder to the floating-point one at
+  a frame error rate of 1e-2 (``make fer``) rests on 800 frames a point and
+  runs outside CI.
+* Notch suppression and chirp depth are measured only on the notch bank's
+  own output (``make unit-notch_bank``, ``doc/units/frontend.rst``, Limits).
+* Not made: the 2,240-symbol timing sweeps of ksel 2 and 3 and the ksel 1
+  points at +-0.28. The Es/N0 figures of several pilot blocks are of the C
+  model with four bursts a point (``make esn0-sweep``).
+* The peak memory of a CI run on 8 cores (about 13 GB estimated for 16
+  compile groups) has not been measured.
+* Formal checks of ``tnd_fifo``, page ownership (3 pages, no reclaim walk),
+  page return (2 pages) and the order queue (10 cycles, two carriers) are
+  bounded, because longer proofs did not finish (``doc/verification.rst``,
+  Formal). The watchdogs, the generation bit and the poison write have no
+  proof, and page return and the grant clear rule no concurrent assertion.
+* Some cover points of the test plan are not yet written
+  (``doc/verification.rst``, Cover points), and errors are covered per
+  protection source, not per memory.
+* ``a_vote`` of ``tnd_tmr_reg`` fired once in a CI run whose log was not
+  kept, and the coverage build has not been run with it since.
+* The ``top-hang_`` tests were last run at commit 8d438e8, before the egress
+  bound of 16,384 cycles and the renamed link write key queues. The changed
+  ``top-apb_errors`` and ``top-queue_dbe`` have not been run.
+* The tests of ``dv/tb/tb_tests_guard.svh`` and the ``top-ctx_c_`` tests
+  ran once each. The guard tests restore planted words and count scrubber
+  finds themselves, so a second count of a restored word is not seen. The
+  exact counts of the ``top-qdata_`` tests come from the specification's
+  rules, not from an earlier run.
+* The shared job-start datapath of timing recovery was checked against the
+  table formula only by a unit testbench that is not in the repository.
+* Front-end scrub tokens lie outside ``CNT_SCRUB_PASS`` and are not sent
+  under full input load, and how often one is skipped is not measured.
+* No test runs traffic during the reclaim walk, reaches the 32-deep close,
+  snapshot and free queues of the burst buffer (unit test at most 5), or
+  drives the link scrub in ``make unit-burst_buffer``.
+* No test plants an error in the triplicated queues of carrier recovery or
+  codeword assembly, in the burst detector's pending counts, in two decoder
+  memories in one cycle, in both words of one UW request, or as a single-bit
+  error in an active carrier configuration word read by many beats.
+* The ``top-qdata_`` tests plant at bits 0 and 1 of an early word, so the
+  field hit follows the queue's layout, and ``top-qdata_wr_data`` compares
+  only the plan and payload after its error.
+* Not built: ``fakeregfile_32x46`` macros for the buffer's snapshot, close
+  and free queues (held in flops), and a register in front of the AGC's
+  multiplies that would take the ingress paths off the ports.
 
 Weaknesses
 ----------
 
-* The watchdog bounds of the burst buffer rest on the worst cases derived
-  in the interface specification (Watchdogs), not on runs that come near
-  them. In ``top-throughput`` the largest counts are 0 (timing), 4,639
-  (carrier) and 1,396 (egress), and in ``top-stall_jobs`` 0, 797 and 0. The
-  cover points of ``dv/tb/tnd_cover.sv`` mark a carrier count of 4,600 and
-  an egress count of 1,300, about the largest the throughput case reaches.
-  The timing watchdog has no such point, because in normal traffic the
-  detection result comes before the close and its count stays 0. No test
-  delays the correlator or the timing lanes towards a bound without a loss.
-* The ``top-hang_`` tests were last run on the RTL of commit 8d438e8. The
-  egress bound of 16,384 for a missing close or detection result (commit
-  daadc5d) and the renamed link write key queues (commit c444c15) have not
-  been run with them. ``top-apb_errors`` failed on that RTL because it read
-  0x0D0, now ``CNT_STALLED``, as an unmapped address. It now reads 0x0E4 and
-  has not been run since.
-* The pages of a job ended by a watchdog that the buffer cannot name (the
-  chain of a lost close or timing result) wait for the reclaim walk, which
-  needs the buffer idle for 64 cycles, so under unbroken traffic they stay
-  out of use, as after the other control memory errors.
-* The watchdogs, the generation bit and the poison write have no formal
-  proof. ``a_bound``, ``a_stall_busy`` and ``a_poison_before_link`` run in
-  simulation only.
-
-* A double-bit error in the sequencer's context C restarts the row and aborts
-  the open capture with the job and pages that the row's second code says it
-  owns. ``make unit-seq_ctx_c`` checks the row rules of ``tnd_seq_ctx_c``,
-  and ``top-ctx_c_dbe``, ``top-ctx_c_second`` and ``top-ctx_c_sbe`` plant
-  errors in one row of carrier 18 during its first capture. The design meets
-  every check of ``top-ctx_c_dbe`` (one dropped header of cause 6 with
-  ``dbe``, one count each, every page and job free), which fails only against
-  the C model (Failing tests). Each ran once, on seed 1. Double-bit errors in
-  both codes of one row leave the capture with no job to close, and software
-  must reset the block.
-* A sample that follows a scrub token of its carrier within eight cycles
-  reads the carrier's contexts before the token writes them back. When the
-  token found an error in the ingress or notch context or in context A or C,
-  the sample finds the same error and counts it a second time (in
-  ``CNT_SBE``, or in ``CNT_DBE`` and ``CNT_FATAL``). The outcome of the burst
-  is not changed. Only the staging word skips such a read.
-* The stage-8 register of the sequencer's staging word and front-end sample
-  data is one copy, and the staging word's check bits are computed from it,
-  so an upset there changes one staged sample without a flag. The stage-9
-  register writes context C and the staging word with check bits computed in
-  stage 8, so an upset there is found at the next read, but its outputs to
-  the buffer and the correlator (word, link, free, close, snapshot and
-  detection request) are one copy and an upset there reaches them as valid.
-  The encoders of C and the staging word now sit in stage 8, after the
-  ring insert and the page grant of the same cycle, and meet 480 MHz in the
-  joined netlist (``make synth-assemble``, commit 9067b01).
-* The sweep of entries left at a tick holds the snapshot of one tick. A tick
-  that comes while it runs is outside the specification and only an
-  assertion reports it. The bound of 2,048 cycles is worked out from the
-  sweep's cycle counts and the pipeline's use of the plan and request ports,
-  not measured, and no test runs a superframe near that length.
-* A carrier held by the sweep acts on no entry of the new superframe, so an
-  entry with an early start on a carrier swept late (many entries left on
-  carriers of lower number) can be dropped for overlap (lateness above 15).
-  No test aims at it.
-* ``top-sweep_no_sample`` covers cause 10, several silent superframes and
-  the refused writes to the swept bank. No test covers a lost context A
-  followed by the sweep.
-* Drop runs are held in 32 records. Beyond that a dropped burst has no header
-  and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
-* Pages lost to a double-bit error return only at the buffer's next idle
-  time (no job in use), through the reclaim walk. Under traffic that never
-  lets every job go, lost pages stay out of use. The prefetch FIFO is not
-  refilled during the walk, so traffic that needs more than 64 pages in its
-  2.7 us is refused pages.
+* The watchdog bounds rest on the worst cases derived in
+  ``doc/interface.rst``, Watchdogs, not on runs near them. The largest
+  counts seen are 4,639 (carrier) and 1,396 (egress) in ``top-throughput``.
+  The timing watchdog has no cover point, and no test delays the correlator
+  or the timing lanes towards a bound.
+* Pages lost to a double-bit error or to a job a watchdog cannot name return
+  only through the reclaim walk, which needs the buffer idle for 64 cycles,
+  so unbroken traffic keeps them out of use. During the walk the prefetch
+  FIFO is not refilled (``doc/units/buffer.rst``, Reclaim walk).
 * The walk trusts the client rule that every page of a job is freed before
-  egress accepts the job's header. The unit testbench's models keep it, and
-  the ownership shadow of ``tnd_page_alloc`` fails on an owned page at the
-  walk's start. Whether timing and carrier recovery keep it at the top level
-  has not been checked.
-* The C model is told of errors planted in the plan banks, the carrier
-  configuration, the UW correlator's request and tag words, the front-end
-  contexts and the staging word, but not of those in buffer words, links,
-  the job table, the LLR and extrinsic RAM, the payload FIFO and the other
-  queues. In the tests of those memories, and in ``top-dbe_staging``, whose
-  corrupt samples the model does not follow, a record with ``dbe`` is
-  compared with the model on its plan fields only, a detection report with
-  ``dbe`` on its carrier, job and order only, and ``sbe``, ``dbe`` and
-  ``lost`` are not compared. The model does not follow the reset row a
-  context restarts from after a double-bit error, so the ``dbe_`` context
-  tests plant the error in the last burst of a carrier.
-* An entry fetched with a double-bit error is dropped at the carrier's next
-  sample, and the model pairs that drop request by cycle. The header's
-  modulation, code and uw may come from the broken word, whose bit layout the
-  specification does not give, so the model does not compare them. The tests
-  plant the error in the carrier's last entry, so the order check of a later
-  entry against the start kept from the entry before is not run.
-* When a carrier configuration word with a double-bit error is found, the
-  specification does not fix the cycle of the close. The model closes the
-  capture at a visit two cycles after the read that found the error, as a
-  token of a disabled carrier would, and the design's close must come within
-  three cycles of it. The cycle of the zero rewrite is not checked. A scrub
-  token cancelled for a sample in flight also reads the word, and the model
-  counts that read as finding the error. The specification does not say
-  whether such a read finds it.
-* In ``top-dbe_seq_ctx_early`` the hit burst is still held only to the
-  specification (one dropped header of cause 6 with ``dbe`` and its plan
-  index), and its job request and close are left out of the comparison with
-  the model's, although the model is now told of the error. In
-  ``top-dbe_ctx_disable`` the two hit records are compared on their plan
-  fields only, and the carrier whose ingress context was reset is not
-  enabled again, because the model would not know its reset context.
-* A double-bit error in a job-table row found between the capture's close
-  and timing recovery's result (a late detection result, or the dispatch
-  read of timing or carrier recovery) leaves the row's chain unknown, and
-  its pages return only through the reclaim walk. ``top-dbe_job`` plants one
-  error at a random time. ``top-dbe_job_window`` aims one at this window in
-  the multi_carrier case and passes.
-* A double-bit error in an active carrier configuration word is repaired by
-  rewriting the word as zero, which disables the carrier until software
-  writes it again. ``top-dbe_ccfg_switch`` lands the switching tick in each
-  cycle from one before to eight after the beat that finds the error.
-* A scrub visit of an active plan bank word, an extrinsic RAM word or a word
-  of the LLR half being decoded gives up after 64 cycles without a free port.
-  Under heavy traffic (a beat every cycle, or a decoder that is never idle)
-  those words can go unchecked for many passes, and no test measures how
-  often.
-* A double-bit error in a decoder settings row hands the codeword to the
-  decoder with fixed settings, and egress drops the burst with cause 6
-  (``top-dbe_cwset``, ``top-dbe_cwset_long``, ``top-dbe_cwset_short``). The
-  half of a burst whose first read found the error is not written, so the
-  decoder decodes what an earlier codeword left there, and an error in those
-  stale words would count again.
-* The payload FIFO scrub checks only words that hold a beat not yet read. A
-  word is live for a few hundred cycles under normal egress, far less than a
-  pass, so in practice the scrubber repairs payload words only while egress
-  is stalled.
-* The scrub tests plant their errors in words the multi-carrier case does
-  not write (free jobs, plan entries past the plan, the extrinsic RAM after
-  the last codeword, payload words held by a stalled switch, the LLR memory
-  after the last codeword's release). A double-bit
-  error found by the scrubber in a word a burst later reads is covered only
-  for the buffer data (``top-buffer_dbe`` by its functional read).
+  egress accepts its header, which is not checked at the top level
+  (``doc/units/buffer.rst``, Rules for the clients).
+* Double-bit errors in both codes of one context C row leave the capture
+  with no job to close, and software must reset the block.
+* Data queues of at most four words, the decoder's line tag delay and
+  egress's payload read-ahead have no code, so an upset there corrupts one
+  item without a flag (``doc/architecture.rst``, Protection).
+* Single copies remain where an upset passes as valid: the sequencer's
+  stage-8 and stage-9 registers and the front end's intermediate results,
+  engage conditions, ``o_s5_notch`` and capture flags
+  (``doc/architecture.rst``, Protection).
+* Two upsets in two copies of one triplicated word within a cycle are not
+  masked, so a buffer response or symbol word can go to the wrong lane or
+  page. A buffer symbol write whose address and key word both have a
+  double-bit error is dropped, and its burst is decoded without a flag.
+* Pending error counts saturate (15 in the UW correlator, 255 elsewhere,
+  including the decoder), so a larger burst of errors is counted short. A
+  unit reports at most one single-bit and one double-bit error a cycle.
+* Some errors count more than once: a sample word's double-bit error read
+  twice, a scrubber find read again, a drop run error, an APB read of a
+  carrier configuration word, and a sample that follows its carrier's scrub
+  token within eight cycles. A second
+  single-bit error in a plan entry repaired between fetch and act is not
+  counted (``doc/interface.rst``, Error counting).
+* A scrub visit of an active plan bank, extrinsic RAM or LLR word gives up
+  after 64 cycles without a free port, so heavy traffic can leave such words
+  unchecked for many passes, and payload words are repaired only while
+  egress is stalled. The scrub tests plant errors in words the traffic does
+  not write, except ``top-buffer_dbe``.
+* The ``sbe_`` tests other than those of contexts and staging accept a
+  higher count, so an unread error can be hidden by an earlier one read
+  again (``doc/verification.rst``, Not yet tested).
+* The C model is not told of errors in buffer words, links, the job table,
+  LLR and extrinsic RAM, the payload FIFO and most queues, so those tests and
+  ``top-dbe_staging`` compare records only, and ``dbe`` records on plan
+  fields only (``doc/verification.rst``, Unit boundaries).
+* The model does not follow a context's reset row after a double-bit error,
+  a burst lost to ``CNT_LOST``, spilled UW requests or the header of a plan
+  entry fetched with a double-bit error, and the tests avoid these cases.
+  ``top-dbe_seq_ctx_early`` and ``top-dbe_ctx_disable`` check their hit
+  bursts against the specification only.
+* The model takes job grants and buffer-full aborts from the design's ports,
+  and holds detection reports only to order and a bound of 81 cycles
+  (``doc/verification.rst``, C reference model).
+* Some cycles are not specified, so the model may differ by a cycle or a
+  sample: a UW table switch while a request waits, a BIAS write before a
+  job starts, the sweep's release of a carrier, and the close after a
+  carrier configuration word with a double-bit error. The tests keep clear
+  of these, and the model counts a cancelled token's read as finding it.
+* A double-bit error in an active carrier configuration word disables the
+  carrier until software writes it again.
+* The decoder settings memory is neither cleared nor scrubbed. A
+  double-bit error in a row, found at the hand-over, drops the burst with
+  cause 6 after the decoder has decoded stale words, whose errors count again.
+* The UW spill queue and double-bit errors in key words of the link write,
+  event and symbol write queues alone have no top-level test
+  (``doc/units/detector.rst``, Limits).
+* Drop runs are held in 32 records. Beyond that a dropped burst has no
+  header and only ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it.
+* A tick during the sweep is outside the specification. The sweep's bound
+  of 2,048 cycles is derived, not measured, and a carrier swept late can
+  drop an early entry for overlap. No test aims at either, nor at a lost
+  context A followed by the sweep.
 * With ``agc_target`` 32 a 16APSK burst more than about 3.5 dB stronger than
-  the last detected burst of its carrier clips, because the gain is set only
-  at a capture open. Bursts 6 dB apart at 15 dB Es/N0 still decode at 32
-  (``top-agc_alternate``), and an ``agc_target`` of 20 keeps them unclipped.
-  Larger steps are not tested.
-* Es/N0 and the noise scale are taken from the pilot blocks
-  (``doc/units/carrier.rst``). A burst without pilot blocks (fewer than 256
-  data symbols) still uses the unique word, while the timing loop pulls in,
-  and its estimate reads low: a mean error of -3.2 dB and 4.4 dB rms from 10
-  to 20 dB, and -11.9 dB at 30 dB (``make esn0-top``, commit 46b57c9). With
-  one pilot block the estimate spreads by 1.25 dB rms from 10 to 20 dB. The
-  figures of several pilot blocks on the carrier page come from the C model
-  with four bursts a point (``make esn0-sweep``). The timing loop shifts
-  reset to 3 and 13, which every traffic test uses. No rule ties them to
+  the last detected burst of its carrier clips. Steps above 6 dB are not
+  tested (``doc/units/frontend.rst``, Input power).
+* A burst without pilot blocks reads Es/N0 low (mean error -3.2 dB, 4.4 dB
+  rms from 10 to 20 dB, -11.9 dB at 30 dB, ``make esn0-top``, commit
+  46b57c9), and one pilot
+  block spreads 1.25 dB rms (``doc/units/carrier.rst``, Noise and Es/N0).
+  Away from the band edges the timing offset spreads 0.021 to 0.032 symbol
+  rms a burst at 10 dB (C model). No rule ties the loop shifts to
   ``agc_target``.
-* In the front-end pipeline the context records, the entry control and the
-  carrier settings are voted at every stage, but the intermediate results of
-  the arithmetic (products, differences and squares between stages), the
-  engage conditions, ``o_s5_notch`` and the capture flags from the sequencer
-  are single copies, so an upset there can still be written back with valid
-  check bits or change one engage decision or gain step of one carrier.
-* ``make synth-unit-burst_detector`` at commit 0b0e9a3 fails its report on
-  one path. From the read data of the sequencer's context A register file
-  through its SECDED decoder to ``o_scrub_plan_done`` it misses 480 MHz by
-  26.9 ps with the port delays of a unit alone. Joined with control at commit
-  9067b01 the same path ends in the scrubber's address register with
-  +38.4 ps, the worst path of the block. The encoders of context C and the
-  staging word that moved into stage 8 meet 480 MHz there (+130.3 ps for the
-  paths that end in the detector).
-* The bias table holds 6,784 bits in flops (128 entries of 46 data and 7
-  check bits). No macro set fits the 5,248 SRAM bits left below the limit of
-  1,600,000: the table needs 6 ``fakeram7_64x21`` (8,064 bits) or a
-  ``fakeram_256x64`` (16,384 bits). No top-level test plants an error in the
-  bias table.
-* The timing-bias target (mean under 1 % of a symbol, standard error under a
-  third of it) is missed next to the band edge for every contraction and
-  both burst lengths measured, 104 bursts a point at 10 dB Es/N0 with a CW
-  30 dB above the burst (``make sweep-timing-model``, commit a4e37b9, 0.22
-  to 0.28 cycle per sample on both sides, table in ``doc/verification.rst``).
-  The point closest to the target in each set is, as mean and standard error
-  in symbols: ksel 0 at 530 symbols -0.0100 and 0.0025 (+0.22), at 2,240
-  symbols +0.0105 and 0.0025 (+0.28); ksel 1 at 530 symbols -0.0096 and
-  0.0034 (-0.23), at 2,240 symbols +0.0118 and 0.0037 (+0.27); ksel 2 at
-  530 symbols -0.0111 and 0.0027 (+0.22); ksel 3 at 530 symbols -0.0105 and
-  0.0055 (-0.23). Over the missed points of a set the mean reaches 0.018
-  (ksel 0, 530), 0.035 (ksel 0, 2,240), 0.018 (ksel 1, 530), 0.021
-  (ksel 1, 2,240), 0.020 (ksel 2) and 0.048 symbol (ksel 3), and the
-  standard error 0.0073, 0.0063, 0.0066, 0.0102, 0.0121 and 0.0284. The
-  2,240-symbol runs of ksel 2 and 3 were not made.
-* The timing figures of the RTL before the start from the UW peak fraction,
-  with a notch of the quadratic bias table, were measured
-  on the RTL of commit 39d503d, on a testbench built with the C model of the
-  specification (``make top-timing_bias_*``, ``make sweep-timing``), and
-  matched the figures of the model run alone on the same cases. The later
-  commits of the unit share the job-start datapath between the two notches
-  with the same arithmetic. A unit-level run of the job-start arithmetic
-  against the table generator's formula (300 random notch states and
-  fractions) matched, but that testbench is not in the repository.
-* At 10 dB Es/N0 with a notch engaged and the loop shifts at their reset
-  values, the averaged timing offset spreads by 0.021 to 0.032 symbol rms a
-  burst away from the band edges (timing_bias cases at 0, 0.1, -0.17, -0.31
-  and 0.4 cycle per sample, C model). The window is the last 2^m symbols,
-  256 of a 530-symbol burst. Averaging from symbol 128 to the end was
-  weighed on the sweep's captures: it did not lower the standard error at
-  the band-edge points and moved the mean above 0.25 cycle per sample by up
-  to +0.008 symbol, because less of the start offset has been pulled in, so
-  it was not built.
-* Data queues of at most four words have no code (``doc/architecture.rst``,
-  Protection), so an upset there corrupts one data item without a flag.
-* A unit reports at most one single-bit and one double-bit error a cycle.
-  The burst buffer, the burst detector, the UW correlator and the decoder
-  hold the rest in pending counts, and ingress, the notch bank, carrier
-  recovery, codeword assembly and egress have one counting source each.
-  The pending counts saturate (15 in the correlator, 255 in the others), so
-  more errors than that within a few cycles would lose the surplus. No test
-  was written for the burst detector's pending counts.
-* Some errors still count more than once: a double-bit error in a sample word
-  read by both the UW correlator and timing recovery, a double-bit error that
-  the scrubber finds in a buffer word, page link or job row and a reader
-  meets again, and an error in a drop run record read at a join and again
-  when egress seals the run. A
-  single-bit error in a plan entry counts once at its fetch, and the act and
-  the sweep after a tick do not count it again. When the scrubber repairs the
-  entry between the fetch and the act and another single-bit error hits it
-  before the act, that second error is not counted. A
-  job row is written back after a read that finds an error, and a page link
-  written broken by a link write queue is not counted again by its reader.
-* Every APB read of a carrier configuration word with an error counts it
-  again, because only front-end reads write the word back. A word found with
-  an error while another write-back is held counts at a later front-end
-  read, so a word that is not read again (its carrier disabled meanwhile)
-  counts only when the scrubber finds it. A
-  double-bit error found by a scrub visit of a data memory counts again when
-  a burst reads the word, as the specification requires. No test plants two
-  errors in the same cycle in two memories of the decoder, or a single-bit
-  error in an active carrier configuration word read by many beats, so the
-  pending count and the write-back have run only in ``make
-  unit-tpc_decoder`` (LLR errors) and in the tests listed in
-  ``dv/tb/tests.txt``.
-* The decoder's pending counts saturate at 255 errors each, so a burst of
-  more errors than that within the time they take to drain (one a cycle)
-  is counted short.
-* Setup timing of the synthesized units is measured only before placement,
-  at the slow corner and without the reset net, whose buffer tree does not
-  exist yet. Hold, the reset net and the clock tree are timed only in the
-  demapper's layout. Alone, with a third of the period outside every port,
-  ingress misses 480 MHz by 86.9 ps between its port delays (``i_s5_notch``
-  into the AGC's squares, +500.6 ps once joined with the notch bank), and the
-  burst detector by 26.9 ps from its context A read to ``o_scrub_plan_done``
-  (commit 0b0e9a3, see above). A path between two units is checked only on
-  the joined netlist (``make synth-assemble``), whose result is given above.
-  The burst buffer alone missed by 87.0 ps at commit 40aa32d (see above).
-* The decoder holds 11,206 flip-flops outside the copies (commits eaecfcf and
-  0b0e9a3, ``make synth-unit-tpc_decoder``), against 9,806 at commit b200085, because
-  the Rin store gained its check bits since. Only the second Rin store read
-  of each engine was removed. The three Rin banks and the two trackers of
-  each engine are what the three engine stages need at one vector a slot
-  (``doc/architecture.rst``), and no reduction of them was found.
-* The line tag of the decoder (job, line, pass, live and the settings of the
-  pass) travels through the sequencer's three-stage delay line and the two
-  write-step registers in plain flops, beside the triplicated tag registers
-  of the stages. An upset there can write a tile of the line to another
-  address or mark another job done. Egress's four-beat payload read-ahead
-  holds beats and their ``dbe`` flag without a code. Neither is a request
-  or tag queue, and neither was changed.
-* No test plants an error in the triplicated queues of carrier recovery or
-  codeword assembly. ``top-queue_sbe`` no longer plants in the read tags of
-  carrier and timing recovery or in timing recovery's symbol word
-  destinations, which have no code since they were triplicated.
-  ``top-queue_dbe`` flips two bits of one copy of a timing recovery tag
-  word, and ``top-tmr_units`` upsets random copies of every unit. The
-  changed ``top-queue_dbe`` has not been run. Its first form, which flipped
-  one lane bit in each of two copies, stopped on ``a_masked`` (below), and
-  the top testbench was not built again before the landing.
-* A buffer symbol write whose address and key word both have a double-bit
-  error is dropped, so its burst is decoded from the word's earlier content
-  without a flag. Neither word then gives the page, and the port's queue does
-  not hold the job, so no burst can be flagged. Timing recovery's read tags and
-  the lane and address of its symbol words are triplicated. As in any
-  triplicated register, upsets in two copies of one word within a cycle are
-  outside what the voter masks (the simulation assertion ``a_masked`` of
-  ``tnd_tmr_reg`` fires), and when they hit the same bit the vote follows
-  them, so a response or a word can then go to the wrong lane or page.
-* A double-bit error in a queued buffer read request is answered through the
-  word path and counted as fatal. If the request was a link read, timing or
-  carrier recovery takes the response as a broken link and drops the burst
-  with cause 6. ``top-qdata_rd_link_tr`` and ``top-qdata_rd_link_cr`` plant
-  one in a link request, and ``top-qdata_rd_flag_tr`` flips the link flag of
-  a word request. All three pass.
-* The tests of ``dv/tb/tb_tests_guard.svh`` ran once each on the merged tree
-  of commit e6a4f1e, with stimulus cases written ahead of the runs. The
-  restore of a planted word after its reader and the count of the
-  scrubber's finds are the test's own, so a design that counts a second
-  read of a restored word would not be seen.
-* The UW correlator's spill queue fills only when 32 requests wait, which the
-  top level cannot reach within the specification. A carrier has one open
-  capture and sends one request per capture, so 32 carriers send at most 32
-  requests at once, and the first is taken at once. A 33rd request needs a
-  second capture of one carrier, at least 2 x 65 + 32 = 162 samples after its
-  first (the shortest plan entry of the (32,26) code with 31 rows and columns
-  shortened), which is 1,296 cycles at the fastest rate of 30 Msym/s. The
-  correlator answers one waiting request every 99 cycles
-  (``make top-uw_queue_deep``), so 31 waiting requests is the deepest queue.
-  ``top-uw_queue_deep`` reaches it with the aligned_captures case and plants
-  its errors in the deepest requests. Only the unit testbench (``make
-  unit-uw_correlator``) fills the spill queue and plants errors in its words.
-* ``top-qdata_uw_req`` and ``top-qdata_uw_tag`` plant data-bit errors in
-  one UW correlator request word and one tag word under traffic. The model
-  places the error on its detection request that left the sequencer one
-  cycle before the queue wrote the word, which holds because the queue takes
-  a request in the cycle after the sequencer sends it. No test plants an
-  error in both words of one request or in a spilled request.
-* The stage records of ingress and the AGC hold only context in flight and
-  were kept. In the notch bank the records of stages 3 to 8 no longer carry
-  the engage fields, which travel in their own record, but they still carry
-  every notch field to stage 8, because a scrub token writes back what it
-  read. The entry control and the carrier settings of the front end moved
-  into voted registers, which adds flip-flops in copies, so the notch bank
-  grew by 132.8 um2 (``doc/architecture.rst``).
-* The 512-bit queue decoder between the buffer port's symbol write queue and
-  the RAM stage register was timed in the burst buffer alone before
-  placement at commit e7295da (+23.8 ps), and in the joined netlist of commit
-  9067b01 every path that ends in the buffer meets 480 MHz with +178.5 ps or
-  more. Neither is after placement. The 24-bit decoder between the Rin
-  store and the test-stage magnitude register of each decoder engine meets
-  480 MHz with +722.3 ps (commit eaecfcf, from the netlist of ``make
-  synth-unit-tpc_decoder``, before placement).
-* ``UW_THRESHOLD`` and the UW symbols are read when the correlator takes the
-  burst's request. The C model takes them when an idle correlator would, one
-  cycle after the request, so the model can differ for a switch that lands
-  while a request waits in the correlator queue. ``top-uw_switch`` keeps its
-  switch clear of that window.
-* The BIAS table is read when timing recovery starts a burst and by the C
-  model when the capture closes. A BIAS write between the two may give the
-  design and the model different values, which the specification allows.
-  ``top-bias_write`` writes BIAS only before the captures close.
-* ``top-not_reached`` was written before the sweep and fails (see Failing
-  tests). Every other traffic test passes with the design's and the model's
-  sweep.
-* The ``top-qdata_`` tests and ``top-dbe_job_window`` ran first on the merged
-  RTL of this landing, so the exact counts they and ``top-buffer_dbe``,
-  ``top-dbe_link`` and ``top-dbe_job`` require were taken from the
-  specification's counting rules and met there, not from an earlier run.
-* The cycle in which the sweep releases a carrier is not specified. The C
-  model releases a carrier the cycle after the design's last drop request
-  for it, and a carrier with nothing to sweep in the sweep's first cycle, so
-  an entry that becomes due within a few cycles of the release can act one
-  sample apart in the model and the design.
-* The ``top-qdata_`` tests plant one double-bit error each in the data bits
-  of the second or third word a queue takes, at bits 0 and 1 unless the test
-  names others, so the field they hit (lane, link flag, job or address)
-  follows the queue's word layout rather than a choice of the test. Errors
-  in the key words of the link write, event and symbol write queues alone
-  have no top-level test, and ``top-qdata_wr_data`` compares the records
-  after its error with the plan and the terminal model's payload only,
-  because the broken symbol data change the figures of its burst.
-* The C model takes job grants and buffer-full aborts from the detector's
-  ports in ``tnd_top`` rather than predicting them, because they depend on
-  decoder timing and switch backpressure. It pairs every job request, close
-  and detection report of the design with one of its own. A report is held
-  to its carrier, job, detected flag, offset and coarse frequency, to request
-  order and to a lower bound of 81 cycles after the request, but its cycle is
-  otherwise free, because the correlator's queue and the buffer's read
-  latency are not specified. A request that a later report passes counts as
-  cancelled once its capture closes with a cause, so a cancel is checked
-  through the close alone. Spilled requests (32 waiting), whose answer is a
-  not-detected report with zero offset, are not modelled, and no test fills
-  the queue. Whether a job should have been free, or a page, is checked only
-  by the buffer's unit test and the order tests' end-of-run ownership check.
-* A dropped burst that gets no header because the drop runs are saturated
-  (``CNT_LOST``) is not modelled, so the model would expect a header for it.
-  The tests that fill the job table (stall_jobs, order_random) require
-  ``CNT_LOST`` = 0.
-* The unit-boundary comparison is off in the tests that plant memory errors
-  the model is not told of (scrub_repair, buffer_dbe, the ``qdata_`` tests
-  other than ``qdata_uw_req``, ``qdata_uw_tag`` and ``qdata_wr_addr``, ``top-dbe_staging`` and
-  the ``sbe_`` and ``dbe_`` tests of the buffer words, links, job table, LLR
-  and extrinsic RAM, payload FIFO and decoder settings), because the corrupt
-  data changes the values after it. Those tests compare records only.
-* Buffer sample entries hold I in the upper byte and symbol entries hold I in
-  the lower byte. Both are documented, but the two formats differ.
+* The bias table holds 6,784 bits in flops, because no macro set fits the
+  SRAM bits left below the limit, and no top-level test plants an error in
+  it (``doc/architecture.rst``, Memory plan).
+* The decoder holds 11,206 flip-flops outside the copies with no reduction
+  found, and the notch bank's records carry every notch field to stage 8
+  (``doc/architecture.rst``, Synthesis).
+* Buffer sample entries hold I in the upper byte and symbol entries in the
+  lower byte, two documented but different formats.
