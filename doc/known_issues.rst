@@ -127,12 +127,16 @@ Checks not yet in CI
   the RTL, and only ownership has one (``a_page_ownership``).
 * Header completeness and order and the progress of the order queue head
   are checked formally only bounded, 10 cycles from reset, on
-  ``tnd_order_queue`` with its dispatch and drop runs at full size, with two
-  carriers (0 and 31), four job numbers, plan indices 0 to 7 and two slots
-  exercised, and without memory errors. The task reaches cycle 9 in about
-  half a minute, and cycle 10 did not finish in two and a half minutes more,
-  so the bound covers only the first few headers of each carrier, no job
-  that went to carrier recovery, and no exhaustion of the run records. A
+  ``tnd_order_queue`` with its dispatch, drop runs and watchdogs at full
+  size, with two carriers (0 and 31), four job numbers, plan indices 0 to 7
+  and two slots exercised, and without memory errors. The watchdog bounds
+  are cut to 1 to 3 cycles so that a watchdog can end a job within the
+  bound, and the stalled header (cause 11) is checked in order like any
+  other; a timing wait of three cycles then always ends its job. The task
+  reaches cycle 9 in about 15 seconds and ends within 2 minutes, and a bound of 11
+  cycles did not finish within five minutes, so the bound covers only the
+  first few headers of each carrier, no job that went to carrier recovery,
+  no egress wait for a carrier result, and no exhaustion of the run records. A
   fault that lets a second entry deferred behind an open job overwrite the
   link to the first passes the task for the same reason. A node that never reaches the head
   is not seen unless a later header of its carrier leaves within the bound.
@@ -335,8 +339,11 @@ Weaknesses
   needs the buffer idle for 64 cycles, so under unbroken traffic they stay
   out of use, as after the other control memory errors.
 * The watchdogs, the generation bit and the poison write have no formal
-  proof. ``a_bound``, ``a_stall_busy`` and ``a_poison_before_link`` run in
-  simulation only.
+  proof. The bounded order queue task lets the watchdogs end jobs at short
+  bounds and checks that an ending names a job in use and closed, and
+  that its header keeps its place, but nothing formal checks the design's
+  bounds or the generation bit. ``a_bound``, ``a_stall_busy`` and
+  ``a_poison_before_link`` run in simulation only.
 
 * A double-bit error in the sequencer's context C restarts the row and aborts
   the open capture with the job and pages that the row's second code says it

@@ -1095,10 +1095,12 @@ so the concurrent assertions of the RTL are left out, and the voter tasks
 define ``FORMAL`` to take in the checks of ``tnd_tmr_reg``. A task passes
 only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
-kept in helper registers. With the two order queue tasks, ``make formal
-JOBS=1`` took 6.3 minutes of wall time and 4.7 minutes of CPU time on the
-shared machine at a load average of about 25 on 8 cores, of which the order
-queue tasks took 39 and 19 seconds. It has not been timed on two cores.
+kept in helper registers. With the two order queue tasks of the queue
+before its watchdogs, ``make formal JOBS=1`` took 6.3 minutes of wall time
+and 4.7 minutes of CPU time on the shared machine at a load average of about
+25 on 8 cores, of which the order queue tasks took 39 and 19 seconds. The
+current order queue tasks take about 110 and 22 seconds (see Order queue).
+It has not been timed on two cores.
 
 ===========================  ============================  ==================  ==================================
 Task                         Module and size               Depth               Property
@@ -1119,9 +1121,11 @@ Task                         Module and size               Depth               P
                              prefetch depth 2                                  page is granted again after a wait
 ``page_alloc_return_cover``  as above                      cover, 18 cycles    reach of the bound
 ``order_queue_bmc``          ``tnd_order_queue`` with      bounded, 10 cycles  header order and completeness of
-                             dispatch and drop runs, full                      each carrier, release of busy
-                             size, 2 carriers and 4 jobs                       jobs, progress of the queue head
-                             exercised
+                             dispatch, drop runs and                           each carrier, stalled headers
+                             watchdogs, full size, 2                           included, release of busy jobs,
+                             carriers and 4 jobs                               watchdog endings of busy jobs,
+                             exercised, watchdog bounds                        progress of the queue head
+                             1 to 3
 ``order_queue_cover``        as above                      cover, 10 cycles    reach of the bound
 ===========================  ============================  ==================  ==================================
 
@@ -1222,7 +1226,7 @@ Order queue
 ~~~~~~~~~~~
 
 ``dv/formal/order_queue_check.sv`` builds ``tnd_order_queue`` with its
-dispatch and drop run records at the sizes of ``tnd_pkg`` and
+dispatch, drop run records and watchdogs at the sizes of ``tnd_pkg`` and
 ``tnd_buffer_pkg`` (32 carriers, 128 jobs, 32 run records, 160 nodes) and
 plays the sequencer, the job manager and the three consumers. The harness
 drives the request carrier, the granted and closed job numbers, the plan
@@ -1240,9 +1244,29 @@ modulation, code, uw       QPSK or 8PSK, code 0 or 1, uw 0
 bank, drop                 free
 =========================  ==============================================
 
+The watchdog bounds are set short through ``defparam``, so that a watchdog
+can end a job within the bound:
+
+==========================  =====  =========
+Parameter                   Value  Design
+==========================  =====  =========
+``TR_BOUND``                3      16,384
+``CR_BOUND``                2      65,536
+``EG_EVENT_BOUND``          1      16,384
+``EG_BOUND``                2      65,536
+==========================  =====  =========
+
+A timing wait of three cycles therefore ends its job, where the design
+waits far longer, so the task sees no job dispatched to timing recovery
+after such a wait. The egress watchdog with bound 1 ends a job in the first
+cycle of its wait, which ``i_eg_idle`` decides.
+
 Every other field of the request, close and row is free. The job flags of
 the four jobs are free inputs within the rules below, and those of the other
-jobs are held low, because no node of theirs can enter the queue. Reset is
+jobs are held low, because no node of theirs can enter the queue. ``stall``
+and ``gen`` are not free: the harness sets ``stall`` in the cycle after
+``o_stall`` names the job and clears it at the grant, and inverts ``gen``
+when a job with ``stall`` is released, as the job manager does. Reset is
 applied in the first cycle only, and ``i_init_done`` is high from then on.
 The harness follows the client rules of the burst buffer:
 
@@ -1256,12 +1280,21 @@ The harness follows the client rules of the burst buffer:
   its drop request, ``tr`` only after its dispatch to timing recovery,
   ``crd`` only after its dispatch to carrier recovery, and ``cr`` only with
   ``crd``,
-* ``i_tr_done`` comes only while a job is in timing recovery,
+* a job granted with ``drop`` = 1 has ``closed`` and ``skip`` from the
+  cycle after its grant and never ``det_wait``,
+* ``go`` comes only with ``det``, ``det_wait`` only without ``det`` and
+  only from the cycle in which ``closed`` rises, ``skip`` only with
+  ``closed``, ``det`` or ``ctrl``, and ``skip`` after ``go`` only with
+  ``ctrl``, ``stall`` or a rising ``closed``,
+* a job with ``stall`` has ``closed``, ``det`` and ``skip``, and ``cr`` if
+  and only if ``crd``, and its flags do not change from the cycle after,
+* ``i_tr_done`` comes only while a job is in timing recovery, and
+  ``i_tr_page_refused`` only then,
 * the job table grants one row read at a time, to a reader that asks, and
   answers it in the next cycle with the row of the granted job (carrier,
   bank, plan index and slot of its request), without a double error.
 
-The ticks and the three ready inputs are free.
+The ticks, ``i_eg_idle`` and the three ready inputs are free.
 
 Header order and completeness are checked against the requests of each
 carrier. The harness counts the requests and the accepted ``eg_job`` headers
@@ -1273,8 +1306,11 @@ and a header that carries them must leave at that position. A header must
 have a carrier of the two, a request of that carrier not yet answered, and
 a plan index and slot in the ranges above. Because the watched burst is any burst, the
 headers of each carrier are a prefix of its requests in order, with no
-header repeated or skipped. A release must name one of the four jobs while
-it is in use and closed.
+header repeated or skipped. A header of a job that a watchdog ended (cause
+11) is its burst's one header and is checked like any other. A release must
+name one of the four jobs while it is in use and closed. ``o_stall`` must
+name one of the four jobs while it is in use and closed and before its
+``stall`` flag is set.
 
 Progress is checked at the queue head. A head is ready for egress when it is
 a run node, when egress has started on it, or when it is a job that
@@ -1291,30 +1327,35 @@ assertion for progress. Header order is also checked in every simulation by
 The bound is 10 cycles from reset. The
 ``order_queue_cover`` task shows what it reaches: a run node leaving after
 two served cycles at cycle 6, a job leaving after its three cycles at cycle
-7, the watched burst leaving as the third header of its carrier from a drop
-run at cycle 8 and from a job at cycle 9. The earliest header of a request
+7, the watched burst leaving as the third header of its carrier at cycles 8
+and 9, the egress watchdog ending a job at cycle 6, the timing watchdog at
+cycle 7, the carrier watchdog at cycle 8, and the watched burst leaving as
+a stalled header (cause 11) at cycle 9. The earliest header of a request
 comes four cycles after it, so the bound checks the headers of requests made
 up to cycle 5, a few headers for each carrier, and no job that went to
-carrier recovery. With ``smtbmc yices`` the task reached cycle 9 in
-31 seconds on the shared machine, and cycle 10 had not finished after
-another two and a half minutes. ``abc bmc3`` took 92 seconds for the same
-bound, and the time per cycle grew three- to fivefold from cycle 7 on with
-either engine, so a longer bound would not finish within the five minutes a
-task may take.
+carrier recovery. With ``smtbmc yices`` the bmc task took 92 to 113
+seconds, most of it in cycle 9, and the cover task 22 seconds, on the
+shared machine on one core each. A bound of 11 cycles did not finish within
+five minutes.
 
-The task was run on broken copies of the RTL and the harness. Drop run
-headers that all carry the record's first plan index fail at cycle 6, and a
-progress bound of two cycles for a job instead of three fails at cycle 7. A
-carrier state that does not advance its open group's tail, so that a second
-entry deferred behind an open job overwrites the link to the first, passes,
-because the headers of the deferred entries would leave after cycle 9.
+The earlier version of the task, without watchdogs, was run on broken
+copies of the RTL and the harness. Drop run headers that all carry the
+record's first plan index failed at cycle 6, and a progress bound of two
+cycles for a job instead of three failed at cycle 7. A carrier state that
+does not advance its open group's tail, so that a second entry deferred
+behind an open job overwrites the link to the first, passed, because the
+headers of the deferred entries would leave after cycle 9. A watchdog that
+names the timing cursor's job for every ending fails the current task at
+cycle 6.
 
 This harness does not cover upsets and memory errors, the exhaustion of the
 32 run records (``o_lost_header``, which needs 32 open runs and so more
 cycles than the bound), a reset after the first cycle, more than two
-carriers or four job numbers, or a node that never reaches the head. A node
-lost from the list is seen only when a later header of its carrier leaves
-within the bound.
+carriers or four job numbers, the watchdog bounds of the design, the
+egress watchdog's wait for a carrier result, or a node that never reaches
+the head. A node lost from the list is seen only when a later header of its
+carrier leaves within the bound. ``gen`` reaches only the unused job
+outputs of timing and carrier recovery, so nothing checks it.
 
 Planted faults
 --------------

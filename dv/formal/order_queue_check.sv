@@ -26,6 +26,9 @@ module order_queue_check
     input logic [3:0] i_f_crd,
     input logic [3:0] i_f_ctrl,
     input logic [3:0] i_f_det_wait,
+    input logic [3:0] i_f_det,
+    input logic       i_eg_idle,
+    input logic       i_tr_page_refused,
 
     input logic     [N_ROW_READERS-1:0] i_row_gnt,
     input job_row_t                     i_row,
@@ -60,6 +63,10 @@ module order_queue_check
   logic                                    unused_tr_idle;
   logic                                    unused_lost_header;
   prot_cnt_t                               unused_prot;
+  chain_free_t                             unused_chain;
+  logic     [N_WDOGS-1:0][WDOG_W-1:0]      unused_wdog_count;
+  logic                                    stall;
+  logic     [        JOB_W-1:0]            stall_job;
 
   // two carriers, four job numbers, eight plan entries, two slots and four formats are exercised
   job_req_t                                job_req;
@@ -75,6 +82,15 @@ module order_queue_check
   logic     [       N_JOBS-1:0]            f_crd;
   logic     [       N_JOBS-1:0]            f_ctrl;
   logic     [       N_JOBS-1:0]            f_det_wait;
+  logic     [       N_JOBS-1:0]            f_det;
+  logic     [       N_JOBS-1:0]            f_stall;
+  logic     [       N_JOBS-1:0]            f_gen;
+
+  // short watchdog bounds, so that a watchdog can end a job within the bound
+  defparam u_queue.u_watchdog.TR_BOUND = 3;
+  defparam u_queue.u_watchdog.CR_BOUND = 2;
+  defparam u_queue.u_watchdog.EG_BOUND = 2;
+  defparam u_queue.u_watchdog.EG_EVENT_BOUND = 1;
 
   tnd_order_queue u_queue (
       .i_clk         (i_clk),
@@ -93,6 +109,14 @@ module order_queue_check
       .i_f_crd       (f_crd),
       .i_f_ctrl      (f_ctrl),
       .i_f_det_wait  (f_det_wait),
+      .i_f_det       (f_det),
+      .i_f_stall     (f_stall),
+      .i_f_gen       (f_gen),
+      .i_eg_idle     (i_eg_idle),
+      .i_tr_page_refused(i_tr_page_refused),
+      .o_stall       (stall),
+      .o_stall_job   (stall_job),
+      .o_wdog_count  (unused_wdog_count),
       .o_row_req     (row_req),
       .o_row_job     (row_job),
       .i_row_gnt     (i_row_gnt),
@@ -111,6 +135,7 @@ module order_queue_check
       .o_cr_disp_job (cr_disp_job),
       .o_release     (release_job),
       .o_release_job (release_num),
+      .o_release_chain(unused_chain),
       .o_tr_idle     (unused_tr_idle),
       .o_lost_header (unused_lost_header),
       .o_prot        (unused_prot)
@@ -130,7 +155,12 @@ module order_queue_check
   logic [       N_USED-1:0]             closed;
   logic [       N_USED-1:0]             tr_sent;
   logic [       N_USED-1:0]             cr_sent;
-  logic [       N_USED-1:0][       7:0] held;
+  logic [       N_USED-1:0][       8:0] held;
+  logic [       N_USED-1:0]             stalled;
+  logic [       N_USED-1:0]             stalled_old;
+  logic [       N_USED-1:0]             dropped;
+  logic [       N_USED-1:0]             wait_old;
+  logic [       N_USED-1:0]             gen;
   logic [       N_USED-1:0]             row_carrier;
   logic [       N_USED-1:0][  ID_W-1:0] row_id;
   logic [              1:0]             open;
@@ -144,7 +174,7 @@ module order_queue_check
   logic [         ID_W-1:0]             req_id;
   logic                                 close;
   logic                                 close_index;
-  logic [       N_USED-1:0][       7:0] flags;
+  logic [       N_USED-1:0][       8:0] flags;
 
   always_comb begin
     job_req         = i_job_req;
@@ -169,6 +199,9 @@ module order_queue_check
     f_crd      = '0;
     f_ctrl     = '0;
     f_det_wait = '0;
+    f_det      = '0;
+    f_stall    = '0;
+    f_gen      = '0;
     for (int s = 0; s < N_USED; s++) begin
       f_closed[job_number(2'(s))]   = i_f_closed[s];
       f_go[job_number(2'(s))]       = i_f_go[s];
@@ -178,8 +211,12 @@ module order_queue_check
       f_crd[job_number(2'(s))]      = i_f_crd[s];
       f_ctrl[job_number(2'(s))]     = i_f_ctrl[s];
       f_det_wait[job_number(2'(s))] = i_f_det_wait[s];
+      f_det[job_number(2'(s))]      = i_f_det[s];
+      f_stall[job_number(2'(s))]    = stalled[s];
+      f_gen[job_number(2'(s))]      = gen[s];
+      // closed go skip tr cr crd ctrl det det_wait
       flags[s] = {i_f_closed[s], i_f_go[s], i_f_skip[s], i_f_tr[s], i_f_cr[s], i_f_crd[s],
-                  i_f_ctrl[s], i_f_det_wait[s]};
+                  i_f_ctrl[s], i_f_det[s], i_f_det_wait[s]};
     end
 
     // one row read at a time, answered in the next cycle from the job's request
@@ -204,12 +241,22 @@ module order_queue_check
       tr_sent    <= '0;
       cr_sent    <= '0;
       held       <= '0;
+      stalled    <= '0;
+      stalled_old <= '0;
+      dropped    <= '0;
+      wait_old   <= '0;
+      gen        <= '0;
       open       <= '0;
       tr_out     <= '0;
       read_valid <= 1'b0;
     end else begin
       // flags other than det_wait stay set for the life of a job
-      for (int s = 0; s < N_USED; s++) held[s] <= held[s] | (flags[s] & 8'hfe);
+      for (int s = 0; s < N_USED; s++) held[s] <= held[s] | (flags[s] & 9'h1fe);
+      stalled_old <= stalled;
+      wait_old    <= i_f_det_wait;
+
+      // a watchdog ending sets the job's stall flag in the next cycle
+      if (stall) stalled[job_index(stall_job)] <= 1'b1;
 
       if (close) begin
         closed[i_close_job] <= 1'b1;
@@ -218,9 +265,11 @@ module order_queue_check
       if (req && i_gnt) begin
         busy[i_gnt_job]        <= 1'b1;
         closed[i_gnt_job]      <= i_job_req.drop;
+        dropped[i_gnt_job]     <= i_job_req.drop;
         tr_sent[i_gnt_job]     <= 1'b0;
         cr_sent[i_gnt_job]     <= 1'b0;
         held[i_gnt_job]        <= '0;
+        stalled[i_gnt_job]     <= 1'b0;
         row_carrier[i_gnt_job] <= i_req_carrier;
         row_id[i_gnt_job]      <= req_id;
         if (!i_job_req.drop) begin
@@ -230,7 +279,12 @@ module order_queue_check
       end
       if (tr_disp) tr_sent[job_index(tr_disp_job)] <= 1'b1;
       if (cr_disp) cr_sent[job_index(cr_disp_job)] <= 1'b1;
-      if (release_job) busy[job_index(release_num)] <= 1'b0;
+      if (release_job) begin
+        busy[job_index(release_num)] <= 1'b0;
+        if (stalled[job_index(release_num)]) begin
+          gen[job_index(release_num)] <= !gen[job_index(release_num)];
+        end
+      end
       tr_out <= tr_out + 3'(tr_disp) - 3'(i_tr_done);
 
       read_valid  <= |i_row_gnt;
@@ -257,12 +311,25 @@ module order_queue_check
     for (int s = 0; s < N_USED; s++) begin
       assume ((flags[s] & held[s]) == held[s]);
       if (!busy[s]) assume (flags[s] == '0);
-      if (flags[s][7] || flags[s][0]) assume (closed[s]);
-      if (flags[s][4]) assume (tr_sent[s]);
-      if (flags[s][2]) assume (cr_sent[s]);
-      if (flags[s][3]) assume (flags[s][2]);
+      if (flags[s][8] || flags[s][0]) assume (closed[s]);
+      if (flags[s][5]) assume (tr_sent[s]);
+      if (flags[s][3]) assume (cr_sent[s]);
+      if (flags[s][4]) assume (flags[s][3]);
+      if (flags[s][7]) assume (flags[s][1]);
+      if (flags[s][0]) assume (!flags[s][1] && !dropped[s] && (!held[s][8] || wait_old[s]));
+      if (busy[s] && dropped[s]) assume (flags[s][8] && flags[s][6]);
+      if (flags[s][6]) assume (flags[s][8] || flags[s][1] || flags[s][2]);
+      if (flags[s][6] && held[s][7] && !held[s][6]) begin
+        assume (flags[s][2] || stalled[s] || (flags[s][8] && !held[s][8]));
+      end
+      // a watchdog ending sets closed, det, skip and cr after crd, and stops every merge
+      if (stalled[s]) begin
+        assume (flags[s][8] && flags[s][6] && flags[s][1] && (flags[s][4] == flags[s][3]));
+        if (stalled_old[s]) assume (flags[s][8:1] == held[s][8:1]);
+      end
     end
     if (i_tr_done) assume ((tr_out != '0) || tr_disp);
+    if (i_tr_page_refused) assume (tr_out != '0);
 
     // the job table reads one row at a time
     assume (((i_row_gnt & (i_row_gnt - 1'b1)) == '0) && ((i_row_gnt & ~row_req) == '0));
@@ -329,6 +396,11 @@ module order_queue_check
         assert (release_num == job_number(job_index(release_num)));
         assert (busy[job_index(release_num)] && closed[job_index(release_num)]);
       end
+      if (stall) begin
+        assert (stall_job == job_number(job_index(stall_job)));
+        assert (busy[job_index(stall_job)] && closed[job_index(stall_job)]
+                && !stalled[job_index(stall_job)]);
+      end
     end
   end
 
@@ -373,6 +445,10 @@ module order_queue_check
       cover (watch_hdr && !release_job && (int'(watch_pos) >= 2));
       cover (head_pop && head_run && (int'(head_wait) >= 2));
       cover (head_pop && !head_run && (int'(head_wait) == 2));
+      cover (u_queue.u_watchdog.fire[WD_TR]);
+      cover (u_queue.u_watchdog.fire[WD_CR]);
+      cover (u_queue.u_watchdog.fire[WD_EG]);
+      cover (watch_hdr && (eg_job.cause == CAUSE_STALLED) && stalled[job_index(eg_job.job)]);
     end
   end
 
