@@ -112,8 +112,10 @@ Not yet measured or not yet built
 * Formal checks of ``tnd_fifo``, page ownership (3 pages, no reclaim walk),
   page return (2 pages) and the order queue (10 cycles, two carriers) are
   bounded, because longer proofs did not finish (``doc/verification.rst``,
-  Formal). The watchdogs, the generation bit and the poison write have no
-  proof, and page return and the grant clear rule no concurrent assertion.
+  Formal). The order queue task runs the watchdogs with bounds cut to 1 to
+  3 cycles, so it checks the order of a stalled header but not the design's
+  bounds. The generation bit and the poison write have no proof, and page
+  return and the grant clear rule no concurrent assertion.
 * Some cover points of the test plan are not yet written
   (``doc/verification.rst``, Cover points), and errors are covered per
   protection source, not per memory.
