@@ -1126,7 +1126,7 @@ Task                         Module and size               Depth               P
                              registered head
 ``page_alloc_bmc``           ``tnd_page_alloc``, 3 pages,  bounded, 17 cycles  page ownership and the clear rule
                              prefetch depth 2                                  of grants
-``page_alloc_cover``         as above                      cover, 13 cycles    reach of the bound
+``page_alloc_cover``         as above                      cover, 16 cycles    reach of the bound
 ``page_alloc_return``        ``tnd_page_alloc``, 2 pages,  bounded, 19 cycles  as ``page_alloc_bmc``, and a freed
                              prefetch depth 2                                  page is granted again after a wait
 ``page_alloc_return_cover``  as above                      cover, 18 cycles    reach of the bound
@@ -1189,8 +1189,9 @@ fails the check that a granted page is not owned.
 The bound is 17 cycles from reset. The ``page_alloc_cover`` task shows what
 it reaches: both grants in one cycle at cycle 8 (the end of the
 initialization), a free of a two-page chain at cycle 10, and a page granted
-again after its free at cycle 12, so every sequence up to four cycles
-past the first reuse of a page is checked. One more cycle had not finished
+again after its free at cycle 13, one cycle later than before the poison
+link write at refill, so every sequence up to three cycles past the first
+reuse of a page is checked. One more cycle had not finished
 after several minutes with ``abc bmc3``, and ``abc pdr`` had not converged
 after six minutes.
 

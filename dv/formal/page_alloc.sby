@@ -8,7 +8,7 @@ return_cover two
 bmc: mode bmc
 bmc: depth 17
 cover: mode cover
-cover: depth 13
+cover: depth 16
 return: mode bmc
 return: depth 19
 return_cover: mode cover
