@@ -1420,7 +1420,7 @@ Row   Test               First failure
 ====  =================  ================================================================
 1     top-multi_carrier  assertion ``a_ahead_room`` of the egress payload FIFO
 2     top-mixed_modcod   assertion ``a_take_bound`` of codeword assembly
-3     top-multi_carrier  header Es/N0 one step below the C model's in one of eight bursts
+3     top-mixed_modcod   header Es/N0 one step below the C model's (carrier 5, plan 0)
 4     top-multi_carrier  header fields differ from the C model
 5     top-qpsk_burst     header fields differ from the C model
 6     top-apb_errors     assertion ``a_stable_addr`` of the APB slave
