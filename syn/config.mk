@@ -29,4 +29,4 @@ export PLACE_DENSITY       = 0.5
 
 # hold is repaired at the slow corner only, so it is repaired with a margin that
 # covers the fast corner (ingress at 0b0e9a3 ended at -11.8 ps BC hold without one)
-export HOLD_SLACK_MARGIN   = 25
+export HOLD_SLACK_MARGIN   = 15

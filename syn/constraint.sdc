@@ -9,7 +9,7 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 # delay as source latency. The real clock carries the same figure as ideal
 # latency until its tree is built. Without it, every input path of a unit laid
 # out alone needed about 200 ps of hold repair.
-set tree_latency 170
+set tree_latency 185
 create_clock -name io_clock -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks io_clock]
 set_clock_latency $tree_latency [get_clocks core_clock]
