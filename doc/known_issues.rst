@@ -76,9 +76,18 @@ Missed targets
 * CI on two cores takes 66.6 minutes against one hour (``.ci/run``, commit
   10a3728, ``doc/verification.rst``, CI time).
 * The ingress layout (``make pnr-unit-ingress``, commit 0b0e9a3) misses BC
-  hold by 11.8 ps (WC setup +13.8 ps). The later runs with
-  ``HOLD_SLACK_MARGIN`` (commit d7a0ad3) and of commit 6680e28 have no
-  figures yet.
+  hold by 11.8 ps (WC setup +13.8 ps). The run of commit 6680e28, with the
+  constraints before the ports' virtual clock, had not finished.
+* The egress layout (``make pnr-unit-egress``, egress RTL of commit d2cb77a,
+  constraints of commit dedaf4b) routes every net with no router DRC
+  violation and meets setup (+354.1 ps WC, +890.4 ps BC) and WC hold
+  (+41.7 ps), but misses BC hold by 0.5 ps. Two earlier runs of this session
+  stopped in clock tree synthesis, where hold repair on the ports reached
+  the flow's buffer limit (2,655 buffers with the ports at 20 ps and a
+  25 ps margin). The ports are now timed against a virtual clock with the
+  tree's latency (``syn/constraint.sdc``), and the repair still adds 2,080
+  hold buffers, 8 % of the cells. Egress gained ``o_idle`` since, and that
+  RTL has not been laid out.
 * With the port delays of a unit alone, at commit 0b0e9a3, ingress misses
   480 MHz by 86.9 ps, the burst detector by 26.9 ps and the burst buffer by
   6.5 ps. Joined, these paths meet it (``doc/architecture.rst``, Synthesis).
@@ -93,9 +102,11 @@ Not yet measured or not yet built
   commit 9067b01 meets 480 MHz with +38.4 ps (``make synth-assemble``, ``make
   sta``, ``doc/architecture.rst``, Synthesis). Timing recovery at commit
   6b59f9b has not been joined again.
-* Only the demapper has a finished layout (``make pnr-unit-demapper``, commit
-  e7295da), whose BC hold slack of +0.1 ps has no margin. The egress layout
-  stopped in detailed routing, and no other unit or the block is laid out.
+* The demapper (``make pnr-unit-demapper``, commit e7295da, BC hold slack
+  +0.1 ps) is the one unit that meets every layout figure, and egress (above)
+  the only other finished layout. No other unit or the block is laid out,
+  and the demapper has not been laid out again with the present
+  constraints.
 * Gate-level replays of ``top-qpsk_burst`` pass for the ingress netlist of
   commit 6680e28 (not of a finished layout), the demapper and the egress of
   an unfinished layout (``make gate-UNIT``). No other netlist has run a test.
@@ -120,10 +131,8 @@ Not yet measured or not yet built
   (``doc/verification.rst``, Cover points), and errors are covered per
   protection source, not per memory.
 * ``a_vote`` of ``tnd_tmr_reg`` fired once in a CI run whose log was not
-  kept, and the coverage build has not been run with it since.
-* The ``top-hang_`` tests were last run at commit 8d438e8, before the egress
-  bound of 16,384 cycles and the renamed link write key queues. The changed
-  ``top-apb_errors`` and ``top-queue_dbe`` have not been run.
+  kept. It has not fired since it was put back, in the coverage build of
+  ``.ci/run`` (commit 58e6efb) included, so that failure is not reproduced.
 * The tests of ``dv/tb/tb_tests_guard.svh`` and the ``top-ctx_c_`` tests
   ran once each. The guard tests restore planted words and count scrubber
   finds themselves, so a second count of a restored word is not seen. The

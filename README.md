@@ -120,7 +120,7 @@ Each figure names the make target that measured it and the commit of the RTL.
 | timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed from 0.22 to 0.28 (worst mean -1.80 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols and ksel 1 to 3 miss next to the band edge too (C model of commit a4e37b9, RTL of 5e2bfb1 equal at +-0.24 to +-0.26) | make sweep-timing-model, make sweep-timing |
 | interpolated bias table against the notched S-curve | within 0.1 % of a symbol | 0.084 % (ksel 0) | make bias-table |
 | Es/N0 estimate from the pilot blocks, 10 to 30 dB | the carrier page's figures | met | make top-esn0_accuracy |
-| coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines, 95.8 % of branches, 50 of 50 cover points (commit 10a3728) | make coverage |
+| coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines (4,641 of 4,688), 95.7 % of branches (1,783 of 1,863), 52 of 52 cover points (commit 58e6efb) | make coverage |
 | formal | voter masking, page ownership, header order, progress | voter masking proved by induction; page ownership, header order within a carrier and head progress checked bounded from reset (17 and 10 cycles), see doc/verification.rst | make formal |
 | planted faults | 30 rows killed, at most two waived | 30 of 30 killed (commit 10a3728) | make mutants |
 | CI on two cores | under an hour (CI limit two hours) | 66.6 minutes, 128.2 processor minutes (commit 10a3728, `taskset -c 0,1 .ci/run`), missed | .ci/run |
@@ -131,5 +131,5 @@ Each figure names the make target that measured it and the commit of the RTL.
 | timing recovery alone | 480 MHz, area none | +397.4 ps, 160,127 cells and 21,650.9 um2, down from 239,071 cells and 31,310.1 um2 (commit 6b59f9b) | make synth-unit-timing_recovery |
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (commit e7295da) | make pnr-unit-demapper |
 | layout of ingress alone, WC and BC | as above | missed, hold -11.8 ps at BC (commit 0b0e9a3); the run of commit 6680e28 had not finished | make pnr-unit-ingress |
-| layout of egress alone, WC and BC | as above | not finished | make pnr-unit-egress |
+| layout of egress alone, WC and BC | as above | missed by 0.5 ps at BC hold: every net routed, 0 DRC, setup +354.1 / +890.4 ps, hold +41.7 / -0.5 ps, 16,277 cells in 2,794.1 um2 (egress RTL of d2cb77a, constraints of dedaf4b) | make pnr-unit-egress |
 | netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for the demapper (layout of e7295da), egress (0b0e9a3) and ingress (synthesized netlist of 6680e28) | make gate-demapper, gate-egress, gate-ingress |
