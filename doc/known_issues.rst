@@ -73,8 +73,10 @@ Missed targets
   A chirp 15 dB below the burst decodes (``top-notch_chirp_weak``). In the
   floating-point chain (``make chirp-float``) the loss follows the jitter of
   the LMS zero, and a zero set on the chirp's frequency decodes every burst.
-* CI on two cores takes 66.6 minutes against one hour (``.ci/run``, commit
-  10a3728, ``doc/verification.rst``, CI time).
+* CI on two cores took 66.6 minutes against one hour (``.ci/run``, commit
+  10a3728, ``doc/verification.rst``, CI time). The merged tree of commit
+  39359a9 took 104.8 processor minutes on eight idle cores and was not run
+  on two.
 * The ingress layout (``make pnr-unit-ingress``, commit 0b0e9a3) misses BC
   hold by 11.8 ps (WC setup +13.8 ps). The run of commit 6680e28, with the
   constraints before the ports' virtual clock, had not finished.

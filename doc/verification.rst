@@ -1577,6 +1577,15 @@ the copy's top testbench and run the rows. The longest tests were
 ``top-throughput`` (1.7 each), ``top-scrub_read_buffer`` (1.2) and the three
 known-failing timing points and ``top-timing_bias_b`` (1.0 to 1.1 each).
 
+``.ci/run`` on a clean clone of commit 39359a9, with the watchdog tests, the
+fractional timing start and two 2,240-symbol timing points added to the
+suite, passed in 14.4 minutes on all eight cores of an otherwise idle
+machine, with 104.8 processor minutes (102.3 user and 2.5 system):
+``make coverage`` 83.0, ``make mutants`` 21.8 (18.6 of builds, 3.9 of runs),
+``make formal`` 3.9, lint and elab 0.8. Half of that processor time is 52.4
+minutes, the least a two-core machine could take. The run was not repeated
+on two cores, so the two-core figure above is the only one measured.
+
 Gate-level replay
 -----------------
 

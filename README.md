@@ -120,10 +120,10 @@ Each figure names the make target that measured it and the commit of the RTL.
 | timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed from 0.22 to 0.28 (worst mean -1.80 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols and ksel 1 to 3 miss next to the band edge too (C model of commit a4e37b9, RTL of 5e2bfb1 equal at +-0.24 to +-0.26) | make sweep-timing-model, make sweep-timing |
 | interpolated bias table against the notched S-curve | within 0.1 % of a symbol | 0.084 % (ksel 0) | make bias-table |
 | Es/N0 estimate from the pilot blocks, 10 to 30 dB | the carrier page's figures | met | make top-esn0_accuracy |
-| coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines (4,641 of 4,688), 95.7 % of branches (1,783 of 1,863), 52 of 52 cover points (commit 58e6efb) | make coverage |
+| coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines (4,641 of 4,688), 95.7 % of branches (1,783 of 1,863), 52 of 52 cover points (commit 39359a9) | make coverage |
 | formal | voter masking, page ownership, header order, progress | voter masking proved by induction; page ownership, header order within a carrier and head progress checked bounded from reset (17 and 10 cycles), see doc/verification.rst | make formal |
-| planted faults | 30 rows killed, at most two waived | 30 of 30 killed (commit 10a3728) | make mutants |
-| CI on two cores | under an hour (CI limit two hours) | 66.6 minutes, 128.2 processor minutes (commit 10a3728, `taskset -c 0,1 .ci/run`), missed | .ci/run |
+| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit 39359a9) | make mutants |
+| CI on two cores | under an hour (CI limit two hours) | 66.6 minutes, 128.2 processor minutes (commit 10a3728, `taskset -c 0,1 .ci/run`), missed; at commit 39359a9, 14.4 minutes and 104.8 processor minutes on eight idle cores, not measured on two | .ci/run |
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
