@@ -83,7 +83,7 @@ Missed targets
 * The egress layout (``make pnr-unit-egress``, egress RTL of commit d2cb77a,
   constraints of commit dedaf4b) routes every net with no router DRC
   violation and meets setup (+354.1 ps WC, +890.4 ps BC) and WC hold
-  (+41.7 ps), but misses BC hold by 0.5 ps. Two earlier runs of this session
+  (+41.7 ps), but misses BC hold by 0.5 ps. Two earlier runs
   stopped in clock tree synthesis, where hold repair on the ports reached
   the flow's buffer limit (2,655 buffers with the ports at 20 ps and a
   25 ps margin). The ports are now timed against a virtual clock with the
