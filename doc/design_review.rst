@@ -293,3 +293,33 @@ shifts for the averaging window added case R16.
        notches at +-0.24 and at centre, peaks on and next to both ends,
        every record and unit boundary against the C model), ``make
        sweep-timing-model`` and ``make sweep-timing``.
+
+Losses beyond a word's own code
+-------------------------------
+
+An outcome that the earlier rows left unflagged was changed later: a symbol
+write lost with its key word (R17).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R17
+     - A symbol write whose address and key word both have a double-bit
+       error is dropped, and its burst is decoded from the page's earlier
+       contents without a flag.
+     - high
+     - The port reports the dropped write, and the job manager sets
+       ``wr_lost`` on every job that timing recovery holds (dispatched, not
+       skipped, no timing result merged). A timing result waits for the
+       write queue to drain, so the word's own job is among them, and the
+       merge of each marked job's timing result sets ``dbe`` in its row. Up
+       to four bursts carry ``dbe`` for one dropped write.
+     - ``make top-qdata_wr_lost`` (the write planted while its job is the
+       one job in timing recovery: that burst alone carries ``dbe``, CNT_DBE
+       2, CNT_FATAL 1, pages and jobs all free after the drain).

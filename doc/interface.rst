@@ -865,6 +865,13 @@ rewrite a marked word. A double-bit error in the key word alone counts once in
 ``CNT_DBE`` and the word is written as stored. When the address and its key
 word are both lost, the write is dropped, each word counts once in
 ``CNT_DBE`` and the error counts once in ``CNT_FATAL`` (see Fatal errors).
+The word's burst is then decoded from the page's earlier contents. The
+queue does not hold the job of a word, so the buffer sets ``dbe`` on every
+job that timing recovery holds when the write is dropped, that is every job
+taken by timing recovery whose timing result the buffer has not yet
+applied. A timing result waits until the symbol write queue is empty, so
+the job of the dropped word is among them. Up to four bursts (one a lane)
+can carry ``dbe`` for one dropped write.
 
 Every fatal error of the buffer is listed with the others under Fatal errors.
 
@@ -1052,8 +1059,8 @@ link write queue and both key words         link left as the poison page written
                                             burst dropped with cause 6 when its chain is read
 free queue                                  pages reclaimed                                        by itself
 buffer read request                         burst flagged (word) or dropped with cause 6 (link)    by itself
-buffer symbol write address and key word    symbol word not written, the burst is decoded from     by itself
-                                            the word's earlier content without a flag
+buffer symbol write address and key word    symbol word not written, every burst that timing       by itself
+                                            recovery holds at that time is decoded with ``dbe``
 free-job FIFO head                          one job lost, 127 jobs remain                          software resets the
                                                                                                    block when convenient
 order queue link                            the jobs behind the link never leave the queue, and    software resets the

@@ -184,8 +184,10 @@ Weaknesses
   (``doc/architecture.rst``, Protection).
 * Two upsets in two copies of one triplicated word within a cycle are not
   masked, so a buffer response or symbol word can go to the wrong lane or
-  page. A buffer symbol write whose address and key word both have a
-  double-bit error is dropped, and its burst is decoded without a flag.
+  page.
+* A buffer symbol write whose address and key word both have a double-bit
+  error sets ``dbe`` on every burst in timing recovery at that time (up to
+  four), because the queue does not name the word's job.
 * Pending error counts saturate (15 in the UW correlator, 255 elsewhere,
   including the decoder), so a larger burst of errors is counted short. A
   unit reports at most one single-bit and one double-bit error a cycle.

@@ -567,6 +567,16 @@ qdata_QUEUE          the multi_carrier case with two data bits flipped in the ne
                      ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
                      for a carrier result with zero figures), uw_req (a detection request
                      word: one drop) and uw_tag (its tag word: no header changed, not fatal)
+qdata_wr_lost        the multi_carrier case with two address bits flipped in a symbol write entry
+                     and in its key word, once the test has let two such entries pass, planted
+                     while the entry's job is the one job that timing recovery has taken and not
+                     answered and no timing result has been sent for 500 cycles: the word is
+                     not written, its burst alone carries ``dbe`` and is not dropped, the other
+                     seven decode without a flag and match the C model, CNT_DBE = 2 (the address
+                     and the key word), CNT_FATAL = 1, CNT_SBE = CNT_DROPPED = 0, and every page
+                     and job is free 4,000 cycles after the drain. The C model is not told of
+                     the error, because it cannot know the page's earlier contents, so the hit
+                     burst is compared with it on its plan fields only
 dbe_job_window       the multi_carrier case with a double-bit error planted in the job-table row
                      of the third burst to close, in the cycle after the close has written the
                      row, so that a detection result after the close or the dispatch read of

@@ -56,7 +56,7 @@ address (2 x 12), key copy of the address (2 x 12) and data (2 x 512) carry
 codes of their own. A request with a double-bit error takes the word path and
 is answered with ``dbe``. A symbol word whose data or address has a double-bit
 error is written marked (see Errors). The queues are ``tnd_ecc_fifo`` instances
-(``rtl/common``). Triplicated state includes ten flags for each job (1,280
+(``rtl/common``). Triplicated state includes thirteen flags for each job (1,664
 bits), the state of each carrier (32 x 22 bits) and three flags for each run
 record. The unit has no multiplier.
 
@@ -312,8 +312,11 @@ stall       a watchdog bound (see Watchdogs), with closed, det, skip and,
             when ``crd`` is set, ``cr``
 gen         the generation bit, inverted when egress takes the header of a
             job with ``stall`` set
+wr_lost     a symbol write dropped by the port while the job was in timing
+            recovery (``closed``, ``go``, not ``skip``, ``chain`` and ``tr``)
 ==========  ============================================================
 
+The timing result's merge sets the row's ``dbe`` when ``wr_lost`` is set.
 Every flag but ``gen`` is cleared at the grant. Every snapshot, close and
 result carries the generation bit its job had at the grant or dispatch, and
 the engine merges an entry only when that bit equals ``gen`` of its job and
@@ -530,7 +533,8 @@ marked buffer word                       flagged on the response, not counted
 double error in queued symbol data       written marked, ``o_prot.dbe``
 double error in a symbol write address   written marked to the key's address, ``o_prot.dbe``
 double error in a symbol write key       written as stored, ``o_prot.dbe``
-double error in an address and its key   write dropped, ``o_prot.dbe`` for each and ``fatal``
+double error in an address and its key   write dropped, ``o_prot.dbe`` for each and ``fatal``, ``wr_lost``
+                                         set on every job in timing recovery
 double error in a link read by a client  flagged on the response, ``o_prot.dbe`` and ``fatal``
 timing result with ``ctrl`` set          the job is skipped by carrier recovery, its symbol chain is freed
                                          at the merge and its header is dropped with cause control memory
@@ -593,7 +597,12 @@ for a single error at a missing position and report ``sbe`` without a
 correction, so the port overrides it: a marked word is answered with ``dbe``
 and the data bits as stored, and counts nothing. The address of a queued
 symbol write is kept once more in a key word, so a word whose address entry is
-lost is written marked to the key's address, with its data intact.
+lost is written marked to the key's address, with its data intact. A word
+whose address and key word are both lost is dropped. The port pulses
+``o_tr_wr_lost`` as it leaves the queue, and the job manager sets ``wr_lost``
+on every job then in timing recovery, because the queue does not name the
+word's job. Timing results wait for the write queue to drain, so the word's
+own job has not had its result merged yet and is among them.
 
 Reclaim walk
 ~~~~~~~~~~~~

@@ -240,6 +240,7 @@ module tb_top;
   `include "tb_tests_reach.svh"
   `include "tb_tests_guard.svh"
   `include "tb_tests_hang.svh"
+  `include "tb_tests_lost.svh"
 
   initial begin
     string line;

@@ -85,7 +85,8 @@ package tnd_buffer_pkg;
   localparam int FL_DUE = 9;  // closed normally, so a detector result will come
   localparam int FL_STALL = 10;  // ended by a watchdog
   localparam int FL_GEN = 11;  // generation, kept across uses
-  localparam int N_FLAGS = 12;
+  localparam int FL_WR_LOST = 12;  // a symbol write was dropped while the job was in timing recovery
+  localparam int N_FLAGS = 13;
 
   // watchdogs of the timing cursor, the carrier cursor and the egress head
   localparam int WD_TR = 0;

@@ -21,6 +21,7 @@ module tnd_buffer_port
     input  buf_wr_t i_tr_wr,
     output logic    o_tr_wr_ready,
     output logic    o_tr_wr_idle,
+    output logic    o_tr_wr_lost,
 
     // link reads, served by the allocator
     output logic [N_RD_CLIENTS-1:0]             o_lrd_req,
@@ -242,6 +243,7 @@ module tnd_buffer_port
   assign wq_lost       = wq_addr_dbe && wq_key_dbe;
   assign o_tr_wr_ready = i_enable && !wq_full;
   assign o_tr_wr_idle  = wq_empty;
+  assign o_tr_wr_lost  = wq_pop && wq_lost;
 
   // capture writes take the port at once; the others share it round-robin
   always_comb begin

@@ -100,6 +100,7 @@ module tnd_burst_buffer
   logic        [ N_RD_CLIENTS-1:0]             rd_ready;
   buf_rd_rsp_t [ N_RD_CLIENTS-1:0]             rd_rsp;
   logic                                        tr_wr_idle;
+  logic                                        tr_wr_lost;
   logic                                        tr_link_idle;
   logic        [ N_RD_CLIENTS-1:0]             lrd_req;
   logic        [ N_RD_CLIENTS-1:0][PAGE_W-1:0] lrd_page;
@@ -195,6 +196,7 @@ module tnd_burst_buffer
       .i_tr_wr         (i_tr_wr),
       .o_tr_wr_ready   (o_tr_wr_ready),
       .o_tr_wr_idle    (tr_wr_idle),
+      .o_tr_wr_lost    (tr_wr_lost),
       .o_lrd_req       (lrd_req),
       .o_lrd_page      (lrd_page),
       .i_lrd_gnt       (lrd_gnt),
@@ -258,6 +260,7 @@ module tnd_burst_buffer
       .i_det          (i_det),
       .i_tr           (i_tr),
       .i_tr_drained   (tr_wr_idle && tr_link_idle),
+      .i_tr_wr_lost   (tr_wr_lost),
       .i_cr           (i_cr),
       .i_row_req      (row_req),
       .i_row_job      (row_job),

@@ -19,6 +19,7 @@ module tnd_job_manager
     input det_rsp_t   i_det,
     input tr_rsp_t    i_tr,
     input logic       i_tr_drained,
+    input logic       i_tr_wr_lost,
     input cr_rsp_t    i_cr,
 
     // row reads for dispatch and headers
@@ -161,6 +162,7 @@ module tnd_job_manager
   logic        [         N_FLAGS-1:0]             mflags;
   logic        [         N_FLAGS-1:0]             mflags_nxt;
   logic                                           merging;
+  logic        [          N_JOBS-1:0]             in_tr;
   logic                                           free_chain;
   logic        [          PAGE_W-1:0]             free_head;
   logic        [          PAGE_W-1:0]             free_tail;
@@ -529,6 +531,12 @@ module tnd_job_manager
     if (merging) merged_r <= merged;
   end
 
+  // the port cannot name the job of a symbol write it drops, so every job in timing
+  // recovery is marked; its timing result has not been merged, because that waits for
+  // the write queue to drain
+  assign in_tr = flags_r[FL_CLOSED] & flags_r[FL_GO] & ~flags_r[FL_SKIP] & ~flags_r[FL_CHAIN]
+               & ~flags_r[FL_TR];
+
   // flag vectors; the generation survives the release and the grant, and turns over
   // after a use that a watchdog ended
   always_comb begin
@@ -564,6 +572,8 @@ module tnd_job_manager
       flags_nxt[FL_SKIP][i_stall_job]   = 1'b1;
       if (flags_r[FL_CRD][i_stall_job]) flags_nxt[FL_CR][i_stall_job] = 1'b1;
     end
+
+    if (i_tr_wr_lost) flags_nxt[FL_WR_LOST] = flags_nxt[FL_WR_LOST] | in_tr;
   end
 
   tnd_tmr_reg #(

@@ -112,7 +112,7 @@ module tnd_job_merge
         o_row.head     = i_tr.head;
         o_row.tr_field = i_tr.timing_offset;
         o_row.sbe      = i_row.sbe || i_tr.sbe;
-        o_row.dbe      = i_row.dbe || i_tr.dbe;
+        o_row.dbe      = i_row.dbe || i_tr.dbe || i_flags[FL_WR_LOST];
         o_flags[FL_TR] = 1'b1;
         // a broken sample link aborts the burst, which gives its symbol chain back here
         // because carrier recovery will skip it
