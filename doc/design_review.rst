@@ -297,8 +297,9 @@ shifts for the averaging window added case R16.
 Losses beyond a word's own code
 -------------------------------
 
-An outcome that the earlier rows left unflagged was changed later: a symbol
-write lost with its key word (R17).
+Two outcomes that the earlier rows left unflagged or to software were
+changed later: a symbol write lost with its key word (R17) and a context C
+row lost in both of its codes (R18).
 
 .. list-table::
    :header-rows: 1
@@ -323,3 +324,28 @@ write lost with its key word (R17).
      - ``make top-qdata_wr_lost`` (the write planted while its job is the
        one job in timing recovery: that burst alone carries ``dbe``, CNT_DBE
        2, CNT_FATAL 1, pages and jobs all free after the drain).
+   * - R18
+     - Double-bit errors in both codes of one context C row leave the
+       capture owning nothing. Its job is never closed, so its header and
+       every later header wait and its pages stay held until software
+       resets the block. Closing the staging word's job by its generation
+       bit would end another carrier's capture while its sequencer still
+       owns it (the case of R13) when the lost capture had no job, because
+       the staging word then names the previous capture's job, which may
+       have been granted again with the same generation. A bound on the
+       close wait would have to stay above the longest legal capture (about
+       660,000 cycles) plus the wait for the tick that ends an unserved
+       capture, and firing below that is again R13.
+     - high
+     - The sequencer keeps job_ok, aborted, det_sent and live of every
+       carrier a third time in triplicated flip-flops, written and read with
+       the row. A row lost in both codes takes them from there, so the
+       sequencer closes the capture itself with aborted = 1, cause 6 and
+       ``dbe``, frees its chain and cancels a detection result still due,
+       exactly as for a row whose second code is good. The job takes the
+       normal close path into the order queue and is freed when egress
+       takes its header, so no job is freed while its node is queued (R14).
+     - ``make top-ctx_c_both`` (both codes of one row lost in the middle of
+       an open capture with the switch stalled: one header of cause 6 with
+       ``dbe``, later headers in order, pages and jobs all free after the
+       drain).

@@ -713,11 +713,15 @@ the sweep after the tick with cause 9.
 
 Context C holds whether the capture has a job, whether it has stopped
 storing, whether its detection request has gone out and whether it is open,
-once more under a code of its own. A capture whose context C is lost is
-therefore closed with exactly the job and pages it owns, which are freed at
-once, and a detection result still due for it is dropped. A double-bit error
-in that second code alone counts once in ``CNT_DBE``, is not fatal and
-changes nothing else.
+once more under a code of its own, and a third time in triplicated
+flip-flops. A capture whose context C is lost is therefore closed with
+exactly the job and pages it owns, which are freed at once, and a detection
+result still due for it is dropped. A double-bit error in that second code
+alone counts once in ``CNT_DBE``, is not fatal and changes nothing else.
+When both codes of one row have a double-bit error, the bits are taken from
+the triplicated copy and the capture is closed in the same way, with one
+header of cause 6 and ``dbe``. The row and its second code then count once
+each in ``CNT_DBE``, and the row once in ``CNT_FATAL``.
 
 A single-bit error corrected in the staging word of a carrier whose capture is
 open sets ``sbe`` in that burst's header, and a double-bit error sets ``dbe``.
@@ -1030,8 +1034,8 @@ sequencer context A                         as above, and the carrier's walk sto
 sequencer context C                         row restarts from its reset row, open capture closed   by itself
                                             with one header of cause 6 and ``dbe``, its pages and
                                             job freed
-sequencer context C, both codes of one row  the capture is taken to own no job, so its header and  software resets the
-                                            every later header wait                                block
+sequencer context C, both codes of one row  as above, with the ownership bits taken from their    by itself
+                                            triplicated copy
 plan entry (pipeline, sweep or APB read)    entry dropped with one header of cause 6 and ``dbe``   by itself, and software
                                             when the pipeline or the sweep reads it                rewrites the entry
                                                                                                    with its next plan

@@ -173,8 +173,6 @@ Weaknesses
 * The walk trusts the client rule that every page of a job is freed before
   egress accepts its header, which is not checked at the top level
   (``doc/units/buffer.rst``, Rules for the clients).
-* Double-bit errors in both codes of one context C row leave the capture
-  with no job to close, and software must reset the block.
 * Data queues of at most four words, the decoder's line tag delay and
   egress's payload read-ahead have no code, so an upset there corrupts one
   item without a flag (``doc/architecture.rst``, Protection).

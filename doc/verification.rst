@@ -640,6 +640,17 @@ ctx_c_MODE           the multi_carrier case with an error in the sequencer's con
                      set. second (two bits of the second code alone): every burst decoded,
                      CNT_DBE = 1, CNT_FATAL = 0. sbe (one bit): every burst decoded, CNT_SBE =
                      1. Every page and job is free after the drain
+ctx_c_both           the multi_carrier case with the switch stalled from the tick and two data
+                     bits of the first code and two bits of the second code of carrier
+                     18's context C row flipped together in the middle of the carrier's last
+                     capture, planted again until a read counts them. The switch is released
+                     20,000 cycles later, with no beat let through before. That burst alone is
+                     dropped with cause 6, ``dbe``, no payload and zero figures, the other seven
+                     decode without a flag, each carrier's headers come in plan order, CNT_DBE =
+                     2, CNT_FATAL = 1, CNT_DROPPED = CNT_CAUSE6 = 1, IRQ_STATUS.FATAL is set, and
+                     every page and job is free after the drain. The C model is not told of the
+                     error (see top-ctx_c_dbe in ``doc/known_issues.rst``), so the hit burst is
+                     held to the specification by the test and skipped by the model comparison
 tr_copy_upset        the multi_carrier case with three bits (lane and link flag) of copy 0 of
                      timing recovery's head read tag and four bits (lane and address) of copy 2
                      of its head symbol word destination flipped at different times: CNT_TMR

@@ -139,7 +139,10 @@ Each carrier has three context words. A is held in two ``fakeregfile_32x46``
 macros (84 data bits, 8 check bits), C in flip-flops (48 data bits, 7 check
 bits) and the staging word in twelve ``fakeregfile_32x46`` macros (541 data
 bits, 11 check bits). The row of C also holds job_ok, aborted, det_sent and
-live a second time, with 4 check bits of their own, so 63 bits in all.
+live a second time, with 4 check bits of their own, so 63 bits in all. The
+sequencer keeps the same four bits of every carrier a third time in
+triplicated flip-flops, written in stage 9 with the row from the voted
+stage-9 write control and read in stage 2 with it.
 
 =========  ====  =======  ==================================================================
 Field      Bits  Word     Meaning
@@ -510,8 +513,10 @@ sent is cancelled as above. The capture's length, page1, step, spacing and
 staging flags are lost, so its close reports none of them. The walk goes
 on, because context A is intact. A double-bit error
 in the second code alone leaves the row as read. When both codes of one row
-have a double-bit error, the capture is taken to own nothing, so its job is
-never closed and software must reset the block.
+have a double-bit error, job_ok, aborted, det_sent and live are taken from
+their triplicated copy, and the capture is closed as above, with one header
+of cause 6 and ``dbe``, its chain freed and its job closed
+(``doc/design_review.rst``, R18).
 
 Late results. An abort for want of a page, for a disabled carrier or for a
 context error can come after the capture's detection request and before its
@@ -732,6 +737,7 @@ multipliers (> 8 x 8)  1 (uw_threshold x E)
 fakeregfile_32x46      14 (context A: 2, staging: 12)
 fakeram_256x64         2 (plan banks)
 flip-flop arrays       context C 32 x 63, request queue 32 x 54, spill queue 4 x 18
+triplicated arrays     ownership bits of context C 32 x 4
 =====================  ============================================================
 
 Limits

@@ -1,4 +1,5 @@
-  // a symbol write lost with both of its address words
+  // words lost beyond their own codes: a symbol write and both of its address words, a context C row
+  // and its second code
 
   // jobs that timing recovery has taken and has not yet answered, at the buffer's ports
   bit     lost_tr_open[int];
@@ -129,6 +130,112 @@
     if (test_name == "qdata_wr_lost") begin
       test_claimed = 1'b1;
       test_qdata_wr_lost();
+      test_done = 1'b1;
+    end
+  end
+
+  // both codes of carrier 18's context C row in the middle of its last capture, with the switch stalled
+  // until well after the error: the ownership bits come from their triplicated copy, so the capture
+  // closes its own job. The C model is not told of the error and trains the carrier's gain on the hit
+  // capture (see top-ctx_c_dbe), so the hit is the carrier's last burst and is held to the
+  // specification here
+  task automatic test_ctx_c_both();
+    string       path;
+    int          bits[$];
+    int          k_victim;
+    int          tries;
+    bit          counted;
+    int          held;
+    hdr_fields_t h[$];
+    int          err_records;
+    int          n_dropped;
+    int          order[int];
+    logic [31:0] irq_status;
+    guard_counts_t want;
+    bits     = '{12, 40, 56, 60};
+    counted  = 1'b0;
+    tries    = 0;
+    held     = -1;
+    k_victim = -1;
+    u_sb.model_mem_flags = 1'b0;
+    fork
+      test_traffic("multi_carrier", 1'b0);
+      begin
+        fault_note_tick();
+        find_memories();
+        guard_relax();
+        u_switch.stall = 1'b1;
+        k_victim = fault_last_burst(GUARD_CTX_CARRIER);
+        path = guard_find("u_sequencer.u_ctx_c");
+        u_sb.skip_burst(GUARD_CTX_CARRIER, plan_list[k_victim].plan_idx, 0);
+        fault_wait_mid_capture(k_victim);
+
+        // a visit in flight writes back the row it read before the flips, so they are repeated until
+        // a read counts them
+        while (!counted && tries < 20 && path != "") begin
+          logic [31:0] count0;
+          logic [31:0] count1;
+          u_apb.read(A_CNT_DBE, count0);
+          @(negedge clk);
+          foreach (bits[b]) flip_mem_bit(path, GUARD_CTX_CARRIER, bits[b]);
+          tries++;
+          wait_cycles(200);
+          u_apb.read(A_CNT_DBE, count1);
+          counted = count1 != count0;
+        end
+        $display("  both codes of context C of carrier %0d, bits %p, counted after %0d flips at cycle %0d",
+                 GUARD_CTX_CARRIER, bits, tries, cycle);
+        wait_cycles(20_000);
+        held = u_switch.beats.size();
+        u_switch.stall = 1'b0;
+      end
+    join
+    check(k_victim >= 0 && counted, $sformatf("ctx_c_both: no read counted the error in %0d tries", tries));
+    check(held == 0, $sformatf("ctx_c_both: %0d beats passed the stalled switch", held));
+    check(u_sb.outstanding() == 0, $sformatf("ctx_c_both: %0d headers missing", u_sb.outstanding()));
+
+    // one drop for the hit burst, and every other burst decoded without a flag, each carrier in plan order
+    fault_headers(h, err_records);
+    check(h.size() == 8, $sformatf("ctx_c_both: %0d headers, expected 8", h.size()));
+    n_dropped = 0;
+    foreach (h[k]) begin
+      bit hit;
+      hit = int'(h[k].carrier) == GUARD_CTX_CARRIER && int'(h[k].plan_idx) == plan_list[k_victim].plan_idx;
+      if (order.exists(int'(h[k].carrier)))
+        check(int'(h[k].plan_idx) > order[int'(h[k].carrier)],
+              $sformatf("ctx_c_both: carrier %0d plan %0d after plan %0d", h[k].carrier, h[k].plan_idx,
+                        order[int'(h[k].carrier)]));
+      order[int'(h[k].carrier)] = int'(h[k].plan_idx);
+      if (h[k].status == ST_DROPPED) n_dropped++;
+      if (hit)
+        check(h[k].status == ST_DROPPED && h[k].cause == CAUSE_CTRL_MEM && h[k].dbe === 1'b1 && h[k].sbe === 1'b0 &&
+              h[k].lost === 1'b0 && h[k].timing_offset == 0 && h[k].freq_offset == 0 && h[k].esn0 == 0 &&
+              h[k].payload_bytes == 0,
+              $sformatf("ctx_c_both: hit burst status %0d cause %0d dbe %b sbe %b lost %b toff %0d payload %0d",
+                        h[k].status, h[k].cause, h[k].dbe, h[k].sbe, h[k].lost, $signed(h[k].timing_offset),
+                        h[k].payload_bytes));
+      else
+        check(h[k].status == ST_DECODED && h[k].dbe === 1'b0 && h[k].sbe === 1'b0,
+              $sformatf("ctx_c_both: carrier %0d plan %0d status %0d sbe %b dbe %b, expected decoded without a flag",
+                        h[k].carrier, h[k].plan_idx, h[k].status, h[k].sbe, h[k].dbe));
+    end
+    check(n_dropped == 1, $sformatf("ctx_c_both: %0d dropped headers, expected 1", n_dropped));
+    check(err_records == 0, $sformatf("ctx_c_both: %0d records with the error bit", err_records));
+
+    // the row and its second code count as words of their own, the row alone as fatal
+    want = '{sbe: 0, dbe: 2, fatal: 1, dropped: 1, cause6: 1};
+    guard_expect_counts("ctx_c_both", want);
+    u_apb.read(A_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_FATAL] === 1'b1, $sformatf("ctx_c_both: IRQ_STATUS 0x%03h without FATAL", irq_status));
+    wait_cycles(4000);
+    order_check_free("ctx_c_both");
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "ctx_c_both") begin
+      test_claimed = 1'b1;
+      test_ctx_c_both();
       test_done = 1'b1;
     end
   end

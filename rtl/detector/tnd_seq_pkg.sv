@@ -236,6 +236,7 @@ package tnd_seq_pkg;
     logic                 s_we;
     logic                 s_err;
     logic [CARRIER_W-1:0] carrier;
+    ctx_own_t             own;
   } wr_ctl_t;
 
   // registered outputs of stage 9

@@ -96,6 +96,7 @@ module tnd_sequencer
   logic        [    CARRIER_W-1:0] a_waddr;
   logic a_sbe, a_dbe;
 
+  ctx_c_t                 c_row;
   ctx_c_t                 c_rd;
   ctx_c_t                 c_wr;
   logic                   c_we;
@@ -104,6 +105,9 @@ module tnd_sequencer
   logic                   ctx_c_tmr_err;
   logic c_sbe, c_dbe;
   logic own_sbe, own_dbe;
+  ctx_own_t [N_CARRIERS-1:0] own_nxt, own_r;
+  ctx_own_t                 own_rd_r;
+  logic     [          1:0] own_tmr_err;
 
   staging_t                 s_rd;
   staging_t                 s_wr;
@@ -309,7 +313,7 @@ module tnd_sequencer
       .i_rst_n    (i_rst_n),
       .i_re       (p2.visit),
       .i_raddr    (p2.carrier),
-      .o_c        (c_rd),
+      .o_c        (c_row),
       .o_lost     (c_lost),
       .i_we       (c_we),
       .i_waddr    (c_waddr),
@@ -323,6 +327,45 @@ module tnd_sequencer
       .o_own_dbe  (own_dbe),
       .o_tmr_err  (ctx_c_tmr_err)
   );
+
+  // ownership bits of every row a third time, triplicated, written and read with the row; a row
+  // whose two codes are both lost takes them from here, so its capture still closes its own job
+  always_comb begin
+    own_nxt = own_r;
+    if (c_we) own_nxt[c_waddr] = init_done ? wr_ctl_r.own : '0;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(ctx_own_t) * N_CARRIERS)
+  ) u_own_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (own_nxt),
+      .o_q    (own_r),
+      .o_err  (own_tmr_err[0])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(ctx_own_t))
+  ) u_own_rd_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (p2.visit),
+      .i_d    (own_r[p2.carrier]),
+      .o_q    (own_rd_r),
+      .o_err  (own_tmr_err[1])
+  );
+
+  always_comb begin
+    c_rd = c_row;
+    if (c_lost && own_dbe) begin
+      c_rd.job_ok   = own_rd_r.job_ok;
+      c_rd.aborted  = own_rd_r.aborted;
+      c_rd.det_sent = own_rd_r.det_sent;
+      c_rd.live     = own_rd_r.live;
+    end
+  end
 
 
   assign o_s4_capture_open = p4.in_cap;
@@ -556,7 +599,13 @@ module tnd_sequencer
           c_we: out_nxt.c_we,
           s_we: out_nxt.s_we,
           s_err: out_nxt.s_err,
-          carrier: out_nxt.carrier
+          carrier: out_nxt.carrier,
+          own: '{
+              job_ok: out_nxt.c.job_ok,
+              aborted: out_nxt.c.aborted,
+              det_sent: out_nxt.c.det_sent,
+              live: out_nxt.c.live
+          }
       };
 
   tnd_tmr_reg #(
@@ -673,7 +722,7 @@ module tnd_sequencer
   always_comb begin
     prot_nxt = '0;
     prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || ctx_c_tmr_err || |pipe_err
-                     || sweep_prot.tmr_err;
+                     || sweep_prot.tmr_err || |own_tmr_err;
     prot_nxt.sbe = EVT_W'(p2.visit && a_sbe) + EVT_W'(c_sbe) + EVT_W'(own_sbe) + EVT_W'(s_sbe_used)
                  + EVT_W'(plan_sbe_new) + EVT_W'(sweep_prot.sbe);
     prot_nxt.dbe = EVT_W'(p2.visit && a_dbe) + EVT_W'(c_dbe) + EVT_W'(own_dbe) + EVT_W'(s_dbe_used)
@@ -707,6 +756,21 @@ module tnd_sequencer
   a_link_or_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                         !(o_link_wr.valid && o_chain_free.valid));
+
+  // the third copy of the ownership bits follows every row read without an error
+  ctx_own_t own_of_row;
+
+  assign own_of_row = '{
+          job_ok: c_row.job_ok,
+          aborted: c_row.aborted,
+          det_sent: c_row.det_sent,
+          live: c_row.live
+      };
+
+  a_own_third :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      p2.visit
+  ) && !c_sbe && !c_dbe |-> (own_rd_r == own_of_row));
 `endif
 
 endmodule
