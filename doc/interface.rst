@@ -298,7 +298,7 @@ Address  Name              Access  Reset       Fields
 0x010    CTRL              shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
 0x014    DETECT            shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
 0x018    NOTCH             shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
-0x01C    LOOP              shadow  0x000D6D30  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT
+0x01C    LOOP              shadow  0x0D3D6D30  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT, 23:20 TR_KP2_SHIFT, 27:24 TR_KI2_SHIFT
 0x020    ALPHA_LO          shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
 0x024    ALPHA_HI          shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
 0x028    BETA_LO           shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
@@ -339,6 +339,11 @@ of the start error well before the second half of a burst, where the timing
 offset is averaged (doc/units/timing.rst). With ``TR_KI_SHIFT`` 11 the loop
 is underdamped and the averaged offset spreads further. Zero in either field
 is the largest gain, not an off setting.
+
+``TR_KP2_SHIFT`` and ``TR_KI2_SHIFT`` take the place of ``TR_KP_SHIFT`` and
+``TR_KI_SHIFT`` for the symbols of that averaging window, the last W symbols
+of the burst (doc/units/timing.rst, Loop filter). They reset to the same 3
+and 13, with which every result is that of a single pair.
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. The three ``WDOG_PEAK``
 registers hold the largest value that the watchdog's count has taken since
@@ -457,6 +462,7 @@ window open, with the plan entry, and every unit reads the job's copy:
 Setting                             Register      Read by
 ==================================  ============  =====================================
 ``TR_KP_SHIFT``, ``TR_KI_SHIFT``    LOOP          timing recovery
+``TR_KP2_SHIFT``, ``TR_KI2_SHIFT``  LOOP          timing recovery
 ``CR_KP_SHIFT``, ``CR_KI_SHIFT``    LOOP          carrier recovery
 ``RING_RATIO``                      DETECT        carrier recovery, demapper
 ``MAX_ITER``, ``EARLY_STOP``        CTRL          decoder

@@ -246,12 +246,14 @@ A job is granted at the window open: ``o_job_rsp.gnt`` = ``i_job_req.valid``
 and the free-job FIFO is not empty, with ``o_job_rsp.job`` its oldest entry
 and ``o_job_rsp.gen`` that job's generation bit, in the same cycle. A job is
 freed when egress accepts its ``eg_job``. The row of the job table holds one
-SECDED codeword of 215 data bits:
+SECDED codeword of 246 data bits:
 
 ================  ====  =========================================================
 Field             Bits  Contents
 ================  ====  =========================================================
-cfg               24    loop shifts and ring ratio (``burst_cfg_t``) from the request
+cfg               45    code entry, loop shifts and ring ratio (``burst_cfg_t``) from the request,
+                        the timing offset in place of the four timing loop shifts once timing
+                        recovery reports
 status, cause     7     header status and cause so far
 sbe, dbe          2     memory errors reported with the close and the results
 carrier           5     from the request
@@ -260,8 +262,8 @@ slot              32    from the request
 modulation, code  5     from the request entry
 uw                2     from the request entry
 n_data            12    from the request
-tr_field          16    n_symbols until timing recovery reports, then the timing offset
-snap              32    from ``i_job_snap``
+n_symbols         12    from the request
+snap              46    from ``i_job_snap``
 step, offset      14    from the close
 spacing           1     from the close
 head              11    sample chain head from the close, then the symbol chain head
@@ -272,7 +274,10 @@ freq              16    coarse frequency, then the carrier recovery frequency of
 ================  ====  =========================================================
 
 Every field a header or a dispatch needs is copied into the row, so a later
-plan switch or table write never changes a burst in flight.
+plan switch or table write never changes a burst in flight. With its 9 check
+bits the row is 255 bits, within the four 64-bit columns of the job RAM. The
+timing loop shifts are read only by the timing dispatch, so the timing offset
+is written over them, which keeps the row within those columns.
 
 Row updates
 ~~~~~~~~~~~

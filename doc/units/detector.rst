@@ -384,8 +384,8 @@ slot and plan_idx, and n_symbols = n_data = 0. Nothing else happens.
 Burst settings
 ~~~~~~~~~~~~~~
 
-The job request of an open carries ``burst_cfg_t`` (``tr_kp_shift``,
-``tr_ki_shift``, ``cr_kp_shift``, ``cr_ki_shift``, ``ring_ratio``) and
+The job request of an open carries ``burst_cfg_t`` (``tr_loop`` with the two
+pairs of timing loop shifts, ``cr_kp_shift``, ``cr_ki_shift``, ``ring_ratio``) and
 ``dec_cfg_t`` (``max_iter``, ``early_stop``, ``alpha``, ``beta``). They are the active
 values of the superframe whose bank the opening sample took in stage 1. In
 stage 7 they are taken from ``i_cfg`` when that bank equals ``i_plan_bank``,

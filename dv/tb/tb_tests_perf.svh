@@ -192,7 +192,7 @@
     tr_ki = 13;
     void'($value$plusargs("tr_kp=%d", tr_kp));
     void'($value$plusargs("tr_ki=%d", tr_ki));
-    reg_write(A_LOOP, {12'h0, 4'd11, 4'd5, 4'(tr_ki), 4'(tr_kp), 4'd6});
+    reg_write(A_LOOP, {4'h0, 4'(tr_ki), 4'(tr_kp), 4'd11, 4'd5, 4'(tr_ki), 4'(tr_kp), 4'd6});
     $display("  timing loop shifts kp %0d ki %0d, ctrl 0x%08h", tr_kp, tr_ki, ctrl);
     commit_and_tick();
     program_plan();

@@ -3,7 +3,7 @@ package tnd_buffer_pkg;
   import tnd_pkg::*;
 
   // several fields are reused once their first reader has taken them:
-  // tr_field holds n_symbols until timing recovery, then the timing offset;
+  // cfg.tr_loop holds the timing loop shifts until timing recovery, then the timing offset;
   // short_field holds the detector offset until timing recovery, then Es/N0;
   // freq holds the coarse frequency until carrier recovery, then its offset;
   // head holds the sample chain head until timing recovery, then the symbol chain head
@@ -21,7 +21,7 @@ package tnd_buffer_pkg;
     logic [CODE_W-1:0]     code;
     logic [UW_IDX_W-1:0]   uw;
     logic [LEN_W-1:0]      n_data;
-    logic [TOFF_W-1:0]     tr_field;
+    logic [LEN_W-1:0]      n_symbols;
     fe_snap_t              snap;
     logic                  step;
     logic [LEN_W:0]        step_offset;

@@ -244,7 +244,7 @@ module tnd_job_manager
     alloc_row.code       = i_job_req.entry.code;
     alloc_row.uw         = i_job_req.entry.uw;
     alloc_row.n_data     = i_job_req.n_data;
-    alloc_row.tr_field   = TOFF_W'(i_job_req.n_symbols);
+    alloc_row.n_symbols  = i_job_req.n_symbols;
     alloc_row.cfg        = i_job_req.cfg;
   end
 

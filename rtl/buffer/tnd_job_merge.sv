@@ -109,18 +109,18 @@ module tnd_job_merge
         end
       end
       OP_TR: begin
-        o_row.head     = i_tr.head;
-        o_row.tr_field = i_tr.timing_offset;
-        o_row.sbe      = i_row.sbe || i_tr.sbe;
-        o_row.dbe      = i_row.dbe || i_tr.dbe;
-        o_flags[FL_TR] = 1'b1;
+        o_row.head        = i_tr.head;
+        o_row.cfg.tr_loop = tr_loop_t'(i_tr.timing_offset);
+        o_row.sbe         = i_row.sbe || i_tr.sbe;
+        o_row.dbe         = i_row.dbe || i_tr.dbe;
+        o_flags[FL_TR]    = 1'b1;
         // a broken sample link aborts the burst, which gives its symbol chain back here
         // because carrier recovery will skip it
         if (i_tr.ctrl) begin
           o_flags[FL_TR]   = 1'b0;
           o_flags[FL_CTRL] = 1'b1;
           o_flags[FL_SKIP] = 1'b1;
-          o_free_chain     = !i_row_dbe && (i_row.tr_field[LEN_W-1:0] != '0);
+          o_free_chain     = !i_row_dbe && (i_row.n_symbols != '0);
           o_free_head      = i_tr.head;
           o_free_tail      = i_tr.tail;
         end else if (i_row_dbe) begin
@@ -139,7 +139,7 @@ module tnd_job_merge
         // a broken symbol link drops the burst in the same flag write that lets egress read
         // the record, so no header can leave without the drop
         if (i_cr.ctrl) begin
-          o_row.tr_field    = '0;
+          o_row.cfg.tr_loop = '0;
           o_row.short_field = '0;
           o_row.freq        = '0;
           o_row.dbe         = 1'b1;
@@ -177,7 +177,7 @@ module tnd_job_merge
             o_free_chain    = i_flags[FL_CHAIN] && !i_row_dbe;
           end
           OP_CR: begin
-            o_row.tr_field    = '0;
+            o_row.cfg.tr_loop = '0;
             o_row.short_field = '0;
             o_row.freq        = '0;
             o_flags[FL_CR]    = 1'b1;

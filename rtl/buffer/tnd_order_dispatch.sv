@@ -194,15 +194,17 @@ module tnd_order_dispatch
     tr_load.carrier     = i_row.carrier;
     tr_load.modulation  = i_row.modulation;
     tr_load.code        = i_row.code;
-    tr_load.n_symbols   = i_row.tr_field[LEN_W-1:0];
+    tr_load.n_symbols   = i_row.n_symbols;
     tr_load.head        = i_row.head;
     tr_load.tail        = i_row.tail;
     tr_load.offset      = i_row.short_field[OFFSET_W-1:0];
     tr_load.frac        = i_row.uw_frac;
     tr_load.coarse_freq = i_row.freq;
     tr_load.snap        = i_row.snap;
-    tr_load.kp_shift    = i_row.cfg.tr_kp_shift;
-    tr_load.ki_shift    = i_row.cfg.tr_ki_shift;
+    tr_load.kp_shift    = i_row.cfg.tr_loop.kp_shift;
+    tr_load.ki_shift    = i_row.cfg.tr_loop.ki_shift;
+    tr_load.kp2_shift   = i_row.cfg.tr_loop.kp2_shift;
+    tr_load.ki2_shift   = i_row.cfg.tr_loop.ki2_shift;
   end
 
   always_ff @(posedge i_clk) begin
@@ -351,7 +353,7 @@ module tnd_order_dispatch
     eg_load.snap          = i_row.snap;
     eg_load.step          = i_row.step;
     eg_load.spacing       = i_row.spacing;
-    eg_load.timing_offset = i_f_tr[eg_job_num] ? i_row.tr_field : '0;
+    eg_load.timing_offset = i_f_tr[eg_job_num] ? TOFF_W'(i_row.cfg.tr_loop) : '0;
     eg_load.freq_offset   = i_f_cr[eg_job_num] ? i_row.freq : '0;
     eg_load.esn0          = i_f_cr[eg_job_num] ? i_row.short_field : '0;
     eg_load.sbe           = i_row.sbe;

@@ -177,6 +177,8 @@ package tnd_pkg;
     logic [3:0]                     tr_ki_shift;
     logic [3:0]                     cr_kp_shift;
     logic [3:0]                     cr_ki_shift;
+    logic [3:0]                     tr_kp2_shift;
+    logic [3:0]                     tr_ki2_shift;
     logic [7:0]                     scrub_interval;
     logic                           scrub_enable;
   } cfg_t;
@@ -190,10 +192,17 @@ package tnd_pkg;
     logic [N_HALF_ITER*BETA_W-1:0]  beta;
   } dec_cfg_t;
 
+  // loop shifts of timing recovery, the second pair for the averaging window
+  typedef struct packed {
+    logic [3:0] kp_shift;
+    logic [3:0] ki_shift;
+    logic [3:0] kp2_shift;
+    logic [3:0] ki2_shift;
+  } tr_loop_t;
+
   typedef struct packed {
     code_entry_t code_entry;
-    logic [3:0]  tr_kp_shift;
-    logic [3:0]  tr_ki_shift;
+    tr_loop_t    tr_loop;
     logic [3:0]  cr_kp_shift;
     logic [3:0]  cr_ki_shift;
     logic [7:0]  ring_ratio;
@@ -202,12 +211,14 @@ package tnd_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic burst_cfg_t burst_cfg_of(input cfg_t cfg);
     burst_cfg_t b;
-    b.code_entry  = '0;
-    b.tr_kp_shift = cfg.tr_kp_shift;
-    b.tr_ki_shift = cfg.tr_ki_shift;
+    b.code_entry = '0;
+    b.tr_loop.kp_shift = cfg.tr_kp_shift;
+    b.tr_loop.ki_shift = cfg.tr_ki_shift;
+    b.tr_loop.kp2_shift = cfg.tr_kp2_shift;
+    b.tr_loop.ki2_shift = cfg.tr_ki2_shift;
     b.cr_kp_shift = cfg.cr_kp_shift;
     b.cr_ki_shift = cfg.cr_ki_shift;
-    b.ring_ratio  = cfg.ring_ratio;
+    b.ring_ratio = cfg.ring_ratio;
     return b;
   endfunction
 
@@ -394,6 +405,8 @@ package tnd_pkg;
     fe_snap_t                    snap;
     logic [3:0]                  kp_shift;
     logic [3:0]                  ki_shift;
+    logic [3:0]                  kp2_shift;
+    logic [3:0]                  ki2_shift;
   } tr_job_t;
 
   // ctrl: a page link read for the burst had an uncorrectable error

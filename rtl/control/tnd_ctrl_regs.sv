@@ -60,7 +60,7 @@ module tnd_ctrl_regs
       32'h00FF_0173,
       32'h0000_FFFF,
       32'hFFFF_FFFF,
-      32'h000F_FFFF,
+      32'h0FFF_FFFF,
       32'h3FFF_FFFF,
       32'h0003_FFFF,
       32'h3FFF_FFFF,
@@ -71,7 +71,7 @@ module tnd_ctrl_regs
       32'h0000_0040,
       32'h0000_0000,
       32'h0000_0000,
-      32'h000D_6D30,
+      32'h0D3D_6D30,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
@@ -452,6 +452,8 @@ module tnd_ctrl_regs
     o_cfg.tr_ki_shift        = active_r[3][11:8];
     o_cfg.cr_kp_shift        = active_r[3][15:12];
     o_cfg.cr_ki_shift        = active_r[3][19:16];
+    o_cfg.tr_kp2_shift       = active_r[3][23:20];
+    o_cfg.tr_ki2_shift       = active_r[3][27:24];
     o_cfg.alpha              = {active_r[5][17:0], active_r[4][29:0]};
     o_cfg.beta               = {active_r[7][17:0], active_r[6][29:0]};
   end

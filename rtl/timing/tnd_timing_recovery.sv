@@ -49,6 +49,7 @@ module tnd_timing_recovery
   logic    [LANES-1:0][   SAMPLE_W-1:0] lane_ent_limit;
   logic    [LANES-1:0][      LEN_W-1:0] lane_k;
   logic    [LANES-1:0]                  lane_last;
+  logic    [LANES-1:0]                  lane_window;
   logic    [LANES-1:0][   2*WORD_W-1:0] lane_ring;
   entry_t  [LANES-1:0]                  lane_prev;
   logic    [LANES-1:0]                  lane_out_ok;
@@ -205,6 +206,8 @@ module tnd_timing_recovery
       .i_start     (start),
       .i_kp_shift  (i_job.kp_shift),
       .i_ki_shift  (i_job.ki_shift),
+      .i_kp2_shift (i_job.kp2_shift),
+      .i_ki2_shift (i_job.ki2_shift),
       .i_bias_valid(bias_valid),
       .i_gain      (gain),
       .i_slot      (slot_r),
@@ -213,6 +216,7 @@ module tnd_timing_recovery
       .i_ent_limit (lane_ent_limit),
       .i_k         (lane_k),
       .i_last      (lane_last),
+      .i_window    (lane_window),
       .i_prev      (lane_prev),
       .o_symbol    (symbol),
       .o_sym_lane  (sym_lane),
@@ -272,6 +276,7 @@ module tnd_timing_recovery
         .o_ent_limit (lane_ent_limit[l]),
         .o_k         (lane_k[l]),
         .o_last      (lane_last[l]),
+        .o_window    (lane_window[l]),
         .o_ring      (lane_ring[l]),
         .i_out_valid (out_valid[l]),
         .i_out_k     (sym_k),

@@ -13,6 +13,8 @@ module tnd_tr_datapath
     input logic [      LANES-1:0] i_start,
     input logic [            3:0] i_kp_shift,
     input logic [            3:0] i_ki_shift,
+    input logic [            3:0] i_kp2_shift,
+    input logic [            3:0] i_ki2_shift,
     input logic [      LANES-1:0] i_bias_valid,
     input logic [LOOP_GAIN_W-1:0] i_gain,
 
@@ -23,6 +25,7 @@ module tnd_tr_datapath
     input logic   [ LANES-1:0][SAMPLE_W-1:0] i_ent_limit,
     input logic   [ LANES-1:0][   LEN_W-1:0] i_k,
     input logic   [ LANES-1:0]               i_last,
+    input logic   [ LANES-1:0]               i_window,
     input entry_t [ LANES-1:0]               i_prev,
 
     // symbol stage
@@ -47,12 +50,13 @@ module tnd_tr_datapath
   logic        [ ST_SYMBOL:1][ LEN_W-1:0] st_k;
   logic        [ ST_SYMBOL:1]             st_first;
   logic        [      N_ST:1]             st_last;
+  logic        [      N_ST:1]             st_window;
 
   // sample window of the issuing lane
   logic        [2*WORD_W-1:0]             win_ring;
   logic        [SAMPLE_W-1:0]             win_n;
   entry_t      [         4:0]             win;
-  logic signed [SAMPLE_W+1:0]             win_idx  [5];
+  logic signed [SAMPLE_W+1:0]             win_idx   [5];
 
   always_comb begin
     win_ring = i_ring[i_slot];
@@ -82,14 +86,16 @@ module tnd_tr_datapath
         s1_mid_i[d] <= win[d].i;
         s1_mid_q[d] <= win[d].q;
       end
-      s1_mu       <= i_pos[i_slot][FRAC_W-1:0];
-      st_lane[1]  <= i_slot;
-      st_k[1]     <= i_k[i_slot];
-      st_first[1] <= (i_k[i_slot] == '0);
-      st_last[1]  <= i_last[i_slot];
+      s1_mu        <= i_pos[i_slot][FRAC_W-1:0];
+      st_lane[1]   <= i_slot;
+      st_k[1]      <= i_k[i_slot];
+      st_first[1]  <= (i_k[i_slot] == '0);
+      st_last[1]   <= i_last[i_slot];
+      st_window[1] <= i_window[i_slot];
       for (int s = 2; s <= N_ST; s++) begin
-        st_lane[s] <= st_lane[s-1];
-        st_last[s] <= st_last[s-1];
+        st_lane[s]   <= st_lane[s-1];
+        st_last[s]   <= st_last[s-1];
+        st_window[s] <= st_window[s-1];
       end
       for (int s = 2; s <= ST_SYMBOL; s++) begin
         st_k[s]     <= st_k[s-1];
@@ -159,19 +165,25 @@ module tnd_tr_datapath
   typedef struct packed {
     logic [3:0]             kp_shift;
     logic [3:0]             ki_shift;
+    logic [3:0]             kp2_shift;
+    logic [3:0]             ki2_shift;
     logic [LOOP_GAIN_W-1:0] gain;
   } loop_set_t;
 
   loop_set_t [LANES-1:0] set_nxt, set_r;
   loop_set_t err_set;
+  logic [3:0] err_kp_shift;
+  logic [3:0] err_ki_shift;
   logic [3:0] loop_kp_shift;
 
   always_comb begin
     set_nxt = set_r;
     for (int l = 0; l < LANES; l++) begin
       if (i_start[l]) begin
-        set_nxt[l].kp_shift = i_kp_shift;
-        set_nxt[l].ki_shift = i_ki_shift;
+        set_nxt[l].kp_shift  = i_kp_shift;
+        set_nxt[l].ki_shift  = i_ki_shift;
+        set_nxt[l].kp2_shift = i_kp2_shift;
+        set_nxt[l].ki2_shift = i_ki2_shift;
       end
       if (i_bias_valid[l]) set_nxt[l].gain = i_gain;
     end
@@ -188,8 +200,12 @@ module tnd_tr_datapath
       .o_err  (o_tmr_err)
   );
 
+  // the second pair from the first symbol of the averaging window on
   assign err_set = set_r[st_lane[N_ST-1]];
-  assign loop_kp_shift = set_r[st_lane[N_ST]].kp_shift;
+  assign err_kp_shift = st_window[N_ST-1] ? err_set.kp2_shift : err_set.kp_shift;
+  assign err_ki_shift = st_window[N_ST-1] ? err_set.ki2_shift : err_set.ki_shift;
+  assign loop_kp_shift = st_window[N_ST] ? set_r[st_lane[N_ST]].kp2_shift
+                                         : set_r[st_lane[N_ST]].kp_shift;
 
   // integral shift rounded half up
   function automatic logic signed [ERR_W-1:0] shift_round(input logic signed [ERR_W-1:0] value,
@@ -205,12 +221,12 @@ module tnd_tr_datapath
   logic signed [      ERR_W-1:0] err_i_r;
   logic signed [GAIN_PROD_W-1:0] half_p;
 
-  assign half_p = GAIN_PROD_W'(1) <<< (GAIN_SHIFT - 1 + int'(err_set.kp_shift));
+  assign half_p = GAIN_PROD_W'(1) <<< (GAIN_SHIFT - 1 + int'(err_kp_shift));
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
       err_p_r <= GAIN_PROD_W'(error) * signed'({1'b0, err_set.gain}) + half_p;
-      err_i_r <= shift_round(error, err_set.ki_shift);
+      err_i_r <= shift_round(error, err_ki_shift);
     end
   end
 

@@ -25,6 +25,7 @@ module tnd_tr_lane_ctrl
     output logic [SAMPLE_W-1:0] o_ent_limit,
     output logic [   LEN_W-1:0] o_k,
     output logic                o_last,
+    output logic                o_window,
     output logic [2*WORD_W-1:0] o_ring,
 
     // symbol output and gardner history
@@ -449,6 +450,7 @@ module tnd_tr_lane_ctrl
   assign o_ent_limit = lane_r.ent_limit;
   assign o_k = lane_r.k;
   assign o_last = (lane_r.k + 1'b1 == lane_r.n_symbols);
+  assign o_window = (lane_r.k >= lane_r.win_start);
   assign o_ring = ring_r;
   assign o_prev = lane_r.prev;
 
