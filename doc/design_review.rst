@@ -287,8 +287,10 @@ shifts for the averaging window added case R16.
      - medium
      - The fraction is 0 at offsets 0 and 32, and the first strobe is held
        within the offsets after the peak delay and bias are applied. The
-       second pair of shifts was weighed from the start of the averaging
-       window and not built, because it raised the standard error.
+       second pair of shifts takes over at the first symbol of the
+       averaging window, which lies in the second half of the burst, and
+       resets to the values of the first pair, because the other pairs
+       weighed raised the standard error.
      - ``make top-uw_edge_offsets`` (bursts 8 symbols early and late under
        notches at +-0.24 and at centre, peaks on and next to both ends,
        every record and unit boundary against the C model), ``make
