@@ -48,13 +48,16 @@ module tnd_timing_recovery
   logic    [LANES-1:0][      POS_W-1:0] lane_pos;
   logic    [LANES-1:0][   SAMPLE_W-1:0] lane_ent_limit;
   logic    [LANES-1:0][      LEN_W-1:0] lane_k;
-  logic    [LANES-1:0]                  lane_last;
-  logic    [LANES-1:0]                  lane_window;
+  logic    [LANES-1:0][      LEN_W-1:0] lane_n_symbols;
+  logic    [LANES-1:0][   OFFSET_W-1:0] lane_offset;
   logic    [LANES-1:0][   2*WORD_W-1:0] lane_ring;
   entry_t  [LANES-1:0]                  lane_prev;
+  logic    [LANES-1:0][        V_W-1:0] lane_v;
+  logic    [LANES-1:0][    INTEG_W-1:0] lane_integ;
+  logic    [LANES-1:0][      ACC_W-1:0] lane_acc;
   logic    [LANES-1:0]                  lane_out_ok;
   logic    [LANES-1:0][WORD_ADDR_W-1:0] lane_push_addr;
-  logic    [LANES-1:0][     WORD_W-1:0] lane_push_data;
+  logic    [LANES-1:0][     WORD_W-1:0] lane_word;
   logic    [LANES-1:0]                  lane_rd_want;
   logic    [LANES-1:0]                  lane_rd_link;
   logic    [LANES-1:0]                  lane_rd_slot;
@@ -75,6 +78,7 @@ module tnd_timing_recovery
   logic    [LANES-1:0]                  out_valid;
   logic    [LANES-1:0]                  word_done;
   logic    [LANES-1:0]                  loop_valid;
+  logic    [LANES-1:0]                  acc_valid;
   logic    [LANES-1:0]                  rd_take;
   logic    [LANES-1:0]                  rsp_word;
   logic    [LANES-1:0]                  rsp_link;
@@ -156,12 +160,12 @@ module tnd_timing_recovery
     return LANES'(1) << lane;
   endfunction
 
-  // job intake, bias and gain
+  // job intake, first strobe, offset sum and gain
   logic                          accept;
   logic        [     LANE_W-1:0] idle_lane;
-  logic signed [ BIAS_SUM_W-1:0] bias_sum;
+  logic        [      POS_W-1:0] first_pos;
+  logic signed [      ACC_W-1:0] acc_init;
   logic        [LOOP_GAIN_W-1:0] gain;
-  logic signed [JOB_DELAY_W-1:0] delay;
   logic                          bias_dbe;
   prot_evt_t                     start_prot;
 
@@ -178,26 +182,31 @@ module tnd_timing_recovery
       .o_start         (start),
       .o_start_lane    (idle_lane),
       .o_bias_valid    (bias_valid),
-      .o_bias_sum      (bias_sum),
+      .o_first_pos     (first_pos),
+      .o_acc_init      (acc_init),
       .o_gain          (gain),
-      .o_delay         (delay),
       .o_bias_dbe      (bias_dbe),
       .i_tbus          (i_tbus),
       .o_tbus_rsp      (o_tbus_rsp),
       .o_prot          (start_prot)
   );
 
-  // interpolation, detector and loop gains
-  logic                     adv;
-  entry_t                   symbol;
-  logic        [LANE_W-1:0] sym_lane;
-  logic        [ LEN_W-1:0] sym_k;
-  logic                     sym_last;
-  logic        [LANE_W-1:0] loop_lane;
-  logic                     loop_last;
-  logic signed [PROP_W-1:0] err_p;
-  logic signed [ ERR_W-1:0] err_i;
-  logic                     datapath_err;
+  // position, offset sum, interpolation, detector and loop filter
+  logic                      adv;
+  logic        [  POS_W-1:0] next_pos;
+  logic                      issue_last;
+  logic        [ LANE_W-1:0] acc_lane;
+  logic                      acc_window;
+  logic signed [  ACC_W-1:0] acc_sum;
+  entry_t                    symbol;
+  logic        [ LANE_W-1:0] sym_lane;
+  logic        [  LEN_W-1:0] sym_k;
+  logic                      sym_last;
+  logic        [ LANE_W-1:0] loop_lane;
+  logic                      loop_last;
+  logic signed [    V_W-1:0] loop_v;
+  logic signed [INTEG_W-1:0] loop_integ;
+  logic                      datapath_err;
 
   tnd_tr_datapath u_datapath (
       .i_clk       (i_clk),
@@ -215,17 +224,25 @@ module tnd_timing_recovery
       .i_pos       (lane_pos),
       .i_ent_limit (lane_ent_limit),
       .i_k         (lane_k),
-      .i_last      (lane_last),
-      .i_window    (lane_window),
+      .i_n_symbols (lane_n_symbols),
+      .i_offset    (lane_offset),
       .i_prev      (lane_prev),
+      .i_v         (lane_v),
+      .i_integ     (lane_integ),
+      .i_acc       (lane_acc),
+      .o_next_pos  (next_pos),
+      .o_issue_last(issue_last),
+      .o_acc_lane  (acc_lane),
+      .o_acc_window(acc_window),
+      .o_acc       (acc_sum),
       .o_symbol    (symbol),
       .o_sym_lane  (sym_lane),
       .o_sym_k     (sym_k),
       .o_sym_last  (sym_last),
       .o_loop_lane (loop_lane),
       .o_loop_last (loop_last),
-      .o_err_p     (err_p),
-      .o_err_i     (err_i),
+      .o_v         (loop_v),
+      .o_integ     (loop_integ),
       .o_tmr_err   (datapath_err)
   );
 
@@ -247,6 +264,7 @@ module tnd_timing_recovery
   assign issue        = (adv && issue_ok) ? lane_bit(slot_r) : '0;
   assign out_valid    = (adv && sv_r[ST_SYMBOL]) ? lane_bit(sym_lane) : '0;
   assign loop_valid   = (adv && sv_r[N_ST]) ? lane_bit(loop_lane) : '0;
+  assign acc_valid    = (adv && sv_r[1] && acc_window) ? lane_bit(acc_lane) : '0;
 
   always_comb begin
     slot_nxt = adv ? slot_r + 1'b1 : slot_r;
@@ -265,18 +283,20 @@ module tnd_timing_recovery
         .i_start     (start[l]),
         .i_job       (i_job),
         .i_bias_valid(bias_valid[l]),
-        .i_bias_sum  (bias_sum),
-        .i_delay     (delay),
+        .i_first_pos (first_pos),
+        .i_acc_init  (acc_init),
         .i_bias_dbe  (bias_dbe),
         .o_idle      (lane_idle[l]),
         .o_run       (lane_run[l]),
         .o_sym_ok    (lane_sym_ok[l]),
         .i_issue     (issue[l]),
+        .i_next_pos  (next_pos),
+        .i_issue_last(issue_last),
         .o_pos       (lane_pos[l]),
         .o_ent_limit (lane_ent_limit[l]),
         .o_k         (lane_k[l]),
-        .o_last      (lane_last[l]),
-        .o_window    (lane_window[l]),
+        .o_n_symbols (lane_n_symbols[l]),
+        .o_offset    (lane_offset[l]),
         .o_ring      (lane_ring[l]),
         .i_out_valid (out_valid[l]),
         .i_out_k     (sym_k),
@@ -285,12 +305,17 @@ module tnd_timing_recovery
         .o_prev      (lane_prev[l]),
         .o_out_ok    (lane_out_ok[l]),
         .o_push_addr (lane_push_addr[l]),
-        .o_push_data (lane_push_data[l]),
+        .o_word      (lane_word[l]),
         .i_word_done (word_done[l]),
         .i_loop_valid(loop_valid[l]),
         .i_loop_last (loop_last),
-        .i_err_p     (err_p),
-        .i_err_i     (err_i),
+        .i_v         (loop_v),
+        .i_integ     (loop_integ),
+        .o_v         (lane_v[l]),
+        .o_integ     (lane_integ[l]),
+        .i_acc_valid (acc_valid[l]),
+        .i_acc       (acc_sum),
+        .o_acc       (lane_acc[l]),
         .o_rd_want   (lane_rd_want[l]),
         .o_rd_link   (lane_rd_link[l]),
         .o_rd_slot   (lane_rd_slot[l]),
@@ -319,6 +344,17 @@ module tnd_timing_recovery
     );
   end
 
+  // symbol word of the writing lane with its last symbol, entries above it zero
+  logic [WORD_ENTRIES-1:0][2*ENTRY_W-1:0] push_word;
+
+  always_comb begin
+    push_word = lane_word[sym_lane];
+    for (int e = 0; e < WORD_ENTRIES; e++) begin
+      if (sym_k[4:0] == 5'(e)) push_word[e] = {symbol.q, symbol.i};
+      else if (sym_k[4:0] < 5'(e)) push_word[e] = '0;
+    end
+  end
+
   // symbol word queue to the buffer
   // the lane and address are kept in three copies, so no upset can send a word to
   // another lane or page; the symbols have no code
@@ -342,7 +378,7 @@ module tnd_timing_recovery
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (adv && out_complete),
-      .i_data   (lane_push_data[sym_lane]),
+      .i_data   (push_word),
       .i_pop    (wq_pop),
       .o_data   (wq_word),
       .o_empty  (wq_empty),
@@ -438,6 +474,19 @@ module tnd_timing_recovery
   assign rsp_sel    = pick(lane_rsp_want, rr_r);
   assign rsp_take   = (|lane_rsp_want) ? lane_bit(rsp_sel) : '0;
 
+  // timing offset of the reporting lane: its sum shifted down by m + 1 and saturated
+  logic signed [ ACC_W-1:0] rsp_acc;
+  logic signed [ ACC_W-1:0] rsp_mean;
+  logic signed [TOFF_W-1:0] timing_offset;
+
+  always_comb begin
+    rsp_acc  = lane_acc[rsp_sel];
+    rsp_mean = rsp_acc >>> (avg_m(lane_n_symbols[rsp_sel]) + 1'b1);
+    if (rsp_mean > ACC_W'(2 ** (TOFF_W - 1) - 1)) timing_offset = TOFF_W'(2 ** (TOFF_W - 1) - 1);
+    else if (rsp_mean < -ACC_W'(2 ** (TOFF_W - 1))) timing_offset = TOFF_W'(-(2 ** (TOFF_W - 1)));
+    else timing_offset = TOFF_W'(rsp_mean);
+  end
+
   always_comb begin
     port_nxt = '0;
     if (i_page_gnt && !lane_page_first[page_lane]) begin
@@ -450,7 +499,10 @@ module tnd_timing_recovery
       port_nxt.page_free.head  = lane_free_page[free_lane];
       port_nxt.page_free.tail  = lane_free_tail[free_lane];
     end
-    if (|lane_rsp_want) port_nxt.rsp = lane_rsp[rsp_sel];
+    if (|lane_rsp_want) begin
+      port_nxt.rsp = lane_rsp[rsp_sel];
+      port_nxt.rsp.timing_offset = timing_offset;
+    end
   end
 
   assign o_link_wr   = port_r.link_wr;

@@ -18,15 +18,27 @@ module tnd_tr_datapath
     input logic [      LANES-1:0] i_bias_valid,
     input logic [LOOP_GAIN_W-1:0] i_gain,
 
-    // issuing lane
+    // lane state
     input logic   [LANE_W-1:0]               i_slot,
     input logic   [ LANES-1:0][2*WORD_W-1:0] i_ring,
     input logic   [ LANES-1:0][   POS_W-1:0] i_pos,
     input logic   [ LANES-1:0][SAMPLE_W-1:0] i_ent_limit,
     input logic   [ LANES-1:0][   LEN_W-1:0] i_k,
-    input logic   [ LANES-1:0]               i_last,
-    input logic   [ LANES-1:0]               i_window,
+    input logic   [ LANES-1:0][   LEN_W-1:0] i_n_symbols,
+    input logic   [ LANES-1:0][OFFSET_W-1:0] i_offset,
     input entry_t [ LANES-1:0]               i_prev,
+    input logic   [ LANES-1:0][     V_W-1:0] i_v,
+    input logic   [ LANES-1:0][ INTEG_W-1:0] i_integ,
+    input logic   [ LANES-1:0][   ACC_W-1:0] i_acc,
+
+    // issue
+    output logic [POS_W-1:0] o_next_pos,
+    output logic             o_issue_last,
+
+    // offset sum, stage 1
+    output logic        [LANE_W-1:0] o_acc_lane,
+    output logic                     o_acc_window,
+    output logic signed [ ACC_W-1:0] o_acc,
 
     // symbol stage
     output entry_t              o_symbol,
@@ -35,48 +47,96 @@ module tnd_tr_datapath
     output logic                o_sym_last,
 
     // loop stage
-    output logic        [LANE_W-1:0] o_loop_lane,
-    output logic                     o_loop_last,
-    output logic signed [PROP_W-1:0] o_err_p,
-    output logic signed [ ERR_W-1:0] o_err_i,
+    output logic        [ LANE_W-1:0] o_loop_lane,
+    output logic                      o_loop_last,
+    output logic signed [    V_W-1:0] o_v,
+    output logic signed [INTEG_W-1:0] o_integ,
 
     output logic o_tmr_err
 );
 
   localparam int N_ST = ST_LOOP;
+  localparam int BLOCK_ENTRIES = 8;
+  localparam int BLOCKS = 2 * WORD_ENTRIES / BLOCK_ENTRIES;
+  localparam int BLOCK_W = $clog2(BLOCKS);
+  localparam int ENTRY_IDX_W = $clog2(BLOCK_ENTRIES);
 
   // sideband of the stages
-  logic        [      N_ST:1][LANE_W-1:0] st_lane;
-  logic        [ ST_SYMBOL:1][ LEN_W-1:0] st_k;
-  logic        [ ST_SYMBOL:1]             st_first;
-  logic        [      N_ST:1]             st_last;
-  logic        [      N_ST:1]             st_window;
+  logic [N_ST:1][LANE_W-1:0] st_lane;
+  logic [ST_SYMBOL:1][LEN_W-1:0] st_k;
+  logic [ST_SYMBOL:1] st_first;
+  logic [N_ST:1] st_last;
+  logic [N_ST:1] st_window;
 
-  // sample window of the issuing lane
-  logic        [2*WORD_W-1:0]             win_ring;
-  logic        [SAMPLE_W-1:0]             win_n;
-  entry_t      [         4:0]             win;
-  logic signed [SAMPLE_W+1:0]             win_idx   [5];
+  // state of the issuing lane
+  logic [POS_W-1:0] issue_pos;
+  logic [LEN_W-1:0] issue_k;
+  logic [LEN_W-1:0] issue_n;
+  logic signed [OFFSET_W-1:0] issue_offset;
+  logic signed [V_W-1:0] issue_v;
+  logic issue_window;
+
+  assign issue_pos    = i_pos[i_slot];
+  assign issue_k      = i_k[i_slot];
+  assign issue_n      = i_n_symbols[i_slot];
+  assign issue_offset = i_offset[i_slot];
+  assign issue_v      = i_v[i_slot];
+  assign issue_window = in_window(issue_k, issue_n);
+
+  // next strobe, the loop output of three symbols back
+  assign o_next_pos   = issue_pos + POS_W'(STEP) - POS_W'(issue_v);
+  assign o_issue_last = (issue_k + 1'b1 == issue_n);
+
+  // displacement from the nominal grid, clamped for the offset sum
+  logic signed [DRIFT_W-1:0] drift;
+  logic signed [DRIFT_CLAMP_W-1:0] drift_sat;
 
   always_comb begin
-    win_ring = i_ring[i_slot];
-    win_n    = i_pos[i_slot][POS_W-1:FRAC_W];
+    drift = DRIFT_W'(issue_pos) - DRIFT_W'(nominal_pos(issue_offset)) -
+        (DRIFT_W'(issue_k) << (FRAC_W + 1));
+    if (drift > DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1) - 1))
+      drift_sat = DRIFT_CLAMP_W'(2 ** (DRIFT_CLAMP_W - 1) - 1);
+    else if (drift < -DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1)))
+      drift_sat = DRIFT_CLAMP_W'(-(2 ** (DRIFT_CLAMP_W - 1)));
+    else drift_sat = DRIFT_CLAMP_W'(drift);
+  end
+
+  // sample window of the issuing lane: the two blocks of eight entries that hold x[n-2] to x[n+2]
+  typedef logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0][2*ENTRY_W-1:0] ring_blocks_t;
+
+  ring_blocks_t                                      win_blocks;
+  logic         [                5:0]                win_first;
+  logic         [        BLOCK_W-1:0]                win_block;
+  logic         [2*BLOCK_ENTRIES-1:0][2*ENTRY_W-1:0] win_pair;
+  logic         [       SAMPLE_W-1:0]                win_n;
+  entry_t       [                4:0]                win;
+  logic signed  [       SAMPLE_W+1:0]                win_idx    [5];
+  logic         [      2*ENTRY_W-1:0]                win_entry  [5];
+
+  always_comb begin
+    win_blocks = i_ring[i_slot];
+    win_n      = issue_pos[POS_W-1:FRAC_W];
+    win_first  = 6'(win_n - SAMPLE_W'(2));
+    win_block  = win_first[5:ENTRY_IDX_W];
+    win_pair   = {win_blocks[win_block+1'b1], win_blocks[win_block]};
     for (int d = 0; d < 5; d++) begin
-      win_idx[d] = (SAMPLE_W + 2)'({2'b0, win_n}) + (SAMPLE_W + 2)'(d - 2);
-      win[d] = '0;
+      win_idx[d]   = (SAMPLE_W + 2)'({2'b0, win_n}) + (SAMPLE_W + 2)'(d - 2);
+      win_entry[d] = win_pair[(ENTRY_IDX_W+1)'(win_first[ENTRY_IDX_W-1:0])+(ENTRY_IDX_W+1)'(d)];
+      win[d]       = '0;
       if ((win_idx[d] >= 0) && (win_idx[d] < (SAMPLE_W + 2)'({2'b0, i_ent_limit[i_slot]}))) begin
-        win[d].i = win_ring[{win_idx[d][5:0], 4'(SAMPLE_I_LSB)}+:ENTRY_W];
-        win[d].q = win_ring[{win_idx[d][5:0], 4'(SAMPLE_Q_LSB)}+:ENTRY_W];
+        win[d].i = win_entry[d][SAMPLE_I_LSB+:ENTRY_W];
+        win[d].q = win_entry[d][SAMPLE_Q_LSB+:ENTRY_W];
       end
     end
   end
 
   // stage 1 registers and sideband
-  logic signed [ENTRY_W-1:0] s1_sym_i[4];
-  logic signed [ENTRY_W-1:0] s1_sym_q[4];
-  logic signed [ENTRY_W-1:0] s1_mid_i[4];
-  logic signed [ENTRY_W-1:0] s1_mid_q[4];
-  logic        [ FRAC_W-1:0] s1_mu;
+  logic signed [      ENTRY_W-1:0] s1_sym_i [4];
+  logic signed [      ENTRY_W-1:0] s1_sym_q [4];
+  logic signed [      ENTRY_W-1:0] s1_mid_i [4];
+  logic signed [      ENTRY_W-1:0] s1_mid_q [4];
+  logic        [       FRAC_W-1:0] s1_mu;
+  logic signed [DRIFT_CLAMP_W-1:0] s1_drift;
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
@@ -86,12 +146,13 @@ module tnd_tr_datapath
         s1_mid_i[d] <= win[d].i;
         s1_mid_q[d] <= win[d].q;
       end
-      s1_mu        <= i_pos[i_slot][FRAC_W-1:0];
+      s1_mu        <= issue_pos[FRAC_W-1:0];
+      s1_drift     <= drift_sat;
       st_lane[1]   <= i_slot;
-      st_k[1]      <= i_k[i_slot];
-      st_first[1]  <= (i_k[i_slot] == '0);
-      st_last[1]   <= i_last[i_slot];
-      st_window[1] <= i_window[i_slot];
+      st_k[1]      <= issue_k;
+      st_first[1]  <= (issue_k == '0);
+      st_last[1]   <= o_issue_last;
+      st_window[1] <= issue_window;
       for (int s = 2; s <= N_ST; s++) begin
         st_lane[s]   <= st_lane[s-1];
         st_last[s]   <= st_last[s-1];
@@ -103,6 +164,11 @@ module tnd_tr_datapath
       end
     end
   end
+
+  // offset sum over the window, written back to the lane in stage 1
+  assign o_acc_lane   = st_lane[1];
+  assign o_acc_window = st_window[1];
+  assign o_acc        = signed'(i_acc[st_lane[1]]) + ACC_W'(s1_drift);
 
   // interpolation, stages 1 to 8
   entry_t mid;
@@ -174,7 +240,6 @@ module tnd_tr_datapath
   loop_set_t err_set;
   logic [3:0] err_kp_shift;
   logic [3:0] err_ki_shift;
-  logic [3:0] loop_kp_shift;
 
   always_comb begin
     set_nxt = set_r;
@@ -201,11 +266,9 @@ module tnd_tr_datapath
   );
 
   // the second pair from the first symbol of the averaging window on
-  assign err_set = set_r[st_lane[N_ST-1]];
+  assign err_set      = set_r[st_lane[N_ST-1]];
   assign err_kp_shift = st_window[N_ST-1] ? err_set.kp2_shift : err_set.kp_shift;
   assign err_ki_shift = st_window[N_ST-1] ? err_set.ki2_shift : err_set.ki_shift;
-  assign loop_kp_shift = st_window[N_ST] ? set_r[st_lane[N_ST]].kp2_shift
-                                         : set_r[st_lane[N_ST]].kp_shift;
 
   // integral shift rounded half up
   function automatic logic signed [ERR_W-1:0] shift_round(input logic signed [ERR_W-1:0] value,
@@ -219,25 +282,43 @@ module tnd_tr_datapath
   // proportional product with its rounding half, shifted in the loop stage
   logic signed [GAIN_PROD_W-1:0] err_p_r;
   logic signed [      ERR_W-1:0] err_i_r;
+  logic        [            3:0] err_kp_r;
   logic signed [GAIN_PROD_W-1:0] half_p;
 
   assign half_p = GAIN_PROD_W'(1) <<< (GAIN_SHIFT - 1 + int'(err_kp_shift));
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      err_p_r <= GAIN_PROD_W'(error) * signed'({1'b0, err_set.gain}) + half_p;
-      err_i_r <= shift_round(error, err_ki_shift);
+      err_p_r  <= GAIN_PROD_W'(error) * signed'({1'b0, err_set.gain}) + half_p;
+      err_i_r  <= shift_round(error, err_ki_shift);
+      err_kp_r <= err_kp_shift;
     end
   end
 
+  // loop filter of the lane in the loop stage
   logic signed [GAIN_PROD_W-1:0] prop_shifted;
+  logic signed [     PROP_W-1:0] err_p;
+  logic signed [    INTEG_W-1:0] integ;
+  logic signed [     PROP_W+1:0] v_sum;
+  logic signed [      ERR_W+1:0] i_sum;
 
-  assign prop_shifted = err_p_r >>> (GAIN_SHIFT + int'(loop_kp_shift));
+  assign prop_shifted = err_p_r >>> (GAIN_SHIFT + int'(err_kp_r));
+  assign err_p        = prop_shifted[PROP_W-1:0];
+  assign integ        = i_integ[st_lane[N_ST]];
 
-  assign o_loop_lane  = st_lane[N_ST];
-  assign o_loop_last  = st_last[N_ST];
-  assign o_err_p      = prop_shifted[PROP_W-1:0];
-  assign o_err_i      = err_i_r;
+  always_comb begin
+    v_sum = (PROP_W + 2)'(err_p) + (PROP_W + 2)'(integ);
+    i_sum = (ERR_W + 2)'(err_i_r) + (ERR_W + 2)'(integ);
+    if (v_sum > (PROP_W + 2)'(V_MAX)) o_v = V_W'(V_MAX);
+    else if (v_sum < -(PROP_W + 2)'(V_MAX)) o_v = -V_W'(V_MAX);
+    else o_v = V_W'(v_sum);
+    if (i_sum > (ERR_W + 2)'(V_MAX - 1)) o_integ = INTEG_W'(V_MAX - 1);
+    else if (i_sum < -(ERR_W + 2)'(V_MAX)) o_integ = -INTEG_W'(V_MAX);
+    else o_integ = INTEG_W'(i_sum);
+  end
+
+  assign o_loop_lane = st_lane[N_ST];
+  assign o_loop_last = st_last[N_ST];
 
   // the shift is at least GAIN_SHIFT, so the top bits only repeat the sign
   logic unused_ok;

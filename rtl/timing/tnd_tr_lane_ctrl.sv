@@ -6,27 +6,29 @@ module tnd_tr_lane_ctrl
     input logic i_rst_n,
 
     // job start and bias
-    input  logic                          i_start,
+    input  logic                    i_start,
     /* verilator lint_off UNUSEDSIGNAL */
-    // carrier, modulation, code and snapshot are used elsewhere in the unit
-    input  tr_job_t                       i_job,
+    // carrier, modulation, code, fraction, snapshot and shifts are used elsewhere in the unit
+    input  tr_job_t                 i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          i_bias_valid,
-    input  logic signed [ BIAS_SUM_W-1:0] i_bias_sum,
-    input  logic signed [JOB_DELAY_W-1:0] i_delay,
-    input  logic                          i_bias_dbe,
-    output logic                          o_idle,
+    input  logic                    i_bias_valid,
+    input  logic        [POS_W-1:0] i_first_pos,
+    input  logic signed [ACC_W-1:0] i_acc_init,
+    input  logic                    i_bias_dbe,
+    output logic                    o_idle,
 
     // symbol issue
-    output logic                o_run,
-    output logic                o_sym_ok,
-    input  logic                i_issue,
-    output logic [   POS_W-1:0] o_pos,
-    output logic [SAMPLE_W-1:0] o_ent_limit,
-    output logic [   LEN_W-1:0] o_k,
-    output logic                o_last,
-    output logic                o_window,
-    output logic [2*WORD_W-1:0] o_ring,
+    output logic                       o_run,
+    output logic                       o_sym_ok,
+    input  logic                       i_issue,
+    input  logic        [   POS_W-1:0] i_next_pos,
+    input  logic                       i_issue_last,
+    output logic        [   POS_W-1:0] o_pos,
+    output logic        [SAMPLE_W-1:0] o_ent_limit,
+    output logic        [   LEN_W-1:0] o_k,
+    output logic        [   LEN_W-1:0] o_n_symbols,
+    output logic signed [OFFSET_W-1:0] o_offset,
+    output logic        [2*WORD_W-1:0] o_ring,
 
     // symbol output and gardner history
     input  logic                     i_out_valid,
@@ -36,14 +38,19 @@ module tnd_tr_lane_ctrl
     output entry_t                   o_prev,
     output logic                     o_out_ok,
     output logic   [WORD_ADDR_W-1:0] o_push_addr,
-    output logic   [     WORD_W-1:0] o_push_data,
+    output logic   [     WORD_W-1:0] o_word,
     input  logic                     i_word_done,
 
-    // loop filter
-    input logic                     i_loop_valid,
-    input logic                     i_loop_last,
-    input logic signed [PROP_W-1:0] i_err_p,
-    input logic signed [ ERR_W-1:0] i_err_i,
+    // loop filter and offset sum
+    input  logic                      i_loop_valid,
+    input  logic                      i_loop_last,
+    input  logic signed [    V_W-1:0] i_v,
+    input  logic signed [INTEG_W-1:0] i_integ,
+    output logic signed [    V_W-1:0] o_v,
+    output logic signed [INTEG_W-1:0] o_integ,
+    input  logic                      i_acc_valid,
+    input  logic signed [  ACC_W-1:0] i_acc,
+    output logic signed [  ACC_W-1:0] o_acc,
 
     // sample and link reads
     output logic                   o_rd_want,
@@ -89,48 +96,43 @@ module tnd_tr_lane_ctrl
   } lane_state_e;
 
   typedef struct packed {
-    lane_state_e                 state;
-    logic [JOB_W-1:0]            job;
-    logic                        gen;
-    logic [LEN_W-1:0]            n_symbols;
-    logic [SAMPLE_W-1:0]         ent_limit;
-    logic signed [OFFSET_W-1:0]  offset;
-    logic signed [UW_FRAC_W-1:0] frac;
-    logic signed [BASE_W-1:0]    base;
-    logic [LEN_W-1:0]            k;
-    logic [POS_W-1:0]            pos;
-    logic signed [V_W-1:0]       v;
-    logic signed [INTEG_W-1:0]   integ;
-    logic signed [DRIFT_W-1:0]   drift;
-    logic signed [ACC_W-1:0]     acc;
-    logic [AVG_SHIFT_W-1:0]      avg_shift;
-    logic [LEN_W-1:0]            win_start;
-    entry_t                      prev;
-    logic                        sym_ok;
-    logic [WIDX_W-1:0]           wbase;
-    logic [WIDX_W-1:0]           wreq;
-    logic [1:0]                  wvalid;
-    logic [1:0]                  wpend;
-    logic [2:0][PAGE_W-1:0]      pq;
-    logic [1:0]                  pq_n;
-    logic [PIDX_W-1:0]           page_base;
-    logic                        link_pend;
-    logic                        free_pend;
-    logic [PAGE_W-1:0]           free_page;
-    logic [PAGE_W-1:0]           free_tail;
-    logic [PAGE_W-1:0]           link_page;
-    logic [PAGE_W-1:0]           chain_tail;
-    logic [OWORD_W-1:0]          out_word;
-    logic [PIDX_W-1:0]           alloc_idx;
-    logic [1:0][PAGE_W-1:0]      opg;
-    logic [1:0]                  opg_valid;
-    logic [PAGE_W-1:0]           out_head;
-    logic [PAGE_W-1:0]           out_tail;
-    logic [2:0]                  in_fifo;
-    logic                        tail_done;
-    logic                        sbe;
-    logic                        dbe;
-    logic                        link_dbe;
+    lane_state_e                state;
+    logic [JOB_W-1:0]           job;
+    logic                       gen;
+    logic [LEN_W-1:0]           n_symbols;
+    logic [SAMPLE_W-1:0]        ent_limit;
+    logic signed [OFFSET_W-1:0] offset;
+    logic [LEN_W-1:0]           k;
+    logic [POS_W-1:0]           pos;
+    logic signed [V_W-1:0]      v;
+    logic signed [INTEG_W-1:0]  integ;
+    logic signed [ACC_W-1:0]    acc;
+    entry_t                     prev;
+    logic                       sym_ok;
+    logic [WIDX_W-1:0]          wbase;
+    logic [WIDX_W-1:0]          wreq;
+    logic [1:0]                 wvalid;
+    logic [1:0]                 wpend;
+    logic [2:0][PAGE_W-1:0]     pq;
+    logic [1:0]                 pq_n;
+    logic [PIDX_W-1:0]          page_base;
+    logic                       link_pend;
+    logic                       free_pend;
+    logic [PAGE_W-1:0]          free_page;
+    logic [PAGE_W-1:0]          free_tail;
+    logic [PAGE_W-1:0]          link_page;
+    logic [PAGE_W-1:0]          chain_tail;
+    logic [OWORD_W-1:0]         out_word;
+    logic [PIDX_W-1:0]          alloc_idx;
+    logic [1:0][PAGE_W-1:0]     opg;
+    logic [1:0]                 opg_valid;
+    logic [PAGE_W-1:0]          out_head;
+    logic [PAGE_W-1:0]          out_tail;
+    logic [2:0]                 in_fifo;
+    logic                       tail_done;
+    logic                       sbe;
+    logic                       dbe;
+    logic                       link_dbe;
   } lane_t;
 
   lane_t lane_nxt, lane_r;
@@ -147,26 +149,26 @@ module tnd_tr_lane_ctrl
   );
 
   // sample and output word storage
-  logic        [2*WORD_W-1:0] ring_r;
-  logic        [  WORD_W-1:0] out_buf_r;
+  logic        [    2*WORD_W-1:0]                ring_r;
+  logic        [WORD_ENTRIES-1:0][2*ENTRY_W-1:0] out_buf_r;
 
   // derived sizes
-  logic        [  WIDX_W-1:0] n_words;
-  logic        [  PIDX_W-1:0] n_pages;
-  logic        [  PIDX_W-1:0] n_out_pages;
-  logic        [SAMPLE_W-1:0] n_int;
-  logic signed [    WIDX_W:0] word_lo;
-  logic signed [    WIDX_W:0] word_hi;
-  logic                       lo_ok;
-  logic                       hi_ok;
-  logic                       retire;
-  logic                       page_cross;
-  logic                       cross_real;
-  logic                       rel;
-  logic                       want_word;
-  logic                       want_link;
-  logic        [         1:0] pq_last;
-  logic                       drain_pop;
+  logic        [      WIDX_W-1:0]                n_words;
+  logic        [      PIDX_W-1:0]                n_pages;
+  logic        [      PIDX_W-1:0]                n_out_pages;
+  logic        [    SAMPLE_W-1:0]                n_int;
+  logic signed [        WIDX_W:0]                word_lo;
+  logic signed [        WIDX_W:0]                word_hi;
+  logic                                          lo_ok;
+  logic                                          hi_ok;
+  logic                                          retire;
+  logic                                          page_cross;
+  logic                                          cross_real;
+  logic                                          rel;
+  logic                                          want_word;
+  logic                                          want_link;
+  logic        [             1:0]                pq_last;
+  logic                                          drain_pop;
 
   assign n_words     = WIDX_W'((lane_r.ent_limit + SAMPLE_W'(WORD_ENTRIES - 1)) >> 5);
   assign n_pages     = PIDX_W'((lane_r.ent_limit + SAMPLE_W'(PAGE_ENTRIES - 1)) >> 6);
@@ -219,23 +221,6 @@ module tnd_tr_lane_ctrl
                   && (lane_r.pq_n != 2'd0) && (lane_r.page_base < n_pages)
                   && ((lane_r.pq_n >= 2'd2) || (lane_r.page_base + 1'b1 == n_pages));
 
-  // loop filter arithmetic
-  logic signed [ PROP_W+1:0] v_sum;
-  logic signed [  ERR_W+1:0] i_sum;
-  logic signed [    V_W-1:0] v_new;
-  logic signed [INTEG_W-1:0] i_new;
-
-  always_comb begin
-    v_sum = (PROP_W + 2)'(i_err_p) + (PROP_W + 2)'(lane_r.integ);
-    i_sum = (ERR_W + 2)'(i_err_i) + (ERR_W + 2)'(lane_r.integ);
-    if (v_sum > (PROP_W + 2)'(V_MAX)) v_new = V_W'(V_MAX);
-    else if (v_sum < -(PROP_W + 2)'(V_MAX)) v_new = -V_W'(V_MAX);
-    else v_new = V_W'(v_sum);
-    if (i_sum > (ERR_W + 2)'(V_MAX - 1)) i_new = INTEG_W'(V_MAX - 1);
-    else if (i_sum < -(ERR_W + 2)'(V_MAX)) i_new = -INTEG_W'(V_MAX);
-    else i_new = INTEG_W'(i_sum);
-  end
-
   // output word position
   logic [          4:0] out_entry;
   logic [2*ENTRY_W-1:0] out_bits;
@@ -246,65 +231,17 @@ module tnd_tr_lane_ctrl
   assign out_complete  = i_out_valid && ((out_entry == 5'd31) || i_out_last);
   assign out_page_slot = lane_r.out_word[1];
 
-  // timing offset
-  logic signed [DRIFT_CLAMP_W-1:0] drift_sat;
-  logic signed [          ACC_W:0] toff_sum;
-  logic signed [       TOFF_W-1:0] toff;
-  logic        [        LEN_W-1:0] lead_one;
-  logic        [  AVG_SHIFT_W-1:0] avg_m;
-
-  always_comb begin
-    if (lane_r.drift > DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1) - 1))
-      drift_sat = DRIFT_CLAMP_W'(2 ** (DRIFT_CLAMP_W - 1) - 1);
-    else if (lane_r.drift < -DRIFT_W'(2 ** (DRIFT_CLAMP_W - 1)))
-      drift_sat = DRIFT_CLAMP_W'(-(2 ** (DRIFT_CLAMP_W - 1)));
-    else drift_sat = DRIFT_CLAMP_W'(lane_r.drift);
-
-    toff_sum = (ACC_W + 1)'(lane_r.base) + (ACC_W + 1)'(lane_r.acc >>> lane_r.avg_shift);
-    if (toff_sum > (ACC_W + 1)'(2 ** (TOFF_W - 1) - 1)) toff = TOFF_W'(2 ** (TOFF_W - 1) - 1);
-    else if (toff_sum < -(ACC_W + 1)'(2 ** (TOFF_W - 1))) toff = TOFF_W'(-(2 ** (TOFF_W - 1)));
-    else toff = TOFF_W'(toff_sum);
-  end
-
-  // window of the average: the last 2^m symbols, m one below the leading one of n_symbols
-  always_comb begin
-    lead_one = '0;
-    for (int b = 0; b < LEN_W; b++) if (i_job.n_symbols[b]) lead_one = LEN_W'(b);
-    avg_m = (lead_one == '0) ? '0 : AVG_SHIFT_W'(lead_one - 1'b1);
-  end
-
-  logic signed [    OFFSET_W+1:0] start_sample;
-  logic signed [START_BIAS_W-1:0] bias_start;
-  logic signed [     DRIFT_W-1:0] first_pos;
-
-  assign start_sample = (OFFSET_W + 2)'(WINDOW_HALF) + (OFFSET_W + 2)'(i_job.offset);
-
-  // the first strobe goes to the uw peak, less the peak delay of the notches, plus twice the job
-  // bias where the notched S-curve has its zero, all in 2^-12 sample
-  always_comb begin
-    if (i_bias_sum > BIAS_SUM_W'(2 ** (START_BIAS_W - 1) - 1))
-      bias_start = START_BIAS_W'(2 ** (START_BIAS_W - 1) - 1);
-    else if (i_bias_sum < -BIAS_SUM_W'(2 ** (START_BIAS_W - 1)))
-      bias_start = START_BIAS_W'(-(2 ** (START_BIAS_W - 1)));
-    else bias_start = START_BIAS_W'(i_bias_sum);
-    first_pos = DRIFT_W'(lane_r.pos) + (DRIFT_W'(bias_start) <<< 1)
-              + (DRIFT_W'(lane_r.frac) <<< UW_FRAC_SHIFT) - (DRIFT_W'(i_delay) <<< DELAY_SHIFT);
-    if (first_pos < 0) first_pos = '0;
-    if (first_pos > DRIFT_W'(START_MAX)) first_pos = DRIFT_W'(START_MAX);
-  end
-
   // next state
   always_comb begin
     lane_nxt = lane_r;
 
     // symbol issue
     if (i_issue) begin
-      lane_nxt.pos = lane_r.pos + POS_W'(STEP) - POS_W'(lane_r.v);
-      lane_nxt.k = lane_r.k + 1'b1;
-      lane_nxt.drift = lane_r.drift - DRIFT_W'(lane_r.v);
-      if (lane_r.k >= lane_r.win_start) lane_nxt.acc = lane_r.acc + ACC_W'(drift_sat);
-      if (lane_r.k + 1'b1 == lane_r.n_symbols) lane_nxt.state = LANE_FINISH;
+      lane_nxt.pos = i_next_pos;
+      lane_nxt.k   = lane_r.k + 1'b1;
+      if (i_issue_last) lane_nxt.state = LANE_FINISH;
     end
+    if (i_acc_valid) lane_nxt.acc = i_acc;
 
     // a word below the window of the next symbol is retired
     if (retire) begin
@@ -379,16 +316,15 @@ module tnd_tr_lane_ctrl
 
     // loop filter
     if (i_loop_valid) begin
-      lane_nxt.v     = v_new;
-      lane_nxt.integ = i_new;
+      lane_nxt.v     = i_v;
+      lane_nxt.integ = i_integ;
       if (i_loop_last) lane_nxt.tail_done = 1'b1;
     end
 
     // bias arrives six cycles after the start
     if (i_bias_valid) begin
-      lane_nxt.base  = (BASE_W'(lane_r.offset) <<< 11) - BASE_W'(i_bias_sum);
-      lane_nxt.pos   = POS_W'(first_pos);
-      lane_nxt.drift = first_pos - DRIFT_W'(lane_r.pos);
+      lane_nxt.pos   = i_first_pos;
+      lane_nxt.acc   = i_acc_init;
       lane_nxt.dbe   = lane_r.dbe || i_bias_dbe;
       lane_nxt.state = (lane_r.n_symbols == '0) ? LANE_FINISH : LANE_RUN;
       if (lane_r.n_symbols == '0) lane_nxt.tail_done = 1'b1;
@@ -411,13 +347,9 @@ module tnd_tr_lane_ctrl
       lane_nxt.n_symbols  = i_job.n_symbols;
       lane_nxt.ent_limit  = (SAMPLE_W'(i_job.n_symbols) << 1) + SAMPLE_W'(2 * WINDOW_HALF);
       lane_nxt.offset     = i_job.offset;
-      lane_nxt.frac       = i_job.frac;
-      lane_nxt.pos        = POS_W'(start_sample) << FRAC_W;
       lane_nxt.pq[0]      = i_job.head;
       lane_nxt.chain_tail = i_job.tail;
       lane_nxt.pq_n       = 2'd1;
-      lane_nxt.avg_shift  = avg_m + 1'b1;
-      lane_nxt.win_start  = i_job.n_symbols - (LEN_W'(1) << avg_m);
     end
 
     // issue readiness for the next slot of this lane
@@ -425,20 +357,19 @@ module tnd_tr_lane_ctrl
   end
 
   // sample ring and symbol assembly
+  // entries past a burst's last symbol are zeroed where the word is queued, so
+  // the word is never cleared here
   always_ff @(posedge i_clk) begin
     if (i_rsp_word && i_rsp_slot) ring_r[WORD_W+:WORD_W] <= i_rsp_data;
     if (i_rsp_word && !i_rsp_slot) ring_r[0+:WORD_W] <= i_rsp_data;
-    if (i_start || out_complete) out_buf_r <= '0;
-    else if (i_out_valid) out_buf_r[{out_entry, 4'd0}+:2*ENTRY_W] <= out_bits;
+    for (int e = 0; e < WORD_ENTRIES; e++) begin
+      if (i_out_valid && (out_entry == 5'(e))) out_buf_r[e] <= out_bits;
+    end
   end
 
   // i in the low byte of an entry
   assign out_bits = {i_out_symbol.q, i_out_symbol.i};
-
-  always_comb begin
-    o_push_data = out_buf_r;
-    o_push_data[{out_entry, 4'd0}+:2*ENTRY_W] = out_bits;
-  end
+  assign o_word = out_buf_r;
 
   assign o_push_addr = {lane_r.opg[out_page_slot], lane_r.out_word[0]};
   assign o_out_ok = lane_r.opg_valid[out_page_slot];
@@ -449,10 +380,13 @@ module tnd_tr_lane_ctrl
   assign o_pos = lane_r.pos;
   assign o_ent_limit = lane_r.ent_limit;
   assign o_k = lane_r.k;
-  assign o_last = (lane_r.k + 1'b1 == lane_r.n_symbols);
-  assign o_window = (lane_r.k >= lane_r.win_start);
+  assign o_n_symbols = lane_r.n_symbols;
+  assign o_offset = lane_r.offset;
   assign o_ring = ring_r;
   assign o_prev = lane_r.prev;
+  assign o_v = lane_r.v;
+  assign o_integ = lane_r.integ;
+  assign o_acc = lane_r.acc;
 
   assign o_page_want  = ((lane_r.state == LANE_RUN) || (lane_r.state == LANE_FINISH))
                      && (lane_r.alloc_idx < n_out_pages)
@@ -471,7 +405,7 @@ module tnd_tr_lane_ctrl
   assign o_rsp.head = lane_r.out_head;
   assign o_rsp.tail = lane_r.out_tail;
   assign o_rsp.ctrl = lane_r.link_dbe;
-  assign o_rsp.timing_offset = toff;
+  assign o_rsp.timing_offset = '0;
   assign o_rsp.sbe = lane_r.sbe;
   assign o_rsp.dbe = lane_r.dbe;
 
@@ -479,6 +413,9 @@ module tnd_tr_lane_ctrl
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue |-> (lane_r.state == LANE_RUN) && lane_r.sym_ok);
+  a_issue_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue |-> (i_issue_last == (lane_r.k + 1'b1 == lane_r.n_symbols)));
   a_bias_before_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bias_valid |-> (lane_r.state == LANE_START) && (lane_r.k == '0));

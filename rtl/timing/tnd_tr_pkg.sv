@@ -50,6 +50,25 @@ package tnd_tr_pkg;
   localparam int BASE_W = BIAS_SUM_W + 2;
   localparam int START_CYCLES = 6;
 
+  // the window is the last 2^m symbols, m one below the leading one of n_symbols
+  function automatic logic [AVG_SHIFT_W-1:0] avg_m(input logic [LEN_W-1:0] n_symbols);
+    logic [AVG_SHIFT_W-1:0] lead;
+    lead = '0;
+    for (int b = 0; b < LEN_W; b++) if (n_symbols[b]) lead = AVG_SHIFT_W'(b);
+    return (lead == '0) ? '0 : lead - 1'b1;
+  endfunction
+
+  function automatic logic in_window(input logic [LEN_W-1:0] k, input logic [LEN_W-1:0] n_symbols);
+    return k >= n_symbols - (LEN_W'(1) << avg_m(n_symbols));
+  endfunction
+
+  // nominal start S, the strobe on the first uw entry
+  function automatic logic [POS_W-1:0] nominal_pos(input logic signed [OFFSET_W-1:0] offset);
+    logic signed [OFFSET_W+1:0] start_sample;
+    start_sample = (OFFSET_W + 2)'(WINDOW_HALF) + (OFFSET_W + 2)'(offset);
+    return POS_W'(start_sample) << FRAC_W;
+  endfunction
+
   // bias table entry: quadratic over the bin in 2^-14 symbol, gain code above
   localparam int COEF_E_W = 13;
   localparam int COEF_L_W = 13;

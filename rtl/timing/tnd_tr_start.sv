@@ -16,7 +16,7 @@ module tnd_tr_start
 
     // job intake
     /* verilator lint_off UNUSEDSIGNAL */
-    // only valid and the notch snapshot are read here
+    // only valid, offsets, length and the notch snapshot are read here
     input  tr_job_t              i_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [ LANES-1:0] i_lane_idle,
@@ -25,11 +25,11 @@ module tnd_tr_start
     output logic    [ LANES-1:0] o_start,
     output logic    [LANE_W-1:0] o_start_lane,
 
-    // bias and gain of the job, six cycles after the take
+    // first strobe, offset sum and gain of the job, six cycles after the take
     output logic        [      LANES-1:0] o_bias_valid,
-    output logic signed [ BIAS_SUM_W-1:0] o_bias_sum,
+    output logic        [      POS_W-1:0] o_first_pos,
+    output logic signed [      ACC_W-1:0] o_acc_init,
     output logic        [LOOP_GAIN_W-1:0] o_gain,
-    output logic signed [JOB_DELAY_W-1:0] o_delay,
     output logic                          o_bias_dbe,
 
     // table bus
@@ -45,6 +45,9 @@ module tnd_tr_start
     logic [LANE_W-1:0]                    lane;
     notch_state_t [N_NOTCH-1:0]           notch;
     logic [N_NOTCH-1:0][NOTCH_FRAC_W-1:0] notch_frac;
+    logic signed [OFFSET_W-1:0]           offset;
+    logic signed [UW_FRAC_W-1:0]          frac;
+    logic [AVG_SHIFT_W-1:0]               avg_m;
     logic                                 dbe;
   } start_t;
 
@@ -111,6 +114,9 @@ module tnd_tr_start
       start_nxt.lane       = idle_lane;
       start_nxt.notch      = i_job.snap.notch;
       start_nxt.notch_frac = i_job.snap.notch_frac;
+      start_nxt.offset     = i_job.offset;
+      start_nxt.frac       = i_job.frac;
+      start_nxt.avg_m      = avg_m(i_job.n_symbols);
       start_nxt.dbe        = 1'b0;
     end
     if (start_r.s[2] || start_r.s[3]) start_nxt.dbe = start_r.dbe || look_dbe;
@@ -185,10 +191,32 @@ module tnd_tr_start
     end
   end
 
+  // the first strobe goes to the uw peak, less the peak delay of the notches, plus twice the job
+  // bias where the notched S-curve has its zero, all in 2^-12 sample
+  logic signed [START_BIAS_W-1:0] bias_start;
+  logic signed [     DRIFT_W-1:0] first_pos;
+  logic signed [      BASE_W-1:0] base;
+
+  always_comb begin
+    if (bias_sum_r > BIAS_SUM_W'(2 ** (START_BIAS_W - 1) - 1))
+      bias_start = START_BIAS_W'(2 ** (START_BIAS_W - 1) - 1);
+    else if (bias_sum_r < -BIAS_SUM_W'(2 ** (START_BIAS_W - 1)))
+      bias_start = START_BIAS_W'(-(2 ** (START_BIAS_W - 1)));
+    else bias_start = START_BIAS_W'(bias_sum_r);
+    first_pos = DRIFT_W'(nominal_pos(start_r.offset)) + (DRIFT_W'(bias_start) <<< 1) +
+        (DRIFT_W'(start_r.frac) <<< UW_FRAC_SHIFT) - (DRIFT_W'(delay_r) <<< DELAY_SHIFT);
+    if (first_pos < 0) first_pos = '0;
+    if (first_pos > DRIFT_W'(START_MAX)) first_pos = DRIFT_W'(START_MAX);
+  end
+
+  // the offset sum starts from offset x 2048 - B in the scale of the window's sum, so the
+  // reported offset is the sum shifted down by m + 1
+  assign base         = (BASE_W'(start_r.offset) <<< 11) - BASE_W'(bias_sum_r);
+
   assign o_bias_valid = start_r.s[START_CYCLES] ? (LANES'(1) << start_r.lane) : '0;
-  assign o_bias_sum   = bias_sum_r;
+  assign o_first_pos  = POS_W'(first_pos);
+  assign o_acc_init   = ACC_W'(base) <<< (start_r.avg_m + 1'b1);
   assign o_gain       = gain_r;
-  assign o_delay      = delay_r;
   assign o_bias_dbe   = start_r.dbe;
 
   prot_evt_t table_prot;
