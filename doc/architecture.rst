@@ -348,6 +348,11 @@ total                          925,995     126,077.2   58,215  64,645
 The timing recovery row is of the unit alone at commit 6b59f9b (``make
 synth-unit-timing_recovery``), and its slack is that of the unit alone with
 the port delays, because the block has not been joined again since. The
+timing recovery of commit b639453 (below) has not been joined either, and
+``make synth-assemble`` was not run for it. Nor were control, the burst
+detector and the burst buffer synthesized again after commit 526f80c, which
+widened the job settings they carry by the 8 bits of the second pair of
+timing loop shifts. The
 joined run above held timing recovery of commit 9067b01 with 239,071 cells,
 31,310.1 um2, 6,180 flip-flops in copies and 23,257 outside them, and +438.0
 ps for the paths that end in it. The total row adds up the rows as they
@@ -481,12 +486,64 @@ symbol word queue, 2 x 512              1,024   words waiting for the buffer
 bias arithmetic of the job start        276     products and sums, one job at a time
 ======================================  ======  =====================================
 
-The lanes are now the largest part, 69,430 cells, although only one lane
-issues, writes a symbol or updates its loop in a cycle. Each lane holds its
-own loop filter, offset average and start arithmetic next to its state, and
-its own merge of the last symbol into the 512-bit word. Moving that
-arithmetic into the shared pipeline, with only the state left in the lanes,
-has not been done. A RAM for the bias table does not fit the SRAM limit
+At commit b639453 the lanes hold only their state, and the arithmetic on it
+is built once (``doc/units/timing.rst``, Jobs and lanes). The next strobe,
+the displacement and its sum over the averaging window, the loop filter and
+the merge of a symbol into a completed word are in the shared pipeline, the
+first strobe and the start value of the offset sum in the job start, and the
+timing offset is formed once, for the lane that reports. Each lane lost 70
+triplicated bits with this (the displacement, the bias term, the window
+bounds and the peak fraction), because the displacement follows from the
+position and the offset sum starts from the bias term. A lane's symbol word
+is written one entry at a time and no longer cleared, where it had been
+written through a variable part-select of the whole 512-bit word, and the
+merge that completes a word had been built four times. The
+issuing lane's sample window is selected in two steps, first the two blocks
+of eight entries that hold x[n-2] to x[n+2] and then the five entries, in
+place of a variable part-select of its 1,024-bit pair of words.
+
+The sample words stay at two a lane. A word read can return while every
+entry of the lane's current word is still ahead of its window, and the
+buffer's read responses cannot be held off, so a lane with one word and a
+partial copy would stall on read latency. The four interpolants and the
+Gardner detector were already built once, and the symbol word queue and the
+bias table are sized by their own rates (above).
+
+The table compares ``make synth-unit-timing_recovery SYNTH_HIERARCHICAL=1``
+at commit 9391b60 (before) with commit b639453 (after, which includes the
+second pair of loop shifts of commit 526f80c). The columns and rows are as
+in the table above, and the bias table row includes its SECDED decoder.
+
+===============================  ============  ===========  ===========  ==========  ==========  =========  ============  ===========
+Instance                         Cells before  Cells after  Area before  Area after  TMR before  TMR after  Other before  Other after
+===============================  ============  ===========  ===========  ==========  ==========  =========  ============  ===========
+bias table (``tnd_bias_table``)  46,535        45,505       6,568.8      6,398.9     231         231        6,981         6,981
+job start (``tnd_tr_start``)     5,103         5,953        636.4        734.4       141         195        158           158
+datapath (``tnd_tr_datapath``)   18,021        17,575       1,805.1      1,827.0     204         300        270           302
+Farrow interpolators, 4          19,272        19,272       2,398.8      2,398.8     0           0          1,076         1,076
+Gardner detector                 1,717         1,717        203.4        203.4       0           0          53            53
+lane control, 4                  69,972        50,521       9,842.6      7,490.6     4,896       4,056      6,144         6,144
+symbol word queue                4,629         4,629        710.0        710.0       12          12         1,024         1,024
+read tag queue                   1,425         1,415        194.0        195.7       231         231        0             0
+unit level, word merge, report   6,507         8,643        749.4        916.7       474         474        0             0
+total                            173,181       155,230      23,108.5     20,875.6    6,189       5,499      15,706        15,738
+===============================  ============  ===========  ===========  ==========  ==========  =========  ============  ===========
+
+The lanes fell from 69,972 to 50,521 cells, and the unit from 173,181 to
+155,230 cells (10.4 percent) and from 23,108.5 to 20,875.6 um2 (9.7
+percent). What remains in a lane is mostly storage: its 1,536 bits of sample
+and symbol words with their write enables, and 338 triplicated bits of job,
+loop and page state. With the port delays of a unit alone, the before run
+has a worst setup slack of +139.3 ps, from the loop settings through the
+proportional shift into a lane's loop state. The after run takes that shift
+from a register and has +420.1 ps on its worst path into a register, from
+the issue slot through the next strobe into a lane's position, and +365.6
+ps on its worst path overall, from a request register of the bias table
+to ``o_prot``. The report of the before run fails on the 21 flip-flops of the
+UW peak delay in the job start, which no line of ``syn/flop_classes.txt``
+named, and the report of the after run passes (commit 7292966 names the
+symbol words as the netlist calls them).
+A RAM for the bias table does not fit the SRAM limit
 (``doc/known_issues.rst``).
 
 The flip-flops of the burst buffer outside the copies hold the classes

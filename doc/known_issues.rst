@@ -102,8 +102,10 @@ Not yet measured or not yet built
 
 * Block timing is known only before placement, where the joined netlist of
   commit 9067b01 meets 480 MHz with +38.4 ps (``make synth-assemble``, ``make
-  sta``, ``doc/architecture.rst``, Synthesis). Timing recovery at commit
-  6b59f9b has not been joined again.
+  sta``, ``doc/architecture.rst``, Synthesis). Timing recovery at commits
+  6b59f9b and b639453 has not been joined, and control, the burst detector
+  and the burst buffer have not been synthesized again since the second pair
+  of timing loop shifts (commit 526f80c) widened their job settings.
 * The demapper (``make pnr-unit-demapper``, commit e7295da, BC hold slack
   +0.1 ps) is the one unit that meets every layout figure, and egress (above)
   the only other finished layout. No other unit or the block is laid out,

@@ -128,7 +128,7 @@ Each figure names the make target that measured it and the commit of the RTL.
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
 | clock, whole block joined, slow corner before placement | 480 MHz | +38.4 ps worst setup slack, 1,004,946 cells, 135,737.1 um2 (units at 9067b01, not joined again since) | make synth-assemble, make sta |
-| timing recovery alone | 480 MHz, area none | +397.4 ps, 160,127 cells and 21,650.9 um2, down from 239,071 cells and 31,310.1 um2 (commit 6b59f9b) | make synth-unit-timing_recovery |
+| timing recovery alone | 480 MHz, area none | +365.6 ps, 155,230 cells and 20,875.6 um2, down from 173,181 cells and 23,108.5 um2 at commit 9391b60 (commit b639453, submodules kept) | make synth-unit-timing_recovery SYNTH_HIERARCHICAL=1 |
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (commit e7295da) | make pnr-unit-demapper |
 | layout of ingress alone, WC and BC | as above | missed, hold -11.8 ps at BC (commit 0b0e9a3); the run of commit 6680e28 had not finished | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | missed by 0.5 ps at BC hold: every net routed, 0 DRC, setup +354.1 / +890.4 ps, hold +41.7 / -0.5 ps, 16,277 cells in 2,794.1 um2 (egress RTL of d2cb77a, constraints of dedaf4b) | make pnr-unit-egress |
