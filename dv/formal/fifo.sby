@@ -3,9 +3,9 @@ depth4
 depth5_out_reg
 
 [options]
-mode bmc
-depth4: depth 24
-depth5_out_reg: depth 16
+mode prove
+depth4: depth 10
+depth5_out_reg: depth 10
 
 [engines]
 smtbmc yices

@@ -2,7 +2,8 @@ module fifo_check #(
     parameter int DEPTH   = 4,
     parameter int WIDTH   = 4,
     parameter bit OUT_REG = 1'b0,
-    parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter int COUNT_W = $clog2(DEPTH + 1),
+    parameter int PTR_W   = $clog2(DEPTH)
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -41,6 +42,7 @@ module fifo_check #(
   logic               watching;
   logic [COUNT_W-1:0] ahead;
   logic [  WIDTH-1:0] watched;
+  logic [  PTR_W-1:0] watched_slot;
 
   always_ff @(posedge i_clk) begin
     first <= 1'b0;
@@ -75,6 +77,21 @@ module fifo_check #(
       assert (full == (int'(model_count) == DEPTH));
       if (watching) assert (ahead < model_count);
       if (watching && (ahead == '0)) assert (data == watched);
+
+      // induction helpers, which tie the pointers and the array to the model
+      assert (int'(model_count) <= DEPTH);
+      assert (int'(u_fifo.wr_ptr_r) < DEPTH && int'(u_fifo.rd_ptr_r) < DEPTH);
+      assert ((int'(u_fifo.rd_ptr_r) + int'(model_count)) % DEPTH == int'(u_fifo.wr_ptr_r));
+      if (watching) assert (u_fifo.mem[watched_slot] == watched);
+    end
+  end
+
+  assign watched_slot = PTR_W'((int'(u_fifo.rd_ptr_r) + int'(ahead)) % DEPTH);
+
+  if (OUT_REG) begin : g_head_check
+    always_comb begin
+      if (!first && i_rst_n && !empty)
+        assert (u_fifo.g_head_r.head_r == u_fifo.mem[u_fifo.rd_ptr_r]);
     end
   end
 
