@@ -34,11 +34,11 @@ module page_alloc_check
   logic      [      PAGE_W-1:0] fe_page;
   logic                         tr_gnt;
   logic      [      PAGE_W-1:0] tr_page;
-  logic      [N_RD_CLIENTS-1:0] unused_lrd_gnt;
-  logic      [N_RD_CLIENTS-1:0] unused_lrd_valid;
+  logic      [N_RD_CLIENTS-1:0] lrd_gnt;
+  logic      [N_RD_CLIENTS-1:0] lrd_valid;
   logic      [      PAGE_W-1:0] unused_lrd_next;
   logic                         unused_lrd_sbe;
-  logic                         unused_lrd_dbe;
+  logic                         lrd_dbe;
   logic                         unused_scrub_done;
   logic                         unused_tr_link_idle;
   prot_cnt_t                    unused_prot;
@@ -69,11 +69,11 @@ module page_alloc_check
       .i_job_chain_free(i_job_chain_free),
       .i_lrd_req       (i_lrd_req),
       .i_lrd_page      (i_lrd_page),
-      .o_lrd_gnt       (unused_lrd_gnt),
-      .o_lrd_valid     (unused_lrd_valid),
+      .o_lrd_gnt       (lrd_gnt),
+      .o_lrd_valid     (lrd_valid),
       .o_lrd_next      (unused_lrd_next),
       .o_lrd_sbe       (unused_lrd_sbe),
-      .o_lrd_dbe       (unused_lrd_dbe),
+      .o_lrd_dbe       (lrd_dbe),
       .i_clear_page    (clear_page),
       .i_clear_done    (clear_done),
       .i_scrub         (i_scrub),
@@ -208,12 +208,38 @@ module page_alloc_check
     end
   end
 
+  // a granted page reads as a broken link until its owner's first link write
+  logic       fresh_read;
+  logic       fresh_reuse_read;
+  logic [1:0] fresh_read_q;
+
+  always_comb begin
+    fresh_read = 1'b0;
+    fresh_reuse_read = 1'b0;
+    for (int c = 0; c < N_RD_CLIENTS; c++) begin
+      if (lrd_gnt[c] && owned[i_lrd_page[c][IDX_W-1:0]] && !linked[i_lrd_page[c][IDX_W-1:0]]) begin
+        fresh_read = 1'b1;
+        fresh_reuse_read = freed[i_lrd_page[c][IDX_W-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fresh_read_q <= '0;
+    else fresh_read_q <= {fresh_read_q[0], fresh_read};
+  end
+
+  always_comb begin
+    if (!first && i_rst_n && fresh_read_q[1]) assert ((lrd_valid != '0) && lrd_dbe);
+  end
+
   // reach of the bound
   always_comb begin
     if (!first && i_rst_n) begin
       cover (fe_gnt && tr_gnt);
       cover (fe_gnt && freed[fe_page[IDX_W-1:0]]);
       cover (tr_gnt && freed[tr_page[IDX_W-1:0]]);
+      cover (fresh_reuse_read);
       for (int f = 0; f < N_FREE; f++)
       cover (free_in[f].valid && free_in[f].head != free_in[f].tail);
     end
