@@ -760,10 +760,14 @@ module tnd_page_alloc
   assign free_in[2] = i_cr_page_free;
   assign free_in[3] = i_job_chain_free;
 
-  page_state_e              page_state [N_PAGES];
-  logic                     walk_owed  [N_PAGES];
-  logic        [PAGE_W-1:0] shadow_next[N_PAGES];
+  page_state_e              page_state   [N_PAGES];
+  logic                     walk_owed    [N_PAGES];
+  logic        [PAGE_W-1:0] shadow_next  [N_PAGES];
   logic                     own_err_r;
+  int                       owned_count;
+  logic                     fresh        [N_PAGES];
+  logic                     fresh_read;
+  logic        [       1:0] fresh_read_r;
 
   function automatic logic release_chain(input logic [PAGE_W-1:0] head,
                                          input logic [PAGE_W-1:0] tail);
@@ -773,6 +777,7 @@ module tnd_page_alloc
     bad = 1'b0;
     for (int n = 0; n < N_PAGES; n++) begin
       if (page_state[p] != PS_OWNED) bad = 1'b1;
+      else owned_count = owned_count - 1;
       page_state[p] = PS_LIST;
       if (p == tail) return bad;
       p = shadow_next[p];
@@ -787,17 +792,32 @@ module tnd_page_alloc
       for (int p = 0; p < N_PAGES; p++) begin
         page_state[p] = PS_LIST;
         walk_owed[p]  = 1'b0;
+        fresh[p]      = 1'b0;
       end
       own_err_r <= 1'b0;
+      owned_count = 0;
+      fresh_read_r <= '0;
     end else begin
+      // a client read of a page that its owner has not linked yet
+      fresh_read = (op == OP_CLIENT) && (int'(i_lrd_page[client_sel]) < N_PAGES)
+                   && (page_state[i_lrd_page[client_sel]] == PS_OWNED)
+                   && fresh[i_lrd_page[client_sel]];
+      fresh_read_r <= {fresh_read_r[0], fresh_read};
+
       // the walk owes every page outside the prefetch fifo at its start. a page
       // still owned then is a leak, and a later free or grant of it by its old
       // owner shows up as a page in the wrong state.
       if (walk_start) begin
         for (int p = 0; p < N_PAGES; p++) walk_owed[p] = (page_state[p] != PS_PREFETCH);
       end
-      if (i_fe_link_wr.valid && init_done_r) shadow_next[i_fe_link_wr.page] = i_fe_link_wr.next;
-      if (i_tr_link_wr.valid && init_done_r) shadow_next[i_tr_link_wr.page] = i_tr_link_wr.next;
+      if (i_fe_link_wr.valid && init_done_r) begin
+        shadow_next[i_fe_link_wr.page] = i_fe_link_wr.next;
+        fresh[i_fe_link_wr.page] = 1'b0;
+      end
+      if (i_tr_link_wr.valid && init_done_r) begin
+        shadow_next[i_tr_link_wr.page] = i_tr_link_wr.next;
+        fresh[i_tr_link_wr.page] = 1'b0;
+      end
       if (pf_push) begin
         if (page_state[fl_head_r] != PS_LIST) own_err_r <= 1'b1;
         page_state[fl_head_r] = PS_PREFETCH;
@@ -805,10 +825,14 @@ module tnd_page_alloc
       if (o_fe_page_gnt) begin
         if (page_state[o_fe_page] != PS_PREFETCH) own_err_r <= 1'b1;
         page_state[o_fe_page] = PS_OWNED;
+        fresh[o_fe_page] = 1'b1;
+        owned_count = owned_count + 1;
       end
       if (o_tr_page_gnt) begin
         if (page_state[o_tr_page] != PS_PREFETCH) own_err_r <= 1'b1;
         page_state[o_tr_page] = PS_OWNED;
+        fresh[o_tr_page] = 1'b1;
+        owned_count = owned_count + 1;
       end
       if (pf_discard) page_state[pf_page0] = PS_LOST;
       if (op == OP_RECLAIM) begin
@@ -832,6 +856,86 @@ module tnd_page_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       poison_pend_r |-> !(!lwr_fe_empty && (lwr_fe_page == poison_page_r))
       && !(!lwr_tr_empty && (lwr_tr_page == poison_page_r)));
+
+  // the page a refill read takes is written with the poison link in the next
+  // cycle, or in the cycle after when a scrub write-back goes first
+  logic              owed_r;
+  logic              owed_late_r;
+  logic [PAGE_W-1:0] owed_page_r;
+  logic              poison_write;
+
+  assign poison_write = ram_en && ram_we && (ram_addr == owed_page_r) && (ram_wnext == POISON_PAGE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r      <= 1'b0;
+      owed_late_r <= 1'b0;
+    end else begin
+      owed_r      <= pf_push || (owed_r && !poison_write);
+      owed_late_r <= owed_r && !poison_write;
+    end
+    if (pf_push) owed_page_r <= fl_head_r;
+  end
+
+  a_poison_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owed_r |-> poison_write || ((op == OP_SCRUB_WB) && !owed_late_r));
+
+  // a granted page reads as a broken link until its owner's first link write
+  a_fresh_link_broken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fresh_read_r[1] |-> o_lrd_dbe && (o_lrd_valid != '0));
+
+  // grants of a cycle differ and lie behind the buffer clear
+  a_grant_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fe_page_gnt && o_tr_page_gnt |-> o_fe_page != o_tr_page);
+  a_grant_clear_fe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fe_page_gnt |-> (int'(o_fe_page) < N_PAGES) && (i_clear_done || (o_fe_page < i_clear_page)));
+  a_grant_clear_tr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tr_page_gnt |-> (int'(o_tr_page) < N_PAGES) && (i_clear_done || (o_tr_page < i_clear_page)));
+
+  // page return: once the queues have had time to drain with no grant, free
+  // or link write, a request finds a page that no owner holds. The wait gives
+  // one operation to every queue entry and 16 cycles for the refill. The
+  // check stops at the first double error or reclaim request, because both
+  // can lose pages.
+  localparam int RETURN_WAIT = 2 * LWR_DEPTH + FE_FREE_DEPTH + 3 * FREE_DEPTH + 16;
+
+  logic quiet;
+  int   calm_r;
+  logic return_due;
+  logic lossy;
+  logic lossy_r;
+
+  always_comb begin
+    quiet = !o_fe_page_gnt && !o_tr_page_gnt && !i_fe_link_wr.valid && !i_tr_link_wr.valid;
+    for (int f = 0; f < N_FREE; f++) quiet = quiet && !free_in[f].valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      calm_r  <= 0;
+      lossy_r <= 1'b0;
+    end else begin
+      calm_r  <= !quiet ? 0 : (calm_r > RETURN_WAIT) ? calm_r : calm_r + 1;
+      lossy_r <= lossy;
+    end
+  end
+
+  assign lossy = lossy_r || (o_prot.dbe != '0) || (o_prot.fatal != '0) || i_reclaim_req || reclaim_req_r
+                 || walk_r;
+  assign return_due = (calm_r >= RETURN_WAIT) && init_done_r && i_clear_done && !lossy
+                      && (owned_count < N_PAGES);
+
+  a_page_return_fe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_due && i_fe_page_req |-> o_fe_page_gnt);
+  a_page_return_tr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_due && i_tr_page_req && !i_fe_page_req |-> o_tr_page_gnt);
 
   a_no_refill_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !pf_push);
