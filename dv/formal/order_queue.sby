@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 10
 
 [engines]
-smtbmc yices
+bmc: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 read_slang tnd_pkg.sv tnd_buffer_pkg.sv tnd_tmr_copy.sv tnd_tmr_reg.sv secded_model.sv tnd_drop_runs.sv tnd_order_dispatch.sv tnd_job_watchdog.sv tnd_order_queue.sv order_queue_check.sv --top order_queue_check

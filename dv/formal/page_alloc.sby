@@ -16,9 +16,9 @@ return_cover: depth 18
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+cover: smtbmc boolector
 return: abc bmc3
-return_cover: smtbmc yices
+return_cover: smtbmc boolector
 
 [script]
 three: read_slang tnd_pkg.sv tnd_buffer_pkg.sv tnd_tmr_copy.sv tnd_tmr_reg.sv secded_model.sv tnd_fifo.sv tnd_ecc_fifo.sv tnd_spram.sv link_ram_model.sv tnd_page_prefetch.sv tnd_link_queues.sv tnd_page_alloc.sv page_alloc_check.sv --top page_alloc_check
