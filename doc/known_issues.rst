@@ -122,13 +122,20 @@ Not yet measured or not yet built
   model with four bursts a point (``make esn0-sweep``).
 * The peak memory of a CI run on 8 cores (about 13 GB estimated for 16
   compile groups) has not been measured.
-* Formal checks of ``tnd_fifo``, page ownership (3 pages, no reclaim walk),
-  page return (2 pages) and the order queue (10 cycles, two carriers) are
-  bounded, because longer proofs did not finish (``doc/verification.rst``,
-  Formal). The order queue task runs the watchdogs with bounds cut to 1 to
-  3 cycles, so it checks the order of a stalled header but not the design's
-  bounds. The generation bit and the poison write have no proof, and page
-  return and the grant clear rule no concurrent assertion.
+* Formal checks of page ownership (3 pages, no reclaim walk), page return
+  (2 pages), the broken link of a granted page (3 pages) and the order queue
+  (10 cycles, two carriers) are bounded, because longer proofs did not
+  finish (``doc/verification.rst``, Formal). Only the ``tnd_fifo`` checks,
+  the voters and the poison write are proved by induction. The order queue
+  task runs the watchdogs with bounds cut to 1 to 3 cycles, so it checks
+  the order of a stalled header but not the design's bounds. The generation
+  bit has no proof. The poison proof corrupts no word, so a scrub
+  write-back ahead of the poison write is left to ``a_poison_write``, and no
+  test has one yet. In simulation the page return assertions apply only
+  after 88 quiet cycles (3 to 1,683 cycles of the top tests counted in
+  ``doc/verification.rst``) and not after a double error or a reclaim
+  request. No test reads a granted page before its first link write, so
+  ``a_fresh_link_broken`` has not yet checked a read in simulation.
 * Some cover points of the test plan are not yet written
   (``doc/verification.rst``, Cover points), and errors are covered per
   protection source, not per memory.

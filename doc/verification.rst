@@ -1105,12 +1105,17 @@ so the concurrent assertions of the RTL are left out, and the voter tasks
 define ``FORMAL`` to take in the checks of ``tnd_tmr_reg``. A task passes
 only when ``sby`` ends with PASS. A failed, unknown or timed-out task fails the
 target. The properties are immediate assertions, so the history they need is
-kept in helper registers. With the two order queue tasks of the queue
-before its watchdogs, ``make formal JOBS=1`` took 6.3 minutes of wall time
-and 4.7 minutes of CPU time on the shared machine at a load average of about
-25 on 8 cores, of which the order queue tasks took 39 and 19 seconds. The
-current order queue tasks take about 110 and 22 seconds (see Order queue).
-It has not been timed on two cores.
+kept in helper registers. A proof task (``mode prove``) is a k-induction of
+the given depth and holds for every cycle from reset, while a bounded task
+checks the given number of cycles from reset.
+
+``taskset -c 0-5 make formal JOBS=2`` took 1.96 minutes of wall time and
+2.1 processor minutes at commit f9e0ade, on the shared machine at a load
+average of about 20 on 8 cores. At commit 9391b60, before the induction of
+the FIFO tasks, the poison tasks and the change of solvers, it took 3.4
+minutes and 4.0 processor minutes at a load average of 4 to 18. An earlier
+run of the same files at a load average of about 23 took 3.5 minutes, so
+the time depends mostly on the load of the machine.
 
 ===========================  ============================  ==================  ==================================
 Task                         Module and size               Depth               Property
@@ -1120,16 +1125,20 @@ Task                         Module and size               Depth               P
 ``tmr_fifo_depth3``          ``tnd_tmr_fifo``, 3 x 4 bits  proof (induction)   voter masking and repair of every
                                                                                register in the FIFO
 ``tmr_fifo_depth4``          ``tnd_tmr_fifo``, 4 x 4 bits  proof (induction)   as above
-``fifo_depth4``              ``tnd_fifo``, 4 x 4 bits      bounded, 24 cycles  count, flags, and order and data
-                                                                               of a watched word
-``fifo_depth5_out_reg``      ``tnd_fifo``, 5 x 4 bits,     bounded, 16 cycles  as above
-                             registered head
-``page_alloc_bmc``           ``tnd_page_alloc``, 3 pages,  bounded, 17 cycles  page ownership and the clear rule
-                             prefetch depth 2                                  of grants
+``fifo_depth4``              ``tnd_fifo``, 4 x 4 bits      proof (induction,   count, flags, and order and data
+                                                           10 cycles)          of a watched word
+``fifo_depth5_out_reg``      ``tnd_fifo``, 5 x 4 bits,     proof (induction,   as above
+                             registered head               10 cycles)
+``page_alloc_bmc``           ``tnd_page_alloc``, 3 pages,  bounded, 17 cycles  page ownership, the clear rule
+                             prefetch depth 2                                  of grants, and the broken link of
+                                                                               a granted page
 ``page_alloc_cover``         as above                      cover, 16 cycles    reach of the bound
 ``page_alloc_return``        ``tnd_page_alloc``, 2 pages,  bounded, 19 cycles  as ``page_alloc_bmc``, and a freed
                              prefetch depth 2                                  page is granted again after a wait
 ``page_alloc_return_cover``  as above                      cover, 18 cycles    reach of the bound
+``page_poison_prove``        ``tnd_page_alloc``, 3 pages,  proof (induction,   poison write in the cycle after
+                             prefetch depth 2, every       6 cycles)           the refill read
+                             input free
 ``order_queue_bmc``          ``tnd_order_queue`` with      bounded, 10 cycles  header order and completeness of
                              dispatch, drop runs and                           each carrier, stalled headers
                              watchdogs, full size, 2                           included, release of busy jobs,
@@ -1138,6 +1147,26 @@ Task                         Module and size               Depth               P
                              1 to 3
 ``order_queue_cover``        as above                      cover, 10 cycles    reach of the bound
 ===========================  ============================  ==================  ==================================
+
+The task times of the run at commit f9e0ade are:
+
+===========================  ======================  =======
+Task                         Engine                  Seconds
+===========================  ======================  =======
+``tmr_reg_bit``              ``smtbmc yices``        2
+``tmr_reg_word``             ``smtbmc yices``        1
+``tmr_fifo_depth3``          ``smtbmc yices``        1
+``tmr_fifo_depth4``          ``smtbmc yices``        1
+``fifo_depth4``              ``smtbmc yices``        2
+``fifo_depth5_out_reg``      ``smtbmc yices``        2
+``page_alloc_bmc``           ``abc bmc3``            12
+``page_alloc_cover``         ``smtbmc boolector``    27
+``page_alloc_return``        ``abc bmc3``            39
+``page_alloc_return_cover``  ``smtbmc boolector``    19
+``page_poison_prove``        ``smtbmc yices``        3
+``order_queue_bmc``          ``smtbmc boolector``    96
+``order_queue_cover``        ``smtbmc yices``        26
+===========================  ======================  =======
 
 The voter proof starts from any state in which at most one copy differs from
 the other two and then runs without upsets. It shows that the voted output
@@ -1160,8 +1189,22 @@ The FIFO harness (``dv/formal/fifo_check.sv``) keeps its own count and
 follows one word, picked at any push, to its pop. The user rule (no push
 when full, no pop when empty) is an assumption here and the concurrent
 assertions ``a_no_overflow`` and ``a_no_underflow`` in simulation. The
-induction of this harness did not close, because the memory contents are not
-tied to the pointers, so these tasks are bounded from reset.
+proof is a k-induction of 10 cycles. It closes because helper assertions tie
+the FIFO's state to the harness:
+
+* the count is at most the depth, and both pointers are below the depth,
+* the write pointer is the read pointer plus the count, modulo the depth,
+* the array word at the watched word's place holds the watched word,
+* a registered head equals the array word at the read pointer while the
+  FIFO is not empty.
+
+The helpers read the pointers, the array and the head through hierarchical
+references. The tasks were also run on four broken copies of
+``tnd_fifo.sv``, and every run that the change affects failed: a count that
+a pop does not lower (cycle 3, both tasks), a pointer that wraps one entry
+late (cycle 6 at 5 entries, no change at 4), a registered head loaded from
+the read pointer instead of the next entry (cycle 4), and a push written at
+the read pointer (cycle 3, both tasks).
 
 Page allocator
 ~~~~~~~~~~~~~~
@@ -1186,14 +1229,30 @@ page unless the clear is done, and that the two grants of one cycle differ.
 A page handed to a second owner, or granted while an owner still holds it,
 fails the check that a granted page is not owned.
 
+It also asserts that a granted page reads as a broken link until its owner
+links it. A client link read granted on an owned page for which no link
+write has been presented since its grant must be answered two cycles later
+with ``o_lrd_valid`` and ``o_lrd_dbe``. Without the poison write a granted
+page would still hold its free list link to the next free page, so a
+missing or late poison write fails this check. With the poison write
+removed the task fails at cycle 11, and with the poison write moved behind
+the client reads in the order of link RAM operations at cycle 13 (both found
+with ``smtbmc``).
+
 The bound is 17 cycles from reset. The ``page_alloc_cover`` task shows what
 it reaches: both grants in one cycle at cycle 8 (the end of the
 initialization), a free of a two-page chain at cycle 10, and a page granted
 again after its free at cycle 13, one cycle later than before the poison
 link write at refill, so every sequence up to three cycles past the first
-reuse of a page is checked. One more cycle had not finished
+reuse of a page is checked. A client read of such a page before its owner
+links it is reached at cycle 14. One more cycle had not finished
 after several minutes with ``abc bmc3``, and ``abc pdr`` had not converged
-after six minutes.
+after six minutes. With ``smtbmc boolector`` the bmc task had only reached
+cycle 17 after four minutes, so it stays with ``abc bmc3``. The cover tasks
+run with ``smtbmc boolector``, which took 79 and 44 seconds for
+``page_alloc_cover`` and ``page_alloc_return_cover`` where ``yices`` took
+288 and 215, in separate runs on the shared machine at a load average of
+about 30 on 8 cores.
 
 The SECDED encoder and decoder are replaced by error-free stand-ins
 (``dv/formal/secded_model.sv``), because their XOR trees slowed the solver
@@ -1229,6 +1288,71 @@ This harness does not cover upsets and memory errors, the reclaim walk
 (``i_reclaim_req`` is held low), chains of more than two pages, a reset
 after the first cycle, or the return of freed pages at 3 pages and more. In every simulation, at the full size, the ownership
 shadow behind ``a_page_ownership`` checks the same rule and also the walk.
+
+``dv/formal/page_poison_check.sv`` proves the poison write without a bound.
+It builds the same 3-page allocator, leaves every input free (no client rule
+is needed, and the reclaim walk and the clear inputs are free as well), and
+asserts that the page a refill read pushes into the prefetch FIFO has the
+poison page written to its link word in the next cycle. No word is corrupted
+in this harness, so no scrub write-back can go first. The induction closes
+at a depth of 2 already. The task uses 6, so that its base case reaches the
+first refill reads. With the poison write removed, or moved behind the
+client reads, it fails at cycle 5.
+
+The same rules are concurrent assertions at the end of ``tnd_page_alloc``,
+at the full size and on in every simulation:
+
+=========================  ================================================
+Assertion                  Rule
+=========================  ================================================
+``a_grant_clear_fe``,      a granted page is a page of the buffer and lies
+``a_grant_clear_tr``       below ``i_clear_page`` unless ``i_clear_done`` is
+                           set
+``a_grant_pages``          the two grants of one cycle differ
+``a_poison_write``         the page a refill read pushes into the prefetch
+                           FIFO has the poison page written to its link in
+                           the next cycle, or in the cycle after when a
+                           scrub write-back goes first
+``a_fresh_link_broken``    a client link read of an owned page for which no
+                           link write has been presented since its grant is
+                           answered with ``o_lrd_dbe``
+``a_page_return_fe``,      after 88 cycles without a grant, free or link
+``a_page_return_tr``       write, with the initialization and the clear
+                           done and a page not owned, a capture request is
+                           granted, and so is a timing recovery request
+                           made alone
+=========================  ================================================
+
+The wait of 88 cycles gives one link RAM operation to every entry the link
+write and free queues can hold (16 and 56) and 16 cycles to the refill. The
+two return checks stop at the first double error or reclaim request until
+the next reset, because either can lose pages.
+
+How often these checks applied was counted once, in a copy of commit c156d09
+with a counting block added to ``tnd_page_alloc`` (not committed). The table
+gives the poison writes checked, the cycles in which a return check
+applied, the reads checked by ``a_fresh_link_broken``, and the cycles with
+two grants or with a grant before the clear was done:
+
+=========================  ========  =======  ============  ==========  =========
+Test                       Poison    Return   Read before   Two grants  Grants
+                           writes    checks   first link    in a cycle  in clear
+=========================  ========  =======  ============  ==========  =========
+``top-qpsk_burst``         170       72       0             0           0
+``top-throughput``         11,064    504      0             14          0
+``top-empty_slots``        6,163     1,683    0             10          0
+``top-stall_jobs``         750       105      0             0           0
+``top-hang_link_write``    912       3        0             1           0
+``top-buffer_dbe``         912       224      0             1           0
+``unit-burst_buffer``      15,036    6        0             291         135
+=========================  ========  =======  ============  ==========  =========
+
+Every poison write came in the cycle after its refill read, never behind a
+scrub write-back. No test reads the link of a granted page before its
+owner's first link write, so ``a_fresh_link_broken`` is checked by the
+formal task only. All of these tests pass with the new assertions at commit
+c156d09 (``make top-NAME JOBS=2`` after ``make build-top JOBS=2``, and
+``make unit-burst_buffer``).
 
 Order queue
 ~~~~~~~~~~~
@@ -1341,10 +1465,13 @@ cycle 7, the carrier watchdog at cycle 8, and the watched burst leaving as
 a stalled header (cause 11) at cycle 9. The earliest header of a request
 comes four cycles after it, so the bound checks the headers of requests made
 up to cycle 5, a few headers for each carrier, and no job that went to
-carrier recovery. With ``smtbmc yices`` the bmc task took 92 to 113
-seconds, most of it in cycle 9, and the cover task 22 seconds, on the
-shared machine on one core each. A bound of 11 cycles did not finish within
-five minutes.
+carrier recovery. The bmc task runs with ``smtbmc boolector``, which was
+faster than ``yices`` on this task. Run side by side at a load average of
+about 28 on 8 cores, ``boolector`` finished in 245 seconds, while ``yices``
+was still in cycle 9 after seven minutes. The cover task stays with
+``yices`` (74 seconds against 68 for ``boolector``, also side by side). A
+bound of 11 cycles took 17 minutes with ``boolector`` at a similar load,
+which is too long for ``make formal``.
 
 The earlier version of the task, without watchdogs, was run on broken
 copies of the RTL and the harness. Drop run headers that all carry the

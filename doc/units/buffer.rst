@@ -719,8 +719,8 @@ With seed 1 the run covers about 2,800 bursts: about 1,800 decoded, 280 not
 detected, 180 out of pages, 80 without a job, 430 plan errors and a few whose
 header was lost after all run records were in use, and it passes. Seeds 2
 to 13 pass as well (``make unit-burst_buffer SEED=n``). Page ownership and header
-order are also checked formally, bounded from reset (``doc/verification.rst``,
-Formal).
+order are also checked formally, bounded from reset, and the poison write
+is proved by induction (``doc/verification.rst``, Formal).
 
 The unit testbench's models never lose an event together with its key word,
 so no watchdog ends a job there and every event carries generation 0. The
@@ -729,4 +729,7 @@ capture are tested at the top level (``doc/verification.rst``, the
 ``top-hang_`` tests), with ``a_bound`` (a job that a cursor waits on leaves
 that wait in the cycle after its bound), ``a_stall_busy``,
 ``a_poison_before_link`` (no owner's link write of a page before its poison
-write) and ``a_page_ownership`` on throughout.
+write), ``a_poison_write`` (the poison write in the cycle after the refill
+read, or one cycle later behind a scrub write-back), ``a_fresh_link_broken``
+(a read of a granted page before its first link write reads as broken) and
+``a_page_ownership`` on throughout.
