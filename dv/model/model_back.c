@@ -202,8 +202,9 @@ void tnd_m_dump(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, const tn
           burst->modulation, burst->code, burst->uw);
   fprintf(f, "format n_data %d n_symbols %d long_code %d short_rows %d short_cols %d\n", burst->n_data,
           burst->n_symbols, burst->set.long_code, burst->set.short_rows, burst->set.short_cols);
-  fprintf(f, "settings tr %d %d cr %d %d ring_ratio %d max_iter %d early_stop %d\n", burst->set.tr_kp_shift,
-          burst->set.tr_ki_shift, burst->set.cr_kp_shift, burst->set.cr_ki_shift, burst->set.ring_ratio,
+  fprintf(f, "settings tr %d %d tr2 %d %d cr %d %d ring_ratio %d max_iter %d early_stop %d\n",
+          burst->set.tr_kp_shift, burst->set.tr_ki_shift, burst->set.tr_kp2_shift, burst->set.tr_ki2_shift,
+          burst->set.cr_kp_shift, burst->set.cr_ki_shift, burst->set.ring_ratio,
           burst->set.max_iter, burst->set.early_stop);
   fprintf(f, "front status %d cause %d spacing %d step %d step_entry %d gain %d notch %03x %03x frac %d %d\n",
           burst->status, burst->cause, burst->spacing, burst->step, burst->step_entry, burst->gain,

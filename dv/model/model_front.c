@@ -94,6 +94,8 @@ static void copy_settings(tnd_m_settings_t *set, const tnd_m_view_t *view, uint3
   set->ring_ratio = (int)((reg[TND_M_DETECT] >> 8) & 255);
   set->tr_kp_shift = (int)((reg[TND_M_LOOP] >> 4) & 15);
   set->tr_ki_shift = (int)((reg[TND_M_LOOP] >> 8) & 15);
+  set->tr_kp2_shift = (int)((reg[TND_M_LOOP] >> 20) & 15);
+  set->tr_ki2_shift = (int)((reg[TND_M_LOOP] >> 24) & 15);
   set->cr_kp_shift = (int)((reg[TND_M_LOOP] >> 12) & 15);
   set->cr_ki_shift = (int)((reg[TND_M_LOOP] >> 16) & 15);
   set->max_iter = (int)((reg[TND_M_CTRL] >> 4) & 7);

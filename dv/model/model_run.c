@@ -33,7 +33,7 @@ typedef struct {
   tnd_m_model_t *model;
   FILE *trace_out;
   int64_t cycle;
-  int tr_kp, tr_ki;
+  int tr_kp, tr_ki, tr_kp2, tr_ki2;
   const char *bias_path;
 } feed_t;
 
@@ -174,7 +174,8 @@ static int feed_case(feed_t *feed, const char *dir, const case_t *cs) {
   feed_write(feed, 0x010, 0x43);
   feed_write(feed, 0x014, 182 << 8 | 40);
   feed_write(feed, 0x018, 64u << 24 | 2 << 20 | 3 << 16 | 200 << 8 | 230);
-  feed_write(feed, 0x01C, 11 << 16 | 5 << 12 | (uint32_t)feed->tr_ki << 8 | (uint32_t)feed->tr_kp << 4 | 6);
+  feed_write(feed, 0x01C, (uint32_t)feed->tr_ki2 << 24 | (uint32_t)feed->tr_kp2 << 20 | 11 << 16 | 5 << 12 |
+                              (uint32_t)feed->tr_ki << 8 | (uint32_t)feed->tr_kp << 4 | 6);
   feed_write(feed, 0x020, 16u << 24 | 13 << 18 | 10 << 12 | 8 << 6 | 0);
   feed_write(feed, 0x024, 26 << 12 | 22 << 6 | 19);
   feed_write(feed, 0x028, 14u << 24 | 12 << 18 | 10 << 12 | 8 << 6 | 6);
@@ -372,17 +373,18 @@ static int check_case(const case_t *cs, tnd_m_item_t *const items[], const int n
 static void usage(void) {
   fprintf(stderr,
           "usage: model_run [-d] [-f] [-D DUMP_DIR] TRACE\n"
-          "       model_run [-d] [-f] [-D DUMP_DIR] [-w TRACE_OUT] [-t KP KI] [-b BIAS_HEX] -c CASE_DIR\n"
+          "       model_run [-d] [-f] [-D DUMP_DIR] [-w TRACE_OUT] [-t KP KI] [-u KP2 KI2] [-b BIAS_HEX] -c CASE_DIR\n"
           "  -d  front-end figures under every record\n"
           "  -f  front end only (no demodulation or decoding)\n"
           "  -c  a terminal-model case run with the traffic tests' settings, checked against its plan\n"
           "  -t  timing loop shifts of the case run (3 and 13, as the traffic tests)\n"
+          "  -u  timing loop shifts of the averaging window (those of -t by default)\n"
           "  -b  BIAS table of the case run, as dv/tests/cases/bias_table.hex (none by default)\n"
           "  -D  one file a burst with the back end's intermediate values, in this folder\n");
 }
 
 int main(int argc, char **argv) {
-  int debug = 0, front_only = 0, tr_kp = 3, tr_ki = 13;
+  int debug = 0, front_only = 0, tr_kp = 3, tr_ki = 13, tr_kp2 = -1, tr_ki2 = -1;
   const char *bias_path = NULL;
   const char *case_dir = NULL, *trace_out = NULL, *trace = NULL;
   for (int a = 1; a < argc; a++) {
@@ -395,6 +397,10 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[a], "-t") && a + 2 < argc) {
       tr_kp = atoi(argv[++a]);
       tr_ki = atoi(argv[++a]);
+    }
+    else if (!strcmp(argv[a], "-u") && a + 2 < argc) {
+      tr_kp2 = atoi(argv[++a]);
+      tr_ki2 = atoi(argv[++a]);
     }
     else if (argv[a][0] != '-' && !trace) trace = argv[a];
     else {
@@ -415,7 +421,7 @@ int main(int argc, char **argv) {
   int ok;
   if (case_dir) {
     cs = calloc(1, sizeof(*cs));
-    feed_t feed = {model, NULL, 0, tr_kp, tr_ki, bias_path};
+    feed_t feed = {model, NULL, 0, tr_kp, tr_ki, tr_kp2 < 0 ? tr_kp : tr_kp2, tr_ki2 < 0 ? tr_ki : tr_ki2, bias_path};
     if (trace_out && !(feed.trace_out = fopen(trace_out, "w"))) {
       fprintf(stderr, "model_run: cannot write %s\n", trace_out);
       return 2;

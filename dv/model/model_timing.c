@@ -126,6 +126,7 @@ void tnd_m_timing(const tnd_m_burst_t *burst, const int64_t bias_table[256], int
   capture_t cap = {burst, 2 * burst->n_symbols + 32};
   int bias = tnd_m_timing_bias(burst->notch_state, burst->notch_frac, bias_table);
   loop_t loop = {burst->set.tr_kp_shift, burst->set.tr_ki_shift, tnd_m_timing_gain(burst->notch_state, bias_table), 0};
+  int late_shifts[2] = {burst->set.tr_kp2_shift, burst->set.tr_ki2_shift};
   int64_t v_hist[LOOP_DELAY] = {0, 0, 0};
 
   /* first strobe on the uw peak less the notches' peak delay, moved to the notch bias where the loop settles,
@@ -161,6 +162,12 @@ void tnd_m_timing(const tnd_m_burst_t *burst, const int64_t bias_table[256], int
     int e = k == 0 ? 0 : tnd_m_gardner(yi, yq, prev_i, prev_q, mi, mq);
     prev_i = yi;
     prev_q = yq;
+
+    /* the second pair from the first symbol of the averaging window, the integrator carried over */
+    if (k == first_averaged) {
+      loop.kp_shift = late_shifts[0];
+      loop.ki_shift = late_shifts[1];
+    }
     int64_t v = loop_update(&loop, e);
 
     /* v_{k-3} steers the step to p_{k+1} */

@@ -46,6 +46,8 @@ static int read_burst(FILE *f, tnd_m_burst_t *b, expect_t *x) {
   if (fscanf(f, "%d %d %d %d %d", &b->set.ring_ratio, &b->set.tr_kp_shift, &b->set.tr_ki_shift,
              &b->set.cr_kp_shift, &b->set.cr_ki_shift) != 5)
     return 0;
+  b->set.tr_kp2_shift = b->set.tr_kp_shift;
+  b->set.tr_ki2_shift = b->set.tr_ki_shift;
   expect_word(f, "uw");
   if (fscanf(f, "%llx %llx", &lo, &hi) != 2) return 0;
   b->set.uw_bits[0] = lo;

@@ -89,7 +89,7 @@ static void start(bench_t *b, int threshold, uint32_t scrub) {
   write_reg(b, 0x010, 0x43 | scrub);
   write_reg(b, 0x014, 182u << 8 | (uint32_t)threshold);
   write_reg(b, 0x018, 64u << 24 | 2 << 20 | 3 << 16 | 200 << 8 | 230);
-  write_reg(b, 0x01C, 11 << 16 | 5 << 12 | 11 << 8 | 6 << 4 | 6);
+  write_reg(b, 0x01C, 11u << 24 | 6 << 20 | 11 << 16 | 5 << 12 | 11 << 8 | 6 << 4 | 6);
 }
 
 /* entries of several carriers into the shadow bank, carriers in order */

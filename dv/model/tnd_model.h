@@ -19,6 +19,7 @@ typedef struct {
   int uw_threshold;
   int ring_ratio;
   int tr_kp_shift, tr_ki_shift;
+  int tr_kp2_shift, tr_ki2_shift;
   int cr_kp_shift, cr_ki_shift;
   int max_iter, early_stop;
   int alpha[8], beta[8];

@@ -240,7 +240,7 @@ def build_case(name, out_dir, seed, spec):
                               b.get("freq", 0.0), rng.uniform(0, 2 * np.pi))
             if "esn0" in b:
                 extra_noise.append((b["start"] + shift + lead, burst.n_symbols, scale, b["esn0"]))
-            plan.append({"carrier": car.index, "start": b["start"], "length": burst.n_symbols,
+            plan.append({"carrier": car.index, "start": b["start"], "length": b.get("length", burst.n_symbols),
                          "mod": b["mod"], "code": b["code"], "uw": b["uw"], "sent": b["start"] + shift,
                          "payload": [] if b.get("empty", False) else burst.payload_bytes(),
                          "bad_crc": b.get("bad_crc", False),
@@ -439,14 +439,16 @@ def throughput_spec():
     return {"tdm": tdm, "carriers": carriers}
 
 
-def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8, stagger=False):
+def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8, stagger=False, slot=None):
     """CW 30 dB above the burst at each frequency on 13 carriers, QPSK bursts at 10 dB Es/N0.
 
     Code 4 gives bursts of 530 symbols, code 0 of 2,240 (the longest QPSK burst of the code table). With
-    stagger the odd carriers send after the even ones, so that at most 13 captures are open at once."""
+    stagger the odd carriers send after the even ones, so that at most 13 captures are open at once. A slot
+    plans each burst in an entry of that many symbols instead of its own length."""
     rng = np.random.default_rng(seed)
     long_code, rows, cols = BurstFormat().codes[code]
-    length = 2 * n_symbols_for(0, (CODE_LONG if long_code else CODE_SHORT).N, rows, cols)[0]
+    n_symbols = n_symbols_for(0, (CODE_LONG if long_code else CODE_SHORT).N, rows, cols)[0]
+    length = 2 * (slot or n_symbols)
     spacing = length + 100
     carriers = []
     for g, f in enumerate(freqs):
@@ -458,6 +460,7 @@ def bias_spec(freqs, seed, ksel=0, code=4, n_bursts=8, stagger=False):
                              "bursts": [{"start": 2600 + later + spacing * k, "mod": 0, "code": code,
                                          "uw": (c + k) % 4,
                                          "amplitude": 40.0, "delay": float(rng.uniform(-0.5, 0.5)),
+                                         "length": slot or n_symbols,
                                          "expect": {"engaged": 1, "bin": int(round(f * 64)) % 64,
                                                     "status": 0b0011, "step": -1, "group": g}}
                                         for k in range(n_bursts)]})
@@ -554,6 +557,19 @@ CASES["uw_edge_offsets"] = (35, {"carriers": [
     for c, f, shift, delays in ((6, 0.24, -8, (-0.2, 0.2)), (19, -0.24, -8, (0.2, -0.2)),
                                 (9, 0.0, 8, (0.2, -0.2)), (24, 0.0, 8, (-0.2, 0.2)))]})
 
+# the timing loop with a second pair of shifts in the averaging window: notches at the band edge, off centre and
+# none, bursts of 289 to 608 symbols, so windows of 128 and 256 symbols
+CASES["timing_loop2"] = (36, {"carriers": [
+    {"carrier": c, "samples": 5200, "esn0": 20.0, "amplitude": 40.0, "ccfg": (1, ksel) + NOTCH_CCFG[2:],
+     **({"cw": (1265.0, f)} if f is not None else {}),
+     "bursts": [{"start": 2600 + 1300 * k, "mod": mod, "code": code, "uw": (c + k) % 4, "amplitude": 40.0,
+                 "delay": delay, "expect": {"status": 0b0011, "step": -1}}
+                for k, (mod, code, delay) in enumerate(bursts)]}
+    for c, f, ksel, bursts in ((5, 0.24, 0, ((0, 4, 0.3), (0, 4, -0.35))),
+                               (12, -0.1, 1, ((2, 4, -0.2), (1, 4, 0.4))),
+                               (20, None, 0, ((0, 1, 0.15), (0, 4, -0.45))),
+                               (27, -0.26, 0, ((0, 6, -0.1), (0, 4, 0.2))))]})
+
 ESN0_CONFIGS = ((0, 4), (1, 4), (2, 1), (2, 4))
 # notches off, agc target 32; the first capture of a carrier opens with agc_init_gain, and 117 (not the
 # default 90, which suits rms 400) puts these rms 40 bursts at the target
@@ -576,17 +592,18 @@ def point_case(name):
     """Case of a timing sweep point: timing_point_m240_p240 for notches at -0.24 and +0.24 cycle per sample.
 
     Fields before the frequencies: k1 to k3 set the contraction ksel (0 without), long gives bursts of 2,240
-    symbols instead of 530, and b1 to b7 the bursts a carrier instead of 8, sent by the odd carriers after the
-    even ones so that 2,240-symbol captures fit the buffer (timing_point_k2_long_b2_m250_p250)."""
+    symbols instead of 530 and max the same bursts in plan entries of 2,560 symbols, the longest a plan entry
+    may be, and b1 to b7 the bursts a carrier instead of 8, sent by the odd carriers after the even ones so
+    that 2,240-symbol captures fit the buffer (timing_point_k2_long_b2_m250_p250)."""
     fields = name[len(POINT_PREFIX):].split("_")
     if not name.startswith(POINT_PREFIX):
         raise KeyError(name)
-    ksel, code = 0, 4
+    ksel, code, slot = 0, 4, None
     if fields and len(fields[0]) == 2 and fields[0][0] == "k" and fields[0][1] in "123":
         ksel = int(fields.pop(0)[1])
-    if fields and fields[0] == "long":
+    if fields and fields[0] in ("long", "max"):
         code = 0
-        fields.pop(0)
+        slot = 2560 if fields.pop(0) == "max" else None
     n_bursts = 8
     if fields and len(fields[0]) == 2 and fields[0][0] == "b" and fields[0][1] in "1234567":
         n_bursts = int(fields.pop(0)[1])
@@ -598,7 +615,7 @@ def point_case(name):
             raise KeyError(name)
         freqs.append((-1 if field[0] == "m" else 1) * int(field[1:]) / 1000)
     seed = zlib.crc32(name.encode()) & 0xffff
-    return seed, bias_spec(tuple(freqs), seed, ksel, code, n_bursts, stagger=n_bursts < 8)
+    return seed, bias_spec(tuple(freqs), seed, ksel, code, n_bursts, stagger=n_bursts < 8, slot=slot)
 
 
 def case(name):

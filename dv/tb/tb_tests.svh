@@ -726,9 +726,9 @@
     // uw threshold 40 against a clean ratio near 100, ring ratio 182/64 as the terminal model uses
     reg_write(A_DETECT, {16'h0, 8'd182, 8'd40});
     reg_write(A_NOTCH, {8'd64, 4'd2, 4'd3, 8'd200, 8'd230});
-    // agc 6, timing kp 3 ki 13 (their reset values), carrier kp 5 ki 11
-    reg_write(A_LOOP, {12'h0, 4'd11, 4'd5, 4'd13, 4'd3, 4'd6});
-    if (loop_cr_at_reset) reg_write(A_LOOP, {12'h0, loop_cr_reset, 4'd13, 4'd3, 4'd6});
+    // agc 6, both timing pairs kp 3 ki 13 (their reset values), carrier kp 5 ki 11
+    reg_write(A_LOOP, {4'h0, 4'd13, 4'd3, 4'd11, 4'd5, 4'd13, 4'd3, 4'd6});
+    if (loop_cr_at_reset) reg_write(A_LOOP, {4'h0, 4'd13, 4'd3, loop_cr_reset, 4'd13, 4'd3, 4'd6});
     if (loop_override) reg_write(A_LOOP, loop_override_value);
     reg_write(A_ALPHA_LO, {2'b0, 6'd16, 6'd13, 6'd10, 6'd8, 6'd0});
     reg_write(A_ALPHA_HI, {14'b0, 6'd26, 6'd22, 6'd19});

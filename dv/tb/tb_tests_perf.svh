@@ -142,10 +142,11 @@
 
   // one case of the terminal model through the block, every burst checked against its expectation
   // ctrl sets the decoder's iterations and early stop; the timing loop shifts default to their
-  // reset values (3 and 13), and +tr_kp= and +tr_ki= override them
+  // reset values (3 and 13), and +tr_kp= and +tr_ki= override them; the pair of the averaging window
+  // (kp2, ki2, +tr_kp2=, +tr_ki2=) follows the first pair unless given
   task automatic perf_traffic(input string name, input int ready_percent, input longint limit,
                               input bit load_bias, input logic [31:0] ctrl = CTRL_RUN,
-                              input int kp = 3);
+                              input int kp = 3, input int kp2 = -1, input int ki2 = -1);
     string    root;
     string    dir;
     string    cmd;
@@ -158,6 +159,8 @@
     int       n_decode;
     int       tr_kp;
     int       tr_ki;
+    int       tr_kp2;
+    int       tr_ki2;
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
@@ -192,8 +195,13 @@
     tr_ki = 13;
     void'($value$plusargs("tr_kp=%d", tr_kp));
     void'($value$plusargs("tr_ki=%d", tr_ki));
-    reg_write(A_LOOP, {12'h0, 4'd11, 4'd5, 4'(tr_ki), 4'(tr_kp), 4'd6});
-    $display("  timing loop shifts kp %0d ki %0d, ctrl 0x%08h", tr_kp, tr_ki, ctrl);
+    tr_kp2 = kp2 < 0 ? tr_kp : kp2;
+    tr_ki2 = ki2 < 0 ? tr_ki : ki2;
+    void'($value$plusargs("tr_kp2=%d", tr_kp2));
+    void'($value$plusargs("tr_ki2=%d", tr_ki2));
+    reg_write(A_LOOP, {4'h0, 4'(tr_ki2), 4'(tr_kp2), 4'd11, 4'd5, 4'(tr_ki), 4'(tr_kp), 4'd6});
+    $display("  timing loop shifts kp %0d ki %0d, window kp %0d ki %0d, ctrl 0x%08h", tr_kp, tr_ki, tr_kp2, tr_ki2,
+             ctrl);
     commit_and_tick();
     program_plan();
     commit();
@@ -331,6 +339,16 @@
     if (test_name == "timing_bias_c") begin
       test_claimed = 1'b1;
       test_timing_bias("timing_bias_c", '{-0.31, 0.4});
+      test_done = 1'b1;
+    end
+  end
+
+  // timing loop with the window pair at kp 2 ki 10 against the first pair's 3 and 13, against the C model
+  initial begin
+    wait (test_started);
+    if (test_name == "timing_loop2") begin
+      test_claimed = 1'b1;
+      perf_traffic("timing_loop2", 100, 600_000, 1'b1, CTRL_RUN, 3, 2, 10);
       test_done = 1'b1;
     end
   end

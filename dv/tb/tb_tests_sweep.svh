@@ -1,6 +1,7 @@
-  // timing_point_[k<n>_][long_][b<n>_]<s><fff>[_<s><fff>]: a notch at each frequency, s is m or p, fff in
-  // 1/1000 cycle per sample; k1 to k3 set the contraction, long the 2,240-symbol bursts and b1 to b7 the
-  // bursts a carrier (8 without it), all taken from the case
+  // timing_point_[k<n>_][long_|max_][b<n>_]<s><fff>[_<s><fff>]: a notch at each frequency, s is m or p, fff
+  // in 1/1000 cycle per sample; k1 to k3 set the contraction, long the 2,240-symbol bursts, max the same
+  // bursts in 2,560-symbol plan entries and b1 to b7 the bursts a carrier (8 without it), all taken from
+  // the case
   localparam string SWEEP_PREFIX = "timing_point_";
 
   function automatic bit sweep_frequencies(input string name, output real freqs[$]);
@@ -15,6 +16,7 @@
         && name[pos+2] == "_")
       pos += 3;
     if (pos + 4 < name.len() && name.substr(pos, pos + 4) == "long_") pos += 5;
+    else if (pos + 3 < name.len() && name.substr(pos, pos + 3) == "max_") pos += 4;
     if (pos + 2 < name.len() && name[pos] == "b" && name[pos+1] >= "1" && name[pos+1] <= "7"
         && name[pos+2] == "_")
       pos += 3;
