@@ -34,7 +34,7 @@ COV_RUN    = +verilator+coverage+file+$(COV_DIR)/$(1).dat
 endif
 
 .PHONY: all lint elab mults test test-seconds build-top regs model clean synth synth-glue synth-assemble sta fer \
-        notch-response bias-table delay-table esn0-sweep esn0-top timing-loop sweep-timing sweep-timing-model chirp-float mutants coverage \
+        notch-response bias-table delay-table detector-zero esn0-sweep esn0-top timing-loop sweep-timing sweep-timing-model chirp-float mutants coverage \
         coverage-check formal pnr
 
 all: lint elab test
@@ -196,19 +196,41 @@ chirp-float:
 
 # timing-bias sweep over the notch frequency at the top level, outside CI; SWEEP_POINTS picks
 # frequencies from 0 to 0.5 cycle per sample, each run on both sides of centre, SWEEP_KSEL the
-# contraction factors and SWEEP_LENGTH the burst lengths (530 or 2240 symbols)
+# contraction factors, SWEEP_LENGTH the burst lengths (530, 2240 or 2560 symbols) and SWEEP_LOOP2
+# the timing loop shifts of the averaging window (kp and ki, the first pair's 3 and 13 when empty);
+# SWEEP_TABLE gives the C model another bias table
 SWEEP_POINTS ?=
 SWEEP_KSEL   ?= 0
 SWEEP_LENGTH ?= 530
+SWEEP_LOOP2  ?=
+SWEEP_TABLE  ?=
+SWEEP_ARGS    = --build $(BUILD) --jobs $(JOBS) --ksel $(SWEEP_KSEL) --length $(SWEEP_LENGTH) \
+                $(if $(SWEEP_LOOP2),--loop2 $(SWEEP_LOOP2))
 sweep-timing: build-top
-	@python3 scripts/sweep_timing.py --build $(BUILD) --jobs $(JOBS) --ksel $(SWEEP_KSEL) \
-	  --length $(SWEEP_LENGTH) -- $(SWEEP_POINTS)
+	@python3 scripts/sweep_timing.py $(SWEEP_ARGS) -- $(SWEEP_POINTS)
 
 # the same sweep on the C model's case runner
 sweep-timing-model:
 	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/model_run
-	@python3 scripts/sweep_timing.py --model --build $(BUILD) --jobs $(JOBS) --ksel $(SWEEP_KSEL) \
-	  --length $(SWEEP_LENGTH) -- $(SWEEP_POINTS)
+	@python3 scripts/sweep_timing.py --model $(SWEEP_ARGS) $(if $(SWEEP_TABLE),--table $(SWEEP_TABLE)) -- $(SWEEP_POINTS)
+
+# zero of the gardner detector's mean error at the true timing on the captures of DETECTOR_CASE, from the
+# C model and from floating-point front ends, then the LMS zero's shift of it noise-free at the notch
+# frequencies of DETECTOR_SHIFT for the contractions of DETECTOR_KSEL
+DETECTOR_CASE  ?= timing_point_m240_p240
+DETECTOR_SHIFT ?= -0.32 -0.31 -0.3 -0.29 -0.28 -0.27 -0.26 -0.25 -0.24 -0.23 -0.22 -0.21 -0.2 -0.19 -0.18 \
+                  0.18 0.19 0.2 0.21 0.22 0.23 0.24 0.25 0.26 0.27 0.28 0.29 0.3 0.31 0.32
+DETECTOR_KSEL  ?= 0
+detector-zero:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model $(abspath $(BUILD))/model/model_run
+	@mkdir -p $(BUILD)/top/cases $(BUILD)/logs
+	@test -f $(BUILD)/top/cases/$(DETECTOR_CASE)/expect.txt || \
+	  (cd dv/py && python3 terminal.py --out $(abspath $(BUILD))/top/cases $(DETECTOR_CASE) > /dev/null)
+	@rm -rf $(BUILD)/logs/detector-zero
+	cd dv/py && python3 detector_zero.py --model-run $(abspath $(BUILD))/model/model_run \
+	  --dump $(abspath $(BUILD))/logs/detector-zero --chain ideal idealq lms lmsq lms_tone -- \
+	  $(abspath $(BUILD))/top/cases/$(DETECTOR_CASE)
+	cd dv/py && python3 detector_zero.py --shift $(DETECTOR_SHIFT) --ksel $(DETECTOR_KSEL)
 
 # uw peak delay table of timing recovery, written to the RTL package and the C model header
 delay-table:

@@ -21,9 +21,14 @@ def field(freq):
     return "%s%03d" % ("m" if freq < 0 else "p", round(abs(freq) * 1000))
 
 
-def test_names(points, ksel=0, long=False):
+# burst length in symbols and the case field that gives it; 2,560 is a 2,240-symbol burst in a plan entry of the
+# longest length, and timing recovery runs the burst's own 2,240 symbols
+LENGTH_FIELD = {530: "", 2240: "long_", 2560: "max_"}
+
+
+def test_names(points, ksel=0, length=530):
     # both sides of centre share a run, 13 carriers each
-    prefix = "timing_point_" + ("k%d_" % ksel if ksel else "") + ("long_" if long else "")
+    prefix = "timing_point_" + ("k%d_" % ksel if ksel else "") + LENGTH_FIELD[length]
     names = []
     for f in points:
         names.append(prefix + (field(0.0) if f == 0 else field(-f) + "_" + field(f)))
@@ -34,10 +39,10 @@ def setting(name):
     """ksel and burst length of a point's run"""
     fields = name.split("_")[2:]
     ksel = int(fields[0][1]) if fields[0][0] == "k" else 0
-    return ksel, 2240 if "long" in fields else 530
+    return ksel, 2560 if "max" in fields else 2240 if "long" in fields else 530
 
 
-def run_model(name, build, logs):
+def run_model(name, build, logs, loop2=None, table=None):
     """Writes the case, runs the C model's case runner on it and prints the points as the testbench does."""
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     cases = os.path.abspath(os.path.join(build, "top", "cases"))
@@ -48,9 +53,10 @@ def run_model(name, build, logs):
                                  stdout=out, stderr=subprocess.STDOUT)
             if rc:
                 return name, rc, log
-        result = subprocess.run([os.path.join(build, "model", "model_run"), "-b",
-                                 os.path.join(root, "dv", "tests", "cases", "bias_table.hex"), "-t", "3", "13", "-c",
-                                 os.path.join(cases, name)], capture_output=True, text=True)
+        window = ["-u"] + [str(s) for s in loop2] if loop2 else []
+        table = table or os.path.join(root, "dv", "tests", "cases", "bias_table.hex")
+        result = subprocess.run([os.path.join(build, "model", "model_run"), "-b", table, "-t", "3", "13"]
+                                + window + ["-c", os.path.join(cases, name)], capture_output=True, text=True)
         out.write(result.stdout)
         out.write(result.stderr)
         out.write(model_points(name, os.path.join(cases, name), result.stdout))
@@ -87,10 +93,11 @@ def model_points(name, case, text):
     return "".join(lines)
 
 
-def run(name, build, logs):
+def run(name, build, logs, loop2=None, table=None):
     log = os.path.join(logs, name + ".log")
+    plusargs = ["PLUSARGS=+tr_kp2=%d +tr_ki2=%d" % tuple(loop2)] if loop2 else []
     with open(log, "w") as out:
-        rc = subprocess.call(["make", "--no-print-directory", "BUILD=" + build, "run-top-" + name],
+        rc = subprocess.call(["make", "--no-print-directory", "BUILD=" + build, "run-top-" + name] + plusargs,
                              stdout=out, stderr=subprocess.STDOUT)
     return name, rc, log
 
@@ -101,19 +108,29 @@ def main():
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--model", action="store_true", help="the C model's case runner instead of the testbench")
     ap.add_argument("--ksel", type=int, nargs="*", default=[0], help="contraction factors, 0 to 3")
-    ap.add_argument("--length", type=int, nargs="*", default=[530], help="burst lengths, 530 or 2240 symbols")
+    ap.add_argument("--length", type=int, nargs="*", default=[530], choices=sorted(LENGTH_FIELD),
+                    help="burst lengths, 530, 2240 or 2560 symbols")
+    ap.add_argument("--loop2", type=int, nargs=2, metavar=("KP", "KI"),
+                    help="timing loop shifts of the averaging window (3 and 13, the first pair's, without)")
+    ap.add_argument("--table", help="bias table of the case runner (dv/tests/cases/bias_table.hex without)")
     ap.add_argument("points", nargs="*", type=float, help="notch frequencies from 0 to 0.5 cycle per sample")
     args = ap.parse_args()
     points = args.points or DEFAULT_POINTS
-    logs = os.path.join(args.build, "logs", "sweep-model" if args.model else "sweep")
+    if args.loop2 and not all(0 <= s <= 15 for s in args.loop2):
+        ap.error("loop shifts run from 0 to 15")
+    if args.table and not args.model:
+        ap.error("the testbench loads the table of dv/tests/cases, so --table needs --model")
+    logs = os.path.join(args.build, "logs", ("sweep-model" if args.model else "sweep")
+                        + ("-%d-%d" % tuple(args.loop2) if args.loop2 else "")
+                        + ("-" + os.path.splitext(os.path.basename(args.table))[0] if args.table else ""))
     os.makedirs(logs, exist_ok=True)
-    names = [n for k in args.ksel for length in args.length for n in test_names(points, k, length > 530)]
+    names = [n for k in args.ksel for length in args.length for n in test_names(points, k, length)]
     runner = run_model if args.model else run
 
     rows = {}
     failed = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, rc, log in pool.map(lambda n: runner(n, args.build, logs), names):
+        for name, rc, log in pool.map(lambda n: runner(n, args.build, logs, args.loop2, args.table), names):
             ksel, length = setting(name)
             found = 0
             with open(log) as f:
@@ -150,6 +167,9 @@ def main():
         if int(row[0]) < 100:
             failed.append("point %.3f ksel %d length %d: %s bursts, 100 needed" % (freq, ksel, length, row[0]))
 
+    print("timing loop shifts 3 and 13, in the averaging window %d and %d" % tuple(args.loop2 or (3, 13)))
+    if args.table:
+        print("bias table", args.table)
     print("%4s %6s %8s %7s %9s %8s %8s %6s %4s  %s" % ("ksel", "length", "notch", "bursts", "mean", "se", "sd", "slips",
                                                        "crc", "result"))
     misses = 0
