@@ -1,6 +1,7 @@
 """Gardner S-curve through a notched raised-cosine pulse and the notch-bias table."""
 
 import argparse
+from functools import partial
 from pathlib import Path
 
 import numpy as np
@@ -195,7 +196,9 @@ def fit_bin(values):
     cost[-1] = 1.0
     a_ub = np.vstack([np.hstack([a, -np.ones((len(ts), 1))]), np.hstack([-a, -np.ones((len(ts), 1))])])
     b_ub = np.concatenate([target, -target])
-    best = linprog(cost, A_ub=a_ub, b_ub=b_ub, bounds=[(None, None)] * 3 + [(0, None)]).x[:3]
+    # fields held a step inside their widths, so the rounding candidates below still fit
+    limits = [(2 - (1 << (FIELD_WIDTHS[name] - 1)), (1 << (FIELD_WIDTHS[name] - 1)) - 3) for name in "ELQ"]
+    best = linprog(cost, A_ub=a_ub, b_ub=b_ub, bounds=limits + [(0, None)]).x[:3]
     lower, upper = check_fracs()
 
     def worst(fields):
@@ -254,20 +257,22 @@ def write_table(entries, path):
     Path(path).write_text("\n".join(lines) + "\n")
 
 
-def row(ksel, jobs):
+def row(ksel, jobs, step=0.0):
     """Entries of one ksel and the largest error of the interpolated table against the freqz S-curve."""
     grid = np.arange(GRID + 1) / GRID
     freqs = np.array([[notch_frequency(b, t) for t in grid] for b in range(TABLE_BINS)])
-    fit, _ = zero_batch(ksel, freqs.reshape(-1))
+    closed = partial(frequency_response, step=step)
+    fit, _ = zero_batch(ksel, freqs.reshape(-1), closed)
     fit = fit.reshape(TABLE_BINS, GRID + 1)
     if np.isnan(fit).any():
         raise SystemExit(f"no zero crossing for some notches of ksel {ksel}")
-    _, ratio = zero_batch(ksel, [notch_frequency(b, 0.5) for b in range(TABLE_BINS)])
+    _, ratio = zero_batch(ksel, [notch_frequency(b, 0.5) for b in range(TABLE_BINS)], closed)
     fields = [fit_bin(fit[b]) for b in range(TABLE_BINS)]
     entries = np.array([encode(f, gain_code(r)) for f, r in zip(fields, ratio)], dtype=object)
     # the check takes the freqz response at the grid points and halfway between them, in every bin of both halves
     fine = np.arange(2 * GRID + 1) / (2 * GRID)
-    check = np.array([zero_batch(ksel, [notch_frequency(b, t) for t in fine], response)[0] for b in range(N_BINS)])
+    check = np.array([zero_batch(ksel, [notch_frequency(b, t) for t in fine], partial(response, step=step))[0]
+                      for b in range(N_BINS)])
     step = N_FRACS // (2 * GRID)
     worst, at = 0.0, 0.0
     for b in range(N_BINS):
@@ -287,13 +292,16 @@ if __name__ == "__main__":
     parser.add_argument("--out", default=str(Path(__file__).resolve().parents[1] / "tests/cases/bias_table.hex"))
     parser.add_argument("--limit", type=float, default=0.001,
                         help="largest interpolation error against theory anywhere in a bin, symbols")
+    parser.add_argument("--lms-step", type=float, default=0.0,
+                        help="zero step (rad) of the LMS notch for a strong tone, whose response to the burst the "
+                             "bias then includes (0, the fixed notch, for the table of dv/tests/cases)")
     args = parser.parse_args()
     clean = s_curve(np.linspace(-0.5, 0.5, 11))
     print("clean S-curve at -0.5..0.5 symbol:", np.round(clean, 4))
     rows = []
     ok = True
     for ksel in range(len(CONTRACTION_SHIFTS)):
-        entries, fit, fields, ratio, worst, at = row(ksel, 1)
+        entries, fit, fields, ratio, worst, at = row(ksel, 1, args.lms_step)
         rows.append(entries)
         gains = np.array([decode(v)[1] for v in entries])
         ok &= worst <= args.limit

@@ -23,22 +23,33 @@ def bin_frequency(b):
     return f - 1.0 if f >= 0.5 else f
 
 
-def coefficients(ksel, f0):
+def coefficients(ksel, f0, step=0.0):
+    """Numerator and denominator in z^-1. A step adds the response of a zero that follows the normalized LMS
+    gradient of a strong tone at f0 with that step (rad, the zero of a sample being the one the previous sample
+    left), as it acts on a weak signal beside the tone: (1 - D + step D^2 / 2) / (1 - D + step D^2), D = z0 z^-1."""
     zero = np.exp(2j * np.pi * f0)
-    return np.array([1.0, -zero]), np.array([1.0, -contraction(ksel) * zero])
+    b, a = np.array([1.0, -zero]), np.array([1.0, -contraction(ksel) * zero])
+    if step:
+        b = np.convolve(b, [1.0, -zero, step / 2 * zero ** 2])
+        a = np.convolve(a, [1.0, -zero, step * zero ** 2])
+    return b, a
 
 
-def response(ksel, f0, freqs):
-    b, a = coefficients(ksel, f0)
+def response(ksel, f0, freqs, step=0.0):
+    b, a = coefficients(ksel, f0, step)
     _, h = signal.freqz(b, a, worN=2 * np.pi * np.asarray(freqs))
     return h
 
 
-def frequency_response(ksel, f0, freqs):
+def frequency_response(ksel, f0, freqs, step=0.0):
     """Closed form of the freqz response, for the vectorized S-curve integrals."""
     zero = np.exp(2j * np.pi * f0)
     w = np.exp(-2j * np.pi * np.asarray(freqs))
-    return (1.0 - zero * w) / (1.0 - contraction(ksel) * zero * w)
+    h = (1.0 - zero * w) / (1.0 - contraction(ksel) * zero * w)
+    if step:
+        d = zero * w
+        h = h * (1.0 - d + step / 2 * d * d) / (1.0 - d + step * d * d)
+    return h
 
 
 def fixed_response(lib, ksel, theta, freq, amplitude=1000.0, samples=4096, settle=512):
