@@ -541,18 +541,42 @@ code, but the detector noise does not fall with the slope, and the loop
 settles up to 0.035 symbol from the tabulated bias there
 (``doc/units/timing.rst``, Loop filter).
 
-With a CW interferer 30 dB above the burst at 10 dB Es/N0, the reported
-timing offset meets the target (mean under 1 % of a symbol, standard error
-under a third of it over 104 bursts) for a ``ksel`` 0 notch whose zero lies
-within +-0.21 cycle per sample of the carrier centre, or at +-0.29, +-0.30,
--0.31 and +0.40, for 530-symbol bursts (the points measured). It is missed at
-all but one or two of the points measured from 0.22 to 0.28 cycle per sample
-on either side with ``ksel`` 0, 1 or 2, and at every such point with
-``ksel`` 3, where the narrow notch leaves enough of the interferer that
-most bursts fail their CRC. Bursts of 2,240 symbols with ``ksel`` 0 meet it
-at +-0.1 cycle per sample and miss it from 0.22 to 0.26 on both sides. Other
-settings have not been measured. The target still applies, and the misses are listed in
-``doc/known_issues.rst``.
+With a CW interferer 30 dB above the burst at 10 dB Es/N0 and the bias table
+of ``make bias-table``, the reported timing offset meets the target (mean
+under 1 % of a symbol, standard error under a third of it over 104 bursts)
+for these settings among those measured on the C model:
+
+=====  =============  ============================================================
+ksel   Burst length   Notch zero (cycle per sample)
+=====  =============  ============================================================
+0      530 symbols    0 to +-0.21, -0.22, +0.28, +-0.29 to +-0.32 and +0.40, and
+                      +0.22 with the second loop pair 3 and 15
+0      2,240 symbols  +-0.1, +-0.20, -0.21, -0.28, -0.27, +-0.29 and +-0.30
+1      530 symbols    +-0.18 to +-0.21 and +0.23
+1      2,240 symbols  -0.28
+2      530 symbols    +-0.19, +-0.20 and +0.21
+2      2,240 symbols  none of 0.22 to 0.28
+3      530, 2,240     none of 0.22 to 0.28
+=====  =============  ============================================================
+
+The points below 0.18 and +0.40 (ksel 0, 530 symbols) and +-0.1 (2,240
+symbols) are of the C model of commit a4e37b9, the others of commit
+ddc28da. Every other point measured from 0.21 to 0.32 misses it, ksel 1 and
+2 also beyond 0.28 on the standard error (``doc/verification.rst``, Timing-bias
+sweep). Two effects remain next to the band edge (+-0.25 cycle per sample).
+The Gardner detector takes its error from the band edges, and there the
+slope of its S-curve falls to a fifth of the clean one while its noise
+stays, so the standard error exceeds the target at 104 bursts. The notch's
+LMS zero also follows the burst, which moves the detector's zero by up to
+0.013 symbol from the tabulated bias (``doc/units/timing.rst``, Loop
+filter). A table that includes that shift brings the means of ksel 0 at 530
+symbols under the target, but not the standard error. With ksel 2 and 3 the
+narrow notch leaves enough of the interferer that strobes slip and bursts
+fail their CRC. The second pair of loop shifts (``LOOP``) changes these
+figures by at most 0.004 symbol where no strobe slips. No code gives a
+burst longer than 2,240 symbols, and a plan entry longer than its burst
+trains the AGC on noise (``doc/known_issues.rst``). The target still applies, and the
+misses are listed in ``doc/known_issues.rst``.
 
 Protection
 ----------

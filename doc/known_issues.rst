@@ -43,6 +43,12 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
      - The worst mean of ksel 1 with 2,240-symbol bursts, at +-0.23 (C model
        -0.020 and -0.021 symbol, RTL -0.0113 and -0.0222 with SE 0.0048 and
        0.0053 on the case of commit fb3303c). It also fails the count of 100.
+   * - top-timing_point_k3_long_b1_p220
+     - ksel 3 with 2,240-symbol bursts at +0.22, the band-edge setting with
+       the worst figures measured. Its 13 bursts give a mean of -0.0636
+       symbol with an SE of 0.0127, 4.2 SEs beyond the target (RTL and C
+       model equal at commit ddc28da, C model -0.0305 over 104 bursts). It
+       also fails the count of 100.
    * - top-notch_chirp
      - A chirp 10 dB above the burst ends every burst CRC failed (header
        Es/N0 -5.5 to +1.25 dB against 20 dB sent). The notch follows the
@@ -63,11 +69,32 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
 Missed targets
 --------------
 
-* The timing-bias target is missed at most points from 0.22 to 0.28 cycle
-  per sample for every ksel and burst length measured, with worst means of
-  0.018 to 0.048 symbol and SEs of 0.0063 to 0.0284 (``make
-  sweep-timing-model``, commit a4e37b9, ``doc/verification.rst``,
-  Timing-bias sweep).
+* The timing-bias target is missed at the points below (``make
+  sweep-timing-model``, C model of commit ddc28da, 104 bursts a point,
+  ``doc/verification.rst``, Timing-bias sweep). Each figure is the better of
+  the reset window shifts and the second pair 3 and 15, and the worst such
+  figure of the line is given. The causes are the LMS zero's response to
+  the burst, which the table does not hold, the detector noise next to the
+  band edge and, for ksel 2 and 3, the interferer left by the narrow notch
+  (``doc/units/timing.rst``, Loop filter).
+
+  * ksel 0, 530 symbols: -0.28 to -0.23 and +0.23 to +0.27, worst mean
+    -0.0175 (+0.24), worst SE 0.0073 (+0.25).
+  * ksel 0, 2,240 symbols: -0.26 to -0.22 and +0.21 to +0.28, worst mean
+    -0.0310 (-0.24), worst SE 0.0059 (-0.25).
+  * ksel 1, 530 symbols: -0.32 to -0.22, +0.22 and +0.24 to +0.32, worst
+    mean +0.0176 (-0.26), worst SE 0.0065 (+0.26). Beyond 0.28 the SE
+    alone misses (0.0038 to 0.0050).
+  * ksel 1, 2,240 symbols: every point from 0.22 to 0.28 but -0.28, worst
+    mean +0.0196 and worst SE 0.0102 (+0.28, one slip).
+  * ksel 2, 530 symbols: -0.31 to -0.21 and +0.22 to +0.31, worst mean
+    -0.0202 (+0.23), worst SE 0.0121 (-0.27).
+  * ksel 2, 2,240 symbols: every point from 0.22 to 0.28, worst mean
+    -0.0481 and worst SE 0.0287 (-0.28, 31 slips).
+  * ksel 3, 530 symbols: every point from 0.22 to 0.28, worst mean +0.0471
+    and worst SE 0.0284 (-0.28, 43 slips).
+  * ksel 3, 2,240 symbols: every point from 0.22 to 0.28, worst mean
+    +0.1757 (-0.27) and worst SE 0.0712 (-0.28), every burst CRC failed.
 * A chirp that sweeps the notch zero through the carrier band is not served,
   so the requirement that such a burst decode is not met (top-notch_chirp).
   A chirp 15 dB below the burst decodes (``top-notch_chirp_weak``). In the
@@ -117,8 +144,11 @@ Not yet measured or not yet built
   runs outside CI.
 * Notch suppression and chirp depth are measured only on the notch bank's
   own output (``make unit-notch_bank``, ``doc/units/frontend.rst``, Limits).
-* Not made: the 2,240-symbol timing sweeps of ksel 2 and 3 and the ksel 1
-  points at +-0.28. The Es/N0 figures of several pilot blocks are of the C
+* Not made: the timing controls of ksel 3, of ksel 2 at +-0.18 and +-0.32
+  and of ksel 1 to 3 at 2,240 symbols, and the sweep of the second loop
+  pair on the RTL. A bias table that includes the LMS zero's response was
+  weighed on the C model only and is not the table of ``dv/tests/cases``.
+  The Es/N0 figures of several pilot blocks are of the C
   model with four bursts a point (``make esn0-sweep``).
 * The peak memory of a CI run on 8 cores (about 13 GB estimated for 16
   compile groups) has not been measured.
@@ -244,6 +274,13 @@ Weaknesses
   Away from the band edges the timing offset spreads 0.021 to 0.032 symbol
   rms a burst at 10 dB (C model). No rule ties the loop shifts to
   ``agc_target``.
+* A plan entry longer than its burst leaves noise at the end of the
+  capture, and the AGC commits its estimate of that noise. A 2,240-symbol
+  burst in a 2,560-symbol entry at 10 dB Es/N0 therefore opens every later
+  capture of its carrier about 10 dB above ``agc_target`` (gain code 130 to
+  131 against 117), and 92 of 104 such bursts failed their CRC
+  (``timing_point_max_m250_p250``, C model of commit ddc28da). The AGC
+  rules are those of ``doc/units/frontend.rst``, and no test covers it.
 * The bias table holds 6,784 bits in flops, because no macro set fits the
   SRAM bits left below the limit, and no top-level test plants an error in
   it (``doc/architecture.rst``, Memory plan).

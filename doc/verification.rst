@@ -444,6 +444,12 @@ timing_point_NAME    as timing_bias_a at the one or two frequencies in the name,
                      (timing_point_m240_p240 is -0.24 and +0.24); prints a line per frequency
                      with the burst count, mean, standard error, spread, slips (reported
                      offset half a symbol or more from the truth) and CRC failures
+timing_loop2         two bursts on each of four carriers at 20 dB Es/N0, CW 30 dB above the burst
+                     at +0.24 and -0.26 (ksel 0) and -0.1 (ksel 1) cycle per sample and one clean
+                     carrier, QPSK, 8PSK and 16APSK bursts of 289 to 608 symbols (windows of 128
+                     and 256 symbols) with delays up to 0.45 symbol, timing loop shifts 3 and 13
+                     and 2 and 10 in the averaging window: every record and the values at the
+                     unit boundaries equal to the C model's
 esn0_accuracy        five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
                      fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
                      and 16APSK with one and with no pilot block (28 carriers), every carrier
@@ -916,51 +922,120 @@ Timing-bias sweep
 
 ``make sweep-timing`` runs the timing_point tests over the notch frequency
 outside CI, both signs of a frequency in one run, and prints one row per
-contraction, burst length and frequency with the result of the target check
-of timing_bias_a. The default points are 0, 0.05, 0.1, 0.15, 0.2, 0.22 to
-0.28 in steps of 0.01, 0.3, 0.35 and 0.4 cycle per sample on both sides of
+contraction, burst length and frequency with the burst count, mean,
+standard error, spread, slips and CRC failures and the result of the target
+check of timing_bias_a. The default points are 0, 0.05, 0.1, 0.15, 0.2, 0.22
+to 0.28 in steps of 0.01, 0.3, 0.35 and 0.4 cycle per sample on both sides of
 the centre, and ``SWEEP_POINTS`` picks others. ``SWEEP_KSEL`` picks the
-contraction factors (0 by default) and ``SWEEP_LENGTH`` the burst lengths,
-530 (code 4, the default) or 2240 symbols (code 0, the longest QPSK burst of
-the code table, whose averaging window of 1,024 symbols is that of a
-2,560-symbol burst). ``make sweep-timing-model`` runs the same cases through
-the C model's case runner (``build/model/model_run -c`` with the bias table
-and loop shifts 3 and 13) instead of the testbench, which takes about a
-second a case once the case is written. The sweep fails when a requested
-point has no row, when a row has fewer than 100 bursts, when a line that
-names a timing point cannot be parsed, or when a run ends with an error
-other than the mean and standard error checks of its points (a crash, a
-watchdog, a model mismatch). The logs are kept in ``build/logs/sweep`` and
-``build/logs/sweep-model``.
+contraction factors (0 by default) and ``SWEEP_LENGTH`` the burst lengths:
+530 (code 4, the default), 2240 (code 0, the longest QPSK burst of the code
+table) or 2560 symbols (the code 0 bursts in plan entries of 2,560 symbols,
+the longest entry). ``SWEEP_LOOP2`` gives the timing loop shifts of the
+averaging window (for example ``SWEEP_LOOP2="3 15"``), which are otherwise
+those of the rest of the burst, 3 and 13. ``make sweep-timing-model`` runs
+the same cases through the C model's case runner (``build/model/model_run
+-c`` with the bias table and the loop shifts) instead of the testbench,
+which takes a few seconds a case once the case is written, and
+``SWEEP_TABLE`` gives it another bias table. The sweep fails when a
+requested point has no row, when a row has fewer than 100 bursts, when a
+line that names a timing point cannot be parsed, or when a run ends with an
+error other than the mean and standard error checks of its points (a crash,
+a watchdog, a model mismatch). The logs are kept in ``build/logs/sweep`` and
+``build/logs/sweep-model``, with the window shifts and the table in the
+folder name when given.
 
-The table below gives the band-edge points of ``make sweep-timing-model`` at
-commit a4e37b9, 104 bursts a point with a CW 30 dB above the burst at 10 dB
-Es/N0, 0.22 to 0.28 cycle per sample on both sides (fourteen points a row).
+No code of the table gives a burst longer than 2,240 symbols, and timing
+recovery runs over n_symbols, so a 2,560-symbol entry has the loop and the
+1,024-symbol window of the 2,240-symbol burst. Its capture ends with 320
+symbols of noise, and the AGC commits its estimate of that tail, so every
+later capture of the carrier opens about 10 dB above ``agc_target`` and
+clips. On ``timing_point_max_m250_p250`` 92 of the 104 bursts of each side
+failed their CRC and 91 slipped (mean -6.5 symbols), so the timing figures
+below use 2,240-symbol entries.
+
+The table below gives ``make sweep-timing-model`` on the C model of commit
+ddc28da, 104 bursts a point with a CW 30 dB above the burst at 10 dB Es/N0.
 Mean and standard error (SE) are of the reported less the true timing offset
 in symbols. A point meets the target when the mean is under 0.01 and the SE
-under 0.0033.
+under 0.0033. The band-edge points are 0.22 to 0.28 cycle per sample on both
+sides (fourteen a row). The controls are 0.18 to 0.21 and 0.29 to 0.32 on
+both sides for ksel 0 and 1 at 530 symbols, 0.19 to 0.21 and 0.29 to 0.31
+for ksel 2 at 530 symbols and 0.20, 0.21, 0.29 and 0.30 for ksel 0 at 2,240
+symbols. Window shifts 3, 13 are the reset values and 3, 15 the best second
+pair found.
 
-======  ======  ===========  =============================  ============================  =======
-ksel    Length  Points met   Worst mean                     Worst SE                      Slips
-======  ======  ===========  =============================  ============================  =======
-0       530     2 of 14      -0.0180 (+0.24)                0.0073 (+0.25)                0
-0       2240    2 of 14      -0.0347 (-0.24)                0.0063 (-0.25)                0
-1       530     1 of 12      +0.0176 (-0.26)                0.0066 (+0.26)                0
-1       2240    1 of 14      -0.0214 (+0.23)                0.0102 (+0.28)                1
-2       530     0 of 14      -0.0204 (+0.23)                0.0121 (-0.27)                3
-3       530     0 of 14      +0.0476 (-0.28)                0.0284 (-0.28)                43
-======  ======  ===========  =============================  ============================  =======
+======  ======  =============  =============  ===========  ================  ===============  =======
+ksel    Length  Window shifts  Band edge met  Controls     Worst mean        Worst SE         Slips
+======  ======  =============  =============  ===========  ================  ===============  =======
+0       530     3, 13          2 of 14        16 of 16     -0.0180 (+0.24)   0.0073 (+0.25)   0
+0       530     3, 15          3 of 14        16 of 16     -0.0175 (+0.24)   0.0073 (+0.25)   0
+0       2240    3, 13          2 of 14        7 of 8       -0.0347 (-0.24)   0.0063 (-0.25)   0
+0       2240    3, 15          2 of 14        7 of 8       -0.0310 (-0.24)   0.0059 (-0.25)   0
+1       530     3, 13          1 of 14        8 of 16      +0.0176 (-0.26)   0.0066 (+0.26)   0
+1       530     3, 15          1 of 14        8 of 16      +0.0176 (-0.26)   0.0065 (+0.26)   0
+1       2240    3, 13          1 of 14        not run      -0.0214 (+0.23)   0.0102 (+0.28)   1
+1       2240    3, 15          1 of 14        not run      -0.0195 (+0.23)   0.0102 (+0.28)   1
+2       530     3, 13          0 of 14        5 of 12      -0.0204 (+0.23)   0.0121 (-0.27)   3
+2       530     3, 15          0 of 14        5 of 12      -0.0202 (+0.23)   0.0121 (-0.27)   3
+2       2240    3, 13          0 of 14        not run      -0.0492 (-0.28)   0.0290 (-0.28)   30
+2       2240    3, 15          0 of 14        not run      -0.0481 (-0.28)   0.0287 (-0.28)   31
+3       530     3, 13          0 of 14        not run      +0.0476 (-0.28)   0.0284 (-0.28)   43
+3       530     3, 15          0 of 14        not run      +0.0471 (-0.28)   0.0284 (-0.28)   43
+3       2240    3, 13          0 of 14        not run      +0.1922 (-0.27)   0.0712 (-0.28)   251
+3       2240    3, 15          0 of 14        not run      +0.1757 (-0.27)   0.0717 (-0.28)   248
+======  ======  =============  =============  ===========  ================  ===============  =======
+
+Worst mean, worst SE and slips are of the band-edge points. The controls
+missed are 0.29 to 0.32 on both sides for ksel 1 at 530 symbols (SE 0.0038
+to 0.0050, means up to 0.0107), 0.29 to 0.31 on both sides (SE 0.0079 to
+0.0114) and -0.21 (mean -0.0113) for ksel 2 at 530 symbols, and +0.21 for
+ksel 0 at 2,240 symbols (mean -0.0107, SE 0.0019).
+
+The second pair was chosen on the 2,240-symbol points of ksel 0 and 1, where
+3 and 15 (3 and 14 give the same records) moved the worst means from -0.0347
+to -0.0310 (ksel 0) and from -0.0214 to -0.0195 (ksel 1) without a slip,
+while a wider proportional shift slipped (2 and 13 to 15: 21 to 25 slips in
+each ksel), a narrower one moved the means away from zero (4 and 14: -0.0365,
+5 and 15: -0.0476 at -0.24) and 3 and 12 slipped 12 to 30 times. With ki at
+14 or above the integral update rounds to zero for nearly every error, so
+the pair holds the integrator in the window. No pair changed the SE by more
+than 0.0005.
+
+A bias table that includes the response of the LMS zero to the burst
+(``doc/units/timing.rst``, Loop filter) was weighed with ``SWEEP_TABLE``, from
+``python3 gardner.py --lms-step 0.017354 --out ...`` in ``dv/py`` with the
+reset loop shifts:
+
+======  ======  =============  ================  ===============
+ksel    Length  Band edge met  Worst mean        Worst SE
+======  ======  =============  ================  ===============
+0       530     5 of 14        -0.0094 (+0.27)   0.0076 (+0.25)
+0       2240    5 of 14        -0.0283 (+0.25)   0.0065 (-0.25)
+1       2240    3 of 14        -0.0133 (+0.23)   0.0103 (+0.28)
+2       2240    0 of 14        -0.0562 (-0.28)   0.0293 (-0.28)
+3       2240    0 of 14        +0.1769 (-0.27)   0.0699 (-0.28)
+======  ======  =============  ================  ===============
+
+Against the table of ``dv/tests/cases`` it brings every mean of ksel 0 at 530
+symbols under 0.01 (from -0.0180 at +0.24 to -0.0091), and moves the
+2,240-symbol means of ksel 0 and 1 by 0.006 to 0.013 symbol towards zero at
+every band-edge point but +-0.25, where the shift is zero. The points it does not turn into passes miss on the SE, and
+at 2,240 symbols next to +-0.24 also on a mean that the open loop does not
+show (``doc/units/timing.rst``, Loop filter). For ksel 2 and 3 the slips
+dominate.
 
 A 2,240-symbol point of eight bursts a carrier opens 26 captures of 71 pages
 at once, more than the 1,280 pages of the buffer, so the testbench drops
 bursts there and those points run on the case runner only, which does not
 model the buffer's size. The points of ``make test`` with fewer bursts a
-carrier send the odd carriers after the even ones. The ksel 1 row at 530
-symbols lacks +-0.28. The 2,240-symbol runs of ksel 2
-and 3 were not made. With ksel 3 the notch leaves enough of the interferer
-that 96 to 104 bursts of every point fail their CRC, and the spread reaches
-0.29 symbol. Away from the edge the 2,240-symbol bursts of ksel 0 at +-0.1
-meet the target (mean -0.0011 and -0.0013, SE 0.0017 and 0.0021).
+carrier send the odd carriers after the even ones. Not run: the controls of
+ksel 3, of ksel 2 at +-0.18 and +-0.32 and of ksel 1 to 3 at 2,240 symbols,
+the LMS table at 530 symbols for ksel 1 to 3, and the second pair and the
+table on ``make sweep-timing`` (RTL). With ksel 3 the notch leaves enough of the
+interferer that every 2,240-symbol burst fails its CRC and 3 to 51 bursts a
+point slip. Away from the edge the 2,240-symbol bursts of ksel 0 at +-0.1
+met the target at commit a4e37b9 (mean -0.0011 and -0.0013, SE 0.0017 and
+0.0021).
 
 Es/N0 of the whole block
 ------------------------

@@ -117,7 +117,7 @@ Each figure names the make target that measured it and the commit of the RTL.
 | FER gap fixed to floating point, QPSK (64,57)^2 at 1e-2 | at most 0.3 dB | 0.02 dB | make fer |
 | throughput, 200 16APSK (64,57)^2 bursts, 240 Msym/s on 32 carriers, four iterations | no drop | 200 of 200 decoded, peak 1,150 of 1,280 pages and 40 of 128 jobs | make top-throughput |
 | watchdog counts in normal traffic | below each bound | largest 0 of 16,384 (timing), 4,639 of 65,536 (carrier), 1,396 of 65,536 (egress) in the throughput case (commit a0c8eaf) | make top-throughput, top-stall_jobs |
-| timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed from 0.22 to 0.28 (worst mean -1.80 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols and ksel 1 to 3 miss next to the band edge too (C model of commit a4e37b9, RTL of 5e2bfb1 equal at +-0.24 to +-0.26) | make sweep-timing-model, make sweep-timing |
+| timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed at 11 of the 14 points from 0.22 to 0.28 (worst mean -1.75 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols: 2 of 14 met for ksel 0 (worst mean -3.10 %), 1 of 14 for ksel 1, none for ksel 2 and 3. ksel 1 and 2 at 530 symbols also miss beyond 0.28 on the standard error. Best of the reset loop shifts and the window pair 3 and 15 (C model of commit ddc28da; RTL of 5e2bfb1 equal at +-0.24 to +-0.26, RTL of ddc28da equal at ksel 3, +0.22) | make sweep-timing-model, make sweep-timing |
 | interpolated bias table against the notched S-curve | within 0.1 % of a symbol | 0.084 % (ksel 0) | make bias-table |
 | Es/N0 estimate from the pilot blocks, 10 to 30 dB | the carrier page's figures | met | make top-esn0_accuracy |
 | coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines (4,641 of 4,688), 95.7 % of branches (1,783 of 1,863), 52 of 52 cover points (commit 39359a9) | make coverage |
