@@ -122,15 +122,13 @@ def lms_notch(x, ksel, mu_shift, adapt=None):
     phase = np.angle(np.vdot(adapt[:-1], adapt[1:]))
     used = phase
     power = max(abs(adapt[0]) ** 2, 1.0)
-    track = np.zeros(len(x))
     for n in range(1, len(x)):
         z = np.exp(1j * used)
         out[n] = x[n] - z * x[n - 1] + k * z * out[n - 1]
         used = phase
         power += POWER_LEAK * (abs(adapt[n]) ** 2 - power)
         phase -= step * (np.conj(adapt[n]) * z * adapt[n - 1]).imag / max(power, 1.0)
-        track[n] = used
-    return out, track
+    return out
 
 
 def chain(name, variant):
@@ -150,10 +148,10 @@ def chain(name, variant):
             zero = np.exp(2j * np.pi * freq[c])
             y = lfilter([1, -zero], [1, -contraction(ksel[c]) * zero], x)
         elif base == "lms":
-            y, _ = lms_notch(x, ksel[c], mu_shift[c])
+            y = lms_notch(x, ksel[c], mu_shift[c])
         elif base == "lms_tone":
             rest = x - signal_part[c]
-            y, _ = lms_notch(x, ksel[c], mu_shift[c], adapt=rest)
+            y = lms_notch(x, ksel[c], mu_shift[c], adapt=rest)
         else:
             raise ValueError(variant)
         y = y * AGC_GAIN
@@ -186,7 +184,7 @@ def lms_shift(freq, ksel, mu_shift, n_bursts=32, n_symbols=1000, seed=1, amplitu
         x[lead:] = wave
         cw = terminal.cw(len(x), tone, freq, rng.uniform(0, 2 * np.pi))
         ideal = lfilter([1, -zero], [1, -contraction(ksel) * zero], x)
-        adapted, _ = lms_notch(x + cw, ksel, mu_shift)
+        adapted = lms_notch(x + cw, ksel, mu_shift)
         # symbol 0 peaks at lead + SPAN / 2 * SPS, entry 16 of the capture
         first = lead + terminal.SPAN // 2 * terminal.SPS - 16
         for curve, y in zip(curves, (ideal, adapted)):
