@@ -392,7 +392,7 @@ holds bits 31:0 of the entry and word 1 bits 63:32.
 * A read of word 1 returns the bits kept by the last word-0 read.
 * A word-0 read of an entry with an uncorrectable error ends with PSLVERR and
   keeps zero as bits 63:32, so a following word-1 read returns zero without
-  an error. The error is counted like any other.
+  an error. The read counts nothing (see Error counting).
 * A word-1 write is accepted while ``COMMIT.PENDING`` is set, because it
   touches no table. A word-0 write refused with PSLVERR leaves the held word
   as it was.
@@ -683,7 +683,8 @@ dropped and the carrier's open capture is closed as if the carrier were
 disabled, with one dropped header of cause 6 and ``dbe`` set. The word is
 then rewritten as a zero word, so the carrier reads as disabled, its later
 beats count in ``CNT_DISABLED`` and the error counts once in ``CNT_DBE`` and
-``CNT_FATAL``. Software restores the carrier by writing its configuration to
+``CNT_FATAL``. A word that a scrub visit has marked has the same
+outcome, and its error counted at the visit. Software restores the carrier by writing its configuration to
 the shadow bank and committing.
 
 The rewrite is written in the second cycle after the front-end read that
@@ -738,53 +739,6 @@ the symbol chain. An error found in between, by a detection result that
 comes after the close or by the dispatch read of timing or carrier recovery,
 leaves the chain unknown, and its pages are reclaimed when the buffer is next
 idle.
-
-Error counts of the back end and control
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every unit reports at most one single-bit, one double-bit and one fatal
-error a cycle, and the control unit adds the reports of all units in the
-cycle. A unit with several memories or queues that can find errors in one
-cycle holds the surplus in a pending count and reports it in the following
-cycles. The counting rules of the back end and the control unit are:
-
-=================================  ==================================================================
-Memory or queue                    Counted
-=================================  ==================================================================
-buffer words and page links read   by the buffer at each read; carrier recovery reads every word and
-by carrier recovery                every link of a chain once (``doc/units/carrier.rst``)
-carrier recovery symbol queue      when the symbol leaves
-triplicated queues of carrier      in ``CNT_TMR``, once
-recovery and assembly
-LLR memory                         by the decoder, on the reads of the codeword's first pass, one
-                                   read a tile; reads of later passes do not count
-decoder settings memory            once, at the hand-over, for both reads of the row
-extrinsic and hard-decision RAM    when the line that read the word writes its results, or when
-                                   egress reads the word; a line dropped by an early stop counts
-                                   nothing
-decoder Rin store                  when the output stage reads the group
-payload FIFO                       when the beat is read
-carrier configuration              at the first front-end read that finds it, see below; every APB
-                                   read counts again
-=================================  ==================================================================
-
-The decoder holds its surplus in pending counts of up to 255 single-bit and
-255 double-bit errors. Codeword assembly, carrier recovery and egress each
-have one counting source. The control unit reports up to two single-bit and
-two double-bit errors a cycle of the carrier configuration (a front-end read
-and an APB read) besides its scrub visit.
-
-A single-bit error found by a front-end read of the carrier configuration is
-written back corrected in the same way as a double-bit error is rewritten as
-zero (see above), so it counts once. Reads of the word before the write-back
-lands are not counted again. One write-back is held at a time. A word found
-with an error while another write-back is held is neither written back nor
-counted then, and counts at the later read that takes its write-back.
-
-A scrub visit counts what it finds on its own report. A single-bit error it
-finds is written back, so a later read does not count it, unless the read
-comes before the write-back. A double-bit error it finds is not repaired and
-counts again when a burst reads the word, as the outcome above requires.
 
 Burst buffer errors
 ~~~~~~~~~~~~~~~~~~~
@@ -1011,7 +965,8 @@ and whether the block recovers by itself. Each counts once in ``CNT_FATAL``
 and sets ``IRQ_STATUS.FATAL``. Where software must act, it resets the block
 (``i_rst_n``) at a time of its choice, or rewrites the broken table word, as
 the table says. An error found by the scrubber has the outcome of the reader
-that later meets the word, and the scrubber's own visit changes nothing.
+that later meets the word. The visit counts it and marks the word, which
+changes nothing else.
 
 ==========================================  =====================================================  ========================
 Error                                       Outcome                                                Recovery
@@ -1025,13 +980,14 @@ sequencer context C                         row restarts from its reset row, ope
                                             job freed
 sequencer context C, both codes of one row  the capture is taken to own no job, so its header and  software resets the
                                             every later header wait                                block
-plan entry (pipeline, sweep or APB read)    entry dropped with one header of cause 6 and ``dbe``   by itself, and software
+plan entry (pipeline, sweep or scrub read)  entry dropped with one header of cause 6 and ``dbe``   by itself, and software
                                             when the pipeline or the sweep reads it                rewrites the entry
                                                                                                    with its next plan
 carrier configuration (front-end read)      carrier disabled, its open capture closed with one     software writes the
                                             header of cause 6 and ``dbe``, word rewritten as zero  carrier's configuration
                                                                                                    and commits
-carrier configuration (APB or scrub read)   counted, the word stays until the front end reads it   as above
+carrier configuration (scrub read)          counted and marked, the carrier is disabled as above   as above
+                                            when the front end reads the word
 UW correlator request word                  the job gets detected = 0 and ``lost``, one header of  by itself
                                             cause 6 and ``dbe``
 UW correlator request and tag word, or      no result for the job, which the timing or egress      by itself
@@ -1041,7 +997,8 @@ recovery                                    reclaimed
 page link read by a refill                  rest of the free list reclaimed, pages may be          by itself
                                             refused until the buffer is idle
 prefetch FIFO head                          page discarded and reclaimed                           by itself
-page link found by the scrubber             counted, the link is left to its reader                by itself
+page link found by the scrubber             counted and written as the poison page, which its      by itself
+                                            reader meets as a broken link
 job table row                               burst dropped with cause 6, chain freed or reclaimed   by itself
 job table event                             burst dropped with cause 6, chain freed or reclaimed   by itself
 job table event and its key word            entry discarded, the job is ended by the watchdog of   by itself
@@ -1073,70 +1030,131 @@ poison link (Watchdogs).
 Error counting
 ~~~~~~~~~~~~~~
 
-An error counts once in ``CNT_SBE`` or ``CNT_DBE``, and once in ``CNT_FATAL``
-where it is fatal, however many readers meet the word, with the exceptions
-listed in ``doc/known_issues.rst``. Errors found in the same cycle all count,
-also when one unit finds several. The burst buffer and the UW correlator
-report one event of a kind a cycle and keep the rest in a pending count (at
-most 255 in the buffer and 15 in the correlator), so an event can reach the
-counter some cycles after the read that found it. The rules for the memories
-and queues of these two units are as follows.
+The table below gives, for every memory and queue, the reads and events at
+which an error counts. Each counts once in ``CNT_SBE`` or ``CNT_DBE``, and once
+in ``CNT_FATAL`` where the tables above call the error fatal. Every other read
+of the same bad word gives the error's outcome (corrected data, a header flag,
+a drop) and counts nothing. Most memories have exactly one counting event for
+an error. Where a row names several reads that can meet the same error (a
+BIAS table word, a buffer word read while another write-back is held), each
+of them counts, and ``doc/known_issues.rst`` lists these cases.
+
+A unit that reads a word it cannot repair, and that must keep the error from
+counting again, writes the word back marked. A marked word holds its data as
+stored with these check bits inverted: every Hamming check bit, and the
+overall parity bit when the number of Hamming check bits is even. It reads with
+odd parity and an all-ones syndrome, which lies above every Hamming position
+in use, so no written word with one or two bit errors reads as marked. A
+marked word reads as a double-bit error, with that error's outcome, and counts
+nothing. A marked word hit by a further bit error reads as an ordinary
+double-bit error and counts at that read. Buffer symbol words use their own
+mark (check bits 8, 9 and 10, see Burst buffer errors), and a page link is
+written as the poison page (page 2,047) instead, because an 11-bit link has no
+free syndrome.
 
 =====================================  ====================================================================
-Memory or queue                        Counted
+Memory or queue                        Counting event
 =====================================  ====================================================================
-buffer data and check words            at every read by the correlator, timing or carrier recovery and the
-                                       scrubber, except a marked symbol word, which counted when its write
-                                       left the queue
-page links                             at every read (refill, timing or carrier recovery, scrubber), except
-                                       a link that reads as the poison page, which counted when its link
-                                       write left the queue or was discarded
-job table rows                         at the read that finds the error. The buffer then writes the row
-                                       back (corrected, or with a new code over the broken data), except
-                                       after the egress read, which is the last read of the job
+ingress and notch contexts,            every read by a beat or a token. The read writes the context back,
+sequencer context A                    corrected or as the reset row, so the next read finds no error.
+sequencer context C                    every read, the row and its second code each as a word of its own
+staging word                           every read, except a read that comes before the write-back of an
+                                       earlier visit of the carrier that found the error
+plan entries                           the pipeline's fetch, and its act only when the fetch found no error
+                                       of the same kind. The sweep's first read for a carrier does not count
+                                       when the carrier's last sample before the tick fetched that entry with
+                                       an error. A marked entry and a table bus read count nothing.
+carrier configuration                  the first front-end read that finds the error, which writes the word
+                                       back corrected or as the zero word (see Protection). Reads before the
+                                       write-back lands do not count. One write-back is held at a time, and a
+                                       word found while another is held counts at the later read that takes
+                                       its write-back. A marked word and a table bus read count nothing.
+buffer data and check words            the first read by the correlator, timing recovery or carrier recovery
+                                       that finds the error. The port then writes the word back in the
+                                       scrubber's slot, corrected or marked, and reads before the write-back
+                                       lands do not count. One write-back is held at a time, and a read that
+                                       finds an error in another word meanwhile counts it and leaves the word
+                                       as it is, so a later read counts it again. A capture or symbol write of
+                                       the word cancels the write-back. A marked symbol word counted when its
+                                       write left the queue.
+page links                             every read by a refill, timing recovery and carrier recovery. A link
+                                       that reads as the poison page counts nothing.
+job table rows                         the read that finds the error, which writes the row back (corrected,
+                                       or with a new code over the broken data), except the egress read,
+                                       the last of the job. A marked row counts nothing.
 free-job and prefetch FIFOs            when the head is granted or discarded
 order queue links                      when egress takes the node, although the timing and carrier cursors
                                        read the same link before
-drop run records                       at every read (a run joined, a run sealed by egress)
-buffer read request, symbol write,     when the entry leaves its queue. A double-bit error discarded at the
-link write, free and event queues      head counts at the discard. The entry and each key word count as
-                                       words of their own.
+drop run records                       when egress seals the run, or at a join read when it finds a
+                                       single-bit error, because the join writes the record back corrected.
+                                       Other join reads count nothing.
+buffer read request, symbol write,     when the entry leaves its queue, or is discarded at the head. The
+link write, free and event queues      entry and each key word count as words of their own.
 UW correlator request, tag and spill   when the request leaves its queue, each word on its own
 words
+BIAS table                             every read: the lookups of a job start, a table bus read and a visit
+                                       of the table's own walk, which writes a single-bit error back
+carrier recovery symbol queue          when the symbol leaves
+LLR memory                             the decoder's reads of the codeword's first pass, one read a tile
+decoder settings memory                once at the hand-over, for both reads of the row
+extrinsic and hard-decision RAM        when the line that read the word writes its results, or when egress
+                                       reads the word. A line dropped by an early stop counts nothing.
+decoder Rin store                      when the output stage reads the group
+payload FIFO                           when the beat is read
 =====================================  ====================================================================
 
-Ingress and the notch bank each read one context word a cycle, so each finds
-at most one error a cycle. The burst detector keeps one pending count of each
-kind (at most 255) for the sequencer, the plan store and the correlator
-together, so errors that its reads find in the same cycle all count, one a
-cycle. The rules for the front end are as follows.
+Upsets in the triplicated queues of carrier recovery, timing recovery and
+codeword assembly count once in ``CNT_TMR``, like any voted register.
 
-=====================================  ====================================================================
-Memory                                 Counted
-=====================================  ====================================================================
-ingress and notch contexts,            at every read by a beat or a token
-sequencer context A
-sequencer context C                    at every read, the row and its second code each as a word of its own
-staging word                           at every read, except a read that comes before the write-back of an
-                                       earlier visit of the carrier that found the error
-plan entries                           at the fetch, and at the act only when the fetch found no error of
-                                       the same kind. The sweep's first read for a carrier does not count
-                                       when the carrier's last sample before the tick fetched that entry
-                                       with an error. Every table bus read counts.
-=====================================  ====================================================================
+A table bus read (APB) of a plan entry or a carrier configuration word counts
+nothing and repairs nothing. A double-bit error or a mark ends the read with
+PSLVERR (see Tables), and the error counts at the next counting read or scrub
+visit of the word.
+
+A scrub visit counts an error only when it writes the word back:
+
+* A single-bit error is written back corrected and counts in ``CNT_SBE``.
+* A double-bit error in a control memory (page links, carrier configuration,
+  job table, plan banks) is written back marked, or as the poison page for a
+  link, and counts in ``CNT_DBE`` and ``CNT_FATAL``. Its reader later gets
+  the error's outcome without a count.
+* A double-bit error in a data memory (buffer words, extrinsic and
+  hard-decision RAM, payload FIFO, LLR memory) is left as it is and counts
+  nothing at the visit. It counts at its reader's counting read.
+* A marked word or a poison link counts nothing and is not written.
+
+A visit that gives up or whose write-back is cancelled counts nothing, and the
+word keeps its error for the next read or visit. The buffer words and the
+page links are the exceptions: their visits count at the scrub read, because
+their write-back is never given up (a link's follows in the next cycle, and a
+data word's is dropped only when a functional write has replaced the word).
+A visit of an active carrier configuration word that takes a front-end read's
+result (see Scrubber) counts nothing, because that read has counted. A
+counting read of the word between a visit's read and its write-back counts
+the error as well, because the read cannot know of the visit.
+
+Errors found in the same cycle all count, also when one unit finds several.
+Every unit reports at most one single-bit, one double-bit and one fatal error
+a cycle, and the control unit adds the reports of all units in the cycle. A
+unit with several sources that can find errors in one cycle holds the surplus
+in a pending count and reports it one a cycle, so an event can reach the
+counter some cycles after the read that found it. The pending counts hold at
+most 255 of a kind (the burst buffer, the burst detector for its sequencer,
+plan store and correlator together, and the decoder) and 15 in the UW
+correlator. The control unit reports a front-end read of the carrier
+configuration and its own scrub visit in the same cycle.
 
 Scrubber
 ~~~~~~~~
 
 The scrubber in the control unit visits one memory word at a time, in a fixed
 order of memories and from address 0 up in each, and asks the memory's owner
-to check it. The owner reads the word through its own port, writes back the
-corrected word on a single-bit error and reports both kinds of error exactly
-as for a functional read, so they show in ``CNT_SBE``, ``CNT_DBE``,
-``CNT_FATAL`` and ``IRQ_STATUS``. A double-bit error found by the scrubber is
-counted but not repaired, and the burst that later reads the word gets the
-outcome of the table above. ``CNT_SCRUB_PASS`` steps when the last word of the
-last memory has been visited.
+to check it. The owner reads the word through its own port and writes it back
+corrected after a single-bit error, or marked after a double-bit error in a
+control memory. What a visit counts is given under Error counting. A
+double-bit error is never repaired, and the burst that later reads the word
+gets the outcome of the tables above. ``CNT_SCRUB_PASS`` steps when the last
+word of the last memory has been visited.
 
 Scrubbing runs while ``CTRL.SCRUB_ENABLE`` is set and initialization is done.
 After a visit ends the next one starts ``SCRUB_INTERVAL + 2`` cycles later. A
@@ -1174,15 +1192,10 @@ rate, plus the cycles that visits wait for their ports (``make
 top-scrub_cancel`` checks the first figure to within 8 cycles). Under load the
 pipeline reads the active plan bank in most cycles, and the decoder passes
 read the extrinsic RAM and the LLR half they decode. A visit of one of those
-words that has not found its port free within 64 cycles therefore ends
-without a check, and the word waits for the next pass. An LLR write-back also
-waits for a cycle without a tile write to either half.
-
-The job table and the plan banks are control memories, so a double-bit error
-found there by the scrubber also counts in ``CNT_FATAL`` and sets
-``IRQ_STATUS.FATAL``. The extrinsic and hard-decision RAM, the payload FIFO and
-the LLR memory are data memories, and a double-bit error there counts in
-``CNT_DBE`` only, until a burst reads the word.
+words that has not found its port free within 64 cycles, for its read or for
+its write-back, therefore ends without a count, and the word waits for the
+next pass. An LLR write-back also waits for a cycle without a tile write to
+either half.
 
 Never-written words raise no error:
 

@@ -109,8 +109,10 @@ and the corrected word is written back in a later cycle with no tile write
 to either half and no decoder read of that half, because the write-back uses
 the tile write's encoder. A tile write of the visited word after the scrub
 read cancels the write-back, and the newer tile stays. A visit that has not
-found the port free within 64 cycles ends without a check. Both kinds of
-error are reported on ``o_scrub_evt``, never as fatal. The error bits reach
+found the port free within 64 cycles, for its read or its write-back, ends
+without a count. A single error is reported on ``o_scrub_evt`` when its
+write-back is written. A double error is left to the decoder's read, which
+counts it, and the visit reports nothing. The error bits reach
 only the visit's state and data registers, and the write-back is driven from
 those registers in a later cycle.
 

@@ -79,7 +79,8 @@ Client  Requests                             Queue
 1       timing recovery word reads           2 requests (``o_tr_rd_ready``)
 2       carrier recovery word reads          2 requests (``o_cr_rd_ready``)
 3       timing recovery symbol writes        2 words (``o_tr_wr_ready``)
-4       scrubber read or write-back          none (one visit at a time)
+4       scrubber read or write-back, and     none (one visit at a time)
+        the write-back of a client read
 ======  ===================================  ========================================
 
 A read request with ``link`` = 1 goes from the same client queue to the link
@@ -91,8 +92,17 @@ issued before t. A write waits in its queue until issued, so a symbol word is
 visible to other clients only after it leaves the queue.
 
 Every word read is corrected by SECDED. ``sbe`` and ``dbe`` of the response
-report the result and pulse ``o_prot.sbe`` and ``o_prot.dbe``. A double error
-in a data word is not fatal: the reader flags its burst.
+report the result, and a double error in a data word is not fatal: the reader
+flags its burst. A client read that finds a new error pulses ``o_prot.sbe`` or
+``o_prot.dbe`` and leaves the word's address, its corrected data and whether it
+must be marked in a write-back register. The register takes client 4's turn
+ahead of the scrubber and writes the word back corrected, or marked after a
+double error, so the correlator's read and timing recovery's read of one
+sample word count its error once. A read of that word before the write-back
+lands, or in the cycle after, takes the same error and counts nothing. A
+capture or symbol write of the word granted before the write-back, or since
+the read, cancels it. While the register is busy, a read that finds an error
+in another word counts it and leaves the word as it is.
 
 The ready outputs are low until ``o_init_done``.
 
@@ -126,9 +136,9 @@ read may be outstanding.
 ``tnd_buffer_scrub`` serves a scrubber visit of word ``i_scrub_word.addr``. It
 issues the read, and on a single error issues the write-back of the corrected
 word, then answers ``o_scrub_word_done``. A read without a single error ends
-the visit at once. A double error is counted through ``o_prot.dbe`` and the
-word is left as it is, so a reader later flags its burst. A marked word is
-neither counted nor written back.
+the visit at once. A double error is not counted and the word is left as it
+is, so a reader later counts it and flags its burst. A marked word is neither
+counted nor written back.
 
 Link scrub
 ~~~~~~~~~~
@@ -139,8 +149,10 @@ in the next cycle does not meet a refill result. A single error is written
 back with a corrected codeword in the cycle after the check, ahead of every
 other operation, and the visit ends there. A link write, splice or reclaim
 append that writes the same link in the check cycle cancels the write-back.
-A visit without a single error ends in the check cycle. A double error is
-counted as ``o_prot.dbe`` and ``o_prot.fatal`` and the link is left as it is.
+A double error is counted as ``o_prot.dbe`` and ``o_prot.fatal`` and the link
+is written back as the poison page in the same way, so its reader meets a
+broken link without counting it again. A visit without an error ends in the
+check cycle.
 ``o_scrub_link_done`` depends on the scrub state and the check of the read
 word only and not on the choice of the operation, because that choice waits
 for the decoded heads of the free queues.
@@ -150,11 +162,13 @@ Job row scrub
 
 A scrubber visit of job table row ``i_scrub_job.addr`` reads the row in a
 cycle without a grant, an engine read or an engine write, and checks it in the
-next cycle. A single error is written back in the next such cycle. A grant of
-the job or an engine write of the row after the scrub read cancels the
-write-back, because the engine writes a row it has read and corrected itself.
-Both kinds of error are reported on ``o_scrub_evt`` (a double error also as
-fatal) and the row is left to the engine's next read of it.
+next cycle. A single error is written back corrected and a double error
+marked (``doc/interface.rst``, Error counting) in the next such cycle, and the
+error is reported on ``o_scrub_evt`` with the write-back (a double error also
+as fatal). A grant of the job or an engine write of the row after the scrub
+read cancels the write-back, because the engine writes a row it has read and
+corrected itself, and the visit then reports nothing. The engine takes a
+marked row as one with a double error, without a count.
 
 Pages
 -----
@@ -525,7 +539,8 @@ Errors
 Case                                     Action
 =======================================  ==========================================================
 single error (any RAM or flop array)     corrected, ``o_prot.sbe``
-double error in a buffer word            flagged on the response, ``o_prot.dbe``
+double error in a buffer word            flagged on the response, ``o_prot.dbe`` unless the port
+                                         holds its write-back, word written back marked
 marked buffer word                       flagged on the response, not counted
 double error in queued symbol data       written marked, ``o_prot.dbe``
 double error in a symbol write address   written marked to the key's address, ``o_prot.dbe``

@@ -346,5 +346,6 @@ taken at the 257th. ``o_init_done`` follows one cycle later.
 A scrubber visit reads its word in a cycle in which neither the passes nor
 egress read the RAM, and writes back a corrected single error in a cycle
 without a tile write. A tile write of the visited word after the scrub read
-cancels the write-back. Scrub errors are reported on ``o_scrub_evt``, apart
-from the functional reads' ``o_prot``.
+cancels the write-back. A single error is reported on ``o_scrub_evt`` with its
+write-back, apart from the functional reads' ``o_prot``. A double error is
+left to the reads of the passes and egress, and the visit reports nothing.

@@ -237,10 +237,13 @@ and returns the corrected data.
 
 A scrubber visit of plan word w (bank w / 256, entry w mod 256) reads the
 entry in a cycle in which neither the pipeline nor the table bus uses that
-bank and checks it in the next cycle. A single error is written back in a
-later such cycle without a table access, unless a PLAN write of the same
-entry came first. A visit that finds no free cycle within 64 cycles ends
-without a check. Errors go out on ``o_scrub_evt``, a double error as fatal.
+bank and checks it in the next cycle. A single error is written back
+corrected, and a double error marked, in a later such cycle without a table
+access, unless a PLAN write of the same entry came first. A visit that finds
+no free cycle within 64 cycles, for its read or its write-back, ends without a
+count. Errors go out on ``o_scrub_evt`` with the write-back, a double error as
+fatal. The pipeline and the sweep take a marked entry as one with a double
+error (``o_rd_dbe``) and ``o_rd_marked`` tells the sequencer not to count it.
 The check selects the bank from a register loaded at the read, so
 ``o_scrub_evt`` and ``o_scrub_plan_done`` of the check cycle do not depend on
 ``i_scrub_plan`` in that cycle.

@@ -140,8 +140,9 @@ not yet read, from the read pointer up to the write pointer, so words never
 written since reset are never read. A visit of any other word ends at once.
 The scrub read and the write-back of a corrected single error take cycles in
 which the FIFO neither writes nor reads, and a beat write of the visited word
-after the scrub read cancels the write-back. Scrub errors are reported on
-``o_scrub_evt``.
+after the scrub read cancels the write-back. A single error is reported on
+``o_scrub_evt`` with its write-back. A double error is left to the beat's read
+and the visit reports nothing.
 
 Ports
 -----
