@@ -212,6 +212,11 @@ module tnd_cw_llr_mem
       .o_dbe  (scrub_dbe)
   );
 
+  // a data memory visit never marks a word
+  logic scrub_mark;
+  logic unused_scrub_mark;
+  assign unused_scrub_mark = scrub_mark;
+
   // a tile write to the word after the scrub read cancels the write-back, and a visit
   // gives up after 64 busy cycles so a long decode does not hold the walk
   tnd_scrub_visit #(
@@ -231,9 +236,11 @@ module tnd_cw_llr_mem
       .o_rd     (scrub_rd),
       .i_sbe    (scrub_sbe),
       .i_dbe    (scrub_dbe),
+      .i_marked (1'b0),
       .i_fix    (scrub_fix),
       .i_wb_free(scrub_wb_free),
       .o_wb     (scrub_wb),
+      .o_wb_mark(scrub_mark),
       .o_wb_data(scrub_data),
       .i_hit    (scrub_hit),
       .o_evt    (o_scrub_evt)

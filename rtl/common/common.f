@@ -4,6 +4,7 @@ rtl/common/tnd_tmr_copy.sv
 rtl/common/tnd_tmr_reg.sv
 rtl/common/tnd_secded_enc.sv
 rtl/common/tnd_secded_dec.sv
+rtl/common/tnd_secded_mark.sv
 rtl/common/tnd_spram.sv
 rtl/common/tnd_rf2p.sv
 rtl/common/tnd_ctx_ram.sv

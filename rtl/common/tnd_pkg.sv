@@ -88,6 +88,20 @@ package tnd_pkg;
     return r + 1;
   endfunction
 
+  // check bits a word is rewritten with, xored, when it cannot be repaired: every hamming bit,
+  // and the parity bit when that makes the count odd. The syndrome is then all ones with odd
+  // parity, which no single or double error of a word gives as long as the hamming positions
+  // stop below it
+  function automatic logic [15:0] secded_mark(input int data_w);
+    int          ham_w;
+    logic [15:0] mark;
+    ham_w = secded_check_w(data_w) - 1;
+    mark  = '0;
+    for (int c = 0; c < ham_w; c++) mark[c] = 1'b1;
+    mark[ham_w] = (ham_w % 2) == 0;
+    return mark;
+  endfunction
+
   typedef enum logic [MOD_W-1:0] {
     MOD_QPSK   = 2'd0,
     MOD_8PSK   = 2'd1,

@@ -21,11 +21,13 @@ module tnd_scrub_visit
     output logic              o_rd,
     input  logic              i_sbe,
     input  logic              i_dbe,
+    input  logic              i_marked,
     input  logic [DATA_W-1:0] i_fix,
 
     // write-back of the corrected word
     input  logic              i_wb_free,
     output logic              o_wb,
+    output logic              o_wb_mark,
     output logic [DATA_W-1:0] o_wb_data,
 
     // functional write of the visited word
@@ -47,6 +49,8 @@ module tnd_scrub_visit
   logic                cancel_nxt;
   logic   [       1:0] tmr_err;
   logic   [DATA_W-1:0] fix_r;
+  logic                mark_r;
+  logic                found;
   logic   [       7:0] wait_r;
   logic   [       7:0] wait_nxt;
   logic                give_up;
@@ -55,6 +59,11 @@ module tnd_scrub_visit
   assign o_addr  = ADDR_W'(i_req.addr);
 
   assign give_up = (WAIT_LIMIT != 0) && (int'(wait_r) >= WAIT_LIMIT);
+
+  // a control memory word with a double error is written back marked, so its reader and
+  // later visits take it as broken without counting it again; a marked word is left alone.
+  // The error counts with its write-back, so a cancelled one leaves it to the next read
+  assign found   = !i_marked && (i_sbe || (i_dbe && CONTROL));
 
   always_comb begin
     state_nxt  = state_r;
@@ -73,7 +82,7 @@ module tnd_scrub_visit
         end
       end
       ST_CHECK: begin
-        if (i_sbe && !cancel_nxt) begin
+        if (found && !cancel_nxt) begin
           state_nxt = ST_FIX;
         end else begin
           state_nxt = ST_IDLE;
@@ -124,17 +133,21 @@ module tnd_scrub_visit
   );
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_CHECK) fix_r <= i_fix;
+    if (state_r == ST_CHECK) begin
+      fix_r  <= i_fix;
+      mark_r <= i_dbe;
+    end
   end
 
   assign o_wb_data = fix_r;
+  assign o_wb_mark = mark_r;
 
   always_comb begin
     o_evt         = '0;
     o_evt.tmr_err = |tmr_err;
-    o_evt.sbe     = (state_r == ST_CHECK) && i_sbe;
-    o_evt.dbe     = (state_r == ST_CHECK) && i_dbe;
-    o_evt.fatal   = (state_r == ST_CHECK) && i_dbe && CONTROL;
+    o_evt.sbe     = o_wb && !mark_r;
+    o_evt.dbe     = o_wb && mark_r;
+    o_evt.fatal   = o_wb && mark_r;
   end
 
 `ifndef SYNTHESIS

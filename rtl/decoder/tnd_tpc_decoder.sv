@@ -390,6 +390,11 @@ module tnd_tpc_decoder
       .o_check(ram_wcheck)
   );
 
+  // a data memory visit never marks a word
+  logic scrub_mark;
+  logic unused_scrub_mark;
+  assign unused_scrub_mark = scrub_mark;
+
   // scrub visit in the cycles both ports leave free; a tile write to the word
   // after the scrub read cancels the write-back, and a visit gives up after 64
   // busy cycles so a long decode does not hold the scrubber's walk
@@ -410,9 +415,11 @@ module tnd_tpc_decoder
       .o_rd     (scrub_rd),
       .i_sbe    (xw_sbe),
       .i_dbe    (xw_dbe),
+      .i_marked (1'b0),
       .i_fix    (xw_fix),
       .i_wb_free(clear_done_r && !xw_we),
       .o_wb     (scrub_wb),
+      .o_wb_mark(scrub_mark),
       .o_wb_data(scrub_data),
       .i_hit    (xw_we && (xw_waddr == scrub_addr)),
       .o_evt    (o_scrub_evt)

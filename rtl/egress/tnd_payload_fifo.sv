@@ -115,6 +115,11 @@ module tnd_payload_fifo
   assign scrub_dist = scrub_addr - rd_q[ADDR_W-1:0];
   assign scrub_live = PTR_W'(scrub_dist) < (wr_q - rd_q);
 
+  // a data memory visit never marks a word
+  logic scrub_mark;
+  logic unused_scrub_mark;
+  assign unused_scrub_mark = scrub_mark;
+
   tnd_scrub_visit #(
       .DATA_W (AXO_W),
       .ADDR_W (ADDR_W),
@@ -131,9 +136,11 @@ module tnd_payload_fifo
       .o_rd     (scrub_rd),
       .i_sbe    (rd_sbe),
       .i_dbe    (rd_dbe),
+      .i_marked (1'b0),
       .i_fix    (rd_fix),
       .i_wb_free(scrub_free),
       .o_wb     (scrub_wb),
+      .o_wb_mark(scrub_mark),
       .o_wb_data(scrub_data),
       .i_hit    (i_wr_valid && (wr_q[ADDR_W-1:0] == scrub_addr)),
       .o_evt    (o_scrub_evt)
