@@ -62,6 +62,7 @@ module tnd_burst_detector
   logic        [PLAN_IDX_W-1:0] plan_rd_addr;
   logic                         plan_sbe;
   logic                         plan_dbe;
+  logic                         plan_marked;
   logic                         idx_bank;
   logic        [ CARRIER_W-1:0] idx_carrier;
   plan_index_t                  idx;
@@ -88,6 +89,7 @@ module tnd_burst_detector
       .o_rd_entry         (plan_entry),
       .o_rd_sbe           (plan_sbe),
       .o_rd_dbe           (plan_dbe),
+      .o_rd_marked        (plan_marked),
       .i_idx_bank         (idx_bank),
       .i_idx_carrier      (idx_carrier),
       .i_sweep_idx_bank   (sweep_idx_bank),
@@ -140,6 +142,7 @@ module tnd_burst_detector
       .i_plan_entry       (plan_entry),
       .i_plan_sbe         (plan_sbe),
       .i_plan_dbe         (plan_dbe),
+      .i_plan_marked      (plan_marked),
       .o_idx_bank         (idx_bank),
       .o_idx_carrier      (idx_carrier),
       .o_sweep_idx_bank   (sweep_idx_bank),

@@ -12,6 +12,7 @@ module tnd_plan_store
     output plan_entry_t                  o_rd_entry,
     output logic                         o_rd_sbe,
     output logic                         o_rd_dbe,
+    output logic                         o_rd_marked,
 
     // per-carrier index, combinational
     input  logic                        i_idx_bank,
@@ -41,6 +42,7 @@ module tnd_plan_store
   localparam int CHECK_W = secded_check_w(PLAN_ENTRY_W);
   localparam int ROW_W = PLAN_ENTRY_W + CHECK_W;
   localparam int INDEX_W = $bits(plan_index_t);
+  localparam logic [CHECK_W-1:0] MARK = CHECK_W'(secded_mark(PLAN_ENTRY_W));
   localparam int N_INDEX = 2 * N_CARRIERS;
   // the pipeline reads the active bank on most sample visits, so a scrub visit gives up
   // rather than hold the scrubber's walk
@@ -86,11 +88,12 @@ module tnd_plan_store
   logic        [PLAN_ENTRY_W-1:0] tb_entry;
   logic                           tb_sbe;
   logic                           tb_dbe;
+  logic                           tb_marked;
   logic        [PLAN_ENTRY_W-1:0] pipe_entry;
   logic                           pipe_sbe;
   logic                           pipe_dbe;
+  logic                           pipe_marked;
   logic                           tb_access;
-  logic                           tb_read_check;
   logic                           tb_hit;
   logic                           tb_plan;
 
@@ -108,6 +111,8 @@ module tnd_plan_store
   logic        [PLAN_ENTRY_W-1:0] scrub_fix;
   logic                           scrub_sbe;
   logic                           scrub_dbe;
+  logic                           scrub_marked;
+  logic                           scrub_mark;
   logic        [       ROW_W-1:0] scrub_row;
 
   // table bus request
@@ -118,12 +123,11 @@ module tnd_plan_store
   assign tb_access = (state_r == TB_ACCESS) && clear_done_r && !(i_rd_en && (i_rd_bank == req_r.bank));
 
   always_comb begin
-    state_nxt     = state_r;
-    req_nxt       = req_r;
-    rsp_nxt       = '0;
-    idx_we        = '0;
-    idx_wdata     = plan_index_t'(req_r.wdata[INDEX_W-1:0]);
-    tb_read_check = 1'b0;
+    state_nxt = state_r;
+    req_nxt   = req_r;
+    rsp_nxt   = '0;
+    idx_we    = '0;
+    idx_wdata = plan_index_t'(req_r.wdata[INDEX_W-1:0]);
 
     case (state_r)
       TB_IDLE: begin
@@ -147,8 +151,8 @@ module tnd_plan_store
         end
       end
       TB_READ: begin
-        tb_read_check = 1'b1;
         req_nxt.wdata = tb_entry;
+        req_nxt.err   = tb_dbe || tb_marked;
         state_nxt     = TB_RESP;
       end
       default: begin
@@ -248,7 +252,7 @@ module tnd_plan_store
       .o_check(wr_check)
   );
 
-  assign wr_row = clear_done_r ? {wr_check, enc_data} : '0;
+  assign wr_row = !clear_done_r ? '0 : {wr_check ^ ((scrub_wb && scrub_mark) ? MARK : '0), enc_data};
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic pipe_sel;
@@ -312,8 +316,18 @@ module tnd_plan_store
   // a cycle without a read gives the cleared entry, because the macro output and the bank
   // select are unknown until the first read
   assign o_rd_entry = rd_en_r ? pipe_entry : '0;
-  assign o_rd_sbe = rd_en_r && pipe_sbe;
-  assign o_rd_dbe = rd_en_r && pipe_dbe;
+  tnd_secded_mark #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_pipe_mark (
+      .i_data  (pipe_row[PLAN_ENTRY_W-1:0]),
+      .i_check (pipe_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_marked(pipe_marked)
+  );
+
+  // a marked entry is broken like one with a double error, and it has been counted
+  assign o_rd_sbe    = rd_en_r && pipe_sbe && !pipe_marked;
+  assign o_rd_dbe    = rd_en_r && (pipe_dbe || pipe_marked);
+  assign o_rd_marked = rd_en_r && pipe_marked;
 
   // table bus read correction
   assign tb_row = ram_rdata[req_r.bank];
@@ -326,6 +340,14 @@ module tnd_plan_store
       .o_data (tb_entry),
       .o_sbe  (tb_sbe),
       .o_dbe  (tb_dbe)
+  );
+
+  tnd_secded_mark #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_tb_mark (
+      .i_data  (tb_row[PLAN_ENTRY_W-1:0]),
+      .i_check (tb_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_marked(tb_marked)
   );
 
   // scrub visit; a table write to the entry after the scrub read cancels the write-back
@@ -346,6 +368,14 @@ module tnd_plan_store
       .o_dbe  (scrub_dbe)
   );
 
+  tnd_secded_mark #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_scrub_mark (
+      .i_data  (scrub_row[PLAN_ENTRY_W-1:0]),
+      .i_check (scrub_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_marked(scrub_marked)
+  );
+
   tnd_scrub_visit #(
       .DATA_W    (PLAN_ENTRY_W),
       .ADDR_W    (PLAN_IDX_W + 1),
@@ -363,19 +393,24 @@ module tnd_plan_store
       .o_rd     (scrub_rd),
       .i_sbe    (scrub_sbe),
       .i_dbe    (scrub_dbe),
+      .i_marked (scrub_marked),
       .i_fix    (scrub_fix),
       .i_wb_free(scrub_free[scrub_bank] && !tb_access),
       .o_wb     (scrub_wb),
+      .o_wb_mark(scrub_mark),
       .o_wb_data(scrub_data),
       .i_hit    (scrub_hit),
       .o_evt    (o_scrub_evt)
   );
 
   assign o_prot.tmr_err = |tmr_err;
-  // pipeline read errors are counted by the sequencer, which knows whether the entry is used
-  assign o_prot.sbe     = tb_read_check && tb_sbe;
-  assign o_prot.dbe     = tb_read_check && tb_dbe;
-  assign o_prot.fatal   = tb_read_check && tb_dbe;
+  // pipeline read errors are counted by the sequencer, which knows whether the entry is used,
+  // and a table bus read reports a double error on its response only
+  logic unused_tb_sbe;
+  assign unused_tb_sbe = tb_sbe;
+  assign o_prot.sbe    = 1'b0;
+  assign o_prot.dbe    = 1'b0;
+  assign o_prot.fatal  = 1'b0;
 
 `ifndef SYNTHESIS
   a_ack_pulse :

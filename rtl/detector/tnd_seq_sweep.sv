@@ -29,6 +29,7 @@ module tnd_seq_sweep
     input  plan_entry_t                  i_plan_entry,
     input  logic                         i_plan_sbe,
     input  logic                         i_plan_dbe,
+    input  logic                         i_plan_marked,
 
     // drop request, sent when stage 6 sends none
     input  logic     i_pipe_req,
@@ -259,8 +260,8 @@ module tnd_seq_sweep
   assign o_prot.tmr_err   = |tmr_err || |walk_err;
   // the entry fetched before the tick was counted by the pipeline
   assign o_prot.sbe       = read_r.valid && !read_r.found && i_plan_sbe;
-  assign o_prot.dbe       = read_r.valid && !read_r.found && i_plan_dbe;
-  assign o_prot.fatal     = read_r.valid && !read_r.found && i_plan_dbe;
+  assign o_prot.dbe       = read_r.valid && !read_r.found && i_plan_dbe && !i_plan_marked;
+  assign o_prot.fatal     = read_r.valid && !read_r.found && i_plan_dbe && !i_plan_marked;
 
 `ifndef SYNTHESIS
   a_no_tick_in_sweep :

@@ -42,6 +42,7 @@ module tnd_sequencer
     input  plan_entry_t                  i_plan_entry,
     input  logic                         i_plan_sbe,
     input  logic                         i_plan_dbe,
+    input  logic                         i_plan_marked,
     output logic                         o_idx_bank,
     output logic        [ CARRIER_W-1:0] o_idx_carrier,
     input  plan_index_t                  i_idx,
@@ -392,6 +393,7 @@ module tnd_sequencer
       .i_plan_entry    (i_plan_entry),
       .i_plan_sbe      (i_plan_sbe),
       .i_plan_dbe      (i_plan_dbe),
+      .i_plan_marked   (i_plan_marked),
       .i_pipe_req      (pipe_req.valid),
       .o_job_req       (sweep_req),
       .o_bank_hold     (o_plan_hold),
@@ -666,7 +668,7 @@ module tnd_sequencer
 
   // an entry error found at the fetch is not counted again at the act or by the sweep
   assign plan_sbe_new = i_plan_sbe && (p3.fetch || (p3_nxt.due && !p3.a.fetch_sbe));
-  assign plan_dbe_new = i_plan_dbe && (p3.fetch || (p3_nxt.due && (p3.a.fcause != FC_CTRL)));
+  assign plan_dbe_new = i_plan_dbe && !i_plan_marked && (p3.fetch || (p3_nxt.due && (p3.a.fcause != FC_CTRL)));
   assign walk_found = a_new.fetched && (a_new.fetch_sbe || (a_new.fcause == FC_CTRL));
 
   // protection counts, registered so the decoders stay off the paths into control
