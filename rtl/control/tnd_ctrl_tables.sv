@@ -47,6 +47,7 @@ module tnd_ctrl_tables
   localparam int TIMEOUT = 32;
   localparam int CCFG_CW = secded_check_w(CCFG_W);
   localparam int CCFG_ROW = CCFG_W + CCFG_CW;
+  localparam logic [CCFG_CW-1:0] CCFG_MARK = CCFG_CW'(secded_mark(CCFG_W));
   localparam int UW_HALF_W = UW_LEN;
   localparam int CODE_W_E = $bits(code_entry_t);
 
@@ -222,6 +223,9 @@ module tnd_ctrl_tables
   logic fix_bank_nxt, fix_bank_r;
   logic [CARRIER_W-1:0] fix_entry_nxt, fix_entry_r;
   logic apb_sbe, apb_dbe;
+  logic unused_apb_sbe;
+  logic fe_marked, apb_marked, scrub_marked;
+  logic fe_bad_sbe, fe_bad_dbe, apb_bad_dbe;
   logic ccfg_write;
 
   // scrub visit: read, check, write back
@@ -245,6 +249,7 @@ module tnd_ctrl_tables
   logic scrub_sbe, scrub_dbe;
   logic [CCFG_ROW-1:0] scrub_fix_row_r;
   logic                scrub_fix_r;
+  logic                scrub_mark_r;
   logic [ CCFG_CW-1:0] scrub_fix_check;
   logic                scrub_write;
 
@@ -318,6 +323,14 @@ module tnd_ctrl_tables
       .o_dbe  (fe_dbe)
   );
 
+  tnd_secded_mark #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_fe_mark (
+      .i_data  (ccfg_fe_row[CCFG_W-1:0]),
+      .i_check (ccfg_fe_row[CCFG_ROW-1:CCFG_W]),
+      .o_marked(fe_marked)
+  );
+
   tnd_secded_dec #(
       .DATA_W(CCFG_W)
   ) u_ccfg_apb_dec (
@@ -328,15 +341,30 @@ module tnd_ctrl_tables
       .o_dbe  (apb_dbe)
   );
 
+  tnd_secded_mark #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_apb_mark (
+      .i_data  (ccfg_apb_row_r[CCFG_W-1:0]),
+      .i_check (ccfg_apb_row_r[CCFG_ROW-1:CCFG_W]),
+      .o_marked(apb_marked)
+  );
+
+  // a table bus read reports a double error on its response and counts nothing
+  assign apb_bad_dbe = apb_dbe || apb_marked;
+  assign unused_apb_sbe = apb_sbe;
+
   assign o_ccfg_rdata = carrier_cfg_t'(ccfg_fe_data);
-  assign o_ccfg_dbe = fe_read_r && fe_dbe;
+  // a word the scrubber marked is broken as after a double error, which the visit counted
+  assign fe_bad_sbe = fe_sbe && !fe_marked;
+  assign fe_bad_dbe = fe_dbe || fe_marked;
+  assign o_ccfg_dbe = fe_read_r && fe_bad_dbe;
 
   // an active word read with an error is written back, corrected or, after a double-bit
   // error, as a zero word that disables the carrier, so the error is counted once; reads
   // of the word before the write-back has landed are not counted again
   assign fix_match  = (fix_pending_r || fix_wrote_r) && (fix_bank_r == read_bank_r) && (fix_entry_r == fe_addr_r);
-  assign fe_new_sbe = fe_read_r && fe_sbe && !fix_match;
-  assign fe_new_dbe = fe_read_r && fe_dbe && !fix_match;
+  assign fe_new_sbe = fe_read_r && fe_bad_sbe && !fix_match;
+  assign fe_new_dbe = fe_read_r && fe_bad_dbe && !fix_match;
   assign fix_take = (fe_new_sbe || fe_new_dbe) && !fix_pending_r;
   assign fix_write = fix_pending_r && init_done && !ccfg_write && !scrub_write;
 
@@ -354,7 +382,7 @@ module tnd_ctrl_tables
       fix_pending_nxt = 1'b1;
       fix_bank_nxt    = read_bank_r;
       fix_entry_nxt   = fe_addr_r;
-      fix_zero_nxt    = fe_dbe;
+      fix_zero_nxt    = fe_bad_dbe;
     end
   end
 
@@ -400,6 +428,14 @@ module tnd_ctrl_tables
       .o_dbe  (scrub_dbe)
   );
 
+  tnd_secded_mark #(
+      .DATA_W(CCFG_W)
+  ) u_ccfg_scrub_mark (
+      .i_data  (scrub_row[CCFG_W-1:0]),
+      .i_check (scrub_row[CCFG_ROW-1:CCFG_W]),
+      .o_marked(scrub_marked)
+  );
+
   tnd_secded_enc #(
       .DATA_W(CCFG_W)
   ) u_ccfg_scrub_enc (
@@ -409,8 +445,9 @@ module tnd_ctrl_tables
 
   always_ff @(posedge i_clk) begin
     if (scrub_state_r == SC_CHECK) begin
-      scrub_fix_row_r <= {scrub_fix_check, scrub_data};
-      scrub_fix_r     <= scrub_sbe;
+      scrub_fix_row_r <= {scrub_fix_check ^ (scrub_dbe ? CCFG_MARK : '0), scrub_data};
+      scrub_fix_r     <= (scrub_sbe || scrub_dbe) && !scrub_marked && !scrub_shared_r;
+      scrub_mark_r    <= scrub_dbe;
     end
   end
 
@@ -452,10 +489,12 @@ module tnd_ctrl_tables
   // a reserved field written by software is dropped by the units, so a corrected
   // read of the config is the only place a flip shows
   // a word found while another write-back is held counts at the later read that takes it
-  assign o_sbe = 2'(fe_new_sbe && !fix_pending_r) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_sbe && !i_req_write);
-  assign o_dbe = 2'(fe_new_dbe && !fix_pending_r) + 2'((state_r == ST_DONE) && (table_sel == 3'(TBL_CCFG)) && apb_dbe && !i_req_write);
-  assign o_scrub_sbe = (scrub_state_r == SC_CHECK) && scrub_sbe && !scrub_shared_r;
-  assign o_scrub_dbe = (scrub_state_r == SC_CHECK) && scrub_dbe && !scrub_shared_r;
+  assign o_sbe = 2'(fe_new_sbe && !fix_pending_r);
+  assign o_dbe = 2'(fe_new_dbe && !fe_marked && !fix_pending_r);
+  // a visit counts what it writes back, so a cancelled write-back leaves the error to the
+  // next read
+  assign o_scrub_sbe = scrub_write && !scrub_mark_r;
+  assign o_scrub_dbe = scrub_write && scrub_mark_r;
 
   // request sequencing
   always_comb begin
@@ -534,9 +573,9 @@ module tnd_ctrl_tables
       ST_DONE: begin
         o_done = 1'b1;
         if (table_sel == 3'(TBL_CCFG)) begin
-          o_err       = apb_dbe;
-          o_rdata     = apb_dbe ? '0 : ccfg_apb_data[31:0];
-          hold_rd_nxt = apb_dbe ? '0 : 32'(ccfg_apb_data[CCFG_W-1:32]);
+          o_err       = apb_bad_dbe;
+          o_rdata     = apb_bad_dbe ? '0 : ccfg_apb_data[31:0];
+          hold_rd_nxt = apb_bad_dbe ? '0 : 32'(ccfg_apb_data[CCFG_W-1:32]);
         end else begin
           o_err   = rsp_err_r;
           o_rdata = rsp_err_r ? '0 : rsp_data_r;
