@@ -71,6 +71,7 @@ module tnd_job_manager
   localparam int FJ_CHECK_W = secded_check_w(JOB_W);
   localparam int FJ_W = JOB_W + FJ_CHECK_W;
   localparam int N_TMR = 5;
+  localparam logic [JOB_CHECK_W-1:0] ROW_MARK = JOB_CHECK_W'(secded_mark(JOB_DATA_W));
 
   typedef enum logic [1:0] {
     E_IDLE,
@@ -152,6 +153,9 @@ module tnd_job_manager
   job_row_t                                       row_dec;
   logic                                           row_sbe;
   logic                                           row_dbe;
+  logic                                           dec_sbe;
+  logic                                           dec_dbe;
+  logic                                           row_marked;
   job_row_t                                       merged;
   job_row_t                                       merged_r;
 
@@ -174,6 +178,7 @@ module tnd_job_manager
   logic        [           JOB_W-1:0]             scrub_job;
   job_row_t                                       scrub_data;
   logic                                           scrub_hit;
+  logic                                           scrub_mark;
 
   // free-job fifo, filled during init and on every release
   assign fj_push     = !init_done_r || i_release;
@@ -445,9 +450,11 @@ module tnd_job_manager
       .o_rd     (scrub_rd),
       .i_sbe    (row_sbe),
       .i_dbe    (row_dbe),
+      .i_marked (row_marked),
       .i_fix    (row_dec),
       .i_wb_free(init_done_r && !alloc && !start && (state_r != E_WRITE)),
       .o_wb     (scrub_wb),
+      .o_wb_mark(scrub_mark),
       .o_wb_data(scrub_data),
       .i_hit    (scrub_hit),
       .o_evt    (o_scrub_evt)
@@ -469,7 +476,7 @@ module tnd_job_manager
       .i_en   (ram_en && i_rst_n),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata({ram_wcheck, ram_wdata}),
+      .i_wdata({ram_wcheck ^ ((scrub_wb && scrub_mark) ? ROW_MARK : '0), ram_wdata}),
       .o_rdata(ram_rdata)
   );
 
@@ -479,9 +486,21 @@ module tnd_job_manager
       .i_data (ram_rdata[JOB_DATA_W-1:0]),
       .i_check(ram_rdata[JOB_ROW_W-1:JOB_DATA_W]),
       .o_data (row_dec),
-      .o_sbe  (row_sbe),
-      .o_dbe  (row_dbe)
+      .o_sbe  (dec_sbe),
+      .o_dbe  (dec_dbe)
   );
+
+  tnd_secded_mark #(
+      .DATA_W(JOB_DATA_W)
+  ) u_row_mark (
+      .i_data  (ram_rdata[JOB_DATA_W-1:0]),
+      .i_check (ram_rdata[JOB_ROW_W-1:JOB_DATA_W]),
+      .o_marked(row_marked)
+  );
+
+  // a row the scrubber marked is broken as after a double error, which the visit counted
+  assign row_sbe = dec_sbe && !row_marked;
+  assign row_dbe = dec_dbe || row_marked;
 
   // merge one event into the row and the job's flags
   assign merging = (state_r == E_MERGE);
@@ -635,9 +654,10 @@ module tnd_job_manager
     o_prot = '0;
     o_prot.tmr_err = |tmr_err;
     o_prot.sbe = PCNT_W'(merging && row_sbe) + PCNT_W'(alloc && fj_sbe) + count_ones(7'(evq_sbe));
-    o_prot.dbe = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_dbe)) +
-        count_ones(7'(evq_drop));
-    o_prot.fatal = PCNT_W'(merging && row_dbe) + PCNT_W'(fj_discard) + count_ones(7'(evq_fatal));
+    o_prot.dbe = PCNT_W'(merging && row_dbe && !row_marked) + PCNT_W'(fj_discard) +
+        count_ones(7'(evq_dbe)) + count_ones(7'(evq_drop));
+    o_prot.fatal = PCNT_W'(merging && row_dbe && !row_marked) + PCNT_W'(fj_discard) +
+        count_ones(7'(evq_fatal));
   end
 
   assign o_init_done = init_done_r;

@@ -435,7 +435,7 @@ module tnd_page_alloc
         if (op == OP_SCRUB_RD) scrub_state_nxt = SCRUB_CHECK;
       end
       SCRUB_CHECK: begin
-        if (rd_sbe) begin
+        if (rd_sbe || rd_dbe) begin
           scrub_state_nxt = SCRUB_FIX;
         end else begin
           scrub_state_nxt = SCRUB_IDLE;
@@ -450,7 +450,9 @@ module tnd_page_alloc
   end
 
   always_ff @(posedge i_clk) begin
-    if (scrub_state_r == SCRUB_CHECK) scrub_next_r <= rd_next;
+    // a broken link is written back as the poison page, so its reader sees the double error
+    // without counting it again
+    if (scrub_state_r == SCRUB_CHECK) scrub_next_r <= rd_dbe ? POISON_PAGE : rd_next;
   end
 
   tnd_tmr_reg #(
