@@ -222,8 +222,10 @@ module tnd_drop_runs
   always_comb begin
     o_prot         = '0;
     o_prot.tmr_err = tmr_err;
-    o_prot.sbe     = PCNT_W'(i_drop && i_cur_valid && cur_sbe) + PCNT_W'(i_seal && eg_sbe);
-    o_prot.dbe     = PCNT_W'(i_drop && i_cur_valid && cur_dbe) + PCNT_W'(i_seal && eg_dbe);
+    // a record counts at its seal, which every record reaches, unless a join has written it back
+    // corrected before
+    o_prot.sbe     = PCNT_W'(join_run && cur_sbe) + PCNT_W'(i_seal && eg_sbe);
+    o_prot.dbe     = PCNT_W'(i_seal && eg_dbe);
     o_prot.fatal   = o_prot.dbe;
   end
 
