@@ -51,7 +51,7 @@ module tnd_buffer_port
   localparam int DC_SCRUB = 4;
   localparam int REQ_W = 1 + WORD_ADDR_W;
   localparam int WR_W = WORD_ADDR_W + WORD_W;
-  localparam int N_TMR = 9;
+  localparam int N_TMR = 10;
 
   // a marked word is read with syndrome 768 and odd parity, which no data or
   // check bit position gives, so it lies three flips away from every codeword
@@ -112,6 +112,23 @@ module tnd_buffer_port
   logic                                     scrub_cancel_r;
   logic                                     scrub_cancel_nxt;
   logic                                     scrub_wb_drop;
+
+  // write-back of a word a client read found broken
+  logic                                     fix_pend_r;
+  logic                                     fix_pend_nxt;
+  logic                                     fix_wrote_r;
+  logic                                     fix_mark_r;
+  logic                                     fix_mark_nxt;
+  logic [ WORD_ADDR_W-1:0]                  fix_addr_r;
+  logic [ WORD_ADDR_W-1:0]                  fix_addr_nxt;
+  logic [      WORD_W-1:0]                  fix_data_r;
+  logic                                     fix_go;
+  logic                                     fix_match;
+  logic                                     fix_take;
+  logic                                     fix_stale;
+  logic                                     client_rd;
+  logic                                     scrub_rd;
+  logic [ WORD_ADDR_W-1:0]                  s2_addr_r;
 
   // clear walk after reset
   logic [ WORD_ADDR_W-1:0]                  clear_addr_r;
@@ -247,7 +264,7 @@ module tnd_buffer_port
   always_comb begin
     for (int c = 0; c < N_RD_CLIENTS; c++) want[c] = !rq_empty[c] && !rq_link[c];
     want[DC_TRWR]  = !wq_empty;
-    want[DC_SCRUB] = i_scrub_rd.valid || i_scrub_wb.valid;
+    want[DC_SCRUB] = i_scrub_rd.valid || i_scrub_wb.valid || fix_pend_r;
   end
 
   always_comb begin
@@ -283,8 +300,9 @@ module tnd_buffer_port
   end
 
   assign wq_pop           = grant_client && (int'(sel) == DC_TRWR);
-  assign o_scrub_wb_ready = grant_client && (int'(sel) == DC_SCRUB) && scrub_is_wb;
-  assign o_scrub_rd_ready = grant_client && (int'(sel) == DC_SCRUB) && !scrub_is_wb;
+  assign fix_go           = grant_client && (int'(sel) == DC_SCRUB) && fix_pend_r;
+  assign o_scrub_wb_ready = grant_client && (int'(sel) == DC_SCRUB) && !fix_pend_r && scrub_is_wb;
+  assign o_scrub_rd_ready = grant_client && (int'(sel) == DC_SCRUB) && !fix_pend_r && !scrub_is_wb;
 
   always_comb begin
     op_valid    = 1'b0;
@@ -312,6 +330,11 @@ module tnd_buffer_port
         op_addr   = wq_addr_dbe ? wq_key : wq_data[WR_W-1:WORD_W];
         op_wdata  = wq_data[WORD_W-1:0];
         op_poison = wq_data_dbe || wq_addr_dbe;
+      end else if (fix_pend_r) begin
+        op_we     = 1'b1;
+        op_addr   = fix_addr_r;
+        op_wdata  = fix_data_r;
+        op_poison = fix_mark_r;
       end else if (scrub_is_wb) begin
         op_valid = !scrub_wb_drop;
         op_we    = 1'b1;
@@ -349,6 +372,46 @@ module tnd_buffer_port
       scrub_addr_nxt   = op_addr;
       scrub_cancel_nxt = 1'b0;
     end
+  end
+
+  // a client read that finds a new error has the word written back in the scrubber's slot,
+  // corrected or marked, so no later read counts it again. Reads of the word before the
+  // write-back lands are the same error. One write-back is held at a time, and a capture or
+  // symbol write of the word first cancels it
+  assign client_rd = s2_valid_r && (int'(s2_client_r) < N_RD_CLIENTS);
+  assign scrub_rd = s2_valid_r && (int'(s2_client_r) == DC_SCRUB);
+  assign fix_match = (fix_pend_r || fix_wrote_r) && (s2_addr_r == fix_addr_r);
+  assign fix_take = client_rd && (rd_sbe || dec_dbe) && !fix_match && !fix_pend_r && !fix_stale;
+
+  // a write of the word granted since the read has already replaced it
+  assign fix_stale = (s1_valid_r && s1_we_r && (s1_addr_r == s2_addr_r))
+                   || (op_valid && op_we && (op_addr == s2_addr_r));
+
+  always_comb begin
+    fix_pend_nxt = fix_pend_r;
+    fix_addr_nxt = fix_addr_r;
+    fix_mark_nxt = fix_mark_r;
+    if (fix_go || (op_valid && op_we && fix_pend_r && (op_addr == fix_addr_r))) fix_pend_nxt = 1'b0;
+    if (fix_take) begin
+      fix_pend_nxt = 1'b1;
+      fix_addr_nxt = s2_addr_r;
+      fix_mark_nxt = dec_dbe;
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(WORD_ADDR_W + 3)
+  ) u_fix_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({fix_pend_nxt, fix_go, fix_mark_nxt, fix_addr_nxt}),
+      .o_q    ({fix_pend_r, fix_wrote_r, fix_mark_r, fix_addr_r}),
+      .o_err  (tmr_err[9])
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (fix_take) fix_data_r <= dec_data;
   end
 
   tnd_tmr_reg #(
@@ -411,6 +474,7 @@ module tnd_buffer_port
     s1_poison_r  <= op_poison;
     s1_bad_req_r <= op_bad_req;
     s2_bad_req_r <= s1_bad_req_r;
+    s2_addr_r    <= s1_addr_r;
     s1_client_r  <= grant_fe ? SEL_W'(DC_TRWR) : sel;
     s2_client_r  <= s1_client_r;
   end
@@ -488,8 +552,9 @@ module tnd_buffer_port
         rsp_valid_r[c] <= i_lrd_valid[c] || (s2_valid_r && (int'(s2_client_r) == c));
       end
       scrub_rsp_valid_r <= s2_valid_r && (int'(s2_client_r) == DC_SCRUB);
-      prot_sbe_r <= s2_valid_r && rd_sbe;
-      prot_dbe_r <= s2_valid_r && dec_dbe;
+      // a scrub read leaves a double error in a data word to the word's reader
+      prot_sbe_r <= (client_rd || scrub_rd) && rd_sbe && !fix_match;
+      prot_dbe_r <= client_rd && dec_dbe && !fix_match;
       queue_sbe_r <= count_ones(
           {
             1'b0,

@@ -1649,7 +1649,8 @@ module tb_burst_buffer;
   // symbol write queue: a double error in the address entry or the data writes
   // the word marked, which its reader sees as dbe and which counts once, at the
   // queue; both address words lost drop the write as fatal. a real double error
-  // in check bits 0 and 1, the pattern of the former mark, counts at the read
+  // in check bits 0 and 1, the pattern of the former mark, counts at the read,
+  // which has the word written back marked, so a second read flags it uncounted
   bit flip_check_read = 1'b0;
 
   always @(negedge clk) begin
@@ -1777,7 +1778,7 @@ module tb_burst_buffer;
     // the mark is not counted again
     det_read_flags(addr, got, sbe, dbe);
     repeat (8) @(posedge clk);
-    if (n_prot_dbe - dbe0 != want_count || dbe !== (mode == "address" || mode == "data"))
+    if (n_prot_dbe - dbe0 != want_count || dbe !== (mode != "both"))
       fail($sformatf("symbol write %s: a second read gave dbe %0d and %0d dbe pulses in all", mode, dbe,
                      n_prot_dbe - dbe0));
     n_prot_dbe   = dbe0;
