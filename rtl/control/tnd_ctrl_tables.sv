@@ -486,8 +486,6 @@ module tnd_ctrl_tables
       .o_err  (tmr_err[13])
   );
 
-  // a reserved field written by software is dropped by the units, so a corrected
-  // read of the config is the only place a flip shows
   // a word found while another write-back is held counts at the later read that takes it
   assign o_sbe = 2'(fe_new_sbe && !fix_pending_r);
   assign o_dbe = 2'(fe_new_dbe && !fe_marked && !fix_pending_r);

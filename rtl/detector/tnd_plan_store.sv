@@ -316,6 +316,7 @@ module tnd_plan_store
   // a cycle without a read gives the cleared entry, because the macro output and the bank
   // select are unknown until the first read
   assign o_rd_entry = rd_en_r ? pipe_entry : '0;
+
   tnd_secded_mark #(
       .DATA_W(PLAN_ENTRY_W)
   ) u_pipe_mark (
