@@ -1035,9 +1035,10 @@ which an error counts. Each counts once in ``CNT_SBE`` or ``CNT_DBE``, and once
 in ``CNT_FATAL`` where the tables above call the error fatal. Every other read
 of the same bad word gives the error's outcome (corrected data, a header flag,
 a drop) and counts nothing. Most memories have exactly one counting event for
-an error. Where a row names several reads that can meet the same error (a
-BIAS table word, a buffer word read while another write-back is held), each
-of them counts, and ``doc/known_issues.rst`` lists these cases.
+an error. Where several counting events can meet the same error (a BIAS
+table word, a buffer word read while another write-back is held, a plan
+entry fetched and then visited by the scrubber), each of them counts, and
+``doc/known_issues.rst`` lists these cases.
 
 A unit that reads a word it cannot repair, and that must keep the error from
 counting again, writes the word back marked. A marked word holds its data as
