@@ -158,3 +158,4 @@
   localparam logic [63:0] CCFG_ON = 64'(1 | (7 << 7) | (32 << 11) | (90 << 19));
   // run, early stop, four iterations
   localparam logic [31:0] CTRL_RUN = 32'h0000_0043;
+  localparam logic [31:0] CTRL_SCRUB_ON = 32'h0000_0100;

@@ -1097,14 +1097,17 @@
     $display("  %0d headers", u_sb.n_headers);
   endtask
 
-  // single- and double-bit errors in the carrier configuration RAM, read through the table window
+  // single- and double-bit errors in the carrier configuration RAM, read through the table window,
+  // which counts nothing, then found by the scrubber, which counts each word once
   task automatic test_mem_errors();
     string       ccfg[$];
     logic [63:0] data;
     logic        err;
+    logic [31:0] sbe;
     logic [31:0] dbe;
     logic [31:0] fatal;
     logic [31:0] irq_status;
+    logic [31:0] passes;
     build_reg_map();
     model_reset();
     reg_model[A_STATUS] = 32'h1;
@@ -1130,7 +1133,7 @@
       flip_mem_bit(ccfg[k], 10, 3);
       flip_mem_bit(ccfg[k], 10, 4);
     end
-    // the interface does not say what the read itself returns, so it is only reported
+    // word 0 ends with PSLVERR and word 1 reads zero without one
     begin
       logic [31:0] lo;
       logic [31:0] hi;
@@ -1140,17 +1143,29 @@
       u_apb.access(1'b0, table_addr(T_CCFG, 10, 1), 32'h0, 4'h0, 3'h0, hi, err_hi);
       $display("  read of the damaged entry: word 0 0x%08h pslverr %b, word 1 0x%08h pslverr %b", lo,
                err_lo, hi, err_hi);
+      check(err_lo === 1'b1 && lo == 32'h0 && err_hi === 1'b0 && hi == 32'h0,
+            $sformatf("damaged entry read as 0x%08h (pslverr %b) and 0x%08h (pslverr %b)", lo, err_lo, hi, err_hi));
     end
     wait_cycles(4);
+    u_apb.expect_read(A_CNT_SBE, 32'h0, '1, 1'b0, "CNT_SBE after table reads");
+    u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE after table reads");
+    u_apb.expect_read(A_CNT_FATAL, 32'h0, '1, 1'b0, "CNT_FATAL after table reads");
+
+    // the scrubber counts each of the four damaged words once: the single errors are written back
+    // and the double errors marked, so the second pass finds nothing new
+    reg_write(A_CTRL, CTRL_SCRUB_ON);
+    commit_and_tick();
+    wait_scrub_passes(2, 200_000, passes);
+    u_apb.read(A_CNT_SBE, sbe);
     u_apb.read(A_CNT_DBE, dbe);
     u_apb.read(A_CNT_FATAL, fatal);
     u_apb.read(A_IRQ_STATUS, irq_status);
-    check(dbe >= 1, $sformatf("CNT_DBE %0d after a double-bit error in a control memory", dbe));
-    check(fatal >= 1, $sformatf("CNT_FATAL %0d after a double-bit error in a control memory", fatal));
+    check(sbe == 2 && dbe == 2 && fatal == 2,
+          $sformatf("CNT_SBE %0d, CNT_DBE %0d, CNT_FATAL %0d after two passes, expected 2, 2 and 2", sbe, dbe, fatal));
     check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
           $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
-    $display("  %0d ccfg arrays, CNT_DBE %0d, CNT_FATAL %0d, IRQ_STATUS 0x%03h", ccfg.size(), dbe, fatal,
-             irq_status);
+    $display("  %0d ccfg arrays, CNT_SBE %0d, CNT_DBE %0d, CNT_FATAL %0d, IRQ_STATUS 0x%03h", ccfg.size(), sbe,
+             dbe, fatal, irq_status);
   endtask
 
   function automatic bit has_text(input string s, input string part);

@@ -445,11 +445,6 @@
     return mem == "staging" && n_bits == 1;
   endfunction
 
-  // memories whose errors count exactly once in CNT_SBE, because the reader writes the word back
-  function automatic bit fault_counted_once(input string mem);
-    return mem == "ingress_ctx" || mem == "notch_ctx" || mem == "seq_ctx" || mem == "staging";
-  endfunction
-
   // single-bit errors at random live words, bits and cycles of one memory
   task automatic test_fault_sbe(input string mem, input int n_wanted);
     hdr_fields_t h[$];
@@ -492,11 +487,9 @@
     check(fault_counted >= 2 && (fault_counted == n_wanted || fault_fixed_words == 1'b0),
           $sformatf("%0d of %0d single-bit errors were read (%0d planted, %0d not read)",
                     fault_counted, n_wanted, fault_planted, fault_lost));
-    if (fault_counted_once(mem))
-      check(sbe == 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read, each counts once", sbe,
-                                                 fault_counted));
-    else
-      check(sbe >= 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read", sbe, fault_counted));
+    // every memory here has one counting read for an error
+    check(sbe == 32'(fault_counted), $sformatf("CNT_SBE %0d after %0d errors were read, each counts once", sbe,
+                                               fault_counted));
     check(irq_status[IRQ_SBE] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without SBE", irq_status));
     check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
     if (fault_kind == FM_DATA)
@@ -537,7 +530,17 @@
       fault_await(A_CNT_SBE, count0, array, word, 60_000, counted);
       if (counted) fault_counted++;
       else fault_lost++;
+
+      // the next error is planted once this word is written over, so a later read of this one
+      // cannot pass for a read of the next
+      if (counted) fault_await_rewrite(array, word, 20_000);
     end
+  endtask
+
+  task automatic fault_await_rewrite(input int array, input int word, input longint limit);
+    longint start;
+    start = cycle;
+    while (tb_word_changed(fault_arrays[array].path, word) == 0 && cycle - start < limit) wait_cycles(16);
   endtask
 
   // staging errors only in words of carriers inside a capture with at least 64 samples left, so
@@ -779,7 +782,8 @@
     u_apb.read(A_IRQ_STATUS, irq_status);
     check(fault_counted == 1, $sformatf("no double-bit error was read (%0d planted, %0d written over first)",
                                         fault_planted, fault_lost));
-    check(dbe >= 1, $sformatf("CNT_DBE %0d after a double-bit error", dbe));
+    // the error counts once, at its first counting read
+    check(dbe == 1, $sformatf("CNT_DBE %0d after a double-bit error, expected 1", dbe));
     check(irq_status[IRQ_DBE] === 1'b1, $sformatf("IRQ_STATUS 0x%03h without DBE", irq_status));
     case (fault_kind)
       FM_CONTROL: begin
@@ -1503,7 +1507,8 @@
                                         fault_planted, fault_lost));
     check(n_full >= 1 && full == 32'(n_full),
           $sformatf("%0d buffer-full headers, CNT_CAUSE1 %0d: the buffer never filled", n_full, full));
-    check(dbe >= 1 && fatal == 0, $sformatf("CNT_DBE %0d CNT_FATAL %0d after a decoder RAM error", dbe, fatal));
+    check(dbe == 1 && fatal == 0, $sformatf("CNT_DBE %0d CNT_FATAL %0d after a decoder RAM error, expected 1 and 0",
+                                            dbe, fatal));
     check(n_dbe_headers == 1, $sformatf("%0d headers with dbe, expected one", n_dbe_headers));
     check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
     $display("  %0d headers, %0d buffer-full drops, %0d with dbe; CNT_DBE %0d", h.size(), n_full, n_dbe_headers,

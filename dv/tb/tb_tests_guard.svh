@@ -470,8 +470,8 @@
     return w;
   endfunction
 
-  // the scrubber counts an unrepaired double error again at every pass, so once the reader has
-  // read the word it is restored, unless a writer has replaced it meanwhile.
+  // once the reader has read the word it is restored, unless a writer or the scrubber's mark has
+  // replaced it meanwhile, so no later burst meets it
   function automatic void guard_restore(input string mem, input int addr, input int n_bits,
                                         input logic [255:0] planted);
     guard_count_on = 1'b0;
@@ -518,6 +518,7 @@
     logic [31:0] fatal0;
     logic [31:0] sbe0;
     logic [31:0] value;
+    logic [255:0] planted_image;
     guard_mem_t  m;
     m = guard_mem(mem);
     planted = 1'b0;
@@ -573,6 +574,7 @@
     guard_flip(mem, addr, n_bits);
     u_model_mon.note_fault(mem == "plan" ? 0 : 1, addr, n_bits);
     planted = 1'b1;
+    planted_image = guard_image(mem, addr);
     guard_count_start(mem, addr);
     if (scrub_on && mem == "ccfg") begin
       // control scrubs the configuration inside the unit, so its find is seen in CNT_DBE alone;
@@ -597,15 +599,13 @@
     end
 
     // the configuration word is rewritten by the front end's first read after the tick, and the
-    // plan entry is restored once its header is out
+    // plan entry is restored once its header is out, unless the scrubber has marked it
     fork
       if (mem != "ccfg") begin
-        logic [255:0] image;
-        int           left;
-        image = guard_image(mem, addr);
-        left  = u_sb.exp_q[plan_list[addr % 256].carrier].size();
+        int left;
+        left = u_sb.exp_q[plan_list[addr % 256].carrier].size();
         while (u_sb.exp_q[plan_list[addr % 256].carrier].size() == left) @(posedge clk);
-        guard_restore(mem, addr, n_bits, image);
+        guard_restore(mem, addr, n_bits, planted_image);
       end
     join_none
 
@@ -681,12 +681,16 @@
             if (scrub_on) begin
               guard_wait_visit(m.scrub, addr, 200_000, seen);
               check(seen, $sformatf("%s: the scrubber did not visit word %0d", what, addr));
-              u_apb.read(A_CNT_DBE, value);
+              // a control memory visit counts the error and marks the word; a data memory visit
+              // leaves it to the reader, whose count the total at the end checks
               $display("  %s: scrub visit of word %0d ended by cycle %0d", what, addr, cycle);
-              check(value == dbe0 + 32'd1, $sformatf("%s: the scrub visit of word %0d counted %0d", what, addr,
-                                                     value - dbe0));
-              u_apb.read(A_CNT_FATAL, value);
-              check(value == fatal0 + 32'(m.control), $sformatf("%s: CNT_FATAL %0d after the scrub visit", what, value));
+              if (m.control) begin
+                u_apb.read(A_CNT_DBE, value);
+                check(value == dbe0 + 32'd1, $sformatf("%s: the scrub visit of word %0d counted %0d", what, addr,
+                                                       value - dbe0));
+                u_apb.read(A_CNT_FATAL, value);
+                check(value == fatal0 + 32'd1, $sformatf("%s: CNT_FATAL %0d after the scrub visit", what, value));
+              end
             end else begin
               wait_cycles(1000);
             end
@@ -757,13 +761,13 @@
     end
     if (mem != "payload") check(err_records == 0, $sformatf("%s: %0d records with the error bit", what, err_records));
 
-    // the scrubber's count and the reader's
+    // one count for the error, at the visit in a control memory or at the reader's read in a data
+    // memory, however many passes visit the word
     guard_count_on = 1'b0;
     if (n_bits == 2) begin
-      if (scrub_on) check(guard_found >= 1, $sformatf("%s: the scrubber found the error %0d times", what, guard_found));
-      want = '{sbe: 0, dbe: guard_found + 1, fatal: m.control ? guard_found + 1 : 0, dropped: n_dropped,
+      want = '{sbe: 0, dbe: 1, fatal: m.control ? 1 : 0, dropped: n_dropped,
                cause6: (mem == "plan" || mem == "link" || mem == "job") ? 1 : 0};
-      $display("  %s: found by the scrubber %0d times before its reader", what, guard_found);
+      $display("  %s: %0d scrub finds or visits seen before its reader", what, guard_found);
     end else begin
       want = '{sbe: 1, dbe: 0, fatal: 0, dropped: 0, cause6: 0};
     end

@@ -1,6 +1,5 @@
   // protection under traffic: scrubber, upsets and memory errors
 
-  localparam logic [31:0] CTRL_SCRUB_ON = 32'h0000_0100;
 
   typedef struct {
     logic [AXO_W-1:0]   data;
@@ -120,7 +119,7 @@
         // one full pass finds every planted word
         wait_scrub_passes(2, 200_000, passes);
         u_apb.read(A_CNT_SBE, sbe1);
-        check(sbe1 >= sbe0 + 32'(n_sbe),
+        check(sbe1 == sbe0 + 32'(n_sbe),
               $sformatf("CNT_SBE rose by %0d after a pass, %0d errors planted", sbe1 - sbe0, n_sbe));
 
         // a repaired word is not found again
@@ -129,7 +128,8 @@
         check(sbe2 == sbe1, $sformatf("CNT_SBE rose by %0d in the pass after the repair", sbe2 - sbe1));
         u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE after single-bit errors");
 
-        // double-bit errors: a free buffer word (data) and carrier 30 in the shadow bank (control)
+        // double-bit errors: a free buffer word (data), which no reader meets and no visit counts, and
+        // carrier 30 in the shadow bank (control), which the visit counts once and marks
         @(negedge clk);
         flip_buffer_bit(2510, 40);
         flip_buffer_bit(2510, 41);
@@ -139,8 +139,8 @@
         u_apb.read(A_CNT_DBE, dbe1);
         u_apb.read(A_CNT_FATAL, fatal1);
         u_apb.read(A_IRQ_STATUS, irq_status);
-        check(dbe1 >= 2, $sformatf("CNT_DBE %0d after two double-bit errors and a pass", dbe1));
-        check(fatal1 >= 1, $sformatf("CNT_FATAL %0d after a configuration double-bit error", fatal1));
+        check(dbe1 == 1, $sformatf("CNT_DBE %0d after two double-bit errors and two passes, expected 1", dbe1));
+        check(fatal1 == 1, $sformatf("CNT_FATAL %0d after a configuration double-bit error, expected 1", fatal1));
         check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
               $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
         $display("  CNT_SBE %0d -> %0d -> %0d, CNT_DBE %0d, CNT_FATAL %0d, %0d passes", sbe0, sbe1,
@@ -505,8 +505,8 @@
 
   // single-bit errors in two words and a double-bit error in a third while the multi-carrier case
   // runs with the scrubber at its fastest rate: both single errors are repaired and counted within
-  // one pass, the double error is counted (and fatal in a control memory), and the switch stream
-  // matches the C model
+  // one pass, the double error is counted once and marked in a control memory and left to its
+  // reader in a data memory, and the switch stream matches the C model
   task automatic test_scrub_memory(input string which);
     scrub_ram_t   r[2];
     int           sbe_word[2];
@@ -623,18 +623,31 @@
         scrub_flip(r[dbe_bank], dbe_word, dbe_bit);
         scrub_flip(r[dbe_bank], dbe_word, dbe_bit + 1);
         wait_scrub_passes(2, 400_000, passes);
-        if (which == "payload") u_switch.stall = 1'b0;
+
+        // the payload beat is counted by the egress read that sends it
+        if (which == "payload") begin
+          u_switch.stall = 1'b0;
+          while (u_sb.n_err_beats == 0 && !traffic_over) @(posedge clk);
+          wait_cycles(20);
+        end
         u_apb.read(A_CNT_SBE, sbe2);
         u_apb.read(A_CNT_DBE, dbe1);
         u_apb.read(A_CNT_FATAL, fatal1);
         u_apb.read(A_IRQ_STATUS, irq_status);
         check(sbe2 == sbe1, $sformatf("%s: CNT_SBE rose by %0d after the repair", which, sbe2 - sbe1));
-        check(dbe1 >= dbe0 + 32'd1, $sformatf("%s: CNT_DBE rose by %0d after a double error", which,
-                                               dbe1 - dbe0));
-        check(irq_status[IRQ_DBE] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%03h without DBE", which, irq_status));
+        // no reader meets the job, plan, extrinsic or llr word, so only a control memory visit counts
+        // it; the payload beat's read counts it
+        if (r[0].control || which == "payload") begin
+          check(dbe1 == dbe0 + 32'd1, $sformatf("%s: CNT_DBE rose by %0d after a double error, expected 1",
+                                                which, dbe1 - dbe0));
+          check(irq_status[IRQ_DBE] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%03h without DBE", which, irq_status));
+        end else begin
+          check(dbe1 == dbe0, $sformatf("%s: CNT_DBE rose by %0d after a double error no reader met", which,
+                                        dbe1 - dbe0));
+        end
         if (r[0].control) begin
-          check(fatal1 >= fatal0 + 32'd1, $sformatf("%s: CNT_FATAL %0d after a control memory double error",
-                                                     which, fatal1));
+          check(fatal1 == fatal0 + 32'd1, $sformatf("%s: CNT_FATAL %0d after a control memory double error",
+                                                    which, fatal1));
           check(irq_status[IRQ_FATAL] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%03h without FATAL", which,
                                                           irq_status));
         end else begin
