@@ -49,11 +49,6 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        chirp, but its zero sweeps through the carrier band during the burst
        (``doc/interface.rst``, Limits, and ``doc/verification.rst``, Chirp
        through the floating-point chain).
-   * - top-scrub_read_llr
-     - A double-bit error planted in two check bits of an unread LLR word
-       raised ``CNT_DBE`` at the scrub visit, but none of the scrub events
-       the test watches, and the decoder's later read (cycle 96,248) did not
-       count it, so ``CNT_DBE`` read 1 where 2 is expected.
    * - top-ctx_c_dbe
      - The design meets every check (one drop of cause 6 with ``dbe``,
        ``CNT_DBE`` = ``CNT_FATAL`` = 1, every page and job free). The C model
@@ -136,10 +131,10 @@ Not yet measured or not yet built
   kept. It has not fired since it was put back, in the coverage build of
   ``.ci/run`` (commit 58e6efb) included, so that failure is not reproduced.
 * The tests of ``dv/tb/tb_tests_guard.svh`` and the ``top-ctx_c_`` tests
-  ran once each. The guard tests restore planted words and count scrubber
-  finds themselves, so a second count of a restored word is not seen. The
-  exact counts of the ``top-qdata_`` tests come from the specification's
-  rules, not from an earlier run.
+  ran once each. The guard tests restore a planted word once its reader has
+  read it, so a count by a later reader of that word is not seen. The exact
+  counts of the ``top-qdata_``, ``top-scrub_`` and fault tests come from the
+  specification's rules, not from an earlier run.
 * The shared job-start datapath of timing recovery was checked against the
   table formula only by a unit testbench that is not in the repository.
 * Front-end scrub tokens lie outside ``CNT_SCRUB_PASS`` and are not sent
@@ -188,21 +183,30 @@ Weaknesses
   double-bit error is dropped, and its burst is decoded without a flag.
 * Pending error counts saturate (15 in the UW correlator, 255 elsewhere,
   including the decoder), so a larger burst of errors is counted short. A
-  unit reports at most one single-bit and one double-bit error a cycle.
-* Some errors count more than once: a sample word's double-bit error read
-  twice, a scrubber find read again, a drop run error, an APB read of a
-  carrier configuration word, and a sample that follows its carrier's scrub
-  token within eight cycles. A second
-  single-bit error in a plan entry repaired between fetch and act is not
-  counted (``doc/interface.rst``, Error counting).
+  unit reports at most one single-bit and one double-bit error a cycle, so
+  errors that one unit finds together reach the counters one a cycle.
+* Some errors count more than once, at counting events that
+  ``doc/interface.rst`` (Error counting) names: a buffer word error read
+  while the port holds the write-back of another word, a BIAS table error at
+  every read, a plan entry error that the fetch counts and a scrub visit
+  repairs or marks before the act, and any counting read that comes between
+  a scrub visit's read and its write-back. A sample that follows its
+  carrier's scrub token within eight cycles counts the token's staging error
+  again, against the staging word's rule. A second single-bit error in a
+  plan entry repaired between fetch and act is not counted.
 * A scrub visit of an active plan bank, extrinsic RAM or LLR word gives up
   after 64 cycles without a free port, so heavy traffic can leave such words
   unchecked for many passes, and payload words are repaired only while
   egress is stalled. The scrub tests plant errors in words the traffic does
   not write, except ``top-buffer_dbe``.
-* The ``sbe_`` tests other than those of contexts and staging accept a
-  higher count, so an unread error can be hidden by an earlier one read
-  again (``doc/verification.rst``, Not yet tested).
+* The ``sbe_`` tests credit an error as read when ``CNT_SBE`` moves while it
+  is followed, so a second count of an earlier word that stays readable
+  could pass for the read of a later one (``doc/verification.rst``, Not yet
+  tested).
+* A scrub visit leaves a double-bit error in a data memory word (buffer,
+  extrinsic and hard-decision RAM, payload FIFO, LLR memory) to its reader
+  and counts nothing, so such an error in a word that no burst reads is
+  never counted.
 * The C model is not told of errors in buffer words, links, the job table,
   LLR and extrinsic RAM, the payload FIFO and most queues, so those tests and
   ``top-dbe_staging`` compare records only, and ``dbe`` records on plan

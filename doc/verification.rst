@@ -397,9 +397,12 @@ plan_errors          seven plan entries of one carrier over two superframes: in 
                      with causes 5, 8, 3 and 4 and their counters, and the three valid entries
                      give a header each (CRC failed or not detected), all in plan order;
                      CNT_DROPPED = 11
-mem_errors           a single-bit error in the carrier configuration RAM is corrected on a table
-                     read; a double-bit error is counted in CNT_DBE and CNT_FATAL and sets
-                     IRQ_STATUS.DBE and FATAL
+mem_errors           a single-bit error in carrier 9's configuration word of both banks is
+                     corrected on a table read, and a double-bit error in carrier 10's ends
+                     the word-0 read with PSLVERR and zero data; the table reads count
+                     nothing. With the scrubber then on for two passes, CNT_SBE = CNT_DBE =
+                     CNT_FATAL = 2 (each damaged word once, at a scrub visit or a scrub
+                     token's read) and IRQ_STATUS.DBE and FATAL are set
 list_memories        every RAM model array named ``mem`` is found and a bit of word 0 can be
                      flipped and restored
 disable_mid_capture  carriers 6, 9 and 20 in a capture of noise when a switch clears carrier 6's
@@ -468,31 +471,34 @@ notch_cw_switch      eight back-to-back QPSK captures on carrier 13 with a CW 30
                      bin and decoded
 scrub_repair         the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
                      errors planted in two free buffer words, two free page links, carrier 30
-                     in the shadow bank and carrier 29 in the active bank are all counted in
-                     CNT_SBE within one pass and not found again in the next pass; then
-                     double-bit errors in a buffer word and a shadow configuration word are
-                     counted in CNT_DBE and CNT_FATAL within one pass; the qpsk_burst checks
-                     for all eight bursts
+                     in the shadow bank and carrier 29 in the active bank raise CNT_SBE by
+                     exactly 6 within one pass and not again in the next pass; then
+                     double-bit errors in a free buffer word and a shadow configuration word
+                     leave CNT_DBE = CNT_FATAL = 1 after two passes (the configuration
+                     word's visit marks it, and no reader meets the buffer word); the
+                     qpsk_burst checks for all eight bursts
 scrub_job            the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
                      errors planted in the rows of free jobs 100 and 127 are repaired (raw
                      words equal to the originals) and CNT_SBE rises by exactly 2 within one
                      pass and not in the next; a double-bit error in row 110 raises CNT_DBE
-                     and CNT_FATAL and sets IRQ_STATUS.DBE and FATAL; the qpsk_burst checks
-                     and the C model comparison for all eight bursts
+                     and CNT_FATAL by exactly 1 over two passes, because the visit marks the
+                     row, and sets IRQ_STATUS.DBE and FATAL; the qpsk_burst checks and the C
+                     model comparison for all eight bursts
 scrub_plan           as scrub_job with entries 200 of bank 0 and 255 of bank 1 (single) and
                      entry 230 of bank 1 (double), past the case's plan
 scrub_xw             as scrub_job with words 255 and 250 (single) and 245 (double) of the
-                     extrinsic and hard-decision RAM, planted after the last codeword; the
-                     double error raises CNT_DBE and not CNT_FATAL
+                     extrinsic and hard-decision RAM, planted after the last codeword; no
+                     reader meets the double error, so CNT_DBE and CNT_FATAL stay
 scrub_payload        as scrub_xw with three payload FIFO words holding beats not yet sent,
                      planted while the switch is stalled for four passes, the double error in
                      the check bits: the two single errors repaired, and after the stall the
                      stream carries the error bit (tuser[1]) on the damaged beat's record with
-                     the payload still equal to the model's
+                     the payload still equal to the model's, CNT_DBE raised by exactly 1 by
+                     the beat's read and CNT_FATAL 0
 scrub_llr            as scrub_job with words 200 of half 0 and 17 of half 1 (single) and 99 of
                      half 1 (double) of the LLR memory, planted once the last codeword has been
-                     released; the double error raises CNT_DBE and not CNT_FATAL, and no tile
-                     write reaches a planted word before the checks end
+                     released; no reader meets the double error, so CNT_DBE and CNT_FATAL
+                     stay, and no tile write reaches a planted word before the checks end
 link_abort           the multi_carrier case with a double-bit error planted in the link of the
                      first page of the first burst taken by timing recovery: that burst alone
                      ends in a dropped header with cause 6 and dbe, the other seven decode and
@@ -589,15 +595,14 @@ uw_queue_deep        the aligned_captures case, whose 32 detection requests reac
                      cycles a result under backlog are printed
 scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 0 and a
                      double-bit error in a word that a burst reads after the scrubber has
-                     visited it. The visit alone raises CNT_DBE by one and CNT_FATAL by one in
-                     a control memory. The scrubber counts the unrepaired word again at every
-                     pass, so the test counts its finds (the scrub events of the unit, the
-                     visits of the word for the buffer and the links, and for the
-                     configuration the one find before the beats start) and
-                     restores a buffer, link, plan, extrinsic or LLR word once its reader has
-                     read it, unless a writer has replaced it. At the end CNT_DBE is the finds
-                     plus one for the reader, CNT_FATAL the same for a control memory and 0 for
-                     a data memory, CNT_SBE = 0, and every page and job is free. The
+                     visited it. In a control memory the visit raises CNT_DBE and CNT_FATAL by
+                     one and marks the word (a link as the poison page), and in a data memory
+                     it counts nothing. The test restores a buffer, link, plan, extrinsic or
+                     LLR word once its reader has read it, unless a writer or the mark has
+                     replaced it. At the end CNT_DBE = 1 (the visit's count in a control
+                     memory, the reader's in a data memory), CNT_FATAL = 1 for a control
+                     memory and 0 for a data memory, CNT_SBE = 0, and every page and job is
+                     free. The
                      memories: buffer (two data bits of word 0 of the head page of the job
                      that waits for carrier recovery once its reads have stopped behind the
                      stalled switch: one header with ``dbe``, decoded), link (a symbol chain
@@ -695,10 +700,12 @@ sbe_MEMORY           the multi_carrier case with single-bit errors planted one a
                      into an open sample chain, and staging words only of carriers that the
                      plan and the beat counts place inside a capture with at least 64 samples
                      left); each error followed until CNT_SBE moves or
-                     the word is written over, and four must be read of the words planted at
-                     the tick, two at least of the others; every record equal to the C model's except
-                     the sbe flag (plan banks and carrier configuration: with it, the model
-                     knowing the errors), CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
+                     the word is written over, and the next one planted only once a read
+                     word is written over (at most 20,000 cycles later); four must be read of
+                     the words planted at the tick, two at least of the others; every record
+                     equal to the C model's except the sbe flag (plan banks and carrier
+                     configuration: with it, the model knowing the errors), CNT_SBE exactly
+                     the errors read, CNT_DBE, CNT_FATAL and
                      CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
                      check bits, staging word, LLR and extrinsic RAM) one to four headers with
                      sbe, for the staging word exactly on the bursts whose capture held an
@@ -713,7 +720,7 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      cause 6 and ``dbe`` and, where the word names its burst, that burst's
                      carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
                      set, CNT_DBE = CNT_FATAL = 1. Every other record equal to the C model's,
-                     CNT_DBE at least 1 for data memories, pages and jobs all free. For plan
+                     CNT_DBE exactly 1 for data memories too, pages and jobs all free. For plan
                      banks and carrier configuration the C model
                      is told of the error and predicts the hit burst too, which is compared
                      in full with its job request, close and detection report. Contexts:
@@ -800,7 +807,8 @@ dbe_stall_full       the first 70,000 samples of each carrier of empty_slots wit
                      decoder waits on egress) a decision word of the held codeword, and the
                      switch released 2,000 cycles later: exactly one header with dbe, at
                      least one buffer-full drop and CNT_CAUSE1 equal to their count, no other
-                     drop cause, CNT_FATAL 0, the other records equal to the C model's (drops
+                     drop cause, CNT_DBE = 1, CNT_FATAL 0, the other records equal to the C
+                     model's (drops
                      on their plan fields), pages and jobs all free
 tmr_units            tmr_traffic with the upsets dealt to the eleven units in turn, 30 each:
                      every switch beat equal to the clean run's, each upset adding exactly one
@@ -875,7 +883,7 @@ tpc_decoder    decoded codewords and hard-decision tiles against a model of the 
                back-to-back (64,57)^2 codewords at four iterations, random schedules, noise,
                shortening, early stop, stalls, dbe flags, a reset in mid-codeword, the 256-cycle
                clear before the first codeword, and one scrub pass over the idle RAM that repairs
-               a planted single-bit error and counts and leaves a double-bit error; then 48
+               and counts a planted single-bit error and leaves a double-bit error uncounted; then 48
                codewords at high SNR, most of them stopping early, back to back with egress
                at full rate, and some held at o_done, paused between tile rows or released
                late; then 12 unshortened (64,57)^2 codewords at high SNR behind an egress
@@ -1665,9 +1673,10 @@ Not yet tested
   short wait, not in a chosen field, so the lane, link flag, job and address
   bits are hit only where the test names them.
 * The ``sbe_`` tests credit an error as read when CNT_SBE moves while it is
-  followed. In memories that are read more than once (job table, LLR
-  memory) an earlier error read again can move the counter, so a single
-  error that is never read can go unnoticed.
+  followed, and plant the next one once the read word is written over. A
+  word that is not written over within 20,000 cycles stays readable, so a
+  second count of it, which the rules forbid, could be credited to a later
+  error that no read met.
 * Errors in the UW correlator's spill queue, which fills only when 32
   detection requests wait, and errors in the key words of the link write
   and event queues alone.
