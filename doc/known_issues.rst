@@ -134,7 +134,11 @@ Not yet measured or not yet built
   ran once each. The guard tests restore a planted word once its reader has
   read it, so a count by a later reader of that word is not seen. The exact
   counts of the ``top-qdata_``, ``top-scrub_`` and fault tests come from the
-  specification's rules, not from an earlier run.
+  specification's rules, not from an earlier run. With the counting rules of
+  commit c830e8e the ``sbe_``, ``dbe_``, ``scrub_``, ``count_once_``,
+  ``qdata_`` and ``ctx_c_`` tests ran once each (``make top-NAME``), as did
+  the unit tests of the buffer, the decoder, the correlator and context C,
+  but not the whole of ``make test``.
 * The shared job-start datapath of timing recovery was checked against the
   table formula only by a unit testbench that is not in the repository.
 * Front-end scrub tokens lie outside ``CNT_SCRUB_PASS`` and are not sent
@@ -198,7 +202,7 @@ Weaknesses
   after 64 cycles without a free port, so heavy traffic can leave such words
   unchecked for many passes, and payload words are repaired only while
   egress is stalled. The scrub tests plant errors in words the traffic does
-  not write, except ``top-buffer_dbe``.
+  not write, except ``top-buffer_dbe`` and the ``top-scrub_read_`` tests.
 * The ``sbe_`` tests credit an error as read when ``CNT_SBE`` moves while it
   is followed, so a second count of an earlier word that stays readable
   could pass for the read of a later one (``doc/verification.rst``, Not yet

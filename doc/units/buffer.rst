@@ -590,8 +590,8 @@ or with a new code over the broken data, so a later read does not count it
 again. The egress read is not written back, because egress releases the job
 next. Each order queue link is counted when egress pops its node. A link that
 reads as the poison page (2,047, which is not a page) without a double error
-was written broken and counted at that write, so it is flagged to its reader
-with ``dbe`` and not counted again. Every link read with a double error counts
+was written broken and counted at that write, or at the scrub visit that
+wrote it, so it is flagged to its reader with ``dbe`` and not counted again. Every link read with a double error counts
 once and starts the reclaim walk. The broken link is not marked by inverted
 check bits, because a double error in two data bits (for example bits 1 and 2)
 gives the same difference and would then be taken for it.
