@@ -909,7 +909,9 @@ burst_buffer   page bookkeeping, job order and drop runs against a model of the 
                cause 6, is not handed to carrier recovery and has its symbol pages freed; lost
                job-table events, key word errors and job-row errors between a close and the
                timing result, each with one header of cause 6, all pages back after the reclaim
-               walk and the error pulses equal to the injected errors
+               walk and the error pulses equal to the injected errors; a single and a double
+               error put on a detector read's ram output, each counted once and written back,
+               so the next read finds the word clean or marked and counts nothing
 uw_correlator  the request queue filled with 32 waiting requests and the spill queue behind it,
                with single and double errors in request, tag and spill words; one result per
                request to its job and carrier, results in order, exact error pulses

@@ -1785,6 +1785,73 @@ module tb_burst_buffer;
     n_prot_fatal = fatal0;
   endtask
 
+  // a client read that finds an error has the word written back, corrected after a single
+  // error and marked after a double one, so a second read counts nothing. The error is put on
+  // the detector read's ram output, so the word written back shows which one the port took
+  logic [WORD_W-1:0] client_flip = '0;
+
+  always @(negedge clk) begin
+    if (rst_n && client_flip != '0 && dut.u_port.s2_valid_r && int'(dut.u_port.s2_client_r) == tnd_buffer_pkg::CL_DET) begin
+      logic [WORD_W-1:0] word;
+      word        = dut.u_port.ram_rdata ^ client_flip;
+      client_flip = '0;
+      force dut.u_port.ram_rdata = word;
+      @(negedge clk);
+      release dut.u_port.ram_rdata;
+    end
+  end
+
+  task automatic client_read_error(input int addr);
+    logic [WORD_W-1:0] data;
+    logic [WORD_W-1:0] got;
+    buf_wr_t           w;
+    bit                sbe;
+    bit                dbe;
+    int                sbe0;
+    int                dbe0;
+    data    = rand_word();
+    w.valid = 1'b1;
+    w.addr  = WORD_ADDR_W'(addr);
+    w.data  = data;
+    @(negedge clk);
+    fe_wr <= w;
+    @(negedge clk);
+    fe_wr <= '0;
+    repeat (8) @(posedge clk);
+    sbe0 = n_prot_sbe;
+    dbe0 = n_prot_dbe;
+
+    // single error: corrected and counted, and the word written back is clean
+    client_flip = WORD_W'(1) << 5;
+    det_read_flags(addr, got, sbe, dbe);
+    repeat (8) @(posedge clk);
+    if (got !== data || !sbe || dbe || n_prot_sbe - sbe0 != 1)
+      fail($sformatf("client read: single error read with sbe %0d dbe %0d and %0d sbe pulses", sbe, dbe,
+                     n_prot_sbe - sbe0));
+    det_read_flags(addr, got, sbe, dbe);
+    repeat (8) @(posedge clk);
+    if (got !== data || sbe || dbe || n_prot_sbe - sbe0 != 1)
+      fail($sformatf("client read: the word read again with sbe %0d dbe %0d, %0d sbe pulses in all", sbe, dbe,
+                     n_prot_sbe - sbe0));
+
+    // double error: flagged with the data as read and counted once; the word written back is
+    // marked, so the next read flags the same data without a count
+    client_flip = (WORD_W'(1) << 7) | (WORD_W'(1) << 9);
+    data        = data ^ client_flip;
+    det_read_flags(addr, got, sbe, dbe);
+    repeat (8) @(posedge clk);
+    if (got !== data || sbe || !dbe || n_prot_dbe - dbe0 != 1)
+      fail($sformatf("client read: double error read with sbe %0d dbe %0d and %0d dbe pulses", sbe, dbe,
+                     n_prot_dbe - dbe0));
+    det_read_flags(addr, got, sbe, dbe);
+    repeat (8) @(posedge clk);
+    if (got !== data || sbe || !dbe || n_prot_dbe - dbe0 != 1)
+      fail($sformatf("client read: the marked word read with sbe %0d dbe %0d, %0d dbe pulses in all", sbe, dbe,
+                     n_prot_dbe - dbe0));
+    n_prot_sbe = sbe0;
+    n_prot_dbe = dbe0;
+  endtask
+
   // directed: drop runs across a tick
   task automatic issue_request(input int c);
     directed_carrier = c;
@@ -2468,10 +2535,12 @@ module tb_burst_buffer;
     symbol_write_error(106, "data");
     symbol_write_error(108, "pattern");
     symbol_write_error(110, "both");
+    client_read_error(112);
     wait_reclaim();
     directed_pages = 1'b0;
     check_free_pages();
     $display("symbol writes: marked words flagged and counted once, a lost write counted as fatal");
+    $display("client reads: a single error written back corrected, a double one marked, each counted once");
 
     drop_runs();
     check_free_pages();
