@@ -141,6 +141,11 @@ static void build_header(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod,
 }
 
 void tnd_m_back(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, tnd_m_record_t *rec) {
+  tnd_m_back_flipped(burst, demod, NULL, 0, rec);
+}
+
+void tnd_m_back_flipped(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, const int *flips, int n_flips,
+                        tnd_m_record_t *rec) {
   memset(rec, 0, sizeof(*rec));
   rec->carrier = burst->carrier;
   rec->last_keep = 0xFF;
@@ -150,6 +155,10 @@ void tnd_m_back(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, tnd_m_re
   int status = burst->status;
   if (status == STATUS_DECODED || status == STATUS_CRC_FAIL) {
     assemble(burst, demod, &last);
+    for (int k = 0; k < n_flips; k++) {
+      int position = flips[k] / 5, r = position / TND_TPC_MAX_N, c = position % TND_TPC_MAX_N;
+      last.llr[r][c] = (int8_t)llr5(last.llr[r][c] ^ (1 << (flips[k] % 5)));
+    }
     decode(burst, &last);
     last.decoded = 1;
     status = last.crc_ok ? STATUS_DECODED : STATUS_CRC_FAIL;

@@ -3,8 +3,7 @@
 
 #include "model_demod.h"
 
-void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_m_demod_t *out) {
-  memset(out, 0, sizeof *out);
+static void demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_m_demod_t *out) {
   tnd_m_burst_t *clip = malloc(sizeof *clip);
   tnd_m_csym_t *sym = malloc(TND_M_MAX_SYMBOLS * sizeof *sym);
   if (!clip || !sym) abort();
@@ -18,7 +17,8 @@ void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_
   if (clip->n_data > clip->n_symbols) clip->n_data = clip->n_symbols;
 
   out->n_symbols = clip->n_symbols;
-  tnd_m_timing(clip, bias_table, out->sym_i, out->sym_q, &out->timing_offset, NULL);
+  if (bias_table) tnd_m_timing(clip, bias_table, out->sym_i, out->sym_q, &out->timing_offset, NULL);
+  out->n_csym = out->n_llr = 0;
 
   tnd_m_carrier_result_t cr;
   int n = tnd_m_carrier(clip, out->sym_i, out->sym_q, sym, &cr);
@@ -40,3 +40,10 @@ void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_
   free(sym);
   free(clip);
 }
+
+void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_m_demod_t *out) {
+  memset(out, 0, sizeof *out);
+  demod(burst, bias_table, out);
+}
+
+void tnd_m_demod_symbols(const tnd_m_burst_t *burst, tnd_m_demod_t *out) { demod(burst, NULL, out); }

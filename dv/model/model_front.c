@@ -349,6 +349,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   car->snapped = 0;
   car->det_pending = 0;
   car->stalled = car->link_lost = car->unserved = 0;
+  car->ctx_c_lost = 0;
 }
 
 static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int bank, uint32_t slot, int carrier,
@@ -550,6 +551,12 @@ static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle,
   /* a context error a token found ends the capture first */
   if (car->ctx_error_pending) cause = CAUSE_CONTROL;
   car->ctx_error_pending = 0;
+  if (car->ctx_c_lost && cause == CAUSE_CONTROL) {
+    car->step_off = 0;
+    car->spacing = 0;
+    burst->sbe = 0;
+  }
+  car->ctx_c_lost = 0;
   burst->status = STATUS_DROPPED;
   burst->cause = cause;
   burst->dbe |= cause == CAUSE_CONTROL;
@@ -585,6 +592,12 @@ void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cyc
   }
   car->ctx_error_pending = 0;
   if (car->open) end_capture(front, sink, cycle, carrier, CAUSE_CONTROL);
+}
+
+void tnd_m_front_ctx_c_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int token) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  if (car->open) car->ctx_c_lost = 1;
+  tnd_m_front_ctx_error(front, sink, cycle, carrier, token);
 }
 
 int tnd_m_front_stall_job(tnd_m_front_t *front, int job) {

@@ -53,7 +53,7 @@ typedef struct {
   uint64_t sweep_entry[256];
   int64_t hold_until;
   int ticket;
-  int ctx_error_pending;
+  int ctx_error_pending, ctx_c_lost;
 
   /* the open capture's job ended by a watchdog, a link of its chain left as the poison page, and no sample
      from one tick to the next (ended at the carrier's first visit after the second tick) */
@@ -110,6 +110,10 @@ void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cy
 /* a visit of the carrier that reads its context (ingress, notch or sequencer A) with a double-bit error; the
    sample that finds it, or the next one after a token, ends the open capture with cause 6 and dbe */
 void tnd_m_front_ctx_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int token);
+
+/* the same for context C, whose lost row takes the capture's step, spacing and staging flags with it while
+   context A keeps the walk going */
+void tnd_m_front_ctx_c_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int token);
 
 /* a visit of the carrier whose staging word read finds an error flags the capture it holds */
 void tnd_m_front_staging_error(tnd_m_front_t *front, int carrier, int n_bits);

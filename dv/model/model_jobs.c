@@ -47,6 +47,7 @@ void tnd_m_facts_job(tnd_m_facts_t *facts, int64_t cycle, int carrier, int bank,
   if (gnt) {
     facts->grants++;
     facts->grant_cycle[fact->job] = cycle;
+    facts->det_flags[fact->job] = 0;
   } else {
     facts->refusals++;
   }
@@ -114,6 +115,10 @@ void tnd_m_facts_det_request(tnd_m_facts_t *facts, int64_t cycle, int carrier, i
     facts->uw_fault[k] = facts->uw_fault[facts->n_uw_faults];
     facts->uw_fault_words[k] = facts->uw_fault_words[facts->n_uw_faults];
   }
+}
+
+void tnd_m_facts_det_flags(tnd_m_facts_t *facts, int job, int flags) {
+  facts->det_flags[job & (TND_M_JOBS - 1)] |= flags;
 }
 
 void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle, int words) {
@@ -202,7 +207,8 @@ static void det_compare(tnd_m_facts_t *facts, const tnd_m_det_request_t *request
              "coarse_freq %d, design detected %d offset %d frac %d coarse_freq %d in cycle %" PRId64,
              request->carrier, request->plan_idx, request->bank, request->job, model_detected, model_offset,
              model_frac, model_freq, detected, offset, frac, coarse_freq, cycle);
-  if (!facts->mem_flags_off && (sbe || dbe))
+  int allowed = facts->det_flags[request->job & (TND_M_JOBS - 1)];
+  if (!facts->mem_flags_off && ((sbe && !(allowed & 1)) || (dbe && !(allowed & 2))))
     mismatch(facts,
              "carrier %d: model detection report for plan %d bank %d job %d without memory errors, design sbe %d "
              "dbe %d in cycle %" PRId64,

@@ -60,6 +60,10 @@ typedef struct {
   int det_lost[TND_M_JOBS];
   int mem_flags_off;
 
+  /* flags a job's detection report may carry for planted errors in the words the correlator reads (bit 0 sbe,
+     bit 1 dbe) */
+  int det_flags[TND_M_JOBS];
+
   /* planted request and tag word errors not yet matched with a model request, by the cycle of the queue write,
      with the words hit (bit 0 request, bit 1 tag) */
   int64_t uw_fault[TND_M_UW_FAULTS];
@@ -121,6 +125,7 @@ void tnd_m_facts_det_close(tnd_m_facts_t *facts, int job, int64_t cycle, int cau
    dropped with cause 6 and dbe. Both words leave no answer at all, and the timing watchdog ends the burst with
    cause 11 */
 void tnd_m_facts_uw_fault(tnd_m_facts_t *facts, int64_t cycle, int words);
+void tnd_m_facts_det_flags(tnd_m_facts_t *facts, int job, int flags);
 
 /* what the job's detection request came to: 0 answered, 1 answered as lost, 2 never answered */
 enum { TND_M_DET_ANSWERED, TND_M_DET_LOST, TND_M_DET_UNANSWERED };

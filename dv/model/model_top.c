@@ -16,11 +16,22 @@
    further behind, because the header of a plan error can leave egress 11 cycles after that stage 1 */
 #define LAG 8
 #define VISIT_FAULTS 8
+#define JOB_FAULTS 64
+#define PAYLOAD_FAULTS 16
+
+/* the correlator reads the first 160 entries of a capture, its first five words */
+#define DET_WORDS 5
 
 /* the contexts are read in stage 1 and the staging word in stage 6, and every visit writes the word back before
    the carrier's next visit reads it, so the first visit whose read lies in the cycle of the error or later meets it */
 #define CTX_READ_STAGE 1
 #define STAGING_READ_STAGE 6
+
+/* context C sits in flip-flops, read in stage 2 and written in stage 9, and its read meets a flip at the same
+   offset as a read of context A does. A visit in flight whose read came before the error writes the old row back
+   over it seven cycles later */
+#define CTX_C_READ_STAGE 1
+#define CTX_C_WRITE_STAGE 8
 #define TABLE_BASE 0x4000
 #define TABLE_END 0x7000
 
@@ -74,6 +85,16 @@ struct tnd_m_sink {
     int memory, n_bits;
   } visit_fault[TND_M_CARRIERS][VISIT_FAULTS];
   int n_visit_faults[TND_M_CARRIERS];
+  int64_t last_visit[TND_M_CARRIERS];
+
+  /* planted errors in words a burst reads after its capture opened, by the record they reach, and payload FIFO
+     errors by the payload beat, counted from reset, that reads them */
+  struct {
+    int ticket, memory, job, capture_word, n_bits;
+  } job_fault[JOB_FAULTS];
+  int n_job_faults, opening_job;
+  int64_t payload_fault[PAYLOAD_FAULTS];
+  int n_payload_faults;
   uint32_t held_word;
   int bank, commit_pending;
   int64_t switch_cycle;
@@ -105,6 +126,11 @@ struct tnd_m_sink {
   tnd_m_item_t current;
 };
 
+typedef struct tnd_m_inputs {
+  tnd_m_burst_t burst;
+  tnd_m_demod_t demod;
+} tnd_m_inputs_t;
+
 static tnd_m_model_t *dpi_model;
 
 /* record queues */
@@ -119,6 +145,12 @@ int tnd_m_sink_reserve(tnd_m_sink_t *model, int carrier) {
     q->capacity = capacity;
   }
   memset(&q->items[q->count], 0, sizeof(q->items[0]));
+
+  /* errors told for a job the model had not yet opened */
+  for (int k = 0; k < model->n_job_faults; k++)
+    if (model->job_fault[k].ticket == -2 && model->job_fault[k].job == model->opening_job)
+      model->job_fault[k].ticket = carrier << 24 | q->count;
+  model->opening_job = -1;
   return carrier << 24 | q->count++;
 }
 
@@ -154,6 +186,12 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   memset(&model->demod, 0, sizeof(model->demod));
   if (burst->status == 0) tnd_m_demod(burst, model->bias, &model->demod);
   tnd_m_back(burst, &model->demod, &item->record);
+  if (burst->status == 0) {
+    item->inputs = malloc(sizeof(*item->inputs));
+    if (!item->inputs) abort();
+    item->inputs->burst = *burst;
+    item->inputs->demod = model->demod;
+  }
   tnd_m_probe_expect(burst, &model->demod, tnd_m_back_last());
 #else
   item->record.carrier = burst->carrier;
@@ -164,6 +202,7 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
 
 static void reset_model(tnd_m_model_t *model) {
   for (int c = 0; c < TND_M_CARRIERS; c++) {
+    for (int k = 0; k < model->queue[c].count; k++) free(model->queue[c].items[k].inputs);
     free(model->queue[c].items);
     model->queue[c].items = NULL;
     model->queue[c].count = model->queue[c].head = model->queue[c].capacity = 0;
@@ -174,6 +213,9 @@ static void reset_model(tnd_m_model_t *model) {
   memcpy(model->active.reg, shadow_reset, sizeof(shadow_reset));
   memset(model->plan_index, 0, sizeof(model->plan_index));
   memset(model->n_visit_faults, 0, sizeof(model->n_visit_faults));
+  for (int c = 0; c < TND_M_CARRIERS; c++) model->last_visit[c] = INT64_MIN / 2;
+  model->n_job_faults = model->n_payload_faults = 0;
+  model->opening_job = -1;
   for (int b = 0; b < 2; b++)
     for (int e = 0; e < 256; e++) model->plan_fault[b][e] = INT64_MAX;
   model->held_word = 0;
@@ -197,6 +239,7 @@ static void reset_model(tnd_m_model_t *model) {
   model->finished = 0;
   model->sweep_ptr = model->sweep_left = 0;
   memset(&model->stats, 0, sizeof(model->stats));
+  free(model->current.inputs);
   memset(&model->current, 0, sizeof(model->current));
   tnd_m_front_reset(&model->front);
 }
@@ -212,7 +255,10 @@ tnd_m_model_t *tnd_m_model_new(void) {
 
 void tnd_m_model_free(tnd_m_model_t *model) {
   if (!model) return;
-  for (int c = 0; c < TND_M_CARRIERS; c++) free(model->queue[c].items);
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    for (int k = 0; k < model->queue[c].count; k++) free(model->queue[c].items[k].inputs);
+    free(model->queue[c].items);
+  }
   free(model->fifo);
   free(model);
 }
@@ -268,18 +314,24 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
   }
 }
 
-/* errors this visit reads; returns 1 when it meets a context error */
+/* errors this visit reads; returns 1 when it meets a context error, 2 when that error is in context C */
 static int visit_faults(tnd_m_model_t *model, int64_t cycle, const stage_entry_t *entry) {
   int carrier = entry->carrier, broken = 0;
   for (int k = 0; k < model->n_visit_faults[carrier];) {
     int memory = model->visit_fault[carrier][k].memory, n_bits = model->visit_fault[carrier][k].n_bits;
-    int stage = memory == TND_M_FAULT_STAGING ? STAGING_READ_STAGE : CTX_READ_STAGE;
-    if (cycle + stage < model->visit_fault[carrier][k].cycle) {
+    int64_t at = model->visit_fault[carrier][k].cycle;
+    int ctx_c = memory == TND_M_FAULT_CTX_C || memory == TND_M_FAULT_CTX_C_SECOND;
+    int stage = memory == TND_M_FAULT_STAGING ? STAGING_READ_STAGE : ctx_c ? CTX_C_READ_STAGE : CTX_READ_STAGE;
+    if (cycle + stage < at) {
       k++;
       continue;
     }
-    if (memory == TND_M_FAULT_STAGING) tnd_m_front_staging_error(&model->front, carrier, n_bits);
-    else if (n_bits == 2) broken = 1;
+    int64_t previous = model->last_visit[carrier];
+    int erased = ctx_c && previous + CTX_C_READ_STAGE < at && previous + CTX_C_WRITE_STAGE >= at;
+    if (erased) model->stats.faults_erased++;
+    else if (memory == TND_M_FAULT_STAGING) tnd_m_front_staging_error(&model->front, carrier, n_bits);
+    else if (memory == TND_M_FAULT_CTX_C && n_bits == 2) broken = 2;
+    else if (!ctx_c && n_bits == 2 && !broken) broken = 1;
     model->visit_fault[carrier][k] = model->visit_fault[carrier][--model->n_visit_faults[carrier]];
   }
   return broken;
@@ -287,8 +339,13 @@ static int visit_faults(tnd_m_model_t *model, int64_t cycle, const stage_entry_t
 
 static void run_stage1(tnd_m_model_t *model, int64_t cycle) {
   stage_entry_t *entry = &model->stage[cycle & 3];
-  if (entry->valid && !entry->ccfg_error && model->n_visit_faults[entry->carrier] > 0 &&
-      visit_faults(model, cycle, entry))
+  int broken = 0;
+  if (entry->valid && !entry->ccfg_error && model->n_visit_faults[entry->carrier] > 0)
+    broken = visit_faults(model, cycle, entry);
+  if (entry->valid) model->last_visit[entry->carrier] = cycle;
+  if (broken == 2)
+    tnd_m_front_ctx_c_error(&model->front, model, cycle, entry->carrier, entry->token);
+  else if (broken)
     tnd_m_front_ctx_error(&model->front, model, cycle, entry->carrier, entry->token);
   else if (entry->valid && !entry->ccfg_error && !entry->token &&
            model->front.carrier[entry->carrier].ctx_error_pending)
@@ -622,11 +679,179 @@ static void late_fault(tnd_m_model_t *model, int memory, int word) {
   else if (found->status != 2) redo_as_drop(found, 6, 1);
 }
 
+/* the record a job's burst will leave: its open capture, or else its newest record not yet compared */
+static int job_ticket(tnd_m_model_t *model, int job) {
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    const tnd_m_carrier_t *car = &model->front.carrier[c];
+    if (car->open && car->job_ok && car->job == job && car->ticket >= 0) return car->ticket;
+  }
+  int ticket = -1;
+  int64_t newest = -1;
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    const queue_t *q = &model->queue[c];
+    for (int k = q->head; k < q->count; k++)
+      if (q->items[k].ready && q->items[k].job == job && q->items[k].order > newest) {
+        newest = q->items[k].order;
+        ticket = c << 24 | k;
+      }
+  }
+  return ticket;
+}
+
+/* a data bit of a buffer word, as the capture entry (I in the high byte) or the symbol (I in the low byte) it
+   holds */
+static void flip_entry(int8_t *ent_i, int8_t *ent_q, int index, int symbol, int bit, int limit) {
+  int n = 32 * index + (bit & 511) / 16, high = (bit % 16) >= 8;
+  if (n >= limit) return;
+  int8_t *value = (high != symbol) ? &ent_i[n] : &ent_q[n];
+  *value = (int8_t)(*value ^ (1 << (bit % 8)));
+}
+
+static void job_fault(tnd_m_model_t *model, int memory, int word, int n_bits) {
+  int job = word & (TND_M_JOBS - 1), capture_word = (word >> 8) - 1;
+
+  /* a sample word of a capture still open is read after the flip, by the correlator too */
+  if (memory == TND_M_FAULT_BUFFER_BIT) {
+    capture_word = word >> 7;
+    int index = capture_word & 511, symbol = (capture_word >> 9) & 1, bit = capture_word >> 10;
+    for (int c = 0; c < TND_M_CARRIERS && !symbol; c++) {
+      tnd_m_carrier_t *car = &model->front.carrier[c];
+      if (!car->open || !car->job_ok || car->job != job) continue;
+      flip_entry(car->burst.ent_i, car->burst.ent_q, index, 0, bit, TND_M_MAX_ENTRIES);
+      return;
+    }
+  }
+
+  /* a tile's data bit, as a flip of the matrix position it holds; check bits change nothing */
+  if (memory == TND_M_FAULT_LLR_BIT) {
+    int tile = (word >> 8) & 255, bit = word >> 16, index = bit / 5;
+    if (bit >= 80) return;
+    int row = 4 * (tile / 16) + index / 4, column = 4 * (tile % 16) + index % 4;
+    capture_word = (row * 64 + column) * 5 + bit % 5;
+  }
+  if (n_bits == 0) {
+    for (int k = model->n_job_faults - 1; k >= 0; k--)
+      if (model->job_fault[k].memory == memory && model->job_fault[k].job == job &&
+          model->job_fault[k].capture_word == capture_word) {
+        model->job_fault[k] = model->job_fault[--model->n_job_faults];
+        model->stats.faults_withdrawn++;
+        return;
+      }
+    return;
+  }
+  int ticket = job_ticket(model, job);
+
+  /* a grant the model has not run yet names the capture it will open */
+  if (model->facts.follow && model->facts.grant_cycle[job] > model->done_cycle + TND_M_REQUEST_STAGE) ticket = -2;
+  if (ticket == -1 || model->n_job_faults == JOB_FAULTS) {
+    model->stats.faults_unknown++;
+    return;
+  }
+  int k = model->n_job_faults++;
+  model->job_fault[k].ticket = ticket;
+  model->job_fault[k].memory = memory;
+  model->job_fault[k].job = job;
+  model->job_fault[k].capture_word = capture_word;
+  model->job_fault[k].n_bits = n_bits;
+  if (memory == TND_M_FAULT_DATA && capture_word >= 0 && capture_word < DET_WORDS)
+    tnd_m_facts_det_flags(&model->facts, job, n_bits == 1 ? 1 : 2);
+}
+
+/* the errors that reach a record, applied when the scoreboard takes it. A sample word after the correlator's
+   five is read by timing recovery only, which takes detected bursts, and so is every sample link. A corrected
+   job row flags nothing, and a broken one drops the burst with fields as the row was read */
+static void apply_job_faults(tnd_m_model_t *model, int ticket, tnd_m_item_t *item) {
+  int flips[JOB_FAULTS], n_flips = 0, words[JOB_FAULTS], n_words = 0, samples = 0, symbols = 0;
+  for (int k = 0; k < model->n_job_faults; k++) {
+    if (model->job_fault[k].ticket != ticket) continue;
+    int memory = model->job_fault[k].memory, code = model->job_fault[k].capture_word;
+    if (memory == TND_M_FAULT_LLR_BIT) flips[n_flips++] = code;
+    if (memory == TND_M_FAULT_BUFFER_BIT) {
+      words[n_words++] = code;
+      symbols |= (code >> 9) & 1;
+      samples |= !((code >> 9) & 1);
+    }
+  }
+
+  /* the stages behind a broken word run again on what it gives: timing recovery on the samples, carrier
+     recovery on the symbols, the decoder on the LLRs */
+#ifndef TND_M_FRONT_ONLY
+  tnd_m_inputs_t *in = item->inputs;
+  if ((n_flips > 0 || n_words > 0) && in && item->status <= 1) {
+    uint64_t flags = item->record.hdr[0] & ((uint64_t)3 << 38);
+    for (int k = 0; k < n_words; k++)
+      if (!((words[k] >> 9) & 1)) flip_entry(in->burst.ent_i, in->burst.ent_q, words[k] & 511, 0, words[k] >> 10,
+                                              TND_M_MAX_ENTRIES);
+    if (samples) tnd_m_demod(&in->burst, model->bias, &in->demod);
+    for (int k = 0; k < n_words; k++)
+      if ((words[k] >> 9) & 1)
+        flip_entry(in->demod.sym_i, in->demod.sym_q, words[k] & 511, 1, words[k] >> 10, in->demod.n_symbols);
+    if (symbols) tnd_m_demod_symbols(&in->burst, &in->demod);
+    tnd_m_back_flipped(&in->burst, &in->demod, flips, n_flips, &item->record);
+    item->record.hdr[0] |= flags;
+  }
+#else
+  (void)samples;
+  (void)symbols;
+#endif
+  for (int k = 0; k < model->n_job_faults;) {
+    if (model->job_fault[k].ticket != ticket) {
+      k++;
+      continue;
+    }
+    int memory = model->job_fault[k].memory, n_bits = model->job_fault[k].n_bits;
+    int read = item->status != 2 || (memory == TND_M_FAULT_DATA && model->job_fault[k].capture_word >= 0 &&
+                                     model->job_fault[k].capture_word < DET_WORDS);
+    uint64_t flag = (uint64_t)1 << (n_bits == 1 ? 38 : 39);
+    if (memory == TND_M_FAULT_LLR_BIT || memory == TND_M_FAULT_BUFFER_BIT) {
+    } else if (memory == TND_M_FAULT_JOB_ROW) {
+      if (n_bits == 2) {
+        redo_as_drop(item, 6, 1);
+        item->loose |= 2;
+      }
+    } else if (memory == TND_M_FAULT_DROP) {
+      if (n_bits == 2 && item->status <= 1) redo_as_drop(item, 6, 1);
+    } else if (read) {
+      if (memory == TND_M_FAULT_LINK && n_bits == 2 && item->status != 3)
+        redo_as_drop(item, 6, 1);
+      else
+        item->record.hdr[0] |= flag;
+    }
+    model->job_fault[k] = model->job_fault[--model->n_job_faults];
+  }
+}
+
+int tnd_m_model_payload_error(const tnd_m_model_t *model, int64_t first, int n) {
+  int64_t hit = INT64_MAX;
+  for (int k = 0; k < model->n_payload_faults; k++)
+    if (model->payload_fault[k] >= first && model->payload_fault[k] < first + n && model->payload_fault[k] < hit)
+      hit = model->payload_fault[k];
+  return hit == INT64_MAX ? -1 : (int)(hit - first);
+}
+
+static void payload_fault(tnd_m_model_t *model, int64_t beat, int n_bits) {
+  if (n_bits == 1) return;
+  for (int k = 0; k < model->n_payload_faults; k++)
+    if (model->payload_fault[k] == beat) {
+      if (n_bits == 0) {
+        model->payload_fault[k] = model->payload_fault[--model->n_payload_faults];
+        model->stats.faults_withdrawn++;
+      }
+      return;
+    }
+  if (n_bits == 0) return;
+  if (model->n_payload_faults == PAYLOAD_FAULTS) {
+    model->stats.faults_unknown++;
+    return;
+  }
+  model->payload_fault[model->n_payload_faults++] = beat;
+}
+
 /* the model runs behind its inputs, so an error is recorded with its cycle at once and every read from that
    cycle on sees it; a single-bit error is corrected on read and flags no header in these memories */
 void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word, int n_bits) {
   int64_t *at = NULL;
-  model->stats.faults++;
+  if (n_bits > 0) model->stats.faults++;
   if (memory == TND_M_FAULT_PLAN) at = &model->plan_fault[(word >> 8) & 1][word & 255];
   if (memory == TND_M_FAULT_CCFG) at = &model->ccfg_fault[(word >> 5) & 1][word & 31];
   if (memory == TND_M_FAULT_UW_REQ || memory == TND_M_FAULT_UW_TAG) {
@@ -637,11 +862,21 @@ void tnd_m_model_fault(tnd_m_model_t *model, int64_t cycle, int memory, int word
     late_fault(model, memory, word);
     return;
   }
+  if (memory == TND_M_FAULT_DATA || memory == TND_M_FAULT_JOB_ROW || memory == TND_M_FAULT_LINK ||
+      memory == TND_M_FAULT_DROP || memory == TND_M_FAULT_LLR_BIT || memory == TND_M_FAULT_BUFFER_BIT) {
+    job_fault(model, memory, word, n_bits);
+    return;
+  }
+  if (memory == TND_M_FAULT_PAYLOAD) {
+    payload_fault(model, word, n_bits);
+    return;
+  }
   if (memory == TND_M_FAULT_SYM_WORD) {
     if (n_bits == 2) mark_symbol_word(model, word);
     return;
   }
-  if (memory >= TND_M_FAULT_INGRESS_CTX && memory <= TND_M_FAULT_STAGING) {
+  if ((memory >= TND_M_FAULT_INGRESS_CTX && memory <= TND_M_FAULT_STAGING) || memory == TND_M_FAULT_CTX_C ||
+      memory == TND_M_FAULT_CTX_C_SECOND) {
     int carrier = word & 31;
     if (model->n_visit_faults[carrier] == VISIT_FAULTS) {
       model->stats.faults_unknown++;
@@ -671,7 +906,9 @@ tnd_m_facts_t *tnd_m_model_facts(tnd_m_model_t *model) { return &model->facts; }
 int tnd_m_sink_follows(const tnd_m_sink_t *model) { return model->facts.follow; }
 
 int tnd_m_sink_job(tnd_m_sink_t *model, int carrier, int64_t cycle, int drop, int bank, int plan_idx, int *job) {
-  return tnd_m_facts_take_job(&model->facts, carrier, cycle, drop, bank, plan_idx, job);
+  int granted = tnd_m_facts_take_job(&model->facts, carrier, cycle, drop, bank, plan_idx, job);
+  model->opening_job = granted && !drop ? *job : -1;
+  return granted;
 }
 
 int tnd_m_sink_sweep_job(tnd_m_sink_t *model, int carrier, int64_t after, int bank, int plan_idx, int64_t *cycle) {
@@ -722,7 +959,11 @@ int tnd_m_model_waiting(const tnd_m_model_t *model, int carrier) {
 const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier) {
   if (!tnd_m_model_pending(model, carrier)) return NULL;
   queue_t *q = &model->queue[carrier & 31];
-  model->current = q->items[q->head++];
+  int ticket = (carrier & 31) << 24 | q->head;
+  free(model->current.inputs);
+  model->current = q->items[q->head];
+  q->items[q->head++].inputs = NULL;
+  if (model->n_job_faults > 0) apply_job_faults(model, ticket, &model->current);
   return &model->current;
 }
 
@@ -784,8 +1025,10 @@ void tnd_model_boundary_finish(void) {
   if (model->done_cycle != INT64_MIN) tnd_m_facts_finish(&model->facts, model->done_cycle - 2 * LAG);
   if (model->facts.follow)
     printf("  model: %" PRId64 " detection reports, %" PRId64 " paired with the model's requests, %" PRId64
-           " planted errors told\n",
-           model->facts.reports, model->facts.paired, model->stats.faults);
+           " planted errors told, %" PRId64 " of them withdrawn, %" PRId64 " written over by a visit, %" PRId64
+           " without a burst\n",
+           model->facts.reports, model->facts.paired, model->stats.faults, model->stats.faults_withdrawn,
+           model->stats.faults_erased, model->stats.faults_unknown);
   fflush(stdout);
 }
 
@@ -834,3 +1077,5 @@ int tnd_model_last_keep(void) { return dpi()->current.record.last_keep; }
 int tnd_model_loose_fields(void) { return dpi()->current.loose; }
 
 int tnd_model_plan_id(void) { return dpi()->current.bank << 8 | dpi()->current.plan_idx; }
+
+int tnd_model_payload_error(int64_t first, int n) { return tnd_m_model_payload_error(dpi(), first, n); }

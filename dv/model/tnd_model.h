@@ -81,7 +81,15 @@ typedef struct {
 
 /* unit boundaries, callable on their own */
 void tnd_m_demod(const tnd_m_burst_t *burst, const int64_t bias_table[256], tnd_m_demod_t *out);
+
+/* carrier recovery and the demapper again, from the timing recovery symbols and offset already in out */
+void tnd_m_demod_symbols(const tnd_m_burst_t *burst, tnd_m_demod_t *out);
 void tnd_m_back(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, tnd_m_record_t *rec);
+
+/* the back end with stored LLRs changed as a double-bit error in an LLR tile leaves them: flip k inverts bit
+   k % 5 of the 5-bit LLR at matrix position k / 5 (row x 64 + column) */
+void tnd_m_back_flipped(const tnd_m_burst_t *burst, const tnd_m_demod_t *demod, const int *flips, int n_flips,
+                        tnd_m_record_t *rec);
 
 /* back end state of the last tnd_m_back call, for dumps and self-checks */
 typedef struct {
@@ -158,8 +166,13 @@ int64_t tnd_model_beat_data(int beat);
 int tnd_model_last_keep(void);
 int tnd_model_plan_id(void);
 
-/* header fields of the record just popped that no rule fixes (bit 0: modulation, code and uw) */
+/* header fields of the record just popped that no rule fixes (bit 0: modulation, code and uw; bit 1: the
+   fields a job row holds) */
 int tnd_model_loose_fields(void);
+
+/* first of payload beats first to first + n - 1, counted on the stream from reset, that a planted payload FIFO
+   error reaches, so that it and every later beat of its record carry the uncorrectable error bit, or -1 */
+int tnd_model_payload_error(int64_t first, int n);
 
 #ifdef __cplusplus
 }
