@@ -35,6 +35,7 @@
       fault_traffic(short_as_long ? "pipeline_upset" : "multi_carrier", 0, 1'b0);
       begin
         fault_note_tick();
+        u_sb.model_mem_flags = 1'b1;
         fault_select("cwset");
         column = -1;
         foreach (fault_arrays[c]) if (fault_arrays[c].bits == 57) column = c;
@@ -67,6 +68,7 @@
                 $sformatf("long_code of row %0d reads %0d before the flip", victim, was_long));
           flip_mem_bit(fault_arrays[column].path, victim, CWSET_LONG_BIT);
           flip_mem_bit(fault_arrays[column].path, victim, CWSET_ROWS_BIT);
+          u_model_mon.note_fault(FAULT_MODEL_DROP, victim, 2);
           fault_planted  = 1;
           victim_carrier = cwset_carrier[victim];
           victim_plan    = cwset_plan[victim];

@@ -67,6 +67,109 @@
     end
   end
 
+  // the job each buffer word was written for, with the word's place in its capture (-1 for a symbol word),
+  // the job each LLR tile was written for, and the payload beats the egress FIFO has read since reset
+  int           fault_word_job[2 * N_PAGES];
+  int           fault_word_index[2 * N_PAGES];
+  int           fault_word_symbol[2 * N_PAGES];
+  int           fault_capture_words[N_CARRIERS];
+  int           fault_symbol_words[N_JOBS];
+  logic [CARRIER_W:0] fault_s1_pipe[8];
+  int           fault_llr_owner[2][256];
+  int           fault_llr_half_job[2] = '{-1, -1};
+  int           fault_llr_last_half = -1;
+  int           fault_llr_beat_job = -1;
+  int           fault_llr_pending = -1;
+  longint       fault_fifo_read = 0;
+  logic [7:0]   fault_fifo_rd_prev = '0;
+
+  // extrinsic words wait for the result of the codeword that wrote them, and the last error told to the
+  // model, which is withdrawn when no read meets it
+  int           fault_xw_bits[$];
+  int           fault_told_memory = -1;
+  int           fault_told_word;
+
+  initial begin
+    foreach (fault_word_job[a]) fault_word_job[a] = -1;
+    foreach (fault_llr_owner[h, a]) fault_llr_owner[h][a] = -1;
+  end
+
+  always @(posedge clk) begin
+    fe_entry_t  entry;
+    llr_beat_t  beat;
+    job_req_t   request;
+    job_rsp_t   response;
+    dec_done_t  done;
+    logic [7:0] rd;
+    entry    = u_dut.s1_entry;
+    beat     = u_dut.llr;
+    request  = u_dut.job_req;
+    response = u_dut.job_rsp;
+    done     = u_dut.dec_done;
+    rd       = 8'(u_dut.u_egress.u_fifo.rd_q);
+    if (rst_n !== 1'b1) begin
+      fault_fifo_read    = 0;
+      fault_fifo_rd_prev = rd;
+    end else begin
+      fault_fifo_read    += longint'(8'(rd - fault_fifo_rd_prev));
+      fault_fifo_rd_prev = rd;
+    end
+
+    // capture words by the carrier of their stage-1 entry, symbol words by the job of their lane
+    if (request.valid === 1'b1 && response.gnt === 1'b1 && request.drop !== 1'b1)
+      fault_capture_words[int'(request.carrier)] = 0;
+    if (u_dut.fe_wr.valid === 1'b1 && fault_s1_pipe[7][CARRIER_W]) begin
+      int c;
+      c = int'(fault_s1_pipe[7][CARRIER_W-1:0]);
+      fault_word_job[int'(u_dut.fe_wr.addr)]   = u_sb.grant_job[c];
+      fault_word_index[int'(u_dut.fe_wr.addr)] = fault_capture_words[c]++;
+    end
+    for (int k = 7; k > 0; k--) fault_s1_pipe[k] <= fault_s1_pipe[k-1];
+    fault_s1_pipe[0] <= {entry.valid === 1'b1 && entry.token === 1'b0, entry.carrier};
+    if (u_dut.tr_job.valid === 1'b1 && u_dut.tr_job_ready === 1'b1) fault_symbol_words[int'(u_dut.tr_job.job)] = 0;
+    if (u_dut.tr_wr.valid === 1'b1 && u_dut.tr_wr_ready === 1'b1) begin
+      int job;
+      job = queue_lane_job[int'(u_dut.u_timing_recovery.wq_lane)];
+      fault_word_job[int'(u_dut.tr_wr.addr)]    = job;
+      fault_word_index[int'(u_dut.tr_wr.addr)]  = -1;
+      fault_word_symbol[int'(u_dut.tr_wr.addr)] = fault_symbol_words[job]++;
+    end
+
+    // a codeword takes the half the one before it does not fill
+    if (beat.valid === 1'b1 && u_dut.llr_ready === 1'b1 && int'(beat.job) != fault_llr_beat_job) begin
+      fault_llr_beat_job = int'(beat.job);
+      fault_llr_pending  = int'(beat.job);
+    end
+    if (u_dut.u_cw_assembly.u_llr_mem.wr_en === 1'b1) begin
+      int h;
+      h = int'(u_dut.u_cw_assembly.u_llr_mem.wr_half);
+      if (fault_llr_pending >= 0 && h != fault_llr_last_half) begin
+        fault_llr_half_job[h] = fault_llr_pending;
+        fault_llr_pending     = -1;
+        fault_llr_last_half   = h;
+      end
+      fault_llr_owner[h][int'(u_dut.u_cw_assembly.u_llr_mem.wr_addr)] = fault_llr_half_job[h];
+    end
+
+    // every write of a codeword's decoding comes before its result
+    if (done.valid === 1'b1 && u_dut.dec_done_ready === 1'b1) begin
+      foreach (fault_xw_bits[k]) fault_note_job(FAULT_MODEL_DATA, int'(done.job), fault_xw_bits[k]);
+      fault_xw_bits.delete();
+    end
+  end
+
+  function automatic void fault_note_job(input int memory, input int word, input int n_bits);
+    fault_told_memory = memory;
+    fault_told_word   = word;
+    u_model_mon.note_fault(memory, word, n_bits);
+  endfunction
+
+  // the row of a ram model array inside its wrapper
+  function automatic int fault_array_row(input int array);
+    for (int r = 0; r < 16; r++) if (has_text(fault_arrays[array].path, $sformatf("g_row[%0d]", r))) return r;
+    return 0;
+  endfunction
+
   // page of a word of the link ram, 512 words a row
   function automatic int fault_link_page(input int array, input int word);
     int row;
@@ -352,6 +455,8 @@
   endtask
 
   // flip n distinct bits of one word at the current negedge; the snapshot then holds the damaged word
+  int fault_chosen[$];
+
   function automatic void fault_flip(input int array, input int word, input int n_bits, input int lo,
                                      input int hi);
     int chosen[$];
@@ -367,6 +472,7 @@
     void'(tb_snap_memory(fault_arrays[array].path, fault_arrays[array].depth));
     $display("  %0d-bit error in %s[%0d] bits %p at cycle %0d", n_bits, fault_arrays[array].path, word, chosen,
              cycle);
+    fault_chosen = chosen;
     fault_tell_model(array, word, n_bits);
   endfunction
 
@@ -385,6 +491,74 @@
     if (has_text(path, "u_notch_bank.u_ctx_ram")) u_model_mon.note_fault(FAULT_MODEL_NOTCH_CTX, word, n_bits);
     if (has_text(path, "u_sequencer.u_ctx_a")) u_model_mon.note_fault(FAULT_MODEL_SEQ_CTX, word, n_bits);
     if (has_text(path, "u_sequencer.u_staging")) u_model_mon.note_fault(FAULT_MODEL_STAGING, word, n_bits);
+
+    // back-end memories name the job whose burst reads the word
+    fault_told_memory = -1;
+    if (has_text(path, "u_port.u_data_ram") || has_text(path, "u_port.u_check_ram")) begin
+      int at;
+      at = fault_array_row(array) * fault_arrays[array].depth + word;
+      if (fault_word_job[at] >= 0) begin
+        // data bits hit twice change the entries or symbols the burst reads; the data ram holds bits
+        // 255:0 of a word in column 0 and 511:256 in column 1
+        if (n_bits == 2 && has_text(path, "u_port.u_data_ram"))
+          foreach (fault_chosen[k]) begin
+            int index;
+            int data_bit;
+            index    = fault_word_index[at] >= 0 ? fault_word_index[at] : fault_word_symbol[at];
+            data_bit = fault_chosen[k] + (has_text(path, "g_col[1]") ? 256 : 0);
+            u_model_mon.note_fault(FAULT_MODEL_BUFFER_BIT, fault_word_job[at] + 128 * index +
+                                   (fault_word_index[at] < 0 ? 65536 : 0) + 131072 * data_bit, 2);
+          end
+        fault_note_job(FAULT_MODEL_DATA, fault_word_job[at] + 256 * (fault_word_index[at] + 1), n_bits);
+      end
+    end
+    if (has_text(path, "u_link_ram")) begin
+      int at;
+      at = 2 * fault_link_page(array, word);
+      if (fault_word_job[at] >= 0)
+        fault_note_job(fault_word_index[at] >= 0 ? FAULT_MODEL_LINK : FAULT_MODEL_DROP, fault_word_job[at], n_bits);
+    end
+    if (has_text(path, "u_job_ram")) fault_note_job(FAULT_MODEL_JOB_ROW, word, n_bits);
+    if (has_text(path, "u_dec_cfg")) fault_note_job(FAULT_MODEL_DROP, word, n_bits);
+    // the data bits of a tile hit twice change the LLRs the decoder reads; bits 63:0 of the 88-bit word
+    // sit in the low macro
+    for (int h = 0; h < 2; h++)
+      if (has_text(path, $sformatf("u_llr_mem.g_half[%0d]", h)) && fault_llr_owner[h][word % 256] >= 0) begin
+        int job;
+        job = fault_llr_owner[h][word % 256];
+        if (n_bits == 2)
+          foreach (fault_chosen[k])
+            u_model_mon.note_fault(FAULT_MODEL_LLR_BIT, job + 256 * (word % 256) +
+                                   65536 * (fault_chosen[k] + (has_text(path, "u_ram_hi") ? 64 : 0)), 2);
+        fault_note_job(FAULT_MODEL_DATA, job, n_bits);
+      end
+    if (has_text(path, "u_xw_ram")) begin
+      fault_xw_bits.push_back(n_bits);
+      fault_told_memory = FAULT_MODEL_DATA;
+      fault_told_word   = -1;
+    end
+
+    // a payload word not yet read is the beat its distance from the read pointer names
+    if (has_text(path, "u_egress") && has_text(path, "u_fifo.u_ram")) begin
+      logic [7:0] rd;
+      int         offset;
+      rd     = 8'(u_dut.u_egress.u_fifo.rd_q);
+      offset = (word - int'(rd[6:0])) & 127;
+      if (offset < int'(8'(u_dut.u_egress.u_fifo.wr_q - u_dut.u_egress.u_fifo.rd_q)))
+        fault_note_job(FAULT_MODEL_PAYLOAD, int'(fault_fifo_read + longint'(8'(rd - fault_fifo_rd_prev))) + offset,
+                       n_bits);
+    end
+  endfunction
+
+  // an error told to the model that no read met, because its word was written over first
+  function automatic void fault_withdraw();
+    if (fault_told_memory < 0) return;
+    if (fault_told_word < 0) begin
+      if (fault_xw_bits.size() > 0) fault_xw_bits.delete(fault_xw_bits.size() - 1);
+    end else begin
+      u_model_mon.note_fault(fault_told_memory, fault_told_word, 0);
+    end
+    fault_told_memory = -1;
   endfunction
 
   // wait until the counter at addr rises or the damaged word is written over; a word written over
@@ -405,11 +579,15 @@
         wait_cycles(12);
         u_apb.read(addr, now);
         counted = now != count0;
-        if (!counted) $display("  the word was written over before any read");
+        if (!counted) begin
+          $display("  the word was written over before any read");
+          fault_withdraw();
+        end
         return;
       end
       if (cycle - start > limit) begin
         $display("  the word was not read within %0d cycles", limit);
+        fault_withdraw();
         return;
       end
       wait_cycles(8);
@@ -437,12 +615,21 @@
     end
   endfunction
 
-  // memories whose planted errors the C model follows, so their tests compare every record with it;
-  // a double-bit staging error corrupts the stored samples, which the model does not follow
+  // memories whose planted errors the C model follows, so their tests compare every record with it. A
+  // double-bit error in the data bits of a staging or extrinsic word corrupts what the burst reads, which
+  // the model does not follow; the payload FIFO test flips check bits only
   function automatic bit fault_model_knows(input string mem, input int n_bits);
     if (mem == "plan0" || mem == "plan1" || mem == "ccfg") return 1'b1;
     if (mem == "ingress_ctx" || mem == "notch_ctx" || mem == "seq_ctx") return 1'b1;
-    return mem == "staging" && n_bits == 1;
+    if (mem == "buffer_check" || mem == "link" || mem == "job" || mem == "payload" || mem == "llr") return 1'b1;
+    if (mem == "buffer_data") return 1'b1;
+    return n_bits == 1 && (mem == "staging" || mem == "extrinsic");
+  endfunction
+
+  // the unit boundaries follow the model where the data reach them as written; timing recovery reads
+  // zero samples behind a broken link, and broken samples, symbols or LLRs change what follows
+  function automatic bit fault_unit_follows(input string mem, input int n_bits);
+    return fault_model_knows(mem, n_bits) && !(n_bits == 2 && (mem == "link" || mem == "llr" || mem == "buffer_data"));
   endfunction
 
   // memories whose errors count exactly once in CNT_SBE, because the reader writes the word back
@@ -465,12 +652,16 @@
     fault_counted = 0;
     fault_lost    = 0;
     fault_bank    = mem == "plan1" ? 1 : 0;
-    if (fault_model_knows(mem, 1)) u_sb.unit_compare = 1'b1;
+    if (fault_unit_follows(mem, 1)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
         fault_note_tick();
         fault_select(mem);
+
+        // an extrinsic word is named by the next decoder result after its write, so it is picked in the
+        // cycle after that write
+        if (mem == "extrinsic") fault_poll = 1;
         if (fault_model_knows(mem, 1)) u_sb.model_mem_flags = 1'b1;
         if (fault_fixed_words) fault_sbe_fixed(mem, n_wanted);
         else if (mem == "staging") fault_sbe_staging(n_wanted);
@@ -652,14 +843,16 @@
     fault_broken_page = -1;
     fault_behind      = -1;
     fault_cut_carrier = -1;
-    if (fault_model_knows(mem, 2)) u_sb.unit_compare = 1'b1;
+    if (fault_unit_follows(mem, 2)) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", fault_bank, 1'b0);
       begin
         fault_note_tick();
         fault_select(mem);
+        if (mem == "extrinsic") fault_poll = 1;
         u_sb.expect_err_bit = fault_kind == FM_PAYLOAD;
         fault_allow(fault_kind == FM_CONTROL, fault_kind == FM_DATA);
+        if (fault_model_knows(mem, 2)) u_sb.model_mem_flags = 1'b1;
 
         // payload beats keep their data when both flipped bits are check bits, so the record
         // can still be compared with the model
@@ -683,7 +876,6 @@
             want         = plan_list[victim].carrier;
             check_victim = 1'b1;
           end
-          if (fault_model_knows(mem, 2)) u_sb.model_mem_flags = 1'b1;
           if (mem != "plan0" && mem != "plan1") fault_wait_mid_capture(victim);
           $display("  victim: carrier %0d plan %0d%s", plan_list[victim].carrier, victim,
                    check_victim ? "" : " (timing only, the word is one just written)");
@@ -910,10 +1102,12 @@
     victim_carrier = -1;
     victim_plan    = -1;
     cwset_grants.delete();
+    if (n_bits == 1) u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", 0, 1'b0);
       begin
         fault_note_tick();
+        u_sb.model_mem_flags = 1'b1;
         fault_select("cwset");
         while (cwset_grants.size() < 4) @(posedge clk);
         u_apb.read(A_CNT_SBE, sbe0);
@@ -932,6 +1126,7 @@
               if (fault_arrays[c].bits == 57) begin
                 flip_mem_bit(fault_arrays[c].path, job, 48);
                 flip_mem_bit(fault_arrays[c].path, job, 47);
+                u_model_mon.note_fault(FAULT_MODEL_DROP, job, 2);
                 $display("  long_code and short_rows[5] flipped in row %0d at cycle %0d", job, cycle);
               end
           end else begin
@@ -1168,7 +1363,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
-    u_sb.model_mem_flags = 1'b0;
+    u_sb.model_mem_flags = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, 64'h0);
@@ -1312,7 +1507,7 @@
     model_reset();
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
-    u_sb.model_mem_flags = 1'b0;
+    u_sb.model_mem_flags = 1'b1;
     reset_and_init();
 
     tbl_write(T_CODE, 0, 64'h0);
@@ -1329,7 +1524,7 @@
     slot = u_timing.next_slot;
     commit_and_tick();
 
-    // the model cannot predict the victim; the test holds it to one header of cause 6 with dbe
+    // the victim: one header of cause 6 with dbe, also compared with the model
     x = new();
     x.carrier   = EARLY_CARRIER;
     x.bank      = 1;
@@ -1340,7 +1535,6 @@
     x.dbe       = 1;
     x.name      = "dbe_seq_ctx_early";
     u_sb.expect_burst(x);
-    u_sb.skip_burst(EARLY_CARRIER, 0, 1);
 
     // 60 samples into the capture (k 76, the request goes out at k 160), then the error
     u_switch.ready_percent = 100;
@@ -1362,7 +1556,8 @@
     u_chan.drain();
     u_chan.stop();
     wait_cycles(20_000);
-    victim_job = u_sb.skip_job;
+    victim_job = u_sb.grant_plan[EARLY_CARRIER] == 0 && u_sb.grant_bank[EARLY_CARRIER] == 1 ?
+        u_sb.grant_job[EARLY_CARRIER] : -1;
     u_apb.expect_read(A_CNT_DBE, 32'd1, '1, 1'b0, "CNT_DBE after the error");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_CTRL_MEM - 1), 32'd1, '1, 1'b0, "CNT_CAUSE6");
     check(u_sb.outstanding() == 0, "the victim's header is missing");

@@ -840,7 +840,7 @@
     counted = 1'b0;
     tries = 0;
     k_victim = -1;
-    u_sb.model_mem_flags = 1'b0;
+    u_sb.model_mem_flags = 1'b1;
     fork
       test_traffic("multi_carrier", 1'b0);
       begin
@@ -849,7 +849,6 @@
         guard_relax();
         path = guard_find("u_sequencer.u_ctx_c");
         foreach (plan_list[k]) if (k_victim < 0 && plan_list[k].carrier == GUARD_CTX_CARRIER) k_victim = k;
-        if (mode == "dbe") u_sb.skip_burst(GUARD_CTX_CARRIER, plan_list[k_victim].plan_idx, 0);
         fault_wait_mid_capture(k_victim);
 
         // a visit in flight writes back the row it read before the flip, which erases the error
@@ -859,6 +858,8 @@
           u_apb.read(mode == "sbe" ? A_CNT_SBE : A_CNT_DBE, count0);
           @(negedge clk);
           foreach (bits[b]) flip_mem_bit(path, GUARD_CTX_CARRIER, bits[b]);
+          u_model_mon.note_fault(bits[0] < CTX_C_FIRST_BITS ? FAULT_MODEL_CTX_C : FAULT_MODEL_CTX_C_SECOND,
+                                 GUARD_CTX_CARRIER, bits.size());
           tries++;
           wait_cycles(200);
           u_apb.read(mode == "sbe" ? A_CNT_SBE : A_CNT_DBE, value);

@@ -110,6 +110,7 @@
     fault_planted = 0;
     fault_counted = 0;
     fault_lost    = 0;
+    u_sb.unit_compare = 1'b1;
     fork
       fault_traffic("multi_carrier", 0, 1'b0);
       begin
@@ -172,8 +173,7 @@
              fault_counted, fault_lost, sbe, n_flagged);
   endtask
 
-  // one double-bit error in a symbol chain link of the last burst of a random carrier, so the
-  // model's record of that burst is the last of its carrier and the scoreboard can leave it out
+  // one double-bit error in a symbol chain link of the last burst of a random carrier
   task automatic test_symlink_dbe();
     hdr_fields_t h[$];
     int          err_records;
@@ -220,9 +220,6 @@
         victim  = fault_last_burst(plan_list[$urandom_range(plan_list.size() - 1)].carrier);
         carrier = plan_list[victim].carrier;
         plan    = plan_list[victim].plan_idx;
-        u_sb.skip_carrier = carrier;
-        u_sb.skip_plan    = plan;
-        u_sb.skip_bank    = 0;
         foreach (u_sb.exp_q[carrier][k])
           if (u_sb.exp_q[carrier][k].plan_idx == plan) begin
             u_sb.exp_q[carrier][k].status_ok = 4'b1000;
@@ -285,9 +282,8 @@
     check(irq_status[IRQ_DBE] === 1'b1 && irq_status[IRQ_FATAL] === 1'b1,
           $sformatf("IRQ_STATUS 0x%03h without DBE and FATAL", irq_status));
     check(err_records == 0, $sformatf("%0d records with the TUSER error bit", err_records));
-    check(u_sb.n_skipped_records == 1 && u_sb.n_model_matched == u_sb.n_headers - 1,
-          $sformatf("%0d victim records, %0d of the other %0d equal to the C model's", u_sb.n_skipped_records,
-                    u_sb.n_model_matched, u_sb.n_headers - 1));
+    check(u_sb.n_model_matched == u_sb.n_headers,
+          $sformatf("%0d of %0d records equal to the C model's", u_sb.n_model_matched, u_sb.n_headers));
 
     // the pages carrier recovery had not left when it met the link are given back by the
     // reclaim walk once the buffer is idle, so every page is free at the end

@@ -19,6 +19,7 @@ module tnd_scoreboard
   import "DPI-C" function longint tnd_model_beat_data(input int beat);
   import "DPI-C" function int tnd_model_last_keep();
   import "DPI-C" function int tnd_model_loose_fields();
+  import "DPI-C" function int tnd_model_payload_error(input longint first, input int n);
   import "DPI-C" function int tnd_model_boundary_errors();
   import "DPI-C" function void tnd_model_boundary_finish();
   import "DPI-C" function int tnd_model_open_captures();
@@ -56,6 +57,20 @@ module tnd_scoreboard
   exp_burst    cur_exp;
   logic [AXO_W-1:0]   rx_beats[$];
   logic [AXO_W/8-1:0] rx_last_keep;
+  int          rx_err_beat;
+
+  // payload beats on the stream since reset, and the error bit of each record compared with the model, held
+  // to the model's planted payload FIFO errors at the end because the testbench names the hit beat only once
+  // the design has read it
+  longint      n_payload_beats = 0;
+  longint      rx_first_beat;
+  typedef struct {
+    longint first;
+    int     n;
+    int     err_beat;
+    string  id;
+  } err_record_t;
+  err_record_t err_records_q[$];
 
   // exact comparison with the C model, record by record
   bit          model_compare = 1'b0;
@@ -337,12 +352,12 @@ module tnd_scoreboard
 
     // a plan entry read with a double-bit error may give its fields as read, which the model cannot know
     loose = tnd_model_loose_fields();
-    if (!loose[0]) begin
+    if (!loose[0] && !loose[1]) begin
       bad |= model_field(id, "modulation", m.modulation, cur.modulation);
       bad |= model_field(id, "code", m.code, cur.code);
       bad |= model_field(id, "uw", m.uw, cur.uw);
     end
-    bad |= model_field(id, "slot", m.slot, cur.slot);
+    if (!loose[1]) bad |= model_field(id, "slot", m.slot, cur.slot);
     bad |= model_field(id, "magic", m.magic, cur.magic);
     bad |= model_field(id, "model reserved bits clear", m.rsvd_ok, 1);
 
@@ -362,10 +377,12 @@ module tnd_scoreboard
     bad |= model_field(id, "cause", m.cause, cur.cause);
     bad |= model_field(id, "iterations", m.iterations, cur.iterations);
     bad |= model_field(id, "crc_ok", m.crc_ok, cur.crc_ok);
-    bad |= model_field(id, "step", m.step, cur.step);
-    bad |= model_field(id, "spacing", m.spacing, cur.spacing);
+    if (!loose[1]) begin
+      bad |= model_field(id, "step", m.step, cur.step);
+      bad |= model_field(id, "spacing", m.spacing, cur.spacing);
+    end
     if (model_mem_flags) begin
-      bad |= model_field(id, "sbe", m.sbe, cur.sbe);
+      if (!loose[1]) bad |= model_field(id, "sbe", m.sbe, cur.sbe);
       bad |= model_field(id, "dbe", m.dbe, cur.dbe);
       bad |= model_field(id, "lost", m.lost, cur.lost);
     end
@@ -373,9 +390,11 @@ module tnd_scoreboard
     bad |= model_field(id, "timing_offset", $signed(m.timing_offset), $signed(cur.timing_offset));
     bad |= model_field(id, "freq_offset", $signed(m.freq_offset), $signed(cur.freq_offset));
     bad |= model_field(id, "esn0", $signed(m.esn0), $signed(cur.esn0));
-    bad |= model_field(id, "gain", m.gain, cur.gain);
-    bad |= model_field(id, "notch0", m.notch[8:0], cur.notch[8:0]);
-    bad |= model_field(id, "notch1", m.notch[17:9], cur.notch[17:9]);
+    if (!loose[1]) begin
+      bad |= model_field(id, "gain", m.gain, cur.gain);
+      bad |= model_field(id, "notch0", m.notch[8:0], cur.notch[8:0]);
+      bad |= model_field(id, "notch1", m.notch[17:9], cur.notch[17:9]);
+    end
 
     // payload beats: count (tlast placement), data, keep of the last beat
     n_beats = tnd_model_n_beats();
@@ -394,6 +413,7 @@ module tnd_scoreboard
       end
       keep = tnd_model_last_keep();
       if (n_beats > 0) bad |= model_field(id, "last tkeep", keep, rx_last_keep);
+      if (model_mem_flags && n_beats > 0) err_records_q.push_back('{rx_first_beat, n_beats, rx_err_beat, id});
     end
     if (bad) n_model_mismatched++;
     else n_model_matched++;
@@ -404,6 +424,8 @@ module tnd_scoreboard
       hcount     <= 0;
       in_payload <= 1'b0;
       err_seen   <= 1'b0;
+      n_payload_beats = 0;
+      err_records_q.delete();
     end else if (i_tvalid === 1'b1 && i_tready === 1'b1) begin
       if (i_tuser[1]) n_err_beats++;
       if (!in_payload) begin
@@ -418,6 +440,8 @@ module tnd_scoreboard
           rx_payload.delete();
           err_seen = 1'b0;
           rx_beats.delete();
+          rx_err_beat   = -1;
+          rx_first_beat = n_payload_beats;
           if (i_tlast) begin
             hcount <= 0;
             if (cur.payload_bytes != 0)
@@ -438,7 +462,9 @@ module tnd_scoreboard
         // payload beat, bytes in tkeep order from byte 0
         if (i_tuser[0] !== 1'b0) error("header flag on a payload beat");
         if (err_seen && !i_tuser[1]) error("error bit not held to tlast");
+        if (i_tuser[1] && rx_err_beat < 0) rx_err_beat = rx_beats.size();
         if (i_tuser[1]) err_seen = 1'b1;
+        n_payload_beats++;
         if (!i_tlast && i_tkeep !== '1) error($sformatf("partial tkeep 0x%02h before tlast", i_tkeep));
         for (int k = 0; k < AXO_W / 8; k++) begin
           if (i_tkeep[k]) rx_payload.push_back(i_tdata[8*k+:8]);
@@ -564,11 +590,20 @@ module tnd_scoreboard
           error($sformatf("model record never seen, %s: status %0d cause %0d", model_id(m), m.status, m.cause));
         end
       end
+      foreach (err_records_q[k]) begin
+        int expected;
+        expected = tnd_model_payload_error(err_records_q[k].first, err_records_q[k].n);
+        if (expected != err_records_q[k].err_beat) begin
+          n_model_errors++;
+          error($sformatf("model mismatch, %s: first payload beat with the error bit model %0d rtl %0d (-1 none)",
+                          err_records_q[k].id, expected, err_records_q[k].err_beat));
+        end
+      end
       if (model_max_resource_drops >= 0 && n_resource_drops > model_max_resource_drops)
         error($sformatf("%0d buffer-full or no-job drops, at most %0d allowed", n_resource_drops,
                         model_max_resource_drops));
-      $display("  model: %0d records matched, %0d mismatched, %0d resource drops, %0d with dbe", n_model_matched,
-               n_model_mismatched, n_resource_drops, n_dbe_records);
+      $display("  model: %0d records matched, %0d mismatched, %0d resource drops, %0d with dbe, %0d payloads held to the error bit",
+               n_model_matched, n_model_mismatched, n_resource_drops, n_dbe_records, err_records_q.size());
       if (tnd_model_boundary_errors() != 0) begin
         string message;
         string messages[$];

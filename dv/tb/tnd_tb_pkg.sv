@@ -74,5 +74,17 @@ package tnd_tb_pkg;
   localparam int FAULT_MODEL_SYM_WORD = 8;
   localparam int FAULT_MODEL_JOB_EVENT = 9;
   localparam int FAULT_MODEL_LINK_WRITE = 10;
+  localparam int FAULT_MODEL_CTX_C = 11;
+  localparam int FAULT_MODEL_CTX_C_SECOND = 12;
+  localparam int FAULT_MODEL_DATA = 13;
+  localparam int FAULT_MODEL_JOB_ROW = 14;
+  localparam int FAULT_MODEL_LINK = 15;
+  localparam int FAULT_MODEL_PAYLOAD = 16;
+  localparam int FAULT_MODEL_DROP = 17;
+  localparam int FAULT_MODEL_LLR_BIT = 18;
+  localparam int FAULT_MODEL_BUFFER_BIT = 19;
+
+  // a context C row holds its first code (48 data and 7 check bits) below its second
+  localparam int CTX_C_FIRST_BITS = 55;
 
 endpackage
