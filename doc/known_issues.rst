@@ -54,11 +54,6 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        raised ``CNT_DBE`` at the scrub visit, but none of the scrub events
        the test watches, and the decoder's later read (cycle 96,248) did not
        count it, so ``CNT_DBE`` read 1 where 2 is expected.
-   * - top-ctx_c_dbe
-     - The design meets every check (one drop of cause 6 with ``dbe``,
-       ``CNT_DBE`` = ``CNT_FATAL`` = 1, every page and job free). The C model
-       is not told of the context C error and trains carrier 18's gain on the
-       hit capture, so the carrier's next record differs (gain 91 against 93).
 
 Missed targets
 --------------
@@ -203,15 +198,26 @@ Weaknesses
 * The ``sbe_`` tests other than those of contexts and staging accept a
   higher count, so an unread error can be hidden by an earlier one read
   again (``doc/verification.rst``, Not yet tested).
-* The C model is not told of errors in buffer words, links, the job table,
-  LLR and extrinsic RAM, the payload FIFO and most queues, so those tests and
-  ``top-dbe_staging`` compare records only, and ``dbe`` records on plan
-  fields only (``doc/verification.rst``, Unit boundaries).
+* The C model does not follow the data that a double-bit error corrupts in a
+  staging word or an extrinsic word, nor errors in the queues other than the
+  UW correlator's, the symbol write address and the losses of the watchdog
+  tests, so ``top-dbe_staging``, ``top-dbe_extrinsic``,
+  ``top-staging_race_dbe`` and those queue tests compare their ``dbe``
+  records on plan fields only (``doc/verification.rst``, C reference model).
+* The specification does not give which header fields a job row read with a
+  double-bit error carries, so the model leaves the fields the row holds
+  uncompared in that record. Nor does it give the bit layout of a plan entry's
+  codeword, so the modulation, code and uw of an entry fetched with a
+  double-bit error are not compared.
+* The model names a planted error by the job the testbench finds for the
+  word, from the capture and symbol writes, the LLR tile writes and the next
+  decoder result. A word error in one of a capture's first five words planted
+  while the correlator reads it, or an extrinsic word written in a codeword's
+  last pass that egress does not read and the next codeword overwrites after
+  the header has left, would be predicted wrongly. Neither was seen.
 * The model does not follow a context's reset row after a double-bit error,
-  a burst lost to ``CNT_LOST``, spilled UW requests or the header of a plan
-  entry fetched with a double-bit error, and the tests avoid these cases.
-  ``top-dbe_seq_ctx_early`` and ``top-dbe_ctx_disable`` check their hit
-  bursts against the specification only.
+  a burst lost to ``CNT_LOST`` or spilled UW requests, and the tests avoid
+  these cases.
 * The model takes job grants and buffer-full aborts from the design's ports,
   and holds detection reports only to order and a bound of 81 cycles
   (``doc/verification.rst``, C reference model).

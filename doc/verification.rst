@@ -146,7 +146,24 @@ MEM  Memory                                WORD
 8    buffer symbol word address            the job whose word it was
 9    job-table event and its key word      the job the key word held
 10   capture link write and its key words  the carrier whose capture filled the page
+11   sequencer context C, first code       carrier
+12   sequencer context C, second code      carrier
+13   buffer word, LLR or extrinsic word    job, plus 256 x (word of the capture + 1) for a
+                                           sample word
+14   job-table row                         job
+15   sample chain link                     the job whose capture filled the page
+16   payload FIFO word                     the payload beat that reads it, counted on the
+                                           stream from reset
+17   symbol chain link, decoder settings   job
+     row
+18   data bit of an LLR tile               job + 256 x tile address + 65,536 x bit of the
+                                           88-bit word
+19   data bit of a buffer word             job + 128 x word of the capture or symbol chain +
+                                           65,536 for a symbol word + 131,072 x bit
 ===  ====================================  ================================================
+
+BITS 0 withdraws an error of memories 13 to 17 told before, when its word was
+written over before any read met it.
 
 Whether a window open gets a job, and whether a capture runs out of pages,
 depends on decoder timing and switch backpressure, which a transaction-level
@@ -251,6 +268,64 @@ that drop. A capture whose carrier takes no sample from one tick to the next
 ends at the carrier's first visit after the second tick with cause 10, unless
 a sample comes first.
 
+An error in context C is told by carrier, as one in the first code or one in
+the second code alone. A visit's read meets it at the same offset as a read of
+context A, and a visit in flight whose read came before the error writes its
+row back seven cycles after that read and so erases the error. The ``ctx_c_``
+tests plant the error again until a read counts it, and the model follows each
+plant. A double-bit error in the first code ends the open capture as one in
+context A does, with cause 6 and ``dbe``, but with ``step``, ``spacing`` and the
+staging flags cleared, because the lost row held them, and the walk goes on.
+The second code alone and a single-bit error change no record.
+
+Errors in the back end are told by the job whose burst reads the word. The
+testbench keeps the owner of every buffer word from the capture writes
+(``fe_wr``, with the carrier's newest grant and the word's place in the
+capture) and the symbol writes (``tr_wr``, with the job of the writing lane),
+and the owner of every LLR tile from the beats that enter assembly, a codeword
+filling the half the one before it did not. An extrinsic word is named by the
+next decoder result, because every write of a codeword's decoding comes before
+its result. A job row is named by its address, and a link by the owner of its
+page's first word, which tells a sample link (read by timing recovery) from a
+symbol link (read by carrier recovery). The model applies each error to the
+record of that job when the scoreboard takes it. A flipped bit of a capture
+word still open in the model goes into the capture at once, so the detection
+request and timing recovery both read it. Every other flipped data bit is
+applied to the burst's inputs kept with its record, and the stages from the
+broken word on run again when the scoreboard takes the record.
+
+=============================================  ==========================================================
+Error                                          Record
+=============================================  ==========================================================
+single-bit, buffer word, sample link, LLR or   ``sbe``
+extrinsic word
+double-bit, buffer check word                  ``dbe``, the data read as written
+double-bit, buffer data word                   ``dbe``, and the burst processed again from the capture
+                                               entries or symbols that the flipped bits give
+double-bit, LLR tile                           ``dbe``, and the burst decoded again from the stored LLRs
+                                               that the flipped data bits give
+double-bit, sample link                        drop of cause 6 with ``dbe``, zero figures, no payload
+double-bit, symbol link or decoder settings    the same drop, for a burst that reached decoding
+row
+double-bit, job row                            the same drop, with the fields the row holds (plan fields,
+                                               slot, gain, notch states, step, spacing, ``sbe``) not
+                                               compared
+double-bit, payload FIFO word                  TUSER error bit from the beat that reads it to TLAST
+single-bit, job row, symbol link, decoder      no change
+settings row or payload FIFO word
+=============================================  ==========================================================
+
+A sample word after the correlator's first five, and every sample link, is
+read by timing recovery alone, which takes only detected bursts, so the error
+leaves a burst that was not detected unchanged. An error in one of the first
+five words may also be reported with the detection result, and the pairing
+then accepts that flag for the job. An error whose word was written over
+before ``CNT_SBE`` or ``CNT_DBE`` moved is withdrawn. A payload FIFO word is
+named by its distance from the FIFO's read pointer added to the beats the FIFO
+has read, and the error bit of every record with payload is compared with the
+model at the end of the test, because that beat can be named only shortly
+before it leaves.
+
 The model queues its expected records per carrier in plan order. When the
 scoreboard has received a whole record of carrier c, it takes the model's next
 record of c and compares every header field, the number of payload beats (and
@@ -276,11 +351,16 @@ and counted as resource drops. The test_traffic cases require none. The
 compared only while the scoreboard's ``model_mem_flags`` switch is set, which
 a test that injects memory errors clears. With the switch clear, a record that carries ``dbe`` is compared on
 its plan fields only, because the corrupt data shapes every figure after it.
-The tests that plant errors the model follows (the ``sbe_`` and ``dbe_``
-tests of the plan banks, the carrier configuration and the three contexts,
-``sbe_staging``, ``qdata_uw_req`` and ``qdata_uw_tag``) set the switch again,
-so every record is compared in full, the hit burst included (apart from the
-plan fields of a broken plan entry, above).
+The tests that plant errors the model follows set the switch again, so every
+record is compared in full, the hit burst included (apart from the plan fields
+of a broken plan entry, above): every ``sbe_`` test, the ``dbe_`` tests of the
+buffer words, links, job table, plan banks, LLR memory, payload FIFO,
+carrier configuration, contexts and decoder settings, ``dbe_symlink``,
+``dbe_seq_ctx_early``, ``dbe_ctx_disable``, the ``ctx_c_`` tests,
+``qdata_uw_req`` and ``qdata_uw_tag``. The model does not follow the data that
+a double-bit error corrupts in a staging word or an extrinsic word, so
+``dbe_staging``, ``dbe_extrinsic`` and ``staging_race_dbe`` hold the hit record
+to its plan fields.
 
 Unit boundaries
 ~~~~~~~~~~~~~~~
@@ -288,10 +368,11 @@ Unit boundaries
 With the scoreboard's ``unit_compare`` switch, the scoreboard also probes
 four unit boundaries in ``tnd_top`` and hands each value to the model
 library, which compares it with the model's value of the same burst. Every
-test that compares records with the model sets the switch, except those that
-plant memory errors the model does not follow (listed in
-``doc/known_issues.rst``), whose corrupt data shapes the values after it.
-``+unit_compare`` sets it in any test.
+test that compares records with the model sets the switch, except those whose
+planted errors change the values after a boundary: double-bit errors in buffer
+data, staging, LLR and extrinsic words, in links (timing recovery reads zero
+samples behind a broken link, and carrier recovery stays on its page) and in
+decoder settings rows (fixed settings). ``+unit_compare`` sets it in any test.
 
 =========================  =====================================  =======================================
 Boundary                   Signals                                Compared with
@@ -510,7 +591,7 @@ sbe_symlink          the multi_carrier case with a single-bit error planted in o
 dbe_symlink          as sbe_symlink with one double-bit error, in the chain of the last burst of
                      a random carrier: that burst gets exactly one header, dropped with cause 6
                      and dbe, with no payload and zero iterations, timing offset, frequency
-                     offset and Es/N0; every other record equal to the C model's, one header
+                     offset and Es/N0; every record equal to the C model's, one header
                      per planned burst, CNT_DROPPED = CNT_CAUSE6 = CNT_DBE = CNT_FATAL = 1,
                      CNT_DECODED 7, IRQ_STATUS.DBE and FATAL set, every job free, and the pages
                      still owned at the end exactly a run of that chain from a page at or
@@ -629,7 +710,8 @@ ctx_c_MODE           the multi_carrier case with an error in the sequencer's con
                      other six decoded without a flag, CNT_DBE = CNT_FATAL = 1, IRQ_STATUS.FATAL
                      set. second (two bits of the second code alone): every burst decoded,
                      CNT_DBE = 1, CNT_FATAL = 0. sbe (one bit): every burst decoded, CNT_SBE =
-                     1. Every page and job is free after the drain
+                     1. Every record, the hit one included, equal to the C model's, which is
+                     told of every plant. Every page and job is free after the drain
 tr_copy_upset        the multi_carrier case with three bits (lane and link flag) of copy 0 of
                      timing recovery's head read tag and four bits (lane and address) of copy 2
                      of its head symbol word destination flipped at different times: CNT_TMR
@@ -696,9 +778,9 @@ sbe_MEMORY           the multi_carrier case with single-bit errors planted one a
                      plan and the beat counts place inside a capture with at least 64 samples
                      left); each error followed until CNT_SBE moves or
                      the word is written over, and four must be read of the words planted at
-                     the tick, two at least of the others; every record equal to the C model's except
-                     the sbe flag (plan banks and carrier configuration: with it, the model
-                     knowing the errors), CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
+                     the tick, two at least of the others; every record equal to the C model's,
+                     the sbe flag included, the model knowing each error and the job whose
+                     burst reads it, CNT_SBE at least the errors read, CNT_DBE, CNT_FATAL and
                      CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
                      check bits, staging word, LLR and extrinsic RAM) one to four headers with
                      sbe, for the staging word exactly on the bursts whose capture held an
@@ -712,14 +794,16 @@ dbe_MEMORY           the multi_carrier case with one double-bit error in a live 
                      in the last burst of a random carrier: exactly one dropped header, with
                      cause 6 and ``dbe`` and, where the word names its burst, that burst's
                      carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
-                     set, CNT_DBE = CNT_FATAL = 1. Every other record equal to the C model's,
-                     CNT_DBE at least 1 for data memories, pages and jobs all free. For plan
-                     banks and carrier configuration the C model
-                     is told of the error and predicts the hit burst too, which is compared
-                     in full with its job request, close and detection report. Contexts:
+                     set, CNT_DBE = CNT_FATAL = 1. Every record equal to the C model's,
+                     CNT_DBE at least 1 for data memories, pages and jobs all free. The C
+                     model is told of the error and predicts the hit burst too (the TUSER
+                     error bit included), which is compared in full with its job request,
+                     close and detection report, except in staging and extrinsic, whose
+                     flipped data bits the model does not follow, so the hit record is
+                     compared on its plan fields. Contexts:
                      the hit burst is the one whose capture the plan
-                     and the carrier's beat count place around the error, left out of the
-                     comparison, and it alone carries dbe, with CNT_DBE and CNT_FATAL exactly
+                     and the carrier's beat count place around the error,
+                     and it alone carries dbe, with CNT_DBE and CNT_FATAL exactly
                      1. Carrier configuration: CNT_DBE and CNT_FATAL
                      exactly 1, and CNT_DISABLED equal to the hit carrier's beats after the
                      error, or one less where a beat finds it. Page links: the error goes into
@@ -733,14 +817,14 @@ sbe_cwset            the multi_carrier case with a single-bit error planted in t
                      equal to the C model's, pages and jobs all free
 dbe_cwset            as sbe_cwset with a double-bit error in the row of one of the first four
                      jobs: CNT_DBE rises by exactly 1, CNT_FATAL 1, IRQ_STATUS.DBE and FATAL
-                     set, exactly one header with dbe and it is that job's burst (which may
-                     fail to decode), no drop, every other record equal to the C model's
+                     set, exactly one header with dbe and it is that job's burst, dropped
+                     with cause 6, every record equal to the C model's
 dbe_cwset_long       the multi_carrier case with long_code and short_rows[5] flipped in the
                      decoder settings row of the first (64,57) job, checked set before the
                      flip: the hit burst alone carries dbe and is dropped with cause 6, no
                      payload and zero iterations, timing, frequency and Es/N0; CNT_DBE rises
                      by exactly 1, CNT_FATAL, CNT_DROPPED and CNT_CAUSE6 1, IRQ_STATUS.DBE and
-                     FATAL set, no TUSER error bit, every other record equal to the C model's,
+                     FATAL set, no TUSER error bit, every record equal to the C model's,
                      pages and jobs all free
 dbe_cwset_short      as dbe_cwset_long on the pipeline_upset case, in the row of the first
                      (32,26) job (long_code checked clear before the flip), so a short code
@@ -1655,9 +1739,7 @@ Not yet tested
   leaks only through the absence of buffer-full drops. The order tests read
   the page allocator's ownership model in simulation instead.
 * The decoder settings memory is tested with errors planted after a grant
-  only. Which geometry a code entry read with a double-bit error gives is not
-  specified, so the hit burst is held to its flags and status, not to a
-  predicted record.
+  only.
 * Two upsets of the same bit in two copies of a word of timing recovery's
   read tags or symbol word destinations, which the vote cannot mask, and
   double-bit errors in the key word of the buffer port's symbol write queue. The
@@ -1674,5 +1756,7 @@ Not yet tested
 * The C model takes job grants and buffer-full aborts from the design's
   detector ports rather than predicting them, so these are checked for
   consistency with the plan and the model's own requests only. It predicts
-  memory-error flags only for errors planted in the plan banks, the
-  carrier configuration and the losses of the watchdog tests.
+  memory-error flags for the errors the ``sbe_``, ``dbe_``, ``ctx_c_``,
+  ``qdata_uw_`` and watchdog tests plant, but not for the other queue tests,
+  and it does not follow the data that a double-bit error corrupts in a
+  staging or extrinsic word.
