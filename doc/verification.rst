@@ -414,7 +414,10 @@ also gives the model job grants, closes and detection reports by hand: a
 report long before the next open and one in the AGC cycle of the second
 sample before it train the base gain, one in the AGC cycle of the sample just
 before the open or after the open does not, and a refused job and a
-buffer-full close give headers of cause 2 and 1.
+buffer-full close give headers of cause 2 and 1. Errors are planted in plan
+and configuration words, the contexts and the staging word, and in context C
+one cycle on either side of a visit's read-to-write window, in its second
+code alone and as a single-bit error.
 
 Tests
 -----
@@ -868,11 +871,11 @@ dbe_ctx_disable      three carriers in noise captures of the (32,26) code with s
                      A of carrier 20, both found by tokens (CNT_DBE and CNT_FATAL 2), then a
                      switch that disables both: one dropped header each with cause 6 and dbe,
                      CNT_CAUSE7 0, carrier 9 undisturbed, and after a further switch carrier
-                     20 captures again; records equal to the C model's (the two hit records
-                     on their plan fields), pages and jobs all free
+                     20 captures again; every record equal to the C model's, which is told
+                     of both errors, pages and jobs all free
 dbe_seq_ctx_early    a double-bit error in context A of carrier 5 sixty samples into a noise
                      capture, before its detection request: one dropped header of cause 6
-                     with dbe, left out of the model comparison. The next superframe's 127
+                     with dbe, equal to the C model's record. The next superframe's 127
                      short entries (cause 5) take every other job, so the capture after them
                      gets the hit capture's job, which the test checks, and its record must
                      arrive and equal the C model's; pages and jobs all free

@@ -404,6 +404,47 @@ static void test_visit_faults(bench_t *b) {
   }
 }
 
+/* context C errors: a double-bit error in the first code that the next visit reads ends the capture with cause 6
+   and dbe, one told inside a visit's read-to-write window is written over, and an error in the second code alone
+   or a single-bit error changes nothing */
+static void test_ctx_c_faults(bench_t *b) {
+  start(b, 40, 0);
+  uint64_t plan[] = {plan_entry(21, 100, 608, 0, 1), plan_entry(22, 100, 608, 0, 1), plan_entry(23, 100, 608, 0, 1),
+                     plan_entry(24, 100, 608, 0, 1)};
+  program(b, plan, 4, 0xFu << 21);
+  commit_tick(b, SLOT);
+  int carriers[] = {21, 22, 23, 24};
+  run(b, carriers, 4, 600);
+
+  /* carrier k's next beat is in cycle b->cycle + k + 1, so its stage 1 is two cycles later */
+  int64_t erased = tnd_m_model_stats(b->model)->faults_erased;
+  tnd_m_model_fault(b->model, b->cycle + 4, TND_M_FAULT_CTX_C, 21, 2);
+  tnd_m_model_fault(b->model, b->cycle + 1, TND_M_FAULT_CTX_C, 22, 2);
+  tnd_m_model_fault(b->model, b->cycle + 6, TND_M_FAULT_CTX_C_SECOND, 23, 2);
+  tnd_m_model_fault(b->model, b->cycle + 7, TND_M_FAULT_CTX_C, 24, 1);
+  run(b, carriers, 4, 1000);
+  settle(b);
+
+  const int want[4][4] = {{3, 6, 0, 1}, {2, 0, 0, 0}, {2, 0, 0, 0}, {2, 0, 0, 0}};
+  for (int k = 0; k < 4; k++) {
+    const tnd_m_item_t *item = tnd_m_model_pop(b->model, 21 + k);
+    int dbe = item ? (int)((item->record.hdr[0] >> 39) & 1) : -1;
+    int flags = item ? item->step + item->spacing : -1;
+    if (!item || item->status != want[k][0] || item->cause != want[k][1] || flags != want[k][2] ||
+        dbe != want[k][3]) {
+      printf("FAIL context C errors carrier %d: status %d cause %d step and spacing %d dbe %d, expected %d %d %d %d\n",
+             21 + k, item ? item->status : -1, item ? item->cause : -1, flags, dbe, want[k][0], want[k][1],
+             want[k][2], want[k][3]);
+      b->errors++;
+    }
+  }
+  if (tnd_m_model_stats(b->model)->faults_erased != erased + 1) {
+    printf("FAIL context C errors: %lld written over, expected 1\n",
+           (long long)(tnd_m_model_stats(b->model)->faults_erased - erased));
+    b->errors++;
+  }
+}
+
 /* two entries past the end of the superframe are dropped with cause 9 by the sweep after the tick, with the old
    bank and slot, ahead of the new superframe's entry */
 static void test_not_reached(bench_t *b) {
@@ -630,6 +671,7 @@ int main(void) {
   test_disable(&bench);
   test_faults(&bench);
   test_visit_faults(&bench);
+  test_ctx_c_faults(&bench);
   test_not_reached(&bench);
   test_silent_superframes(&bench);
   test_agc_base(&bench, 40, 92);
