@@ -49,6 +49,14 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        chirp, but its zero sweeps through the carrier band during the burst
        (``doc/interface.rst``, Limits, and ``doc/verification.rst``, Chirp
        through the floating-point chain).
+   * - top-dbe_job_seed3
+     - ``top-dbe_job`` with fault seed 3 flips bits 1 and 19 of the last
+       column of job 5's row at cycle 86,979. The run stops at cycle 96,804
+       on the design's own ``a_header_order`` assertion of
+       ``tnd_order_queue``, where one dropped header of cause 6 and plan order
+       within each carrier are required (``doc/interface.rst``, Fatal errors
+       and Switch output). Seed 4 (bits 2 and 20 of the same row) fails in the
+       same way, seeds 2, 5, 6 and 7 pass.
    * - top-scrub_read_llr
      - A double-bit error planted in two check bits of an unread LLR word
        raised ``CNT_DBE`` at the scrub visit, but none of the scrub events

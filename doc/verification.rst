@@ -865,6 +865,8 @@ sweep_no_sample      over two superframes of one plan, carrier 4 enabled but nev
 dbe_plan0_seed2      dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) give the
                      entry a start the superframe never reaches, so the drop must not wait
                      for it: the same checks as dbe_plan0
+dbe_job_seed3        dbe_job with fault seed 3, which flips bits 1 and 19 of the last column
+                     of job 5's row: the same checks as dbe_job
 dbe_ctx_disable      three carriers in noise captures of the (32,26) code with scrub tokens
                      after four idle cycles; with the beats stopped inside the captures, a
                      double-bit error in the ingress context of carrier 6 and one in context

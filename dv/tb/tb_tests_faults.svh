@@ -1042,6 +1042,17 @@
     end
   end
 
+  // dbe_job with fault seed 3, which flips bits 1 and 19 of the last column of job 5's row just
+  // after the row was written
+  initial begin
+    wait (test_started);
+    if (test_name == "dbe_job_seed3") begin
+      test_claimed = 1'b1;
+      test_fault_dbe("job", 3);
+      test_done = 1'b1;
+    end
+  end
+
   string fault_mems[$] = '{"buffer_data", "buffer_check", "link", "job", "plan0", "plan1", "llr", "extrinsic",
                            "payload", "ccfg", "ingress_ctx", "notch_ctx", "seq_ctx", "staging"};
 
