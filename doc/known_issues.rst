@@ -56,7 +56,8 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        ``tnd_order_queue``, where one dropped header of cause 6 and plan order
        within each carrier are required (``doc/interface.rst``, Fatal errors
        and Switch output). Seed 4 (bits 2 and 20 of the same row) fails in the
-       same way, seeds 2, 5, 6 and 7 pass.
+       same way, seeds 2, 5, 6 and 7 pass (``make top-dbe_job
+       PLUSARGS=+fault_seed=N``, RTL of commit 9391b60).
    * - top-scrub_read_llr
      - A double-bit error planted in two check bits of an unread LLR word
        raised ``CNT_DBE`` at the scrub visit, but none of the scrub events
