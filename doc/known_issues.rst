@@ -55,11 +55,15 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        chirp, but its zero sweeps through the carrier band during the burst
        (``doc/interface.rst``, Limits, and ``doc/verification.rst``, Chirp
        through the floating-point chain).
-   * - top-ctx_c_dbe
-     - The design meets every check (one drop of cause 6 with ``dbe``,
-       ``CNT_DBE`` = ``CNT_FATAL`` = 1, every page and job free). The C model
-       is not told of the context C error and trains carrier 18's gain on the
-       hit capture, so the carrier's next record differs (gain 91 against 93).
+   * - top-dbe_job_seed3
+     - ``top-dbe_job`` with fault seed 3 flips bits 1 and 19 of the last
+       column of job 5's row at cycle 86,979. The run stops at cycle 96,804
+       on the design's own ``a_header_order`` assertion of
+       ``tnd_order_queue``, where one dropped header of cause 6 and plan order
+       within each carrier are required (``doc/interface.rst``, Fatal errors
+       and Switch output). Seed 4 (bits 2 and 20 of the same row) fails in the
+       same way, seeds 2, 5, 6 and 7 pass (``make top-dbe_job
+       PLUSARGS=+fault_seed=N``, RTL of commit 9391b60).
 
 Missed targets
 --------------
@@ -250,15 +254,26 @@ Weaknesses
   extrinsic and hard-decision RAM, payload FIFO, LLR memory) to its reader
   and counts nothing, so such an error in a word that no burst reads is
   never counted.
-* The C model is not told of errors in buffer words, links, the job table,
-  LLR and extrinsic RAM, the payload FIFO and most queues, so those tests and
-  ``top-dbe_staging`` compare records only, and ``dbe`` records on plan
-  fields only (``doc/verification.rst``, Unit boundaries).
+* The C model does not follow the data that a double-bit error corrupts in a
+  staging word or an extrinsic word, nor errors in the queues other than the
+  UW correlator's, the symbol write address and the losses of the watchdog
+  tests, so ``top-dbe_staging``, ``top-dbe_extrinsic``,
+  ``top-staging_race_dbe`` and those queue tests compare their ``dbe``
+  records on plan fields only (``doc/verification.rst``, C reference model).
+* The specification does not give which header fields a job row read with a
+  double-bit error carries, so the model leaves the fields the row holds
+  uncompared in that record. Nor does it give the bit layout of a plan entry's
+  codeword, so the modulation, code and uw of an entry fetched with a
+  double-bit error are not compared.
+* The model names a planted error by the job the testbench finds for the
+  word, from the capture and symbol writes, the LLR tile writes and the next
+  decoder result. A word error in one of a capture's first five words planted
+  while the correlator reads it, or an extrinsic word written in a codeword's
+  last pass that egress does not read and the next codeword overwrites after
+  the header has left, would be predicted wrongly. Neither was seen.
 * The model does not follow a context's reset row after a double-bit error,
-  a burst lost to ``CNT_LOST``, spilled UW requests or the header of a plan
-  entry fetched with a double-bit error, and the tests avoid these cases.
-  ``top-dbe_seq_ctx_early`` and ``top-dbe_ctx_disable`` check their hit
-  bursts against the specification only.
+  a burst lost to ``CNT_LOST`` or spilled UW requests, and the tests avoid
+  these cases.
 * The model takes job grants and buffer-full aborts from the design's ports,
   and holds detection reports only to order and a bound of 81 cycles
   (``doc/verification.rst``, C reference model).
