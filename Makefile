@@ -20,10 +20,12 @@ TOP_TESTS := $(shell cat dv/tb/tests.txt 2>/dev/null | grep -v '^\#')
 # otherwise, so the group count is fixed to keep every compile small whatever JOBS is.
 # Its run-once code (constructors, settle pass, coverage point registration) compiles
 # at -O0, because -O1 takes 5 to 14 times longer on it and saves nothing at run time.
+# So do the groups that hold only the testbench's initial blocks (scripts/initial_groups.mk).
 SIM_FLAGS := --binary --timing --assert -O2 --x-initial unique --x-assign unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
              --build-jobs $(JOBS) --output-split 3000 --output-split-cfuncs 3000 --output-groups 16 \
-             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 -LDFLAGS -lm
+             -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 -LDFLAGS -lm \
+             -MAKEFLAGS --file=$(abspath scripts/initial_groups.mk)
 
 # line, branch and cover-property counts, one data file a test under $(BUILD)/coverage
 COVERAGE  ?= 0
