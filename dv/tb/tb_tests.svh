@@ -988,7 +988,7 @@
     u_chan.start();
     u_chan.drain();
     u_chan.stop();
-    wait_cycles(200_000);
+    order_wait_headers(200_000, "plan_errors");
     u_apb.expect_read(A_CNT_DROPPED, 32'd11, '1, 1'b0, "CNT_DROPPED");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (5 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE5");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (8 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE8");
@@ -1093,7 +1093,7 @@
     wait_cycles(100_000);
     u_switch.stall = 1'b0;
     u_switch.ready_percent = 50;
-    wait_cycles(50_000);
+    order_wait_headers(50_000, "straddle_switch");
     $display("  %0d headers", u_sb.n_headers);
   endtask
 
@@ -1218,7 +1218,7 @@
     u_chan.stop();
     check(u_chan.n_spacing_sent == 1, $sformatf("%0d spacing violations sent, expected 1",
                                                 u_chan.n_spacing_sent));
-    wait_cycles(100_000);
+    order_wait_headers(100_000, "spacing_flag");
     u_apb.expect_read(A_CNT_SPACING, 32'd1, '1, 1'b0, "CNT_SPACING");
     $display("  %0d headers", u_sb.n_headers);
   endtask
@@ -1324,7 +1324,7 @@
     u_chan.start();
     u_chan.drain();
     u_chan.stop();
-    wait_cycles(150_000);
+    order_wait_headers(150_000, "disable_mid_capture");
     u_apb.expect_read(A_CNT_CAUSE1 + 4 * (7 - 1), 32'd1, '1, 1'b0, "CNT_CAUSE7");
     u_apb.expect_read(A_CNT_DROPPED, 32'd1, '1, 1'b0, "CNT_DROPPED");
     u_apb.read(A_CNT_DISABLED, data);
