@@ -7,10 +7,40 @@ import glob
 import hashlib
 import os
 import shutil
+import sys
 import tempfile
 import zlib
 
-import numpy as np
+
+def cache_folder(name):
+    """Folder of a case in TND_CASE_CACHE, named by the case and the generator's source."""
+    root = os.environ.get("TND_CASE_CACHE")
+    if not root:
+        return None
+    here = os.path.dirname(os.path.abspath(__file__))
+    digest = hashlib.sha256(name.encode())
+    for source in sorted(glob.glob(os.path.join(here, "*.py"))):
+        with open(source, "rb") as f:
+            digest.update(f.read())
+    return os.path.join(root, "%s-%s" % (name, digest.hexdigest()[:16]))
+
+
+def copy_cached(name, out_dir):
+    # tests that share a case run side by side, so the first one writes it and the others copy it
+    folder = cache_folder(name)
+    if folder is None or not os.path.isdir(folder):
+        return False
+    shutil.copytree(folder, os.path.join(out_dir, name), dirs_exist_ok=True)
+    print("wrote", os.path.join(out_dir, name), "from", folder)
+    return True
+
+
+# the cases a test asks for are mostly cached already, and copying them needs no numpy
+if __name__ == "__main__" and len(sys.argv) > 3 and sys.argv[1] == "--out" and \
+        all(copy_cached(name, sys.argv[2]) for name in sys.argv[3:]):
+    sys.exit(0)
+
+import numpy as np  # noqa: E402
 
 from burst import CODE_LONG, CODE_SHORT, Burst, BurstFormat, check_against_galois, n_symbols_for
 
@@ -638,29 +668,6 @@ def main():
             store_cached(name, case_dir)
     if failed:
         raise SystemExit(1)
-
-
-def cache_folder(name):
-    """Folder of a case in TND_CASE_CACHE, named by the case and the generator's source."""
-    root = os.environ.get("TND_CASE_CACHE")
-    if not root:
-        return None
-    here = os.path.dirname(os.path.abspath(__file__))
-    digest = hashlib.sha256(name.encode())
-    for source in sorted(glob.glob(os.path.join(here, "*.py"))):
-        with open(source, "rb") as f:
-            digest.update(f.read())
-    return os.path.join(root, "%s-%s" % (name, digest.hexdigest()[:16]))
-
-
-def copy_cached(name, out_dir):
-    # tests that share a case run side by side, so the first one writes it and the others copy it
-    folder = cache_folder(name)
-    if folder is None or not os.path.isdir(folder):
-        return False
-    shutil.copytree(folder, os.path.join(out_dir, name), dirs_exist_ok=True)
-    print("wrote", os.path.join(out_dir, name), "from", folder)
-    return True
 
 
 def store_cached(name, case_dir):
