@@ -130,8 +130,17 @@ Not yet measured or not yet built
   bounds. The generation bit and the poison write have no proof, and page
   return and the grant clear rule no concurrent assertion.
 * Some cover points of the test plan are not yet written
-  (``doc/verification.rst``, Cover points), and errors are covered per
-  protection source, not per memory.
+  (``doc/verification.rst``, Cover points).
+* No test of ``make test`` reaches 18 of the error cover points of the
+  memories and queues, so ``make coverage-check`` reports them without
+  failing (``UNCHECKED`` in ``scripts/coverage.py``, each with its reason).
+  No test plants an error in the timing bias table, the spill requests of the
+  UW correlator, the prefetch FIFO, the free-job FIFO, the order queue links
+  or the drop run records, so both points of each are left out. Errors in
+  the symbol write key queue are planted by ``make unit-burst_buffer`` only,
+  which has no ``tnd_cover``. ``top-queue_sbe`` plants no single-bit error
+  in the job table events, their key words, the link write queues or the
+  free queues, whose double-bit points are hit.
 * ``a_vote`` of ``tnd_tmr_reg`` fired once in a CI run whose log was not
   kept. It has not fired since it was put back, in the coverage build of
   ``.ci/run`` (commit 58e6efb) included, so that failure is not reproduced.

@@ -1007,7 +1007,9 @@ else arms, the arms of the conditional operator and the case items.
 The check fails when any of the following holds:
 
 * lines of the RTL below 90 %, or branches below 90 %,
-* a cover point of the testbench or the RTL never hit,
+* a cover point of the testbench or the RTL never hit, other than the
+  points listed with their reasons in ``UNCHECKED`` of the script (Cover
+  points below),
 * a test of ``make test`` that is not a known failure left no data file (a
   test that ends in ``$fatal`` writes none),
 * no data, or a line of the merged file that the script does not parse.
@@ -1062,7 +1064,7 @@ Point                           Condition
 ``c_sbe_*``, ``c_dbe_*``        a single-bit and a double-bit error event of each protection
                                 source that owns a SECDED memory (ingress, notch bank, burst
                                 detector, burst buffer, codeword assembly, decoder, egress,
-                                scrubber)
+                                scrubber), and of each memory and queue in the table below
 ``c_scrub_*``                   a scrubber visit of each of the eight targets (the carrier
                                 configuration is scrubbed inside the control unit, and its visit
                                 is taken there)
@@ -1083,6 +1085,65 @@ Point                           Condition
 Each point is a cover property of its own. Verilator merges the points of a
 generate loop into one, so the points are written out one by one.
 
+The error points of a memory or queue are taken where its reader counts the
+error, from the terms of the unit's error count, so a word read but not used
+is not taken. They name signals inside ``tnd_top`` by hierarchical name. A
+point bound into a shared module such as ``tnd_ecc_fifo`` would not do,
+because Verilator sums the points of every instance of a module into one.
+Each condition is registered in ``tnd_cover`` and the register is covered,
+because the logic fed by a public memory array settles only after the
+concurrent properties have sampled it (see Testbench). Sampled directly, the
+queue conditions of ``top-queue_sbe`` were missed although the design counted
+every planted error.
+
+Errors that only the scrubber finds are taken by ``c_sbe_scrub`` and
+``c_dbe_scrub``. No test reaches 18 of these points yet (both points of
+``bias``, ``uw_spill``, ``prefetch``, ``free_job``, ``order_link``,
+``drop_run`` and ``write_key``, and the ``c_sbe_`` points of ``job_event``,
+``job_event_key``, ``link_write`` and ``free_queue``). The check reads them
+and prints them with their reasons, but they do not fail it
+(``doc/known_issues.rst``).
+
+====================  ============================================  ==========================================
+Points                Memory or queue                               Taken at
+====================  ============================================  ==========================================
+``*_ccfg``            carrier configuration                         a counted front-end or APB read
+``*_ingress_ctx``     ingress context                               a read of a valid pipeline entry
+``*_notch_ctx``       notch context                                 a read of a valid pipeline entry
+``*_plan``            plan banks                                    a counted read of the sequencer, the sweep
+                                                                    or the table window
+``*_seq_ctx_a``       sequencer context A                           a read by a visit
+``*_seq_ctx_c``       sequencer context C, both codes of a row      a read
+``*_staging``         staging word                                  a read whose word is used
+``*_uw_request``      UW correlator request word                    the word leaving the queue
+``*_uw_tag``          UW correlator tag word                        the word leaving the queue
+``*_uw_spill``        UW correlator spill requests                  the word leaving the queue
+``*_buffer_word``     buffer symbol words (data and check RAM)      a read in stage 2
+``*_read_request``    buffer read requests of the three clients     the word leaving the queue
+``*_write_data``      buffer symbol write data                      the word leaving the queue
+``*_write_address``   buffer symbol write address                   the word leaving the queue
+``*_write_key``       buffer symbol write key                       the word leaving the queue
+``*_page_link``       page links                                    a refill read or a link read of timing or
+                                                                    carrier recovery
+``*_prefetch``        prefetch FIFO                                 a page grant (sbe) or a discarded head (dbe)
+``*_link_write``      link write queues and their key words         the word leaving the queue
+``*_free_queue``      free queues                                   the word leaving the queue
+``*_job_row``         job table row                                 a merge read
+``*_free_job``        free-job FIFO                                 a job grant (sbe) or a discarded head (dbe)
+``*_job_event``       job table event queues                        the entry leaving the queue
+``*_job_event_key``   key words of the job table events             the entry leaving the queue, or dropped
+                                                                    with its key word
+``*_order_link``      order queue links                             a read by dispatch
+``*_drop_run``        drop run records                              a drop or a seal read
+``*_bias``            timing bias table                             a lookup, APB or scrub read
+``*_cr_symbol``       carrier recovery symbol queue                 the symbol leaving the queue
+``*_cwset``           decoder settings memory                       the hand-over of the codeword
+``*_llr``             LLR memory                                    a tile read by the decoder
+``*_extrinsic``       extrinsic and hard-decision RAM               a read by the decoder or egress
+``*_rin``             decoder Rin store                             a read by the output stage
+``*_payload``         payload FIFO                                  a beat read
+====================  ============================================  ==========================================
+
 The following points of the test plan are reached by the tests but are not
 yet written as cover properties:
 
@@ -1093,8 +1154,7 @@ yet written as cover properties:
 * switch backpressure at 60 % and 70 % ready,
 * a capture closed by a scrub token of a disabled carrier,
 * a not-detected capture followed by a burst on the same carrier,
-* the review cases R1, D1, D2 (other than cause 7 itself), D3, D5 and D6,
-* single and double errors per memory, rather than per protection source.
+* the review cases R1, D1, D2 (other than cause 7 itself), D3, D5 and D6.
 
 Formal
 ------

@@ -14,6 +14,31 @@ BRANCH_TARGET = 90.0
 # files under rtl/ that are not design, with the reason given in doc/verification.rst
 EXCLUDED = ["rtl/macros/"]
 
+# cover points that no test of make test reaches yet, each with its reason (doc/known_issues.rst)
+NO_TEST = "no test plants an error in the "
+OTHER_QUEUES = "top-queue_sbe plants single-bit errors in other queues only"
+WRITE_KEY = "only unit-burst_buffer plants errors in the symbol write key queue, outside tnd_cover"
+UNCHECKED = {
+    "c_sbe_bias": NO_TEST + "timing bias table",
+    "c_dbe_bias": NO_TEST + "timing bias table",
+    "c_sbe_uw_spill": NO_TEST + "spill requests of the UW correlator",
+    "c_dbe_uw_spill": NO_TEST + "spill requests of the UW correlator",
+    "c_sbe_prefetch": NO_TEST + "prefetch FIFO",
+    "c_dbe_prefetch": NO_TEST + "prefetch FIFO",
+    "c_sbe_free_job": NO_TEST + "free-job FIFO",
+    "c_dbe_free_job": NO_TEST + "free-job FIFO",
+    "c_sbe_order_link": NO_TEST + "order queue links",
+    "c_dbe_order_link": NO_TEST + "order queue links",
+    "c_sbe_drop_run": NO_TEST + "drop run records",
+    "c_dbe_drop_run": NO_TEST + "drop run records",
+    "c_sbe_write_key": WRITE_KEY,
+    "c_dbe_write_key": WRITE_KEY,
+    "c_sbe_job_event_key": "no test plants a single-bit error in a key word of the job table events",
+    "c_sbe_job_event": OTHER_QUEUES,
+    "c_sbe_link_write": OTHER_QUEUES,
+    "c_sbe_free_queue": OTHER_QUEUES,
+}
+
 
 def excluded_lines():
     """Lines of assertion blocks and of functions that run only at elaboration, by file."""
@@ -212,10 +237,15 @@ def main():
         status = 1
 
     # cover properties of the testbench and the rtl
-    never = sorted(k for k, c in user.items() if c == 0)
-    print(f"cover points: {len(user) - len(never)} of {len(user)} hit")
+    never = sorted(k for k, c in user.items() if c == 0 and k[1] not in UNCHECKED)
+    unchecked = sorted(k for k in user if k[1] in UNCHECKED)
+    print(f"cover points: {len(user) - len(never) - len(unchecked)} of {len(user) - len(unchecked)} hit, "
+          f"{len(unchecked)} not checked")
     for hierarchy, comment in never:
         print(f"never hit: {hierarchy} {comment}")
+    for hierarchy, comment in unchecked:
+        print(f"not checked, {'hit' if user[(hierarchy, comment)] else 'not hit'}: {comment}, "
+              f"{UNCHECKED[comment]}")
     if not user:
         print("coverage: no cover points found")
         status = 1

@@ -2,6 +2,16 @@
 `define TND_COVER(name, condition) \
   name : cover property (@(posedge i_clk) disable iff (!i_rst_n) condition);
 
+`define TND_COVER_MEM(name, sbe, dbe) \
+  logic name``_sbe_r; \
+  logic name``_dbe_r; \
+  always_ff @(posedge i_clk) begin \
+    name``_sbe_r <= (sbe); \
+    name``_dbe_r <= (dbe); \
+  end \
+  `TND_COVER(c_sbe_``name, name``_sbe_r) \
+  `TND_COVER(c_dbe_``name, name``_dbe_r)
+
 module tnd_cover
   import tnd_pkg::*;
 #(
@@ -138,6 +148,126 @@ module tnd_cover
   `TND_COVER(c_sbe_scrub, i_prot[P_SCRUB].sbe)
   `TND_COVER(c_dbe_scrub, i_prot[P_SCRUB].dbe)
 
+  // single and double errors by memory and queue, each where its reader counts it. The names
+  // reach up into tnd_top, because the bind would need a port for every one. Each flag is
+  // registered before it is covered, because the logic fed by a public memory array settles
+  // only after the cover property has sampled it.
+  `TND_COVER_MEM(ccfg,
+                 (u_control.u_tables.o_sbe != '0),
+                 (u_control.u_tables.o_dbe != '0))
+  `TND_COVER_MEM(ingress_ctx,
+                 u_ingress.prot_r.sbe,
+                 u_ingress.prot_r.dbe)
+  `TND_COVER_MEM(notch_ctx,
+                 u_notch_bank.prot_r.sbe,
+                 u_notch_bank.prot_r.dbe)
+  `TND_COVER_MEM(plan,
+                 u_burst_detector.u_sequencer.plan_sbe_new || u_burst_detector.u_sequencer.sweep_prot.sbe ||
+                   u_burst_detector.u_plan_store.o_prot.sbe,
+                 u_burst_detector.u_sequencer.plan_dbe_new || u_burst_detector.u_sequencer.sweep_prot.dbe ||
+                   u_burst_detector.u_plan_store.o_prot.dbe)
+  `TND_COVER_MEM(seq_ctx_a,
+                 u_burst_detector.u_sequencer.p2.visit && u_burst_detector.u_sequencer.a_sbe,
+                 u_burst_detector.u_sequencer.p2.visit && u_burst_detector.u_sequencer.a_dbe)
+  `TND_COVER_MEM(seq_ctx_c,
+                 u_burst_detector.u_sequencer.c_sbe || u_burst_detector.u_sequencer.own_sbe,
+                 u_burst_detector.u_sequencer.c_dbe || u_burst_detector.u_sequencer.own_dbe)
+  `TND_COVER_MEM(staging,
+                 u_burst_detector.u_sequencer.s_sbe_used,
+                 u_burst_detector.u_sequencer.s_dbe_used)
+  `TND_COVER_MEM(uw_request,
+                 u_burst_detector.u_uw_correlator.q_pop && u_burst_detector.u_uw_correlator.q_sbe,
+                 u_burst_detector.u_uw_correlator.q_pop && u_burst_detector.u_uw_correlator.q_dbe)
+  `TND_COVER_MEM(uw_tag,
+                 u_burst_detector.u_uw_correlator.q_pop && u_burst_detector.u_uw_correlator.tag_sbe,
+                 u_burst_detector.u_uw_correlator.q_pop && u_burst_detector.u_uw_correlator.tag_dbe)
+  `TND_COVER_MEM(uw_spill,
+                 u_burst_detector.u_uw_correlator.spill_pop &&
+                   (u_burst_detector.u_uw_correlator.spill_sbe != '0),
+                 u_burst_detector.u_uw_correlator.spill_pop &&
+                   (u_burst_detector.u_uw_correlator.spill_dbe != '0))
+  `TND_COVER_MEM(buffer_word,
+                 u_burst_buffer.u_port.prot_sbe_r,
+                 u_burst_buffer.u_port.prot_dbe_r)
+  `TND_COVER_MEM(read_request,
+                 ((u_burst_buffer.u_port.rq_pop
+                   & u_burst_buffer.u_port.rq_sbe) != '0),
+                 ((u_burst_buffer.u_port.rq_pop
+                   & u_burst_buffer.u_port.rq_dbe) != '0))
+  `TND_COVER_MEM(write_data,
+                 u_burst_buffer.u_port.wq_pop && u_burst_buffer.u_port.wq_data_sbe,
+                 u_burst_buffer.u_port.wq_pop && u_burst_buffer.u_port.wq_data_dbe)
+  `TND_COVER_MEM(write_address,
+                 u_burst_buffer.u_port.wq_pop && u_burst_buffer.u_port.wq_addr_sbe,
+                 u_burst_buffer.u_port.wq_pop && u_burst_buffer.u_port.wq_addr_dbe)
+  `TND_COVER_MEM(write_key,
+                 u_burst_buffer.u_port.wq_pop && u_burst_buffer.u_port.wq_key_sbe,
+                 u_burst_buffer.u_port.wq_pop && u_burst_buffer.u_port.wq_key_dbe)
+  `TND_COVER_MEM(page_link,
+                 u_burst_buffer.u_page_alloc.refill_busy_r && u_burst_buffer.u_page_alloc.rd_sbe ||
+                   u_burst_buffer.u_page_alloc.lrd_sbe_r,
+                 u_burst_buffer.u_page_alloc.refill_busy_r && u_burst_buffer.u_page_alloc.rd_dbe ||
+                   u_burst_buffer.u_page_alloc.lrd_new_r)
+  `TND_COVER_MEM(prefetch,
+                 u_burst_buffer.u_page_alloc.o_fe_page_gnt && u_burst_buffer.u_page_alloc.pf_sbe0 ||
+                   u_burst_buffer.u_page_alloc.o_tr_page_gnt &&
+                   (u_burst_buffer.u_page_alloc.i_fe_page_req ? u_burst_buffer.u_page_alloc.pf_sbe1
+                    : u_burst_buffer.u_page_alloc.pf_sbe0),
+                 u_burst_buffer.u_page_alloc.pf_discard)
+  `TND_COVER_MEM(link_write,
+                 u_burst_buffer.u_page_alloc.u_link_queues.lwr_fe_sbe ||
+                   u_burst_buffer.u_page_alloc.u_link_queues.lwr_tr_sbe,
+                 u_burst_buffer.u_page_alloc.u_link_queues.lwr_fe_dbe ||
+                   u_burst_buffer.u_page_alloc.u_link_queues.lwr_tr_dbe)
+  `TND_COVER_MEM(free_queue,
+                 ((u_burst_buffer.u_page_alloc.u_link_queues.free_pop
+                   & u_burst_buffer.u_page_alloc.u_link_queues.free_sbe) != '0),
+                 (u_burst_buffer.u_page_alloc.u_link_queues.free_dbe != '0))
+  `TND_COVER_MEM(job_row,
+                 u_burst_buffer.u_job_manager.merging && u_burst_buffer.u_job_manager.row_sbe,
+                 u_burst_buffer.u_job_manager.merging && u_burst_buffer.u_job_manager.row_dbe)
+  `TND_COVER_MEM(free_job,
+                 u_burst_buffer.u_job_manager.alloc && u_burst_buffer.u_job_manager.fj_sbe,
+                 u_burst_buffer.u_job_manager.fj_discard)
+  `TND_COVER_MEM(job_event,
+                 ((u_burst_buffer.u_job_manager.u_events.i_pop
+                   & u_burst_buffer.u_job_manager.u_events.entry_sbe) != '0),
+                 ((u_burst_buffer.u_job_manager.u_events.i_pop
+                   & u_burst_buffer.u_job_manager.u_events.entry_dbe) != '0))
+  `TND_COVER_MEM(job_event_key,
+                 ((u_burst_buffer.u_job_manager.u_events.i_pop
+                   & u_burst_buffer.u_job_manager.u_events.key_sbe) != '0),
+                 ((u_burst_buffer.u_job_manager.u_events.i_pop
+                   & u_burst_buffer.u_job_manager.u_events.key_dbe) != '0)
+                   || (u_burst_buffer.u_job_manager.u_events.drop != '0))
+  `TND_COVER_MEM(order_link,
+                 u_burst_buffer.u_order_queue.nr_sbe[2] && u_burst_buffer.u_order_queue.nr_use[2],
+                 u_burst_buffer.u_order_queue.nr_dbe[2] && u_burst_buffer.u_order_queue.nr_use[2])
+  `TND_COVER_MEM(drop_run,
+                 (u_burst_buffer.u_order_queue.u_drop_runs.o_prot.sbe != '0),
+                 (u_burst_buffer.u_order_queue.u_drop_runs.o_prot.dbe != '0))
+  `TND_COVER_MEM(bias,
+                 u_timing_recovery.u_start.u_bias_table.sbe_r,
+                 u_timing_recovery.u_start.u_bias_table.dbe_r)
+  `TND_COVER_MEM(cr_symbol,
+                 u_carrier_recovery.u_output.sym_pop && u_carrier_recovery.u_output.sym_sbe,
+                 u_carrier_recovery.u_output.sym_pop && u_carrier_recovery.u_output.sym_dbe)
+  `TND_COVER_MEM(cwset,
+                 i_prot[P_ASSEMBLY].sbe,
+                 i_prot[P_ASSEMBLY].dbe)
+  `TND_COVER_MEM(llr,
+                 u_tpc_decoder.step_s2.valid && u_tpc_decoder.i_llr_rd_sbe,
+                 u_tpc_decoder.step_s2.valid && u_tpc_decoder.i_llr_rd_dbe)
+  `TND_COVER_MEM(extrinsic,
+                 u_tpc_decoder.xw_sbe_s2,
+                 u_tpc_decoder.xw_dbe_s2)
+  `TND_COVER_MEM(rin,
+                 (u_tpc_decoder.eng_sbe != '0),
+                 (u_tpc_decoder.eng_dbe != '0))
+  `TND_COVER_MEM(payload,
+                 u_egress.fifo_sbe,
+                 u_egress.fifo_dbe)
+
   // scrubber visits by target
   `TND_COVER(c_scrub_buffer, i_scrub[SC_BUFFER].valid)
   `TND_COVER(c_scrub_link, i_scrub[SC_LINK].valid)
@@ -185,6 +315,7 @@ module tnd_cover
 endmodule
 
 `undef TND_COVER
+`undef TND_COVER_MEM
 
 bind tnd_top tnd_cover #(
     .N_PROT(N_PROT)
