@@ -1569,6 +1569,19 @@ of the top testbench with coverage, the coverage points of ``tb_top``, took
 8.8 processor minutes at ``-O1`` and 0.64 at ``-O0``). The line and branch
 points of ``dv/`` and ``rtl/macros/`` are not built (``scripts/coverage.vlt``).
 
+The test tasks of the top testbench run in its initial blocks, which Verilator
+writes as coroutines in the fast files. Verilator inlines every task call, so
+the test code is 78 of the 113 MB of fast C++ (``test_traffic`` alone is
+written 71 times). A task that uses module variables cannot be kept out of
+line, because Verilator refuses ``no_inline_task`` there. The fast groups
+that hold nothing but initial-block code are therefore compiled like the slow
+files, at ``-O0`` with the slow precompiled header. ``scripts/initial_groups.mk``
+is read by the make of every Verilator build and takes the groups from
+``scripts/initial_groups.py``. Eleven of the 16 fast groups of the top
+testbench qualify, and the two groups that mix test code with evaluation code
+stay at ``-O1``. The test code runs as fast as before, because the design's
+evaluation takes the run time.
+
 For the evaluation code, one fast group of an earlier top testbench took 46 s
 at ``-O0``, 206 s at ``-O1`` and 694 s at ``-O2``. The unit testbenches built
 28 % and 42 % faster at ``-O0`` but ran six and nine times slower (the decoder
@@ -1645,6 +1658,58 @@ machine, with 104.8 processor minutes (102.3 user and 2.5 system):
 ``make formal`` 3.9, lint and elab 0.8. Half of that processor time is 52.4
 minutes, the least a two-core machine could take. The run was not repeated
 on two cores, so the two-core figure above is the only one measured.
+
+The changes below were measured one target at a time on the shared machine,
+under a load of 25 to 30 from other builds, so their processor seconds are
+higher than those of an idle machine. Before and after were taken under the
+same load, except for the copy's top testbench, whose figure before is that
+of the CI run of 39359a9. Test times are of the coverage build
+(``COVERAGE=1``) and are the simulator's own processor time.
+
+==========================================  ================================  ======  =====  =======
+Change                                      Target                            Before  After  Commit
+==========================================  ================================  ======  =====  =======
+initial-block groups at ``-O0``             ``make build-top COVERAGE=1``     1,056   488    3b8505b
+                                            top testbench of the planted-     942     576    3b8505b
+                                            fault copy (``make mutants``)
+                                            ``unit-burst_buffer`` build       101     97     3b8505b
+                                            ``unit-tpc_decoder`` build        78      77     3b8505b
+                                            ``unit-notch_bank`` build         54      50     3b8505b
+                                            ``top-qpsk_burst`` run            10.2    9.7    3b8505b
+wait for the last header, not a fixed time  ``top-plan_errors``               66.2    36.8   30d130f
+                                            ``top-straddle_switch``           49.1    44.4   30d130f
+                                            ``top-spacing_flag``              36.4    20.8   30d130f
+                                            ``top-disable_mid_capture``       42.2    15.1   30d130f
+cached case copied before numpy is loaded   ``terminal.py`` for one test      0.36    0.16   8254808
+==========================================  ================================  ======  =====  =======
+
+The build of 488 s held a first form of the new cover points of
+``tnd_cover``, and the tree with their final form (commit 878b79f) built in
+525.
+
+A top test that ends when its last expected header has left still waits
+2,000 cycles after it (``order_wait_headers``), so a late extra header is
+still seen, and the limit of the old fixed wait stays as the bound. The
+planted fault of row 25 was killed by ``top-spacing_flag`` in 9.7 processor
+seconds (``scripts/mutants.py run detector --rows 25``, 18.1 in the CI run).
+Every top test calls ``terminal.py`` for its case, so the copy of a cached
+case saves about 0.2 processor seconds a test, some 40 seconds a run.
+
+Together these take about 16 of the 104.8 processor minutes of the CI run
+of 39359a9 (an estimate from the table, not a run), which leaves about 89,
+short of the 75 that an hour on two cores needs. The rest is mostly the 100
+tests that plant faults in the multi_carrier case, about 18 processor
+seconds each, and the coverage counters, which make a test about 1.7 times
+slower than in the planted-fault copy (qpsk_burst 9.5 against 5.6 processor
+seconds in that CI run). Neither is changed here.
+The known-failing timing points keep their length, because with fewer bursts
+their mean miss is not several standard errors clear: at 104 bursts a side
+``top-timing_point_m240_p240`` misses by 1.5 standard errors and
+``top-timing_point_m260_p260`` by 0.3, and ``top-timing_point_k1_long_b2_m230_p230``
+at -0.23 misses by 0.3 with 26 bursts. ``top-timing_point_long_b2_m240_p240``
+misses by 4.8 standard errors at -0.24 but by 2.1 at +0.24, which one burst
+a carrier would bring to about 1.5. ``top-timing_bias_b`` (0.7 standard
+errors) and the passing timing_bias tests need their 100 bursts a point.
 
 Gate-level replay
 -----------------
