@@ -1663,19 +1663,23 @@ The changes below were measured one target at a time on the shared machine,
 under a load of 25 to 30 from other builds, so their processor seconds are
 higher than those of an idle machine. Before and after were taken under the
 same load, except for the copy's top testbench, whose figure before is that
-of the CI run of 39359a9. Test times are of the coverage build
+of the CI run of 39359a9. The two builds without coverage, of 9391b60 and of
+commit 2f582fa, ran side by side, as the copy's build is such a build with
+the planted rows added. Test times are of the coverage build
 (``COVERAGE=1``) and are the simulator's own processor time.
 
 ==========================================  ================================  ======  =====  =======
 Change                                      Target                            Before  After  Commit
 ==========================================  ================================  ======  =====  =======
 initial-block groups at ``-O0``             ``make build-top COVERAGE=1``     1,056   488    3b8505b
+                                            ``make build-top``, no coverage   922     467    3b8505b
                                             top testbench of the planted-     942     576    3b8505b
                                             fault copy (``make mutants``)
                                             ``unit-burst_buffer`` build       101     97     3b8505b
                                             ``unit-tpc_decoder`` build        78      77     3b8505b
                                             ``unit-notch_bank`` build         54      50     3b8505b
                                             ``top-qpsk_burst`` run            10.2    9.7    3b8505b
+                                            the same, no coverage             4.8     4.5    3b8505b
 wait for the last header, not a fixed time  ``top-plan_errors``               66.2    36.8   30d130f
                                             ``top-straddle_switch``           49.1    44.4   30d130f
                                             ``top-spacing_flag``              36.4    20.8   30d130f
