@@ -1202,7 +1202,9 @@ else arms, the arms of the conditional operator and the case items.
 The check fails when any of the following holds:
 
 * lines of the RTL below 90 %, or branches below 90 %,
-* a cover point of the testbench or the RTL never hit,
+* a cover point of the testbench or the RTL never hit, other than the
+  points listed with their reasons in ``UNCHECKED`` of the script (Cover
+  points below),
 * a test of ``make test`` that is not a known failure left no data file (a
   test that ends in ``$fatal`` writes none),
 * no data, or a line of the merged file that the script does not parse.
@@ -1257,7 +1259,7 @@ Point                           Condition
 ``c_sbe_*``, ``c_dbe_*``        a single-bit and a double-bit error event of each protection
                                 source that owns a SECDED memory (ingress, notch bank, burst
                                 detector, burst buffer, codeword assembly, decoder, egress,
-                                scrubber)
+                                scrubber), and of each memory and queue in the table below
 ``c_scrub_*``                   a scrubber visit of each of the eight targets (the carrier
                                 configuration is scrubbed inside the control unit, and its visit
                                 is taken there)
@@ -1278,6 +1280,65 @@ Point                           Condition
 Each point is a cover property of its own. Verilator merges the points of a
 generate loop into one, so the points are written out one by one.
 
+The error points of a memory or queue are taken where its reader counts the
+error, from the terms of the unit's error count, so a word read but not used
+is not taken. They name signals inside ``tnd_top`` by hierarchical name. A
+point bound into a shared module such as ``tnd_ecc_fifo`` would not do,
+because Verilator sums the points of every instance of a module into one.
+Each condition is registered in ``tnd_cover`` and the register is covered,
+because the logic fed by a public memory array settles only after the
+concurrent properties have sampled it (see Testbench). Sampled directly, the
+queue conditions of ``top-queue_sbe`` were missed although the design counted
+every planted error.
+
+Errors that only the scrubber finds are taken by ``c_sbe_scrub`` and
+``c_dbe_scrub``. No test reaches 18 of these points yet (both points of
+``bias``, ``uw_spill``, ``prefetch``, ``free_job``, ``order_link``,
+``drop_run`` and ``write_key``, and the ``c_sbe_`` points of ``job_event``,
+``job_event_key``, ``link_write`` and ``free_queue``). The check reads them
+and prints them with their reasons, but they do not fail it
+(``doc/known_issues.rst``).
+
+====================  ============================================  ==========================================
+Points                Memory or queue                               Taken at
+====================  ============================================  ==========================================
+``*_ccfg``            carrier configuration                         a counted front-end or APB read
+``*_ingress_ctx``     ingress context                               a read of a valid pipeline entry
+``*_notch_ctx``       notch context                                 a read of a valid pipeline entry
+``*_plan``            plan banks                                    a counted read of the sequencer, the sweep
+                                                                    or the table window
+``*_seq_ctx_a``       sequencer context A                           a read by a visit
+``*_seq_ctx_c``       sequencer context C, both codes of a row      a read
+``*_staging``         staging word                                  a read whose word is used
+``*_uw_request``      UW correlator request word                    the word leaving the queue
+``*_uw_tag``          UW correlator tag word                        the word leaving the queue
+``*_uw_spill``        UW correlator spill requests                  the word leaving the queue
+``*_buffer_word``     buffer symbol words (data and check RAM)      a read in stage 2
+``*_read_request``    buffer read requests of the three clients     the word leaving the queue
+``*_write_data``      buffer symbol write data                      the word leaving the queue
+``*_write_address``   buffer symbol write address                   the word leaving the queue
+``*_write_key``       buffer symbol write key                       the word leaving the queue
+``*_page_link``       page links                                    a refill read or a link read of timing or
+                                                                    carrier recovery
+``*_prefetch``        prefetch FIFO                                 a page grant (sbe) or a discarded head (dbe)
+``*_link_write``      link write queues and their key words         the word leaving the queue
+``*_free_queue``      free queues                                   the word leaving the queue
+``*_job_row``         job table row                                 a merge read
+``*_free_job``        free-job FIFO                                 a job grant (sbe) or a discarded head (dbe)
+``*_job_event``       job table event queues                        the entry leaving the queue
+``*_job_event_key``   key words of the job table events             the entry leaving the queue, or dropped
+                                                                    with its key word
+``*_order_link``      order queue links                             a read by dispatch
+``*_drop_run``        drop run records                              a drop or a seal read
+``*_bias``            timing bias table                             a lookup, APB or scrub read
+``*_cr_symbol``       carrier recovery symbol queue                 the symbol leaving the queue
+``*_cwset``           decoder settings memory                       the hand-over of the codeword
+``*_llr``             LLR memory                                    a tile read by the decoder
+``*_extrinsic``       extrinsic and hard-decision RAM               a read by the decoder or egress
+``*_rin``             decoder Rin store                             a read by the output stage
+``*_payload``         payload FIFO                                  a beat read
+====================  ============================================  ==========================================
+
 The following points of the test plan are reached by the tests but are not
 yet written as cover properties:
 
@@ -1288,8 +1349,7 @@ yet written as cover properties:
 * switch backpressure at 60 % and 70 % ready,
 * a capture closed by a scrub token of a disabled carrier,
 * a not-detected capture followed by a burst on the same carrier,
-* the review cases R1, D1, D2 (other than cause 7 itself), D3, D5 and D6,
-* single and double errors per memory, rather than per protection source.
+* the review cases R1, D1, D2 (other than cause 7 itself), D3, D5 and D6.
 
 Formal
 ------
@@ -1831,6 +1891,19 @@ of the top testbench with coverage, the coverage points of ``tb_top``, took
 8.8 processor minutes at ``-O1`` and 0.64 at ``-O0``). The line and branch
 points of ``dv/`` and ``rtl/macros/`` are not built (``scripts/coverage.vlt``).
 
+The test tasks of the top testbench run in its initial blocks, which Verilator
+writes as coroutines in the fast files. Verilator inlines every task call, so
+the test code is 78 of the 113 MB of fast C++ (``test_traffic`` alone is
+written 71 times). A task that uses module variables cannot be kept out of
+line, because Verilator refuses ``no_inline_task`` there. The fast groups
+that hold nothing but initial-block code are therefore compiled like the slow
+files, at ``-O0`` with the slow precompiled header. ``scripts/initial_groups.mk``
+is read by the make of every Verilator build and takes the groups from
+``scripts/initial_groups.py``. Eleven of the 16 fast groups of the top
+testbench qualify, and the two groups that mix test code with evaluation code
+stay at ``-O1``. The test code runs as fast as before, because the design's
+evaluation takes the run time.
+
 For the evaluation code, one fast group of an earlier top testbench took 46 s
 at ``-O0``, 206 s at ``-O1`` and 694 s at ``-O2``. The unit testbenches built
 28 % and 42 % faster at ``-O0`` but ran six and nine times slower (the decoder
@@ -1907,6 +1980,62 @@ machine, with 104.8 processor minutes (102.3 user and 2.5 system):
 ``make formal`` 3.9, lint and elab 0.8. Half of that processor time is 52.4
 minutes, the least a two-core machine could take. The run was not repeated
 on two cores, so the two-core figure above is the only one measured.
+
+The changes below were measured one target at a time on the shared machine,
+under a load of 25 to 30 from other builds, so their processor seconds are
+higher than those of an idle machine. Before and after were taken under the
+same load, except for the copy's top testbench, whose figure before is that
+of the CI run of 39359a9. The two builds without coverage, of 9391b60 and of
+commit 2f582fa, ran side by side, as the copy's build is such a build with
+the planted rows added. Test times are of the coverage build
+(``COVERAGE=1``) and are the simulator's own processor time.
+
+==========================================  ================================  ======  =====  =======
+Change                                      Target                            Before  After  Commit
+==========================================  ================================  ======  =====  =======
+initial-block groups at ``-O0``             ``make build-top COVERAGE=1``     1,056   488    3b8505b
+                                            ``make build-top``, no coverage   922     467    3b8505b
+                                            top testbench of the planted-     942     576    3b8505b
+                                            fault copy (``make mutants``)
+                                            ``unit-burst_buffer`` build       101     97     3b8505b
+                                            ``unit-tpc_decoder`` build        78      77     3b8505b
+                                            ``unit-notch_bank`` build         54      50     3b8505b
+                                            ``top-qpsk_burst`` run            10.2    9.7    3b8505b
+                                            the same, no coverage             4.8     4.5    3b8505b
+wait for the last header, not a fixed time  ``top-plan_errors``               66.2    36.8   30d130f
+                                            ``top-straddle_switch``           49.1    44.4   30d130f
+                                            ``top-spacing_flag``              36.4    20.8   30d130f
+                                            ``top-disable_mid_capture``       42.2    15.1   30d130f
+cached case copied before numpy is loaded   ``terminal.py`` for one test      0.36    0.16   8254808
+==========================================  ================================  ======  =====  =======
+
+The build of 488 s held a first form of the new cover points of
+``tnd_cover``, and the tree with their final form (commit 878b79f) built in
+525.
+
+A top test that ends when its last expected header has left still waits
+2,000 cycles after it (``order_wait_headers``), so a late extra header is
+still seen, and the limit of the old fixed wait stays as the bound. The
+planted fault of row 25 was killed by ``top-spacing_flag`` in 9.7 processor
+seconds (``scripts/mutants.py run detector --rows 25``, 18.1 in the CI run).
+Every top test calls ``terminal.py`` for its case, so the copy of a cached
+case saves about 0.2 processor seconds a test, some 40 seconds a run.
+
+Together these take about 16 of the 104.8 processor minutes of the CI run
+of 39359a9 (an estimate from the table, not a run), which leaves about 89,
+short of the 75 that an hour on two cores needs. The rest is mostly the 100
+tests that plant faults in the multi_carrier case, about 18 processor
+seconds each, and the coverage counters, which make a test about 1.7 times
+slower than in the planted-fault copy (qpsk_burst 9.5 against 5.6 processor
+seconds in that CI run). Neither is changed here.
+The known-failing timing points keep their length, because with fewer bursts
+their mean miss is not several standard errors clear: at 104 bursts a side
+``top-timing_point_m240_p240`` misses by 1.5 standard errors and
+``top-timing_point_m260_p260`` by 0.3, and ``top-timing_point_k1_long_b2_m230_p230``
+at -0.23 misses by 0.3 with 26 bursts. ``top-timing_point_long_b2_m240_p240``
+misses by 4.8 standard errors at -0.24 but by 2.1 at +0.24, which one burst
+a carrier would bring to about 1.5. ``top-timing_bias_b`` (0.7 standard
+errors) and the passing timing_bias tests need their 100 bursts a point.
 
 Gate-level replay
 -----------------
