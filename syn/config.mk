@@ -27,6 +27,6 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
 
-# hold is repaired at the slow corner only, so it is repaired with a margin that
-# covers the fast corner (ingress at 0b0e9a3 ended at -11.8 ps BC hold without one)
-export HOLD_SLACK_MARGIN   = 15
+# hold is repaired at the slow corner only, with a margin that covers the fast
+# corner. Egress missed BC hold by 0.5 ps at 15 ps and met it by 7.0 ps at 20 ps.
+export HOLD_SLACK_MARGIN   = 20
