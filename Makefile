@@ -222,7 +222,7 @@ mutants:
 
 # layout, outside CI: each unit of PNR_UNITS alone through the stock flow on
 # ASAP7 (syn/config.mk and syn/constraint.sdc), then the corner report
-PNR_UNITS ?= demapper
+PNR_UNITS ?= ingress demapper cw_assembly egress
 PNR_WORK  ?= /tmp/tnd_pnr_
 pnr: $(PNR_UNITS:%=pnr-unit-%)
 

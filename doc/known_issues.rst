@@ -77,19 +77,6 @@ Missed targets
   10a3728, ``doc/verification.rst``, CI time). The merged tree of commit
   39359a9 took 104.8 processor minutes on eight idle cores and was not run
   on two.
-* The ingress layout (``make pnr-unit-ingress``, commit 0b0e9a3) misses BC
-  hold by 11.8 ps (WC setup +13.8 ps). The run of commit 6680e28, with the
-  constraints before the ports' virtual clock, had not finished.
-* The egress layout (``make pnr-unit-egress``, egress RTL of commit d2cb77a,
-  constraints of commit dedaf4b) routes every net with no router DRC
-  violation and meets setup (+354.1 ps WC, +890.4 ps BC) and WC hold
-  (+41.7 ps), but misses BC hold by 0.5 ps. Two earlier runs
-  stopped in clock tree synthesis, where hold repair on the ports reached
-  the flow's buffer limit (2,655 buffers with the ports at 20 ps and a
-  25 ps margin). The ports are now timed against a virtual clock with the
-  tree's latency (``syn/constraint.sdc``), and the repair still adds 2,080
-  hold buffers, 8 % of the cells. Egress gained ``o_idle`` since, and that
-  RTL has not been laid out.
 * With the port delays of a unit alone, at commit 0b0e9a3, ingress misses
   480 MHz by 86.9 ps, the burst detector by 26.9 ps and the burst buffer by
   6.5 ps. Joined, these paths meet it (``doc/architecture.rst``, Synthesis).
@@ -104,14 +91,16 @@ Not yet measured or not yet built
   commit 9067b01 meets 480 MHz with +38.4 ps (``make synth-assemble``, ``make
   sta``, ``doc/architecture.rst``, Synthesis). Timing recovery at commit
   6b59f9b has not been joined again.
-* The demapper (``make pnr-unit-demapper``, commit e7295da, BC hold slack
-  +0.1 ps) is the one unit that meets every layout figure, and egress (above)
-  the only other finished layout. No other unit or the block is laid out,
-  and the demapper has not been laid out again with the present
-  constraints.
-* Gate-level replays of ``top-qpsk_burst`` pass for the ingress netlist of
-  commit 6680e28 (not of a finished layout), the demapper and the egress of
-  an unfinished layout (``make gate-UNIT``). No other netlist has run a test.
+* Ingress, the demapper, codeword assembly and egress are laid out alone
+  and meet every layout figure (``make pnr-unit-UNIT``, RTL of commit
+  9391b60). Control has not been laid out. The notch bank, burst detector,
+  burst buffer, timing recovery, carrier recovery and TPC decoder are not
+  laid out, whole or at a reduced size, because each is above 60,000 cells,
+  which take about 18 GB on a machine of 23 GB. The block is not laid out
+  whole.
+* Gate-level replays of ``top-qpsk_burst`` pass for the netlists of those
+  four layouts (``make gate-UNIT``). No other unit has a port table, so no
+  other netlist has run a test.
 * The 0.02 dB gap of the fixed-point decoder to the floating-point one at
   a frame error rate of 1e-2 (``make fer``) rests on 800 frames a point and
   runs outside CI.

@@ -101,7 +101,12 @@ Outside CI:
 | `make fer`, `make bias-table`, `make delay-table`, `make chirp-float`, `make esn0-top` | floating-point models and table checks |
 
 The block is far past 40,000 cells, so it is laid out unit by unit, each
-alone at its full size. Only the demapper has met every layout figure so far.
+alone at its full size (`make pnr` runs those of `PNR_UNITS`). Ingress, the
+demapper, codeword assembly and egress meet every layout figure. Control has
+not been laid out yet. The six units above 60,000 cells (notch bank, burst
+detector, burst buffer, timing recovery, carrier recovery and TPC decoder)
+are not laid out, whole or at a reduced size, because a layout of 60,000
+cells takes about 18 GB and the machine has 23 GB.
 
 ## Measured results
 
@@ -129,7 +134,8 @@ Each figure names the make target that measured it and the commit of the RTL.
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
 | clock, whole block joined, slow corner before placement | 480 MHz | +38.4 ps worst setup slack, 1,004,946 cells, 135,737.1 um2 (units at 9067b01, not joined again since) | make synth-assemble, make sta |
 | timing recovery alone | 480 MHz, area none | +397.4 ps, 160,127 cells and 21,650.9 um2, down from 239,071 cells and 31,310.1 um2 (commit 6b59f9b) | make synth-unit-timing_recovery |
-| layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: setup +204.6 / +447.9 ps, hold +51.8 / +0.1 ps (commit e7295da) | make pnr-unit-demapper |
-| layout of ingress alone, WC and BC | as above | missed, hold -11.8 ps at BC (commit 0b0e9a3); the run of commit 6680e28 had not finished | make pnr-unit-ingress |
-| layout of egress alone, WC and BC | as above | missed by 0.5 ps at BC hold: every net routed, 0 DRC, setup +354.1 / +890.4 ps, hold +41.7 / -0.5 ps, 16,277 cells in 2,794.1 um2 (egress RTL of d2cb77a, constraints of dedaf4b) | make pnr-unit-egress |
-| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for the demapper (layout of e7295da), egress (0b0e9a3) and ingress (synthesized netlist of 6680e28) | make gate-demapper, gate-egress, gate-ingress |
+| layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +364.4 / +830.9 ps, hold +81.4 / +15.8 ps, 24,682 cells in 2,897.7 um2 (RTL of 9391b60, constraints of 29979a2) | make pnr-unit-demapper |
+| layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +28.3 / +661.9 ps, hold +62.6 / +12.2 ps, 19,118 cells in 2,932.8 um2 (RTL of 9391b60, constraints of 29979a2) | make pnr-unit-ingress |
+| layout of egress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +341.2 / +914.4 ps, hold +54.0 / +7.0 ps, 16,727 cells in 2,825.1 um2 (RTL of 9391b60, constraints of 9391b60 with the 20 ps hold margin of 29979a2) | make pnr-unit-egress |
+| layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +458.6 / +849.2 ps, hold +57.9 / +9.4 ps, 12,023 cells in 4,121.9 um2 (RTL and constraints of 9391b60, 15 ps hold margin) | make pnr-unit-cw_assembly |
+| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for codeword assembly, egress, ingress and the demapper, each the synthesized netlist of its layout of RTL 9391b60, over the 57,538 cycles after reset | make gate-cw_assembly, gate-egress, gate-ingress, gate-demapper |
