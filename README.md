@@ -137,5 +137,5 @@ Each figure names the make target that measured it and the commit of the RTL.
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +364.4 / +830.9 ps, hold +81.4 / +15.8 ps, 24,682 cells in 2,897.7 um2 (RTL of 9391b60, constraints of 29979a2) | make pnr-unit-demapper |
 | layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +28.3 / +661.9 ps, hold +62.6 / +12.2 ps, 19,118 cells in 2,932.8 um2 (RTL of 9391b60, constraints of 29979a2) | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +341.2 / +914.4 ps, hold +54.0 / +7.0 ps, 16,727 cells in 2,825.1 um2 (RTL of 9391b60, constraints of 9391b60 with the 20 ps hold margin of 29979a2) | make pnr-unit-egress |
-| layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +458.6 / +849.2 ps, hold +57.9 / +9.4 ps, 12,023 cells in 4,121.9 um2 (RTL and constraints of 9391b60, 15 ps hold margin) | make pnr-unit-cw_assembly |
+| layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +458.6 / +849.2 ps, hold +57.9 / +9.4 ps, 12,023 cells in 4,121.9 um2 (RTL and constraints of 9391b60 with the 15 ps hold margin that 5bce37a keeps for this unit) | make pnr-unit-cw_assembly |
 | netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for codeword assembly, egress, ingress and the demapper, each the synthesized netlist of its layout of RTL 9391b60, over the 57,538 cycles after reset | make gate-cw_assembly, gate-egress, gate-ingress, gate-demapper |
