@@ -93,11 +93,13 @@ Not yet measured or not yet built
   6b59f9b has not been joined again.
 * Ingress, the demapper, codeword assembly and egress are laid out alone
   and meet every layout figure (``make pnr-unit-UNIT``, RTL of commit
-  9391b60). Control has not been laid out. The notch bank, burst detector,
-  burst buffer, timing recovery, carrier recovery and TPC decoder are not
-  laid out, whole or at a reduced size, because each is above 60,000 cells,
-  which take about 18 GB on a machine of 23 GB. The block is not laid out
-  whole.
+  9391b60). The layout of control (constraints of commit 29979a2) had not
+  finished routing, and after global routing it missed WC setup by 12.1 ps
+  on 30 paths from the APB ports to ``o_prdata``. The notch bank, burst
+  detector, burst buffer, timing recovery, carrier recovery and TPC decoder
+  are not laid out, whole or at a reduced size, because each is above
+  60,000 cells, which take about 18 GB on a machine of 23 GB. The block is
+  not laid out whole.
 * Gate-level replays of ``top-qpsk_burst`` pass for the netlists of those
   four layouts (``make gate-UNIT``). No other unit has a port table, so no
   other netlist has run a test.
