@@ -100,13 +100,13 @@ Outside CI:
 | `make sweep-timing`, `make sweep-timing-model` | timing bias over the notch frequency, RTL or C model |
 | `make fer`, `make bias-table`, `make delay-table`, `make chirp-float`, `make esn0-top` | floating-point models and table checks |
 
-The block is far past 40,000 cells, so it is laid out unit by unit, each
-alone at its full size (`make pnr` runs those of `PNR_UNITS`). Ingress, the
-demapper, codeword assembly and egress meet every layout figure. The layout
-of control has not finished. The six units above 60,000 cells (notch bank, burst
-detector, burst buffer, timing recovery, carrier recovery and TPC decoder)
-are not laid out, whole or at a reduced size, because a layout of 60,000
-cells takes about 18 GB and the machine has 23 GB.
+The block is far past 40,000 cells, so it is laid out unit by unit, each alone
+at its full size (`make pnr` runs those of `PNR_UNITS`). Ingress, the
+demapper, codeword assembly and egress meet every layout figure. The layout of
+control has not finished. The six units above 60,000 cells (notch bank, burst
+detector, burst buffer, timing recovery, carrier recovery and TPC decoder) are
+not laid out, whole or at a reduced size, because a layout of 60,000 cells
+takes about 18 GB and the machine has 23 GB.
 
 ## Measured results
 
