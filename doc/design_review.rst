@@ -299,9 +299,10 @@ shifts for the averaging window added case R16.
 Losses beyond a word's own code
 -------------------------------
 
-Two outcomes that the earlier rows left unflagged or to software were
-changed later: a symbol write lost with its key word (R17) and a context C
-row lost in both of its codes (R18).
+Three outcomes that the earlier rows left unflagged or to software were
+changed later: a symbol write lost with its key word (R17), a context C
+row lost in both of its codes (R18) and a job row whose double error hits
+the burst identity (R19).
 
 .. list-table::
    :header-rows: 1
@@ -351,3 +352,21 @@ row lost in both of its codes (R18).
        an open capture with the switch stalled: one header of cause 6 with
        ``dbe``, later headers in order, pages and jobs all free after the
        drain).
+   * - R19
+     - A double-bit error in a job row that hits the carrier, bank,
+       plan_idx or slot field gives the burst's cause-6 header a wrong
+       identity. The header then lands on another carrier or out of plan
+       order, and the burst's own header is missing. A merge writes the
+       broken fields back under a new code, so the egress read cannot see
+       the error either.
+     - high
+     - The order queue keeps the burst identity of every job in a flop
+       array behind SECDED, written at the grant. The header of a job with
+       a control memory error takes carrier, bank, plan_idx and slot from
+       it. The array adds 128 words of 53 bits.
+     - ``make unit-burst_buffer`` (every second planted row error flips a
+       carrier and a plan index bit, at the egress read and between the
+       close and the timing result). ``make top-dbe_job_seed3`` flipped a
+       carrier bit in the row layout before the second pair of timing loop
+       shifts. In today's layout its bits fall on ``sbe`` and a
+       configuration bit.

@@ -1127,6 +1127,7 @@ job table rows                         the read that finds the error, which writ
 free-job and prefetch FIFOs            when the head is granted or discarded
 order queue links                      when egress takes the node, although the timing and carrier cursors
                                        read the same link before
+burst identities of the order queue    when egress releases the job
 drop run records                       when egress seals the run, or at a join read when it finds a
                                        single-bit error, because the join writes the record back corrected.
                                        Other join reads count nothing.

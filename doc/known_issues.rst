@@ -55,15 +55,6 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        chirp, but its zero sweeps through the carrier band during the burst
        (``doc/interface.rst``, Limits, and ``doc/verification.rst``, Chirp
        through the floating-point chain).
-   * - top-dbe_job_seed3
-     - ``top-dbe_job`` with fault seed 3 flips bits 1 and 19 of the last
-       column of job 5's row at cycle 86,979. The run stops at cycle 96,804
-       on the design's own ``a_header_order`` assertion of
-       ``tnd_order_queue``, where one dropped header of cause 6 and plan order
-       within each carrier are required (``doc/interface.rst``, Fatal errors
-       and Switch output). Seed 4 (bits 2 and 20 of the same row) fails in the
-       same way, seeds 2, 5, 6 and 7 pass (``make top-dbe_job
-       PLUSARGS=+fault_seed=N``, RTL of commit 9391b60).
 
 Missed targets
 --------------
@@ -169,12 +160,13 @@ Not yet measured or not yet built
   ``a_fresh_link_broken`` has not yet checked a read in simulation.
 * Some cover points of the test plan are not yet written
   (``doc/verification.rst``, Cover points).
-* No test of ``make test`` reaches 18 of the error cover points of the
+* No test of ``make test`` reaches 20 of the error cover points of the
   memories and queues, so ``make coverage-check`` reports them without
   failing (``UNCHECKED`` in ``scripts/coverage.py``, each with its reason).
   No test plants an error in the timing bias table, the spill requests of the
-  UW correlator, the prefetch FIFO, the free-job FIFO, the order queue links
-  or the drop run records, so both points of each are left out. Errors in
+  UW correlator, the prefetch FIFO, the free-job FIFO, the order queue links,
+  the order queue's burst identities or the drop run records, so both points
+  of each are left out. Errors in
   the symbol write key queue are planted by ``make unit-burst_buffer`` only,
   which has no ``tnd_cover``. ``top-queue_sbe`` plants no single-bit error
   in the job table events, their key words, the link write queues or the

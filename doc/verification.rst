@@ -1292,9 +1292,9 @@ queue conditions of ``top-queue_sbe`` were missed although the design counted
 every planted error.
 
 Errors that only the scrubber finds are taken by ``c_sbe_scrub`` and
-``c_dbe_scrub``. No test reaches 18 of these points yet (both points of
+``c_dbe_scrub``. No test reaches 20 of these points yet (both points of
 ``bias``, ``uw_spill``, ``prefetch``, ``free_job``, ``order_link``,
-``drop_run`` and ``write_key``, and the ``c_sbe_`` points of ``job_event``,
+``burst_id``, ``drop_run`` and ``write_key``, and the ``c_sbe_`` points of ``job_event``,
 ``job_event_key``, ``link_write`` and ``free_queue``). The check reads them
 and prints them with their reasons, but they do not fail it
 (``doc/known_issues.rst``).
@@ -1329,6 +1329,7 @@ Points                Memory or queue                               Taken at
 ``*_job_event_key``   key words of the job table events             the entry leaving the queue, or dropped
                                                                     with its key word
 ``*_order_link``      order queue links                             a read by dispatch
+``*_burst_id``        burst identities of the order queue           the release of the job by egress
 ``*_drop_run``        drop run records                              a drop or a seal read
 ``*_bias``            timing bias table                             a lookup, APB or scrub read
 ``*_cr_symbol``       carrier recovery symbol queue                 the symbol leaving the queue

@@ -29,6 +29,8 @@ UNCHECKED = {
     "c_dbe_free_job": NO_TEST + "free-job FIFO",
     "c_sbe_order_link": NO_TEST + "order queue links",
     "c_dbe_order_link": NO_TEST + "order queue links",
+    "c_sbe_burst_id": NO_TEST + "burst identities of the order queue",
+    "c_dbe_burst_id": NO_TEST + "burst identities of the order queue",
     "c_sbe_drop_run": NO_TEST + "drop run records",
     "c_dbe_drop_run": NO_TEST + "drop run records",
     "c_sbe_write_key": WRITE_KEY,

@@ -390,6 +390,13 @@ appended to the queue in one step, the job first. Entries of a carrier with
 no open job are appended to the queue at once. A close and a request in the
 same cycle are taken in that order.
 
+The order queue also keeps the burst identity of every job (carrier, bank,
+plan_idx and slot, 46 bits and 7 SECDED check bits) in a flop array written
+at the grant. Egress reads the word of the job at the queue head and uses it
+only for the header of a job with a control memory error. Its single and
+double errors are counted as ``o_prot.sbe`` and ``o_prot.dbe`` when egress
+releases the job.
+
 The order queue takes the request, its grant, the close and the tick one cycle
 after they reach the unit. In that cycle it reads the state of the request's
 carrier and the carrier's current run record into registers, and in the next
@@ -491,10 +498,14 @@ lost                0                                        see drop runs
 
 A job with ``ctrl`` set, or whose egress row read finds a double error, is
 sent with status dropped, cause control memory, ``dbe`` = 1 and zero
-``timing_offset``, ``freq_offset`` and ``esn0``. Otherwise a job with
-``stall`` set is sent with status dropped, cause stalled (11), zero
-``timing_offset``, ``freq_offset`` and ``esn0``, and ``sbe`` and ``dbe`` from
-the row.
+``timing_offset``, ``freq_offset`` and ``esn0``. Its carrier, bank,
+plan_idx and slot are taken from the order queue's copy of the burst
+identity (see Order queue) instead of the row, because the row's error may
+have hit those fields and the header would then break the carrier's plan
+order. When the copy has a double error too, the row's fields are sent.
+Otherwise a job with ``stall`` set is sent with status dropped, cause
+stalled (11), zero ``timing_offset``, ``freq_offset`` and ``esn0``, and
+``sbe`` and ``dbe`` from the row.
 
 Drop runs
 ---------
@@ -574,6 +585,7 @@ double error in a job row                ``dbe`` and ``fatal``, the job is skipp
 double error at the free-job FIFO head   entry discarded, ``dbe`` and ``fatal``, the job is lost and a
                                          request in that cycle gets no job
 double error in an order queue link      ``dbe`` and ``fatal``, the queue behind it is lost
+double error in a burst identity word    ``dbe``, a header of a control memory error takes the row's fields
 double error in a queued link write      ``dbe`` and ``fatal``, the link is written as the poison page
 double error in a queued free            entry dropped, ``dbe`` and ``fatal``, its pages wait for the reclaim walk
 double error in a queued snapshot,       ``dbe`` and ``fatal``, the event is applied to the job of its key word

@@ -243,6 +243,9 @@ module tnd_cover
   `TND_COVER_MEM(order_link,
                  u_burst_buffer.u_order_queue.nr_sbe[2] && u_burst_buffer.u_order_queue.nr_use[2],
                  u_burst_buffer.u_order_queue.nr_dbe[2] && u_burst_buffer.u_order_queue.nr_use[2])
+  `TND_COVER_MEM(burst_id,
+                 u_burst_buffer.u_order_queue.id_sbe && u_burst_buffer.u_order_queue.id_use,
+                 u_burst_buffer.u_order_queue.id_dbe && u_burst_buffer.u_order_queue.id_use)
   `TND_COVER_MEM(drop_run,
                  (u_burst_buffer.u_order_queue.u_drop_runs.o_prot.sbe != '0),
                  (u_burst_buffer.u_order_queue.u_drop_runs.o_prot.dbe != '0))

@@ -33,6 +33,17 @@ package tnd_buffer_pkg;
     logic [FREQ_W-1:0]     freq;
   } job_row_t;
 
+  // burst identity, kept apart from the job row for the header of a row with a double error
+  typedef struct packed {
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] plan_idx;
+    logic [SLOT_W-1:0]     slot;
+  } burst_id_t;
+
+  localparam int BURST_ID_W = $bits(burst_id_t);
+  localparam int BURST_ID_CHECK_W = secded_check_w(BURST_ID_W);
+
   // job table row, one SECDED codeword
   localparam int JOB_DATA_W = $bits(job_row_t);
   localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);

@@ -7,14 +7,16 @@ module tnd_order_dispatch
     input logic i_tr_done,
 
     // queue head and cursors
-    input logic                  i_q_empty,
-    input logic     [NODE_W-1:0] i_q_head,
-    input logic                  i_tr_valid,
-    input logic     [NODE_W-1:0] i_tr_node,
-    input logic                  i_cr_valid,
-    input logic     [NODE_W-1:0] i_cr_node,
-    input run_rec_t              i_eg_rec,
-    input logic                  i_eg_rec_dbe,
+    input logic                   i_q_empty,
+    input logic      [NODE_W-1:0] i_q_head,
+    input logic                   i_tr_valid,
+    input logic      [NODE_W-1:0] i_tr_node,
+    input logic                   i_cr_valid,
+    input logic      [NODE_W-1:0] i_cr_node,
+    input run_rec_t               i_eg_rec,
+    input logic                   i_eg_rec_dbe,
+    input burst_id_t              i_eg_id,
+    input logic                   i_eg_id_dbe,
 
     output logic o_tr_adv,
     output logic o_cr_adv,
@@ -365,6 +367,14 @@ module tnd_order_dispatch
       eg_load.timing_offset = '0;
       eg_load.freq_offset   = '0;
       eg_load.esn0          = '0;
+      // the row's own identity may be broken, so the copy made at the grant is taken
+      // to keep the carrier's headers in plan order
+      if (!i_eg_id_dbe) begin
+        eg_load.carrier  = i_eg_id.carrier;
+        eg_load.bank     = i_eg_id.bank;
+        eg_load.plan_idx = i_eg_id.plan_idx;
+        eg_load.slot     = i_eg_id.slot;
+      end
     end else if (i_f_stall[eg_job_num]) begin
       eg_load.status        = ST_DROPPED;
       eg_load.cause         = CAUSE_STALLED;

@@ -310,6 +310,47 @@ module tnd_order_queue
       .o_prot     (runs_prot)
   );
 
+  // burst identity of every job, written at the grant and read by egress at the queue head
+  logic [BURST_ID_W+BURST_ID_CHECK_W-1:0] id_mem[N_JOBS];
+  logic [BURST_ID_W+BURST_ID_CHECK_W-1:0] id_word;
+  logic [BURST_ID_CHECK_W-1:0] id_check;
+  burst_id_t id_wdata;
+  burst_id_t id_rdata;
+  logic id_sbe;
+  logic id_dbe;
+  logic id_use;
+
+  assign id_wdata.carrier  = s2_req_r.carrier;
+  assign id_wdata.bank     = s2_req_r.bank;
+  assign id_wdata.plan_idx = s2_req_r.plan_idx;
+  assign id_wdata.slot     = s2_req_r.slot;
+
+  tnd_secded_enc #(
+      .DATA_W(BURST_ID_W)
+  ) u_id_enc (
+      .i_data (id_wdata),
+      .o_check(id_check)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (req && s2_gnt_r) id_mem[s2_rsp_r.job] <= {id_check, id_wdata};
+  end
+
+  assign id_word = id_mem[q_head_r[JOB_W-1:0]];
+
+  tnd_secded_dec #(
+      .DATA_W(BURST_ID_W)
+  ) u_id_dec (
+      .i_data (id_word[BURST_ID_W-1:0]),
+      .i_check(id_word[BURST_ID_W+BURST_ID_CHECK_W-1:BURST_ID_W]),
+      .o_data (id_rdata),
+      .o_sbe  (id_sbe),
+      .o_dbe  (id_dbe)
+  );
+
+  // counted when egress releases the job, because a run node or an empty queue reads no word
+  assign id_use = pop && !q_head_r[NODE_W-1];
+
   always_comb begin
     req_node     = '0;
     req_has_node = 1'b0;
@@ -473,6 +514,8 @@ module tnd_order_queue
       .i_cr_node      (cr_node_r),
       .i_eg_rec       (eg_rec),
       .i_eg_rec_dbe   (eg_rec_dbe),
+      .i_eg_id        (id_rdata),
+      .i_eg_id_dbe    (id_dbe),
       .o_tr_adv       (tr_adv),
       .o_cr_adv       (cr_adv),
       .o_pop          (pop),
@@ -545,8 +588,8 @@ module tnd_order_queue
   always_comb begin
     prot_nxt         = '0;
     prot_nxt.tmr_err = |tmr_err;
-    prot_nxt.sbe     = PCNT_W'(nr_sbe[2] && nr_use[2]) + runs_prot.sbe;
-    prot_nxt.dbe     = PCNT_W'(nr_dbe[2] && nr_use[2]) + runs_prot.dbe;
+    prot_nxt.sbe     = PCNT_W'(nr_sbe[2] && nr_use[2]) + PCNT_W'(id_sbe && id_use) + runs_prot.sbe;
+    prot_nxt.dbe     = PCNT_W'(nr_dbe[2] && nr_use[2]) + PCNT_W'(id_dbe && id_use) + runs_prot.dbe;
     prot_nxt.fatal   = PCNT_W'(nr_dbe[2] && nr_use[2]) + runs_prot.fatal;
   end
 
@@ -582,9 +625,9 @@ module tnd_order_queue
     logic                  bank;
     logic [PLAN_IDX_W-1:0] plan_idx;
     logic [SLOT_W-1:0]     slot;
-  } burst_id_t;
+  } plan_pos_t;
 
-  burst_id_t pend_q    [N_CARRIERS][$];
+  plan_pos_t pend_q    [N_CARRIERS][$];
   logic      hdr_err_r;
 
   always @(posedge i_clk) begin

@@ -2267,18 +2267,25 @@ module tb_burst_buffer;
     end
   end
 
-  // lowest bits of the row's status and cause fields, where the injected double errors go
-  function automatic int row_bit(input bit cause);
+  // lowest bits of the row fields where the injected double errors go: status and cause,
+  // or carrier and plan index, which the header must then take from elsewhere
+  function automatic int row_bit(input int field);
     tnd_buffer_pkg::job_row_t r;
     r = '0;
-    if (cause) r.cause = drop_cause_e'(1);
-    else r.status = burst_status_e'(1);
+    unique case (field)
+      0: r.status = burst_status_e'(1);
+      1: r.cause = drop_cause_e'(1);
+      2: r.carrier = 1;
+      default: r.plan_idx = 1;
+    endcase
     for (int k = 0; k < $bits(r); k++) if (r[k]) return k;
     return 0;
   endfunction
 
-  int status_bit = row_bit(1'b0);
-  int cause_bit = row_bit(1'b1);
+  int status_bit = row_bit(0);
+  int cause_bit = row_bit(1);
+  int carrier_bit = row_bit(2);
+  int plan_bit = row_bit(3);
 
   initial begin
     logic [WORD_W-1:0] word;
@@ -2295,9 +2302,15 @@ module tb_burst_buffer;
         b   = job_burst[j];
         row = dut.u_job_manager.ram_rdata;
         if (b >= 0 && !bursts[b].ctrl && $urandom_range(0, 9) == 0 && n_inj_row_dbe < 4) begin
-          // a status and a cause bit: detected, and replaced in the header by the control error
-          row[status_bit] = ~row[status_bit];
-          row[cause_bit] = ~row[cause_bit];
+          // a status and a cause bit, replaced in the header by the control error, or a
+          // carrier and a plan index bit, which the header must not show
+          if (n_inj_row_dbe % 2 == 0) begin
+            row[status_bit] = ~row[status_bit];
+            row[cause_bit]  = ~row[cause_bit];
+          end else begin
+            row[carrier_bit] = ~row[carrier_bit];
+            row[plan_bit]    = ~row[plan_bit];
+          end
           bursts[b].ctrl = 1'b1;
           n_inj_row_dbe++;
         end else begin
@@ -2318,8 +2331,13 @@ module tb_burst_buffer;
         j   = int'(dut.u_job_manager.job_r);
         b   = job_burst[j];
         row = dut.u_job_manager.ram_rdata;
-        row[status_bit] = ~row[status_bit];
-        row[cause_bit] = ~row[cause_bit];
+        if (n_inj_row_mid % 2 == 0) begin
+          row[status_bit] = ~row[status_bit];
+          row[cause_bit]  = ~row[cause_bit];
+        end else begin
+          row[carrier_bit] = ~row[carrier_bit];
+          row[plan_bit]    = ~row[plan_bit];
+        end
         bursts[b].ctrl       = 1'b1;
         bursts[b].no_payload = 1'b1;
         foreach (job_pages[j][i]) free_model(job_pages[j][i]);
