@@ -263,6 +263,11 @@ Weaknesses
   while the correlator reads it, or an extrinsic word written in a codeword's
   last pass that egress does not read and the next codeword overwrites after
   the header has left, would be predicted wrongly. Neither was seen.
+* The cycle at which the model's context C read meets a planted flip (the
+  offset of a context A read) was fitted to the design on the seven plants
+  of ``top-ctx_c_dbe``, because ``doc/units/detector.rst`` places the read
+  in stage 2 without saying at which clock edge a flip in the flop row is
+  seen. The seven-cycle write-back gap is the specification's.
 * The model does not follow a context's reset row after a double-bit error,
   a burst lost to ``CNT_LOST`` or spilled UW requests, and the tests avoid
   these cases.
