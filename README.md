@@ -125,10 +125,10 @@ Each figure names the make target that measured it and the commit of the RTL.
 | timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed at 11 of the 14 points from 0.22 to 0.28 (worst mean -1.75 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols: 2 of 14 met for ksel 0 (worst mean -3.10 %), 1 of 14 for ksel 1, none for ksel 2 and 3. ksel 1 and 2 at 530 symbols also miss beyond 0.28 on the standard error. Best of the reset loop shifts and the window pair 3 and 15 (C model of commit ddc28da; RTL of 5e2bfb1 equal at +-0.24 to +-0.26, RTL of ddc28da equal at ksel 3, +0.22) | make sweep-timing-model, make sweep-timing |
 | interpolated bias table against the notched S-curve | within 0.1 % of a symbol | 0.084 % (ksel 0) | make bias-table |
 | Es/N0 estimate from the pilot blocks, 10 to 30 dB | the carrier page's figures | met | make top-esn0_accuracy |
-| coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines (4,689 of 4,737), 95.9 % of branches (1,805 of 1,883), 98 of 98 checked cover points hit; 18 per-memory error points of memories and queues that no test plants are not checked, each with its reason (commit 19d967b) | make coverage |
+| coverage of the RTL | 90 % of lines and branches, every cover point | 99.0 % of lines (4,696 of 4,744), 95.8 % of branches (1,808 of 1,887), 98 of 98 checked cover points hit; 20 error points of memories and queues that no test plants are not checked, each with its reason (commit 7db9508) | make coverage |
 | formal | voter masking, page ownership, header order, progress | voter masking, the FIFOs and the poison link write at a refill proved by induction; page ownership and page return bounded from reset at 17 and 19 cycles, header order within a carrier and head progress at 10 cycles, see doc/verification.rst | make formal |
-| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit 39359a9) | make mutants |
-| CI on two cores | under an hour (CI limit two hours) | 66.6 minutes, 128.2 processor minutes (commit 10a3728, `taskset -c 0,1 .ci/run`), missed; at commit 39359a9, 14.4 minutes and 104.8 processor minutes on eight idle cores, not measured on two | .ci/run |
+| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit 7db9508) | make mutants |
+| CI on two cores | under an hour (CI limit two hours) | 66.6 minutes, 128.2 processor minutes (commit 10a3728, `taskset -c 0,1 .ci/run`), missed; at commit 7db9508, 18.0 minutes and 100.8 processor minutes on six cores beside other work | .ci/run |
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
