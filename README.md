@@ -33,9 +33,10 @@ onboard packet switch.
   order within a carrier, drop runs, a reclaim walk for pages lost to memory
   errors, and a watchdog on each consumer cursor that ends a job whose own
   event was lost.
-- Timing recovery with four interleaved lanes (cubic Farrow, Gardner, PI
-  loop) started from the UW peak fraction, with notch-bias compensation from a
-  table.
+- Timing recovery with four interleaved lanes sharing one datapath (cubic
+  Farrow, Gardner, PI loop with a second pair of shifts for the averaging
+  window) started from the UW peak fraction, with notch-bias compensation
+  from a table.
 - Pilot-aided carrier recovery with decision-directed tracking and an Es/N0
   estimate, max-log demapper for QPSK, 8PSK and 16APSK, and codeword assembly
   into a ping-pong LLR memory.
