@@ -90,10 +90,6 @@ Missed targets
   A chirp 15 dB below the burst decodes (``top-notch_chirp_weak``). In the
   floating-point chain (``make chirp-float``) the loss follows the jitter of
   the LMS zero, and a zero set on the chirp's frequency decodes every burst.
-* CI on two cores took 66.6 minutes against one hour (``.ci/run``, commit
-  10a3728, ``doc/verification.rst``, CI time). The merged tree of commit
-  39359a9 took 104.8 processor minutes on eight idle cores and was not run
-  on two.
 * With the port delays of a unit alone, at commit 0b0e9a3, ingress misses
   480 MHz by 86.9 ps, the burst detector by 26.9 ps and the burst buffer by
   6.5 ps. Joined, these paths meet it (``doc/architecture.rst``, Synthesis).

@@ -1982,6 +1982,19 @@ machine, with 104.8 processor minutes (102.3 user and 2.5 system):
 minutes, the least a two-core machine could take. The run was not repeated
 on two cores, so the two-core figure above is the only one measured.
 
+``taskset -c 0,1 .ci/run`` on a clean clone of commit 19d967b, run with
+``env -i HOME= PATH=$PATH TERM=dumb``, passed in 49.2 minutes with 96.0
+processor minutes (93.4 user and 2.6 system), while the other six cores ran
+another CI run and a layout. ``make coverage`` took 46.1 minutes and 81.7
+processor minutes (17.2 of builds and cases, 60.9 of tests), ``make
+mutants`` 14.3 (13.0 of builds, 3.4 of runs), ``make formal`` 2.5, lint and
+elab 0.9. Every test passed but the listed known failures, coverage reached
+99.0 % of lines and 95.9 % of branches with 98 of 98 checked cover points,
+the 13 proof tasks passed and all 30 planted faults were killed. The landed
+tree adds the order queue's identity copy (commit 0e27a9b) to that commit,
+and its ``.ci/run`` on six cores (``taskset -c 2-7``, commit 7db9508, beside
+the two-core run) took 18.0 minutes and 100.8 processor minutes.
+
 The changes below were measured one target at a time on the shared machine,
 under a load of 25 to 30 from other builds, so their processor seconds are
 higher than those of an idle machine. Before and after were taken under the
