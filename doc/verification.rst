@@ -1979,8 +1979,7 @@ suite, passed in 14.4 minutes on all eight cores of an otherwise idle
 machine, with 104.8 processor minutes (102.3 user and 2.5 system):
 ``make coverage`` 83.0, ``make mutants`` 21.8 (18.6 of builds, 3.9 of runs),
 ``make formal`` 3.9, lint and elab 0.8. Half of that processor time is 52.4
-minutes, the least a two-core machine could take. The run was not repeated
-on two cores, so the two-core figure above is the only one measured.
+minutes, the least a two-core machine could take.
 
 ``taskset -c 0,1 .ci/run`` on a clean clone of commit 19d967b, run with
 ``env -i HOME= PATH=$PATH TERM=dumb``, passed in 49.2 minutes with 96.0
@@ -2036,8 +2035,8 @@ Every top test calls ``terminal.py`` for its case, so the copy of a cached
 case saves about 0.2 processor seconds a test, some 40 seconds a run.
 
 Together these take about 16 of the 104.8 processor minutes of the CI run
-of 39359a9 (an estimate from the table, not a run), which leaves about 89,
-short of the 75 that an hour on two cores needs. The rest is mostly the 100
+of 39359a9 (an estimate from the table, not a run). The two-core run above
+measured 96.0 with the tests added since. The rest is mostly the 100
 tests that plant faults in the multi_carrier case, about 18 processor
 seconds each, and the coverage counters, which make a test about 1.7 times
 slower than in the planted-fault copy (qpsk_burst 9.5 against 5.6 processor
