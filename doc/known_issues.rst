@@ -165,11 +165,7 @@ Not yet measured or not yet built
   ran once each. The guard tests restore a planted word once its reader has
   read it, so a count by a later reader of that word is not seen. The exact
   counts of the ``top-qdata_``, ``top-scrub_`` and fault tests come from the
-  specification's rules, not from an earlier run. With the counting rules of
-  commit c830e8e the ``sbe_``, ``dbe_``, ``scrub_``, ``count_once_``,
-  ``qdata_`` and ``ctx_c_`` tests ran once each (``make top-NAME``), as did
-  the unit tests of the buffer, the decoder, the correlator and context C,
-  but not the whole of ``make test``.
+  specification's rules, not from an earlier run.
 * The shared job-start datapath of timing recovery was checked against the
   table formula only by a unit testbench that is not in the repository.
 * Front-end scrub tokens lie outside ``CNT_SCRUB_PASS`` and are not sent
