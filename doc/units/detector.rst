@@ -226,7 +226,7 @@ request arrives.
 ==========  ========  ====================================================================
 Table       Address   Access
 ==========  ========  ====================================================================
-PLAN        0 to 255  entry of the shadow bank, ``wdata[47:0]``, read data bits 63:48 zero
+PLAN        0 to 255  entry of the shadow bank, ``wdata[49:0]``, read data bits 63:50 zero
 PLAN_INDEX  0 to 31   index of a carrier in the shadow bank, ``wdata[16:0]``
 ==========  ========  ====================================================================
 

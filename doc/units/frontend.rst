@@ -357,7 +357,7 @@ the zero for a phase:
 
 * h = theta[23:12] and d = theta[11:0] - 2048;
 * C and S are ``o_cos`` and ``o_sin`` of ``tnd_sincos`` for phase h (the table
-  value at the bin centre, amplitude 8191);
+  value at the bin centre, amplitude 8191, rounded to nearest);
 * delta = floor(201 d / 4096), the residual angle in units of about 2^-17 rad;
 * C8 = floor(C / 64), S8 = floor(S / 64);
 * zc = 2 C - floor(delta S8 / 1024), zs = 2 S + floor(delta C8 / 1024).
