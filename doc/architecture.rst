@@ -312,12 +312,12 @@ synthesized alone (``make synth-netlist-<unit>``) from the RTL of the commit
 in the second column, with the standard-cell area of the slow-corner
 libraries without the macros, the flip-flops inside the triplicated copies
 (TMR) and outside them (other), and the worst setup slack of the paths that
-end in the unit in the joined netlist at 480 MHz before placement. The RTL of
-every unit is the same at the three commits of the column as in the landed
-tree: commit 9067b01 differs from it only in ingress, whose netlist is of
-commit 5d9e7a5, and the decoder has not changed since commit 0b0e9a3. The
-joined netlist (``make synth-assemble`` and ``make sta``) therefore
-describes the block as it ships. It meets 480 MHz before placement with a
+end in the unit in the joined netlist at 480 MHz before placement. The
+joined netlist (``make synth-assemble`` and ``make sta``) is that of commit
+9067b01, with ingress of commit 5d9e7a5 and the decoder of commit 0b0e9a3.
+The RTL has changed since, in the shared package, the triplicated register
+and most units, so the figures describe that netlist and not the landed
+tree. That netlist meets 480 MHz before placement with a
 worst setup slack of +38.4 ps, no failing endpoint, and its report passes.
 The worst path runs from the read data of the sequencer's context A
 register file through its SECDED decoder and the plan scrub's done flag
