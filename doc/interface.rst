@@ -49,8 +49,9 @@ Reset and initialization
 While ``i_rst_n`` is low every control register returns to its reset value, the
 switch stream is idle (``o_sw_tvalid`` low), ``o_pready`` is low and channelizer
 beats are ignored. After reset is released the units clear their context RAMs,
-build the free page list and clear the job table, the plan banks, the
-decoder's extrinsic RAM and the LLR memory. This takes at most 2,048
+build the free page list and clear the job table, the plan banks, both
+carrier configuration banks, the decoder's extrinsic RAM and the LLR memory.
+CODE and UW entries are zero after reset. This takes at most 2,048
 cycles. ``STATUS.INIT_DONE`` is set when it has finished. The burst buffer goes on
 clearing its data words in cycles that captures leave free for about 1,200
 cycles after that, ahead of page allocation. Capture writes never wait for
@@ -323,7 +324,7 @@ Address  Name              Access  Reset       Fields
 0x0D8    WDOG_PEAK_TR      RO      0           largest count of the timing watchdog
 0x0DC    WDOG_PEAK_CR      RO      0           largest count of the carrier watchdog
 0x0E0    WDOG_PEAK_EG      RO      0           largest count of the egress watchdog
-0x0FC    CNT_CLEAR         WO      0           write 1 to bit k to clear the counter at 0x080 + 4k
+0x0FC    CNT_CLEAR         WO      0           write 1 to bit k to clear the counter at 0x080 + 4k, reads as zero, without PSLVERR
 0x110    CTRL_ACTIVE       RO      0x00000040  active copy of CTRL; 0x114 to 0x12C hold the other active copies
 =======  ================  ======  ==========  ==================================================================================================================
 
@@ -359,7 +360,10 @@ scrub pass and the init-done flags) before it counts or reports it. A counter
 and an IRQ_STATUS bit therefore change at the end of the cycle after the one
 in which the unit reports the event, and a read in that cycle still returns
 the old value. The register stage neither loses nor doubles an event. A clear meets an increment
-when the unit reports the event in the cycle before the clear's access cycle.
+when the unit reports the event in the cycle before the clear's access cycle. A
+header is sent, for the counters and IRQ_STATUS, in the first cycle in which
+its first beat is valid on the switch stream, whether the switch takes it then
+or later.
 ``STATUS.INIT_DONE`` is set, and channelizer beats are accepted, one cycle
 after the last unit has finished clearing.
 
@@ -378,9 +382,9 @@ Bit  Name          Set when
 9    LOST          a dropped burst could not get a header
 ===  ============  ===========================================
 
-``o_irq`` is high one cycle after any bit is set in both IRQ_STATUS and
-IRQ_ENABLE. When a write of one to a status bit meets a new event for that bit,
-the bit stays set.
+``o_irq`` is high in each cycle that follows one in which a read would
+return a bit set in both IRQ_STATUS and IRQ_ENABLE. When a write of one to a
+status bit meets a new event for that bit, the bit stays set.
 
 Tables
 ------
@@ -412,6 +416,10 @@ Table  Name        Entries  Owner           Entry format
 4      BIAS        128      timing          entry {ksel, bin} for bins 0 to 31: bias over the bin as a quadratic, 12:0 E, 25:13 L, 37:26 Q (2^-14 symbol), 45:38 loop gain code
 5      CCFG        32       control         ``carrier_cfg_t`` of a carrier: 0 enable, 2:1 notch_enable, 6:3 notch_ksel (2 bits a notch), 10:7 mu_shift, 18:11 agc_target, 26:19 agc_init_gain
 =====  ==========  =======  ==============  =================================================================================================================================================
+
+Bits above an entry's format are ignored by the units. PLAN keeps bits 49:48
+and CCFG bits 38:27 as written and returns them on reads, and the other tables
+read such bits as zero.
 
 PLAN, PLAN_INDEX, CODE, UW and CCFG are shadow tables. Software writes and
 reads the shadow copy. At the tick that applies a commit the shadow and active
