@@ -298,7 +298,7 @@ Address  Name              Access  Reset       Fields
 0x010    CTRL              shadow  0x00000040  0 RUN, 1 EARLY_STOP, 6:4 MAX_ITER (full iterations, 1 to 4), 8 SCRUB_ENABLE, 23:16 SCRUB_INTERVAL
 0x014    DETECT            shadow  0           7:0 UW_THRESHOLD, 15:8 RING_RATIO
 0x018    NOTCH             shadow  0           7:0 CONV_ENGAGE, 15:8 CONV_RELEASE, 19:16 PWR_ENGAGE, 23:20 PWR_RELEASE, 31:24 HOLD
-0x01C    LOOP              shadow  0x0D3D6D30  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT, 23:20 TR_KP2_SHIFT, 27:24 TR_KI2_SHIFT
+0x01C    LOOP              shadow  0x0D3D6D37  3:0 AGC_SHIFT, 7:4 TR_KP_SHIFT, 11:8 TR_KI_SHIFT, 15:12 CR_KP_SHIFT, 19:16 CR_KI_SHIFT, 23:20 TR_KP2_SHIFT, 27:24 TR_KI2_SHIFT
 0x020    ALPHA_LO          shadow  0           alpha of half-iterations 0 to 4, 6 bits each from bit 0
 0x024    ALPHA_HI          shadow  0           alpha of half-iterations 5 to 7, 6 bits each from bit 0
 0x028    BETA_LO           shadow  0           beta of half-iterations 0 to 4, 6 bits each from bit 0
@@ -332,6 +332,12 @@ below 64 is read as 64. A zero ``CR_KP_SHIFT`` turns the decision-directed
 loop off. A zero ``CR_KI_SHIFT`` turns its integral term off, and the integral
 shift in use is at least 2 ``CR_KP_SHIFT`` + 1 (no integral term when that is
 above 15), so the loop is stable for every value.
+
+``AGC_SHIFT`` resets to 7. The AGC estimate then averages over about 128
+samples, so the 16 guard samples at the end of a capture lower it by about
+0.5 dB and the next burst of a carrier at the same level comes out about 0.5
+dB above ``agc_target`` (``doc/units/frontend.rst``, AGC). With 0 the estimate
+is the power of the capture's last sample, which is a guard sample.
 
 ``TR_KP_SHIFT`` and ``TR_KI_SHIFT`` reset to 3 and 13. At an ``agc_target`` of
 32 these hold QPSK, 8PSK and 16APSK bursts in lock and pull in what remains
