@@ -108,6 +108,7 @@ module tnd_ctrl_regs
   localparam int N_READ = R_COUNTER + N_CNT;
 
   logic [        11:0] offset;
+  logic                in_page;
   logic                wr;
   logic [        31:0] byte_mask;
   logic [N_SHADOW-1:0] shadow_hit;
@@ -140,8 +141,10 @@ module tnd_ctrl_regs
   logic [                   3:0] fatal_count;
   logic [2*N_SHADOW+N_CNT+8-1:0] tmr_err;
 
-  assign offset = i_req_addr[11:0];
-  assign wr     = i_req && i_req_write;
+  // registers sit below 0x1000
+  assign offset  = i_req_addr[11:0];
+  assign in_page = (i_req_addr[APB_ADDR_W-1:12] == '0);
+  assign wr      = i_req && i_req_write && in_page;
 
   for (genvar b = 0; b < 4; b++) begin : g_byte_mask
     assign byte_mask[8*b+:8] = {8{i_req_strb[b]}};
@@ -171,12 +174,11 @@ module tnd_ctrl_regs
     for (int c = 0; c < N_CNT; c++) begin
       read_hit[R_COUNTER+c] = counter_hit[c];
     end
-    if (i_req_addr[APB_ADDR_W-1:12] != '0) read_hit = '0;
+    if (!in_page) read_hit = '0;
   end
 
   assign read_only = read_hit[R_ID] || read_hit[R_STATUS] || (|active_hit) || (|counter_hit);
-  assign read_bad  = !(|read_hit) && !((i_req_addr[APB_ADDR_W-1:12] == '0) &&
-                                       (offset == 12'(A_CNT_CLEAR)));
+  assign read_bad  = !(|read_hit) && !(in_page && (offset == 12'(A_CNT_CLEAR)));
 
   // The address is decoded in the setup phase and the data is selected in the
   // access phase. APB holds PADDR over both, and the decode on the read path
