@@ -50,6 +50,7 @@ module tnd_ctrl_tables
   localparam logic [CCFG_CW-1:0] CCFG_MARK = CCFG_CW'(secded_mark(CCFG_W));
   localparam int UW_HALF_W = UW_LEN;
   localparam int CODE_W_E = $bits(code_entry_t);
+  localparam int BIAS_ENTRIES = 1 << (KSEL_W + NOTCH_BIN_W - 1);
 
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,
@@ -112,7 +113,7 @@ module tnd_ctrl_tables
       end
       3'(TBL_BIAS): begin
         unit_table = 1'b1;
-        in_range   = 1'b1;
+        in_range   = entry < 8'(BIAS_ENTRIES);
       end
       3'(TBL_CCFG): begin
         shadow_table = 1'b1;
@@ -533,7 +534,6 @@ module tnd_ctrl_tables
             tbus_nxt.wdata    = wdata64;
             timer_nxt         = '0;
             state_nxt         = ST_BUS;
-            if (i_req_write) hold_wr_nxt = '0;
           end else if (table_sel == 3'(TBL_CCFG) && !i_req_write) begin
             state_nxt = ST_CCFG;
           end else begin
@@ -555,6 +555,8 @@ module tnd_ctrl_tables
         if (bus_rsp.ack) begin
           rsp_err_nxt  = bus_rsp.err;
           rsp_data_nxt = bus_rsp.rdata[31:0];
+          // a refused write keeps the held word for its retry
+          if (tbus_r.write && !bus_rsp.err) hold_wr_nxt = '0;
           if (!tbus_r.write) hold_rd_nxt = bus_rsp.err ? '0 : bus_rsp.rdata[63:32];
           state_nxt = ST_DONE;
         end else if (int'(timer_r) == TIMEOUT - 1) begin
