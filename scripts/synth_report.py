@@ -608,7 +608,7 @@ def main():
 
     print()
     print("Worst setup paths")
-    for start, end, slack in ends[:20]:
+    for start, end, slack in sorted(ends, key=lambda path: path[2])[:20]:
         print(f"  {slack:>8.1f} ps  {short(start)} -> {short(end)}")
 
     if failing:

@@ -27,8 +27,7 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
 
-# hold is repaired at the slow corner only, with a margin that covers the fast
-# corner. Egress missed BC hold by 0.5 ps at 15 ps and met it by 7.0 ps at 20 ps.
-# Codeword assembly keeps 15 ps, because at 20 ps the repair of its register
-# file write data reached the flow's hold buffer limit in CTS.
+# hold is repaired to 20 ps above zero slack. Codeword assembly keeps 15 ps,
+# because at 20 ps the repair of its register file write data reached the
+# flow's hold buffer limit in CTS.
 export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),15,20)

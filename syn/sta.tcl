@@ -55,17 +55,26 @@ report_worst_slack -max -digits 1 >> $out/sta_setup.txt
 
 # every failing endpoint with its startpoint, and the worst endpoints
 report_checks -path_delay max -to $ends -slack_max 0 -group_path_count 200000 \
-  -endpoint_path_count 1 -format summary -digits 1 > $out/sta_failing.txt
+  -endpoint_path_count 1 -sort_by_slack -format summary -digits 1 > $out/sta_failing.txt
 report_checks -path_delay max -to $ends -group_path_count 200 \
-  -endpoint_path_count 1 -format summary -digits 1 > $out/sta_endpoints.txt
+  -endpoint_path_count 1 -sort_by_slack -format summary -digits 1 > $out/sta_endpoints.txt
 
-# worst slack of the endpoints in each unit instance of the top, or of the unit alone
+# worst slack of the endpoints in each unit instance of the top, or of the unit
+# alone, over every path group, because find_timing_paths returns one path a group
+# in clock order
 proc worst {pins} {
-  set found [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  set found [find_timing_paths -path_delay max -to $pins -group_path_count 1 -sort_by_slack]
   if {$found eq {}} {
     return none
   }
-  return [sta::format_time [[lindex $found 0] slack] 1]
+  set slack {}
+  foreach path $found {
+    set value [$path slack]
+    if {$slack eq {} || $value < $slack} {
+      set slack $value
+    }
+  }
+  return [sta::format_time $slack 1]
 }
 
 set units {}
