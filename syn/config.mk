@@ -31,3 +31,8 @@ export PLACE_DENSITY       = 0.5
 # because at 20 ps the repair of its register file write data reached the
 # flow's hold buffer limit in CTS.
 export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),15,20)
+
+# Control's read path from the APB ports to o_prdata has a third of the period
+# on each side and missed WC setup by 12.1 ps after global routing when repaired
+# to zero slack, so its repair aims 50 ps above zero to cover the routed wires.
+export SETUP_SLACK_MARGIN  = $(if $(filter tnd_control,$(DESIGN_NAME)),50,0)
