@@ -301,6 +301,17 @@ macro inputs other than the clock, and outputs. A unit synthesized alone sees
 the block's port delays of a third of the period at its own ports, so a path
 between two units is checked only on the assembled netlist.
 
+A unit laid out alone (``make pnr-unit-<unit>``) is timed at the flow's WC
+and BC corners with the same port delays. They are taken from the clock pin
+of the unit's first flip-flop by name, because the ports face registers of
+the neighbouring units on the same clock tree (``syn/constraint.sdc``). The
+port clock is therefore ideal until the tree is built and then carries the
+propagated insertion delay of each corner, which hold repair and the corner
+report see at both corners. The corner report (``syn/pnr_corners.tcl`` and
+``scripts/pnr_report.py``) takes the worst setup and hold slack over every
+path group at each corner, ports included, and fails on an unrouted net, a
+router DRC violation or a negative slack.
+
 Register reads answer in their access cycle with no wait state. The register
 file decodes the read address in the setup phase of the transfer, which APB
 holds over both phases, and selects the data in the access phase. With the
