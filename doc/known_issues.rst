@@ -55,6 +55,8 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        chirp, but its zero sweeps through the carrier band during the burst
        (``doc/interface.rst``, Limits, and ``doc/verification.rst``, Chirp
        through the floating-point chain).
+   * - top-esn0_accuracy
+     - The Es/N0 target is missed at 8 of its 28 points (Missed targets).
 
 Missed targets
 --------------
@@ -90,6 +92,61 @@ Missed targets
   A chirp 15 dB below the burst decodes (``top-notch_chirp_weak``). In the
   floating-point chain (``make chirp-float``) the loss follows the jitter of
   the LMS zero, and a zero set on the chirp's frequency decodes every burst.
+* ``top-esn0_accuracy`` misses its Es/N0 target (``doc/verification.rst``,
+  Tests) at 8 of its 28 points. The RTL of commit 42904d8, whose 140
+  records equal the C model's, gives these mean errors of the five bursts
+  of a point in dB, a miss being marked with an asterisk:
+
+  ======  ==========  ==========  ============  ============
+  Es/N0   QPSK, NP 1  8PSK, NP 1  16APSK, NP 1  16APSK, NP 0
+  ======  ==========  ==========  ============  ============
+  0 dB    -3.35 *     -3.75 *     -16.30 *      -8.44 *
+  5 dB    -0.05       +0.05       -0.90         -1.50 *
+  10 dB   -0.75       +0.45       +0.45         -0.75
+  15 dB   +0.10       +0.45       +1.10 *       -0.65
+  20 dB   -1.10 *     -0.45       -0.35         -1.90 *
+  25 dB   -1.35       -0.70       -0.30         -2.20
+  30 dB   -0.90       -2.55       -1.70         -6.60
+  ======  ==========  ==========  ============  ============
+
+  Every burst from 5 dB has a result, and the lowest mean reading at 25 and
+  30 dB is 22.80 dB (16APSK without a pilot block, 25 dB). Every detected
+  burst at 0 dB, every 8PSK burst at 5 dB and every 16APSK burst at 5 and
+  10 dB fails its CRC. In the C model over 500 bursts a point (``make
+  esn0-top``, seeds 100 to 199) no burst from 10 dB up reports a timing
+  offset more than 0.1 symbol from the one sent, and bursts that start
+  within 0.125 symbol of half a symbol fail their CRC no more often than the
+  others. The known causes follow, with the C model's figures from the same
+  target.
+
+  * At 0 dB the signal total of one 16-symbol block less its noise
+    correction is at or below zero in some bursts, which then read -32 dB,
+    and the logarithm of the noisy ratio reads low. The means are -3.20,
+    -2.75 and -2.96 dB with one pilot block and -6.66 dB without, and 20 to
+    34 of the 500 bursts of each setting have no result.
+  * With one pilot block the estimate is unbiased from 5 to 20 dB (means
+    -0.15 to +0.17 dB), but the totals hold 15 symbols of noise, so a burst
+    spreads 1.15 to 1.29 dB rms from 10 to 20 dB and 1.83 to 2.00 dB at
+    5 dB. The mean of five bursts then has a standard error of about
+    0.55 dB from 10 to 20 dB, and the 1 dB limit is missed at random.
+  * Without a pilot block the estimate comes from the unique word and reads
+    low (means -0.85, -0.98 and -1.81 dB at 10, 15 and 20 dB), most at start
+    offsets between 0.125 and 0.375 symbol. There the UW correlator's coarse
+    frequency, taken at the whole-sample peak (``doc/units/detector.rst``,
+    Coarse frequency), is off by up to 339 x 2^-16 cycle per symbol (rms 128
+    to 149) at a quarter symbol for bursts sent without a frequency offset,
+    against at most 53 (rms 10 to 21) at whole-sample offsets, at 20 dB.
+    Carrier recovery derotates the halves of the unique word by that
+    frequency alone (``doc/units/carrier.rst``, Phase and frequency), so
+    their coherent sums lose signal. At 20 dB and a quarter symbol the mean
+    error is -3.50 and -3.67 dB, and the same estimate recomputed with the
+    true frequency gives -0.74 and -0.64 dB. At 30 dB the bursts between
+    samples read 6.1 to 10.2 dB low, and 3.8 to 5.5 dB low with the true
+    frequency, against at most 0.45 dB at whole-sample offsets. This
+    remainder is put down to the cubic interpolator's error between samples
+    and the timing loop's pull-in during the unique word, which have not
+    been measured apart.
+
 * With the port delays of a unit alone, at commit 0b0e9a3, ingress misses
   480 MHz by 86.9 ps, the burst detector by 26.9 ps and the burst buffer by
   6.5 ps. Joined, these paths meet it (``doc/architecture.rst``, Synthesis).
@@ -288,11 +345,7 @@ Weaknesses
 * With ``agc_target`` 32 a 16APSK burst more than about 3.5 dB stronger than
   the last detected burst of its carrier clips. Steps above 6 dB are not
   tested (``doc/units/frontend.rst``, Input power).
-* A burst without pilot blocks reads Es/N0 low (mean error -3.2 dB, 4.4 dB
-  rms from 10 to 20 dB, -11.9 dB at 30 dB, ``make esn0-top``, commit
-  46b57c9), and one pilot
-  block spreads 1.25 dB rms (``doc/units/carrier.rst``, Noise and Es/N0).
-  Away from the band edges the timing offset spreads 0.021 to 0.032 symbol
+* Away from the band edges the timing offset spreads 0.021 to 0.032 symbol
   rms a burst at 10 dB (C model). No rule ties the loop shifts to
   ``agc_target``.
 * A plan entry longer than its burst leaves noise at the end of the

@@ -540,9 +540,9 @@ timing_loop2         two bursts on each of four carriers at 20 dB Es/N0, CW 30 d
 esn0_accuracy        five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
                      fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
                      and 16APSK with one and with no pilot block (28 carriers), every carrier
-                     opening at the AGC target (agc_init_gain 117 for rms 40 input): from 5 dB
-                     up every burst with a result and its header esn0 within the largest error
-                     of its point in the table of doc/units/carrier.rst, 0 dB printed only
+                     opening at the AGC target (agc_init_gain 117 for rms 40 input): the mean
+                     header esn0 error of each point within 1 dB up to 20 dB, the mean reading
+                     at least 22 dB at 25 and 30 dB, and every burst from 5 dB with a result
 notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
                      engaged in bin 0 (within one bin), every burst decoded
 notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and
@@ -1165,9 +1165,14 @@ like that of esn0_accuracy with ``dv/py/terminal.py`` and runs each through the
 C model of the whole block (``build/model/model_run -c``) with the register
 settings of the traffic tests. It prints, per setting and Es/N0, the bursts,
 those without a result and the mean, rms and largest error of the header
-esn0, then the error from 10 dB up by start offset. A record line it cannot
-parse or a planned burst without a record fails it. Its figures are the
-top-level table of ``doc/units/carrier.rst``.
+esn0, then the error from 10 dB up by start offset. It then sends 16APSK
+bursts without a pilot block at nine fixed start offsets from -0.5 to 0.5
+symbol, at 20 and 30 dB and four seeds, and prints by offset the UW
+correlator's coarse frequency and the error of the header esn0, as sent and
+recomputed from the unique word's symbols with the true frequency. A record
+line it cannot parse, a planned burst without a record, or a recomputed
+estimate that differs from the model's with the coarse frequency fails it.
+Its figures are the top-level table of ``doc/units/carrier.rst``.
 
 Chirp through the floating-point chain
 --------------------------------------

@@ -387,8 +387,11 @@ one burst in six has SE <= SQ and reads 31.75 dB, and the others read low.
 Without a pilot block the estimate comes from the unique word, which is
 received while the timing loop pulls in, so it reads low. It reads lowest for
 start offsets from a quarter to three quarters of a sample (mean error -5.1
-dB there against -1.3 dB elsewhere, 10 to 20 dB). ``top-esn0_accuracy``
-holds every burst from 5 dB up to the largest error of its row.
+dB there against -1.3 dB elsewhere, 10 to 20 dB), where the coarse frequency
+by which the unique word is derotated is least accurate. These figures are
+measurements. The target of ``top-esn0_accuracy`` is that of
+``doc/verification.rst`` (Tests), and ``doc/known_issues.rst`` gives where
+it is missed.
 
 Response
 --------
