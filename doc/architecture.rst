@@ -150,6 +150,13 @@ Not every flip-flop is triplicated. The classes are:
      - An upset corrupts one data item, as noise would, and is gone when the
        item has passed. Where a SECDED decoder follows the register it
        catches the error.
+   * - header fields of a record or descriptor waiting for the next stage
+       (the egress record in both halves, the egress descriptor of the order
+       queue)
+     - none
+     - An upset corrupts one field of one header, as noise would. The fields
+       that steer egress (status, cause, payload flag, code entry, payload
+       length and beat count) are triplicated.
    * - entries of data queues of two to four words (``tnd_fifo``, whose
        pointers are triplicated, and the egress line buffer)
      - none

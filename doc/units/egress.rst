@@ -14,6 +14,12 @@ computes the CRC. The back sends the header and the payload on the AXI4-Stream
 port. The front works on burst n+1 while the back sends burst n, so the
 decoder's hard decisions are read while earlier payload is still leaving.
 
+The record stays in the front until the back takes it, and in the back until
+its last beat has left, however long the switch holds its ready low. Its
+status, cause, payload length and beat count decide what the back sends and
+how many FIFO beats it pops, so they are kept in triplicated registers. The
+other header fields are single flip-flops.
+
 Information bits
 ----------------
 

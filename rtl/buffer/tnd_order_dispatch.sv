@@ -384,21 +384,41 @@ module tnd_order_dispatch
     end
   end
 
+  // The descriptor waits for egress, which pairs it with a decoder result by
+  // order alone, so the fields that steer egress are triplicated. The rest is
+  // header data.
+  localparam int EG_STEER_W = 1 + $bits(burst_status_e) + $bits(drop_cause_e) + $bits(code_entry_t);
+
+  eg_job_t                  eg_data_r;
+  logic    [EG_STEER_W-1:0] eg_steer_d;
+  logic    [EG_STEER_W-1:0] eg_steer_r;
+  logic                     unused_eg_data;
+
   always_ff @(posedge i_clk) begin
-    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) eg_job_r <= eg_load;
+    if ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]) eg_data_r <= eg_load;
   end
 
-  // the chain of a job ended by a watchdog goes back with its release, if the row is good
+  assign eg_steer_d = {eg_load.payload, eg_load.status, eg_load.cause, eg_load.code_entry};
+
+  // the chain of a job ended by a watchdog goes back with its release, if the row is good;
+  // the steering fields share its register
   tnd_tmr_reg #(
-      .WIDTH($bits(chain_free_t))
+      .WIDTH($bits(chain_free_t) + EG_STEER_W)
   ) u_eg_chain_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]),
-      .i_d    ({!i_row_dbe, i_row.head, i_row.tail}),
-      .o_q    (eg_chain_r),
+      .i_d    ({!i_row_dbe, i_row.head, i_row.tail, eg_steer_d}),
+      .o_q    ({eg_chain_r, eg_steer_r}),
       .o_err  (chain_err)
   );
+
+  always_comb begin
+    eg_job_r = eg_data_r;
+    {eg_job_r.payload, eg_job_r.status, eg_job_r.cause, eg_job_r.code_entry} = eg_steer_r;
+  end
+
+  assign unused_eg_data = ^{eg_data_r.payload, eg_data_r.status, eg_data_r.cause, eg_data_r.code_entry};
 
   assign o_release_chain = eg_chain_r;
 

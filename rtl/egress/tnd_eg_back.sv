@@ -41,21 +41,24 @@ module tnd_eg_back
   logic error_nxt, error_q;
   logic out_valid_nxt, out_valid_q;
 
-  eg_rec_t                            rec_q;
-  logic    [HDR_BEATS-1:0][AXO_W-1:0] header;
+  eg_rec_t                              rec_q;
+  eg_rec_t                              rec_data_q;
+  eg_steer_t                            steer_q;
+  logic                                 unused_rec_data;
+  logic      [HDR_BEATS-1:0][AXO_W-1:0] header;
 
-  logic    [    AXO_W-1:0]            out_data_q;
-  logic    [  AXO_W/8-1:0]            out_keep_q;
-  logic                               out_last_q;
-  logic    [          1:0]            out_user_q;
+  logic      [    AXO_W-1:0]            out_data_q;
+  logic      [  AXO_W/8-1:0]            out_keep_q;
+  logic                                 out_last_q;
+  logic      [          1:0]            out_user_q;
 
-  logic                               slot_free;
-  logic                               load;
-  logic    [    AXO_W-1:0]            load_data;
-  logic    [  AXO_W/8-1:0]            load_keep;
-  logic                               load_last;
-  logic    [          1:0]            load_user;
-  logic    [          3:0]            tail_bytes;
+  logic                                 slot_free;
+  logic                                 load;
+  logic      [    AXO_W-1:0]            load_data;
+  logic      [  AXO_W/8-1:0]            load_keep;
+  logic                                 load_last;
+  logic      [          1:0]            load_user;
+  logic      [          3:0]            tail_bytes;
 
   // next beat, loaded when the output register is free
 
@@ -114,7 +117,7 @@ module tnd_eg_back
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_rec_ready) rec_q <= i_rec;
+    if (o_rec_ready) rec_data_q <= i_rec;
     if (load) begin
       out_data_q <= load_data;
       out_keep_q <= load_keep;
@@ -139,6 +142,23 @@ module tnd_eg_back
       o_hdr_evt.cause  <= rec_q.job.cause;
     end
   end
+
+  // The record is held until its last beat leaves, however long the stream
+  // stalls, so the fields that steer the stream are triplicated. The rest is
+  // header data.
+  tnd_tmr_reg #(
+      .WIDTH($bits(eg_steer_t))
+  ) u_rec_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (o_rec_ready),
+      .i_d    (rec_steer(i_rec)),
+      .o_q    (steer_q),
+      .o_err  (tmr_err[2])
+  );
+
+  assign rec_q = rec_with_steer(rec_data_q, steer_q);
+  assign unused_rec_data = ^rec_steer(rec_data_q);
 
   // state
 
@@ -166,7 +186,7 @@ module tnd_eg_back
 
   assign state_q = back_state_e'(state_raw);
 
-  assign tmr_err[3:2] = '0;
+  assign tmr_err[3] = 1'b0;
   assign o_tmr_err    = |tmr_err;
 
 `ifndef SYNTHESIS

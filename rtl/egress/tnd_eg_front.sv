@@ -64,6 +64,8 @@ module tnd_eg_front
   front_state_e state_nxt, state_q;
   logic [2:0] state_raw;
   geom_t geom_nxt, geom_q;
+  eg_steer_t steer_nxt, steer_q;
+  burst_status_e job_status_nxt, job_status_q;
   logic done_sbe_nxt, done_sbe_q;
   logic done_dbe_nxt, done_dbe_q;
   logic done_ctrl_nxt, done_ctrl_q;
@@ -101,7 +103,8 @@ module tnd_eg_front
   logic    [            1:0]                               land_row_end_q;
   logic    [            1:0]                               land_last_q;
 
-  eg_rec_t                                                 rec_q;
+  eg_rec_t                                                 rec_data_q;
+  logic                                                    unused_rec_data;
 
   geom_t                                                   job_geom;
   geom_t                                                   job_sized;
@@ -181,7 +184,7 @@ module tnd_eg_front
 
   // a burst dropped after it was handed to decoding, or decoded with the fixed
   // settings after a broken settings row, is read out and rewound
-  assign job_drop     = (rec_q.job.status == ST_DROPPED) || done_ctrl_q;
+  assign job_drop     = (job_status_q == ST_DROPPED) || done_ctrl_q;
   assign keep         = crc_ok && !job_drop;
 
   always_comb begin
@@ -238,29 +241,60 @@ module tnd_eg_front
 
   always_ff @(posedge i_clk) begin
     if (take_job) begin
-      rec_q        <= '0;
-      rec_q.job    <= i_job;
-      rec_q.status <= i_job.status;
-      rec_q.dbe    <= i_job.dbe;
+      rec_data_q     <= '0;
+      rec_data_q.job <= i_job;
+      rec_data_q.dbe <= i_job.dbe;
     end
     if (state_q == F_CHECK) begin
-      rec_q.status        <= job_drop ? ST_DROPPED : crc_ok ? ST_DECODED : ST_CRC_FAIL;
-      rec_q.crc_ok        <= keep;
-      rec_q.iterations    <= job_drop ? '0 : iter_q;
-      rec_q.job.sbe       <= rec_q.job.sbe || done_sbe_q || hd_sbe_q;
-      rec_q.dbe           <= rec_q.job.dbe || done_dbe_q || hd_dbe_q;
-      rec_q.payload_bytes <= keep ? geom_q.payload_bytes : '0;
-      rec_q.beats         <= keep ? geom_q.beats : '0;
-      if (done_ctrl_q && (rec_q.job.status != ST_DROPPED)) begin
-        rec_q.job.cause         <= CAUSE_CTRL_MEM;
-        rec_q.job.timing_offset <= '0;
-        rec_q.job.freq_offset   <= '0;
-        rec_q.job.esn0          <= '0;
+      rec_data_q.crc_ok     <= keep;
+      rec_data_q.iterations <= job_drop ? '0 : iter_q;
+      rec_data_q.job.sbe    <= rec_data_q.job.sbe || done_sbe_q || hd_sbe_q;
+      rec_data_q.dbe        <= rec_data_q.job.dbe || done_dbe_q || hd_dbe_q;
+      if (done_ctrl_q && (job_status_q != ST_DROPPED)) begin
+        rec_data_q.job.timing_offset <= '0;
+        rec_data_q.job.freq_offset   <= '0;
+        rec_data_q.job.esn0          <= '0;
       end
     end
   end
 
-  assign o_rec       = rec_q;
+  // The record waits for the decoder and then for the back half, so the fields
+  // that steer the payload are triplicated. The rest is header data.
+  always_comb begin
+    steer_nxt      = steer_q;
+    job_status_nxt = job_status_q;
+    if (take_job) begin
+      steer_nxt.status        = i_job.status;
+      steer_nxt.cause         = i_job.cause;
+      steer_nxt.payload_bytes = '0;
+      steer_nxt.beats         = '0;
+      job_status_nxt          = i_job.status;
+    end
+    if (state_q == F_CHECK) begin
+      steer_nxt.status        = job_drop ? ST_DROPPED : crc_ok ? ST_DECODED : ST_CRC_FAIL;
+      steer_nxt.payload_bytes = keep ? geom_q.payload_bytes : '0;
+      steer_nxt.beats         = keep ? geom_q.beats : '0;
+      if (done_ctrl_q && (job_status_q != ST_DROPPED)) steer_nxt.cause = CAUSE_CTRL_MEM;
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(eg_steer_t) + $bits(burst_status_e))
+  ) u_rec_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({steer_nxt, job_status_nxt}),
+      .o_q    ({steer_q, job_status_q}),
+      .o_err  (tmr_err[6])
+  );
+
+  always_comb begin
+    o_rec            = rec_with_steer(rec_data_q, steer_q);
+    o_rec.job.status = job_status_q;
+  end
+
+  assign unused_rec_data = ^{rec_steer(rec_data_q), rec_data_q.job.status};
   assign o_rec_valid = (state_q == F_RECORD);
 
   // reader: one tile row into a free line buffer, tiles back to back
@@ -570,7 +604,7 @@ module tnd_eg_front
 
   assign state_q = front_state_e'(state_raw);
 
-  assign tmr_err[7:6] = '0;
+  assign tmr_err[7] = 1'b0;
 
   logic unused_done;
   assign unused_done = ^i_done.job;

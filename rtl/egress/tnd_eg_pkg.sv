@@ -18,6 +18,35 @@ package tnd_eg_pkg;
     logic [BEATS_W-1:0] beats;
   } eg_rec_t;
 
+  // fields of a record that steer the stream, held in triplicated registers
+  typedef struct packed {
+    burst_status_e      status;
+    drop_cause_e        cause;
+    logic [BYTES_W-1:0] payload_bytes;
+    logic [BEATS_W-1:0] beats;
+  } eg_steer_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic eg_steer_t rec_steer(input eg_rec_t rec);
+    eg_steer_t steer;
+    steer.status        = rec.status;
+    steer.cause         = rec.job.cause;
+    steer.payload_bytes = rec.payload_bytes;
+    steer.beats         = rec.beats;
+    return steer;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic eg_rec_t rec_with_steer(input eg_rec_t rec, input eg_steer_t steer);
+    eg_rec_t out;
+    out               = rec;
+    out.status        = steer.status;
+    out.job.cause     = steer.cause;
+    out.payload_bytes = steer.payload_bytes;
+    out.beats         = steer.beats;
+    return out;
+  endfunction
+
   // the beat count travels in the record but is not part of the header
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [HDR_BEATS-1:0][AXO_W-1:0] header_beats(input eg_rec_t rec);
