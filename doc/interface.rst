@@ -441,19 +441,43 @@ or earlier is part of the switch, and a write that completes later is not.
 
 Captures in flight keep the settings they copied when their window opened,
 so a switch never changes those for a burst already in progress. A burst whose
-capture straddles the switch ends normally and gets its header. After every tick the
-front end visits each carrier once, in carrier order and in cycles without a
-beat, whether scrubbing is enabled or not. A capture whose carrier the switch
-disables ends at that visit with one header of cause 7, so its pages and job
-are freed within 40 cycles without a beat after the tick.
+capture straddles the switch ends normally and gets its header.
 
-A capture whose carrier stays enabled but takes no sample from one tick to
-the next (the channelizer stopped serving it) ends in the same way at the
-carrier's first visit after the second tick, with one header of cause 10 and
-its pages and job freed. A sample of the carrier after that tick and before
-the visit keeps the capture open. The sequencer is the only unit that ends an
-open capture, so no page of a capture is freed while the capture can still
-write it.
+After every tick the front end owes each carrier one visit, whether scrubbing
+is enabled or not. A visit reads the carrier's active configuration and its
+contexts like a scrub token and takes no sample. The debt starts in the second
+cycle after the tick cycle, and any entry of the carrier whose configuration
+is read from that cycle on settles it (a sample, a visit or a scrub token).
+Visits are carried by these cycles:
+
+* a cycle with a beat of a disabled carrier that is owed its visit, where the
+  beat is dropped and counted in ``CNT_DISABLED`` as usual and the visit of
+  that carrier takes its place in the pipeline,
+* a cycle without a beat, which carries the visit of the lowest-numbered
+  carrier that is owed one and has no entry in stages 0 to 6 of the
+  pipeline, ahead of any scrub token.
+
+A capture whose carrier the switch disables ends at that visit with one
+header of cause 7, and its pages and job are freed. A capture whose carrier
+stays enabled but takes no sample from one tick to the next (the channelizer
+stopped serving it) ends in the same way at the carrier's visit after the
+second tick, with one header of cause 10. A sample of the carrier that
+settles the visit keeps the capture open. The sequencer is the only unit that
+ends an open capture, so no page of a capture is freed while the capture can
+still write it.
+
+While ``CTRL.RUN`` is set, every carrier has had its visit read within 264
+cycles of the tick cycle, and a capture that the visit ends closes its job
+and frees its pages within 274 cycles of the tick cycle. This holds at every
+legal input rate, including a beat in every cycle. A carrier that the
+channelizer sends has a beat at least every 128 cycles, and its first or
+second beat after the tick settles the visit, also when the carrier is
+disabled. A carrier that the channelizer does not send leaves its own beat
+cycles without a beat, because its rate still counts in the 240 Msym/s, and
+once the sent carriers are settled (136 cycles after the tick cycle) every
+cycle without a beat visits one of the others. The bound therefore assumes
+that the channelizer does not hand the beat cycles of a carrier with an open
+capture to other carriers before that carrier's visit.
 
 The settings that shape one burst's processing are copied into its job at the
 window open, with the plan entry, and every unit reads the job's copy:
@@ -521,6 +545,7 @@ IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
 carrier disabled by a switch during its capture         capture ended, one header with cause 7
 carrier not served from one tick to the next            open capture ended at the visit, cause 10
+beat of a disabled carrier owed its visit               beat dropped and counted, the visit takes its slot
 context error found, then the carrier disabled          capture ended at the switch, cause 6 and ``dbe``
 ======================================================  ==================================================
 

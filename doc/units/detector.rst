@@ -754,9 +754,10 @@ Limits
   request, so a switch between the window open and that point applies to the
   burst.
 * A disabled carrier's open capture closes at the carrier's next visit, which
-  for a disabled carrier is a token. The front end sends every carrier one
-  token after each tick, so the capture closes right after the switch that
-  disabled it, with scrubbing on or off.
+  for a disabled carrier is a token. The front end owes every carrier one
+  visit after each tick and sends it in a cycle without a beat or in place of
+  a dropped beat of the disabled carrier, so the capture closes within 274
+  cycles of the tick that disabled it, with scrubbing on or off.
 * A sample that follows a disabling token of its carrier within eight cycles
   writes back the context it read before the token's close; this needs the
   carrier to be re-enabled within that time.

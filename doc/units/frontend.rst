@@ -70,7 +70,7 @@ Ports
 Port                   Dir  Meaning
 =====================  ===  ================================================================
 i_enable               in   beats and tokens are accepted (control: init done and RUN)
-i_tick                 in   registered superframe tick, starts the sweep of tokens
+i_tick                 in   registered superframe tick, every carrier is owed a visit
 i_axis_tvalid/tdata    in   beat: I = tdata[11:0], Q = tdata[27:16], two's complement
 i_axis_tuser           in   carrier of the beat
 o_ccfg_re/raddr        out  carrier configuration read, data in the next cycle
@@ -101,7 +101,9 @@ carrier, and the beat is held as the stage-0 candidate. A beat while
 ``i_enable`` = 0 is ignored and not counted. In the next cycle the candidate
 meets its carrier configuration:
 
-* ``enable`` = 0: the beat is dropped and ``o_fe_evt.disabled`` pulses;
+* ``enable`` = 0: the beat is dropped and ``o_fe_evt.disabled`` pulses, and
+  when the carrier is owed a visit the visit takes the beat's place (see
+  Visits after a tick);
 * otherwise, if a sample of the same carrier is in stage 1 to 7, the beat is
   dropped, ``o_fe_evt.spacing`` pulses and ``o_spacing`` carries the carrier;
 * otherwise the beat enters stage 1 in the following cycle.
@@ -136,24 +138,42 @@ token whose read is uncorrectable: it writes the reset row (see Protection),
 and a sample that read the carrier within the following seven cycles still
 writes its own result over it.
 
-After every tick the unit also sends one token to each carrier, whether
-scrubbing is enabled or not, so that a carrier disabled by the switch closes
-its open capture. Two TMR registers hold the sweep: ``sweep_ptr`` (5 bits) and
-``sweep_left`` (6 bits), both 0 at reset and set to 0 and 32 by ``i_tick``
-(the registered tick, one cycle before the switched configuration is read).
-In a cycle without a taken beat, with ``i_enable`` = 1 and sweep_left > 0, a
-sweep token for carrier sweep_ptr is launched unless an entry of that carrier
-is in stage 0 to 6 (it would be cancelled in the next cycle). The sweep then
-waits for the carrier instead of skipping it, and sweep_ptr and sweep_left step
-only when a token is launched. A sweep token takes the place of a scrub token
-in its cycle, and idle_count then counts on as in any cycle without a beat.
-
 A token enters the pipeline with I = Q = 0. It reads, corrects and rewrites
 every context slice and changes no field. Its outputs are
 ``o_s5_notch`` = 0, ``o_s7_state`` = 0 and ``o_s7_sample`` = 0, and
 ``o_s7_gain`` holds the carrier's applied gain as read (the reset value 0
 after an uncorrectable error). It never counts as a sample
 for the capture flags (the sequencer gives 0 for it).
+
+Visits after a tick
+~~~~~~~~~~~~~~~~~~~
+
+After every tick the unit sends each carrier one visit, a token that reads the
+carrier's active configuration, whether scrubbing is enabled or not, so that a
+carrier disabled by the switch or left silent for a superframe closes its open
+capture. The debts are held in ``visit_due`` (32 bits, triplicated), 0 at
+reset and set to all ones by ``i_tick`` (the registered tick, one cycle before
+the switched configuration is read). Bit c clears when an entry of carrier c
+enters stage 1 whose configuration was read after the ``i_tick`` cycle, so a
+sample, a scrub token or a visit settles it alike. A carrier that is sent
+settles it with its own beats.
+
+Visits use two kinds of cycle:
+
+* In a cycle without a taken beat, with ``i_enable`` = 1, the lowest-numbered
+  carrier whose bit is set and which has no entry in stage 0 to 6 gets a
+  visit (configuration read with that address). It takes the place of a
+  scrub token in its cycle, and idle_count then counts on as in any cycle
+  without a beat.
+* A beat whose carrier reads ``enable`` = 0 while its bit is set enters stage
+  1 as the carrier's visit, with I = Q = 0, unless an entry of that carrier is
+  in stage 1 to 7. It still counts as a disabled beat on ``o_fe_evt.disabled``.
+
+The carrier is found by a search over the 32 bits rather than in a fixed
+turn, because a turn that waits for a busy carrier can meet it in every cycle
+without a beat and never move on. Every bit is clear within 264 cycles of the
+tick cycle at every legal input rate (``doc/interface.rst``, Shadow
+switching).
 
 Input power
 ~~~~~~~~~~~
