@@ -454,8 +454,9 @@ Visits are carried by these cycles:
   beat is dropped and counted in ``CNT_DISABLED`` as usual and the visit of
   that carrier takes its place in the pipeline,
 * a cycle without a beat, which carries the visit of the lowest-numbered
-  carrier that is owed one and has no entry in stages 0 to 6 of the
-  pipeline, ahead of any scrub token.
+  carrier that is owed one and has no entry in stages 1 to 6 of the pipeline
+  and no beat or token in stage 0 (entering or not), ahead of any scrub
+  token.
 
 A capture whose carrier the switch disables ends at that visit with one
 header of cause 7, and its pages and job are freed. A capture whose carrier

@@ -161,10 +161,12 @@ settles it with its own beats.
 Visits use two kinds of cycle:
 
 * In a cycle without a taken beat, with ``i_enable`` = 1, the lowest-numbered
-  carrier whose bit is set and which has no entry in stage 0 to 6 gets a
-  visit (configuration read with that address). It takes the place of a
-  scrub token in its cycle, and idle_count then counts on as in any cycle
-  without a beat.
+  carrier whose bit is set gets a visit (configuration read with that
+  address), unless the carrier has an entry in stage 1 to 6 or a candidate
+  in stage 0. A stage-0 candidate counts whether it enters or not, so that
+  the configuration read data stays off the read address path. The visit
+  then always enters stage 1. It takes the place of a scrub token in its
+  cycle, and idle_count then counts on as in any cycle without a beat.
 * A beat whose carrier reads ``enable`` = 0 while its bit is set enters stage
   1 as the carrier's visit, with I = Q = 0, unless an entry of that carrier is
   in stage 1 to 7. It still counts as a disabled beat on ``o_fe_evt.disabled``.
