@@ -59,64 +59,79 @@ module tnd_ingress_admit
   logic unused_rsvd;
   assign unused_rsvd = ^i_ccfg_rdata.rsvd;
 
-  logic        [          5:0] tmr_err;
+  logic        [           4:0] tmr_err;
 
   // beats and scrub tokens
 
-  logic                        beat_take;
-  logic                        launch;
-  logic        [CARRIER_W-1:0] scrub_ptr;
-  logic        [   IDLE_W-1:0] idle_count;
-  logic        [   IDLE_W-1:0] idle_count_nxt;
-  logic                        sweep_go;
-  logic                        sweep_busy;
-  logic        [CARRIER_W-1:0] sweep_ptr;
-  logic        [  CARRIER_W:0] sweep_left;
+  logic                         beat_take;
+  logic                         launch;
+  logic        [ CARRIER_W-1:0] scrub_ptr;
+  logic        [    IDLE_W-1:0] idle_count;
+  logic        [    IDLE_W-1:0] idle_count_nxt;
+  logic                         sweep_go;
+  logic        [ CARRIER_W-1:0] sweep_carrier;
+  logic        [N_CARRIERS-1:0] sweep_busy;
+  logic        [N_CARRIERS-1:0] sweep_ready;
+  logic        [N_CARRIERS-1:0] visit_due;
+  logic        [N_CARRIERS-1:0] visit_due_nxt;
 
-  // every carrier gets one token after each tick, so a carrier disabled by the switch
-  // closes its capture without waiting for the scrub walk
-  logic                        s0_valid_r;
-  logic                        s0_token_r;
-  logic        [CARRIER_W-1:0] s0_carrier_r;
-  logic signed [     IN_W-1:0] s0_i_r;
-  logic signed [     IN_W-1:0] s0_q_r;
-  logic                        s0_enter;
-  visit_t      [    ST_LAST:1] visit_d;
-  visit_t      [    ST_LAST:1] visit;
-  logic        [    ST_LAST:1] visit_err;
+  // every carrier is owed one visit after each tick, so a carrier disabled by the switch
+  // or left silent closes its capture without waiting for the scrub walk
+  logic                         s0_valid_r;
+  logic                         s0_token_r;
+  logic                         s0_fresh_r;
+  logic        [ CARRIER_W-1:0] s0_carrier_r;
+  logic signed [      IN_W-1:0] s0_i_r;
+  logic signed [      IN_W-1:0] s0_q_r;
+  logic                         s0_enter;
+  logic                         s0_convert;
+  logic                         s0_token;
+  visit_t      [     ST_LAST:1] visit_d;
+  visit_t      [     ST_LAST:1] visit;
+  logic        [     ST_LAST:1] visit_err;
+
+  // carriers with an entry in stage 0 to 6; the stage-0 candidate counts whether it
+  // enters or not, which keeps the configuration read data off the read address path
+  always_comb begin
+    sweep_busy = '0;
+    if (s0_valid_r) sweep_busy[s0_carrier_r] = 1'b1;
+    for (int s = 1; s < HISTORY; s++) begin
+      if (visit[s].valid) sweep_busy[visit[s].carrier] = 1'b1;
+    end
+  end
+
+  // lowest carrier owed a visit and free to take it
+
+  assign sweep_ready = visit_due & ~sweep_busy;
 
   always_comb begin
-    sweep_busy = s0_enter && (s0_carrier_r == sweep_ptr);
-    for (int s = 1; s < HISTORY; s++) begin
-      if (visit[s].valid && (visit[s].carrier == sweep_ptr)) sweep_busy = 1'b1;
+    sweep_carrier = '0;
+    for (int c = N_CARRIERS - 1; c >= 0; c--) begin
+      if (sweep_ready[c]) sweep_carrier = CARRIER_W'(c);
     end
   end
 
   assign beat_take = i_axis_tvalid && i_enable && i_init_done;
-  assign sweep_go = !beat_take && i_enable && i_init_done && (sweep_left != '0) && !sweep_busy;
+  assign sweep_go = !beat_take && i_enable && i_init_done && (sweep_ready != '0);
   assign launch    = !beat_take && !sweep_go && i_enable && i_init_done && i_scrub_enable
                   && (idle_count >= i_scrub_interval);
 
-  tnd_tmr_reg #(
-      .WIDTH(CARRIER_W)
-  ) u_sweep_ptr_r (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_tick || sweep_go),
-      .i_d    (i_tick ? '0 : sweep_ptr + CARRIER_W'(1)),
-      .o_q    (sweep_ptr),
-      .o_err  (tmr_err[0])
-  );
+  // a debt clears at any entry of its carrier read after the tick cycle
+  always_comb begin
+    visit_due_nxt = visit_due;
+    if (s0_enter && s0_fresh_r) visit_due_nxt[s0_carrier_r] = 1'b0;
+    if (i_tick) visit_due_nxt = '1;
+  end
 
   tnd_tmr_reg #(
-      .WIDTH(CARRIER_W + 1)
-  ) u_sweep_left_r (
+      .WIDTH(N_CARRIERS)
+  ) u_visit_due_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_we   (i_tick || sweep_go),
-      .i_d    (i_tick ? (CARRIER_W + 1)'(N_CARRIERS) : sweep_left - 1'b1),
-      .o_q    (sweep_left),
-      .o_err  (tmr_err[1])
+      .i_we   (1'b1),
+      .i_d    (visit_due_nxt),
+      .o_q    (visit_due),
+      .o_err  (tmr_err[0])
   );
 
   always_comb begin
@@ -136,7 +151,7 @@ module tnd_ingress_admit
       .i_we   (launch),
       .i_d    (scrub_ptr + CARRIER_W'(1)),
       .o_q    (scrub_ptr),
-      .o_err  (tmr_err[2])
+      .o_err  (tmr_err[1])
   );
 
   tnd_tmr_reg #(
@@ -147,11 +162,11 @@ module tnd_ingress_admit
       .i_we   (1'b1),
       .i_d    (idle_count_nxt),
       .o_q    (idle_count),
-      .o_err  (tmr_err[3])
+      .o_err  (tmr_err[2])
   );
 
   assign o_ccfg_re    = beat_take || sweep_go || launch;
-  assign o_ccfg_raddr = beat_take ? i_axis_tuser : (sweep_go ? sweep_ptr : scrub_ptr);
+  assign o_ccfg_raddr = beat_take ? i_axis_tuser : (sweep_go ? sweep_carrier : scrub_ptr);
 
   // stage 0: candidate meets its configuration and the history
 
@@ -165,6 +180,7 @@ module tnd_ingress_admit
 
   always_ff @(posedge i_clk) begin
     s0_token_r   <= !beat_take;
+    s0_fresh_r   <= !i_tick;
     s0_carrier_r <= o_ccfg_raddr;
     s0_i_r       <= beat_take ? $signed(i_axis_tdata[IN_W-1:0]) : '0;
     s0_q_r       <= beat_take ? $signed(i_axis_tdata[16+IN_W-1:16]) : '0;
@@ -191,9 +207,18 @@ module tnd_ingress_admit
   // a configuration read with a double-bit error turns the entry into a token with a
   // zero configuration, which closes the carrier's capture; a carrier whose token
   // cannot enter yet keeps the error for its next entry
-  assign s0_lost   = s0_valid_r && (i_ccfg_dbe || lost_r[s0_carrier_r]);
+  assign s0_lost = s0_valid_r && (i_ccfg_dbe || lost_r[s0_carrier_r]);
   assign s0_sample = s0_valid_r && !s0_token_r && !s0_lost;
-  assign s0_enter  = s0_sample ? (i_ccfg_rdata.enable && !busy_sample) : (s0_valid_r && !busy_any);
+
+  // a beat of a disabled carrier owed its visit becomes that visit
+  assign s0_convert = s0_sample && !i_ccfg_rdata.enable && visit_due[s0_carrier_r] && s0_fresh_r
+                    && !busy_any;
+
+  always_comb begin
+    if (s0_sample && i_ccfg_rdata.enable) s0_enter = !busy_sample;
+    else if (s0_sample) s0_enter = s0_convert;
+    else s0_enter = s0_valid_r && !busy_any;
+  end
 
   always_comb begin
     lost_nxt = lost_r;
@@ -208,7 +233,7 @@ module tnd_ingress_admit
       .i_we   (1'b1),
       .i_d    (lost_nxt),
       .o_q    (lost_r),
-      .o_err  (tmr_err[4])
+      .o_err  (tmr_err[3])
   );
 
   // entry delay line; valid, token and carrier steer the context accesses of every unit and
@@ -218,7 +243,8 @@ module tnd_ingress_admit
   logic signed [IN_W-1:0] s1_i_r;
   logic signed [IN_W-1:0] s1_q_r;
 
-  assign visit_d[1] = '{valid: s0_enter, token: s0_token_r || s0_lost, carrier: s0_carrier_r};
+  assign s0_token   = s0_token_r || s0_lost || s0_convert;
+  assign visit_d[1] = '{valid: s0_enter, token: s0_token, carrier: s0_carrier_r};
 
   for (genvar s = 1; s <= ST_LAST; s++) begin : g_visit
     if (s > 1) begin : g_carry
@@ -258,12 +284,12 @@ module tnd_ingress_admit
       .i_we   (1'b1),
       .i_d    (s0_setting),
       .o_q    (s1_setting),
-      .o_err  (tmr_err[5])
+      .o_err  (tmr_err[4])
   );
 
   always_ff @(posedge i_clk) begin
-    s1_i_r <= s0_i_r;
-    s1_q_r <= s0_q_r;
+    s1_i_r <= s0_token ? '0 : s0_i_r;
+    s1_q_r <= s0_token ? '0 : s0_q_r;
   end
 
   always_comb begin
@@ -337,6 +363,10 @@ module tnd_ingress_admit
         visit[s-1].valid
     ));
   end
+
+  // a visit read in a cycle without a beat always enters
+  a_visit_enters :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(sweep_go) |-> s0_enter);
 
   // disabled carriers never enter as samples
   a_enabled_only :
