@@ -143,7 +143,7 @@ Beat  Bits   Field          Meaning
 0     36     step           gain or notch step inside the capture
 0     37     spacing        a beat of this carrier was dropped for spacing during the capture
 0     38     sbe            a single-bit memory error was corrected on this burst's data
-0     39     dbe            a double-bit memory error was seen on this burst's data
+0     39     dbe            a double-bit memory error was seen on this burst's data, or it was dropped with cause 6
 0     40     lost           a drop run saturated; later dropped bursts have no header
 0     55:44  payload_bytes  number of payload bytes that follow (0 for header-only)
 0     63:56  magic          0xA5
@@ -164,7 +164,8 @@ Cause  Name              Meaning
 3      plan overlap      the window overlaps the previous capture of the carrier
 4      plan unsorted     start not above the previous entry's start of the carrier
 5      plan short        plan length below what modulation and code need
-6      control memory    double-bit error in a control memory
+6      control memory    double-bit error in a control memory, or no place for the burst's UW symbols
+                         (see UW versions)
 7      carrier disabled  the carrier was disabled during the capture
 8      plan invalid      modulation 3, an unusable code table entry, or a length above 2,560 symbols
 9      not reached       the superframe ended before the sample at the entry's start
@@ -483,13 +484,14 @@ Three settings are read once a burst at a later point, and the demapper's
 noise scale is computed once a burst by carrier recovery from the burst's own
 UW and pilots:
 
-=============================  ===========  =====================================================
+=============================  ===========  ==========================================================
 Setting                        Copy         Read when
-=============================  ===========  =====================================================
+=============================  ===========  ==========================================================
 ``UW_THRESHOLD``               active       the UW correlator takes the burst's request
-UW symbols of the burst's uw   active       the UW correlator takes the burst's request
+UW symbols of the burst's uw   active       the UW correlator takes the burst's request, and carrier
+                                            recovery uses the same symbols (see UW versions)
 BIAS entries of the notch      single copy  timing recovery starts the burst
-=============================  ===========  =====================================================
+=============================  ===========  ==========================================================
 
 The sequencer issues the detection request 8 cycles after the sample that
 brings capture entry 160 (``DET_ENTRIES``) enters its pipeline. An idle
@@ -501,6 +503,43 @@ Timing recovery starts a burst after its capture has closed. A BIAS write
 that completes before the capture closes applies to the burst, one that
 completes after the burst's header has been sent does not, and one in between
 may or may not.
+
+UW versions
+~~~~~~~~~~~
+
+Carrier recovery takes the UW and pilot reference of a burst from the symbols
+that the correlator took for it, however many switches come between the take
+and the end of carrier recovery. The symbols are not copied into the job.
+Carrier recovery keeps a store of eight places of 64 UW symbols each. Four
+places hold the active UWs, and the others hold superseded symbols that bursts
+in flight still use.
+
+When the correlator takes a request, the burst holds the place that holds
+the active symbols of its uw. It keeps that place until carrier recovery
+sends the burst's result, or, for a burst that never reaches carrier
+recovery, until egress takes its header. A place is free when it holds no
+active UW and no burst holds it, and a place is never written while a burst
+holds it.
+
+A switch that changes the symbols of a UW writes the new symbols to a free
+place within three cycles of the switch, and the UW's old place stays with the
+bursts that hold it. A UW whose symbols the switch leaves as they were keeps
+its place, so a switch that changes no UW symbols copies nothing. Switches
+that change the UWs of bursts in flight can therefore follow each other
+without limit, as long as at most four sets of superseded symbols are held at
+once over all UWs.
+
+A switch that changes a UW when no place is free leaves the UW without a
+place. The correlator then still correlates with the UW's active symbols, but
+a burst whose request it takes while the UW has no place ends with one
+dropped header of cause 6 with ``dbe`` set, no payload and zero
+``timing_offset``, ``freq_offset`` and ``esn0``. The header counts in
+``CNT_DROPPED`` and in the cause 6 counter (0x0A4) like any other, and no
+memory error is counted. The UW gets a place as soon as one is
+free, and a request taken more than four cycles after that is served
+normally. A later switch that brings back the symbols of the UW's old place
+gives the UW that place again. Bursts that already held a place are never
+affected.
 
 Where requests meet
 -------------------
@@ -516,6 +555,8 @@ commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
 BIAS write while timing recovery reads the table        the lane sees the old or the new value, order free
 switch while a detection request waits its turn         the values of the cycle the correlator takes it
+switch while a burst waits for carrier recovery         the burst keeps the UW symbols the correlator took
+switch changing a UW while no UW place is free          its requests taken meanwhile end dropped, cause 6
 event reported in the cycle before a counter clear      clear wins, that event is not counted
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged

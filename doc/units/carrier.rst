@@ -6,7 +6,8 @@ time from the job manager, reads its symbol chain from the burst buffer,
 removes carrier phase and frequency, normalizes the amplitude and hands the
 data symbols to the demapper together with a noise scale. When the burst ends
 it reports the Es/N0 estimate and the carrier frequency estimate. Jobs are
-taken strictly in the order offered on ``i_job``. The unit has no RAM. It uses
+taken strictly in the order offered on ``i_job``. The unit has no RAM. It
+keeps the unique-word symbols of every burst in flight in its UW store. It uses
 seven multipliers wider than 8 by 8 (four in the derotator, two in the gain
 stage, one shared by the reference estimator).
 
@@ -36,7 +37,8 @@ final segment D_NP  64 + 272 NP     n_data - 256 NP  none
 
 Symbol m of the unique word (m = 0..63) is the QPSK point (s_i + j s_q)/sqrt(2)
 with s_i = -1 if bit 2m of the word's table entry is set and +1 otherwise, and
-s_q = -1 if bit 2m+1 is set. The word is ``i_uw_table[job.uw]``. Pilot symbol m
+s_q = -1 if bit 2m+1 is set. The word is the one the correlator took for the
+burst, read from the UW store (see UW store). Pilot symbol m
 (m = 0..15) of every pilot block equals unique-word symbol m. The data
 constellations and bit labels are those of the demapper (``demapper.rst``).
 The outer ring of 16APSK has the radius of the unique word and pilots.
@@ -110,6 +112,46 @@ symbol that leaves with a double-bit error goes out as read, sets
 framing is steered by a word with a code, so a double-bit error in a queue of
 the unit never stalls it or frees a page. ``o_rsp`` waits until the symbol
 queue has drained, so it carries the flags of every symbol of its burst.
+
+UW store
+--------
+
+``tnd_cr_uw_store`` holds eight places of 128 bits in triplicated registers.
+A map gives the place of each active UW. After reset place u holds UW u
+(all zero, like the active table), and places 4 to 7 are free. Every job has
+a hold entry of a valid bit and a place number, also triplicated (128 x 4
+bits). A place is in use when a valid hold names it, and it is free when it
+is neither mapped nor in use and was not mapped in the previous cycle. The
+in-use vector is registered, so a release frees its place two cycles later.
+
+A switch is seen as a change of ``i_bank``, in the cycle in which
+``i_uw_table`` first shows the new symbols. The store then works in three
+steps:
+
+1. In the switch cycle each UW's active symbols are compared with its mapped
+   place, and the result is registered.
+2. In the next cycle, for UW 0 to 3 in turn, a UW that changed takes the
+   lowest free place that a lower UW has not taken. The place is written with
+   the UW's active symbols and the map points at it. A changed UW that finds no
+   place is left without one (``unsaved``), and its map keeps the old place.
+3. The new map is seen from the cycle after.
+
+An unsaved UW takes a place by the same rule in every other cycle, with the
+active symbols of that cycle. A switch clears ``unsaved`` of a UW whose
+active symbols equal its mapped place again.
+
+``i_uw_take`` pulses when the correlator takes a request, with its job and
+uw. The take passes two registers, so its hold is set with the map that the
+take's symbols gave, also when the take falls in the switch cycle. The hold
+is valid with the mapped place, or not valid when the UW is unsaved. A hold
+is released when ``o_rsp`` carries its job and when ``i_release`` pulses (egress
+takes the job's header). A take of the same job in the same cycle wins.
+
+The place of the job in progress is looked up from its hold and registered,
+and the reference symbols of every slot come from that place. A job whose
+hold is not valid in the cycle its response is built gets ``ctrl`` and
+``dbe`` in the response, so the buffer drops it with cause 6. The burst is
+still processed in full, and egress discards its codeword.
 
 Processing order
 ----------------
@@ -406,8 +448,10 @@ freq_offset    wrap16((f_use + dd_freq + 128) >>> 8), the burst's carrier
                frequency (coarse part included), 2^16 = one cycle a symbol,
                with f_use the step of the last data segment and
                dd_freq after the update of the last data symbol
-sbe, dbe       OR of the word read flags of the burst
-ctrl           a link response of the burst carried ``dbe``
+sbe            OR of the word read flags of the burst
+dbe            OR of the word read flags of the burst, or set with ``ctrl``
+ctrl           a link response of the burst carried ``dbe``, or the burst's
+               hold in the UW store is not valid
 =============  ===========================================================
 
 Ports
@@ -417,7 +461,13 @@ Ports
 Port            Dir    Description
 ==============  =====  ============================================================
 i_cfg           in     not used
-i_uw_table      in     unique words, symbol m in bits [2m+1:2m]
+i_uw_table      in     active unique words, symbol m in bits [2m+1:2m]
+i_bank          in     active plan bank, which toggles at every switch
+i_uw_take       in     pulse: the correlator takes a request
+i_uw_take_job   in     job of the take
+i_uw_take_uw    in     uw of the take
+i_release       in     pulse: egress takes a job's header
+i_release_job   in     job of the release
 i_job           in     next job, accepted when valid and o_job_ready; its ``cfg``
                        gives cr_kp_shift, cr_ki_shift and ring_ratio for the burst,
                        and ring_ratio is sent with every symbol
@@ -427,7 +477,7 @@ i_rd            in     read responses in request order
 o_page_free     out    page release pulse
 o_rsp           out    result pulse at the end of a burst
 o_sym           out    data symbols, valid/ready with i_sym_ready
-o_prot          out    tmr_err; sbe and dbe of the symbol queue; fatal is 0
+o_prot          out    tmr_err (UW store included); sbe and dbe of the symbol queue; fatal is 0
 ==============  =====  ============================================================
 
 A job is accepted only when idle, so bursts never overlap. During reset
