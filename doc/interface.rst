@@ -516,10 +516,11 @@ in flight still use.
 
 When the correlator takes a request, the burst holds the place that holds
 the active symbols of its uw. It keeps that place until carrier recovery
-sends the burst's result, or, for a burst that never reaches carrier
-recovery, until egress takes its header. A place is free when it holds no
-active UW and no burst holds it, and a place is never written while a burst
-holds it.
+sends the burst's result or the correlator reports the burst not detected.
+A burst that is dropped after its detection and never reaches carrier
+recovery keeps its place until the correlator takes a request of its job
+again. A place is free when it holds no active UW and no burst holds it, and
+a place is never written while a burst holds it.
 
 A switch that changes the symbols of a UW writes the new symbols to a free
 place within three cycles of the switch, and the UW's old place stays with the

@@ -119,8 +119,8 @@ UW store
 ``tnd_cr_uw_store`` holds eight places of 128 bits in triplicated registers.
 A map gives the place of each active UW. After reset place u holds UW u
 (all zero, like the active table), and places 4 to 7 are free. Every job has
-a hold entry of a valid bit and a place number, also triplicated (128 x 4
-bits). A place is in use when a valid hold names it, and it is free when it
+a hold entry of a valid bit, a generation bit and a place number, also
+triplicated (128 x 5 bits). A place is in use when a valid hold names it, and it is free when it
 is neither mapped nor in use and was not mapped in the previous cycle. The
 in-use vector is registered, so a release frees its place two cycles later.
 
@@ -136,16 +136,19 @@ steps:
    place is left without one (``unsaved``), and its map keeps the old place.
 3. The new map is seen from the cycle after.
 
-An unsaved UW takes a place by the same rule in every other cycle, with the
-active symbols of that cycle. A switch clears ``unsaved`` of a UW whose
+An unsaved UW takes a place by the same rule in every cycle other than the
+switch cycle, with the active symbols of that cycle. A switch clears ``unsaved`` of a UW whose
 active symbols equal its mapped place again.
 
-``i_uw_take`` pulses when the correlator takes a request, with its job and
-uw. The take passes two registers, so its hold is set with the map that the
-take's symbols gave, also when the take falls in the switch cycle. The hold
-is valid with the mapped place, or not valid when the UW is unsaved. A hold
-is released when ``o_rsp`` carries its job and when ``i_release`` pulses (egress
-takes the job's header). A take of the same job in the same cycle wins.
+``i_uw_take`` is the request that the correlator takes, valid in the cycle
+of the take. The take passes two registers, so its hold is set with the map
+that the take's symbols gave, also when the take falls in the switch cycle.
+The hold records the job's generation bit and is valid with the mapped place,
+or not valid when the UW is unsaved. A hold is released when ``o_rsp``
+carries its job, and when ``i_det`` reports its job not detected with the
+hold's generation bit. A result of an earlier use of the job, which a
+watchdog ended, therefore never releases the hold of the next use. A take of
+the same job in the same cycle wins over a release.
 
 The place of the job in progress is looked up from its hold and registered,
 and the reference symbols of every slot come from that place. A job whose
@@ -463,11 +466,8 @@ Port            Dir    Description
 i_cfg           in     not used
 i_uw_table      in     active unique words, symbol m in bits [2m+1:2m]
 i_bank          in     active plan bank, which toggles at every switch
-i_uw_take       in     pulse: the correlator takes a request
-i_uw_take_job   in     job of the take
-i_uw_take_uw    in     uw of the take
-i_release       in     pulse: egress takes a job's header
-i_release_job   in     job of the release
+i_uw_take       in     the request the correlator takes, valid for one cycle
+i_det           in     detection results of the correlator
 i_job           in     next job, accepted when valid and o_job_ready; its ``cfg``
                        gives cr_kp_shift, cr_ki_shift and ring_ratio for the burst,
                        and ring_ratio is sent with every symbol

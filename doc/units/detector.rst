@@ -62,9 +62,7 @@ o_job_close          out  pulse: capture closed
 o_rd / i_rd_ready    out  correlator word reads (``link`` = 0 always)
 i_rd                 in   read responses in request order
 o_det                out  pulse: detection result (``lost``: request word unreadable)
-o_uw_take            out  pulse: the correlator takes a request (carrier recovery's UW store)
-o_uw_take_job        out  job of the take
-o_uw_take_uw         out  uw of the take
+o_uw_take            out  the request the correlator takes, valid for one cycle (for carrier recovery)
 i_tbus / o_tbus_rsp  in   table bus, tables PLAN and PLAN_INDEX
 i_scrub_plan         in   scrubber visit of one plan word (bank 0 then bank 1)
 o_scrub_plan_done    out  pulse: visit ended
