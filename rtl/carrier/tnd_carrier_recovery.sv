@@ -6,6 +6,11 @@ module tnd_carrier_recovery
     input logic                           i_rst_n,
     input cfg_t                           i_cfg,
     input logic [N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
+    input logic                           i_bank,
+
+    // requests taken by the correlator and its results, for the UW store
+    input det_req_t i_uw_take,
+    input det_rsp_t i_det,
 
     input  cr_job_t i_job,
     output logic    o_job_ready,
@@ -25,6 +30,11 @@ module tnd_carrier_recovery
   cr_ctrl_t                   ctrl_nxt;
   cr_ctrl_t                   ctrl_r;
   logic                       ctrl_err;
+
+  // uw store
+  logic        [2*UW_LEN-1:0] uw;
+  logic                       uw_held;
+  logic                       uw_err;
 
   // reader
   logic                       reader_start;
@@ -143,7 +153,7 @@ module tnd_carrier_recovery
 
     elem             = '0;
     elem.kind        = (kind == SEG_DATA) ? EL_DATA : EL_REF;
-    elem.uw_bits     = i_uw_table[ctrl_r.uw][{ctrl_r.elem[5:0], 1'b0}+:2];
+    elem.uw_bits     = uw[{ctrl_r.elem[5:0], 1'b0}+:2];
     elem.half_end    = (kind == SEG_UW) && (ctrl_r.elem == 9'd31);
     elem.first       = (kind == SEG_DATA) && ctrl_r.first_pending;
     elem.last        = (kind == SEG_DATA) && seg_last && elem_last;
@@ -316,7 +326,6 @@ module tnd_carrier_recovery
           ctrl_nxt.gen           = i_job.gen;
           ctrl_nxt.modulation    = i_job.modulation;
           ctrl_nxt.code          = i_job.code;
-          ctrl_nxt.uw            = i_job.uw;
           ctrl_nxt.f0            = PHASE_W'(i_job.coarse_freq) << 8;
           ctrl_nxt.step          = i_job.step;
           ctrl_nxt.step_pos      = POS_W'(i_job.step_offset[LEN_W:1]);
@@ -568,8 +577,8 @@ module tnd_carrier_recovery
     rsp_in.esn0        = esn0;
     rsp_in.freq_offset = freq[PHASE_W-1:8];
     rsp_in.sbe         = reader_sbe;
-    rsp_in.dbe         = reader_dbe;
-    rsp_in.ctrl        = reader_link_dbe;
+    rsp_in.dbe         = reader_dbe || !uw_held;
+    rsp_in.ctrl        = reader_link_dbe || !uw_held;
     unused_freq        = ^freq[7:0];
   end
 
@@ -588,11 +597,33 @@ module tnd_carrier_recovery
       .o_prot     (output_prot)
   );
 
+  // unique words the correlator took, kept while bursts hold them
+  tnd_cr_uw_store u_uw_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_uw_table   (i_uw_table),
+      .i_bank       (i_bank),
+      .i_take       (i_uw_take),
+      .i_det        (i_det),
+      .i_release    (o_rsp.valid),
+      .i_release_job(o_rsp.job),
+      .i_job        (ctrl_r.job),
+      .o_uw         (uw),
+      .o_held       (uw_held),
+      .o_tmr_err    (uw_err)
+  );
+
+  logic tmr_any;
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_job.cfg, ref_elem, out_elem, cordic_magnitude, theta[11:0]};
+  assign unused_inputs = ^{
+    i_cfg, i_job.cfg, i_job.uw, ref_elem, out_elem, cordic_magnitude, theta[11:0]
+  };
+
+  assign tmr_any = ctrl_err || reader_err || cordic_err || noise_err || uw_err
+                 || output_prot.tmr_err;
 
   assign o_prot = '{
-          tmr_err: ctrl_err || reader_err || cordic_err || noise_err || output_prot.tmr_err,
+          tmr_err: tmr_any,
           sbe: output_prot.sbe,
           dbe: output_prot.dbe,
           fatal: output_prot.fatal

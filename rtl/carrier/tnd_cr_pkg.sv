@@ -16,6 +16,10 @@ package tnd_cr_pkg;
   localparam int ROT_W = 13;
   localparam int SEG_W = 6;
 
+  // places of the UW store: the active UWs and superseded ones still held by bursts
+  localparam int N_UW_PLACES = 8;
+  localparam int PLACE_W = 3;
+
   // pipeline slots from issue to the reference sums and to the loop
   localparam int REF_BUBBLES = 4;
   localparam int END_BUBBLES = 20;
@@ -234,7 +238,6 @@ package tnd_cr_pkg;
     logic                      gen;
     mod_e                      modulation;
     logic [CODE_W-1:0]         code;
-    logic [UW_IDX_W-1:0]       uw;
     logic [PHASE_W-1:0]        f0;
     logic                      step;
     logic [POS_W-1:0]          step_pos;

@@ -43,6 +43,8 @@ module tnd_burst_detector
     input  buf_rd_rsp_t i_rd,
     output det_rsp_t    o_det,
 
+    output det_req_t o_uw_take,
+
     // plan tables
     input  tbus_req_t i_tbus,
     output tbus_rsp_t o_tbus_rsp,
@@ -168,7 +170,8 @@ module tnd_burst_detector
       .i_rd_ready    (i_rd_ready),
       .i_rd          (i_rd),
       .o_det         (det),
-      .o_prot        (corr_prot)
+      .o_prot        (corr_prot),
+      .o_take        (o_uw_take)
   );
 
 

@@ -16,7 +16,10 @@ module tnd_uw_correlator
     input  buf_rd_rsp_t i_rd,
 
     output det_rsp_t  o_det,
-    output prot_evt_t o_prot
+    output prot_evt_t o_prot,
+
+    // request taken, for the UW store of carrier recovery
+    output det_req_t o_take
 );
 
   localparam int REQ_W = 1 + JOB_W + CARRIER_W + UW_IDX_W + 3 * PAGE_W;
@@ -142,6 +145,15 @@ module tnd_uw_correlator
       .o_busy        (front_busy),
       .o_tmr_err     (tmr_err[0])
   );
+
+  assign o_take = '{
+          valid: front_pop,
+          job: q_req.job,
+          gen: q_req.gen,
+          carrier: q_req.carrier,
+          uw: q_req.uw,
+          page: q_req.page
+      };
 
   // differential correlation over 33 offsets
 

@@ -126,6 +126,7 @@ module tnd_top
   chain_free_t                                       tr_page_free;
   tr_rsp_t                                           tr_rsp;
 
+  det_req_t                                          uw_take;
   cr_job_t                                           cr_job;
   logic                                              cr_job_ready;
   buf_rd_req_t                                       cr_rd;
@@ -306,6 +307,7 @@ module tnd_top
       .i_rd_ready        (det_rd_ready),
       .i_rd              (det_rd_rsp),
       .o_det             (det),
+      .o_uw_take         (uw_take),
       .i_tbus            (tbus),
       .o_tbus_rsp        (det_tbus),
       .i_scrub_plan      (scrub[SC_PLAN]),
@@ -399,6 +401,9 @@ module tnd_top
       .i_rst_n    (i_rst_n),
       .i_cfg      (cfg),
       .i_uw_table (uw_table),
+      .i_bank     (plan_bank),
+      .i_uw_take  (uw_take),
+      .i_det      (det),
       .i_job      (cr_job),
       .o_job_ready(cr_job_ready),
       .o_rd       (cr_rd),
