@@ -144,7 +144,7 @@ Beat  Bits   Field          Meaning
 0     37     spacing        a beat of this carrier was dropped for spacing during the capture
 0     38     sbe            a single-bit memory error was corrected on this burst's data
 0     39     dbe            a double-bit memory error was seen on this burst's data
-0     40     lost           a drop run saturated; later dropped bursts have no header
+0     40     lost           a later dropped burst of this carrier found no drop run record and has no header
 0     55:44  payload_bytes  number of payload bytes that follow (0 for header-only)
 0     63:56  magic          0xA5
 1     31:0   slot           slot count of the superframe in which the capture opened
@@ -218,11 +218,47 @@ report and trains nothing.
 
 A capture that finds no free job at its window open stores nothing and ends
 with a dropped header of cause 2. The header carries the plan fields and slot,
-and zero in every figure, flag and notch field. A plan error or an entry not
+and zero in every figure, flag and notch field. Its modulation, code and uw
+are read from the plan entry when the header is sent, and the entry is
+protected until then (see Drop headers below). A plan error or an entry not
 reached that finds no free job is reported with cause 2 in place of its own
 cause. A capture aborted for want of a page ends with cause 1, and its header
 keeps the gain and notch states of the end of the UW and its step and spacing
 flags.
+
+Drop headers
+~~~~~~~~~~~~
+
+The buffer keeps a burst dropped for want of a job as a count behind the
+carrier's newest job or drop run record, and no copy of its plan entry. A
+header of cause 2 therefore takes modulation, code and uw from its plan entry
+when egress sends it. While such a header waits, a PLAN write to its bank ends
+with PSLVERR and has no effect (PLAN_INDEX writes are accepted). Only the
+shadow bank is written, so the refusal is met only after a switch, until
+every cause-2 header from the new shadow bank has been sent. A dropped header
+whose plan entry has an uncorrectable error when it is sent carries ``dbe``
+and zero modulation, code and uw.
+
+Every burst gets a header as long as its carrier does not need a drop run
+record when all 32 are in use. A burst that finds no job needs a record only
+when:
+
+* the carrier has had no job or record since reset, or egress has already
+  started sending its newest one,
+* it lies two or more superframes after the carrier's newest job or record
+  (slot two or more above), that is, after a whole superframe in which the
+  carrier was granted no job,
+* 255 dropped bursts of one superframe already follow that job or record.
+
+A record is in use from its first burst until egress starts sending its
+headers, and takes the carrier's dropped bursts of its own superframe and the
+next, like a job. The number of jobs in flight and the ticks during the backlog do
+not matter otherwise. In particular, no record is used while every carrier
+that drops bursts is granted a job for at least one entry of every
+superframe and still has a header waiting. A burst that finds no job and no
+record has no header. It counts in ``CNT_LOST`` and sets ``IRQ_STATUS.LOST``,
+and the last header sent for the carrier's newest job or record carries
+``lost`` if egress had not started it.
 
 Entries not reached
 ~~~~~~~~~~~~~~~~~~~
@@ -316,7 +352,7 @@ Address  Name              Access  Reset       Fields
 0x0BC    CNT_FATAL         RO      0           fatal control-memory errors
 0x0C0    CNT_SPACING       RO      0           beats dropped for spacing
 0x0C4    CNT_DISABLED      RO      0           beats of disabled carriers
-0x0C8    CNT_LOST          RO      0           dropped bursts without a header (saturated drop runs)
+0x0C8    CNT_LOST          RO      0           dropped bursts without a header (no drop run record free)
 0x0CC    CNT_SCRUB_PASS    RO      0           completed scrubber passes over every scrubbed memory
 0x0D0    CNT_STALLED       RO      0           dropped headers with cause 11
 0x0D4    CNT_STALE         RO      0           job events discarded for a generation that is not the job's
@@ -511,6 +547,7 @@ Case                                                    Outcome
 shadow table write while a commit is pending            PSLVERR, no effect
 shadow table read while a commit is pending             returns the shadow copy
 PLAN or PLAN_INDEX write to the swept bank in a sweep   PSLVERR, no effect
+PLAN write to a bank whose cause-2 headers wait         PSLVERR, no effect
 commit request completing in the tick cycle             applied at that tick
 commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch
@@ -1057,7 +1094,8 @@ free-job FIFO head                          one job lost, 127 jobs remain       
 order queue link                            the jobs behind the link never leave the queue, and    software resets the
                                             later bursts are dropped with cause 2 or lose their    block
                                             header (``CNT_LOST``)
-drop run record                             its headers carry ``dbe``                              by itself
+drop run trailer word                       its cause-2 headers carry ``dbe``, their number may    by itself
+                                            be wrong
 decoder settings memory                     codeword decoded with fixed settings, one header of    by itself
                                             cause 6 and ``dbe`` without payload
 ==========================================  =====================================================  ========================
@@ -1128,9 +1166,10 @@ free-job and prefetch FIFOs            when the head is granted or discarded
 order queue links                      when egress takes the node, although the timing and carrier cursors
                                        read the same link before
 burst identities of the order queue    when egress releases the job
-drop run records                       when egress seals the run, or at a join read when it finds a
-                                       single-bit error, because the join writes the record back corrected.
-                                       Other join reads count nothing.
+drop run trailer words                 when egress starts the job or record, or at a join read when it finds
+                                       a single-bit error, because the join writes the word back corrected.
+                                       Other join reads count nothing. The plan entry read for a cause-2
+                                       header counts nothing.
 buffer read request, symbol write,     when the entry leaves its queue, or is discarded at the head. The
 link write, free and event queues      entry and each key word count as words of their own.
 UW correlator request, tag and spill   when the request leaves its queue, each word on its own

@@ -6,8 +6,8 @@ the symbols that timing recovery makes from them, hands out and takes back the
 pages that hold them, keeps one job per planned burst and decides the order in
 which timing recovery, carrier recovery and egress see the jobs. Every burst of
 the plan leaves it as exactly one ``eg_job`` (a job, a job dropped at once, or
-one entry of a drop run) unless the drop run records run out (see
-`Drop runs`_), and the ``eg_job`` stream of one carrier follows the order of
+one entry of a drop run) unless it needs a drop run record when all are in
+use (see `Drop runs`_), and the ``eg_job`` stream of one carrier follows the order of
 that carrier's job requests.
 
 Sub-modules:
@@ -15,7 +15,7 @@ Sub-modules:
 ====================  ==================================================================
 Module                Contents
 ====================  ==================================================================
-tnd_buffer_pkg        job row, drop run record, node numbering, client numbers
+tnd_buffer_pkg        job row, node identity and trailer words, node numbering, client numbers
 tnd_buffer_port       data and check RAMs, client queues, port arbitration, scrubber slot, clear walk
 tnd_buffer_scrub      scrub visit of one buffer word through the scrubber slot
 tnd_link_queues       link write and free queues, round-robin pick of the free queues
@@ -25,9 +25,9 @@ tnd_job_events        event queues of the job table (snapshots, closes, results)
 tnd_job_merge         merge of one event into a row and the job's flags
 tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
 tnd_order_queue       order queue, open groups, carrier state
-tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers
+tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers, trailer plan reads
 tnd_job_watchdog      watchdogs of the timing cursor, the carrier cursor and the egress head
-tnd_drop_runs         drop run records, joining, lost headers
+tnd_drop_runs         node identities and trailers, records, joining, bank holds, lost headers
 ====================  ==================================================================
 
 Memories
@@ -44,8 +44,9 @@ job table               128 x (220 + 9)      4 fakeram7_128x64      32,768
 
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
 (128 x 12), the order queue links (160 x 13), the
-drop run records (32 x 66, with registered copies of the record at the queue
-head for egress and of the record the next request reads), the link write and
+identity words (160 x 53) and trailer words (160 x 32) of the nodes, with
+registered copies of the words at the queue head for egress and of the words
+the next request reads, the link write and
 free queues (5 x 8 x 28 and 32 x 28, and two key copies of 8 x 16 for each
 link write queue) and the event queues of the job table (snapshots and closes
 32 deep, results 4 deep) with a key word for each entry (7 bits, 8 for a close
@@ -57,8 +58,8 @@ codes of their own. A request with a double-bit error takes the word path and
 is answered with ``dbe``. A symbol word whose data or address has a double-bit
 error is written marked (see Errors). The queues are ``tnd_ecc_fifo`` instances
 (``rtl/common``). Triplicated state includes thirteen flags for each job (1,664
-bits), the state of each carrier (32 x 22 bits) and three flags for each run
-record. The unit has no multiplier.
+bits), the state of each carrier (32 x 25 bits), an open flag for each node, a
+busy flag for each record and the two hold counts. The unit has no multiplier.
 
 Buffer port
 -----------
@@ -384,29 +385,29 @@ this is plan order.
 
 Each carrier has at most one open job, the one granted at its last window open
 and not yet closed. An entry that must follow that job but is made while it is
-still open (a job dropped at once by a plan error, or a drop run) is linked
+still open (a job dropped at once by a plan error, or a drop run record) is linked
 behind it into the carrier's open group. At the close the whole group is
 appended to the queue in one step, the job first. Entries of a carrier with
 no open job are appended to the queue at once. A close and a request in the
 same cycle are taken in that order.
 
-The order queue also keeps the burst identity of every job (carrier, bank,
+The order queue also keeps the burst identity of every node (carrier, bank,
 plan_idx and slot, 46 bits and 7 SECDED check bits) in a flop array written
-at the grant. Egress reads the word of the job at the queue head and uses it
-only for the header of a job with a control memory error. Its single and
-double errors are counted as ``o_prot.sbe`` and ``o_prot.dbe`` when egress
-releases the job.
+at the grant or when a record is taken. Egress reads the word of the node at
+the queue head for the trailer headers and for the header of a job with a
+control memory error. Its single and double errors are counted as
+``o_prot.sbe`` and ``o_prot.dbe`` when egress pops the node.
 
 The order queue takes the request, its grant, the close and the tick one cycle
 after they reach the unit. In that cycle it reads the state of the request's
-carrier and the carrier's current run record into registers, and in the next
-cycle it applies the close, the request and the tick to the list, the carrier
-state and the records, so each of the two steps starts from flops at 480 MHz.
+carrier and the identity and trailer words of the carrier's newest node into
+registers, and in the next cycle it applies the close and the request to the
+list, the carrier state and the trailers, so each of the two steps starts from flops at 480 MHz.
 Requests, closes and ticks keep the order in which they reached the unit. A
 request of a carrier that follows another request of the same carrier by one
 cycle would read the state before that request has updated it, so the
-updated carrier state and a run record written in that cycle are forwarded to
-its registers. The grant itself stays combinational in the job manager, and
+updated carrier state and the identity and trailer words written in that
+cycle are forwarded to its registers. The grant itself stays combinational in the job manager, and
 ``o_lost_header`` is registered once more, so it pulses three cycles after the
 request it belongs to. Every protection event of the unit passes one
 register at the unit's output before ``o_prot``, in addition to any register
@@ -418,18 +419,19 @@ Dispatch
 
 Three cursors walk the queue:
 
-* Timing recovery: the cursor skips run nodes and jobs with skip set. It waits
+* Timing recovery: the cursor skips records and jobs with skip set. It waits
   at a job until it is closed and detected, and until fewer than four jobs are
   in timing recovery (dispatched and no timing result yet). It then reads the
   row and offers ``o_tr_job`` (n_symbols, head and tail of the sample chain,
   offset and coarse frequency from the detector, snapshot, ``tr_kp_shift`` and
   ``tr_ki_shift`` of the row's settings). The job is taken when
   ``i_tr_job_ready`` is high.
-* Carrier recovery: the cursor skips run nodes and skipped jobs and waits at a
+* Carrier recovery: the cursor skips records and skipped jobs and waits at a
   job until its timing result is applied, then offers ``o_cr_job``
   (head = symbol chain head from the timing result, and the row's ``cfg``).
-* Egress takes the head of the queue once both cursors have passed it. A run
-  node is emitted as ``count`` headers. A job is emitted when it is closed and
+* Egress takes the head of the queue once both cursors have passed it. A
+  record is emitted as its trailer headers, a job as its own header followed
+  by its trailer headers (see `Drop runs`_). A job is emitted when it is closed and
   either skipped or, if it went to carrier recovery, has its carrier result.
   A job with ``due`` set also waits for its detector result. The sequencer
   sends that result after every normal close, and a job skipped for an error
@@ -477,24 +479,30 @@ largest of each.
 Headers
 ~~~~~~~
 
-==================  =======================================  ==========================
-Field               Job                                      Drop run entry k
-==================  =======================================  ==========================
+==================  =======================================  ======================================
+Field               Job                                      Trailer entry k
+==================  =======================================  ======================================
 job                 job number                               0
-carrier, bank       from the row                             from the record
-plan_idx            from the row                             first + k
-slot                from the row                             from the record
-modulation, code    from the row                             from the record
-uw                  from the row                             from the record
+carrier             from the row                             from the node's identity
+bank                from the row                             the node's (A) or segment B's (B)
+plan_idx            from the row                             node plan_idx + 1 + k (A), first + k (B)
+slot                from the row                             node slot (A), node slot + 1 (B)
+modulation, code    from the row                             from the plan entry read by egress
+uw                  from the row                             from the plan entry read by egress
 status, cause       from the row (errors, stall: see below)  dropped, no job
 payload             1 if dispatched to carrier recovery      0
 snap, step          from the row                             0
 spacing             from the row                             0
 timing_offset       after the timing result, else 0          0
 freq_offset, esn0   after the carrier result, else 0         0
-sbe, dbe            from the row                             dbe: record double error
-lost                0                                        see drop runs
-==================  =======================================  ==========================
+sbe                 from the row                             0
+dbe                 from the row                             double error in the node's identity or
+                                                             trailer word, or in the plan entry
+lost                the lost bit, if the trailer is empty    the lost bit, on the node's last header
+==================  =======================================  ======================================
+
+A trailer header whose plan entry has a double-bit error, or is marked, is
+sent with zero modulation, code and uw.
 
 A job with ``ctrl`` set, or whose egress row read finds a double error, is
 sent with status dropped, cause control memory, ``dbe`` = 1 and zero
@@ -510,46 +518,101 @@ stalled (11), zero ``timing_offset``, ``freq_offset`` and ``esn0``, and
 Drop runs
 ---------
 
-A request that gets no job (``o_job_rsp.gnt`` = 0) is recorded by the buffer.
-The requester stores nothing. A drop run record holds carrier, bank, first
-plan index, slot, modulation, code, unique-word index, a 4-bit count and a
-lost bit, which is all its headers need. Its headers therefore stay right when the plan bank is
-switched and rewritten afterwards.
+A request that gets no job (``o_job_rsp.gnt`` = 0) is kept as one more entry
+in the trailer of a node of the order queue. The requester stores nothing,
+and the buffer stores no plan field of the burst. Every node has a trailer of
+two segments, whose headers follow the node's own:
 
-The request joins the carrier's current record when all of these hold:
+* segment A holds the bursts of the node's bank and slot at plan_idx + 1,
+  plan_idx + 2 and so on,
+* segment B holds the bursts of the next superframe (slot + 1), from its own
+  first plan index in its own bank.
 
-* the carrier's newest entry is that record (no job was granted to the carrier
-  since, not even one dropped at once),
-* egress has not started the record, and no tick has occurred since the record
-  was made, and the request is not in a tick cycle,
-* bank, slot, modulation, code and unique-word index are equal,
-  plan_idx = first + count, and count is below 15.
+The node's identity (carrier, bank, plan_idx and slot) is the burst identity
+word of the order queue. The trailer word holds count A, count B, the bank and
+first plan index of segment B and a lost bit (26 bits and 6 check bits). A
+drop run record is a node without a header of its own. Its identity word holds
+the carrier, bank and slot of its first burst and plan_idx one below it, so
+that its segment A starts with that burst. There are 32 records.
 
-Otherwise the request takes a free record (count 1), which becomes the
-carrier's current record and its node goes into the open group or the queue as
-above. The run's headers thus follow the header of the carrier's newest job
-and precede those of its later bursts. Headers of other carriers may come in
-between. With 32 records in use the burst gets no header: ``o_lost_header``
-pulses three cycles after the request, and the lost bit is set in the carrier's current record if egress has
-not started it, so the last header of that record carries ``lost`` = 1.
+The newest node of a carrier is the node of its last granted job (also one
+dropped at once) or of its last record. A node is open from its grant or its
+record's first burst until egress starts it. A request that gets no job joins
+the trailer of its carrier's newest node when the node is open, its identity
+and trailer words have no double-bit error, its carrier is the request's, and
+one of these holds:
 
-The guarantee of one header per burst therefore holds as long as the bursts
-that find no job form at most 32 runs that egress has not yet started. A run
-ends at every granted job of its carrier, at a tick, at a change of bank,
-modulation, code or unique word, and after 15 bursts. A request with ``drop`` = 1 that gets
-no job is recorded like any other, with cause no job.
+* segment B is empty, bank and slot are the node's, plan_idx = node plan_idx +
+  1 + count A, and count A is below 255 (the burst goes to segment A),
+* slot = node slot + 1 and segment B is empty (segment B starts with the
+  burst's bank and plan_idx),
+* slot = node slot + 1, bank is segment B's, plan_idx = first + count B, and
+  count B is below 255.
 
-Example: egress is stalled and all 128 jobs are in use. Bursts of carrier 3
-at plan entries 40 and 41 of bank 0 (slot S) find no job. The first takes a
-free record (first 40, count 1, slot S). If carrier 3's newest job is still
-open the record joins its group, otherwise it goes to the queue at once. The
-second burst finds that record open and equal, so its count becomes 2. At the
-tick bank 1 becomes active and software rewrites bank 0. Bursts 40 and 41 of
-bank 1 (slot S + 1) find no job: the tick has closed the first record, so they
-take a second record (first 40, count 2, slot S + 1) behind the first. When
-egress resumes it sends carrier 3's earlier jobs, then four dropped headers
-(bank 0 entries 40 and 41 with slot S, then bank 1 entries 40 and 41 with
-slot S + 1), each from its record and none from the plan.
+Otherwise the request takes a free record (count A 1), which becomes the
+carrier's newest node and goes into the open group or the queue as above. The
+run's headers thus follow the header of the carrier's newest job and precede
+those of its later bursts. Headers of other carriers may come in between. A
+request with ``drop`` = 1 that gets no job is kept like any other, with cause
+no job.
+
+Egress starts a job's node when it requests the job's row, and a record when
+the record is at the queue head and both cursors have passed it. From the next
+cycle on the trailer is final. Egress then copies the node's identity and
+trailer words into registers, so a record is freed and popped in the next
+cycle and a job is freed when its own header is taken, while the trailer
+headers are still to come. It sends the job's header, then segment A, then
+segment B. For every trailer header it reads the burst's plan entry from the
+bank through the plan store's egress port and takes modulation, code and
+unique-word index from it. That port is served in a cycle without a pipeline
+or table bus access of the bank, ahead of the scrubber, and answers in the
+next cycle.
+
+The plan entries of a waiting trailer must stay as they were at the request.
+The buffer counts for each bank the segments that hold a burst and that egress
+has not finished (9 bits each) and raises ``o_drop_hold[b]`` while the count
+of bank ``b`` is not zero. A segment is finished when its last header is
+taken. A PLAN write to the shadow bank while its hold is raised ends with
+PSLVERR and has no effect. The active bank and the bank being swept are never
+written anyway, so only a bank made shadow by a switch can be held, until
+egress has sent the last of its trailer headers. PLAN_INDEX writes are not
+held, because segment B keeps its own first index. Both counts are cleared
+while no job and no record is in use and egress sends no trailer, so a count
+left by a trailer word with a double-bit error does not hold a bank for good.
+
+With 32 records in use, a request that needs one gets no header.
+``o_lost_header`` pulses three cycles after the request, and the lost bit is
+set in the trailer of the carrier's newest node if that node is open, so the
+node's last header carries ``lost`` = 1.
+
+A request needs a record only when:
+
+* the carrier has no newest node since reset, or egress has already started
+  it, that is, egress has caught up with the carrier,
+* its slot is two or more above the newest node's, which takes a whole
+  superframe in which the carrier was granted no job,
+* the segment that would take it holds 255 bursts,
+* the newest node's identity or trailer word has a double-bit error.
+
+A record is in use from its first burst until egress starts it. Every burst
+has exactly one header as long as no request that needs a record finds all 32
+in use. The number of jobs in flight and the number of ticks that the headers
+wait do not change this. In a sustained overload in which every carrier is
+granted a job for at least one entry of every superframe and egress has not
+caught up with any carrier, no record is used at all. A carrier that goes
+without a job for longer takes one record for every two superframes.
+
+Example: egress is stalled and all 128 jobs are in use. Carrier 3's newest
+job J holds plan entry 39 of bank 0 in slot S. Bursts of carrier 3 at plan
+entries 40 and 41 of bank 0 find no job and go to J's segment A (count A 2).
+At the tick bank 1 becomes active and bank 0 the shadow bank. Bursts 40 and 41
+of bank 1 (slot S + 1) find no job and go to J's segment B (bank 1, first 40,
+count B 2). PLAN writes to bank 0 end with PSLVERR until egress has sent
+segment A. When egress resumes it sends carrier 3's earlier headers, J's
+header, then bank 0 entries 40 and 41 with slot S, then bank 1 entries 40 and
+41 with slot S + 1, each with the modulation, code and unique word of its own
+plan entry. Had carrier 3 been granted no job in slot S + 1 either, its first
+dropped burst of slot S + 2 would have taken a record.
 
 Errors
 ------
@@ -594,7 +657,11 @@ close or result                          as lost (see Key copies), its header ha
 double error in an event's key word      ``dbe``, the event is applied as stored
 double error in an event and its key     entry discarded, ``dbe`` and ``fatal``, the job is ended by a watchdog
 double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
-double error in a drop run record        ``dbe`` and ``fatal``, its headers carry dbe = 1
+double error in a node's trailer word    ``dbe`` and ``fatal``, its trailer headers carry dbe = 1 and
+                                         their number follows the counts as stored
+double error in a record's identity      ``dbe``, its headers carry dbe = 1 and the identity as stored
+double error in a plan entry read for    header with dbe = 1 and zero modulation, code and uw, not
+a trailer header                         counted (the sequencer's fetch or the scrubber counts it)
 =======================================  ==========================================================
 
 Pages of a job hit by a control memory error whose chain is unknown are
