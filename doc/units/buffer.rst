@@ -789,9 +789,12 @@ every granted page is free in its model, that every read returns the word or
 link last written, that every request gives exactly one ``eg_job`` in order
 within its carrier with the expected fields, and that after draining the free
 list and the prefetch FIFO hold all 1,280 pages once. It runs the example
-above, random traffic with egress stalls, ticks, plan errors inside open
-captures, missed detections and captures that run out of pages, a case that
-uses up all run records, a scrub write-back with and without a capture write
+above (both banks held until the trailer has left, and a record for the burst
+two superframes after the job), back-to-back requests of one carrier that
+make one record whatever their codes, random traffic with egress stalls,
+ticks, plan errors inside open captures, missed detections and captures that
+run out of pages, a case that uses up all 32 records two superframes after
+the jobs, a scrub write-back with and without a capture write
 to its word in between, a double error in a queued link write (one ``dbe``
 and one ``fatal`` pulse, and one write of that page with a broken code), a
 double error in a free list link read by a refill (one ``dbe`` and one
@@ -814,9 +817,14 @@ after the close and by the dispatch reads of timing and carrier recovery.
 Every burst hit by a control memory error must give exactly one header with
 cause 6 and dbe = 1, with a payload only when carrier recovery had the burst,
 every page must be free again after the reclaim walk, and the ``o_prot``
-pulses must equal the injected errors exactly (single, double and fatal). A model of the
-run records decides which bursts must lose their header and which header
-carries ``lost``. Concurrent assertions at the end of each module check the
+pulses must equal the injected errors exactly (single, double and fatal). A
+model of the nodes and their trailers decides which bursts must lose their
+header and which header carries ``lost``. It takes the cycle in which egress
+starts a node from the dispatch, because the ports show it only at the node's
+first header. A model of the plan banks answers the plan reads, with entries
+rewritten only while no dropped header reads them, and the testbench checks
+that every read names an entry that a dropped header waits for and that a
+bank is held while one waits. Concurrent assertions at the end of each module check the
 handshakes and queues, page ownership (a shadow of the page states) and header
 order (a shadow of the requests of each carrier). The ownership shadow also
 fails when the walk appends a page that was in the prefetch FIFO at its

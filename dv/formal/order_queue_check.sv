@@ -4,7 +4,6 @@ module order_queue_check
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_tick,
     input logic i_init_done,
 
     input job_req_t   i_job_req,
@@ -37,6 +36,9 @@ module order_queue_check
     input logic i_cr_job_ready,
     input logic i_eg_job_ready,
 
+    input logic        i_plan_gnt,
+    input plan_entry_t i_plan_entry,
+
     input logic                  i_watch_carrier,
     input logic [2:0]            i_watch_plan_idx,
     input logic                  i_watch_bank,
@@ -67,6 +69,12 @@ module order_queue_check
   logic     [N_WDOGS-1:0][WDOG_W-1:0]      unused_wdog_count;
   logic                                    stall;
   logic     [        JOB_W-1:0]            stall_job;
+  logic                                    plan_req;
+  logic                                    unused_plan_bank;
+  logic     [   PLAN_IDX_W-1:0]            unused_plan_addr;
+  logic                                    plan_valid;
+  logic                                    jobs_idle;
+  logic     [                1:0]          unused_hold;
 
   // two carriers, four job numbers, eight plan entries, two slots and four formats are exercised
   job_req_t                                job_req;
@@ -95,8 +103,8 @@ module order_queue_check
   tnd_order_queue u_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_tick        (i_tick),
       .i_init_done   (i_init_done),
+      .i_job_idle    (jobs_idle),
       .i_job_req     (job_req),
       .i_job_rsp     (job_rsp),
       .i_job_close   (job_close),
@@ -136,6 +144,14 @@ module order_queue_check
       .o_release     (release_job),
       .o_release_job (release_num),
       .o_release_chain(unused_chain),
+      .o_plan_rd_req  (plan_req),
+      .o_plan_rd_bank (unused_plan_bank),
+      .o_plan_rd_addr (unused_plan_addr),
+      .i_plan_rd_gnt  (plan_req && i_plan_gnt),
+      .i_plan_rd_valid(plan_valid),
+      .i_plan_rd_entry(i_plan_entry),
+      .i_plan_rd_dbe  (1'b0),
+      .o_drop_hold    (unused_hold),
       .o_tr_idle     (unused_tr_idle),
       .o_lost_header (unused_lost_header),
       .o_prot        (unused_prot)
@@ -228,6 +244,7 @@ module order_queue_check
     row_valid    = read_valid ? read_reader : '0;
   end
 
+  assign jobs_idle   = (busy == '0);
   assign req         = i_job_req.valid && i_init_done;
   assign req_id      = {i_job_req.bank, i_req_plan_idx, i_req_slot};
   assign close       = i_job_close.valid && i_init_done;
@@ -249,7 +266,9 @@ module order_queue_check
       open       <= '0;
       tr_out     <= '0;
       read_valid <= 1'b0;
+      plan_valid <= 1'b0;
     end else begin
+      plan_valid <= plan_req && i_plan_gnt;
       // flags other than det_wait stay set for the life of a job
       for (int s = 0; s < N_USED; s++) held[s] <= held[s] | (flags[s] & 9'h1fe);
       stalled_old <= stalled;
@@ -405,9 +424,9 @@ module order_queue_check
   end
 
   // progress of the queue head
-  // the head counts as ready once egress may take it. from then on, with the switch
-  // ready and the job table granting the egress row read when asked, a job leaves
-  // in its third cycle and a drop run after its seal and one cycle per header.
+  // the head counts as ready once egress may take it and sends no trailer. from then on,
+  // with the switch ready and the job table granting the egress row read when asked, a job
+  // leaves in its third cycle and a record once the cursors have passed it and it is copied.
   logic                    head_ready;
   logic                    head_run;
   logic                    head_pop;
@@ -416,8 +435,9 @@ module order_queue_check
   logic [    NODE_W-1:0]   head_node;
 
   assign head_run    = u_queue.q_head_r[NODE_W-1];
-  assign head_ready  = !u_queue.q_empty_r && (head_run || u_queue.u_dispatch.eg_ready_job
-                                              || (u_queue.u_dispatch.eg_st_r != 3'd0));
+  assign head_ready  = !u_queue.q_empty_r && (u_queue.u_dispatch.eg_st_r < 3'd4)
+                       && (head_run || u_queue.u_dispatch.eg_ready_job
+                           || (u_queue.u_dispatch.eg_st_r != 3'd0));
   assign head_pop    = u_queue.pop;
   assign head_served = head_ready && i_eg_job_ready && (!row_req[RR_EG] || i_row_gnt[RR_EG]);
 
@@ -433,17 +453,17 @@ module order_queue_check
   always_comb begin
     if (!first && head_served && (head_wait != '0)) begin
       assert (u_queue.q_head_r == head_node);
-      if (head_run) assert (int'(head_wait) <= int'(u_queue.eg_rec.count));
-      else assert (int'(head_wait) <= 2);
+      assert (int'(head_wait) <= 2);
     end
   end
 
   // reach of the bound
   always_comb begin
     if (!first) begin
-      cover (watch_hdr && release_job && (int'(watch_pos) >= 2));
-      cover (watch_hdr && !release_job && (int'(watch_pos) >= 2));
-      cover (head_pop && head_run && (int'(head_wait) >= 2));
+      cover (watch_hdr && release_job && (int'(watch_pos) >= 1));
+      cover (watch_hdr && !release_job && (int'(watch_pos) >= 1));
+      cover (head_pop && head_run && (int'(head_wait) >= 1));
+      cover (hdr && (eg_job.cause == CAUSE_NO_JOB));
       cover (head_pop && !head_run && (int'(head_wait) == 2));
       cover (u_queue.u_watchdog.fire[WD_TR]);
       cover (u_queue.u_watchdog.fire[WD_CR]);

@@ -55,21 +55,20 @@ package tnd_buffer_pkg;
   localparam int N_NODES = N_JOBS + N_RUNS;
   localparam int NODE_W = 8;
 
-  // drop run record, one carrier, one superframe, one bank, equal modulation, code and uw
-  typedef struct packed {
-    logic                  lost;
-    logic [DROP_RUN_W-1:0] count;
-    logic [CARRIER_W-1:0]  carrier;
-    logic                  bank;
-    logic [PLAN_IDX_W-1:0] first;
-    logic [SLOT_W-1:0]     slot;
-    mod_e                  modulation;
-    logic [CODE_W-1:0]     code;
-    logic [UW_IDX_W-1:0]   uw;
-  } run_rec_t;
+  // trailer of a node: the dropped bursts that follow its header, in its own superframe (a)
+  // and in the next one (b)
+  localparam int TRAIL_COUNT_W = 8;
 
-  localparam int RUN_REC_W = $bits(run_rec_t);
-  localparam int RUN_CHECK_W = secded_check_w(RUN_REC_W);
+  typedef struct packed {
+    logic                     lost;
+    logic [TRAIL_COUNT_W-1:0] count_a;
+    logic [TRAIL_COUNT_W-1:0] count_b;
+    logic                     bank_b;
+    logic [PLAN_IDX_W-1:0]    first_b;
+  } trail_t;
+
+  localparam int TRAIL_W = $bits(trail_t);
+  localparam int TRAIL_CHECK_W = secded_check_w(TRAIL_W);
 
   // buffer port clients
   localparam int N_RD_CLIENTS = 3;

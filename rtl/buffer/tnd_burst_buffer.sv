@@ -7,7 +7,6 @@ module tnd_burst_buffer
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
-    input logic i_tick,
 
     // capture side
     input  buf_wr_t                  i_fe_wr,
@@ -61,6 +60,16 @@ module tnd_burst_buffer
     output logic                           o_stale,
 
     output logic o_lost_header,
+
+    // plan entries of dropped headers, and the plan banks they hold
+    output logic                         o_plan_rd_req,
+    output logic                         o_plan_rd_bank,
+    output logic        [PLAN_IDX_W-1:0] o_plan_rd_addr,
+    input  logic                         i_plan_rd_gnt,
+    input  logic                         i_plan_rd_valid,
+    input  plan_entry_t                  i_plan_rd_entry,
+    input  logic                         i_plan_rd_dbe,
+    output logic        [           1:0] o_drop_hold,
 
     // scrub visits of buffer words and page links
     input  scrub_req_t i_scrub_word,
@@ -302,8 +311,8 @@ module tnd_burst_buffer
   tnd_order_queue u_order_queue (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_tick           (i_tick),
       .i_init_done      (init_done),
+      .i_job_idle       (job_idle),
       .i_job_req        (i_job_req),
       .i_job_rsp        (o_job_rsp),
       .i_job_close      (i_job_close),
@@ -343,6 +352,14 @@ module tnd_burst_buffer
       .o_release        (release_job),
       .o_release_job    (release_num),
       .o_release_chain  (release_chain),
+      .o_plan_rd_req    (o_plan_rd_req),
+      .o_plan_rd_bank   (o_plan_rd_bank),
+      .o_plan_rd_addr   (o_plan_rd_addr),
+      .i_plan_rd_gnt    (i_plan_rd_gnt),
+      .i_plan_rd_valid  (i_plan_rd_valid),
+      .i_plan_rd_entry  (i_plan_rd_entry),
+      .i_plan_rd_dbe    (i_plan_rd_dbe),
+      .o_drop_hold      (o_drop_hold),
       .o_lost_header    (o_lost_header),
       .o_tr_idle        (tr_idle),
       .o_prot           (queue_prot)

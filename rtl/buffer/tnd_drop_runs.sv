@@ -4,135 +4,223 @@ module tnd_drop_runs
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_tick,
 
-    // the record of the next request, read a cycle ahead
-    input logic [RUN_W-1:0] i_look_addr,
-    input logic [RUN_W-1:0] i_look_run,
+    // words of the next request's newest node, read a cycle ahead
+    input logic [NODE_W-1:0] i_look_addr,
+    input logic [NODE_W-1:0] i_look_node,
+    input logic [SLOT_W-1:0] i_look_slot,
 
-    // a request that got no job
-    input  logic                 i_drop,
-    input  job_req_t             i_job_req,
-    input  logic                 i_cur_valid,
-    input  logic     [RUN_W-1:0] i_cur_run,
-    output logic                 o_new,
-    output logic     [RUN_W-1:0] o_new_run,
-    output logic                 o_lost,
+    // a request, its grant, or a request that got no job
+    input  logic                  i_req,
+    input  logic                  i_gnt,
+    input  logic     [ JOB_W-1:0] i_gnt_job,
+    input  job_req_t              i_job_req,
+    input  logic                  i_cur_valid,
+    input  logic     [NODE_W-1:0] i_cur_node,
+    output logic                  o_new,
+    output logic     [ RUN_W-1:0] o_new_run,
+    output logic                  o_lost,
 
     // egress
-    input  logic                 i_seal,
-    input  logic                 i_done,
-    input  logic     [RUN_W-1:0] i_eg_run,
-    output run_rec_t             o_eg_rec,
-    output logic                 o_eg_dbe,
+    input  logic      [NODE_W-1:0] i_eg_node,
+    input  logic                   i_seal,
+    input  logic                   i_load,
+    input  logic                   i_pop,
+    input  logic                   i_seg_done,
+    input  logic                   i_seg_bank,
+    input  logic                   i_idle,
+    output burst_id_t              o_head_id,
+    output logic                   o_head_id_sbe,
+    output logic                   o_head_id_dbe,
+    output burst_id_t              o_eg_id,
+    output trail_t                 o_eg_trail,
+    output logic                   o_eg_dbe,
+    output logic      [       1:0] o_hold,
+    output logic                   o_busy,
 
     output prot_cnt_t o_prot
 );
 
-  localparam int REC_W = RUN_REC_W + RUN_CHECK_W;
+  localparam int ID_WORD_W = BURST_ID_W + BURST_ID_CHECK_W;
+  localparam int TRAIL_WORD_W = TRAIL_W + TRAIL_CHECK_W;
+  localparam int HOLD_W = 9;
 
-  logic     [      REC_W-1:0] rec_mem     [N_RUNS];
-  logic     [     N_RUNS-1:0] busy_r;
-  logic     [     N_RUNS-1:0] busy_nxt;
-  logic     [     N_RUNS-1:0] open_r;
-  logic     [     N_RUNS-1:0] open_nxt;
-  logic     [     N_RUNS-1:0] live_r;
-  logic     [     N_RUNS-1:0] live_nxt;
-  logic                       tmr_err;
+  logic      [       ID_WORD_W-1:0]             id_mem           [N_NODES];
+  logic      [    TRAIL_WORD_W-1:0]             trail_mem        [N_NODES];
+  logic      [         N_NODES-1:0]             open_r;
+  logic      [         N_NODES-1:0]             open_nxt;
+  logic      [          N_RUNS-1:0]             busy_r;
+  logic      [          N_RUNS-1:0]             busy_nxt;
+  logic      [                 1:0][HOLD_W-1:0] hold_r;
+  logic      [                 1:0][HOLD_W-1:0] hold_nxt;
+  logic      [                 1:0]             tmr_err;
 
-  logic                       wr_en;
-  logic     [      RUN_W-1:0] wr_addr;
-  run_rec_t                   wr_data;
-  logic     [RUN_CHECK_W-1:0] wr_check;
+  // writes of the request stage
+  logic                                         id_wr_en;
+  logic      [          NODE_W-1:0]             id_wr_addr;
+  burst_id_t                                    id_wr_data;
+  logic      [BURST_ID_CHECK_W-1:0]             id_wr_check;
+  logic                                         trail_wr_en;
+  logic      [          NODE_W-1:0]             trail_wr_addr;
+  trail_t                                       trail_wr_data;
+  logic      [   TRAIL_CHECK_W-1:0]             trail_wr_check;
 
-  logic     [      REC_W-1:0] look_word;
-  logic     [      REC_W-1:0] cur_word_r;
-  logic     [      REC_W-1:0] eg_word;
-  run_rec_t                   cur_rec;
-  logic                       cur_sbe;
-  logic                       cur_dbe;
-  logic                       eg_sbe;
-  logic                       eg_dbe;
-  run_rec_t                   seal_rec;
-  logic     [      REC_W-1:0] eg_word_r;
-  logic                       eg_copy_sbe;
-  logic                       live;
-  logic                       join_run;
-  logic                       free_any;
-  logic     [      RUN_W-1:0] free_run;
+  // newest node of the request
+  logic      [       ID_WORD_W-1:0]             cur_id_word_r;
+  logic      [    TRAIL_WORD_W-1:0]             cur_trail_word_r;
+  logic      [          SLOT_W-1:0]             prev_slot_r;
+  burst_id_t                                    cur_id;
+  trail_t                                       cur_trail;
+  logic                                         cur_id_sbe;
+  logic                                         cur_id_dbe;
+  logic                                         cur_trail_sbe;
+  logic                                         cur_trail_dbe;
+
+  // egress copies
+  logic      [       ID_WORD_W-1:0]             eg_id_word_r;
+  logic      [    TRAIL_WORD_W-1:0]             eg_trail_word_r;
+  logic      [       ID_WORD_W-1:0]             head_id_word;
+  logic      [    TRAIL_WORD_W-1:0]             head_trail_word;
+  trail_t                                       head_trail;
+  logic                                         head_trail_sbe;
+  logic                                         head_trail_dbe;
+  logic                                         eg_id_sbe;
+  logic                                         eg_id_dbe;
+  logic                                         eg_trail_sbe;
+  logic                                         eg_trail_dbe;
+
+  logic                                         drop;
+  logic                                         live;
+  logic                                         same_frame;
+  logic                                         next_frame;
+  logic                                         join_a;
+  logic                                         join_b_first;
+  logic                                         join_b;
+  logic                                         join_run;
+  logic                                         free_any;
+  logic      [           RUN_W-1:0]             free_run;
+  logic                                         hold_inc;
+  logic                                         hold_inc_bank;
 
   // the request's other fields go to the job table
-  logic                       unused_req;
-  assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry.rsvd, i_job_req.entry.length,
-                        i_job_req.entry.start, i_job_req.entry.carrier, i_job_req.n_symbols,
-                        i_job_req.n_data, i_job_req.drop, i_job_req.cause};
+  logic                                         unused_req;
+  assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry,
+                        i_job_req.n_symbols, i_job_req.n_data, i_job_req.drop, i_job_req.cause};
 
-  // the seal needs only the check, the single-bit fix is counted there
-  logic unused_eg;
-  assign unused_eg = ^{seal_rec, eg_copy_sbe};
+  // the copies are counted at the load and the pop
+  logic unused_copy;
+  assign unused_copy = ^{eg_id_sbe, eg_trail_sbe, head_trail, cur_id_sbe};
 
-  // records in flops with secded
+  function automatic logic [NODE_W-1:0] run_node(input logic [RUN_W-1:0] run);
+    return {1'b1, (NODE_W - 1 - RUN_W)'(0), run};
+  endfunction
+
+  // identity and trailer words in flops with secded
   tnd_secded_enc #(
-      .DATA_W(RUN_REC_W)
-  ) u_enc (
-      .i_data (wr_data),
-      .o_check(wr_check)
+      .DATA_W(BURST_ID_W)
+  ) u_id_enc (
+      .i_data (id_wr_data),
+      .o_check(id_wr_check)
+  );
+
+  tnd_secded_enc #(
+      .DATA_W(TRAIL_W)
+  ) u_trail_enc (
+      .i_data (trail_wr_data),
+      .o_check(trail_wr_check)
   );
 
   always_ff @(posedge i_clk) begin
-    if (wr_en) rec_mem[wr_addr] <= {wr_check, wr_data};
+    if (id_wr_en) id_mem[id_wr_addr] <= {id_wr_check, id_wr_data};
+    if (trail_wr_en) trail_mem[trail_wr_addr] <= {trail_wr_check, trail_wr_data};
   end
 
-  assign look_word = rec_mem[i_look_addr];
-  assign eg_word   = rec_mem[i_eg_run];
-
-  // record of the next request
-  // read at the carrier's run before this cycle's request updates it. the
-  // request's write is forwarded when it lands on the run the next request
-  // will use, which covers a new run of the same carrier and a record reused
-  // by another carrier.
+  // newest node of the next request
+  // read at the node the carrier had before this cycle's request. the request's writes are
+  // forwarded when they land on the node the next request will use, which covers a new job
+  // or record of the same carrier and a node reused by another carrier.
   always_ff @(posedge i_clk) begin
-    cur_word_r <= (wr_en && (wr_addr == i_look_run)) ? {wr_check, wr_data} : look_word;
+    cur_id_word_r <= (id_wr_en && (id_wr_addr == i_look_node)) ? {id_wr_check, id_wr_data}
+                                                                : id_mem[i_look_addr];
+    cur_trail_word_r <= (trail_wr_en && (trail_wr_addr == i_look_node)) ? {trail_wr_check, trail_wr_data}
+                                                                         : trail_mem[i_look_addr];
+    prev_slot_r <= i_look_slot - 1'b1;
   end
 
   tnd_secded_dec #(
-      .DATA_W(RUN_REC_W)
-  ) u_cur_dec (
-      .i_data (cur_word_r[RUN_REC_W-1:0]),
-      .i_check(cur_word_r[REC_W-1:RUN_REC_W]),
-      .o_data (cur_rec),
-      .o_sbe  (cur_sbe),
-      .o_dbe  (cur_dbe)
+      .DATA_W(BURST_ID_W)
+  ) u_cur_id_dec (
+      .i_data (cur_id_word_r[BURST_ID_W-1:0]),
+      .i_check(cur_id_word_r[ID_WORD_W-1:BURST_ID_W]),
+      .o_data (cur_id),
+      .o_sbe  (cur_id_sbe),
+      .o_dbe  (cur_id_dbe)
   );
 
-  // seal check
   tnd_secded_dec #(
-      .DATA_W(RUN_REC_W)
-  ) u_seal_dec (
-      .i_data (eg_word[RUN_REC_W-1:0]),
-      .i_check(eg_word[REC_W-1:RUN_REC_W]),
-      .o_data (seal_rec),
-      .o_sbe  (eg_sbe),
-      .o_dbe  (eg_dbe)
+      .DATA_W(TRAIL_W)
+  ) u_cur_trail_dec (
+      .i_data (cur_trail_word_r[TRAIL_W-1:0]),
+      .i_check(cur_trail_word_r[TRAIL_WORD_W-1:TRAIL_W]),
+      .o_data (cur_trail),
+      .o_sbe  (cur_trail_sbe),
+      .o_dbe  (cur_trail_dbe)
   );
 
-  // egress copy
-  // the record at the egress run is registered with this cycle's write
-  // forwarded. egress reads it only while its run stays at the queue head,
-  // where the copy equals the record, and the run headers start at a flop.
+  // words at the queue head
+  assign head_id_word    = id_mem[i_eg_node];
+  assign head_trail_word = trail_mem[i_eg_node];
+
+  tnd_secded_dec #(
+      .DATA_W(BURST_ID_W)
+  ) u_head_id_dec (
+      .i_data (head_id_word[BURST_ID_W-1:0]),
+      .i_check(head_id_word[ID_WORD_W-1:BURST_ID_W]),
+      .o_data (o_head_id),
+      .o_sbe  (o_head_id_sbe),
+      .o_dbe  (o_head_id_dbe)
+  );
+
+  tnd_secded_dec #(
+      .DATA_W(TRAIL_W)
+  ) u_head_trail_dec (
+      .i_data (head_trail_word[TRAIL_W-1:0]),
+      .i_check(head_trail_word[TRAIL_WORD_W-1:TRAIL_W]),
+      .o_data (head_trail),
+      .o_sbe  (head_trail_sbe),
+      .o_dbe  (head_trail_dbe)
+  );
+
+  // egress copies
+  // taken after the seal, so the trailer is final; the node may be reused once it is popped
   always_ff @(posedge i_clk) begin
-    eg_word_r <= (wr_en && (wr_addr == i_eg_run)) ? {wr_check, wr_data} : eg_word;
+    if (i_load) begin
+      eg_id_word_r    <= head_id_word;
+      eg_trail_word_r <= head_trail_word;
+    end
   end
 
   tnd_secded_dec #(
-      .DATA_W(RUN_REC_W)
-  ) u_eg_dec (
-      .i_data (eg_word_r[RUN_REC_W-1:0]),
-      .i_check(eg_word_r[REC_W-1:RUN_REC_W]),
-      .o_data (o_eg_rec),
-      .o_sbe  (eg_copy_sbe),
-      .o_dbe  (o_eg_dbe)
+      .DATA_W(BURST_ID_W)
+  ) u_eg_id_dec (
+      .i_data (eg_id_word_r[BURST_ID_W-1:0]),
+      .i_check(eg_id_word_r[ID_WORD_W-1:BURST_ID_W]),
+      .o_data (o_eg_id),
+      .o_sbe  (eg_id_sbe),
+      .o_dbe  (eg_id_dbe)
   );
+
+  tnd_secded_dec #(
+      .DATA_W(TRAIL_W)
+  ) u_eg_trail_dec (
+      .i_data (eg_trail_word_r[TRAIL_W-1:0]),
+      .i_check(eg_trail_word_r[TRAIL_WORD_W-1:TRAIL_W]),
+      .o_data (o_eg_trail),
+      .o_sbe  (eg_trail_sbe),
+      .o_dbe  (eg_trail_dbe)
+  );
+
+  assign o_eg_dbe = eg_id_dbe || eg_trail_dbe;
 
   // lowest free record
   always_comb begin
@@ -146,111 +234,163 @@ module tnd_drop_runs
     end
   end
 
-  // the record may have been emitted and reused by another carrier since;
-  // it stays live until egress takes it and open for growth until then or the tick
-  assign live = i_cur_valid && live_r[i_cur_run] && !cur_dbe
-                && (cur_rec.carrier == i_job_req.carrier);
+  // joining the newest node
+  // the node may have been started by egress and reused by another carrier since, so it
+  // must be open and of the request's carrier
+  assign drop = i_req && !i_gnt;
 
-  assign join_run = i_drop && live && open_r[i_cur_run] && !i_tick
-                  && (cur_rec.bank == i_job_req.bank)
-                  && (cur_rec.slot == i_job_req.slot)
-                  && (PLAN_IDX_W'(cur_rec.first + PLAN_IDX_W'(cur_rec.count)) == i_job_req.plan_idx)
-                  && (cur_rec.modulation == mod_e'(i_job_req.entry.modulation))
-                  && (cur_rec.code == i_job_req.entry.code)
-                  && (cur_rec.uw == i_job_req.entry.uw)
-                  && (cur_rec.count != '1);
+  assign live = i_cur_valid && open_r[i_cur_node] && !cur_id_dbe && !cur_trail_dbe
+                && (cur_id.carrier == i_job_req.carrier);
 
-  assign o_new = i_drop && !join_run && free_any;
+  assign same_frame = (cur_id.slot == i_job_req.slot) && (cur_id.bank == i_job_req.bank);
+  assign next_frame = (cur_id.slot == prev_slot_r);
+
+  assign join_a = same_frame && (cur_trail.count_b == '0)
+                  && (PLAN_IDX_W'(cur_id.plan_idx + 1'b1 + PLAN_IDX_W'(cur_trail.count_a)) == i_job_req.plan_idx)
+                  && (cur_trail.count_a != '1);
+
+  assign join_b_first = next_frame && (cur_trail.count_b == '0);
+
+  assign join_b = next_frame && (cur_trail.count_b != '0) && (cur_trail.bank_b == i_job_req.bank)
+                  && (PLAN_IDX_W'(cur_trail.first_b + PLAN_IDX_W'(cur_trail.count_b)) == i_job_req.plan_idx)
+                  && (cur_trail.count_b != '1);
+
+  assign join_run = drop && live && (join_a || join_b_first || join_b);
+
+  assign o_new = drop && !join_run && free_any;
   assign o_new_run = free_run;
-  assign o_lost = i_drop && !join_run && !free_any;
+  assign o_lost = drop && !join_run && !free_any;
 
   always_comb begin
-    wr_en   = 1'b0;
-    wr_addr = i_cur_run;
-    wr_data = cur_rec;
-    if (join_run) begin
-      wr_en         = 1'b1;
-      wr_data.count = cur_rec.count + 1'b1;
+    id_wr_en            = 1'b0;
+    id_wr_addr          = NODE_W'(i_gnt_job);
+    id_wr_data.carrier  = i_job_req.carrier;
+    id_wr_data.bank     = i_job_req.bank;
+    id_wr_data.plan_idx = i_job_req.plan_idx;
+    id_wr_data.slot     = i_job_req.slot;
+    trail_wr_en         = 1'b0;
+    trail_wr_addr       = i_cur_node;
+    trail_wr_data       = cur_trail;
+    if (i_req && i_gnt) begin
+      id_wr_en      = 1'b1;
+      trail_wr_en   = 1'b1;
+      trail_wr_addr = NODE_W'(i_gnt_job);
+      trail_wr_data = '0;
+    end else if (join_run) begin
+      trail_wr_en = 1'b1;
+      if (join_a) begin
+        trail_wr_data.count_a = cur_trail.count_a + 1'b1;
+      end else if (join_b_first) begin
+        trail_wr_data.count_b = TRAIL_COUNT_W'(1);
+        trail_wr_data.bank_b  = i_job_req.bank;
+        trail_wr_data.first_b = i_job_req.plan_idx;
+      end else begin
+        trail_wr_data.count_b = cur_trail.count_b + 1'b1;
+      end
     end else if (o_new) begin
-      wr_en              = 1'b1;
-      wr_addr            = free_run;
-      wr_data.lost       = 1'b0;
-      wr_data.count      = DROP_RUN_W'(1);
-      wr_data.carrier    = i_job_req.carrier;
-      wr_data.bank       = i_job_req.bank;
-      wr_data.first      = i_job_req.plan_idx;
-      wr_data.slot       = i_job_req.slot;
-      wr_data.modulation = mod_e'(i_job_req.entry.modulation);
-      wr_data.code       = i_job_req.entry.code;
-      wr_data.uw         = i_job_req.entry.uw;
+      // the record's identity is one entry ahead of its first burst, which starts segment a
+      id_wr_en              = 1'b1;
+      id_wr_addr            = run_node(free_run);
+      id_wr_data.plan_idx   = i_job_req.plan_idx - 1'b1;
+      trail_wr_en           = 1'b1;
+      trail_wr_addr         = run_node(free_run);
+      trail_wr_data         = '0;
+      trail_wr_data.count_a = TRAIL_COUNT_W'(1);
     end else if (o_lost && live) begin
-      // no record: the carrier's open run tells egress a header is missing
-      wr_en        = 1'b1;
-      wr_data.lost = 1'b1;
+      // the carrier's newest node tells egress a header is missing
+      trail_wr_en        = 1'b1;
+      trail_wr_data.lost = 1'b1;
     end
   end
 
-  // busy until emitted, live until egress takes it, open until then or the tick
+  // segments waiting in each bank
+  assign hold_inc = (join_run && ((join_a && (cur_trail.count_a == '0)) || join_b_first)) || o_new;
+  assign hold_inc_bank = i_job_req.bank;
+
   always_comb begin
-    busy_nxt = busy_r;
-    open_nxt = open_r;
-    live_nxt = live_r;
-    if (i_tick) open_nxt = '0;
-    if (i_seal) begin
-      open_nxt[i_eg_run] = 1'b0;
-      live_nxt[i_eg_run] = 1'b0;
-    end
-    if (i_done) busy_nxt[i_eg_run] = 1'b0;
-    if (o_new) begin
-      busy_nxt[free_run] = 1'b1;
-      open_nxt[free_run] = 1'b1;
-      live_nxt[free_run] = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      hold_nxt[b] = hold_r[b];
+      if (i_idle) hold_nxt[b] = '0;
+      if (i_seg_done && (i_seg_bank == 1'(b)) && (hold_nxt[b] != '0))
+        hold_nxt[b] = hold_nxt[b] - 1'b1;
+      if (hold_inc && (hold_inc_bank == 1'(b))) hold_nxt[b] = hold_nxt[b] + 1'b1;
+      o_hold[b] = (hold_r[b] != '0);
     end
   end
+
+  // open from the grant or the record's first burst until egress starts the node,
+  // busy until egress has copied the record
+  always_comb begin
+    open_nxt = open_r;
+    busy_nxt = busy_r;
+    if (i_seal) open_nxt[i_eg_node] = 1'b0;
+    if (i_pop && i_eg_node[NODE_W-1]) busy_nxt[i_eg_node[RUN_W-1:0]] = 1'b0;
+    if (i_req && i_gnt) open_nxt[NODE_W'(i_gnt_job)] = 1'b1;
+    if (o_new) begin
+      open_nxt[run_node(free_run)] = 1'b1;
+      busy_nxt[free_run]           = 1'b1;
+    end
+  end
+
+  assign o_busy = |busy_r;
 
   tnd_tmr_reg #(
-      .WIDTH(3 * N_RUNS)
+      .WIDTH(N_NODES + N_RUNS)
   ) u_state_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({busy_nxt, open_nxt, live_nxt}),
-      .o_q    ({busy_r, open_r, live_r}),
-      .o_err  (tmr_err)
+      .i_d    ({open_nxt, busy_nxt}),
+      .o_q    ({open_r, busy_r}),
+      .o_err  (tmr_err[0])
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH(2 * HOLD_W)
+  ) u_hold_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (hold_nxt),
+      .o_q    (hold_r),
+      .o_err  (tmr_err[1])
   );
 
   always_comb begin
-    o_prot         = '0;
-    o_prot.tmr_err = tmr_err;
-    // a record counts at its seal, which every record reaches, unless a join has written it back
-    // corrected before
-    o_prot.sbe     = PCNT_W'(join_run && cur_sbe) + PCNT_W'(i_seal && eg_sbe);
-    o_prot.dbe     = PCNT_W'(i_seal && eg_dbe);
-    o_prot.fatal   = o_prot.dbe;
+    o_prot = '0;
+    o_prot.tmr_err = |tmr_err;
+    // a trailer counts when egress copies it, unless a join has written it back corrected
+    // before; an identity counts when egress pops its node
+    o_prot.sbe     = PCNT_W'(join_run && cur_trail_sbe) + PCNT_W'(i_load && head_trail_sbe)
+                   + PCNT_W'(i_pop && o_head_id_sbe);
+    o_prot.dbe = PCNT_W'(i_load && head_trail_dbe) + PCNT_W'(i_pop && o_head_id_dbe);
+    o_prot.fatal = PCNT_W'(i_load && head_trail_dbe);
   end
 
 `ifndef SYNTHESIS
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> $onehot(
       {join_run, o_new, o_lost}
   ));
-  a_join_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_run |-> busy_r[i_cur_run]);
-  a_seal_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seal |-> busy_r[i_eg_run]);
-  a_done_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> busy_r[i_eg_run] && !live_r[i_eg_run]);
-  a_open_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_r & ~live_r) == '0);
-  a_eg_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_eg_run == $past(
-      i_eg_run
-  )) |-> (eg_word_r == eg_word));
-  a_live_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~busy_r) == '0);
+  a_join_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_run |-> open_r[i_cur_node]);
+  a_seal_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seal |-> open_r[i_eg_node]);
+  a_pop_record_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop && i_eg_node[NODE_W-1] |-> busy_r[i_eg_node[RUN_W-1:0]] && !open_r[i_eg_node]);
+  a_load_sealed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !open_r[i_eg_node]);
+  a_load_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load |-> !(trail_wr_en && (trail_wr_addr == i_eg_node)) && !(id_wr_en && (id_wr_addr == i_eg_node)));
+  a_open_record_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_r[N_NODES-1:N_JOBS] & ~busy_r) == '0);
   a_cur_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drop && i_cur_valid |-> (cur_word_r == rec_mem[i_cur_run]));
+      i_req && i_cur_valid |-> (cur_trail_word_r == trail_mem[i_cur_node]) && (cur_id_word_r == id_mem[i_cur_node]));
+  a_hold_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r[0] != '1) && (hold_r[1] != '1));
 `endif
 
 endmodule

@@ -13,16 +13,29 @@ module tnd_order_dispatch
     input logic      [NODE_W-1:0] i_tr_node,
     input logic                   i_cr_valid,
     input logic      [NODE_W-1:0] i_cr_node,
-    input run_rec_t               i_eg_rec,
-    input logic                   i_eg_rec_dbe,
     input burst_id_t              i_eg_id,
     input logic                   i_eg_id_dbe,
+    input burst_id_t              i_eg_copy_id,
+    input trail_t                 i_eg_trail,
+    input logic                   i_eg_trail_dbe,
 
     output logic o_tr_adv,
     output logic o_cr_adv,
     output logic o_pop,
     output logic o_eg_seal,
-    output logic o_eg_run_done,
+    output logic o_eg_load,
+    output logic o_eg_idle,
+    output logic o_seg_done,
+    output logic o_seg_bank,
+
+    // plan entries of trailer headers
+    output logic                         o_plan_rd_req,
+    output logic                         o_plan_rd_bank,
+    output logic        [PLAN_IDX_W-1:0] o_plan_rd_addr,
+    input  logic                         i_plan_rd_gnt,
+    input  logic                         i_plan_rd_valid,
+    input  plan_entry_t                  i_plan_rd_entry,
+    input  logic                         i_plan_rd_dbe,
 
     // job state
     input logic [N_JOBS-1:0] i_f_closed,
@@ -75,76 +88,97 @@ module tnd_order_dispatch
     G_IDLE,
     G_WAIT,
     G_OFFER,
-    G_RUN
+    G_LOAD,
+    G_TRAIL_READ,
+    G_TRAIL_WAIT,
+    G_TRAIL_OFFER
   } eg_state_e;
 
-  logic        [    NODE_W-1:0] tr_node_r;
-  logic                         tr_valid_r;
-  logic        [    NODE_W-1:0] cr_node_r;
-  logic                         cr_valid_r;
-  logic                         q_empty_r;
-  logic        [  TR_OUT_W-1:0] tr_out_r;
-  logic        [  TR_OUT_W-1:0] tr_out_nxt;
-  disp_state_e                  tr_st_r;
-  disp_state_e                  tr_st_nxt;
-  disp_state_e                  cr_st_r;
-  disp_state_e                  cr_st_nxt;
-  eg_state_e                    eg_st_r;
-  eg_state_e                    eg_st_nxt;
-  logic        [DROP_RUN_W-1:0] run_k_r;
-  logic        [DROP_RUN_W-1:0] run_k_nxt;
+  // one segment of a trailer
+  typedef struct packed {
+    logic                     bank;
+    logic [PLAN_IDX_W-1:0]    first;
+    logic [SLOT_W-1:0]        slot;
+    logic [TRAIL_COUNT_W-1:0] count;
+  } run_seg_t;
 
-  logic                         tr_adv;
-  logic                         cr_adv;
-  logic                         pop;
-  logic        [    NODE_W-1:0] eg_node;
-  logic                         eg_is_run;
-  logic        [     JOB_W-1:0] eg_job_num;
-  logic                         eg_ready_job;
-  logic                         eg_seal;
-  logic                         eg_run_done;
-  run_rec_t                     eg_rec;
-  logic                         eg_rec_dbe;
-  logic        [     JOB_W-1:0] tr_job_num;
-  logic        [     JOB_W-1:0] cr_job_num;
-  tr_job_t                      tr_job_r;
-  cr_job_t                      cr_job_r;
-  eg_job_t                      eg_job_r;
-  eg_job_t                      eg_run_hdr;
-  tr_job_t                      tr_load;
-  cr_job_t                      cr_load;
-  eg_job_t                      eg_load;
-  chain_free_t                  eg_chain_r;
-  logic                         disp_err;
-  logic                         chain_err;
+  logic        [       NODE_W-1:0] tr_node_r;
+  logic                            tr_valid_r;
+  logic        [       NODE_W-1:0] cr_node_r;
+  logic                            cr_valid_r;
+  logic                            q_empty_r;
+  logic        [     TR_OUT_W-1:0] tr_out_r;
+  logic        [     TR_OUT_W-1:0] tr_out_nxt;
+  disp_state_e                     tr_st_r;
+  disp_state_e                     tr_st_nxt;
+  disp_state_e                     cr_st_r;
+  disp_state_e                     cr_st_nxt;
+  eg_state_e                       eg_st_r;
+  eg_state_e                       eg_st_nxt;
+  logic        [TRAIL_COUNT_W-1:0] run_k_r;
+  logic        [TRAIL_COUNT_W-1:0] run_k_nxt;
+  logic                            seg_b_r;
+  logic                            seg_b_nxt;
+
+  logic                            tr_adv;
+  logic                            cr_adv;
+  logic                            pop;
+  logic        [       NODE_W-1:0] eg_node;
+  logic                            eg_is_run;
+  logic        [        JOB_W-1:0] eg_job_num;
+  logic                            eg_ready_job;
+  logic                            eg_seal;
+  logic                            eg_load_copy;
+  logic                            eg_head_free;
+  logic                            eg_trail_last;
+  logic                            eg_node_last;
+  logic                            eg_job_lost;
+  run_seg_t                        eg_rec;
+  eg_job_t                         eg_trail_r;
+  logic        [        JOB_W-1:0] tr_job_num;
+  logic        [        JOB_W-1:0] cr_job_num;
+  tr_job_t                         tr_job_r;
+  cr_job_t                         cr_job_r;
+  eg_job_t                         eg_job_r;
+  eg_job_t                         eg_run_hdr;
+  tr_job_t                         tr_load;
+  cr_job_t                         cr_load;
+  eg_job_t                         eg_load;
+  chain_free_t                     eg_chain_r;
+  logic                            disp_err;
+  logic                            chain_err;
+
+  // a dropped header takes only modulation, code and uw from its plan entry
+  logic                            unused_plan;
+  assign unused_plan = ^{i_plan_rd_entry.rsvd, i_plan_rd_entry.length, i_plan_rd_entry.start,
+                         i_plan_rd_entry.carrier};
 
   function automatic logic is_run(input logic [NODE_W-1:0] node);
     return node[NODE_W-1];
   endfunction
 
-  assign tr_node_r     = i_tr_node;
-  assign tr_valid_r    = i_tr_valid;
-  assign cr_node_r     = i_cr_node;
-  assign cr_valid_r    = i_cr_valid;
-  assign q_empty_r     = i_q_empty;
-  assign eg_rec        = i_eg_rec;
-  assign eg_rec_dbe    = i_eg_rec_dbe;
+  assign tr_node_r  = i_tr_node;
+  assign tr_valid_r = i_tr_valid;
+  assign cr_node_r  = i_cr_node;
+  assign cr_valid_r = i_cr_valid;
+  assign q_empty_r  = i_q_empty;
 
-  assign o_tr_adv      = tr_adv;
-  assign o_cr_adv      = cr_adv;
-  assign o_pop         = pop;
-  assign o_eg_seal     = eg_seal;
-  assign o_eg_run_done = eg_run_done;
-  assign o_tr_idle     = (tr_out_r == '0);
+  assign o_tr_adv   = tr_adv;
+  assign o_cr_adv   = cr_adv;
+  assign o_pop      = pop;
+  assign o_eg_seal  = eg_seal;
+  assign o_eg_load  = eg_load_copy;
+  assign o_eg_idle  = (eg_st_r == G_IDLE);
+  assign o_tr_idle  = (tr_out_r == '0);
 
   tnd_tmr_reg #(
-      .WIDTH(TR_OUT_W + DROP_RUN_W + 2 + 2 + 3)
+      .WIDTH(TR_OUT_W + TRAIL_COUNT_W + 1 + 2 + 2 + 3)
   ) u_disp_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({tr_out_nxt, run_k_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
-      .o_q    ({tr_out_r, run_k_r, tr_st_r, cr_st_r, eg_st_r}),
+      .i_d    ({tr_out_nxt, run_k_nxt, seg_b_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
+      .o_q    ({tr_out_r, run_k_r, seg_b_r, tr_st_r, cr_st_r, eg_st_r}),
       .o_err  (disp_err)
   );
 
@@ -283,17 +317,46 @@ module tnd_order_dispatch
   assign eg_is_run = is_run(eg_node);
   assign eg_job_num = eg_node[JOB_W-1:0];
 
-  assign eg_ready_job = !(tr_valid_r && (tr_node_r == eg_node))
-                        && !(cr_valid_r && (cr_node_r == eg_node))
+  assign eg_head_free = !(tr_valid_r && (tr_node_r == eg_node)) && !(cr_valid_r && (cr_node_r == eg_node));
+
+  assign eg_ready_job = eg_head_free
                         && i_f_closed[eg_job_num] && !i_f_det_wait[eg_job_num]
                         && (i_f_crd[eg_job_num] ? i_f_cr[eg_job_num] : i_f_skip[eg_job_num]);
+
+  // segment a follows the node's own entry, segment b starts the next superframe
+  always_comb begin
+    if (!seg_b_r) begin
+      eg_rec.bank  = i_eg_copy_id.bank;
+      eg_rec.first = PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1);
+      eg_rec.slot  = i_eg_copy_id.slot;
+      eg_rec.count = i_eg_trail.count_a;
+    end else begin
+      eg_rec.bank  = i_eg_trail.bank_b;
+      eg_rec.first = i_eg_trail.first_b;
+      eg_rec.slot  = i_eg_copy_id.slot + 1'b1;
+      eg_rec.count = i_eg_trail.count_b;
+    end
+  end
+
+  assign eg_trail_last = (run_k_r == eg_rec.count - 1'b1);
+  assign eg_node_last = eg_trail_last && (seg_b_r || (i_eg_trail.count_b == '0));
+  assign eg_job_lost = i_eg_trail.lost && (i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0);
+
+  // the entry of the next trailer header is read as the header before it is taken
+  assign o_plan_rd_bank = seg_b_nxt ? i_eg_trail.bank_b : i_eg_copy_id.bank;
+  assign o_plan_rd_addr = PLAN_IDX_W'((seg_b_nxt ? i_eg_trail.first_b : PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1))
+                                      + PLAN_IDX_W'(run_k_nxt));
+  assign o_seg_bank = eg_rec.bank;
 
   always_comb begin
     eg_st_nxt        = eg_st_r;
     run_k_nxt        = run_k_r;
+    seg_b_nxt        = seg_b_r;
     eg_seal          = 1'b0;
-    eg_run_done      = 1'b0;
+    eg_load_copy     = 1'b0;
     pop              = 1'b0;
+    o_seg_done       = 1'b0;
+    o_plan_rd_req    = 1'b0;
     o_row_req[RR_EG] = 1'b0;
     o_row_job[RR_EG] = eg_job_num;
     o_release        = 1'b0;
@@ -302,34 +365,76 @@ module tnd_order_dispatch
       G_IDLE: begin
         if (!q_empty_r) begin
           if (eg_is_run) begin
-            // sealed here, so the count read from the next cycle on is final
-            eg_seal   = 1'b1;
-            run_k_nxt = '0;
-            eg_st_nxt = G_RUN;
+            // sealed here, so the trailer copied in the next cycle is final
+            if (eg_head_free) begin
+              eg_seal   = 1'b1;
+              eg_st_nxt = G_LOAD;
+            end
           end else if (eg_ready_job) begin
             o_row_req[RR_EG] = 1'b1;
-            if (i_row_gnt[RR_EG]) eg_st_nxt = G_WAIT;
+            if (i_row_gnt[RR_EG]) begin
+              eg_seal   = 1'b1;
+              eg_st_nxt = G_WAIT;
+            end
           end
         end
       end
       G_WAIT: begin
-        if (i_row_valid[RR_EG]) eg_st_nxt = G_OFFER;
+        if (i_row_valid[RR_EG]) begin
+          eg_load_copy = 1'b1;
+          eg_st_nxt    = G_OFFER;
+        end
       end
       G_OFFER: begin
         if (i_eg_job_ready) begin
-          eg_st_nxt = G_IDLE;
-          pop       = 1'b1;
+          pop = 1'b1;
           o_release = 1'b1;
+          run_k_nxt = '0;
+          seg_b_nxt = (i_eg_trail.count_a == '0);
+          if ((i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0)) begin
+            eg_st_nxt = G_IDLE;
+          end else begin
+            o_plan_rd_req = 1'b1;
+            eg_st_nxt     = i_plan_rd_gnt ? G_TRAIL_WAIT : G_TRAIL_READ;
+          end
         end
       end
-      G_RUN: begin
+      G_LOAD: begin
+        // the record is copied and popped at once, its headers come from the copy
+        eg_load_copy = 1'b1;
+        pop          = 1'b1;
+        run_k_nxt    = '0;
+        seg_b_nxt    = 1'b0;
+        eg_st_nxt    = G_TRAIL_READ;
+      end
+      G_TRAIL_READ: begin
+        if (eg_rec.count == '0) begin
+          // a record whose trailer was broken by a double error
+          eg_st_nxt = G_IDLE;
+        end else begin
+          o_plan_rd_req = 1'b1;
+          if (i_plan_rd_gnt) eg_st_nxt = G_TRAIL_WAIT;
+        end
+      end
+      G_TRAIL_WAIT: begin
+        if (i_plan_rd_valid) eg_st_nxt = G_TRAIL_OFFER;
+      end
+      G_TRAIL_OFFER: begin
         if (i_eg_job_ready) begin
-          if (run_k_r == eg_rec.count - 1'b1) begin
-            eg_st_nxt   = G_IDLE;
-            pop         = 1'b1;
-            eg_run_done = 1'b1;
+          if (!eg_trail_last) begin
+            run_k_nxt     = run_k_r + 1'b1;
+            o_plan_rd_req = 1'b1;
+            eg_st_nxt     = i_plan_rd_gnt ? G_TRAIL_WAIT : G_TRAIL_READ;
+          end else if (!eg_node_last) begin
+            o_seg_done    = 1'b1;
+            run_k_nxt     = '0;
+            seg_b_nxt     = 1'b1;
+            o_plan_rd_req = 1'b1;
+            eg_st_nxt     = i_plan_rd_gnt ? G_TRAIL_WAIT : G_TRAIL_READ;
           end else begin
-            run_k_nxt = run_k_r + 1'b1;
+            o_seg_done = 1'b1;
+            run_k_nxt  = '0;
+            eg_st_nxt  = G_IDLE;
           end
         end
       end
@@ -405,25 +510,30 @@ module tnd_order_dispatch
   always_comb begin
     eg_run_hdr            = '0;
     eg_run_hdr.valid      = 1'b1;
-    eg_run_hdr.carrier    = eg_rec.carrier;
+    eg_run_hdr.carrier    = i_eg_copy_id.carrier;
     eg_run_hdr.bank       = eg_rec.bank;
     eg_run_hdr.plan_idx   = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
     eg_run_hdr.slot       = eg_rec.slot;
-    eg_run_hdr.modulation = eg_rec.modulation;
-    eg_run_hdr.code       = eg_rec.code;
-    eg_run_hdr.uw         = eg_rec.uw;
+    eg_run_hdr.modulation = i_plan_rd_dbe ? mod_e'(0) : mod_e'(i_plan_rd_entry.modulation);
+    eg_run_hdr.code       = i_plan_rd_dbe ? '0 : i_plan_rd_entry.code;
+    eg_run_hdr.uw         = i_plan_rd_dbe ? '0 : i_plan_rd_entry.uw;
     eg_run_hdr.status     = ST_DROPPED;
     eg_run_hdr.cause      = CAUSE_NO_JOB;
-    eg_run_hdr.dbe        = eg_rec_dbe;
-    eg_run_hdr.lost       = eg_rec.lost && (run_k_r == eg_rec.count - 1'b1);
+    eg_run_hdr.dbe        = i_eg_trail_dbe || i_plan_rd_dbe;
+    eg_run_hdr.lost       = i_eg_trail.lost && eg_node_last;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((eg_st_r == G_TRAIL_WAIT) && i_plan_rd_valid) eg_trail_r <= eg_run_hdr;
   end
 
   always_comb begin
-    if (eg_st_r == G_RUN) begin
-      o_eg_job = eg_run_hdr;
+    if (eg_st_r == G_TRAIL_OFFER) begin
+      o_eg_job = eg_trail_r;
     end else begin
       o_eg_job       = eg_job_r;
       o_eg_job.valid = (eg_st_r == G_OFFER);
+      o_eg_job.lost  = eg_job_lost;
     end
   end
 
@@ -450,7 +560,9 @@ module tnd_order_dispatch
       i_tr_done |-> (tr_out_r != '0) || o_tr_disp);
   a_run_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (eg_st_r == G_RUN) |-> (eg_rec.count != '0) && (run_k_r < eg_rec.count));
+      (eg_st_r == G_TRAIL_OFFER) |-> (eg_rec.count != '0) && (run_k_r < eg_rec.count));
+  a_pop_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> eg_head_free);
   a_no_dispatch_skip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tr_disp |-> !i_f_skip[tr_job_num] || i_f_ctrl[tr_job_num]);

@@ -4,8 +4,8 @@ module tnd_order_queue
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_tick,
     input logic i_init_done,
+    input logic i_job_idle,
 
     // window open and capture close
     input job_req_t   i_job_req,
@@ -57,6 +57,16 @@ module tnd_order_queue
     output logic        [JOB_W-1:0] o_release_job,
     output chain_free_t             o_release_chain,
 
+    // plan entries of trailer headers, and the banks they hold
+    output logic                         o_plan_rd_req,
+    output logic                         o_plan_rd_bank,
+    output logic        [PLAN_IDX_W-1:0] o_plan_rd_addr,
+    input  logic                         i_plan_rd_gnt,
+    input  logic                         i_plan_rd_valid,
+    input  plan_entry_t                  i_plan_rd_entry,
+    input  logic                         i_plan_rd_dbe,
+    output logic        [           1:0] o_drop_hold,
+
     output logic      o_tr_idle,
     output logic      o_lost_header,
     output prot_cnt_t o_prot
@@ -64,15 +74,15 @@ module tnd_order_queue
 
   localparam int NEXT_CHECK_W = secded_check_w(NODE_W);
   localparam int NEXT_W = NODE_W + NEXT_CHECK_W;
-  localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + RUN_W;
+  localparam int CSTATE_W = 1 + JOB_W + NODE_W + 1 + NODE_W;
   localparam int N_TMR = 8;
 
   typedef struct packed {
     logic              open;
     logic [JOB_W-1:0]  job;
     logic [NODE_W-1:0] grp_tail;
-    logic              run_valid;
-    logic [RUN_W-1:0]  run;
+    logic              newest_valid;
+    logic [NODE_W-1:0] newest;
   } carrier_state_t;
 
   logic [ N_TMR-1:0]                   tmr_err;
@@ -110,14 +120,12 @@ module tnd_order_queue
   logic                            gnt_r;
   logic                            close_valid_r;
   logic                            lost_r;
-  logic                            tick_r;
   job_req_t                        s2_req_r;
   job_rsp_t                        s2_rsp_r;
   job_close_t                      s2_close_r;
   logic                            s2_req_valid_r;
   logic                            s2_gnt_r;
   logic                            s2_close_valid_r;
-  logic                            s2_tick_r;
   carrier_state_t                  s2_cs_r;
   logic           [ CARRIER_W-1:0] look_carrier;
   carrier_state_t                  look_cs;
@@ -145,15 +153,25 @@ module tnd_order_queue
   logic           [    NODE_W-1:0] app_last;
   logic                            pop;
   logic                            empty_mid;
+  logic                            runs_busy;
+  logic           [           1:0] runs_hold;
 
   // dispatch
   logic                            tr_adv;
   logic                            cr_adv;
-  logic           [     RUN_W-1:0] eg_run;
   logic                            eg_seal;
-  logic                            eg_run_done;
-  run_rec_t                        eg_rec;
-  logic                            eg_rec_dbe;
+  logic                            eg_load;
+  logic                            eg_idle;
+  logic                            seg_done;
+  logic                            seg_bank;
+  burst_id_t                       head_id;
+  logic                            head_id_dbe;
+  logic                            id_sbe;
+  logic                            id_dbe;
+  logic                            id_use;
+  burst_id_t                       eg_id;
+  trail_t                          eg_trail;
+  logic                            eg_trail_dbe;
 
   // fields used by the job table, not here
   logic                            unused_fields;
@@ -216,7 +234,7 @@ module tnd_order_queue
   // input stage
   // the request, its grant and the close are taken a cycle late so the queue
   // logic starts at a flop. the grant stays combinational in the job manager.
-  // the close and the tick are delayed with the request to keep their order.
+  // the close is delayed with the request to keep their order.
   always_ff @(posedge i_clk) begin
     job_req_r   <= i_job_req;
     job_rsp_r   <= i_job_rsp;
@@ -224,25 +242,19 @@ module tnd_order_queue
   end
 
   tnd_tmr_reg #(
-      .WIDTH(5)
+      .WIDTH(4)
   ) u_in_r (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_we(1'b1),
-      .i_d({
-        i_job_req.valid && i_init_done,
-        i_job_rsp.gnt,
-        i_job_close.valid && i_init_done,
-        i_tick,
-        lost
-      }),
-      .o_q({req_valid_r, gnt_r, close_valid_r, tick_r, lost_r}),
+      .i_d({i_job_req.valid && i_init_done, i_job_rsp.gnt, i_job_close.valid && i_init_done, lost}),
+      .o_q({req_valid_r, gnt_r, close_valid_r, lost_r}),
       .o_err(tmr_err[4])
   );
 
   // lookup stage
-  // the carrier state and run record of a request are read a cycle before
-  // they are used. the request, close and tick move on together, so the order
+  // the carrier state and the words of its newest node are read a cycle before
+  // they are used. the request and close move on together, so the order
   // at the ports is kept. the request ahead of this one may change the same
   // carrier in this cycle, so its new state is forwarded.
   assign look_carrier = job_req_r.carrier;
@@ -260,13 +272,13 @@ module tnd_order_queue
   end
 
   tnd_tmr_reg #(
-      .WIDTH(4 + CSTATE_W)
+      .WIDTH(3 + CSTATE_W)
   ) u_s2_r (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_we(1'b1),
-      .i_d({req_valid_r, gnt_r, close_valid_r, tick_r, look_cs}),
-      .o_q({s2_req_valid_r, s2_gnt_r, s2_close_valid_r, s2_tick_r, s2_cs_r}),
+      .i_d({req_valid_r, gnt_r, close_valid_r, look_cs}),
+      .o_q({s2_req_valid_r, s2_gnt_r, s2_close_valid_r, s2_cs_r}),
       .o_err(tmr_err[5])
   );
 
@@ -288,68 +300,39 @@ module tnd_order_queue
   assign req_cs      = s2_cs_r;
   assign req_open    = req_cs.open && !(close_hit && (close_carrier == req_carrier));
 
-  // drop run records
+  // node identities, trailers and drop run records
   tnd_drop_runs u_drop_runs (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_tick     (s2_tick_r),
-      .i_look_addr(cs_r[look_carrier].run),
-      .i_look_run (look_cs.run),
-      .i_drop     (req && !s2_gnt_r),
-      .i_job_req  (s2_req_r),
-      .i_cur_valid(req_cs.run_valid),
-      .i_cur_run  (req_cs.run),
-      .o_new      (run_new),
-      .o_new_run  (run_new_idx),
-      .o_lost     (lost),
-      .i_seal     (eg_seal),
-      .i_done     (eg_run_done),
-      .i_eg_run   (eg_run),
-      .o_eg_rec   (eg_rec),
-      .o_eg_dbe   (eg_rec_dbe),
-      .o_prot     (runs_prot)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_look_addr  (cs_r[look_carrier].newest),
+      .i_look_node  (look_cs.newest),
+      .i_look_slot  (job_req_r.slot),
+      .i_req        (req),
+      .i_gnt        (s2_gnt_r),
+      .i_gnt_job    (s2_rsp_r.job),
+      .i_job_req    (s2_req_r),
+      .i_cur_valid  (req_cs.newest_valid),
+      .i_cur_node   (req_cs.newest),
+      .o_new        (run_new),
+      .o_new_run    (run_new_idx),
+      .o_lost       (lost),
+      .i_eg_node    (q_head_r),
+      .i_seal       (eg_seal),
+      .i_load       (eg_load),
+      .i_pop        (pop),
+      .i_seg_done   (seg_done),
+      .i_seg_bank   (seg_bank),
+      .i_idle       (i_job_idle && !runs_busy && eg_idle),
+      .o_head_id    (head_id),
+      .o_head_id_sbe(id_sbe),
+      .o_head_id_dbe(head_id_dbe),
+      .o_eg_id      (eg_id),
+      .o_eg_trail   (eg_trail),
+      .o_eg_dbe     (eg_trail_dbe),
+      .o_hold       (runs_hold),
+      .o_busy       (runs_busy),
+      .o_prot       (runs_prot)
   );
-
-  // burst identity of every job, written at the grant and read by egress at the queue head
-  logic [BURST_ID_W+BURST_ID_CHECK_W-1:0] id_mem[N_JOBS];
-  logic [BURST_ID_W+BURST_ID_CHECK_W-1:0] id_word;
-  logic [BURST_ID_CHECK_W-1:0] id_check;
-  burst_id_t id_wdata;
-  burst_id_t id_rdata;
-  logic id_sbe;
-  logic id_dbe;
-  logic id_use;
-
-  assign id_wdata.carrier  = s2_req_r.carrier;
-  assign id_wdata.bank     = s2_req_r.bank;
-  assign id_wdata.plan_idx = s2_req_r.plan_idx;
-  assign id_wdata.slot     = s2_req_r.slot;
-
-  tnd_secded_enc #(
-      .DATA_W(BURST_ID_W)
-  ) u_id_enc (
-      .i_data (id_wdata),
-      .o_check(id_check)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (req && s2_gnt_r) id_mem[s2_rsp_r.job] <= {id_check, id_wdata};
-  end
-
-  assign id_word = id_mem[q_head_r[JOB_W-1:0]];
-
-  tnd_secded_dec #(
-      .DATA_W(BURST_ID_W)
-  ) u_id_dec (
-      .i_data (id_word[BURST_ID_W-1:0]),
-      .i_check(id_word[BURST_ID_W+BURST_ID_CHECK_W-1:BURST_ID_W]),
-      .o_data (id_rdata),
-      .o_sbe  (id_sbe),
-      .o_dbe  (id_dbe)
-  );
-
-  // counted when egress releases the job, because a run node or an empty queue reads no word
-  assign id_use = pop && !q_head_r[NODE_W-1];
 
   always_comb begin
     req_node     = '0;
@@ -376,16 +359,17 @@ module tnd_order_queue
   always_comb begin
     req_cs_upd = req_cs;
     if (close_hit && (close_carrier == req_carrier)) req_cs_upd.open = 1'b0;
-    if (s2_gnt_r && !s2_req_r.drop) begin
-      req_cs_upd.open      = 1'b1;
-      req_cs_upd.job       = s2_rsp_r.job;
-      req_cs_upd.grp_tail  = NODE_W'(s2_rsp_r.job);
-      req_cs_upd.run_valid = 1'b0;
-    end else if (s2_gnt_r) begin
-      req_cs_upd.run_valid = 1'b0;
+    if (s2_gnt_r) begin
+      req_cs_upd.newest_valid = 1'b1;
+      req_cs_upd.newest       = NODE_W'(s2_rsp_r.job);
     end else if (run_new) begin
-      req_cs_upd.run_valid = 1'b1;
-      req_cs_upd.run       = run_new_idx;
+      req_cs_upd.newest_valid = 1'b1;
+      req_cs_upd.newest       = run_node(run_new_idx);
+    end
+    if (s2_gnt_r && !s2_req_r.drop) begin
+      req_cs_upd.open     = 1'b1;
+      req_cs_upd.job      = s2_rsp_r.job;
+      req_cs_upd.grp_tail = NODE_W'(s2_rsp_r.job);
     end
     if (req_defer) req_cs_upd.grp_tail = req_node;
   end
@@ -512,15 +496,26 @@ module tnd_order_queue
       .i_tr_node      (tr_node_r),
       .i_cr_valid     (cr_valid_r),
       .i_cr_node      (cr_node_r),
-      .i_eg_rec       (eg_rec),
-      .i_eg_rec_dbe   (eg_rec_dbe),
-      .i_eg_id        (id_rdata),
-      .i_eg_id_dbe    (id_dbe),
+      .i_eg_id        (head_id),
+      .i_eg_id_dbe    (head_id_dbe),
+      .i_eg_copy_id   (eg_id),
+      .i_eg_trail     (eg_trail),
+      .i_eg_trail_dbe (eg_trail_dbe),
       .o_tr_adv       (tr_adv),
       .o_cr_adv       (cr_adv),
       .o_pop          (pop),
       .o_eg_seal      (eg_seal),
-      .o_eg_run_done  (eg_run_done),
+      .o_eg_load      (eg_load),
+      .o_eg_idle      (eg_idle),
+      .o_seg_done     (seg_done),
+      .o_seg_bank     (seg_bank),
+      .o_plan_rd_req  (o_plan_rd_req),
+      .o_plan_rd_bank (o_plan_rd_bank),
+      .o_plan_rd_addr (o_plan_rd_addr),
+      .i_plan_rd_gnt  (i_plan_rd_gnt),
+      .i_plan_rd_valid(i_plan_rd_valid),
+      .i_plan_rd_entry(i_plan_rd_entry),
+      .i_plan_rd_dbe  (i_plan_rd_dbe),
       .i_f_closed     (i_f_closed),
       .i_f_go         (i_f_go),
       .i_f_skip       (i_f_skip),
@@ -578,9 +573,22 @@ module tnd_order_queue
       .o_tmr_err        (tmr_err[7])
   );
 
-  assign eg_run = q_head_r[RUN_W-1:0];
-
   assign o_lost_header = lost_r;
+
+  // identity word errors, counted by the drop runs when egress pops the node and named
+  // here for the coverage points
+  logic unused_id;
+  assign id_dbe    = head_id_dbe;
+  assign id_use    = pop;
+  assign unused_id = ^{id_sbe, id_dbe, id_use};
+
+  // a request without a job holds its bank while it passes the two stages, until its
+  // segment is counted
+  always_comb begin
+    o_drop_hold = runs_hold;
+    if (req_valid_r && !gnt_r) o_drop_hold[job_req_r.bank] = 1'b1;
+    if (s2_req_valid_r && !s2_gnt_r) o_drop_hold[s2_req_r.bank] = 1'b1;
+  end
 
   // protection events
   // registered, because the link read at the queue head is too deep to reach
@@ -588,8 +596,8 @@ module tnd_order_queue
   always_comb begin
     prot_nxt         = '0;
     prot_nxt.tmr_err = |tmr_err;
-    prot_nxt.sbe     = PCNT_W'(nr_sbe[2] && nr_use[2]) + PCNT_W'(id_sbe && id_use) + runs_prot.sbe;
-    prot_nxt.dbe     = PCNT_W'(nr_dbe[2] && nr_use[2]) + PCNT_W'(id_dbe && id_use) + runs_prot.dbe;
+    prot_nxt.sbe     = PCNT_W'(nr_sbe[2] && nr_use[2]) + runs_prot.sbe;
+    prot_nxt.dbe     = PCNT_W'(nr_dbe[2] && nr_use[2]) + runs_prot.dbe;
     prot_nxt.fatal   = PCNT_W'(nr_dbe[2] && nr_use[2]) + runs_prot.fatal;
   end
 

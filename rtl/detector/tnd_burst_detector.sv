@@ -47,6 +47,16 @@ module tnd_burst_detector
     input  tbus_req_t i_tbus,
     output tbus_rsp_t o_tbus_rsp,
 
+    // plan entries of the buffer's dropped headers, and the banks they hold
+    input  logic                         i_eg_plan_rd_req,
+    input  logic                         i_eg_plan_rd_bank,
+    input  logic        [PLAN_IDX_W-1:0] i_eg_plan_rd_addr,
+    output logic                         o_eg_plan_rd_gnt,
+    output logic                         o_eg_plan_rd_valid,
+    output plan_entry_t                  o_eg_plan_rd_entry,
+    output logic                         o_eg_plan_rd_dbe,
+    input  logic        [           1:0] i_drop_hold,
+
     // scrub visits of the plan banks
     input  scrub_req_t i_scrub_plan,
     output logic       o_scrub_plan_done,
@@ -97,6 +107,14 @@ module tnd_burst_detector
       .o_sweep_idx        (sweep_idx),
       .i_hold             (plan_hold),
       .i_hold_bank        (plan_hold_bank),
+      .i_drop_hold        (i_drop_hold),
+      .i_eg_rd_req        (i_eg_plan_rd_req),
+      .i_eg_rd_bank       (i_eg_plan_rd_bank),
+      .i_eg_rd_addr       (i_eg_plan_rd_addr),
+      .o_eg_rd_gnt        (o_eg_plan_rd_gnt),
+      .o_eg_rd_valid      (o_eg_plan_rd_valid),
+      .o_eg_rd_entry      (o_eg_plan_rd_entry),
+      .o_eg_rd_dbe        (o_eg_plan_rd_dbe),
       .o_idx              (idx),
       .i_tbus             (i_tbus),
       .o_tbus_rsp         (o_tbus_rsp),

@@ -22,9 +22,21 @@ module tnd_plan_store
     input  logic        [CARRIER_W-1:0] i_sweep_idx_carrier,
     output plan_index_t                 o_sweep_idx,
 
-    // writes refused to a bank the sweep reads
-    input logic i_hold,
-    input logic i_hold_bank,
+    // writes refused to a bank the sweep reads, and plan writes to a bank that dropped
+    // headers still read
+    input logic       i_hold,
+    input logic       i_hold_bank,
+    input logic [1:0] i_drop_hold,
+
+    // egress read for a dropped header, granted in a cycle the bank is free, corrected
+    // entry one cycle later
+    input  logic                         i_eg_rd_req,
+    input  logic                         i_eg_rd_bank,
+    input  logic        [PLAN_IDX_W-1:0] i_eg_rd_addr,
+    output logic                         o_eg_rd_gnt,
+    output logic                         o_eg_rd_valid,
+    output plan_entry_t                  o_eg_rd_entry,
+    output logic                         o_eg_rd_dbe,
 
     // table bus
     input  tbus_req_t i_tbus,
@@ -68,7 +80,7 @@ module tnd_plan_store
   logic [2:0] state_q;
   tb_req_t req_nxt, req_r;
   tbus_rsp_t rsp_nxt, rsp_r;
-  logic        [             5:0] tmr_err;
+  logic        [             6:0] tmr_err;
   logic        [     N_INDEX-1:0] idx_err;
   plan_index_t                    idx_q           [N_INDEX];
   logic        [     N_INDEX-1:0] idx_we;
@@ -95,6 +107,14 @@ module tnd_plan_store
   logic                           pipe_marked;
   logic                           tb_access;
   logic                           tb_hit;
+  logic                           drop_held;
+  logic        [             1:0] eg_sel;
+  logic                           eg_rd_r;
+  logic                           eg_rd_bank_r;
+  logic        [       ROW_W-1:0] eg_row;
+  logic                           eg_sbe;
+  logic                           eg_dbe;
+  logic                           eg_marked;
   logic                           tb_plan;
 
   logic        [  PLAN_IDX_W-1:0] clear_addr_r;
@@ -119,6 +139,9 @@ module tnd_plan_store
   assign tb_plan = (i_tbus.table_id == TBL_PLAN);
   assign tb_hit = i_tbus.valid && (tb_plan || (i_tbus.table_id == TBL_PLAN_INDEX));
 
+  // a hold raised after the request was taken still refuses the write
+  assign drop_held = req_r.write && req_r.plan && i_drop_hold[req_r.bank];
+
   // the pipeline owns a bank while it reads it
   assign tb_access = (state_r == TB_ACCESS) && clear_done_r && !(i_rd_en && (i_rd_bank == req_r.bank));
 
@@ -139,13 +162,17 @@ module tnd_plan_store
           req_nxt.wdata = i_tbus.wdata[PLAN_ENTRY_W-1:0];
           req_nxt.err   = (tb_plan ? (i_tbus.addr >= TBL_ADDR_W'(PLAN_DEPTH))
                                    : (i_tbus.addr >= TBL_ADDR_W'(N_CARRIERS)))
-                        || (i_tbus.write && i_hold && (i_hold_bank == !i_plan_bank));
+                        || (i_tbus.write && i_hold && (i_hold_bank == !i_plan_bank))
+                        || (i_tbus.write && tb_plan && i_drop_hold[!i_plan_bank]);
           state_nxt = tb_plan ? TB_ACCESS : TB_RESP;
         end
       end
       TB_ACCESS: begin
         if (req_r.err) begin
           state_nxt = TB_RESP;
+        end else if (drop_held) begin
+          req_nxt.err = 1'b1;
+          state_nxt   = TB_RESP;
         end else if (tb_access) begin
           state_nxt = req_r.write ? TB_RESP : TB_READ;
         end
@@ -259,14 +286,16 @@ module tnd_plan_store
     logic tb_sel;
     logic scrub_sel;
     assign pipe_sel = i_rd_en && (i_rd_bank == 1'(b));
-    assign tb_sel = tb_access && !req_r.err && (req_r.bank == 1'(b));
-    assign scrub_free[b] = clear_done_r && !pipe_sel && !tb_sel;
+    assign tb_sel = tb_access && !req_r.err && !drop_held && (req_r.bank == 1'(b));
+    assign eg_sel[b] = clear_done_r && i_eg_rd_req && (i_eg_rd_bank == 1'(b)) && !pipe_sel && !tb_sel;
+    assign scrub_free[b] = clear_done_r && !pipe_sel && !tb_sel && !eg_sel[b];
     assign scrub_sel = (scrub_rd || scrub_wb) && (scrub_bank == 1'(b));
-    assign ram_en[b] = pipe_sel || tb_sel || scrub_sel || !clear_done_r;
+    assign ram_en[b] = pipe_sel || tb_sel || eg_sel[b] || scrub_sel || !clear_done_r;
     assign ram_we[b] = (tb_sel && req_r.write) || (scrub_sel && scrub_wb) || !clear_done_r;
     assign ram_addr[b]   = !clear_done_r ? clear_addr_r
                          : pipe_sel      ? i_rd_addr
                          : tb_sel        ? req_r.addr
+                         : eg_sel[b]     ? i_eg_rd_addr
                          :                 scrub_word[PLAN_IDX_W-1:0];
 
     tnd_spram #(
@@ -330,6 +359,48 @@ module tnd_plan_store
   assign o_rd_dbe    = rd_en_r && (pipe_dbe || pipe_marked);
   assign o_rd_marked = rd_en_r && pipe_marked;
 
+  // egress read
+  assign o_eg_rd_gnt = |eg_sel;
+
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_eg_rd_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (o_eg_rd_gnt),
+      .o_q    (eg_rd_r),
+      .o_err  (tmr_err[6])
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (o_eg_rd_gnt) eg_rd_bank_r <= i_eg_rd_bank;
+  end
+
+  assign eg_row = ram_rdata[eg_rd_bank_r];
+
+  tnd_secded_dec #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_eg_dec (
+      .i_data (eg_row[PLAN_ENTRY_W-1:0]),
+      .i_check(eg_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_data (o_eg_rd_entry),
+      .o_sbe  (eg_sbe),
+      .o_dbe  (eg_dbe)
+  );
+
+  tnd_secded_mark #(
+      .DATA_W(PLAN_ENTRY_W)
+  ) u_eg_mark (
+      .i_data  (eg_row[PLAN_ENTRY_W-1:0]),
+      .i_check (eg_row[ROW_W-1:PLAN_ENTRY_W]),
+      .o_marked(eg_marked)
+  );
+
+  // the entry's errors are counted by the sequencer's fetch and the scrubber
+  assign o_eg_rd_valid = eg_rd_r;
+  assign o_eg_rd_dbe = eg_dbe || eg_marked;
+
   // table bus read correction
   assign tb_row = ram_rdata[req_r.bank];
 
@@ -356,7 +427,7 @@ module tnd_plan_store
   // the check takes the bank of its read from a register, so no path runs from i_scrub to
   // o_scrub_evt; the scrubber holds the address over the visit, so the value is the same
   assign scrub_row = ram_rdata[scrub_rd_bank_r];
-  assign scrub_hit  = tb_access && !req_r.err && req_r.write && req_r.plan
+  assign scrub_hit  = tb_access && !req_r.err && !drop_held && req_r.write && req_r.plan
                       && ({req_r.bank, req_r.addr} == scrub_word);
 
   tnd_secded_dec #(
@@ -408,7 +479,7 @@ module tnd_plan_store
   // pipeline read errors are counted by the sequencer, which knows whether the entry is used,
   // and a table bus read reports a double error on its response only
   logic unused_tb_sbe;
-  assign unused_tb_sbe = tb_sbe;
+  assign unused_tb_sbe = ^{tb_sbe, eg_sbe};
   assign o_prot.sbe    = 1'b0;
   assign o_prot.dbe    = 1'b0;
   assign o_prot.fatal  = 1'b0;

@@ -81,6 +81,14 @@ module tnd_top
   fe_evt_t                                           fe_evt;
   hdr_evt_t                                          hdr_evt;
   logic                                              lost_header;
+  logic                                              drop_plan_rd_req;
+  logic                                              drop_plan_rd_bank;
+  logic          [ PLAN_IDX_W-1:0]                   drop_plan_rd_addr;
+  logic                                              drop_plan_rd_gnt;
+  logic                                              drop_plan_rd_valid;
+  plan_entry_t                                       drop_plan_rd_entry;
+  logic                                              drop_plan_rd_dbe;
+  logic          [            1:0]                   drop_hold;
 
   fe_entry_t                                         s1_entry;
   carrier_cfg_t                                      s1_ccfg;
@@ -308,6 +316,14 @@ module tnd_top
       .o_det             (det),
       .i_tbus            (tbus),
       .o_tbus_rsp        (det_tbus),
+      .i_eg_plan_rd_req  (drop_plan_rd_req),
+      .i_eg_plan_rd_bank (drop_plan_rd_bank),
+      .i_eg_plan_rd_addr (drop_plan_rd_addr),
+      .o_eg_plan_rd_gnt  (drop_plan_rd_gnt),
+      .o_eg_plan_rd_valid(drop_plan_rd_valid),
+      .o_eg_plan_rd_entry(drop_plan_rd_entry),
+      .o_eg_plan_rd_dbe  (drop_plan_rd_dbe),
+      .i_drop_hold       (drop_hold),
       .i_scrub_plan      (scrub[SC_PLAN]),
       .o_scrub_plan_done (scrub_done[SC_PLAN]),
       .o_scrub_evt       (scrub_plan_evt),
@@ -319,7 +335,6 @@ module tnd_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (cfg),
-      .i_tick           (tick),
       .i_fe_wr          (fe_wr),
       .i_fe_page_req    (fe_page_req),
       .o_fe_page_gnt    (fe_page_gnt),
@@ -360,6 +375,14 @@ module tnd_top
       .o_wdog_count     (wdog_count),
       .o_stale          (stale),
       .o_lost_header    (lost_header),
+      .o_plan_rd_req    (drop_plan_rd_req),
+      .o_plan_rd_bank   (drop_plan_rd_bank),
+      .o_plan_rd_addr   (drop_plan_rd_addr),
+      .i_plan_rd_gnt    (drop_plan_rd_gnt),
+      .i_plan_rd_valid  (drop_plan_rd_valid),
+      .i_plan_rd_entry  (drop_plan_rd_entry),
+      .i_plan_rd_dbe    (drop_plan_rd_dbe),
+      .o_drop_hold      (drop_hold),
       .i_scrub_word     (scrub[SC_BUFFER]),
       .o_scrub_word_done(scrub_done[SC_BUFFER]),
       .i_scrub_link     (scrub[SC_LINK]),

@@ -51,6 +51,13 @@ module tb_burst_buffer;
   eg_job_t                  eg_job;
   logic                     eg_job_ready;
   logic                     lost_header;
+  logic                     plan_rd_req;
+  logic                     plan_rd_bank;
+  logic    [PLAN_IDX_W-1:0] plan_rd_addr;
+  logic                     plan_rd_gnt;
+  logic                     plan_rd_valid;
+  plan_entry_t              plan_rd_entry;
+  logic               [1:0] drop_hold;
   prot_evt_t                prot;
   logic                     init_done;
 
@@ -58,7 +65,6 @@ module tb_burst_buffer;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
-      .i_tick         (tick),
       .i_fe_wr        (fe_wr),
       .i_fe_page_req  (fe_page_req),
       .o_fe_page_gnt  (fe_page_gnt),
@@ -96,6 +102,14 @@ module tb_burst_buffer;
       .o_eg_job       (eg_job),
       .i_eg_job_ready (eg_job_ready),
       .o_lost_header  (lost_header),
+      .o_plan_rd_req  (plan_rd_req),
+      .o_plan_rd_bank (plan_rd_bank),
+      .o_plan_rd_addr (plan_rd_addr),
+      .i_plan_rd_gnt  (plan_rd_gnt),
+      .i_plan_rd_valid(plan_rd_valid),
+      .i_plan_rd_entry(plan_rd_entry),
+      .i_plan_rd_dbe  (1'b0),
+      .o_drop_hold    (drop_hold),
       .i_scrub_word   ('0),
       .o_scrub_word_done(),
       .i_scrub_link   ('0),
@@ -140,23 +154,36 @@ module tb_burst_buffer;
   burst_t bursts   [      MAXB];
   int     n_bursts;
   int     exp_q    [N_CARRIERS] [$];
-  // drop run records as the specification describes them
-  localparam int MAXR = 4096;
-  int                burst_rec   [      MAXB];
-  int                c_rec       [N_CARRIERS];
-  int                rec_bank    [      MAXR];
-  int                rec_slot    [      MAXR];
-  int                rec_first   [      MAXR];
-  int                rec_count   [      MAXR];
-  int                rec_mod     [      MAXR];
-  int                rec_code    [      MAXR];
-  int                rec_uw      [      MAXR];
-  bit                rec_open    [      MAXR];
-  bit                rec_sealed  [      MAXR];
-  bit                rec_lost    [      MAXR];
-  int                rec_left    [      MAXR];
-  int                n_recs;
+  // nodes of the order queue and their trailers as the specification describes them
+  localparam int MAXN = 16384;
+  int                burst_node  [      MAXB];
+  int                c_newest    [N_CARRIERS];
+  int                c_recs      [N_CARRIERS] [$];
+  int                node_bank   [      MAXN];
+  int                node_slot   [      MAXN];
+  int                node_plan   [      MAXN];
+  int                node_count_a[      MAXN];
+  int                node_count_b[      MAXN];
+  int                node_bank_b [      MAXN];
+  int                node_first_b[      MAXN];
+  bit                node_open   [      MAXN];
+  bit                node_record [      MAXN];
+  bit                node_lost   [      MAXN];
+  int                node_left   [      MAXN];
+  int                n_nodes;
   int                live_recs;
+  int                recs_freeing;
+  bit                drop_pending;
+  int                drop_b;
+  int                drop_c;
+
+  // plan entries as the plan banks hold them, and the dropped headers that still read them
+  int                plan_mod    [2][256];
+  int                plan_code   [2][256];
+  int                plan_uw     [2][256];
+  int                plan_wait   [2][256];
+  int                bank_wait   [2];
+  int                bank_wait_r [2];
 
   int                job_burst   [    N_JOBS];
   int                job_pages   [    N_JOBS] [$];
@@ -282,12 +309,24 @@ module tb_burst_buffer;
     bursts[b].bank       = plan_bank;
     bursts[b].plan_idx   = c_plan[c] & 8'hff;
     bursts[b].slot       = slot_count;
-    bursts[b].modulation = ($urandom_range(0, 99) < 90) ? (c % 3) : $urandom_range(0, 2);
-    bursts[b].code       = ($urandom_range(0, 99) < 90) ? (c % 8) : $urandom_range(0, 7);
-    if (force_mod >= 0) bursts[b].modulation = force_mod;
-    if (force_code >= 0) bursts[b].code = force_code;
-    bursts[b].uw = ($urandom_range(0, 99) < 90) ? (c % 4) : $urandom_range(0, 3);
-    if (force_uw >= 0) bursts[b].uw = force_uw;
+    // an entry is rewritten only while no dropped header reads it
+    if (plan_wait[plan_bank][bursts[b].plan_idx] == 0) begin
+      int m;
+      int k;
+      int u;
+      m = ($urandom_range(0, 99) < 90) ? (c % 3) : $urandom_range(0, 2);
+      k = ($urandom_range(0, 99) < 90) ? (c % 8) : $urandom_range(0, 7);
+      u = ($urandom_range(0, 99) < 90) ? (c % 4) : $urandom_range(0, 3);
+      if (force_mod >= 0) m = force_mod;
+      if (force_code >= 0) k = force_code;
+      if (force_uw >= 0) u = force_uw;
+      plan_mod[plan_bank][bursts[b].plan_idx]  = m;
+      plan_code[plan_bank][bursts[b].plan_idx] = k;
+      plan_uw[plan_bank][bursts[b].plan_idx]   = u;
+    end
+    bursts[b].modulation = plan_mod[plan_bank][bursts[b].plan_idx];
+    bursts[b].code       = plan_code[plan_bank][bursts[b].plan_idx];
+    bursts[b].uw         = plan_uw[plan_bank][bursts[b].plan_idx];
     bursts[b].n_sym       = $urandom_range(100, 2560);
     bursts[b].n_data      = $urandom_range(64, 2000);
     bursts[b].job         = -1;
@@ -400,6 +439,81 @@ module tb_burst_buffer;
   bit lost_due [3];
   int lost_plan[3];
 
+  // a job's node, or a record whose identity is one entry ahead of its first burst
+  task automatic new_node(input int b, input bit record);
+    int n;
+    int c;
+    n = n_nodes++;
+    c = bursts[b].carrier;
+    node_bank[n]    = bursts[b].bank;
+    node_slot[n]    = bursts[b].slot;
+    node_plan[n]    = record ? (bursts[b].plan_idx + 255) % 256 : bursts[b].plan_idx;
+    node_count_a[n] = record ? 1 : 0;
+    node_count_b[n] = 0;
+    node_bank_b[n]  = 0;
+    node_first_b[n] = 0;
+    node_open[n]    = 1'b1;
+    node_record[n]  = record;
+    node_lost[n]    = 1'b0;
+    node_left[n]    = 1;
+    burst_node[b]   = n;
+    c_newest[c]     = n;
+    if (record) begin
+      c_recs[c].push_back(n);
+      live_recs++;
+    end
+  endtask
+
+  task automatic resolve_drop(input int b, input int c);
+    int n;
+    bit same_frame;
+    bit next_frame;
+    n = c_newest[c];
+    if (n >= 0 && node_open[n]) begin
+      same_frame = node_bank[n] == bursts[b].bank && node_slot[n] == bursts[b].slot;
+      next_frame = bursts[b].slot == node_slot[n] + 1;
+      if (same_frame && node_count_b[n] == 0 && node_count_a[n] < 255
+          && (node_plan[n] + 1 + node_count_a[n]) % 256 == bursts[b].plan_idx) begin
+        node_count_a[n]++;
+        node_left[n]++;
+        burst_node[b] = n;
+        return;
+      end
+      if (next_frame && node_count_b[n] == 0) begin
+        node_count_b[n] = 1;
+        node_bank_b[n]  = bursts[b].bank;
+        node_first_b[n] = bursts[b].plan_idx;
+        node_left[n]++;
+        burst_node[b] = n;
+        return;
+      end
+      if (next_frame && node_count_b[n] < 255 && node_bank_b[n] == bursts[b].bank
+          && (node_first_b[n] + node_count_b[n]) % 256 == bursts[b].plan_idx) begin
+        node_count_b[n]++;
+        node_left[n]++;
+        burst_node[b] = n;
+        return;
+      end
+    end
+    if (live_recs < 32) begin
+      new_node(b, 1'b1);
+      return;
+    end
+    // no record: the burst has no header, and the carrier's open node says so
+    if (n >= 0 && node_open[n]) node_lost[n] = 1'b1;
+    plan_wait[bursts[b].bank][bursts[b].plan_idx]--;
+    bank_wait[bursts[b].bank]--;
+    lost_due[1]  = 1'b1;
+    lost_plan[1] = bursts[b].plan_idx;
+    for (int k = exp_q[c].size() - 1; k >= 0; k--) begin
+      if (exp_q[c][k] == b) begin
+        exp_q[c].delete(k);
+        break;
+      end
+    end
+    n_lost++;
+  endtask
+
   // capture-side carriers: one action a cycle, like the sequencer
   task automatic fe_step();
     begin
@@ -413,6 +527,12 @@ module tb_burst_buffer;
       lost_due[1]  = lost_due[0];
       lost_plan[1] = lost_plan[0];
       lost_due[0]  = 1'b0;
+
+      // a request without a job meets the node state of the cycle after its response
+      if (drop_pending) begin
+        drop_pending = 1'b0;
+        resolve_drop(drop_b, drop_c);
+      end
 
       // responses to last cycle's requests
       for (int c = 0; c < N_CARRIERS; c++) begin
@@ -431,7 +551,7 @@ module tb_burst_buffer;
             job_sym[j].delete();
             jobs_in_use++;
             bursts[b].job = j;
-            c_rec[c] = -1;
+            new_node(b, 1'b0);
             if (bursts[b].status == int'(ST_DROPPED)) begin
               n_planerr++;
               c_st[c]   = CS_IDLE;
@@ -445,48 +565,14 @@ module tb_burst_buffer;
               det_q.push_back(b);
             end
           end else begin
-            int r;
-            bit joins;
-            bit expect_lost;
             bursts[b].status = int'(ST_DROPPED);
             bursts[b].cause  = int'(CAUSE_NO_JOB);
             n_nojob++;
-            r = c_rec[c];
-            joins = (r >= 0) && rec_open[r] && !rec_sealed[r] && rec_bank[r] == bursts[b].bank
-                   && rec_slot[r] == bursts[b].slot && rec_mod[r] == bursts[b].modulation
-                   && rec_code[r] == bursts[b].code && rec_uw[r] == bursts[b].uw && rec_count[r] < 15
-                   && ((rec_first[r] + rec_count[r]) % 256) == bursts[b].plan_idx;
-            expect_lost = 1'b0;
-            if (joins) begin
-              rec_count[r]++;
-              rec_left[r]++;
-              burst_rec[b] = r;
-            end else if (live_recs < 32) begin
-              r             = n_recs++;
-              rec_bank[r]   = bursts[b].bank;
-              rec_slot[r]   = bursts[b].slot;
-              rec_first[r]  = bursts[b].plan_idx;
-              rec_count[r]  = 1;
-              rec_left[r]   = 1;
-              rec_mod[r]    = bursts[b].modulation;
-              rec_code[r]   = bursts[b].code;
-              rec_uw[r]     = bursts[b].uw;
-              rec_open[r]   = 1'b1;
-              rec_sealed[r] = 1'b0;
-              rec_lost[r]   = 1'b0;
-              live_recs++;
-              c_rec[c]     = r;
-              burst_rec[b] = r;
-            end else begin
-              expect_lost = 1'b1;
-              if (r >= 0 && !rec_sealed[r]) rec_lost[r] = 1'b1;
-            end
-            lost_due[0]   = expect_lost;
-            lost_plan[0]  = bursts[b].plan_idx;
-            if (expect_lost) begin
-              void'(exp_q[c].pop_back());
-              n_lost++;
-            end
+            plan_wait[bursts[b].bank][bursts[b].plan_idx]++;
+            bank_wait[bursts[b].bank]++;
+            drop_pending = 1'b1;
+            drop_b       = b;
+            drop_c       = c;
             c_st[c]   = CS_IDLE;
             c_wait[c] = $urandom_range(300, 3000);
           end
@@ -690,7 +776,6 @@ module tb_burst_buffer;
         if (tick_timer >= TICK_PERIOD) begin
           tick_timer = 0;
           tick <= 1'b1;
-          close_records();
           slot_count++;
           plan_bank ^= 1;
           for (int c = 0; c < N_CARRIERS; c++) c_plan[c] = c * 5;
@@ -1139,17 +1224,18 @@ module tb_burst_buffer;
                   || int'(eg_job.esn0) != bursts[b].esn0 || int'(eg_job.snap) != bursts[b].snap)) begin
             fail($sformatf("header carrier %0d plan %0d results differ", c, bursts[b].plan_idx));
           end
-          if (bursts[b].job < 0) begin
-            int r;
-            r = burst_rec[b];
-            rec_left[r]--;
-            if (eg_job.lost !== (rec_lost[r] && rec_left[r] == 0)) begin
+          begin
+            int n;
+            n = burst_node[b];
+            node_left[n]--;
+            if (eg_job.lost !== (node_lost[n] && node_left[n] == 0)) begin
               fail($sformatf(
                    "carrier %0d plan %0d: lost flag %0d", c, bursts[b].plan_idx, eg_job.lost));
             end
-            if (rec_left[r] == 0) live_recs--;
-          end else if (eg_job.lost) begin
-            fail("lost flag on a job header");
+            if (bursts[b].job < 0) begin
+              plan_wait[bursts[b].bank][bursts[b].plan_idx]--;
+              bank_wait[bursts[b].bank]--;
+            end
           end
           if (bursts[b].job >= 0) begin
             if (int'(eg_job.job) != bursts[b].job) fail("header job number differs");
@@ -1860,59 +1946,96 @@ module tb_burst_buffer;
     directed_carrier = -1;
   endtask
 
-  task automatic drop_runs();
-    int c3;
-    eg_ready_pct = 0;
-    tr_hold      = 1'b1;
-    c_max_pages  = 1;
-    traffic_on   = 1'b0;
-    repeat (50) @(posedge clk);
-    // fill every job with short captures of carriers other than 3
+  // fill every job with short captures, leaving one carrier out, or none with -1
+  task automatic fill_jobs(input int skip);
     while (jobs_in_use < N_JOBS) begin
       for (int c = 0; c < N_CARRIERS && jobs_in_use < N_JOBS; c++) begin
-        if (c == 3) continue;
+        if (c == skip) continue;
         if (c_st[c] != CS_IDLE) continue;
         issue_request(c);
         while (c_st[c] != CS_IDLE) @(posedge clk);
         repeat (24) @(posedge clk);
       end
     end
-    // carrier 3, plan entries 40 and 41 of bank 0, find no job
-    force_mod = 2;
-    force_code = 5;
-    force_uw = 1;
-    c3 = 3;
-    c_plan[c3] = 40;
-    issue_request(c3);
-    issue_request(c3);
-    // the tick switches to bank 1, whose bank 0 copy is then rewritten
+  endtask
+
+  task automatic model_tick();
     @(posedge clk);
     tick <= 1'b1;
-    close_records();
     slot_count++;
-    plan_bank = 1;
+    plan_bank ^= 1;
     @(posedge clk);
     tick <= 1'b0;
+  endtask
+
+  task automatic check_records(input string what, input int dut_before, input int model_before,
+                               input int expected);
+    int dut_new;
+    repeat (4) @(posedge clk);
+    dut_new = $countones(dut.u_order_queue.u_drop_runs.busy_r) - dut_before;
+    if (expected >= 0 && live_recs - model_before != expected)
+      fail($sformatf("%s: model took %0d records, expected %0d", what, live_recs - model_before, expected));
+    if (dut_new != live_recs - model_before)
+      fail($sformatf("%s: %0d records taken, expected %0d", what, dut_new, live_recs - model_before));
+  endtask
+
+  // directed: the example of the unit page, a job's trailer across a tick
+  task automatic drop_runs();
+    int c3;
+    int bank0;
+    int job_n;
+    int busy_before;
+    int live_before;
+    eg_ready_pct = 0;
+    tr_hold      = 1'b1;
+    c_max_pages  = 1;
+    traffic_on   = 1'b0;
+    repeat (50) @(posedge clk);
+    // carrier 3's newest job J holds entry 39, every other job goes to other carriers
+    c3         = 3;
+    bank0      = plan_bank;
+    c_plan[c3] = 39;
+    issue_request(c3);
+    while (c_st[c3] != CS_IDLE) @(posedge clk);
+    job_n = c_newest[c3];
+    fill_jobs(c3);
+    busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
+    live_before = live_recs;
+    // entries 40 and 41 of the bank go to J's segment a
+    force_mod  = 2;
+    force_code = 5;
+    force_uw   = 1;
     c_plan[c3] = 40;
     issue_request(c3);
     issue_request(c3);
-    // a carrier whose newest job is still queued, with a change of code between runs
-    force_code = 1;
-    issue_request(7);
-    force_code = 2;
-    issue_request(7);
-    issue_request(7);
+    // after the tick, entries 40 and 41 of the other bank go to J's segment b
+    model_tick();
+    force_uw   = 3;
+    c_plan[c3] = 40;
+    issue_request(c3);
+    issue_request(c3);
+    check_records("trailer across a tick", busy_before, live_before, node_open[job_n] ? 0 : -1);
+    if (node_open[job_n] && (node_count_a[job_n] != 2 || node_count_b[job_n] != 2))
+      fail($sformatf("model: segments %0d and %0d", node_count_a[job_n], node_count_b[job_n]));
+    if (drop_hold != 2'b11) fail($sformatf("both banks must be held, hold %b", drop_hold));
+    // a burst two superframes after J takes a record
+    model_tick();
+    busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
+    live_before = live_recs;
+    c_plan[c3]  = 40;
+    issue_request(c3);
+    check_records("two ticks after the job", busy_before, live_before, 1);
     force_mod  = -1;
     force_code = -1;
     force_uw   = -1;
-    $display("drop runs: carrier 3 headers pending %0d, carrier 7 %0d", exp_q[3].size(),
-             exp_q[7].size());
+    $display("drop runs: carrier 3 headers pending %0d, bank %0d first", exp_q[3].size(), bank0);
     repeat (100) @(posedge clk);
-    if (n_nojob < 7) fail($sformatf("expected seven bursts without a job, saw %0d", n_nojob));
     eg_ready_pct = 80;
     tr_hold      = 1'b0;
     c_max_pages  = 6;
     wait_idle(200000);
+    repeat (10) @(posedge clk);
+    if (drop_hold != 2'b00) fail($sformatf("banks still held after the headers, hold %b", drop_hold));
   endtask
 
   // directed: requests of one carrier in consecutive cycles, each finding no job
@@ -1924,49 +2047,29 @@ module tb_burst_buffer;
     tr_hold      = 1'b1;
     c_max_pages  = 1;
     repeat (50) @(posedge clk);
-    while (jobs_in_use < N_JOBS) begin
-      for (int c = 0; c < N_CARRIERS && jobs_in_use < N_JOBS; c++) begin
-        if (c == 9) continue;
-        if (c_st[c] != CS_IDLE) continue;
-        issue_request(c);
-        while (c_st[c] != CS_IDLE) @(posedge clk);
-        repeat (24) @(posedge clk);
-      end
-    end
+    fill_jobs(9);
     force_mod  = 1;
     force_uw   = 2;
     c9         = 9;
     c_plan[c9] = 100;
 
-    // three equal requests make one record
+    // egress has sent carrier 9's last header, so three requests make one record
     busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
     live_before = live_recs;
     next_codes  = '{3, 3, 3};
     c_next_reqs[c9] = 2;
     issue_request(c9);
     while (c_next_reqs[c9] > 0 || c_st[c9] != CS_IDLE) @(posedge clk);
-    repeat (4) @(posedge clk);
-    if (live_recs - live_before != 1)
-      fail($sformatf("model: %0d records for three equal requests", live_recs - live_before));
-    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before != live_recs - live_before)
-      fail($sformatf("back-to-back equal requests: %0d records in use, expected %0d",
-                     $countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before,
-                     live_recs - live_before));
+    check_records("three back-to-back requests", busy_before, live_before, 1);
 
-    // a change of code starts a record, the request after it joins that one
+    // changes of code no longer start a record
     busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
     live_before = live_recs;
     next_codes  = '{4, 5, 5, 4};
     c_next_reqs[c9] = 3;
     issue_request(c9);
     while (c_next_reqs[c9] > 0 || c_st[c9] != CS_IDLE) @(posedge clk);
-    repeat (4) @(posedge clk);
-    if (live_recs - live_before != 3)
-      fail($sformatf("model: %0d records for codes 4, 5, 5, 4", live_recs - live_before));
-    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before != live_recs - live_before)
-      fail($sformatf("back-to-back requests with a code change: %0d records in use, expected %0d",
-                     $countones(dut.u_order_queue.u_drop_runs.busy_r) - busy_before,
-                     live_recs - live_before));
+    check_records("back-to-back requests with code changes", busy_before, live_before, 0);
     force_mod  = -1;
     force_code = -1;
     force_uw   = -1;
@@ -1978,33 +2081,29 @@ module tb_burst_buffer;
     wait_idle(200000);
   endtask
 
-  // directed: run records exhausted
+  // directed: records exhausted after two superframes without a job
   task automatic lost_headers();
     int lost_before;
     eg_ready_pct = 0;
     tr_hold      = 1'b1;
     c_max_pages  = 1;
     repeat (50) @(posedge clk);
-    while (jobs_in_use < N_JOBS) begin
-      for (int c = 0; c < N_CARRIERS && jobs_in_use < N_JOBS; c++) begin
-        if (c_st[c] != CS_IDLE) continue;
-        issue_request(c);
-        while (c_st[c] != CS_IDLE) @(posedge clk);
-        repeat (24) @(posedge clk);
-      end
-    end
-    // one run record for each carrier, then a new superframe needs a 33rd
+    fill_jobs(-1);
+    // one record for each carrier, two superframes after its job
+    model_tick();
+    model_tick();
     for (int c = 0; c < N_CARRIERS; c++) issue_request(c);
-    @(posedge clk);
-    tick <= 1'b1;
-    close_records();
-    slot_count++;
-    plan_bank ^= 1;
-    @(posedge clk);
-    tick <= 1'b0;
+    repeat (4) @(posedge clk);
+    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) != tnd_buffer_pkg::N_RUNS || live_recs != tnd_buffer_pkg::N_RUNS)
+      fail($sformatf("%0d records in use, model %0d, expected all",
+                     $countones(dut.u_order_queue.u_drop_runs.busy_r), live_recs));
+    // two superframes later carrier 5 needs a 33rd
+    model_tick();
+    model_tick();
     lost_before = n_lost;
     issue_request(5);
     issue_request(5);
+    repeat (4) @(posedge clk);
     if (n_lost != lost_before + 2)
       fail($sformatf("expected two lost headers, saw %0d", n_lost - lost_before));
     repeat (20) @(posedge clk);
@@ -2017,18 +2116,54 @@ module tb_burst_buffer;
   // all models step in one process, in a fixed order
   bit directed_pages;
 
-  task automatic close_records();
-    for (int r = 0; r < n_recs; r++) rec_open[r] = 1'b0;
-  endtask
-
-  // a run header on the output means egress has started its record
+  // egress starts a node at its seal, which the ports do not show before its first header,
+  // so it is taken from the dispatch; a record is freed in the cycle after
   task automatic seal_step();
-    if (eg_job.valid && exp_q[eg_job.carrier].size() > 0) begin
-      int b;
-      b = exp_q[eg_job.carrier][0];
-      if (bursts[b].job < 0) rec_sealed[burst_rec[b]] = 1'b1;
+    live_recs -= recs_freeing;
+    recs_freeing = 0;
+    if (dut.u_order_queue.eg_seal) begin
+      int node;
+      int n;
+      node = int'(dut.u_order_queue.q_head_r);
+      if (node < N_JOBS) begin
+        n = (job_burst[node] >= 0) ? burst_node[job_burst[node]] : -1;
+      end else begin
+        int c;
+        c = int'(dut.u_order_queue.head_id.carrier);
+        n = (c_recs[c].size() > 0) ? c_recs[c].pop_front() : -1;
+        recs_freeing++;
+      end
+      if (n < 0 || !node_open[n]) fail($sformatf("egress started node %0d, not open in the model", node));
+      else node_open[n] = 1'b0;
     end
   endtask
+
+  // plan store: egress reads granted three times in four and answered in the next cycle
+  bit plan_free;
+  assign plan_rd_gnt = plan_rd_req && plan_free;
+
+  always @(posedge clk) begin
+    plan_rd_valid <= 1'b0;
+    plan_free     <= ($urandom_range(0, 3) != 0);
+    if (rst_n && plan_rd_req && plan_rd_gnt) begin
+      if (plan_wait[plan_rd_bank][plan_rd_addr] <= 0)
+        fail($sformatf("plan read of bank %0d entry %0d, which no dropped header waits for",
+                       plan_rd_bank, plan_rd_addr));
+      plan_rd_valid            <= 1'b1;
+      plan_rd_entry            <= '0;
+      plan_rd_entry.modulation <= MOD_W'(plan_mod[plan_rd_bank][plan_rd_addr]);
+      plan_rd_entry.code       <= CODE_W'(plan_code[plan_rd_bank][plan_rd_addr]);
+      plan_rd_entry.uw         <= UW_IDX_W'(plan_uw[plan_rd_bank][plan_rd_addr]);
+    end
+    // a bank is held from the cycle after a request finds no job until its last header
+    if (rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        if (bank_wait_r[k] > 0 && !drop_hold[k])
+          fail($sformatf("bank %0d not held with %0d dropped headers waiting", k, bank_wait_r[k]));
+        bank_wait_r[k] = bank_wait[k];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && !directed_pages) begin
@@ -2405,7 +2540,8 @@ module tb_burst_buffer;
       c_st[c]     = CS_IDLE;
       c_wait[c]   = $urandom_range(0, 200);
       c_is_ovl[c] = 1'b0;
-      c_rec[c]    = -1;
+      c_newest[c] = -1;
+      c_recs[c].delete();
       exp_q[c].delete();
     end
     for (int l = 0; l < N_TR_LANES; l++) lane_job[l] = -1;
@@ -2420,8 +2556,22 @@ module tb_burst_buffer;
     cr_cur      = -1;
     cr_out      = 0;
     jobs_in_use = 0;
-    live_recs   = 0;
-    for (int r = 0; r < n_recs; r++) rec_open[r] = 1'b0;
+    clear_nodes();
+  endtask
+
+  task automatic clear_nodes();
+    live_recs    = 0;
+    recs_freeing = 0;
+    drop_pending = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      bank_wait[k]   = 0;
+      bank_wait_r[k] = 0;
+      for (int e = 0; e < 256; e++) plan_wait[k][e] = 0;
+    end
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      c_newest[c] = -1;
+      c_recs[c].delete();
+    end
   endtask
 
   task automatic reset_in_traffic();
@@ -2498,15 +2648,15 @@ module tb_burst_buffer;
     directed_pages = 1'b0;
     n_lost         = 0;
     lost_flags     = 0;
-    n_recs         = 0;
-    live_recs      = 0;
-    for (int c = 0; c < N_CARRIERS; c++) c_rec[c] = -1;
+    n_nodes        = 0;
+    clear_nodes();
     // flop arrays start with words that are not codewords
     for (int k = 0; k < tnd_buffer_pkg::N_NODES; k++) begin
       dut.u_order_queue.next_mem[k] = 13'($urandom());
     end
-    for (int k = 0; k < tnd_buffer_pkg::N_RUNS; k++) begin
-      dut.u_order_queue.u_drop_runs.rec_mem[k] = 63'({$urandom(), $urandom()});
+    for (int k = 0; k < tnd_buffer_pkg::N_NODES; k++) begin
+      dut.u_order_queue.u_drop_runs.id_mem[k]    = 53'({$urandom(), $urandom()});
+      dut.u_order_queue.u_drop_runs.trail_mem[k] = 32'($urandom());
     end
     for (int k = 0; k < PREFETCH_DEPTH; k++) begin
       dut.u_page_alloc.u_prefetch.mem[k] = 16'($urandom());
