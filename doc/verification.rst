@@ -1614,8 +1614,9 @@ Order queue
 ~~~~~~~~~~~
 
 ``dv/formal/order_queue_check.sv`` builds ``tnd_order_queue`` with its
-dispatch, drop run records and watchdogs at the sizes of ``tnd_pkg`` and
-``tnd_buffer_pkg`` (32 carriers, 128 jobs, 32 run records, 160 nodes) and
+dispatch, node trailers, drop run records and watchdogs at the sizes of
+``tnd_pkg`` and ``tnd_buffer_pkg`` (32 carriers, 128 jobs, 32 run records,
+160 nodes) and
 plays the sequencer, the job manager and the three consumers. The harness
 drives the request carrier, the granted and closed job numbers, the plan
 index, the slot and the format from narrow inputs, so only these values
@@ -1663,8 +1664,8 @@ The harness follows the client rules of the burst buffer:
 * a close names its carrier's open job, and a request with ``drop`` = 0 comes
   only on a carrier without an open job or with the close of that job in the
   same cycle,
-* a job's flags are low until its grant and, except ``det_wait``, stay set
-  until its release, ``closed`` and ``det_wait`` rise only after its close or
+* a job's flags are low until its grant and while it is free and, except
+  ``det_wait``, stay set until its release, ``closed`` and ``det_wait`` rise only after its close or
   its drop request, ``tr`` only after its dispatch to timing recovery,
   ``crd`` only after its dispatch to carrier recovery, and ``cr`` only with
   ``crd``,
@@ -1682,7 +1683,10 @@ The harness follows the client rules of the burst buffer:
   answers it in the next cycle with the row of the granted job (carrier,
   bank, plan index and slot of its request), without a double error.
 
-The ticks, ``i_eg_idle`` and the three ready inputs are free.
+``i_eg_idle``, the three ready inputs and the grant of the plan read for a
+trailer header are free. The read is answered in the next cycle with a free
+entry, so the modulation, code and uw of trailer headers are not checked
+here.
 
 Header order and completeness are checked against the requests of each
 carrier. The harness counts the requests and the accepted ``eg_job`` headers
@@ -1700,28 +1704,32 @@ name one of the four jobs while it is in use and closed. ``o_stall`` must
 name one of the four jobs while it is in use and closed and before its
 ``stall`` flag is set.
 
-Progress is checked at the queue head. A head is ready for egress when it is
-a run node, when egress has started on it, or when it is a job that
-``eg_ready_job`` allows (both cursors past it, closed, no detector result
-awaited, and skipped or with its carrier result). While the head is ready,
-``i_eg_job_ready`` is high and the job table grants the egress row read in
-the cycle it is asked, a job leaves by its third such cycle and a run node
-of ``count`` headers by cycle ``count`` + 1, and the head does not change
-before it leaves. These checks read the queue head, the egress state and the
-run record through hierarchical references. The RTL has no concurrent
+Progress is checked at the queue head. A head is ready for egress when
+egress sends no trailer and the head is a record, a node egress has started
+on, or a job that ``eg_ready_job`` allows (both cursors past it, closed, no
+detector result awaited, and skipped or with its carrier result). While the
+head is ready, ``i_eg_job_ready`` is high and the job table grants the egress
+row read in the cycle it is asked, a job or a record leaves by its third
+such cycle, and the head does not change before it leaves. The trailer
+headers that follow a node have no bound here. These checks read the queue
+head and the egress state through hierarchical references. The RTL has no concurrent
 assertion for progress. Header order is also checked in every simulation by
 ``a_header_order`` and by the scoreboard.
 
 The bound is 10 cycles from reset. The
-``order_queue_cover`` task shows what it reaches: a run node leaving after
-two served cycles at cycle 6, a job leaving after its three cycles at cycle
-7, the watched burst leaving as the third header of its carrier at cycles 8
-and 9, the egress watchdog ending a job at cycle 6, the timing watchdog at
-cycle 7, the carrier watchdog at cycle 8, and the watched burst leaving as
-a stalled header (cause 11) at cycle 9. The earliest header of a request
-comes four cycles after it, so the bound checks the headers of requests made
-up to cycle 5, a few headers for each carrier, and no job that went to
-carrier recovery. The bmc task runs with ``smtbmc boolector``, which was
+``order_queue_cover`` task shows what it reaches: a record leaving after a
+served cycle at cycle 6, a job leaving after its three cycles at cycle 7,
+the watched burst leaving as a job header at cycle 7 and as the second
+header of its carrier, in the trailer of the job before it, at cycle 9, the
+egress watchdog ending a job at cycle 6, the timing watchdog at cycle 7, the
+carrier watchdog at cycle 8, and the watched burst leaving as a stalled
+header (cause 11) at cycle 9. The earliest header of a request comes four
+cycles after it, and a trailer header three cycles after the header before
+it, so the bound checks the headers of requests made up to cycle 5, at most
+two headers for each carrier, no two job headers of one carrier, and no job
+that went to carrier recovery. The harness clears a job's held flags at its
+release. Before, a free job had to show no flags and keep its held ones at
+once, so no trace went on past the first release. The bmc task runs with ``smtbmc boolector``, which was
 faster than ``yices`` on this task. Run side by side at a load average of
 about 28 on 8 cores, ``boolector`` finished in 245 seconds, while ``yices``
 was still in cycle 9 after seven minutes. The cover task stays with
@@ -1740,8 +1748,9 @@ names the timing cursor's job for every ending fails the current task at
 cycle 6.
 
 This harness does not cover upsets and memory errors, the exhaustion of the
-32 run records (``o_lost_header``, which needs 32 open runs and so more
-cycles than the bound), a reset after the first cycle, more than two
+32 run records (``o_lost_header``, which needs 32 records, each two ticks
+after its carrier's newest node, and so more cycles than the bound), the
+plan entries and bank holds of trailer headers, a reset after the first cycle, more than two
 carriers or four job numbers, the watchdog bounds of the design, the
 egress watchdog's wait for a carrier result, or a node that never reaches
 the head. A node lost from the list is seen only when a later header of its

@@ -831,10 +831,11 @@ fails when the walk appends a page that was in the prefetch FIFO at its
 start, when a walk ends with another page not appended, and when a page the
 walk returned is later freed by an owner from before the walk.
 
-With seed 1 the run covers about 2,800 bursts: about 1,800 decoded, 280 not
-detected, 180 out of pages, 80 without a job, 430 plan errors and a few whose
-header was lost after all run records were in use, and it passes. Seeds 2
-to 13 pass as well (``make unit-burst_buffer SEED=n``). Page ownership and header
+With seed 1 the run covers about 2,800 bursts: about 1,800 decoded, 260 not
+detected, 100 out of pages, 250 without a job, 350 plan errors and the two
+whose header is lost when all records are in use, and it passes. No burst of
+the random phases loses its header. Seeds 2 to 6 pass as well
+(``make unit-burst_buffer SEED=n``). Page ownership and header
 order are also checked formally, bounded from reset, and the poison write
 is proved by induction (``doc/verification.rst``, Formal).
 

@@ -299,7 +299,9 @@ module order_queue_check
       if (tr_disp) tr_sent[job_index(tr_disp_job)] <= 1'b1;
       if (cr_disp) cr_sent[job_index(cr_disp_job)] <= 1'b1;
       if (release_job) begin
+        // a free job shows no flags, so those it held end with it
         busy[job_index(release_num)] <= 1'b0;
+        held[job_index(release_num)] <= '0;
         if (stalled[job_index(release_num)]) begin
           gen[job_index(release_num)] <= !gen[job_index(release_num)];
         end
@@ -460,7 +462,7 @@ module order_queue_check
   // reach of the bound
   always_comb begin
     if (!first) begin
-      cover (watch_hdr && release_job && (int'(watch_pos) >= 1));
+      cover (watch_hdr && release_job);
       cover (watch_hdr && !release_job && (int'(watch_pos) >= 1));
       cover (head_pop && head_run && (int'(head_wait) >= 1));
       cover (hdr && (eg_job.cause == CAUSE_NO_JOB));
