@@ -309,6 +309,7 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
                   &burst->offset, &burst->frac, &burst->coarse_freq, NULL, NULL);
   burst->status = burst->detected ? STATUS_DECODED : STATUS_NOT_DETECTED;
   burst->cause = 0;
+  if (!burst->detected) tnd_m_sink_uw_release(sink, car->job, burst->uw_hold);
 
   /* timing recovery walks the chain of a detected burst only, and meets the poison page there */
   if (car->link_lost && burst->detected) {
@@ -318,6 +319,11 @@ static void close_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, int64_t cycl
   } else if (car->stalled) {
     burst->status = STATUS_DROPPED;
     burst->cause = CAUSE_STALLED;
+  } else if (burst->uw_hold == TND_M_UW_UNSAVED) {
+    /* taken while its UW had no place in carrier recovery's store */
+    burst->status = STATUS_DROPPED;
+    burst->cause = CAUSE_CONTROL;
+    burst->dbe = 1;
   }
 
   /* alone, the model lets the correlator report before the close, so the next sample commits */
@@ -337,6 +343,7 @@ static void open_capture(tnd_m_carrier_t *car, tnd_m_sink_t *sink, const tnd_m_v
   burst->detected = burst->offset = burst->frac = burst->coarse_freq = 0;
   burst->status = STATUS_DECODED;
   burst->cause = 0;
+  burst->uw_hold = 0;
   plan_fields(burst, view->bank, view->slot, carrier, plan_idx, entry);
   tnd_m_geometry(code_entry, burst->modulation, &burst->n_data, &burst->n_symbols);
   copy_settings(&burst->set, view, code_entry, burst->uw);
@@ -526,6 +533,7 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     }
     if (k == TND_M_DET_ENTRIES) {
       copy_uw(&burst->set, view, burst->uw);
+      if (car->job_ok) burst->uw_hold = tnd_m_sink_uw_take(sink, car->job, burst->uw);
       car->det_pending = 1;
       /* the request leaves the sequencer 8 cycles after stage 1, and an idle correlator takes it one later */
       car->det_due = cycle + TND_M_DET_STAGE + 1;
@@ -725,6 +733,9 @@ void tnd_m_front_switch(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
     tnd_m_carrier_t *car = &front->carrier[c];
     if (!car->open || !car->det_pending || car->det_due < cycle) continue;
     copy_uw(&car->burst.set, view, car->burst.uw);
-    if (car->job_ok) tnd_m_sink_det_settings(sink, &car->burst);
+    if (!car->job_ok) continue;
+    tnd_m_sink_det_settings(sink, &car->burst);
+    tnd_m_sink_uw_release(sink, car->job, car->burst.uw_hold);
+    car->burst.uw_hold = tnd_m_sink_uw_take(sink, car->job, car->burst.uw);
   }
 }

@@ -92,6 +92,11 @@ void tnd_m_sink_det_request(tnd_m_sink_t *sink, int64_t cycle, const tnd_m_burst
 void tnd_m_sink_det_settings(tnd_m_sink_t *sink, const tnd_m_burst_t *burst);
 void tnd_m_sink_det_close(tnd_m_sink_t *sink, int job, int64_t cycle, int cause);
 
+/* carrier recovery's UW store: a take holds the place of the UW's active symbols for the job (TND_M_UW_UNSAVED
+   when the UW has none) and gives back the job's earlier hold, and a release gives the job's hold back */
+int tnd_m_sink_uw_take(tnd_m_sink_t *sink, int job, int uw);
+void tnd_m_sink_uw_release(tnd_m_sink_t *sink, int job, int hold);
+
 /* 1 when the job's last detection request was lost to a request word error */
 int tnd_m_sink_det_lost(tnd_m_sink_t *sink, int job);
 

@@ -117,6 +117,13 @@ struct tnd_m_sink {
   int scrub_ptr, idle_count;
   int sweep_ptr, sweep_left;
 
+  /* carrier recovery's UW store: the place of every active UW, a UW left without one by a switch that found
+     no free place, the symbols of every place and the bursts that hold it */
+  int uw_place[4], uw_unsaved[4];
+  uint64_t place_bits[TND_M_UW_PLACES][2];
+  int place_holds[TND_M_UW_PLACES];
+  int job_hold[TND_M_JOBS];
+
   tnd_m_stats_t stats;
   int64_t finished;
   tnd_m_facts_t facts;
@@ -182,6 +189,7 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
   item->frac = burst->frac;
   item->coarse_freq = burst->coarse_freq;
   item->loose = burst->loose;
+  item->uw_hold = burst->uw_hold;
 #ifndef TND_M_FRONT_ONLY
   memset(&model->demod, 0, sizeof(model->demod));
   if (burst->status == 0) tnd_m_demod(burst, model->bias, &model->demod);
@@ -196,6 +204,71 @@ void tnd_m_sink_finish(tnd_m_sink_t *model, int ticket, tnd_m_burst_t *burst) {
 #else
   item->record.carrier = burst->carrier;
 #endif
+}
+
+/* UW store */
+
+static int place_mapped(const tnd_m_model_t *model, const int *map, int place) {
+  for (int u = 0; u < 4; u++)
+    if (map[u] == place || model->uw_place[u] == place) return 1;
+  return 0;
+}
+
+/* a UW changed by a switch, or left without a place, takes the lowest free place; at a switch the places mapped
+   before it are not free yet */
+static void uw_store_map(tnd_m_model_t *model, int switched) {
+  int before[4];
+  memcpy(before, model->uw_place, sizeof(before));
+  for (int u = 0; u < 4; u++) {
+    const uint64_t *bits = &model->active.uw[2 * u];
+    const uint64_t *mapped = model->place_bits[model->uw_place[u]];
+    if (switched) model->uw_unsaved[u] = mapped[0] != bits[0] || mapped[1] != bits[1];
+    if (!model->uw_unsaved[u]) continue;
+    for (int p = 0; p < TND_M_UW_PLACES; p++) {
+      if (place_mapped(model, before, p) || model->place_holds[p] > 0) continue;
+      model->place_bits[p][0] = bits[0];
+      model->place_bits[p][1] = bits[1];
+      model->uw_place[u] = p;
+      model->uw_unsaved[u] = 0;
+      break;
+    }
+  }
+}
+
+static void uw_store_reset(tnd_m_model_t *model) {
+  memset(model->place_bits, 0, sizeof(model->place_bits));
+  memset(model->place_holds, 0, sizeof(model->place_holds));
+  memset(model->job_hold, 0, sizeof(model->job_hold));
+  for (int u = 0; u < 4; u++) {
+    model->uw_place[u] = u;
+    model->uw_unsaved[u] = 0;
+    model->place_bits[u][0] = model->active.uw[2 * u];
+    model->place_bits[u][1] = model->active.uw[2 * u + 1];
+  }
+}
+
+static void uw_place_release(tnd_m_model_t *model, int hold) {
+  if (hold <= 0) return;
+  if (model->place_holds[hold - 1] > 0) model->place_holds[hold - 1]--;
+  uw_store_map(model, 0);
+}
+
+int tnd_m_sink_uw_take(tnd_m_sink_t *model, int job, int uw) {
+  int hold = model->uw_unsaved[uw & 3] ? TND_M_UW_UNSAVED : model->uw_place[uw & 3] + 1;
+  if (hold > 0) model->place_holds[hold - 1]++;
+  if (job >= 0) {
+    uw_place_release(model, model->job_hold[job & (TND_M_JOBS - 1)]);
+    model->job_hold[job & (TND_M_JOBS - 1)] = hold;
+  }
+  return hold;
+}
+
+void tnd_m_sink_uw_release(tnd_m_sink_t *model, int job, int hold) {
+  if (job >= 0) {
+    if (model->job_hold[job & (TND_M_JOBS - 1)] != hold) return;
+    model->job_hold[job & (TND_M_JOBS - 1)] = 0;
+  }
+  uw_place_release(model, hold);
 }
 
 /* reset */
@@ -238,6 +311,7 @@ static void reset_model(tnd_m_model_t *model) {
   model->idle_count = 0;
   model->finished = 0;
   model->sweep_ptr = model->sweep_left = 0;
+  uw_store_reset(model);
   memset(&model->stats, 0, sizeof(model->stats));
   free(model->current.inputs);
   memset(&model->current, 0, sizeof(model->current));
@@ -305,6 +379,7 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
   }
   if (model->switch_cycle == cycle) {
     model->active = model->next;
+    uw_store_map(model, 1);
     model->bank ^= 1;
     model->switch_cycle = -1;
     model->stats.switches++;
@@ -963,6 +1038,10 @@ const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier) {
   free(model->current.inputs);
   model->current = q->items[q->head];
   q->items[q->head++].inputs = NULL;
+  /* the design frees the place at carrier recovery's result, which the model does not time, so the model frees
+     it later, when the header leaves. A burst dropped after its detection keeps its place until its job is
+     taken again. */
+  if (model->current.status == 0) tnd_m_sink_uw_release(model, model->current.job, model->current.uw_hold);
   if (model->n_job_faults > 0) apply_job_faults(model, ticket, &model->current);
   return &model->current;
 }

@@ -18,6 +18,7 @@ typedef struct {
   int notch_state[2];
   int detected, offset, frac, coarse_freq;
   int loose;
+  int uw_hold;
   tnd_m_record_t record;
 
   /* what the back end took, kept until the record is compared, so that a later error can be applied */

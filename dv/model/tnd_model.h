@@ -13,6 +13,8 @@ extern "C" {
 #define TND_M_MAX_BITS (64 * 64)
 #define TND_M_HDR_BEATS 4
 #define TND_M_MAX_PAYLOAD_BEATS 64
+#define TND_M_UW_PLACES 8
+#define TND_M_UW_UNSAVED (-1)
 
 /* settings a burst takes with it, copied where the unit pages name the point */
 typedef struct {
@@ -50,6 +52,10 @@ typedef struct {
 
   /* job granted at the open, -1 when the model predicts alone or none was granted */
   int job;
+
+  /* place of carrier recovery's UW store that the correlator's take gave the burst: place + 1, 0 for no take,
+     TND_M_UW_UNSAVED when the UW had no place */
+  int uw_hold;
 
   tnd_m_settings_t set;
 } tnd_m_burst_t;
