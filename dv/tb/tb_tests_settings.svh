@@ -28,6 +28,7 @@
     reg_model[A_STATUS] = 32'h1;
     u_sb.model_compare = 1'b1;
     u_sb.model_max_resource_drops = 0;
+    if (u_sb.model_mem_flags) u_sb.unit_compare = 1'b1;
     if (!$value$plusargs("root=%s", root)) root = "../..";
     cmd = $sformatf("python3 %s/dv/tests/cases/settings_cases.py --out %s %s > %s.log 2>&1", root, case_dir,
                     name, name);
