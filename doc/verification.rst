@@ -338,10 +338,11 @@ cases, straddle_switch, plan_errors, spacing_flag, disable_mid_capture,
 reset_mid_traffic, tmr_upset, the protection tests built on test_traffic,
 not_reached, silent_window, stall_jobs, the order_random runs, the order_traffic
 cases (crc_rewind, settings_switch, code_switch, uw_switch, bias_write,
-qpsk_beside_16apsk) and the perf_traffic cases (throughput, the timing-bias
-and notch tests). The tests without it (reset_values, apb_errors,
-apb_first_cycle, shadow_switch, table_access, irq_counters, mem_errors,
-list_memories, scrub_cancel) send no planned burst. The looser checks against
+qpsk_beside_16apsk), the perf_traffic cases (throughput, the timing-bias
+and notch tests) and the settings cases (loop_reset_agc, uw_switch_inflight).
+The tests without it (reset_values, apb_errors, apb_unmapped,
+apb_first_cycle, shadow_switch, table_access, table_held_word, irq_counters,
+mem_errors, list_memories, scrub_cancel) send no planned burst. The looser checks against
 the terminal model's payload stay, as a check of both against an
 independent source.
 
@@ -433,6 +434,9 @@ apb_errors           PSLVERR with zero read data and no effect for unmapped addr
                      byte strobes; table writes with partial strobes refused; shadow table
                      writes refused while COMMIT.PENDING is set, BIAS writes accepted, shadow
                      reads answered; tables writable again after the tick; random PPROT
+apb_unmapped         writes of 0x15 with every strobe to the offsets of COMMIT, DETECT and
+                     IRQ_ENABLE on pages 0x1000, 0x2000, 0x3000, 0x8000, 0xA000 and 0xF000:
+                     PSLVERR, every register unchanged, and the next tick switches no bank
 apb_first_cycle      a register read and a register write in the first cycle after reset end
                      without wait states; the table window answers PSLVERR before INIT_DONE;
                      a one-cycle reset clears the registers
@@ -444,6 +448,11 @@ shadow_switch        no switch without a commit; COMMIT.PENDING and STATUS; read
 table_access         every entry of PLAN, PLAN_INDEX, CODE, UW, BIAS and CCFG written and read
                      back; word-1 hold and word-0 write rules; the bank swap of PLAN,
                      PLAN_INDEX and CCFG over two switches and the copy of CODE and UW
+table_held_word      the held word kept through word-0 writes refused by the sweep after a
+                     switch, for partial strobes, while COMMIT.PENDING is set and at BIAS entry
+                     171; the kept word through a refused read of BIAS entry 146; word-0 and
+                     word-1 reads and writes beyond the size of BIAS, CODE, PLAN_INDEX, CCFG
+                     and UW refused without touching the held or kept word or any entry
 reset_mid_traffic    reset asserted during channelizer traffic and an APB transfer; o_pready and
                      o_sw_tvalid low in reset; a register read in the first cycle after reset;
                      reset values; beats ignored while RUN is clear; after a restart beats of
@@ -497,6 +506,10 @@ disable_mid_capture  carriers 6, 9 and 20 in a capture of noise when a switch cl
 agc_after_gap        16APSK (64,57)^2 bursts at 15 dB Es/N0 after 6,300 samples of noise on
                      carrier 10 (gain trained by an earlier QPSK burst) and after 11,000 samples
                      on carrier 21 (initial gain 91, target 32): the qpsk_burst checks
+loop_reset_agc       two QPSK bursts of a (32,26) code shortened by 16 columns on carrier 5 at
+                     25 dB Es/N0 and one level, the second 100 samples after the first capture,
+                     with LOOP at its reset value: both decoded with their payloads, the
+                     second opening within two gain codes of the first
 empty_slots          19 plan entries on each of carriers 2, 14, 25 and 30, one in four empty:
                      not-detected headers for the empty entries, the qpsk_burst checks for the
                      57 real bursts (about three times the buffer's 1,280 pages in total), order
@@ -783,6 +796,12 @@ uw_switch            four bursts 40 samples apart, one a carrier, all open when 
                      symbols for uw 2 and 3 and UW_THRESHOLD 150 comes 64 cycles after the
                      second detection request: the model's status for each burst, at least
                      one decoded and at least one not detected
+uw_switch_inflight   a QPSK (32,26)^2 burst of uw 2 on carrier 6 whose capture straddles a tick
+                     8,000 cycles after the first; new symbols for uw 2 are committed 3,200
+                     cycles after the first tick, and the switch is held not ready until 4,000
+                     cycles after the second: decoded with its 81 payload bytes, freq_offset
+                     within 32 of 0, esn0 within 6.75 dB of 25 dB, every field and unit value
+                     equal to the C model
 silent_window        a capture of zero samples beside one of noise, UW_THRESHOLD 0: the
                      silent one not detected, the noise one detected, CNT_NOT_DETECTED = 1
 bias_write           the notch_cw case with a bias of 400 written to every ksel 0 bin after the
