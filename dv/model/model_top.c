@@ -37,7 +37,7 @@
 
 static const uint32_t shadow_mask[TND_M_SHADOW_REGS] = {0x00FF0173, 0xFFFF, 0xFFFFFFFF, 0xFFFFFFF,
                                                         0x3FFFFFFF, 0x3FFFF, 0x3FFFFFFF, 0x3FFFF};
-static const uint32_t shadow_reset[TND_M_SHADOW_REGS] = {0x40, 0, 0, 0x0D3D6D30, 0, 0, 0, 0};
+static const uint32_t shadow_reset[TND_M_SHADOW_REGS] = {0x40, 0, 0, 0x0D3D6D37, 0, 0, 0, 0};
 
 enum { EVENT_WRITE, EVENT_TICK, EVENT_BEAT };
 

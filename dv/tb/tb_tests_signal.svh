@@ -17,7 +17,6 @@
     end
   end
 
-  localparam logic [31:0] LOOP_RESET = 32'h0D3D_6D30;
   logic [31:0] loop_reg;
 
   initial begin
