@@ -242,6 +242,7 @@ module tb_top;
   `include "tb_tests_hang.svh"
   `include "tb_tests_lost.svh"
   `include "tb_tests_upset.svh"
+  `include "tb_tests_settings.svh"
 
   initial begin
     string line;
