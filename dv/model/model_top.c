@@ -114,8 +114,9 @@ struct tnd_m_sink {
   int spacing_pulse[4];
   int64_t last_sample_take[TND_M_CARRIERS];
   int64_t last_entry_stage1[TND_M_CARRIERS];
+  int64_t last_beat[TND_M_CARRIERS];
   int scrub_ptr, idle_count;
-  int sweep_ptr, sweep_left;
+  uint32_t visit_due;
 
   tnd_m_stats_t stats;
   int64_t finished;
@@ -233,11 +234,12 @@ static void reset_model(tnd_m_model_t *model) {
   tnd_m_facts_reset(&model->facts);
   memset(model->stage, 0, sizeof(model->stage));
   memset(model->spacing_pulse, 0, sizeof(model->spacing_pulse));
-  for (int c = 0; c < TND_M_CARRIERS; c++) model->last_sample_take[c] = model->last_entry_stage1[c] = INT64_MIN / 2;
+  for (int c = 0; c < TND_M_CARRIERS; c++)
+    model->last_sample_take[c] = model->last_entry_stage1[c] = model->last_beat[c] = INT64_MIN / 2;
   model->scrub_ptr = 0;
   model->idle_count = 0;
   model->finished = 0;
-  model->sweep_ptr = model->sweep_left = 0;
+  model->visit_due = 0;
   memset(&model->stats, 0, sizeof(model->stats));
   free(model->current.inputs);
   memset(&model->current, 0, sizeof(model->current));
@@ -297,8 +299,7 @@ static void apply_timed(tnd_m_model_t *model, int64_t cycle) {
     model->previous_slot = model->slot;
     model->slot = model->next_slot;
     model->restart_cycle = -1;
-    model->sweep_ptr = 0;
-    model->sweep_left = TND_M_CARRIERS;
+    model->visit_due = 0xFFFFFFFFu;
     tnd_m_view_t view;
     make_view(model, &view);
     tnd_m_front_tick(&model->front, model, &view, cycle);
@@ -370,6 +371,18 @@ static void run_stage1(tnd_m_model_t *model, int64_t cycle) {
   }
 }
 
+/* an entry whose configuration was read in this cycle reaches stage 1 two cycles later and settles the carrier's
+   visit */
+static void enter(tnd_m_model_t *model, int64_t cycle, int carrier) {
+  model->last_entry_stage1[carrier] = cycle + 2;
+  model->visit_due &= ~(1u << carrier);
+}
+
+/* an entry of the carrier in stages 0 to 6 of a launch in this cycle, which are stages 1 to 7 of a beat's check */
+static int busy(const tnd_m_model_t *model, int64_t cycle, int carrier) {
+  return model->last_entry_stage1[carrier] >= cycle - 5;
+}
+
 /* carrier configuration read in this cycle; a word with a double-bit error closes the carrier's open capture
    at a visit of its own and is rewritten as zero, so the carrier reads as disabled from then on */
 static uint32_t read_ccfg(tnd_m_model_t *model, int64_t cycle, int carrier, int *broken) {
@@ -385,7 +398,7 @@ static uint32_t read_ccfg(tnd_m_model_t *model, int64_t cycle, int carrier, int 
   entry->ccfg_error = 1;
   entry->carrier = carrier;
   entry->ccfg = 0;
-  model->last_entry_stage1[carrier] = cycle + 2;
+  enter(model, cycle, carrier);
   return 0;
 }
 
@@ -400,9 +413,19 @@ static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) 
   int broken;
   uint32_t ccfg = read_ccfg(model, cycle, carrier, &broken);
   model->stats.beats++;
+  model->last_beat[carrier] = cycle;
   if (broken) return 1;
   if (!(ccfg & 1)) {
+    /* the visit a disabled carrier is owed takes the place of its dropped beat */
     model->stats.disabled++;
+    if ((model->visit_due >> carrier) & 1 && !busy(model, cycle, carrier)) {
+      stage_entry_t *entry = &model->stage[(cycle + 2) & 3];
+      entry->valid = 1;
+      entry->token = 1;
+      entry->carrier = carrier;
+      entry->ccfg = ccfg;
+      enter(model, cycle, carrier);
+    }
   } else if (model->last_sample_take[carrier] >= cycle - 7) {
     model->stats.spacing++;
     model->spacing_pulse[(cycle + 2) & 3] = carrier + 1;
@@ -415,7 +438,7 @@ static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) 
     entry->in_q = sign12(event->data >> 16);
     entry->ccfg = ccfg;
     model->last_sample_take[carrier] = cycle;
-    model->last_entry_stage1[carrier] = cycle + 2;
+    enter(model, cycle, carrier);
   }
   return 1;
 }
@@ -429,21 +452,22 @@ static void launch_token(tnd_m_model_t *model, int64_t cycle, int carrier) {
   entry->token = 1;
   entry->carrier = carrier;
   entry->ccfg = ccfg;
-  model->last_entry_stage1[carrier] = cycle + 2;
+  enter(model, cycle, carrier);
 }
 
 static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   int interval = (int)((ctrl >> 16) & 255);
 
-  /* one token a carrier after each tick, waiting while the carrier has an entry in the history */
+  /* a cycle without a beat visits the lowest-numbered carrier still owed one after the tick and not in the
+     pipeline, where a beat in stage 0 counts also when it is dropped */
   int sweep = 0;
-  if (!taken && model->sweep_left > 0 && enabled(model, cycle) &&
-      model->last_entry_stage1[model->sweep_ptr] < cycle - 5) {
-    sweep = 1;
-    launch_token(model, cycle, model->sweep_ptr);
-    model->sweep_ptr = (model->sweep_ptr + 1) & 31;
-    model->sweep_left--;
+  if (!taken && model->visit_due && enabled(model, cycle)) {
+    for (int c = 0; c < TND_M_CARRIERS && !sweep; c++) {
+      if (!((model->visit_due >> c) & 1) || busy(model, cycle, c) || model->last_beat[c] == cycle - 1) continue;
+      sweep = 1;
+      launch_token(model, cycle, c);
+    }
   }
 
   if (!enabled(model, cycle) || !(ctrl & 0x100)) {
@@ -455,7 +479,7 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
     int carrier = model->scrub_ptr;
     model->scrub_ptr = (model->scrub_ptr + 1) & 31;
     model->idle_count = 0;
-    if (model->last_entry_stage1[carrier] >= cycle - 5) {
+    if (busy(model, cycle, carrier)) {
       /* the launch reads the configuration word before the cancel */
       int broken;
       read_ccfg(model, cycle, carrier, &broken);
@@ -557,7 +581,7 @@ static int quiet(const tnd_m_model_t *model) {
   for (int s = 0; s < 4; s++)
     if (model->stage[s].valid || model->spacing_pulse[s]) return 0;
   if (model->restart_cycle >= 0 || model->switch_cycle >= 0 || model->front.sweep_pending) return 0;
-  if (model->sweep_left > 0 && (model->active.reg[TND_M_CTRL] & 1)) return 0;
+  if (model->visit_due && (model->active.reg[TND_M_CTRL] & 1)) return 0;
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   return !((ctrl & 1) && (ctrl & 0x100)) && model->idle_count == 0;
 }
@@ -821,6 +845,16 @@ static void apply_job_faults(tnd_m_model_t *model, int ticket, tnd_m_item_t *ite
   }
 }
 
+/* a header of cause 2 reads its modulation, code and uw from the plan entry when egress sends it, which is
+   before the scoreboard takes it; writes to the entry are refused until then, so an error planted in it is
+   still there */
+static void drop_plan_fields(const tnd_m_model_t *model, tnd_m_item_t *item) {
+  if (item->status != 3 || item->cause != 2) return;
+  if (model->plan_fault[item->bank & 1][item->plan_idx & 255] > model->done_cycle) return;
+  item->record.hdr[0] &= ~((uint64_t)0x7F << 17);
+  item->record.hdr[0] |= (uint64_t)1 << 39;
+}
+
 int tnd_m_model_payload_error(const tnd_m_model_t *model, int64_t first, int n) {
   int64_t hit = INT64_MAX;
   for (int k = 0; k < model->n_payload_faults; k++)
@@ -964,6 +998,7 @@ const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier) {
   model->current = q->items[q->head];
   q->items[q->head++].inputs = NULL;
   if (model->n_job_faults > 0) apply_job_faults(model, ticket, &model->current);
+  drop_plan_fields(model, &model->current);
   return &model->current;
 }
 

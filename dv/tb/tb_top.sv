@@ -241,6 +241,7 @@ module tb_top;
   `include "tb_tests_guard.svh"
   `include "tb_tests_hang.svh"
   `include "tb_tests_lost.svh"
+  `include "tb_tests_fullrate.svh"
 
   initial begin
     string line;
