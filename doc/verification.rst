@@ -346,7 +346,10 @@ the terminal model's payload stay, as a check of both against an
 independent source.
 
 Dropped headers of cause 1 (buffer full) and 2 (no job) are compared in full
-and counted as resource drops. The test_traffic cases require none. The
+and counted as resource drops. The model gives every burst that finds no job
+a header of cause 2, whose modulation, code and uw are zero and ``dbe`` set
+when its plan entry holds a double-bit error as the scoreboard takes it. The
+model keeps no drop run records and never predicts a lost header. The test_traffic cases require none. The
 ``sbe``, ``dbe`` and ``lost`` flags depend on injected memory errors and are
 compared only while the scoreboard's ``model_mem_flags`` switch is set, which
 a test that injects memory errors clears. With the switch clear, a record that carries ``dbe`` is compared on
@@ -494,6 +497,27 @@ disable_mid_capture  carriers 6, 9 and 20 in a capture of noise when a switch cl
                      dropped header with cause 7 for carrier 6, headers of the other two
                      (captures straddling the switch) not dropped, CNT_CAUSE7 = 1,
                      CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats after the switch
+fullrate_disable     32 carriers of noise, one sample every 32 cycles in a fixed order, so a beat
+                     comes in every cycle; carrier 6's capture of a 103-symbol entry straddles
+                     the tick of a switch that disables it while its beats go on, and the next
+                     switch enables it again with an entry at sample 100: the capture's pages
+                     free 275 cycles after the disabling tick, one dropped header with cause 7,
+                     the later entry captured with the slot of its own superframe, CNT_CAUSE7 =
+                     CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats between the ticks,
+                     every record equal to the C model's, pages and jobs all free
+fullrate_unserved    the same traffic with carrier 20's beat cycles left empty from sample 100
+                     of its capture over a whole superframe, every other cycle carrying a beat:
+                     no header of carrier 20 before the second tick, the capture's pages free
+                     275 cycles after it, then one dropped header with cause 10, CNT_DROPPED =
+                     1, CNT_DISABLED = 0
+overload_drops       carriers 0 to 7, one sample every 8 cycles, with 21 noise entries each
+                     of 103 symbols 238 samples apart and the unique word changing from entry
+                     to entry, and the switch holding ready low until the beats end: more than
+                     32 bursts find no job (each would have started a drop run record of its
+                     own under the 32-record runs), every entry has exactly one header in plan
+                     order, every dropped header has cause 2, none carries ``lost``, CNT_LOST =
+                     0, CNT_CAUSE2 equal to the dropped headers, IRQ_STATUS.LOST clear, every
+                     record equal to the C model's, pages and jobs all free
 agc_after_gap        16APSK (64,57)^2 bursts at 15 dB Es/N0 after 6,300 samples of noise on
                      carrier 10 (gain trained by an earlier QPSK burst) and after 11,000 samples
                      on carrier 21 (initial gain 91, target 32): the qpsk_burst checks
