@@ -243,6 +243,7 @@ module tb_top;
   `include "tb_tests_lost.svh"
   `include "tb_tests_upset.svh"
   `include "tb_tests_settings.svh"
+  `include "tb_tests_fullrate.svh"
 
   initial begin
     string line;
