@@ -130,7 +130,7 @@
     for (longint s = tick_steps[0] + 1; s < tick_steps[1]; s++) if (s % 32 == carrier) n_disabled++;
     u_switch.ready_percent = 100;
     fork
-      fullrate_drive(fullrate_sample_step(0, 440));
+      fullrate_drive(fullrate_sample_step(0, 590));
       begin
         fullrate_check_bound(ticks + 1, "fullrate_disable tick 1");
 
