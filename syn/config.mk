@@ -27,10 +27,11 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
 
-# hold is repaired to 20 ps above zero slack. Codeword assembly keeps 15 ps,
-# because at 20 ps the repair of its register file write data reached the
-# flow's hold buffer limit in CTS.
-export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),15,20)
+# hold is repaired to 20 ps above zero slack. Codeword assembly keeps 5 ps,
+# because its register file write data comes straight from i_dec_wr, and at
+# 15 ps the hold repair of those port paths at BC reached the flow's limit of
+# hold buffers in CTS.
+export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),5,20)
 
 # Control's read path from the APB ports to o_prdata has a third of the period
 # on each side and missed WC setup by 12.1 ps after global routing when repaired
