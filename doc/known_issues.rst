@@ -49,30 +49,6 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        symbol with an SE of 0.0127, 4.2 SEs beyond the target (RTL and C
        model equal at commit ddc28da, C model -0.0305 over 104 bursts). It
        also fails the count of 100.
-   * - top-fullrate_disable
-     - With a beat in every cycle the front end sends no visit after a tick,
-       because it visits only in cycles without a beat. The capture of the
-       carrier disabled at the tick keeps its job and pages (2 pages owned
-       275 cycles after the tick, against a bound of 274), goes on when the
-       next switch enables the carrier, and ends not detected at its full
-       length, while the later entry is dropped with cause 3
-       (``doc/interface.rst``, Shadow switching).
-   * - top-fullrate_unserved
-     - The visits after a tick go in carrier order, one in each cycle
-       without a beat. With only the unserved carrier's beat cycles free,
-       its capture ends with cause 10 about 650 cycles after the tick,
-       beyond the bound of 274, and later than the C model's close.
-   * - top-overload_drops
-     - A drop run ends at every change of uw, so each of the 38 bursts that
-       find no job needs a record of its own. Six get no header, CNT_LOST
-       is 6 and six headers carry ``lost`` (``doc/units/buffer.rst``, Drop
-       runs).
-   * - top-dbe_ctx_disable
-     - The C model owes every carrier a visit after a tick, settled by any
-       entry of the carrier (a scrub token included), and visits the
-       lowest-numbered carrier that owes one. The RTL visits in carrier
-       order, so the closes of carriers 6 and 20 come 23 and 116 cycles
-       after the model's. The records are equal.
    * - top-notch_chirp
      - A chirp 10 dB above the burst ends every burst CRC failed (header
        Es/N0 -5.5 to +1.25 dB against 20 dB sent). The notch follows the
