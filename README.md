@@ -19,8 +19,9 @@ onboard packet switch.
 ## Features
 
 - Channelizer input of 32 carriers at one sample a cycle with spacing check,
-  carrier enable, input power and scrub tokens, in one eight-stage pipeline
-  whose per-carrier contexts sit in SECDED register files.
+  carrier enable, input power, scrub tokens and a visit of every carrier
+  after each tick, in one eight-stage pipeline whose per-carrier contexts sit
+  in SECDED register files.
 - Two cascaded complex one-pole adaptive notches per carrier (four
   contraction factors, normalized-LMS zero, engage and release with
   hysteresis) and an AGC to the 8-bit buffer format.
@@ -30,15 +31,17 @@ onboard packet switch.
   coarse frequency and a parabolic fraction of the peak.
 - Paged burst buffer (1,280 pages of 64 entries) with a prefetching page
   allocator, a 128-entry job table, an order queue that keeps headers in plan
-  order within a carrier, drop runs, a reclaim walk for pages lost to memory
+  order within a carrier, bursts dropped for want of a job kept as counts
+  behind the carrier's newest job, a reclaim walk for pages lost to memory
   errors, and a watchdog on each consumer cursor that ends a job whose own
   event was lost.
 - Timing recovery with four interleaved lanes sharing one datapath (cubic
   Farrow, Gardner, PI loop with a second pair of shifts for the averaging
   window) started from the UW peak fraction, with notch-bias compensation
   from a table.
-- Pilot-aided carrier recovery with decision-directed tracking and an Es/N0
-  estimate, max-log demapper for QPSK, 8PSK and 16APSK, and codeword assembly
+- Pilot-aided carrier recovery with decision-directed tracking, an Es/N0
+  estimate and the UW symbols that each burst was detected with, max-log
+  demapper for QPSK, 8PSK and 16APSK, and codeword assembly
   into a ping-pong LLR memory.
 - Chase-Pyndiah decoder for the (32,26) and (64,57) extended Hamming product
   codes with shortening, four SISO engines and early stop.
