@@ -79,14 +79,17 @@ accepted within the previous seven cycles is dropped, counted in
 (``spacing``). A beat of
 a carrier whose ``enable`` bit is clear in the active carrier configuration is
 dropped and counted in ``CNT_DISABLED``. Carrier rates range from 1.875 to 30
-Msym/s and sum to at most 240 Msym/s.
+Msym/s and sum to at most 240 Msym/s. A served carrier has a beat at least
+every 128 cycles, and the beat cycles of a carrier that the channelizer stops
+serving stay without a beat (see `Shadow switching`_).
 
 Timing unit
 -----------
 
 ``i_sf_tick`` starts a superframe. ``i_slot_count`` is sampled in the tick
 cycle and reported in the header of every burst whose capture opens in that
-superframe. Each carrier counts its accepted beats from 0 at the first beat
+superframe. The slot count rises by one from each tick to the next, modulo
+2^32. Each carrier counts its accepted beats from 0 at the first beat
 taken in or after the tick cycle. A plan entry's ``start`` is the index of the burst's first UW
 sample in that count. Configuration committed by software takes effect at the
 tick (see `Shadow switching`_).
