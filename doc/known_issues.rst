@@ -250,6 +250,31 @@ Not yet measured or not yet built
 Weaknesses
 ----------
 
+* While ``CTRL.RUN`` is clear no visit runs, so a capture open when a switch
+  clears RUN stays open with its job and pages until RUN is set again, and
+  the sweep's cause-10 drops of its carrier link behind that job meanwhile.
+  A pause long enough uses up the jobs and then the drop run records, and
+  later bursts have no header (``CNT_LOST``).
+* The visit bound of ``doc/interface.rst`` (Shadow switching) holds only
+  while the channelizer keeps the beat cycles of an unserved carrier free
+  and spreads each carrier's beats evenly. A channelizer that hands a
+  disabled carrier's cycles to other carriers at a full input rate leaves
+  that capture open, and a slow carrier sent in bursts of beats settles its
+  visit up to about 120 cycles later than the bound.
+* A UW place held by a burst that ends without a carrier result or a
+  not-detected report (an abort after the take, a cancelled late result, a
+  lost detection event, a timing ``ctrl`` skip or a watchdog ending) is
+  given back only when the burst's job is taken by the correlator again.
+  Such holds, or five switches that change a UW while bursts of each older
+  version wait, can leave a UW without a place, and bursts taken then are
+  dropped with cause 6 and ``dbe`` although no memory error occurred. No
+  status bit shows it.
+* The hold that refuses PLAN writes has no status bit. During a long switch
+  stall with cause-2 headers from both banks, both banks refuse PLAN writes
+  for the whole stall while PLAN_INDEX writes are accepted.
+* Carrier, bank, plan_idx and slot of an egress record are single copies
+  held for the whole of a switch stall, so an upset there sends the header
+  under another identity.
 * The watchdog bounds rest on the worst cases derived in
   ``doc/interface.rst``, Watchdogs, not on runs near them. The largest
   counts seen are 4,639 (carrier) and 1,396 (egress) in ``top-throughput``.
