@@ -81,12 +81,6 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        through the floating-point chain).
    * - top-esn0_accuracy
      - The Es/N0 target is missed at 8 of its 28 points (Missed targets).
-   * - top-order_random, top-order_random_seed_2, top-order_random_seed_3
-     - The testbench writes the next plan into the bank that the last switch
-       made the shadow bank while cause-2 headers of that bank still wait.
-       Those writes now end with PSLVERR (``doc/interface.rst``, Drop
-       headers), which the test does not expect, so later superframes run
-       without their plan. The headers sent before match the C model.
 
 Missed targets
 --------------

@@ -42,7 +42,8 @@ tnd_scoreboard      per-carrier queues of planned bursts; checks order within a 
                     spacing, step, sbe, dbe and lost flags, TKEEP and TLAST framing, the TUSER
                     header and error bits, and the payload bytes against the transmitted
                     information bits when the burst decodes; compares every record exactly
-                    with the C model where a test enables it
+                    with the C model where a test enables it; counts per plan bank the job
+                    requests refused and not yet matched by a header of cause 2
 tnd_model_mon       passive monitor of the block's inputs and of the job requests, grants,
                     closes and detection reports between detector and buffer: feeds the C
                     model through DPI and writes the input trace
@@ -51,6 +52,13 @@ tnd_inject.cpp      finds the RAM model arrays and ``tnd_fifo`` entry arrays nam
                     bit of a word or of a copy; ``dv/tb/tb.vlt`` makes those variables public in
                     this build only
 ==================  ==============================================================================
+
+A plan write (``tbl_write``) that expects no error retries a word-0 write
+refused with PSLVERR every 64 cycles, as software must while cause-2 headers of
+the shadow bank wait (``doc/interface.rst``, Drop headers). A refusal is an
+error when a commit is pending or the scoreboard counts no such header of the
+shadow bank, and so is a refusal that lasts beyond 400,000 cycles. The word-1
+write is not repeated, because a refused word-0 write keeps the held word.
 
 An upset is planted in a register copy just after a falling edge by
 ``upset_copy_bit`` (``dv/tb/tb_top.sv``), which then lets 0.1 ns pass before
@@ -843,7 +851,9 @@ order_random         random plans on 32 carriers over 7 superframes (seed 1, ano
                      buffer; every capture detected (UW_THRESHOLD 0); one header per entry in
                      order with the plan's fields, causes 1 and 2 seen, cause 7 only for those
                      captures, no overlap, unsorted or lost drops, pages and jobs all free;
-                     every record against the C model
+                     every record against the C model; a plan write held back by cause-2
+                     headers of its bank delays the commit and the tick, and the stall ends
+                     with the superframe's samples
 order_random_seed_N  order_random with seed N; 2 and 3 run in ``make test``, and seeds 4 to 8
                      passed when run alone
 tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles

@@ -964,16 +964,22 @@
         for (int k = 0; k < rand_n[s][c]; k++) u_chan.push(c, u_chan.noise(), u_chan.noise());
       u_chan.start();
 
-      // the shadow bank is rewritten only after the flushes of entries not reached have read it
+      // the shadow bank is rewritten only after the flushes of entries not reached have read it.
+      // its plan writes may wait for cause-2 headers held back by a stall, so the stall ends with
+      // the samples and the tick waits for the commit
       wait_cycles(3000);
-      if (s + 1 < n_sf && rand_commit[s+1]) begin
-        rand_program(s + 1);
-        commit();
-      end
-      u_chan.drain();
-      u_chan.stop();
-      wait_cycles(20);
-      u_switch.stall = 1'b0;
+      fork
+        if (s + 1 < n_sf && rand_commit[s+1]) begin
+          rand_program(s + 1);
+          commit();
+        end
+        begin
+          u_chan.drain();
+          u_chan.stop();
+          wait_cycles(20);
+          u_switch.stall = 1'b0;
+        end
+      join
       if (s + 1 < n_sf) u_timing.tick();
       wait_cycles(20);
     end
@@ -999,7 +1005,8 @@
     u_apb.read(A_CNT_LOST, data);
     check(data == 32'd0, $sformatf("CNT_LOST %0d", data));
     order_check_free("order_random");
-    $display("  %0d headers", u_sb.n_headers);
+    $display("  %0d headers, %0d plan writes waited for cause-2 headers, longest %0d cycles", u_sb.n_headers,
+             n_plan_waits, plan_wait_max);
   endtask
 
   initial begin
