@@ -237,7 +237,9 @@ header of cause 2 therefore takes modulation, code and uw from its plan entry
 when egress sends it. While such a header waits, a PLAN write to its bank ends
 with PSLVERR and has no effect (PLAN_INDEX writes are accepted). Only the
 shadow bank is written, so the refusal is met only after a switch, until
-every cause-2 header from the new shadow bank has been sent. A dropped header
+every cause-2 header from the new shadow bank has been sent. A header waits
+from the cycle its burst is dropped, so for a burst dropped by the sweep the
+refusal follows the sweep's own without a gap. A dropped header
 whose plan entry has an uncorrectable error when it is sent carries ``dbe``
 and zero modulation, code and uw.
 

@@ -571,8 +571,10 @@ next cycle.
 The plan entries of a waiting trailer must stay as they were at the request.
 The buffer counts for each bank the segments that hold a burst and that egress
 has not finished (9 bits each) and raises ``o_drop_hold[b]`` while the count
-of bank ``b`` is not zero. A segment is finished when its last header is
-taken. A PLAN write to the shadow bank while its hold is raised ends with
+of bank ``b`` is not zero. The hold is also raised from the cycle after a
+request of bank ``b`` without a job reaches the port until its segment is
+counted, so it is never low between the request and its header. A segment is
+finished when its last header is taken. A PLAN write to the shadow bank while its hold is raised ends with
 PSLVERR and has no effect. The active bank and the bank being swept are never
 written anyway, so only a bank made shadow by a switch can be held, until
 egress has sent the last of its trailer headers. PLAN_INDEX writes are not

@@ -2081,6 +2081,92 @@ module tb_burst_buffer;
     wait_idle(200000);
   endtask
 
+  // directed: a request without a job in each cycle around the start of its carrier's record
+  // by egress, from two cycles before to one after. each gives one header or one lost count.
+  task automatic seal_meets_join(input int offset);
+    int c6;
+    int rec;
+    int rec_model;
+    int last_job;
+    int req_cycle;
+    int seal_cycle;
+    int headers_before;
+    int lost_before;
+    int bursts_before;
+    headers_before = headers;
+    lost_before    = n_lost;
+    bursts_before  = n_bursts;
+    eg_ready_pct   = 0;
+    tr_hold        = 1'b1;
+    c_max_pages    = 1;
+    repeat (50) @(posedge clk);
+    fill_jobs(-1);
+
+    // carrier 6 takes a record two superframes after its job, at entry 0, so the record's
+    // identity names entry 255
+    c6 = 6;
+    model_tick();
+    model_tick();
+    c_plan[c6] = 0;
+    issue_request(c6);
+    repeat (4) @(posedge clk);
+    rec       = int'(dut.u_order_queue.cs_r[c6].newest);
+    rec_model = c_newest[c6];
+    if (rec < N_JOBS) fail($sformatf("carrier %0d took node %0d, expected a record", c6, rec));
+
+    // egress sends every job ahead of the record, the last one is held at its offer
+    tr_hold      = 1'b0;
+    eg_ready_pct = 100;
+    last_job     = -1;
+    while (last_job < 0) begin
+      @(negedge clk);
+      if (!dut.u_order_queue.q_empty_r && int'(dut.u_order_queue.q_head_r) < N_JOBS
+          && int'(dut.u_order_queue.nr_data[2]) == rec && dut.u_order_queue.u_dispatch.eg_st_r == 3'd0) begin
+        last_job     = int'(dut.u_order_queue.q_head_r);
+        eg_ready_pct = 0;
+      end
+    end
+    while (dut.u_order_queue.u_dispatch.eg_st_r != 3'd2) @(negedge clk);
+    repeat (4) @(negedge clk);
+
+    // the freed jobs go to other carriers, so the next request of carrier 6 finds none
+    fill_jobs(c6);
+    @(negedge clk);
+    if (eg_job_ready || int'(dut.u_order_queue.q_head_r) != last_job)
+      fail("egress did not wait at the job ahead of the record");
+
+    // the request meets the record two cycles after the port, egress starts the record
+    // in the cycle after its ready
+    fork
+      issue_request(c6);
+      begin
+        while (!(job_req.valid && int'(job_req.carrier) == c6)) @(negedge clk);
+        req_cycle = cycle;
+        repeat (1 - offset) @(negedge clk);
+        eg_job_ready = 1'b1;
+      end
+    join
+    seal_cycle = -1;
+    for (int k = 0; k < 8 && seal_cycle < 0; k++) begin
+      if (dut.u_order_queue.eg_seal && int'(dut.u_order_queue.q_head_r) == rec) seal_cycle = cycle;
+      @(negedge clk);
+    end
+    if (seal_cycle < 0) fail("egress did not start the record");
+    else if (req_cycle + 2 - seal_cycle != offset)
+      fail($sformatf("request met the record %0d cycles from its start, expected %0d",
+                     req_cycle + 2 - seal_cycle, offset));
+
+    eg_ready_pct = 80;
+    c_max_pages  = 6;
+    wait_idle(200000);
+    if (headers - headers_before + n_lost - lost_before != n_bursts - bursts_before)
+      fail($sformatf("offset %0d: %0d headers and %0d lost for %0d bursts", offset,
+                     headers - headers_before, n_lost - lost_before, n_bursts - bursts_before));
+    $display("request %0d cycles from the start of its record: %0s, %0d headers, %0d lost", offset,
+             (node_count_a[rec_model] == 2) ? "joined" : "new record", headers - headers_before,
+             n_lost - lost_before);
+  endtask
+
   // directed: records exhausted after two superframes without a job
   task automatic lost_headers();
     int lost_before;
@@ -2714,6 +2800,10 @@ module tb_burst_buffer;
     check_free_pages();
     back_to_back_runs();
     check_free_pages();
+    for (int k = -2; k <= 1; k++) begin
+      seal_meets_join(k);
+      check_free_pages();
+    end
 
     // random traffic with egress stalls, ticks and memory errors
     inject_on    = 1'b1;
