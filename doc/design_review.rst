@@ -370,3 +370,131 @@ the burst identity (R19).
        carrier bit in the row layout before the second pair of timing loop
        shifts. In today's layout its bits fall on ``sbe`` and a
        configuration bit.
+
+Review of the visits, UW places and drop trailers
+-------------------------------------------------
+
+A reviewer with no part in them read the requirements and the specification
+of four changes (the visits after a tick, the UW places of carrier recovery,
+dropped bursts kept as trailers with the PLAN write hold, and the triplicated
+steering fields of egress) and worked cases through them without the RTL.
+Cases S1 to S12 are the result. The reviewer also recomputed the throughput
+case against the trailer rules and found no burst without a job there, so no
+header of that case needs a record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - A switch clears ``CTRL.RUN`` while a carrier has a capture open. No
+       visit runs without RUN, so the capture keeps its job and pages, and
+       the sweep's drops of its carrier link behind it until jobs and then
+       records run out.
+     - medium
+     - None yet. Listed in ``doc/known_issues.rst`` (Weaknesses).
+     - none
+   * - S2
+     - The visit bound rests on the channelizer leaving an unserved
+       carrier's beat cycles free and spreading each carrier's beats
+       evenly. A channelizer that hands a disabled carrier's cycles to
+       another carrier at the full rate leaves that capture open.
+     - medium
+     - Both conditions are stated as rules of the channelizer input
+       (``doc/interface.rst``, Channelizer input). A forced visit that takes
+       a beat's cycle is not built, which ``doc/known_issues.rst`` lists.
+     - ``make top-fullrate_disable``, ``make top-fullrate_unserved`` (within
+       the rules)
+   * - S3
+     - A UW place held by a burst that ends without a carrier result or a
+       not-detected report (abort after the take, cancelled result, lost
+       event, timing ``ctrl`` skip, watchdog ending) is given back only when
+       its job is taken again, so a few such endings and switches can leave
+       a UW without a place.
+     - medium
+     - None yet. The bursts taken then end flagged (cause 6 and ``dbe``),
+       never with other symbols. Listed in ``doc/known_issues.rst``.
+     - none
+   * - S4
+     - Five switches that change a UW while bursts of each older version
+       wait leave the fifth without a place, and software cannot see it.
+     - low
+     - The outcome is specified (cause 6 and ``dbe``). A status bit is not
+       built and is listed in ``doc/known_issues.rst``.
+     - none
+   * - S5
+     - A PLAN write retried at the end of the sweep could land between the
+       sweep's refusal and the drop hold of the sweep's last burst that found
+       no job, and that burst's header would carry the new entry's fields.
+     - medium
+     - No fault in the design: the hold rises from the cycle after the
+       request reaches the buffer, and the plan store checks it again while
+       a write waits, so the two refusals meet without a gap. The interface
+       (Drop headers) now says so.
+     - ``make unit-burst_buffer`` (bank held from the cycle after every
+       no-job request until its last header passes)
+   * - S6
+     - A no-job request whose join is applied in the cycle in which egress
+       starts the carrier's newest node could land after the trailer copy,
+       so the burst would have neither a header nor a ``CNT_LOST`` count.
+     - medium
+     - No fault in the design: the open flag is read in the join's own
+       cycle and egress copies the trailer no earlier than the cycle after
+       it clears the flag, so a request joins or takes a record.
+     - ``make unit-burst_buffer`` (a request two cycles before to one cycle
+       after the egress start, one header each)
+   * - S7
+     - A double-bit error in a node's identity or trailer word read at
+       egress lowers the hold count of the wrong bank, so a PLAN write is
+       accepted while other headers of that bank wait and they go out with
+       the new entry's fields without ``dbe``, or it leaves a count raised
+       until the buffer is idle.
+     - medium
+     - None yet. Triplicated per-node segment flags and banks would fix it.
+       Listed in ``doc/known_issues.rst``.
+     - none
+   * - S10
+     - A record that starts at plan entry 0 has identity plan_idx -1, and a
+       9-bit compare would give every later burst of the carrier its own
+       record. A plan index gap after a lost burst also needs a record.
+     - low
+     - No fault in the design: identities, compares and egress addresses
+       are taken modulo 256. The gap after a lost burst takes a record as
+       the carrier's newest node then is not followed.
+     - ``make unit-burst_buffer`` (record from entry 0 joined at entry 1)
+   * - S8
+     - Segment B and a header slot of node slot plus one assume that the
+       slot count steps by one a tick, which the interface did not say.
+     - medium
+     - The interface now requires a step of one, modulo 2^32 (Timing unit).
+     - every traffic test (the timing BFM steps by one)
+   * - S9
+     - The PLAN write hold has no status bit, and under a long switch stall
+       with cause-2 headers of both banks neither bank takes PLAN writes.
+       No livelock was found.
+     - low
+     - None. Listed in ``doc/known_issues.rst``. The testbench retries a
+       refused PLAN word-0 write as software must.
+     - ``make top-order_random`` and its seeds (one write waits up to about
+       40,000 cycles)
+   * - S11
+     - The architecture's protection table and the egress page name
+       different steering fields, and a single payload flag or
+       ``short_rows`` in the front half would mispair payloads.
+     - medium
+     - No fault in the design: the front half takes the payload decision
+       from the triplicated descriptor into its triplicated state at the
+       take, and its geometry register is triplicated.
+     - ``make top-eg_front_upset``, ``make top-eg_dispatch_upset``
+   * - S12
+     - Carrier, bank, plan_idx and slot of an egress record are single
+       copies held through a switch stall, so one upset sends a header under
+       another identity.
+     - low
+     - None yet. Listed in ``doc/known_issues.rst``.
+     - none
