@@ -193,18 +193,31 @@ Not yet measured or not yet built
   6b59f9b and b639453 has not been joined, and control, the burst detector
   and the burst buffer have not been synthesized again since the second pair
   of timing loop shifts (commit 526f80c) widened their job settings.
-* Ingress, the demapper, codeword assembly and egress are laid out alone
-  and meet every layout figure (``make pnr-unit-UNIT``, RTL of commit
-  9391b60). The layout of control (constraints of commit 29979a2) had not
-  finished routing, and after global routing it missed WC setup by 12.1 ps
-  on 30 paths from the APB ports to ``o_prdata``. The notch bank, burst
-  detector, burst buffer, timing recovery, carrier recovery and TPC decoder
-  are not laid out, whole or at a reduced size, because each is above
-  60,000 cells, which take about 18 GB on a machine of 23 GB. The block is
-  not laid out whole.
-* Gate-level replays of ``top-qpsk_burst`` pass for the netlists of those
-  four layouts (``make gate-UNIT``). No other unit has a port table, so no
-  other netlist has run a test.
+* Units are laid out alone with the port timing and corner report of commit
+  0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8)
+  and codeword assembly (RTL of commit c87b645) meet every layout figure.
+  Control (RTL of commit 80578d0, which commit c87b645 keeps) missed WC
+  setup by 16.2 ps after CTS, with a total negative slack of 197.4 ps, on
+  paths from the APB inputs through the read decode to ``o_prdata`` (worst
+  ``i_paddr[10]`` to ``o_prdata[24]``), although its setup repair aimed 50
+  ps above zero slack. That run was stopped in global routing. A second run
+  with every APB pin on one edge did worse, 36.5 ps short after CTS with a
+  total negative slack of 762.9 ps, and had not finished global routing at
+  the session's end. The path has about 13 levels of logic between the
+  port delays and is to be shortened in the RTL.
+  Ingress and egress (RTL of commit c87b645) were synthesized and replayed
+  but not laid out again (the layout of ingress had reached floorplanning
+  at the session's end). Their earlier layouts, of RTL 9391b60, were judged
+  by a report that left out every path to an output port and with a port
+  clock that carried the slow corner's insertion delay at BC, so they are
+  not signed off. The notch bank, burst detector, burst buffer, timing
+  recovery, carrier recovery and TPC decoder are not laid out, whole or at
+  a reduced size, because each is above 60,000 cells, which take about 18
+  GB on a machine of 23 GB. The block is not laid out whole.
+* Gate-level replays of ``top-qpsk_burst`` pass for the synthesized
+  netlists of the demapper, codeword assembly, ingress and egress runs
+  above (``make gate-UNIT``). No other unit has a port table, so no other
+  netlist, control's included, has run a test.
 * The 0.02 dB gap of the fixed-point decoder to the floating-point one at
   a frame error rate of 1e-2 (``make fer``) rests on 800 frames a point and
   runs outside CI.

@@ -34,9 +34,6 @@ export PLACE_DENSITY       = 0.5
 export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),5,20)
 
 # Control's read path from the APB ports to o_prdata has a third of the period
-# on each side. Its repair aims 50 ps above zero slack to cover the routed
-# wires, and its APB pins are kept on one edge (syn/io_control.tcl), because
-# with the margin alone and the pins placed on two edges the path still missed
-# by 16.2 ps after CTS.
+# on each side, so its repair aims 50 ps above zero slack to cover the routed
+# wires.
 export SETUP_SLACK_MARGIN  = $(if $(filter tnd_control,$(DESIGN_NAME)),50,0)
-export IO_CONSTRAINTS      = $(if $(filter tnd_control,$(DESIGN_NAME)),$(TND_ROOT)/syn/io_control.tcl)

@@ -102,12 +102,17 @@ Outside CI:
 | `make fer`, `make bias-table`, `make delay-table`, `make chirp-float`, `make esn0-top` | floating-point models and table checks |
 
 The block is far past 40,000 cells, so it is laid out unit by unit, each alone
-at its full size (`make pnr` runs those of `PNR_UNITS`). Ingress, the
-demapper, codeword assembly and egress meet every layout figure. The layout of
-control has not finished. The six units above 60,000 cells (notch bank, burst
-detector, burst buffer, timing recovery, carrier recovery and TPC decoder) are
-not laid out, whole or at a reduced size, because a layout of 60,000 cells
-takes about 18 GB and the machine has 23 GB.
+at its full size (`make pnr` runs those of `PNR_UNITS`). Port delays start from
+the clock pin of the unit's first flip-flop, so the port clock carries each
+corner's own insertion delay, and the corner report takes the worst slack of
+every path group (`doc/architecture.rst`, Synthesis). With these constraints
+the demapper and codeword assembly meet every layout figure. Control misses WC
+setup on its APB read path. Ingress and egress have not been laid out again
+since their RTL changed (`doc/known_issues.rst`). The six units above 60,000
+cells (notch bank, burst detector, burst buffer, timing recovery,
+carrier recovery and TPC decoder) are not laid out, whole or at a reduced
+size, because a layout of 60,000 cells takes about 18 GB and the machine has
+23 GB.
 
 ## Measured results
 
@@ -135,8 +140,9 @@ Each figure names the make target that measured it and the commit of the RTL.
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
 | clock, whole block joined, slow corner before placement | 480 MHz | +38.4 ps worst setup slack, 1,004,946 cells, 135,737.1 um2 (units at 9067b01, not joined again since) | make synth-assemble, make sta |
 | timing recovery alone | 480 MHz, area none | +365.6 ps, 155,230 cells and 20,875.6 um2, down from 173,181 cells and 23,108.5 um2 at commit 9391b60 (commit b639453, submodules kept) | make synth-unit-timing_recovery SYNTH_HIERARCHICAL=1 |
-| layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +364.4 / +830.9 ps, hold +81.4 / +15.8 ps, 24,682 cells in 2,897.7 um2 (RTL of 9391b60, constraints of 29979a2) | make pnr-unit-demapper |
-| layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +28.3 / +661.9 ps, hold +62.6 / +12.2 ps, 19,118 cells in 2,932.8 um2 (RTL of 9391b60, constraints of 29979a2) | make pnr-unit-ingress |
-| layout of egress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +341.2 / +914.4 ps, hold +54.0 / +7.0 ps, 16,727 cells in 2,825.1 um2 (RTL of 9391b60, constraints of 9391b60 with the 20 ps hold margin of 29979a2) | make pnr-unit-egress |
-| layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +458.6 / +849.2 ps, hold +57.9 / +9.4 ps, 12,023 cells in 4,121.9 um2 (RTL and constraints of 9391b60 with the 15 ps hold margin that 5bce37a keeps for this unit) | make pnr-unit-cw_assembly |
-| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for codeword assembly, egress, ingress and the demapper, each the synthesized netlist of its layout of RTL 9391b60, over the 57,538 cycles after reset | make gate-cw_assembly, gate-egress, gate-ingress, gate-demapper |
+| layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +368.1 / +528.2 ps, hold +87.5 / +17.1 ps, clock tree 153.3 to 190.6 / 87.4 to 113.2 ps, 24,629 cells in 2,895.3 um2 (RTL of 42904d8, constraints of 0897d68) | make pnr-unit-demapper |
+| layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +179.0 / +437.7 ps, hold +45.3 / +4.2 ps, clock tree 157.5 to 216.9 / 109.9 to 150.0 ps, 11,793 cells in 4,102.3 um2, hold repaired 5 ps above zero (RTL of c87b645, constraints of 0897d68, hold margin of 2357763) | make pnr-unit-cw_assembly |
+| layout of control alone, WC and BC | as above | missed: WC setup -16.2 ps after CTS (total -197.4 ps) from the APB inputs to o_prdata, setup repaired 50 ps above zero, run stopped in global routing; hold +20.0 ps; a second run with the APB pins on one edge gave -36.5 ps after CTS (RTL of 80578d0, constraints of 0897d68) | make pnr-unit-control |
+| layout of ingress alone, WC and BC | as above | not finished: the layout of RTL c87b645 was in floorplan at the end of the session | make pnr-unit-ingress |
+| layout of egress alone, WC and BC | as above | not laid out with the constraints of 0897d68; the RTL of c87b645 was synthesized and replayed only | make pnr-unit-egress |
+| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress and egress (RTL of c87b645), each the synthesized netlist of its layout run, over the 57,538 cycles after reset | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress |
