@@ -206,7 +206,7 @@ Not yet measured or not yet built
   the session's end. The path has about 13 levels of logic between the
   port delays and is to be shortened in the RTL.
   Ingress and egress (RTL of commit c87b645) were synthesized and replayed
-  but not laid out again (the layout of ingress had reached floorplanning
+  but not laid out again (the layout of ingress was in detailed routing
   at the session's end). Their earlier layouts, of RTL 9391b60, were judged
   by a report that left out every path to an output port and with a port
   clock that carried the slow corner's insertion delay at BC, so they are
