@@ -172,12 +172,12 @@ Not yet measured or not yet built
   ``i_paddr[10]`` to ``o_prdata[24]``), although its setup repair aimed 50
   ps above zero slack. That run was stopped in global routing. A second run
   with every APB pin on one edge did worse, 36.5 ps short after CTS with a
-  total negative slack of 762.9 ps, and had not finished global routing at
-  the session's end. The path has about 13 levels of logic between the
+  total negative slack of 762.9 ps, and had not finished global routing when
+  last read. The path has about 13 levels of logic between the
   port delays and is to be shortened in the RTL.
   Ingress and egress (RTL of commit c87b645) were synthesized and replayed
-  but not laid out again (the layout of ingress was in detailed routing
-  at the session's end). Their earlier layouts, of RTL 9391b60, were judged
+  but not laid out again (the layout of ingress had not finished
+  detailed routing when last read). Their earlier layouts, of RTL 9391b60, were judged
   by a report that left out every path to an output port and with a port
   clock that carried the slow corner's insertion delay at BC, so they are
   not signed off. The notch bank, burst detector, burst buffer, timing

@@ -146,6 +146,6 @@ Each figure names the make target that measured it and the commit of the RTL.
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +368.1 / +528.2 ps, hold +87.5 / +17.1 ps, clock tree 153.3 to 190.6 / 87.4 to 113.2 ps, 24,629 cells in 2,895.3 um2 (RTL of 42904d8, constraints of 0897d68) | make pnr-unit-demapper |
 | layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +179.0 / +437.7 ps, hold +45.3 / +4.2 ps, clock tree 157.5 to 216.9 / 109.9 to 150.0 ps, 11,793 cells in 4,102.3 um2, hold repaired 5 ps above zero (RTL of c87b645, constraints of 0897d68, hold margin of 2357763) | make pnr-unit-cw_assembly |
 | layout of control alone, WC and BC | as above | missed: WC setup -16.2 ps after CTS (total -197.4 ps) from the APB inputs to o_prdata, setup repaired 50 ps above zero, run stopped in global routing; hold +20.0 ps; a second run with the APB pins on one edge gave -36.5 ps after CTS (RTL of 80578d0, constraints of 0897d68) | make pnr-unit-control |
-| layout of ingress alone, WC and BC | as above | not finished: the layout of RTL c87b645 was in detailed routing at the end of the session | make pnr-unit-ingress |
+| layout of ingress alone, WC and BC | as above | not finished: the layout of RTL c87b645 had not finished detailed routing when it was last read | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | not laid out with the constraints of 0897d68; the RTL of c87b645 was synthesized and replayed only | make pnr-unit-egress |
 | netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress and egress (RTL of c87b645), each the synthesized netlist of its layout run, over the 57,538 cycles after reset | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress |
