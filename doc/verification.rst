@@ -2000,66 +2000,20 @@ took clang at least half as long again, so g++ is kept.
 CI time
 ~~~~~~~
 
-``taskset -c 0,1 .ci/run`` on a clean clone of commit 10a3728, run with
-``env -i HOME= PATH=$PATH TERM=dumb``, passed in 66.6 minutes with 128.2
-processor minutes (124.9 user and 3.3 system). Cores 0 and 1 carried no other
-work, while the other six cores of the machine ran other builds and a layout. Coverage reached 99.0 % of lines (4,479 of 4,525) and
-95.8 % of branches (1,706 of 1,780), with 50 of 50 cover points hit. The ten
-proof tasks passed, and the planted faults killed all 30 rows (26 runs
-stopped at their first failure) with every test of the copy passing with no
-row selected. The resident memory of the run's processes, sampled every 10 to
-25 s, peaked at 4.1 GB.
-
-=============================================  ============  =================
-Step                                           Wall minutes  Processor minutes
-=============================================  ============  =================
-``make lint``                                  3.4           0.5
-``make elab``                                  3.1           0.8
-``make coverage``                              56.2          94.1
-top testbench build with coverage              21.8          21.7
-six unit testbench builds with coverage                      6.7
-stimulus cases, 31 in one process              10.6          2.9
-145 tests (139 top, 6 unit)                                  56.5
-``make formal``, ten tasks                     10.6          4.8
-``make mutants``                               66.6          34.1
-top testbench build of the copy                              21.3
-three unit testbench builds of the copy                      4.4
-41 runs of the copy (11 clean, 30 rows)                      8.9
-whole run                                      66.6          128.2
-=============================================  ============  =================
-
-The rows below ``make coverage`` and ``make mutants`` are parts of that step.
-
-The run is 6.6 minutes over the hour. Half its processor time is already
-64.1 minutes, so no schedule on two cores can bring it under an hour, and the
-two top testbench builds (43 processor minutes) and the tests (56.5) are
-three quarters of it. The suite ended after 56 minutes, and the planted
-faults, which ran at the lower priority, needed 10.4 minutes more to build
-the copy's top testbench and run the rows. The longest tests were
-``top-empty_slots`` (2.3 processor minutes), ``top-dbe_stall_full`` and
-``top-throughput`` (1.7 each), ``top-scrub_read_buffer`` (1.2) and the three
-known-failing timing points and ``top-timing_bias_b`` (1.0 to 1.1 each).
-
-``.ci/run`` on a clean clone of commit 39359a9, with the watchdog tests, the
-fractional timing start and two 2,240-symbol timing points added to the
-suite, passed in 14.4 minutes on all eight cores of an otherwise idle
-machine, with 104.8 processor minutes (102.3 user and 2.5 system):
-``make coverage`` 83.0, ``make mutants`` 21.8 (18.6 of builds, 3.9 of runs),
-``make formal`` 3.9, lint and elab 0.8. Half of that processor time is 52.4
-minutes, the least a two-core machine could take.
-
-``taskset -c 0,1 .ci/run`` on a clean clone of commit 19d967b, run with
-``env -i HOME= PATH=$PATH TERM=dumb``, passed in 49.2 minutes with 96.0
-processor minutes (93.4 user and 2.6 system), while the other six cores ran
-another CI run and a layout. ``make coverage`` took 46.1 minutes and 81.7
-processor minutes (17.2 of builds and cases, 60.9 of tests), ``make
-mutants`` 14.3 (13.0 of builds, 3.4 of runs), ``make formal`` 2.5, lint and
-elab 0.9. Every test passed but the listed known failures, coverage reached
-99.0 % of lines and 95.9 % of branches with 98 of 98 checked cover points,
-the 13 proof tasks passed and all 30 planted faults were killed. The landed
-tree adds the order queue's identity copy (commit 0e27a9b) to that commit,
-and its ``.ci/run`` on six cores (``taskset -c 2-7``, commit 7db9508, beside
-the two-core run) took 18.0 minutes and 100.8 processor minutes.
+``taskset -c 0,1 .ci/run`` on a clean clone of commit 877e659, run with
+``env -i HOME= PATH=$PATH TERM=dumb``, passed in 69.3 minutes with 114.1
+processor minutes (111.2 user and 3.0 system), 9.3 minutes over the hour.
+For its first 45 minutes a six-core CI run of the same commit, testbench
+builds of other branches and a layout ran on the machine beside it, and not
+all of them were kept off cores 0 and 1. ``make coverage`` took 65.9 minutes
+and 96.8 processor minutes, ``make mutants`` 69.3 (17.2 processor minutes),
+``make formal`` 6.8 (3.1) and lint and elab 4.9 (1.0). Every test passed
+but the nine known failures, coverage reached 98.9 % of lines and 95.8 % of
+branches with 98 of 98 checked cover points, every proof task passed and all
+30 planted faults were killed. ``taskset -c 2-7 .ci/run`` on the same commit
+passed in 34.5 minutes with 113.6 processor minutes. Half of the processor
+time is 57 minutes, so on two idle cores the run is expected near the hour;
+the two top testbench builds and the tests are most of it.
 
 The changes below were measured one target at a time on the shared machine,
 under a load of 25 to 30 from other builds, so their processor seconds are

@@ -137,7 +137,7 @@ Each figure names the make target that measured it and the commit of the RTL.
 | coverage of the RTL | 90 % of lines and branches, every cover point | 98.9 % of lines (4,841 of 4,895), 95.8 % of branches (1,883 of 1,966), 98 of 98 checked cover points hit; 20 error points of memories and queues that no test plants are not checked, each with its reason (commit 877e659) | make coverage |
 | formal | voter masking, page ownership, header order, progress | voter masking, the FIFOs and the poison link write at a refill proved by induction; page ownership and page return bounded from reset at 17 and 19 cycles, header order within a carrier and head progress at 10 cycles, see doc/verification.rst | make formal |
 | planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit 877e659) | make mutants |
-| CI on two cores | under an hour (CI limit two hours) | 49.2 minutes, 96.0 processor minutes (commit 19d967b, `taskset -c 0,1 .ci/run`, beside other work on the other cores); the landed commit 7db9508 took 18.0 minutes and 100.8 processor minutes on six cores | .ci/run |
+| CI on two cores | under an hour (CI limit two hours) | missed: 69.3 minutes, 114.1 processor minutes (commit 877e659, `taskset -c 0,1 .ci/run`; for its first 45 minutes a six-core CI run, builds and a layout ran beside it on the machine); the same commit took 34.5 minutes and 113.6 processor minutes on six cores | .ci/run |
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
