@@ -320,11 +320,15 @@ report see at both corners. The corner report (``syn/pnr_corners.tcl`` and
 path group at each corner, ports included, and fails on an unrouted net, a
 router DRC violation or a negative slack.
 
-Register reads answer in their access cycle with no wait state. The register
-file decodes the read address in the setup phase of the transfer, which APB
-holds over both phases, and selects the data in the access phase. With the
-decode on the path from ``i_paddr`` to ``o_prdata`` the control unit missed
-480 MHz by 190 ps between the port delays.
+Register reads answer in their access cycle with no wait state. The APB
+slave copies ``i_paddr``, ``i_pwrite`` and ``i_pstrb`` into a triplicated
+register in every cycle, and the register file and the table window decode the
+transfer from that copy, which in the access phase holds the setup phase's
+values. The read data then comes from flip-flops through the decode and the
+read select, and of the APB inputs only the handshake (``i_psel``,
+``i_penable``) reaches the outputs without a flip-flop between. With
+the table window's decode on the path from ``i_paddr`` to ``o_prdata`` the
+control unit missed 480 MHz after clock tree synthesis.
 
 The table gives the netlists of the units as they were joined, each
 synthesized alone (``make synth-netlist-<unit>``) from the RTL of the commit

@@ -37,7 +37,11 @@ module tnd_apb_slave
   logic   state_q;
 
   assign state_r = state_e'(state_q);
-  logic access;
+  logic                    access;
+  logic                    setup_write;
+  logic [  APB_ADDR_W-1:0] setup_addr;
+  logic [APB_DATA_W/8-1:0] setup_strb;
+  logic [             1:0] tmr_err;
 
   assign access = i_psel && i_penable;
 
@@ -59,23 +63,43 @@ module tnd_apb_slave
       .i_we   (1'b1),
       .i_d    (state_nxt),
       .o_q    (state_q),
-      .o_err  (o_tmr_err)
+      .o_err  (tmr_err[0])
   );
+
+  // The transfer is decoded from the setup phase copy of PADDR, PWRITE and
+  // PSTRB, which APB holds to the end of the access. The read path then
+  // starts at a flip-flop, because the decode and the table read select
+  // would not fit between the input and output port delays.
+  tnd_tmr_reg #(
+      .WIDTH(1 + APB_ADDR_W + APB_DATA_W / 8)
+  ) u_setup_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    ({i_pwrite, i_paddr, i_pstrb}),
+      .o_q    ({setup_write, setup_addr, setup_strb}),
+      .o_err  (tmr_err[1])
+  );
+
+  assign o_tmr_err   = |tmr_err;
 
   // nothing is issued or answered while reset is asserted
   assign o_req       = i_rst_n && access && (state_r == ST_IDLE);
-  assign o_req_write = i_pwrite;
-  assign o_req_addr  = i_paddr;
+  assign o_req_write = setup_write;
+  assign o_req_addr  = setup_addr;
   assign o_req_wdata = i_pwdata;
-  assign o_req_strb  = i_pstrb;
+  assign o_req_strb  = setup_strb;
 
   assign o_pready    = i_rst_n && access && i_done;
-  assign o_prdata    = (o_pready && !i_pwrite && !i_err) ? i_rdata : '0;
+  assign o_prdata    = (o_pready && !setup_write && !i_err) ? i_rdata : '0;
   assign o_pslverr   = o_pready && i_err;
 
 `ifndef SYNTHESIS
   a_setup_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_penable) |-> $past(i_psel));
+  a_setup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> (i_paddr == setup_addr) &&
+                   (i_pwrite == setup_write) && (i_pstrb == setup_strb));
   a_done_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> access);
   a_stable_addr :

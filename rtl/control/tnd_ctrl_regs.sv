@@ -115,19 +115,18 @@ module tnd_ctrl_regs
   logic [N_SHADOW-1:0] active_hit;
   logic [   N_CNT-1:0] counter_hit;
   logic [  N_READ-1:0] read_hit;
-  logic [  N_READ-1:0] read_sel_r;
-  logic [        31:0] read_word   [N_READ];
-  logic read_bad, read_bad_r;
-  logic read_only, read_only_r;
-  logic [     31:0] shadow_r      [N_SHADOW];
-  logic [     31:0] shadow_nxt    [N_SHADOW];
-  logic [     31:0] active_r      [N_SHADOW];
-  logic [     31:0] counter_r     [   N_CNT];
-  logic [     31:0] counter_nxt   [   N_CNT];
-  logic [      5:0] counter_inc   [   N_CNT];
-  logic [N_CNT-1:0] counter_clear;
-  logic             tick_r;
-  logic             commit;
+  logic [        31:0] read_word     [  N_READ];
+  logic                read_bad;
+  logic                read_only;
+  logic [        31:0] shadow_r      [N_SHADOW];
+  logic [        31:0] shadow_nxt    [N_SHADOW];
+  logic [        31:0] active_r      [N_SHADOW];
+  logic [        31:0] counter_r     [   N_CNT];
+  logic [        31:0] counter_nxt   [   N_CNT];
+  logic [         5:0] counter_inc   [   N_CNT];
+  logic [   N_CNT-1:0] counter_clear;
+  logic                tick_r;
+  logic                commit;
   logic pending_nxt, pending_r;
   logic bank_nxt, bank_r;
   logic [SLOT_W-1:0] slot_r;
@@ -178,22 +177,12 @@ module tnd_ctrl_regs
   end
 
   assign read_only = read_hit[R_ID] || read_hit[R_STATUS] || (|active_hit) || (|counter_hit);
-  assign read_bad  = !(|read_hit) && !(in_page && (offset == 12'(A_CNT_CLEAR)));
-
-  // The address is decoded in the setup phase and the data is selected in the
-  // access phase. APB holds PADDR over both, and the decode on the read path
-  // from PADDR to PRDATA would not fit in the third of the period left by the
-  // port delays.
-  always_ff @(posedge i_clk) begin
-    read_sel_r  <= read_hit;
-    read_bad_r  <= read_bad;
-    read_only_r <= read_only;
-  end
+  assign read_bad = !(|read_hit) && !(in_page && (offset == 12'(A_CNT_CLEAR)));
 
   // read data of the access cycle
-  assign read_word[R_ID]         = ID_VALUE;
-  assign read_word[R_STATUS]     = {29'd0, bank_r, pending_r, i_init_done};
-  assign read_word[R_COMMIT]     = {31'd0, pending_r};
+  assign read_word[R_ID] = ID_VALUE;
+  assign read_word[R_STATUS] = {29'd0, bank_r, pending_r, i_init_done};
+  assign read_word[R_COMMIT] = {31'd0, pending_r};
   assign read_word[R_IRQ_STATUS] = 32'(irq_status_r);
   assign read_word[R_IRQ_ENABLE] = 32'(irq_enable_r);
   for (genvar r = 0; r < N_SHADOW; r++) begin : g_read_shadow
@@ -207,11 +196,11 @@ module tnd_ctrl_regs
   always_comb begin
     o_rdata = '0;
     for (int s = 0; s < N_READ; s++) begin
-      o_rdata |= read_word[s] & {32{read_sel_r[s]}};
+      o_rdata |= read_word[s] & {32{read_hit[s]}};
     end
   end
 
-  assign o_err = read_bad_r || (i_req_write && read_only_r);
+  assign o_err = read_bad || (i_req_write && read_only);
 
   // tick, commit and bank
   tnd_tmr_reg #(
@@ -468,8 +457,6 @@ module tnd_ctrl_regs
   assign o_irq            = irq_r;
 
 `ifndef SYNTHESIS
-  a_addr_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req |-> $stable(i_req_addr));
   logic [31:0] shadow_ctrl;
   logic [31:0] active_ctrl;
   assign shadow_ctrl = shadow_r[0];
