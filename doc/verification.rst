@@ -1036,6 +1036,41 @@ hang_late_event        the plan of stall_jobs over three superframes at 60 % swi
                        cause 1 and 2 drops, a watchdog peak at its bound minus one
 =====================  ==============================================================================
 
+The soak tests combine in one run the conditions that software and the
+channelizer may create together, and end only when every planned burst is
+accounted for. Each one waits at most a fixed number of cycles after its last
+sample for the headers. It then requires one header per planned burst in order
+within each carrier, CNT_LOST = 0, the four status counters adding up to the
+headers seen, ``COMMIT.PENDING`` clear, the WDOG_PEAK registers below their
+bounds (the timing one at 16,383 where a watchdog ending is planted) and every
+page and job free. Every record is compared with the C model.
+
+===================  ================================================================================
+Test                 Checks
+===================  ================================================================================
+soak_random          the order_random plans over 6 superframes (its own seed), with two carriers
+                     left without a beat for a whole mixed or calm superframe while they stay
+                     enabled: one whose capture straddles the tick into it and stays enabled at
+                     the next switch, whose capture ends with cause 10, and one that starts
+                     afresh; every entry of both in that superframe dropped with cause 10 (any
+                     drop after a busy superframe). The third detection result written in the
+                     stalled superframe is lost with its key word and the job ended by the
+                     timing watchdog (cause 11, CNT_STALLED = 1); cause-2 holds refuse plan
+                     writes, which are retried. The last superframe ends at a tick into an
+                     empty plan
+soak_random_seed_N   soak_random with seed N; 2 runs in ``make test``
+soak_run_pause       captures of 2,240 symbols on carriers 3, 11, 17 and 25 from samples 300 and
+                     5,000 of 7,000, so the second straddles a switch that clears CTRL.RUN and
+                     disables carrier 11; two superframes without RUN with one entry on each
+                     other carrier while the channelizer keeps sending and the switch is
+                     stalled, then a switch that sets RUN and enables carrier 11 again, one
+                     entry each at sample 300, and a switch to an empty plan. The straddling
+                     captures dropped with cause 10 (carrier 11 with any cause), the entries
+                     of the superframes without RUN swept with cause 10 under their own slots,
+                     the entries after RUN is set not dropped. ``+soak_pause_carriers=17``
+                     runs the same on the listed carriers only
+===================  ================================================================================
+
 The memory of an ``sbe_`` or ``dbe_`` test is one of buffer_data, buffer_check, link,
 job, plan0, plan1, llr, extrinsic, payload, ccfg, ingress_ctx, notch_ctx,
 seq_ctx and staging. The tests find the RAM model arrays by instance name and

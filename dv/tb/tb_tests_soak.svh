@@ -24,7 +24,8 @@
   endfunction
 
   // in a superframe of mixed or calm kind, one carrier whose capture straddles the tick into it and one
-  // that starts afresh stop being served; both stay enabled
+  // that starts afresh stop being served; both stay enabled. The straddling carrier stays enabled at the
+  // next switch too, because a disabling switch there ends the silent capture with cause 7 as well
   function automatic void soak_pick_silent(input int n_sf);
     for (int s = 0; s < n_sf; s++) begin
       soak_silent[s].delete();
@@ -40,7 +41,7 @@
       foreach (rand_plan[s-1][k]) begin
         int c;
         c = rand_plan[s-1][k].carrier;
-        if (straddler < 0 && rand_en[s][c] && soak_straddles(s - 1, k)) begin
+        if (straddler < 0 && rand_en[s][c] && rand_en[s+1][c] && soak_straddles(s - 1, k)) begin
           straddler = c;
           soak_cause[s-1][k] = 10;
         end
@@ -244,14 +245,28 @@
   // a switch that clears CTRL.RUN and disables carrier 11 while captures of four carriers are open, two
   // superframes without RUN, then a switch that sets RUN and enables carrier 11 again
   task automatic test_soak_run_pause();
-    localparam int N_CARRIER = 4;
     int          carriers[$];
     logic [63:0] e;
     logic [SLOT_W-1:0] slot;
     logic [31:0] ctrl;
     int          n_planned;
     longint      last_sample;
+    string       list;
     carriers = '{3, 11, 17, 25};
+    // a shorter list of carriers from +soak_pause_carriers=A,B,...
+    if ($value$plusargs("soak_pause_carriers=%s", list)) begin
+      int value;
+      carriers.delete();
+      value = 0;
+      for (int k = 0; k <= list.len(); k++) begin
+        if (k == list.len() || list[k] == ",") begin
+          carriers.push_back(value);
+          value = 0;
+        end else begin
+          value = 10 * value + int'(list[k] - "0");
+        end
+      end
+    end
     n_planned = 0;
     ctrl = CTRL_RUN & ~32'h70 | (32'd1 << 4);
     build_reg_map();
@@ -266,7 +281,7 @@
     reg_write(A_DETECT, {16'h0, 8'd182, 8'd0});
 
     // superframe 0 in bank 1: captures from samples 300 and 5,000, the second one straddles the tick
-    for (int k = 0; k < N_CARRIER; k++) begin
+    for (int k = 0; k < carriers.size(); k++) begin
       tbl_write(T_PLAN, 2 * k, order_entry(carriers[k], 300, 2240, 0, 0, 0));
       tbl_write(T_PLAN, 2 * k + 1, order_entry(carriers[k], 5000, 2240, 0, 0, 1));
     end
@@ -274,13 +289,13 @@
       tbl_write(T_PLAN_INDEX, c, 64'h0);
       tbl_write(T_CCFG, c, 64'h0);
     end
-    for (int k = 0; k < N_CARRIER; k++) begin
+    for (int k = 0; k < carriers.size(); k++) begin
       tbl_write(T_PLAN_INDEX, carriers[k], {47'h0, 9'd2, 8'(2 * k)});
       tbl_write(T_CCFG, carriers[k], CCFG_ON);
     end
     commit_and_tick();
     slot = u_timing.next_slot - 1;
-    for (int k = 0; k < N_CARRIER; k++) begin
+    for (int k = 0; k < carriers.size(); k++) begin
       e = order_entry(carriers[k], 300, 2240, 0, 0, 0);
       u_sb.expect_burst(order_expect(carriers[k], 1, 2 * k, slot, e, 4'b0110, -1, "first capture"));
       e = order_entry(carriers[k], 5000, 2240, 0, 0, 1);
@@ -293,13 +308,13 @@
 
     // bank 0 without RUN and with carrier 11 disabled, one entry on each other carrier
     reg_write(A_CTRL, ctrl & ~32'h1);
-    for (int k = 0; k < N_CARRIER; k++)
+    for (int k = 0; k < carriers.size(); k++)
       if (carriers[k] != 11) tbl_write(T_PLAN, 20 + k, order_entry(carriers[k], 200, 2240, 0, 0, 2));
     for (int c = 0; c < N_CARRIERS; c++) begin
       tbl_write(T_PLAN_INDEX, c, 64'h0);
       tbl_write(T_CCFG, c, 64'h0);
     end
-    for (int k = 0; k < N_CARRIER; k++) begin
+    for (int k = 0; k < carriers.size(); k++) begin
       tbl_write(T_PLAN_INDEX, carriers[k], carriers[k] == 11 ? 64'h0 : {47'h0, 9'd1, 8'(20 + k)});
       tbl_write(T_CCFG, carriers[k], carriers[k] == 11 ? 64'h0 : CCFG_ON);
     end
@@ -315,7 +330,7 @@
       u_timing.tick();
       wait_cycles(20);
       slot = u_timing.next_slot - 1;
-      for (int k = 0; k < N_CARRIER; k++)
+      for (int k = 0; k < carriers.size(); k++)
         if (carriers[k] != 11) begin
           e = order_entry(carriers[k], 200, 2240, 0, 0, 2);
           u_sb.expect_burst(order_expect(carriers[k], 0, 20 + k, slot, e, 4'b1000, 10,
@@ -328,7 +343,7 @@
 
     // bank 1 with RUN, every carrier enabled and one entry each
     reg_write(A_CTRL, ctrl);
-    for (int k = 0; k < N_CARRIER; k++) begin
+    for (int k = 0; k < carriers.size(); k++) begin
       tbl_write(T_PLAN, 40 + k, order_entry(carriers[k], 300, 2240, 0, 0, 3));
       tbl_write(T_PLAN_INDEX, carriers[k], {47'h0, 9'd1, 8'(40 + k)});
       tbl_write(T_CCFG, carriers[k], CCFG_ON);
@@ -337,7 +352,7 @@
     u_timing.tick();
     wait_cycles(20);
     slot = u_timing.next_slot - 1;
-    for (int k = 0; k < N_CARRIER; k++) begin
+    for (int k = 0; k < carriers.size(); k++) begin
       e = order_entry(carriers[k], 300, 2240, 0, 0, 3);
       u_sb.expect_burst(order_expect(carriers[k], 1, 40 + k, slot, e, 4'b0110, -1, "after RUN is set"));
       n_planned++;
@@ -347,7 +362,7 @@
     last_sample = cycle;
 
     // an empty bank 0 for the superframe after
-    for (int k = 0; k < N_CARRIER; k++) tbl_write(T_PLAN_INDEX, carriers[k], 64'h0);
+    for (int k = 0; k < carriers.size(); k++) tbl_write(T_PLAN_INDEX, carriers[k], 64'h0);
     commit();
     u_timing.tick();
     order_wait_headers(200_000, "soak_run_pause");
