@@ -191,8 +191,11 @@ Not yet measured or not yet built
   GB on a machine of 23 GB. The block is not laid out whole.
 * Gate-level replays of ``top-qpsk_burst`` pass for the synthesized
   netlists of the demapper, codeword assembly, ingress and egress runs
-  above (``make gate-UNIT``). No other unit has a port table, so no other
-  netlist, control's included, has run a test.
+  above (``make gate-UNIT``). Control's netlist of ``make
+  synth-unit-control`` (RTL of commit 88479c4) passes ``top-qpsk_burst``,
+  ``top-table_access`` and ``top-apb_errors``, but the netlist of its
+  layout run has not been replayed. No other unit has a port table, so no
+  other netlist has run a test.
 * The 0.02 dB gap of the fixed-point decoder to the floating-point one at
   a frame error rate of 1e-2 (``make fer``) rests on 800 frames a point and
   runs outside CI.

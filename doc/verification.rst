@@ -2119,10 +2119,15 @@ egress       AXIS data, keep, last and user             ``o_axis_tvalid``
 egress       ``o_hdr_evt`` fields                       ``o_hdr_evt.valid``
 cw_assembly  ``o_cw`` fields                            ``o_cw.valid``
 cw_assembly  ``o_rd_data``, ``o_rd_sbe``, ``o_rd_dbe``  ``i_rd_en`` two cycles earlier
+control      ``o_prdata``                               ``o_pready``
+control      ``o_ccfg_rdata``, ``o_ccfg_dbe``           ``i_ccfg_re`` one cycle earlier
+control      ``o_tbus`` fields                          ``o_tbus.valid``
 ===========  =========================================  =======================================
 
-Every other output is a control output. The results are under Measured
-results in ``README.md``.
+Every other output is a control output, control's scrubber requests and
+configuration tables included. Port tables exist for the demapper, codeword
+assembly, ingress, egress and control. The results are under Measured results
+in ``README.md``.
 
 Not yet tested
 --------------

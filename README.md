@@ -148,4 +148,4 @@ Each figure names the make target that measured it and the commit of the RTL.
 | layout of control alone, WC and BC | as above | missed: WC setup -16.2 ps after CTS (total -197.4 ps) from the APB inputs to o_prdata, setup repaired 50 ps above zero, run stopped in global routing; hold +20.0 ps; a second run with the APB pins on one edge gave -36.5 ps after CTS (RTL of 80578d0, constraints of 0897d68) | make pnr-unit-control |
 | layout of ingress alone, WC and BC | as above | not finished: the layout of RTL c87b645 had not finished detailed routing when it was last read | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | not laid out with the constraints of 0897d68; the RTL of c87b645 was synthesized and replayed only | make pnr-unit-egress |
-| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress and egress (RTL of c87b645), each the synthesized netlist of its layout run, over the 57,538 cycles after reset | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress |
+| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met for the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress and egress (RTL of c87b645), each the synthesized netlist of its layout run, over the 57,538 cycles after reset; control (RTL of 88479c4, netlist of make synth-unit-control) over 57,538 cycles of top-qpsk_burst, 23,528 of top-table_access and 2,005 of top-apb_errors | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
