@@ -417,9 +417,12 @@ header of that case needs a record.
        its job is taken again, so a few such endings and switches can leave
        a UW without a place.
      - medium
-     - None yet. The bursts taken then end flagged (cause 6 and ``dbe``),
-       never with other symbols. Listed in ``doc/known_issues.rst``.
-     - none
+     - A hold is also given back when the buffer frees its job, the
+       event every ending passes through. A job that carrier recovery is
+       still working on keeps its place until its result.
+     - ``make top-uw_place_free`` (two bursts cut by a disabling switch and
+       two ended by the timing watchdog after a lost detection event, then
+       all four UWs superseded and brought back)
    * - S4
      - Five switches that change a UW while bursts of each older version
        wait leave the fifth without a place, and software cannot see it.

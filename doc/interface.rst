@@ -596,11 +596,13 @@ in flight still use.
 
 When the correlator takes a request, the burst holds the place that holds
 the active symbols of its uw. It keeps that place until carrier recovery
-sends the burst's result or the correlator reports the burst not detected.
-A burst that is dropped after its detection and never reaches carrier
-recovery keeps its place until the correlator takes a request of its job
-again. A place is free when it holds no active UW and no burst holds it, and
-a place is never written while a burst holds it.
+sends the burst's result, the correlator reports the burst not detected, or
+the burst's job is freed, whichever comes first. A burst that ends any other
+way (an abort, a lost event, a watchdog ending) therefore gives its place
+back when its header is handed to egress, and a burst that carrier recovery
+is still working on keeps its place until carrier recovery has finished it.
+A place is free when it holds no active UW and no burst holds it, and a
+place is never written while a burst holds it.
 
 A switch that changes the symbols of a UW writes the new symbols to a free
 place within three cycles of the switch, and the UW's old place stays with the

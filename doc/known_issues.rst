@@ -273,14 +273,9 @@ Weaknesses
   disabled carrier's cycles to other carriers at a full input rate leaves
   that capture open, and a slow carrier sent in bursts of beats settles its
   visit up to about 120 cycles later than the bound.
-* A UW place held by a burst that ends without a carrier result or a
-  not-detected report (an abort after the take, a cancelled late result, a
-  lost detection event, a timing ``ctrl`` skip or a watchdog ending) is
-  given back only when the burst's job is taken by the correlator again.
-  Such holds, or five switches that change a UW while bursts of each older
-  version wait, can leave a UW without a place, and bursts taken then are
-  dropped with cause 6 and ``dbe`` although no memory error occurred. No
-  status bit shows it.
+* Five switches that change a UW while bursts of each older version wait
+  leave a UW without a place, and bursts taken then are dropped with cause 6
+  and ``dbe`` although no memory error occurred. No status bit shows it.
 * The hold that refuses PLAN writes has no status bit. During a long switch
   stall with cause-2 headers from both banks, both banks refuse PLAN writes
   for the whole stall while PLAN_INDEX writes are accepted.

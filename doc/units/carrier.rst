@@ -144,11 +144,17 @@ active symbols equal its mapped place again.
 of the take. The take passes two registers, so its hold is set with the map
 that the take's symbols gave, also when the take falls in the switch cycle.
 The hold records the job's generation bit and is valid with the mapped place,
-or not valid when the UW is unsaved. A hold is released when ``o_rsp``
-carries its job, and when ``i_det`` reports its job not detected with the
-hold's generation bit. A result of an earlier use of the job, which a
-watchdog ended, therefore never releases the hold of the next use. A take of
-the same job in the same cycle wins over a release.
+or not valid when the UW is unsaved. A hold is released in three cases:
+
+* ``o_rsp`` carries its job with the hold's generation bit,
+* ``i_det`` reports its job not detected with the hold's generation bit,
+* ``i_job_free`` frees its job, unless carrier recovery is working on that
+  job, whose hold then stays until its ``o_rsp``.
+
+Every job that ends, by whatever route, is freed once, so no hold outlives
+its job. A result of an earlier use of the job, which a watchdog ended,
+never releases the hold of the next use. A take of the same job in the same
+cycle wins over a release.
 
 The place of the job in progress is looked up from its hold and registered,
 and the reference symbols of every slot come from that place. A job whose
@@ -471,6 +477,10 @@ i_uw_table      in     active unique words, symbol m in bits [2m+1:2m]
 i_bank          in     active plan bank, which toggles at every switch
 i_uw_take       in     the request the correlator takes, valid for one cycle
 i_det           in     detection results of the correlator
+i_job_free      in     pulse when egress accepts the header of the job named by
+                       ``i_free_job``, which frees the job (headers of bursts
+                       without a job give no pulse)
+i_free_job      in     the job freed
 i_job           in     next job, accepted when valid and o_job_ready; its ``cfg``
                        gives cr_kp_shift, cr_ki_shift and ring_ratio for the burst,
                        and ring_ratio is sent with every symbol

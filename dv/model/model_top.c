@@ -1072,10 +1072,9 @@ const tnd_m_item_t *tnd_m_model_pop(tnd_m_model_t *model, int carrier) {
   free(model->current.inputs);
   model->current = q->items[q->head];
   q->items[q->head++].inputs = NULL;
-  /* the design frees the place at carrier recovery's result, which the model does not time, so the model frees
-     it later, when the header leaves. A burst dropped after its detection keeps its place until its job is
-     taken again. */
-  if (model->current.status == 0) tnd_m_sink_uw_release(model, model->current.job, model->current.uw_hold);
+  /* the design gives the place back at carrier recovery's result or when the job is freed, which the model
+     does not time, so the model gives it back later, when the header leaves */
+  tnd_m_sink_uw_release(model, model->current.job, model->current.uw_hold);
   if (model->n_job_faults > 0) apply_job_faults(model, ticket, &model->current);
   drop_plan_fields(model, &model->current);
   return &model->current;

@@ -12,6 +12,10 @@ module tnd_carrier_recovery
     input det_req_t i_uw_take,
     input det_rsp_t i_det,
 
+    // job freed by the buffer, whatever ended it
+    input logic             i_job_free,
+    input logic [JOB_W-1:0] i_free_job,
+
     input  cr_job_t i_job,
     output logic    o_job_ready,
 
@@ -607,6 +611,10 @@ module tnd_carrier_recovery
       .i_det        (i_det),
       .i_release    (o_rsp.valid),
       .i_release_job(o_rsp.job),
+      .i_release_gen(o_rsp.gen),
+      .i_free       (i_job_free),
+      .i_free_job   (i_free_job),
+      .i_busy       (ctrl_r.state != M_IDLE),
       .i_job        (ctrl_r.job),
       .o_uw         (uw),
       .o_held       (uw_held),

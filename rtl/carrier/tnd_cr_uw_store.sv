@@ -12,7 +12,12 @@ module tnd_cr_uw_store
 
     input logic             i_release,
     input logic [JOB_W-1:0] i_release_job,
+    input logic             i_release_gen,
 
+    input logic             i_free,
+    input logic [JOB_W-1:0] i_free_job,
+
+    input  logic                i_busy,
     input  logic [   JOB_W-1:0] i_job,
     output logic [2*UW_LEN-1:0] o_uw,
     output logic                o_held,
@@ -175,7 +180,13 @@ module tnd_cr_uw_store
   // holds; a result of an earlier use of the job leaves the hold alone
   always_comb begin
     hold_nxt = hold_r;
-    if (i_release) hold_nxt[i_release_job].valid = 1'b0;
+    if (i_release && (i_release_gen == hold_r[i_release_job].gen)) begin
+      hold_nxt[i_release_job].valid = 1'b0;
+    end
+
+    // a job freed while carrier recovery still works on it keeps its place until the result
+    if (i_free && !(i_busy && (i_free_job == i_job))) hold_nxt[i_free_job].valid = 1'b0;
+
     if (i_det.valid && !i_det.detected && (i_det.gen == hold_r[i_det.job].gen)) begin
       hold_nxt[i_det.job].valid = 1'b0;
     end
@@ -226,6 +237,10 @@ module tnd_cr_uw_store
   a_take_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_d2_r.valid && !unsaved_r[take_d2_r.uw] |-> mapped[map_r[take_d2_r.uw]]);
+  a_free_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free && !(i_busy && (i_free_job == i_job)) && !(take_d2_r.valid && (take_d2_r.job == i_free_job))
+    |-> !hold_nxt[i_free_job].valid);
 `endif
 
 endmodule

@@ -427,6 +427,8 @@ module tnd_top
       .i_bank     (plan_bank),
       .i_uw_take  (uw_take),
       .i_det      (det),
+      .i_job_free (eg_job.valid && eg_job_ready && (eg_job.cause != CAUSE_NO_JOB)),
+      .i_free_job (eg_job.job),
       .i_job      (cr_job),
       .o_job_ready(cr_job_ready),
       .o_rd       (cr_rd),

@@ -36,6 +36,13 @@ CASES = {
     "uw_switch_inflight": (42, {"tdm": {6: (8, 0)}, "carriers": [
         {"carrier": 6, "samples": 1400, "esn0": 25.0,
          "bursts": [{"start": 30, "mod": 0, "code": 1, "uw": 2}]}]}),
+    # uw 0 to 3 on four carriers, a sample of each every 8 cycles: a QPSK burst of code 1 (608 symbols) at
+    # sample 40 of the first superframe, and the same again 6,000 samples later, at sample 40 of the third
+    "uw_place_free": (43, {"tdm": {c: (8, 2 * k) for k, c in enumerate((3, 10, 17, 24))}, "carriers": [
+        {"carrier": c, "samples": 7500, "esn0": 25.0,
+         "bursts": [{"start": 40, "mod": 0, "code": 1, "uw": k},
+                    {"start": 6040, "mod": 0, "code": 1, "uw": k}]}
+        for k, c in enumerate((3, 10, 17, 24))]}),
 }
 
 
