@@ -34,15 +34,17 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
    * - top-timing_point_m260_p260
      - Mean +0.0121 and +0.0058 symbol at -0.26 and +0.26, SE 0.0056 and
        0.0057.
-   * - top-timing_point_long_b2_m240_p240
+   * - top-timing_point_long_b1_m240_p240
      - The worst mean of the sweep, ksel 0 with 2,240-symbol bursts at +-0.24
-       (C model -0.035 and -0.031 symbol over 104 bursts, RTL -0.0399 and
-       -0.0284 with SE 0.0063 and 0.0087 on the case of commit fb3303c). The
-       test runs 26 bursts a side, so it also fails the count of 100.
-   * - top-timing_point_k1_long_b2_m230_p230
+       (C model -0.035 and -0.031 symbol over 104 bursts). Its 13 bursts a
+       side give a mean of -0.0148 and -0.0395 symbol with an SE of 0.0081
+       and 0.0087, so +0.24 misses by 3.4 SEs. It also fails the count of
+       100.
+   * - top-timing_point_k1_long_b1_m230_p230
      - The worst mean of ksel 1 with 2,240-symbol bursts, at +-0.23 (C model
-       -0.020 and -0.021 symbol, RTL -0.0113 and -0.0222 with SE 0.0048 and
-       0.0053 on the case of commit fb3303c). It also fails the count of 100.
+       -0.020 and -0.021 symbol over 104 bursts). Its 13 bursts a side give
+       a mean of -0.0215 and -0.0052 symbol with an SE of 0.0053 and 0.0044,
+       so -0.23 misses by 2.2 SEs. It also fails the count of 100.
    * - top-timing_point_k3_long_b1_p220
      - ksel 3 with 2,240-symbol bursts at +0.22, the band-edge setting with
        the worst figures measured. Its 13 bursts give a mean of -0.0636

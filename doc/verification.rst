@@ -2062,14 +2062,18 @@ tests that plant faults in the multi_carrier case, about 18 processor
 seconds each, and the coverage counters, which make a test about 1.7 times
 slower than in the planted-fault copy (qpsk_burst 9.5 against 5.6 processor
 seconds in that CI run). Neither is changed here.
-The known-failing timing points keep their length, because with fewer bursts
-their mean miss is not several standard errors clear: at 104 bursts a side
-``top-timing_point_m240_p240`` misses by 1.5 standard errors and
-``top-timing_point_m260_p260`` by 0.3, and ``top-timing_point_k1_long_b2_m230_p230``
-at -0.23 misses by 0.3 with 26 bursts. ``top-timing_point_long_b2_m240_p240``
-misses by 4.8 standard errors at -0.24 but by 2.1 at +0.24, which one burst
-a carrier would bring to about 1.5. ``top-timing_bias_b`` (0.7 standard
-errors) and the passing timing_bias tests need their 100 bursts a point.
+The two known-failing timing points of 2,240-symbol bursts send one burst a
+carrier instead of two (``top-timing_point_long_b1_m240_p240`` and
+``top-timing_point_k1_long_b1_m230_p230``). The name gives the case its seed,
+so the delays differ from those of the two-burst points. Each still misses the
+mean target on one side by more than two standard errors, by 3.4 at +0.24 and
+by 2.2 at -0.23, and fails the count of 100 as before. The points of
+530-symbol bursts keep their 104 bursts a side, because with fewer bursts
+their mean miss is not several standard errors clear
+(``top-timing_point_m240_p240`` misses by 1.5 standard errors and
+``top-timing_point_m260_p260`` by 0.3) and their standard error would miss
+for the burst count alone. ``top-timing_bias_b`` (0.7 standard errors) and
+the passing timing_bias tests need their 100 bursts a point.
 
 Gate-level replay
 -----------------
