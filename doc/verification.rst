@@ -2062,6 +2062,7 @@ tests that plant faults in the multi_carrier case, about 18 processor
 seconds each, and the coverage counters, which make a test about 1.7 times
 slower than in the planted-fault copy (qpsk_burst 9.5 against 5.6 processor
 seconds in that CI run). Neither is changed here.
+
 The two known-failing timing points of 2,240-symbol bursts send one burst a
 carrier instead of two (``top-timing_point_long_b1_m240_p240`` and
 ``top-timing_point_k1_long_b1_m230_p230``). The name gives the case its seed,
@@ -2074,6 +2075,35 @@ their mean miss is not several standard errors clear
 ``top-timing_point_m260_p260`` by 0.3) and their standard error would miss
 for the burst count alone. ``top-timing_bias_b`` (0.7 standard errors) and
 the passing timing_bias tests need their 100 bursts a point.
+
+The two points with one burst a carrier (commit 50c2089) were timed with
+``make run-top-NAME`` on a coverage build of the top testbench of the same
+sources, on cores 0 and 1 under the machine's load, each with its case
+cached. The figures are processor seconds, and before is the point of the
+same name with ``b2``.
+
+=========================================  ======  =====
+Test                                       Before  After
+=========================================  ======  =====
+``top-timing_point_long_b1_m240_p240``     130.3   81.0
+``top-timing_point_k1_long_b1_m230_p230``  138.1   85.9
+=========================================  ======  =====
+
+Together they save 1.7 processor minutes. A failing top test stops before it
+writes its coverage data, so neither point adds to the coverage figures
+before or after. ``dv/tb/test_seconds.txt`` was rewritten from the tests of
+the two-core run of 877e659 (``make test-seconds``, commit 4fa1286), so
+that the tests start in the order of their present length.
+
+No two-core run of these commits was made. From the 114.1 processor minutes
+of the last one, the run is expected at about 112.4 processor minutes, or 56
+minutes with both cores busy throughout. That run took 12.3 minutes more than
+its own bound of 57, in the single-threaded Verilator passes of the two top
+testbench builds and under the load of other work on the same cores. With the
+same excess, the two-core run is expected at about 68 minutes, still over the
+hour. The remaining processor time is the two top testbench builds (676 and
+720 processor seconds), the tests that plant faults in the multi_carrier case
+and the coverage counters, none of which is changed here.
 
 Gate-level replay
 -----------------
