@@ -355,8 +355,10 @@ def group_seconds(group):
 
 def timed_make(work, target, jobs):
     """One build of the copy: its result and processor seconds."""
+    # the builds of the copy share their Verilator runtime objects, but not with the suite's builds
+    env = dict(os.environ, TND_RUNTIME_CACHE=os.path.abspath(os.path.join(work, "build", "runtime_cache")))
     process = subprocess.Popen(["make", "--no-print-directory", "-C", work, target, "BUILD=build", f"JOBS={jobs}"],
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace", env=env)
     output = process.stdout.read()
     process.stdout.close()
     _, status, usage = os.wait4(process.pid, 0)

@@ -14,6 +14,10 @@ export TIMEFORMAT="%R %U %S"
 export TND_CASE_CACHE=$(cd "$build" && pwd)/case_cache
 rm -rf "$TND_CASE_CACHE"
 
+# testbench builds with the same flags compile the Verilator runtime once (scripts/shared_object.sh)
+export TND_RUNTIME_CACHE=$(cd "$build" && pwd)/runtime_cache
+rm -rf "$TND_RUNTIME_CACHE"
+
 units=$(printf '%s\n' "$@" | sed -n 's/^unit-//p')
 top=$(printf '%s\n' "$@" | sed -n 's/^top-//p')
 
