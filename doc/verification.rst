@@ -1935,6 +1935,14 @@ test-seconds`` rewrites from the last full run, and a test that is not listed
 there starts first. The planted-fault copy takes over the cases the suite has
 written, so every case is written once in a run.
 
+A testbench build of ``make test`` or of the planted-fault copy takes a
+Verilator runtime object (``verilated.o`` and the like) from a cache folder of
+its run when another build has compiled it with the same command
+(``scripts/shared_object.sh``, read through ``scripts/initial_groups.mk``).
+The unit testbenches therefore compile the runtime once. The top testbench is
+built with VPI and compiles its own. A build outside these two targets
+compiles the runtime as before.
+
 The generator draws the beat schedule of a case one cycle at a time. It
 repeats the arithmetic of numpy's ``Generator.choice`` once for each set of
 candidate carriers instead of calling it every cycle, which gives the same
@@ -2078,25 +2086,30 @@ the passing timing_bias tests need their 100 bursts a point.
 
 The two points with one burst a carrier (commit 50c2089) were timed with
 ``make run-top-NAME`` on a coverage build of the top testbench of the same
-sources, on cores 0 and 1 under the machine's load, each with its case
-cached. The figures are processor seconds, and before is the point of the
-same name with ``b2``.
+sources, each with its case cached, and before is the point of the same name
+with ``b2``. The shared runtime (commit 8fabd84) was timed on the second of
+two unit testbench builds with ``COVERAGE=1``, so that it copied the five
+runtime objects the first had compiled. Every figure is in processor seconds,
+on cores 0 and 1 under the machine's load.
 
-=========================================  ======  =====
-Test                                       Before  After
-=========================================  ======  =====
-``top-timing_point_long_b1_m240_p240``     130.3   81.0
-``top-timing_point_k1_long_b1_m230_p230``  138.1   85.9
-=========================================  ======  =====
+==============================================  ======  =====  =======
+Target                                          Before  After  Commit
+==============================================  ======  =====  =======
+``top-timing_point_long_b1_m240_p240``          130.3   81.0   50c2089
+``top-timing_point_k1_long_b1_m230_p230``       138.1   85.9   50c2089
+``unit-cr_reader`` build, ``COVERAGE=1``        27.4    17.9   8fabd84
+==============================================  ======  =====  =======
 
-Together they save 1.7 processor minutes. A failing top test stops before it
+The two points save 1.7 processor minutes. A failing top test stops before it
 writes its coverage data, so neither point adds to the coverage figures
-before or after. ``dv/tb/test_seconds.txt`` was rewritten from the tests of
+before or after. Five of the six unit testbench builds of ``make coverage``
+take the runtime from the cache, which saves about 0.8 processor minutes,
+and the planted-fault copy saves a little on two of its three unit builds. ``dv/tb/test_seconds.txt`` was rewritten from the tests of
 the two-core run of 877e659 (``make test-seconds``, commit 4fa1286), so
 that the tests start in the order of their present length.
 
 No two-core run of these commits was made. From the 114.1 processor minutes
-of the last one, the run is expected at about 112.4 processor minutes, or 56
+of the last one, the run is expected at about 111.6 processor minutes, or 56
 minutes with both cores busy throughout. That run took 12.3 minutes more than
 its own bound of 57, in the single-threaded Verilator passes of the two top
 testbench builds and under the load of other work on the same cores. With the
