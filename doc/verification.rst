@@ -2104,9 +2104,11 @@ The two points save 1.7 processor minutes. A failing top test stops before it
 writes its coverage data, so neither point adds to the coverage figures
 before or after. Five of the six unit testbench builds of ``make coverage``
 take the runtime from the cache, which saves about 0.8 processor minutes,
-and the planted-fault copy saves a little on two of its three unit builds. ``dv/tb/test_seconds.txt`` was rewritten from the tests of
-the two-core run of 877e659 (``make test-seconds``, commit 4fa1286), so
-that the tests start in the order of their present length.
+and the planted-fault copy saves a little on two of its three unit builds.
+
+``dv/tb/test_seconds.txt`` was rewritten from the tests of the two-core run
+of 877e659 (``make test-seconds``, commit 4fa1286), so that the tests start
+in the order of their present length.
 
 No two-core run of these commits was made. From the 114.1 processor minutes
 of the last one, the run is expected at about 111.6 processor minutes, or 56
