@@ -1939,9 +1939,9 @@ A testbench build of ``make test`` or of the planted-fault copy takes a
 Verilator runtime object (``verilated.o`` and the like) from a cache folder of
 its run when another build has compiled it with the same command
 (``scripts/shared_object.sh``, read through ``scripts/initial_groups.mk``).
-The unit testbenches therefore compile the runtime once. The top testbench is
-built with VPI and compiles its own. A build outside these two targets
-compiles the runtime as before.
+The testbenches built with VPI (the top one and ``tpc_decoder``) share one
+set of objects and the other unit testbenches another. A build outside these
+two targets compiles the runtime as before.
 
 The generator draws the beat schedule of a case one cycle at a time. It
 repeats the arithmetic of numpy's ``Generator.choice`` once for each set of
@@ -2102,9 +2102,9 @@ Target                                          Before  After  Commit
 
 The two points save 1.7 processor minutes. A failing top test stops before it
 writes its coverage data, so neither point adds to the coverage figures
-before or after. Five of the six unit testbench builds of ``make coverage``
+before or after. Five of the seven testbench builds of ``make coverage``
 take the runtime from the cache, which saves about 0.8 processor minutes,
-and the planted-fault copy saves a little on two of its three unit builds.
+and two of the four builds of the planted-fault copy do so as well.
 
 ``dv/tb/test_seconds.txt`` was rewritten from the tests of the two-core run
 of 877e659 (``make test-seconds``, commit 4fa1286), so that the tests start
