@@ -1970,6 +1970,14 @@ test-seconds`` rewrites from the last full run, and a test that is not listed
 there starts first. The planted-fault copy takes over the cases the suite has
 written, so every case is written once in a run.
 
+A testbench build of ``make test`` or of the planted-fault copy takes a
+Verilator runtime object (``verilated.o`` and the like) from a cache folder of
+its run when another build has compiled it with the same command
+(``scripts/shared_object.sh``, read through ``scripts/initial_groups.mk``).
+The testbenches built with VPI (the top one and ``tpc_decoder``) share one
+set of objects and the other unit testbenches another. A build outside these
+two targets compiles the runtime as before.
+
 The generator draws the beat schedule of a case one cycle at a time. It
 repeats the arithmetic of numpy's ``Generator.choice`` once for each set of
 candidate carriers instead of calling it every cycle, which gives the same
@@ -2097,14 +2105,55 @@ tests that plant faults in the multi_carrier case, about 18 processor
 seconds each, and the coverage counters, which make a test about 1.7 times
 slower than in the planted-fault copy (qpsk_burst 9.5 against 5.6 processor
 seconds in that CI run). Neither is changed here.
-The known-failing timing points keep their length, because with fewer bursts
-their mean miss is not several standard errors clear: at 104 bursts a side
-``top-timing_point_m240_p240`` misses by 1.5 standard errors and
-``top-timing_point_m260_p260`` by 0.3, and ``top-timing_point_k1_long_b2_m230_p230``
-at -0.23 misses by 0.3 with 26 bursts. ``top-timing_point_long_b2_m240_p240``
-misses by 4.8 standard errors at -0.24 but by 2.1 at +0.24, which one burst
-a carrier would bring to about 1.5. ``top-timing_bias_b`` (0.7 standard
-errors) and the passing timing_bias tests need their 100 bursts a point.
+
+The two known-failing timing points of 2,240-symbol bursts send one burst a
+carrier instead of two (``top-timing_point_long_b1_m240_p240`` and
+``top-timing_point_k1_long_b1_m230_p230``). The name gives the case its seed,
+so the delays differ from those of the two-burst points. Each still misses the
+mean target on one side by more than two standard errors, by 3.4 at +0.24 and
+by 2.2 at -0.23, and fails the count of 100 as before. The points of
+530-symbol bursts keep their 104 bursts a side, because with fewer bursts
+their mean miss is not several standard errors clear
+(``top-timing_point_m240_p240`` misses by 1.5 standard errors and
+``top-timing_point_m260_p260`` by 0.3) and their standard error would miss
+for the burst count alone. ``top-timing_bias_b`` (0.7 standard errors) and
+the passing timing_bias tests need their 100 bursts a point.
+
+The two points with one burst a carrier (commit 50c2089) were timed with
+``make run-top-NAME`` on a coverage build of the top testbench of the same
+sources, each with its case cached, and before is the point of the same name
+with ``b2``. The shared runtime (commit 8fabd84) was timed on the second of
+two unit testbench builds with ``COVERAGE=1``, so that it copied the five
+runtime objects the first had compiled. Every figure is in processor seconds,
+on cores 0 and 1 under the machine's load.
+
+==============================================  ======  =====  =======
+Target                                          Before  After  Commit
+==============================================  ======  =====  =======
+``top-timing_point_long_b1_m240_p240``          130.3   81.0   50c2089
+``top-timing_point_k1_long_b1_m230_p230``       138.1   85.9   50c2089
+``unit-cr_reader`` build, ``COVERAGE=1``        27.4    17.9   8fabd84
+==============================================  ======  =====  =======
+
+The two points save 1.7 processor minutes. A failing top test stops before it
+writes its coverage data, so neither point adds to the coverage figures
+before or after. Five of the seven testbench builds of ``make coverage``
+take the runtime from the cache, which saves about 0.8 processor minutes,
+and two of the four builds of the planted-fault copy do so as well.
+
+``dv/tb/test_seconds.txt`` was rewritten from the tests of the two-core run
+of 877e659 (``make test-seconds``, commit 4fa1286), so that the tests start
+in the order of their present length.
+
+No two-core run of these commits was made. From the 114.1 processor minutes
+of the last one, the run is expected at about 111.6 processor minutes, or 56
+minutes with both cores busy throughout. That run took 12.3 minutes more than
+its own bound of 57, in the single-threaded Verilator passes of the two top
+testbench builds and under the load of other work on the same cores. With the
+same excess, the two-core run is expected at about 68 minutes, still over the
+hour. The remaining processor time is the two top testbench builds (676 and
+720 processor seconds), the tests that plant faults in the multi_carrier case
+and the coverage counters, none of which is changed here.
 
 Gate-level replay
 -----------------
