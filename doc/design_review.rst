@@ -455,9 +455,10 @@ header of that case needs a record.
        the new entry's fields without ``dbe``, or it leaves a count raised
        until the buffer is idle.
      - medium
-     - None yet. Triplicated per-node segment flags and banks would fix it.
-       Listed in ``doc/known_issues.rst``.
-     - none
+     - Fixed. The hold is the registered OR of triplicated flags per node,
+       segment and bank, set by the joins and cleared by the egress
+       sequence, so no stored word takes part.
+     - ``make top-hold_trailer_dbe``
    * - S10
      - A record that starts at plan entry 0 has identity plan_idx -1, and a
        9-bit compare would give every later burst of the carrier its own

@@ -246,6 +246,14 @@ refusal follows the sweep's own without a gap. A dropped header
 whose plan entry has an uncorrectable error when it is sent carries ``dbe``
 and zero modulation, code and uw.
 
+The refusal depends on which bursts wait and not on the stored trailer, so a
+memory error in the trailer never lets a PLAN write through while a header of
+that bank waits, and never keeps a bank refused after the headers behind the
+damaged trailer have been sent. The cause-2 headers behind a trailer or
+identity word with an uncorrectable error carry ``dbe``. Their bank, plan
+index, modulation, code and uw may be wrong, and their number follows the
+stored counts.
+
 Every burst gets a header as long as its carrier does not need a drop run
 record when all 32 are in use. A burst that finds no job needs a record only
 when:
@@ -1182,7 +1190,7 @@ order queue link                            the jobs behind the link never leave
                                             later bursts are dropped with cause 2 or lose their    block
                                             header (``CNT_LOST``)
 drop run trailer word                       its cause-2 headers carry ``dbe``, their number may    by itself
-                                            be wrong
+                                            be wrong, PLAN refusals are unaffected
 decoder settings memory                     codeword decoded with fixed settings, one header of    by itself
                                             cause 6 and ``dbe`` without payload
 ==========================================  =====================================================  ========================

@@ -287,14 +287,6 @@ Weaknesses
 * Carrier, bank, plan_idx and slot of an egress record are single copies
   held for the whole of a switch stall, so an upset there sends the header
   under another identity.
-* The drop hold counts are lowered at the end of each trailer segment with
-  the bank and segment counts that egress reads from the node's identity and
-  trailer words. A double-bit error in one of these words can lower the
-  count of the other bank, so a PLAN write is accepted while headers of that
-  bank from other nodes still wait, and those headers then carry the new
-  entry's modulation, code and uw without ``dbe``. It can also leave a count
-  raised until the buffer is next idle, which unbroken traffic can put off
-  indefinitely (``doc/units/buffer.rst``, Drop runs).
 * The watchdog bounds rest on the worst cases derived in
   ``doc/interface.rst``, Watchdogs, not on runs near them. The largest
   counts seen are 4,639 (carrier) and 1,396 (egress) in ``top-throughput``.

@@ -59,7 +59,9 @@ is answered with ``dbe``. A symbol word whose data or address has a double-bit
 error is written marked (see Errors). The queues are ``tnd_ecc_fifo`` instances
 (``rtl/common``). Triplicated state includes thirteen flags for each job (1,664
 bits), the state of each carrier (32 x 25 bits), an open flag for each node, a
-busy flag for each record and the two hold counts. The unit has no multiplier.
+busy flag for each record and the bank flags of the trailer segments (4 bits
+for each node and 4 for the node that egress sends). The unit has no
+multiplier.
 
 Buffer port
 -----------
@@ -569,18 +571,29 @@ or table bus access of the bank, ahead of the scrubber, and answers in the
 next cycle.
 
 The plan entries of a waiting trailer must stay as they were at the request.
-The buffer counts for each bank the segments that hold a burst and that egress
-has not finished (9 bits each) and raises ``o_drop_hold[b]`` while the count
-of bank ``b`` is not zero. The hold is also raised from the cycle after a
-request of bank ``b`` without a job reaches the port until its segment is
-counted, so it is never low between the request and its header. A segment is
-finished when its last header is taken. A PLAN write to the shadow bank while its hold is raised ends with
+For each node and each of its two segments the buffer keeps a triplicated flag
+per bank, which is set when a burst of that bank joins the segment or starts
+the record. When egress copies the node's words it also takes the node's
+flags and clears them at the node, so the node can be granted again while its
+trailer is sent. Egress clears a segment's flags when it takes the segment's
+last header, segment A before segment B, and clears what is left when it ends
+the node. ``o_drop_hold[b]`` is the registered OR of the flags of bank ``b``.
+The hold is also raised from the cycle after a request of bank ``b`` without
+a job reaches the port until its flag is set, so it is never low between the
+request and its header, and it falls two cycles after the last header is
+taken. A PLAN write to the shadow bank while its hold is raised ends with
 PSLVERR and has no effect. The active bank and the bank being swept are never
 written anyway, so only a bank made shadow by a switch can be held, until
 egress has sent the last of its trailer headers. PLAN_INDEX writes are not
-held, because segment B keeps its own first index. Both counts are cleared
-while no job and no record is in use and egress sends no trailer, so a count
-left by a trailer word with a double-bit error does not hold a bank for good.
+held, because segment B keeps its own first index.
+
+The flags are set from the request and cleared by the egress sequence, never
+from the identity and trailer words. A double-bit error in those words
+therefore changes neither which bank is held nor for how long. Egress sends
+the headers of such a node from the words as stored, each with ``dbe``, and
+the node's flags are cleared when it ends the node, however many headers it
+sent. Every flag is also cleared while no job and no record is in use and
+egress sends no trailer.
 
 With 32 records in use, a request that needs one gets no header.
 ``o_lost_header`` pulses three cycles after the request, and the lost bit is
@@ -660,7 +673,8 @@ double error in an event's key word      ``dbe``, the event is applied as stored
 double error in an event and its key     entry discarded, ``dbe`` and ``fatal``, the job is ended by a watchdog
 double error in a queued read request    answered with ``dbe`` on the word path, ``dbe`` and ``fatal``
 double error in a node's trailer word    ``dbe`` and ``fatal``, its trailer headers carry dbe = 1 and
-                                         their number follows the counts as stored
+                                         their number follows the counts as stored, the node's bank
+                                         holds fall when egress ends the node
 double error in a record's identity      ``dbe``, its headers carry dbe = 1 and the identity as stored
 double error in a plan entry read for    header with dbe = 1 and zero modulation, code and uw, not
 a trailer header                         counted (the sequencer's fetch or the scrubber counts it)

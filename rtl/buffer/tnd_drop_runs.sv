@@ -27,7 +27,7 @@ module tnd_drop_runs
     input  logic                   i_load,
     input  logic                   i_pop,
     input  logic                   i_seg_done,
-    input  logic                   i_seg_bank,
+    input  logic                   i_eg_idle,
     input  logic                   i_idle,
     output burst_id_t              o_head_id,
     output logic                   o_head_id_sbe,
@@ -43,67 +43,72 @@ module tnd_drop_runs
 
   localparam int ID_WORD_W = BURST_ID_W + BURST_ID_CHECK_W;
   localparam int TRAIL_WORD_W = TRAIL_W + TRAIL_CHECK_W;
-  localparam int HOLD_W = 9;
 
-  logic      [       ID_WORD_W-1:0]             id_mem           [N_NODES];
-  logic      [    TRAIL_WORD_W-1:0]             trail_mem        [N_NODES];
-  logic      [         N_NODES-1:0]             open_r;
-  logic      [         N_NODES-1:0]             open_nxt;
-  logic      [          N_RUNS-1:0]             busy_r;
-  logic      [          N_RUNS-1:0]             busy_nxt;
-  logic      [                 1:0][HOLD_W-1:0] hold_r;
-  logic      [                 1:0][HOLD_W-1:0] hold_nxt;
-  logic      [                 1:0]             tmr_err;
+  logic      [       ID_WORD_W-1:0]                   id_mem           [N_NODES];
+  logic      [    TRAIL_WORD_W-1:0]                   trail_mem        [N_NODES];
+  logic      [         N_NODES-1:0]                   open_r;
+  logic      [         N_NODES-1:0]                   open_nxt;
+  logic      [          N_RUNS-1:0]                   busy_r;
+  logic      [          N_RUNS-1:0]                   busy_nxt;
+  logic      [                 1:0]                   tmr_err;
+
+  // per bank, node and segment: the segment holds a burst that egress has not sent
+  logic      [                 1:0][N_NODES-1:0][1:0] held_r;
+  logic      [                 1:0][N_NODES-1:0][1:0] held_nxt;
+  logic      [                 1:0][        1:0]      eg_held_r;
+  logic      [                 1:0][        1:0]      eg_held_nxt;
+  logic      [                 1:0]                   hold_r;
+  logic      [                 1:0]                   hold_nxt;
 
   // writes of the request stage
-  logic                                         id_wr_en;
-  logic      [          NODE_W-1:0]             id_wr_addr;
-  burst_id_t                                    id_wr_data;
-  logic      [BURST_ID_CHECK_W-1:0]             id_wr_check;
-  logic                                         trail_wr_en;
-  logic      [          NODE_W-1:0]             trail_wr_addr;
-  trail_t                                       trail_wr_data;
-  logic      [   TRAIL_CHECK_W-1:0]             trail_wr_check;
+  logic                                               id_wr_en;
+  logic      [          NODE_W-1:0]                   id_wr_addr;
+  burst_id_t                                          id_wr_data;
+  logic      [BURST_ID_CHECK_W-1:0]                   id_wr_check;
+  logic                                               trail_wr_en;
+  logic      [          NODE_W-1:0]                   trail_wr_addr;
+  trail_t                                             trail_wr_data;
+  logic      [   TRAIL_CHECK_W-1:0]                   trail_wr_check;
 
   // newest node of the request
-  logic      [       ID_WORD_W-1:0]             cur_id_word_r;
-  logic      [    TRAIL_WORD_W-1:0]             cur_trail_word_r;
-  logic      [          SLOT_W-1:0]             prev_slot_r;
-  burst_id_t                                    cur_id;
-  trail_t                                       cur_trail;
-  logic                                         cur_id_sbe;
-  logic                                         cur_id_dbe;
-  logic                                         cur_trail_sbe;
-  logic                                         cur_trail_dbe;
+  logic      [       ID_WORD_W-1:0]                   cur_id_word_r;
+  logic      [    TRAIL_WORD_W-1:0]                   cur_trail_word_r;
+  logic      [          SLOT_W-1:0]                   prev_slot_r;
+  burst_id_t                                          cur_id;
+  trail_t                                             cur_trail;
+  logic                                               cur_id_sbe;
+  logic                                               cur_id_dbe;
+  logic                                               cur_trail_sbe;
+  logic                                               cur_trail_dbe;
 
   // egress copies
-  logic      [       ID_WORD_W-1:0]             eg_id_word_r;
-  logic      [    TRAIL_WORD_W-1:0]             eg_trail_word_r;
-  logic      [       ID_WORD_W-1:0]             head_id_word;
-  logic      [    TRAIL_WORD_W-1:0]             head_trail_word;
-  trail_t                                       head_trail;
-  logic                                         head_trail_sbe;
-  logic                                         head_trail_dbe;
-  logic                                         eg_id_sbe;
-  logic                                         eg_id_dbe;
-  logic                                         eg_trail_sbe;
-  logic                                         eg_trail_dbe;
+  logic      [       ID_WORD_W-1:0]                   eg_id_word_r;
+  logic      [    TRAIL_WORD_W-1:0]                   eg_trail_word_r;
+  logic      [       ID_WORD_W-1:0]                   head_id_word;
+  logic      [    TRAIL_WORD_W-1:0]                   head_trail_word;
+  trail_t                                             head_trail;
+  logic                                               head_trail_sbe;
+  logic                                               head_trail_dbe;
+  logic                                               eg_id_sbe;
+  logic                                               eg_id_dbe;
+  logic                                               eg_trail_sbe;
+  logic                                               eg_trail_dbe;
 
-  logic                                         drop;
-  logic                                         live;
-  logic                                         same_frame;
-  logic                                         next_frame;
-  logic                                         join_a;
-  logic                                         join_b_first;
-  logic                                         join_b;
-  logic                                         join_run;
-  logic                                         free_any;
-  logic      [           RUN_W-1:0]             free_run;
-  logic                                         hold_inc;
-  logic                                         hold_inc_bank;
+  logic                                               drop;
+  logic                                               live;
+  logic                                               same_frame;
+  logic                                               next_frame;
+  logic                                               join_a;
+  logic                                               join_b_first;
+  logic                                               join_b;
+  logic                                               join_run;
+  logic                                               free_any;
+  logic      [           RUN_W-1:0]                   free_run;
+  logic                                               join_seg;
+  logic      [          NODE_W-1:0]                   join_node;
 
   // the request's other fields go to the job table
-  logic                                         unused_req;
+  logic                                               unused_req;
   assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry,
                         i_job_req.n_symbols, i_job_req.n_data, i_job_req.drop, i_job_req.cause};
 
@@ -303,20 +308,56 @@ module tnd_drop_runs
     end
   end
 
-  // segments waiting in each bank
-  assign hold_inc = (join_run && ((join_a && (cur_trail.count_a == '0)) || join_b_first)) || o_new;
-  assign hold_inc_bank = i_job_req.bank;
+  // bank holds
+  // kept apart from the identity and trailer words, so a double error in them can neither
+  // release a bank that a waiting segment reads nor hold one for good. egress takes the
+  // node's flags at the load, so the node can be granted again while its trailer is sent.
+  assign join_seg  = o_new ? 1'b0 : !join_a;
+  assign join_node = o_new ? run_node(free_run) : i_cur_node;
+
+  always_comb begin
+    held_nxt    = held_r;
+    eg_held_nxt = eg_held_r;
+
+    if (i_load) begin
+      for (int b = 0; b < 2; b++) begin
+        eg_held_nxt[b]         = held_r[b][i_eg_node];
+        held_nxt[b][i_eg_node] = '0;
+      end
+    end else begin
+      // segment a is sent before segment b
+      if (i_seg_done) begin
+        if (eg_held_r[0][0] || eg_held_r[1][0]) begin
+          eg_held_nxt[0][0] = 1'b0;
+          eg_held_nxt[1][0] = 1'b0;
+        end else begin
+          eg_held_nxt[0][1] = 1'b0;
+          eg_held_nxt[1][1] = 1'b0;
+        end
+      end
+      if (i_eg_idle) eg_held_nxt = '0;
+    end
+
+    for (int b = 0; b < 2; b++) begin
+      if (i_req && i_gnt) held_nxt[b][NODE_W'(i_gnt_job)] = '0;
+      if (o_new) held_nxt[b][join_node] = '0;
+    end
+    if (join_run || o_new) held_nxt[i_job_req.bank][join_node][join_seg] = 1'b1;
+
+    if (i_idle) begin
+      held_nxt    = '0;
+      eg_held_nxt = '0;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      hold_nxt[b] = hold_r[b];
-      if (i_idle) hold_nxt[b] = '0;
-      if (i_seg_done && (i_seg_bank == 1'(b)) && (hold_nxt[b] != '0))
-        hold_nxt[b] = hold_nxt[b] - 1'b1;
-      if (hold_inc && (hold_inc_bank == 1'(b))) hold_nxt[b] = hold_nxt[b] + 1'b1;
-      o_hold[b] = (hold_r[b] != '0);
+      hold_nxt[b] = (held_r[b] != '0) || (eg_held_r[b] != '0)
+                    || ((join_run || o_new) && (i_job_req.bank == 1'(b)));
     end
   end
+
+  assign o_hold = hold_r;
 
   // open from the grant or the record's first burst until egress starts the node,
   // busy until egress has copied the record
@@ -346,13 +387,13 @@ module tnd_drop_runs
   );
 
   tnd_tmr_reg #(
-      .WIDTH(2 * HOLD_W)
+      .WIDTH(4 * N_NODES + 4 + 2)
   ) u_hold_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (hold_nxt),
-      .o_q    (hold_r),
+      .i_d    ({held_nxt, eg_held_nxt, hold_nxt}),
+      .o_q    ({held_r, eg_held_r, hold_r}),
       .o_err  (tmr_err[1])
   );
 
@@ -389,8 +430,11 @@ module tnd_drop_runs
   a_cur_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req && i_cur_valid |-> (cur_trail_word_r == trail_mem[i_cur_node]) && (cur_id_word_r == id_mem[i_cur_node]));
-  a_hold_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r[0] != '1) && (hold_r[1] != '1));
+  a_segment_one_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((held_r[0] & held_r[1]) == '0) && ((eg_held_r[0] & eg_held_r[1]) == '0));
+  a_join_not_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !(join_run && (i_cur_node == i_eg_node)));
 `endif
 
 endmodule

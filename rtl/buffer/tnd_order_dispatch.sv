@@ -26,7 +26,6 @@ module tnd_order_dispatch
     output logic o_eg_load,
     output logic o_eg_idle,
     output logic o_seg_done,
-    output logic o_seg_bank,
 
     // plan entries of trailer headers
     output logic                         o_plan_rd_req,
@@ -346,7 +345,6 @@ module tnd_order_dispatch
   assign o_plan_rd_bank = seg_b_nxt ? i_eg_trail.bank_b : i_eg_copy_id.bank;
   assign o_plan_rd_addr = PLAN_IDX_W'((seg_b_nxt ? i_eg_trail.first_b : PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1))
                                       + PLAN_IDX_W'(run_k_nxt));
-  assign o_seg_bank = eg_rec.bank;
 
   always_comb begin
     eg_st_nxt        = eg_st_r;

@@ -163,7 +163,6 @@ module tnd_order_queue
   logic                            eg_load;
   logic                            eg_idle;
   logic                            seg_done;
-  logic                            seg_bank;
   burst_id_t                       head_id;
   logic                            head_id_dbe;
   logic                            id_sbe;
@@ -321,7 +320,7 @@ module tnd_order_queue
       .i_load       (eg_load),
       .i_pop        (pop),
       .i_seg_done   (seg_done),
-      .i_seg_bank   (seg_bank),
+      .i_eg_idle    (eg_idle),
       .i_idle       (i_job_idle && !runs_busy && eg_idle),
       .o_head_id    (head_id),
       .o_head_id_sbe(id_sbe),
@@ -508,7 +507,6 @@ module tnd_order_queue
       .o_eg_load      (eg_load),
       .o_eg_idle      (eg_idle),
       .o_seg_done     (seg_done),
-      .o_seg_bank     (seg_bank),
       .o_plan_rd_req  (o_plan_rd_req),
       .o_plan_rd_bank (o_plan_rd_bank),
       .o_plan_rd_addr (o_plan_rd_addr),
@@ -647,7 +645,9 @@ module tnd_order_queue
         if (pend_q[o_eg_job.carrier].size() == 0) begin
           hdr_err_r <= 1'b1;
         end else begin
-          if (pend_q[o_eg_job.carrier][0] != {o_eg_job.bank, o_eg_job.plan_idx, o_eg_job.slot}) begin
+          // a header with dbe may name another burst
+          if (!o_eg_job.dbe
+              && (pend_q[o_eg_job.carrier][0] != {o_eg_job.bank, o_eg_job.plan_idx, o_eg_job.slot})) begin
             hdr_err_r <= 1'b1;
           end
           void'(pend_q[o_eg_job.carrier].pop_front());
