@@ -108,17 +108,20 @@
     word[tnd_buffer_pkg::TRAIL_W] = ~word[tnd_buffer_pkg::TRAIL_W];
     u_dut.u_burst_buffer.u_order_queue.u_drop_runs.trail_mem[node] = word;
 
-    // bank 1 is the shadow bank. Once a write to it is accepted the switch is stalled again and
+    // bank 1 is the shadow bank. The switch takes few beats, so egress reads each plan entry just
+    // before its header leaves. Once a write to bank 1 is accepted the switch is stalled again and
     // the entries of every other carrier are rewritten, so any bank 1 header still waiting would
     // carry the new fields
+    u_switch.ready_percent = 3;
     u_switch.stall = 1'b0;
     hold_write_until(OVERLOAD_BURSTS * OVERLOAD_CARRIERS - 1, hold_entry(OVERLOAD_CARRIERS - 1, OVERLOAD_BURSTS - 1, 1'b1),
-                     400_000, "bank 1", accepted);
+                     1_000_000, "bank 1", accepted);
     u_switch.stall = 1'b1;
     $display("  bank 1 written at cycle %0d with %0d headers outstanding", accepted, u_sb.outstanding());
     for (int c = 1; c < OVERLOAD_CARRIERS; c++)
       for (int k = 0; k < OVERLOAD_BURSTS; k++)
         hold_write_until(OVERLOAD_BURSTS * c + k, hold_entry(c, k, 1'b1), 1000, "bank 1", accepted);
+    u_switch.ready_percent = 100;
     u_switch.stall = 1'b0;
     order_wait_headers(100_000, "hold_trailer_dbe");
 
