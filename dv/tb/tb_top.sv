@@ -246,6 +246,7 @@ module tb_top;
   `include "tb_tests_fullrate.svh"
   `include "tb_tests_soak.svh"
   `include "tb_tests_uwplace.svh"
+  `include "tb_tests_hold.svh"
 
   initial begin
     string line;
