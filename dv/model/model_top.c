@@ -117,6 +117,7 @@ struct tnd_m_sink {
   int64_t last_beat[TND_M_CARRIERS];
   int scrub_ptr, idle_count;
   uint32_t visit_due;
+  int enabled_once;
 
   /* carrier recovery's UW store: the place of every active UW, a UW left without one by a switch that found
      no free place, the symbols of every place and the bursts that hold it */
@@ -314,6 +315,7 @@ static void reset_model(tnd_m_model_t *model) {
   model->finished = 0;
   uw_store_reset(model);
   model->visit_due = 0;
+  model->enabled_once = 0;
   memset(&model->stats, 0, sizeof(model->stats));
   free(model->current.inputs);
   memset(&model->current, 0, sizeof(model->current));
@@ -518,7 +520,8 @@ static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) 
   return 1;
 }
 
-static void launch_token(tnd_m_model_t *model, int64_t cycle, int carrier) {
+/* a visit read while CTRL.RUN is clear sees the carrier as disabled */
+static void launch_token(tnd_m_model_t *model, int64_t cycle, int carrier, int run) {
   int broken;
   uint32_t ccfg = read_ccfg(model, cycle, carrier, &broken);
   if (broken) return;
@@ -526,7 +529,7 @@ static void launch_token(tnd_m_model_t *model, int64_t cycle, int carrier) {
   entry->valid = 1;
   entry->token = 1;
   entry->carrier = carrier;
-  entry->ccfg = ccfg;
+  entry->ccfg = run ? ccfg : ccfg & ~1u;
   enter(model, cycle, carrier);
 }
 
@@ -535,13 +538,16 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
   int interval = (int)((ctrl >> 16) & 255);
 
   /* a cycle without a beat visits the lowest-numbered carrier still owed one after the tick and not in the
-     pipeline, where a beat in stage 0 counts also when it is dropped */
+     pipeline, where a beat in stage 0 counts also when it is dropped; visits go on while CTRL.RUN is clear
+     once the front end has been enabled */
+  int run = enabled(model, cycle);
+  if (run) model->enabled_once = 1;
   int sweep = 0;
-  if (!taken && model->visit_due && enabled(model, cycle)) {
+  if (!taken && model->visit_due && model->enabled_once) {
     for (int c = 0; c < TND_M_CARRIERS && !sweep; c++) {
       if (!((model->visit_due >> c) & 1) || busy(model, cycle, c) || model->last_beat[c] == cycle - 1) continue;
       sweep = 1;
-      launch_token(model, cycle, c);
+      launch_token(model, cycle, c, run);
     }
   }
 
@@ -560,7 +566,7 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
       read_ccfg(model, cycle, carrier, &broken);
       model->stats.tokens_cancelled++;
     } else {
-      launch_token(model, cycle, carrier);
+      launch_token(model, cycle, carrier, 1);
     }
   } else if (model->idle_count < 255) {
     model->idle_count++;

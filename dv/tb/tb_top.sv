@@ -244,6 +244,7 @@ module tb_top;
   `include "tb_tests_upset.svh"
   `include "tb_tests_settings.svh"
   `include "tb_tests_fullrate.svh"
+  `include "tb_tests_runvisit.svh"
 
   initial begin
     string line;

@@ -59,7 +59,7 @@ module tnd_ingress_admit
   logic unused_rsvd;
   assign unused_rsvd = ^i_ccfg_rdata.rsvd;
 
-  logic        [           4:0] tmr_err;
+  logic        [           5:0] tmr_err;
 
   // beats and scrub tokens
 
@@ -69,6 +69,8 @@ module tnd_ingress_admit
   logic        [    IDLE_W-1:0] idle_count;
   logic        [    IDLE_W-1:0] idle_count_nxt;
   logic                         sweep_go;
+  logic                         sweep_on;
+  logic                         enabled_once;
   logic        [ CARRIER_W-1:0] sweep_carrier;
   logic        [N_CARRIERS-1:0] sweep_busy;
   logic        [N_CARRIERS-1:0] sweep_ready;
@@ -78,6 +80,7 @@ module tnd_ingress_admit
   // every carrier is owed one visit after each tick, so a carrier disabled by the switch
   // or left silent closes its capture without waiting for the scrub walk
   logic                         s0_valid_r;
+  logic                         s0_run_r;
   logic                         s0_token_r;
   logic                         s0_fresh_r;
   logic        [ CARRIER_W-1:0] s0_carrier_r;
@@ -111,8 +114,22 @@ module tnd_ingress_admit
     end
   end
 
+  // visits go on while run is clear, so that a switch that clears it ends open captures;
+  // units and tables stay ready once the front end has been enabled
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_enabled_once_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_enable),
+      .i_d    (1'b1),
+      .o_q    (enabled_once),
+      .o_err  (tmr_err[5])
+  );
+
+  assign sweep_on  = i_enable || enabled_once;
   assign beat_take = i_axis_tvalid && i_enable && i_init_done;
-  assign sweep_go = !beat_take && i_enable && i_init_done && (sweep_ready != '0);
+  assign sweep_go  = !beat_take && sweep_on && i_init_done && (sweep_ready != '0);
   assign launch    = !beat_take && !sweep_go && i_enable && i_init_done && i_scrub_enable
                   && (idle_count >= i_scrub_interval);
 
@@ -180,6 +197,7 @@ module tnd_ingress_admit
 
   always_ff @(posedge i_clk) begin
     s0_token_r   <= !beat_take;
+    s0_run_r     <= i_enable;
     s0_fresh_r   <= !i_tick;
     s0_carrier_r <= o_ccfg_raddr;
     s0_i_r       <= beat_take ? $signed(i_axis_tdata[IN_W-1:0]) : '0;
@@ -271,7 +289,7 @@ module tnd_ingress_admit
       s0_setting.mu_shift      = i_ccfg_rdata.mu_shift;
       s0_setting.notch_ksel    = i_ccfg_rdata.notch_ksel;
       s0_setting.notch_enable  = i_ccfg_rdata.notch_enable;
-      s0_setting.enable        = i_ccfg_rdata.enable;
+      s0_setting.enable        = i_ccfg_rdata.enable && s0_run_r;
     end
     s0_setting.ccfg_dbe = s0_lost;
   end
@@ -363,6 +381,11 @@ module tnd_ingress_admit
         visit[s-1].valid
     ));
   end
+
+  // a visit read while run is clear reaches the sequencer as one of a disabled carrier
+  a_visit_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s0_valid_r && !s0_run_r) |=> !s1_setting.enable);
 
   // a visit read in a cycle without a beat always enters
   a_visit_enters :
