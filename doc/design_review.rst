@@ -397,8 +397,10 @@ header of that case needs a record.
        the sweep's drops of its carrier link behind it until jobs and then
        records run out.
      - medium
-     - None yet. Listed in ``doc/known_issues.rst`` (Weaknesses).
-     - none
+     - Visits run while RUN is clear, once the front end has been enabled,
+       and carry the carrier as disabled, so the capture ends at its visit
+       with cause 7 (``doc/interface.rst``, Shadow switching).
+     - ``make top-runvisit``
    * - S2
      - The visit bound rests on the channelizer leaving an unserved
        carrier's beat cycles free and spreading each carrier's beats

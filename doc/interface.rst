@@ -523,10 +523,15 @@ settles the visit keeps the capture open. The sequencer is the only unit that
 ends an open capture, so no page of a capture is freed while the capture can
 still write it.
 
-While ``CTRL.RUN`` is set, every carrier has had its visit read within 264
-cycles of the tick cycle, and a capture that the visit ends closes its job
-and frees its pages within 274 cycles of the tick cycle. This holds at every
-legal input rate, including a beat in every cycle. A carrier that the
+Visits also run while the active ``CTRL.RUN`` is clear, once the front end has
+been enabled after reset. Such a visit reads every carrier as disabled, so a
+switch that clears RUN ends every open capture at its carrier's visit with one
+header of cause 7, and its pages and job are freed.
+
+Every carrier has had its visit read within 264 cycles of the tick cycle, and
+a capture that the visit ends closes its job and frees its pages within 274
+cycles of the tick cycle. This holds at every legal input rate, including a
+beat in every cycle, and while RUN is clear, when no beat is taken. A carrier that the
 channelizer sends has a beat at least every 128 cycles, and its first or
 second beat after the tick settles the visit, also when the carrier is
 disabled. A carrier that the channelizer does not send leaves its own beat

@@ -262,11 +262,6 @@ Not yet measured or not yet built
 Weaknesses
 ----------
 
-* While ``CTRL.RUN`` is clear no visit runs, so a capture open when a switch
-  clears RUN stays open with its job and pages until RUN is set again, and
-  the sweep's cause-10 drops of its carrier link behind that job meanwhile.
-  A pause long enough uses up the jobs and then the drop run records, and
-  later bursts have no header (``CNT_LOST``).
 * The visit bound of ``doc/interface.rst`` (Shadow switching) holds only
   while the channelizer keeps the beat cycles of an unserved carrier free
   and spreads each carrier's beats evenly. A channelizer that hands a

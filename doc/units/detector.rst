@@ -758,7 +758,10 @@ Limits
   for a disabled carrier is a token. The front end owes every carrier one
   visit after each tick and sends it in a cycle without a beat or in place of
   a dropped beat of the disabled carrier, so the capture closes within 274
-  cycles of the tick that disabled it, with scrubbing on or off.
+  cycles of the tick that disabled it, with scrubbing on or off. While the
+  active ``CTRL.RUN`` is clear, every visit reaches the sequencer with
+  ``enable`` = 0, so a switch that clears RUN closes every open capture in
+  the same way.
 * A sample that follows a disabling token of its carrier within eight cycles
   writes back the context it read before the token's close; this needs the
   carrier to be re-enabled within that time.

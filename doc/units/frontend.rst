@@ -69,7 +69,7 @@ Ports
 =====================  ===  ================================================================
 Port                   Dir  Meaning
 =====================  ===  ================================================================
-i_enable               in   beats and tokens are accepted (control: init done and RUN)
+i_enable               in   beats and scrub tokens are accepted (control: init done and RUN)
 i_tick                 in   registered superframe tick, every carrier is owed a visit
 i_axis_tvalid/tdata    in   beat: I = tdata[11:0], Q = tdata[27:16], two's complement
 i_axis_tuser           in   carrier of the beat
@@ -160,16 +160,21 @@ settles it with its own beats.
 
 Visits use two kinds of cycle:
 
-* In a cycle without a taken beat, with ``i_enable`` = 1, the lowest-numbered
-  carrier whose bit is set gets a visit (configuration read with that
-  address), unless the carrier has an entry in stage 1 to 6 or a candidate
-  in stage 0. A stage-0 candidate counts whether it enters or not, so that
+* In a cycle without a taken beat, once ``i_enable`` has been 1 since reset
+  (``enabled_once``, triplicated), the lowest-numbered carrier whose bit is
+  set gets a visit (configuration read with that address), unless the
+  carrier has an entry in stage 1 to 6 or a candidate in stage 0. A stage-0 candidate counts whether it enters or not, so that
   the configuration read data stays off the read address path. The visit
   then always enters stage 1. It takes the place of a scrub token in its
   cycle, and idle_count then counts on as in any cycle without a beat.
 * A beat whose carrier reads ``enable`` = 0 while its bit is set enters stage
   1 as the carrier's visit, with I = Q = 0, unless an entry of that carrier is
   in stage 1 to 7. It still counts as a disabled beat on ``o_fe_evt.disabled``.
+
+Visits go on while ``i_enable`` is 0, because units and tables stay ready
+until reset once the unit has been enabled. A visit read with ``i_enable`` = 0
+passes ``enable`` = 0 in ``o_s1_ccfg``, so the sequencer sees a disabled
+carrier and a switch that clears RUN ends every open capture with cause 7.
 
 The carrier is found by a search over the 32 bits rather than in a fixed
 turn, because a turn that waits for a busy carrier can meet it in every cycle

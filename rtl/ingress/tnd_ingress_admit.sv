@@ -127,9 +127,9 @@ module tnd_ingress_admit
       .o_err  (tmr_err[5])
   );
 
-  assign sweep_on  = i_enable || enabled_once;
+  assign sweep_on = i_enable || enabled_once;
   assign beat_take = i_axis_tvalid && i_enable && i_init_done;
-  assign sweep_go  = !beat_take && sweep_on && i_init_done && (sweep_ready != '0);
+  assign sweep_go = !beat_take && sweep_on && i_init_done && (sweep_ready != '0);
   assign launch    = !beat_take && !sweep_go && i_enable && i_init_done && i_scrub_enable
                   && (idle_count >= i_scrub_interval);
 
