@@ -247,6 +247,7 @@ module tb_top;
   `include "tb_tests_soak.svh"
   `include "tb_tests_uwplace.svh"
   `include "tb_tests_hold.svh"
+  `include "tb_tests_runvisit.svh"
 
   initial begin
     string line;
