@@ -157,7 +157,8 @@ Not every flip-flop is triplicated. The classes are:
      - none
      - An upset corrupts one field of one header, as noise would. The fields
        that steer egress (status, cause, payload flag, code entry, payload
-       length and beat count) are triplicated.
+       length and beat count) and those that name the burst (carrier, bank,
+       plan_idx and slot) are triplicated.
    * - entries of data queues of two to four words (``tnd_fifo``, whose
        pointers are triplicated, and the egress line buffer)
      - none

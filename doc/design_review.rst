@@ -496,5 +496,9 @@ header of that case needs a record.
        copies held through a switch stall, so one upset sends a header under
        another identity.
      - low
-     - None yet. Listed in ``doc/known_issues.rst``.
-     - none
+     - Carrier, bank, plan_idx and slot are triplicated in the front
+       record, the back record and the order queue's descriptor, beside the
+       steering fields. The other header fields and the cause-7 trailer
+       header stay single copies (``doc/known_issues.rst``).
+     - ``make top-eg_back_id_upset``, ``make top-eg_front_id_upset``,
+       ``make top-eg_dispatch_id_upset``

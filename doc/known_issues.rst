@@ -284,9 +284,18 @@ Weaknesses
 * The hold that refuses PLAN writes has no status bit. During a long switch
   stall with cause-2 headers from both banks, both banks refuse PLAN writes
   for the whole stall while PLAN_INDEX writes are accepted.
-* Carrier, bank, plan_idx and slot of an egress record are single copies
-  held for the whole of a switch stall, so an upset there sends the header
-  under another identity.
+* Only the fields of an egress record or descriptor that steer egress or
+  name the burst (carrier, bank, plan_idx and slot) are triplicated. The
+  other header fields (modulation, code, uw, iterations, ``crc_ok``, ``sbe``,
+  ``dbe``, ``lost``, step, spacing, timing and frequency offsets, Es/N0, gain
+  and notch states) are single copies in the front record, the back record
+  and the order queue's descriptor, held for the whole of a switch stall. An
+  upset there sends that one header with a wrong value in that field and no
+  flag, while its identity, status and payload stay correct.
+* The trailer header of a dropped run (cause 7) waits in the order queue's
+  dispatch as a single copy until egress takes it, so an upset of its
+  carrier, bank, plan_idx or slot sends that header under another identity
+  with no flag.
 * The drop hold counts are lowered at the end of each trailer segment with
   the bank and segment counts that egress reads from the node's identity and
   trailer words. A double-bit error in one of these words can lower the

@@ -17,8 +17,9 @@ decoder's hard decisions are read while earlier payload is still leaving.
 The record stays in the front until the back takes it, and in the back until
 its last beat has left, however long the switch holds its ready low. Its
 status, cause, payload length and beat count decide what the back sends and
-how many FIFO beats it pops, so they are kept in triplicated registers. The
-other header fields are single flip-flops.
+how many FIFO beats it pops, so they are kept in triplicated registers.
+Carrier, bank, plan_idx and slot name the burst and are triplicated as well.
+The other header fields are single flip-flops.
 
 Information bits
 ----------------

@@ -116,3 +116,37 @@
       test_done = 1'b1;
     end
   end
+
+  // carrier, bank, plan index and slot of a record or descriptor
+  localparam int EG_ID_BITS = CARRIER_W + 1 + PLAN_IDX_W + SLOT_W;
+  localparam int EG_ID_CARRIER_BIT = 1 + PLAN_IDX_W + SLOT_W;
+
+  initial begin
+    wait (test_started);
+    if (test_name == "eg_back_id_upset") begin
+      test_claimed = 1'b1;
+      eg_held_upset(test_name, EG_HELD_BACK, eg_copy_path("u_egress.u_back.u_id_q."), EG_ID_BITS,
+                    EG_ID_CARRIER_BIT);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "eg_front_id_upset") begin
+      test_claimed = 1'b1;
+      eg_held_upset(test_name, EG_HELD_FRONT, eg_copy_path("u_egress.u_front.u_id_q."), EG_ID_BITS,
+                    EG_ID_CARRIER_BIT);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "eg_dispatch_id_upset") begin
+      test_claimed = 1'b1;
+      eg_held_upset(test_name, EG_HELD_DISPATCH, eg_copy_path("u_dispatch.u_eg_id_r."), EG_ID_BITS,
+                    EG_ID_CARRIER_BIT);
+      test_done = 1'b1;
+    end
+  end

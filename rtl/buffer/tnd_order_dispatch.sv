@@ -147,6 +147,7 @@ module tnd_order_dispatch
   chain_free_t                     eg_chain_r;
   logic                            disp_err;
   logic                            chain_err;
+  logic                            id_err;
 
   // a dropped header takes only modulation, code and uw from its plan entry
   logic                            unused_plan;
@@ -182,7 +183,7 @@ module tnd_order_dispatch
       .o_err  (disp_err)
   );
 
-  assign o_tmr_err  = disp_err || chain_err;
+  assign o_tmr_err  = disp_err || chain_err || id_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -490,13 +491,15 @@ module tnd_order_dispatch
   end
 
   // The descriptor waits for egress, which pairs it with a decoder result by
-  // order alone, so the fields that steer egress are triplicated. The rest is
-  // header data.
+  // order alone, so the fields that steer egress or name the burst are
+  // triplicated. The rest is header data.
   localparam int EG_STEER_W = 1 + $bits(burst_status_e) + $bits(drop_cause_e) + $bits(code_entry_t);
+  localparam int EG_ID_W = CARRIER_W + 1 + PLAN_IDX_W + SLOT_W;
 
   eg_job_t                  eg_data_r;
   logic    [EG_STEER_W-1:0] eg_steer_d;
   logic    [EG_STEER_W-1:0] eg_steer_r;
+  logic    [   EG_ID_W-1:0] eg_id_r;
   logic                     unused_eg_data;
 
   always_ff @(posedge i_clk) begin
@@ -518,12 +521,25 @@ module tnd_order_dispatch
       .o_err  (chain_err)
   );
 
+  tnd_tmr_reg #(
+      .WIDTH(EG_ID_W)
+  ) u_eg_id_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]),
+      .i_d    ({eg_load.carrier, eg_load.bank, eg_load.plan_idx, eg_load.slot}),
+      .o_q    (eg_id_r),
+      .o_err  (id_err)
+  );
+
   always_comb begin
     eg_job_r = eg_data_r;
     {eg_job_r.payload, eg_job_r.status, eg_job_r.cause, eg_job_r.code_entry} = eg_steer_r;
+    {eg_job_r.carrier, eg_job_r.bank, eg_job_r.plan_idx, eg_job_r.slot} = eg_id_r;
   end
 
-  assign unused_eg_data = ^{eg_data_r.payload, eg_data_r.status, eg_data_r.cause, eg_data_r.code_entry};
+  assign unused_eg_data = ^{eg_data_r.payload, eg_data_r.status, eg_data_r.cause, eg_data_r.code_entry,
+                            eg_data_r.carrier, eg_data_r.bank, eg_data_r.plan_idx, eg_data_r.slot};
 
   assign o_release_chain = eg_chain_r;
 

@@ -44,6 +44,7 @@ module tnd_eg_back
   eg_rec_t                              rec_q;
   eg_rec_t                              rec_data_q;
   eg_steer_t                            steer_q;
+  eg_id_t                               id_q;
   logic                                 unused_rec_data;
   logic      [HDR_BEATS-1:0][AXO_W-1:0] header;
 
@@ -144,8 +145,8 @@ module tnd_eg_back
   end
 
   // The record is held until its last beat leaves, however long the stream
-  // stalls, so the fields that steer the stream are triplicated. The rest is
-  // header data.
+  // stalls, so the fields that steer the stream or name the burst are
+  // triplicated. The rest is header data.
   tnd_tmr_reg #(
       .WIDTH($bits(eg_steer_t))
   ) u_rec_q (
@@ -157,8 +158,23 @@ module tnd_eg_back
       .o_err  (tmr_err[2])
   );
 
-  assign rec_q = rec_with_steer(rec_data_q, steer_q);
-  assign unused_rec_data = ^rec_steer(rec_data_q);
+  tnd_tmr_reg #(
+      .WIDTH($bits(eg_id_t))
+  ) u_id_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (o_rec_ready),
+      .i_d    (job_id(i_rec.job)),
+      .o_q    (id_q),
+      .o_err  (tmr_err[3])
+  );
+
+  always_comb begin
+    rec_q     = rec_with_steer(rec_data_q, steer_q);
+    rec_q.job = job_with_id(rec_q.job, id_q);
+  end
+
+  assign unused_rec_data = ^{rec_steer(rec_data_q), job_id(rec_data_q.job)};
 
   // state
 
@@ -184,10 +200,9 @@ module tnd_eg_back
       .o_err  (tmr_err[1])
   );
 
-  assign state_q = back_state_e'(state_raw);
+  assign state_q   = back_state_e'(state_raw);
 
-  assign tmr_err[3] = 1'b0;
-  assign o_tmr_err    = |tmr_err;
+  assign o_tmr_err = |tmr_err;
 
 `ifndef SYNTHESIS
   a_axis_hold :

@@ -104,6 +104,7 @@ module tnd_eg_front
   logic    [            1:0]                               land_last_q;
 
   eg_rec_t                                                 rec_data_q;
+  eg_id_t                                                  id_q;
   logic                                                    unused_rec_data;
 
   geom_t                                                   job_geom;
@@ -259,7 +260,8 @@ module tnd_eg_front
   end
 
   // The record waits for the decoder and then for the back half, so the fields
-  // that steer the payload are triplicated. The rest is header data.
+  // that steer the payload or name the burst are triplicated. The rest is
+  // header data.
   always_comb begin
     steer_nxt      = steer_q;
     job_status_nxt = job_status_q;
@@ -289,12 +291,24 @@ module tnd_eg_front
       .o_err  (tmr_err[6])
   );
 
+  tnd_tmr_reg #(
+      .WIDTH($bits(eg_id_t))
+  ) u_id_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (take_job),
+      .i_d    (job_id(i_job)),
+      .o_q    (id_q),
+      .o_err  (tmr_err[7])
+  );
+
   always_comb begin
     o_rec            = rec_with_steer(rec_data_q, steer_q);
+    o_rec.job        = job_with_id(o_rec.job, id_q);
     o_rec.job.status = job_status_q;
   end
 
-  assign unused_rec_data = ^{rec_steer(rec_data_q), rec_data_q.job.status};
+  assign unused_rec_data = ^{rec_steer(rec_data_q), rec_data_q.job.status, job_id(rec_data_q.job)};
   assign o_rec_valid = (state_q == F_RECORD);
 
   // reader: one tile row into a free line buffer, tiles back to back
@@ -604,7 +618,6 @@ module tnd_eg_front
 
   assign state_q = front_state_e'(state_raw);
 
-  assign tmr_err[7] = 1'b0;
 
   logic unused_done;
   assign unused_done = ^i_done.job;

@@ -26,6 +26,35 @@ package tnd_eg_pkg;
     logic [BEATS_W-1:0] beats;
   } eg_steer_t;
 
+  // fields that name the burst of a record, held in triplicated registers
+  typedef struct packed {
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] plan_idx;
+    logic [SLOT_W-1:0]     slot;
+  } eg_id_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic eg_id_t job_id(input eg_job_t job);
+    eg_id_t id;
+    id.carrier  = job.carrier;
+    id.bank     = job.bank;
+    id.plan_idx = job.plan_idx;
+    id.slot     = job.slot;
+    return id;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic eg_job_t job_with_id(input eg_job_t job, input eg_id_t id);
+    eg_job_t out;
+    out          = job;
+    out.carrier  = id.carrier;
+    out.bank     = id.bank;
+    out.plan_idx = id.plan_idx;
+    out.slot     = id.slot;
+    return out;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic eg_steer_t rec_steer(input eg_rec_t rec);
     eg_steer_t steer;
