@@ -292,10 +292,6 @@ Weaknesses
   and the order queue's descriptor, held for the whole of a switch stall. An
   upset there sends that one header with a wrong value in that field and no
   flag, while its identity, status and payload stay correct.
-* The trailer header of a dropped run (cause 7) waits in the order queue's
-  dispatch as a single copy until egress takes it, so an upset of its
-  carrier, bank, plan_idx or slot sends that header under another identity
-  with no flag.
 * The drop hold counts are lowered at the end of each trailer segment with
   the bank and segment counts that egress reads from the node's identity and
   trailer words. A double-bit error in one of these words can lower the

@@ -504,6 +504,12 @@ lost                the lost bit, if the trailer is empty    the lost bit, on th
 A trailer header whose plan entry has a double-bit error, or is marked, is
 sent with zero modulation, code and uw.
 
+A trailer header can wait in the dispatch for a whole switch stall. Its
+carrier, bank, plan_idx, slot, modulation, code, uw, ``dbe`` and ``lost`` are
+held in a triplicated register, and the fields that are the same for every
+trailer header (valid, status, cause, payload and the zero fields) are set as
+the header is offered, so no flip-flop holds them.
+
 A job with ``ctrl`` set, or whose egress row read finds a double error, is
 sent with status dropped, cause control memory, ``dbe`` = 1 and zero
 ``timing_offset``, ``freq_offset`` and ``esn0``. Its carrier, bank,

@@ -150,3 +150,73 @@
       test_done = 1'b1;
     end
   end
+
+  // fields of a trailer header held in the dispatch
+  localparam int EG_TRAIL_BITS = EG_ID_BITS + $bits(mod_e) + CODE_W + UW_IDX_W + 2;
+
+  // Cause-2 trailer headers of the overload case queue behind a stalled switch.
+  // One bit of copy 0 is flipped two cycles after the dispatch offers a trailer
+  // header that egress does not take, and the stall ends 3,000 cycles later.
+  task automatic eg_trail_upset(input string name, input int flip_bit);
+    string       target;
+    logic [31:0] count;
+    int          status;
+    bit          seen;
+    target = eg_copy_path("u_dispatch.u_eg_trail_r.");
+    check(target != "", $sformatf("%s: no register copy to flip", name));
+    if (target == "") return;
+    check(tb_vector_bits(target) == EG_TRAIL_BITS,
+          $sformatf("%s: %s has %0d bits, expected %0d", name, target, tb_vector_bits(target), EG_TRAIL_BITS));
+    if (tb_vector_bits(target) != EG_TRAIL_BITS) return;
+    $display("  flipping bit %0d of %s (%0d bits)", flip_bit, target, tb_vector_bits(target));
+    seen = 1'b0;
+    fork
+      test_overload_drops();
+      begin
+        // the stall of the overload case ends before its trailers, so a second one is raised
+        wait (u_switch.stall === 1'b1);
+        wait (u_switch.stall === 1'b0);
+        wait (u_dut.u_burst_buffer.u_order_queue.u_dispatch.o_eg_job.valid
+              && (u_dut.u_burst_buffer.u_order_queue.u_dispatch.o_eg_job.cause == CAUSE_NO_JOB));
+        u_switch.stall = 1'b1;
+        for (int k = 0; k < 20_000 && !seen; k++) begin
+          @(posedge clk);
+          seen = u_dut.u_burst_buffer.u_order_queue.u_dispatch.o_eg_job.valid
+                 && !u_dut.u_burst_buffer.u_order_queue.u_dispatch.i_eg_job_ready
+                 && (u_dut.u_burst_buffer.u_order_queue.u_dispatch.o_eg_job.cause == CAUSE_NO_JOB);
+        end
+        check(seen, $sformatf("%s: no trailer header waited behind the stalled switch", name));
+        if (seen) begin
+          u_apb.expect_read(A_CNT_TMR, 32'h0, '1, 1'b0, "CNT_TMR before the upset");
+          wait_cycles(2);
+          @(negedge clk);
+          upset_copy_bit(target, flip_bit, status);
+          check(status == 0, $sformatf("cannot flip %s", target));
+        end
+        wait_cycles(3000);
+        u_switch.stall = 1'b0;
+      end
+    join
+    u_apb.read(A_CNT_TMR, count);
+    check(count == 32'd1, $sformatf("%s: CNT_TMR %0d after one upset, expected 1", name, count));
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "eg_trail_id_upset") begin
+      test_claimed = 1'b1;
+      // carrier, the top field
+      eg_trail_upset(test_name, EG_TRAIL_BITS - CARRIER_W);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "eg_trail_upset") begin
+      test_claimed = 1'b1;
+      // lost flag, bit 0
+      eg_trail_upset(test_name, 0);
+      test_done = 1'b1;
+    end
+  end

@@ -102,6 +102,19 @@ module tnd_order_dispatch
     logic [TRAIL_COUNT_W-1:0] count;
   } run_seg_t;
 
+  // fields of a trailer header that differ between headers
+  typedef struct packed {
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] plan_idx;
+    logic [SLOT_W-1:0]     slot;
+    mod_e                  modulation;
+    logic [CODE_W-1:0]     code;
+    logic [UW_IDX_W-1:0]   uw;
+    logic                  dbe;
+    logic                  lost;
+  } trail_hdr_t;
+
   logic        [       NODE_W-1:0] tr_node_r;
   logic                            tr_valid_r;
   logic        [       NODE_W-1:0] cr_node_r;
@@ -134,13 +147,14 @@ module tnd_order_dispatch
   logic                            eg_node_last;
   logic                            eg_job_lost;
   run_seg_t                        eg_rec;
-  eg_job_t                         eg_trail_r;
+  trail_hdr_t                      eg_trail_r;
+  eg_job_t                         eg_trail_hdr;
   logic        [        JOB_W-1:0] tr_job_num;
   logic        [        JOB_W-1:0] cr_job_num;
   tr_job_t                         tr_job_r;
   cr_job_t                         cr_job_r;
   eg_job_t                         eg_job_r;
-  eg_job_t                         eg_run_hdr;
+  trail_hdr_t                      eg_run_hdr;
   tr_job_t                         tr_load;
   cr_job_t                         cr_load;
   eg_job_t                         eg_load;
@@ -148,6 +162,7 @@ module tnd_order_dispatch
   logic                            disp_err;
   logic                            chain_err;
   logic                            id_err;
+  logic                            trail_err;
 
   // a dropped header takes only modulation, code and uw from its plan entry
   logic                            unused_plan;
@@ -183,7 +198,7 @@ module tnd_order_dispatch
       .o_err  (disp_err)
   );
 
-  assign o_tmr_err  = disp_err || chain_err || id_err;
+  assign o_tmr_err  = disp_err || chain_err || id_err || trail_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -544,8 +559,6 @@ module tnd_order_dispatch
   assign o_release_chain = eg_chain_r;
 
   always_comb begin
-    eg_run_hdr            = '0;
-    eg_run_hdr.valid      = 1'b1;
     eg_run_hdr.carrier    = i_eg_copy_id.carrier;
     eg_run_hdr.bank       = eg_rec.bank;
     eg_run_hdr.plan_idx   = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
@@ -553,19 +566,43 @@ module tnd_order_dispatch
     eg_run_hdr.modulation = i_plan_rd_dbe ? mod_e'(0) : mod_e'(i_plan_rd_entry.modulation);
     eg_run_hdr.code       = i_plan_rd_dbe ? '0 : i_plan_rd_entry.code;
     eg_run_hdr.uw         = i_plan_rd_dbe ? '0 : i_plan_rd_entry.uw;
-    eg_run_hdr.status     = ST_DROPPED;
-    eg_run_hdr.cause      = CAUSE_NO_JOB;
     eg_run_hdr.dbe        = i_eg_trail_dbe || i_plan_rd_dbe;
     eg_run_hdr.lost       = i_eg_trail.lost && eg_node_last;
   end
 
-  always_ff @(posedge i_clk) begin
-    if ((eg_st_r == G_TRAIL_WAIT) && i_plan_rd_valid) eg_trail_r <= eg_run_hdr;
+  // A trailer header can wait for a whole switch stall, so its fields are
+  // triplicated. Status, cause and payload flag are the same for every
+  // trailer header and are set as it is offered.
+  tnd_tmr_reg #(
+      .WIDTH($bits(trail_hdr_t))
+  ) u_eg_trail_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   ((eg_st_r == G_TRAIL_WAIT) && i_plan_rd_valid),
+      .i_d    (eg_run_hdr),
+      .o_q    (eg_trail_r),
+      .o_err  (trail_err)
+  );
+
+  always_comb begin
+    eg_trail_hdr            = '0;
+    eg_trail_hdr.valid      = 1'b1;
+    eg_trail_hdr.carrier    = eg_trail_r.carrier;
+    eg_trail_hdr.bank       = eg_trail_r.bank;
+    eg_trail_hdr.plan_idx   = eg_trail_r.plan_idx;
+    eg_trail_hdr.slot       = eg_trail_r.slot;
+    eg_trail_hdr.modulation = eg_trail_r.modulation;
+    eg_trail_hdr.code       = eg_trail_r.code;
+    eg_trail_hdr.uw         = eg_trail_r.uw;
+    eg_trail_hdr.status     = ST_DROPPED;
+    eg_trail_hdr.cause      = CAUSE_NO_JOB;
+    eg_trail_hdr.dbe        = eg_trail_r.dbe;
+    eg_trail_hdr.lost       = eg_trail_r.lost;
   end
 
   always_comb begin
     if (eg_st_r == G_TRAIL_OFFER) begin
-      o_eg_job = eg_trail_r;
+      o_eg_job = eg_trail_hdr;
     end else begin
       o_eg_job       = eg_job_r;
       o_eg_job.valid = (eg_st_r == G_OFFER);
