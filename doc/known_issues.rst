@@ -294,9 +294,14 @@ Weaknesses
 * The hold that refuses PLAN writes has no status bit. During a long switch
   stall with cause-2 headers from both banks, both banks refuse PLAN writes
   for the whole stall while PLAN_INDEX writes are accepted.
-* Carrier, bank, plan_idx and slot of an egress record are single copies
-  held for the whole of a switch stall, so an upset there sends the header
-  under another identity.
+* Only the fields of an egress record or descriptor that steer egress or
+  name the burst (carrier, bank, plan_idx and slot) are triplicated. The
+  other header fields (modulation, code, uw, iterations, ``crc_ok``, ``sbe``,
+  ``dbe``, ``lost``, step, spacing, timing and frequency offsets, Es/N0, gain
+  and notch states) are single copies in the front record, the back record
+  and the order queue's descriptor, held for the whole of a switch stall. An
+  upset there sends that one header with a wrong value in that field and no
+  flag, while its identity, status and payload stay correct.
 * The watchdog bounds rest on the worst cases derived in
   ``doc/interface.rst``, Watchdogs, not on runs near them. The largest
   counts seen are 4,639 (carrier) and 1,396 (egress) in ``top-throughput``.

@@ -101,6 +101,19 @@ module tnd_order_dispatch
     logic [TRAIL_COUNT_W-1:0] count;
   } run_seg_t;
 
+  // fields of a trailer header that differ between headers
+  typedef struct packed {
+    logic [CARRIER_W-1:0]  carrier;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] plan_idx;
+    logic [SLOT_W-1:0]     slot;
+    mod_e                  modulation;
+    logic [CODE_W-1:0]     code;
+    logic [UW_IDX_W-1:0]   uw;
+    logic                  dbe;
+    logic                  lost;
+  } trail_hdr_t;
+
   logic        [       NODE_W-1:0] tr_node_r;
   logic                            tr_valid_r;
   logic        [       NODE_W-1:0] cr_node_r;
@@ -133,19 +146,22 @@ module tnd_order_dispatch
   logic                            eg_node_last;
   logic                            eg_job_lost;
   run_seg_t                        eg_rec;
-  eg_job_t                         eg_trail_r;
+  trail_hdr_t                      eg_trail_r;
+  eg_job_t                         eg_trail_hdr;
   logic        [        JOB_W-1:0] tr_job_num;
   logic        [        JOB_W-1:0] cr_job_num;
   tr_job_t                         tr_job_r;
   cr_job_t                         cr_job_r;
   eg_job_t                         eg_job_r;
-  eg_job_t                         eg_run_hdr;
+  trail_hdr_t                      eg_run_hdr;
   tr_job_t                         tr_load;
   cr_job_t                         cr_load;
   eg_job_t                         eg_load;
   chain_free_t                     eg_chain_r;
   logic                            disp_err;
   logic                            chain_err;
+  logic                            id_err;
+  logic                            trail_err;
 
   // a dropped header takes only modulation, code and uw from its plan entry
   logic                            unused_plan;
@@ -181,7 +197,7 @@ module tnd_order_dispatch
       .o_err  (disp_err)
   );
 
-  assign o_tmr_err  = disp_err || chain_err;
+  assign o_tmr_err  = disp_err || chain_err || id_err || trail_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -488,13 +504,15 @@ module tnd_order_dispatch
   end
 
   // The descriptor waits for egress, which pairs it with a decoder result by
-  // order alone, so the fields that steer egress are triplicated. The rest is
-  // header data.
+  // order alone, so the fields that steer egress or name the burst are
+  // triplicated. The rest is header data.
   localparam int EG_STEER_W = 1 + $bits(burst_status_e) + $bits(drop_cause_e) + $bits(code_entry_t);
+  localparam int EG_ID_W = CARRIER_W + 1 + PLAN_IDX_W + SLOT_W;
 
   eg_job_t                  eg_data_r;
   logic    [EG_STEER_W-1:0] eg_steer_d;
   logic    [EG_STEER_W-1:0] eg_steer_r;
+  logic    [   EG_ID_W-1:0] eg_id_r;
   logic                     unused_eg_data;
 
   always_ff @(posedge i_clk) begin
@@ -516,18 +534,29 @@ module tnd_order_dispatch
       .o_err  (chain_err)
   );
 
+  tnd_tmr_reg #(
+      .WIDTH(EG_ID_W)
+  ) u_eg_id_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]),
+      .i_d    ({eg_load.carrier, eg_load.bank, eg_load.plan_idx, eg_load.slot}),
+      .o_q    (eg_id_r),
+      .o_err  (id_err)
+  );
+
   always_comb begin
     eg_job_r = eg_data_r;
     {eg_job_r.payload, eg_job_r.status, eg_job_r.cause, eg_job_r.code_entry} = eg_steer_r;
+    {eg_job_r.carrier, eg_job_r.bank, eg_job_r.plan_idx, eg_job_r.slot} = eg_id_r;
   end
 
-  assign unused_eg_data = ^{eg_data_r.payload, eg_data_r.status, eg_data_r.cause, eg_data_r.code_entry};
+  assign unused_eg_data = ^{eg_data_r.payload, eg_data_r.status, eg_data_r.cause, eg_data_r.code_entry,
+                            eg_data_r.carrier, eg_data_r.bank, eg_data_r.plan_idx, eg_data_r.slot};
 
   assign o_release_chain = eg_chain_r;
 
   always_comb begin
-    eg_run_hdr            = '0;
-    eg_run_hdr.valid      = 1'b1;
     eg_run_hdr.carrier    = i_eg_copy_id.carrier;
     eg_run_hdr.bank       = eg_rec.bank;
     eg_run_hdr.plan_idx   = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
@@ -535,19 +564,43 @@ module tnd_order_dispatch
     eg_run_hdr.modulation = i_plan_rd_dbe ? mod_e'(0) : mod_e'(i_plan_rd_entry.modulation);
     eg_run_hdr.code       = i_plan_rd_dbe ? '0 : i_plan_rd_entry.code;
     eg_run_hdr.uw         = i_plan_rd_dbe ? '0 : i_plan_rd_entry.uw;
-    eg_run_hdr.status     = ST_DROPPED;
-    eg_run_hdr.cause      = CAUSE_NO_JOB;
     eg_run_hdr.dbe        = i_eg_trail_dbe || i_plan_rd_dbe;
     eg_run_hdr.lost       = i_eg_trail.lost && eg_node_last;
   end
 
-  always_ff @(posedge i_clk) begin
-    if ((eg_st_r == G_TRAIL_WAIT) && i_plan_rd_valid) eg_trail_r <= eg_run_hdr;
+  // A trailer header can wait for a whole switch stall, so its fields are
+  // triplicated. Status, cause and payload flag are the same for every
+  // trailer header and are set as it is offered.
+  tnd_tmr_reg #(
+      .WIDTH($bits(trail_hdr_t))
+  ) u_eg_trail_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   ((eg_st_r == G_TRAIL_WAIT) && i_plan_rd_valid),
+      .i_d    (eg_run_hdr),
+      .o_q    (eg_trail_r),
+      .o_err  (trail_err)
+  );
+
+  always_comb begin
+    eg_trail_hdr            = '0;
+    eg_trail_hdr.valid      = 1'b1;
+    eg_trail_hdr.carrier    = eg_trail_r.carrier;
+    eg_trail_hdr.bank       = eg_trail_r.bank;
+    eg_trail_hdr.plan_idx   = eg_trail_r.plan_idx;
+    eg_trail_hdr.slot       = eg_trail_r.slot;
+    eg_trail_hdr.modulation = eg_trail_r.modulation;
+    eg_trail_hdr.code       = eg_trail_r.code;
+    eg_trail_hdr.uw         = eg_trail_r.uw;
+    eg_trail_hdr.status     = ST_DROPPED;
+    eg_trail_hdr.cause      = CAUSE_NO_JOB;
+    eg_trail_hdr.dbe        = eg_trail_r.dbe;
+    eg_trail_hdr.lost       = eg_trail_r.lost;
   end
 
   always_comb begin
     if (eg_st_r == G_TRAIL_OFFER) begin
-      o_eg_job = eg_trail_r;
+      o_eg_job = eg_trail_hdr;
     end else begin
       o_eg_job       = eg_job_r;
       o_eg_job.valid = (eg_st_r == G_OFFER);
