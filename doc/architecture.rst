@@ -158,8 +158,9 @@ Not every flip-flop is triplicated. The classes are:
      - An upset corrupts one field of one header, as noise would. The fields
        that steer egress (status, cause, payload flag, code entry, payload
        length and beat count) and those that name the burst (carrier, bank,
-       plan_idx and slot) are triplicated. A trailer header in the order
-       queue's dispatch keeps every field that varies in a triplicated
+       plan_idx and slot) are triplicated, and so is the descriptor's job
+       number, which gives back the job's UW place in carrier recovery. A
+       trailer header in the order queue's dispatch keeps every field that varies in a triplicated
        register, and its status, cause and payload flag are constants.
    * - entries of data queues of two to four words (``tnd_fifo``, whose
        pointers are triplicated, and the egress line buffer)

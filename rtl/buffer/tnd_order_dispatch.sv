@@ -507,7 +507,7 @@ module tnd_order_dispatch
   // order alone, so the fields that steer egress or name the burst are
   // triplicated. The rest is header data.
   localparam int EG_STEER_W = 1 + $bits(burst_status_e) + $bits(drop_cause_e) + $bits(code_entry_t);
-  localparam int EG_ID_W = CARRIER_W + 1 + PLAN_IDX_W + SLOT_W;
+  localparam int EG_ID_W = JOB_W + CARRIER_W + 1 + PLAN_IDX_W + SLOT_W;
 
   eg_job_t                  eg_data_r;
   logic    [EG_STEER_W-1:0] eg_steer_d;
@@ -540,7 +540,7 @@ module tnd_order_dispatch
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   ((eg_st_r == G_WAIT) && i_row_valid[RR_EG]),
-      .i_d    ({eg_load.carrier, eg_load.bank, eg_load.plan_idx, eg_load.slot}),
+      .i_d    ({eg_load.job, eg_load.carrier, eg_load.bank, eg_load.plan_idx, eg_load.slot}),
       .o_q    (eg_id_r),
       .o_err  (id_err)
   );
@@ -548,11 +548,12 @@ module tnd_order_dispatch
   always_comb begin
     eg_job_r = eg_data_r;
     {eg_job_r.payload, eg_job_r.status, eg_job_r.cause, eg_job_r.code_entry} = eg_steer_r;
-    {eg_job_r.carrier, eg_job_r.bank, eg_job_r.plan_idx, eg_job_r.slot} = eg_id_r;
+    {eg_job_r.job, eg_job_r.carrier, eg_job_r.bank, eg_job_r.plan_idx, eg_job_r.slot} = eg_id_r;
   end
 
   assign unused_eg_data = ^{eg_data_r.payload, eg_data_r.status, eg_data_r.cause, eg_data_r.code_entry,
-                            eg_data_r.carrier, eg_data_r.bank, eg_data_r.plan_idx, eg_data_r.slot};
+                            eg_data_r.job, eg_data_r.carrier, eg_data_r.bank, eg_data_r.plan_idx,
+                            eg_data_r.slot};
 
   assign o_release_chain = eg_chain_r;
 
