@@ -517,9 +517,13 @@ Visits are carried by these cycles:
 A capture whose carrier the switch disables ends at that visit with one
 header of cause 7, and its pages and job are freed. A capture whose carrier
 stays enabled but takes no sample from one tick to the next (the channelizer
-stopped serving it) ends in the same way at the carrier's visit after the
-second tick, with one header of cause 10. A sample of the carrier that
-settles the visit keeps the capture open. The sequencer is the only unit that
+stopped serving it) ends in the same way at the carrier's first entry after
+the second tick, with one header of cause 10. That entry is a visit or a
+sample. A sample that carries it is not stored in the ended capture and is
+handled as a sample of a carrier without an open capture, so it can open the
+window of the carrier's next plan entry or fall outside every window under the
+usual rules. A sample keeps a capture open only when its carrier took a sample
+since the previous tick. The sequencer is the only unit that
 ends an open capture, so no page of a capture is freed while the capture can
 still write it.
 
@@ -643,7 +647,7 @@ event reported in the cycle before a counter clear      clear wins, that event i
 IRQ_STATUS write-one-to-clear and new event in a cycle  the bit stays set
 beat of a carrier within eight beats of its last beat   beat dropped, counted, burst flagged
 carrier disabled by a switch during its capture         capture ended, one header with cause 7
-carrier not served from one tick to the next            open capture ended at the visit, cause 10
+carrier not served from one tick to the next            open capture ended at its next entry, cause 10
 beat of a disabled carrier owed its visit               beat dropped and counted, the visit takes its slot
 context error found, then the carrier disabled          capture ended at the switch, cause 6 and ``dbe``
 ======================================================  ==================================================

@@ -57,21 +57,6 @@ the timing_point tests miss it for the cause given for top-timing_bias_b.
        through the floating-point chain).
    * - top-esn0_accuracy
      - The Es/N0 target is missed at 8 of its 28 points (Missed targets).
-   * - top-soak_run_pause
-     - A capture open when a switch clears ``CTRL.RUN`` takes no sample
-       from that tick to the next, so it must end with one header of cause
-       10 once a later switch sets RUN again, with its job and pages freed
-       (``doc/interface.rst``, Shadow switching). Carriers 3 and 9 alone end
-       so. Carrier 17 gets that header, but its first sample after the tick
-       is still written into the capture (buffer element 2,016, where the C
-       model stores nothing), its next entry is dropped with cause 3 (plan
-       overlap) where the model captures it, and the job manager's assertion
-       ``a_close_busy`` stops the run. Carrier 25 alone keeps the capture
-       open at its first sample after the tick, so the burst is sent CRC
-       failed from samples two superframes apart without a flag and its next
-       entry is dropped with cause 3. The C model does the same for carrier
-       25, following the rule that a sample settling the visit keeps the
-       capture open, so the specification must say which rule wins.
 
 Missed targets
 --------------

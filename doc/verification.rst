@@ -273,8 +273,8 @@ carrier of the stage-1 entry 8 cycles before), as it takes the grants from the
 ports. An error told while the capture is open takes effect at its close, and
 one told later turns the job's record, made already and not yet compared, into
 that drop. A capture whose carrier takes no sample from one tick to the next
-ends at the carrier's first visit after the second tick with cause 10, unless
-a sample comes first.
+ends at the carrier's first entry after the second tick with cause 10, and a
+sample that is that entry is not stored in it.
 
 An error in context C is told by carrier, as one in the first code or one in
 the second code alone. A visit's read meets it at the same offset as a read of
@@ -1069,6 +1069,10 @@ soak_run_pause       captures of 2,240 symbols on carriers 3, 11, 17 and 25 from
                      of the superframes without RUN swept with cause 10 under their own slots,
                      the entries after RUN is set not dropped. ``+soak_pause_carriers=17``
                      runs the same on the listed carriers only
+unserved_resume      a capture of 2,240 symbols on carrier 25 from sample 5,000 of 7,000, open at
+                     a tick; no sample of the carrier until the next tick, then samples again
+                     from its first beat cycle after it, with an entry at sample 300. The
+                     open capture dropped with cause 10, the new entry captured
 ===================  ================================================================================
 
 The memory of an ``sbe_`` or ``dbe_`` test is one of buffer_data, buffer_check, link,

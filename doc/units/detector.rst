@@ -119,15 +119,16 @@ does.
 ============  =======  =====  ============================================================
 Record        Stages   Bits   Fields added
 ============  =======  =====  ============================================================
-stage2_t      2        44     visit, sample, disabled, control error, carrier, restart,
-                              bank, slot, spacing
-stage3_t      3        146    context A as corrected, lost A, index count, fetch, plan
+stage2_t      2        46     visit, sample, disabled, control error, carrier, restart,
+                              cut, follow, bank, slot, spacing
+stage3_t      3        148    context A as corrected, lost A, index count, fetch, plan
                               address (restart leaves)
-stage4_t      4 to 6   272    plan entry, context C as corrected, due, open, plan error and
-                              cause, capture flags, k, plan checks (disabled leaves)
-stage7_t      7        215    fetch cause, stale staging read (bank, slot, plan address,
+stage4_t      4 to 6   273    plan entry, context C as corrected, due, open, plan error and
+                              cause, capture flags, k, plan checks (disabled and follow
+                              leave)
+stage7_t      7        216    fetch cause, stale staging read (bank, slot, plan address,
                               plan checks and the unused plan fields leave)
-stage8_t      8        255    context S (job, head, current page), staging errors, job
+stage8_t      8        256    context S (job, head, current page), staging errors, job
                               grant and job, not-detected abort, page request
 sample8_t     8        560    staging ring word (512), sample, gain, notch state and
                               fractions, one copy
@@ -204,6 +205,20 @@ new superframe when it reaches stage 1 in the cycle after ``i_tick`` or later.
 Control changes the bank, the active registers and the code table in that same
 cycle. Tokens and disabled entries leave the flag set, and a carrier that sees
 no sample for any number of ticks restarts at its next sample visit.
+
+A second set of triplicated flags marks the carriers that took no sample
+between the last two ticks. At each tick it takes the restart flags as they
+stand before being set again, and the carrier's first entry after the tick
+clears its flag in stage 1 and carries it as ``cut``. When that entry finds a
+capture open in stage 3 (``open`` or ``live``), the capture ends there with
+cause 10, and the entry sees context A with ``open`` = 0 and k = 1. A sample
+that carries the flag is therefore not stored, and a window due at that same
+sample is dropped with cause 3. A sample can follow a token of its carrier
+by fewer than eight cycles and then reads context A from before the token's
+write, so a token that takes the flag also sets a per-carrier follow flag
+until it reaches stage 8. A sample that finds the follow flag set sees the
+capture ended when the token found it open (recorded per carrier in stage 3),
+and neither closes nor stores it.
 
 At a sample visit that took a set flag, the sequencer sets counter = 0, pos =
 0, fetched = 0 and bank to the entry's bank. The sample's counter value is then

@@ -382,6 +382,8 @@ static void drop_entry(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   tnd_m_sink_finish(sink, tnd_m_sink_reserve(sink, carrier), burst);
 }
 
+static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int cause);
+
 /* a set restart flag: the walk starts again in the bank of the entry */
 static void restart(tnd_m_carrier_t *car, const tnd_m_view_t *view) {
   car->counter = 0;
@@ -396,7 +398,10 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   const uint32_t *reg = view->reg;
   front->n_samples++;
 
-  /* superframe restart and sample count; a sample keeps an unserved capture open */
+  /* a capture left without samples from one tick to the next ends before the sample */
+  if (car->unserved && car->open) end_capture(front, sink, cycle, carrier, CAUSE_NO_SAMPLE);
+
+  /* superframe restart and sample count */
   if (car->restart) restart(car, view);
   car->restart = 0;
   car->unserved = 0;

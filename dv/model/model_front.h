@@ -56,7 +56,7 @@ typedef struct {
   int ctx_error_pending, ctx_c_lost;
 
   /* the open capture's job ended by a watchdog, a link of its chain left as the poison page, and no sample
-     from one tick to the next (ended at the carrier's first visit after the second tick) */
+     from one tick to the next (ended at the carrier's first entry after the second tick) */
   int stalled, link_lost, unserved;
   int det_pending;
   int64_t det_due;

@@ -245,6 +245,7 @@ module tb_top;
   `include "tb_tests_settings.svh"
   `include "tb_tests_fullrate.svh"
   `include "tb_tests_soak.svh"
+  `include "tb_tests_unserved.svh"
 
   initial begin
     string line;

@@ -13,10 +13,6 @@ module tnd_seq_capture
     input  job_rsp_t i_job_rsp,
     output stage8_t  o_p7_nxt,
 
-    // carriers that took no sample since the tick before the last one
-    input logic                  i_tick,
-    input logic [N_CARRIERS-1:0] i_silent,
-
     // detection results
     input  det_rsp_t i_det,
     output det_rsp_t o_det,
@@ -51,7 +47,6 @@ module tnd_seq_capture
   logic           cancel_set;
   logic     [4:0] tmr_err;
   logic [N_CARRIERS-1:0] gen_nxt, gen_r;
-  logic [N_CARRIERS-1:0] idle_nxt, idle_r;
   logic unserved;
   logic end_close;
   logic det_gen_ok;
@@ -98,6 +93,7 @@ module tnd_seq_capture
     p7_nxt.k = p7.k;
     p7_nxt.closing = p7.closing;
     p7_nxt.dis_close = p7.dis_close;
+    p7_nxt.cut = p7.cut;
     p7_nxt.fcause = p7.fcause;
     p7_nxt.plan_sbe = p7.plan_sbe;
     p7_nxt.s = p7.visit ? i_s_rd : '0;
@@ -121,27 +117,18 @@ module tnd_seq_capture
     if (p7_nxt.job_gnt) gen_nxt[p7.carrier] = i_job_rsp.gen;
   end
 
-  // carriers left unserved for a whole superframe; a sample clears the mark, and the
-  // first visit after the tick ends an open capture
-  always_comb begin
-    idle_nxt = idle_r;
-    if (p8.visit) idle_nxt[p8.carrier] = 1'b0;
-    if (i_tick) idle_nxt = i_silent;
-  end
-
   tnd_tmr_reg #(
-      .WIDTH(2 * N_CARRIERS)
+      .WIDTH(N_CARRIERS)
   ) u_gen_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({gen_nxt, idle_nxt}),
-      .o_q    ({gen_r, idle_r}),
+      .i_d    (gen_nxt),
+      .o_q    (gen_r),
       .o_err  (tmr_err[4])
   );
 
-  assign unserved  = p8.visit && !p8.sample && p8.held && idle_r[p8.carrier] && !p8.dis_close
-                   && !p8.ctx_abort;
+  assign unserved = p8.cut && p8.held && !p8.dis_close && !p8.ctx_abort;
   assign end_close = p8.dis_close || unserved;
 
   // a result still due for a capture aborted after its request is dropped here, so
@@ -249,7 +236,8 @@ module tnd_seq_capture
         a_new.k = (p8.a.k >= K_W'(GAP_MAX)) ? K_W'(GAP_MAX) : p8.a.k + 1'b1;
       end
     end
-    if (end_close || p8.ctx_abort) begin
+    // a sample that ends an unserved capture has counted itself past the close
+    if ((end_close && !p8.sample) || p8.ctx_abort) begin
       a_new.open = 1'b0;
       a_new.k    = K_W'(1);
     end

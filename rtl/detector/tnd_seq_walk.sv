@@ -20,6 +20,10 @@ module tnd_seq_walk
     output logic [N_CARRIERS-1:0] o_silent,
     input  logic [N_CARRIERS-1:0] i_hold,
 
+    // entry that ended an unserved superframe, at its context write
+    input logic                 i_cut_done,
+    input logic [CARRIER_W-1:0] i_cut_carrier,
+
     // stage 2
     input  stage2_t                      i_p2,
     input  ctx_a_t                       i_a_rd,
@@ -55,7 +59,13 @@ module tnd_seq_walk
   logic [N_CARRIERS-1:0] restart_nxt, restart_r;
   logic [N_CARRIERS-1:0] pend_sp_nxt, pend_sp_r;
   logic [N_CARRIERS-1:0] pend_dbe_nxt, pend_dbe_r;
-  logic   [        2:0] tmr_err;
+  logic [N_CARRIERS-1:0] cut_nxt, cut_r;
+  logic [N_CARRIERS-1:0] follow_nxt, follow_r;
+  logic [N_CARRIERS-1:0] cut_held_nxt, cut_held_r;
+  logic   [        5:0] tmr_err;
+  ctx_a_t               a_view;
+  logic                 held_ctx;
+  logic                 gone;
   ctx_a_t               a_base;
   ctx_a_t               a_norm;
   logic                 due_early;
@@ -89,18 +99,58 @@ module tnd_seq_walk
       .o_err  (tmr_err[0])
   );
 
+  // carriers that took no sample in the superframe ended by the last tick; their first entry
+  // after it ends the open capture
+  always_comb begin
+    cut_nxt = cut_r;
+    if (p1.visit) cut_nxt[p1.carrier] = 1'b0;
+    if (i_tick) cut_nxt = o_silent;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_cut_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (cut_nxt),
+      .o_q    (cut_r),
+      .o_err  (tmr_err[3])
+  );
+
+  // a sample that follows the ending visit closely reads the context from before its write,
+  // so it is told here that the capture is gone
+  always_comb begin
+    follow_nxt = follow_r;
+    if (i_cut_done) follow_nxt[i_cut_carrier] = 1'b0;
+    if (p1.cut && !p1.sample) follow_nxt[p1.carrier] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_follow_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (follow_nxt),
+      .o_q    (follow_r),
+      .o_err  (tmr_err[4])
+  );
+
   // stage 1
   always_comb begin
-    p1          = '0;
-    p1.visit    = i_s1_entry.valid && i_init_done;
-    p1.sample   = p1.visit && !i_s1_entry.token && i_s1_ccfg.enable;
-    p1.disabled = p1.visit && !i_s1_ccfg.enable;
-    p1.ctrl_dbe = p1.visit && i_s1_ccfg_dbe;
-    p1.carrier  = i_s1_entry.carrier;
-    p1.restart  = p1.sample && restart_r[i_s1_entry.carrier];
-    p1.bank     = i_plan_bank;
-    p1.slot     = i_slot;
-    p1.spacing  = p1.sample && pend_sp_r[i_s1_entry.carrier];
+    p1           = '0;
+    p1.visit     = i_s1_entry.valid && i_init_done;
+    p1.sample    = p1.visit && !i_s1_entry.token && i_s1_ccfg.enable;
+    p1.disabled  = p1.visit && !i_s1_ccfg.enable;
+    p1.ctrl_dbe  = p1.visit && i_s1_ccfg_dbe;
+    p1.carrier   = i_s1_entry.carrier;
+    p1.restart   = p1.sample && restart_r[i_s1_entry.carrier];
+    p1.cut       = p1.visit && cut_r[i_s1_entry.carrier];
+    p1.after_cut = p1.sample && follow_r[i_s1_entry.carrier] && !p1.cut;
+    p1.bank      = i_plan_bank;
+    p1.slot      = i_slot;
+    p1.spacing   = p1.sample && pend_sp_r[i_s1_entry.carrier];
   end
 
   assign unused_s1_sample = {i_s1_entry.i, i_s1_entry.q};
@@ -155,6 +205,8 @@ module tnd_seq_walk
     p2_nxt.disabled  = p2.disabled;
     p2_nxt.ctrl_dbe  = p2.ctrl_dbe;
     p2_nxt.carrier   = p2.carrier;
+    p2_nxt.cut       = p2.cut;
+    p2_nxt.after_cut = p2.after_cut;
     p2_nxt.bank      = p2.bank;
     p2_nxt.slot      = p2.slot;
     p2_nxt.spacing   = p2.spacing;
@@ -165,20 +217,49 @@ module tnd_seq_walk
     p2_nxt.plan_addr = i_idx.first + a_norm.pos[PLAN_IDX_W-1:0];
   end
 
-  assign o_plan_rd_en   = has_entry && (p2_nxt.fetch || due_early);
+  assign o_plan_rd_en = has_entry && (p2_nxt.fetch || due_early);
   assign o_plan_rd_bank = a_norm.bank;
   assign o_plan_rd_addr = p2_nxt.plan_addr;
 
   // stage 3: due and overlap tests, open or plan error
-  assign close_k  = {i_c_rd.length, 1'b0} + K_W'(2 * WINDOW_HALF - 1);
+  assign close_k = {i_c_rd.length, 1'b0} + K_W'(2 * WINDOW_HALF - 1);
 
   assign lateness = p3.a.counter - p3.a.start;
+
+  // an entry of a carrier left unserved from one tick to the next sees its capture ended,
+  // and so does a sample that read the context before that entry wrote it
+  assign held_ctx = p3.a.open || i_c_rd.live;
+  assign gone = (p3.cut && held_ctx) || (p3.after_cut && cut_held_r[p3.carrier]);
+
+  always_comb begin
+    a_view = p3.a;
+    if (gone) begin
+      a_view.open = 1'b0;
+      a_view.k    = K_W'(1);
+    end
+  end
+
+  always_comb begin
+    cut_held_nxt = cut_held_r;
+    if (p3.cut) cut_held_nxt[p3.carrier] = held_ctx;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_cut_held_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (cut_held_nxt),
+      .o_q    (cut_held_r),
+      .o_err  (tmr_err[5])
+  );
 
   // a context double-bit error aborts the open capture at the carrier's next sample, because
   // the write of a token is lost when a sample follows it closely; context c tells whether a
   // capture is open once context a is lost, and context a once context c is lost
   assign ctx_dbe_now = p3.a_lost || (p3.visit && (i_s3_ctx_dbe || i_c_lost));
-  assign held_now    = p3.a.open || i_c_rd.live;
+  assign held_now    = held_ctx && !(p3.after_cut && cut_held_r[p3.carrier]);
 
   // a disabled visit takes the pending abort too, so the capture it closes keeps cause 6
   always_comb begin
@@ -200,8 +281,8 @@ module tnd_seq_walk
 
   assign ctx_dbe = p3.sample && (ctx_dbe_now || pend_dbe_r[p3.carrier]);
   assign late = lateness[RING_W-1:0];
-  assign overlap = p3.a.open || (lateness > START_W'(LATE_MAX))
-                 || (p3.a.k <= K_W'(WINDOW_HALF) + K_W'(late));
+  assign overlap = a_view.open || (lateness > START_W'(LATE_MAX))
+                 || (a_view.k <= K_W'(WINDOW_HALF) + K_W'(late));
 
   always_comb begin
     p3_nxt = '0;
@@ -211,7 +292,7 @@ module tnd_seq_walk
     p3_nxt.bank = p3.bank;
     p3_nxt.slot = p3.slot;
     p3_nxt.spacing = p3.spacing;
-    p3_nxt.a = p3.a;
+    p3_nxt.a = a_view;
     p3_nxt.a_lost = p3.a_lost;
     p3_nxt.count = p3.count;
     p3_nxt.fetch = p3.fetch;
@@ -242,10 +323,11 @@ module tnd_seq_walk
     endcase
     p3_nxt.open_now = p3_nxt.due && (p3_nxt.cause == CAUSE_NONE);
     p3_nxt.plan_err = p3_nxt.due && (p3_nxt.cause != CAUSE_NONE);
-    p3_nxt.in_cap = p3.sample && ((p3.a.open && !p3_nxt.ctx_abort) || p3_nxt.open_now);
-    p3_nxt.k = p3.a.open ? p3.a.k : K_W'(WINDOW_HALF) + K_W'(late);
-    p3_nxt.closing = p3.sample && p3.a.open && (p3.a.k == close_k) && !p3_nxt.ctx_abort;
+    p3_nxt.in_cap = p3.sample && ((a_view.open && !p3_nxt.ctx_abort) || p3_nxt.open_now);
+    p3_nxt.k = a_view.open ? a_view.k : K_W'(WINDOW_HALF) + K_W'(late);
+    p3_nxt.closing = p3.sample && a_view.open && (a_view.k == close_k) && !p3_nxt.ctx_abort;
     p3_nxt.dis_close = p3.disabled && held_now;
+    p3_nxt.cut = p3.cut;
     p3_nxt.invalid   = (i_plan_entry.modulation == MOD_W'(MOD_RSVD))
                      || (i_plan_entry.length > LEN_W'(MAX_BURST));
     p3_nxt.unsorted = (p3.a.pos != '0) && (i_plan_entry.start <= p3.a.start);

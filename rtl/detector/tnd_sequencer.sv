@@ -137,6 +137,7 @@ module tnd_sequencer
   logic      [N_CARRIERS-1:0] silent;
   logic      [N_CARRIERS-1:0] hold;
   logic                       walk_we;
+  logic                       cut_done;
   logic                       sweep_busy;
   prot_evt_t                  sweep_prot;
   logic                       s_stale;
@@ -240,6 +241,8 @@ module tnd_sequencer
   );
 
   // stages 1 to 3: plan walk
+  assign cut_done = p8.visit && p8.cut;
+
   tnd_seq_walk u_walk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -254,6 +257,8 @@ module tnd_sequencer
       .o_p1          (p1),
       .o_silent      (silent),
       .i_hold        (hold),
+      .i_cut_done    (cut_done),
+      .i_cut_carrier (p8.carrier),
       .i_p2          (p2),
       .i_a_rd        (a_rd),
       .i_a_dbe       (a_dbe),
@@ -485,8 +490,6 @@ module tnd_sequencer
       .i_s_dbe   (s_dbe),
       .i_job_rsp (i_job_rsp),
       .o_p7_nxt  (p7_nxt),
-      .i_tick    (i_tick),
-      .i_silent  (silent),
       .i_det     (i_det),
       .o_det     (o_det),
       .i_p8      (p8),
@@ -556,6 +559,7 @@ module tnd_sequencer
     p7_in.k = p6.k;
     p7_in.closing = p6.closing;
     p7_in.dis_close = p6.dis_close;
+    p7_in.cut = p6.cut;
     p7_in.plan_sbe = p6.plan_sbe;
     p7_in.s_stale = s_stale;
     p7_in.fcause = fetch_cause(p6.plan_dbe, p6.invalid || geo_bad_code, p6.unsorted,
