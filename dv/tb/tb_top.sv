@@ -248,6 +248,7 @@ module tb_top;
   `include "tb_tests_uwplace.svh"
   `include "tb_tests_hold.svh"
   `include "tb_tests_runvisit.svh"
+  `include "tb_tests_unserved.svh"
 
   initial begin
     string line;
