@@ -504,10 +504,12 @@ header of that case needs a record.
      - low
      - Carrier, bank, plan_idx and slot are triplicated in the front
        record, the back record and the order queue's descriptor, beside the
-       steering fields. Every varying field of a trailer header in the
+       steering fields, and the descriptor's job number, which gives back
+       the job's UW place, is triplicated too. Every varying field of a
+       trailer header in the
        dispatch is triplicated, and its status, cause and payload flag are
        constants. The other header fields of records and descriptors stay
        single copies (``doc/known_issues.rst``).
      - ``make top-eg_back_id_upset``, ``make top-eg_front_id_upset``,
-       ``make top-eg_dispatch_id_upset``, ``make top-eg_trail_upset``,
-       ``make top-eg_trail_id_upset``
+       ``make top-eg_dispatch_id_upset``, ``make top-eg_dispatch_job_upset``,
+       ``make top-eg_trail_upset``, ``make top-eg_trail_id_upset``

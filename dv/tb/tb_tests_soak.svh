@@ -299,9 +299,8 @@
       e = order_entry(carriers[k], 300, 2240, 0, 0, 0);
       u_sb.expect_burst(order_expect(carriers[k], 1, 2 * k, slot, e, 4'b0110, -1, "first capture"));
       e = order_entry(carriers[k], 5000, 2240, 0, 0, 1);
-      // the capture sees no sample from the tick that clears RUN to the next; carrier 11 is also
-      // disabled meanwhile and enabled again by the time RUN is set
-      u_sb.expect_burst(order_expect(carriers[k], 1, 2 * k + 1, slot, e, 4'b1000, carriers[k] == 11 ? -1 : 10,
+      // the switch that clears RUN ends the capture at the carrier's visit, as a disabled carrier's
+      u_sb.expect_burst(order_expect(carriers[k], 1, 2 * k + 1, slot, e, 4'b1000, 7,
                                      "capture open when RUN clears"));
       n_planned += 2;
     end

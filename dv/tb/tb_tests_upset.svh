@@ -145,8 +145,19 @@
     wait (test_started);
     if (test_name == "eg_dispatch_id_upset") begin
       test_claimed = 1'b1;
-      eg_held_upset(test_name, EG_HELD_DISPATCH, eg_copy_path("u_dispatch.u_eg_id_r."), EG_ID_BITS,
-                    EG_ID_CARRIER_BIT);
+      eg_held_upset(test_name, EG_HELD_DISPATCH, eg_copy_path("u_dispatch.u_eg_id_r."),
+                    JOB_W + EG_ID_BITS, EG_ID_CARRIER_BIT);
+      test_done = 1'b1;
+    end
+  end
+
+  // the descriptor's job number gives back the job's UW place in carrier recovery
+  initial begin
+    wait (test_started);
+    if (test_name == "eg_dispatch_job_upset") begin
+      test_claimed = 1'b1;
+      eg_held_upset(test_name, EG_HELD_DISPATCH, eg_copy_path("u_dispatch.u_eg_id_r."),
+                    JOB_W + EG_ID_BITS, EG_ID_BITS);
       test_done = 1'b1;
     end
   end
