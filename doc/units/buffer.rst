@@ -572,7 +572,8 @@ cycle and a job is freed when its own header is taken, while the trailer
 headers are still to come. It sends the job's header, then segment A, then
 segment B. For every trailer header it reads the burst's plan entry from the
 bank through the plan store's egress port and takes modulation, code and
-unique-word index from it. That port is served in a cycle without a pipeline
+unique-word index from it. The read is requested in the cycle after the
+previous header is taken, with an address formed from registers only. That port is served in a cycle without a pipeline
 or table bus access of the bank, ahead of the scrubber, and answers in the
 next cycle.
 

@@ -357,10 +357,10 @@ module tnd_order_dispatch
   assign eg_node_last = eg_trail_last && (seg_b_r || (i_eg_trail.count_b == '0));
   assign eg_job_lost = i_eg_trail.lost && (i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0);
 
-  // the entry of the next trailer header is read as the header before it is taken
-  assign o_plan_rd_bank = seg_b_nxt ? i_eg_trail.bank_b : i_eg_copy_id.bank;
-  assign o_plan_rd_addr = PLAN_IDX_W'((seg_b_nxt ? i_eg_trail.first_b : PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1))
-                                      + PLAN_IDX_W'(run_k_nxt));
+  // The entry of a trailer header is read in its own cycle, from the registered segment
+  // and count, because the address comes from a decoded trailer word and leaves the unit.
+  assign o_plan_rd_bank = eg_rec.bank;
+  assign o_plan_rd_addr = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
 
   always_comb begin
     eg_st_nxt        = eg_st_r;
@@ -408,8 +408,7 @@ module tnd_order_dispatch
           if ((i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0)) begin
             eg_st_nxt = G_IDLE;
           end else begin
-            o_plan_rd_req = 1'b1;
-            eg_st_nxt     = i_plan_rd_gnt ? G_TRAIL_WAIT : G_TRAIL_READ;
+            eg_st_nxt = G_TRAIL_READ;
           end
         end
       end
@@ -436,15 +435,13 @@ module tnd_order_dispatch
       G_TRAIL_OFFER: begin
         if (i_eg_job_ready) begin
           if (!eg_trail_last) begin
-            run_k_nxt     = run_k_r + 1'b1;
-            o_plan_rd_req = 1'b1;
-            eg_st_nxt     = i_plan_rd_gnt ? G_TRAIL_WAIT : G_TRAIL_READ;
+            run_k_nxt = run_k_r + 1'b1;
+            eg_st_nxt = G_TRAIL_READ;
           end else if (!eg_node_last) begin
-            o_seg_done    = 1'b1;
-            run_k_nxt     = '0;
-            seg_b_nxt     = 1'b1;
-            o_plan_rd_req = 1'b1;
-            eg_st_nxt     = i_plan_rd_gnt ? G_TRAIL_WAIT : G_TRAIL_READ;
+            o_seg_done = 1'b1;
+            run_k_nxt  = '0;
+            seg_b_nxt  = 1'b1;
+            eg_st_nxt  = G_TRAIL_READ;
           end else begin
             o_seg_done = 1'b1;
             run_k_nxt  = '0;
