@@ -399,6 +399,32 @@ Link scrub), and both paths end in control's registers once the units are
 joined, where they meet 480 MHz with +38.4 ps and more. The units alone at
 the commits of the table were not timed with the port delays again.
 
+The units that changed with the mends before layout were synthesized alone
+again, each with a third of the period outside its ports (``make
+synth-unit-<unit>``):
+
+====================  =======  ==========  ==========  ======  ======  ==========
+Unit                  Commit   Cells       Area (um2)  TMR     Other   Slack (ps)
+====================  =======  ==========  ==========  ======  ======  ==========
+tnd_control           ef287fb  51,597      7,680.2     8,898   139     +134.9
+tnd_burst_detector    9167a5d  217,669     30,300.1    21,126  10,888  -152.6
+tnd_burst_buffer      b927c0d  307,947     41,465.7    12,495  31,134  -178.4
+tnd_carrier_recovery  ef287fb  101,860     13,861.4    8,841   3,641   +224.2
+====================  =======  ==========  ==========  ======  ======  ==========
+
+The burst detector's failing paths run from the context A read data through
+the sequencer's plan read enable, which decides whether the plan store's
+port is free, to ``o_scrub_plan_done`` and ``o_scrub_evt``. The burst
+buffer's failing paths run from ``i_job_req`` through the job table's port
+arbitration to ``o_scrub_evt``, with a third of the period on each side.
+Joined, these paths end in control's scrubber and counter registers, but the
+block has not been joined again, so that is not measured. At commit 7c6cd1b
+the buffer missed by 93.0 ps from a trailer word of the order queue to
+``o_plan_rd_addr``, and commit 296bb9e requests the plan entry from
+registered state instead. Ingress and egress were synthesized in their layout runs
+(``make pnr-unit-<unit>``), and the other units were not synthesized again.
+
+
 At commit 80fd123 (``make synth-unit-burst_detector``) each stage record of
 the sequencer holds only the fields computed by then and still read, and the
 staging word and the stage-8 sample data are kept in one copy

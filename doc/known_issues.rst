@@ -149,9 +149,18 @@ Missed targets
     and the timing loop's pull-in during the unique word, which have not
     been measured apart.
 
-* With the port delays of a unit alone, at commit 0b0e9a3, ingress misses
-  480 MHz by 86.9 ps, the burst detector by 26.9 ps and the burst buffer by
-  6.5 ps. Joined, these paths meet it (``doc/architecture.rst``, Synthesis).
+* With a third of the period outside each port, the burst detector misses
+  480 MHz by 152.6 ps at commit 9167a5d (``make
+  synth-unit-burst_detector``), from the context A read data through the
+  sequencer's plan read enable to ``o_scrub_plan_done`` and
+  ``o_scrub_evt``, and the burst buffer by 178.4 ps at commit b927c0d (``make
+  synth-unit-burst_buffer``), from ``i_job_req`` to ``o_scrub_evt``. Joined, the scrub paths end
+  in control's registers, but the block has not been joined since commit
+  9067b01 (``doc/architecture.rst``, Synthesis).
+* Egress laid out alone misses BC hold by 0.7 ps with hold repaired 10 ps
+  above zero (``make pnr-unit-egress``, RTL of commit b243a8a). With 5 ps
+  the miss was 5.6 ps, and with 20 ps the hold repair in CTS reached the
+  flow's limit of hold buffers.
 * The page allocator alone (commit 494efdb) fails its report on unclassed
   flip-flops and on ``o_prot`` paths of -81.3 ps that inside the buffer end
   at a register. A unit alone is checked only against its own class lines.
@@ -166,38 +175,30 @@ Not yet measured or not yet built
 
 * Block timing is known only before placement, where the joined netlist of
   commit 9067b01 meets 480 MHz with +38.4 ps (``make synth-assemble``, ``make
-  sta``, ``doc/architecture.rst``, Synthesis). Timing recovery at commits
-  6b59f9b and b639453 has not been joined, and control, the burst detector
-  and the burst buffer have not been synthesized again since the second pair
-  of timing loop shifts (commit 526f80c) widened their job settings.
+  sta``, ``doc/architecture.rst``, Synthesis). Most units have changed since
+  and the block has not been joined again. Control, the burst detector, the
+  burst buffer and carrier recovery were synthesized alone at the commits
+  of ``doc/architecture.rst``; the notch bank, timing recovery, demapper,
+  codeword assembly and decoder were not synthesized again.
 * Units are laid out alone with the port timing and corner report of commit
-  0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8)
-  and codeword assembly (RTL of commit c87b645) meet every layout figure.
-  Control (RTL of commit 80578d0, which commit c87b645 keeps) missed WC
-  setup by 16.2 ps after CTS, with a total negative slack of 197.4 ps, on
-  paths from the APB inputs through the read decode to ``o_prdata`` (worst
-  ``i_paddr[10]`` to ``o_prdata[24]``), although its setup repair aimed 50
-  ps above zero slack. That run was stopped in global routing. A second run
-  with every APB pin on one edge did worse, 36.5 ps short after CTS with a
-  total negative slack of 762.9 ps, and had not finished global routing when
-  last read. The path has about 13 levels of logic between the
-  port delays and is to be shortened in the RTL.
-  Ingress and egress (RTL of commit c87b645) were synthesized and replayed
-  but not laid out again (the layout of ingress had not finished
-  detailed routing when last read). Their earlier layouts, of RTL 9391b60, were judged
-  by a report that left out every path to an output port and with a port
-  clock that carried the slow corner's insertion delay at BC, so they are
-  not signed off. The notch bank, burst detector, burst buffer, timing
-  recovery, carrier recovery and TPC decoder are not laid out, whole or at
-  a reduced size, because each is above 60,000 cells, which take about 18
-  GB on a machine of 23 GB. The block is not laid out whole.
-* Gate-level replays of ``top-qpsk_burst`` pass for the synthesized
-  netlists of the demapper, codeword assembly, ingress and egress runs
-  above (``make gate-UNIT``). Control's netlist of ``make
-  synth-unit-control`` (RTL of commit 88479c4) passes ``top-qpsk_burst``,
-  ``top-table_access`` and ``top-apb_errors``, but the netlist of its
-  layout run has not been replayed. No other unit has a port table, so no
-  other netlist has run a test.
+  0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8),
+  codeword assembly (RTL of commit c87b645) and ingress (RTL of commit
+  f4bb735) meet every layout figure, and egress (RTL of commit b243a8a)
+  misses BC hold by 0.7 ps (above). Control (RTL of commit 0dce7b5, whose
+  APB read path starts at a register) meets WC setup with +44.7 ps and hold
+  with +20.1 ps after global routing, with setup repaired 50 ps above zero,
+  but its detailed routing was stopped by the machine's memory limit, so its
+  layout is not signed off. The run before that change missed WC setup by
+  16.2 ps after CTS on the path from ``i_paddr`` to ``o_prdata``. The notch bank, burst
+  detector, burst buffer, timing recovery, carrier recovery and TPC decoder
+  are not laid out, whole or at a reduced size, because each is above
+  60,000 cells, which take about 18 GB on a machine of 23 GB. The block is
+  not laid out whole.
+* Gate-level replays (``make gate-UNIT``) run only for the synthesized
+  netlists of the laid-out units (demapper, codeword assembly, ingress,
+  egress and control), not for their netlists after placement and routing,
+  and only over ``top-qpsk_burst`` and, for control, ``top-table_access``.
+  No other unit has a port table, so no other netlist has run a test.
 * The 0.02 dB gap of the fixed-point decoder to the floating-point one at
   a frame error rate of 1e-2 (``make fer``) rests on 800 frames a point and
   runs outside CI.
@@ -299,9 +300,12 @@ Weaknesses
 * The walk trusts the client rule that every page of a job is freed before
   egress accepts its header, which is not checked at the top level
   (``doc/units/buffer.rst``, Rules for the clients).
-* Data queues of at most four words, the decoder's line tag delay and
-  egress's payload read-ahead have no code, so an upset there corrupts one
-  item without a flag (``doc/architecture.rst``, Protection).
+* Data queues of at most four words, the decoder's line tag delay,
+  egress's payload read-ahead and the buffer port's corrected word held
+  until its write-back have no code, so an upset there corrupts one item
+  without a flag (``doc/architecture.rst``, Protection). The corrected word
+  is written back with new check bits, so such an upset stays in the stored
+  word.
 * Single copies remain where an upset passes as valid: the sequencer's
   stage-8 and stage-9 registers and the front end's intermediate results,
   engage conditions, ``o_s5_notch`` and capture flags
