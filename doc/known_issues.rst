@@ -187,8 +187,9 @@ Not yet measured or not yet built
   misses BC hold by 0.7 ps (above). Control (RTL of commit 0dce7b5, whose
   APB read path starts at a register) meets WC setup with +44.7 ps and hold
   with +20.1 ps after global routing, with setup repaired 50 ps above zero,
-  but its detailed routing was stopped by the machine's memory limit, so its
-  layout is not signed off. The run before that change missed WC setup by
+  but its detailed routing did not finish, so its layout is not signed off.
+  The router takes 12 to 16 GB, and both runs were stopped for memory with
+  tests running beside them on the machine. The run before that change missed WC setup by
   16.2 ps after CTS on the path from ``i_paddr`` to ``o_prdata``. The notch bank, burst
   detector, burst buffer, timing recovery, carrier recovery and TPC decoder
   are not laid out, whole or at a reduced size, because each is above
