@@ -1498,7 +1498,7 @@ Task                         Module and size               Depth               P
                              carriers and 4 jobs                               watchdog endings of busy jobs,
                              exercised, watchdog bounds                        progress of the queue head
                              1 to 3
-``order_queue_cover``        as above                      cover, 10 cycles    reach of the bound
+``order_queue_cover``        as above                      cover, 12 cycles    reach of the bound
 ===========================  ============================  ==================  ==================================
 
 The task times of the run at commit f9e0ade are:
@@ -1518,7 +1518,7 @@ Task                         Engine                  Seconds
 ``page_alloc_return_cover``  ``smtbmc boolector``    19
 ``page_poison_prove``        ``smtbmc yices``        3
 ``order_queue_bmc``          ``smtbmc boolector``    96
-``order_queue_cover``        ``smtbmc yices``        26
+``order_queue_cover``        ``smtbmc yices``        25
 ===========================  ======================  =======
 
 The voter proof starts from any state in which at most one copy differs from
@@ -1817,7 +1817,9 @@ The bound is 10 cycles from reset. The
 ``order_queue_cover`` task shows what it reaches: a record leaving after a
 served cycle at cycle 6, a job leaving after its three cycles at cycle 7,
 the watched burst leaving as a job header at cycle 7 and as the second
-header of its carrier, in the trailer of the job before it, at cycle 9, the
+header of its carrier, in the trailer of the job before it, at cycle 10
+(the cover task runs 12 cycles, because a trailer header's plan entry is
+read in the cycle after the header before it is taken), the
 egress watchdog ending a job at cycle 6, the timing watchdog at cycle 7, the
 carrier watchdog at cycle 8, and the watched burst leaving as a stalled
 header (cause 11) at cycle 9. The earliest header of a request comes four

@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover
-cover: depth 10
+cover: depth 12
 
 [engines]
 bmc: smtbmc boolector
