@@ -165,10 +165,10 @@ Missed targets
   flip-flops and on ``o_prot`` paths of -81.3 ps that inside the buffer end
   at a register. A unit alone is checked only against its own class lines.
 
-* ``.ci/run`` on two cores took 69.3 minutes at commit 877e659, over the
-  hour that CI time aims at (``doc/verification.rst``, CI time), with other
-  work on the machine for most of the run. It was not measured again on two
-  idle cores.
+* ``.ci/run`` on two cores took 61.1 minutes and 119.6 processor minutes at
+  commit c321d02, over the hour that CI time aims at (``doc/verification.rst``,
+  CI time), with other work on the remaining six cores for most of the run.
+  It was not measured on an idle machine.
 
 Not yet measured or not yet built
 ---------------------------------

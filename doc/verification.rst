@@ -2049,6 +2049,16 @@ took clang at least half as long again, so g++ is kept.
 CI time
 ~~~~~~~
 
+``taskset -c 0,1 .ci/run`` on a clean clone of commit c321d02, run with
+``env -i HOME= PATH=$PATH``, passed in 61.1 minutes with 119.6 processor
+minutes (116.8 user and 2.8 system), 1.1 minutes over the hour, while a
+six-core CI run, testbench builds, unit syntheses and a layout ran on cores
+2 to 7. ``make coverage`` took 56.4 minutes (101.4 processor minutes), ``make
+mutants`` 61.1 (18.2), ``make formal`` 5.6 (2.7) and lint and elab 4.0
+(0.8). ``taskset -c 2-7 .ci/run`` on commit d6b7617 took 26.0 minutes with
+122.5 processor minutes. The run of commit 877e659 below is kept for
+comparison.
+
 ``taskset -c 0,1 .ci/run`` on a clean clone of commit 877e659, run with
 ``env -i HOME= PATH=$PATH TERM=dumb``, passed in 69.3 minutes with 114.1
 processor minutes (111.2 user and 3.0 system), 9.3 minutes over the hour.
