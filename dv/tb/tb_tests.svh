@@ -83,40 +83,39 @@
     end
     u_apb.expect_write(table_addr(t, entry, 1), data[63:32], exp_err, 4'hf,
                        $sformatf("%s table %0d entry %0d word 1", what, t, entry));
-    if (t == T_PLAN && !exp_err) plan_word0_write(entry, data[31:0], what);
+    if ((t == T_PLAN || t == T_PLAN_INDEX) && !exp_err) plan_word0_write(t, entry, data[31:0], what);
     else
       u_apb.expect_write(table_addr(t, entry, 0), data[31:0], exp_err, 4'hf,
                          $sformatf("%s table %0d entry %0d word 0", what, t, entry));
   endtask
 
-  // a plan bank refuses word 0 while cause-2 headers of it wait, so retry until they are sent;
-  // the held word survives a refusal
+  // both plan banks refuse PLAN and PLAN_INDEX word 0 while any cause-2 header waits, so retry until
+  // they are sent; the held word survives a refusal
   localparam longint PLAN_WAIT_CYCLES = 400_000;
   longint plan_wait_max = 0;
   int     n_plan_waits = 0;
 
-  task automatic plan_word0_write(input int entry, input logic [31:0] data, input string what);
+  task automatic plan_word0_write(input int t, input int entry, input logic [31:0] data, input string what);
     logic [31:0] unused;
     logic [31:0] status;
     logic        err;
     longint      start;
-    int          shadow;
     bit          refused;
     start   = cycle;
     refused = 1'b0;
     forever begin
-      u_apb.access(1'b1, table_addr(T_PLAN, entry, 0), data, 4'hf, u_apb.prot, unused, err);
+      u_apb.access(1'b1, table_addr(t, entry, 0), data, 4'hf, u_apb.prot, unused, err);
       if (err === 1'b0) break;
       refused = 1'b1;
       u_apb.read(A_STATUS, status);
-      shadow = status[ST_BANK] ? 0 : 1;
-      if (err !== 1'b1 || status[ST_COMMIT_PENDING] !== 1'b0 || u_sb.no_job_waiting[shadow] == 0) begin
-        error($sformatf("%s plan entry %0d word 0: slverr %b with commit pending %b and %0d cause-2 headers of bank %0d waiting",
-                        what, entry, err, status[ST_COMMIT_PENDING], u_sb.no_job_waiting[shadow], shadow));
+      if (err !== 1'b1 || status[ST_COMMIT_PENDING] !== 1'b0 || u_sb.no_job_waiting == 0) begin
+        error($sformatf("%s table %0d entry %0d word 0: slverr %b with commit pending %b and %0d cause-2 headers waiting",
+                        what, t, entry, err, status[ST_COMMIT_PENDING], u_sb.no_job_waiting));
         return;
       end
       if (cycle - start > PLAN_WAIT_CYCLES) begin
-        error($sformatf("%s plan entry %0d word 0 still refused after %0d cycles", what, entry, cycle - start));
+        error($sformatf("%s table %0d entry %0d word 0 still refused after %0d cycles", what, t, entry,
+                        cycle - start));
         return;
       end
       wait_cycles(64);

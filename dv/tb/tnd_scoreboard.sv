@@ -98,9 +98,9 @@ module tnd_scoreboard
   int          grant_plan[N_CARRIERS];
   int          grant_bank[N_CARRIERS];
 
-  // cause-2 headers of each plan bank not yet seen, counted from the refused job requests; a burst
-  // lost for want of a record keeps its count, so the count is an upper bound
-  int          no_job_waiting[2];
+  // cause-2 headers not yet seen, counted from the refused job requests; a burst lost for want of a
+  // record keeps its count, so the count is an upper bound
+  int          no_job_waiting;
 
   // values at the unit boundaries against the model's values of the same burst
   bit          unit_compare = 1'b0;
@@ -117,7 +117,7 @@ module tnd_scoreboard
     n_payload_checked = 0;
     n_err_beats = 0;
     foreach (n_status[k]) n_status[k] = 0;
-    foreach (no_job_waiting[b]) no_job_waiting[b] = 0;
+    no_job_waiting = 0;
     foreach (grant_job[c]) begin
       grant_job[c]  = -1;
       grant_plan[c] = -1;
@@ -210,8 +210,7 @@ module tnd_scoreboard
       error($sformatf("cause %0d on a header that is not dropped, %s", h.cause, id));
     if (h.status != ST_DECODED && h.status != ST_CRC_FAIL && h.iterations != 0)
       error($sformatf("iterations %0d without decoding, %s", h.iterations, id));
-    if (h.status == ST_DROPPED && h.cause == CAUSE_NO_JOB && no_job_waiting[h.bank] > 0)
-      no_job_waiting[h.bank]--;
+    if (h.status == ST_DROPPED && h.cause == CAUSE_NO_JOB && no_job_waiting > 0) no_job_waiting--;
     cur_exp = null;
     if (exp_q[h.carrier].size() == 0) begin
       error($sformatf("header without a planned burst: %s", id));
@@ -511,9 +510,9 @@ module tnd_scoreboard
     request  = tb_top.u_dut.job_req;
     response = tb_top.u_dut.job_rsp;
     if (!i_rst_n) begin
-      foreach (no_job_waiting[b]) no_job_waiting[b] = 0;
+      no_job_waiting = 0;
     end else if (request.valid === 1'b1 && response.gnt !== 1'b1) begin
-      no_job_waiting[request.bank]++;
+      no_job_waiting++;
     end
   end
 
