@@ -252,6 +252,7 @@ def write_case(out_dir, carriers, plan, tables, rng, pre_samples=64, noise_amp=8
 def build_case(name, out_dir, seed, spec):
     rng = np.random.default_rng(seed)
     fmt = BurstFormat()
+    fmt.codes.update(spec.get("codes", {}))
     carriers = []
     plan = []
     extra_lines = []
@@ -614,6 +615,21 @@ CASES["aligned_captures"] = (34, {"tdm": {c: (32, c) for c in range(32)}, "carri
      "bursts": [{"start": 200 + 1300 * k, "mod": 0, "code": 4, "uw": (c + k) % 4, "expect": {"status": 0b0001}}
                 for k in range(2)]}
     for c in range(32)]})
+
+
+
+def records_spec(seed):
+    """32 carriers in a fixed beat order, ten superframes of 400 samples, one 16APSK burst of code 5 a
+    carrier and superframe; even superframes take the unique words of plan A and odd ones those of plan B."""
+    uws = np.random.default_rng(seed).integers(0, 4, (2, 32))
+    return {"tdm": {c: (32, c) for c in range(32)}, "codes": {5: (0, 23, 15)}, "carriers": [
+        {"carrier": c, "samples": 4000, "esn0": 30.0,
+         "bursts": [{"start": 16 + c % 8 + 400 * k, "mod": 2, "code": 5, "uw": int(uws[k % 2][c])}
+                    for k in range(10)]}
+        for c in range(32)]}
+
+
+CASES["overload_records"] = (37, records_spec(37))
 
 POINT_PREFIX = "timing_point_"
 

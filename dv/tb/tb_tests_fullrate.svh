@@ -9,8 +9,9 @@
   // a capture that a visit ends frees its pages within this many cycles of the tick cycle
   localparam int FULLRATE_VISIT_BOUND = 274;
 
-  // fixed beat order: carrier s mod period in step s, with noise; a carrier cleared in fullrate_sent leaves its
-  // steps without a beat, and a tick goes out with the beat of each step listed in fullrate_ticks
+  // fixed beat order: carrier s mod period in step s, its queued samples and then noise; a carrier cleared in
+  // fullrate_sent leaves its steps without a beat, and a tick goes out with the beat of each step listed in
+  // fullrate_ticks
   int     fullrate_period = 32;
   bit     fullrate_sent[N_CARRIERS];
   longint fullrate_ticks[$];
@@ -29,7 +30,12 @@
           u_timing.tick();
         join_none
       end
-      if (fullrate_sent[c]) begin
+      if (fullrate_sent[c] && u_chan.queue[c].size() > 0) begin
+        logic [23:0] sample;
+        sample = u_chan.queue[c].pop_front();
+        fullrate_beats[c]++;
+        u_chan.direct_beat(c, sample[11:0], sample[23:12]);
+      end else if (fullrate_sent[c]) begin
         fullrate_beats[c]++;
         u_chan.direct_beat(c, u_chan.noise(), u_chan.noise());
       end else begin

@@ -10,6 +10,9 @@
   int          records_bank[2];
   logic [SLOT_W-1:0] records_slot;
 
+  // bursts of the terminal case by carrier and superframe, none when the channel carries noise only
+  int          records_burst[N_CARRIERS][$];
+
   // plan p (0 for A, 1 for B) into the shadow bank, carrier c at entry base + c when c < n_with
   task automatic records_write_plan(input int p, input int base, input int n_with);
     logic [31:0] status;
@@ -19,7 +22,8 @@
       records_has[p][c]   = c < n_with;
       records_idx[p][c]   = base + c;
       records_entry[p][c] = order_entry(c, 16 + c % 8, FULLRATE_LENGTH, FULLRATE_MOD, RECORDS_CODE,
-                                        $urandom_range(0, 3));
+                                        records_burst[c].size() > p ? plan_list[records_burst[c][p]].uw :
+                                                                      $urandom_range(0, 3));
       if (records_has[p][c]) tbl_write(T_PLAN, base + c, records_entry[p][c]);
       tbl_write(T_PLAN_INDEX, c, records_has[p][c] ? {47'h0, 9'd1, 8'(base + c)} : 64'h0);
       tbl_write(T_CCFG, c, CCFG_ON);
@@ -28,10 +32,13 @@
 
   // plan A active in superframe 0 and plan B committed for superframe 1; every planned burst of n_sf
   // superframes is expected, with either outcome
-  task automatic records_setup(input string name, input logic [31:0] ctrl, input int n_with_b, input int n_sf);
+  task automatic records_setup(input string name, input logic [31:0] ctrl, input int n_with_b, input int n_sf,
+                               input bit from_case);
+    foreach (records_burst[c]) records_burst[c].delete();
     fullrate_setup();
     tbl_write(T_CODE, RECORDS_CODE, FULLRATE_CODE);
     for (int u = 2; u < 8; u++) tbl_write(T_UW, u, {32'(u) * 32'h0101_0101, 32'h5A5A_A5A5 ^ 32'(u)});
+    if (from_case) records_load_case(name, n_sf);
     records_write_plan(0, 0, N_CARRIERS);
     reg_write(A_CTRL, ctrl);
     tb_loop_settings();
@@ -42,9 +49,49 @@
     u_switch.ready_percent = 100;
     for (int s = 0; s < n_sf; s++)
       for (int c = 0; c < N_CARRIERS; c++)
-        if (records_has[s % 2][c])
-          u_sb.expect_burst(order_expect(c, records_bank[s % 2], records_idx[s % 2][c], records_slot + SLOT_W'(s),
-                                         records_entry[s % 2][c], 4'b1111, -1, name));
+        if (records_has[s % 2][c]) begin
+          exp_burst x;
+          x = order_expect(c, records_bank[s % 2], records_idx[s % 2][c], records_slot + SLOT_W'(s),
+                           records_entry[s % 2][c], 4'b1111, -1, name);
+          if (records_burst[c].size() > s) begin
+            x.have_payload = 1'b1;
+            x.payload      = plan_list[records_burst[c][s]].payload;
+          end
+          u_sb.expect_burst(x);
+        end
+  endtask
+
+  // The terminal model writes every carrier's samples of all superframes, with its own code and UW tables.
+  // Superframe s of carrier c must hold one burst at sample 16 + c mod 8, with the unique word of plan A
+  // or B, as the plan entries written here.
+  task automatic records_load_case(input string name, input int n_sf);
+    string root;
+    string cmd;
+    bit    ok;
+    int    n;
+    if (!$value$plusargs("root=%s", root)) root = "../..";
+    cmd = $sformatf("python3 %s/dv/py/terminal.py --out %s %s > %s.log 2>&1", root, case_dir, name, name);
+    if ($system(cmd) != 0) begin
+      error($sformatf("terminal model failed: %s", cmd));
+      return;
+    end
+    load_plan({case_dir, "/", name, "/plan.txt"}, ok);
+    check(ok, "records: plan file incomplete");
+    foreach (plan_list[k]) records_burst[plan_list[k].carrier].push_back(k);
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      check(records_burst[c].size() == n_sf, $sformatf("records: carrier %0d has %0d bursts in the case, expected %0d",
+                                                       c, records_burst[c].size(), n_sf));
+      foreach (records_burst[c][s]) begin
+        plan_burst_t p;
+        p = plan_list[records_burst[c][s]];
+        check(p.start == RECORDS_SAMPLES * s + 16 + c % 8 && p.length == FULLRATE_LENGTH && p.modulation == FULLRATE_MOD
+              && p.code == RECORDS_CODE && p.uw == plan_list[records_burst[c][s % 2]].uw,
+              $sformatf("records: carrier %0d burst %0d of the case at %0d, length %0d, mod %0d, code %0d, uw %0d",
+                        c, s, p.start, p.length, p.modulation, p.code, p.uw));
+      end
+      u_chan.load_carrier_file(c, $sformatf("%s/%s/carrier%02d.hex", case_dir, name, c), n);
+      check(n == RECORDS_SAMPLES * n_sf, $sformatf("records: %0d samples of carrier %0d in the case", n, c));
+    end
   endtask
 
   // ticks 12,800 cycles apart; after each tick's sweep the next switch is committed
@@ -96,7 +143,7 @@
     int          n_far;
     logic [31:0] job_slot[N_CARRIERS];
     bit          have_job[N_CARRIERS];
-    records_setup("overload_records", 32'h0000_0041, N_CARRIERS, RECORDS_SUPERFRAMES);
+    records_setup("overload_records", 32'h0000_0041, N_CARRIERS, RECORDS_SUPERFRAMES, 1'b1);
     records_drive(RECORDS_SUPERFRAMES);
     order_wait_headers(600_000, "overload_records");
     records_check("overload_records", N_CARRIERS * RECORDS_SUPERFRAMES, h, n_dropped);
@@ -167,7 +214,7 @@
     int          n_gaps;
     int          state[N_CARRIERS];
     gaps_refused = '{0, 0};
-    records_setup("overload_gaps", 32'h0000_0013, GAPS_WITH_B, GAPS_SUPERFRAMES);
+    records_setup("overload_gaps", 32'h0000_0013, GAPS_WITH_B, GAPS_SUPERFRAMES, 1'b0);
     u_switch.stall = 1'b1;
     records_drive(GAPS_SUPERFRAMES);
     u_switch.stall = 1'b0;
