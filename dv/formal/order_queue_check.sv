@@ -75,6 +75,8 @@ module order_queue_check
   logic                                    plan_valid;
   logic                                    jobs_idle;
   logic     [                1:0]          unused_hold;
+  logic                                    unused_idx_bank;
+  logic     [    CARRIER_W-1:0]            unused_idx_carrier;
 
   // two carriers, four job numbers, eight plan entries, two slots and four formats are exercised
   job_req_t                                job_req;
@@ -152,6 +154,12 @@ module order_queue_check
       .i_plan_rd_entry(i_plan_entry),
       .i_plan_rd_dbe  (1'b0),
       .o_drop_hold    (unused_hold),
+      .i_tick         (1'b0),
+      .i_slot         ('0),
+      .i_plan_bank    (1'b0),
+      .o_idx_bank     (unused_idx_bank),
+      .o_idx_carrier  (unused_idx_carrier),
+      .i_idx          ('0),
       .o_tr_idle     (unused_tr_idle),
       .o_lost_header (unused_lost_header),
       .o_prot        (unused_prot)

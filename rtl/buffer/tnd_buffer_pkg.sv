@@ -49,19 +49,27 @@ package tnd_buffer_pkg;
   localparam int JOB_CHECK_W = secded_check_w(JOB_DATA_W);
   localparam int JOB_ROW_W = JOB_DATA_W + JOB_CHECK_W;
 
-  // order queue nodes: jobs first, then drop run records
-  localparam int N_RUNS = 32;
-  localparam int RUN_W = 5;
+  // order queue nodes: jobs first, then drop run records, one a carrier and the one egress
+  // may be copying
+  localparam int N_RUNS = N_CARRIERS + 1;
+  localparam int RUN_W = 6;
   localparam int N_NODES = N_JOBS + N_RUNS;
   localparam int NODE_W = 8;
 
-  // trailer of a node: the dropped bursts that follow its header, in its own superframe (a)
-  // and in the next one (b)
+  // trailer of a node: the dropped bursts that follow its header in its own superframe (a),
+  // then every entry of superframes first to last-1 after it, then count_b entries from
+  // first_b of superframe last. a run exists while count_b is nonzero
   localparam int TRAIL_COUNT_W = 8;
+  localparam int RUN_DIST_W = 8;
+
+  // plan banks of the last superframes, for the headers of a run
+  localparam int HIST_DEPTH = 1 << RUN_DIST_W;
 
   typedef struct packed {
     logic                     lost;
     logic [TRAIL_COUNT_W-1:0] count_a;
+    logic [RUN_DIST_W-1:0]    first;
+    logic [RUN_DIST_W-1:0]    last;
     logic [TRAIL_COUNT_W-1:0] count_b;
     logic                     bank_b;
     logic [PLAN_IDX_W-1:0]    first_b;

@@ -71,6 +71,14 @@ module tnd_burst_buffer
     input  logic                         i_plan_rd_dbe,
     output logic        [           1:0] o_drop_hold,
 
+    // superframe tick, and the plan index of a run superframe
+    input  logic                        i_tick,
+    input  logic        [   SLOT_W-1:0] i_slot,
+    input  logic                        i_plan_bank,
+    output logic                        o_idx_bank,
+    output logic        [CARRIER_W-1:0] o_idx_carrier,
+    input  plan_index_t                 i_idx,
+
     // scrub visits of buffer words and page links
     input  scrub_req_t i_scrub_word,
     output logic       o_scrub_word_done,
@@ -360,6 +368,12 @@ module tnd_burst_buffer
       .i_plan_rd_entry  (i_plan_rd_entry),
       .i_plan_rd_dbe    (i_plan_rd_dbe),
       .o_drop_hold      (o_drop_hold),
+      .i_tick           (i_tick),
+      .i_slot           (i_slot),
+      .i_plan_bank      (i_plan_bank),
+      .o_idx_bank       (o_idx_bank),
+      .o_idx_carrier    (o_idx_carrier),
+      .i_idx            (i_idx),
       .o_lost_header    (o_lost_header),
       .o_tr_idle        (tr_idle),
       .o_prot           (queue_prot)

@@ -26,7 +26,6 @@ module tnd_drop_runs
     input  logic                   i_seal,
     input  logic                   i_load,
     input  logic                   i_pop,
-    input  logic                   i_seg_done,
     input  logic                   i_eg_idle,
     input  logic                   i_idle,
     output burst_id_t              o_head_id,
@@ -35,7 +34,7 @@ module tnd_drop_runs
     output burst_id_t              o_eg_id,
     output trail_t                 o_eg_trail,
     output logic                   o_eg_dbe,
-    output logic      [       1:0] o_hold,
+    output logic                   o_hold,
     output logic                   o_busy,
 
     output prot_cnt_t o_prot
@@ -44,77 +43,85 @@ module tnd_drop_runs
   localparam int ID_WORD_W = BURST_ID_W + BURST_ID_CHECK_W;
   localparam int TRAIL_WORD_W = TRAIL_W + TRAIL_CHECK_W;
 
-  logic      [       ID_WORD_W-1:0]                   id_mem           [N_NODES];
-  logic      [    TRAIL_WORD_W-1:0]                   trail_mem        [N_NODES];
-  logic      [         N_NODES-1:0]                   open_r;
-  logic      [         N_NODES-1:0]                   open_nxt;
-  logic      [          N_RUNS-1:0]                   busy_r;
-  logic      [          N_RUNS-1:0]                   busy_nxt;
-  logic      [                 1:0]                   tmr_err;
+  logic      [       ID_WORD_W-1:0] id_mem           [N_NODES];
+  logic      [    TRAIL_WORD_W-1:0] trail_mem        [N_NODES];
+  logic      [         N_NODES-1:0] open_r;
+  logic      [         N_NODES-1:0] open_nxt;
+  logic      [          N_RUNS-1:0] busy_r;
+  logic      [          N_RUNS-1:0] busy_nxt;
+  logic      [                 1:0] tmr_err;
 
-  // per bank, node and segment: the segment holds a burst that egress has not sent
-  logic      [                 1:0][N_NODES-1:0][1:0] held_r;
-  logic      [                 1:0][N_NODES-1:0][1:0] held_nxt;
-  logic      [                 1:0][        1:0]      eg_held_r;
-  logic      [                 1:0][        1:0]      eg_held_nxt;
-  logic      [                 1:0]                   hold_r;
-  logic      [                 1:0]                   hold_nxt;
+  // per node: it counts a burst that egress has not sent
+  logic      [         N_NODES-1:0] held_r;
+  logic      [         N_NODES-1:0] held_nxt;
+  logic                             eg_held_r;
+  logic                             eg_held_nxt;
+  logic                             hold_r;
+  logic                             hold_nxt;
 
   // writes of the request stage
-  logic                                               id_wr_en;
-  logic      [          NODE_W-1:0]                   id_wr_addr;
-  burst_id_t                                          id_wr_data;
-  logic      [BURST_ID_CHECK_W-1:0]                   id_wr_check;
-  logic                                               trail_wr_en;
-  logic      [          NODE_W-1:0]                   trail_wr_addr;
-  trail_t                                             trail_wr_data;
-  logic      [   TRAIL_CHECK_W-1:0]                   trail_wr_check;
+  logic                             id_wr_en;
+  logic      [          NODE_W-1:0] id_wr_addr;
+  burst_id_t                        id_wr_data;
+  logic      [BURST_ID_CHECK_W-1:0] id_wr_check;
+  logic                             trail_wr_en;
+  logic      [          NODE_W-1:0] trail_wr_addr;
+  trail_t                           trail_wr_data;
+  logic      [   TRAIL_CHECK_W-1:0] trail_wr_check;
 
   // newest node of the request
-  logic      [       ID_WORD_W-1:0]                   cur_id_word_r;
-  logic      [    TRAIL_WORD_W-1:0]                   cur_trail_word_r;
-  logic      [          SLOT_W-1:0]                   prev_slot_r;
-  burst_id_t                                          cur_id;
-  trail_t                                             cur_trail;
-  logic                                               cur_id_sbe;
-  logic                                               cur_id_dbe;
-  logic                                               cur_trail_sbe;
-  logic                                               cur_trail_dbe;
+  logic      [       ID_WORD_W-1:0] cur_id_word_r;
+  logic      [    TRAIL_WORD_W-1:0] cur_trail_word_r;
+  logic      [       ID_WORD_W-1:0] look_id_word;
+  burst_id_t                        look_id;
+  logic      [          SLOT_W-1:0] look_dist;
+  logic      [          SLOT_W-1:0] fwd_dist;
+  logic      [          SLOT_W-1:0] next_dist;
+  logic      [      RUN_DIST_W-1:0] dist_r;
+  logic                             dist_zero_r;
+  logic                             dist_small_r;
+  burst_id_t                        cur_id;
+  trail_t                           cur_trail;
+  logic                             cur_id_sbe;
+  logic                             cur_id_dbe;
+  logic                             cur_trail_sbe;
+  logic                             cur_trail_dbe;
 
   // egress copies
-  logic      [       ID_WORD_W-1:0]                   eg_id_word_r;
-  logic      [    TRAIL_WORD_W-1:0]                   eg_trail_word_r;
-  logic      [       ID_WORD_W-1:0]                   head_id_word;
-  logic      [    TRAIL_WORD_W-1:0]                   head_trail_word;
-  trail_t                                             head_trail;
-  logic                                               head_trail_sbe;
-  logic                                               head_trail_dbe;
-  logic                                               eg_id_sbe;
-  logic                                               eg_id_dbe;
-  logic                                               eg_trail_sbe;
-  logic                                               eg_trail_dbe;
+  logic      [       ID_WORD_W-1:0] eg_id_word_r;
+  logic      [    TRAIL_WORD_W-1:0] eg_trail_word_r;
+  logic      [       ID_WORD_W-1:0] head_id_word;
+  logic      [    TRAIL_WORD_W-1:0] head_trail_word;
+  trail_t                           head_trail;
+  logic                             head_trail_sbe;
+  logic                             head_trail_dbe;
+  logic                             eg_id_sbe;
+  logic                             eg_id_dbe;
+  logic                             eg_trail_sbe;
+  logic                             eg_trail_dbe;
 
-  logic                                               drop;
-  logic                                               live;
-  logic                                               same_frame;
-  logic                                               next_frame;
-  logic                                               join_a;
-  logic                                               join_b_first;
-  logic                                               join_b;
-  logic                                               join_run;
-  logic                                               free_any;
-  logic      [           RUN_W-1:0]                   free_run;
-  logic                                               join_seg;
-  logic      [          NODE_W-1:0]                   join_node;
+  logic                             drop;
+  logic                             live;
+  logic                             has_run;
+  logic                             join_a;
+  logic                             join_b;
+  logic                             join_later;
+  logic                             join_run;
+  logic                             free_any;
+  logic      [           RUN_W-1:0] free_run;
+  logic      [          NODE_W-1:0] join_node;
 
   // the request's other fields go to the job table
-  logic                                               unused_req;
+  logic                             look_sbe;
+  logic                             look_dbe;
+  logic                             unused_req;
   assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry,
                         i_job_req.n_symbols, i_job_req.n_data, i_job_req.drop, i_job_req.cause};
 
   // the copies are counted at the load and the pop
   logic unused_copy;
-  assign unused_copy = ^{eg_id_sbe, eg_trail_sbe, head_trail, cur_id_sbe};
+  assign unused_copy = ^{eg_id_sbe, eg_trail_sbe, head_trail, cur_id_sbe, look_id.carrier,
+                         look_id.bank, look_id.plan_idx, look_sbe, look_dbe, cur_id.slot};
 
   function automatic logic [NODE_W-1:0] run_node(input logic [RUN_W-1:0] run);
     return {1'b1, (NODE_W - 1 - RUN_W)'(0), run};
@@ -144,12 +151,32 @@ module tnd_drop_runs
   // read at the node the carrier had before this cycle's request. the request's writes are
   // forwarded when they land on the node the next request will use, which covers a new job
   // or record of the same carrier and a node reused by another carrier.
+  assign look_id_word = id_mem[i_look_addr];
+
+  tnd_secded_dec #(
+      .DATA_W(BURST_ID_W)
+  ) u_look_id_dec (
+      .i_data (look_id_word[BURST_ID_W-1:0]),
+      .i_check(look_id_word[ID_WORD_W-1:BURST_ID_W]),
+      .o_data (look_id),
+      .o_sbe  (look_sbe),
+      .o_dbe  (look_dbe)
+  );
+
+  // superframes from the node to the next request, taken here so the join starts at a flop.
+  // a forwarded identity always carries the slot of this cycle's request.
+  assign look_dist = i_look_slot - look_id.slot;
+  assign fwd_dist  = i_look_slot - i_job_req.slot;
+  assign next_dist = (id_wr_en && (id_wr_addr == i_look_node)) ? fwd_dist : look_dist;
+
   always_ff @(posedge i_clk) begin
     cur_id_word_r <= (id_wr_en && (id_wr_addr == i_look_node)) ? {id_wr_check, id_wr_data}
                                                                 : id_mem[i_look_addr];
     cur_trail_word_r <= (trail_wr_en && (trail_wr_addr == i_look_node)) ? {trail_wr_check, trail_wr_data}
                                                                          : trail_mem[i_look_addr];
-    prev_slot_r <= i_look_slot - 1'b1;
+    dist_r <= next_dist[RUN_DIST_W-1:0];
+    dist_zero_r <= (next_dist == '0);
+    dist_small_r <= (next_dist[SLOT_W-1:RUN_DIST_W] == '0);
   end
 
   tnd_secded_dec #(
@@ -247,20 +274,22 @@ module tnd_drop_runs
   assign live = i_cur_valid && open_r[i_cur_node] && !cur_id_dbe && !cur_trail_dbe
                 && (cur_id.carrier == i_job_req.carrier);
 
-  assign same_frame = (cur_id.slot == i_job_req.slot) && (cur_id.bank == i_job_req.bank);
-  assign next_frame = (cur_id.slot == prev_slot_r);
+  assign has_run = (cur_trail.count_b != '0);
 
-  assign join_a = same_frame && (cur_trail.count_b == '0)
+  // the next entry of the node's own superframe
+  assign join_a = dist_zero_r && !has_run && (cur_id.bank == i_job_req.bank)
                   && (PLAN_IDX_W'(cur_id.plan_idx + 1'b1 + PLAN_IDX_W'(cur_trail.count_a)) == i_job_req.plan_idx)
                   && (cur_trail.count_a != '1);
 
-  assign join_b_first = next_frame && (cur_trail.count_b == '0);
-
-  assign join_b = next_frame && (cur_trail.count_b != '0) && (cur_trail.bank_b == i_job_req.bank)
+  // the next entry of the run's last superframe
+  assign join_b = has_run && dist_small_r && (dist_r == cur_trail.last) && (cur_trail.bank_b == i_job_req.bank)
                   && (PLAN_IDX_W'(cur_trail.first_b + PLAN_IDX_W'(cur_trail.count_b)) == i_job_req.plan_idx)
                   && (cur_trail.count_b != '1);
 
-  assign join_run = drop && live && (join_a || join_b_first || join_b);
+  // a superframe after every one the node counts becomes the run's last
+  assign join_later = dist_small_r && !dist_zero_r && (!has_run || (dist_r > cur_trail.last));
+
+  assign join_run = drop && live && (join_a || join_b || join_later);
 
   assign o_new = drop && !join_run && free_any;
   assign o_new_run = free_run;
@@ -285,12 +314,14 @@ module tnd_drop_runs
       trail_wr_en = 1'b1;
       if (join_a) begin
         trail_wr_data.count_a = cur_trail.count_a + 1'b1;
-      end else if (join_b_first) begin
+      end else if (join_b) begin
+        trail_wr_data.count_b = cur_trail.count_b + 1'b1;
+      end else begin
+        if (!has_run) trail_wr_data.first = dist_r;
+        trail_wr_data.last    = dist_r;
         trail_wr_data.count_b = TRAIL_COUNT_W'(1);
         trail_wr_data.bank_b  = i_job_req.bank;
         trail_wr_data.first_b = i_job_req.plan_idx;
-      end else begin
-        trail_wr_data.count_b = cur_trail.count_b + 1'b1;
       end
     end else if (o_new) begin
       // the record's identity is one entry ahead of its first burst, which starts segment a
@@ -308,11 +339,10 @@ module tnd_drop_runs
     end
   end
 
-  // bank holds
+  // plan hold
   // kept apart from the identity and trailer words, so a double error in them can neither
-  // release a bank that a waiting segment reads nor hold one for good. egress takes the
-  // node's flags at the load, so the node can be granted again while its trailer is sent.
-  assign join_seg  = o_new ? 1'b0 : !join_a;
+  // release the plan while a header waits nor hold it for good. egress takes the node's
+  // flag at the load, so the node can be granted again while its trailer is sent.
   assign join_node = o_new ? run_node(free_run) : i_cur_node;
 
   always_comb begin
@@ -320,44 +350,23 @@ module tnd_drop_runs
     eg_held_nxt = eg_held_r;
 
     if (i_load) begin
-      for (int b = 0; b < 2; b++) begin
-        eg_held_nxt[b]         = held_r[b][i_eg_node];
-        held_nxt[b][i_eg_node] = '0;
-      end
-    end else begin
-      // segment a is sent before segment b
-      if (i_seg_done) begin
-        if (eg_held_r[0][0] || eg_held_r[1][0]) begin
-          eg_held_nxt[0][0] = 1'b0;
-          eg_held_nxt[1][0] = 1'b0;
-        end else begin
-          eg_held_nxt[0][1] = 1'b0;
-          eg_held_nxt[1][1] = 1'b0;
-        end
-      end
-      if (i_eg_idle) eg_held_nxt = '0;
+      eg_held_nxt         = held_r[i_eg_node];
+      held_nxt[i_eg_node] = 1'b0;
+    end else if (i_eg_idle) begin
+      eg_held_nxt = 1'b0;
     end
 
-    for (int b = 0; b < 2; b++) begin
-      if (i_req && i_gnt) held_nxt[b][NODE_W'(i_gnt_job)] = '0;
-      if (o_new) held_nxt[b][join_node] = '0;
-    end
-    if (join_run || o_new) held_nxt[i_job_req.bank][join_node][join_seg] = 1'b1;
+    if (i_req && i_gnt) held_nxt[NODE_W'(i_gnt_job)] = 1'b0;
+    if (join_run || o_new) held_nxt[join_node] = 1'b1;
 
     if (i_idle) begin
       held_nxt    = '0;
-      eg_held_nxt = '0;
+      eg_held_nxt = 1'b0;
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      hold_nxt[b] = (held_r[b] != '0) || (eg_held_r[b] != '0)
-                    || ((join_run || o_new) && (i_job_req.bank == 1'(b)));
-    end
-  end
-
-  assign o_hold = hold_r;
+  assign hold_nxt = (held_r != '0) || eg_held_r || join_run || o_new;
+  assign o_hold   = hold_r;
 
   // open from the grant or the record's first burst until egress starts the node,
   // busy until egress has copied the record
@@ -387,7 +396,7 @@ module tnd_drop_runs
   );
 
   tnd_tmr_reg #(
-      .WIDTH(4 * N_NODES + 4 + 2)
+      .WIDTH(N_NODES + 2)
   ) u_hold_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -430,9 +439,9 @@ module tnd_drop_runs
   a_cur_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req && i_cur_valid |-> (cur_trail_word_r == trail_mem[i_cur_node]) && (cur_id_word_r == id_mem[i_cur_node]));
-  a_segment_one_bank :
+  a_run_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((held_r[0] & held_r[1]) == '0) && ((eg_held_r[0] & eg_held_r[1]) == '0));
+      i_req && i_cur_valid && !cur_trail_dbe && has_run |-> (cur_trail.first != '0) && (cur_trail.first <= cur_trail.last));
   a_join_not_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !(join_run && (i_cur_node == i_eg_node)));
 `endif

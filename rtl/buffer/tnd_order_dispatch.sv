@@ -25,7 +25,16 @@ module tnd_order_dispatch
     output logic o_eg_seal,
     output logic o_eg_load,
     output logic o_eg_idle,
-    output logic o_seg_done,
+
+    // superframe tick, for the plan bank history
+    input logic              i_tick,
+    input logic [SLOT_W-1:0] i_slot,
+    input logic              i_plan_bank,
+
+    // carrier plan index of a run superframe, combinational
+    output logic                        o_idx_bank,
+    output logic        [CARRIER_W-1:0] o_idx_carrier,
+    input  plan_index_t                 i_idx,
 
     // plan entries of trailer headers
     output logic                         o_plan_rd_req,
@@ -83,22 +92,35 @@ module tnd_order_dispatch
     D_OFFER
   } disp_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     G_IDLE,
     G_WAIT,
     G_OFFER,
     G_LOAD,
+    G_SEG,
+    G_SEG_BANK,
+    G_SEG_INDEX,
     G_TRAIL_READ,
     G_TRAIL_WAIT,
     G_TRAIL_OFFER
   } eg_state_e;
 
+  // segment a, a whole superframe of the run, or the run's last superframe
+  typedef enum logic [1:0] {
+    S_A,
+    S_MID,
+    S_B
+  } seg_kind_e;
+
   // one segment of a trailer
   typedef struct packed {
-    logic                     bank;
-    logic [PLAN_IDX_W-1:0]    first;
-    logic [SLOT_W-1:0]        slot;
-    logic [TRAIL_COUNT_W-1:0] count;
+    seg_kind_e             kind;
+    logic [RUN_DIST_W-1:0] distance;
+    logic                  bank;
+    logic [PLAN_IDX_W-1:0] first;
+    logic [SLOT_W-1:0]     slot;
+    logic [PLAN_CNT_W-1:0] count;
+    logic                  stale;
   } run_seg_t;
 
   // fields of a trailer header that differ between headers
@@ -129,8 +151,19 @@ module tnd_order_dispatch
   eg_state_e                       eg_st_nxt;
   logic        [TRAIL_COUNT_W-1:0] run_k_r;
   logic        [TRAIL_COUNT_W-1:0] run_k_nxt;
-  logic                            seg_b_r;
-  logic                            seg_b_nxt;
+  run_seg_t                        seg_r;
+  run_seg_t                        seg_nxt;
+  logic                            seg_next;
+  seg_kind_e                       next_kind;
+  logic        [   RUN_DIST_W-1:0] next_dist;
+  logic                            next_none;
+  logic        [   HIST_DEPTH-1:0] bank_hist_r;
+  logic        [   HIST_DEPTH-1:0] bank_hist_nxt;
+  logic                            hist_we_r;
+  logic                            seg_err;
+  logic                            hist_err;
+  logic                            hist_err_we;
+  logic                            hist_err_bits;
 
   logic                            tr_adv;
   logic                            cr_adv;
@@ -145,7 +178,6 @@ module tnd_order_dispatch
   logic                            eg_trail_last;
   logic                            eg_node_last;
   logic                            eg_job_lost;
-  run_seg_t                        eg_rec;
   trail_hdr_t                      eg_trail_r;
   eg_job_t                         eg_trail_hdr;
   logic        [        JOB_W-1:0] tr_job_num;
@@ -187,17 +219,17 @@ module tnd_order_dispatch
   assign o_tr_idle  = (tr_out_r == '0);
 
   tnd_tmr_reg #(
-      .WIDTH(TR_OUT_W + TRAIL_COUNT_W + 1 + 2 + 2 + 3)
+      .WIDTH(TR_OUT_W + TRAIL_COUNT_W + 2 + 2 + 4)
   ) u_disp_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    ({tr_out_nxt, run_k_nxt, seg_b_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
-      .o_q    ({tr_out_r, run_k_r, seg_b_r, tr_st_r, cr_st_r, eg_st_r}),
+      .i_d    ({tr_out_nxt, run_k_nxt, tr_st_nxt, cr_st_nxt, eg_st_nxt}),
+      .o_q    ({tr_out_r, run_k_r, tr_st_r, cr_st_r, eg_st_r}),
       .o_err  (disp_err)
   );
 
-  assign o_tmr_err  = disp_err || chain_err || id_err || trail_err;
+  assign o_tmr_err  = disp_err || chain_err || id_err || trail_err || seg_err || hist_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -338,38 +370,136 @@ module tnd_order_dispatch
                         && i_f_closed[eg_job_num] && !i_f_det_wait[eg_job_num]
                         && (i_f_crd[eg_job_num] ? i_f_cr[eg_job_num] : i_f_skip[eg_job_num]);
 
-  // segment a follows the node's own entry, segment b starts the next superframe
+  // plan bank of each of the last superframes, by the low bits of the slot count
+  // written the cycle after the tick, when the bank that becomes active is known
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_hist_we_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_tick),
+      .o_q    (hist_we_r),
+      .o_err  (hist_err_we)
+  );
+
   always_comb begin
-    if (!seg_b_r) begin
-      eg_rec.bank  = i_eg_copy_id.bank;
-      eg_rec.first = PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1);
-      eg_rec.slot  = i_eg_copy_id.slot;
-      eg_rec.count = i_eg_trail.count_a;
-    end else begin
-      eg_rec.bank  = i_eg_trail.bank_b;
-      eg_rec.first = i_eg_trail.first_b;
-      eg_rec.slot  = i_eg_copy_id.slot + 1'b1;
-      eg_rec.count = i_eg_trail.count_b;
+    bank_hist_nxt = bank_hist_r;
+    bank_hist_nxt[i_slot[RUN_DIST_W-1:0]] = i_plan_bank;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(HIST_DEPTH)
+  ) u_bank_hist_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (hist_we_r),
+      .i_d    (bank_hist_nxt),
+      .o_q    (bank_hist_r),
+      .o_err  (hist_err_bits)
+  );
+
+  assign hist_err = hist_err_we || hist_err_bits;
+
+  // trailer segments
+  // a segment is set up in its own states and registered, because its bank comes from the
+  // history and its range from the plan index, both far from the decoded trailer
+  always_comb begin
+    next_kind = S_B;
+    next_dist = seg_r.distance;
+    next_none = 1'b0;
+    unique case (seg_r.kind)
+      S_A: begin
+        next_none = (i_eg_trail.count_b == '0);
+        if (i_eg_trail.first < i_eg_trail.last) begin
+          next_kind = S_MID;
+          next_dist = i_eg_trail.first;
+        end
+      end
+      S_MID: begin
+        if (RUN_DIST_W'(seg_r.distance + 1'b1) < i_eg_trail.last) begin
+          next_kind = S_MID;
+          next_dist = RUN_DIST_W'(seg_r.distance + 1'b1);
+        end
+      end
+      default: next_none = 1'b1;
+    endcase
+  end
+
+  assign o_idx_bank    = seg_r.bank;
+  assign o_idx_carrier = i_eg_copy_id.carrier;
+
+  always_comb begin
+    seg_nxt = seg_r;
+    unique case (eg_st_r)
+      G_OFFER, G_LOAD: begin
+        seg_nxt.kind = S_A;
+        seg_nxt.distance = '0;
+      end
+      G_SEG: begin
+        seg_nxt.stale = 1'b0;
+        unique case (seg_r.kind)
+          S_A: begin
+            seg_nxt.bank  = i_eg_copy_id.bank;
+            seg_nxt.first = PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1);
+            seg_nxt.slot  = i_eg_copy_id.slot;
+            seg_nxt.count = PLAN_CNT_W'(i_eg_trail.count_a);
+          end
+          S_MID: begin
+            seg_nxt.slot = i_eg_copy_id.slot + SLOT_W'(seg_r.distance);
+          end
+          default: begin
+            seg_nxt.bank  = i_eg_trail.bank_b;
+            seg_nxt.first = i_eg_trail.first_b;
+            seg_nxt.slot  = i_eg_copy_id.slot + SLOT_W'(i_eg_trail.last);
+            seg_nxt.count = PLAN_CNT_W'(i_eg_trail.count_b);
+          end
+        endcase
+      end
+      G_SEG_BANK: begin
+        // the history has been written over once the superframe is this far behind
+        seg_nxt.bank  = bank_hist_r[seg_r.slot[RUN_DIST_W-1:0]];
+        seg_nxt.stale = ((i_slot - seg_r.slot) >> RUN_DIST_W) != '0;
+      end
+      G_SEG_INDEX: begin
+        seg_nxt.first = i_idx.first;
+        seg_nxt.count = i_idx.count;
+      end
+      default: ;
+    endcase
+    if (seg_next) begin
+      seg_nxt.kind = next_kind;
+      seg_nxt.distance = next_dist;
     end
   end
 
-  assign eg_trail_last = (run_k_r == eg_rec.count - 1'b1);
-  assign eg_node_last = eg_trail_last && (seg_b_r || (i_eg_trail.count_b == '0));
+  tnd_tmr_reg #(
+      .WIDTH($bits(run_seg_t))
+  ) u_seg_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (seg_nxt),
+      .o_q    (seg_r),
+      .o_err  (seg_err)
+  );
+
+  assign eg_trail_last = (PLAN_CNT_W'(run_k_r) == seg_r.count - 1'b1);
+  assign eg_node_last = eg_trail_last && ((seg_r.kind == S_B) || (i_eg_trail.count_b == '0));
   assign eg_job_lost = i_eg_trail.lost && (i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0);
 
   // The entry of a trailer header is read in its own cycle, from the registered segment
-  // and count, because the address comes from a decoded trailer word and leaves the unit.
-  assign o_plan_rd_bank = eg_rec.bank;
-  assign o_plan_rd_addr = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
+  // and count, because the address leaves the unit.
+  assign o_plan_rd_bank = seg_r.bank;
+  assign o_plan_rd_addr = PLAN_IDX_W'(seg_r.first + PLAN_IDX_W'(run_k_r));
 
   always_comb begin
     eg_st_nxt        = eg_st_r;
     run_k_nxt        = run_k_r;
-    seg_b_nxt        = seg_b_r;
+    seg_next         = 1'b0;
     eg_seal          = 1'b0;
     eg_load_copy     = 1'b0;
     pop              = 1'b0;
-    o_seg_done       = 1'b0;
     o_plan_rd_req    = 1'b0;
     o_row_req[RR_EG] = 1'b0;
     o_row_job[RR_EG] = eg_job_num;
@@ -404,11 +534,10 @@ module tnd_order_dispatch
           pop = 1'b1;
           o_release = 1'b1;
           run_k_nxt = '0;
-          seg_b_nxt = (i_eg_trail.count_a == '0);
           if ((i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0)) begin
             eg_st_nxt = G_IDLE;
           end else begin
-            eg_st_nxt = G_TRAIL_READ;
+            eg_st_nxt = G_SEG;
           end
         end
       end
@@ -417,13 +546,26 @@ module tnd_order_dispatch
         eg_load_copy = 1'b1;
         pop          = 1'b1;
         run_k_nxt    = '0;
-        seg_b_nxt    = 1'b0;
-        eg_st_nxt    = G_TRAIL_READ;
+        eg_st_nxt    = G_SEG;
+      end
+      G_SEG: begin
+        if (seg_r.kind == S_MID) begin
+          eg_st_nxt = G_SEG_BANK;
+        end else begin
+          eg_st_nxt = G_TRAIL_READ;
+        end
+      end
+      G_SEG_BANK: begin
+        eg_st_nxt = G_SEG_INDEX;
+      end
+      G_SEG_INDEX: begin
+        eg_st_nxt = G_TRAIL_READ;
       end
       G_TRAIL_READ: begin
-        if (eg_rec.count == '0) begin
-          // a record whose trailer was broken by a double error
-          eg_st_nxt = G_IDLE;
+        if (seg_r.count == '0) begin
+          // a superframe without entries, or a trailer broken by a double error
+          seg_next  = 1'b1;
+          eg_st_nxt = next_none ? G_IDLE : G_SEG;
         end else begin
           o_plan_rd_req = 1'b1;
           if (i_plan_rd_gnt) eg_st_nxt = G_TRAIL_WAIT;
@@ -437,15 +579,10 @@ module tnd_order_dispatch
           if (!eg_trail_last) begin
             run_k_nxt = run_k_r + 1'b1;
             eg_st_nxt = G_TRAIL_READ;
-          end else if (!eg_node_last) begin
-            o_seg_done = 1'b1;
-            run_k_nxt  = '0;
-            seg_b_nxt  = 1'b1;
-            eg_st_nxt  = G_TRAIL_READ;
           end else begin
-            o_seg_done = 1'b1;
-            run_k_nxt  = '0;
-            eg_st_nxt  = G_IDLE;
+            run_k_nxt = '0;
+            seg_next  = 1'b1;
+            eg_st_nxt = next_none ? G_IDLE : G_SEG;
           end
         end
       end
@@ -556,13 +693,13 @@ module tnd_order_dispatch
 
   always_comb begin
     eg_run_hdr.carrier    = i_eg_copy_id.carrier;
-    eg_run_hdr.bank       = eg_rec.bank;
-    eg_run_hdr.plan_idx   = PLAN_IDX_W'(eg_rec.first + PLAN_IDX_W'(run_k_r));
-    eg_run_hdr.slot       = eg_rec.slot;
+    eg_run_hdr.bank       = seg_r.bank;
+    eg_run_hdr.plan_idx   = PLAN_IDX_W'(seg_r.first + PLAN_IDX_W'(run_k_r));
+    eg_run_hdr.slot       = seg_r.slot;
     eg_run_hdr.modulation = i_plan_rd_dbe ? mod_e'(0) : mod_e'(i_plan_rd_entry.modulation);
     eg_run_hdr.code       = i_plan_rd_dbe ? '0 : i_plan_rd_entry.code;
     eg_run_hdr.uw         = i_plan_rd_dbe ? '0 : i_plan_rd_entry.uw;
-    eg_run_hdr.dbe        = i_eg_trail_dbe || i_plan_rd_dbe;
+    eg_run_hdr.dbe        = i_eg_trail_dbe || i_plan_rd_dbe || seg_r.stale;
     eg_run_hdr.lost       = i_eg_trail.lost && eg_node_last;
   end
 
@@ -629,7 +766,7 @@ module tnd_order_dispatch
       i_tr_done |-> (tr_out_r != '0) || o_tr_disp);
   a_run_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (eg_st_r == G_TRAIL_OFFER) |-> (eg_rec.count != '0) && (run_k_r < eg_rec.count));
+      (eg_st_r == G_TRAIL_OFFER) |-> (seg_r.count != '0) && (PLAN_CNT_W'(run_k_r) < seg_r.count));
   a_pop_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> eg_head_free);
   a_no_dispatch_skip :

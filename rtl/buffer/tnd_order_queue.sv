@@ -67,6 +67,14 @@ module tnd_order_queue
     input  logic                         i_plan_rd_dbe,
     output logic        [           1:0] o_drop_hold,
 
+    // superframe tick, and the plan index of a run superframe
+    input  logic                        i_tick,
+    input  logic        [   SLOT_W-1:0] i_slot,
+    input  logic                        i_plan_bank,
+    output logic                        o_idx_bank,
+    output logic        [CARRIER_W-1:0] o_idx_carrier,
+    input  plan_index_t                 i_idx,
+
     output logic      o_tr_idle,
     output logic      o_lost_header,
     output prot_cnt_t o_prot
@@ -154,7 +162,7 @@ module tnd_order_queue
   logic                            pop;
   logic                            empty_mid;
   logic                            runs_busy;
-  logic           [           1:0] runs_hold;
+  logic                            runs_hold;
 
   // dispatch
   logic                            tr_adv;
@@ -162,7 +170,6 @@ module tnd_order_queue
   logic                            eg_seal;
   logic                            eg_load;
   logic                            eg_idle;
-  logic                            seg_done;
   burst_id_t                       head_id;
   logic                            head_id_dbe;
   logic                            id_sbe;
@@ -319,7 +326,6 @@ module tnd_order_queue
       .i_seal       (eg_seal),
       .i_load       (eg_load),
       .i_pop        (pop),
-      .i_seg_done   (seg_done),
       .i_eg_idle    (eg_idle),
       .i_idle       (i_job_idle && !runs_busy && eg_idle),
       .o_head_id    (head_id),
@@ -506,7 +512,12 @@ module tnd_order_queue
       .o_eg_seal      (eg_seal),
       .o_eg_load      (eg_load),
       .o_eg_idle      (eg_idle),
-      .o_seg_done     (seg_done),
+      .i_tick         (i_tick),
+      .i_slot         (i_slot),
+      .i_plan_bank    (i_plan_bank),
+      .o_idx_bank     (o_idx_bank),
+      .o_idx_carrier  (o_idx_carrier),
+      .i_idx          (i_idx),
       .o_plan_rd_req  (o_plan_rd_req),
       .o_plan_rd_bank (o_plan_rd_bank),
       .o_plan_rd_addr (o_plan_rd_addr),
@@ -580,13 +591,9 @@ module tnd_order_queue
   assign id_use    = pop;
   assign unused_id = ^{id_sbe, id_dbe, id_use};
 
-  // a request without a job holds its bank while it passes the two stages, until its
-  // segment is counted
-  always_comb begin
-    o_drop_hold = runs_hold;
-    if (req_valid_r && !gnt_r) o_drop_hold[job_req_r.bank] = 1'b1;
-    if (s2_req_valid_r && !s2_gnt_r) o_drop_hold[s2_req_r.bank] = 1'b1;
-  end
+  // a request without a job holds the plan while it passes the two stages, until it is
+  // counted. egress may read either bank for a run, so both are held
+  assign o_drop_hold = {2{runs_hold || (req_valid_r && !gnt_r) || (s2_req_valid_r && !s2_gnt_r)}};
 
   // protection events
   // registered, because the link read at the queue head is too deep to reach

@@ -58,6 +58,9 @@ module tnd_burst_detector
     output plan_entry_t                  o_eg_plan_rd_entry,
     output logic                         o_eg_plan_rd_dbe,
     input  logic        [           1:0] i_drop_hold,
+    input  logic                         i_eg_idx_bank,
+    input  logic        [ CARRIER_W-1:0] i_eg_idx_carrier,
+    output plan_index_t                  o_eg_idx,
 
     // scrub visits of the plan banks
     input  scrub_req_t i_scrub_plan,
@@ -107,6 +110,9 @@ module tnd_burst_detector
       .i_sweep_idx_bank   (sweep_idx_bank),
       .i_sweep_idx_carrier(sweep_idx_carrier),
       .o_sweep_idx        (sweep_idx),
+      .i_eg_idx_bank      (i_eg_idx_bank),
+      .i_eg_idx_carrier   (i_eg_idx_carrier),
+      .o_eg_idx           (o_eg_idx),
       .i_hold             (plan_hold),
       .i_hold_bank        (plan_hold_bank),
       .i_drop_hold        (i_drop_hold),

@@ -21,9 +21,11 @@ module tnd_plan_store
     input  logic                        i_sweep_idx_bank,
     input  logic        [CARRIER_W-1:0] i_sweep_idx_carrier,
     output plan_index_t                 o_sweep_idx,
+    input  logic                        i_eg_idx_bank,
+    input  logic        [CARRIER_W-1:0] i_eg_idx_carrier,
+    output plan_index_t                 o_eg_idx,
 
-    // writes refused to a bank the sweep reads, and plan writes to a bank that dropped
-    // headers still read
+    // writes refused to a bank the sweep reads, and to a bank held for dropped headers
     input logic       i_hold,
     input logic       i_hold_bank,
     input logic [1:0] i_drop_hold,
@@ -140,7 +142,7 @@ module tnd_plan_store
   assign tb_hit = i_tbus.valid && (tb_plan || (i_tbus.table_id == TBL_PLAN_INDEX));
 
   // a hold raised after the request was taken still refuses the write
-  assign drop_held = req_r.write && req_r.plan && i_drop_hold[req_r.bank];
+  assign drop_held = req_r.write && i_drop_hold[req_r.bank];
 
   // the pipeline owns a bank while it reads it
   assign tb_access = (state_r == TB_ACCESS) && clear_done_r && !(i_rd_en && (i_rd_bank == req_r.bank));
@@ -163,7 +165,7 @@ module tnd_plan_store
           req_nxt.err   = (tb_plan ? (i_tbus.addr >= TBL_ADDR_W'(PLAN_DEPTH))
                                    : (i_tbus.addr >= TBL_ADDR_W'(N_CARRIERS)))
                         || (i_tbus.write && i_hold && (i_hold_bank == !i_plan_bank))
-                        || (i_tbus.write && tb_plan && i_drop_hold[!i_plan_bank]);
+                        || (i_tbus.write && i_drop_hold[!i_plan_bank]);
           state_nxt = tb_plan ? TB_ACCESS : TB_RESP;
         end
       end
@@ -185,7 +187,7 @@ module tnd_plan_store
       default: begin
         state_nxt   = TB_IDLE;
         rsp_nxt.ack = 1'b1;
-        rsp_nxt.err = req_r.err;
+        rsp_nxt.err = req_r.err || (drop_held && !req_r.plan);
         if (!req_r.err && !req_r.write) begin
           if (req_r.plan) begin
             rsp_nxt.rdata = TBL_DATA_W'(req_r.wdata);
@@ -193,7 +195,7 @@ module tnd_plan_store
             rsp_nxt.rdata = TBL_DATA_W'(idx_q[{req_r.bank, req_r.addr[CARRIER_W-1:0]}]);
           end
         end
-        if (!req_r.err && req_r.write && !req_r.plan) begin
+        if (!req_r.err && !drop_held && req_r.write && !req_r.plan) begin
           idx_we[{req_r.bank, req_r.addr[CARRIER_W-1:0]}] = 1'b1;
         end
       end
@@ -254,6 +256,7 @@ module tnd_plan_store
 
   assign o_idx       = idx_q[{i_idx_bank, i_idx_carrier}];
   assign o_sweep_idx = idx_q[{i_sweep_idx_bank, i_sweep_idx_carrier}];
+  assign o_eg_idx    = idx_q[{i_eg_idx_bank, i_eg_idx_carrier}];
   assign tmr_err[3]  = |idx_err;
 
   // both banks are written with zero codewords after reset

@@ -89,6 +89,9 @@ module tnd_top
   plan_entry_t                                       drop_plan_rd_entry;
   logic                                              drop_plan_rd_dbe;
   logic          [            1:0]                   drop_hold;
+  logic                                              drop_idx_bank;
+  logic          [  CARRIER_W-1:0]                   drop_idx_carrier;
+  plan_index_t                                       drop_idx;
 
   fe_entry_t                                         s1_entry;
   carrier_cfg_t                                      s1_ccfg;
@@ -326,6 +329,9 @@ module tnd_top
       .o_eg_plan_rd_entry(drop_plan_rd_entry),
       .o_eg_plan_rd_dbe  (drop_plan_rd_dbe),
       .i_drop_hold       (drop_hold),
+      .i_eg_idx_bank     (drop_idx_bank),
+      .i_eg_idx_carrier  (drop_idx_carrier),
+      .o_eg_idx          (drop_idx),
       .i_scrub_plan      (scrub[SC_PLAN]),
       .o_scrub_plan_done (scrub_done[SC_PLAN]),
       .o_scrub_evt       (scrub_plan_evt),
@@ -385,6 +391,12 @@ module tnd_top
       .i_plan_rd_entry  (drop_plan_rd_entry),
       .i_plan_rd_dbe    (drop_plan_rd_dbe),
       .o_drop_hold      (drop_hold),
+      .i_tick           (tick),
+      .i_slot           (slot),
+      .i_plan_bank      (plan_bank),
+      .o_idx_bank       (drop_idx_bank),
+      .o_idx_carrier    (drop_idx_carrier),
+      .i_idx            (drop_idx),
       .i_scrub_word     (scrub[SC_BUFFER]),
       .o_scrub_word_done(scrub_done[SC_BUFFER]),
       .i_scrub_link     (scrub[SC_LINK]),
