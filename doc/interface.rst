@@ -235,45 +235,76 @@ Drop headers
 ~~~~~~~~~~~~
 
 The buffer keeps a burst dropped for want of a job as a count behind the
-carrier's newest job or drop run record, and no copy of its plan entry. A
-header of cause 2 therefore takes modulation, code and uw from its plan entry
-when egress sends it. While such a header waits, a PLAN write to its bank ends
-with PSLVERR and has no effect (PLAN_INDEX writes are accepted). Only the
-shadow bank is written, so the refusal is met only after a switch, until
-every cause-2 header from the new shadow bank has been sent. A header waits
-from the cycle its burst is dropped, so for a burst dropped by the sweep the
-refusal follows the sweep's own without a gap. A dropped header
-whose plan entry has an uncorrectable error when it is sent carries ``dbe``
-and zero modulation, code and uw.
+carrier's newest job or drop run record (its node), and no copy of its plan
+entry. A header of cause 2 therefore takes modulation, code and uw from its
+plan entry when egress sends it. A node in superframe s (slot s) describes
+the carrier's dropped bursts that follow it in plan order:
 
-The refusal depends on which bursts wait and not on the stored trailer, so a
-memory error in the trailer never lets a PLAN write through while a header of
-that bank waits, and never keeps a bank refused after the headers behind the
-damaged trailer have been sent. The cause-2 headers behind a trailer or
-identity word with an uncorrectable error carry ``dbe``. Their bank, plan
-index, modulation, code and uw may be wrong, and their number follows the
-stored counts.
+* segment A, the entries of superframe s that follow the node's own entry
+  (count A of them, at most 255),
+* a run over the superframes s + first to s + last (1 <= first <= last <=
+  255). Every entry of the carrier in superframes s + first to s + last - 1
+  belongs to the run, as the carrier's PLAN_INDEX of the bank active in that
+  superframe gives them (possibly none), and in superframe s + last the
+  count B entries (at most 255) from plan index first B of bank B.
 
-Every burst gets a header as long as its carrier does not need a drop run
-record when all 32 are in use. A burst that finds no job needs a record only
-when:
+Egress sends these headers right after the node's own header, segment A
+first, then superframe by superframe in slot order. Each header carries the
+slot of its own superframe, the bank that superframe's plan came from and
+plan_idx, with modulation, code and uw read from that entry of that bank. The
+buffer keeps the active plan bank of each of the last 256 superframes, by the
+low 8 bits of the slot count, for the run's whole superframes.
 
-* the carrier has had no job or record since reset, or egress has already
-  started sending its newest one,
-* it lies two or more superframes after the carrier's newest job or record
-  (slot two or more above), that is, after a whole superframe in which the
-  carrier was granted no job,
-* 255 dropped bursts of one superframe already follow that job or record.
+A burst that finds no job joins its carrier's newest node when egress has not
+started the node, the node's words have no uncorrectable error, and one of
+these holds:
 
-A record is in use from its first burst until egress starts sending its
-headers, and takes the carrier's dropped bursts of its own superframe and the
-next, like a job. The number of jobs in flight and the ticks during the backlog do
-not matter otherwise. In particular, no record is used while every carrier
-that drops bursts is granted a job for at least one entry of every
-superframe and still has a header waiting. A burst that finds no job and no
-record has no header. It counts in ``CNT_LOST`` and sets ``IRQ_STATUS.LOST``,
-and the last header sent for the carrier's newest job or record carries
-``lost`` if egress had not started it.
+* it is in superframe s, the node has no run, it is the entry that follows
+  the last one counted, and count A is below 255,
+* it is in superframe s + last, it is the entry of bank B that follows the
+  last one counted, and count B is below 255,
+* it is in a later superframe than any the node counts (s + last, or s when
+  the node has no run) and its slot is at most 255 above s. The burst's
+  superframe becomes the run's last (first B = its plan index, count B = 1,
+  bank B = its bank), and first becomes its distance from s as well if the
+  node had no run.
+
+Otherwise the burst needs a drop run record, which starts segment A with the
+burst and becomes the carrier's newest node. A record is in use from its
+first burst until egress starts sending its headers. There are 33 records,
+one for every carrier and one for the record egress is copying, so every
+burst gets a header unless a carrier needs a second record while its newest
+node still waits. That happens only when:
+
+* a dropped burst's slot is 256 or more above that of the carrier's newest
+  node, which egress has not started,
+* the segment the burst would join already counts 255 bursts,
+* the newest node's identity or trailer word has an uncorrectable error.
+
+A burst that finds no job and no free record has no header. It counts in
+``CNT_LOST`` and sets ``IRQ_STATUS.LOST``, and the last header sent for the
+carrier's newest node carries ``lost`` if egress had not started it.
+
+While any cause-2 header waits, from the cycle its burst is dropped until
+egress has sent it, every PLAN and PLAN_INDEX write ends with PSLVERR and has
+no effect, whichever bank it addresses. Reads are answered as usual. Both
+banks are refused because egress reads the plan index of a run superframe
+that had no dropped burst when it was active. The refusal depends on which
+bursts wait and not on the stored trailer, so a memory error in a trailer
+never lets a write through while a header waits, and never keeps the tables
+refused after the headers behind the damaged trailer have been sent.
+
+A dropped header whose plan entry has an uncorrectable error when it is sent
+carries ``dbe`` and zero modulation, code and uw. The cause-2 headers behind
+a trailer or identity word with an uncorrectable error carry ``dbe``. Their
+bank, plan index, modulation, code and uw may be wrong, and their number
+follows the stored counts.
+
+The bank history holds 256 superframes. Egress reads a run superframe's bank
+and plan index when it starts that superframe's headers. When it starts them
+256 or more superframes after that superframe, which only a long switch stall
+can cause, it takes the bank the history holds then, every header of that
+superframe carries ``dbe``, and their number follows that bank's plan index.
 
 Entries not reached
 ~~~~~~~~~~~~~~~~~~~
@@ -481,7 +512,10 @@ PLAN, PLAN_INDEX, CODE, UW and CCFG are shadow tables. Software writes and
 reads the shadow copy. At the tick that applies a commit the shadow and active
 copies of PLAN, PLAN_INDEX and CCFG swap banks, so the new shadow holds the
 configuration that was active before. CODE and UW are copied from shadow to
-active at that tick. BIAS has one copy and a write takes effect at once. A
+active at that tick. PLAN and PLAN_INDEX writes are also refused, with
+PSLVERR, while the sweep reads the bank (see Entries not reached) and while a
+cause-2 header waits (see Drop headers). BIAS has one copy and a write takes
+effect at once. A
 notch in bin 32 to 63 reads the entry of bin 63 - bin at the mirrored fraction
 (``doc/units/timing.rst``, Bias table).
 
@@ -650,7 +684,7 @@ Case                                                    Outcome
 shadow table write while a commit is pending            PSLVERR, no effect
 shadow table read while a commit is pending             returns the shadow copy
 PLAN or PLAN_INDEX write to the swept bank in a sweep   PSLVERR, no effect
-PLAN write to a bank whose cause-2 headers wait         PSLVERR, no effect
+PLAN or PLAN_INDEX write while a cause-2 header waits   PSLVERR, no effect
 commit request completing in the tick cycle             applied at that tick
 commit request completing after the tick cycle          applied at the next tick
 shadow register write completing in the tick cycle      the written value is part of the switch

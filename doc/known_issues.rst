@@ -384,11 +384,10 @@ Weaknesses
 * The UW spill queue and double-bit errors in key words of the link write,
   event and symbol write queues alone have no top-level test
   (``doc/units/detector.rst``, Limits).
-* A carrier granted no job for a whole superframe while its headers wait,
-  or one that egress has caught up with, needs a drop run record for its
-  next dropped bursts. With all 32 in use such a burst has no header and only
-  ``CNT_LOST`` and ``IRQ_STATUS.LOST`` report it (``doc/interface.rst``,
-  Drop headers).
+* The plan bank history holds 256 superframes. The cause-2 headers of a
+  whole superframe of a drop run that egress starts 256 or more superframes
+  later, which only a switch stall that long can cause, carry ``dbe`` and may
+  name the wrong bank and entries (``doc/interface.rst``, Drop headers).
 * A tick during the sweep is outside the specification. The sweep's bound
   of 2,048 cycles is derived, not measured, and a carrier swept late can
   drop an early entry for overlap. No test aims at either, nor at a lost

@@ -25,9 +25,9 @@ tnd_job_events        event queues of the job table (snapshots, closes, results)
 tnd_job_merge         merge of one event into a row and the job's flags
 tnd_job_manager       job table RAM, free-job FIFO, row engine, job flags
 tnd_order_queue       order queue, open groups, carrier state
-tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers, trailer plan reads
+tnd_order_dispatch    dispatch cursors, row reads for dispatch, headers, trailer plan reads, bank history
 tnd_job_watchdog      watchdogs of the timing cursor, the carrier cursor and the egress head
-tnd_drop_runs         node identities and trailers, records, joining, bank holds, lost headers
+tnd_drop_runs         node identities and trailers, records, joining, plan hold, lost headers
 ====================  ==================================================================
 
 Memories
@@ -43,8 +43,8 @@ job table               128 x (220 + 9)      4 fakeram7_128x64      32,768
 ======================  ===================  =====================  ==========
 
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
-(128 x 12), the order queue links (160 x 13), the
-identity words (160 x 53) and trailer words (160 x 32) of the nodes, with
+(128 x 12), the order queue links (161 x 13), the
+identity words (161 x 53) and trailer words (161 x 49) of the nodes, with
 registered copies of the words at the queue head for egress and of the words
 the next request reads, the link write and
 free queues (5 x 8 x 28 and 32 x 28, and two key copies of 8 x 16 for each
@@ -59,9 +59,9 @@ is answered with ``dbe``. A symbol word whose data or address has a double-bit
 error is written marked (see Errors). The queues are ``tnd_ecc_fifo`` instances
 (``rtl/common``). Triplicated state includes thirteen flags for each job (1,664
 bits), the state of each carrier (32 x 25 bits), an open flag for each node, a
-busy flag for each record and the bank flags of the trailer segments (4 bits
-for each node and 4 for the node that egress sends). The unit has no
-multiplier.
+busy flag for each record, a hold flag for each node and one for the node that
+egress sends, the plan bank history (256 bits) and the trailer segment that
+egress sends (61 bits). The unit has no multiplier.
 
 Buffer port
 -----------
@@ -381,7 +381,7 @@ Order queue
 -----------
 
 The order queue is a linked list of nodes in flops. A node is a job
-(nodes 0 to 127) or a drop run record (nodes 128 to 159). Jobs enter it when
+(nodes 0 to 127) or a drop run record (nodes 128 to 160). Jobs enter it when
 their capture closes, so the queue is in capture-close order. Within a carrier
 this is plan order.
 
@@ -486,9 +486,11 @@ Field               Job                                      Trailer entry k
 ==================  =======================================  ======================================
 job                 job number                               0
 carrier             from the row                             from the node's identity
-bank                from the row                             the node's (A) or segment B's (B)
-plan_idx            from the row                             node plan_idx + 1 + k (A), first + k (B)
-slot                from the row                             node slot (A), node slot + 1 (B)
+bank                from the row                             the node's (A), the history's (run
+                                                             superframe), bank B (last superframe)
+plan_idx            from the row                             node plan_idx + 1 + k (A), index first
+                                                             + k (run superframe), first B + k (last)
+slot                from the row                             node slot (A), node slot + distance
 modulation, code    from the row                             from the plan entry read by egress
 uw                  from the row                             from the plan entry read by egress
 status, cause       from the row (errors, stall: see below)  dropped, no job
@@ -499,7 +501,8 @@ timing_offset       after the timing result, else 0          0
 freq_offset, esn0   after the carrier result, else 0         0
 sbe                 from the row                             0
 dbe                 from the row                             double error in the node's identity or
-                                                             trailer word, or in the plan entry
+                                                             trailer word or in the plan entry, or
+                                                             a run superframe 256 or more behind
 lost                the lost bit, if the trailer is empty    the lost bit, on the node's last header
 ==================  =======================================  ======================================
 
@@ -528,113 +531,136 @@ Drop runs
 
 A request that gets no job (``o_job_rsp.gnt`` = 0) is kept as one more entry
 in the trailer of a node of the order queue. The requester stores nothing,
-and the buffer stores no plan field of the burst. Every node has a trailer of
-two segments, whose headers follow the node's own:
+and the buffer stores no plan field of the burst. The headers of a node's
+trailer follow the node's own header, in this order:
 
-* segment A holds the bursts of the node's bank and slot at plan_idx + 1,
-  plan_idx + 2 and so on,
-* segment B holds the bursts of the next superframe (slot + 1), from its own
-  first plan index in its own bank.
+* segment A, the bursts of the node's bank and slot at plan_idx + 1,
+  plan_idx + 2 and so on (count A),
+* for every superframe from slot + first to slot + last - 1, every entry of
+  the carrier in the bank that superframe used, as that bank's PLAN_INDEX
+  gives them,
+* in superframe slot + last, count B bursts from plan index first B of
+  bank B.
 
-The node's identity (carrier, bank, plan_idx and slot) is the burst identity
-word of the order queue. The trailer word holds count A, count B, the bank and
-first plan index of segment B and a lost bit (26 bits and 6 check bits). A
-drop run record is a node without a header of its own. Its identity word holds
-the carrier, bank and slot of its first burst and plan_idx one below it, so
-that its segment A starts with that burst. There are 32 records.
+The run (first, last and segment B) exists while count B is nonzero, and
+1 <= first <= last <= 255. The node's identity (carrier, bank, plan_idx and
+slot) is the burst identity word of the order queue. The trailer word holds
+count A, first, last, count B, bank B, first B and a lost bit (42 bits and 7
+check bits). A drop run record is a node without a header of its own. Its
+identity word holds the carrier, bank and slot of its first burst and
+plan_idx one below it, so that its segment A starts with that burst.
 
 The newest node of a carrier is the node of its last granted job (also one
 dropped at once) or of its last record. A node is open from its grant or its
 record's first burst until egress starts it. A request that gets no job joins
 the trailer of its carrier's newest node when the node is open, its identity
 and trailer words have no double-bit error, its carrier is the request's, and
-one of these holds:
+one of these holds (d is the request's slot minus the node's):
 
-* segment B is empty, bank and slot are the node's, plan_idx = node plan_idx +
-  1 + count A, and count A is below 255 (the burst goes to segment A),
-* slot = node slot + 1 and segment B is empty (segment B starts with the
-  burst's bank and plan_idx),
-* slot = node slot + 1, bank is segment B's, plan_idx = first + count B, and
-  count B is below 255.
+* d = 0, the node has no run, bank is the node's, plan_idx = node plan_idx +
+  1 + count A, and count A is below 255 (count A rises),
+* the node has a run, d = last, bank is bank B, plan_idx = first B + count
+  B, and count B is below 255 (count B rises),
+* 0 < d <= 255 and the node has no run or d > last. Then last = d, first B =
+  plan_idx, count B = 1 and bank B = bank, and first = d as well when the node
+  had no run.
 
-Otherwise the request takes a free record (count A 1), which becomes the
-carrier's newest node and goes into the open group or the queue as above. The
-run's headers thus follow the header of the carrier's newest job and precede
-those of its later bursts. Headers of other carriers may come in between. A
-request with ``drop`` = 1 that gets no job is kept like any other, with cause
-no job.
+The request's slot difference is taken in the cycle before the join, from
+the identity word read for the next request (or the slot of the request
+being applied, when that request writes the node), so the join compares only
+registered values. Otherwise the request takes the lowest free record (count
+A 1), which becomes the carrier's newest node and goes into the open group or
+the queue as above. The run's headers thus follow the header of the
+carrier's newest job and precede those of its later bursts. Headers of other
+carriers may come in between. A request with ``drop`` = 1 that gets no job is
+kept like any other, with cause no job.
 
 Egress starts a job's node when it requests the job's row, and a record when
 the record is at the queue head and both cursors have passed it. From the next
 cycle on the trailer is final. Egress then copies the node's identity and
 trailer words into registers, so a record is freed and popped in the next
 cycle and a job is freed when its own header is taken, while the trailer
-headers are still to come. It sends the job's header, then segment A, then
-segment B. For every trailer header it reads the burst's plan entry from the
+headers are still to come. It sends the job's header, then the segments in
+order. Each segment is set up in a triplicated register before its first
+header (bank, first index, count and slot). Segment A and the last
+superframe take one cycle from the copied words. A whole superframe of the
+run takes three: its slot, then its bank from the history and whether the
+history still holds it, then its first index and count from the plan store's
+third index port (``o_idx_bank``, ``o_idx_carrier``, ``i_idx``, combinational
+from the index flops). A superframe without entries of the carrier is passed
+over. For every trailer header egress reads the burst's plan entry from the
 bank through the plan store's egress port and takes modulation, code and
 unique-word index from it. The read is requested in the cycle after the
-previous header is taken, with an address formed from registers only. That port is served in a cycle without a pipeline
-or table bus access of the bank, ahead of the scrubber, and answers in the
-next cycle.
+previous header is taken, with an address formed from registers only. That
+port is served in a cycle without a pipeline or table bus access of the bank,
+ahead of the scrubber, and answers in the next cycle.
 
-The plan entries of a waiting trailer must stay as they were at the request.
-For each node and each of its two segments the buffer keeps a triplicated flag
-per bank, which is set when a burst of that bank joins the segment or starts
-the record. When egress copies the node's words it also takes the node's
-flags and clears them at the node, so the node can be granted again while its
-trailer is sent. Egress clears a segment's flags when it takes the segment's
-last header, segment A before segment B, and clears what is left when it ends
-the node. ``o_drop_hold[b]`` is the registered OR of the flags of bank ``b``.
-The hold is also raised from the cycle after a request of bank ``b`` without
-a job reaches the port until its flag is set, so it is never low between the
-request and its header, and it falls two cycles after the last header is
-taken. A PLAN write to the shadow bank while its hold is raised ends with
-PSLVERR and has no effect. The active bank and the bank being swept are never
-written anyway, so only a bank made shadow by a switch can be held, until
-egress has sent the last of its trailer headers. PLAN_INDEX writes are not
-held, because segment B keeps its own first index.
+The history holds the plan bank that became active at each of the last 256
+ticks, indexed by the low 8 bits of the slot count. It is written in the
+cycle after ``i_tick``, when ``i_plan_bank`` shows the bank chosen at the
+tick and ``i_slot`` the new slot count. A run superframe whose slot is 256 or
+more below ``i_slot`` when egress sets it up takes the bank the history
+holds, and its headers carry ``dbe``.
+
+The plan entries and plan index of a waiting trailer must stay as they were
+at the request. The buffer keeps a triplicated hold flag for each node, set
+when a burst joins the node or starts the record and cleared when the node is
+granted again. When egress copies the node's words it takes the node's flag
+and clears it at the node, so the node can be granted again while its
+trailer is sent, and it clears the taken flag when it ends the node.
+Both bits of ``o_drop_hold`` are the registered OR of these flags. The hold
+is also raised from the cycle after a request without a job reaches the port
+until its node's flag is set, so it is never low between the request and its
+header, and it falls two cycles after the last header is taken. A PLAN or
+PLAN_INDEX write to the shadow bank while the hold is raised ends with
+PSLVERR and has no effect. The active bank is never written, and the whole
+plan is held because the headers of a run's whole superframes read the
+index of banks that had no dropped burst while they were active.
 
 The flags are set from the request and cleared by the egress sequence, never
 from the identity and trailer words. A double-bit error in those words
-therefore changes neither which bank is held nor for how long. Egress sends
-the headers of such a node from the words as stored, each with ``dbe``, and
-the node's flags are cleared when it ends the node, however many headers it
-sent. Every flag is also cleared while no job and no record is in use and
-egress sends no trailer.
+therefore changes neither whether the plan is held nor for how long. Egress
+sends the headers of such a node from the words as stored, each with
+``dbe``, and the node's flag is cleared when it ends the node, however many
+headers it sent. Every flag is also cleared while no job and no record is in
+use and egress sends no trailer.
 
-With 32 records in use, a request that needs one gets no header.
-``o_lost_header`` pulses three cycles after the request, and the lost bit is
-set in the trailer of the carrier's newest node if that node is open, so the
-node's last header carries ``lost`` = 1.
+There are 33 records. A record is in use from its first burst until egress
+copies and pops it, the cycle after it starts the record. A carrier's
+records all lie in the queue ahead of its newest node, and egress starts a
+node only after popping every node ahead of it, so a carrier whose newest
+node is open holds at most one record unless it needed a second for one of
+the reasons below. The exception is the cycle between the start and the
+pop, in which the started record is still in use and its carrier may take a
+new one. Egress starts one node at a time, so 32 records for the carriers and
+one for the record being copied are never short unless a request needs a
+record while its carrier's newest node is open. That happens only when:
 
-A request needs a record only when:
-
-* the carrier has no newest node since reset, or egress has already started
-  it, that is, egress has caught up with the carrier,
-* its slot is two or more above the newest node's, which takes a whole
-  superframe in which the carrier was granted no job,
+* its slot is 256 or more above the newest node's, whose headers therefore
+  wait for more than 255 superframes,
 * the segment that would take it holds 255 bursts,
 * the newest node's identity or trailer word has a double-bit error.
 
-A record is in use from its first burst until egress starts it. Every burst
-has exactly one header as long as no request that needs a record finds all 32
-in use. The number of jobs in flight and the number of ticks that the headers
-wait do not change this. In a sustained overload in which every carrier is
-granted a job for at least one entry of every superframe and egress has not
-caught up with any carrier, no record is used at all. A carrier that goes
-without a job for longer takes one record for every two superframes.
+With 33 records in use, a request that needs one gets no header.
+``o_lost_header`` pulses three cycles after the request, and the lost bit is
+set in the trailer of the carrier's newest node if that node is open, so the
+node's last header carries ``lost`` = 1. The number of jobs in flight and the
+number of ticks that the headers wait do not change this bound.
 
 Example: egress is stalled and all 128 jobs are in use. Carrier 3's newest
 job J holds plan entry 39 of bank 0 in slot S. Bursts of carrier 3 at plan
 entries 40 and 41 of bank 0 find no job and go to J's segment A (count A 2).
-At the tick bank 1 becomes active and bank 0 the shadow bank. Bursts 40 and 41
-of bank 1 (slot S + 1) find no job and go to J's segment B (bank 1, first 40,
-count B 2). PLAN writes to bank 0 end with PSLVERR until egress has sent
-segment A. When egress resumes it sends carrier 3's earlier headers, J's
-header, then bank 0 entries 40 and 41 with slot S, then bank 1 entries 40 and
-41 with slot S + 1, each with the modulation, code and unique word of its own
-plan entry. Had carrier 3 been granted no job in slot S + 1 either, its first
-dropped burst of slot S + 2 would have taken a record.
+At the tick bank 1 becomes active. Carrier 3 finds no job for entries 40 to
+43 of bank 1 (slot S + 1), which start J's run (first = last = 1, first B 40,
+count B 4). At the next tick bank 0 becomes active again, and carrier 3's
+entries 39 to 41 of bank 0 (slot S + 2) find no job either. They move the
+run's last superframe to 2 (first B 39, count B 3), and slot S + 1 becomes a
+whole superframe of the run. PLAN and PLAN_INDEX writes end with PSLVERR
+until egress has sent J's trailer. When egress resumes it sends carrier 3's
+earlier headers, J's header, bank 0 entries 40 and 41 with slot S, every
+entry of carrier 3 in bank 1 with slot S + 1 (40 to 43), then bank 0 entries
+39 to 41 with slot S + 2, each with the modulation, code and unique word of
+its own plan entry. No record is used.
 
 Errors
 ------
