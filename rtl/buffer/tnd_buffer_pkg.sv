@@ -58,12 +58,13 @@ package tnd_buffer_pkg;
 
   // trailer of a node: the dropped bursts that follow its header in its own superframe (a),
   // then every entry of superframes first to last-1 after it, then count_b entries from
-  // first_b of superframe last. a run exists while count_b is nonzero
-  localparam int TRAIL_COUNT_W = 8;
+  // first_b of superframe last. a run exists while last is nonzero
+  localparam int TRAIL_COUNT_W = PLAN_CNT_W;
   localparam int RUN_DIST_W = 8;
 
   // plan banks of the last superframes, for the headers of a run
-  localparam int HIST_DEPTH = 1 << RUN_DIST_W;
+  localparam int HIST_W = 10;
+  localparam int HIST_DEPTH = 1 << HIST_W;
 
   typedef struct packed {
     logic                     lost;

@@ -274,20 +274,20 @@ module tnd_drop_runs
   assign live = i_cur_valid && open_r[i_cur_node] && !cur_id_dbe && !cur_trail_dbe
                 && (cur_id.carrier == i_job_req.carrier);
 
-  assign has_run = (cur_trail.count_b != '0);
+  assign has_run = (cur_trail.last != '0);
 
   // the next entry of the node's own superframe
   assign join_a = dist_zero_r && !has_run && (cur_id.bank == i_job_req.bank)
-                  && (PLAN_IDX_W'(cur_id.plan_idx + 1'b1 + PLAN_IDX_W'(cur_trail.count_a)) == i_job_req.plan_idx)
-                  && (cur_trail.count_a != '1);
+                  && (PLAN_IDX_W'(cur_id.plan_idx + 1'b1 + PLAN_IDX_W'(cur_trail.count_a)) == i_job_req.plan_idx);
 
   // the next entry of the run's last superframe
   assign join_b = has_run && dist_small_r && (dist_r == cur_trail.last) && (cur_trail.bank_b == i_job_req.bank)
-                  && (PLAN_IDX_W'(cur_trail.first_b + PLAN_IDX_W'(cur_trail.count_b)) == i_job_req.plan_idx)
-                  && (cur_trail.count_b != '1);
+                  && (PLAN_IDX_W'(cur_trail.first_b + PLAN_IDX_W'(cur_trail.count_b)) == i_job_req.plan_idx);
 
-  // a superframe after every one the node counts becomes the run's last
-  assign join_later = dist_small_r && !dist_zero_r && (!has_run || (dist_r > cur_trail.last));
+  // a superframe after every one the node counts becomes the run's last. after a lost burst
+  // it would take that burst's header too, so a record is needed
+  assign join_later = dist_small_r && !dist_zero_r && !cur_trail.lost
+                      && (!has_run || (dist_r > cur_trail.last));
 
   assign join_run = drop && live && (join_a || join_b || join_later);
 

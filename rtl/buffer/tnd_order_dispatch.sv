@@ -116,6 +116,8 @@ module tnd_order_dispatch
   typedef struct packed {
     seg_kind_e             kind;
     logic [RUN_DIST_W-1:0] distance;
+    logic [RUN_DIST_W-1:0] run_first;
+    logic [RUN_DIST_W-1:0] run_last;
     logic                  bank;
     logic [PLAN_IDX_W-1:0] first;
     logic [SLOT_W-1:0]     slot;
@@ -156,6 +158,10 @@ module tnd_order_dispatch
   logic                            seg_next;
   seg_kind_e                       next_kind;
   logic        [   RUN_DIST_W-1:0] next_dist;
+  logic        [       SLOT_W-1:0] elapsed;
+  logic        [   RUN_DIST_W-1:0] last_bound;
+  logic        [   RUN_DIST_W-1:0] run_last;
+  logic        [   RUN_DIST_W-1:0] run_first;
   logic                            next_none;
   logic        [   HIST_DEPTH-1:0] bank_hist_r;
   logic        [   HIST_DEPTH-1:0] bank_hist_nxt;
@@ -370,7 +376,7 @@ module tnd_order_dispatch
                         && i_f_closed[eg_job_num] && !i_f_det_wait[eg_job_num]
                         && (i_f_crd[eg_job_num] ? i_f_cr[eg_job_num] : i_f_skip[eg_job_num]);
 
-  // plan bank of each of the last superframes, by the low bits of the slot count
+  // plan bank history, by the low bits of the slot count
   // written the cycle after the tick, when the bank that becomes active is known
   tnd_tmr_reg #(
       .WIDTH(1)
@@ -385,7 +391,7 @@ module tnd_order_dispatch
 
   always_comb begin
     bank_hist_nxt = bank_hist_r;
-    bank_hist_nxt[i_slot[RUN_DIST_W-1:0]] = i_plan_bank;
+    bank_hist_nxt[i_slot[HIST_W-1:0]] = i_plan_bank;
   end
 
   tnd_tmr_reg #(
@@ -410,20 +416,34 @@ module tnd_order_dispatch
     next_none = 1'b0;
     unique case (seg_r.kind)
       S_A: begin
-        next_none = (i_eg_trail.count_b == '0);
-        if (i_eg_trail.first < i_eg_trail.last) begin
+        next_none = (seg_r.run_last == '0);
+        if (seg_r.run_first < seg_r.run_last) begin
           next_kind = S_MID;
-          next_dist = i_eg_trail.first;
+          next_dist = seg_r.run_first;
         end
       end
       S_MID: begin
-        if (RUN_DIST_W'(seg_r.distance + 1'b1) < i_eg_trail.last) begin
+        if (RUN_DIST_W'(seg_r.distance + 1'b1) < seg_r.run_last) begin
           next_kind = S_MID;
           next_dist = RUN_DIST_W'(seg_r.distance + 1'b1);
         end
       end
       default: next_none = 1'b1;
     endcase
+  end
+
+  // a trailer with a double error sends only superframes that have begun since the node's
+  assign elapsed    = i_slot - i_eg_copy_id.slot;
+  assign last_bound = (elapsed[SLOT_W-1:RUN_DIST_W] != '0) ? '1 : elapsed[RUN_DIST_W-1:0];
+
+  always_comb begin
+    run_last  = i_eg_trail.last;
+    run_first = i_eg_trail.first;
+    if (i_eg_trail_dbe) begin
+      if (run_last > last_bound) run_last = last_bound;
+      if (run_first > run_last) run_first = run_last;
+      if (run_first == '0) run_first = RUN_DIST_W'(1);
+    end
   end
 
   assign o_idx_bank    = seg_r.bank;
@@ -440,10 +460,12 @@ module tnd_order_dispatch
         seg_nxt.stale = 1'b0;
         unique case (seg_r.kind)
           S_A: begin
-            seg_nxt.bank  = i_eg_copy_id.bank;
-            seg_nxt.first = PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1);
-            seg_nxt.slot  = i_eg_copy_id.slot;
-            seg_nxt.count = PLAN_CNT_W'(i_eg_trail.count_a);
+            seg_nxt.bank      = i_eg_copy_id.bank;
+            seg_nxt.first     = PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1);
+            seg_nxt.slot      = i_eg_copy_id.slot;
+            seg_nxt.count     = PLAN_CNT_W'(i_eg_trail.count_a);
+            seg_nxt.run_first = run_first;
+            seg_nxt.run_last  = run_last;
           end
           S_MID: begin
             seg_nxt.slot = i_eg_copy_id.slot + SLOT_W'(seg_r.distance);
@@ -451,15 +473,15 @@ module tnd_order_dispatch
           default: begin
             seg_nxt.bank  = i_eg_trail.bank_b;
             seg_nxt.first = i_eg_trail.first_b;
-            seg_nxt.slot  = i_eg_copy_id.slot + SLOT_W'(i_eg_trail.last);
+            seg_nxt.slot  = i_eg_copy_id.slot + SLOT_W'(seg_r.run_last);
             seg_nxt.count = PLAN_CNT_W'(i_eg_trail.count_b);
           end
         endcase
       end
       G_SEG_BANK: begin
         // the history has been written over once the superframe is this far behind
-        seg_nxt.bank  = bank_hist_r[seg_r.slot[RUN_DIST_W-1:0]];
-        seg_nxt.stale = ((i_slot - seg_r.slot) >> RUN_DIST_W) != '0;
+        seg_nxt.bank  = bank_hist_r[seg_r.slot[HIST_W-1:0]];
+        seg_nxt.stale = ((i_slot - seg_r.slot) >> HIST_W) != '0;
       end
       G_SEG_INDEX: begin
         seg_nxt.first = i_idx.first;
@@ -485,8 +507,8 @@ module tnd_order_dispatch
   );
 
   assign eg_trail_last = (PLAN_CNT_W'(run_k_r) == seg_r.count - 1'b1);
-  assign eg_node_last = eg_trail_last && ((seg_r.kind == S_B) || (i_eg_trail.count_b == '0));
-  assign eg_job_lost = i_eg_trail.lost && (i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0);
+  assign eg_node_last = eg_trail_last && ((seg_r.kind == S_B) || (seg_r.run_last == '0));
+  assign eg_job_lost = i_eg_trail.lost && (i_eg_trail.count_a == '0) && (i_eg_trail.last == '0);
 
   // The entry of a trailer header is read in its own cycle, from the registered segment
   // and count, because the address leaves the unit.
@@ -534,7 +556,7 @@ module tnd_order_dispatch
           pop = 1'b1;
           o_release = 1'b1;
           run_k_nxt = '0;
-          if ((i_eg_trail.count_a == '0) && (i_eg_trail.count_b == '0)) begin
+          if ((i_eg_trail.count_a == '0) && (i_eg_trail.last == '0) && !i_eg_trail_dbe) begin
             eg_st_nxt = G_IDLE;
           end else begin
             eg_st_nxt = G_SEG;
