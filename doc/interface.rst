@@ -241,45 +241,52 @@ plan entry when egress sends it. A node in superframe s (slot s) describes
 the carrier's dropped bursts that follow it in plan order:
 
 * segment A, the entries of superframe s that follow the node's own entry
-  (count A of them, at most 255),
+  (count A of them),
 * a run over the superframes s + first to s + last (1 <= first <= last <=
   255). Every entry of the carrier in superframes s + first to s + last - 1
   belongs to the run, as the carrier's PLAN_INDEX of the bank active in that
   superframe gives them (possibly none), and in superframe s + last the
-  count B entries (at most 255) from plan index first B of bank B.
+  count B entries from plan index first B of bank B.
 
 Egress sends these headers right after the node's own header, segment A
 first, then superframe by superframe in slot order. Each header carries the
 slot of its own superframe, the bank that superframe's plan came from and
 plan_idx, with modulation, code and uw read from that entry of that bank. The
-buffer keeps the active plan bank of each of the last 256 superframes, by the
-low 8 bits of the slot count, for the run's whole superframes.
+buffer keeps the active plan bank of each of the last 1,024 superframes, by
+the low 10 bits of the slot count, for the run's whole superframes.
 
 A burst that finds no job joins its carrier's newest node when egress has not
 started the node, the node's words have no uncorrectable error, and one of
 these holds:
 
-* it is in superframe s, the node has no run, it is the entry that follows
-  the last one counted, and count A is below 255,
-* it is in superframe s + last, it is the entry of bank B that follows the
-  last one counted, and count B is below 255,
+* it is in superframe s, the node has no run, and it is the entry that
+  follows the last one counted,
+* it is in superframe s + last and it is the entry of bank B that follows the
+  last one counted,
 * it is in a later superframe than any the node counts (s + last, or s when
-  the node has no run) and its slot is at most 255 above s. The burst's
+  the node has no run), its slot is at most 255 above s, and no burst of the
+  carrier was lost since the node (its ``lost`` flag is clear). The burst's
   superframe becomes the run's last (first B = its plan index, count B = 1,
   bank B = its bank), and first becomes its distance from s as well if the
   node had no run.
 
 Otherwise the burst needs a drop run record, which starts segment A with the
 burst and becomes the carrier's newest node. A record is in use from its
-first burst until egress starts sending its headers. There are 33 records,
-one for every carrier and one for the record egress is copying, so every
-burst gets a header unless a carrier needs a second record while its newest
-node still waits. That happens only when:
+first burst until egress starts sending its headers. A burst needs a record
+only when:
 
-* a dropped burst's slot is 256 or more above that of the carrier's newest
-  node, which egress has not started,
-* the segment the burst would join already counts 255 bursts,
+* the carrier has no node that egress has not started (none since reset, or
+  egress has caught up with it),
+* its slot is 256 or more above that of the carrier's newest node,
+* the newest node's ``lost`` flag is set, or the burst does not follow the
+  last entry the node counts (which takes a lost burst),
 * the newest node's identity or trailer word has an uncorrectable error.
+
+There are 33 records, one open record for every carrier and the one that
+egress is copying. Records therefore run short only when a carrier needs a
+second record while its newest node still waits, that is, after 256
+superframes without egress reaching the node, after a lost burst, or when an
+uncorrectable error in the node's words makes the carrier take one more.
 
 A burst that finds no job and no free record has no header. It counts in
 ``CNT_LOST`` and sets ``IRQ_STATUS.LOST``, and the last header sent for the
@@ -300,11 +307,18 @@ a trailer or identity word with an uncorrectable error carry ``dbe``. Their
 bank, plan index, modulation, code and uw may be wrong, and their number
 follows the stored counts.
 
-The bank history holds 256 superframes. Egress reads a run superframe's bank
-and plan index when it starts that superframe's headers. When it starts them
-256 or more superframes after that superframe, which only a long switch stall
-can cause, it takes the bank the history holds then, every header of that
-superframe carries ``dbe``, and their number follows that bank's plan index.
+When the node's identity or trailer word has an uncorrectable error, egress
+sends the run only over superframes that have begun. It cuts last to the
+number of superframes since s (at most 255) and first to last, and a count B
+of zero sends nothing in superframe s + last. These headers carry ``dbe`` and
+their number follows the cut fields.
+
+The bank history holds 1,024 superframes. Egress reads a run superframe's
+bank and plan index when it starts that superframe's headers. When it starts
+them 1,024 or more superframes after that superframe, which only a switch
+stall can cause, it takes the bank the history holds then, every header of
+that superframe carries ``dbe``, and their number follows that bank's plan
+index.
 
 Entries not reached
 ~~~~~~~~~~~~~~~~~~~

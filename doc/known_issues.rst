@@ -384,10 +384,13 @@ Weaknesses
 * The UW spill queue and double-bit errors in key words of the link write,
   event and symbol write queues alone have no top-level test
   (``doc/units/detector.rst``, Limits).
-* The plan bank history holds 256 superframes. The cause-2 headers of a
-  whole superframe of a drop run that egress starts 256 or more superframes
-  later, which only a switch stall that long can cause, carry ``dbe`` and may
-  name the wrong bank and entries (``doc/interface.rst``, Drop headers).
+* The plan bank history holds 1,024 superframes. The cause-2 headers of a
+  whole superframe of a drop run that egress starts 1,024 or more
+  superframes later carry ``dbe`` and may name the wrong bank and entries
+  (``doc/interface.rst``, Drop headers). A slow carrier's capture can stay
+  open for about 282 superframes of 2,048 cycles and the decoder backlog adds
+  about 163, so only a switch stall reaches the limit. These figures are
+  derived, not measured.
 * A tick during the sweep is outside the specification. The sweep's bound
   of 2,048 cycles is derived, not measured, and a carrier swept late can
   drop an early entry for overlap. No test aims at either, nor at a lost

@@ -44,7 +44,7 @@ job table               128 x (220 + 9)      4 fakeram7_128x64      32,768
 
 Flop arrays with SECDED: the prefetch FIFO (64 x 16), the free-job FIFO
 (128 x 12), the order queue links (161 x 13), the
-identity words (161 x 53) and trailer words (161 x 49) of the nodes, with
+identity words (161 x 53) and trailer words (161 x 51) of the nodes, with
 registered copies of the words at the queue head for egress and of the words
 the next request reads, the link write and
 free queues (5 x 8 x 28 and 32 x 28, and two key copies of 8 x 16 for each
@@ -60,8 +60,8 @@ error is written marked (see Errors). The queues are ``tnd_ecc_fifo`` instances
 (``rtl/common``). Triplicated state includes thirteen flags for each job (1,664
 bits), the state of each carrier (32 x 25 bits), an open flag for each node, a
 busy flag for each record, a hold flag for each node and one for the node that
-egress sends, the plan bank history (256 bits) and the trailer segment that
-egress sends (61 bits). The unit has no multiplier.
+egress sends, the plan bank history (1,024 bits) and the trailer segment
+that egress sends (77 bits). The unit has no multiplier.
 
 Buffer port
 -----------
@@ -502,7 +502,7 @@ freq_offset, esn0   after the carrier result, else 0         0
 sbe                 from the row                             0
 dbe                 from the row                             double error in the node's identity or
                                                              trailer word or in the plan entry, or
-                                                             a run superframe 256 or more behind
+                                                             a run superframe 1,024 or more behind
 lost                the lost bit, if the trailer is empty    the lost bit, on the node's last header
 ==================  =======================================  ======================================
 
@@ -542,11 +542,11 @@ trailer follow the node's own header, in this order:
 * in superframe slot + last, count B bursts from plan index first B of
   bank B.
 
-The run (first, last and segment B) exists while count B is nonzero, and
-1 <= first <= last <= 255. The node's identity (carrier, bank, plan_idx and
-slot) is the burst identity word of the order queue. The trailer word holds
-count A, first, last, count B, bank B, first B and a lost bit (42 bits and 7
-check bits). A drop run record is a node without a header of its own. Its
+The run (first, last and segment B) exists while last is nonzero, and
+1 <= first <= last <= 255. Counts are 9 bits, so no segment is ever full.
+The node's identity (carrier, bank, plan_idx and slot) is the burst identity
+word of the order queue. The trailer word holds count A, first, last, count
+B, bank B, first B and a lost bit (44 bits and 7 check bits). A drop run record is a node without a header of its own. Its
 identity word holds the carrier, bank and slot of its first burst and
 plan_idx one below it, so that its segment A starts with that burst.
 
@@ -557,13 +557,14 @@ the trailer of its carrier's newest node when the node is open, its identity
 and trailer words have no double-bit error, its carrier is the request's, and
 one of these holds (d is the request's slot minus the node's):
 
-* d = 0, the node has no run, bank is the node's, plan_idx = node plan_idx +
-  1 + count A, and count A is below 255 (count A rises),
-* the node has a run, d = last, bank is bank B, plan_idx = first B + count
-  B, and count B is below 255 (count B rises),
-* 0 < d <= 255 and the node has no run or d > last. Then last = d, first B =
-  plan_idx, count B = 1 and bank B = bank, and first = d as well when the node
-  had no run.
+* d = 0, the node has no run, bank is the node's, and plan_idx = node
+  plan_idx + 1 + count A (count A rises),
+* the node has a run, d = last, bank is bank B, and plan_idx = first B +
+  count B (count B rises),
+* 0 < d <= 255, the lost bit is clear, and the node has no run or d > last.
+  Then last = d, first B = plan_idx, count B = 1 and bank B = bank, and
+  first = d as well when the node had no run. A lost burst would otherwise
+  get a header among the run's whole superframes.
 
 The request's slot difference is taken in the cycle before the join, from
 the identity word read for the next request (or the slot of the request
@@ -595,12 +596,17 @@ previous header is taken, with an address formed from registers only. That
 port is served in a cycle without a pipeline or table bus access of the bank,
 ahead of the scrubber, and answers in the next cycle.
 
-The history holds the plan bank that became active at each of the last 256
-ticks, indexed by the low 8 bits of the slot count. It is written in the
+The history holds the plan bank that became active at each of the last 1,024
+ticks, indexed by the low 10 bits of the slot count. It is written in the
 cycle after ``i_tick``, when ``i_plan_bank`` shows the bank chosen at the
-tick and ``i_slot`` the new slot count. A run superframe whose slot is 256 or
-more below ``i_slot`` when egress sets it up takes the bank the history
+tick and ``i_slot`` the new slot count. A run superframe whose slot is 1,024
+or more below ``i_slot`` when egress sets it up takes the bank the history
 holds, and its headers carry ``dbe``.
+
+When the copied identity or trailer word has a double-bit error, egress cuts
+the run as it sets up segment A: last to ``i_slot`` minus the node's slot
+(at most 255), and first to between 1 and last. Segment B then sends count B
+headers, none when count B is zero, all with ``dbe``.
 
 The plan entries and plan index of a waiting trailer must stay as they were
 at the request. The buffer keeps a triplicated hold flag for each node, set
@@ -638,7 +644,8 @@ record while its carrier's newest node is open. That happens only when:
 
 * its slot is 256 or more above the newest node's, whose headers therefore
   wait for more than 255 superframes,
-* the segment that would take it holds 255 bursts,
+* the node's lost bit is set, or the request does not follow the last entry
+  the node counts, which takes a lost burst in between,
 * the newest node's identity or trailer word has a double-bit error.
 
 With 33 records in use, a request that needs one gets no header.
