@@ -279,7 +279,7 @@ only when:
   egress has caught up with it),
 * its slot is 256 or more above that of the carrier's newest node,
 * the newest node's ``lost`` flag is set, or the burst does not follow the
-  last entry the node counts (which takes a lost burst),
+  last entry the node counts (only after a lost burst),
 * the newest node's identity or trailer word has an uncorrectable error.
 
 There are 33 records, one open record for every carrier and the one that
@@ -295,8 +295,8 @@ carrier's newest node carries ``lost`` if egress had not started it.
 While any cause-2 header waits, from the cycle its burst is dropped until
 egress has sent it, every PLAN and PLAN_INDEX write ends with PSLVERR and has
 no effect, whichever bank it addresses. Reads are answered as usual. Both
-banks are refused because egress reads the plan index of a run superframe
-that had no dropped burst when it was active. The refusal depends on which
+banks are refused because the headers of a run's whole superframes are read
+through the plan index of whichever bank each superframe used. The refusal depends on which
 bursts wait and not on the stored trailer, so a memory error in a trailer
 never lets a write through while a header waits, and never keeps the tables
 refused after the headers behind the damaged trailer have been sent.

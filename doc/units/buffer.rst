@@ -645,7 +645,7 @@ record while its carrier's newest node is open. That happens only when:
 * its slot is 256 or more above the newest node's, whose headers therefore
   wait for more than 255 superframes,
 * the node's lost bit is set, or the request does not follow the last entry
-  the node counts, which takes a lost burst in between,
+  the node counts (only after a lost burst),
 * the newest node's identity or trailer word has a double-bit error.
 
 With 33 records in use, a request that needs one gets no header.
