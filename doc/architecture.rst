@@ -93,8 +93,9 @@ when their capture closes. Timing recovery takes up to four jobs in queue
 order, and carrier recovery and egress take them strictly in queue order.
 Dropped and not-detected jobs keep their place and are skipped by processing,
 so headers come out in order within a carrier. A burst that finds no free job
-is counted in the trailer of its carrier's newest job, and its header takes
-the plan fields from the plan bank when it is sent. ``doc/units/buffer.rst``
+is counted in the trailer of its carrier's newest job or drop run record,
+which can span later superframes, and its header takes the plan fields from
+the plan bank when it is sent. ``doc/units/buffer.rst``
 gives the rules.
 
 Demodulation and decoding
