@@ -109,9 +109,9 @@
     u_dut.u_burst_buffer.u_order_queue.u_drop_runs.trail_mem[node] = word;
 
     // bank 1 is the shadow bank. The switch takes few beats, so egress reads each plan entry just
-    // before its header leaves. Once a write to bank 1 is accepted the switch is stalled again and
-    // the entries of every other carrier are rewritten, so any bank 1 header still waiting would
-    // carry the new fields
+    // before its header leaves. A write is refused while any cause-2 header waits, so once one is
+    // accepted the switch is stalled again and the entries of every other carrier are rewritten,
+    // which a header still waiting would show
     u_switch.ready_percent = 3;
     u_switch.stall = 1'b0;
     hold_write_until(OVERLOAD_BURSTS * OVERLOAD_CARRIERS - 1, hold_entry(OVERLOAD_CARRIERS - 1, OVERLOAD_BURSTS - 1, 1'b1),

@@ -58,6 +58,9 @@ module tb_burst_buffer;
   logic                     plan_rd_valid;
   plan_entry_t              plan_rd_entry;
   logic               [1:0] drop_hold;
+  logic                     idx_bank;
+  logic     [CARRIER_W-1:0] idx_carrier;
+  plan_index_t              idx;
   prot_evt_t                prot;
   logic                     init_done;
 
@@ -110,6 +113,12 @@ module tb_burst_buffer;
       .i_plan_rd_entry(plan_rd_entry),
       .i_plan_rd_dbe  (1'b0),
       .o_drop_hold    (drop_hold),
+      .i_tick         (tick),
+      .i_slot         (SLOT_W'(slot_count)),
+      .i_plan_bank    (1'(plan_bank)),
+      .o_idx_bank     (idx_bank),
+      .o_idx_carrier  (idx_carrier),
+      .i_idx          (idx),
       .i_scrub_word   ('0),
       .o_scrub_word_done(),
       .i_scrub_link   ('0),
@@ -164,6 +173,8 @@ module tb_burst_buffer;
   int                node_plan   [      MAXN];
   int                node_count_a[      MAXN];
   int                node_count_b[      MAXN];
+  int                node_first  [      MAXN];
+  int                node_last   [      MAXN];
   int                node_bank_b [      MAXN];
   int                node_first_b[      MAXN];
   bit                node_open   [      MAXN];
@@ -182,6 +193,11 @@ module tb_burst_buffer;
   int                plan_code   [2][256];
   int                plan_uw     [2][256];
   int                plan_wait   [2][256];
+
+  // plan index of each carrier in each bank, which egress reads for a run's whole superframes
+  int                index_first [2][N_CARRIERS];
+  int                index_count [2][N_CARRIERS];
+  int                n_whole;
   int                bank_wait   [2];
   int                bank_wait_r [2];
 
@@ -301,16 +317,49 @@ module tb_burst_buffer;
     page_own[page] = -1;
   endtask
 
+  // random traffic walks every carrier through the entries of every superframe in plan order, PLAN_K
+  // of them from c * 5 in both banks, and requests the entries of a superframe that a tick has ended
+  // at once, as the sweep does, so a run's whole superframes hold exactly the dropped entries
+  localparam int PLAN_K = 3;
+  bit walk_on = 1'b0;
+  int c_sf[N_CARRIERS];
+
+  task automatic walk_start();
+    walk_on = 1'b1;
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      c_sf[c]   = slot_count;
+      c_plan[c] = c * 5;
+      for (int k = 0; k < 2; k++) begin
+        index_first[k][c] = c * 5;
+        index_count[k][c] = PLAN_K;
+      end
+    end
+  endtask
+
+  // passes a carrier whose superframe is done on to the next one; whether it has an entry to request
+  function automatic bit walk_ready(input int c);
+    if (!walk_on) return 1'b1;
+    while (c_plan[c] >= c * 5 + PLAN_K && c_sf[c] < slot_count) begin
+      c_sf[c]++;
+      c_plan[c] = c * 5;
+    end
+    return c_plan[c] < c * 5 + PLAN_K;
+  endfunction
+
   function automatic int new_burst(input int c, input bit drop);
     int b;
+    int bank;
+    int slot;
+    slot = walk_on ? c_sf[c] : slot_count;
+    bank = plan_bank ^ ((slot_count - slot) & 1);
     b                    = n_bursts++;
     bursts[b]            = '{default: 0};
     bursts[b].carrier    = c;
-    bursts[b].bank       = plan_bank;
+    bursts[b].bank       = bank;
     bursts[b].plan_idx   = c_plan[c] & 8'hff;
-    bursts[b].slot       = slot_count;
+    bursts[b].slot       = slot;
     // an entry is rewritten only while no dropped header reads it
-    if (plan_wait[plan_bank][bursts[b].plan_idx] == 0) begin
+    if (plan_wait[bank][bursts[b].plan_idx] == 0) begin
       int m;
       int k;
       int u;
@@ -320,13 +369,13 @@ module tb_burst_buffer;
       if (force_mod >= 0) m = force_mod;
       if (force_code >= 0) k = force_code;
       if (force_uw >= 0) u = force_uw;
-      plan_mod[plan_bank][bursts[b].plan_idx]  = m;
-      plan_code[plan_bank][bursts[b].plan_idx] = k;
-      plan_uw[plan_bank][bursts[b].plan_idx]   = u;
+      plan_mod[bank][bursts[b].plan_idx]  = m;
+      plan_code[bank][bursts[b].plan_idx] = k;
+      plan_uw[bank][bursts[b].plan_idx]   = u;
     end
-    bursts[b].modulation = plan_mod[plan_bank][bursts[b].plan_idx];
-    bursts[b].code       = plan_code[plan_bank][bursts[b].plan_idx];
-    bursts[b].uw         = plan_uw[plan_bank][bursts[b].plan_idx];
+    bursts[b].modulation = plan_mod[bank][bursts[b].plan_idx];
+    bursts[b].code       = plan_code[bank][bursts[b].plan_idx];
+    bursts[b].uw         = plan_uw[bank][bursts[b].plan_idx];
     bursts[b].n_sym       = $urandom_range(100, 2560);
     bursts[b].n_data      = $urandom_range(64, 2000);
     bursts[b].job         = -1;
@@ -421,7 +470,12 @@ module tb_burst_buffer;
       page_own[p]   = -1;
       link_model[p] = -1;
     end
+    n_whole          = 0;
     for (int c = 0; c < N_CARRIERS; c++) begin
+      index_first[0][c] = c * 5;
+      index_first[1][c] = c * 5;
+      index_count[0][c] = 0;
+      index_count[1][c] = 0;
       c_st[c]     = CS_IDLE;
       c_wait[c]   = $urandom_range(0, 200);
       c_plan[c]   = c * 5;
@@ -450,6 +504,8 @@ module tb_burst_buffer;
     node_plan[n]    = record ? (bursts[b].plan_idx + 255) % 256 : bursts[b].plan_idx;
     node_count_a[n] = record ? 1 : 0;
     node_count_b[n] = 0;
+    node_first[n]   = 0;
+    node_last[n]    = 0;
     node_bank_b[n]  = 0;
     node_first_b[n] = 0;
     node_open[n]    = 1'b1;
@@ -464,22 +520,51 @@ module tb_burst_buffer;
     end
   endtask
 
+  // a run's last superframe becomes a whole one when a later superframe joins, so egress sends the
+  // carrier's entries of it by the plan index of its bank; the stimulus must have dropped exactly those,
+  // and no entry of the carrier may lie in a superframe of the run that it skipped
+  task automatic whole_superframes(input int n, input int c, input int d);
+    int bank;
+    for (int k = node_last[n]; k < d; k++) begin
+      bank = (node_bank[n] + k) % 2;
+      if (k == node_last[n]) begin
+        n_whole++;
+        if (node_bank_b[n] != bank || node_first_b[n] != index_first[bank][c]
+            || node_count_b[n] != index_count[bank][c])
+          fail($sformatf("stimulus: carrier %0d dropped %0d entries from %0d of bank %0d in a whole superframe, index %0d from %0d",
+                         c, node_count_b[n], node_first_b[n], node_bank_b[n], index_count[bank][c],
+                         index_first[bank][c]));
+      end else if (k > 0 && index_count[bank][c] != 0) begin
+        fail($sformatf("stimulus: carrier %0d skipped superframe %0d of a run with %0d entries in bank %0d", c,
+                       node_slot[n] + k, index_count[bank][c], bank));
+      end
+    end
+  endtask
+
   task automatic resolve_drop(input int b, input int c);
     int n;
-    bit same_frame;
-    bit next_frame;
+    int d;
     n = c_newest[c];
     if (n >= 0 && node_open[n]) begin
-      same_frame = node_bank[n] == bursts[b].bank && node_slot[n] == bursts[b].slot;
-      next_frame = bursts[b].slot == node_slot[n] + 1;
-      if (same_frame && node_count_b[n] == 0 && node_count_a[n] < 255
+      d = bursts[b].slot - node_slot[n];
+      if (d == 0 && node_last[n] == 0 && node_bank[n] == bursts[b].bank
           && (node_plan[n] + 1 + node_count_a[n]) % 256 == bursts[b].plan_idx) begin
         node_count_a[n]++;
         node_left[n]++;
         burst_node[b] = n;
         return;
       end
-      if (next_frame && node_count_b[n] == 0) begin
+      if (node_last[n] > 0 && d == node_last[n] && node_bank_b[n] == bursts[b].bank
+          && (node_first_b[n] + node_count_b[n]) % 256 == bursts[b].plan_idx) begin
+        node_count_b[n]++;
+        node_left[n]++;
+        burst_node[b] = n;
+        return;
+      end
+      if (d > 0 && d <= 255 && !node_lost[n] && (node_last[n] == 0 || d > node_last[n])) begin
+        if (node_last[n] == 0) node_first[n] = d;
+        else whole_superframes(n, c, d);
+        node_last[n]    = d;
         node_count_b[n] = 1;
         node_bank_b[n]  = bursts[b].bank;
         node_first_b[n] = bursts[b].plan_idx;
@@ -487,15 +572,8 @@ module tb_burst_buffer;
         burst_node[b] = n;
         return;
       end
-      if (next_frame && node_count_b[n] < 255 && node_bank_b[n] == bursts[b].bank
-          && (node_first_b[n] + node_count_b[n]) % 256 == bursts[b].plan_idx) begin
-        node_count_b[n]++;
-        node_left[n]++;
-        burst_node[b] = n;
-        return;
-      end
     end
-    if (live_recs < 32) begin
+    if (live_recs < tnd_buffer_pkg::N_RUNS) begin
       new_node(b, 1'b1);
       return;
     end
@@ -625,7 +703,8 @@ module tb_burst_buffer;
         if (c < 0) continue;
         unique case (c_st[c])
           CS_IDLE: begin
-            if (traffic_on && c_wait[c] == 0 && burst_budget > 0 && directed_carrier < 0) begin
+            if (traffic_on && burst_budget > 0 && directed_carrier < 0 && walk_ready(c)
+                && (c_wait[c] == 0 || (walk_on && c_sf[c] < slot_count))) begin
               c_st[c] = CS_REQ;
             end
           end
@@ -640,7 +719,7 @@ module tb_burst_buffer;
           CS_PAGE: begin
             if (c_abort[c]) begin
               c_st[c] = CS_ABORT;
-            end else if (traffic_on && $urandom_range(0, 99) < 3) begin
+            end else if (traffic_on && walk_ready(c) && $urandom_range(0, 99) < 3) begin
               // a plan overlap: the next entry's window opens inside this capture
               c_ovl[c]    = make_request(c, 1'b1);
               c_is_ovl[c] = 1'b1;
@@ -778,7 +857,6 @@ module tb_burst_buffer;
           tick <= 1'b1;
           slot_count++;
           plan_bank ^= 1;
-          for (int c = 0; c < N_CARRIERS; c++) c_plan[c] = c * 5;
         end
       end
     end
@@ -1959,13 +2037,15 @@ module tb_burst_buffer;
     end
   endtask
 
+  // driven at the falling edge, so the slot count and bank change away from the edges the unit samples
   task automatic model_tick();
-    @(posedge clk);
-    tick <= 1'b1;
+    @(negedge clk);
+    tick = 1'b1;
     slot_count++;
     plan_bank ^= 1;
+    @(negedge clk);
+    tick = 1'b0;
     @(posedge clk);
-    tick <= 1'b0;
   endtask
 
   task automatic check_records(input string what, input int dut_before, input int model_before,
@@ -1979,7 +2059,8 @@ module tb_burst_buffer;
       fail($sformatf("%s: %0d records taken, expected %0d", what, dut_new, live_recs - model_before));
   endtask
 
-  // directed: the example of the unit page, a job's trailer across a tick
+  // directed: the example of the unit page, a job's run over two ticks, then a burst 256 superframes
+  // after the job
   task automatic drop_runs();
     int c3;
     int bank0;
@@ -1994,6 +2075,8 @@ module tb_burst_buffer;
     // carrier 3's newest job J holds entry 39, every other job goes to other carriers
     c3         = 3;
     bank0      = plan_bank;
+    index_first[1 - bank0][c3] = 40;
+    index_count[1 - bank0][c3] = 4;
     c_plan[c3] = 39;
     issue_request(c3);
     while (c_st[c3] != CS_IDLE) @(posedge clk);
@@ -2008,23 +2091,29 @@ module tb_burst_buffer;
     c_plan[c3] = 40;
     issue_request(c3);
     issue_request(c3);
-    // after the tick, entries 40 and 41 of the other bank go to J's segment b
+    // after the tick, entries 40 to 43 of the other bank start J's run
     model_tick();
     force_uw   = 3;
     c_plan[c3] = 40;
-    issue_request(c3);
-    issue_request(c3);
-    check_records("trailer across a tick", busy_before, live_before, node_open[job_n] ? 0 : -1);
-    if (node_open[job_n] && (node_count_a[job_n] != 2 || node_count_b[job_n] != 2))
-      fail($sformatf("model: segments %0d and %0d", node_count_a[job_n], node_count_b[job_n]));
-    if (drop_hold != 2'b11) fail($sformatf("both banks must be held, hold %b", drop_hold));
-    // a burst two superframes after J takes a record
+    repeat (4) issue_request(c3);
+    // after the next, entries 39 to 41 of the first bank move the run's last superframe
     model_tick();
+    force_uw   = 0;
+    c_plan[c3] = 39;
+    repeat (3) issue_request(c3);
+    check_records("run over two ticks", busy_before, live_before, node_open[job_n] ? 0 : -1);
+    if (node_open[job_n] && (node_count_a[job_n] != 2 || node_first[job_n] != 1 || node_last[job_n] != 2
+                             || node_count_b[job_n] != 3 || node_first_b[job_n] != 39))
+      fail($sformatf("model: count a %0d, run %0d to %0d, count b %0d from %0d", node_count_a[job_n],
+                     node_first[job_n], node_last[job_n], node_count_b[job_n], node_first_b[job_n]));
+    if (drop_hold != 2'b11) fail($sformatf("both banks must be held, hold %b", drop_hold));
+    // a burst 256 superframes after J takes a record
+    repeat (254) model_tick();
     busy_before = $countones(dut.u_order_queue.u_drop_runs.busy_r);
     live_before = live_recs;
     c_plan[c3]  = 40;
     issue_request(c3);
-    check_records("two ticks after the job", busy_before, live_before, 1);
+    check_records("256 ticks after the job", busy_before, live_before, 1);
     force_mod  = -1;
     force_code = -1;
     force_uw   = -1;
@@ -2036,6 +2125,7 @@ module tb_burst_buffer;
     wait_idle(200000);
     repeat (10) @(posedge clk);
     if (drop_hold != 2'b00) fail($sformatf("banks still held after the headers, hold %b", drop_hold));
+    index_count[1 - bank0][c3] = 0;
   endtask
 
   // directed: requests of one carrier in consecutive cycles, each finding no job
@@ -2102,11 +2192,10 @@ module tb_burst_buffer;
     repeat (50) @(posedge clk);
     fill_jobs(-1);
 
-    // carrier 6 takes a record two superframes after its job, at entry 0, so the record's
+    // carrier 6 takes a record 256 superframes after its job, at entry 0, so the record's
     // identity names entry 255
     c6 = 6;
-    model_tick();
-    model_tick();
+    repeat (256) model_tick();
     c_plan[c6] = 0;
     issue_request(c6);
     repeat (4) @(posedge clk);
@@ -2167,7 +2256,8 @@ module tb_burst_buffer;
              n_lost - lost_before);
   endtask
 
-  // directed: records exhausted after two superframes without a job
+  // directed: records exhausted, each carrier taking one 256 superframes after its job and two
+  // carriers a second one 256 superframes later
   task automatic lost_headers();
     int lost_before;
     eg_ready_pct = 0;
@@ -2175,23 +2265,22 @@ module tb_burst_buffer;
     c_max_pages  = 1;
     repeat (50) @(posedge clk);
     fill_jobs(-1);
-    // one record for each carrier, two superframes after its job
-    model_tick();
-    model_tick();
+    repeat (256) model_tick();
     for (int c = 0; c < N_CARRIERS; c++) issue_request(c);
     repeat (4) @(posedge clk);
-    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) != tnd_buffer_pkg::N_RUNS || live_recs != tnd_buffer_pkg::N_RUNS)
-      fail($sformatf("%0d records in use, model %0d, expected all",
+    if ($countones(dut.u_order_queue.u_drop_runs.busy_r) != N_CARRIERS || live_recs != N_CARRIERS)
+      fail($sformatf("%0d records in use, model %0d, expected one for each carrier",
                      $countones(dut.u_order_queue.u_drop_runs.busy_r), live_recs));
-    // two superframes later carrier 5 needs a 33rd
-    model_tick();
-    model_tick();
+    // the 33rd goes to carrier 5, and carrier 6 finds none twice
+    repeat (256) model_tick();
     lost_before = n_lost;
     issue_request(5);
-    issue_request(5);
+    issue_request(6);
+    issue_request(6);
     repeat (4) @(posedge clk);
-    if (n_lost != lost_before + 2)
-      fail($sformatf("expected two lost headers, saw %0d", n_lost - lost_before));
+    if (live_recs != tnd_buffer_pkg::N_RUNS || n_lost != lost_before + 2)
+      fail($sformatf("%0d records in use and %0d lost headers, expected %0d and 2", live_recs,
+                     n_lost - lost_before, tnd_buffer_pkg::N_RUNS));
     repeat (20) @(posedge clk);
     eg_ready_pct = 80;
     tr_hold      = 1'b0;
@@ -2224,6 +2313,9 @@ module tb_burst_buffer;
     end
   endtask
 
+  assign idx = '{count: PLAN_CNT_W'(index_count[idx_bank][idx_carrier]),
+                 first: PLAN_IDX_W'(index_first[idx_bank][idx_carrier])};
+
   // plan store: egress reads granted three times in four and answered in the next cycle
   bit plan_free;
   assign plan_rd_gnt = plan_rd_req && plan_free;
@@ -2241,13 +2333,11 @@ module tb_burst_buffer;
       plan_rd_entry.code       <= CODE_W'(plan_code[plan_rd_bank][plan_rd_addr]);
       plan_rd_entry.uw         <= UW_IDX_W'(plan_uw[plan_rd_bank][plan_rd_addr]);
     end
-    // a bank is held from the cycle after a request finds no job until its last header
+    // both banks are held from the cycle after a request finds no job until the last header
     if (rst_n) begin
-      for (int k = 0; k < 2; k++) begin
-        if (bank_wait_r[k] > 0 && !drop_hold[k])
-          fail($sformatf("bank %0d not held with %0d dropped headers waiting", k, bank_wait_r[k]));
-        bank_wait_r[k] = bank_wait[k];
-      end
+      if (bank_wait_r[0] + bank_wait_r[1] > 0 && drop_hold != 2'b11)
+        fail($sformatf("hold %b with %0d dropped headers waiting", drop_hold, bank_wait_r[0] + bank_wait_r[1]));
+      for (int k = 0; k < 2; k++) bank_wait_r[k] = bank_wait[k];
     end
   end
 
@@ -2663,6 +2753,7 @@ module tb_burst_buffer;
   task automatic reset_in_traffic();
     int t;
     tick_auto    = 1'b1;
+    walk_start();
     traffic_on   = 1'b1;
     burst_budget = 100000;
     eg_ready_pct = 60;
@@ -2714,6 +2805,7 @@ module tb_burst_buffer;
     eg_ready_pct = 80;
     wait_idle(400000);
     tick_auto = 1'b0;
+    walk_on   = 1'b0;
     check_free_pages();
   endtask
 
@@ -2808,6 +2900,7 @@ module tb_burst_buffer;
     // random traffic with egress stalls, ticks and memory errors
     inject_on    = 1'b1;
     tick_auto    = 1'b1;
+    walk_start();
     traffic_on   = 1'b1;
     burst_budget = N_RANDOM;
     while (burst_budget > 0) begin
@@ -2821,6 +2914,7 @@ module tb_burst_buffer;
     inject_on    = 1'b0;
     wait_idle(400000);
     tick_auto = 1'b0;
+    walk_on   = 1'b0;
     check_free_pages();
     $display("random traffic: %0d bursts without a header", n_lost);
     $display("injected: %0d single and %0d double errors in job rows, %0d and %0d in timing reads",
@@ -2855,6 +2949,7 @@ module tb_burst_buffer;
     n_lost       = 0;
     c_max_pages  = 60;
     tick_auto    = 1'b1;
+    walk_start();
     traffic_on   = 1'b1;
     burst_budget = N_RANDOM / 3;
     while (burst_budget > 0) begin
@@ -2867,6 +2962,7 @@ module tb_burst_buffer;
     traffic_on   = 1'b0;
     wait_idle(400000);
     tick_auto   = 1'b0;
+    walk_on     = 1'b0;
     c_max_pages = 6;
     check_free_pages();
     if (n_bufull == 0) fail("no capture ran out of pages");
@@ -2887,6 +2983,8 @@ module tb_burst_buffer;
         "bursts %0d headers %0d: decoded %0d, not detected %0d, buffer full %0d, no job %0d, plan error %0d, lost %0d",
         n_bursts, headers, n_decoded, n_notdet, n_bufull, n_nojob, n_planerr, n_lost);
     $display("bursts in flight at the reset: %0d", n_reset_lost);
+    $display("whole superframes of drop runs: %0d", n_whole);
+    if (n_whole == 0) fail("no drop run took a whole superframe");
     $display("highest fill: snapshots %0d, closes %0d, detector %0d, timing %0d, carrier %0d results",
              max_fill[0], max_fill[1], max_fill[2], max_fill[3], max_fill[4]);
     $display("highest fill: capture, timing and carrier frees %0d %0d %0d, link writes %0d %0d",
