@@ -535,6 +535,24 @@ overload_drops       carriers 0 to 7, one sample every 8 cycles, with 21 noise e
                      order, every dropped header has cause 2, none carries ``lost``, CNT_LOST =
                      0, CNT_CAUSE2 equal to the dropped headers, IRQ_STATUS.LOST clear, every
                      record equal to the C model's, pages and jobs all free
+overload_records     32 carriers, one sample every 32 cycles in a fixed order, ten superframes
+                     of 400 samples with one 16APSK burst of 103 symbols (code 5, the (32,26)
+                     code shortened by 23 rows and 15 columns) a carrier at sample 16 + carrier
+                     mod 8, plans A and B alternating by commits alone, MAX_ITER 4 without early
+                     stop, so the decoder finishes about 11 of the 32 bursts of a superframe:
+                     all 320 headers in plan order with the slot, bank, plan_idx, modulation,
+                     code and uw of their plan entry, every dropped header of cause 2, some
+                     two or more superframes after the carrier's last job, none with
+                     ``lost``, CNT_LOST = 0, CNT_CAUSE2 equal to the dropped headers,
+                     IRQ_STATUS.LOST clear, every record and payload equal to the C model's,
+                     pages and jobs all free
+overload_gaps        the same traffic of noise over nine superframes with plan B giving no
+                     entry to carriers 16 to 31 and the switch holding ready low, so the jobs
+                     run out in superframe 4: PLAN and PLAN_INDEX writes in superframes 5 and
+                     6 (one of each bank) end with PSLVERR and read back unchanged, carriers 16
+                     to 31 drop in superframes 6 and 8 with no entry in 7, all 224 headers in
+                     plan order with the checks of overload_records, then writes to both
+                     banks accepted once every header has been sent
 agc_after_gap        16APSK (64,57)^2 bursts at 15 dB Es/N0 after 6,300 samples of noise on
                      carrier 10 (gain trained by an earlier QPSK burst) and after 11,000 samples
                      on carrier 21 (initial gain 91, target 32): the qpsk_burst checks
@@ -1112,6 +1130,12 @@ cr_reader      the chain reader of carrier recovery on 70 bursts of 0 to 9 pilot
 burst_buffer   page bookkeeping, job order and drop runs against a model of the buffer page, with
                capture, detector, timing and carrier clients; drop runs of one carrier requested
                in consecutive cycles, with the records in use compared with the model's count;
+               a run over two ticks with a whole superframe read through a plan index model, a
+               record taken 256 superframes after the job, all 33 records in use and two lost
+               headers; random traffic walks every carrier through three entries of every
+               superframe, sweeping those a tick has ended, so every whole superframe of a run
+               holds exactly its dropped entries, and both hold bits are high while any dropped
+               header waits;
                in random traffic up to four timing
                results report a broken page link, and each such burst gets a dropped header with
                cause 6, is not handed to carrier recovery and has its symbol pages freed; lost
