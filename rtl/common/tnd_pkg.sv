@@ -256,6 +256,13 @@ package tnd_pkg;
     logic signed [IN_W-1:0] q;
   } fe_entry_t;
 
+  // visit beside a beat, for the sequencer only
+  typedef struct packed {
+    logic                 valid;
+    logic                 enable;
+    logic [CARRIER_W-1:0] carrier;
+  } side_visit_t;
+
   localparam int FE_ST_READ = 1;
   localparam int FE_ST_CTX = 2;
   localparam int FE_ST_POWER = 3;

@@ -37,10 +37,11 @@ module tnd_control
     input  logic       [N_SCRUB-1:0] i_scrub_done,
 
     // carrier configuration read by ingress
-    input  logic                         i_ccfg_re,
-    input  logic         [CARRIER_W-1:0] i_ccfg_raddr,
-    output carrier_cfg_t                 o_ccfg_rdata,
-    output logic                         o_ccfg_dbe,
+    input  logic                          i_ccfg_re,
+    input  logic         [ CARRIER_W-1:0] i_ccfg_raddr,
+    output carrier_cfg_t                  o_ccfg_rdata,
+    output logic                          o_ccfg_dbe,
+    output logic         [N_CARRIERS-1:0] o_ccfg_enable,
 
     // table access bus
     output tbus_req_t o_tbus,
@@ -270,6 +271,7 @@ module tnd_control
       .i_ccfg_raddr    (i_ccfg_raddr),
       .o_ccfg_rdata    (o_ccfg_rdata),
       .o_ccfg_dbe      (o_ccfg_dbe),
+      .o_ccfg_enable   (o_ccfg_enable),
       .o_tbus          (o_tbus),
       .i_det_tbus      (i_det_tbus),
       .i_tr_tbus       (i_tr_tbus),

@@ -21,12 +21,13 @@ module tnd_ctrl_tables
     output logic o_init_done,
 
     // tables held here
-    output code_entry_t  [  N_CODES-1:0]               o_code_table,
-    output logic         [    N_UWS-1:0][2*UW_LEN-1:0] o_uw_table,
-    input  logic                                       i_ccfg_re,
-    input  logic         [CARRIER_W-1:0]               i_ccfg_raddr,
-    output carrier_cfg_t                               o_ccfg_rdata,
-    output logic                                       o_ccfg_dbe,
+    output code_entry_t  [   N_CODES-1:0]               o_code_table,
+    output logic         [     N_UWS-1:0][2*UW_LEN-1:0] o_uw_table,
+    input  logic                                        i_ccfg_re,
+    input  logic         [ CARRIER_W-1:0]               i_ccfg_raddr,
+    output carrier_cfg_t                                o_ccfg_rdata,
+    output logic                                        o_ccfg_dbe,
+    output logic         [N_CARRIERS-1:0]               o_ccfg_enable,
 
     // tables held by the units
     output tbus_req_t o_tbus,
@@ -80,7 +81,7 @@ module tnd_ctrl_tables
   tbus_rsp_t bus_rsp;
   logic [5:0] init_count_nxt, init_count_r;
   logic        init_done;
-  logic [13:0] tmr_err;
+  logic [14:0] tmr_err;
 
   assign table_sel = i_req_addr[13:11];
   assign entry     = i_req_addr[10:3];
@@ -304,6 +305,35 @@ module tnd_ctrl_tables
         .i_wdata(ccfg_wdata)
     );
   end
+
+  // enable bit of every word as written, per bank; side visits read the active bank's bits
+  // because the read port belongs to the beat in their cycle. A marked word is read as lost,
+  // which disables the carrier, so its bit is written as 0.
+  logic [1:0][N_CARRIERS-1:0] enable_nxt;
+  logic [1:0][N_CARRIERS-1:0] enable_r;
+  logic                       enable_write;
+
+  assign enable_write = ccfg_wdata[0] && !(scrub_write && scrub_mark_r);
+
+  always_comb begin
+    enable_nxt = enable_r;
+    for (int b = 0; b < 2; b++) begin
+      if (ccfg_we[b]) enable_nxt[b][ccfg_waddr] = init_done && enable_write;
+    end
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(2 * N_CARRIERS)
+  ) u_enable_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (enable_nxt),
+      .o_q    (enable_r),
+      .o_err  (tmr_err[14])
+  );
+
+  assign o_ccfg_enable = enable_r[i_bank];
 
   always_ff @(posedge i_clk) begin
     read_bank_r <= i_bank;

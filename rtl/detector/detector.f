@@ -6,6 +6,7 @@ rtl/detector/tnd_seq_walk.sv
 rtl/detector/tnd_seq_ctx_c.sv
 rtl/detector/tnd_seq_capture.sv
 rtl/detector/tnd_seq_sweep.sv
+rtl/detector/tnd_seq_side.sv
 rtl/detector/tnd_sequencer.sv
 rtl/detector/tnd_uw_pkg.sv
 rtl/detector/tnd_uw_front.sv

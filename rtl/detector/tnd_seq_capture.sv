@@ -28,6 +28,15 @@ module tnd_seq_capture
     output ctx_a_t                o_a_new,
     output out_t                  o_out_nxt,
 
+    // state of every carrier that a side visit reads, and what its close changes
+    output logic        [N_CARRIERS-1:0] o_gen,
+    output pend_abort_t [N_CARRIERS-1:0] o_seen,
+    output logic        [N_CARRIERS-1:0] o_stage_sbe,
+    output logic        [N_CARRIERS-1:0] o_stage_dbe,
+    input  logic                         i_side_close,
+    input  logic        [ CARRIER_W-1:0] i_side_carrier,
+    input  pend_abort_t                  i_side_cancel,
+
     output logic o_tmr_err
 );
 
@@ -94,6 +103,7 @@ module tnd_seq_capture
     p7_nxt.closing = p7.closing;
     p7_nxt.dis_close = p7.dis_close;
     p7_nxt.cut = p7.cut;
+    p7_nxt.ended = p7.ended;
     p7_nxt.fcause = p7.fcause;
     p7_nxt.plan_sbe = p7.plan_sbe;
     p7_nxt.s = p7.visit ? i_s_rd : '0;
@@ -159,6 +169,7 @@ module tnd_seq_capture
       cancel_nxt[p8.carrier].job   = p8.s.job;
       cancel_nxt[p8.carrier].gen   = gen_r[p8.carrier];
     end
+    if (i_side_cancel.valid) cancel_nxt[i_side_carrier] = i_side_cancel;
   end
 
   tnd_tmr_reg #(
@@ -313,6 +324,10 @@ module tnd_seq_capture
       stage_sbe_nxt[p8.carrier] = stage_sbe_r[p8.carrier] || p8.s_sbe;
       stage_dbe_nxt[p8.carrier] = stage_dbe_r[p8.carrier] || p8.s_dbe;
     end
+    if (i_side_close) begin
+      stage_sbe_nxt[i_side_carrier] = 1'b0;
+      stage_dbe_nxt[i_side_carrier] = 1'b0;
+    end
   end
 
   tnd_tmr_reg #(
@@ -389,12 +404,17 @@ module tnd_seq_capture
     out_nxt.job_close.dbe = c_new.dbe || (p8.dis_close && p8.ctrl_dbe) || p8.ctx_abort;
   end
 
-  assign unused_det = {det.offset, det.coarse_freq, det.sbe, det.dbe};
+  assign unused_det  = {det.offset, det.coarse_freq, det.sbe, det.dbe};
 
-  assign o_p7_nxt = p7_nxt;
-  assign o_a_new = a_new;
-  assign o_out_nxt = out_nxt;
-  assign o_tmr_err = |tmr_err;
+  assign o_gen       = gen_r;
+  assign o_seen      = seen_r;
+  assign o_stage_sbe = stage_sbe_r;
+  assign o_stage_dbe = stage_dbe_r;
+
+  assign o_p7_nxt    = p7_nxt;
+  assign o_a_new     = a_new;
+  assign o_out_nxt   = out_nxt;
+  assign o_tmr_err   = |tmr_err;
 
 `ifndef SYNTHESIS
   a_job_gnt_on_open :

@@ -15,6 +15,12 @@ module tnd_seq_ctx_c
     input  ctx_c_t                i_code_data,
     output logic   [C_CODE_W-1:0] o_code,
 
+    // side read, row in the next cycle, counting nothing
+    input  logic                   i_side_re,
+    input  logic   [CARRIER_W-1:0] i_side_raddr,
+    output ctx_c_t                 o_side_c,
+    output logic                   o_side_lost,
+
     // stage 9 write, with the code bits of stage 8
     input logic                   i_we,
     input logic   [CARRIER_W-1:0] i_waddr,
@@ -45,21 +51,22 @@ module tnd_seq_ctx_c
   logic                       own_sbe;
   logic                       own_dbe;
   logic                       c_rd_en_r;
+  logic                       c_tmr_err;
+  logic                       side_tmr_err;
 
-  // flops, one row per carrier
-  tnd_rf2p #(
-      .DEPTH(N_CARRIERS),
-      .WIDTH(ROW_W),
-      .MACRO("flops")
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_re   (i_re),
-      .i_raddr(i_raddr),
-      .o_rdata(rd_row),
-      .i_we   (i_we),
-      .i_waddr(i_waddr),
-      .i_wdata({i_wcode, i_wdata})
-  );
+  // flops, one row per carrier, with a second read port for side visits
+  logic     [      ROW_W-1:0] rows         [N_CARRIERS];
+  logic     [      ROW_W-1:0] side_row;
+  ctx_c_t                     side_c;
+  logic                       side_sbe;
+  logic                       side_dbe;
+  logic                       side_rd_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_we) rows[i_waddr] <= {i_wcode, i_wdata};
+    if (i_re) rd_row <= rows[i_raddr];
+    if (i_side_re) side_row <= rows[i_side_raddr];
+  end
 
   // encode
   assign wr_own = '{
@@ -116,8 +123,10 @@ module tnd_seq_ctx_c
       .i_we   (1'b1),
       .i_d    (i_re),
       .o_q    (c_rd_en_r),
-      .o_err  (o_tmr_err)
+      .o_err  (c_tmr_err)
   );
+
+  assign o_tmr_err = c_tmr_err || side_tmr_err;
 
   // a lost row restarts from the reset row, and the capture keeps what it owns from the
   // second code, so the abort frees exactly the chain and job the capture holds. Without a
@@ -136,6 +145,35 @@ module tnd_seq_ctx_c
       end
     end
   end
+
+  tnd_secded_dec #(
+      .DATA_W(C_W)
+  ) u_side_dec (
+      .i_data (side_row[C_W-1:0]),
+      .i_check(side_row[C_W+:C_CHECK_W]),
+      .o_data (side_c),
+      .o_sbe  (side_sbe),
+      .o_dbe  (side_dbe)
+  );
+
+  tnd_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_side_rd_en_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_side_re),
+      .o_q    (side_rd_en_r),
+      .o_err  (side_tmr_err)
+  );
+
+  // a single error is corrected and left for the carrier's next pipeline read to count
+  logic unused_side;
+  assign unused_side = ^{side_sbe, side_row[ROW_W-1:C_W+C_CHECK_W]};
+
+  assign o_side_c    = (side_rd_en_r && !side_dbe) ? side_c : '0;
+  assign o_side_lost = side_rd_en_r && side_dbe;
 
   assign o_lost    = c_rd_en_r && c_dbe;
   assign o_c_sbe   = c_rd_en_r && c_sbe;

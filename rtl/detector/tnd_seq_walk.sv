@@ -24,6 +24,15 @@ module tnd_seq_walk
     input logic                 i_cut_done,
     input logic [CARRIER_W-1:0] i_cut_carrier,
 
+    // side visits: the visit, a capture it ended, and the entry that wrote the end back
+    input  logic                  i_side_visit,
+    input  logic                  i_side_close,
+    input  logic [ CARRIER_W-1:0] i_side_carrier,
+    input  logic                  i_ended_done,
+    output logic [N_CARRIERS-1:0] o_cut,
+    output logic [N_CARRIERS-1:0] o_pend_dbe,
+    output logic [N_CARRIERS-1:0] o_ended,
+
     // stage 2
     input  stage2_t                      i_p2,
     input  ctx_a_t                       i_a_rd,
@@ -62,9 +71,12 @@ module tnd_seq_walk
   logic [N_CARRIERS-1:0] cut_nxt, cut_r;
   logic [N_CARRIERS-1:0] follow_nxt, follow_r;
   logic [N_CARRIERS-1:0] cut_held_nxt, cut_held_r;
-  logic   [        5:0] tmr_err;
+  logic [N_CARRIERS-1:0] ended_nxt, ended_r;
+  logic   [        6:0] tmr_err;
   ctx_a_t               a_view;
   logic                 held_ctx;
+  logic                 held_raw;
+  logic                 side_gone;
   logic                 gone;
   ctx_a_t               a_base;
   ctx_a_t               a_norm;
@@ -104,6 +116,7 @@ module tnd_seq_walk
   always_comb begin
     cut_nxt = cut_r;
     if (p1.visit) cut_nxt[p1.carrier] = 1'b0;
+    if (i_side_visit) cut_nxt[i_side_carrier] = 1'b0;
     if (i_tick) cut_nxt = o_silent;
   end
 
@@ -117,6 +130,30 @@ module tnd_seq_walk
       .o_q    (cut_r),
       .o_err  (tmr_err[3])
   );
+
+  // captures ended by a side visit, whose contexts still show them open; the flag stays
+  // until an entry that took it has written context a, and entries that read a before that
+  // write take it in stage 1 or stage 3
+  always_comb begin
+    ended_nxt = ended_r;
+    if (i_ended_done) ended_nxt[i_cut_carrier] = 1'b0;
+    if (i_side_close) ended_nxt[i_side_carrier] = 1'b1;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH(N_CARRIERS)
+  ) u_ended_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (ended_nxt),
+      .o_q    (ended_r),
+      .o_err  (tmr_err[6])
+  );
+
+  assign o_cut    = cut_r;
+  assign o_ended  = ended_r;
+  assign o_pend_dbe = pend_dbe_r;
 
   // a sample that follows the ending visit closely reads the context from before its write,
   // so it is told here that the capture is gone
@@ -148,6 +185,7 @@ module tnd_seq_walk
     p1.restart   = p1.sample && restart_r[i_s1_entry.carrier];
     p1.cut       = p1.visit && cut_r[i_s1_entry.carrier];
     p1.after_cut = p1.sample && follow_r[i_s1_entry.carrier] && !p1.cut;
+    p1.ended     = p1.visit && ended_r[i_s1_entry.carrier];
     p1.bank      = i_plan_bank;
     p1.slot      = i_slot;
     p1.spacing   = p1.sample && pend_sp_r[i_s1_entry.carrier];
@@ -207,6 +245,7 @@ module tnd_seq_walk
     p2_nxt.carrier   = p2.carrier;
     p2_nxt.cut       = p2.cut;
     p2_nxt.after_cut = p2.after_cut;
+    p2_nxt.ended     = p2.ended;
     p2_nxt.bank      = p2.bank;
     p2_nxt.slot      = p2.slot;
     p2_nxt.spacing   = p2.spacing;
@@ -228,8 +267,11 @@ module tnd_seq_walk
 
   // an entry of a carrier left unserved from one tick to the next sees its capture ended,
   // and so does a sample that read the context before that entry wrote it
-  assign held_ctx = p3.a.open || i_c_rd.live;
-  assign gone = (p3.cut && held_ctx) || (p3.after_cut && cut_held_r[p3.carrier]);
+  assign side_gone = p3.ended || (p3.visit && ended_r[p3.carrier]);
+  assign held_raw = p3.a.open || i_c_rd.live;
+  assign held_ctx = held_raw && !side_gone;
+  assign gone = (p3.cut && held_ctx) || (p3.after_cut && cut_held_r[p3.carrier])
+              || (side_gone && held_raw);
 
   always_comb begin
     a_view = p3.a;
@@ -266,6 +308,7 @@ module tnd_seq_walk
     pend_dbe_nxt = pend_dbe_r;
     if (p3.sample || p3.disabled) pend_dbe_nxt[p3.carrier] = 1'b0;
     else if (ctx_dbe_now && held_now) pend_dbe_nxt[p3.carrier] = 1'b1;
+    if (i_side_close) pend_dbe_nxt[i_side_carrier] = 1'b0;
   end
 
   tnd_tmr_reg #(
@@ -307,6 +350,7 @@ module tnd_seq_walk
     p3_nxt.plan_sbe = i_plan_sbe;
     p3_nxt.plan_dbe = i_plan_dbe;
     p3_nxt.c = i_c_rd;
+    if (side_gone) p3_nxt.c.live = 1'b0;
     p3_nxt.cause = CAUSE_NONE;
     case (p3.a.fcause)
       FC_INVALID:  p3_nxt.cause = CAUSE_PLAN_BAD;
@@ -328,6 +372,7 @@ module tnd_seq_walk
     p3_nxt.closing = p3.sample && a_view.open && (a_view.k == close_k) && !p3_nxt.ctx_abort;
     p3_nxt.dis_close = p3.disabled && held_now;
     p3_nxt.cut = p3.cut;
+    p3_nxt.ended = side_gone;
     p3_nxt.invalid   = (i_plan_entry.modulation == MOD_W'(MOD_RSVD))
                      || (i_plan_entry.length > LEN_W'(MAX_BURST));
     p3_nxt.unsorted = (p3.a.pos != '0) && (i_plan_entry.start <= p3.a.start);

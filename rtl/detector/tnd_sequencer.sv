@@ -14,6 +14,8 @@ module tnd_sequencer
     input  fe_entry_t                                    i_s1_entry,
     input  carrier_cfg_t                                 i_s1_ccfg,
     input  logic                                         i_s1_ccfg_dbe,
+    input  side_visit_t                                  i_side,
+    output logic                                         o_side_ready,
     input  logic                                         i_s3_ctx_dbe,
     output logic                                         o_s4_capture_open,
     output logic                                         o_s4_capture_first,
@@ -149,6 +151,7 @@ module tnd_sequencer
   sample8_t                   data8_r;
 
   out_t                       out_nxt;
+  out_t                       out_sel;
   /* verilator lint_off UNUSEDSIGNAL */
   out_t                       out_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -240,8 +243,31 @@ module tnd_sequencer
       .o_err  (tmr_err[4])
   );
 
+  // side visits
+  logic                         side_visit;
+  logic                         side_close;
+  logic        [ CARRIER_W-1:0] side_carrier;
+  pend_abort_t                  side_cancel;
+  logic                         side_main_busy;
+  job_close_t                   side_job_close;
+  chain_free_t                  side_chain_free;
+  logic                         side_c_re;
+  logic        [ CARRIER_W-1:0] side_c_raddr;
+  ctx_c_t                       side_c;
+  logic                         side_c_lost;
+  logic                         side_tmr_err;
+  logic        [N_CARRIERS-1:0] cut_flags;
+  logic        [N_CARRIERS-1:0] ended_flags;
+  logic        [N_CARRIERS-1:0] pend_dbe_flags;
+  logic        [N_CARRIERS-1:0] gen_flags;
+  pend_abort_t [N_CARRIERS-1:0] seen_flags;
+  logic        [N_CARRIERS-1:0] stage_sbe_flags;
+  logic        [N_CARRIERS-1:0] stage_dbe_flags;
+  logic                         ended_done;
+
   // stages 1 to 3: plan walk
-  assign cut_done = p8.visit && p8.cut;
+  assign cut_done   = p8.visit && p8.cut;
+  assign ended_done = p8.visit && p8.ended;
 
   tnd_seq_walk u_walk (
       .i_clk         (i_clk),
@@ -259,6 +285,13 @@ module tnd_sequencer
       .i_hold        (hold),
       .i_cut_done    (cut_done),
       .i_cut_carrier (p8.carrier),
+      .i_side_visit  (side_visit),
+      .i_side_close  (side_close),
+      .i_side_carrier(side_carrier),
+      .i_ended_done  (ended_done),
+      .o_cut         (cut_flags),
+      .o_pend_dbe    (pend_dbe_flags),
+      .o_ended       (ended_flags),
       .i_p2          (p2),
       .i_a_rd        (a_rd),
       .i_a_dbe       (a_dbe),
@@ -315,23 +348,27 @@ module tnd_sequencer
 
   // context c: capture parameters and flags
   tnd_seq_ctx_c u_ctx_c (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_re       (p2.visit),
-      .i_raddr    (p2.carrier),
-      .o_c        (c_row),
-      .o_lost     (c_lost),
-      .i_we       (c_we),
-      .i_waddr    (c_waddr),
-      .i_wdata    (c_wr),
-      .i_wcode    (c_wcode),
-      .i_code_data(out_nxt.c),
-      .o_code     (c_code_nxt),
-      .o_c_sbe    (c_sbe),
-      .o_c_dbe    (c_dbe),
-      .o_own_sbe  (own_sbe),
-      .o_own_dbe  (own_dbe),
-      .o_tmr_err  (ctx_c_tmr_err)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_re        (p2.visit),
+      .i_raddr     (p2.carrier),
+      .o_c         (c_row),
+      .o_lost      (c_lost),
+      .i_we        (c_we),
+      .i_waddr     (c_waddr),
+      .i_wdata     (c_wr),
+      .i_wcode     (c_wcode),
+      .i_code_data (out_nxt.c),
+      .o_code      (c_code_nxt),
+      .i_side_re   (side_c_re),
+      .i_side_raddr(side_c_raddr),
+      .o_side_c    (side_c),
+      .o_side_lost (side_c_lost),
+      .o_c_sbe     (c_sbe),
+      .o_c_dbe     (c_dbe),
+      .o_own_sbe   (own_sbe),
+      .o_own_dbe   (own_dbe),
+      .o_tmr_err   (ctx_c_tmr_err)
   );
 
   // ownership bits of every row a third time, triplicated, written and read with the row; a row
@@ -482,27 +519,78 @@ module tnd_sequencer
   );
 
   tnd_seq_capture u_capture (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_p7      (p7),
-      .i_s_rd    (s_rd.s),
-      .i_s_sbe   (s_sbe),
-      .i_s_dbe   (s_dbe),
-      .i_job_rsp (i_job_rsp),
-      .o_p7_nxt  (p7_nxt),
-      .i_det     (i_det),
-      .o_det     (o_det),
-      .i_p8      (p8),
-      .i_data8   (data8),
-      .o_page_req(o_page_req),
-      .i_page_gnt(i_page_gnt),
-      .i_page    (i_page),
-      .i_ring    (ring_ins),
-      .i_word    (word),
-      .o_a_new   (a_new),
-      .o_out_nxt (out_nxt),
-      .o_tmr_err (capture_tmr_err)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_p7          (p7),
+      .i_s_rd        (s_rd.s),
+      .i_s_sbe       (s_sbe),
+      .i_s_dbe       (s_dbe),
+      .i_job_rsp     (i_job_rsp),
+      .o_p7_nxt      (p7_nxt),
+      .i_det         (i_det),
+      .o_det         (o_det),
+      .i_p8          (p8),
+      .i_data8       (data8),
+      .o_page_req    (o_page_req),
+      .i_page_gnt    (i_page_gnt),
+      .i_page        (i_page),
+      .i_ring        (ring_ins),
+      .i_word        (word),
+      .o_a_new       (a_new),
+      .o_out_nxt     (out_nxt),
+      .o_gen         (gen_flags),
+      .o_seen        (seen_flags),
+      .o_stage_sbe   (stage_sbe_flags),
+      .o_stage_dbe   (stage_dbe_flags),
+      .i_side_close  (side_close),
+      .i_side_carrier(side_carrier),
+      .i_side_cancel (side_cancel),
+      .o_tmr_err     (capture_tmr_err)
   );
+
+  // a close of a side visit goes out in a cycle whose stage 9 has no buffer output
+  assign side_main_busy = out_nxt.buf_wr.valid || out_nxt.link_wr.valid
+                        || out_nxt.chain_free.valid || out_nxt.job_close.valid;
+
+  tnd_seq_side u_side (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_done (init_done),
+      .i_side      (i_side),
+      .o_ready     (o_side_ready),
+      .i_s_we      (s_we),
+      .i_s_waddr   (s_waddr),
+      .i_s_wdata   (s_wr.s),
+      .o_c_re      (side_c_re),
+      .o_c_raddr   (side_c_raddr),
+      .i_c         (side_c),
+      .i_c_lost    (side_c_lost),
+      .i_own       (own_r),
+      .i_cut       (cut_flags),
+      .i_ended     (ended_flags),
+      .i_pend_dbe  (pend_dbe_flags),
+      .i_gen       (gen_flags),
+      .i_seen      (seen_flags),
+      .i_stage_sbe (stage_sbe_flags),
+      .i_stage_dbe (stage_dbe_flags),
+      .i_det       (o_det),
+      .o_visit     (side_visit),
+      .o_close     (side_close),
+      .o_carrier   (side_carrier),
+      .o_cancel    (side_cancel),
+      .i_main_busy (side_main_busy),
+      .o_job_close (side_job_close),
+      .o_chain_free(side_chain_free),
+      .o_tmr_err   (side_tmr_err)
+  );
+
+  always_comb begin
+    out_sel = out_nxt;
+    if (!side_main_busy) begin
+      out_sel.job_close  = side_job_close;
+      out_sel.chain_free = side_chain_free;
+    end
+  end
 
   assign a_we = !init_done || p8.visit;
   assign a_waddr = init_done ? p8.carrier : init_cnt_r[CARRIER_W-1:0];
@@ -560,6 +648,7 @@ module tnd_sequencer
     p7_in.closing = p6.closing;
     p7_in.dis_close = p6.dis_close;
     p7_in.cut = p6.cut;
+    p7_in.ended = p6.ended;
     p7_in.plan_sbe = p6.plan_sbe;
     p7_in.s_stale = s_stale;
     p7_in.fcause = fetch_cause(p6.plan_dbe, p6.invalid || geo_bad_code, p6.unsorted,
@@ -574,7 +663,7 @@ module tnd_sequencer
       c_code_r  <= '0;
       s_check_r <= '0;
     end else begin
-      out_r     <= out_nxt;
+      out_r     <= out_sel;
       job_req_r <= job_req_nxt;
       c_code_r  <= c_code_nxt;
       s_check_r <= s_check_nxt;
@@ -728,7 +817,7 @@ module tnd_sequencer
   always_comb begin
     prot_nxt = '0;
     prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || ctx_c_tmr_err || |pipe_err
-                     || sweep_prot.tmr_err || |own_tmr_err;
+                     || sweep_prot.tmr_err || |own_tmr_err || side_tmr_err;
     prot_nxt.sbe = EVT_W'(p2.visit && a_sbe) + EVT_W'(c_sbe) + EVT_W'(own_sbe) + EVT_W'(s_sbe_used)
                  + EVT_W'(plan_sbe_new) + EVT_W'(sweep_prot.sbe);
     prot_nxt.dbe = EVT_W'(p2.visit && a_dbe) + EVT_W'(c_dbe) + EVT_W'(own_dbe) + EVT_W'(s_dbe_used)

@@ -13,10 +13,15 @@ module tnd_ingress
     input logic [CARRIER_W-1:0] i_axis_tuser,
 
     // carrier configuration read, data one cycle after the request
-    output logic                         o_ccfg_re,
-    output logic         [CARRIER_W-1:0] o_ccfg_raddr,
-    input  carrier_cfg_t                 i_ccfg_rdata,
-    input  logic                         i_ccfg_dbe,
+    output logic                          o_ccfg_re,
+    output logic         [ CARRIER_W-1:0] o_ccfg_raddr,
+    input  carrier_cfg_t                  i_ccfg_rdata,
+    input  logic                          i_ccfg_dbe,
+    input  logic         [N_CARRIERS-1:0] i_ccfg_enable,
+
+    // side visits to the sequencer
+    input  logic        i_side_ready,
+    output side_visit_t o_side,
 
     // front-end pipeline
     output fe_entry_t                  o_s1_entry,
@@ -128,6 +133,9 @@ module tnd_ingress
       .o_ccfg_raddr    (o_ccfg_raddr),
       .i_ccfg_rdata    (i_ccfg_rdata),
       .i_ccfg_dbe      (i_ccfg_dbe),
+      .i_ccfg_enable   (i_ccfg_enable),
+      .i_side_ready    (i_side_ready),
+      .o_side          (o_side),
       .o_valid         (valid_r),
       .o_entry         (entry_r),
       .o_s0_i          (s0_i),

@@ -13,10 +13,15 @@ module tnd_ingress_admit
     input logic [         31:0] i_axis_tdata,
     input logic [CARRIER_W-1:0] i_axis_tuser,
 
-    output logic                         o_ccfg_re,
-    output logic         [CARRIER_W-1:0] o_ccfg_raddr,
-    input  carrier_cfg_t                 i_ccfg_rdata,
-    input  logic                         i_ccfg_dbe,
+    output logic                          o_ccfg_re,
+    output logic         [ CARRIER_W-1:0] o_ccfg_raddr,
+    input  carrier_cfg_t                  i_ccfg_rdata,
+    input  logic                          i_ccfg_dbe,
+    input  logic         [N_CARRIERS-1:0] i_ccfg_enable,
+
+    // side visits, one in flight at a time
+    input  logic        i_side_ready,
+    output side_visit_t o_side,
 
     // entries of every stage, sample of stage 0
     output logic         [FE_ST_WRITE:1] o_valid,
@@ -59,7 +64,7 @@ module tnd_ingress_admit
   logic unused_rsvd;
   assign unused_rsvd = ^i_ccfg_rdata.rsvd;
 
-  logic        [           5:0] tmr_err;
+  logic        [           6:0] tmr_err;
 
   // beats and scrub tokens
 
@@ -76,6 +81,11 @@ module tnd_ingress_admit
   logic        [N_CARRIERS-1:0] sweep_ready;
   logic        [N_CARRIERS-1:0] visit_due;
   logic        [N_CARRIERS-1:0] visit_due_nxt;
+  logic        [N_CARRIERS-1:0] side_ready;
+  logic        [ CARRIER_W-1:0] side_carrier;
+  logic                         side_go;
+  side_visit_t                  side_nxt;
+  side_visit_t                  side_r;
 
   // every carrier is owed one visit after each tick, so a carrier disabled by the switch
   // or left silent closes its capture without waiting for the scrub walk
@@ -107,6 +117,19 @@ module tnd_ingress_admit
 
   assign sweep_ready = visit_due & ~sweep_busy;
 
+  // a side visit skips the carrier of the beat it travels beside
+  always_comb begin
+    side_ready = sweep_ready;
+    side_ready[i_axis_tuser] = 1'b0;
+  end
+
+  always_comb begin
+    side_carrier = '0;
+    for (int c = N_CARRIERS - 1; c >= 0; c--) begin
+      if (side_ready[c]) side_carrier = CARRIER_W'(c);
+    end
+  end
+
   always_comb begin
     sweep_carrier = '0;
     for (int c = N_CARRIERS - 1; c >= 0; c--) begin
@@ -133,12 +156,36 @@ module tnd_ingress_admit
   assign launch    = !beat_take && !sweep_go && i_enable && i_init_done && i_scrub_enable
                   && (idle_count >= i_scrub_interval);
 
-  // a debt clears at any entry of its carrier read after the tick cycle
+  assign side_go = beat_take && i_side_ready && !side_r.valid && (side_ready != '0);
+
+  // a debt clears at any entry of its carrier read after the tick cycle, and at a side visit
   always_comb begin
     visit_due_nxt = visit_due;
     if (s0_enter && s0_fresh_r) visit_due_nxt[s0_carrier_r] = 1'b0;
+    if (side_go) visit_due_nxt[side_carrier] = 1'b0;
     if (i_tick) visit_due_nxt = '1;
   end
+
+  // side lane, read in the cycle of the beat's configuration read
+  always_comb begin
+    side_nxt         = '0;
+    side_nxt.valid   = side_go;
+    side_nxt.carrier = side_carrier;
+    side_nxt.enable  = i_ccfg_enable[side_carrier] && i_enable;
+  end
+
+  tnd_tmr_reg #(
+      .WIDTH($bits(side_visit_t))
+  ) u_side_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (side_nxt),
+      .o_q    (side_r),
+      .o_err  (tmr_err[6])
+  );
+
+  assign o_side = side_r;
 
   tnd_tmr_reg #(
       .WIDTH(N_CARRIERS)
@@ -386,6 +433,12 @@ module tnd_ingress_admit
   a_visit_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s0_valid_r && !s0_run_r) |=> !s1_setting.enable);
+
+  // a side visit names a carrier owed its visit and free of entries, never the beat's own
+  a_side_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    side_go |-> (visit_due[side_carrier] && !sweep_busy[side_carrier]
+                 && (side_carrier != i_axis_tuser)));
 
   // a visit read in a cycle without a beat always enters
   a_visit_enters :

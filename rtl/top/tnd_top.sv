@@ -73,6 +73,9 @@ module tnd_top
   logic          [  CARRIER_W-1:0]                   ccfg_raddr;
   carrier_cfg_t                                      ccfg_rdata;
   logic                                              ccfg_dbe;
+  logic          [ N_CARRIERS-1:0]                   ccfg_enable;
+  side_visit_t                                       side_visit;
+  logic                                              side_ready;
   tbus_req_t                                         tbus;
   tbus_rsp_t                                         det_tbus;
   tbus_rsp_t                                         tr_tbus;
@@ -219,6 +222,7 @@ module tnd_top
       .i_ccfg_raddr (ccfg_raddr),
       .o_ccfg_rdata (ccfg_rdata),
       .o_ccfg_dbe   (ccfg_dbe),
+      .o_ccfg_enable(ccfg_enable),
       .o_tbus       (tbus),
       .i_det_tbus   (det_tbus),
       .i_tr_tbus    (tr_tbus),
@@ -247,6 +251,9 @@ module tnd_top
       .o_ccfg_raddr      (ccfg_raddr),
       .i_ccfg_rdata      (ccfg_rdata),
       .i_ccfg_dbe        (ccfg_dbe),
+      .i_ccfg_enable     (ccfg_enable),
+      .i_side_ready      (side_ready),
+      .o_side            (side_visit),
       .o_s1_entry        (s1_entry),
       .o_s1_ccfg         (s1_ccfg),
       .o_s1_ccfg_dbe     (s1_ccfg_dbe),
@@ -292,6 +299,8 @@ module tnd_top
       .i_s1_entry        (s1_entry),
       .i_s1_ccfg         (s1_ccfg),
       .i_s1_ccfg_dbe     (s1_ccfg_dbe),
+      .i_side            (side_visit),
+      .o_side_ready      (side_ready),
       .i_s3_ingress_dbe  (s3_ingress_dbe),
       .i_s3_notch_dbe    (s3_notch_dbe),
       .o_s4_capture_open (s4_capture_open),
