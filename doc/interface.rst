@@ -79,9 +79,8 @@ accepted within the previous seven cycles is dropped, counted in
 (``spacing``). A beat of
 a carrier whose ``enable`` bit is clear in the active carrier configuration is
 dropped and counted in ``CNT_DISABLED``. Carrier rates range from 1.875 to 30
-Msym/s and sum to at most 240 Msym/s. A served carrier has a beat at least
-every 128 cycles, and the beat cycles of a carrier that the channelizer stops
-serving stay without a beat (see `Shadow switching`_).
+Msym/s and sum to at most 240 Msym/s, which allows a beat in every cycle. A
+served carrier has a beat at least every 128 cycles.
 
 Timing unit
 -----------
@@ -520,7 +519,20 @@ Visits are carried by these cycles:
 * a cycle without a beat, which carries the visit of the lowest-numbered
   carrier that is owed one and has no entry in stages 1 to 6 of the pipeline
   and no beat or token in stage 0 (entering or not), ahead of any scrub
-  token.
+  token,
+* a cycle whose beat is taken, which carries a side visit of the
+  lowest-numbered carrier that is owed one, has no entry in stages 0 to 6
+  and is not the carrier of that beat, while no other side visit is in
+  progress.
+
+A side visit goes to the sequencer only. It takes no pipeline slot, leaves
+the beat as it is, and does not read or rewrite the contexts of the ingress,
+AGC and notch units. It reads the carrier's ``enable`` bit as last written
+into the active configuration bank (by software, the zero word written after
+a double-bit error, or a scrub repair) and ANDs it with the active
+``CTRL.RUN``. A double-bit error still unfound in the stored word therefore
+does not reach a side visit. It is found at the carrier's next configuration
+read as usual. A side visit counts no memory error.
 
 A capture whose carrier the switch disables ends at that visit with one
 header of cause 7, and its pages and job are freed. A capture whose carrier
@@ -543,15 +555,16 @@ header of cause 7, and its pages and job are freed.
 Every carrier has had its visit read within 264 cycles of the tick cycle, and
 a capture that the visit ends closes its job and frees its pages within 274
 cycles of the tick cycle. This holds at every legal input rate, including a
-beat in every cycle, and while RUN is clear, when no beat is taken. A carrier that the
-channelizer sends has a beat at least every 128 cycles, and its first or
-second beat after the tick settles the visit, also when the carrier is
-disabled. A carrier that the channelizer does not send leaves its own beat
-cycles without a beat, because its rate still counts in the 240 Msym/s, and
-once the sent carriers are settled (136 cycles after the tick cycle) every
-cycle without a beat visits one of the others. The bound therefore assumes
-that the channelizer does not hand the beat cycles of a carrier with an open
-capture to other carriers before that carrier's visit.
+beat in every cycle, and while RUN is clear, when no beat is taken. A carrier
+that the channelizer sends has a beat at least every 128 cycles, and its
+first or second beat after the tick settles the visit, also when the carrier
+is disabled. Every cycle carries a beat or no beat, so every cycle can carry
+a visit of a carrier that is owed one and free of entries. A side visit
+occupies its lane for five cycles, so side visits alone settle all 32
+carriers within 162 cycles of the tick cycle. A side visit that ends a
+capture waits to send the job close and page free until the sequencer's
+stage 9 sends no buffer write, link write, page free or job close of its
+own, and the next side visit waits for that.
 
 The settings that shape one burst's processing are copied into its job at the
 window open, with the plan entry, and every unit reads the job's copy:

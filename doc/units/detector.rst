@@ -43,6 +43,8 @@ i_code_table         in   burst geometry and the code entry copied into the job
 i_uw_table           in   UW symbols, read by the correlator when it starts a request
 i_s1_entry           in   stage-1 entry (sample or scrub token)
 i_s1_ccfg            in   carrier configuration of the stage-1 entry (``enable``)
+i_side               in   side visit of the front end (valid, enable, carrier)
+o_side_ready         out  no side visit in progress and no side close waiting
 i_s3_ingress_dbe     in   the stage-3 entry read its ingress context with a double-bit error
 i_s3_notch_dbe       in   the stage-3 entry read its notch context with a double-bit error
 o_s4_capture_open    out  the stage-4 entry lies in an open capture of its carrier
@@ -119,16 +121,16 @@ does.
 ============  =======  =====  ============================================================
 Record        Stages   Bits   Fields added
 ============  =======  =====  ============================================================
-stage2_t      2        46     visit, sample, disabled, control error, carrier, restart,
-                              cut, follow, bank, slot, spacing
-stage3_t      3        148    context A as corrected, lost A, index count, fetch, plan
+stage2_t      2        47     visit, sample, disabled, control error, carrier, restart,
+                              cut, follow, ended, bank, slot, spacing
+stage3_t      3        149    context A as corrected, lost A, index count, fetch, plan
                               address (restart leaves)
-stage4_t      4 to 6   273    plan entry, context C as corrected, due, open, plan error and
+stage4_t      4 to 6   274    plan entry, context C as corrected, due, open, plan error and
                               cause, capture flags, k, plan checks (disabled and follow
                               leave)
-stage7_t      7        216    fetch cause, stale staging read (bank, slot, plan address,
+stage7_t      7        217    fetch cause, stale staging read (bank, slot, plan address,
                               plan checks and the unused plan fields leave)
-stage8_t      8        256    context S (job, head, current page), staging errors, job
+stage8_t      8        257    context S (job, head, current page), staging errors, job
                               grant and job, not-detected abort, page request
 sample8_t     8        560    staging ring word (512), sample, gain, notch state and
                               fractions, one copy
@@ -144,7 +146,10 @@ bits, 11 check bits). The row of C also holds job_ok, aborted, det_sent and
 live a second time, with 4 check bits of their own, so 63 bits in all. The
 sequencer keeps the same four bits of every carrier a third time in
 triplicated flip-flops, written in stage 9 with the row from the voted
-stage-9 write control and read in stage 2 with it.
+stage-9 write control and read in stage 2 with it. The flip-flops of C have a
+second read port for side visits, and job, head and cur of the staging word
+are kept a second time in flip-flops (29 data bits, 6 check bits) written
+with the staging word, because the staging macros have one read port.
 
 =========  ====  =======  ==================================================================
 Field      Bits  Word     Meaning
@@ -219,6 +224,33 @@ write, so a token that takes the flag also sets a per-carrier follow flag
 until it reaches stage 8. A sample that finds the follow flag set sees the
 capture ended when the token found it open (recorded per carrier in stage 3),
 and neither closes nor stores it.
+
+Side visits
+~~~~~~~~~~~
+
+A side visit (``i_side``) travels beside the pipeline in its own voted
+stages 2 to 4. Stage 3 reads the carrier's row of C and the second copy of
+job, head and cur, after the last stage-9 write of any entry that was beyond
+stage 6 when the visit was chosen. Stage 4 finds the capture held when the
+third copy of ``live`` is set and the carrier's ended flag is clear, and ends
+it when the visit's ``enable`` is 0 or the carrier's cut flag is set. The end
+is built as for a token of the carrier: a job close with aborted = 1 and
+cause 7 (6 when C was lost or a context error is pending, 1 when ``full`` is
+set, 10 when the carrier is enabled and cut), and a page free of the chain
+when the capture still stores. The side visit also clears the carrier's cut
+flag, its pending context abort and staging errors, and cancels an
+outstanding detection result. The job close and page free wait in one voted
+register for a cycle in which stage 9 sends no buffer write, link write,
+page free or job close of its own. ``o_side_ready`` is 1 while no side visit
+is in stages 2 to 4 and none waits, so one side visit is handled at a time.
+
+A side visit writes no context. It sets the carrier's ended flag
+(triplicated) instead. An entry of the carrier that finds the flag in stage
+1 or in stage 3 carries ``ended`` and sees the capture gone as after the cut
+rule (``open`` = 0, k = 1, held = 0, ``live`` = 0), so it writes the end into
+A and C. The flag clears when such an entry reaches stage 8. No entry of the
+carrier reaches stage 3 before the cycle after the side visit's stage 4,
+because the visit was chosen while the carrier had no entry in stages 0 to 6.
 
 At a sample visit that took a set flag, the sequencer sets counter = 0, pos =
 0, fetched = 0 and bank to the entry's bank. The sample's counter value is then

@@ -75,6 +75,9 @@ i_axis_tvalid/tdata    in   beat: I = tdata[11:0], Q = tdata[27:16], two's compl
 i_axis_tuser           in   carrier of the beat
 o_ccfg_re/raddr        out  carrier configuration read, data in the next cycle
 i_ccfg_rdata           in   ``carrier_cfg_t`` of the carrier read in the previous cycle
+i_ccfg_enable          in   ``enable`` bit of every carrier as written in the active bank
+i_side_ready           in   the sequencer takes a side visit (none in progress)
+o_side                 out  ``side_visit_t``: side visit (valid, enable, carrier), voted
 o_s1_entry             out  stage-1 entry
 o_s1_ccfg              out  carrier configuration of the stage-1 entry (tokens included)
 o_s3_in_power          out  power key of the stage-3 entry's carrier (below)
@@ -158,7 +161,7 @@ enters stage 1 whose configuration was read after the ``i_tick`` cycle, so a
 sample, a scrub token or a visit settles it alike. A carrier that is sent
 settles it with its own beats.
 
-Visits use two kinds of cycle:
+Visits use three kinds of cycle:
 
 * In a cycle without a taken beat, once ``i_enable`` has been 1 since reset
   (``enabled_once``, triplicated), the lowest-numbered carrier whose bit is
@@ -170,6 +173,14 @@ Visits use two kinds of cycle:
 * A beat whose carrier reads ``enable`` = 0 while its bit is set enters stage
   1 as the carrier's visit, with I = Q = 0, unless an entry of that carrier is
   in stage 1 to 7. It still counts as a disabled beat on ``o_fe_evt.disabled``.
+* In a cycle with a taken beat, while ``i_side_ready`` = 1 and no side visit
+  is in ``o_side``, the lowest-numbered carrier whose bit is set, with no
+  entry in stage 1 to 6 or candidate in stage 0, other than the carrier of the
+  beat (``i_axis_tuser``), gets a side visit. Its bit clears at once unless
+  ``i_tick`` is 1. ``o_side`` carries it in the next cycle with ``enable`` =
+  ``i_ccfg_enable[c]`` AND ``i_enable`` of the choosing cycle, read in the
+  same cycle as the beat's configuration. The beat is taken as usual, and the
+  side visit enters no stage of the pipeline.
 
 Visits go on while ``i_enable`` is 0, because units and tables stay ready
 until reset once the unit has been enabled. A visit read with ``i_enable`` = 0
