@@ -530,9 +530,15 @@ the beat as it is, and does not read or rewrite the contexts of the ingress,
 AGC and notch units. It reads the carrier's ``enable`` bit as last written
 into the active configuration bank (by software, the zero word written after
 a double-bit error, or a scrub repair) and ANDs it with the active
-``CTRL.RUN``. A double-bit error still unfound in the stored word therefore
-does not reach a side visit. It is found at the carrier's next configuration
-read as usual. A side visit counts no memory error.
+``CTRL.RUN``. A word that the scrubber has marked reads as disabled and
+lost, so a capture that its side visit ends gets cause 6 and ``dbe``, as at a
+configuration read. A double-bit error not yet found by any read or scrub
+visit does not reach a side visit, which acts on the bits as written. The
+error is found and counted at the carrier's next configuration read. A side
+visit reads no ingress or notch context. It reads the sequencer's contexts
+without counting or repairing an error, which the carrier's next pipeline
+entry counts. A capture that a side visit ends with context C lost gets
+cause 6 and ``dbe`` when its carrier is disabled.
 
 A capture whose carrier the switch disables ends at that visit with one
 header of cause 7, and its pages and job are freed. A capture whose carrier

@@ -269,12 +269,14 @@ Not yet measured or not yet built
 Weaknesses
 ----------
 
-* The visit bound of ``doc/interface.rst`` (Shadow switching) holds only
-  while the channelizer keeps the beat cycles of an unserved carrier free
-  and spreads each carrier's beats evenly. A channelizer that hands a
-  disabled carrier's cycles to other carriers at a full input rate leaves
-  that capture open, and a slow carrier sent in bursts of beats settles its
-  visit up to about 120 cycles later than the bound.
+* Side visits are handled one at a time, five cycles each, and a side
+  visit that ends a capture holds the next one until stage 9 of the
+  sequencer has a cycle without a buffer output. The visit bound of
+  ``doc/interface.rst`` (Shadow switching) therefore rests on stage 9 being
+  busy for fewer than about 100 cycles in the 274 after a tick. A stage-9
+  output comes from at most three samples in any 32 of one carrier's capture
+  (a word write, a link write and the close), which gives 96 cycles for 32
+  carriers with a few samples each, but no test drives that case.
 * Five switches that change a UW while bursts of each older version wait
   leave a UW without a place, and bursts taken then are dropped with cause 6
   and ``dbe`` although no memory error occurred. No status bit shows it.

@@ -43,7 +43,7 @@ i_code_table         in   burst geometry and the code entry copied into the job
 i_uw_table           in   UW symbols, read by the correlator when it starts a request
 i_s1_entry           in   stage-1 entry (sample or scrub token)
 i_s1_ccfg            in   carrier configuration of the stage-1 entry (``enable``)
-i_side               in   side visit of the front end (valid, enable, carrier)
+i_side               in   side visit of the front end (valid, enable, lost, carrier)
 o_side_ready         out  no side visit in progress and no side close waiting
 i_s3_ingress_dbe     in   the stage-3 entry read its ingress context with a double-bit error
 i_s3_notch_dbe       in   the stage-3 entry read its notch context with a double-bit error
@@ -235,7 +235,8 @@ stage 6 when the visit was chosen. Stage 4 finds the capture held when the
 third copy of ``live`` is set and the carrier's ended flag is clear, and ends
 it when the visit's ``enable`` is 0 or the carrier's cut flag is set. The end
 is built as for a token of the carrier: a job close with aborted = 1 and
-cause 7 (6 when C was lost or a context error is pending, 1 when ``full`` is
+cause 7 (6 with ``dbe`` when the configuration word or C was lost or a
+context error is pending, 1 when ``full`` is
 set, 10 when the carrier is enabled and cut), and a page free of the chain
 when the capture still stores. The side visit also clears the carrier's cut
 flag, its pending context abort and staging errors, and cancels an

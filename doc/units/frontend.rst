@@ -76,8 +76,9 @@ i_axis_tuser           in   carrier of the beat
 o_ccfg_re/raddr        out  carrier configuration read, data in the next cycle
 i_ccfg_rdata           in   ``carrier_cfg_t`` of the carrier read in the previous cycle
 i_ccfg_enable          in   ``enable`` bit of every carrier as written in the active bank
+i_ccfg_lost            in   the carrier's active word is marked by the scrubber
 i_side_ready           in   the sequencer takes a side visit (none in progress)
-o_side                 out  ``side_visit_t``: side visit (valid, enable, carrier), voted
+o_side                 out  ``side_visit_t``: side visit (valid, enable, lost, carrier), voted
 o_s1_entry             out  stage-1 entry
 o_s1_ccfg              out  carrier configuration of the stage-1 entry (tokens included)
 o_s3_in_power          out  power key of the stage-3 entry's carrier (below)
@@ -178,7 +179,8 @@ Visits use three kinds of cycle:
   entry in stage 1 to 6 or candidate in stage 0, other than the carrier of the
   beat (``i_axis_tuser``), gets a side visit. Its bit clears at once unless
   ``i_tick`` is 1. ``o_side`` carries it in the next cycle with ``enable`` =
-  ``i_ccfg_enable[c]`` AND ``i_enable`` of the choosing cycle, read in the
+  ``i_ccfg_enable[c]`` AND ``i_enable`` and ``lost`` = ``i_ccfg_lost[c]`` of
+  the choosing cycle, read in the
   same cycle as the beat's configuration. The beat is taken as usual, and the
   side visit enters no stage of the pipeline.
 

@@ -260,6 +260,7 @@ package tnd_pkg;
   typedef struct packed {
     logic                 valid;
     logic                 enable;
+    logic                 lost;
     logic [CARRIER_W-1:0] carrier;
   } side_visit_t;
 

@@ -42,6 +42,7 @@ module tnd_control
     output carrier_cfg_t                  o_ccfg_rdata,
     output logic                          o_ccfg_dbe,
     output logic         [N_CARRIERS-1:0] o_ccfg_enable,
+    output logic         [N_CARRIERS-1:0] o_ccfg_lost,
 
     // table access bus
     output tbus_req_t o_tbus,
@@ -272,6 +273,7 @@ module tnd_control
       .o_ccfg_rdata    (o_ccfg_rdata),
       .o_ccfg_dbe      (o_ccfg_dbe),
       .o_ccfg_enable   (o_ccfg_enable),
+      .o_ccfg_lost     (o_ccfg_lost),
       .o_tbus          (o_tbus),
       .i_det_tbus      (i_det_tbus),
       .i_tr_tbus       (i_tr_tbus),

@@ -28,6 +28,7 @@ module tnd_ctrl_tables
     output carrier_cfg_t                                o_ccfg_rdata,
     output logic                                        o_ccfg_dbe,
     output logic         [N_CARRIERS-1:0]               o_ccfg_enable,
+    output logic         [N_CARRIERS-1:0]               o_ccfg_lost,
 
     // tables held by the units
     output tbus_req_t o_tbus,
@@ -308,32 +309,39 @@ module tnd_ctrl_tables
 
   // enable bit of every word as written, per bank; side visits read the active bank's bits
   // because the read port belongs to the beat in their cycle. A marked word is read as lost,
-  // which disables the carrier, so its bit is written as 0.
+  // so its enable is written as 0 and its lost bit as 1.
   logic [1:0][N_CARRIERS-1:0] enable_nxt;
   logic [1:0][N_CARRIERS-1:0] enable_r;
-  logic                       enable_write;
+  logic [1:0][N_CARRIERS-1:0] lost_nxt;
+  logic [1:0][N_CARRIERS-1:0] lost_r;
+  logic                       mark_write;
 
-  assign enable_write = ccfg_wdata[0] && !(scrub_write && scrub_mark_r);
+  assign mark_write = scrub_write && scrub_mark_r;
 
   always_comb begin
     enable_nxt = enable_r;
+    lost_nxt   = lost_r;
     for (int b = 0; b < 2; b++) begin
-      if (ccfg_we[b]) enable_nxt[b][ccfg_waddr] = init_done && enable_write;
+      if (ccfg_we[b]) begin
+        enable_nxt[b][ccfg_waddr] = init_done && ccfg_wdata[0] && !mark_write;
+        lost_nxt[b][ccfg_waddr]   = init_done && mark_write;
+      end
     end
   end
 
   tnd_tmr_reg #(
-      .WIDTH(2 * N_CARRIERS)
+      .WIDTH(4 * N_CARRIERS)
   ) u_enable_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (enable_nxt),
-      .o_q    (enable_r),
+      .i_d    ({enable_nxt, lost_nxt}),
+      .o_q    ({enable_r, lost_r}),
       .o_err  (tmr_err[14])
   );
 
   assign o_ccfg_enable = enable_r[i_bank];
+  assign o_ccfg_lost   = lost_r[i_bank];
 
   always_ff @(posedge i_clk) begin
     read_bank_r <= i_bank;

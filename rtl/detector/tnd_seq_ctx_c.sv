@@ -55,7 +55,7 @@ module tnd_seq_ctx_c
   logic                       side_tmr_err;
 
   // flops, one row per carrier, with a second read port for side visits
-  logic     [      ROW_W-1:0] rows         [N_CARRIERS];
+  logic     [      ROW_W-1:0] mem          [N_CARRIERS];
   logic     [      ROW_W-1:0] side_row;
   ctx_c_t                     side_c;
   logic                       side_sbe;
@@ -63,9 +63,9 @@ module tnd_seq_ctx_c
   logic                       side_rd_en_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_we) rows[i_waddr] <= {i_wcode, i_wdata};
-    if (i_re) rd_row <= rows[i_raddr];
-    if (i_side_re) side_row <= rows[i_side_raddr];
+    if (i_we) mem[i_waddr] <= {i_wcode, i_wdata};
+    if (i_re) rd_row <= mem[i_raddr];
+    if (i_side_re) side_row <= mem[i_side_raddr];
   end
 
   // encode

@@ -38,8 +38,9 @@ module tnd_seq_side
     output logic        [CARRIER_W-1:0] o_carrier,
     output pend_abort_t                 o_cancel,
 
-    // close outputs, taken in a cycle whose stage 9 sends none of its own
-    input  logic        i_main_busy,
+    // close outputs, each taken in a cycle whose stage 9 leaves its port free
+    input  logic        i_close_busy,
+    input  logic        i_free_busy,
     output job_close_t  o_job_close,
     output chain_free_t o_chain_free,
 
@@ -50,7 +51,6 @@ module tnd_seq_side
   localparam int SIDE_CHECK_W = secded_check_w(S_W);
 
   typedef struct packed {
-    logic        valid;
     job_close_t  job_close;
     chain_free_t chain_free;
   } pend_t;
@@ -112,7 +112,8 @@ module tnd_seq_side
       .o_err  (tmr_err[2])
   );
 
-  assign o_ready = !side2.valid && !side3.valid && !side4.valid && !pend_r.valid;
+  assign o_ready = !side2.valid && !side3.valid && !side4.valid && !pend_r.job_close.valid
+                 && !pend_r.chain_free.valid;
 
   // staging copy
 
@@ -168,7 +169,7 @@ module tnd_seq_side
   assign held = own.live && !i_ended[carrier];
   assign disabled = !side4.enable;
   assign close = side4.valid && held && (disabled || i_cut[carrier]);
-  assign ctrl_err = i_c_lost || i_pend_dbe[carrier];
+  assign ctrl_err = side4.lost || i_c_lost || i_pend_dbe[carrier];
   assign storing = own.job_ok && !own.aborted;
 
   assign det_out = own.det_sent
@@ -214,10 +215,9 @@ module tnd_seq_side
   // close waiting for stage 9
   always_comb begin
     pend_nxt = pend_r;
-    if (pend_r.valid && !i_main_busy) pend_nxt = '0;
-    if (job_close.valid || chain_free.valid) begin
-      pend_nxt = '{valid: 1'b1, job_close: job_close, chain_free: chain_free};
-    end
+    if (!i_close_busy) pend_nxt.job_close = '0;
+    if (!i_free_busy) pend_nxt.chain_free = '0;
+    if (close) pend_nxt = '{job_close: job_close, chain_free: chain_free};
   end
 
   tnd_tmr_reg #(
@@ -234,10 +234,8 @@ module tnd_seq_side
   always_comb begin
     o_job_close  = '0;
     o_chain_free = '0;
-    if (pend_r.valid && !i_main_busy) begin
-      o_job_close  = pend_r.job_close;
-      o_chain_free = pend_r.chain_free;
-    end
+    if (!i_close_busy) o_job_close = pend_r.job_close;
+    if (!i_free_busy) o_chain_free = pend_r.chain_free;
   end
 
   assign o_tmr_err = |tmr_err;
@@ -246,7 +244,8 @@ module tnd_seq_side
   // one visit in flight, so a close never finds the waiting one still there
   a_side_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   side4.valid |-> !pend_r.valid && !side3.valid && !side2.valid);
+                   side4.valid |-> !pend_r.job_close.valid && !pend_r.chain_free.valid
+                                   && !side3.valid && !side2.valid);
 `endif
 
 endmodule

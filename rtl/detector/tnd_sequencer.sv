@@ -248,7 +248,8 @@ module tnd_sequencer
   logic                         side_close;
   logic        [ CARRIER_W-1:0] side_carrier;
   pend_abort_t                  side_cancel;
-  logic                         side_main_busy;
+  logic                         side_close_busy;
+  logic                         side_free_busy;
   job_close_t                   side_job_close;
   chain_free_t                  side_chain_free;
   logic                         side_c_re;
@@ -548,9 +549,10 @@ module tnd_sequencer
       .o_tmr_err     (capture_tmr_err)
   );
 
-  // a close of a side visit goes out in a cycle whose stage 9 has no buffer output
-  assign side_main_busy = out_nxt.buf_wr.valid || out_nxt.link_wr.valid
-                        || out_nxt.chain_free.valid || out_nxt.job_close.valid;
+  // the job close of a side visit goes out in a cycle without a close of stage 9, and its page
+  // free in one without a word write, link write or free, which stage 9 never sends together
+  assign side_close_busy = out_nxt.job_close.valid;
+  assign side_free_busy = out_nxt.buf_wr.valid || out_nxt.link_wr.valid || out_nxt.chain_free.valid;
 
   tnd_seq_side u_side (
       .i_clk       (i_clk),
@@ -578,7 +580,8 @@ module tnd_sequencer
       .o_close     (side_close),
       .o_carrier   (side_carrier),
       .o_cancel    (side_cancel),
-      .i_main_busy (side_main_busy),
+      .i_close_busy(side_close_busy),
+      .i_free_busy (side_free_busy),
       .o_job_close (side_job_close),
       .o_chain_free(side_chain_free),
       .o_tmr_err   (side_tmr_err)
@@ -586,10 +589,8 @@ module tnd_sequencer
 
   always_comb begin
     out_sel = out_nxt;
-    if (!side_main_busy) begin
-      out_sel.job_close  = side_job_close;
-      out_sel.chain_free = side_chain_free;
-    end
+    if (!side_close_busy) out_sel.job_close = side_job_close;
+    if (!side_free_busy) out_sel.chain_free = side_chain_free;
   end
 
   assign a_we = !init_done || p8.visit;

@@ -18,6 +18,7 @@ module tnd_ingress
     input  carrier_cfg_t                  i_ccfg_rdata,
     input  logic                          i_ccfg_dbe,
     input  logic         [N_CARRIERS-1:0] i_ccfg_enable,
+    input  logic         [N_CARRIERS-1:0] i_ccfg_lost,
 
     // side visits to the sequencer
     input  logic        i_side_ready,
@@ -134,6 +135,7 @@ module tnd_ingress
       .i_ccfg_rdata    (i_ccfg_rdata),
       .i_ccfg_dbe      (i_ccfg_dbe),
       .i_ccfg_enable   (i_ccfg_enable),
+      .i_ccfg_lost     (i_ccfg_lost),
       .i_side_ready    (i_side_ready),
       .o_side          (o_side),
       .o_valid         (valid_r),

@@ -18,6 +18,7 @@ module tnd_ingress_admit
     input  carrier_cfg_t                  i_ccfg_rdata,
     input  logic                          i_ccfg_dbe,
     input  logic         [N_CARRIERS-1:0] i_ccfg_enable,
+    input  logic         [N_CARRIERS-1:0] i_ccfg_lost,
 
     // side visits, one in flight at a time
     input  logic        i_side_ready,
@@ -172,6 +173,7 @@ module tnd_ingress_admit
     side_nxt.valid   = side_go;
     side_nxt.carrier = side_carrier;
     side_nxt.enable  = i_ccfg_enable[side_carrier] && i_enable;
+    side_nxt.lost    = i_ccfg_lost[side_carrier];
   end
 
   tnd_tmr_reg #(

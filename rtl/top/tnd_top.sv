@@ -74,6 +74,7 @@ module tnd_top
   carrier_cfg_t                                      ccfg_rdata;
   logic                                              ccfg_dbe;
   logic          [ N_CARRIERS-1:0]                   ccfg_enable;
+  logic          [ N_CARRIERS-1:0]                   ccfg_lost;
   side_visit_t                                       side_visit;
   logic                                              side_ready;
   tbus_req_t                                         tbus;
@@ -223,6 +224,7 @@ module tnd_top
       .o_ccfg_rdata (ccfg_rdata),
       .o_ccfg_dbe   (ccfg_dbe),
       .o_ccfg_enable(ccfg_enable),
+      .o_ccfg_lost  (ccfg_lost),
       .o_tbus       (tbus),
       .i_det_tbus   (det_tbus),
       .i_tr_tbus    (tr_tbus),
@@ -252,6 +254,7 @@ module tnd_top
       .i_ccfg_rdata      (ccfg_rdata),
       .i_ccfg_dbe        (ccfg_dbe),
       .i_ccfg_enable     (ccfg_enable),
+      .i_ccfg_lost       (ccfg_lost),
       .i_side_ready      (side_ready),
       .o_side            (side_visit),
       .o_s1_entry        (s1_entry),
