@@ -5,6 +5,7 @@ public_flat_rw -module "fakeram*" -var "mem"
 public_flat_rw -module "fakeregfile*" -var "mem"
 public_flat_rw -module "tnd_spram" -var "mem"
 public_flat_rw -module "tnd_rf2p" -var "mem"
+public_flat_rw -module "tnd_seq_ctx_c" -var "mem"
 
 
 // triplicated register copies, for upset injection
