@@ -525,14 +525,26 @@ Visits are carried by these cycles:
   and is not the carrier of that beat, while no other side visit is in
   progress.
 
+A side visit settles its carrier's debt in the cycle that chooses it, unless
+that is the ``i_tick`` cycle, in which it reads the configuration from before
+the switch and the debt stays. A carrier whose debt is settled is chosen by
+neither kind of visit before the next tick. A side visit comes before every
+later entry of its carrier: a sample or visit that follows it sees the
+capture ended, takes neither its cut nor a pending abort of the ended job,
+and stores nothing into its pages. Its job close reaches the buffer six
+cycles after the cycle that chose it, before any job request, page request,
+snapshot or close of a later entry of the carrier. A job close of the
+sequencer's own in that cycle follows one cycle later.
+
 A side visit goes to the sequencer only. It takes no pipeline slot, leaves
 the beat as it is, and does not read or rewrite the contexts of the ingress,
 AGC and notch units. It reads the carrier's ``enable`` bit as last written
 into the active configuration bank (by software, the zero word written after
 a double-bit error, or a scrub repair) and ANDs it with the active
-``CTRL.RUN``. A word that the scrubber has marked reads as disabled and
-lost, so a capture that its side visit ends gets cause 6 and ``dbe``, as at a
-configuration read. A double-bit error not yet found by any read or scrub
+``CTRL.RUN``. A word that a configuration read has found with a double-bit
+error, or that the scrubber has marked, counts as lost until it is written
+again, so a capture that its side visit ends gets cause 6 and ``dbe``, as at
+a configuration read. A double-bit error not yet found by any read or scrub
 visit does not reach a side visit, which acts on the bits as written. The
 error is found and counted at the carrier's next configuration read. A side
 visit reads no ingress or notch context. It reads the sequencer's contexts

@@ -240,10 +240,14 @@ context error is pending, 1 when ``full`` is
 set, 10 when the carrier is enabled and cut), and a page free of the chain
 when the capture still stores. The side visit also clears the carrier's cut
 flag, its pending context abort and staging errors, and cancels an
-outstanding detection result. The job close and page free wait in one voted
-register for a cycle in which stage 9 sends no buffer write, link write,
-page free or job close of its own. ``o_side_ready`` is 1 while no side visit
-is in stages 2 to 4 and none waits, so one side visit is handled at a time.
+outstanding detection result. The job close and page free are held in one
+voted register. The job close goes out in the next cycle, and a stage-9 job
+close of that cycle is held back one cycle in a voted register, as is every
+stage-9 close that follows it without a gap. No side visit starts while a
+close is held back, so a side close never waits for one. The page free waits for a cycle in which stage 9 sends no
+buffer write, link write or page free of its own. ``o_side_ready`` is 1
+while no side visit is in stages 2 to 4, none waits and no close is held
+back, so one side visit is handled at a time.
 
 A side visit writes no context. It sets the carrier's ended flag
 (triplicated) instead. An entry of the carrier that finds the flag in stage

@@ -308,8 +308,8 @@ module tnd_ctrl_tables
   end
 
   // enable bit of every word as written, per bank; side visits read the active bank's bits
-  // because the read port belongs to the beat in their cycle. A marked word is read as lost,
-  // so its enable is written as 0 and its lost bit as 1.
+  // because the read port belongs to the beat in their cycle. A word is lost from a front-end
+  // read that finds it broken, or from its scrub mark, until it is written again.
   logic [1:0][N_CARRIERS-1:0] enable_nxt;
   logic [1:0][N_CARRIERS-1:0] enable_r;
   logic [1:0][N_CARRIERS-1:0] lost_nxt;
@@ -321,6 +321,7 @@ module tnd_ctrl_tables
   always_comb begin
     enable_nxt = enable_r;
     lost_nxt   = lost_r;
+    if (fe_read_r && fe_bad_dbe) lost_nxt[read_bank_r][fe_addr_r] = 1'b1;
     for (int b = 0; b < 2; b++) begin
       if (ccfg_we[b]) begin
         enable_nxt[b][ccfg_waddr] = init_done && ccfg_wdata[0] && !mark_write;

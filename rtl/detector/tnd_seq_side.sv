@@ -38,8 +38,10 @@ module tnd_seq_side
     output logic        [CARRIER_W-1:0] o_carrier,
     output pend_abort_t                 o_cancel,
 
-    // close outputs, each taken in a cycle whose stage 9 leaves its port free
-    input  logic        i_close_busy,
+    // the job close leaves in the cycle after stage 4 unless a stage-9 close is held back, and
+    // a stage-9 close then waits a cycle; the page free is taken in a cycle whose stage 9 sends
+    // no buffer output
+    input  logic        i_close_held,
     input  logic        i_free_busy,
     output job_close_t  o_job_close,
     output chain_free_t o_chain_free,
@@ -113,7 +115,7 @@ module tnd_seq_side
   );
 
   assign o_ready = !side2.valid && !side3.valid && !side4.valid && !pend_r.job_close.valid
-                 && !pend_r.chain_free.valid;
+                 && !pend_r.chain_free.valid && !i_close_held;
 
   // staging copy
 
@@ -215,7 +217,7 @@ module tnd_seq_side
   // close waiting for stage 9
   always_comb begin
     pend_nxt = pend_r;
-    if (!i_close_busy) pend_nxt.job_close = '0;
+    if (!i_close_held) pend_nxt.job_close = '0;
     if (!i_free_busy) pend_nxt.chain_free = '0;
     if (close) pend_nxt = '{job_close: job_close, chain_free: chain_free};
   end
@@ -234,7 +236,7 @@ module tnd_seq_side
   always_comb begin
     o_job_close  = '0;
     o_chain_free = '0;
-    if (!i_close_busy) o_job_close = pend_r.job_close;
+    if (!i_close_held) o_job_close = pend_r.job_close;
     if (!i_free_busy) o_chain_free = pend_r.chain_free;
   end
 

@@ -248,7 +248,9 @@ module tnd_sequencer
   logic                         side_close;
   logic        [ CARRIER_W-1:0] side_carrier;
   pend_abort_t                  side_cancel;
-  logic                         side_close_busy;
+  job_close_t                   close_held_nxt;
+  job_close_t                   close_held_r;
+  logic                         close_held_err;
   logic                         side_free_busy;
   job_close_t                   side_job_close;
   chain_free_t                  side_chain_free;
@@ -551,7 +553,6 @@ module tnd_sequencer
 
   // the job close of a side visit goes out in a cycle without a close of stage 9, and its page
   // free in one without a word write, link write or free, which stage 9 never sends together
-  assign side_close_busy = out_nxt.job_close.valid;
   assign side_free_busy = out_nxt.buf_wr.valid || out_nxt.link_wr.valid || out_nxt.chain_free.valid;
 
   tnd_seq_side u_side (
@@ -580,16 +581,36 @@ module tnd_sequencer
       .o_close     (side_close),
       .o_carrier   (side_carrier),
       .o_cancel    (side_cancel),
-      .i_close_busy(side_close_busy),
+      .i_close_held(close_held_r.valid),
       .i_free_busy (side_free_busy),
       .o_job_close (side_job_close),
       .o_chain_free(side_chain_free),
       .o_tmr_err   (side_tmr_err)
   );
 
+  // a side visit's job close goes out at once, ahead of every later event of its carrier, and a
+  // stage-9 close of that cycle follows one cycle later, as do the closes behind it
+  tnd_tmr_reg #(
+      .WIDTH($bits(job_close_t))
+  ) u_close_held_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (close_held_nxt),
+      .o_q    (close_held_r),
+      .o_err  (close_held_err)
+  );
+
   always_comb begin
     out_sel = out_nxt;
-    if (!side_close_busy) out_sel.job_close = side_job_close;
+    close_held_nxt = '0;
+    if (side_job_close.valid) begin
+      out_sel.job_close = side_job_close;
+      close_held_nxt = out_nxt.job_close;
+    end else if (close_held_r.valid) begin
+      out_sel.job_close = close_held_r;
+      close_held_nxt = out_nxt.job_close;
+    end
     if (!side_free_busy) out_sel.chain_free = side_chain_free;
   end
 
@@ -818,7 +839,8 @@ module tnd_sequencer
   always_comb begin
     prot_nxt = '0;
     prot_nxt.tmr_err = |tmr_err || walk_tmr_err || capture_tmr_err || ctx_c_tmr_err || |pipe_err
-                     || sweep_prot.tmr_err || |own_tmr_err || side_tmr_err;
+                     || sweep_prot.tmr_err || |own_tmr_err || side_tmr_err
+                     || close_held_err;
     prot_nxt.sbe = EVT_W'(p2.visit && a_sbe) + EVT_W'(c_sbe) + EVT_W'(own_sbe) + EVT_W'(s_sbe_used)
                  + EVT_W'(plan_sbe_new) + EVT_W'(sweep_prot.sbe);
     prot_nxt.dbe = EVT_W'(p2.visit && a_dbe) + EVT_W'(c_dbe) + EVT_W'(own_dbe) + EVT_W'(s_dbe_used)
@@ -849,6 +871,10 @@ module tnd_sequencer
                         o_s4_capture_first |-> o_s4_capture_open);
   a_word_page_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_buf_wr.valid && o_chain_free.valid));
+  // a side close never meets a held-back close, so no close is lost
+  a_side_close_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                        !(side_job_close.valid && close_held_r.valid));
   a_link_or_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                         !(o_link_wr.valid && o_chain_free.valid));

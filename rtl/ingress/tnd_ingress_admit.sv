@@ -172,7 +172,7 @@ module tnd_ingress_admit
     side_nxt         = '0;
     side_nxt.valid   = side_go;
     side_nxt.carrier = side_carrier;
-    side_nxt.enable  = i_ccfg_enable[side_carrier] && i_enable;
+    side_nxt.enable  = i_ccfg_enable[side_carrier] && !i_ccfg_lost[side_carrier] && i_enable;
     side_nxt.lost    = i_ccfg_lost[side_carrier];
   end
 
