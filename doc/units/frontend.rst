@@ -76,7 +76,7 @@ i_axis_tuser           in   carrier of the beat
 o_ccfg_re/raddr        out  carrier configuration read, data in the next cycle
 i_ccfg_rdata           in   ``carrier_cfg_t`` of the carrier read in the previous cycle
 i_ccfg_enable          in   ``enable`` bit of every carrier as written in the active bank
-i_ccfg_lost            in   the carrier's active word is marked by the scrubber
+i_ccfg_lost            in   the carrier's active word was found broken or marked and not written since
 i_side_ready           in   the sequencer takes a side visit (none in progress)
 o_side                 out  ``side_visit_t``: side visit (valid, enable, lost, carrier), voted
 o_s1_entry             out  stage-1 entry
@@ -179,10 +179,10 @@ Visits use three kinds of cycle:
   entry in stage 1 to 6 or candidate in stage 0, other than the carrier of the
   beat (``i_axis_tuser``), gets a side visit. Its bit clears at once unless
   ``i_tick`` is 1. ``o_side`` carries it in the next cycle with ``enable`` =
-  ``i_ccfg_enable[c]`` AND ``i_enable`` and ``lost`` = ``i_ccfg_lost[c]`` of
-  the choosing cycle, read in the
-  same cycle as the beat's configuration. The beat is taken as usual, and the
-  side visit enters no stage of the pipeline.
+  ``i_ccfg_enable[c]`` AND NOT ``i_ccfg_lost[c]`` AND ``i_enable`` and with
+  ``lost`` = ``i_ccfg_lost[c]``, all of the choosing cycle, which is the cycle
+  of the beat's configuration read. The beat is taken as usual, and the side
+  visit enters no stage of the pipeline.
 
 Visits go on while ``i_enable`` is 0, because units and tables stay ready
 until reset once the unit has been enabled. A visit read with ``i_enable`` = 0
