@@ -534,7 +534,9 @@ capture ended, takes neither its cut nor a pending abort of the ended job,
 and stores nothing into its pages. Its job close reaches the buffer six
 cycles after the cycle that chose it, before any job request, page request,
 snapshot or close of a later entry of the carrier. A job close of the
-sequencer's own in that cycle follows one cycle later.
+sequencer's own in that cycle follows one cycle later. Its page free goes out
+from the same cycle on, in the first cycle in which the sequencer sends no
+buffer write, link write or page free of its own.
 
 A side visit goes to the sequencer only. It takes no pipeline slot, leaves
 the beat as it is, and does not read or rewrite the contexts of the ingress,
@@ -579,10 +581,8 @@ first or second beat after the tick settles the visit, also when the carrier
 is disabled. Every cycle carries a beat or no beat, so every cycle can carry
 a visit of a carrier that is owed one and free of entries. A side visit
 occupies its lane for five cycles, so side visits alone settle all 32
-carriers within 162 cycles of the tick cycle. A side visit that ends a
-capture waits to send the job close and page free until the sequencer's
-stage 9 sends no buffer write, link write, page free or job close of its
-own, and the next side visit waits for that.
+carriers within 162 cycles of the tick cycle. The next side visit waits
+until the page free of a capture ended by the one before has gone out.
 
 The settings that shape one burst's processing are copied into its job at the
 window open, with the plan entry, and every unit reads the job's copy:

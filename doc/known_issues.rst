@@ -269,14 +269,17 @@ Not yet measured or not yet built
 Weaknesses
 ----------
 
-* Side visits are handled one at a time, five cycles each, and a side
-  visit that ends a capture holds the next one until stage 9 of the
-  sequencer has a cycle without a buffer output. The visit bound of
-  ``doc/interface.rst`` (Shadow switching) therefore rests on stage 9 being
-  busy for fewer than about 100 cycles in the 274 after a tick. A stage-9
-  output comes from at most three samples in any 32 of one carrier's capture
-  (a word write, a link write and the close), which gives 96 cycles for 32
-  carriers with a few samples each, but no test drives that case.
+* Side visits are handled one at a time, five cycles each, and the page
+  free of a capture that a side visit ends waits for a cycle in which stage 9
+  of the sequencer sends no buffer write, link write or page free, and holds
+  the next side visit until then. The visit bound of ``doc/interface.rst``
+  (Shadow switching) therefore rests on stage 9 being busy for fewer than
+  about 100 cycles in the 274 after a tick. A stage-9 output comes from at
+  most three samples in any 32 of one carrier's capture (a word write, a link
+  write and the close), which gives 96 cycles for 32 carriers with a few
+  samples each, but no test drives that case. The same wait can put the page
+  free after the carrier's next page request when stage 9 is busy for five
+  cycles in a row.
 * Five switches that change a UW while bursts of each older version wait
   leave a UW without a place, and bursts taken then are dropped with cause 6
   and ``dbe`` although no memory error occurred. No status bit shows it.
