@@ -79,9 +79,8 @@ accepted within the previous seven cycles is dropped, counted in
 (``spacing``). A beat of
 a carrier whose ``enable`` bit is clear in the active carrier configuration is
 dropped and counted in ``CNT_DISABLED``. Carrier rates range from 1.875 to 30
-Msym/s and sum to at most 240 Msym/s. A served carrier has a beat at least
-every 128 cycles, and the beat cycles of a carrier that the channelizer stops
-serving stay without a beat (see `Shadow switching`_).
+Msym/s and sum to at most 240 Msym/s, which allows a beat in every cycle. A
+served carrier has a beat at least every 128 cycles.
 
 Timing unit
 -----------
@@ -568,7 +567,40 @@ Visits are carried by these cycles:
 * a cycle without a beat, which carries the visit of the lowest-numbered
   carrier that is owed one and has no entry in stages 1 to 6 of the pipeline
   and no beat or token in stage 0 (entering or not), ahead of any scrub
-  token.
+  token,
+* a cycle whose beat is taken, which carries a side visit of the
+  lowest-numbered carrier that is owed one, has no entry in stages 0 to 6
+  and is not the carrier of that beat, while no other side visit is in
+  progress.
+
+A side visit settles its carrier's debt in the cycle that chooses it, unless
+that is the ``i_tick`` cycle, in which it reads the configuration from before
+the switch and the debt stays. A carrier whose debt is settled is chosen by
+neither kind of visit before the next tick. A side visit comes before every
+later entry of its carrier: a sample or visit that follows it sees the
+capture ended, takes neither its cut nor a pending abort of the ended job,
+and stores nothing into its pages. Its job close reaches the buffer six
+cycles after the cycle that chose it, before any job request, page request,
+snapshot or close of a later entry of the carrier. A job close of the
+sequencer's own in that cycle follows one cycle later. Its page free goes out
+from the same cycle on, in the first cycle in which the sequencer sends no
+buffer write, link write or page free of its own.
+
+A side visit goes to the sequencer only. It takes no pipeline slot, leaves
+the beat as it is, and does not read or rewrite the contexts of the ingress,
+AGC and notch units. It reads the carrier's ``enable`` bit as last written
+into the active configuration bank (by software, the zero word written after
+a double-bit error, or a scrub repair) and ANDs it with the active
+``CTRL.RUN``. A word that a configuration read has found with a double-bit
+error, or that the scrubber has marked, counts as lost until it is written
+again, so a capture that its side visit ends gets cause 6 and ``dbe``, as at
+a configuration read. A double-bit error not yet found by any read or scrub
+visit does not reach a side visit, which acts on the bits as written. The
+error is found and counted at the carrier's next configuration read. A side
+visit reads no ingress or notch context. It reads the sequencer's contexts
+without counting or repairing an error, which the carrier's next pipeline
+entry counts. A capture that a side visit ends with context C lost gets
+cause 6 and ``dbe`` when its carrier is disabled.
 
 A capture whose carrier the switch disables ends at that visit with one
 header of cause 7, and its pages and job are freed. A capture whose carrier
@@ -591,15 +623,14 @@ header of cause 7, and its pages and job are freed.
 Every carrier has had its visit read within 264 cycles of the tick cycle, and
 a capture that the visit ends closes its job and frees its pages within 274
 cycles of the tick cycle. This holds at every legal input rate, including a
-beat in every cycle, and while RUN is clear, when no beat is taken. A carrier that the
-channelizer sends has a beat at least every 128 cycles, and its first or
-second beat after the tick settles the visit, also when the carrier is
-disabled. A carrier that the channelizer does not send leaves its own beat
-cycles without a beat, because its rate still counts in the 240 Msym/s, and
-once the sent carriers are settled (136 cycles after the tick cycle) every
-cycle without a beat visits one of the others. The bound therefore assumes
-that the channelizer does not hand the beat cycles of a carrier with an open
-capture to other carriers before that carrier's visit.
+beat in every cycle, and while RUN is clear, when no beat is taken. A carrier
+that the channelizer sends has a beat at least every 128 cycles, and its
+first or second beat after the tick settles the visit, also when the carrier
+is disabled. Every cycle carries a beat or no beat, so every cycle can carry
+a visit of a carrier that is owed one and free of entries. A side visit
+occupies its lane for five cycles, so side visits alone settle all 32
+carriers within 162 cycles of the tick cycle. The next side visit waits
+until the page free of a capture ended by the one before has gone out.
 
 The settings that shape one burst's processing are copied into its job at the
 window open, with the plan entry, and every unit reads the job's copy:

@@ -250,6 +250,7 @@ module tb_top;
   `include "tb_tests_runvisit.svh"
   `include "tb_tests_unserved.svh"
   `include "tb_tests_records.svh"
+  `include "tb_tests_fullvisit.svh"
 
   initial begin
     string line;
