@@ -3,11 +3,13 @@
 
 draw   adds rows to dv/mutants/table.csv (never rewrites existing rows)
 run    plants every row behind a run-time select in one copy of the tree, builds each
-       testbench once and runs each row's test with +mutant=ID, and each test with none
+       testbench once and runs each row's test with +mutant=ID, and each test with none;
+       the copy's top testbench holds only the tests of the rows
 check  applies every row to a copy of its file and reports, without building
 """
 import argparse
 import csv
+import glob
 import heapq
 import os
 import random
@@ -239,6 +241,61 @@ def guard_row(lines, row):
     return None
 
 
+TEST_START = re.compile(r'test_name == "(\w+)"')
+
+
+def started_tests(block):
+    """Names of the tests a test block starts, or None when it may start others.
+
+    A test block waits for the start and then holds one if whose condition compares
+    test_name with names only; the test code inside may use test_name as it likes."""
+    steps = [line for line in block[1:-1] if re.match(r"    \S", line)]
+    while steps and re.match(r"    (int|bit|logic|longint|string|real)\b", steps[0]):
+        steps.pop(0)
+    if len(steps) != 3 or steps[0].strip() != "wait (test_started);" or not steps[1].startswith("    if (") \
+            or steps[2].strip() != "end":
+        return None
+    first = block.index(steps[1])
+    last = first
+    while last + 1 < len(block) and not block[last].rstrip().endswith(") begin"):
+        last += 1
+    condition = " ".join(block[first:last + 1])
+    names = TEST_START.findall(condition)
+    if not names or len(names) != condition.count("test_name"):
+        return None
+    return set(names)
+
+
+def prune_tests(work, needed):
+    """Drops from the copy's top testbench the blocks that start only tests no row runs.
+
+    Verilator inlines every task a test calls into the initial block that starts it, so
+    most of the test code goes with them."""
+    dropped = 0
+    for path in sorted(glob.glob(os.path.join(work, "dv", "tb", "*.svh"))):
+        with open(path, encoding="utf-8") as f:
+            lines = f.read().split("\n")
+        kept = []
+        index = 0
+        while index < len(lines):
+            if lines[index].rstrip() != "  initial begin":
+                kept.append(lines[index])
+                index += 1
+                continue
+            last = index + 1
+            while last < len(lines) and not re.match(r"  end\b", lines[last]):
+                last += 1
+            names = started_tests(lines[index:last + 1])
+            if names is not None and not names & needed:
+                dropped += 1
+            else:
+                kept.extend(lines[index:last + 1])
+            index = last + 1
+        with open(path, "w", encoding="utf-8") as f:
+            f.write("\n".join(kept))
+    return dropped
+
+
 def build_copy(rows, work):
     """A copy of the tree in which every row is planted behind its run-time select."""
     shutil.rmtree(work, ignore_errors=True)
@@ -468,6 +525,9 @@ def run(units, work, jobs, ids=None, limit=3600):
     for row, message in refused:
         print(message + ", not run")
     refused_ids = {r["id"] for r, _ in refused}
+    needed = {r["test"][len("top-"):] for r in rows if r["test"].startswith("top-")}
+    dropped = prune_tests(work, needed)
+    print(f"mutants: the copy's top testbench starts {len(needed)} tests, {dropped} test blocks left out", flush=True)
     failed += len([r for r in rows if r["id"] in refused_ids])
     rows = [r for r in rows if r["id"] not in refused_ids]
 
