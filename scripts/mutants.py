@@ -241,29 +241,37 @@ def guard_row(lines, row):
     return None
 
 
-TEST_START = re.compile(r'test_name == "(\w+)"')
+TEST_NAME = re.compile(r'test_name == "(\w+)"')
+TEST_PREFIX = re.compile(r'test_name\.len\(\) > \d+ && test_name\.substr\(0, \d+\) == "(\w+)"')
 
 
 def started_tests(block):
-    """Names of the tests a test block starts, or None when it may start others.
+    """Names and name prefixes of the tests a test block starts, or None when it may start others.
 
-    A test block waits for the start and then holds one if whose condition compares
-    test_name with names only; the test code inside may use test_name as it likes."""
+    A test block waits for the start and then holds ifs whose conditions compare test_name
+    with names or prefixes only; the test code inside may use test_name as it likes."""
     steps = [line for line in block[1:-1] if re.match(r"    \S", line)]
     while steps and re.match(r"    (int|bit|logic|longint|string|real)\b", steps[0]):
         steps.pop(0)
-    if len(steps) != 3 or steps[0].strip() != "wait (test_started);" or not steps[1].startswith("    if (") \
-            or steps[2].strip() != "end":
+    if len(steps) < 3 or len(steps) % 2 == 0 or steps[0].strip() != "wait (test_started);":
         return None
-    first = block.index(steps[1])
-    last = first
-    while last + 1 < len(block) and not block[last].rstrip().endswith(") begin"):
-        last += 1
-    condition = " ".join(block[first:last + 1])
-    names = TEST_START.findall(condition)
-    if not names or len(names) != condition.count("test_name"):
-        return None
-    return set(names)
+    names = set()
+    prefixes = set()
+    for head, tail in zip(steps[1::2], steps[2::2]):
+        if not head.startswith("    if (") or tail.strip() != "end":
+            return None
+        first = block.index(head)
+        last = first
+        while last + 1 < len(block) and not block[last].rstrip().endswith(") begin"):
+            last += 1
+        condition = " ".join(block[first:last + 1])
+        found = TEST_NAME.findall(condition)
+        found_prefixes = TEST_PREFIX.findall(condition)
+        if not found + found_prefixes or condition.count("test_name") != len(found) + 2 * len(found_prefixes):
+            return None
+        names.update(found)
+        prefixes.update(found_prefixes)
+    return names, prefixes
 
 
 def prune_tests(work, needed):
@@ -285,8 +293,9 @@ def prune_tests(work, needed):
             last = index + 1
             while last < len(lines) and not re.match(r"  end\b", lines[last]):
                 last += 1
-            names = started_tests(lines[index:last + 1])
-            if names is not None and not names & needed:
+            started = started_tests(lines[index:last + 1])
+            if started is not None and not any(name in started[0] or name.startswith(tuple(started[1]))
+                                               for name in needed):
                 dropped += 1
             else:
                 kept.extend(lines[index:last + 1])
