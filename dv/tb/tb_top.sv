@@ -249,6 +249,7 @@ module tb_top;
   `include "tb_tests_hold.svh"
   `include "tb_tests_runvisit.svh"
   `include "tb_tests_unserved.svh"
+  `include "tb_tests_fullvisit.svh"
 
   initial begin
     string line;
