@@ -558,8 +558,18 @@ void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_vi
   car->ring_pos = (car->ring_pos + 1) & (TND_M_RING - 1);
 }
 
-/* a visit that ends the open capture early: disabled carrier or broken configuration word */
+/* a visit that ends the open capture early: disabled carrier or broken configuration word. A pipeline visit
+   sends its close from stage 9, a side visit in the cycle given by *close_cycle, which returns the cycle in
+   which the design sent it (-1 when not known) */
+static void end_capture_close(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int cause,
+                              int side, int64_t *close_cycle);
+
 static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int cause) {
+  end_capture_close(front, sink, cycle, carrier, cause, 0, NULL);
+}
+
+static void end_capture_close(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int cause,
+                              int side, int64_t *close_cycle) {
   tnd_m_carrier_t *car = &front->carrier[carrier];
   tnd_m_burst_t *burst = &car->burst;
 
@@ -578,6 +588,12 @@ static void end_capture(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle,
   if (!car->job_ok) {
     no_job_fields(car);
     burst->dbe = 0;
+  } else if (side) {
+    int64_t sent = -1;
+    int close_cause = tnd_m_sink_side_close(sink, car->job, *close_cycle, &sent);
+    tnd_m_sink_det_close(sink, car->job, sent >= 0 ? sent : *close_cycle, close_cause > 0 ? close_cause : cause);
+    if (close_cause == CAUSE_BUF_FULL && cause == CAUSE_DISABLED) burst->cause = CAUSE_BUF_FULL;
+    *close_cycle = sent;
   } else {
     int close_cause = tnd_m_sink_close_cause(sink, car->job, cycle + TND_M_CLOSE_STAGE);
     tnd_m_sink_det_close(sink, car->job, cycle + TND_M_CLOSE_STAGE, close_cause > 0 ? close_cause : cause);
@@ -593,6 +609,18 @@ void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, 
   if (!car->open) return;
   if (!(ccfg & 1)) end_capture(front, sink, cycle, carrier, CAUSE_DISABLED);
   else if (car->unserved) end_capture(front, sink, cycle, carrier, CAUSE_NO_SAMPLE);
+}
+
+int64_t tnd_m_front_side(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int enable,
+                         int64_t close_at) {
+  tnd_m_carrier_t *car = &front->carrier[carrier];
+  int64_t close_cycle = close_at;
+  front->n_side_visits++;
+  if (!car->open) return -1;
+  if (!enable) end_capture_close(front, sink, cycle, carrier, CAUSE_DISABLED, 1, &close_cycle);
+  else if (car->unserved) end_capture_close(front, sink, cycle, carrier, CAUSE_NO_SAMPLE, 1, &close_cycle);
+  else return -1;
+  return close_cycle >= 0 ? close_cycle : close_at;
 }
 
 void tnd_m_front_ccfg_error(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier) {

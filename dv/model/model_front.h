@@ -68,7 +68,7 @@ typedef struct {
   tnd_m_burst_t drop;
   int64_t sweep_start;
   int sweep_pending;
-  int64_t n_samples, n_tokens, n_acts, n_opens, n_plan_errors, n_disabled_closes;
+  int64_t n_samples, n_tokens, n_side_visits, n_acts, n_opens, n_plan_errors, n_disabled_closes;
 } tnd_m_front_t;
 
 /* record sink, provided by the model top */
@@ -81,6 +81,10 @@ void tnd_m_sink_finish(tnd_m_sink_t *sink, int ticket, tnd_m_burst_t *burst);
 int tnd_m_sink_follows(const tnd_m_sink_t *sink);
 int tnd_m_sink_job(tnd_m_sink_t *sink, int carrier, int64_t cycle, int drop, int bank, int plan_idx, int *job);
 int tnd_m_sink_close_cause(tnd_m_sink_t *sink, int job, int64_t cycle);
+
+/* cause of the design's close of a job that a side visit ended, near the given cycle, and the cycle of that
+   close; -1 when the design sent none there */
+int tnd_m_sink_side_close(tnd_m_sink_t *sink, int job, int64_t cycle, int64_t *sent);
 int tnd_m_sink_reports(tnd_m_sink_t *sink, int carrier, int64_t before, int job);
 
 /* the design's drop request for a swept entry, in any cycle: 1 granted, 0 refused, -1 not seen yet */
@@ -107,6 +111,12 @@ void tnd_m_front_reset(tnd_m_front_t *front);
 void tnd_m_front_sample(tnd_m_front_t *front, tnd_m_sink_t *sink, const tnd_m_view_t *view, int64_t cycle,
                         int carrier, int in_i, int in_q, uint32_t ccfg);
 void tnd_m_front_token(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, uint32_t ccfg);
+
+/* a side visit with the enable bit it read, ahead of every later entry of its carrier; ends the open capture
+   of a disabled or cut carrier as a token does, with its job close in cycle close_at, and returns the cycle in
+   which the design sent that close, -1 when it ended nothing or the cycle is not known */
+int64_t tnd_m_front_side(tnd_m_front_t *front, tnd_m_sink_t *sink, int64_t cycle, int carrier, int enable,
+                         int64_t close_at);
 
 /* a beat or token whose carrier configuration read found a double-bit error: the open capture ends as for a
    disabled carrier, with cause 6 and dbe */

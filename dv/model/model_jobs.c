@@ -369,6 +369,16 @@ int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *a
   return fact->cause;
 }
 
+int tnd_m_facts_close_at(tnd_m_facts_t *facts, int job, int64_t cycle, int64_t *sent) {
+  int aborted;
+  *sent = -1;
+  if (!facts->follow || job < 0) return -1;
+  int64_t at = facts->close[job & (TND_M_JOBS - 1)].cycle;
+  int cause = tnd_m_facts_close_cause(facts, job, cycle, &aborted);
+  if (cause >= 0) *sent = at;
+  return cause;
+}
+
 int tnd_m_facts_reports(tnd_m_facts_t *facts, int carrier, int64_t before, int job) {
   int set = 0;
   while (facts->report_count[carrier] > 0) {

@@ -99,6 +99,9 @@ int tnd_m_facts_take_sweep(tnd_m_facts_t *facts, int carrier, int64_t after, int
 void tnd_m_facts_sweep_missing(tnd_m_facts_t *facts, int carrier, int bank, int plan_idx, int64_t cycle);
 int tnd_m_facts_close_cause(tnd_m_facts_t *facts, int job, int64_t cycle, int *aborted);
 
+/* the same, also giving the cycle of the design's close */
+int tnd_m_facts_close_at(tnd_m_facts_t *facts, int job, int64_t cycle, int64_t *sent);
+
 /* reports of a carrier that arrived before the given cycle are consumed; returns 1 when one of them
    set the detection flag, that is it was detected and belongs to the carrier's newest job */
 int tnd_m_facts_reports(tnd_m_facts_t *facts, int carrier, int64_t before, int job);

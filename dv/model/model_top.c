@@ -119,6 +119,10 @@ struct tnd_m_sink {
   uint32_t visit_due;
   int enabled_once;
 
+  /* side visit lane: the visit in its stages and the first cycle in which the next one may be chosen */
+  int side_valid, side_carrier, side_enable;
+  int64_t side_act, side_ready;
+
   /* carrier recovery's UW store: the place of every active UW, a UW left without one by a switch that found
      no free place, the symbols of every place and the bursts that hold it */
   int uw_place[4], uw_unsaved[4];
@@ -316,6 +320,8 @@ static void reset_model(tnd_m_model_t *model) {
   uw_store_reset(model);
   model->visit_due = 0;
   model->enabled_once = 0;
+  model->side_valid = model->side_carrier = model->side_enable = 0;
+  model->side_act = model->side_ready = INT64_MIN / 2;
   memset(&model->stats, 0, sizeof(model->stats));
   free(model->current.inputs);
   memset(&model->current, 0, sizeof(model->current));
@@ -481,8 +487,9 @@ static uint32_t read_ccfg(tnd_m_model_t *model, int64_t cycle, int carrier, int 
 
 static int sign12(uint32_t value) { return (int)((value & 0xFFF) ^ 0x800) - 0x800; }
 
-static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event) {
+static int take_beat(tnd_m_model_t *model, int64_t cycle, const event_t *event, int *beat_carrier) {
   int carrier = (int)(event->addr & 31);
+  *beat_carrier = carrier;
   if (!enabled(model, cycle)) {
     model->stats.ignored++;
     return 0;
@@ -573,6 +580,42 @@ static void scrub(tnd_m_model_t *model, int64_t cycle, int taken) {
   }
 }
 
+/* a cycle with a taken beat gives a side visit to the lowest-numbered carrier still owed one, free of the
+   pipeline as for a visit of an idle cycle and not the carrier of the beat, while the lane is free. It reads
+   the enable bit as written into the active bank, so a double-bit error not yet found in the word does not
+   reach it. It acts before every later entry of its carrier, which reaches stage 1 three cycles after the
+   choice at the earliest, so the model runs it two cycles after the choice. Its job close reaches the buffer
+   six cycles after the choice. The lane takes the next visit five cycles after the choice, or in the cycle
+   after the close */
+#define SIDE_ACT 2
+#define SIDE_CLOSE 6
+#define SIDE_LANE 5
+
+static void side_choose(tnd_m_model_t *model, int64_t cycle, int beat_carrier) {
+  if (model->side_valid || cycle < model->side_ready || !model->visit_due) return;
+  for (int c = 0; c < TND_M_CARRIERS; c++) {
+    if (!((model->visit_due >> c) & 1) || c == beat_carrier || busy(model, cycle, c) ||
+        model->last_beat[c] == cycle - 1)
+      continue;
+    model->visit_due &= ~(1u << c);
+    model->side_valid = 1;
+    model->side_carrier = c;
+    model->side_enable = (int)(model->ccfg[model->bank][c] & 1) && enabled(model, cycle);
+    model->side_act = cycle + SIDE_ACT;
+    model->side_ready = cycle + SIDE_LANE;
+    model->stats.side_visits++;
+    return;
+  }
+}
+
+static void side_act(tnd_m_model_t *model, int64_t cycle) {
+  if (!model->side_valid || model->side_act != cycle) return;
+  model->side_valid = 0;
+  int64_t sent = tnd_m_front_side(&model->front, model, cycle, model->side_carrier, model->side_enable,
+                                  cycle - SIDE_ACT + SIDE_CLOSE);
+  if (sent >= 0 && sent + 1 > model->side_ready) model->side_ready = sent + 1;
+}
+
 static void table_write(tnd_m_model_t *model, int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
   uint32_t offset = addr - TABLE_BASE;
   int table = (int)(offset >> 11);
@@ -639,19 +682,21 @@ static void step(tnd_m_model_t *model, int64_t cycle) {
     make_view(model, &view);
     tnd_m_front_sweep(&model->front, model, &view, cycle);
   }
+  side_act(model, cycle);
   run_stage1(model, cycle);
-  int taken = 0, ticked = 0;
+  int taken = 0, ticked = 0, beat_carrier = -1;
   uint32_t slot = 0;
   for (; model->fifo_count > 0 && model->fifo[model->fifo_head].cycle == cycle;
        model->fifo_head = (model->fifo_head + 1) % model->fifo_capacity, model->fifo_count--) {
     const event_t *event = &model->fifo[model->fifo_head];
     if (event->kind == EVENT_WRITE) apb_write(model, cycle, event->addr, event->data, event->strb);
-    if (event->kind == EVENT_BEAT && !taken) taken = take_beat(model, cycle, event);
+    if (event->kind == EVENT_BEAT && !taken) taken = take_beat(model, cycle, event, &beat_carrier);
     if (event->kind == EVENT_TICK) {
       ticked = 1;
       slot = event->data;
     }
   }
+  if (taken) side_choose(model, cycle, beat_carrier);
   scrub(model, cycle, taken);
   if (ticked) tick(model, cycle, slot);
   model->done_cycle = cycle;
@@ -662,6 +707,7 @@ static int quiet(const tnd_m_model_t *model) {
   for (int s = 0; s < 4; s++)
     if (model->stage[s].valid || model->spacing_pulse[s]) return 0;
   if (model->restart_cycle >= 0 || model->switch_cycle >= 0 || model->front.sweep_pending) return 0;
+  if (model->side_valid) return 0;
   if (model->visit_due && (model->active.reg[TND_M_CTRL] & 1)) return 0;
   uint32_t ctrl = model->active.reg[TND_M_CTRL];
   return !((ctrl & 1) && (ctrl & 0x100)) && model->idle_count == 0;
@@ -1037,6 +1083,10 @@ void tnd_m_sink_sweep_missing(tnd_m_sink_t *model, int carrier, int bank, int pl
 int tnd_m_sink_close_cause(tnd_m_sink_t *model, int job, int64_t cycle) {
   int aborted;
   return tnd_m_facts_close_cause(&model->facts, job, cycle, &aborted);
+}
+
+int tnd_m_sink_side_close(tnd_m_sink_t *model, int job, int64_t cycle, int64_t *sent) {
+  return tnd_m_facts_close_at(&model->facts, job, cycle, sent);
 }
 
 int tnd_m_sink_reports(tnd_m_sink_t *model, int carrier, int64_t before, int job) {

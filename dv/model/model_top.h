@@ -26,7 +26,7 @@ typedef struct {
 } tnd_m_item_t;
 
 typedef struct {
-  int64_t writes, ticks, switches, beats, ignored, disabled, spacing, late_events, tokens_cancelled;
+  int64_t writes, ticks, switches, beats, ignored, disabled, spacing, late_events, tokens_cancelled, side_visits;
   int64_t faults, faults_unknown, faults_erased, faults_withdrawn, ccfg_errors;
   int64_t samples, tokens, opens, plan_errors, disabled_closes;
 } tnd_m_stats_t;
