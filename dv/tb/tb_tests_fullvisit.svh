@@ -183,7 +183,7 @@
                     u_timing.cycle - tick_cycle));
   endtask
 
-  // Carrier X (0 to 15) has a capture open at tick 1. The configuration of tick 1 sets the enable bit of
+  // carrier X (0 to 15) has a capture open at tick 1. The configuration of tick 1 sets the enable bit of
   // X + 16, which the channelizer sends in X's beat cycles from tick 1 on, and clears X's enable bit (disabled)
   // or keeps it (unserved). The capture must end at X's visit after tick 1 with cause 7, or after tick 2 with
   // cause 10
