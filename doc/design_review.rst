@@ -407,11 +407,11 @@ header of that case needs a record.
        evenly. A channelizer that hands a disabled carrier's cycles to
        another carrier at the full rate leaves that capture open.
      - medium
-     - Both conditions are stated as rules of the channelizer input
-       (``doc/interface.rst``, Channelizer input). A forced visit that takes
-       a beat's cycle is not built, which ``doc/known_issues.rst`` lists.
-     - ``make top-fullrate_disable``, ``make top-fullrate_unserved`` (within
-       the rules)
+     - First fixed by stating both conditions as rules of the channelizer
+       input. The rules are gone: a cycle whose beat is taken also carries
+       a side visit to the sequencer (T1 to T4 below).
+     - ``make top-fullrate_disable``, ``make top-fullrate_unserved``,
+       ``make top-fullrate_visit_disabled``, ``make top-fullrate_visit_unserved``
    * - S3
      - A UW place held by a burst that ends without a carrier result or a
        not-detected report (abort after the take, cancelled result, lost
@@ -513,3 +513,115 @@ header of that case needs a record.
      - ``make top-eg_back_id_upset``, ``make top-eg_front_id_upset``,
        ``make top-eg_dispatch_id_upset``, ``make top-eg_dispatch_job_upset``,
        ``make top-eg_trail_upset``, ``make top-eg_trail_id_upset``
+
+Review of side visits and runs over several superframes
+-------------------------------------------------------
+
+Two defects were found with legal input after S2 and the drop trailers had
+been fixed: a carrier whose beat cycles go to another carrier at the full
+rate is never visited, so its capture never ends, and a carrier granted no
+job for a whole superframe under decoder overload needs a drop run record
+for each later superframe, so the records run out and bursts get no header.
+A reviewer with no part in the two fixes read the requirements and their
+specification and worked cases through them. Cases T1 to T11 are the
+result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - T1
+     - A side visit does not count as an entry of the pipeline, so its
+       carrier is picked again by the next side visit or by a visit in a
+       cycle without a beat, and a disabled carrier's capture is closed
+       and its chain freed twice.
+     - high
+     - The debt clears in the cycle the side visit is chosen, and one side
+       visit is in flight at a time.
+     - ``make top-fullrate_visit_disabled`` (pages free at the end); no test
+       of its own
+   * - T2
+     - A carrier sent again right after its side visit reads its contexts
+       before the close shows, stores into freed pages or frees the chain
+       again through a pending abort, and its next job request can reach
+       the buffer before the old close.
+     - high
+     - A per-carrier ended flag makes every later entry see the capture
+       gone, and the side job close leaves six cycles after the choice,
+       before any later request of the carrier. The page free may still
+       follow the carrier's next page request (``doc/known_issues.rst``).
+     - ``make top-fullrate_visit_resume``
+   * - T3
+     - A side visit reads no configuration word, so a word with a known
+       double-bit error gives cause 7 or 10 at the full rate and cause 6
+       in a cycle without a beat.
+     - medium
+     - Control keeps an enable and a lost bit of every word of both banks
+       as written. A lost word gives cause 6 with ``dbe``. An error no read
+       has found is not seen by a side visit (``doc/known_issues.rst``).
+     - ``make top-ccfg_mark_sidevisit``
+   * - T4
+     - A side visit chosen in the tick cycle acts on the old configuration.
+     - low
+     - A side visit in the tick cycle does not settle the debt.
+     - ``make top-fullrate_visit_disabled``
+   * - T5
+     - A double-bit error in the run fields of a trailer can make one node
+       send up to about 65,000 headers, and a run with first above last has
+       no meaning.
+     - medium
+     - On an uncorrectable trailer word egress clamps the run to the
+       superframes elapsed and first to last, and counts to 256.
+     - ``make unit-burst_buffer``
+   * - T6
+     - Runs read the plan index of banks whose superframes had no dropped
+       burst, so a PLAN_INDEX write accepted under the old per-bank hold
+       changes the number of headers.
+     - medium
+     - Any waiting cause-2 header refuses PLAN and PLAN_INDEX writes to
+       both banks. Software is refused for the whole overload and its drain
+       (``doc/known_issues.rst``).
+     - ``make top-overload_gaps``
+   * - T7
+     - Egress 256 superframes behind a run takes a wrong bank from the
+       history, also without a switch stall when a slow carrier's capture
+       stays open for most of that time.
+     - low
+     - The history holds 1,024 superframes, above the derived lag of about
+       485 without a stall. Later headers carry ``dbe``
+       (``doc/known_issues.rst``).
+     - none
+   * - T8
+     - A carrier with 256 entries in a bank meets a count of 255, and a lost
+       burst gets a header once a later superframe joins the node.
+     - low
+     - Counts are 9 bits, and a node whose lost flag is set takes no join
+       into a later superframe.
+     - ``make unit-burst_buffer``
+   * - T9
+     - The record bound leaves out a node word with an uncorrectable error,
+       which needs a second record for one carrier.
+     - low
+     - 33 records, one a carrier and the one egress copies. The bound in
+       ``doc/interface.rst`` names the node word error.
+     - ``make unit-burst_buffer``
+   * - T10
+     - The overload case of the defect has one entry a carrier in every
+       superframe, so it reaches neither records nor superframes without
+       an entry of the carrier.
+     - low (test)
+     - A second case alternates a plan with and one without entries of half
+       the carriers under a stalled switch.
+     - ``make top-overload_records``, ``make top-overload_gaps``
+   * - T11
+     - The 274-cycle close bound rests on an estimate of the cycles in which
+       stage 9 keeps a side close's page free waiting.
+     - low
+     - None. The estimate is listed in ``doc/known_issues.rst``.
+     - none
+

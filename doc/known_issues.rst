@@ -280,6 +280,18 @@ Weaknesses
   samples each, but no test drives that case. The same wait can put the page
   free after the carrier's next page request when stage 9 is busy for five
   cycles in a row.
+* A side visit reads the enable and lost bits that control keeps beside the
+  carrier configuration words. A double-bit error that no front-end read or
+  scrub has found yet is not seen by it, so the capture ends with cause 7 or
+  10 without ``dbe`` where a visit in a cycle without a beat would give
+  cause 6.
+* The side lane's copy of the staging job and page fields and the enable
+  and lost bits in control are not reached by any fault-injection test, and
+  the copy of a carrier that is not sent is not scrubbed.
+* While any cause-2 header waits, PLAN and PLAN_INDEX writes to both banks
+  are refused, so under a decoder overload software cannot load a plan until
+  the overload has passed and every dropped header has been sent. No status
+  bit shows the hold.
 * Five switches that change a UW while bursts of each older version wait
   leave a UW without a place, and bursts taken then are dropped with cause 6
   and ``dbe`` although no memory error occurred. No status bit shows it.
