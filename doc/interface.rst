@@ -308,9 +308,10 @@ follows the stored counts.
 
 When the node's identity or trailer word has an uncorrectable error, egress
 sends the run only over superframes that have begun. It cuts last to the
-number of superframes since s (at most 255) and first to last, and a count B
-of zero sends nothing in superframe s + last. These headers carry ``dbe`` and
-their number follows the cut fields.
+number of superframes since s (at most 255) and first to last, count A to
+255 and count B to 256, so no entry gets two headers, and a count B of zero
+sends nothing in superframe s + last. These headers carry ``dbe`` and their
+number follows the cut fields.
 
 The bank history holds 1,024 superframes. Egress reads a run superframe's
 bank and plan index when it starts that superframe's headers. When it starts

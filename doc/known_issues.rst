@@ -405,7 +405,7 @@ Weaknesses
   whole superframe of a drop run that egress starts 1,024 or more
   superframes later carry ``dbe`` and may name the wrong bank and entries
   (``doc/interface.rst``, Drop headers). A slow carrier's capture can stay
-  open for about 282 superframes of 2,048 cycles and the decoder backlog adds
+  open for about 322 superframes of 2,048 cycles and the decoder backlog adds
   about 163, so only a switch stall reaches the limit. These figures are
   derived, not measured.
 * A tick during the sweep is outside the specification. The sweep's bound

@@ -1871,8 +1871,9 @@ names the timing cursor's job for every ending fails the current task at
 cycle 6.
 
 This harness does not cover upsets and memory errors, the exhaustion of the
-32 run records (``o_lost_header``, which needs 32 records, each two ticks
-after its carrier's newest node, and so more cycles than the bound), the
+33 run records (``o_lost_header``, which needs all of them in use, and so
+more cycles than the bound), whole superframes of a
+run, the
 plan entries and bank holds of trailer headers, a reset after the first cycle, more than two
 carriers or four job numbers, the watchdog bounds of the design, the
 egress watchdog's wait for a carrier result, or a node that never reaches

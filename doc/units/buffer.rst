@@ -845,12 +845,13 @@ every granted page is free in its model, that every read returns the word or
 link last written, that every request gives exactly one ``eg_job`` in order
 within its carrier with the expected fields, and that after draining the free
 list and the prefetch FIFO hold all 1,280 pages once. It runs the example
-above (both banks held until the trailer has left, and a record for the burst
-two superframes after the job), back-to-back requests of one carrier that
-make one record whatever their codes, random traffic with egress stalls,
-ticks, plan errors inside open captures, missed detections and captures that
-run out of pages, a case that uses up all 32 records two superframes after
-the jobs, a scrub write-back with and without a capture write
+above (both banks held until the trailer has left, and a run over two ticks
+behind the job), a record for a burst 256 superframes after its carrier's
+job, back-to-back requests of one carrier that make one record whatever
+their codes, random traffic with egress stalls, ticks, every entry of every
+superframe requested in plan order, plan errors inside open captures, missed
+detections and captures that run out of pages, a case that uses up all 33
+records and loses two headers, a scrub write-back with and without a capture write
 to its word in between, a double error in a queued link write (one ``dbe``
 and one ``fatal`` pulse, and one write of that page with a broken code), a
 double error in a free list link read by a refill (one ``dbe`` and one

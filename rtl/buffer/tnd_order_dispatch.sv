@@ -162,6 +162,8 @@ module tnd_order_dispatch
   logic        [   RUN_DIST_W-1:0] last_bound;
   logic        [   RUN_DIST_W-1:0] run_last;
   logic        [   RUN_DIST_W-1:0] run_first;
+  logic        [TRAIL_COUNT_W-1:0] count_a;
+  logic        [TRAIL_COUNT_W-1:0] count_b;
   logic                            next_none;
   logic        [   HIST_DEPTH-1:0] bank_hist_r;
   logic        [   HIST_DEPTH-1:0] bank_hist_nxt;
@@ -433,16 +435,21 @@ module tnd_order_dispatch
   end
 
   // a trailer with a double error sends only superframes that have begun since the node's
+  // own, and no entry twice
   assign elapsed    = i_slot - i_eg_copy_id.slot;
   assign last_bound = (elapsed[SLOT_W-1:RUN_DIST_W] != '0) ? '1 : elapsed[RUN_DIST_W-1:0];
 
   always_comb begin
     run_last  = i_eg_trail.last;
     run_first = i_eg_trail.first;
+    count_a   = i_eg_trail.count_a;
+    count_b   = i_eg_trail.count_b;
     if (i_eg_trail_dbe) begin
       if (run_last > last_bound) run_last = last_bound;
       if (run_first > run_last) run_first = run_last;
       if (run_first == '0) run_first = RUN_DIST_W'(1);
+      if (count_a > TRAIL_COUNT_W'(PLAN_DEPTH - 1)) count_a = TRAIL_COUNT_W'(PLAN_DEPTH - 1);
+      if (count_b > TRAIL_COUNT_W'(PLAN_DEPTH)) count_b = TRAIL_COUNT_W'(PLAN_DEPTH);
     end
   end
 
@@ -463,7 +470,7 @@ module tnd_order_dispatch
             seg_nxt.bank      = i_eg_copy_id.bank;
             seg_nxt.first     = PLAN_IDX_W'(i_eg_copy_id.plan_idx + 1'b1);
             seg_nxt.slot      = i_eg_copy_id.slot;
-            seg_nxt.count     = PLAN_CNT_W'(i_eg_trail.count_a);
+            seg_nxt.count     = PLAN_CNT_W'(count_a);
             seg_nxt.run_first = run_first;
             seg_nxt.run_last  = run_last;
           end
@@ -474,7 +481,7 @@ module tnd_order_dispatch
             seg_nxt.bank  = i_eg_trail.bank_b;
             seg_nxt.first = i_eg_trail.first_b;
             seg_nxt.slot  = i_eg_copy_id.slot + SLOT_W'(seg_r.run_last);
-            seg_nxt.count = PLAN_CNT_W'(i_eg_trail.count_b);
+            seg_nxt.count = PLAN_CNT_W'(count_b);
           end
         endcase
       end
