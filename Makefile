@@ -73,7 +73,7 @@ unit-%: $(BUILD)/unit-%/Vtb
 
 run-unit-%:
 	@mkdir -p $(COV_DIR)
-	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) $(call COV_RUN,unit-$*) $(PLUSARGS)
+	@cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +root=$(CURDIR) $(call COV_RUN,unit-$*) $(PLUSARGS)
 
 # top testbench build and run; the C model is linked in, and a newer model library forces a relink
 MODEL_LIB := $(abspath $(BUILD))/model/libtndmodel.a

@@ -223,7 +223,9 @@ module tb_tpc_decoder;
   endtask
 
   function automatic string find_file(input string name);
-    string prefix[4] = '{"", "../", "../../", "../../../"};
+    string prefix[5] = '{"", "", "../", "../../", "../../../"};
+    string root;
+    if ($value$plusargs("root=%s", root)) prefix[0] = {root, "/"};
     foreach (prefix[i]) begin
       int fd = $fopen({prefix[i], name}, "r");
       if (fd != 0) begin
