@@ -74,47 +74,54 @@ module tnd_drop_runs
   logic      [    TRAIL_WORD_W-1:0] cur_trail_word_r;
   logic      [       ID_WORD_W-1:0] look_id_word;
   burst_id_t                        look_id;
-  logic      [          SLOT_W-1:0] look_dist;
-  logic      [          SLOT_W-1:0] fwd_dist;
-  logic      [          SLOT_W-1:0] next_dist;
-  logic      [      RUN_DIST_W-1:0] dist_r;
-  logic                             dist_zero_r;
-  logic                             dist_small_r;
-  burst_id_t                        cur_id;
-  trail_t                           cur_trail;
-  logic                             cur_id_sbe;
-  logic                             cur_id_dbe;
-  logic                             cur_trail_sbe;
-  logic                             cur_trail_dbe;
+  typedef struct packed {
+    logic                  zero;
+    logic                  close;
+    logic [RUN_DIST_W-1:0] low;
+  } dist_t;
+
+  logic      [SLOT_W-RUN_DIST_W-1:0] look_high_less;
+  dist_t                             look_dist;
+  dist_t                             fwd_dist;
+  dist_t                             next_dist;
+  logic      [       RUN_DIST_W-1:0] dist_r;
+  logic                              dist_zero_r;
+  logic                              dist_small_r;
+  burst_id_t                         cur_id;
+  trail_t                            cur_trail;
+  logic                              cur_id_sbe;
+  logic                              cur_id_dbe;
+  logic                              cur_trail_sbe;
+  logic                              cur_trail_dbe;
 
   // egress copies
-  logic      [       ID_WORD_W-1:0] eg_id_word_r;
-  logic      [    TRAIL_WORD_W-1:0] eg_trail_word_r;
-  logic      [       ID_WORD_W-1:0] head_id_word;
-  logic      [    TRAIL_WORD_W-1:0] head_trail_word;
-  trail_t                           head_trail;
-  logic                             head_trail_sbe;
-  logic                             head_trail_dbe;
-  logic                             eg_id_sbe;
-  logic                             eg_id_dbe;
-  logic                             eg_trail_sbe;
-  logic                             eg_trail_dbe;
+  logic      [        ID_WORD_W-1:0] eg_id_word_r;
+  logic      [     TRAIL_WORD_W-1:0] eg_trail_word_r;
+  logic      [        ID_WORD_W-1:0] head_id_word;
+  logic      [     TRAIL_WORD_W-1:0] head_trail_word;
+  trail_t                            head_trail;
+  logic                              head_trail_sbe;
+  logic                              head_trail_dbe;
+  logic                              eg_id_sbe;
+  logic                              eg_id_dbe;
+  logic                              eg_trail_sbe;
+  logic                              eg_trail_dbe;
 
-  logic                             drop;
-  logic                             live;
-  logic                             has_run;
-  logic                             join_a;
-  logic                             join_b;
-  logic                             join_later;
-  logic                             join_run;
-  logic                             free_any;
-  logic      [           RUN_W-1:0] free_run;
-  logic      [          NODE_W-1:0] join_node;
+  logic                              drop;
+  logic                              live;
+  logic                              has_run;
+  logic                              join_a;
+  logic                              join_b;
+  logic                              join_later;
+  logic                              join_run;
+  logic                              free_any;
+  logic      [            RUN_W-1:0] free_run;
+  logic      [           NODE_W-1:0] join_node;
 
   // the request's other fields go to the job table
-  logic                             look_sbe;
-  logic                             look_dbe;
-  logic                             unused_req;
+  logic                              look_sbe;
+  logic                              look_dbe;
+  logic                              unused_req;
   assign unused_req = ^{i_job_req.valid, i_job_req.cfg, i_job_req.dec, i_job_req.entry,
                         i_job_req.n_symbols, i_job_req.n_data, i_job_req.drop, i_job_req.cause};
 
@@ -122,6 +129,22 @@ module tnd_drop_runs
   logic unused_copy;
   assign unused_copy = ^{eg_id_sbe, eg_trail_sbe, head_trail, cur_id_sbe, look_id.carrier,
                          look_id.bank, look_id.plan_idx, look_sbe, look_dbe, cur_id.slot};
+
+  // superframes from earlier to later, when fewer than 2^RUN_DIST_W
+  function automatic dist_t distance(input logic [SLOT_W-1:0] later,
+                                     input logic [SLOT_W-1:0] earlier,
+                                     input logic [SLOT_W-RUN_DIST_W-1:0] later_high_less);
+    logic  [RUN_DIST_W:0] low;
+    logic                 high_same;
+    dist_t                result;
+    low = {1'b0, later[RUN_DIST_W-1:0]} - {1'b0, earlier[RUN_DIST_W-1:0]};
+    high_same = low[RUN_DIST_W] ? (later_high_less == earlier[SLOT_W-1:RUN_DIST_W])
+                                : (later[SLOT_W-1:RUN_DIST_W] == earlier[SLOT_W-1:RUN_DIST_W]);
+    result.low = low[RUN_DIST_W-1:0];
+    result.close = high_same;
+    result.zero = high_same && (low == '0);
+    return result;
+  endfunction
 
   function automatic logic [NODE_W-1:0] run_node(input logic [RUN_W-1:0] run);
     return {1'b1, (NODE_W - 1 - RUN_W)'(0), run};
@@ -165,8 +188,11 @@ module tnd_drop_runs
 
   // superframes from the node to the next request, taken here so the join starts at a flop.
   // a forwarded identity always carries the slot of this cycle's request.
-  assign look_dist = i_look_slot - look_id.slot;
-  assign fwd_dist  = i_look_slot - i_job_req.slot;
+  // the low byte is subtracted and the high bits only compared, so no carry runs through the
+  // decoded slot
+  assign look_high_less = i_look_slot[SLOT_W-1:RUN_DIST_W] - 1'b1;
+  assign look_dist = distance(i_look_slot, look_id.slot, look_high_less);
+  assign fwd_dist = distance(i_look_slot, i_job_req.slot, look_high_less);
   assign next_dist = (id_wr_en && (id_wr_addr == i_look_node)) ? fwd_dist : look_dist;
 
   always_ff @(posedge i_clk) begin
@@ -174,9 +200,9 @@ module tnd_drop_runs
                                                                 : id_mem[i_look_addr];
     cur_trail_word_r <= (trail_wr_en && (trail_wr_addr == i_look_node)) ? {trail_wr_check, trail_wr_data}
                                                                          : trail_mem[i_look_addr];
-    dist_r <= next_dist[RUN_DIST_W-1:0];
-    dist_zero_r <= (next_dist == '0);
-    dist_small_r <= (next_dist[SLOT_W-1:RUN_DIST_W] == '0);
+    dist_r <= next_dist.low;
+    dist_zero_r <= next_dist.zero;
+    dist_small_r <= next_dist.close;
   end
 
   tnd_secded_dec #(

@@ -159,6 +159,8 @@ module tnd_order_dispatch
   seg_kind_e                       next_kind;
   logic        [   RUN_DIST_W-1:0] next_dist;
   logic        [       SLOT_W-1:0] elapsed;
+  logic        [       SLOT_W-1:0] slot_r;
+  logic                            slot_err;
   logic        [   RUN_DIST_W-1:0] last_bound;
   logic        [   RUN_DIST_W-1:0] run_last;
   logic        [   RUN_DIST_W-1:0] run_first;
@@ -237,7 +239,7 @@ module tnd_order_dispatch
       .o_err  (disp_err)
   );
 
-  assign o_tmr_err  = disp_err || chain_err || id_err || trail_err || seg_err || hist_err;
+  assign o_tmr_err  = disp_err || chain_err || id_err || trail_err || seg_err || hist_err || slot_err;
 
   // timing recovery: captured and detected jobs in queue order, up to four at once
   assign tr_job_num = tr_node_r[JOB_W-1:0];
@@ -409,6 +411,18 @@ module tnd_order_dispatch
 
   assign hist_err = hist_err_we || hist_err_bits;
 
+  // slot count of this superframe, a cycle late, to keep the port off the segment setup
+  tnd_tmr_reg #(
+      .WIDTH(SLOT_W)
+  ) u_slot_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (i_slot),
+      .o_q    (slot_r),
+      .o_err  (slot_err)
+  );
+
   // trailer segments
   // a segment is set up in its own states and registered, because its bank comes from the
   // history and its range from the plan index, both far from the decoded trailer
@@ -436,7 +450,7 @@ module tnd_order_dispatch
 
   // a trailer with a double error sends only superframes that have begun since the node's
   // own, and no entry twice
-  assign elapsed    = i_slot - i_eg_copy_id.slot;
+  assign elapsed    = slot_r - i_eg_copy_id.slot;
   assign last_bound = (elapsed[SLOT_W-1:RUN_DIST_W] != '0) ? '1 : elapsed[RUN_DIST_W-1:0];
 
   always_comb begin
@@ -488,7 +502,7 @@ module tnd_order_dispatch
       G_SEG_BANK: begin
         // the history has been written over once the superframe is this far behind
         seg_nxt.bank  = bank_hist_r[seg_r.slot[HIST_W-1:0]];
-        seg_nxt.stale = ((i_slot - seg_r.slot) >> HIST_W) != '0;
+        seg_nxt.stale = ((slot_r - seg_r.slot) >> HIST_W) != '0;
       end
       G_SEG_INDEX: begin
         seg_nxt.first = i_idx.first;
