@@ -555,7 +555,8 @@ result.
        gone, and the side job close leaves six cycles after the choice,
        before any later request of the carrier. The page free may still
        follow the carrier's next page request (``doc/known_issues.rst``).
-     - ``make top-fullrate_visit_resume``
+     - ``make top-fullrate_visit_resume`` (a known failure on the cycle of
+       the close, ``doc/known_issues.rst``)
    * - T3
      - A side visit reads no configuration word, so a word with a known
        double-bit error gives cause 7 or 10 at the full rate and cause 6

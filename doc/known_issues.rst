@@ -285,6 +285,15 @@ Weaknesses
   scrub has found yet is not seen by it, so the capture ends with cause 7 or
   10 without ``dbe`` where a visit in a cycle without a beat would give
   cause 6.
+* When a carrier that a switch left enabled but unserved is sent again with
+  its first beat three cycles after the tick, the design ends its old
+  capture with cause 10 thirteen cycles after the tick, where the side visit
+  rule gives eight (``make top-fullrate_visit_resume``, a known failure).
+  The header, its order before the carrier's next entry and the pages agree
+  with the C model. The cause has not been found.
+* ``make top-ccfg_mark_sidevisit`` checks a side visit of a configuration
+  word with a found double-bit error against ``doc/interface.rst`` only,
+  because the C model reads the enable bit alone and has no lost bit.
 * The side lane's copy of the staging job and page fields and the enable
   and lost bits in control are not reached by any fault-injection test, and
   the copy of a carrier that is not sent is not scrubbed.
