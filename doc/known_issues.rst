@@ -183,14 +183,15 @@ Not yet measured or not yet built
 * Units are laid out alone with the port timing and corner report of commit
   0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8),
   codeword assembly (RTL of commit c87b645) and ingress (RTL of commit
-  f4bb735) meet every layout figure, and egress (RTL of commit b243a8a)
-  misses BC hold by 0.7 ps (above). Control (RTL of commit 0dce7b5, whose
-  APB read path starts at a register) meets WC setup with +44.7 ps and hold
-  with +20.1 ps after global routing, with setup repaired 50 ps above zero,
-  but its detailed routing did not finish, so its layout is not signed off.
-  The router takes 12 to 16 GB, and both runs were stopped for memory with
-  tests running beside them on the machine. The run before that change missed WC setup by
-  16.2 ps after CTS on the path from ``i_paddr`` to ``o_prdata``. The notch bank, burst
+  a648b31) meet every layout figure, and egress (RTL of commit b243a8a)
+  misses BC hold by 0.7 ps (above). Control (RTL of commit a648b31) meets
+  WC setup with +40.8 ps and hold with +20.1 ps after global routing, with
+  setup repaired 50 ps above zero, but its detailed routing did not finish,
+  so its layout is not signed off. The router takes 12 to 16 GB. Of the runs
+  of this RTL, one was stopped for memory with tests beside it, and one was
+  stopped after 35 minutes with 12,419 violations left after its first pass
+  to free the machine for the tests. The runs of the earlier RTL of 0dce7b5
+  ended the same way. The notch bank, burst
   detector, burst buffer, timing recovery, carrier recovery and TPC decoder
   are not laid out, whole or at a reduced size, because each is above
   60,000 cells, which take about 18 GB on a machine of 23 GB. The block is
