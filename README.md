@@ -21,7 +21,8 @@ onboard packet switch.
 - Channelizer input of 32 carriers at one sample a cycle with spacing check,
   carrier enable, input power, scrub tokens and a visit of every carrier
   after each tick, in one eight-stage pipeline whose per-carrier contexts sit
-  in SECDED register files.
+  in SECDED register files. A side lane beside the beats visits the
+  sequencer at the full input rate.
 - Two cascaded complex one-pole adaptive notches per carrier (four
   contraction factors, normalized-LMS zero, engage and release with
   hysteresis) and an AGC to the 8-bit buffer format.
@@ -32,7 +33,8 @@ onboard packet switch.
 - Paged burst buffer (1,280 pages of 64 entries) with a prefetching page
   allocator, a 128-entry job table, an order queue that keeps headers in plan
   order within a carrier, bursts dropped for want of a job kept as counts
-  behind the carrier's newest job, a reclaim walk for pages lost to memory
+  behind the carrier's newest job over any number of later superframes, with
+  a history of the plan bank of each superframe, a reclaim walk for pages lost to memory
   errors, and a watchdog on each consumer cursor that ends a job whose own
   event was lost.
 - Timing recovery with four interleaved lanes sharing one datapath (cubic
