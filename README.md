@@ -33,7 +33,7 @@ onboard packet switch.
 - Paged burst buffer (1,280 pages of 64 entries) with a prefetching page
   allocator, a 128-entry job table, an order queue that keeps headers in plan
   order within a carrier, bursts dropped for want of a job kept as counts
-  behind the carrier's newest job over any number of later superframes, with
+  behind the carrier's newest job over up to 255 later superframes, with
   a history of the plan bank of each superframe, a reclaim walk for pages lost to memory
   errors, and a watchdog on each consumer cursor that ends a job whose own
   event was lost.
