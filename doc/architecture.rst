@@ -408,16 +408,21 @@ synth-unit-<unit>``):
 Unit                  Commit   Cells       Area (um2)  TMR     Other   Slack (ps)
 ====================  =======  ==========  ==========  ======  ======  ==========
 tnd_control           ef287fb  51,597      7,680.2     8,898   139     +134.9
-tnd_burst_detector    9167a5d  217,669     30,300.1    21,126  10,888  -152.6
-tnd_burst_buffer      b927c0d  307,947     41,465.7    12,495  31,134  -178.4
+tnd_burst_detector    c096e8a  234,242     32,346.4    21,705  12,176  -208.8
+tnd_burst_buffer      82e84f7  339,929     46,009.3    14,457  34,307  -152.4
 tnd_carrier_recovery  ef287fb  101,860     13,861.4    8,841   3,641   +224.2
 ====================  =======  ==========  ==========  ======  ======  ==========
 
 The burst detector's failing paths run from the context A read data through
 the sequencer's plan read enable, which decides whether the plan store's
-port is free, to ``o_scrub_plan_done`` and ``o_scrub_evt``. The burst
-buffer's failing paths run from ``i_job_req`` through the job table's port
-arbitration to ``o_scrub_evt``, with a third of the period on each side.
+port is free, to ``o_scrub_plan_done``, ``o_scrub_evt`` and
+``o_eg_plan_rd_gnt``. The burst buffer's failing paths run from the read
+pointer of the job close event queue through the job table's port
+arbitration to ``o_scrub_evt``, with a third of the period on each side. At
+commit c096e8a the buffer also missed by 327.1 ps from ``i_slot`` to the
+drop run segment register and by 191.6 ps from the order queue's look
+register to the drop run distance, and commit 82e84f7 registers the slot
+count and compares the high slot bits instead of subtracting them.
 Joined, these paths end in control's scrubber and counter registers, but the
 block has not been joined again, so that is not measured. At commit 7c6cd1b
 the buffer missed by 93.0 ps from a trailer word of the order queue to

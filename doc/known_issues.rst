@@ -150,11 +150,12 @@ Missed targets
     been measured apart.
 
 * With a third of the period outside each port, the burst detector misses
-  480 MHz by 152.6 ps at commit 9167a5d (``make
+  480 MHz by 208.8 ps at commit c096e8a (``make
   synth-unit-burst_detector``), from the context A read data through the
   sequencer's plan read enable to ``o_scrub_plan_done`` and
-  ``o_scrub_evt``, and the burst buffer by 178.4 ps at commit b927c0d (``make
-  synth-unit-burst_buffer``), from ``i_job_req`` to ``o_scrub_evt``. Joined, the scrub paths end
+  ``o_scrub_evt``, and the burst buffer by 152.4 ps at commit 82e84f7 (``make
+  synth-unit-burst_buffer``), from the job close event queue to
+  ``o_scrub_evt``. Joined, the scrub paths end
   in control's registers, but the block has not been joined since commit
   9067b01 (``doc/architecture.rst``, Synthesis).
 * Egress laid out alone misses BC hold by 0.7 ps with hold repaired 10 ps

@@ -146,10 +146,10 @@ Each figure names the make target that measured it and the commit of the RTL.
 | triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
 | clock, whole block joined, slow corner before placement | 480 MHz | +38.4 ps worst setup slack, 1,004,946 cells, 135,737.1 um2 (units at 9067b01, not joined again since) | make synth-assemble, make sta |
 | timing recovery alone | 480 MHz, area none | +365.6 ps, 155,230 cells and 20,875.6 um2, down from 173,181 cells and 23,108.5 um2 at commit 9391b60 (commit b639453, submodules kept) | make synth-unit-timing_recovery SYNTH_HIERARCHICAL=1 |
-| control, burst detector, burst buffer and carrier recovery alone, a third of the period outside each port | 480 MHz | met by control, +134.9 ps (51,597 cells, commit ef287fb), and carrier recovery, +224.2 ps (101,860 cells, commit ef287fb); missed by the burst detector, -152.6 ps (217,669 cells, commit 9167a5d), and the burst buffer, -178.4 ps (307,947 cells, commit b927c0d), on paths to their scrub outputs that end in control's registers once joined | make synth-unit-UNIT |
+| control, burst detector, burst buffer and carrier recovery alone, a third of the period outside each port | 480 MHz | met by control, +134.9 ps (51,597 cells, commit ef287fb), and carrier recovery, +224.2 ps (101,860 cells, commit ef287fb); missed by the burst detector, -208.8 ps (234,242 cells, commit c096e8a), and the burst buffer, -152.4 ps (339,929 cells, commit 82e84f7), on paths to their scrub outputs that end in control's registers once joined | make synth-unit-UNIT |
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +368.1 / +528.2 ps, hold +87.5 / +17.1 ps, clock tree 153.3 to 190.6 / 87.4 to 113.2 ps, 24,629 cells in 2,895.3 um2 (RTL of 42904d8, constraints of 0897d68) | make pnr-unit-demapper |
 | layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +179.0 / +437.7 ps, hold +45.3 / +4.2 ps, clock tree 157.5 to 216.9 / 109.9 to 150.0 ps, 11,793 cells in 4,102.3 um2, hold repaired 5 ps above zero (RTL of c87b645, constraints of 0897d68, hold margin of 2357763) | make pnr-unit-cw_assembly |
 | layout of control alone, WC and BC | as above | not finished: after global routing WC setup +40.8 ps and hold +20.1 ps with setup repaired 50 ps above zero (RTL of a648b31, constraints of 0897d68); detailed routing, which takes 12 to 16 GB, was stopped for memory once and, with 12,419 violations left after its first pass, stopped again after 35 minutes to free the machine for the tests | make pnr-unit-control |
 | layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +35.6 / +414.1 ps, hold +66.5 / +6.4 ps, clock tree 201.8 to 231.8 / 117.3 to 136.5 ps, 20,081 cells in 3,057.5 um2 (RTL of a648b31, constraints of 0897d68) | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | missed: every net routed, 0 DRC, setup +45.6 / +373.0 ps, hold +48.7 / -0.7 ps, clock tree 172.9 to 205.2 / 98.3 to 119.7 ps, 16,016 cells in 2,915.7 um2, hold repaired 10 ps above zero (RTL of b243a8a, constraints of 0897d68); with 5 ps the BC hold was -5.6 ps, and with 20 ps the hold repair in CTS reached the flow's limit of hold buffers | make pnr-unit-egress |
-| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of f4bb735), egress (RTL of b243a8a) and control (RTL of 0dce7b5), control also over the 23,528 cycles of top-table_access | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
+| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31, whose detailed routing did not finish), control also over the 23,528 cycles of top-table_access; ingress and control replayed in the tree of commit 38be762 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
