@@ -527,6 +527,27 @@ fullrate_unserved    the same traffic with carrier 20's beat cycles left empty f
                      no header of carrier 20 before the second tick, the capture's pages free
                      275 cycles after it, then one dropped header with cause 10, CNT_DROPPED =
                      1, CNT_DISABLED = 0
+fullrate_visit_      carriers 0 to 15, one sample every 16 cycles, so a beat comes in every
+disabled             cycle; carrier 6's detected capture of a 336-symbol QPSK burst straddles
+                     tick 1, which disables it and enables carrier 22, sent in carrier 6's
+                     beat cycles from then on: the job closes with cause 7 within 274 cycles
+                     of the tick, no page owned 275 cycles after it, the header before the
+                     input stops, CNT_SPACING = CNT_DISABLED = CNT_LOST = 0, CNT_DROPPED =
+                     CNT_CAUSE7 = 1, every record equal to the C model's, pages and jobs free
+fullrate_visit_      the same with carrier 11 left enabled and unserved from tick 1: the job
+unserved             closes with cause 10 within 274 cycles of tick 2, no page owned 275
+                     cycles after it
+fullrate_visit_      carrier 0 unserved for a superframe with a pending detection result and
+resume               sent again 3 cycles after tick 2, its next entry due at its second
+                     sample: one cause-10 header, then the overlap drop of the next entry,
+                     the old close before the next job request within 274 cycles, CNT_DBE =
+                     0, pages all free, every record equal to the C model's (a known failure
+                     on the close cycle, ``doc/known_issues.rst``)
+ccfg_mark_           carrier 0 disabled and unserved from tick 1 with two bits of its new
+sidevisit            configuration word flipped and found by the scrubber before the beats
+                     start: the job closes with cause 6 and ``dbe`` within 274 cycles of the
+                     tick, CNT_DBE up by one, CNT_CAUSE6 = 1, CNT_CAUSE7 = CNT_LOST = 0, pages
+                     free (held to this document, not to the C model)
 overload_drops       carriers 0 to 7, one sample every 8 cycles, with 21 noise entries each
                      of 103 symbols 238 samples apart and the unique word changing from entry
                      to entry, and the switch holding ready low until the beats end: more than
