@@ -434,596 +434,596 @@ code alone and as a single-bit error.
 Tests
 -----
 
-===================  ================================================================================
-Test                 Checks
-===================  ================================================================================
-reset_values         after reset and INIT_DONE every register reads its reset value, with no wait
-                     state; again after random writes to every writable register, a switch and
-                     a second reset; o_irq and o_sw_tvalid low; init within 2,048 cycles
-apb_errors           PSLVERR with zero read data and no effect for unmapped addresses (register
-                     space and table window) and for writes of read-only registers; register
-                     byte strobes; table writes with partial strobes refused; shadow table
-                     writes refused while COMMIT.PENDING is set, BIAS writes accepted, shadow
-                     reads answered; tables writable again after the tick; random PPROT
-apb_unmapped         writes of 0x15 with every strobe to the offsets of COMMIT, DETECT and
-                     IRQ_ENABLE on pages 0x1000, 0x2000, 0x3000, 0x8000, 0xA000 and 0xF000:
-                     PSLVERR, every register unchanged, and the next tick switches no bank
-apb_first_cycle      a register read and a register write in the first cycle after reset end
-                     without wait states; the table window answers PSLVERR before INIT_DONE;
-                     a one-cycle reset clears the registers
-shadow_switch        no switch without a commit; COMMIT.PENDING and STATUS; reads whose access
-                     cycle is the tick cycle or the cycle after it return the old CTRL_ACTIVE
-                     and STATUS, later reads the new ones; all eight shadow registers switch; a
-                     commit or shadow write completing in the tick cycle is part of the switch,
-                     one completing a cycle later waits for the next tick
-table_access         every entry of PLAN, PLAN_INDEX, CODE, UW, BIAS and CCFG written and read
-                     back; word-1 hold and word-0 write rules; the bank swap of PLAN,
-                     PLAN_INDEX and CCFG over two switches and the copy of CODE and UW
-table_held_word      the held word kept through word-0 writes refused by the sweep after a
-                     switch, for partial strobes, while COMMIT.PENDING is set and at BIAS entry
-                     171; the kept word through a refused read of BIAS entry 146; word-0 and
-                     word-1 reads and writes beyond the size of BIAS, CODE, PLAN_INDEX, CCFG
-                     and UW refused without touching the held or kept word or any entry
-reset_mid_traffic    reset asserted during channelizer traffic and an APB transfer; o_pready and
-                     o_sw_tvalid low in reset; a register read in the first cycle after reset;
-                     reset values; beats ignored while RUN is clear; after a restart beats of
-                     disabled carriers are counted and no spacing drop or header appears
-qpsk_burst           one QPSK (64,57)^2 burst at 30 dB Es/N0 on carrier 3 under 60 % switch
-                     ready: one header with the plan's fields and slot, status decoded, payload
-                     equal to the transmitted information bits, CNT_DECODED = 1; the plan goes
-                     live at the beat file's tick, after a superframe with an empty plan that
-                     fills the staging rings
-multi_carrier        carriers 0, 7, 18 and 31 with two QPSK (64,57)^2 bursts each and different
-                     unique words, with captures open on all four carriers at once: the
-                     qpsk_burst checks for all eight bursts and order within each carrier
-mixed_modcod         five bursts on carriers 5 and 12: 8PSK and 16APSK with shortened (64,57) codes,
-                     QPSK with the shortened (32,26) code, timing delays up to 0.4 symbol and
-                     frequency offsets up to 0.001 cycle per symbol; the qpsk_burst checks
-notch_cw             a CW 30 dB above a QPSK burst on carrier 8 with notch 1 enabled: the header
-                     shows notch 1 engaged at the frequency bin of the CW (within one bin); the
-                     same burst on carrier 9 without the CW leaves the notch released; header
-                     fields and order as in qpsk_burst, any status but dropped
-straddle_switch      two noise superframes on carrier 4 with different plans in the two banks;
-                     the second burst of the first plan straddles the switch; exactly one header
-                     for every burst of both plans, in plan order, with the bank and slot of the
-                     superframe in which its capture opened, while the switch holds ready low
-                     through both superframes and then applies random backpressure
-spacing_flag         one beat sent a cycle after another of the same carrier inside the second of
-                     three captures: CNT_SPACING = 1 and the spacing flag set on that burst's
-                     header only
-irq_counters         beats of a disabled carrier counted exactly in CNT_DISABLED, spacing
-                     violations counted exactly in CNT_SPACING; IRQ_STATUS bits, o_irq one cycle
-                     after the enable, W1C clearing it; CNT_CLEAR clears one counter only
-plan_errors          seven plan entries of one carrier over two superframes: in the first the
-                     carrier takes no sample, so all seven are dropped with cause 10 and that
-                     superframe's slot; in the second, of noise, plan short, invalid
-                     modulation, overlap and unsorted entries give one dropped header each
-                     with causes 5, 8, 3 and 4 and their counters, and the three valid entries
-                     give a header each (CRC failed or not detected), all in plan order;
-                     CNT_DROPPED = 11
-mem_errors           a single-bit error in carrier 9's configuration word of both banks is
-                     corrected on a table read, and a double-bit error in carrier 10's ends
-                     the word-0 read with PSLVERR and zero data; the table reads count
-                     nothing. With the scrubber then on for two passes, CNT_SBE = CNT_DBE =
-                     CNT_FATAL = 2 (each damaged word once, at a scrub visit or a scrub
-                     token's read) and IRQ_STATUS.DBE and FATAL are set
-list_memories        every RAM model array named ``mem`` is found and a bit of word 0 can be
-                     flipped and restored
-disable_mid_capture  carriers 6, 9 and 20 in a capture of noise when a switch clears carrier 6's
-                     enable, with scrubbing on (interval 4) and carrier 6 still sending: one
-                     dropped header with cause 7 for carrier 6, headers of the other two
-                     (captures straddling the switch) not dropped, CNT_CAUSE7 = 1,
-                     CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats after the switch
-fullrate_disable     32 carriers of noise, one sample every 32 cycles in a fixed order, so a beat
-                     comes in every cycle; carrier 6's capture of a 103-symbol entry straddles
-                     the tick of a switch that disables it while its beats go on, and the next
-                     switch enables it again with an entry at sample 100: the capture's pages
-                     free 275 cycles after the disabling tick, one dropped header with cause 7,
-                     the later entry captured with the slot of its own superframe, CNT_CAUSE7 =
-                     CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats between the ticks,
-                     every record equal to the C model's, pages and jobs all free
-fullrate_unserved    the same traffic with carrier 20's beat cycles left empty from sample 100
-                     of its capture over a whole superframe, every other cycle carrying a beat:
-                     no header of carrier 20 before the second tick, the capture's pages free
-                     275 cycles after it, then one dropped header with cause 10, CNT_DROPPED =
-                     1, CNT_DISABLED = 0
-fullrate_visit_      carriers 0 to 15, one sample every 16 cycles, so a beat comes in every
-disabled             cycle; carrier 6's detected capture of a 336-symbol QPSK burst straddles
-                     tick 1, which disables it and enables carrier 22, sent in carrier 6's
-                     beat cycles from then on: the job closes with cause 7 within 274 cycles
-                     of the tick, no page owned 275 cycles after it, the header before the
-                     input stops, CNT_SPACING = CNT_DISABLED = CNT_LOST = 0, CNT_DROPPED =
-                     CNT_CAUSE7 = 1, every record equal to the C model's, pages and jobs free
-fullrate_visit_      the same with carrier 11 left enabled and unserved from tick 1: the job
-unserved             closes with cause 10 within 274 cycles of tick 2, no page owned 275
-                     cycles after it
-fullrate_visit_      carrier 0 unserved for a superframe with a pending detection result and
-resume               sent again 3 cycles after tick 2, its next entry due at its second
-                     sample: one cause-10 header, then the overlap drop of the next entry,
-                     the old close before the next job request within 274 cycles, CNT_DBE =
-                     0, pages all free, every record equal to the C model's (a known failure
-                     on the close cycle, ``doc/known_issues.rst``)
-ccfg_mark_           carrier 0 disabled and unserved from tick 1 with two bits of its new
-sidevisit            configuration word flipped and found by the scrubber before the beats
-                     start: the job closes with cause 6 and ``dbe`` within 274 cycles of the
-                     tick, CNT_DBE up by one, CNT_CAUSE6 = 1, CNT_CAUSE7 = CNT_LOST = 0, pages
-                     free (held to this document, not to the C model)
-overload_drops       carriers 0 to 7, one sample every 8 cycles, with 21 noise entries each
-                     of 103 symbols 238 samples apart and the unique word changing from entry
-                     to entry, and the switch holding ready low until the beats end: more than
-                     32 bursts find no job (each would have started a drop run record of its
-                     own under the 32-record runs), every entry has exactly one header in plan
-                     order, every dropped header has cause 2, none carries ``lost``, CNT_LOST =
-                     0, CNT_CAUSE2 equal to the dropped headers, IRQ_STATUS.LOST clear, every
-                     record equal to the C model's, pages and jobs all free
-overload_records     32 carriers, one sample every 32 cycles in a fixed order, ten superframes
-                     of 400 samples with one 16APSK burst of 103 symbols (code 5, the (32,26)
-                     code shortened by 23 rows and 15 columns) a carrier at sample 16 + carrier
-                     mod 8, plans A and B alternating by commits alone, MAX_ITER 4 without early
-                     stop, so the decoder finishes about 11 of the 32 bursts of a superframe:
-                     all 320 headers in plan order with the slot, bank, plan_idx, modulation,
-                     code and uw of their plan entry, every dropped header of cause 2, some
-                     two or more superframes after the carrier's last job, none with
-                     ``lost``, CNT_LOST = 0, CNT_CAUSE2 equal to the dropped headers,
-                     IRQ_STATUS.LOST clear, every record and payload equal to the C model's,
-                     pages and jobs all free
-overload_gaps        the same traffic of noise over nine superframes with plan B giving no
-                     entry to carriers 16 to 31 and the switch holding ready low, so the jobs
-                     run out in superframe 4: PLAN and PLAN_INDEX writes in superframes 5 and
-                     6 (one of each bank) end with PSLVERR and read back unchanged, carriers 16
-                     to 31 drop in superframes 6 and 8 with no entry in 7, all 224 headers in
-                     plan order with the checks of overload_records, then writes to both
-                     banks accepted once every header has been sent
-agc_after_gap        16APSK (64,57)^2 bursts at 15 dB Es/N0 after 6,300 samples of noise on
-                     carrier 10 (gain trained by an earlier QPSK burst) and after 11,000 samples
-                     on carrier 21 (initial gain 91, target 32): the qpsk_burst checks
-loop_reset_agc       two QPSK bursts of a (32,26) code shortened by 16 columns on carrier 5 at
-                     25 dB Es/N0 and one level, the second 100 samples after the first capture,
-                     with LOOP at its reset value: both decoded with their payloads, the
-                     second opening within two gain codes of the first
-empty_slots          19 plan entries on each of carriers 2, 14, 25 and 30, one in four empty:
-                     not-detected headers for the empty entries, the qpsk_burst checks for the
-                     57 real bursts (about three times the buffer's 1,280 pages in total), order
-                     per carrier, CNT_DROPPED = 0 and CNT_CAUSE1 = 0
-early_late_start     QPSK bursts planned at start 0 and 8 on six carriers, sent 8 or 4 symbols
-                     early or late: the qpsk_burst checks and the sign of the header timing
-                     offset (the timing page gives no tolerance on its size)
-tmr_upset            the qpsk_burst case with bit 0 of one copy of a triplicated register in the
-                     UW correlator flipped inside the capture: the qpsk_burst checks, CNT_TMR
-                     = 1 and IRQ_STATUS.TMR set
-throughput           200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carriers at 240 Msym/s
-                     in total (six carriers at 30 Msym/s, two at 7.5, 24 at 1.875, a beat every
-                     cycle), first bursts of all carriers starting in the same cycle, four
-                     iterations with early stop off, timing loop shifts 3 and 13, 60 % switch ready:
-                     every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
-                     peak jobs in use and the decoder busy fraction; each WDOG_PEAK register
-                     printed and below its bound
-aligned_captures     two QPSK bursts of a shortened (32,26)^2 code on each of the 32 carriers at
-                     30 dB Es/N0, every carrier taking one beat in 32 in carrier order, so all
-                     32 captures open on the same sample and ask for their pages on 32
-                     consecutive cycles (R8): all 64 headers and payloads correct, every capture
-                     page request granted, and a run of at least 32 consecutive page grants seen
-timing_bias_a        a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 104 QPSK bursts
-                     each at 10 dB Es/N0 with random delays, timing loop shifts at their reset
-                     values and the bias table loaded: the mean of reported minus true timing
-                     offset per frequency under 0.01 symbol, its standard error under a third
-                     of that
-timing_bias_b        as timing_bias_a at -0.17 and 0.24 cycle per sample
-timing_bias_c        as timing_bias_a at -0.31 and 0.4 cycle per sample
-timing_point_NAME    as timing_bias_a at the one or two frequencies in the name, each a letter
-                     for the sign (m or p) and three digits in 1/1000 cycle per sample
-                     (timing_point_m240_p240 is -0.24 and +0.24); prints a line per frequency
-                     with the burst count, mean, standard error, spread, slips (reported
-                     offset half a symbol or more from the truth) and CRC failures
-timing_loop2         two bursts on each of four carriers at 20 dB Es/N0, CW 30 dB above the burst
-                     at +0.24 and -0.26 (ksel 0) and -0.1 (ksel 1) cycle per sample and one clean
-                     carrier, QPSK, 8PSK and 16APSK bursts of 289 to 608 symbols (windows of 128
-                     and 256 symbols) with delays up to 0.45 symbol, timing loop shifts 3 and 13
-                     and 2 and 10 in the averaging window: every record and the values at the
-                     unit boundaries equal to the C model's
-esn0_accuracy        five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
-                     fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
-                     and 16APSK with one and with no pilot block (28 carriers), every carrier
-                     opening at the AGC target (agc_init_gain 117 for rms 40 input): the mean
-                     header esn0 error of each point within 1 dB up to 20 dB, the mean reading
-                     at least 22 dB at 25 and 30 dB, and every burst from 5 dB with a result
-notch_center         a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
-                     engaged in bin 0 (within one bin), every burst decoded
-notch_clean          112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and
-                     half at 8 dB Es/N0: notch released in every header, no engage event at all,
-                     the bursts at 30 dB decoded
-notch_chirp          a chirp 10 dB above the burst, sweeping 80 % of the band once per 1,000
-                     samples and crossing the carrier centre in the middle of each UW, notch
-                     mu_shift 3: notch 1 engaged, every burst decoded
-notch_chirp_weak     as notch_chirp with the chirp 15 dB below the burst, the strongest at which
-                     the floating-point chain decodes every burst: every burst decoded
-notch_cw_edge        a CW 30 dB above the burst at +0.4 and -0.4 cycle per sample: notch 1 engaged
-                     at the CW's bin (within one bin), every burst decoded
-notch_cw_switch      eight back-to-back QPSK captures on carrier 13 with a CW 30 dB above the
-                     burst switched on inside the fourth: the first three decoded with the notch
-                     released, the fourth released at its UW, the last two engaged at the CW's
-                     bin and decoded
-scrub_repair         the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
-                     errors planted in two free buffer words, two free page links, carrier 30
-                     in the shadow bank and carrier 29 in the active bank raise CNT_SBE by
-                     exactly 6 within one pass and not again in the next pass; then
-                     double-bit errors in a free buffer word and a shadow configuration word
-                     leave CNT_DBE = CNT_FATAL = 1 after two passes (the configuration
-                     word's visit marks it, and no reader meets the buffer word); the
-                     qpsk_burst checks for all eight bursts
-scrub_job            the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
-                     errors planted in the rows of free jobs 100 and 127 are repaired (raw
-                     words equal to the originals) and CNT_SBE rises by exactly 2 within one
-                     pass and not in the next; a double-bit error in row 110 raises CNT_DBE
-                     and CNT_FATAL by exactly 1 over two passes, because the visit marks the
-                     row, and sets IRQ_STATUS.DBE and FATAL; the qpsk_burst checks and the C
-                     model comparison for all eight bursts
-scrub_plan           as scrub_job with entries 200 of bank 0 and 255 of bank 1 (single) and
-                     entry 230 of bank 1 (double), past the case's plan
-scrub_xw             as scrub_job with words 255 and 250 (single) and 245 (double) of the
-                     extrinsic and hard-decision RAM, planted after the last codeword; no
-                     reader meets the double error, so CNT_DBE and CNT_FATAL stay
-scrub_payload        as scrub_xw with three payload FIFO words holding beats not yet sent,
-                     planted while the switch is stalled for four passes, the double error in
-                     the check bits: the two single errors repaired, and after the stall the
-                     stream carries the error bit (tuser[1]) on the damaged beat's record with
-                     the payload still equal to the model's, CNT_DBE raised by exactly 1 by
-                     the beat's read and CNT_FATAL 0
-scrub_llr            as scrub_job with words 200 of half 0 and 17 of half 1 (single) and 99 of
-                     half 1 (double) of the LLR memory, planted once the last codeword has been
-                     released; no reader meets the double error, so CNT_DBE and CNT_FATAL
-                     stay, and no tile write reaches a planted word before the checks end
-link_abort           the multi_carrier case with a double-bit error planted in the link of the
-                     first page of the first burst taken by timing recovery: that burst alone
-                     ends in a dropped header with cause 6 and dbe, the other seven decode and
-                     match the C model, CNT_DROPPED = CNT_CAUSE6 = CNT_FATAL = 1,
-                     IRQ_STATUS.FATAL set, and every page and job free once the reclaim walk
-                     has run after the drain
-sbe_symlink          the multi_carrier case with a single-bit error planted in one random link of
-                     each of four bursts' symbol chains, when the burst is offered to carrier
-                     recovery (the chain is taken from the testbench's record of timing
-                     recovery's link writes at the buffer port, and its head must equal the
-                     offer's); each error read (CNT_SBE moves) and CNT_SBE equal to the errors
-                     read, because carrier recovery reads each link once; every record equal
-                     to the C model's with sbe and dbe clear, one header per planned burst, CNT_DBE,
-                     CNT_FATAL and CNT_DROPPED 0, pages and jobs all free
-dbe_symlink          as sbe_symlink with one double-bit error, in the chain of the last burst of
-                     a random carrier: that burst gets exactly one header, dropped with cause 6
-                     and dbe, with no payload and zero iterations, timing offset, frequency
-                     offset and Es/N0; every record equal to the C model's, one header
-                     per planned burst, CNT_DROPPED = CNT_CAUSE6 = CNT_DBE = CNT_FATAL = 1,
-                     CNT_DECODED 7, IRQ_STATUS.DBE and FATAL set, every job free, and the pages
-                     still owned at the end exactly a run of that chain from a page at or
-                     before the broken one to its tail
-scrub_cancel         with no traffic, a single-bit error planted in buffer word 100 and a
-                     capture write to that word forced in the cycle after its scrub read: the
-                     word holds the capture write afterwards, CNT_SBE = 1, two later passes
-                     find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 23,936 cycles
-buffer_dbe           the multi_carrier case with a double-bit error planted in the first symbol
-                     word that carrier recovery requests for the third burst: the third header
-                     sent carries dbe and is not dropped, the other seven are decoded without
-                     dbe, CNT_DBE = 1 (carrier recovery reads the word once) and CNT_FATAL 0
-queue_sbe            the multi_carrier case with two single-bit errors planted, one at a time, in
-                     the head word of each SECDED queue but the UW spill queue while it holds
-                     data (carrier recovery symbols, UW requests, the three read-request
-                     queues, buffer symbol write data and address), and one in the rin store
-                     of each of engines 0 and 1 right after a load: every record equal to the
-                     C model with no sbe or dbe flag, CNT_SBE equal to the 16 planted errors,
-                     CNT_DBE and CNT_FATAL 0
-queue_dbe            the multi_carrier case with two check bits flipped in a head word of the
-                     carrier recovery symbol queue and of carrier recovery's read-request
-                     queue and in a rin store group of engine 1 after its load, and the two
-                     lane bits of the head word of timing recovery's tag queue flipped in
-                     copy 0, each on a burst of its own: the three headers of the coded
-                     queues alone carry dbe and none is dropped, the other five (the tag's
-                     burst among them) decode and match the C model, CNT_DBE = 3,
-                     CNT_FATAL = 1 (the request), CNT_TMR = 1, IRQ_STATUS.DBE and FATAL set
-queue_dbe_data       the multi_carrier case with two data bits flipped in a head word of the
-                     carrier recovery symbol queue (one bit of I and one of Q) and in a word
-                     read request of carrier recovery (the two lowest address bits), each on a
-                     burst of its own: those two headers alone carry dbe and neither is
-                     dropped, the other six decode, CNT_DBE = 2, CNT_FATAL = 0, CNT_SBE = 0,
-                     IRQ_STATUS.DBE set and FATAL clear, pages and jobs all free
-qdata_QUEUE          the multi_carrier case with two data bits flipped in the next word written
-                     to one queue once the test has let one or two such words pass: every
-                     planned header arrives (no stall), the outcome of the queue's row in
-                     ``doc/interface.rst`` and no other (dropped headers carry cause 6 and
-                     ``dbe``, every other header is decoded without ``dbe`` and matches the C
-                     model), CNT_DBE = 1, CNT_FATAL 1 for a fatal row and 0 otherwise,
-                     CNT_SBE 0, CNT_DROPPED equal to the dropped headers, CNT_CAUSE1 0, and
-                     every page and job free 4,000 cycles after the drain. The queues:
-                     rd_link_tr and rd_link_cr (a link read request of timing or carrier
-                     recovery, two address bits, or the link flag and an address bit: one
-                     drop, for carrier recovery with zero timing offset, frequency offset and
-                     Es/N0), rd_flag_tr (a word read request of timing recovery with its link
-                     flag flipped: one header with ``dbe``, no drop), wr_addr (a symbol write
-                     address: the word's burst alone decoded with ``dbe``, the C model told of
-                     the error through the word's job, not fatal), wr_data (symbol write
-                     data: the word's burst alone carries ``dbe``, not fatal, and the records
-                     after the error held to the plan, because the broken data change the
-                     burst's figures), link_wr (a link write
-                     of the capture side, one bit of the page and one of the next page: one
-                     drop), free (a queued free of any source: no header changed), ev_snap,
-                     ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
-                     for a carrier result with zero figures), uw_req (a detection request
-                     word: one drop) and uw_tag (its tag word: no header changed, not fatal)
-qdata_wr_lost        the multi_carrier case with two address bits flipped in a symbol write entry
-                     and in its key word, once the test has let two such entries pass, planted
-                     while the entry's job is the one job that timing recovery has taken and not
-                     answered and no timing result has been sent for 500 cycles: the word is
-                     not written, its burst alone carries ``dbe`` and is not dropped, the other
-                     seven decode without a flag and match the C model, CNT_DBE = 2 (the address
-                     and the key word), CNT_FATAL = 1, CNT_SBE = CNT_DROPPED = 0, and every page
-                     and job is free 4,000 cycles after the drain. The C model is not told of
-                     the error, because it cannot know the page's earlier contents, so the hit
-                     burst is compared with it on its plan fields only
-dbe_job_window       the multi_carrier case with a double-bit error planted in the job-table row
-                     of the third burst to close, in the cycle after the close has written the
-                     row, so that a detection result after the close or the dispatch read of
-                     timing recovery finds it: one dropped header with cause 6 and ``dbe`` and
-                     no payload, the other seven decoded without ``dbe``, CNT_DBE = CNT_FATAL =
-                     1, every page and job free after the drain; then a superframe of two
-                     noise bursts of 2,240 symbols on each of the four carriers in the other
-                     bank: a header each, CNT_CAUSE1 0, pages and jobs all free
-uw_queue_deep        the aligned_captures case, whose 32 detection requests reach the UW
-                     correlator in 32 consecutive cycles, so that 31 wait behind the one taken:
-                     a double-bit error in two data bits of the newest waiting request word, one
-                     in the tag word of the request before it and single-bit errors in both
-                     words of the request before that, which the correlator finds in one cycle,
-                     planted once the queue stops growing. The
-                     newest request is answered lost after every request ahead of it, and its
-                     burst alone is dropped with cause 6 and ``dbe`` and zero figures. The other
-                     63 decode without a flag, no result is not detected, CNT_SBE = 2, CNT_DBE
-                     = 2, CNT_FATAL = 1, CNT_DROPPED = CNT_CAUSE6 = 1, CNT_DECODED = 63, and
-                     every page and job is free after the drain. The deepest queue and the
-                     cycles a result under backlog are printed
-scrub_read_MEMORY    the multi_carrier case with the scrubber at SCRUB_INTERVAL 0 and a
-                     double-bit error in a word that a burst reads after the scrubber has
-                     visited it. In a control memory the visit raises CNT_DBE and CNT_FATAL by
-                     one and marks the word (a link as the poison page), and in a data memory
-                     it counts nothing. The test restores a buffer, link, plan, extrinsic or
-                     LLR word once its reader has read it, unless a writer or the mark has
-                     replaced it. At the end CNT_DBE = 1 (the visit's count in a control
-                     memory, the reader's in a data memory), CNT_FATAL = 1 for a control
-                     memory and 0 for a data memory, CNT_SBE = 0, and every page and job is
-                     free. The
-                     memories: buffer (two data bits of word 0 of the head page of the job
-                     that waits for carrier recovery once its reads have stopped behind the
-                     stalled switch: one header with ``dbe``, decoded), link (a symbol chain
-                     link not yet read: one drop with cause 6 and ``dbe``), job (the row of a
-                     job with its timing result waiting for carrier recovery: one drop), xw (two check bits of an extrinsic and
-                     hard-decision word egress has still to read: one decoded header with
-                     ``dbe``), payload (two check bits of a payload FIFO beat not yet sent: one
-                     record with the error bit), llr (two check bits of an LLR word the
-                     decoder has not read: one decoded header with ``dbe``), plan (carrier 7's
-                     first entry in the shadow bank before the tick that makes it active: one
-                     drop with cause 6 and ``dbe``) and ccfg (carrier 18's configuration word
-                     in the same way: no sample taken, both its entries dropped with cause 10
-                     after a tick, and its beats counted in CNT_DISABLED). Every other header
-                     is decoded
-dbe_buffer_pattern   as scrub_read_buffer with the scrubber off and check bits 0 and 1 of the
-                     word inverted, the pattern with which the port once marked a broken
-                     symbol write: one decoded header with ``dbe``, the other seven decoded
-                     without it, CNT_DBE = 1 (the reader's count), CNT_FATAL = 0
-count_once_MEMORY    as scrub_read_MEMORY with the scrubber off and a single-bit error in a word
-                     that is read more than once: a symbol chain link (link), a job row read at
-                     carrier recovery's dispatch and its later updates (job), a plan entry read
-                     at fetch and at act (plan) and an LLR word read by every decoder pass
-                     (llr). Every burst decoded without ``dbe``, CNT_SBE = 1, CNT_DBE = 0
-ctx_c_MODE           the multi_carrier case with an error in the sequencer's context C row of
-                     carrier 18 in the middle of its first capture, planted again until a read
-                     counts it (a visit in flight writes back the row it read before the
-                     flip). dbe (two data bits of the first code): that burst alone dropped
-                     with cause 6, ``dbe`` and zero figures, the carrier's next burst and the
-                     other six decoded without a flag, CNT_DBE = CNT_FATAL = 1, IRQ_STATUS.FATAL
-                     set. second (two bits of the second code alone): every burst decoded,
-                     CNT_DBE = 1, CNT_FATAL = 0. sbe (one bit): every burst decoded, CNT_SBE =
-                     1. Every record, the hit one included, equal to the C model's, which is
-                     told of every plant. Every page and job is free after the drain
-ctx_c_both           the multi_carrier case with the switch stalled from the tick and two data
-                     bits of the first code and two bits of the second code of carrier
-                     18's context C row flipped together in the middle of the carrier's last
-                     capture, planted again until a read counts them. The switch is released
-                     20,000 cycles later, with no beat let through before. That burst alone is
-                     dropped with cause 6, ``dbe``, no payload and zero figures, the other seven
-                     decode without a flag, each carrier's headers come in plan order, CNT_DBE =
-                     2, CNT_FATAL = 1, CNT_DROPPED = CNT_CAUSE6 = 1, IRQ_STATUS.FATAL is set, and
-                     every page and job is free after the drain. The C model is not told of an
-                     error in both codes, so the hit burst is held to the specification by the
-                     test and skipped by the model comparison
-tr_copy_upset        the multi_carrier case with three bits (lane and link flag) of copy 0 of
-                     timing recovery's head read tag and four bits (lane and address) of copy 2
-                     of its head symbol word destination flipped at different times: CNT_TMR
-                     rises by exactly one after each, every burst decoded and matching the C
-                     model, CNT_SBE = CNT_DBE = CNT_FATAL = 0, IRQ_STATUS.TMR set and FATAL
-                     clear, every page and job free after the drain
-tmr_traffic          the multi_carrier case run twice; in the second run 300 upsets, each in one
-                     copy of a random triplicated register at a random bit and cycle: every
-                     switch beat equal to the first run's, and each upset adding exactly one to
-                     CNT_TMR (read 16 cycles after it)
-not_reached          entries of carriers 3 and 17 past the 2,000 samples of their superframe:
-                     one dropped header each with cause 9, the old bank and the old slot, in
-                     order before the next superframe's headers; a capture straddling the
-                     tick, a window opening before the tick after a flush (on a carrier the
-                     sweep does not take), and carrier 20 idle for 16 ticks then opening its
-                     next burst; the four entries of the plan active over those ticks dropped
-                     with cause 10 in each of the 15 superframes without samples, with each
-                     superframe's slot; CNT_DROPPED = 63, pages and jobs all free at the end
-stall_jobs           egress stalled through three superframes of twelve noise bursts on each of
-                     eight carriers, released inside the third: one header per burst in order
-                     with its superframe's slot, bursts without a job counted in CNT_CAUSE2,
-                     CNT_LOST = 0, pages and jobs all free; every record against the C model;
-                     each WDOG_PEAK register printed and below its bound
-crc_rewind           bursts sent with a wrong CRC between good ones on carriers 6 and 13:
-                     header-only CRC-failed records, and the next bursts' payloads intact
-settings_switch      a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose captures straddle a
-                     switch to ring ratio 64, loop shifts 0 and 1, one iteration and zero alpha
-                     and beta: both decode with their payloads
-code_switch          eight bursts of codes 1, 4 and 6 in all three modulations on four carriers,
-                     all waiting behind a stalled switch when a switch gives those codes
-                     other geometry: no header before the switch, every burst decoded with its
-                     payload by the code of its own window, CNT_DECODED = 8
-uw_switch            four bursts 40 samples apart, one a carrier, all open when a switch to new
-                     symbols for uw 2 and 3 and UW_THRESHOLD 150 comes 64 cycles after the
-                     second detection request: the model's status for each burst, at least
-                     one decoded and at least one not detected
-uw_switch_inflight   a QPSK (32,26)^2 burst of uw 2 on carrier 6 whose capture straddles a tick
-                     8,000 cycles after the first; new symbols for uw 2 are committed 3,200
-                     cycles after the first tick, and the switch is held not ready until 4,000
-                     cycles after the second: decoded with its 81 payload bytes, freq_offset
-                     within 32 of 0, esn0 within 6.75 dB of 25 dB, every field and unit value
-                     equal to the C model
-silent_window        a capture of zero samples beside one of noise, UW_THRESHOLD 0: the
-                     silent one not detected, the noise one detected, CNT_NOT_DETECTED = 1
-bias_write           the notch_cw case with a bias of 400 written to every ksel 0 bin after the
-                     first window opens and before any capture closes: the carrier 8 burst's
-                     notch engaged at the planned bin, both bursts decoded, and the timing
-                     offsets equal to the model's, which takes the new table
-qpsk_beside_16apsk   the settings_switch pair with the QPSK burst at start 300 and no switch:
-                     the qpsk_burst checks
-order_random         random plans on 32 carriers over 7 superframes (seed 1, another by
-                     ``+order_seed``): random rates, enables, empty slots, plan errors, entries
-                     not reached, windows opening before the tick, straddles, captures that
-                     outlast the next superframe and end with cause 7 when a switch disables
-                     their carrier (scrubbing off), repeated plans, a stalled superframe that
-                     empties the job table and a superframe of long bursts that fills the
-                     buffer; every capture detected (UW_THRESHOLD 0); one header per entry in
-                     order with the plan's fields, causes 1 and 2 seen, cause 7 only for those
-                     captures, no overlap, unsorted or lost drops, pages and jobs all free;
-                     every record against the C model; a plan write held back by cause-2
-                     headers of its bank delays the commit and the tick, and the stall ends
-                     with the superframe's samples
-order_random_seed_N  order_random with seed N; 2 and 3 run in ``make test``, and seeds 4 to 8
-                     passed when run alone
-tmr_traffic_seed2    tmr_traffic with another draw of registers, bits and cycles
-sbe_MEMORY           the multi_carrier case with single-bit errors planted one at a time in
-                     words of one memory just after the design wrote them, at a random bit of
-                     the codeword and a random cycle (plan entries of each carrier's last burst
-                     and the active configuration words of the traffic carriers are planted at
-                     the tick, page links only in links the front end has just written
-                     into an open sample chain, and staging words only of carriers that the
-                     plan and the beat counts place inside a capture with at least 64 samples
-                     left); each error followed until CNT_SBE moves or
-                     the word is written over, and the next one planted only once a read
-                     word is written over (at most 20,000 cycles later); four must be read of
-                     the words planted at the tick, two at least of the others; every record
-                     equal to the C model's, the sbe flag included, the model knowing each
-                     error and the job whose burst reads it, CNT_SBE exactly the errors read,
-                     CNT_DBE, CNT_FATAL and
-                     CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
-                     check bits, staging word, LLR and extrinsic RAM) one to four headers with
-                     sbe, for the staging word exactly on the bursts whose capture held an
-                     error that was read; pages and jobs all free
-dbe_MEMORY           the multi_carrier case with one double-bit error in a live word of one
-                     memory (retried when the word is written over unread). Data memories:
-                     exactly one header with dbe, no drop, CNT_FATAL 0. Payload FIFO (two check
-                     bits, so the data is intact): the TUSER error bit on exactly one record up
-                     to its TLAST, CNT_FATAL 0. Control memories (page links, job table, plan
-                     banks, carrier configuration, ingress, notch and sequencer contexts), hit
-                     in the last burst of a random carrier: exactly one dropped header, with
-                     cause 6 and ``dbe`` and, where the word names its burst, that burst's
-                     carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
-                     set, CNT_DBE = CNT_FATAL = 1. Every record equal to the C model's,
-                     CNT_DBE exactly 1 for data memories too, pages and jobs all free. The C
-                     model is told of the error and predicts the hit burst too (the TUSER
-                     error bit included), which is compared in full with its job request,
-                     close and detection report, except in staging and extrinsic, whose
-                     flipped data bits the model does not follow, so the hit record is
-                     compared on its plan fields. Contexts:
-                     the hit burst is the one whose capture the plan
-                     and the carrier's beat count place around the error,
-                     and it alone carries dbe, with CNT_DBE and CNT_FATAL exactly
-                     1. Carrier configuration: CNT_DBE and CNT_FATAL
-                     exactly 1, and CNT_DISABLED equal to the hit carrier's beats after the
-                     error, or one less where a beat finds it. Page links: the error goes into
-                     a link the front end has just written into an open sample chain, the drop
-                     is of that chain's carrier, and exactly the pages behind the link in the
-                     chain as written stay owned
-sbe_cwset            the multi_carrier case with a single-bit error planted in the decoder
-                     settings row of each of the first four jobs just after its grant: CNT_SBE
-                     rises by exactly 4 (each row counted once, at its hand-over), CNT_DBE and
-                     CNT_FATAL 0, no header with dbe, no drop, no TUSER error bit, every record
-                     equal to the C model's, pages and jobs all free
-dbe_cwset            as sbe_cwset with a double-bit error in the row of one of the first four
-                     jobs: CNT_DBE rises by exactly 1, CNT_FATAL 1, IRQ_STATUS.DBE and FATAL
-                     set, exactly one header with dbe and it is that job's burst, dropped
-                     with cause 6, every record equal to the C model's
-dbe_cwset_long       the multi_carrier case with long_code and short_rows[5] flipped in the
-                     decoder settings row of the first (64,57) job, checked set before the
-                     flip: the hit burst alone carries dbe and is dropped with cause 6, no
-                     payload and zero iterations, timing, frequency and Es/N0; CNT_DBE rises
-                     by exactly 1, CNT_FATAL, CNT_DROPPED and CNT_CAUSE6 1, IRQ_STATUS.DBE and
-                     FATAL set, no TUSER error bit, every record equal to the C model's,
-                     pages and jobs all free
-dbe_cwset_short      as dbe_cwset_long on the pipeline_upset case, in the row of the first
-                     (32,26) job (long_code checked clear before the flip), so a short code
-                     is read as long
-dbe_ccfg_switch      ten runs, each a noise capture on carriers 9 and 22 and a double-bit
-                     error planted in carrier 9's active configuration word two cycles before
-                     its 251st sample, with a commit pending and the tick sampled from one
-                     cycle before to eight cycles after the beat that finds the error
-                     (``+switch_offset=N`` runs one): carrier 9 dropped with cause 6 and dbe,
-                     carrier 22 undisturbed, and after the switch the word in the new shadow
-                     bank reads as zero without PSLVERR, with CNT_DBE, CNT_FATAL and
-                     CNT_CAUSE6 exactly 1; every record against the C model, which is told
-                     of the error
-staging_race_sbe     eight noise captures of carrier 12 with scrubbing at SCRUB_INTERVAL 0;
-                     halfway into each, with the carrier quiet, a single-bit error planted
-                     in its staging word after one token, and a sample aimed to enter stage
-                     1 one to eight cycles after the next token of the carrier, found from
-                     the tokens of the carriers before it (both entry cycles are checked):
-                     CNT_SBE rises by exactly 1 each time, every header carries sbe, CNT_DBE,
-                     CNT_FATAL and CNT_DROPPED 0, records against the C model except sbe
-staging_race_dbe     as staging_race_sbe with double-bit errors: CNT_DBE rises by exactly 1
-                     each time, every header carries dbe (compared with the model on its plan
-                     fields), CNT_SBE and CNT_FATAL 0, no drop
-sweep_no_sample      over two superframes of one plan, carrier 4 enabled but never served,
-                     carrier 11 disabled with eight entries, carrier 25 with an entry past
-                     its 600 samples and carrier 17 with six entries past its 50 and then 2
-                     samples: one dropped header per entry and superframe, cause 10 for
-                     carriers 4 and 11 and 9 for the others, with the slot of its own
-                     superframe, after that superframe's capture and before the next
-                     superframe's headers; PLAN and PLAN_INDEX writes to the swept bank
-                     right after the tick that switches away from it end with PSLVERR and
-                     change nothing, and a write after the sweep is taken; CNT_DROPPED 34,
-                     CNT_CAUSE2, CNT_CAUSE7, CNT_DISABLED and CNT_LOST 0, pages and jobs
-                     all free; every record against the C model
-dbe_plan0_seed2      dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) give the
-                     entry a start the superframe never reaches, so the drop must not wait
-                     for it: the same checks as dbe_plan0
-dbe_job_seed3        dbe_job with fault seed 3, which flips bits 1 and 19 of the last column
-                     of job 5's row: the same checks as dbe_job
-dbe_ctx_disable      three carriers in noise captures of the (32,26) code with scrub tokens
-                     after four idle cycles; with the beats stopped inside the captures, a
-                     double-bit error in the ingress context of carrier 6 and one in context
-                     A of carrier 20, both found by tokens (CNT_DBE and CNT_FATAL 2), then a
-                     switch that disables both: one dropped header each with cause 6 and dbe,
-                     CNT_CAUSE7 0, carrier 9 undisturbed, and after a further switch carrier
-                     20 captures again; every record equal to the C model's, which is told
-                     of both errors, pages and jobs all free
-dbe_seq_ctx_early    a double-bit error in context A of carrier 5 sixty samples into a noise
-                     capture, before its detection request: one dropped header of cause 6
-                     with dbe, equal to the C model's record. The next superframe's 127
-                     short entries (cause 5) take every other job, so the capture after them
-                     gets the hit capture's job, which the test checks, and its record must
-                     arrive and equal the C model's; pages and jobs all free
-dbe_stall_full       the first 70,000 samples of each carrier of empty_slots with the switch
-                     holding ready low until 62,000 samples after the tick
-                     (``+stall_samples``), so the buffer fills;
-                     a double-bit error then planted in a word of the extrinsic and decision
-                     RAM that the decoder writes, else (as in the default run, where the
-                     decoder waits on egress) a decision word of the held codeword, and the
-                     switch released 2,000 cycles later: exactly one header with dbe, at
-                     least one buffer-full drop and CNT_CAUSE1 equal to their count, no other
-                     drop cause, CNT_DBE = 1, CNT_FATAL 0, the other records equal to the C
-                     model's (drops
-                     on their plan fields), pages and jobs all free
-tmr_units            tmr_traffic with the upsets dealt to the eleven units in turn, 30 each:
-                     every switch beat equal to the clean run's, each upset adding exactly one
-                     to CNT_TMR, pages and jobs all free. tmr_traffic draws from all 1,176
-                     register copies, of which the demapper holds 3, so a run of 300 misses
-                     the demapper about half the time
-===================  ================================================================================
+===========================  ================================================================================
+Test                         Checks
+===========================  ================================================================================
+reset_values                 after reset and INIT_DONE every register reads its reset value, with no wait
+                             state; again after random writes to every writable register, a switch and
+                             a second reset; o_irq and o_sw_tvalid low; init within 2,048 cycles
+apb_errors                   PSLVERR with zero read data and no effect for unmapped addresses (register
+                             space and table window) and for writes of read-only registers; register
+                             byte strobes; table writes with partial strobes refused; shadow table
+                             writes refused while COMMIT.PENDING is set, BIAS writes accepted, shadow
+                             reads answered; tables writable again after the tick; random PPROT
+apb_unmapped                 writes of 0x15 with every strobe to the offsets of COMMIT, DETECT and
+                             IRQ_ENABLE on pages 0x1000, 0x2000, 0x3000, 0x8000, 0xA000 and 0xF000:
+                             PSLVERR, every register unchanged, and the next tick switches no bank
+apb_first_cycle              a register read and a register write in the first cycle after reset end
+                             without wait states; the table window answers PSLVERR before INIT_DONE;
+                             a one-cycle reset clears the registers
+shadow_switch                no switch without a commit; COMMIT.PENDING and STATUS; reads whose access
+                             cycle is the tick cycle or the cycle after it return the old CTRL_ACTIVE
+                             and STATUS, later reads the new ones; all eight shadow registers switch; a
+                             commit or shadow write completing in the tick cycle is part of the switch,
+                             one completing a cycle later waits for the next tick
+table_access                 every entry of PLAN, PLAN_INDEX, CODE, UW, BIAS and CCFG written and read
+                             back; word-1 hold and word-0 write rules; the bank swap of PLAN,
+                             PLAN_INDEX and CCFG over two switches and the copy of CODE and UW
+table_held_word              the held word kept through word-0 writes refused by the sweep after a
+                             switch, for partial strobes, while COMMIT.PENDING is set and at BIAS entry
+                             171; the kept word through a refused read of BIAS entry 146; word-0 and
+                             word-1 reads and writes beyond the size of BIAS, CODE, PLAN_INDEX, CCFG
+                             and UW refused without touching the held or kept word or any entry
+reset_mid_traffic            reset asserted during channelizer traffic and an APB transfer; o_pready and
+                             o_sw_tvalid low in reset; a register read in the first cycle after reset;
+                             reset values; beats ignored while RUN is clear; after a restart beats of
+                             disabled carriers are counted and no spacing drop or header appears
+qpsk_burst                   one QPSK (64,57)^2 burst at 30 dB Es/N0 on carrier 3 under 60 % switch
+                             ready: one header with the plan's fields and slot, status decoded, payload
+                             equal to the transmitted information bits, CNT_DECODED = 1; the plan goes
+                             live at the beat file's tick, after a superframe with an empty plan that
+                             fills the staging rings
+multi_carrier                carriers 0, 7, 18 and 31 with two QPSK (64,57)^2 bursts each and different
+                             unique words, with captures open on all four carriers at once: the
+                             qpsk_burst checks for all eight bursts and order within each carrier
+mixed_modcod                 five bursts on carriers 5 and 12: 8PSK and 16APSK with shortened (64,57) codes,
+                             QPSK with the shortened (32,26) code, timing delays up to 0.4 symbol and
+                             frequency offsets up to 0.001 cycle per symbol; the qpsk_burst checks
+notch_cw                     a CW 30 dB above a QPSK burst on carrier 8 with notch 1 enabled: the header
+                             shows notch 1 engaged at the frequency bin of the CW (within one bin); the
+                             same burst on carrier 9 without the CW leaves the notch released; header
+                             fields and order as in qpsk_burst, any status but dropped
+straddle_switch              two noise superframes on carrier 4 with different plans in the two banks;
+                             the second burst of the first plan straddles the switch; exactly one header
+                             for every burst of both plans, in plan order, with the bank and slot of the
+                             superframe in which its capture opened, while the switch holds ready low
+                             through both superframes and then applies random backpressure
+spacing_flag                 one beat sent a cycle after another of the same carrier inside the second of
+                             three captures: CNT_SPACING = 1 and the spacing flag set on that burst's
+                             header only
+irq_counters                 beats of a disabled carrier counted exactly in CNT_DISABLED, spacing
+                             violations counted exactly in CNT_SPACING; IRQ_STATUS bits, o_irq one cycle
+                             after the enable, W1C clearing it; CNT_CLEAR clears one counter only
+plan_errors                  seven plan entries of one carrier over two superframes: in the first the
+                             carrier takes no sample, so all seven are dropped with cause 10 and that
+                             superframe's slot; in the second, of noise, plan short, invalid
+                             modulation, overlap and unsorted entries give one dropped header each
+                             with causes 5, 8, 3 and 4 and their counters, and the three valid entries
+                             give a header each (CRC failed or not detected), all in plan order;
+                             CNT_DROPPED = 11
+mem_errors                   a single-bit error in carrier 9's configuration word of both banks is
+                             corrected on a table read, and a double-bit error in carrier 10's ends
+                             the word-0 read with PSLVERR and zero data; the table reads count
+                             nothing. With the scrubber then on for two passes, CNT_SBE = CNT_DBE =
+                             CNT_FATAL = 2 (each damaged word once, at a scrub visit or a scrub
+                             token's read) and IRQ_STATUS.DBE and FATAL are set
+list_memories                every RAM model array named ``mem`` is found and a bit of word 0 can be
+                             flipped and restored
+disable_mid_capture          carriers 6, 9 and 20 in a capture of noise when a switch clears carrier 6's
+                             enable, with scrubbing on (interval 4) and carrier 6 still sending: one
+                             dropped header with cause 7 for carrier 6, headers of the other two
+                             (captures straddling the switch) not dropped, CNT_CAUSE7 = 1,
+                             CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats after the switch
+fullrate_disable             32 carriers of noise, one sample every 32 cycles in a fixed order, so a beat
+                             comes in every cycle; carrier 6's capture of a 103-symbol entry straddles
+                             the tick of a switch that disables it while its beats go on, and the next
+                             switch enables it again with an entry at sample 100: the capture's pages
+                             free 275 cycles after the disabling tick, one dropped header with cause 7,
+                             the later entry captured with the slot of its own superframe, CNT_CAUSE7 =
+                             CNT_DROPPED = 1, CNT_DISABLED equal to carrier 6's beats between the ticks,
+                             every record equal to the C model's, pages and jobs all free
+fullrate_unserved            the same traffic with carrier 20's beat cycles left empty from sample 100
+                             of its capture over a whole superframe, every other cycle carrying a beat:
+                             no header of carrier 20 before the second tick, the capture's pages free
+                             275 cycles after it, then one dropped header with cause 10, CNT_DROPPED =
+                             1, CNT_DISABLED = 0
+fullrate_visit_disabled      carriers 0 to 15, one sample every 16 cycles, so a beat comes in every
+                             cycle. Carrier 6's detected capture of a 336-symbol QPSK burst straddles
+                             tick 1, which disables it and enables carrier 22, sent in carrier 6's
+                             beat cycles from then on: the job closes with cause 7 within 274 cycles
+                             of the tick, no page owned 275 cycles after it, the header before the
+                             input stops, CNT_SPACING = CNT_DISABLED = CNT_LOST = 0, CNT_DROPPED =
+                             CNT_CAUSE7 = 1, every record equal to the C model's, pages and jobs free
+fullrate_visit_unserved      the same with carrier 11 left enabled and unserved from tick 1: the job
+                             closes with cause 10 within 274 cycles of tick 2, no page owned 275
+                             cycles after it
+fullrate_visit_resume        carrier 0 unserved for a superframe with a pending detection result and
+                             sent again 3 cycles after tick 2, its next entry due at its second
+                             sample: one cause-10 header, then the overlap drop of the next entry,
+                             the old close before the next job request and within 274 cycles,
+                             CNT_DBE = 0, pages all free, every record equal to the C model's (a
+                             known failure on the close cycle, ``doc/known_issues.rst``)
+ccfg_mark_sidevisit          carrier 0 disabled and unserved from tick 1 with two bits of its new
+                             configuration word flipped and found by the scrubber before the beats
+                             start: the job closes with cause 6 and ``dbe`` within 274 cycles of the
+                             tick, CNT_DBE up by one, CNT_CAUSE6 = 1, CNT_CAUSE7 = CNT_LOST = 0,
+                             pages free (held to this document, not to the C model)
+overload_drops               carriers 0 to 7, one sample every 8 cycles, with 21 noise entries each
+                             of 103 symbols 238 samples apart and the unique word changing from entry
+                             to entry, and the switch holding ready low until the beats end: more than
+                             32 bursts find no job (each would have started a drop run record of its
+                             own under the 32-record runs), every entry has exactly one header in plan
+                             order, every dropped header has cause 2, none carries ``lost``, CNT_LOST =
+                             0, CNT_CAUSE2 equal to the dropped headers, IRQ_STATUS.LOST clear, every
+                             record equal to the C model's, pages and jobs all free
+overload_records             32 carriers, one sample every 32 cycles in a fixed order, ten superframes
+                             of 400 samples with one 16APSK burst of 103 symbols (code 5, the (32,26)
+                             code shortened by 23 rows and 15 columns) a carrier at sample 16 + carrier
+                             mod 8, plans A and B alternating by commits alone, MAX_ITER 4 without early
+                             stop, so the decoder finishes about 11 of the 32 bursts of a superframe:
+                             all 320 headers in plan order with the slot, bank, plan_idx, modulation,
+                             code and uw of their plan entry, every dropped header of cause 2, some
+                             two or more superframes after the carrier's last job, none with
+                             ``lost``, CNT_LOST = 0, CNT_CAUSE2 equal to the dropped headers,
+                             IRQ_STATUS.LOST clear, every record and payload equal to the C model's,
+                             pages and jobs all free
+overload_gaps                the same traffic of noise over nine superframes with plan B giving no
+                             entry to carriers 16 to 31 and the switch holding ready low, so the jobs
+                             run out in superframe 4: PLAN and PLAN_INDEX writes in superframes 5 and
+                             6 (one of each bank) end with PSLVERR and read back unchanged, carriers 16
+                             to 31 drop in superframes 6 and 8 with no entry in 7, all 224 headers in
+                             plan order with the checks of overload_records, then writes to both
+                             banks accepted once every header has been sent
+agc_after_gap                16APSK (64,57)^2 bursts at 15 dB Es/N0 after 6,300 samples of noise on
+                             carrier 10 (gain trained by an earlier QPSK burst) and after 11,000 samples
+                             on carrier 21 (initial gain 91, target 32): the qpsk_burst checks
+loop_reset_agc               two QPSK bursts of a (32,26) code shortened by 16 columns on carrier 5 at
+                             25 dB Es/N0 and one level, the second 100 samples after the first capture,
+                             with LOOP at its reset value: both decoded with their payloads, the
+                             second opening within two gain codes of the first
+empty_slots                  19 plan entries on each of carriers 2, 14, 25 and 30, one in four empty:
+                             not-detected headers for the empty entries, the qpsk_burst checks for the
+                             57 real bursts (about three times the buffer's 1,280 pages in total), order
+                             per carrier, CNT_DROPPED = 0 and CNT_CAUSE1 = 0
+early_late_start             QPSK bursts planned at start 0 and 8 on six carriers, sent 8 or 4 symbols
+                             early or late: the qpsk_burst checks and the sign of the header timing
+                             offset (the timing page gives no tolerance on its size)
+tmr_upset                    the qpsk_burst case with bit 0 of one copy of a triplicated register in the
+                             UW correlator flipped inside the capture: the qpsk_burst checks, CNT_TMR
+                             = 1 and IRQ_STATUS.TMR set
+throughput                   200 16APSK (64,57)^2 bursts at 30 dB Es/N0 on all 32 carriers at 240 Msym/s
+                             in total (six carriers at 30 Msym/s, two at 7.5, 24 at 1.875, a beat every
+                             cycle), first bursts of all carriers starting in the same cycle, four
+                             iterations with early stop off, timing loop shifts 3 and 13, 60 % switch ready:
+                             every header and payload correct, CNT_DROPPED = 0; prints peak buffer pages,
+                             peak jobs in use and the decoder busy fraction; each WDOG_PEAK register
+                             printed and below its bound
+aligned_captures             two QPSK bursts of a shortened (32,26)^2 code on each of the 32 carriers at
+                             30 dB Es/N0, every carrier taking one beat in 32 in carrier order, so all
+                             32 captures open on the same sample and ask for their pages on 32
+                             consecutive cycles (R8): all 64 headers and payloads correct, every capture
+                             page request granted, and a run of at least 32 consecutive page grants seen
+timing_bias_a                a CW 30 dB above the burst at 0 and 0.1 cycle per sample, 104 QPSK bursts
+                             each at 10 dB Es/N0 with random delays, timing loop shifts at their reset
+                             values and the bias table loaded: the mean of reported minus true timing
+                             offset per frequency under 0.01 symbol, its standard error under a third
+                             of that
+timing_bias_b                as timing_bias_a at -0.17 and 0.24 cycle per sample
+timing_bias_c                as timing_bias_a at -0.31 and 0.4 cycle per sample
+timing_point_NAME            as timing_bias_a at the one or two frequencies in the name, each a letter
+                             for the sign (m or p) and three digits in 1/1000 cycle per sample
+                             (timing_point_m240_p240 is -0.24 and +0.24); prints a line per frequency
+                             with the burst count, mean, standard error, spread, slips (reported
+                             offset half a symbol or more from the truth) and CRC failures
+timing_loop2                 two bursts on each of four carriers at 20 dB Es/N0, CW 30 dB above the burst
+                             at +0.24 and -0.26 (ksel 0) and -0.1 (ksel 1) cycle per sample and one clean
+                             carrier, QPSK, 8PSK and 16APSK bursts of 289 to 608 symbols (windows of 128
+                             and 256 symbols) with delays up to 0.45 symbol, timing loop shifts 3 and 13
+                             and 2 and 10 in the averaging window: every record and the values at the
+                             unit boundaries equal to the C model's
+esn0_accuracy                five bursts a carrier at 0 to 30 dB Es/N0 in 5 dB steps, each a random
+                             fraction of a symbol early or late, for QPSK and 8PSK with one pilot block
+                             and 16APSK with one and with no pilot block (28 carriers), every carrier
+                             opening at the AGC target (agc_init_gain 117 for rms 40 input): the mean
+                             header esn0 error of each point within 1 dB up to 20 dB, the mean reading
+                             at least 22 dB at 25 and 30 dB, and every burst from 5 dB with a result
+notch_center                 a CW 30 dB above QPSK bursts at carrier centre on two carriers: notch 1
+                             engaged in bin 0 (within one bin), every burst decoded
+notch_clean                  112 QPSK bursts on 16 clean carriers with notch 1 enabled, half at 30 dB and
+                             half at 8 dB Es/N0: notch released in every header, no engage event at all,
+                             the bursts at 30 dB decoded
+notch_chirp                  a chirp 10 dB above the burst, sweeping 80 % of the band once per 1,000
+                             samples and crossing the carrier centre in the middle of each UW, notch
+                             mu_shift 3: notch 1 engaged, every burst decoded
+notch_chirp_weak             as notch_chirp with the chirp 15 dB below the burst, the strongest at which
+                             the floating-point chain decodes every burst: every burst decoded
+notch_cw_edge                a CW 30 dB above the burst at +0.4 and -0.4 cycle per sample: notch 1 engaged
+                             at the CW's bin (within one bin), every burst decoded
+notch_cw_switch              eight back-to-back QPSK captures on carrier 13 with a CW 30 dB above the
+                             burst switched on inside the fourth: the first three decoded with the notch
+                             released, the fourth released at its UW, the last two engaged at the CW's
+                             bin and decoded
+scrub_repair                 the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
+                             errors planted in two free buffer words, two free page links, carrier 30
+                             in the shadow bank and carrier 29 in the active bank raise CNT_SBE by
+                             exactly 6 within one pass and not again in the next pass; then
+                             double-bit errors in a free buffer word and a shadow configuration word
+                             leave CNT_DBE = CNT_FATAL = 1 after two passes (the configuration
+                             word's visit marks it, and no reader meets the buffer word); the
+                             qpsk_burst checks for all eight bursts
+scrub_job                    the multi_carrier case with the scrubber at SCRUB_INTERVAL = 0: single-bit
+                             errors planted in the rows of free jobs 100 and 127 are repaired (raw
+                             words equal to the originals) and CNT_SBE rises by exactly 2 within one
+                             pass and not in the next; a double-bit error in row 110 raises CNT_DBE
+                             and CNT_FATAL by exactly 1 over two passes, because the visit marks the
+                             row, and sets IRQ_STATUS.DBE and FATAL; the qpsk_burst checks and the C
+                             model comparison for all eight bursts
+scrub_plan                   as scrub_job with entries 200 of bank 0 and 255 of bank 1 (single) and
+                             entry 230 of bank 1 (double), past the case's plan
+scrub_xw                     as scrub_job with words 255 and 250 (single) and 245 (double) of the
+                             extrinsic and hard-decision RAM, planted after the last codeword; no
+                             reader meets the double error, so CNT_DBE and CNT_FATAL stay
+scrub_payload                as scrub_xw with three payload FIFO words holding beats not yet sent,
+                             planted while the switch is stalled for four passes, the double error in
+                             the check bits: the two single errors repaired, and after the stall the
+                             stream carries the error bit (tuser[1]) on the damaged beat's record with
+                             the payload still equal to the model's, CNT_DBE raised by exactly 1 by
+                             the beat's read and CNT_FATAL 0
+scrub_llr                    as scrub_job with words 200 of half 0 and 17 of half 1 (single) and 99 of
+                             half 1 (double) of the LLR memory, planted once the last codeword has been
+                             released; no reader meets the double error, so CNT_DBE and CNT_FATAL
+                             stay, and no tile write reaches a planted word before the checks end
+link_abort                   the multi_carrier case with a double-bit error planted in the link of the
+                             first page of the first burst taken by timing recovery: that burst alone
+                             ends in a dropped header with cause 6 and dbe, the other seven decode and
+                             match the C model, CNT_DROPPED = CNT_CAUSE6 = CNT_FATAL = 1,
+                             IRQ_STATUS.FATAL set, and every page and job free once the reclaim walk
+                             has run after the drain
+sbe_symlink                  the multi_carrier case with a single-bit error planted in one random link of
+                             each of four bursts' symbol chains, when the burst is offered to carrier
+                             recovery (the chain is taken from the testbench's record of timing
+                             recovery's link writes at the buffer port, and its head must equal the
+                             offer's); each error read (CNT_SBE moves) and CNT_SBE equal to the errors
+                             read, because carrier recovery reads each link once; every record equal
+                             to the C model's with sbe and dbe clear, one header per planned burst, CNT_DBE,
+                             CNT_FATAL and CNT_DROPPED 0, pages and jobs all free
+dbe_symlink                  as sbe_symlink with one double-bit error, in the chain of the last burst of
+                             a random carrier: that burst gets exactly one header, dropped with cause 6
+                             and dbe, with no payload and zero iterations, timing offset, frequency
+                             offset and Es/N0; every record equal to the C model's, one header
+                             per planned burst, CNT_DROPPED = CNT_CAUSE6 = CNT_DBE = CNT_FATAL = 1,
+                             CNT_DECODED 7, IRQ_STATUS.DBE and FATAL set, every job free, and the pages
+                             still owned at the end exactly a run of that chain from a page at or
+                             before the broken one to its tail
+scrub_cancel                 with no traffic, a single-bit error planted in buffer word 100 and a
+                             capture write to that word forced in the cycle after its scrub read: the
+                             word holds the capture write afterwards, CNT_SBE = 1, two later passes
+                             find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 23,936 cycles
+buffer_dbe                   the multi_carrier case with a double-bit error planted in the first symbol
+                             word that carrier recovery requests for the third burst: the third header
+                             sent carries dbe and is not dropped, the other seven are decoded without
+                             dbe, CNT_DBE = 1 (carrier recovery reads the word once) and CNT_FATAL 0
+queue_sbe                    the multi_carrier case with two single-bit errors planted, one at a time, in
+                             the head word of each SECDED queue but the UW spill queue while it holds
+                             data (carrier recovery symbols, UW requests, the three read-request
+                             queues, buffer symbol write data and address), and one in the rin store
+                             of each of engines 0 and 1 right after a load: every record equal to the
+                             C model with no sbe or dbe flag, CNT_SBE equal to the 16 planted errors,
+                             CNT_DBE and CNT_FATAL 0
+queue_dbe                    the multi_carrier case with two check bits flipped in a head word of the
+                             carrier recovery symbol queue and of carrier recovery's read-request
+                             queue and in a rin store group of engine 1 after its load, and the two
+                             lane bits of the head word of timing recovery's tag queue flipped in
+                             copy 0, each on a burst of its own: the three headers of the coded
+                             queues alone carry dbe and none is dropped, the other five (the tag's
+                             burst among them) decode and match the C model, CNT_DBE = 3,
+                             CNT_FATAL = 1 (the request), CNT_TMR = 1, IRQ_STATUS.DBE and FATAL set
+queue_dbe_data               the multi_carrier case with two data bits flipped in a head word of the
+                             carrier recovery symbol queue (one bit of I and one of Q) and in a word
+                             read request of carrier recovery (the two lowest address bits), each on a
+                             burst of its own: those two headers alone carry dbe and neither is
+                             dropped, the other six decode, CNT_DBE = 2, CNT_FATAL = 0, CNT_SBE = 0,
+                             IRQ_STATUS.DBE set and FATAL clear, pages and jobs all free
+qdata_QUEUE                  the multi_carrier case with two data bits flipped in the next word written
+                             to one queue once the test has let one or two such words pass: every
+                             planned header arrives (no stall), the outcome of the queue's row in
+                             ``doc/interface.rst`` and no other (dropped headers carry cause 6 and
+                             ``dbe``, every other header is decoded without ``dbe`` and matches the C
+                             model), CNT_DBE = 1, CNT_FATAL 1 for a fatal row and 0 otherwise,
+                             CNT_SBE 0, CNT_DROPPED equal to the dropped headers, CNT_CAUSE1 0, and
+                             every page and job free 4,000 cycles after the drain. The queues:
+                             rd_link_tr and rd_link_cr (a link read request of timing or carrier
+                             recovery, two address bits, or the link flag and an address bit: one
+                             drop, for carrier recovery with zero timing offset, frequency offset and
+                             Es/N0), rd_flag_tr (a word read request of timing recovery with its link
+                             flag flipped: one header with ``dbe``, no drop), wr_addr (a symbol write
+                             address: the word's burst alone decoded with ``dbe``, the C model told of
+                             the error through the word's job, not fatal), wr_data (symbol write
+                             data: the word's burst alone carries ``dbe``, not fatal, and the records
+                             after the error held to the plan, because the broken data change the
+                             burst's figures), link_wr (a link write
+                             of the capture side, one bit of the page and one of the next page: one
+                             drop), free (a queued free of any source: no header changed), ev_snap,
+                             ev_close, ev_det, ev_tr and ev_cr (an event of the job table: one drop,
+                             for a carrier result with zero figures), uw_req (a detection request
+                             word: one drop) and uw_tag (its tag word: no header changed, not fatal)
+qdata_wr_lost                the multi_carrier case with two address bits flipped in a symbol write entry
+                             and in its key word, once the test has let two such entries pass, planted
+                             while the entry's job is the one job that timing recovery has taken and not
+                             answered and no timing result has been sent for 500 cycles: the word is
+                             not written, its burst alone carries ``dbe`` and is not dropped, the other
+                             seven decode without a flag and match the C model, CNT_DBE = 2 (the address
+                             and the key word), CNT_FATAL = 1, CNT_SBE = CNT_DROPPED = 0, and every page
+                             and job is free 4,000 cycles after the drain. The C model is not told of
+                             the error, because it cannot know the page's earlier contents, so the hit
+                             burst is compared with it on its plan fields only
+dbe_job_window               the multi_carrier case with a double-bit error planted in the job-table row
+                             of the third burst to close, in the cycle after the close has written the
+                             row, so that a detection result after the close or the dispatch read of
+                             timing recovery finds it: one dropped header with cause 6 and ``dbe`` and
+                             no payload, the other seven decoded without ``dbe``, CNT_DBE = CNT_FATAL =
+                             1, every page and job free after the drain; then a superframe of two
+                             noise bursts of 2,240 symbols on each of the four carriers in the other
+                             bank: a header each, CNT_CAUSE1 0, pages and jobs all free
+uw_queue_deep                the aligned_captures case, whose 32 detection requests reach the UW
+                             correlator in 32 consecutive cycles, so that 31 wait behind the one taken:
+                             a double-bit error in two data bits of the newest waiting request word, one
+                             in the tag word of the request before it and single-bit errors in both
+                             words of the request before that, which the correlator finds in one cycle,
+                             planted once the queue stops growing. The
+                             newest request is answered lost after every request ahead of it, and its
+                             burst alone is dropped with cause 6 and ``dbe`` and zero figures. The other
+                             63 decode without a flag, no result is not detected, CNT_SBE = 2, CNT_DBE
+                             = 2, CNT_FATAL = 1, CNT_DROPPED = CNT_CAUSE6 = 1, CNT_DECODED = 63, and
+                             every page and job is free after the drain. The deepest queue and the
+                             cycles a result under backlog are printed
+scrub_read_MEMORY            the multi_carrier case with the scrubber at SCRUB_INTERVAL 0 and a
+                             double-bit error in a word that a burst reads after the scrubber has
+                             visited it. In a control memory the visit raises CNT_DBE and CNT_FATAL by
+                             one and marks the word (a link as the poison page), and in a data memory
+                             it counts nothing. The test restores a buffer, link, plan, extrinsic or
+                             LLR word once its reader has read it, unless a writer or the mark has
+                             replaced it. At the end CNT_DBE = 1 (the visit's count in a control
+                             memory, the reader's in a data memory), CNT_FATAL = 1 for a control
+                             memory and 0 for a data memory, CNT_SBE = 0, and every page and job is
+                             free. The
+                             memories: buffer (two data bits of word 0 of the head page of the job
+                             that waits for carrier recovery once its reads have stopped behind the
+                             stalled switch: one header with ``dbe``, decoded), link (a symbol chain
+                             link not yet read: one drop with cause 6 and ``dbe``), job (the row of a
+                             job with its timing result waiting for carrier recovery: one drop), xw (two check bits of an extrinsic and
+                             hard-decision word egress has still to read: one decoded header with
+                             ``dbe``), payload (two check bits of a payload FIFO beat not yet sent: one
+                             record with the error bit), llr (two check bits of an LLR word the
+                             decoder has not read: one decoded header with ``dbe``), plan (carrier 7's
+                             first entry in the shadow bank before the tick that makes it active: one
+                             drop with cause 6 and ``dbe``) and ccfg (carrier 18's configuration word
+                             in the same way: no sample taken, both its entries dropped with cause 10
+                             after a tick, and its beats counted in CNT_DISABLED). Every other header
+                             is decoded
+dbe_buffer_pattern           as scrub_read_buffer with the scrubber off and check bits 0 and 1 of the
+                             word inverted, the pattern with which the port once marked a broken
+                             symbol write: one decoded header with ``dbe``, the other seven decoded
+                             without it, CNT_DBE = 1 (the reader's count), CNT_FATAL = 0
+count_once_MEMORY            as scrub_read_MEMORY with the scrubber off and a single-bit error in a word
+                             that is read more than once: a symbol chain link (link), a job row read at
+                             carrier recovery's dispatch and its later updates (job), a plan entry read
+                             at fetch and at act (plan) and an LLR word read by every decoder pass
+                             (llr). Every burst decoded without ``dbe``, CNT_SBE = 1, CNT_DBE = 0
+ctx_c_MODE                   the multi_carrier case with an error in the sequencer's context C row of
+                             carrier 18 in the middle of its first capture, planted again until a read
+                             counts it (a visit in flight writes back the row it read before the
+                             flip). dbe (two data bits of the first code): that burst alone dropped
+                             with cause 6, ``dbe`` and zero figures, the carrier's next burst and the
+                             other six decoded without a flag, CNT_DBE = CNT_FATAL = 1, IRQ_STATUS.FATAL
+                             set. second (two bits of the second code alone): every burst decoded,
+                             CNT_DBE = 1, CNT_FATAL = 0. sbe (one bit): every burst decoded, CNT_SBE =
+                             1. Every record, the hit one included, equal to the C model's, which is
+                             told of every plant. Every page and job is free after the drain
+ctx_c_both                   the multi_carrier case with the switch stalled from the tick and two data
+                             bits of the first code and two bits of the second code of carrier
+                             18's context C row flipped together in the middle of the carrier's last
+                             capture, planted again until a read counts them. The switch is released
+                             20,000 cycles later, with no beat let through before. That burst alone is
+                             dropped with cause 6, ``dbe``, no payload and zero figures, the other seven
+                             decode without a flag, each carrier's headers come in plan order, CNT_DBE =
+                             2, CNT_FATAL = 1, CNT_DROPPED = CNT_CAUSE6 = 1, IRQ_STATUS.FATAL is set, and
+                             every page and job is free after the drain. The C model is not told of an
+                             error in both codes, so the hit burst is held to the specification by the
+                             test and skipped by the model comparison
+tr_copy_upset                the multi_carrier case with three bits (lane and link flag) of copy 0 of
+                             timing recovery's head read tag and four bits (lane and address) of copy 2
+                             of its head symbol word destination flipped at different times: CNT_TMR
+                             rises by exactly one after each, every burst decoded and matching the C
+                             model, CNT_SBE = CNT_DBE = CNT_FATAL = 0, IRQ_STATUS.TMR set and FATAL
+                             clear, every page and job free after the drain
+tmr_traffic                  the multi_carrier case run twice; in the second run 300 upsets, each in one
+                             copy of a random triplicated register at a random bit and cycle: every
+                             switch beat equal to the first run's, and each upset adding exactly one to
+                             CNT_TMR (read 16 cycles after it)
+not_reached                  entries of carriers 3 and 17 past the 2,000 samples of their superframe:
+                             one dropped header each with cause 9, the old bank and the old slot, in
+                             order before the next superframe's headers; a capture straddling the
+                             tick, a window opening before the tick after a flush (on a carrier the
+                             sweep does not take), and carrier 20 idle for 16 ticks then opening its
+                             next burst; the four entries of the plan active over those ticks dropped
+                             with cause 10 in each of the 15 superframes without samples, with each
+                             superframe's slot; CNT_DROPPED = 63, pages and jobs all free at the end
+stall_jobs                   egress stalled through three superframes of twelve noise bursts on each of
+                             eight carriers, released inside the third: one header per burst in order
+                             with its superframe's slot, bursts without a job counted in CNT_CAUSE2,
+                             CNT_LOST = 0, pages and jobs all free; every record against the C model;
+                             each WDOG_PEAK register printed and below its bound
+crc_rewind                   bursts sent with a wrong CRC between good ones on carriers 6 and 13:
+                             header-only CRC-failed records, and the next bursts' payloads intact
+settings_switch              a QPSK (64,57)^2 and a 16APSK (64,57)^2 burst whose captures straddle a
+                             switch to ring ratio 64, loop shifts 0 and 1, one iteration and zero alpha
+                             and beta: both decode with their payloads
+code_switch                  eight bursts of codes 1, 4 and 6 in all three modulations on four carriers,
+                             all waiting behind a stalled switch when a switch gives those codes
+                             other geometry: no header before the switch, every burst decoded with its
+                             payload by the code of its own window, CNT_DECODED = 8
+uw_switch                    four bursts 40 samples apart, one a carrier, all open when a switch to new
+                             symbols for uw 2 and 3 and UW_THRESHOLD 150 comes 64 cycles after the
+                             second detection request: the model's status for each burst, at least
+                             one decoded and at least one not detected
+uw_switch_inflight           a QPSK (32,26)^2 burst of uw 2 on carrier 6 whose capture straddles a tick
+                             8,000 cycles after the first; new symbols for uw 2 are committed 3,200
+                             cycles after the first tick, and the switch is held not ready until 4,000
+                             cycles after the second: decoded with its 81 payload bytes, freq_offset
+                             within 32 of 0, esn0 within 6.75 dB of 25 dB, every field and unit value
+                             equal to the C model
+silent_window                a capture of zero samples beside one of noise, UW_THRESHOLD 0: the
+                             silent one not detected, the noise one detected, CNT_NOT_DETECTED = 1
+bias_write                   the notch_cw case with a bias of 400 written to every ksel 0 bin after the
+                             first window opens and before any capture closes: the carrier 8 burst's
+                             notch engaged at the planned bin, both bursts decoded, and the timing
+                             offsets equal to the model's, which takes the new table
+qpsk_beside_16apsk           the settings_switch pair with the QPSK burst at start 300 and no switch:
+                             the qpsk_burst checks
+order_random                 random plans on 32 carriers over 7 superframes (seed 1, another by
+                             ``+order_seed``): random rates, enables, empty slots, plan errors, entries
+                             not reached, windows opening before the tick, straddles, captures that
+                             outlast the next superframe and end with cause 7 when a switch disables
+                             their carrier (scrubbing off), repeated plans, a stalled superframe that
+                             empties the job table and a superframe of long bursts that fills the
+                             buffer; every capture detected (UW_THRESHOLD 0); one header per entry in
+                             order with the plan's fields, causes 1 and 2 seen, cause 7 only for those
+                             captures, no overlap, unsorted or lost drops, pages and jobs all free;
+                             every record against the C model; a plan write held back by cause-2
+                             headers of its bank delays the commit and the tick, and the stall ends
+                             with the superframe's samples
+order_random_seed_N          order_random with seed N; 2 and 3 run in ``make test``, and seeds 4 to 8
+                             passed when run alone
+tmr_traffic_seed2            tmr_traffic with another draw of registers, bits and cycles
+sbe_MEMORY                   the multi_carrier case with single-bit errors planted one at a time in
+                             words of one memory just after the design wrote them, at a random bit of
+                             the codeword and a random cycle (plan entries of each carrier's last burst
+                             and the active configuration words of the traffic carriers are planted at
+                             the tick, page links only in links the front end has just written
+                             into an open sample chain, and staging words only of carriers that the
+                             plan and the beat counts place inside a capture with at least 64 samples
+                             left); each error followed until CNT_SBE moves or
+                             the word is written over, and the next one planted only once a read
+                             word is written over (at most 20,000 cycles later); four must be read of
+                             the words planted at the tick, two at least of the others; every record
+                             equal to the C model's, the sbe flag included, the model knowing each
+                             error and the job whose burst reads it, CNT_SBE exactly the errors read,
+                             CNT_DBE, CNT_FATAL and
+                             CNT_DROPPED 0, no TUSER error bit, and for burst data (buffer words and
+                             check bits, staging word, LLR and extrinsic RAM) one to four headers with
+                             sbe, for the staging word exactly on the bursts whose capture held an
+                             error that was read; pages and jobs all free
+dbe_MEMORY                   the multi_carrier case with one double-bit error in a live word of one
+                             memory (retried when the word is written over unread). Data memories:
+                             exactly one header with dbe, no drop, CNT_FATAL 0. Payload FIFO (two check
+                             bits, so the data is intact): the TUSER error bit on exactly one record up
+                             to its TLAST, CNT_FATAL 0. Control memories (page links, job table, plan
+                             banks, carrier configuration, ingress, notch and sequencer contexts), hit
+                             in the last burst of a random carrier: exactly one dropped header, with
+                             cause 6 and ``dbe`` and, where the word names its burst, that burst's
+                             carrier and plan index, CNT_CAUSE6 = 1, CNT_FATAL and IRQ_STATUS.FATAL
+                             set, CNT_DBE = CNT_FATAL = 1. Every record equal to the C model's,
+                             CNT_DBE exactly 1 for data memories too, pages and jobs all free. The C
+                             model is told of the error and predicts the hit burst too (the TUSER
+                             error bit included), which is compared in full with its job request,
+                             close and detection report, except in staging and extrinsic, whose
+                             flipped data bits the model does not follow, so the hit record is
+                             compared on its plan fields. Contexts:
+                             the hit burst is the one whose capture the plan
+                             and the carrier's beat count place around the error,
+                             and it alone carries dbe, with CNT_DBE and CNT_FATAL exactly
+                             1. Carrier configuration: CNT_DBE and CNT_FATAL
+                             exactly 1, and CNT_DISABLED equal to the hit carrier's beats after the
+                             error, or one less where a beat finds it. Page links: the error goes into
+                             a link the front end has just written into an open sample chain, the drop
+                             is of that chain's carrier, and exactly the pages behind the link in the
+                             chain as written stay owned
+sbe_cwset                    the multi_carrier case with a single-bit error planted in the decoder
+                             settings row of each of the first four jobs just after its grant: CNT_SBE
+                             rises by exactly 4 (each row counted once, at its hand-over), CNT_DBE and
+                             CNT_FATAL 0, no header with dbe, no drop, no TUSER error bit, every record
+                             equal to the C model's, pages and jobs all free
+dbe_cwset                    as sbe_cwset with a double-bit error in the row of one of the first four
+                             jobs: CNT_DBE rises by exactly 1, CNT_FATAL 1, IRQ_STATUS.DBE and FATAL
+                             set, exactly one header with dbe and it is that job's burst, dropped
+                             with cause 6, every record equal to the C model's
+dbe_cwset_long               the multi_carrier case with long_code and short_rows[5] flipped in the
+                             decoder settings row of the first (64,57) job, checked set before the
+                             flip: the hit burst alone carries dbe and is dropped with cause 6, no
+                             payload and zero iterations, timing, frequency and Es/N0; CNT_DBE rises
+                             by exactly 1, CNT_FATAL, CNT_DROPPED and CNT_CAUSE6 1, IRQ_STATUS.DBE and
+                             FATAL set, no TUSER error bit, every record equal to the C model's,
+                             pages and jobs all free
+dbe_cwset_short              as dbe_cwset_long on the pipeline_upset case, in the row of the first
+                             (32,26) job (long_code checked clear before the flip), so a short code
+                             is read as long
+dbe_ccfg_switch              ten runs, each a noise capture on carriers 9 and 22 and a double-bit
+                             error planted in carrier 9's active configuration word two cycles before
+                             its 251st sample, with a commit pending and the tick sampled from one
+                             cycle before to eight cycles after the beat that finds the error
+                             (``+switch_offset=N`` runs one): carrier 9 dropped with cause 6 and dbe,
+                             carrier 22 undisturbed, and after the switch the word in the new shadow
+                             bank reads as zero without PSLVERR, with CNT_DBE, CNT_FATAL and
+                             CNT_CAUSE6 exactly 1; every record against the C model, which is told
+                             of the error
+staging_race_sbe             eight noise captures of carrier 12 with scrubbing at SCRUB_INTERVAL 0;
+                             halfway into each, with the carrier quiet, a single-bit error planted
+                             in its staging word after one token, and a sample aimed to enter stage
+                             1 one to eight cycles after the next token of the carrier, found from
+                             the tokens of the carriers before it (both entry cycles are checked):
+                             CNT_SBE rises by exactly 1 each time, every header carries sbe, CNT_DBE,
+                             CNT_FATAL and CNT_DROPPED 0, records against the C model except sbe
+staging_race_dbe             as staging_race_sbe with double-bit errors: CNT_DBE rises by exactly 1
+                             each time, every header carries dbe (compared with the model on its plan
+                             fields), CNT_SBE and CNT_FATAL 0, no drop
+sweep_no_sample              over two superframes of one plan, carrier 4 enabled but never served,
+                             carrier 11 disabled with eight entries, carrier 25 with an entry past
+                             its 600 samples and carrier 17 with six entries past its 50 and then 2
+                             samples: one dropped header per entry and superframe, cause 10 for
+                             carriers 4 and 11 and 9 for the others, with the slot of its own
+                             superframe, after that superframe's capture and before the next
+                             superframe's headers; PLAN and PLAN_INDEX writes to the swept bank
+                             right after the tick that switches away from it end with PSLVERR and
+                             change nothing, and a write after the sweep is taken; CNT_DROPPED 34,
+                             CNT_CAUSE2, CNT_CAUSE7, CNT_DISABLED and CNT_LOST 0, pages and jobs
+                             all free; every record against the C model
+dbe_plan0_seed2              dbe_plan0 with fault seed 2, whose two flipped bits (21 and 28) give the
+                             entry a start the superframe never reaches, so the drop must not wait
+                             for it: the same checks as dbe_plan0
+dbe_job_seed3                dbe_job with fault seed 3, which flips bits 1 and 19 of the last column
+                             of job 5's row: the same checks as dbe_job
+dbe_ctx_disable              three carriers in noise captures of the (32,26) code with scrub tokens
+                             after four idle cycles; with the beats stopped inside the captures, a
+                             double-bit error in the ingress context of carrier 6 and one in context
+                             A of carrier 20, both found by tokens (CNT_DBE and CNT_FATAL 2), then a
+                             switch that disables both: one dropped header each with cause 6 and dbe,
+                             CNT_CAUSE7 0, carrier 9 undisturbed, and after a further switch carrier
+                             20 captures again; every record equal to the C model's, which is told
+                             of both errors, pages and jobs all free
+dbe_seq_ctx_early            a double-bit error in context A of carrier 5 sixty samples into a noise
+                             capture, before its detection request: one dropped header of cause 6
+                             with dbe, equal to the C model's record. The next superframe's 127
+                             short entries (cause 5) take every other job, so the capture after them
+                             gets the hit capture's job, which the test checks, and its record must
+                             arrive and equal the C model's; pages and jobs all free
+dbe_stall_full               the first 70,000 samples of each carrier of empty_slots with the switch
+                             holding ready low until 62,000 samples after the tick
+                             (``+stall_samples``), so the buffer fills;
+                             a double-bit error then planted in a word of the extrinsic and decision
+                             RAM that the decoder writes, else (as in the default run, where the
+                             decoder waits on egress) a decision word of the held codeword, and the
+                             switch released 2,000 cycles later: exactly one header with dbe, at
+                             least one buffer-full drop and CNT_CAUSE1 equal to their count, no other
+                             drop cause, CNT_DBE = 1, CNT_FATAL 0, the other records equal to the C
+                             model's (drops
+                             on their plan fields), pages and jobs all free
+tmr_units                    tmr_traffic with the upsets dealt to the eleven units in turn, 30 each:
+                             every switch beat equal to the clean run's, each upset adding exactly one
+                             to CNT_TMR, pages and jobs all free. tmr_traffic draws from all 1,176
+                             register copies, of which the demapper holds 3, so a run of 300 misses
+                             the demapper about half the time
+===========================  ================================================================================
 
 The tests of the buffer's watchdogs (doc/interface.rst, Watchdogs) plant the
 errors that leave a job waiting for one of its own events, and tell the C model
