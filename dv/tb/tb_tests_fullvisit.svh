@@ -291,7 +291,7 @@
     u_apb.expect_read(A_CNT_SPACING, 32'd0, '1, 1'b0, "CNT_SPACING");
     u_apb.expect_read(A_CNT_DISABLED, 32'd0, '1, 1'b0, "CNT_DISABLED");
     u_apb.expect_read(A_CNT_LOST, 32'd0, '1, 1'b0, "CNT_LOST");
-    u_apb.expect_read(A_CNT_DROPPED, 32'd2, '1, 1'b0, "CNT_DROPPED");
+    u_apb.expect_read(A_CNT_DROPPED, 32'd1, '1, 1'b0, "CNT_DROPPED");
     if (!keep_enabled) u_apb.expect_read(A_CNT_CAUSE1 + 4 * (CAUSE_DISABLED - 1), 32'd1, '1, 1'b0, "CNT_CAUSE7");
     order_check_free(name);
     u_apb.read(A_CNT_NOTDET, value);
