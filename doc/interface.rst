@@ -1242,7 +1242,7 @@ sequencer context A                         as above, and the carrier's walk sto
 sequencer context C                         row restarts from its reset row, open capture closed   by itself
                                             with one header of cause 6 and ``dbe``, its pages and
                                             job freed
-sequencer context C, both codes of one row  as above, with the ownership bits taken from their    by itself
+sequencer context C, both codes of one row  as above, with the ownership bits taken from their     by itself
                                             triplicated copy
 plan entry (pipeline, sweep or scrub read)  entry dropped with one header of cause 6 and ``dbe``   by itself, and software
                                             when the pipeline or the sweep reads it                rewrites the entry
