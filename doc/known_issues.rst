@@ -169,7 +169,9 @@ Missed targets
 * ``.ci/run`` on two cores took 61.1 minutes and 119.6 processor minutes at
   commit c321d02, over the hour that CI time aims at (``doc/verification.rst``,
   CI time), with other work on the remaining six cores for most of the run.
-  It was not measured on an idle machine.
+  It was not measured on an idle machine. At commit 2fc1c66, with four more
+  top tests, it took 119.5 processor minutes on eight idle cores, so on two
+  cores it is expected above the hour again.
 
 Not yet measured or not yet built
 ---------------------------------

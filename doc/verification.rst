@@ -2120,6 +2120,16 @@ passed in 34.5 minutes with 113.6 processor minutes. Half of the processor
 time is 57 minutes, so on two idle cores the run is expected near the hour;
 the two top testbench builds and the tests are most of it.
 
+``.ci/run`` on a clean clone of commit 2fc1c66, on eight cores with nothing
+else on the machine, passed in 16.9 minutes with 119.5 processor minutes:
+179 tests passed and the ten known failures failed as listed, coverage reached
+98.9 % of lines (5,030 of 5,084) and 95.7 % of branches (1,974 of 2,062) with
+98 of 98 checked cover points, every proof task passed and all 30 planted
+faults were killed. ``make mutants`` took 9.6 processor minutes, because the
+planted-fault copy's top testbench now leaves out the test blocks that start
+no test of a row (``scripts/mutants.py``). It was not run on two cores, and
+half of its processor time is about 60 minutes.
+
 The changes below were measured one target at a time on the shared machine,
 under a load of 25 to 30 from other builds, so their processor seconds are
 higher than those of an idle machine. Before and after were taken under the
