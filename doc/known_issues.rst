@@ -308,9 +308,6 @@ Weaknesses
 * Five switches that change a UW while bursts of each older version wait
   leave a UW without a place, and bursts taken then are dropped with cause 6
   and ``dbe`` although no memory error occurred. No status bit shows it.
-* The hold that refuses PLAN writes has no status bit. During a long switch
-  stall with cause-2 headers from both banks, both banks refuse PLAN writes
-  for the whole stall while PLAN_INDEX writes are accepted.
 * Only the fields of an egress record or descriptor that steer egress or
   name the burst (carrier, bank, plan_idx and slot) are triplicated. The
   other header fields (modulation, code, uw, iterations, ``crc_ok``, ``sbe``,

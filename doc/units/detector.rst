@@ -808,8 +808,9 @@ Limits
   burst.
 * A disabled carrier's open capture closes at the carrier's next visit, which
   for a disabled carrier is a token. The front end owes every carrier one
-  visit after each tick and sends it in a cycle without a beat or in place of
-  a dropped beat of the disabled carrier, so the capture closes within 274
+  visit after each tick and sends it in a cycle without a beat, in place of
+  a dropped beat of the disabled carrier, or as a side visit beside a taken
+  beat, so the capture closes within 274
   cycles of the tick that disabled it, with scrubbing on or off. While the
   active ``CTRL.RUN`` is clear, every visit reaches the sequencer with
   ``enable`` = 0, so a switch that clears RUN closes every open capture in
