@@ -241,7 +241,10 @@ a scrub write-back is ordered with the functional writes of each memory
 (``doc/interface.rst``, Scrubber). The job table, plan banks, extrinsic RAM,
 payload FIFO and LLR memory use one visit module (``tnd_scrub_visit``), which
 reads in a free port cycle, checks in the next and writes back a corrected
-word unless a functional write of that word came first. The buffer is cleared
+word unless a functional write of that word came first. The job table and the
+plan banks choose their port late in the cycle, so their visits go through
+``tnd_scrub_visit_reg``, which sends the done and the error counts from a
+register one cycle later. The buffer is cleared
 to zero codewords after reset, ahead of page allocation, and the plan banks,
 the extrinsic RAM and the LLR memory are cleared during initialization. The
 payload FIFO checks only the words that hold beats.

@@ -1436,8 +1436,8 @@ Memory                 Words  Cycles a visit (idle port)               Functiona
 buffer data and check  2,560  ``SCRUB_INTERVAL`` + 6                   a capture or symbol write to the word cancels the write-back
 page links             1,280  ``SCRUB_INTERVAL`` + 3                   a link write or splice of the link cancels the write-back
 carrier configuration  64     ``SCRUB_INTERVAL`` + 4                   any table write or bank switch cancels the write-back
-job table              128    ``SCRUB_INTERVAL`` + 3                   a job grant or event write of the row cancels the write-back
-plan banks             512    ``SCRUB_INTERVAL`` + 3                   a PLAN table write of the entry cancels the write-back
+job table              128    ``SCRUB_INTERVAL`` + 4                   a job grant or event write of the row cancels the write-back
+plan banks             512    ``SCRUB_INTERVAL`` + 4                   a PLAN table write of the entry cancels the write-back
 extrinsic and hard     256    ``SCRUB_INTERVAL`` + 3                   a decoder tile write of the word cancels the write-back
 payload FIFO           128    ``SCRUB_INTERVAL`` + 3, + 2 if skipped   an egress beat write of the word cancels the write-back
 LLR ping-pong memory   512    ``SCRUB_INTERVAL`` + 3                   a tile write of the word cancels the write-back
@@ -1454,8 +1454,8 @@ which the front end has already counted, and a visit waits at most until the
 scrub tokens reach the carrier. A cancelled write-back leaves the word to the
 next pass.
 
-A pass takes 23,936 cycles at ``SCRUB_INTERVAL`` = 0 with the payload FIFO
-empty and at most 1,411,264 cycles (2.94 ms at 480 MHz) at 255, the slowest
+A pass takes 24,576 cycles at ``SCRUB_INTERVAL`` = 0 with the payload FIFO
+empty and at most 1,411,904 cycles (2.94 ms at 480 MHz) at 255, the slowest
 rate, plus the cycles that visits wait for their ports (``make
 top-scrub_cancel`` checks the first figure to within 8 cycles). Under load the
 pipeline reads the active plan bank in most cycles, and the decoder passes

@@ -698,7 +698,7 @@ dbe_symlink                  as sbe_symlink with one double-bit error, in the ch
 scrub_cancel                 with no traffic, a single-bit error planted in buffer word 100 and a
                              capture write to that word forced in the cycle after its scrub read: the
                              word holds the capture write afterwards, CNT_SBE = 1, two later passes
-                             find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 23,936 cycles
+                             find no error, and an idle pass at SCRUB_INTERVAL = 0 takes 24,576 cycles
 buffer_dbe                   the multi_carrier case with a double-bit error planted in the first symbol
                              word that carrier recovery requests for the third burst: the third header
                              sent carries dbe and is not dropped, the other seven are decoded without

@@ -166,12 +166,15 @@ Job row scrub
 A scrubber visit of job table row ``i_scrub_job.addr`` reads the row in a
 cycle without a grant, an engine read or an engine write, and checks it in the
 next cycle. A single error is written back corrected and a double error
-marked (``doc/interface.rst``, Error counting) in the next such cycle, and the
-error is reported on ``o_scrub_evt`` with the write-back (a double error also
-as fatal). A grant of the job or an engine write of the row after the scrub
-read cancels the write-back, because the engine writes a row it has read and
-corrected itself, and the visit then reports nothing. The engine takes a
-marked row as one with a double error, without a count.
+marked (``doc/interface.rst``, Error counting) in the next such cycle. The
+engine's choice of a row comes from the event queues late in the cycle, so
+``o_scrub_job_done`` and ``o_scrub_evt`` leave from registers in the cycle
+after the visit ends, the error with the done (a double error also as fatal),
+and the request is ignored in that cycle. A grant of the job or an engine
+write of the row after the scrub read cancels the write-back, because the
+engine writes a row it has read and corrected itself, and the visit then
+reports nothing. The engine takes a marked row as one with a double error,
+without a count.
 
 Pages
 -----
@@ -592,9 +595,10 @@ from the index flops). A superframe without entries of the carrier is passed
 over. For every trailer header egress reads the burst's plan entry from the
 bank through the plan store's egress port and takes modulation, code and
 unique-word index from it. The read is requested in the cycle after the
-previous header is taken, with an address formed from registers only. That
-port is served in a cycle without a pipeline or table bus access of the bank,
-ahead of the scrubber, and answers in the next cycle.
+previous header is taken, with an address formed from registers only, and
+held until the grant. That port is served in a cycle without a pipeline or
+table bus access of the bank, ahead of the scrubber, grants in the next cycle
+and answers in the cycle after the grant.
 
 The history holds the plan bank that became active at each of the last 1,024
 ticks, indexed by the low 10 bits of the slot count. It is written in the

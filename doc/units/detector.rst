@@ -297,12 +297,18 @@ bank and checks it in the next cycle. A single error is written back
 corrected, and a double error marked, in a later such cycle without a table
 access, unless a PLAN write of the same entry came first. A visit that finds
 no free cycle within 64 cycles, for its read or its write-back, ends without a
-count. Errors go out on ``o_scrub_evt`` with the write-back, a double error as
-fatal. The pipeline and the sweep take a marked entry as one with a double
-error (``o_rd_dbe``) and ``o_rd_marked`` tells the sequencer not to count it.
-The check selects the bank from a register loaded at the read, so
-``o_scrub_evt`` and ``o_scrub_plan_done`` of the check cycle do not depend on
-``i_scrub_plan`` in that cycle.
+count. The pipeline's read decision comes late in the cycle from context A,
+so ``o_scrub_plan_done`` and ``o_scrub_evt`` leave from registers in the cycle
+after the visit ends, the error with the done (a double error as fatal), and
+the request is ignored in that cycle. The pipeline and the sweep take a marked
+entry as one with a double error (``o_rd_dbe``) and ``o_rd_marked`` tells the
+sequencer not to count it.
+
+For a dropped header the burst buffer reads a plan entry through the egress
+port (``i_eg_plan_rd_req``, held until ``o_eg_plan_rd_gnt``). The read takes
+a cycle in which neither the pipeline nor the table bus uses the bank, the
+grant comes from a register in the next cycle, and the corrected entry with
+``o_eg_plan_rd_valid`` in the cycle after the grant.
 
 The index and the plan entry are read in the entry's bank. The pipeline reads
 the entry at pos only at a sample visit that fetches it or finds it due (the

@@ -311,9 +311,9 @@
     check(sbe1 == sbe0, $sformatf("CNT_SBE rose from %0d to %0d in later passes", sbe0, sbe1));
     u_apb.expect_read(A_CNT_DBE, 32'h0, '1, 1'b0, "CNT_DBE");
 
-    // an idle pass at SCRUB_INTERVAL = 0 with the payload fifo empty takes 23,936 cycles:
-    // 2,560 buffer words at 6 cycles, 64 configuration words at 4, 2,688 words at 3 and 128
-    // skipped payload words at 2
+    // an idle pass at SCRUB_INTERVAL = 0 with the payload fifo empty takes 24,576 cycles:
+    // 2,560 buffer words at 6 cycles, 704 configuration, job and plan words at 4, 2,048
+    // words at 3 and 128 skipped payload words at 2
     begin
       logic [31:0] now;
       longint      edge_a;
@@ -323,8 +323,8 @@
       edge_a = cycle;
       do u_apb.read(A_CNT_SCRUB_PASS, passes); while (passes == now);
       edge_b = cycle;
-      check(edge_b - edge_a >= 23_936 - 8 && edge_b - edge_a <= 23_936 + 8,
-            $sformatf("idle scrub pass took %0d cycles, expected 23,936", edge_b - edge_a));
+      check(edge_b - edge_a >= 24_576 - 8 && edge_b - edge_a <= 24_576 + 8,
+            $sformatf("idle scrub pass took %0d cycles, expected 24,576", edge_b - edge_a));
       $display("  idle pass at interval 0: %0d cycles", edge_b - edge_a);
     end
     $display("  word %0d kept the capture write, CNT_SBE %0d, %0d passes", WORD, sbe1, passes);

@@ -436,7 +436,7 @@ module tnd_job_manager
   assign scrub_hit = (alloc && (o_job_rsp.job == scrub_job))
                      || ((state_r == E_WRITE) && (job_r == scrub_job));
 
-  tnd_scrub_visit #(
+  tnd_scrub_visit_reg #(
       .DATA_W (JOB_DATA_W),
       .ADDR_W (JOB_W),
       .CONTROL(1'b1)

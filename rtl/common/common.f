@@ -12,5 +12,6 @@ rtl/common/tnd_fifo.sv
 rtl/common/tnd_ecc_fifo.sv
 rtl/common/tnd_tmr_fifo.sv
 rtl/common/tnd_scrub_visit.sv
+rtl/common/tnd_scrub_visit_reg.sv
 rtl/common/tnd_clear_walk.sv
 rtl/common/tnd_sincos.sv

@@ -30,8 +30,8 @@ module tnd_plan_store
     input logic       i_hold_bank,
     input logic [1:0] i_drop_hold,
 
-    // egress read for a dropped header, granted in a cycle the bank is free, corrected
-    // entry one cycle later
+    // egress read for a dropped header, held until granted; the grant comes the cycle after
+    // the read, which takes a cycle the bank is free, and the corrected entry the cycle after
     input  logic                         i_eg_rd_req,
     input  logic                         i_eg_rd_bank,
     input  logic        [PLAN_IDX_W-1:0] i_eg_rd_addr,
@@ -82,7 +82,7 @@ module tnd_plan_store
   logic [2:0] state_q;
   tb_req_t req_nxt, req_r;
   tbus_rsp_t rsp_nxt, rsp_r;
-  logic        [             6:0] tmr_err;
+  logic        [             7:0] tmr_err;
   logic        [     N_INDEX-1:0] idx_err;
   plan_index_t                    idx_q           [N_INDEX];
   logic        [     N_INDEX-1:0] idx_we;
@@ -111,9 +111,11 @@ module tnd_plan_store
   logic                           tb_hit;
   logic                           drop_held;
   logic        [             1:0] eg_sel;
+  logic                           eg_rd;
   logic                           eg_rd_r;
   logic                           eg_rd_bank_r;
-  logic        [       ROW_W-1:0] eg_row;
+  logic                           eg_valid_r;
+  logic        [       ROW_W-1:0] eg_row_r;
   logic                           eg_sbe;
   logic                           eg_dbe;
   logic                           eg_marked;
@@ -290,7 +292,8 @@ module tnd_plan_store
     logic scrub_sel;
     assign pipe_sel = i_rd_en && (i_rd_bank == 1'(b));
     assign tb_sel = tb_access && !req_r.err && !drop_held && (req_r.bank == 1'(b));
-    assign eg_sel[b] = clear_done_r && i_eg_rd_req && (i_eg_rd_bank == 1'(b)) && !pipe_sel && !tb_sel;
+    assign eg_sel[b] = clear_done_r && i_eg_rd_req && !eg_rd_r && (i_eg_rd_bank == 1'(b))
+                       && !pipe_sel && !tb_sel;
     assign scrub_free[b] = clear_done_r && !pipe_sel && !tb_sel && !eg_sel[b];
     assign scrub_sel = (scrub_rd || scrub_wb) && (scrub_bank == 1'(b));
     assign ram_en[b] = pipe_sel || tb_sel || eg_sel[b] || scrub_sel || !clear_done_r;
@@ -362,8 +365,9 @@ module tnd_plan_store
   assign o_rd_dbe    = rd_en_r && (pipe_dbe || pipe_marked);
   assign o_rd_marked = rd_en_r && pipe_marked;
 
-  // egress read
-  assign o_eg_rd_gnt = |eg_sel;
+  // egress read; the pipeline read decides the grant late in the cycle, so the grant and
+  // the entry leave from registers
+  assign eg_rd = |eg_sel;
 
   tnd_tmr_reg #(
       .WIDTH(1)
@@ -371,22 +375,34 @@ module tnd_plan_store
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_we   (1'b1),
-      .i_d    (o_eg_rd_gnt),
+      .i_d    (eg_rd),
       .o_q    (eg_rd_r),
       .o_err  (tmr_err[6])
   );
 
+  tnd_tmr_reg #(
+      .WIDTH(1)
+  ) u_eg_valid_r (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (1'b1),
+      .i_d    (eg_rd_r),
+      .o_q    (eg_valid_r),
+      .o_err  (tmr_err[7])
+  );
+
   always_ff @(posedge i_clk) begin
-    if (o_eg_rd_gnt) eg_rd_bank_r <= i_eg_rd_bank;
+    if (eg_rd) eg_rd_bank_r <= i_eg_rd_bank;
+    if (eg_rd_r) eg_row_r <= ram_rdata[eg_rd_bank_r];
   end
 
-  assign eg_row = ram_rdata[eg_rd_bank_r];
+  assign o_eg_rd_gnt = eg_rd_r;
 
   tnd_secded_dec #(
       .DATA_W(PLAN_ENTRY_W)
   ) u_eg_dec (
-      .i_data (eg_row[PLAN_ENTRY_W-1:0]),
-      .i_check(eg_row[ROW_W-1:PLAN_ENTRY_W]),
+      .i_data (eg_row_r[PLAN_ENTRY_W-1:0]),
+      .i_check(eg_row_r[ROW_W-1:PLAN_ENTRY_W]),
       .o_data (o_eg_rd_entry),
       .o_sbe  (eg_sbe),
       .o_dbe  (eg_dbe)
@@ -395,13 +411,13 @@ module tnd_plan_store
   tnd_secded_mark #(
       .DATA_W(PLAN_ENTRY_W)
   ) u_eg_mark (
-      .i_data  (eg_row[PLAN_ENTRY_W-1:0]),
-      .i_check (eg_row[ROW_W-1:PLAN_ENTRY_W]),
+      .i_data  (eg_row_r[PLAN_ENTRY_W-1:0]),
+      .i_check (eg_row_r[ROW_W-1:PLAN_ENTRY_W]),
       .o_marked(eg_marked)
   );
 
   // the entry's errors are counted by the sequencer's fetch and the scrubber
-  assign o_eg_rd_valid = eg_rd_r;
+  assign o_eg_rd_valid = eg_valid_r;
   assign o_eg_rd_dbe = eg_dbe || eg_marked;
 
   // table bus read correction
@@ -451,7 +467,7 @@ module tnd_plan_store
       .o_marked(scrub_marked)
   );
 
-  tnd_scrub_visit #(
+  tnd_scrub_visit_reg #(
       .DATA_W    (PLAN_ENTRY_W),
       .ADDR_W    (PLAN_IDX_W + 1),
       .CONTROL   (1'b1),
