@@ -343,96 +343,60 @@ synthesized alone (``make synth-netlist-<unit>``) from the RTL of the commit
 in the second column, with the standard-cell area of the slow-corner
 libraries without the macros, the flip-flops inside the triplicated copies
 (TMR) and outside them (other), and the worst setup slack of the paths that
-end in the unit in the joined netlist at 480 MHz before placement. The
-joined netlist (``make synth-assemble`` and ``make sta``) is that of commit
-9067b01, with ingress of commit 5d9e7a5 and the decoder of commit 0b0e9a3.
-The RTL has changed since, in the shared package, the triplicated register
-and most units, so the figures describe that netlist and not the landed
-tree. That netlist meets 480 MHz before placement with a
-worst setup slack of +38.4 ps, no failing endpoint, and its report passes.
-The worst path runs from the read data of the sequencer's context A
-register file through its SECDED decoder and the plan scrub's done flag
-into control's scrubber address register, and the worst path from a port
-is +105.8 ps, from ``i_pstrb`` through control to ``o_prdata``. The joined
-netlist holds 1,004,946 cells (the 7 of the top level included), 135,737.1
-um2 of standard cells, 80 SRAM macros with 1,594,752 bits and 56
-multipliers wider than 8 by 8, and its 58,317 flip-flops in copies are
-exactly three times the 19,439 bits of the triplicated registers.
+end in the unit in the joined netlist at 480 MHz before placement (``make
+synth-assemble`` and ``make sta``, top level of commit 42de24e). The burst
+detector and the burst buffer are of commit 4ec8407, and the other units'
+RTL is the same at both commits. The joined netlist meets 480 MHz with a
+worst setup slack of +16.8 ps and no failing endpoint, and its report
+passes. The worst path lies inside the notch bank, from the stage-5
+normalized power register to the stage-6 gradient register of the
+adaptation. The worst path between two units is +183.9 ps, from the page
+prefetch of the burst buffer to the staging check register of the
+sequencer, and the worst path from a port is +301.2 ps, from ``i_penable``
+through control to a counter register. The joined netlist holds 1,141,696
+cells (the 11 of the top level included), 155,406.0 um2 of standard cells,
+80 SRAM macros with 1,594,752 bits and 56 multipliers wider than 8 by 8, and
+its 72,954 flip-flops in copies are exactly three times the 24,318 bits of
+the triplicated registers. Of the flip-flops outside the copies, 32,052 are
+in data pipelines, 47,369 in flop memories behind SECDED and 2,009 in RAM
+models, and every one of them matches a line of ``syn/flop_classes.txt``.
 
 ====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
 Unit                  Commit   Cells       Area (um2)  TMR     Other   Slack (ps)  Macros
 ====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
-tnd_control           9067b01  47,932      7,147.7     8,208   182     +38.4       2 fakeregfile_32x46
-tnd_ingress           5d9e7a5  18,651      2,684.5     2,142   464     +581.0      2 fakeregfile_32x46
-tnd_notch_bank        9067b01  89,314      12,119.0    6,849   1,243   +127.5      8 fakeregfile_32x46
-tnd_burst_detector    9067b01  206,865     28,608.1    19,626  10,742  +130.3      2 fakeram_256x64, 14 fakeregfile_32x46
-tnd_burst_buffer      9067b01  191,241     26,104.9    8,043   18,820  +178.5      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
-tnd_timing_recovery   6b59f9b  160,127     21,650.9    6,078   15,448  +397.4      none
-tnd_carrier_recovery  9067b01  61,596      8,187.2     3,660   3,641   +290.1      none
-tnd_demapper          9067b01  23,345      2,805.3     21      1,139   +558.5      none
-tnd_cw_assembly       9067b01  9,072       1,262.0     624     375     +915.7      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
-tnd_tpc_decoder       0b0e9a3  104,704     13,677.2    2,361   11,206  +526.5      4 fakeregfile_128x64
-tnd_egress            9067b01  13,148      1,830.4     603     1,385   +566.3      2 fakeram7_128x64
-total                          925,995     126,077.2   58,215  64,645
+tnd_control           42de24e  53,821      8,022.7     9,282   140     +301.2      2 fakeregfile_32x46
+tnd_ingress           42de24e  19,778      2,810.3     2,235   468     +420.1      2 fakeregfile_32x46
+tnd_notch_bank        42de24e  89,787      12,150.4    6,852   1,243   +16.8       8 fakeregfile_32x46
+tnd_burst_detector    4ec8407  234,838     32,451.0    21,723  12,233  +183.9      2 fakeram_256x64, 14 fakeregfile_32x46
+tnd_burst_buffer      4ec8407  341,204     46,050.3    14,472  34,307  +114.9      4 fakeram7_128x64, 20 fakeram7_256x256, 16 fakeram_512x8
+tnd_timing_recovery   42de24e  148,359     20,208.3    5,499   15,437  +491.0      none
+tnd_carrier_recovery  42de24e  101,860     13,861.4    8,841   3,641   +224.6      none
+tnd_demapper          42de24e  23,344      2,806.7     21      1,139   +628.7      none
+tnd_cw_assembly       42de24e  9,100       1,261.3     624     376     +879.8      2 fakeram7_256x32, 2 fakeram_256x64, 2 fakeregfile_128x64
+tnd_tpc_decoder       42de24e  104,817     13,685.8    2,361   11,207  +517.8      4 fakeregfile_128x64
+tnd_egress            42de24e  14,777      2,096.7     1,044   1,239   +572.4      2 fakeram7_128x64
+total                          1,141,685   155,404.9   72,954  81,430
 ====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
 
-The timing recovery row is of the unit alone at commit 6b59f9b (``make
-synth-unit-timing_recovery``), and its slack is that of the unit alone with
-the port delays, because the block has not been joined again since. The
-timing recovery of commit b639453 (below) has not been joined either, and
-``make synth-assemble`` was not run for it. Nor were control, the burst
-detector and the burst buffer synthesized again after commit 526f80c, which
-widened the job settings they carry by the 8 bits of the second pair of
-timing loop shifts. The
-joined run above held timing recovery of commit 9067b01 with 239,071 cells,
-31,310.1 um2, 6,180 flip-flops in copies and 23,257 outside them, and +438.0
-ps for the paths that end in it. The total row adds up the rows as they
-stand. In the joined run, the flip-flops outside the copies were 32,624 in
-data pipelines, 37,876 in flop memories behind SECDED and 1,954 in RAM
-models, and every one of them matched a line of ``syn/flop_classes.txt``.
-The bias table and symbol write queue cut at commit 6b59f9b (below) took
-78,944 cells, 9,659.2 um2 and 7,809 flip-flops outside the copies from timing
-recovery, whose report alone passes. Alone, with a
-third of the period outside each of its ports, the burst detector missed
-480 MHz by 26.9 ps at commit 0b0e9a3 (``make synth-unit-burst_detector``),
-from the context A read data through the SECDED decoder to
-``o_scrub_plan_done``, and the burst buffer by 6.5 ps, from the read pointer
-of the capture-side free queue to ``o_scrub_link_done``. Commit 494efdb takes
-that buffer path off the link RAM arbitration (``doc/units/buffer.rst``,
-Link scrub), and both paths end in control's registers once the units are
-joined, where they meet 480 MHz with +38.4 ps and more. The units alone at
-the commits of the table were not timed with the port delays again.
+The total row adds up the unit rows, without the top level. Alone, with a
+third of the period outside each of its ports (``make synth-unit-<unit>``),
+each of these units meets 480 MHz, and its report passes:
 
-The units that changed with the mends before layout were synthesized alone
-again, each with a third of the period outside its ports (``make
-synth-unit-<unit>``):
+====================  =======  ==========
+Unit                  Commit   Slack (ps)
+====================  =======  ==========
+tnd_control           42de24e  +296.1
+tnd_burst_detector    4ec8407  +100.8
+tnd_burst_buffer      4ec8407  +114.9
+tnd_carrier_recovery  42de24e  +224.2
+====================  =======  ==========
 
-====================  =======  ==========  ==========  ======  ======  ==========
-Unit                  Commit   Cells       Area (um2)  TMR     Other   Slack (ps)
-====================  =======  ==========  ==========  ======  ======  ==========
-tnd_control           ef287fb  51,597      7,680.2     8,898   139     +134.9
-tnd_burst_detector    c096e8a  234,242     32,346.4    21,705  12,176  -208.8
-tnd_burst_buffer      82e84f7  339,929     46,009.3    14,457  34,307  -152.4
-tnd_carrier_recovery  ef287fb  101,860     13,861.4    8,841   3,641   +224.2
-====================  =======  ==========  ==========  ======  ======  ==========
-
-The burst detector's failing paths run from the context A read data through
-the sequencer's plan read enable, which decides whether the plan store's
-port is free, to ``o_scrub_plan_done``, ``o_scrub_evt`` and
-``o_eg_plan_rd_gnt``. The burst buffer's failing paths run from the read
-pointer of the job close event queue through the job table's port
-arbitration to ``o_scrub_evt``, with a third of the period on each side. At
-commit c096e8a the buffer also missed by 327.1 ps from ``i_slot`` to the
-drop run segment register and by 191.6 ps from the order queue's look
-register to the drop run distance, and commit 82e84f7 registers the slot
-count and compares the high slot bits instead of subtracting them.
-Joined, these paths end in control's scrubber and counter registers, but the
-block has not been joined again, so that is not measured. At commit 7c6cd1b
-the buffer missed by 93.0 ps from a trailer word of the order queue to
-``o_plan_rd_addr``, and commit 296bb9e requests the plan entry from
-registered state instead. Ingress and egress were synthesized in their layout runs
-(``make pnr-unit-<unit>``), and the other units were not synthesized again.
-
+The plan store and the job table choose their port late in the cycle, from
+the sequencer's plan read and from the job engine's row choice, so their
+scrub done and error outputs and the plan store's egress grant leave from
+registers (``doc/units/detector.rst``, Plan banks and table access, and
+``doc/units/buffer.rst``, Job row scrub). Ingress and egress alone are timed
+in their layout runs (``make pnr-unit-<unit>``).
 
 At commit 80fd123 (``make synth-unit-burst_detector``) each stage record of
 the sequencer holds only the fields computed by then and still read, and the

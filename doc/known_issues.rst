@@ -149,15 +149,6 @@ Missed targets
     and the timing loop's pull-in during the unique word, which have not
     been measured apart.
 
-* With a third of the period outside each port, the burst detector misses
-  480 MHz by 208.8 ps at commit c096e8a (``make
-  synth-unit-burst_detector``), from the context A read data through the
-  sequencer's plan read enable to ``o_scrub_plan_done`` and
-  ``o_scrub_evt``, and the burst buffer by 152.4 ps at commit 82e84f7 (``make
-  synth-unit-burst_buffer``), from the job close event queue to
-  ``o_scrub_evt``. Joined, the scrub paths end
-  in control's registers, but the block has not been joined since commit
-  9067b01 (``doc/architecture.rst``, Synthesis).
 * Egress laid out alone misses BC hold by 0.7 ps with hold repaired 10 ps
   above zero (``make pnr-unit-egress``, RTL of commit b243a8a). With 5 ps
   the miss was 5.6 ps, and with 20 ps the hold repair in CTS reached the
@@ -176,13 +167,10 @@ Missed targets
 Not yet measured or not yet built
 ---------------------------------
 
-* Block timing is known only before placement, where the joined netlist of
-  commit 9067b01 meets 480 MHz with +38.4 ps (``make synth-assemble``, ``make
-  sta``, ``doc/architecture.rst``, Synthesis). Most units have changed since
-  and the block has not been joined again. Control, the burst detector, the
-  burst buffer and carrier recovery were synthesized alone at the commits
-  of ``doc/architecture.rst``; the notch bank, timing recovery, demapper,
-  codeword assembly and decoder were not synthesized again.
+* Block timing is known only before placement, where the joined netlist
+  meets 480 MHz with +16.8 ps (burst detector and burst buffer of commit
+  4ec8407, the other units and the top level of commit 42de24e, ``make
+  synth-assemble``, ``make sta``, ``doc/architecture.rst``, Synthesis).
 * Units are laid out alone with the port timing and corner report of commit
   0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8),
   codeword assembly (RTL of commit c87b645) and ingress (RTL of commit
@@ -438,7 +426,7 @@ Weaknesses
 * The bias table holds 6,784 bits in flops, because no macro set fits the
   SRAM bits left below the limit, and no top-level test plants an error in
   it (``doc/architecture.rst``, Memory plan).
-* The decoder holds 11,206 flip-flops outside the copies with no reduction
+* The decoder holds 11,207 flip-flops outside the copies with no reduction
   found, and the notch bank's records carry every notch field to stage 8
   (``doc/architecture.rst``, Synthesis).
 * Buffer sample entries hold I in the upper byte and symbol entries in the

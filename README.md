@@ -143,10 +143,10 @@ Each figure names the make target that measured it and the commit of the RTL.
 | CI on two cores | under an hour (CI limit two hours) | missed: 61.1 minutes, 119.6 processor minutes (commit c321d02, `taskset -c 0,1 .ci/run`; a six-core CI run, builds, syntheses and a layout ran on the other six cores for most of it); not measured on two cores since. Commit 2fc1c66 took 16.9 minutes and 119.5 processor minutes on eight cores of an idle machine | .ci/run |
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
-| triplicated flip-flops | three times the voted width | met in every unit (58,317 for 19,439 voted bits) | make synth-assemble |
-| clock, whole block joined, slow corner before placement | 480 MHz | +38.4 ps worst setup slack, 1,004,946 cells, 135,737.1 um2 (units at 9067b01, not joined again since) | make synth-assemble, make sta |
+| triplicated flip-flops | three times the voted width | met in every unit (72,954 for 24,318 voted bits, the joined netlist below) | make synth-assemble |
+| clock, whole block joined, slow corner before placement | 480 MHz | met: +16.8 ps worst setup slack, no failing endpoint, 1,141,696 cells, 155,406.0 um2 (burst detector and burst buffer of commit 4ec8407, the other units and the top level of commit 42de24e) | make synth-assemble, make sta |
 | timing recovery alone | 480 MHz, area none | +365.6 ps, 155,230 cells and 20,875.6 um2, down from 173,181 cells and 23,108.5 um2 at commit 9391b60 (commit b639453, submodules kept) | make synth-unit-timing_recovery SYNTH_HIERARCHICAL=1 |
-| control, burst detector, burst buffer and carrier recovery alone, a third of the period outside each port | 480 MHz | met by control, +134.9 ps (51,597 cells, commit ef287fb), and carrier recovery, +224.2 ps (101,860 cells, commit ef287fb); missed by the burst detector, -208.8 ps (234,242 cells, commit c096e8a), and the burst buffer, -152.4 ps (339,929 cells, commit 82e84f7), on paths to their scrub outputs that end in control's registers once joined | make synth-unit-UNIT |
+| control, burst detector, burst buffer and carrier recovery alone, a third of the period outside each port | 480 MHz | met by control, +296.1 ps (53,821 cells, commit 42de24e), the burst detector, +100.8 ps (234,838 cells, commit 4ec8407), the burst buffer, +114.9 ps (341,204 cells, commit 4ec8407), and carrier recovery, +224.2 ps (101,860 cells, commit 42de24e) | make synth-unit-UNIT |
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +368.1 / +528.2 ps, hold +87.5 / +17.1 ps, clock tree 153.3 to 190.6 / 87.4 to 113.2 ps, 24,629 cells in 2,895.3 um2 (RTL of 42904d8, constraints of 0897d68) | make pnr-unit-demapper |
 | layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +179.0 / +437.7 ps, hold +45.3 / +4.2 ps, clock tree 157.5 to 216.9 / 109.9 to 150.0 ps, 11,793 cells in 4,102.3 um2, hold repaired 5 ps above zero (RTL of c87b645, constraints of 0897d68, hold margin of 2357763) | make pnr-unit-cw_assembly |
 | layout of control alone, WC and BC | as above | not finished: after global routing WC setup +40.8 ps and hold +20.1 ps with setup repaired 50 ps above zero (RTL of a648b31, constraints of 0897d68); detailed routing, which takes 12 to 16 GB, was stopped for memory once and, with 12,419 violations left after its first pass, stopped again after 35 minutes to free the machine for the tests | make pnr-unit-control |
