@@ -30,8 +30,8 @@ module tnd_plan_store
     input logic       i_hold_bank,
     input logic [1:0] i_drop_hold,
 
-    // egress read for a dropped header, held until granted; the grant comes the cycle after
-    // the read, which takes a cycle the bank is free, and the corrected entry the cycle after
+    // egress read for a dropped header, held until the grant. The grant comes a cycle after
+    // the read and the corrected entry a cycle after the grant
     input  logic                         i_eg_rd_req,
     input  logic                         i_eg_rd_bank,
     input  logic        [PLAN_IDX_W-1:0] i_eg_rd_addr,
@@ -365,8 +365,8 @@ module tnd_plan_store
   assign o_rd_dbe    = rd_en_r && (pipe_dbe || pipe_marked);
   assign o_rd_marked = rd_en_r && pipe_marked;
 
-  // egress read; the pipeline read decides the grant late in the cycle, so the grant and
-  // the entry leave from registers
+  // egress read. The pipeline read decides it late in the cycle, so the grant and the
+  // entry leave from registers
   assign eg_rd = |eg_sel;
 
   tnd_tmr_reg #(
