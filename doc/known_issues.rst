@@ -157,12 +157,10 @@ Missed targets
   flip-flops and on ``o_prot`` paths of -81.3 ps that inside the buffer end
   at a register. A unit alone is checked only against its own class lines.
 
-* ``.ci/run`` on two cores took 61.1 minutes and 119.6 processor minutes at
-  commit c321d02, over the hour that CI time aims at (``doc/verification.rst``,
-  CI time), with other work on the remaining six cores for most of the run.
-  It was not measured on an idle machine. At commit 2fc1c66, with four more
-  top tests, it took 119.5 processor minutes on eight idle cores, so on two
-  cores it is expected above the hour again.
+* ``.ci/run`` on two cores took 91.2 minutes and 181.1 processor minutes at
+  commit c5f6405, over the hour that CI time aims at and under the two-hour
+  limit (``doc/verification.rst``, CI time), with a layout's detailed routing
+  on the other six cores. It was not measured on an idle machine.
 
 Not yet measured or not yet built
 ---------------------------------

@@ -2095,40 +2095,16 @@ took clang at least half as long again, so g++ is kept.
 CI time
 ~~~~~~~
 
-``taskset -c 0,1 .ci/run`` on a clean clone of commit c321d02, run with
-``env -i HOME= PATH=$PATH``, passed in 61.1 minutes with 119.6 processor
-minutes (116.8 user and 2.8 system), 1.1 minutes over the hour, while a
-six-core CI run, testbench builds, unit syntheses and a layout ran on cores
-2 to 7. ``make coverage`` took 56.4 minutes (101.4 processor minutes), ``make
-mutants`` 61.1 (18.2), ``make formal`` 5.6 (2.7) and lint and elab 4.0
-(0.8). ``taskset -c 2-7 .ci/run`` on commit d6b7617 took 26.0 minutes with
-122.5 processor minutes. The run of commit 877e659 below is kept for
-comparison.
-
-``taskset -c 0,1 .ci/run`` on a clean clone of commit 877e659, run with
-``env -i HOME= PATH=$PATH TERM=dumb``, passed in 69.3 minutes with 114.1
-processor minutes (111.2 user and 3.0 system), 9.3 minutes over the hour.
-For its first 45 minutes a six-core CI run of the same commit, testbench
-builds of other branches and a layout ran on the machine beside it, and not
-all of them were kept off cores 0 and 1. ``make coverage`` took 65.9 minutes
-and 96.8 processor minutes, ``make mutants`` 69.3 (17.2 processor minutes),
-``make formal`` 6.8 (3.1) and lint and elab 4.9 (1.0). Every test passed
-but the nine known failures, coverage reached 98.9 % of lines and 95.8 % of
-branches with 98 of 98 checked cover points, every proof task passed and all
-30 planted faults were killed. ``taskset -c 2-7 .ci/run`` on the same commit
-passed in 34.5 minutes with 113.6 processor minutes. Half of the processor
-time is 57 minutes, so on two idle cores the run is expected near the hour;
-the two top testbench builds and the tests are most of it.
-
-``.ci/run`` on a clean clone of commit 2fc1c66, on eight cores with nothing
-else on the machine, passed in 16.9 minutes with 119.5 processor minutes:
+``taskset -c 0,1 .ci/run`` on a clean clone of commit c5f6405, with an empty
+``HOME``, passed in 91.2 minutes with 181.1 processor minutes (177.5 user and
+3.6 system), 31.2 minutes over the hour, while the detailed routing of a
+layout ran on cores 2 to 7. ``make coverage``, ``make formal`` and ``make
+mutants`` ran side by side and took 91.2, 8.9 and 51.3 minutes, and lint and
+elab 6.2. The coverage build of the top testbench alone took 24.9 minutes.
 179 tests passed and the ten known failures failed as listed, coverage reached
-98.9 % of lines (5,030 of 5,084) and 95.7 % of branches (1,974 of 2,062) with
+98.9 % of lines (5,037 of 5,091) and 95.6 % of branches (1,973 of 2,064) with
 98 of 98 checked cover points, every proof task passed and all 30 planted
-faults were killed. ``make mutants`` took 9.6 processor minutes, because the
-planted-fault copy's top testbench now leaves out the test blocks that start
-no test of a row (``scripts/mutants.py``). It was not run on two cores, and
-half of its processor time is about 60 minutes.
+faults were killed (12.2 processor minutes of builds and 7.1 of runs).
 
 The changes below were measured one target at a time on the shared machine,
 under a load of 25 to 30 from other builds, so their processor seconds are

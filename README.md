@@ -137,10 +137,10 @@ Each figure names the make target that measured it and the commit of the RTL.
 | timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed at 11 of the 14 points from 0.22 to 0.28 (worst mean -1.75 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols: 2 of 14 met for ksel 0 (worst mean -3.10 %), 1 of 14 for ksel 1, none for ksel 2 and 3. ksel 1 and 2 at 530 symbols also miss beyond 0.28 on the standard error. Best of the reset loop shifts and the window pair 3 and 15 (C model of commit ddc28da; RTL of 5e2bfb1 equal at +-0.24 to +-0.26, RTL of ddc28da equal at ksel 3, +0.22) | make sweep-timing-model, make sweep-timing |
 | interpolated bias table against the notched S-curve | within 0.1 % of a symbol | 0.084 % (ksel 0) | make bias-table |
 | Es/N0 estimate, five bursts a point at 0 to 30 dB, QPSK and 8PSK with one pilot block, 16APSK with one and with none, each a random fraction of a symbol early or late | mean error within 1 dB at every level up to 20 dB, mean reading at least 22 dB at 25 and 30 dB, a result for every burst from 5 dB | missed at 8 of 28 points: mean error -3.35 to -16.30 dB at 0 dB in every setting, -1.10 dB (QPSK, 20 dB), +1.10 dB (16APSK with one pilot block, 15 dB), -1.50 and -1.90 dB (16APSK without one, 5 and 20 dB); every other mean up to 20 dB within 1 dB, mean readings at 25 and 30 dB of 22.80 dB and above, every burst from 5 dB with a result (commit 42904d8). One 16-symbol pilot block spreads about 1.25 dB rms a burst, at 0 dB its signal total can fall to zero, and without a pilot block the UW correlator's coarse frequency lowers the reading of bursts that start between samples, see doc/known_issues.rst | make top-esn0_accuracy |
-| coverage of the RTL | 90 % of lines and branches, every cover point | 98.9 % of lines (5,030 of 5,084), 95.7 % of branches (1,974 of 2,062), 98 of 98 checked cover points hit; 20 error points of memories and queues that no test plants are not checked, each with its reason (commit 2fc1c66) | make coverage |
+| coverage of the RTL | 90 % of lines and branches, every cover point | 98.9 % of lines (5,037 of 5,091), 95.6 % of branches (1,973 of 2,064), 98 of 98 checked cover points hit; 20 error points of memories and queues that no test plants are not checked, each with its reason (commit c5f6405) | make coverage |
 | formal | voter masking, page ownership, header order, progress | voter masking, the FIFOs and the poison link write at a refill proved by induction; page ownership and page return bounded from reset at 17 and 19 cycles, header order within a carrier and head progress at 10 cycles, see doc/verification.rst | make formal |
-| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit 2fc1c66) | make mutants |
-| CI on two cores | under an hour (CI limit two hours) | missed: 61.1 minutes, 119.6 processor minutes (commit c321d02, `taskset -c 0,1 .ci/run`; a six-core CI run, builds, syntheses and a layout ran on the other six cores for most of it); not measured on two cores since. Commit 2fc1c66 took 16.9 minutes and 119.5 processor minutes on eight cores of an idle machine | .ci/run |
+| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit c5f6405) | make mutants |
+| CI on two cores | under an hour (CI limit two hours) | missed: 91.2 minutes, 181.1 processor minutes (commit c5f6405, `taskset -c 0,1 .ci/run`, with a layout's detailed routing on the other six cores) | .ci/run |
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (72,954 for 24,318 voted bits, the joined netlist below) | make synth-assemble |
@@ -152,4 +152,4 @@ Each figure names the make target that measured it and the commit of the RTL.
 | layout of control alone, WC and BC | as above | not finished: after global routing WC setup +40.8 ps and hold +20.1 ps with setup repaired 50 ps above zero (RTL of a648b31, constraints of 0897d68); detailed routing, which takes 12 to 16 GB, was stopped for memory once and, with 12,419 violations left after its first pass, stopped again after 35 minutes to free the machine for the tests | make pnr-unit-control |
 | layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +35.6 / +414.1 ps, hold +66.5 / +6.4 ps, clock tree 201.8 to 231.8 / 117.3 to 136.5 ps, 20,081 cells in 3,057.5 um2 (RTL of a648b31, constraints of 0897d68) | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | missed: every net routed, 0 DRC, setup +45.6 / +373.0 ps, hold +48.7 / -0.7 ps, clock tree 172.9 to 205.2 / 98.3 to 119.7 ps, 16,016 cells in 2,915.7 um2, hold repaired 10 ps above zero (RTL of b243a8a, constraints of 0897d68); with 5 ps the BC hold was -5.6 ps, and with 20 ps the hold repair in CTS reached the flow's limit of hold buffers | make pnr-unit-egress |
-| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31, whose detailed routing did not finish), control also over the 23,528 cycles of top-table_access; ingress and control replayed in the tree of commit 38be762 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
+| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31, whose detailed routing did not finish), control also over the 23,528 cycles of top-table_access; ingress replayed in the tree of commit 38be762, and control, from the netlist of a later layout run of the same RTL (tree of 42de24e), in the tree of commit 47eaac6 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
