@@ -173,16 +173,11 @@ Not yet measured or not yet built
   0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8),
   codeword assembly (RTL of commit c87b645) and ingress (RTL of commit
   a648b31) meet every layout figure, and egress (RTL of commit b243a8a)
-  misses BC hold by 0.7 ps (above). Control (RTL of commit a648b31) meets
-  WC setup with +40.8 ps and hold with +20.1 ps after global routing, with
-  setup repaired 50 ps above zero, but its detailed routing did not finish,
-  so its layout is not signed off. The router takes 12 to 16 GB. Of the runs
-  of this RTL, one was stopped for memory with tests beside it, and one was
-  stopped after 35 minutes with 12,419 violations left after its first pass
-  to free the machine for the tests. The runs of the earlier RTL of 0dce7b5
-  ended the same way. The notch bank, burst
-  detector, burst buffer, timing recovery, carrier recovery and TPC decoder
-  are not laid out, whole or at a reduced size, because each is above
+  misses BC hold by 0.7 ps (above). Control (RTL of commit a648b31, laid
+  out from the tree of 42de24e) meets every layout figure, and its detailed
+  routing takes 2 h 14 min and 18.8 GB on a machine of 23 GB. The notch
+  bank, burst detector, burst buffer, timing recovery, carrier recovery and
+  TPC decoder are not laid out, whole or at a reduced size, because each is above
   60,000 cells, which take about 18 GB on a machine of 23 GB. The block is
   not laid out whole.
 * Gate-level replays (``make gate-UNIT``) run only for the synthesized

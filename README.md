@@ -111,10 +111,8 @@ at its full size (`make pnr` runs those of `PNR_UNITS`). Port delays start from
 the clock pin of the unit's first flip-flop, so the port clock carries each
 corner's own insertion delay, and the corner report takes the worst slack of
 every path group (`doc/architecture.rst`, Synthesis). With these constraints
-the demapper, codeword assembly and ingress meet every layout figure. Egress
-misses BC hold by 0.7 ps. Control meets setup and hold through global routing
-since its APB read path starts at a register, and its layout has not finished
-detailed routing (`doc/known_issues.rst`). The six units above 60,000
+the demapper, codeword assembly, ingress and control meet every layout
+figure. Egress misses BC hold by 0.7 ps. The six units above 60,000
 cells (notch bank, burst detector, burst buffer, timing recovery,
 carrier recovery and TPC decoder) are not laid out, whole or at a reduced
 size, because a layout of 60,000 cells takes about 18 GB and the machine has
@@ -149,7 +147,7 @@ Each figure names the make target that measured it and the commit of the RTL.
 | control, burst detector, burst buffer and carrier recovery alone, a third of the period outside each port | 480 MHz | met by control, +296.1 ps (53,821 cells, commit 42de24e), the burst detector, +100.8 ps (234,838 cells, commit 4ec8407), the burst buffer, +114.9 ps (341,204 cells, commit 4ec8407), and carrier recovery, +224.2 ps (101,860 cells, commit 42de24e) | make synth-unit-UNIT |
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +368.1 / +528.2 ps, hold +87.5 / +17.1 ps, clock tree 153.3 to 190.6 / 87.4 to 113.2 ps, 24,629 cells in 2,895.3 um2 (RTL of 42904d8, constraints of 0897d68) | make pnr-unit-demapper |
 | layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +179.0 / +437.7 ps, hold +45.3 / +4.2 ps, clock tree 157.5 to 216.9 / 109.9 to 150.0 ps, 11,793 cells in 4,102.3 um2, hold repaired 5 ps above zero (RTL of c87b645, constraints of 0897d68, hold margin of 2357763) | make pnr-unit-cw_assembly |
-| layout of control alone, WC and BC | as above | not finished: after global routing WC setup +40.8 ps and hold +20.1 ps with setup repaired 50 ps above zero (RTL of a648b31, constraints of 0897d68); detailed routing, which takes 12 to 16 GB, was stopped for memory once and, with 12,419 violations left after its first pass, stopped again after 35 minutes to free the machine for the tests | make pnr-unit-control |
+| layout of control alone, WC and BC | as above | met: every net routed, 0 DRC, setup +49.3 / +363.0 ps, hold +71.5 / +5.8 ps, clock tree 286.4 to 336.2 / 163.5 to 203.1 ps, 48,684 cells in 7,962.2 um2, setup repaired 50 ps above zero (tree of 42de24e, control RTL unchanged since a648b31, constraints of 0897d68); detailed routing took 2 h 14 min with a peak of 18.8 GB | make pnr-unit-control |
 | layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +35.6 / +414.1 ps, hold +66.5 / +6.4 ps, clock tree 201.8 to 231.8 / 117.3 to 136.5 ps, 20,081 cells in 3,057.5 um2 (RTL of a648b31, constraints of 0897d68) | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | missed: every net routed, 0 DRC, setup +45.6 / +373.0 ps, hold +48.7 / -0.7 ps, clock tree 172.9 to 205.2 / 98.3 to 119.7 ps, 16,016 cells in 2,915.7 um2, hold repaired 10 ps above zero (RTL of b243a8a, constraints of 0897d68); with 5 ps the BC hold was -5.6 ps, and with 20 ps the hold repair in CTS reached the flow's limit of hold buffers | make pnr-unit-egress |
-| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31, whose detailed routing did not finish), control also over the 23,528 cycles of top-table_access; ingress replayed in the tree of commit 38be762, and control, from the netlist of a later layout run of the same RTL (tree of 42de24e), in the tree of commit 47eaac6 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
+| netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31), control also over the 23,528 cycles of top-table_access; ingress replayed in the tree of commit 38be762, and control, from the netlist of a later layout run of the same RTL (tree of 42de24e), in the tree of commit 47eaac6 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
