@@ -245,16 +245,25 @@ mutants:
 	@python3 scripts/mutants.py run $(MUTANT_UNITS) --jobs $(JOBS)
 
 # layout, outside CI: each unit of PNR_UNITS alone through the stock flow on
-# ASAP7 (syn/config.mk and syn/constraint.sdc), then the corner report
-PNR_UNITS ?= ingress demapper cw_assembly egress
+# ASAP7 (syn/config.mk and syn/constraint.sdc), then the corner report. A unit
+# of more than 40,000 cells is laid out at the reduced size of its
+# PNR_PARAMS_<unit> (doc/architecture.rst, Layout); the others are built with
+# the parameters of their synthesis. make pnr lays out every unit, goes on
+# past a failing one and fails at the end if any failed.
+PNR_UNITS ?= $(SYN_UNITS)
 PNR_WORK  ?= /tmp/tnd_pnr_
-pnr: $(PNR_UNITS:%=pnr-unit-%)
+pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),$(SYN_PARAMS_$(1)),$(PNR_PARAMS_$(1)))
+pnr:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; done; \
+	  if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	  echo "pnr: every layout passed ($(PNR_UNITS))"
 
 pnr-unit-%:
 	@mkdir -p $(PNR_WORK)$*
 	@echo $(SYN_COMMIT) > $(PNR_WORK)$*/rtl_commit.txt
 	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
-	  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" > $(PNR_WORK)$*/flow.log 2>&1 || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
+	  VERILOG_TOP_PARAMS="$(call pnr_params,$*)" > $(PNR_WORK)$*/flow.log 2>&1 || (tail -30 $(PNR_WORK)$*/flow.log; exit 1)
 	cd $(PNR_WORK)$* && $(SYN_FLOW) WORK_HOME=$(PNR_WORK)$* DESIGN_NAME=tnd_$* DESIGN_NICKNAME=tnd_$* \
 	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=7_corners > /dev/null 2>&1 \
 	  || (tail -20 $(PNR_WORK)$*/logs/asap7/tnd_$*/base/7_corners.log; exit 1)
