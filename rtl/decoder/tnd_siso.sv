@@ -1,7 +1,10 @@
 module tnd_siso
   import tnd_pkg::*;
   import tnd_tpc_pkg::*;
-(
+#(
+    parameter int BANKS = tnd_tpc_pkg::N_BANKS,
+    parameter int TESTS = tnd_tpc_pkg::N_TESTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -60,17 +63,17 @@ module tnd_siso
     best_t                  second;
     best_t [N_LRP-1:0][1:0] lrp_min;
     best_t [1:0]            flip_min;
-    corr_t [N_TESTS-1:0]    corr;
+    corr_t [TESTS-1:0]      corr;
     logic [4:0]             corr_count;
   } track_t;
 
   // rin store, one bank per vector in flight and one codeword a group of four
   // Three banks are enough: the output stage reads a position before the vector
   // three slots later loads the same position into the same bank.
-  logic        [  GROUP_ROW_W-1:0]            mem            [N_BANKS * GROUPS];
+  logic        [  GROUP_ROW_W-1:0]            mem            [BANKS * GROUPS];
   logic        [GROUP_CHECK_W-1:0]            ld_check;
-  logic        [  GROUP_ROW_W-1:0]            rd_row         [               2];
-  logic        [ GROUP_DATA_W-1:0]            rd_data        [               2];
+  logic        [  GROUP_ROW_W-1:0]            rd_row         [             2];
+  logic        [ GROUP_DATA_W-1:0]            rd_data        [             2];
   logic        [              1:0]            rd_sbe;
   logic        [              1:0]            rd_dbe;
   logic                                       oa_sbe_q;
@@ -141,7 +144,7 @@ module tnd_siso
   logic        [        EXT_W-1:0]            oa_beta_q;
 
   logic        [      GROUP_W-1:0]            op_group_q;
-  logic        [      N_TESTS-1:0]            corr_group_hit;
+  logic        [        TESTS-1:0]            corr_group_hit;
   logic        [        N_LRP-1:0]            lrp_group_hit;
   logic                                       best_group_hit;
 
@@ -290,9 +293,12 @@ module tnd_siso
   // group first, bank last, so the bank select drives a few muxes only
   function automatic logic [GROUP_ROW_W-1:0] group_row(input logic [BANK_W-1:0] bank,
                                                        input logic [GROUP_W-1:0] group);
-    logic [GROUP_ROW_W-1:0] row[N_BANKS];
-    for (int b = 0; b < N_BANKS; b++) row[b] = mem[b*GROUPS+int'(group)];
-    return (bank == BANK_W'(2)) ? row[2] : (bank == BANK_W'(1)) ? row[1] : row[0];
+    logic [GROUP_ROW_W-1:0] row;
+    row = mem[int'(group)];
+    for (int b = 1; b < BANKS; b++) begin
+      if (bank == BANK_W'(b)) row = mem[b*GROUPS+int'(group)];
+    end
+    return row;
   endfunction
 
   function automatic logic signed [RIN_W-1:0] group_value(input logic [GROUP_DATA_W-1:0] data,
@@ -424,14 +430,14 @@ module tnd_siso
 
     // best metric per correction position
     if (p2_corr_q) begin
-      for (int k = 0; k < N_TESTS; k++) begin
+      for (int k = 0; k < TESTS; k++) begin
         if (old.corr[k].valid && (old.corr[k].pos == p2_pos_q)) begin
           found = 1'b1;
           if (p2_metric_q < old.corr[k].metric) track_nxt.corr[k].metric = p2_metric_q;
         end
       end
       if (!found) begin
-        for (int k = 0; k < N_TESTS; k++) begin
+        for (int k = 0; k < TESTS; k++) begin
           if (5'(k) == old.corr_count) begin
             track_nxt.corr[k].valid  = 1'b1;
             track_nxt.corr[k].pos    = p2_pos_q;
@@ -479,7 +485,7 @@ module tnd_siso
   // first cycle: position, decision and competitor metric
   // The group part of each position compare is shared by the four lanes.
   always_comb begin
-    for (int c = 0; c < N_TESTS; c++) begin
+    for (int c = 0; c < TESTS; c++) begin
       corr_group_hit[c] = op_track_q.corr[c].valid && (op_track_q.corr[c].pos[POS_W-1:2] == op_group_q);
     end
     for (int i = 0; i < N_LRP; i++) lrp_group_hit[i] = (op_lrp_q[i].pos[POS_W-1:2] == op_group_q);
@@ -512,7 +518,7 @@ module tnd_siso
         if (is_lrp[i]) lrp_comp = lrp_comp | op_track_q.lrp_min[i][!op_track_q.best_mask[i]];
       end
       corr_comp = '0;
-      for (int c = 0; c < N_TESTS; c++) begin
+      for (int c = 0; c < TESTS; c++) begin
         if (corr_group_hit[c] && (op_track_q.corr[c].pos[1:0] == 2'(k))) begin
           corr_comp = corr_comp | {1'b1, op_track_q.corr[c].metric};
         end
@@ -568,7 +574,7 @@ module tnd_siso
   ));
   a_corr_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p2_valid_q && !p2_first_q |-> track_q.corr_count < 5'(N_TESTS));
+    p2_valid_q && !p2_first_q |-> track_q.corr_count < 5'(TESTS));
   a_best_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p2_valid_q && !p2_first_q |-> track_nxt.best_metric <= track_q.best_metric);

@@ -1,6 +1,11 @@
 module tnd_tpc_decoder
   import tnd_pkg::*;
-(
+#(
+    // smaller values size the reduced layout only, the decoder does not work with them
+    parameter int N_ENGINES = tnd_tpc_pkg::N_ENGINES,
+    parameter int N_BANKS   = tnd_tpc_pkg::N_BANKS,
+    parameter int N_TESTS   = tnd_tpc_pkg::N_TESTS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
@@ -322,7 +327,9 @@ module tnd_tpc_decoder
 
   // engines
 
-  tnd_tpc_seq u_seq (
+  tnd_tpc_seq #(
+      .BANKS(N_BANKS)
+  ) u_seq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_step      (step_s3),
@@ -343,7 +350,10 @@ module tnd_tpc_decoder
   );
 
   for (genvar e = 0; e < N_ENGINES; e++) begin : g_engine
-    tnd_siso u_siso (
+    tnd_siso #(
+        .BANKS(N_BANKS),
+        .TESTS(N_TESTS)
+    ) u_siso (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_ld_valid  (ld_valid),

@@ -1,7 +1,9 @@
 module tnd_tpc_seq
   import tnd_pkg::*;
   import tnd_tpc_pkg::*;
-(
+#(
+    parameter int BANKS = tnd_tpc_pkg::N_BANKS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -79,7 +81,7 @@ module tnd_tpc_seq
     if (i_kill) ld_tag.live = 1'b0;
   end
 
-  assign bank_nxt = !ld_end ? bank_q : (bank_q == BANK_W'(N_BANKS - 1)) ? '0 : bank_q + BANK_W'(1);
+  assign bank_nxt = !ld_end ? bank_q : (bank_q == BANK_W'(BANKS - 1)) ? '0 : bank_q + BANK_W'(1);
 
   // test patterns
 
