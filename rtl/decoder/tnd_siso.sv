@@ -293,12 +293,16 @@ module tnd_siso
   // group first, bank last, so the bank select drives a few muxes only
   function automatic logic [GROUP_ROW_W-1:0] group_row(input logic [BANK_W-1:0] bank,
                                                        input logic [GROUP_W-1:0] group);
-    logic [GROUP_ROW_W-1:0] row;
-    row = mem[int'(group)];
-    for (int b = 1; b < BANKS; b++) begin
-      if (bank == BANK_W'(b)) row = mem[b*GROUPS+int'(group)];
-    end
-    return row;
+    logic [GROUP_ROW_W-1:0] row      [BANKS];
+    logic [      BANKS-1:0] hit;
+    logic [GROUP_ROW_W-1:0] selected;
+    for (int b = 0; b < BANKS; b++) row[b] = mem[b*GROUPS+int'(group)];
+    // compares from the top bank down, so the three-bank build keeps its netlist
+    hit = '0;
+    for (int b = BANKS - 1; b > 0; b--) hit[b] = (bank == BANK_W'(b));
+    selected = row[0];
+    for (int b = 1; b < BANKS; b++) selected = hit[b] ? row[b] : selected;
+    return selected;
   endfunction
 
   function automatic logic signed [RIN_W-1:0] group_value(input logic [GROUP_DATA_W-1:0] data,
