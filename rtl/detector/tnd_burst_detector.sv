@@ -1,7 +1,10 @@
 module tnd_burst_detector
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
-(
+#(
+    parameter int CARRIERS = N_CARRIERS,
+    parameter int OFFSETS  = N_OFFSETS
+) (
     input logic                                    i_clk,
     input logic                                    i_rst_n,
     input cfg_t                                    i_cfg,
@@ -96,7 +99,9 @@ module tnd_burst_detector
   logic                         plan_init_done;
   logic                         seq_init_done;
 
-  tnd_plan_store u_plan_store (
+  tnd_plan_store #(
+      .CARRIERS(CARRIERS)
+  ) u_plan_store (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_plan_bank        (i_plan_bank),
@@ -135,7 +140,9 @@ module tnd_burst_detector
       .o_init_done        (plan_init_done)
   );
 
-  tnd_sequencer u_sequencer (
+  tnd_sequencer #(
+      .CARRIERS(CARRIERS)
+  ) u_sequencer (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_tick             (i_tick),
@@ -188,7 +195,9 @@ module tnd_burst_detector
       .o_init_done        (seq_init_done)
   );
 
-  tnd_uw_correlator u_uw_correlator (
+  tnd_uw_correlator #(
+      .OFFSETS(OFFSETS)
+  ) u_uw_correlator (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_uw_threshold(i_cfg.uw_threshold),

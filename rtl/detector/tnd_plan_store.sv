@@ -1,6 +1,8 @@
 module tnd_plan_store
   import tnd_pkg::*;
-(
+#(
+    parameter int CARRIERS = N_CARRIERS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_plan_bank,
@@ -57,7 +59,7 @@ module tnd_plan_store
   localparam int ROW_W = PLAN_ENTRY_W + CHECK_W;
   localparam int INDEX_W = $bits(plan_index_t);
   localparam logic [CHECK_W-1:0] MARK = CHECK_W'(secded_mark(PLAN_ENTRY_W));
-  localparam int N_INDEX = 2 * N_CARRIERS;
+  localparam int N_INDEX = 2 * CARRIERS;
   // the pipeline reads the active bank on most sample visits, so a scrub visit gives up
   // rather than hold the scrubber's walk
   localparam int SCRUB_WAIT = 64;
@@ -79,19 +81,19 @@ module tnd_plan_store
   } tb_req_t;
 
   tb_state_e state_nxt, state_r;
+  plan_index_t idx_q[2][CARRIERS];
+  logic [1:0][CARRIERS-1:0] idx_we;
   logic [2:0] state_q;
   tb_req_t req_nxt, req_r;
   tbus_rsp_t rsp_nxt, rsp_r;
   logic        [             7:0] tmr_err;
   logic        [     N_INDEX-1:0] idx_err;
-  plan_index_t                    idx_q           [N_INDEX];
-  logic        [     N_INDEX-1:0] idx_we;
   plan_index_t                    idx_wdata;
 
   logic        [             1:0] ram_en;
   logic        [             1:0] ram_we;
-  logic        [  PLAN_IDX_W-1:0] ram_addr        [      2];
-  logic        [       ROW_W-1:0] ram_rdata       [      2];
+  logic        [  PLAN_IDX_W-1:0] ram_addr        [2];
+  logic        [       ROW_W-1:0] ram_rdata       [2];
   logic        [       ROW_W-1:0] wr_row;
   logic        [     CHECK_W-1:0] wr_check;
   logic                           rd_bank_r;
@@ -165,7 +167,7 @@ module tnd_plan_store
           req_nxt.addr = i_tbus.addr[PLAN_IDX_W-1:0];
           req_nxt.wdata = i_tbus.wdata[PLAN_ENTRY_W-1:0];
           req_nxt.err   = (tb_plan ? (i_tbus.addr >= TBL_ADDR_W'(PLAN_DEPTH))
-                                   : (i_tbus.addr >= TBL_ADDR_W'(N_CARRIERS)))
+                                   : (i_tbus.addr >= TBL_ADDR_W'(CARRIERS)))
                         || (i_tbus.write && i_hold && (i_hold_bank == !i_plan_bank))
                         || (i_tbus.write && i_drop_hold[!i_plan_bank]);
           state_nxt = tb_plan ? TB_ACCESS : TB_RESP;
@@ -194,11 +196,11 @@ module tnd_plan_store
           if (req_r.plan) begin
             rsp_nxt.rdata = TBL_DATA_W'(req_r.wdata);
           end else begin
-            rsp_nxt.rdata = TBL_DATA_W'(idx_q[{req_r.bank, req_r.addr[CARRIER_W-1:0]}]);
+            rsp_nxt.rdata = TBL_DATA_W'(idx_q[req_r.bank][req_r.addr[CARRIER_W-1:0]]);
           end
         end
         if (!req_r.err && !drop_held && req_r.write && !req_r.plan) begin
-          idx_we[{req_r.bank, req_r.addr[CARRIER_W-1:0]}] = 1'b1;
+          idx_we[req_r.bank][req_r.addr[CARRIER_W-1:0]] = 1'b1;
         end
       end
     endcase
@@ -249,16 +251,16 @@ module tnd_plan_store
     ) u_index_r (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_we   (idx_we[n]),
+        .i_we   (idx_we[n/CARRIERS][n%CARRIERS]),
         .i_d    (idx_wdata),
-        .o_q    (idx_q[n]),
+        .o_q    (idx_q[n/CARRIERS][n%CARRIERS]),
         .o_err  (idx_err[n])
     );
   end
 
-  assign o_idx       = idx_q[{i_idx_bank, i_idx_carrier}];
-  assign o_sweep_idx = idx_q[{i_sweep_idx_bank, i_sweep_idx_carrier}];
-  assign o_eg_idx    = idx_q[{i_eg_idx_bank, i_eg_idx_carrier}];
+  assign o_idx       = idx_q[i_idx_bank][i_idx_carrier];
+  assign o_sweep_idx = idx_q[i_sweep_idx_bank][i_sweep_idx_carrier];
+  assign o_eg_idx    = idx_q[i_eg_idx_bank][i_eg_idx_carrier];
   assign tmr_err[3]  = |idx_err;
 
   // both banks are written with zero codewords after reset

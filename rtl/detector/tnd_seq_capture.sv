@@ -1,7 +1,9 @@
 module tnd_seq_capture
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
-(
+#(
+    parameter int CARRIERS = N_CARRIERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,13 +31,13 @@ module tnd_seq_capture
     output out_t                  o_out_nxt,
 
     // state of every carrier that a side visit reads, and what its close changes
-    output logic        [N_CARRIERS-1:0] o_gen,
-    output pend_abort_t [N_CARRIERS-1:0] o_seen,
-    output logic        [N_CARRIERS-1:0] o_stage_sbe,
-    output logic        [N_CARRIERS-1:0] o_stage_dbe,
-    input  logic                         i_side_close,
-    input  logic        [ CARRIER_W-1:0] i_side_carrier,
-    input  pend_abort_t                  i_side_cancel,
+    output logic        [ CARRIERS-1:0] o_gen,
+    output pend_abort_t [ CARRIERS-1:0] o_seen,
+    output logic        [ CARRIERS-1:0] o_stage_sbe,
+    output logic        [ CARRIERS-1:0] o_stage_dbe,
+    input  logic                        i_side_close,
+    input  logic        [CARRIER_W-1:0] i_side_carrier,
+    input  pend_abort_t                 i_side_cancel,
 
     output logic o_tmr_err
 );
@@ -47,20 +49,20 @@ module tnd_seq_capture
   /* verilator lint_on UNUSEDSIGNAL */
   stage8_t p7_nxt;
   logic [OFFSET_W+FREQ_W+1:0] unused_det;
-  pend_abort_t [N_CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
-  pend_abort_t [N_CARRIERS-1:0] cancel_nxt, cancel_r;
-  pend_abort_t [N_CARRIERS-1:0] seen_nxt, seen_r;
+  pend_abort_t [CARRIERS-1:0] pend_ab_nxt, pend_ab_r;
+  pend_abort_t [CARRIERS-1:0] cancel_nxt, cancel_r;
+  pend_abort_t [CARRIERS-1:0] seen_nxt, seen_r;
   det_rsp_t       det;
   logic           det_cancel;
   logic           det_out;
   logic           cancel_set;
   logic     [4:0] tmr_err;
-  logic [N_CARRIERS-1:0] gen_nxt, gen_r;
+  logic [CARRIERS-1:0] gen_nxt, gen_r;
   logic unserved;
   logic end_close;
   logic det_gen_ok;
-  logic [N_CARRIERS-1:0] stage_sbe_nxt, stage_sbe_r;
-  logic [N_CARRIERS-1:0] stage_dbe_nxt, stage_dbe_r;
+  logic [CARRIERS-1:0] stage_sbe_nxt, stage_sbe_r;
+  logic [CARRIERS-1:0] stage_dbe_nxt, stage_dbe_r;
   logic                   stage_set;
   logic                   stage_take;
   ctx_a_t                 a_new;
@@ -128,7 +130,7 @@ module tnd_seq_capture
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_gen_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -173,7 +175,7 @@ module tnd_seq_capture
   end
 
   tnd_tmr_reg #(
-      .WIDTH($bits(pend_abort_t) * N_CARRIERS)
+      .WIDTH($bits(pend_abort_t) * CARRIERS)
   ) u_cancel_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -184,7 +186,7 @@ module tnd_seq_capture
   );
 
   tnd_tmr_reg #(
-      .WIDTH($bits(pend_abort_t) * N_CARRIERS)
+      .WIDTH($bits(pend_abort_t) * CARRIERS)
   ) u_seen_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -207,7 +209,7 @@ module tnd_seq_capture
   end
 
   tnd_tmr_reg #(
-      .WIDTH($bits(pend_abort_t) * N_CARRIERS)
+      .WIDTH($bits(pend_abort_t) * CARRIERS)
   ) u_pend_ab_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -331,7 +333,7 @@ module tnd_seq_capture
   end
 
   tnd_tmr_reg #(
-      .WIDTH(2 * N_CARRIERS)
+      .WIDTH(2 * CARRIERS)
   ) u_stage_err_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -1,7 +1,9 @@
 module tnd_seq_ctx_c
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
-(
+#(
+    parameter int CARRIERS = N_CARRIERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -55,7 +57,7 @@ module tnd_seq_ctx_c
   logic                       side_tmr_err;
 
   // flops, one row per carrier, with a second read port for side visits
-  logic     [      ROW_W-1:0] mem          [N_CARRIERS];
+  logic     [      ROW_W-1:0] mem          [CARRIERS];
   logic     [      ROW_W-1:0] side_row;
   ctx_c_t                     side_c;
   logic                       side_sbe;

@@ -1,7 +1,9 @@
 module tnd_seq_side
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
-(
+#(
+    parameter int CARRIERS = N_CARRIERS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init_done,
@@ -22,15 +24,15 @@ module tnd_seq_side
     input  logic                   i_c_lost,
 
     // state of every carrier
-    input ctx_own_t    [N_CARRIERS-1:0] i_own,
-    input logic        [N_CARRIERS-1:0] i_cut,
-    input logic        [N_CARRIERS-1:0] i_ended,
-    input logic        [N_CARRIERS-1:0] i_pend_dbe,
-    input logic        [N_CARRIERS-1:0] i_gen,
-    input pend_abort_t [N_CARRIERS-1:0] i_seen,
-    input logic        [N_CARRIERS-1:0] i_stage_sbe,
-    input logic        [N_CARRIERS-1:0] i_stage_dbe,
-    input det_rsp_t                     i_det,
+    input ctx_own_t    [CARRIERS-1:0] i_own,
+    input logic        [CARRIERS-1:0] i_cut,
+    input logic        [CARRIERS-1:0] i_ended,
+    input logic        [CARRIERS-1:0] i_pend_dbe,
+    input logic        [CARRIERS-1:0] i_gen,
+    input pend_abort_t [CARRIERS-1:0] i_seen,
+    input logic        [CARRIERS-1:0] i_stage_sbe,
+    input logic        [CARRIERS-1:0] i_stage_dbe,
+    input det_rsp_t                   i_det,
 
     // the visit and the capture it ends
     output logic                        o_visit,
@@ -119,7 +121,7 @@ module tnd_seq_side
 
   // staging copy
 
-  logic   [S_W+SIDE_CHECK_W-1:0] s_rows   [N_CARRIERS];
+  logic   [S_W+SIDE_CHECK_W-1:0] s_rows   [CARRIERS];
   logic   [S_W+SIDE_CHECK_W-1:0] s_row_r;
   logic   [    SIDE_CHECK_W-1:0] s_wcheck;
   ctx_s_t                        s_rd;

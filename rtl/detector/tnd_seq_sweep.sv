@@ -1,12 +1,14 @@
 module tnd_seq_sweep
   import tnd_pkg::*;
-(
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_tick,
-    input logic                  i_plan_bank,
-    input logic [    SLOT_W-1:0] i_slot_prev,
-    input logic [N_CARRIERS-1:0] i_silent,
+#(
+    parameter int CARRIERS = N_CARRIERS
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                i_tick,
+    input logic                i_plan_bank,
+    input logic [  SLOT_W-1:0] i_slot_prev,
+    input logic [CARRIERS-1:0] i_silent,
 
     // walk position written by stage 8
     input logic                  i_walk_we,
@@ -16,7 +18,7 @@ module tnd_seq_sweep
     input logic                  i_walk_found,
 
     // carriers that may not act
-    output logic [N_CARRIERS-1:0] o_hold,
+    output logic [CARRIERS-1:0] o_hold,
 
     // plan index and plan port, shared with stage 2
     output logic                         o_idx_bank,
@@ -62,22 +64,22 @@ module tnd_seq_sweep
   } drop_t;
 
   logic [WAIT_W-1:0] wait_nxt, wait_r;
-  logic                  bank_r;
-  logic [N_CARRIERS-1:0] silent_r;
-  logic [N_CARRIERS-1:0] held_nxt, held_r;
-  logic [N_CARRIERS-1:0]                 owed;
-  logic [N_CARRIERS-1:0]                 walk_we;
-  logic [N_CARRIERS-1:0][    WALK_W-1:0] walk_d;
-  logic [N_CARRIERS-1:0][    WALK_W-1:0] walk_q;
-  logic [N_CARRIERS-1:0]                 walk_err;
-  logic [N_CARRIERS-1:0][PLAN_CNT_W-1:0] walk_pos;
-  logic [N_CARRIERS-1:0]                 walk_more;
-  logic [N_CARRIERS-1:0]                 walk_found;
-  logic                                  snapshot;
-  logic                                  running;
-  logic [ CARRIER_W-1:0]                 carrier;
-  logic                                  done_carrier;
-  logic                                  start_read;
+  logic                bank_r;
+  logic [CARRIERS-1:0] silent_r;
+  logic [CARRIERS-1:0] held_nxt, held_r;
+  logic [ CARRIERS-1:0]                 owed;
+  logic [ CARRIERS-1:0]                 walk_we;
+  logic [ CARRIERS-1:0][    WALK_W-1:0] walk_d;
+  logic [ CARRIERS-1:0][    WALK_W-1:0] walk_q;
+  logic [ CARRIERS-1:0]                 walk_err;
+  logic [ CARRIERS-1:0][PLAN_CNT_W-1:0] walk_pos;
+  logic [ CARRIERS-1:0]                 walk_more;
+  logic [ CARRIERS-1:0]                 walk_found;
+  logic                                 snapshot;
+  logic                                 running;
+  logic [CARRIER_W-1:0]                 carrier;
+  logic                                 done_carrier;
+  logic                                 start_read;
   read_t read_nxt, read_r;
   drop_t drop_nxt, drop_r;
   logic       send;
@@ -101,7 +103,7 @@ module tnd_seq_sweep
   );
 
   tnd_tmr_reg #(
-      .WIDTH(1 + N_CARRIERS)
+      .WIDTH(1 + CARRIERS)
   ) u_tick_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -114,7 +116,7 @@ module tnd_seq_sweep
   assign snapshot = (wait_r == WAIT_W'(1));
 
   // walk positions
-  for (genvar c = 0; c < N_CARRIERS; c++) begin : g_walk
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_walk
     assign walk_pos[c]   = walk_q[c][WALK_W-1:2];
     assign walk_more[c]  = walk_q[c][1];
     assign walk_found[c] = walk_q[c][0];
@@ -136,7 +138,7 @@ module tnd_seq_sweep
   always_comb begin
     walk_we = '0;
     walk_d  = walk_q;
-    for (int c = 0; c < N_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       if (i_walk_we && (i_walk_carrier == CARRIER_W'(c)) && !held_r[c]
           && !(snapshot && owed[c])) begin
         walk_we[c] = 1'b1;
@@ -160,7 +162,7 @@ module tnd_seq_sweep
   // lowest held carrier first
   always_comb begin
     carrier = '0;
-    for (int c = N_CARRIERS - 1; c >= 0; c--) begin
+    for (int c = CARRIERS - 1; c >= 0; c--) begin
       if (held_r[c]) carrier = CARRIER_W'(c);
     end
   end
@@ -178,7 +180,7 @@ module tnd_seq_sweep
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_held_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -1,7 +1,9 @@
 module tnd_seq_walk
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
-(
+#(
+    parameter int CARRIERS = N_CARRIERS
+) (
     input logic              i_clk,
     input logic              i_rst_n,
     input logic              i_tick,
@@ -17,21 +19,21 @@ module tnd_seq_walk
     output stage2_t      o_p1,
 
     // restart flags left by this cycle's sample, and carriers held by the sweep
-    output logic [N_CARRIERS-1:0] o_silent,
-    input  logic [N_CARRIERS-1:0] i_hold,
+    output logic [CARRIERS-1:0] o_silent,
+    input  logic [CARRIERS-1:0] i_hold,
 
     // entry that ended an unserved superframe, at its context write
     input logic                 i_cut_done,
     input logic [CARRIER_W-1:0] i_cut_carrier,
 
     // side visits: the visit, a capture it ended, and the entry that wrote the end back
-    input  logic                  i_side_visit,
-    input  logic                  i_side_close,
-    input  logic [ CARRIER_W-1:0] i_side_carrier,
-    input  logic                  i_ended_done,
-    output logic [N_CARRIERS-1:0] o_cut,
-    output logic [N_CARRIERS-1:0] o_pend_dbe,
-    output logic [N_CARRIERS-1:0] o_ended,
+    input  logic                 i_side_visit,
+    input  logic                 i_side_close,
+    input  logic [CARRIER_W-1:0] i_side_carrier,
+    input  logic                 i_ended_done,
+    output logic [ CARRIERS-1:0] o_cut,
+    output logic [ CARRIERS-1:0] o_pend_dbe,
+    output logic [ CARRIERS-1:0] o_ended,
 
     // stage 2
     input  stage2_t                      i_p2,
@@ -65,13 +67,13 @@ module tnd_seq_walk
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2*IN_W-1:0] unused_s1_sample;
   logic [CCFG_W-2:0] unused_s1_ccfg;
-  logic [N_CARRIERS-1:0] restart_nxt, restart_r;
-  logic [N_CARRIERS-1:0] pend_sp_nxt, pend_sp_r;
-  logic [N_CARRIERS-1:0] pend_dbe_nxt, pend_dbe_r;
-  logic [N_CARRIERS-1:0] cut_nxt, cut_r;
-  logic [N_CARRIERS-1:0] follow_nxt, follow_r;
-  logic [N_CARRIERS-1:0] cut_held_nxt, cut_held_r;
-  logic [N_CARRIERS-1:0] ended_nxt, ended_r;
+  logic [CARRIERS-1:0] restart_nxt, restart_r;
+  logic [CARRIERS-1:0] pend_sp_nxt, pend_sp_r;
+  logic [CARRIERS-1:0] pend_dbe_nxt, pend_dbe_r;
+  logic [CARRIERS-1:0] cut_nxt, cut_r;
+  logic [CARRIERS-1:0] follow_nxt, follow_r;
+  logic [CARRIERS-1:0] cut_held_nxt, cut_held_r;
+  logic [CARRIERS-1:0] ended_nxt, ended_r;
   logic   [        6:0] tmr_err;
   ctx_a_t               a_view;
   logic                 held_ctx;
@@ -101,7 +103,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_restart_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -121,7 +123,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_cut_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -141,7 +143,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_ended_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -164,7 +166,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_follow_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -202,7 +204,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_pend_sp_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -287,7 +289,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_cut_held_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -312,7 +314,7 @@ module tnd_seq_walk
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_CARRIERS)
+      .WIDTH(CARRIERS)
   ) u_pend_dbe_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -1,7 +1,9 @@
 module tnd_sequencer
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
-(
+#(
+    parameter int CARRIERS = CARRIERS
+) (
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic                      i_tick,
@@ -108,7 +110,7 @@ module tnd_sequencer
   logic                   ctx_c_tmr_err;
   logic c_sbe, c_dbe;
   logic own_sbe, own_dbe;
-  ctx_own_t [N_CARRIERS-1:0] own_nxt, own_r;
+  ctx_own_t [CARRIERS-1:0] own_nxt, own_r;
   ctx_own_t                 own_rd_r;
   logic     [          1:0] own_tmr_err;
 
@@ -136,8 +138,8 @@ module tnd_sequencer
   logic                       sweep_rd_en;
   logic                       sweep_rd_bank;
   logic      [PLAN_IDX_W-1:0] sweep_rd_addr;
-  logic      [N_CARRIERS-1:0] silent;
-  logic      [N_CARRIERS-1:0] hold;
+  logic      [  CARRIERS-1:0] silent;
+  logic      [  CARRIERS-1:0] hold;
   logic                       walk_we;
   logic                       cut_done;
   logic                       sweep_busy;
@@ -244,35 +246,37 @@ module tnd_sequencer
   );
 
   // side visits
-  logic                         side_visit;
-  logic                         side_close;
-  logic        [ CARRIER_W-1:0] side_carrier;
-  pend_abort_t                  side_cancel;
-  job_close_t                   close_held_nxt;
-  job_close_t                   close_held_r;
-  logic                         close_held_err;
-  logic                         side_free_busy;
-  job_close_t                   side_job_close;
-  chain_free_t                  side_chain_free;
-  logic                         side_c_re;
-  logic        [ CARRIER_W-1:0] side_c_raddr;
-  ctx_c_t                       side_c;
-  logic                         side_c_lost;
-  logic                         side_tmr_err;
-  logic        [N_CARRIERS-1:0] cut_flags;
-  logic        [N_CARRIERS-1:0] ended_flags;
-  logic        [N_CARRIERS-1:0] pend_dbe_flags;
-  logic        [N_CARRIERS-1:0] gen_flags;
-  pend_abort_t [N_CARRIERS-1:0] seen_flags;
-  logic        [N_CARRIERS-1:0] stage_sbe_flags;
-  logic        [N_CARRIERS-1:0] stage_dbe_flags;
-  logic                         ended_done;
+  logic                        side_visit;
+  logic                        side_close;
+  logic        [CARRIER_W-1:0] side_carrier;
+  pend_abort_t                 side_cancel;
+  job_close_t                  close_held_nxt;
+  job_close_t                  close_held_r;
+  logic                        close_held_err;
+  logic                        side_free_busy;
+  job_close_t                  side_job_close;
+  chain_free_t                 side_chain_free;
+  logic                        side_c_re;
+  logic        [CARRIER_W-1:0] side_c_raddr;
+  ctx_c_t                      side_c;
+  logic                        side_c_lost;
+  logic                        side_tmr_err;
+  logic        [ CARRIERS-1:0] cut_flags;
+  logic        [ CARRIERS-1:0] ended_flags;
+  logic        [ CARRIERS-1:0] pend_dbe_flags;
+  logic        [ CARRIERS-1:0] gen_flags;
+  pend_abort_t [ CARRIERS-1:0] seen_flags;
+  logic        [ CARRIERS-1:0] stage_sbe_flags;
+  logic        [ CARRIERS-1:0] stage_dbe_flags;
+  logic                        ended_done;
 
   // stages 1 to 3: plan walk
   assign cut_done   = p8.visit && p8.cut;
   assign ended_done = p8.visit && p8.ended;
 
-  tnd_seq_walk u_walk (
+  tnd_seq_walk #(
+      .CARRIERS(CARRIERS)
+  ) u_walk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_tick        (i_tick),
@@ -350,7 +354,9 @@ module tnd_sequencer
 
 
   // context c: capture parameters and flags
-  tnd_seq_ctx_c u_ctx_c (
+  tnd_seq_ctx_c #(
+      .CARRIERS(CARRIERS)
+  ) u_ctx_c (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_re        (p2.visit),
@@ -382,7 +388,7 @@ module tnd_sequencer
   end
 
   tnd_tmr_reg #(
-      .WIDTH($bits(ctx_own_t) * N_CARRIERS)
+      .WIDTH($bits(ctx_own_t) * CARRIERS)
   ) u_own_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -458,7 +464,9 @@ module tnd_sequencer
   // entries left at a tick
   assign walk_we = p8.sample && (a_new.pos != '1);
 
-  tnd_seq_sweep u_sweep (
+  tnd_seq_sweep #(
+      .CARRIERS(CARRIERS)
+  ) u_sweep (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_tick          (i_tick),
@@ -521,7 +529,9 @@ module tnd_sequencer
       .o_word      (word)
   );
 
-  tnd_seq_capture u_capture (
+  tnd_seq_capture #(
+      .CARRIERS(CARRIERS)
+  ) u_capture (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_p7          (p7),
@@ -555,7 +565,9 @@ module tnd_sequencer
   // free in one without a word write, link write or free, which stage 9 never sends together
   assign side_free_busy = out_nxt.buf_wr.valid || out_nxt.link_wr.valid || out_nxt.chain_free.valid;
 
-  tnd_seq_side u_side (
+  tnd_seq_side #(
+      .CARRIERS(CARRIERS)
+  ) u_side (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_init_done (init_done),

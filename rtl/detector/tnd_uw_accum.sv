@@ -1,33 +1,37 @@
 module tnd_uw_accum
   import tnd_pkg::*;
   import tnd_uw_pkg::*;
-(
+#(
+    parameter int OFFSETS = N_OFFSETS
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     input pair_t i_pair,
 
-    output logic signed [   ACC_W-1:0] o_acc_re [N_OFFSETS],
-    output logic signed [   ACC_W-1:0] o_acc_im [N_OFFSETS],
+    output logic signed [   ACC_W-1:0] o_acc_re [OFFSETS],
+    output logic signed [   ACC_W-1:0] o_acc_im [OFFSETS],
     output logic                       o_acc_we,
     output logic                       o_done,
     output logic        [ENERGY_W-1:0] o_energy,
     output logic                       o_tmr_err
 );
 
+  localparam int WINDOW = OFFSETS + 1;
+
   pair_t pa_r;
   prod_t pb_nxt, pb_r;
   win_t pc_r;
   entry_t prev0_r, prev1_r;
-  logic signed [Y_W-1:0] win_re[N_WIN];
-  logic signed [Y_W-1:0] win_im[N_WIN];
+  logic signed [Y_W-1:0] win_re[WINDOW];
+  logic signed [Y_W-1:0] win_im[WINDOW];
   logic [ENERGY_W-1:0] energy_nxt, energy_r;
-  logic signed [    ACC_W-1:0] acc_re     [N_OFFSETS];
-  logic signed [    ACC_W-1:0] acc_im     [N_OFFSETS];
-  logic signed [    ACC_W-1:0] acc_re_nxt [N_OFFSETS];
-  logic signed [    ACC_W-1:0] acc_im_nxt [N_OFFSETS];
-  logic                        acc_we;
-  logic                        energy_err;
-  logic        [N_OFFSETS-1:0] acc_err;
+  logic signed [  ACC_W-1:0] acc_re     [OFFSETS];
+  logic signed [  ACC_W-1:0] acc_im     [OFFSETS];
+  logic signed [  ACC_W-1:0] acc_re_nxt [OFFSETS];
+  logic signed [  ACC_W-1:0] acc_im_nxt [OFFSETS];
+  logic                      acc_we;
+  logic                      energy_err;
+  logic        [OFFSETS-1:0] acc_err;
 
   // differential products and energy
   function automatic logic signed [Y_W-1:0] mul8(input logic signed [ENTRY_W-1:0] a,
@@ -91,14 +95,14 @@ module tnd_uw_accum
   // window of the last 34 products, two in a cycle
   always_ff @(posedge i_clk) begin
     if (pb_r.valid) begin
-      for (int j = 0; j < N_WIN - 2; j++) begin
+      for (int j = 0; j < WINDOW - 2; j++) begin
         win_re[j] <= win_re[j+2];
         win_im[j] <= win_im[j+2];
       end
-      win_re[N_WIN-2] <= pb_r.y0_re;
-      win_im[N_WIN-2] <= pb_r.y0_im;
-      win_re[N_WIN-1] <= pb_r.y1_re;
-      win_im[N_WIN-1] <= pb_r.y1_im;
+      win_re[WINDOW-2] <= pb_r.y0_re;
+      win_im[WINDOW-2] <= pb_r.y0_im;
+      win_re[WINDOW-1] <= pb_r.y1_re;
+      win_im[WINDOW-1] <= pb_r.y1_im;
     end
   end
 
@@ -119,7 +123,7 @@ module tnd_uw_accum
   // 33 accumulators, one UW symbol a cycle
   assign acc_we = pc_r.valid && pc_r.corr;
 
-  for (genvar d = 0; d < N_OFFSETS; d++) begin : g_acc
+  for (genvar d = 0; d < OFFSETS; d++) begin : g_acc
     logic signed [ACC_W-1:0] y_re;
     logic signed [ACC_W-1:0] y_im;
     logic signed [ACC_W-1:0] t_re;

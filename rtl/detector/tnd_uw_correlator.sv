@@ -1,7 +1,9 @@
 module tnd_uw_correlator
   import tnd_pkg::*;
   import tnd_uw_pkg::*;
-(
+#(
+    parameter int OFFSETS = N_OFFSETS
+) (
     input logic                           i_clk,
     input logic                           i_rst_n,
     input logic [      7:0]               i_uw_threshold,
@@ -157,13 +159,15 @@ module tnd_uw_correlator
 
   // differential correlation over 33 offsets
 
-  logic signed [   ACC_W-1:0] acc_re   [N_OFFSETS];
-  logic signed [   ACC_W-1:0] acc_im   [N_OFFSETS];
+  logic signed [   ACC_W-1:0] acc_re   [OFFSETS];
+  logic signed [   ACC_W-1:0] acc_im   [OFFSETS];
   logic                       acc_we;
   logic                       acc_done;
   logic        [ENERGY_W-1:0] energy;
 
-  tnd_uw_accum u_accum (
+  tnd_uw_accum #(
+      .OFFSETS(OFFSETS)
+  ) u_accum (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_pair   (pair),
@@ -186,7 +190,9 @@ module tnd_uw_correlator
   logic signed [UW_FRAC_W-1:0] frac;
   logic frac_busy;
 
-  tnd_uw_search u_search (
+  tnd_uw_search #(
+      .OFFSETS(OFFSETS)
+  ) u_search (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_meta_we    (meta_we),

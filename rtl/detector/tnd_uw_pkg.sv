@@ -10,7 +10,6 @@ package tnd_uw_pkg;
   localparam int ACC_W = 22;
   localparam int MAG_W = 22;
   localparam int ENERGY_W = 23;
-  localparam int N_WIN = N_OFFSETS + 1;
   localparam int D_W = $clog2(N_OFFSETS + 1);
 
   typedef struct packed {

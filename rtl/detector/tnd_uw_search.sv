@@ -1,15 +1,17 @@
 module tnd_uw_search
   import tnd_pkg::*;
   import tnd_uw_pkg::*;
-(
+#(
+    parameter int OFFSETS = N_OFFSETS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic  i_meta_we,
     input meta_t i_meta,
 
-    input logic signed [   ACC_W-1:0] i_acc_re[N_OFFSETS],
-    input logic signed [   ACC_W-1:0] i_acc_im[N_OFFSETS],
+    input logic signed [   ACC_W-1:0] i_acc_re[OFFSETS],
+    input logic signed [   ACC_W-1:0] i_acc_im[OFFSETS],
     input logic                       i_done,
     input logic        [ENERGY_W-1:0] i_energy,
 
@@ -51,7 +53,7 @@ module tnd_uw_search
       meta_nxt.energy = i_energy;
     end else if (srch_run_r) begin
       srch_idx_nxt = srch_idx_r + 1'b1;
-      if (srch_idx_r == D_W'(N_OFFSETS - 1)) srch_run_nxt = 1'b0;
+      if (srch_idx_r == D_W'(OFFSETS - 1)) srch_run_nxt = 1'b0;
     end
   end
 
@@ -91,7 +93,7 @@ module tnd_uw_search
   always_comb begin
     s0_nxt       = '0;
     s0_nxt.valid = srch_run_r;
-    s0_nxt.last  = (srch_idx_r == D_W'(N_OFFSETS - 1));
+    s0_nxt.last  = (srch_idx_r == D_W'(OFFSETS - 1));
     s0_nxt.d     = srch_idx_r;
     s0_nxt.re    = i_acc_re[srch_idx_r];
     s0_nxt.im    = i_acc_im[srch_idx_r];
@@ -190,7 +192,7 @@ module tnd_uw_search
   logic quot_bit;
   logic [QUOT_W-1:0] quot_sat;
 
-  assign edge_peak = (best_r.d == '0) || (best_r.d == D_W'(N_OFFSETS - 1));
+  assign edge_peak = (best_r.d == '0) || (best_r.d == D_W'(OFFSETS - 1));
   assign side_diff = (best_r.mag_hi >= best_r.mag_lo) ? DIV_W'(best_r.mag_hi - best_r.mag_lo)
                                                       : DIV_W'(best_r.mag_lo - best_r.mag_hi);
   assign quot_bit = (div_r.rem >= div_r.den);
@@ -235,7 +237,7 @@ module tnd_uw_search
   assign o_run = srch_run_r;
   assign o_busy = srch_run_r || s0_r.valid || s1_r.valid || s2_r.valid || s3_r.valid || start_r
                || div_r.busy;
-  assign o_search_done = srch_run_r && (srch_idx_r == D_W'(N_OFFSETS - 1));
+  assign o_search_done = srch_run_r && (srch_idx_r == D_W'(OFFSETS - 1));
   assign o_start = start_r;
   assign o_meta = meta_r;
   assign o_best = best_r;
