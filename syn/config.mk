@@ -30,9 +30,10 @@ export PLACE_DENSITY       = 0.5
 # hold is repaired to 20 ps above zero slack. Codeword assembly keeps 5 ps,
 # because its register file write data comes straight from i_dec_wr, and at
 # 15 ps the hold repair of those port paths at BC reached the flow's limit of
-# hold buffers in CTS. Egress keeps 10 ps, because at 20 ps its hold repair in
-# CTS reached the same limit on the inputs of its landing buffer.
-export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),5,$(if $(filter tnd_egress,$(DESIGN_NAME)),10,20))
+# hold buffers in CTS. Egress keeps 15 ps, because at 20 ps its hold repair in
+# CTS reached the same limit on the inputs of its landing buffer, and at 10 ps
+# the routed wires took BC hold below zero.
+export HOLD_SLACK_MARGIN   = $(if $(filter tnd_cw_assembly,$(DESIGN_NAME)),5,$(if $(filter tnd_egress,$(DESIGN_NAME)),15,20))
 
 # Control's read path from the APB ports to o_prdata has a third of the period
 # on each side, so its repair aims 50 ps above zero slack to cover the routed
