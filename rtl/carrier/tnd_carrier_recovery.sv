@@ -1,7 +1,14 @@
 module tnd_carrier_recovery
   import tnd_pkg::*;
   import tnd_cr_pkg::*;
-(
+#(
+    parameter int UW_PLACES    = N_UW_PLACES,
+    parameter int HOLD_JOBS    = N_JOBS,
+    parameter int READ_CREDITS = 4,
+    parameter int TAG_DEPTH    = 8,
+    parameter int LINK_DEPTH   = 8,
+    parameter int OUT_DEPTH    = 4
+) (
     input logic                           i_clk,
     input logic                           i_rst_n,
     input cfg_t                           i_cfg,
@@ -115,7 +122,11 @@ module tnd_carrier_recovery
   // reader
   assign reader_start = (ctrl_r.state == M_IDLE) && i_job.valid && o_job_ready;
 
-  tnd_cr_reader u_reader (
+  tnd_cr_reader #(
+      .CREDITS   (READ_CREDITS),
+      .TAG_DEPTH (TAG_DEPTH),
+      .LINK_DEPTH(LINK_DEPTH)
+  ) u_reader (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (reader_start),
@@ -586,7 +597,9 @@ module tnd_carrier_recovery
     unused_freq        = ^freq[7:0];
   end
 
-  tnd_cr_output u_output (
+  tnd_cr_output #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_output (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (adv && out_valid),
@@ -602,7 +615,10 @@ module tnd_carrier_recovery
   );
 
   // unique words the correlator took, kept while bursts hold them
-  tnd_cr_uw_store u_uw_store (
+  tnd_cr_uw_store #(
+      .PLACES(UW_PLACES),
+      .HOLDS (HOLD_JOBS)
+  ) u_uw_store (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_uw_table   (i_uw_table),

@@ -1,6 +1,8 @@
 module tnd_cr_output
   import tnd_pkg::*;
-(
+#(
+    parameter int OUT_DEPTH = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -19,26 +21,25 @@ module tnd_cr_output
 );
 
   localparam int SYM_DATA_W = 2 * SYM_W + 5 + 4;
-  localparam int OUT_DEPTH = 4;
 
-  logic    [SYM_DATA_W-1:0] sym_bits;
-  logic    [           1:0] sym_flags;
-  logic                     sym_pop;
-  logic                     sym_sbe;
-  logic                     sym_dbe;
-  logic                     sym_err;
-  logic                     flag_err;
-  logic                     flag_empty;
-  logic                     flag_full;
-  logic    [           2:0] flag_count;
-  logic                     sym_dbe_nxt;
-  logic                     sym_dbe_r;
-  logic                     sym_dbe_err;
-  logic                     queue_sbe_r;
-  logic                     queue_dbe_r;
-  cr_rsp_t                  rsp_nxt;
-  cr_rsp_t                  rsp_r;
-  logic                     unused_fields;
+  logic    [         SYM_DATA_W-1:0] sym_bits;
+  logic    [                    1:0] sym_flags;
+  logic                              sym_pop;
+  logic                              sym_sbe;
+  logic                              sym_dbe;
+  logic                              sym_err;
+  logic                              flag_err;
+  logic                              flag_empty;
+  logic                              flag_full;
+  logic    [$clog2(OUT_DEPTH+1)-1:0] flag_count;
+  logic                              sym_dbe_nxt;
+  logic                              sym_dbe_r;
+  logic                              sym_dbe_err;
+  logic                              queue_sbe_r;
+  logic                              queue_dbe_r;
+  cr_rsp_t                           rsp_nxt;
+  cr_rsp_t                           rsp_r;
+  logic                              unused_fields;
 
   // symbol values under a code, their framing in three copies; the burst's own fields
   // come from i_sym, which holds them until the queue has drained

@@ -1,7 +1,11 @@
 module tnd_cr_reader
   import tnd_pkg::*;
   import tnd_cr_pkg::*;
-(
+#(
+    parameter int CREDITS    = 4,
+    parameter int TAG_DEPTH  = 8,
+    parameter int LINK_DEPTH = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -26,9 +30,6 @@ module tnd_cr_reader
     output logic o_tmr_err
 );
 
-  localparam int CREDITS = 4;
-  localparam int TAG_DEPTH = 8;
-  localparam int LINK_DEPTH = 8;
   localparam int PAGE_IDX_W = 7;
   localparam int WORD_DATA_W = $bits(chain_word_t) - 2 * ENTRY_IDX_W;
 
@@ -67,50 +68,50 @@ module tnd_cr_reader
     logic [ENTRY_IDX_W-1:0] last;
   } tag_t;
 
-  rd_ctrl_t                 ctrl_nxt;
-  rd_ctrl_t                 ctrl_r;
-  logic                     ctrl_err;
+  rd_ctrl_t                               ctrl_nxt;
+  rd_ctrl_t                               ctrl_r;
+  logic                                   ctrl_err;
 
-  seg_e                     kind;
-  logic        [ POS_W-1:0] first_pos;
-  logic        [ POS_W-1:0] last_pos;
-  logic                     use_data;
-  cursor_t                  cursor;
-  logic                     need_link;
-  logic                     last_word;
-  logic                     last_seg;
+  seg_e                                   kind;
+  logic        [               POS_W-1:0] first_pos;
+  logic        [               POS_W-1:0] last_pos;
+  logic                                   use_data;
+  cursor_t                                cursor;
+  logic                                   need_link;
+  logic                                   last_word;
+  logic                                   last_seg;
 
-  tag_t                     tag_in;
-  tag_t                     tag_out;
-  logic                     tag_push;
-  logic                     tag_empty;
-  logic                     tag_full;
-  logic        [       3:0] tag_count;
-  logic                     tag_err;
+  tag_t                                   tag_in;
+  tag_t                                   tag_out;
+  logic                                   tag_push;
+  logic                                   tag_empty;
+  logic                                   tag_full;
+  logic        [ $clog2(TAG_DEPTH+1)-1:0] tag_count;
+  logic                                   tag_err;
 
-  logic                     word_push;
-  logic                     word_empty;
-  logic                     word_full;
-  logic        [       2:0] word_count;
-  logic                     word_err;
-  logic                     range_empty;
-  logic                     range_full;
-  logic        [       2:0] range_count;
-  logic                     range_err;
+  logic                                   word_push;
+  logic                                   word_empty;
+  logic                                   word_full;
+  logic        [   $clog2(CREDITS+1)-1:0] word_count;
+  logic                                   word_err;
+  logic                                   range_empty;
+  logic                                   range_full;
+  logic        [   $clog2(CREDITS+1)-1:0] range_count;
+  logic                                   range_err;
 
   // links already read by the cursor ahead, kept for the one behind
-  logic                     other_ahead;
-  logic                     link_known;
-  logic                     link_take;
-  logic                     link_push;
-  logic        [PAGE_W-1:0] link_page;
-  logic                     link_empty;
-  logic                     link_full;
-  logic        [       3:0] link_count;
-  logic                     link_err;
+  logic                                   other_ahead;
+  logic                                   link_known;
+  logic                                   link_take;
+  logic                                   link_push;
+  logic        [              PAGE_W-1:0] link_page;
+  logic                                   link_empty;
+  logic                                   link_full;
+  logic        [$clog2(LINK_DEPTH+1)-1:0] link_count;
+  logic                                   link_err;
 
-  chain_free_t              free_nxt;
-  chain_free_t              free_r;
+  chain_free_t                            free_nxt;
+  chain_free_t                            free_r;
 
   // segment and word under request
   assign kind = seg_kind(ctrl_r.seg, ctrl_r.n_pilots);

@@ -1,7 +1,10 @@
 module tnd_cr_uw_store
   import tnd_pkg::*;
   import tnd_cr_pkg::*;
-(
+#(
+    parameter int PLACES = N_UW_PLACES,
+    parameter int HOLDS  = N_JOBS
+) (
     input logic                           i_clk,
     input logic                           i_rst_n,
     input logic [N_UWS-1:0][2*UW_LEN-1:0] i_uw_table,
@@ -40,32 +43,32 @@ module tnd_cr_uw_store
     logic [UW_IDX_W-1:0] uw;
   } take_t;
 
-  logic  [  N_UW_PLACES-1:0][2*UW_LEN-1:0] place_r;
-  logic  [  N_UW_PLACES-1:0]               place_we;
-  logic  [  N_UW_PLACES-1:0][UW_IDX_W-1:0] place_uw;
-  logic  [        N_UWS-1:0][ PLACE_W-1:0] map_nxt;
-  logic  [        N_UWS-1:0][ PLACE_W-1:0] map_r;
-  logic  [        N_UWS-1:0]               unsaved_nxt;
-  logic  [        N_UWS-1:0]               unsaved_r;
-  logic  [        N_UWS-1:0]               changed_nxt;
-  logic  [        N_UWS-1:0]               changed_r;
-  logic                                    switch_seen;
-  logic                                    switch_r;
-  logic                                    bank_r;
-  logic  [  N_UW_PLACES-1:0]               mapped;
-  logic  [  N_UW_PLACES-1:0]               mapped_r;
-  logic  [  N_UW_PLACES-1:0]               in_use;
-  logic  [  N_UW_PLACES-1:0]               in_use_r;
-  logic  [  N_UW_PLACES-1:0]               free;
-  logic  [        N_UWS-1:0]               need;
-  take_t                                   take_in;
-  take_t                                   take_d1_r;
-  take_t                                   take_d2_r;
-  hold_t [       N_JOBS-1:0]               hold_nxt;
-  hold_t [       N_JOBS-1:0]               hold_r;
-  logic                                    job_held_r;
-  logic  [      PLACE_W-1:0]               job_place_r;
-  logic  [N_UW_PLACES+6-1:0]               tmr_err;
+  logic  [  PLACES-1:0][2*UW_LEN-1:0] place_r;
+  logic  [  PLACES-1:0]               place_we;
+  logic  [  PLACES-1:0][UW_IDX_W-1:0] place_uw;
+  logic  [   N_UWS-1:0][ PLACE_W-1:0] map_nxt;
+  logic  [   N_UWS-1:0][ PLACE_W-1:0] map_r;
+  logic  [   N_UWS-1:0]               unsaved_nxt;
+  logic  [   N_UWS-1:0]               unsaved_r;
+  logic  [   N_UWS-1:0]               changed_nxt;
+  logic  [   N_UWS-1:0]               changed_r;
+  logic                               switch_seen;
+  logic                               switch_r;
+  logic                               bank_r;
+  logic  [  PLACES-1:0]               mapped;
+  logic  [  PLACES-1:0]               mapped_r;
+  logic  [  PLACES-1:0]               in_use;
+  logic  [  PLACES-1:0]               in_use_r;
+  logic  [  PLACES-1:0]               free;
+  logic  [   N_UWS-1:0]               need;
+  take_t                              take_in;
+  take_t                              take_d1_r;
+  take_t                              take_d2_r;
+  hold_t [   HOLDS-1:0]               hold_nxt;
+  hold_t [   HOLDS-1:0]               hold_r;
+  logic                               job_held_r;
+  logic  [ PLACE_W-1:0]               job_place_r;
+  logic  [PLACES+6-1:0]               tmr_err;
 
   // switch detection and comparison with the mapped places
   assign switch_seen = (i_bank != bank_r);
@@ -92,7 +95,7 @@ module tnd_cr_uw_store
     mapped = '0;
     in_use = '0;
     for (int u = 0; u < N_UWS; u++) mapped[map_r[u]] = 1'b1;
-    for (int j = 0; j < N_JOBS; j++) begin
+    for (int j = 0; j < HOLDS; j++) begin
       if (hold_r[j].valid) in_use[hold_r[j].place] = 1'b1;
     end
   end
@@ -101,8 +104,8 @@ module tnd_cr_uw_store
   assign free = ~(mapped | mapped_r | in_use_r);
 
   tnd_tmr_reg #(
-      .WIDTH(2 * N_UW_PLACES),
-      .RESET_VALUE({{N_UW_PLACES{1'b0}}, {(N_UW_PLACES - N_UWS) {1'b0}}, {N_UWS{1'b1}}})
+      .WIDTH(2 * PLACES),
+      .RESET_VALUE({{PLACES{1'b0}}, {(PLACES - N_UWS) {1'b0}}, {N_UWS{1'b1}}})
   ) u_use_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -114,8 +117,8 @@ module tnd_cr_uw_store
 
   // place allocation, UW 0 first
   always_comb begin
-    logic [N_UW_PLACES-1:0] avail;
-    logic                   found;
+    logic [PLACES-1:0] avail;
+    logic              found;
     avail       = free;
     map_nxt     = map_r;
     unsaved_nxt = unsaved_r;
@@ -125,7 +128,7 @@ module tnd_cr_uw_store
       need[u] = switch_r ? changed_r[u] : (unsaved_r[u] && !switch_seen);
       if (switch_r && !changed_r[u]) unsaved_nxt[u] = 1'b0;
       found = 1'b0;
-      for (int p = 0; p < N_UW_PLACES; p++) begin
+      for (int p = 0; p < PLACES; p++) begin
         if (need[u] && !found && avail[p]) begin
           found       = 1'b1;
           avail[p]    = 1'b0;
@@ -138,7 +141,7 @@ module tnd_cr_uw_store
     end
   end
 
-  for (genvar p = 0; p < N_UW_PLACES; p++) begin : g_place
+  for (genvar p = 0; p < PLACES; p++) begin : g_place
     tnd_tmr_reg #(
         .WIDTH(2 * UW_LEN)
     ) u_place_r (
@@ -200,7 +203,7 @@ module tnd_cr_uw_store
   end
 
   tnd_tmr_reg #(
-      .WIDTH(N_JOBS * $bits(hold_t))
+      .WIDTH(HOLDS * $bits(hold_t))
   ) u_hold_r (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
