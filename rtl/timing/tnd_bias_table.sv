@@ -26,6 +26,8 @@ module tnd_bias_table
 );
 
   localparam int ROW_W = BIAS_W + CHECK_W;
+  // a table built with fewer rows than ADDR_W reaches repeats them over the address range
+  localparam int ROW_SEL_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   typedef struct packed {
     logic                  valid;
@@ -46,7 +48,10 @@ module tnd_bias_table
   logic               look;
   logic               serve;
   logic               in_range;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the bits above ROW_SEL_W select no row in a table of fewer rows
   logic [ ADDR_W-1:0] addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [  ROW_W-1:0] row;
   logic [ BIAS_W-1:0] data;
   logic               sbe;
@@ -138,7 +143,7 @@ module tnd_bias_table
     else addr = scrub_addr_r;
   end
 
-  assign row = mem[addr];
+  assign row = mem[addr[ROW_SEL_W-1:0]];
 
   tnd_secded_dec #(
       .DATA_W(BIAS_W)
@@ -152,7 +157,9 @@ module tnd_bias_table
 
   // a corrected scrub read is written back in the next cycle, unless the bus writes then
   logic              fix_r;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ADDR_W-1:0] fix_addr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BIAS_W-1:0] fix_data_r;
 
   tnd_tmr_reg #(
@@ -186,9 +193,9 @@ module tnd_bias_table
     if (!i_rst_n) begin
       for (int k = 0; k < DEPTH; k++) mem[k] <= '0;
     end else if (tbus_we) begin
-      mem[pend_r.addr[ADDR_W-1:0]] <= {wcheck, wdata};
+      mem[pend_r.addr[ROW_SEL_W-1:0]] <= {wcheck, wdata};
     end else if (scrub_fix) begin
-      mem[fix_addr_r] <= {wcheck, wdata};
+      mem[fix_addr_r[ROW_SEL_W-1:0]] <= {wcheck, wdata};
     end
   end
 

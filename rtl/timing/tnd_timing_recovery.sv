@@ -1,7 +1,11 @@
 module tnd_timing_recovery
   import tnd_pkg::*;
   import tnd_tr_pkg::*;
-(
+#(
+    parameter int BUILT_LANES = N_TR_LANES,
+    parameter int TAG_DEPTH   = 16,
+    parameter int TABLE_DEPTH = BIAS_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,6 +44,7 @@ module tnd_timing_recovery
   // the four lanes complete a word every 32 cycles at most, so two words are enough
   localparam int WQ_DEPTH = 2;
   localparam int WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
 
   // per-lane signals
   logic    [LANES-1:0]                  lane_idle;
@@ -169,7 +174,9 @@ module tnd_timing_recovery
   logic                          bias_dbe;
   prot_evt_t                     start_prot;
 
-  tnd_tr_start u_start (
+  tnd_tr_start #(
+      .TABLE_DEPTH(TABLE_DEPTH)
+  ) u_start (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_init          (init_r),
@@ -276,7 +283,7 @@ module tnd_timing_recovery
   logic rsp_slot;
 
   // lanes
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  for (genvar l = 0; l < BUILT_LANES; l++) begin : g_lane
     tnd_tr_lane_ctrl u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -342,6 +349,23 @@ module tnd_timing_recovery
         .i_rsp_take  (rsp_take[l]),
         .o_tmr_err   (lane_tmr_err[l])
     );
+  end
+
+  // A build of fewer lanes keeps every issue slot and lane index. A slot
+  // without a lane is never idle, so no job starts there and it asks for nothing.
+  for (genvar l = BUILT_LANES; l < LANES; l++) begin : g_no_lane
+    logic unused_slot;
+
+    assign {lane_idle[l], lane_run[l], lane_sym_ok[l], lane_pos[l], lane_ent_limit[l]} = '0;
+    assign {lane_k[l], lane_n_symbols[l], lane_offset[l], lane_ring[l], lane_prev[l]} = '0;
+    assign {lane_v[l], lane_integ[l], lane_acc[l], lane_out_ok[l], lane_push_addr[l]} = '0;
+    assign {lane_word[l], lane_rd_want[l], lane_rd_link[l], lane_rd_slot[l], lane_rd_addr[l]} = '0;
+    assign {lane_page_want[l], lane_page_first[l], lane_page_tail[l], lane_free_want[l]} = '0;
+    assign {lane_free_page[l], lane_free_tail[l], lane_rsp_want[l], lane_rsp[l]} = '0;
+    assign lane_tmr_err[l] = 1'b0;
+    assign unused_slot = ^{start[l], bias_valid[l], issue[l], out_valid[l], word_done[l],
+                           loop_valid[l], acc_valid[l], rd_take[l], rsp_word[l], rsp_link[l],
+                           page_gnt[l], free_take[l], rsp_take[l]};
   end
 
   // symbol word of the writing lane with its last symbol, entries above it zero
@@ -412,15 +436,15 @@ module tnd_timing_recovery
 
   // sample and link reads, tagged in request order
   // tags are kept in three copies, so a response always reaches the lane that asked
-  logic              rd_load;
-  logic [LANE_W-1:0] rd_lane;
-  logic [ TAG_W-1:0] tag_out;
-  logic              tag_empty;
-  logic              tag_full;
-  logic [       4:0] tag_count;
-  logic              tag_err;
-  logic [LANE_W-1:0] rsp_lane;
-  logic              rsp_is_link;
+  logic                   rd_load;
+  logic [     LANE_W-1:0] rd_lane;
+  logic [      TAG_W-1:0] tag_out;
+  logic                   tag_empty;
+  logic                   tag_full;
+  logic [TAG_COUNT_W-1:0] tag_count;
+  logic                   tag_err;
+  logic [     LANE_W-1:0] rsp_lane;
+  logic                   rsp_is_link;
 
   assign rd_lane = pick(lane_rd_want, rr_r);
   assign rd_load = (!rd_r.valid || i_rd_ready) && (|lane_rd_want) && !tag_full;
@@ -440,7 +464,7 @@ module tnd_timing_recovery
 
   tnd_tmr_fifo #(
       .WIDTH(TAG_W),
-      .DEPTH(16)
+      .DEPTH(TAG_DEPTH)
   ) u_tag_queue (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),

@@ -3,8 +3,9 @@ module tnd_tr_start
   import tnd_tr_pkg::*;
   import tnd_tr_delay_pkg::*;
 #(
-    parameter int LANES  = N_TR_LANES,
-    parameter int LANE_W = $clog2(LANES)
+    parameter int LANES       = N_TR_LANES,
+    parameter int LANE_W      = $clog2(LANES),
+    parameter int TABLE_DEPTH = BIAS_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -222,7 +223,9 @@ module tnd_tr_start
   prot_evt_t table_prot;
 
   tnd_bias_table #(
-      .BIAS_W(TABLE_W)
+      .BIAS_W(TABLE_W),
+      .DEPTH (TABLE_DEPTH),
+      .ADDR_W(BIAS_ADDR_W)
   ) u_bias_table (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
