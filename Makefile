@@ -254,6 +254,7 @@ PNR_UNITS ?= $(SYN_UNITS)
 PNR_PARAMS_burst_detector  = CARRIERS 4 OFFSETS 3
 PNR_PARAMS_carrier_recovery = UW_PLACES 5 HOLD_JOBS 8 READ_CREDITS 2 TAG_DEPTH 4 LINK_DEPTH 4 OUT_DEPTH 2
 PNR_PARAMS_tpc_decoder     = N_ENGINES 1 N_BANKS 2 N_TESTS 2
+PNR_PARAMS_timing_recovery = BUILT_LANES 2 TAG_DEPTH 4 TABLE_DEPTH 16
 PNR_WORK  ?= /tmp/tnd_pnr_
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),$(SYN_PARAMS_$(1)),$(PNR_PARAMS_$(1)))
 pnr:
