@@ -683,3 +683,51 @@ now selects its half from a register loaded at the scrub read, and with it
 codeword assembly (commit 9dfb4a6) holds 8,691 cells and 1,201.0 um2, 522
 flip-flops in copies and 404 outside them, and meets 480 MHz with a worst
 setup slack of +312.6 ps.
+
+Layout
+------
+
+``make pnr`` lays out every unit alone with the stock flow on ASAP7
+(``make pnr-unit-<unit>``), goes on past a unit that fails, and fails at
+the end if any unit failed. A unit of more than 40,000 cells may be laid
+out at a reduced size. Such a unit is built with the parameters of its
+``PNR_PARAMS_<unit>`` line in the Makefile. They cut only replicated
+instances and the depth of storage, and keep every pipeline stage,
+datapath width, arithmetic unit and index width, so every class of path of
+the full unit is present in the reduced one. Their defaults are the package
+values, which the block and every test use. A reduced unit is built for
+layout only and does not work as part of the block.
+
+The table gives the reduced sizes, each synthesized alone and timed with
+the block's port delays (``make synth-unit-<unit>
+SYN_PARAMS_<unit>="..."``), against the full unit of commit 6d526b4.
+
+====================  ==================================================  ========  ==========  ===========  ==============
+Unit                  Reduced parameters                                  Commit    Full cells  Reduced      Slack full /
+                                                                                                cells        reduced (ps)
+====================  ==================================================  ========  ==========  ===========  ==============
+tnd_burst_detector    ``CARRIERS 4 OFFSETS 3``                            a314ecc   234,838     119,706      +100.8 / +71.0
+tnd_timing_recovery   ``BUILT_LANES 2 TAG_DEPTH 4 TABLE_DEPTH 16``        fb09467   148,359     76,406       +491.0 / +563.6
+tnd_carrier_recovery  ``UW_PLACES 5 HOLD_JOBS 8 READ_CREDITS 2``          ffb44fa   101,860     72,180       +224.2 / +225.8
+                      ``TAG_DEPTH 4 LINK_DEPTH 4 OUT_DEPTH 2``
+tnd_tpc_decoder       ``N_ENGINES 1 N_BANKS 2 N_TESTS 2``                 f7037de   104,817     33,525       +300.5 / +316.9
+====================  ==================================================  ========  ==========  ===========  ==============
+
+The burst detector keeps four carrier contexts in flip-flops and three UW
+accumulators. The context and staging macros, the request and tag queues
+of 32 entries and the carrier index width stay, so the rest of the unit is
+its voted stage records, the staging word and the correlator front.
+Timing recovery builds two of its four lanes and ties the other two issue
+slots off as never idle, which keeps the lane index, the slot arbiters and
+their contention. Its bias table holds 16 rows repeated over the 7-bit
+address, so its row select is three levels shorter than at 128 rows.
+Carrier recovery keeps five UW places, a hold table of eight jobs indexed by
+the full job number, and shallower read, tag, link and output queues. The
+TPC decoder builds one SISO engine with two Rin banks and two correction
+entries, which keeps the bank select and the OR over the corrections.
+
+The notch bank has no reduced size. Its second notch is not a copy of the
+first, because it takes the full 17-bit input, the first notch's power and
+the wider sum, and holds the unit's worst path. With one notch the unit
+would still hold about 51,000 cells, most of them the triplicated pipeline.
+The burst buffer has no reduced size, so ``make pnr`` lays it out whole.

@@ -149,10 +149,17 @@ Missed targets
     and the timing loop's pull-in during the unique word, which have not
     been measured apart.
 
-* Egress laid out alone misses BC hold by 0.7 ps with hold repaired 10 ps
-  above zero (``make pnr-unit-egress``, RTL of commit b243a8a). With 5 ps
-  the miss was 5.6 ps, and with 20 ps the hold repair in CTS reached the
-  flow's limit of hold buffers.
+* ``make pnr`` fails, because six units have not finished a layout. The
+  notch bank at full size (89,787 cells) was stopped twice by the kernel
+  for lack of memory in detailed routing, at 11.7 GB beside other layouts
+  and at 19.5 GB beside a CI run. Its repaired setup slack before routing
+  was +0.04 ps with no setup margin. The TPC decoder at its reduced size
+  (33,525 cells) was stopped after 50 minutes of detailed routing with
+  11.5 GB held and 5,967 violations at 30 % of the first pass, to give the
+  notch bank the memory. The burst detector (119,706 cells reduced),
+  timing recovery (76,406), carrier recovery (72,180) and the burst buffer
+  (341,204, no reduced size) were not routed (``make pnr``, commit
+  afe7fe1, ``doc/architecture.rst``, Layout).
 * The page allocator alone (commit 494efdb) fails its report on unclassed
   flip-flops and on ``o_prot`` paths of -81.3 ps that inside the buffer end
   at a register. A unit alone is checked only against its own class lines.
@@ -171,15 +178,14 @@ Not yet measured or not yet built
   synth-assemble``, ``make sta``, ``doc/architecture.rst``, Synthesis).
 * Units are laid out alone with the port timing and corner report of commit
   0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8),
-  codeword assembly (RTL of commit c87b645) and ingress (RTL of commit
-  a648b31) meet every layout figure, and egress (RTL of commit b243a8a)
-  misses BC hold by 0.7 ps (above). Control (RTL of commit a648b31, laid
-  out from the tree of 42de24e) meets every layout figure, and its detailed
-  routing takes 2 h 14 min and 18.8 GB on a machine of 23 GB. The notch
-  bank, burst detector, burst buffer, timing recovery, carrier recovery and
-  TPC decoder are not laid out, whole or at a reduced size, because each is above
-  60,000 cells, which take about 18 GB on a machine of 23 GB. The block is
-  not laid out whole.
+  codeword assembly (RTL of commit c87b645), ingress (RTL of commit
+  a648b31), control (RTL of commit a648b31, laid out from the tree of
+  42de24e) and egress (RTL of commit b243a8a, hold margin of 0ecac36) meet
+  every layout figure. Only egress was laid out again after the last
+  change of the tree, which touched neither the RTL nor the settings of the
+  other four. Control's detailed routing takes 2 h 14 min and 18.8 GB on a
+  machine of 23 GB. The six other units have not finished a layout (above),
+  and the block is not laid out whole.
 * Gate-level replays (``make gate-UNIT``) run only for the synthesized
   netlists of the laid-out units (demapper, codeword assembly, ingress,
   egress and control), not for their netlists after placement and routing,

@@ -101,22 +101,27 @@ Outside CI:
 |---|---|
 | `make synth`, `make sta` | each unit through the flow's synthesis alone, the top with the units as black boxes, the joined netlist timed at the slow corner and reported by unit |
 | `make synth-unit-UNIT` | one unit synthesized and timed alone with the block's port delays |
-| `make pnr-unit-UNIT`, `make pnr` | one unit (or those of `PNR_UNITS`) laid out alone at full size on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the corner report of `scripts/pnr_report.py` |
+| `make pnr`, `make pnr-unit-UNIT` | every unit (or those of `PNR_UNITS`), or one, laid out alone on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, a unit past 40,000 cells at the reduced size of its `PNR_PARAMS_UNIT`, each with the corner report of `scripts/pnr_report.py`; `make pnr` goes on past a failing unit and fails at the end |
 | `make gate-UNIT` | the unit's netlist replayed in Icarus from unknown values against its RTL ports recorded in `top-qpsk_burst` |
 | `make sweep-timing`, `make sweep-timing-model` | timing bias over the notch frequency, RTL or C model |
 | `make fer`, `make bias-table`, `make delay-table`, `make chirp-float`, `make esn0-top` | floating-point models and table checks |
 
-The block is far past 40,000 cells, so it is laid out unit by unit, each alone
-at its full size (`make pnr` runs those of `PNR_UNITS`). Port delays start from
-the clock pin of the unit's first flip-flop, so the port clock carries each
-corner's own insertion delay, and the corner report takes the worst slack of
-every path group (`doc/architecture.rst`, Synthesis). With these constraints
-the demapper, codeword assembly, ingress and control meet every layout
-figure. Egress misses BC hold by 0.7 ps. The six units above 60,000
-cells (notch bank, burst detector, burst buffer, timing recovery,
-carrier recovery and TPC decoder) are not laid out, whole or at a reduced
-size, because a layout of 60,000 cells takes about 18 GB and the machine has
-23 GB.
+The block is far past 40,000 cells, so it is laid out unit by unit, each unit
+alone. Control, ingress, the notch bank, the demapper, codeword assembly and
+egress are laid out at full size, the notch bank (89,787 cells) because it
+has nothing to reduce that would keep all its paths. The burst detector, burst buffer, timing
+recovery, carrier recovery and TPC decoder are past 40,000 cells, and those
+with a `PNR_PARAMS_UNIT` line in the Makefile are laid out at that reduced
+size, which cuts replicated instances and storage depth only
+(`doc/architecture.rst`, Layout). The burst buffer has no reduced size yet.
+Port delays start from the clock pin of the unit's first flip-flop, so the
+port clock carries each corner's own insertion delay, and the corner report
+takes the worst slack of every path group (`doc/architecture.rst`,
+Synthesis). Control, ingress, the demapper, codeword assembly and egress
+meet every layout figure. Of these, only egress was laid out again after
+the last change of the tree, which touched neither the RTL nor the
+settings of the other four. `make pnr` does not pass: the other six units have
+not finished a layout on this 23 GB machine (`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -149,5 +154,6 @@ Each figure names the make target that measured it and the commit of the RTL.
 | layout of codeword assembly alone, WC and BC | as above | met: every net routed, 0 DRC, setup +179.0 / +437.7 ps, hold +45.3 / +4.2 ps, clock tree 157.5 to 216.9 / 109.9 to 150.0 ps, 11,793 cells in 4,102.3 um2, hold repaired 5 ps above zero (RTL of c87b645, constraints of 0897d68, hold margin of 2357763) | make pnr-unit-cw_assembly |
 | layout of control alone, WC and BC | as above | met: every net routed, 0 DRC, setup +49.3 / +363.0 ps, hold +71.5 / +5.8 ps, clock tree 286.4 to 336.2 / 163.5 to 203.1 ps, 48,684 cells in 7,962.2 um2, setup repaired 50 ps above zero (tree of 42de24e, control RTL unchanged since a648b31, constraints of 0897d68); detailed routing took 2 h 14 min with a peak of 18.8 GB | make pnr-unit-control |
 | layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +35.6 / +414.1 ps, hold +66.5 / +6.4 ps, clock tree 201.8 to 231.8 / 117.3 to 136.5 ps, 20,081 cells in 3,057.5 um2 (RTL of a648b31, constraints of 0897d68) | make pnr-unit-ingress |
-| layout of egress alone, WC and BC | as above | missed: every net routed, 0 DRC, setup +45.6 / +373.0 ps, hold +48.7 / -0.7 ps, clock tree 172.9 to 205.2 / 98.3 to 119.7 ps, 16,016 cells in 2,915.7 um2, hold repaired 10 ps above zero (RTL of b243a8a, constraints of 0897d68); with 5 ps the BC hold was -5.6 ps, and with 20 ps the hold repair in CTS reached the flow's limit of hold buffers | make pnr-unit-egress |
+| layout of egress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +44.6 / +372.8 ps, hold +53.5 / +2.3 ps, clock tree 173.2 to 204.2 / 98.2 to 120.0 ps, 17,053 cells in 2,991.3 um2, hold repaired 15 ps above zero (RTL of b243a8a, settings of 0ecac36, run in the tree of 4ee6ac5 with that margin given on the command line) | make pnr-unit-egress |
+| layout of the notch bank, burst detector, burst buffer, timing recovery, carrier recovery and TPC decoder | as above | not finished: the notch bank (89,787 cells, full size) was stopped twice by the kernel for lack of memory in detailed routing, the second time at 19.5 GB; the reduced TPC decoder (33,525 cells) reached 11.5 GB and 5,967 violations at 30 % of its first routing pass and was stopped; the others were not routed (commit afe7fe1) | make pnr |
 | netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31), control also over the 23,528 cycles of top-table_access; ingress replayed in the tree of commit 38be762, and control, from the netlist of a later layout run of the same RTL (tree of 42de24e), in the tree of commit 47eaac6 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
