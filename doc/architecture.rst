@@ -378,7 +378,12 @@ tnd_egress            42de24e  14,777      2,096.7     1,044   1,239   +572.4   
 total                          1,141,685   155,404.9   72,954  81,430
 ====================  =======  ==========  ==========  ======  ======  ==========  ======================================================
 
-The total row adds up the unit rows, without the top level. Alone, with a
+The total row adds up the unit rows, without the top level. With the
+parameters of the reduced layout sizes at their defaults (commit f26267d,
+the notch bank and burst buffer of commit 6d526b4 with the same RTL), the
+joined netlist again meets 480 MHz with +16.8 ps and passes its report. It
+holds 1,141,914 cells and 155,427.3 um2. The burst detector grew by 218
+cells to 235,056, and every other unit kept its cells and flip-flops. Alone, with a
 third of the period outside each of its ports (``make synth-unit-<unit>``),
 each of these units meets 480 MHz, and its report passes:
 

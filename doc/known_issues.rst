@@ -173,9 +173,11 @@ Not yet measured or not yet built
 ---------------------------------
 
 * Block timing is known only before placement, where the joined netlist
-  meets 480 MHz with +16.8 ps (burst detector and burst buffer of commit
-  4ec8407, the other units and the top level of commit 42de24e, ``make
-  synth-assemble``, ``make sta``, ``doc/architecture.rst``, Synthesis).
+  meets 480 MHz with +16.8 ps (commit f26267d, the notch bank and burst
+  buffer of commit 6d526b4 with the same RTL, ``make synth-assemble``,
+  ``make sta``, ``doc/architecture.rst``, Synthesis). Plain ``make synth``
+  was not run as one command after the last change, but each of its steps
+  was, with those two netlists taken from earlier runs.
 * Units are laid out alone with the port timing and corner report of commit
   0897d68 (``make pnr-unit-UNIT``). The demapper (RTL of commit 42904d8),
   codeword assembly (RTL of commit c87b645), ingress (RTL of commit

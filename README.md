@@ -147,7 +147,7 @@ Each figure names the make target that measured it and the commit of the RTL.
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (72,954 for 24,318 voted bits, the joined netlist below) | make synth-assemble |
-| clock, whole block joined, slow corner before placement | 480 MHz | met: +16.8 ps worst setup slack, no failing endpoint, 1,141,696 cells, 155,406.0 um2 (burst detector and burst buffer of commit 4ec8407, the other units and the top level of commit 42de24e) | make synth-assemble, make sta |
+| clock, whole block joined, slow corner before placement | 480 MHz | met: +16.8 ps worst setup slack, no failing endpoint, 1,141,914 cells, 155,427.3 um2 (nine units and the top level of commit f26267d, the notch bank and burst buffer of commit 6d526b4, whose RTL is the same) | make synth-netlist-UNIT, make synth-glue, make synth-assemble |
 | timing recovery alone | 480 MHz, area none | +365.6 ps, 155,230 cells and 20,875.6 um2, down from 173,181 cells and 23,108.5 um2 at commit 9391b60 (commit b639453, submodules kept) | make synth-unit-timing_recovery SYNTH_HIERARCHICAL=1 |
 | control, burst detector, burst buffer and carrier recovery alone, a third of the period outside each port | 480 MHz | met by control, +296.1 ps (53,821 cells, commit 42de24e), the burst detector, +100.8 ps (234,838 cells, commit 4ec8407), the burst buffer, +114.9 ps (341,204 cells, commit 4ec8407), and carrier recovery, +224.2 ps (101,860 cells, commit 42de24e) | make synth-unit-UNIT |
 | layout of the demapper alone, WC and BC | all nets routed, no DRC, no negative setup or hold slack | met: every net routed, 0 DRC, setup +368.1 / +528.2 ps, hold +87.5 / +17.1 ps, clock tree 153.3 to 190.6 / 87.4 to 113.2 ps, 24,629 cells in 2,895.3 um2 (RTL of 42904d8, constraints of 0897d68) | make pnr-unit-demapper |
