@@ -731,6 +731,10 @@ the full job number, and shallower read, tag, link and output queues. The
 TPC decoder builds one SISO engine with two Rin banks and two correction
 entries, which keeps the bank select and the OR over the corrections.
 
+The reduced TPC decoder meets every layout figure (``make
+pnr-unit-tpc_decoder``, README). The other reduced units have not finished
+a layout (``doc/known_issues.rst``).
+
 The notch bank has no reduced size. Its second notch is not a copy of the
 first, because it takes the full 17-bit input, the first notch's power and
 the wider sum, and holds the unit's worst path. With one notch the unit

@@ -149,14 +149,14 @@ Missed targets
     and the timing loop's pull-in during the unique word, which have not
     been measured apart.
 
-* ``make pnr`` fails, because six units have not finished a layout. The
+* ``make pnr`` fails, because five units have not finished a layout. The
   notch bank at full size (89,787 cells) was stopped twice by the kernel
   for lack of memory in detailed routing, at 11.7 GB beside other layouts
   and at 19.5 GB beside a CI run. Its repaired setup slack before routing
-  was +0.04 ps with no setup margin. The TPC decoder at its reduced size
-  (33,525 cells) was stopped after 50 minutes of detailed routing with
-  11.5 GB held and 5,967 violations at 30 % of the first pass, to give the
-  notch bank the memory. The burst detector (119,706 cells reduced),
+  was +0.04 ps with no setup margin. Detailed routing of the reduced TPC
+  decoder alone took 12.6 GB, so the notch bank needs the machine to
+  itself and may need more than its 23 GB. The burst detector (119,706
+  cells reduced),
   timing recovery (76,406), carrier recovery (72,180) and the burst buffer
   (341,204, no reduced size) were not routed (``make pnr``, commit
   afe7fe1, ``doc/architecture.rst``, Layout).
@@ -186,7 +186,9 @@ Not yet measured or not yet built
   every layout figure. Only egress was laid out again after the last
   change of the tree, which touched neither the RTL nor the settings of the
   other four. Control's detailed routing takes 2 h 14 min and 18.8 GB on a
-  machine of 23 GB. The six other units have not finished a layout (above),
+  machine of 23 GB. The TPC decoder at its reduced size meets every layout
+  figure (RTL of commit f7037de). The five other units have not finished a
+  layout (above),
   and the block is not laid out whole.
 * Gate-level replays (``make gate-UNIT``) run only for the synthesized
   netlists of the laid-out units (demapper, codeword assembly, ingress,

@@ -118,9 +118,10 @@ Port delays start from the clock pin of the unit's first flip-flop, so the
 port clock carries each corner's own insertion delay, and the corner report
 takes the worst slack of every path group (`doc/architecture.rst`,
 Synthesis). Control, ingress, the demapper, codeword assembly and egress
-meet every layout figure. Of these, only egress was laid out again after
+meet every layout figure, and so does the TPC decoder at its reduced size.
+Of the first five, only egress was laid out again after
 the last change of the tree, which touched neither the RTL nor the
-settings of the other four. `make pnr` does not pass: the other six units have
+settings of the other four. `make pnr` does not pass: the other five units have
 not finished a layout on this 23 GB machine (`doc/known_issues.rst`).
 
 ## Measured results
@@ -155,5 +156,6 @@ Each figure names the make target that measured it and the commit of the RTL.
 | layout of control alone, WC and BC | as above | met: every net routed, 0 DRC, setup +49.3 / +363.0 ps, hold +71.5 / +5.8 ps, clock tree 286.4 to 336.2 / 163.5 to 203.1 ps, 48,684 cells in 7,962.2 um2, setup repaired 50 ps above zero (tree of 42de24e, control RTL unchanged since a648b31, constraints of 0897d68); detailed routing took 2 h 14 min with a peak of 18.8 GB | make pnr-unit-control |
 | layout of ingress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +35.6 / +414.1 ps, hold +66.5 / +6.4 ps, clock tree 201.8 to 231.8 / 117.3 to 136.5 ps, 20,081 cells in 3,057.5 um2 (RTL of a648b31, constraints of 0897d68) | make pnr-unit-ingress |
 | layout of egress alone, WC and BC | as above | met: every net routed, 0 DRC, setup +44.6 / +372.8 ps, hold +53.5 / +2.3 ps, clock tree 173.2 to 204.2 / 98.2 to 120.0 ps, 17,053 cells in 2,991.3 um2, hold repaired 15 ps above zero (RTL of b243a8a, settings of 0ecac36, run in the tree of 4ee6ac5 with that margin given on the command line) | make pnr-unit-egress |
-| layout of the notch bank, burst detector, burst buffer, timing recovery, carrier recovery and TPC decoder | as above | not finished: the notch bank (89,787 cells, full size) was stopped twice by the kernel for lack of memory in detailed routing, the second time at 19.5 GB; the reduced TPC decoder (33,525 cells) reached 11.5 GB and 5,967 violations at 30 % of its first routing pass and was stopped; the others were not routed (commit afe7fe1) | make pnr |
+| layout of the TPC decoder alone at its reduced size, WC and BC | as above | met: every net routed, 0 DRC, setup +128.0 / +414.4 ps, hold +74.6 / +14.5 ps, clock tree 215.8 to 276.2 / 138.5 to 212.3 ps, 37,141 cells in 6,048.3 um2 (`N_ENGINES 1 N_BANKS 2 N_TESTS 2`, RTL of f7037de, tree of 348aaae); detailed routing took 1 h 07 min on four threads with a peak of 12.6 GB | make pnr-unit-tpc_decoder |
+| layout of the notch bank, burst detector, burst buffer, timing recovery and carrier recovery | as above | not finished: the notch bank (89,787 cells, full size) was stopped twice by the kernel for lack of memory in detailed routing, the second time at 19.5 GB; the others were not routed (commit afe7fe1) | make pnr |
 | netlists against their RTL ports from unknown values in Icarus | every output equal, control outputs known after reset | met over the 57,538 cycles of top-qpsk_burst after reset for the synthesized netlists of the layout runs of the demapper (RTL of 42904d8), codeword assembly (RTL of c87b645), ingress (RTL of a648b31), egress (RTL of b243a8a) and control (RTL of a648b31), control also over the 23,528 cycles of top-table_access; ingress replayed in the tree of commit 38be762, and control, from the netlist of a later layout run of the same RTL (tree of 42de24e), in the tree of commit 47eaac6 | make gate-demapper, gate-cw_assembly, gate-ingress, gate-egress, gate-control |
