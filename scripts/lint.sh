@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on the shipped top, and the Verible format of every RTL
-# file; any warning or format change fails.
+# Verilator -Wall and slang on the shipped top and on every module alone, and the
+# Verible format of every RTL file; any warning or format change fails.
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/lint
@@ -25,6 +25,45 @@ if [ $rc -ne 0 ] || grep -qE 'warning:|error:' build/lint/slang.log || ! grep -q
   status=1
 else
   echo "lint: slang clean"
+fi
+
+# every module of the RTL elaborated alone with its own parameter defaults, in both
+# tools: a default that only an instance above can make good fails here
+# (rtl/lint/alone.vlt lets through the one warning a module alone must give)
+mkdir -p build/lint/alone
+rtl_files=$(grep -h '^-f' rtl/tnd.f | cut -d' ' -f2 | xargs grep -hv '^-f')
+modules=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $rtl_files | sort)
+if [ -z "$modules" ]; then
+  echo "lint: no module found to elaborate alone"
+  status=1
+else
+  printf '%s\n' $modules | xargs -P "$(nproc)" -I{} sh -c '
+    slang -f rtl/tnd.f -f rtl/macros/macros_sim.f --top {} > build/lint/alone/{}.slang 2>&1
+    echo $? > build/lint/alone/{}.slang.rc
+    verilator --lint-only -Wall rtl/lint/verilator.vlt rtl/lint/alone.vlt -f rtl/tnd.f \
+      -f rtl/macros/macros_sim.f --top-module {} > build/lint/alone/{}.verilator 2>&1
+    echo $? > build/lint/alone/{}.verilator.rc'
+  alone_bad=0
+  for m in $modules; do
+    log=build/lint/alone/$m
+    if [ "$(cat $log.slang.rc 2>/dev/null)" != 0 ] || grep -qE 'warning:|error:' $log.slang ||
+      ! grep -q 'Build succeeded: 0 errors, 0 warnings' $log.slang; then
+      echo "lint: slang on $m alone reported problems"
+      grep -E 'warning:|error:' $log.slang | head -10
+      alone_bad=$((alone_bad + 1))
+    fi
+    if [ "$(cat $log.verilator.rc 2>/dev/null)" != 0 ] ||
+      grep -q '^%' $log.verilator; then
+      echo "lint: verilator on $m alone reported problems"
+      grep '^%' $log.verilator | head -10
+      alone_bad=$((alone_bad + 1))
+    fi
+  done
+  if [ $alone_bad -eq 0 ]; then
+    echo "lint: $(echo $modules | wc -w) modules elaborate alone with their defaults, clean"
+  else
+    status=1
+  fi
 fi
 
 # every rtl file must be left unchanged by the formatter under the committed flags

@@ -2,7 +2,7 @@ module tnd_sequencer
   import tnd_pkg::*;
   import tnd_seq_pkg::*;
 #(
-    parameter int CARRIERS = CARRIERS
+    parameter int CARRIERS = N_CARRIERS
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
