@@ -700,8 +700,9 @@ out at a reduced size. Such a unit is built with the parameters of its
 instances and the depth of storage, and keep every pipeline stage,
 datapath width, arithmetic unit and index width, so every class of path of
 the full unit is present in the reduced one. Their defaults are the package
-values, which the block and every test use. A reduced unit is built for
-layout only and does not work as part of the block.
+values, which the block and every test use, and ``make lint`` elaborates
+every module alone with its defaults in Verilator and slang. A reduced unit
+is built for layout only and does not work as part of the block.
 
 The table gives the reduced sizes, each synthesized alone and timed with
 the block's port delays (``make synth-unit-<unit>

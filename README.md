@@ -83,7 +83,8 @@ CI runs `.ci/run`, which installs what is missing (apt, and numpy, scipy and
 galois with pip) and runs:
 
 ```
-make lint      # Verilator -Wall and slang on tnd_top, Verible format of every RTL file
+make lint      # Verilator -Wall and slang on tnd_top and on every module alone with its
+               # parameter defaults, Verible format of every RTL file
 make elab      # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make coverage  # make test COVERAGE=1, then the line, branch and cover point check
 make formal    # SymbiYosys tasks of dv/formal
