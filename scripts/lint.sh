@@ -30,9 +30,32 @@ fi
 # every module of the RTL elaborated alone with its own parameter defaults, in both
 # tools: a default that only an instance above can make good fails here
 # (rtl/lint/alone.vlt lets through the one warning a module alone must give)
+rm -rf build/lint/alone
 mkdir -p build/lint/alone
-rtl_files=$(grep -h '^-f' rtl/tnd.f | cut -d' ' -f2 | xargs grep -hv '^-f')
-modules=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $rtl_files | sort)
+expand() {
+  local line
+  while read -r line; do
+    case "$line" in
+      -f\ *) expand < "${line#-f }" ;;
+      *.sv) echo "$line" ;;
+    esac
+  done
+}
+modules=""
+for f in $(expand < rtl/tnd.f | grep -v '_pkg\.sv$'); do
+  m=$(basename "$f" .sv)
+  if ! grep -qE "^module $m( |;|\(|#|$)" "$f"; then
+    echo "lint: $f does not declare module $m"
+    status=1
+  fi
+  modules="$modules $m"
+done
+for tool in slang verilator; do
+  if ! command -v $tool > /dev/null; then
+    echo "lint: $tool is missing"
+    status=1
+  fi
+done
 if [ -z "$modules" ]; then
   echo "lint: no module found to elaborate alone"
   status=1
