@@ -164,10 +164,9 @@ Missed targets
   flip-flops and on ``o_prot`` paths of -81.3 ps that inside the buffer end
   at a register. A unit alone is checked only against its own class lines.
 
-* ``.ci/run`` on two cores took 91.2 minutes and 181.1 processor minutes at
-  commit c5f6405, over the hour that CI time aims at and under the two-hour
-  limit (``doc/verification.rst``, CI time), with a layout's detailed routing
-  on the other six cores. It was not measured on an idle machine.
+* ``.ci/run`` on two cores took 78.5 minutes and 156.5 processor minutes at
+  commit 4c289d3, over the hour that CI time aims at and under the two-hour
+  limit (``doc/verification.rst``, CI time).
 
 Not yet measured or not yet built
 ---------------------------------

@@ -2095,16 +2095,15 @@ took clang at least half as long again, so g++ is kept.
 CI time
 ~~~~~~~
 
-``taskset -c 0,1 .ci/run`` on a clean clone of commit c5f6405, with an empty
-``HOME``, passed in 91.2 minutes with 181.1 processor minutes (177.5 user and
-3.6 system), 31.2 minutes over the hour, while the detailed routing of a
-layout ran on cores 2 to 7. ``make coverage``, ``make formal`` and ``make
-mutants`` ran side by side and took 91.2, 8.9 and 51.3 minutes, and lint and
-elab 6.2. The coverage build of the top testbench alone took 24.9 minutes.
-179 tests passed and the ten known failures failed as listed, coverage reached
-98.9 % of lines (5,037 of 5,091) and 95.6 % of branches (1,973 of 2,064) with
-98 of 98 checked cover points, every proof task passed and all 30 planted
-faults were killed (12.2 processor minutes of builds and 7.1 of runs).
+``taskset -c 0,1 .ci/run`` on a clean clone of commit 4c289d3, with an empty
+``HOME`` and the other six cores idle, passed in 78.5 minutes with 156.5
+processor minutes (153.3 user and 3.2 system), 18.5 minutes over the hour.
+``make coverage``, ``make formal`` and ``make mutants`` ran side by side and
+took 78.5, 9.0 and 44.6 minutes, lint 10.5 and elab 1.3. 179 tests passed
+and the ten known failures failed as listed, coverage reached 98.9 % of
+lines (5,044 of 5,098) and 95.6 % of branches (1,971 of 2,062) with 98 of 98
+checked cover points, every proof task passed and all 30 planted faults were
+killed (9.8 processor minutes of builds and 6.0 of runs).
 
 The changes below were measured one target at a time on the shared machine,
 under a load of 25 to 30 from other builds, so their processor seconds are

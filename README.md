@@ -142,10 +142,10 @@ Each figure names the make target that measured it and the commit of the RTL.
 | timing bias, notch engaged and compensated, 10 dB Es/N0, 104 bursts a point | under 1 % of a symbol, standard error under a third of it | ksel 0, 530 symbols: met from 0 to +-0.21 cycle per sample and from +-0.29 to +-0.40, missed at 11 of the 14 points from 0.22 to 0.28 (worst mean -1.75 % at +0.24, worst standard error 0.73 % at +0.25). 2,240 symbols: 2 of 14 met for ksel 0 (worst mean -3.10 %), 1 of 14 for ksel 1, none for ksel 2 and 3. ksel 1 and 2 at 530 symbols also miss beyond 0.28 on the standard error. Best of the reset loop shifts and the window pair 3 and 15 (C model of commit ddc28da; RTL of 5e2bfb1 equal at +-0.24 to +-0.26, RTL of ddc28da equal at ksel 3, +0.22) | make sweep-timing-model, make sweep-timing |
 | interpolated bias table against the notched S-curve | within 0.1 % of a symbol | 0.084 % (ksel 0) | make bias-table |
 | Es/N0 estimate, five bursts a point at 0 to 30 dB, QPSK and 8PSK with one pilot block, 16APSK with one and with none, each a random fraction of a symbol early or late | mean error within 1 dB at every level up to 20 dB, mean reading at least 22 dB at 25 and 30 dB, a result for every burst from 5 dB | missed at 8 of 28 points: mean error -3.35 to -16.30 dB at 0 dB in every setting, -1.10 dB (QPSK, 20 dB), +1.10 dB (16APSK with one pilot block, 15 dB), -1.50 and -1.90 dB (16APSK without one, 5 and 20 dB); every other mean up to 20 dB within 1 dB, mean readings at 25 and 30 dB of 22.80 dB and above, every burst from 5 dB with a result (commit 42904d8). One 16-symbol pilot block spreads about 1.25 dB rms a burst, at 0 dB its signal total can fall to zero, and without a pilot block the UW correlator's coarse frequency lowers the reading of bursts that start between samples, see doc/known_issues.rst | make top-esn0_accuracy |
-| coverage of the RTL | 90 % of lines and branches, every cover point | 98.9 % of lines (5,037 of 5,091), 95.6 % of branches (1,973 of 2,064), 98 of 98 checked cover points hit; 20 error points of memories and queues that no test plants are not checked, each with its reason (commit c5f6405) | make coverage |
+| coverage of the RTL | 90 % of lines and branches, every cover point | 98.9 % of lines (5,044 of 5,098), 95.6 % of branches (1,971 of 2,062), 98 of 98 checked cover points hit; 20 error points of memories and queues that no test plants are not checked, each with its reason (commit 4c289d3) | make coverage |
 | formal | voter masking, page ownership, header order, progress | voter masking, the FIFOs and the poison link write at a refill proved by induction; page ownership and page return bounded from reset at 17 and 19 cycles, header order within a carrier and head progress at 10 cycles, see doc/verification.rst | make formal |
-| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit c5f6405) | make mutants |
-| CI on two cores | under an hour (CI limit two hours) | missed: 91.2 minutes, 181.1 processor minutes (commit c5f6405, `taskset -c 0,1 .ci/run`, with a layout's detailed routing on the other six cores) | .ci/run |
+| planted faults | 30 rows killed, at most two waived | 30 of 30 killed, none waived (commit 4c289d3) | make mutants |
+| CI on two cores | under an hour (CI limit two hours) | missed: 78.5 minutes, 156.5 processor minutes (commit 4c289d3, `taskset -c 0,1 .ci/run`, the other six cores idle) | .ci/run |
 | multipliers wider than 8x8 | at most 64 | 56 | make mults, make synth-assemble |
 | SRAM bits | at most 1,600,000 | 1,594,752 in 80 macros | make synth-assemble |
 | triplicated flip-flops | three times the voted width | met in every unit (72,954 for 24,318 voted bits, the joined netlist below) | make synth-assemble |
